@@ -2,6 +2,7 @@
 """Draw one-line RTL faults for the mutant table."""
 
 import argparse
+import random
 import re
 import subprocess
 import sys
@@ -87,9 +88,10 @@ def mutate(text):
 
 def shuffled(lines, seed):
     """Order lines with the shuf command, seeded for a repeatable draw."""
+    # Feed shuf a pseudo-random byte stream; a repeated digit string biases its shuffle badly
     source = Path("build/mutants/random_source")
     source.parent.mkdir(parents=True, exist_ok=True)
-    source.write_bytes((str(seed) * 4096).encode())
+    source.write_bytes(random.Random(seed).randbytes(1 << 20))
     result = subprocess.run(["shuf", f"--random-source={source}"], input="\n".join(lines),
                             capture_output=True, text=True, check=True)
     return result.stdout.splitlines()

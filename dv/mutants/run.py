@@ -21,39 +21,59 @@ def copy_tree(dest):
         shutil.copy2(ROOT / name, target)
 
 
-def apply(dest, place, old, new):
+def locate(dest, place, old):
+    """Find the drawn line: at its place, or once anywhere in its unit's files after a move."""
     path, number = place.rsplit(":", 1)
+    if (dest / path).exists():
+        lines = (dest / path).read_text().splitlines()
+        if int(number) <= len(lines) and lines[int(number) - 1].strip() == old:
+            return path, int(number)
+    family = "_".join(Path(path).stem.split("_")[:2])
+    candidates = sorted((dest / "rtl").glob(f"{family}.v")) + sorted((dest / "rtl").glob(f"{family}_*.v"))
+    found = []
+    for candidate in candidates:
+        for index, text in enumerate(candidate.read_text().splitlines(), 1):
+            if text.strip() == old:
+                found.append((str(candidate.relative_to(dest)), index))
+    return found[0] if len(found) == 1 else None
+
+
+def apply(dest, place, old, new):
+    where = locate(dest, place, old)
+    if where is None:
+        return None
+    path, number = where
     lines = (dest / path).read_text().splitlines(keepends=True)
-    line = lines[int(number) - 1]
-    if line.strip() != old:
-        return False
+    line = lines[number - 1]
     indent = line[: len(line) - len(line.lstrip())]
-    lines[int(number) - 1] = indent + new + "\n"
+    lines[number - 1] = indent + new + "\n"
     (dest / path).write_text("".join(lines))
-    return True
+    return f"{path}:{number}"
 
 
 def run_one(row, timeout):
     ident, place, test, old, new = row
     dest = ROOT / "build" / "mutants" / ident
     copy_tree(dest)
-    if not apply(dest, place, old, new):
-        return ident, "gone", "line no longer matches"
+    applied = apply(dest, place, old, new)
+    if applied is None:
+        return ident, "gone", "line no longer found once in its unit"
+    moved = f"(line now at {applied}) " if applied != place else ""
     unit = test.split("-", 1)[1]
     top = "ij2_band_geom" if unit == "geom" else f"ij2_{unit}"
     file_list = "rtl/ij2_band_geom.v" if unit == "geom" else f"-f rtl/ij2_{unit}.f"
     lint = subprocess.run(["make", "--no-print-directory", "build-check", f"CHECK_TOP={top}",
                            f"CHECK_FILES={file_list}"], cwd=dest, capture_output=True, text=True)
     if lint.returncode != 0:
-        return ident, "no-build", lint.stdout[-200:] + lint.stderr[-200:]
+        return ident, "no-build", moved + lint.stdout[-200:] + lint.stderr[-200:]
     try:
         result = subprocess.run(["make", "--no-print-directory", test], cwd=dest, capture_output=True,
                                 text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
-        return ident, "timeout", "wall-clock limit, not a kill"
+        return ident, "timeout", moved + "wall-clock limit, not a kill"
     if result.returncode != 0:
-        return ident, "killed", ""
-    return ident, "survived", ""
+        return ident, "killed", moved
+    return ident, "survived", moved
 
 
 def known_ids():
