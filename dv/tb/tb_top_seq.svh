@@ -113,7 +113,9 @@ endtask
 // End the run with a summary the test script reads
 task automatic finish_run();
   u_sink.final_check();
-`ifndef IJ2_TB_LOOPBACK
+`ifdef IJ2_TB_LOOPBACK
+`elsif IJ2_TB_NETLIST
+`else
   u_dut.u_disp.u_tb_retire.final_check();
   note("codeword", $sformatf("%0d codewords of %0d bytes checked", u_dut.u_tb_codeword.codewords,
                              u_dut.u_tb_codeword.codeword_bytes));

@@ -241,15 +241,15 @@ def plan_selftest_reset(work):
     return plan
 
 
-def plan_one_band(work, name, kind, width, height, quick, seed=1):
+def plan_one_band(work, name, image_kind, width, height, quick, seed=1, kind='top'):
     """One band, 5/3, one layer, five levels."""
-    plan = Plan(name, 'top', quick)
+    plan = Plan(name, kind, quick)
     plan.add(f'seed {seed}')
     plan.add('sink 30')
     plan.program_memory()
     settings = Settings(width, height)
     plan.program(settings)
-    _, image = case_image(kind, width, height, seed)
+    _, image = case_image(image_kind, width, height, seed)
     plan.frame(0, image, hex_file(work, image, 'b0'), settings=settings)
     plan.add('wait_sensors 20000000')
     plan.add('wait_streams 1 20000000')
@@ -520,6 +520,8 @@ PLANS = [
     ('four_bands_settings_long', 'top', False, lambda work: plan_four_bands(work, False)),
     ('upsets_long', 'top', False, lambda work: plan_upsets(work, False)),
     ('sensor_faults', 'top', False, plan_sensor_faults),
+    ('netlist_one_band', 'netlist', False,
+     lambda work: plan_one_band(work, 'netlist_one_band', 'scene', 64, 40, False, kind='netlist')),
 ]
 
 
@@ -589,7 +591,7 @@ def compare(plan, work):
                              min(len(seen), len(want)))
                 problems.append(f'band {band} frame {index}: {len(seen)} bytes against the model\'s '
                                 f'{len(want)}, first difference at byte {where}')
-            if plan.kind == 'top':
+            if plan.kind != 'loopback':
                 height, width = item.image.shape
                 decoded, error = decode(binary, width, height, work)
                 if decoded is None:
@@ -619,7 +621,7 @@ def missing_sources():
 
 
 def file_list(kind):
-    return 'dv/tb/selftest.f' if kind == 'loopback' else 'dv/tb/top.f'
+    return {'loopback': 'dv/tb/selftest.f', 'netlist': 'dv/tb/netlist.f'}.get(kind, 'dv/tb/top.f')
 
 
 def dut_module(kind):
@@ -636,6 +638,8 @@ class Simulators:
         plusargs = [f'+COMMANDS={work / "commands.txt"}', f'+OUT={work}', f'+SEED={seed}']
         if simulator == 'sim':
             command = shlex.split(self.args.sim) + ['-f', file_list(plan.kind), '--top', 'tb_top']
+            if plan.kind == 'netlist':
+                command += shlex.split(self.args.netlist)
             command += shlex.split(self.args.sim_seed.format(seed=seed))
             command += shlex.split(self.args.sim_random.format(seed=seed, module=dut_module(plan.kind)))
             return command + plusargs
@@ -680,6 +684,11 @@ def run_plan(plan, simulator, simulators, args):
         missing = missing_sources()
         if missing:
             return name, False, ['cannot run, missing: ' + ', '.join(missing)]
+    if plan.kind == 'netlist':
+        missing = [path for path in shlex.split(simulators.args.netlist)
+                   if not path.startswith('-') and not Path(path).exists()]
+        if missing or not simulators.args.netlist:
+            return name, False, ['cannot run, no netlist: ' + ', '.join(missing)]
     command = simulators.command(simulator, plan, work, args.seed)
     if command is None:
         return name, False, ['Verilator build failed']
@@ -719,7 +728,7 @@ def known_issues():
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument('--set', choices=('quick', 'long', 'all', 'selftest'), default='quick')
+    parser.add_argument('--set', choices=('quick', 'long', 'all', 'selftest', 'netlist'), default='quick')
     parser.add_argument('--test', action='append', help='run only these plans')
     parser.add_argument('--simulators', default='sim,verilator')
     parser.add_argument('--sim', default=os.environ.get('SIM', ''), help='simulator compile-and-run command')
@@ -727,6 +736,7 @@ def main():
     parser.add_argument('--sim-random', default=os.environ.get('SIM_RANDOM_ARGS', ''))
     parser.add_argument('--vlt', default=os.environ.get('VLT_BIN', ''), help='Verilator build command')
     parser.add_argument('--build', default=str(ROOT / 'build' / 'top'))
+    parser.add_argument('--netlist', default='', help='netlist and cell model files of the netlist plans')
     parser.add_argument('--seed', type=int, default=1)
     parser.add_argument('--timeout', type=int, default=3600, help='wall-time limit of one run in seconds')
     parser.add_argument('--jobs', type=int, default=2)
@@ -737,13 +747,15 @@ def main():
     if args.test:
         names = [name for name, _, _, _ in PLANS if name in args.test]
     elif args.set == 'quick':
-        names = [name for name, _, quick, _ in PLANS if quick]
+        names = [name for name, kind, quick, _ in PLANS if quick and kind != 'netlist']
     elif args.set == 'long':
-        names = [name for name, _, quick, _ in PLANS if not quick]
+        names = [name for name, kind, quick, _ in PLANS if not quick and kind != 'netlist']
     elif args.set == 'selftest':
         names = [name for name, kind, _, _ in PLANS if kind == 'loopback']
+    elif args.set == 'netlist':
+        names = [name for name, kind, _, _ in PLANS if kind == 'netlist']
     else:
-        names = [name for name, _, _, _ in PLANS]
+        names = [name for name, kind, _, _ in PLANS if kind != 'netlist']
     log('making inputs: ' + ', '.join(names))
     plans = [build_plan(name, args.build) for name in names]
     simulators = [s for s in args.simulators.split(',') if s]
