@@ -33,7 +33,7 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
   SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/synth/ij2_$(1)/ij2_$(1).v \
   OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(SYNTH_THREADS) PNR_ALIGN_VIRTUAL_CLOCKS=1
 
-.PHONY: synth-units equiv equiv-units pnr-units netlist-check
+.PHONY: synth-units equiv equiv-units pnr-units netlist-check netlist-top
 
 synth-unit-%:
 	@$(call SYNTH_BLOCK,$*)
@@ -83,3 +83,10 @@ netlist-check:
 	@[ -f $(BUILD)/synth/ij2_top/ij2_top.v ] || { $(call SYNTH_BLOCK,top); }
 	@echo "netlist-check: ij2_top netlist from $(BUILD)/synth/ij2_top"
 	@$(NETLIST_SIM) 2>&1 | tee $(BUILD)/synth/netlist_check.log; exit $${PIPESTATUS[0]}
+
+# One top-level plan on the synthesized top, from an unknown state, with the kit's cell models untimed
+netlist-top:
+	@[ -f $(BUILD)/synth/ij2_top/ij2_top.v ] || { $(call SYNTH_BLOCK,top); }
+	python3 dv/tests/run_top.py --build $(BUILD)/netlist --set netlist --simulators sim \
+	  --sim "$(SIM) -nospecify" --sim-seed '$(call SIM_SEED,{seed})' --sim-random '' \
+	  --netlist "$(BUILD)/synth/ij2_top/ij2_top.v $(NETLIST_CELL_MODELS)"
