@@ -341,5 +341,8 @@ module tb_top;
                            u_sensor3.samples_sent));
   end
 
+`ifdef IJ2_TB_NETLIST
+  `include "netlist_flips.svh"
+`endif
   `include "tb_top_seq.svh"
 endmodule

@@ -285,6 +285,12 @@ task automatic execute(string line);
         fail("tb", $sformatf("%0d voted corrections counted for %0d bit-voted flips", vote_total,
                              u_upset.injected[UPSET_VOTE_BIT]));
     end
+`ifdef IJ2_TB_NETLIST
+    "netlist_flip": begin
+      void'($sscanf(line, "%s %d", word, value));
+      netlist_flip(value);
+    end
+`endif
     "drain_log": u_host.drain_log();
     "expect_event": begin
       // expect_event CODE COUNT [BLOCK]: count entries of that code, of that block when given

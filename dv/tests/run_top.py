@@ -500,6 +500,32 @@ def plan_sensor_faults(work):
     return plan
 
 
+def plan_netlist_voted_copies(work):
+    """One copy of each listed voted register flipped in the netlist mid-frame: the output stays the
+    model's and every flip is counted, which fails if synthesis merged the copies."""
+    plan = Plan('netlist_voted_copies', 'netlist', False)
+    plan.add('seed 3')
+    plan.add('sink 30')
+    plan.program_memory()
+    settings = Settings(64, 40)
+    plan.program(settings)
+    _, image = case_image('texture', 64, 40, 5)
+    plan.frame(0, image, hex_file(work, image, 'b0'), settings=settings)
+    flips = [line for line in (ROOT / 'dv' / 'netlist' / 'flip_targets.txt').read_text().splitlines()
+             if line and not line.startswith('#')]
+    plan.add('wait 3000')
+    for index in range(len(flips)):
+        plan.add(f'netlist_flip {index}')
+        plan.add('wait 400')
+    plan.add('wait_sensors 20000000')
+    plan.add('wait_streams 1 20000000')
+    plan.add('wait 4000')
+    plan.add(f'expect_cor {len(flips)}')
+    plan.add('expect_no_events')
+    plan.add('end')
+    return plan
+
+
 # name, kind, quick set, builder
 PLANS = [
     ('tb_selftest_streams', 'loopback', True, plan_selftest_streams),
@@ -522,6 +548,7 @@ PLANS = [
     ('sensor_faults', 'top', False, plan_sensor_faults),
     ('netlist_one_band', 'netlist', False,
      lambda work: plan_one_band(work, 'netlist_one_band', 'scene', 64, 40, False, kind='netlist')),
+    ('netlist_voted_copies', 'netlist', False, plan_netlist_voted_copies),
 ]
 
 
@@ -686,7 +713,7 @@ def run_plan(plan, simulator, simulators, args):
             return name, False, ['cannot run, missing: ' + ', '.join(missing)]
     if plan.kind == 'netlist':
         missing = [path for path in shlex.split(simulators.args.netlist)
-                   if not path.startswith('-') and not Path(path).exists()]
+                   if not path.startswith(('-', '+')) and not Path(path).exists()]
         if missing or not simulators.args.netlist:
             return name, False, ['cannot run, no netlist: ' + ', '.join(missing)]
     command = simulators.command(simulator, plan, work, args.seed)
