@@ -87,6 +87,9 @@ netlist-check:
 # One top-level plan on the synthesized top, from an unknown state, with the kit's cell models untimed
 netlist-top:
 	@[ -f $(BUILD)/synth/ij2_top/ij2_top.v ] || { $(call SYNTH_BLOCK,top); }
-	python3 dv/tests/run_top.py --build $(BUILD)/netlist --set netlist --simulators sim \
+	@mkdir -p $(BUILD)/netlist
+	python3 dv/netlist/flip_targets.py $(BUILD)/synth/ij2_top/ij2_top.v $(BUILD)/netlist/netlist_flips.svh \
+	  $$(grep -v '^#' dv/netlist/flip_targets.txt)
+	python3 dv/tests/run_top.py --build $(BUILD)/netlist --set netlist --simulators sim --jobs 1 \
 	  --sim "$(SIM) -nospecify" --sim-seed '$(call SIM_SEED,{seed})' --sim-random '' \
-	  --netlist "$(BUILD)/synth/ij2_top/ij2_top.v $(NETLIST_CELL_MODELS)"
+	  --netlist "+incdir+$(BUILD)/netlist $(BUILD)/synth/ij2_top/ij2_top.v $(NETLIST_CELL_MODELS)"
