@@ -8,6 +8,8 @@ module ij2_t2 (
     pcrd_tile_valid,
     pcrd_tile_ready,
     pcrd_tile_data,
+    replay_valid,
+    replay_slot,
     t2_size_valid,
     t2_size_bytes,
     t2_tk_valid,
@@ -21,6 +23,17 @@ module ij2_t2 (
     mem_r_data,
     mem_r_last,
     mem_r_err,
+    mem_aw_valid,
+    mem_aw_ready,
+    mem_aw_addr,
+    mem_aw_len,
+    mem_w_valid,
+    mem_w_ready,
+    mem_w_data,
+    mem_w_strb,
+    mem_w_last,
+    mem_b_valid,
+    mem_b_err,
     ev_valid,
     ev_ready,
     ev_data,
@@ -40,6 +53,8 @@ module ij2_t2 (
   input wire pcrd_tile_valid;
   output wire pcrd_tile_ready;
   input wire [IJ2_TMSG_W-1:0] pcrd_tile_data;
+  input wire replay_valid;
+  input wire [IJ2_DESC_SLOT_W-1:0] replay_slot;
   output reg t2_size_valid;
   output reg [31:0] t2_size_bytes;
 
@@ -57,6 +72,19 @@ module ij2_t2 (
   input wire [IJ2_DATA_W-1:0] mem_r_data;
   input wire mem_r_last;
   input wire mem_r_err;
+
+  // memory write port, closing-packet record only
+  output wire mem_aw_valid;
+  input wire mem_aw_ready;
+  output wire [IJ2_ADDR_W-1:0] mem_aw_addr;
+  output wire [IJ2_LEN_W-1:0] mem_aw_len;
+  output wire mem_w_valid;
+  input wire mem_w_ready;
+  output wire [IJ2_DATA_W-1:0] mem_w_data;
+  output wire [IJ2_STRB_W-1:0] mem_w_strb;
+  output wire mem_w_last;
+  input wire mem_b_valid;
+  input wire mem_b_err;
 
   // events
   output wire ev_valid;
@@ -95,6 +123,14 @@ module ij2_t2 (
   localparam TE_CLOSED = 16;
   localparam TS_SIZE_LSB = 48;
   localparam TS_SIZED = 80;
+
+  // closing-packet record word
+  localparam CR_PKT_LSB = 0;
+  localparam CR_CLOSED = 16;
+  localparam CR_CODE_LSB = 17;
+  localparam CR_ID_LSB = 24;
+  localparam CR_ID_W = IJ2_TMSG_NBLK_LSB;
+  localparam [15:0] CLOSE_NONE = 16'hFFFF;
 
   localparam EV_DEPTH = 4;
 
@@ -150,6 +186,10 @@ module ij2_t2 (
   localparam [5:0] S_K_SEGR = 6'd48;
   localparam [5:0] S_K_SEGW = 6'd49;
   localparam [5:0] S_K_SEGP = 6'd50;
+  localparam [5:0] S_C_RD = 6'd51;
+  localparam [5:0] S_C_WAIT = 6'd52;
+  localparam [5:0] S_C_WR = 6'd53;
+  localparam [5:0] S_C_RESP = 6'd54;
 
   reg [5:0] state_q;
 
@@ -174,6 +214,23 @@ module ij2_t2 (
   reg [IJ2_ADDR_W-1:0] rec_off_q;
   reg closed_q;
   reg vote_logged_q;
+
+  // closing packet of a faulty tile, kept in the slot across runs
+  reg [CR_ID_W-1:0] last_id_q;
+  reg [CR_ID_W-1:0] run_id_q;
+  reg last_id_valid_q;
+  reg close_known_q;
+  reg [15:0] close_at_q;
+  reg [IJ2_EV_CODE_W-1:0] close_code_q;
+  reg close_dirty_q;
+  reg close_aw_done_q;
+  reg close_w_done_q;
+  wire close_mode;
+  wire replay_in;
+  wire first_run_in;
+  wire [IJ2_ADDR_W-1:0] close_addr;
+  wire close_bad;
+  wire [IJ2_EV_CODE_W-1:0] close_cause;
 
   // packet position
   reg [15:0] pkt_q;
@@ -427,10 +484,10 @@ module ij2_t2 (
       .res_cur_len(rec_cur_len),
       .res_crc(rec_crc),
       .mem_ar_valid(rec_ar_valid),
-      .mem_ar_ready(mem_ar_ready & ~seg_mode),
+      .mem_ar_ready(mem_ar_ready & ~seg_mode & ~close_mode),
       .mem_ar_addr(rec_ar_addr),
       .mem_ar_len(rec_ar_len),
-      .mem_r_valid(mem_r_valid & ~seg_mode),
+      .mem_r_valid(mem_r_valid & ~seg_mode & ~close_mode),
       .mem_r_data(mem_r_data),
       .mem_r_last(mem_r_last),
       .mem_r_err(mem_r_err)
@@ -520,9 +577,11 @@ module ij2_t2 (
   assign seg_burst = ({1'b0, seg_left_q} < 9'd16 && {1'b0, seg_left_q} <= seg_to_page) ?
       seg_left_q[4:0] : ((seg_to_page < 9'd16) ? seg_to_page[4:0] : 5'd16);
   assign seg_ar_fire = seg_mode && (seg_left_q != 8'd0) && mem_ar_ready;
-  assign mem_ar_valid = seg_mode ? (seg_left_q != 8'd0) : rec_ar_valid;
-  assign mem_ar_addr = seg_mode ? seg_addr_q : rec_ar_addr;
-  assign mem_ar_len = seg_mode ? seg_burst[3:0] - 4'd1 : rec_ar_len;
+  assign mem_ar_valid = close_mode ? (state_q == S_C_RD) :
+      (seg_mode ? (seg_left_q != 8'd0) : rec_ar_valid);
+  assign mem_ar_addr = close_mode ? close_addr : (seg_mode ? seg_addr_q : rec_ar_addr);
+  assign mem_ar_len = (seg_mode && !close_mode) ? seg_burst[3:0] - 4'd1 :
+      (close_mode ? {IJ2_LEN_W{1'b0}} : rec_ar_len);
   assign seg_length = mem_r_data[LEN_W-1:0] - seg_last_len_q;
 
   ij2_ram_sp #(
@@ -606,6 +665,94 @@ module ij2_t2 (
   assign child_ok = (child_x < child_w) && (child_y < child_h) && (bl_child_q < 3'd4);
   assign leaf_index = sb_base_q + child_y[3:0] * nbx_q + {7'd0, child_x[3:0]};
 
+  // closing-packet record of block 0
+  assign close_mode = (state_q == S_C_RD) || (state_q == S_C_WAIT);
+  assign close_addr = rec_base_q + {{(IJ2_ADDR_W - 11) {1'b0}}, IJ2_REC_CLOSE_OFF[10:0]};
+  assign close_bad = mem_r_err || (mem_r_data[CR_ID_LSB+:CR_ID_W] != run_id_q);
+  assign mem_aw_valid = (state_q == S_C_WR) && !close_aw_done_q;
+  assign mem_aw_addr = close_addr;
+  assign mem_aw_len = {IJ2_LEN_W{1'b0}};
+  assign mem_w_valid = (state_q == S_C_WR) && !close_w_done_q;
+  assign mem_w_strb = {IJ2_STRB_W{1'b1}};
+  assign mem_w_last = 1'b1;
+  assign mem_w_data = {{(IJ2_DATA_W - CR_ID_LSB - CR_ID_W) {1'b0}}, run_id_q,
+      1'b0, close_code_q, close_at_q != CLOSE_NONE, close_at_q};
+
+  // A replay of an earlier tile for a rebuild is never a first run, and it leaves the last tile
+  // alone so that tile's later runs still find their record.
+  assign replay_in = replay_valid && (pcrd_tile_data[IJ2_TMSG_SLOT_LSB+:IJ2_DESC_SLOT_W] ==
+      replay_slot);
+  assign first_run_in = !replay_in && !(last_id_valid_q &&
+      pcrd_tile_data[CR_ID_W-1:0] == last_id_q);
+
+  // cause of a close that starts in this cycle
+  assign close_cause = (vote_unc && vote_live) ? IJ2_EVC_T2_VOTE :
+      ((state_q == S_P_FETCH || state_q == S_K_SEGLB) ? IJ2_EVC_T2_MERR : IJ2_EVC_T2_UNC);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_id_q <= {CR_ID_W{1'b0}};
+      run_id_q <= {CR_ID_W{1'b0}};
+      last_id_valid_q <= 1'b0;
+      close_known_q <= 1'b0;
+      close_at_q <= CLOSE_NONE;
+      close_code_q <= {IJ2_EV_CODE_W{1'b0}};
+      close_dirty_q <= 1'b0;
+      close_aw_done_q <= 1'b0;
+      close_w_done_q <= 1'b0;
+    end else begin
+      if (tile_accept) begin
+        close_known_q <= first_run_in;
+        close_dirty_q <= first_run_in;
+        close_at_q <= CLOSE_NONE;
+        close_code_q <= {IJ2_EV_CODE_W{1'b0}};
+        run_id_q <= pcrd_tile_data[CR_ID_W-1:0];
+        if (!replay_in) begin
+          last_id_q <= pcrd_tile_data[CR_ID_W-1:0];
+          last_id_valid_q <= 1'b1;
+        end
+      end
+
+      // take the record, or close from the first packet when it is unreadable
+      if (state_q == S_C_WAIT && mem_r_valid) begin
+        close_known_q <= 1'b1;
+        if (close_bad) begin
+          close_at_q <= 16'd0;
+          close_code_q <= IJ2_EVC_T2_MERR;
+          close_dirty_q <= 1'b1;
+        end else if (mem_r_data[CR_CLOSED]) begin
+          close_at_q <= mem_r_data[CR_PKT_LSB+:16];
+          close_code_q <= mem_r_data[CR_CODE_LSB+:IJ2_EV_CODE_W];
+        end
+      end
+
+      // the first empty packet of this run, if earlier than the record
+      if (state_q == S_P_BIT1 && item_ready && closed_q && pkt_q < close_at_q) begin
+        close_at_q <= pkt_q;
+        close_dirty_q <= 1'b1;
+      end
+      if (!closed_q && state_q != S_P_INIT && (vote_unc && vote_live ||
+          (state_q == S_P_FETCH && rec_done && (any_err_q || (rec_valid && rec_err))) ||
+          (state_q == S_K_SEGLB && seg_err_q) ||
+          ((state_q == S_K_WAIT || state_q == S_W_WAIT) && node_rd_valid && ram_unc) ||
+          ((state_q == S_B_WAIT || state_q == S_B_RD) && node_rd_valid && node_unc))) begin
+        close_code_q <= close_cause;
+      end
+
+      // write the record, one beat
+      if (state_q == S_C_WR) begin
+        if (mem_aw_ready) close_aw_done_q <= 1'b1;
+        if (mem_w_ready) close_w_done_q <= 1'b1;
+      end else begin
+        close_aw_done_q <= 1'b0;
+        close_w_done_q <= 1'b0;
+      end
+      if (state_q == S_C_RESP && mem_b_valid) begin
+        close_dirty_q <= 1'b0;
+      end
+    end
+  end
+
   // sequencer
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -650,7 +797,27 @@ module ij2_t2 (
         S_DIM1: state_q <= S_T_START;
         S_T_START: begin
           if (fsm_tok_ready) begin
+            state_q <= close_known_q ? S_GEOM : S_C_RD;
+          end
+        end
+        S_C_RD: begin
+          if (mem_ar_ready) begin
+            state_q <= S_C_WAIT;
+          end
+        end
+        S_C_WAIT: begin
+          if (mem_r_valid) begin
             state_q <= S_GEOM;
+          end
+        end
+        S_C_WR: begin
+          if ((close_aw_done_q || mem_aw_ready) && (close_w_done_q || mem_w_ready)) begin
+            state_q <= S_C_RESP;
+          end
+        end
+        S_C_RESP: begin
+          if (mem_b_valid) begin
+            state_q <= S_T_END;
           end
         end
         S_GEOM: state_q <= S_GEOM_WAIT;
@@ -708,7 +875,12 @@ module ij2_t2 (
         end
 
         // packet setup and record fetch
-        S_P_INIT:  state_q <= S_P_INIT2;
+        S_P_INIT: begin
+          state_q <= S_P_INIT2;
+          if (pkt_q >= close_at_q) begin
+            closed_q <= 1'b1;
+          end
+        end
         S_P_INIT2: state_q <= S_P_INIT3;
         S_P_INIT3: state_q <= closed_q ? S_P_START : S_P_FETCH;
         S_P_FWAIT: begin
@@ -911,7 +1083,9 @@ module ij2_t2 (
           end
         end
         S_T_END: begin
-          if (presize_q) begin
+          if (close_dirty_q) begin
+            state_q <= S_C_WR;
+          end else if (presize_q) begin
             // the padded tile is sized first, then coded again with its size in TILE_START
             state_q <= S_T_START;
             presize_q <= 1'b0;
@@ -1400,7 +1574,7 @@ module ij2_t2 (
         fsm_tok_payload[IJ2_TK_BODY_LAST_LSB] = (leaf_q[N_LAST+:3] == layer_q);
       end
       S_T_END: begin
-        fsm_tok_valid = !presize_q;
+        fsm_tok_valid = !presize_q && !close_dirty_q;
         fsm_tok_type = IJ2_TK_TILE_END;
         fsm_tok_payload[15:0] = pkt_q;
         fsm_tok_payload[TE_CLOSED] = closed_q;
@@ -1470,6 +1644,14 @@ module ij2_t2 (
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_T2_MERR;
       ev_in_data[IJ2_EV_DETAIL_LSB+:2] = 2'd2;
+    end else if (state_q == S_C_WAIT && mem_r_valid && close_bad) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_T2_MERR;
+      ev_in_data[IJ2_EV_DETAIL_LSB+:3] = 3'd4;
+    end else if (state_q == S_C_RESP && mem_b_valid && mem_b_err) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_T2_MERR;
+      ev_in_data[IJ2_EV_DETAIL_LSB+:3] = 3'd3;
     end else if (rec_valid && rec_err && (state_q == S_PRE || !closed_q)) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_T2_MERR;

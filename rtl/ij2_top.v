@@ -451,6 +451,8 @@ module ij2_top (
       .pcrd_tile_valid(pcrd_tile_valid),
       .pcrd_tile_ready(pcrd_tile_ready),
       .pcrd_tile_data(pcrd_tile_data),
+      .replay_valid(1'b0),
+      .replay_slot({IJ2_DESC_SLOT_W{1'b0}}),
       .t2_size_valid(t2_size_valid),
       .t2_size_bytes(t2_size_bytes),
       .t2_tk_valid(t2_tk_valid),
@@ -464,18 +466,22 @@ module ij2_top (
       .mem_r_data(mem_r_data),
       .mem_r_last(mem_r_last),
       .mem_r_err(mem_r_err),
+      .mem_aw_valid(cl_aw_valid[IJ2_CL_T2]),
+      .mem_aw_ready(cl_aw_ready[IJ2_CL_T2]),
+      .mem_aw_addr(cl_aw_addr[IJ2_CL_T2*IJ2_ADDR_W+:IJ2_ADDR_W]),
+      .mem_aw_len(cl_aw_len[IJ2_CL_T2*IJ2_LEN_W+:IJ2_LEN_W]),
+      .mem_w_valid(cl_w_valid[IJ2_CL_T2]),
+      .mem_w_ready(cl_w_ready[IJ2_CL_T2]),
+      .mem_w_data(cl_w_data[IJ2_CL_T2*IJ2_DATA_W+:IJ2_DATA_W]),
+      .mem_w_strb(cl_w_strb[IJ2_CL_T2*IJ2_STRB_W+:IJ2_STRB_W]),
+      .mem_w_last(cl_w_last[IJ2_CL_T2]),
+      .mem_b_valid(cl_b_valid[IJ2_CL_T2]),
+      .mem_b_err(mem_b_err),
       .ev_valid(ev_valid[IJ2_EVS_T2]),
       .ev_ready(ev_ready[IJ2_EVS_T2]),
       .ev_data(ev_data[IJ2_EVS_T2*IJ2_EV_W+:IJ2_EV_W]),
       .cor(cor_pulse[IJ2_EVS_T2*IJ2_NCOR+:IJ2_NCOR])
   );
-  assign cl_aw_valid[IJ2_CL_T2] = 1'b0;
-  assign cl_aw_addr[IJ2_CL_T2*IJ2_ADDR_W+:IJ2_ADDR_W] = {IJ2_ADDR_W{1'b0}};
-  assign cl_aw_len[IJ2_CL_T2*IJ2_LEN_W+:IJ2_LEN_W] = {IJ2_LEN_W{1'b0}};
-  assign cl_w_valid[IJ2_CL_T2] = 1'b0;
-  assign cl_w_data[IJ2_CL_T2*IJ2_DATA_W+:IJ2_DATA_W] = {IJ2_DATA_W{1'b0}};
-  assign cl_w_strb[IJ2_CL_T2*IJ2_STRB_W+:IJ2_STRB_W] = {IJ2_STRB_W{1'b0}};
-  assign cl_w_last[IJ2_CL_T2] = 1'b0;
 
   ij2_cs u_cs (
       .clk(clk),

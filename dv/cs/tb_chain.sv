@@ -115,6 +115,8 @@ module tb_chain;
       .pcrd_tile_valid(pcrd_tile_valid),
       .pcrd_tile_ready(pcrd_tile_ready),
       .pcrd_tile_data(pcrd_tile_data),
+      .replay_valid(1'b0),
+      .replay_slot(8'd0),
       .t2_size_valid(t2_size_valid),
       .t2_size_bytes(t2_size_bytes),
       .t2_tk_valid(t2_tk_valid),
@@ -128,18 +130,22 @@ module tb_chain;
       .mem_r_data(r_data[1]),
       .mem_r_last(r_last[1]),
       .mem_r_err(r_err[1]),
+      .mem_aw_valid(aw_valid[1]),
+      .mem_aw_ready(aw_ready[1]),
+      .mem_aw_addr(aw_addr[1]),
+      .mem_aw_len(aw_len[1]),
+      .mem_w_valid(w_valid[1]),
+      .mem_w_ready(w_ready[1]),
+      .mem_w_data(w_data[1]),
+      .mem_w_strb(w_strb[1]),
+      .mem_w_last(w_last[1]),
+      .mem_b_valid(b_valid[1]),
+      .mem_b_err(b_err[1]),
       .ev_valid(ev_valid[1]),
       .ev_ready(1'b1),
       .ev_data(ev_data[1]),
       .cor(cor[1])
   );
-  assign aw_valid[1] = 1'b0;
-  assign w_valid[1]  = 1'b0;
-  assign aw_addr[1]  = '0;
-  assign aw_len[1]   = '0;
-  assign w_data[1]   = '0;
-  assign w_strb[1]   = '0;
-  assign w_last[1]   = 1'b0;
 
   ij2_cs u_cs (
       .clk(clk),

@@ -93,6 +93,7 @@ def main():
     parser.add_argument('--faults', action='store_true')
     parser.add_argument('--termall', action='store_true')
     parser.add_argument('--upsets', action='store_true')
+    parser.add_argument('--record', action='store_true')
     args = parser.parse_args()
     rng = random.Random(args.seed)
     os.makedirs(args.out, exist_ok=True)
@@ -162,6 +163,23 @@ def main():
             elif upset == 'vote':
                 first_empty = rng.randrange(len(packets))
                 cases.write('vote %d\n' % first_empty)
+
+            # the same break once a long header is partly out, in sizing or in emit mode only
+            long_headers = [p for p in packets if len(p.header) >= 20]
+            if args.record and long_headers:
+                target = rng.choice(long_headers)
+                first_empty = target.index
+                marker_bytes = 6 if sop else 0
+                cases.write('mid %d %d %s\n' % (target.index,
+                                                 marker_bytes + min(37, len(target.header) // 2),
+                                                 rng.choice(('size', 'emit'))))
+                cumulative = 14
+                for layer in range(layers):
+                    for packet in packets:
+                        if packet.layer == layer:
+                            cumulative += (len(packet.header) + sum(p[2] for p in packet.pieces) +
+                                           (6 if sop else 0) + (2 if eph else 0))
+                    cases.write('size %d %d\n' % (layer, cumulative))
             for packet in packets:
                 if first_empty is not None and packet.index >= first_empty:
                     packet.header = b'\x00'

@@ -17,6 +17,8 @@ module tb_t2;
   logic pcrd_tile_valid = 1'b0;
   logic pcrd_tile_ready;
   logic [IJ2_TMSG_W-1:0] pcrd_tile_data = '0;
+  logic replay_valid = 1'b0;
+  logic [7:0] replay_slot = '0;
   logic t2_size_valid;
   logic [31:0] t2_size_bytes;
   logic t2_tk_valid;
@@ -35,9 +37,16 @@ module tb_t2;
   logic [IJ2_EV_W-1:0] ev_data;
   logic [IJ2_NCOR-1:0] cor;
 
-  // unused write side of the memory model
+  // write side, closing-packet record only
+  logic mem_aw_valid;
   logic mem_aw_ready;
+  logic [31:0] mem_aw_addr;
+  logic [3:0] mem_aw_len;
+  logic mem_w_valid;
   logic mem_w_ready;
+  logic [127:0] mem_w_data;
+  logic [15:0] mem_w_strb;
+  logic mem_w_last;
   logic mem_b_valid;
   logic mem_b_err;
 
@@ -72,6 +81,13 @@ module tb_t2;
   logic [31:0] fault_addr = '0;
   string fault_mode = "";
   bit fault_pending = 1'b0;
+  int mid_packet = -1;
+  int mid_bytes = 0;
+  string mid_run = "";
+  bit mid_pending = 1'b0;
+  bit mid_fired = 1'b0;
+  int full_sizes[$];
+  int truncated = 0;
 
   always #CLK_HALF clk = ~clk;
 
@@ -91,15 +107,15 @@ module tb_t2;
       .mem_r_data(mem_r_data),
       .mem_r_last(mem_r_last),
       .mem_r_err(mem_r_err),
-      .mem_aw_valid(1'b0),
+      .mem_aw_valid(mem_aw_valid),
       .mem_aw_ready(mem_aw_ready),
-      .mem_aw_addr(32'd0),
-      .mem_aw_len(4'd0),
-      .mem_w_valid(1'b0),
+      .mem_aw_addr(mem_aw_addr),
+      .mem_aw_len(mem_aw_len),
+      .mem_w_valid(mem_w_valid),
       .mem_w_ready(mem_w_ready),
-      .mem_w_data(128'd0),
-      .mem_w_strb(16'd0),
-      .mem_w_last(1'b0),
+      .mem_w_data(mem_w_data),
+      .mem_w_strb(mem_w_strb),
+      .mem_w_last(mem_w_last),
       .mem_b_valid(mem_b_valid),
       .mem_b_err(mem_b_err)
   );
@@ -123,15 +139,25 @@ module tb_t2;
     end
   endfunction
 
-  // Every tag-tree word gets two flipped bits as the header of the chosen packet starts, so its
-  // first read is uncorrectable.
+  // Two flipped bits in every tag-tree word make the next read uncorrectable.
+  task automatic break_node_ram();
+    for (int i = 0; i < 2048; i++) begin
+      dut.u_node_ram.u_ram.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[i] ^= 39'b11;
+      dut.u_node_ram.u_ram.g_macro.g_row[1].g_col[0].g_kind.u_macro.mem_q[i] ^= 39'b11;
+    end
+  endtask
+
+  // break the tag trees as the header of the chosen packet starts, or once part of it is out
   always @(posedge clk) begin
     if (unc_pending && dut.pkt_q == 16'(unc_packet) && dut.state_q == 6'd17) begin
-      for (int i = 0; i < 2048; i++) begin
-        dut.u_node_ram.u_ram.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[i] ^= 39'b11;
-        dut.u_node_ram.u_ram.g_macro.g_row[1].g_col[0].g_kind.u_macro.mem_q[i] ^= 39'b11;
-      end
+      break_node_ram();
       unc_pending = 1'b0;
+    end
+    if (mid_pending && dut.pkt_q == 16'(mid_packet) && dut.state_q == 6'd20 &&
+        dut.bytes_q >= 32'(mid_bytes)) begin
+      break_node_ram();
+      mid_pending = 1'b0;
+      mid_fired   = 1'b1;
     end
     if (vote_pending && dut.pkt_q == 16'(vote_packet) && dut.state_q == 6'd11) begin
       dut.u_tile_vote.copy_a_q = dut.u_tile_vote.copy_a_q ^ 47'h1;
@@ -140,18 +166,19 @@ module tb_t2;
     end
   end
 
-  // a lost record word, for the pre-pass or from the first packet on
-  task automatic arm_fault();
+  // A lost record word, for the pre-pass or from the first packet on. A later run of the tile
+  // closes at the recorded packet before it reaches a broken word, so only the first run logs it.
+  task automatic arm_fault(bit first_run);
     if (fault_mode == "pre") begin
       u_mem.add_read_error(fault_addr, fault_addr + 15);
       events_expected++;
     end else if (fault_mode == "packet") begin
       fault_pending = 1'b1;
-      events_expected++;
+      if (first_run) events_expected++;
     end
     if (unc_packet >= 0) begin
       unc_pending = 1'b1;
-      events_expected++;
+      if (first_run) events_expected++;
     end
     if (vote_packet >= 0) begin
       vote_pending = 1'b1;
@@ -211,6 +238,7 @@ module tb_t2;
             ) == IJ2_TK_PKT_START && tokens[0][23] &&
                 tokens[0][15:0] == 16'(packets[p].index)) begin
           void'(tokens.pop_front());
+          truncated = head.size();
           head.delete();
           rewinds++;
         end else begin
@@ -260,6 +288,110 @@ module tb_t2;
     @(posedge clk);
     while (!pcrd_tile_ready) @(posedge clk);
     pcrd_tile_valid <= 1'b0;
+  endtask
+
+  // one run in emit mode, compared token by token
+  task automatic run_emit(int case_index, logic [IJ2_TMSG_W-1:0] msg, int restarts);
+    automatic longint start_cycle = cycle;
+    msg[IJ2_TMSG_MODE_LSB] = IJ2_TMSG_EMIT;
+    truncated = 0;
+    send_tile(msg);
+    while (tokens.size() == 0 || tk_type(tokens[$]) != IJ2_TK_TILE_END) @(posedge clk);
+    check_tile(case_index, msg);
+    check(tokens.size() == 0, $sformatf("case %0d: %0d extra tokens", case_index, tokens.size()));
+    tokens.delete();
+    check(rewinds == restarts, $sformatf(
+          "case %0d: %0d restarted packets, expected %0d", case_index, rewinds, restarts));
+    rewinds = 0;
+    $display("tb_t2: case %0d emitted in %0d cycles", case_index, cycle - start_cycle);
+  endtask
+
+  // one run in sizing mode, compared layer by layer
+  task automatic run_size(int case_index, logic [IJ2_TMSG_W-1:0] msg, int sizes[$]);
+    msg[IJ2_TMSG_MODE_LSB] = IJ2_TMSG_SIZE;
+    send_tile(msg);
+    while (size_replies.size() < sizes.size()) @(posedge clk);
+    repeat (2) @(posedge clk);
+    check(size_replies.size() == sizes.size(), $sformatf(
+          "case %0d: %0d size replies for %0d layers", case_index, size_replies.size(),
+          sizes.size()));
+    foreach (sizes[l]) begin
+      check(size_replies[l] == sizes[l], $sformatf(
+            "case %0d size up to layer %0d is %0d, model %0d", case_index, l, size_replies[l],
+            sizes[l]));
+    end
+    size_replies.delete();
+    check(tokens.size() == 0, $sformatf("case %0d: tokens in sizing mode", case_index));
+  endtask
+
+  task automatic check_events(int case_index);
+    repeat (10) @(posedge clk);
+    check(events == events_expected, $sformatf(
+          "case %0d: %0d events, expected %0d", case_index, events, events_expected));
+    u_mem.clear_errors();
+    events = 0;
+    events_expected = 0;
+  endtask
+
+  task automatic reset_unit(int case_index);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    check(!pcrd_tile_ready && !t2_tk_valid && !mem_ar_valid && !mem_aw_valid && !mem_w_valid,
+          $sformatf("case %0d: handshake active in reset", case_index));
+    rst_n <= 1'b1;
+    @(posedge clk);
+    tokens.delete();
+    size_replies.delete();
+    events = 0;
+    #0;
+    check(pcrd_tile_ready, $sformatf("case %0d: tile not accepted after reset", case_index));
+  endtask
+
+  // The closing packet is recorded in block 0's record: packet, closed flag, event code and the
+  // tile message fields that name the band-tile.
+  task automatic check_record(int case_index, logic [IJ2_TMSG_W-1:0] msg, int packet);
+    logic [127:0] word;
+    word = u_mem.backdoor_read_word(SLOT_BASE + (32'(case_index % 4) << SLOT_LOG2) + REC_OFF +
+                                    32'd1696);
+    check(word[15:0] == 16'(packet) && word[16] && word[22:17] == IJ2_EVC_T2_UNC &&
+          word[58:24] == msg[34:0] && word[127:59] == '0, $sformatf(
+          "case %0d: closing record %h, expected packet %0d", case_index, word, packet));
+  endtask
+
+  // A fault in the middle of a header closes the tile at the same packet in sizing mode, in
+  // emit mode and in a replay for a rebuild, whichever run it strikes.
+  task automatic run_record_case(int case_index, logic [IJ2_TMSG_W-1:0] msg, int sizes[$]);
+    mid_fired = 1'b0;
+    if (mid_run == "size") begin
+      mid_pending = 1'b1;
+      events_expected = 1;
+      run_size(case_index, msg, sizes);
+      check(mid_fired, $sformatf("case %0d: fault not injected", case_index));
+      check_events(case_index);
+      check_record(case_index, msg, mid_packet);
+      run_emit(case_index, msg, 0);
+    end else begin
+      run_size(case_index, msg, full_sizes);
+      check_events(case_index);
+      mid_pending = 1'b1;
+      events_expected = 1;
+      run_emit(case_index, msg, 1);
+      check(mid_fired, $sformatf("case %0d: fault not injected", case_index));
+      check(truncated > 0, $sformatf("case %0d: no header bytes before the restart", case_index));
+      $display("tb_t2: case %0d restarted packet %0d after %0d header bytes", case_index,
+               mid_packet, truncated);
+      check_record(case_index, msg, mid_packet);
+    end
+    check_events(case_index);
+
+    // replay after a reset, marked, so it is not taken for a first run
+    reset_unit(case_index);
+    replay_valid <= 1'b1;
+    replay_slot  <= msg[IJ2_TMSG_SLOT_LSB+:8];
+    run_emit(case_index, msg, 0);
+    replay_valid <= 1'b0;
+    check_events(case_index);
+    check_record(case_index, msg, mid_packet);
   endtask
 
   // run every case of the table
@@ -364,83 +496,53 @@ module tb_t2;
         fault_mode = text;
         $display("tb_t2: case %0d loses the record word of block %0d at offset %0d (%s)",
                  case_index, k, offset, text);
+      end else if ($sscanf(line, "mid %d %d %s", mid_packet, mid_bytes, text) == 3) begin
+        mid_run = text;
+        $display("tb_t2: case %0d corrupts the tag trees after %0d bytes of packet %0d (%s mode)",
+                 case_index, mid_bytes, mid_packet, text);
+      end else if ($sscanf(line, "size %d %d", layer, length) == 2) begin
+        full_sizes.push_back(length);
       end else if ($sscanf(line, "end %d", count) == 1) begin
         automatic logic [IJ2_TMSG_W-1:0] msg = '0;
-        automatic longint start_cycle = cycle;
+        automatic int sizes[$];
         msg[IJ2_TMSG_BANK_LSB] = case_index % 2;
         msg[IJ2_TMSG_BAND_LSB+:2] = 2'(case_index % 4);
         msg[IJ2_TMSG_TILE_LSB+:IJ2_TILE_W] = '0;
         msg[IJ2_TMSG_SLOT_LSB+:8] = 8'(case_index % 4);
         msg[IJ2_TMSG_NBLK_LSB+:11] = 11'(nblocks);
-        msg[IJ2_TMSG_MODE_LSB] = IJ2_TMSG_EMIT;
         ready_pct = 30 + 20 * (case_index % 4);
         $display("tb_t2: case %0d, %0dx%0d, %0d levels, %0d layers, %s%s, %0d blocks, %0d packets",
                  case_index, width, height, levels, layers, prog ? "RPCL" : "LRCP",
                  style ? ", one segment per pass" : "", nblocks, count);
-
-        // emit mode
-        arm_fault();
-        send_tile(msg);
-        while (tokens.size() == 0 || tk_type(tokens[$]) != IJ2_TK_TILE_END) @(posedge clk);
-        check_tile(case_index, msg);
-        check(tokens.size() == 0, $sformatf("case %0d: %0d extra tokens", case_index, tokens.size()
-              ));
-        tokens.delete();
-        check(rewinds == ((unc_packet >= 0) ? 1 : 0), $sformatf(
-              "case %0d: %0d restarted packets", case_index, rewinds));
-        rewinds = 0;
-        $display("tb_t2: case %0d emitted in %0d cycles", case_index, cycle - start_cycle);
-
-        // sizing mode
-        u_mem.clear_errors();
-        arm_fault();
-        msg[IJ2_TMSG_MODE_LSB] = IJ2_TMSG_SIZE;
-        send_tile(msg);
-        while (size_replies.size() < layers) @(posedge clk);
-        repeat (2) @(posedge clk);
         begin
           automatic int cumulative = 14;
-          check(size_replies.size() == layers, $sformatf(
-                "case %0d: %0d size replies for %0d layers", case_index, size_replies.size(), layers
-                ));
           for (int l = 0; l < layers; l++) begin
             cumulative += layer_bytes[l];
-            check(size_replies[l] == cumulative, $sformatf(
-                  "case %0d size up to layer %0d is %0d, model %0d",
-                  case_index,
-                  l,
-                  size_replies[l],
-                  cumulative
-                  ));
+            sizes.push_back(cumulative);
           end
           check(cumulative == expected_size, "layer sizes add up to the tile-part");
         end
-        size_replies.delete();
-        check(tokens.size() == 0, $sformatf("case %0d: tokens in sizing mode", case_index));
-        repeat (10) @(posedge clk);
-        check(events == events_expected, $sformatf(
-              "case %0d: %0d events, expected %0d", case_index, events, events_expected));
-        u_mem.clear_errors();
-        events = 0;
-        events_expected = 0;
+
+        if (mid_run == "") begin
+          // emit mode, then sizing mode
+          arm_fault(1'b1);
+          run_emit(case_index, msg, (unc_packet >= 0) ? 1 : 0);
+          u_mem.clear_errors();
+          arm_fault(1'b0);
+          run_size(case_index, msg, sizes);
+          check_events(case_index);
+        end else begin
+          run_record_case(case_index, msg, sizes);
+        end
 
         // reset in the middle of the tile, then the whole tile again
-        if (case_index % 3 == 1 && fault_mode == "" && unc_packet < 0 && vote_packet < 0) begin
+        if (case_index % 3 == 1 && fault_mode == "" && unc_packet < 0 && vote_packet < 0 &&
+            mid_run == "") begin
           msg[IJ2_TMSG_MODE_LSB] = IJ2_TMSG_EMIT;
           send_tile(msg);
           repeat ($urandom_range(10, 800)) @(posedge clk);
           $display("tb_t2: case %0d reset in state %0d", case_index, dut.state_q);
-          rst_n <= 1'b0;
-          repeat (3) @(posedge clk);
-          check(!pcrd_tile_ready && !t2_tk_valid && !mem_ar_valid, $sformatf(
-                "case %0d: handshake active in reset", case_index));
-          rst_n <= 1'b1;
-          @(posedge clk);
-          tokens.delete();
-          size_replies.delete();
-          events = 0;
-          #0;
-          check(pcrd_tile_ready, $sformatf("case %0d: tile not accepted after reset", case_index));
+          reset_unit(case_index);
           send_tile(msg);
           while (tokens.size() == 0 || tk_type(tokens[$]) != IJ2_TK_TILE_END) @(posedge clk);
           check_tile(case_index, msg);
@@ -450,6 +552,9 @@ module tb_t2;
         fault_mode  = "";
         unc_packet  = -1;
         vote_packet = -1;
+        mid_packet  = -1;
+        mid_run     = "";
+        full_sizes.delete();
       end
     end
     $fclose(fd);

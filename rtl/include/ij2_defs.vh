@@ -47,6 +47,7 @@ localparam IJ2_REC_PASS_OFF = 16;
 localparam IJ2_REC_ALLOC_OFF = 1536;
 localparam IJ2_REC_LAYER_OFF = 1552;
 localparam IJ2_REC_DESC_OFF = 1680;
+localparam IJ2_REC_CLOSE_OFF = 1696;
 
 // subbands
 localparam IJ2_SB_LL = 2'd0;
