@@ -60,7 +60,7 @@ does not exist yet, and every such row is also in the README's known issues.
      - A tier-2 fault in mid-header leaves a truncated packet, or strikes only in sizing mode.
      - medium
      - Rewind to the packet start and send it and the rest empty, recording the closing packet for sizing, emit and rebuild.
-     - ``make test-t2``: faults in mid-header in sizing and emit mode; recording the closing packet in the slot is not built yet
+     - ``make test-t2``: faults in mid-header in sizing and emit mode, the recorded closing packet and a replay (seed 7); the rebuild that replays it is not built yet
    * - DR-10
      - A codeword failure during a read-back rebuild changes the tile-part after part of it has left.
      - medium

@@ -289,6 +289,7 @@ record offset      contents
 1552 + 16l         layer l: [31:0] cumulative passes, [63:32] cumulative length,
                    [95:64] CRC-32 of the prefix of that length
 1680               [79:0] the block's retired descriptor
+1696               block 0 only: closing packet of a tier-2 fault (``doc/units/t2.rst``)
 ================== ======================================================================
 
 Units write a slot area only while the slot belongs to the band-tile they work on, and a unit

@@ -141,7 +141,9 @@ staging read error                         the lost samples read as zero
 uncorrectable line-buffer error            the tile continues and its TILE_END is marked corrupt
 hull, allocation or record access error    the block gets zero passes before assembly
 tier-2 voter without majority or           the tile-part rewinds to the start of the current packet, and
-uncorrectable tier-2 RAM error             that packet and every later one are sent empty
+uncorrectable tier-2 RAM error             that packet and every later one are sent empty. The closing
+                                           packet is recorded in the slot, and every later sizing, emit
+                                           or replayed run of the band-tile closes there
 CRC mismatch or codeword read error        the block is re-encoded from its coefficients and the piece is
 during assembly                            copied again; a second failure gives the block zero passes and
                                            the tile is reallocated
@@ -158,6 +160,6 @@ sent as zero bytes of its recorded length and lies inside the prefix already sen
 unchanged, so output resumes at the same offset without the CRC match and the event is logged. The
 output therefore never waits on a match that cannot come.
 
-Three of these actions are not built yet and are in the README's known issues: the zero passes and
-reallocation after a second failure of a re-encoded block, the spare-area rebuild with its resume
-rules, and the recording of the closing packet of a tier-2 fault in the slot.
+Two of these actions are not built yet and are in the README's known issues: the zero passes and
+reallocation after a second failure of a re-encoded block, and the spare-area rebuild with its
+resume rules.

@@ -28,10 +28,14 @@ port                dir   width            meaning
 cfg_frame           in    2 x IJ2_CFG_W    frame banks; the tile's bank is read at acceptance
 cfg_glb             in    IJ2_GLB_W        SLOT_BASE, SLOT_LOG2, REC_OFF
 pcrd_tile_*         in    IJ2_TMSG_W       tile message (valid/ready); accepted only when idle
+replay_valid        in    1                a replayed tile is offered (level), see below
+replay_slot         in    8                slot of the replayed tile, with ``replay_valid``
 t2_size_valid       out   1                one pulse per layer at the end of a tile in sizing mode
 t2_size_bytes       out   32               tile-part length up to the layer, with ``t2_size_valid``
 t2_tk_*             out   IJ2_TK_W         tokens to ij2_cs (valid/ready)
 mem_ar_*, mem_r_*   both                   memory read port (client IJ2_CL_T2)
+mem_aw_*, mem_w_*,  both                   memory write port (client IJ2_CL_T2), closing-packet
+mem_b_*                                    record only
 ev_*                out   IJ2_EV_W         events (valid/ready)
 cor                 out   IJ2_NCOR         correctable-error pulses (T2 RAMs, voted tile message)
 =================== ===== ================ ==========================================================
@@ -135,6 +139,53 @@ SOD) plus the bytes of all packets of layers 0 to ``l``. The last pulse therefor
 tile-part length ``Psot`` without COM padding, and the others are the cumulative lengths that the
 layer budgets of ij2_pcrd cover, in LRCP and RPCL order alike.
 
+Closing-packet record
+---------------------
+
+A tile that is closed by a fault must close at the same packet in every run of that band-tile: in
+the sizing runs, in the emit run and in a replay for a spare-area rebuild. Otherwise a fault in a
+sizing run alone lets the emitted tile-part grow past the size that the allocation was checked
+against, and a rebuild after a fault in the emit run sends packets that the first copy left empty.
+The unit therefore keeps the closing packet in one 16-byte word of the slot, at offset
+``IJ2_REC_CLOSE_OFF`` (1696) of block 0's record, that is at
+``SLOT_BASE + (slot << SLOT_LOG2) + REC_OFF + 1696``. No other unit writes it.
+
+=========== ===============================================================================
+bits        contents
+=========== ===============================================================================
+15:0        closing packet: number in the tile of the first packet sent empty, 0xFFFF when
+            the tile is open
+16          closed
+22:17       event code of the fault that closed the tile (T2_MERR, T2_VOTE or T2_UNC)
+58:24       tile message bits 34:0 (bank, band, tile field and slot) of the band-tile
+127:59      zero
+=========== ===============================================================================
+
+The closing packet of a run is the first packet whose header is coded while the tile is closed.
+A fault before or during the header of packet ``p`` closes the tile at ``p``, and a voter failure
+after the header of ``p`` has started closes it at ``p + 1``. A fault after the last header
+closes nothing.
+
+A run is the first run of its band-tile when its tile message differs in bits 34:0 from the
+previous tile message that the unit accepted, or when it is the first since reset, and it is not a
+replay. A first run does not read the record and always writes it, open or closed, so a word left
+by an earlier band-tile in the slot is overwritten. Every other run reads the record after
+TILE_START and before its first packet, and sends every packet from the recorded one on empty,
+without coding it and without an event. It writes the record again only if it closes at an earlier
+packet itself. The write is made with one single-beat burst and acknowledged before TILE_END in
+emit mode and before the first ``t2_size_valid`` pulse in sizing mode, so ij2_cs holds a valid
+record once it has TILE_END.
+
+A replay is a tile message accepted while ``replay_valid`` is high and its slot equals
+``replay_slot``. The unit has usually moved on to later tiles by then, so you must mark the replay,
+or it is taken for a first run. A replay reads the record like any later run and leaves the
+previous tile message on record, so the next run of the tile in progress is not taken for a first
+run.
+
+A record that returns a read error, or whose bits 58:24 do not match the tile message, closes the
+tile at packet 0 and is written back so. All packets are then sent empty, which is never longer
+than what an earlier run sized. A failed write is logged and the tile goes on.
+
 Errors
 ------
 
@@ -152,6 +203,10 @@ tag-tree build
 voted tile message without   every packet whose header has not started is sent empty, event
 majority                     T2_VOTE; the voter reports a cycle late, so its flag is ignored in
                              the cycle after a new tile message is written
+closing-packet record read   the tile is closed at packet 0 and the record written so, event
+error or wrong tile          T2_MERR with detail 4
+closing-packet record write  event T2_MERR with detail 3, the tile goes on
+error
 corrected RAM or vote error  ``cor[IJ2_COR_T2]`` or ``cor[IJ2_COR_VOTE]`` pulses
 ============================ ======================================================================
 
@@ -169,9 +224,8 @@ Limits
 * A packet buffer of 1,024 entries covers the 768 blocks of the largest resolution.
 * The sequencer codes one block at a time, so a header costs about 40 to 60 cycles per included
   block.
-* The packet at which a faulty tile closes is not recorded in the slot. A fault that strikes only
-  in sizing mode or only in emit mode therefore closes the two runs at different packets, and the
-  emitted tile-part can be longer than the size that the allocation was checked against.
+* The spare-area rebuild that sends a replay is not built, so ``replay_valid`` is held low at the
+  top level.
 
 Verification
 ------------
@@ -196,6 +250,7 @@ seed 1, random tables                        10      111 passed
 seed 4, lost record reads                    8       80 passed
 seed 5, one codeword segment per pass        8       97 passed
 seed 6, broken tag-tree words and votes      8       77 passed
+seed 7, faults in mid-header, record         8       135 passed
 seed 2, random tables, random start state    6       66 passed
 ============================================ ======= ==========
 
@@ -206,6 +261,14 @@ send it and every later packet empty, count the restarted packet's bytes only on
 and log one T2_UNC per run. For the broken vote it must send that packet and every later one
 empty and log one T2_VOTE per run. The expectation is the model's packets up to the chosen one and
 empty packets after it.
+
+In the seed 7 run the testbench breaks every node word once part of a long header is out (up to
+37 bytes, at least one full header group in emit mode), either in a sizing run that comes first or
+in the emit run that follows a fault-free sizing run. The other run must close at the same packet:
+the emit run without a restart and without an event, the sizing run with the full sizes that the
+model gives. The testbench reads the record word back and checks its packet, flag, event code and
+tile fields. Then it resets the unit and sends the tile again as a marked replay, which must give
+the same packets without an event.
 
 Every third fault-free tile is also reset in the middle of its packets and then sent again, which
 checks that no handshake is active in reset and that a tile is accepted in the first cycle after
