@@ -191,7 +191,13 @@ module ij2_t2 (
   localparam [5:0] S_C_WR = 6'd53;
   localparam [5:0] S_C_RESP = 6'd54;
 
-  reg [5:0] state_q;
+  localparam STATE_W = 6;
+  localparam POS_W = 16 + 3 + 3 + 4 + IJ2_DESC_BLK_W + 4 + 4;
+
+  wire [STATE_W-1:0] state_q;
+  reg [STATE_W-1:0] state_d;
+  wire state_vote_err;
+  wire position_vote_err;
 
   // tile settings
   wire [IJ2_TMSG_W-1:0] tile_msg;
@@ -233,9 +239,12 @@ module ij2_t2 (
   wire [IJ2_EV_CODE_W-1:0] close_cause;
 
   // packet position
-  reg [15:0] pkt_q;
-  reg [2:0] layer_q;
-  reg [2:0] res_q;
+  wire [15:0] pkt_q;
+  reg [15:0] pkt_d;
+  wire [2:0] layer_q;
+  reg [2:0] layer_d;
+  wire [2:0] res_q;
+  reg [2:0] res_d;
   reg [K_W-1:0] kbase_q;
   reg [K_W-1:0] kend_q;
   reg any_np_q;
@@ -245,15 +254,19 @@ module ij2_t2 (
   reg empty_q;
 
   // subband and block position
-  reg [3:0] sb_q;
+  wire [3:0] sb_q;
+  reg [3:0] sb_d;
   reg [3:0] sb_last_q;
   reg [4:0] nbx_q;
   reg [4:0] nby_q;
   reg [K_W-1:0] sb_base_q;
   reg [2:0] root_q;
-  reg [3:0] bx_q;
-  reg [3:0] by_q;
-  reg [K_W-1:0] k_q;
+  wire [3:0] bx_q;
+  wire [3:0] by_q;
+  wire [K_W-1:0] k_q;
+  reg [3:0] bx_d;
+  reg [3:0] by_d;
+  reg [K_W-1:0] k_d;
 
   // tag-tree build
   reg [2:0] bl_level_q;
@@ -385,6 +398,9 @@ module ij2_t2 (
   wire seg_ar_fire;
   wire [LEN_W-1:0] seg_length;
   wire [LEN_W-1:0] seg_rdata;
+  wire seg_rd_valid;
+  wire seg_cor;
+  wire seg_unc;
   wire [4:0] seg_max_bits;
   reg [IJ2_ADDR_W-1:0] seg_addr_q;
   reg [7:0] seg_left_q;
@@ -584,17 +600,21 @@ module ij2_t2 (
       (close_mode ? {IJ2_LEN_W{1'b0}} : rec_ar_len);
   assign seg_length = mem_r_data[LEN_W-1:0] - seg_last_len_q;
 
-  ij2_ram_sp #(
-      .WIDTH (LEN_W),
+  ij2_ram_secded #(
+      .DATA_W(LEN_W),
       .DEPTH (1 << PASS_W),
       .ADDR_W(PASS_W)
   ) u_seg_ram (
       .clk(clk),
+      .rst_n(rst_n),
       .en((seg_mode && mem_r_valid) || state_q == S_K_SEGR),
       .we(seg_mode),
       .addr(seg_mode ? seg_count_q : seg_index_q),
       .wdata(seg_length),
-      .rdata(seg_rdata)
+      .rd_valid(seg_rd_valid),
+      .rdata(seg_rdata),
+      .err_cor(seg_cor),
+      .err_unc(seg_unc)
   );
 
   // The voter reports a cycle late, so the cycle after a new tile is written still shows the
@@ -602,8 +622,9 @@ module ij2_t2 (
   assign vote_live = (state_q != S_IDLE) && (state_q != S_DIM0);
 
   // block state of the current entry
-  assign ram_unc = (node_rd_valid & node_unc) | (ent_rd_valid & ent_unc);
-  assign state_checks_ram = (state_q == S_K_WAIT) || (state_q == S_W_WAIT) ||
+  assign ram_unc = (node_rd_valid & node_unc) | (ent_rd_valid & ent_unc) |
+      (seg_rd_valid & seg_unc);
+  assign state_checks_ram = (state_q == S_K_WAIT) || (state_q == S_W_WAIT) || (state_q == S_K_SEGW) ||
       (state_q == S_B_RD) || (state_q == S_B_WAIT) || (state_q == S_D_WAIT);
   assign ent_np = ent_q[E_CUR_PASS+:PASS_W] - ent_q[E_PREV_PASS+:PASS_W];
   assign body_in = (ent_np != {PASS_W{1'b0}}) && ({1'b0, leaf_q[N_IV+:4]} <= {2'b0, layer_q});
@@ -735,6 +756,7 @@ module ij2_t2 (
           (state_q == S_P_FETCH && rec_done && (any_err_q || (rec_valid && rec_err))) ||
           (state_q == S_K_SEGLB && seg_err_q) ||
           ((state_q == S_K_WAIT || state_q == S_W_WAIT) && node_rd_valid && ram_unc) ||
+          (state_q == S_K_SEGW && seg_rd_valid && seg_unc) ||
           ((state_q == S_B_WAIT || state_q == S_B_RD) && node_rd_valid && node_unc))) begin
         close_code_q <= close_cause;
       end
@@ -753,17 +775,387 @@ module ij2_t2 (
     end
   end
 
-  // sequencer
+  // voted sequencer state and packet position
+  ij2_vote_bit #(
+      .WIDTH(STATE_W),
+      .RESET_VALUE(S_IDLE)
+  ) u_state_vote (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d(state_d),
+      .q(state_q),
+      .err(state_vote_err)
+  );
+
+  ij2_vote_bit #(
+      .WIDTH(POS_W)
+  ) u_position_vote (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({pkt_d, layer_d, res_d, sb_d, k_d, bx_d, by_d}),
+      .q({pkt_q, layer_q, res_q, sb_q, k_q, bx_q, by_q}),
+      .err(position_vote_err)
+  );
+
+  // next state and packet position
+  always @(*) begin
+    state_d = state_q;
+    pkt_d = pkt_q;
+    layer_d = layer_q;
+    res_d = res_q;
+    sb_d = sb_q;
+    case (state_q)
+      S_IDLE: begin
+        if (tile_accept) begin
+          state_d = S_DIM0;
+          pkt_d = 16'd0;
+          layer_d = 3'd0;
+          res_d = 3'd0;
+        end
+      end
+      S_DIM0: state_d = S_DIM1;
+      S_DIM1: state_d = S_T_START;
+      S_T_START: begin
+        if (fsm_tok_ready) begin
+          state_d = close_known_q ? S_GEOM : S_C_RD;
+        end
+      end
+      S_C_RD: begin
+        if (mem_ar_ready) begin
+          state_d = S_C_WAIT;
+        end
+      end
+      S_C_WAIT: begin
+        if (mem_r_valid) begin
+          state_d = S_GEOM;
+        end
+      end
+      S_C_WR: begin
+        if ((close_aw_done_q || mem_aw_ready) && (close_w_done_q || mem_w_ready)) begin
+          state_d = S_C_RESP;
+        end
+      end
+      S_C_RESP: begin
+        if (mem_b_valid) begin
+          state_d = S_T_END;
+        end
+      end
+      S_GEOM: state_d = S_GEOM_WAIT;
+      S_GEOM_WAIT: begin
+        if (geom_done && !geom_busy) begin
+          state_d = S_PRE;
+        end
+      end
+      S_PRE: begin
+        if (rec_done) begin
+          state_d = S_B_SB;
+          sb_d = 4'd0;
+        end
+      end
+
+      // tag-tree build, subband by subband
+      S_B_SB: state_d = S_B_SB2;
+      S_B_SB2: begin
+        if (root_of(
+                geom_nbx[4:0], geom_nby[4:0]
+            ) == 3'd0 || geom_nbx == 6'd0 || geom_nby == 6'd0) begin
+          if (sb_q == {levels_q, 1'b0} + {1'b0, levels_q}) begin
+            state_d = S_P_INIT;
+          end else begin
+            sb_d = sb_q + 1'b1;
+            state_d = S_B_SB;
+          end
+        end else begin
+          state_d = S_B_RD;
+        end
+      end
+      S_B_RD: begin
+        if (bl_child_q == 3'd3) begin
+          state_d = S_B_WAIT;
+        end
+      end
+      S_B_WAIT: begin
+        if (bl_pend_q == 3'd0 || (bl_pend_q == 3'd1 && node_rd_valid)) begin
+          state_d = S_B_WR;
+        end
+      end
+      S_B_WR: begin
+        if ({1'b0, bl_px_q} + 5'd1 < {1'b0, level_w}) begin
+          state_d = S_B_RD;
+        end else if ({1'b0, bl_py_q} + 5'd1 < {1'b0, level_h}) begin
+          state_d = S_B_RD;
+        end else if (bl_level_q < root_q) begin
+          state_d = S_B_RD;
+        end else if (sb_q == {levels_q, 1'b0} + {1'b0, levels_q}) begin
+          state_d = S_P_INIT;
+        end else begin
+          sb_d = sb_q + 1'b1;
+          state_d = S_B_SB;
+        end
+      end
+
+      // packet setup and record fetch
+      S_P_INIT: state_d = S_P_INIT2;
+      S_P_INIT2: state_d = S_P_INIT3;
+      S_P_INIT3: state_d = closed_q ? S_P_START : S_P_FETCH;
+      S_P_FWAIT: begin
+        if (fetch_pipe_q == 2'b00) begin
+          state_d = S_P_START;
+        end
+      end
+      S_P_FETCH: begin
+        if (rec_done) begin
+          state_d = S_P_FWAIT;
+        end
+      end
+      S_P_START: begin
+        if (hdr_idle && fsm_tok_ready) begin
+          state_d = sop_q ? S_P_SOP : S_P_BIT1;
+        end
+      end
+      S_REWIND: begin
+        if (hdr_idle && fsm_tok_ready) begin
+          state_d = sop_q ? S_P_SOP : S_P_BIT1;
+        end
+      end
+      S_P_SOP: begin
+        if (raw_ready && raw_index_q == 3'd5) begin
+          state_d = S_P_BIT1;
+        end
+      end
+      S_P_BIT1: begin
+        if (item_ready) begin
+          if (closed_q || !any_np_q) begin
+            state_d = S_P_FLUSH;
+          end else begin
+            state_d = S_K_SB;
+            sb_d = (res_q == 3'd0) ? 4'd0 : {res_q, 1'b0} + {1'b0, res_q} - 4'd2;
+          end
+        end
+      end
+
+      // blocks of the packet
+      S_K_SB: state_d = S_K_SB2;
+      S_K_SB2: begin
+        if (geom_nbx == 6'd0 || geom_nby == 6'd0) begin
+          if (sb_q == sb_last_q) begin
+            state_d = S_P_FLUSH;
+          end else begin
+            sb_d = sb_q + 1'b1;
+            state_d = S_K_SB;
+          end
+        end else begin
+          state_d = S_K_RD;
+        end
+      end
+      S_K_RD: state_d = S_K_WAIT;
+      S_K_WAIT: begin
+        if (node_rd_valid) begin
+          state_d = (node_unc || ent_unc) ? S_REWIND : S_K_DEC;
+        end
+      end
+      S_K_DEC: begin
+        if (incl_before) begin
+          if (item_ready) begin
+            state_d = (ent_np != {PASS_W{1'b0}}) ? S_K_CODE : S_K_NEXT;
+          end
+        end else begin
+          state_d = S_W_RD;
+        end
+      end
+      S_W_RD: state_d = S_W_WAIT;
+      S_W_WAIT: begin
+        if (node_rd_valid) begin
+          state_d = node_unc ? S_REWIND : S_W_UPD;
+        end
+      end
+      S_W_UPD: begin
+        if (walk_bits == 6'd0 || item_ready) begin
+          if (walk_level_q != 3'd0) begin
+            state_d = S_W_RD;
+          end else if (!walk_tree_q && leaf_q[N_IV+:4] == {1'b0, layer_q}) begin
+            state_d = S_W_RD;
+          end else if (!walk_tree_q) begin
+            state_d = S_K_NEXT;
+          end else begin
+            state_d = S_K_CODE;
+          end
+        end
+      end
+      S_K_CODE: state_d = S_K_PASS;
+      S_K_PASS: begin
+        if (item_ready) begin
+          state_d = termall_q ? S_K_SEGADR : S_K_LBLK;
+        end
+      end
+      S_K_LBLK: begin
+        if (item_ready) begin
+          state_d = termall_q ? S_K_SEGR : S_K_LEN;
+        end
+      end
+
+      // one length per pass when every pass is terminated
+      S_K_SEGADR: state_d = S_K_SEGRD;
+      S_K_SEGRD: begin
+        if (seg_count_q == np_q && seg_left_q == 8'd0) begin
+          state_d = S_K_SEGLB;
+        end
+      end
+      S_K_SEGLB: begin
+        state_d = seg_err_q ? S_REWIND : S_K_LBLK;
+      end
+      S_K_SEGR: state_d = S_K_SEGW;
+      S_K_SEGW: begin
+        if (seg_rd_valid) begin
+          state_d = seg_unc ? S_REWIND : S_K_SEGP;
+        end
+      end
+      S_K_SEGP: begin
+        if (item_ready) begin
+          state_d = (seg_index_q + 1'b1 == np_q) ? S_K_WR : S_K_SEGR;
+        end
+      end
+      S_K_LEN: begin
+        if (item_ready) begin
+          state_d = S_K_WR;
+        end
+      end
+      S_K_WR: state_d = S_K_NEXT;
+      S_K_NEXT: begin
+        if ({1'b0, bx_q} + 5'd1 < nbx_q || {1'b0, by_q} + 5'd1 < nby_q) begin
+          state_d = S_K_RD;
+        end else if (sb_q == sb_last_q) begin
+          state_d = S_P_FLUSH;
+        end else begin
+          sb_d = sb_q + 1'b1;
+          state_d = S_K_SB;
+        end
+      end
+
+      // end of the header, markers and bodies
+      S_P_FLUSH: begin
+        if (item_ready) begin
+          state_d = S_P_FLWAIT;
+        end
+      end
+      S_P_FLWAIT: begin
+        if (hdr_idle) begin
+          state_d = eph_q ? S_P_EPH : S_D_RD;
+        end
+      end
+      S_P_EPH: begin
+        if (raw_ready && raw_index_q == 3'd1) begin
+          state_d = S_P_EPHWAIT;
+        end
+      end
+      S_P_EPHWAIT: begin
+        if (hdr_idle) begin
+          state_d = S_D_RD;
+        end
+      end
+      S_D_RD: begin
+        if (empty_q || k_q == kend_q) begin
+          state_d = S_P_NEXT;
+        end else begin
+          state_d = S_D_WAIT;
+        end
+      end
+      S_D_WAIT: begin
+        if (node_rd_valid) begin
+          state_d = S_D_EMIT;
+        end
+      end
+      S_D_EMIT: begin
+        if (fsm_tok_ready || !body_in) begin
+          state_d = S_D_RD;
+        end
+      end
+      S_P_NEXT: begin
+        pkt_d = pkt_q + 1'b1;
+        state_d = S_P_INIT;
+        if (prog_q == IJ2_PROG_LRCP) begin
+          if (res_q == levels_q) begin
+            res_d = 3'd0;
+            layer_d = layer_q + 1'b1;
+            if ({1'b0, layer_q} + 4'd1 == layers_q) begin
+              state_d = S_T_END;
+            end
+          end else begin
+            res_d = res_q + 1'b1;
+          end
+        end else begin
+          if ({1'b0, layer_q} + 4'd1 == layers_q) begin
+            layer_d = 3'd0;
+            res_d = res_q + 1'b1;
+            if (res_q == levels_q) begin
+              state_d = S_T_END;
+            end
+          end else begin
+            layer_d = layer_q + 1'b1;
+          end
+        end
+      end
+      S_T_END: begin
+        if (close_dirty_q) begin
+          state_d = S_C_WR;
+        end else if (presize_q) begin
+
+          // the padded tile is sized first, then coded again with its size in TILE_START
+          state_d = S_T_START;
+          pkt_d = 16'd0;
+          layer_d = 3'd0;
+          res_d = 3'd0;
+        end else if (fsm_tok_ready) begin
+          state_d = size_mode_q ? S_SIZE_OUT : S_IDLE;
+        end
+      end
+      S_SIZE_OUT: begin
+        if ({1'b0, size_index_q} + 4'd1 == layers_q) begin
+          state_d = S_IDLE;
+        end
+      end
+      default: state_d = S_IDLE;
+    endcase
+  end
+
+  // next block and its place in the subband
+  always @(*) begin
+    k_d  = k_q;
+    bx_d = bx_q;
+    by_d = by_q;
+    case (state_q)
+      S_P_INIT3, S_P_FETCH, S_P_FLWAIT: k_d = kbase_q;
+      S_K_SB2: begin
+        k_d  = geom_base;
+        bx_d = 4'd0;
+        by_d = 4'd0;
+      end
+      S_K_NEXT: begin
+        k_d = k_q + 1'b1;
+        if ({1'b0, bx_q} + 5'd1 < nbx_q) begin
+          bx_d = bx_q + 1'b1;
+        end else begin
+          bx_d = 4'd0;
+          by_d = by_q + 1'b1;
+        end
+      end
+      S_D_EMIT: begin
+        if (fsm_tok_ready || !body_in) begin
+          k_d = k_q + 1'b1;
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // sequencer flags and size count
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= S_IDLE;
       closed_q <= 1'b0;
       vote_logged_q <= 1'b0;
       size_mode_q <= 1'b0;
       t2_size_valid <= 1'b0;
-      pkt_q <= 16'd0;
-      layer_q <= 3'd0;
-      res_q <= 3'd0;
       bytes_q <= 32'd0;
       size_index_q <= 3'd0;
       presize_q <= 1'b0;
@@ -783,334 +1175,49 @@ module ij2_t2 (
       case (state_q)
         S_IDLE: begin
           if (tile_accept) begin
-            state_q <= S_DIM0;
             size_mode_q <= pcrd_tile_data[IJ2_TMSG_MODE_LSB] | pad_in;
             presize_q <= (pcrd_tile_data[IJ2_TMSG_MODE_LSB] == IJ2_TMSG_EMIT) && pad_in;
             closed_q <= 1'b0;
             vote_logged_q <= 1'b0;
-            pkt_q <= 16'd0;
-            layer_q <= 3'd0;
-            res_q <= 3'd0;
           end
         end
-        S_DIM0: state_q <= S_DIM1;
-        S_DIM1: state_q <= S_T_START;
-        S_T_START: begin
-          if (fsm_tok_ready) begin
-            state_q <= close_known_q ? S_GEOM : S_C_RD;
-          end
-        end
-        S_C_RD: begin
-          if (mem_ar_ready) begin
-            state_q <= S_C_WAIT;
-          end
-        end
-        S_C_WAIT: begin
-          if (mem_r_valid) begin
-            state_q <= S_GEOM;
-          end
-        end
-        S_C_WR: begin
-          if ((close_aw_done_q || mem_aw_ready) && (close_w_done_q || mem_w_ready)) begin
-            state_q <= S_C_RESP;
-          end
-        end
-        S_C_RESP: begin
-          if (mem_b_valid) begin
-            state_q <= S_T_END;
-          end
-        end
-        S_GEOM: state_q <= S_GEOM_WAIT;
-        S_GEOM_WAIT: begin
-          if (geom_done && !geom_busy) begin
-            state_q <= S_PRE;
-          end
-        end
-        S_PRE: begin
-          if (rec_done) begin
-            state_q <= S_B_SB;
-            sb_q <= 4'd0;
-          end
-        end
-
-        // tag-tree build, subband by subband
-        S_B_SB: state_q <= S_B_SB2;
-        S_B_SB2: begin
-          if (root_of(
-                  geom_nbx[4:0], geom_nby[4:0]
-              ) == 3'd0 || geom_nbx == 6'd0 || geom_nby == 6'd0) begin
-            if (sb_q == {levels_q, 1'b0} + {1'b0, levels_q}) begin
-              state_q <= S_P_INIT;
-            end else begin
-              sb_q <= sb_q + 1'b1;
-              state_q <= S_B_SB;
-            end
-          end else begin
-            state_q <= S_B_RD;
-          end
-        end
-        S_B_RD: begin
-          if (bl_child_q == 3'd3) begin
-            state_q <= S_B_WAIT;
-          end
-        end
-        S_B_WAIT: begin
-          if (bl_pend_q == 3'd0 || (bl_pend_q == 3'd1 && node_rd_valid)) begin
-            state_q <= S_B_WR;
-          end
-        end
-        S_B_WR: begin
-          if ({1'b0, bl_px_q} + 5'd1 < {1'b0, level_w}) begin
-            state_q <= S_B_RD;
-          end else if ({1'b0, bl_py_q} + 5'd1 < {1'b0, level_h}) begin
-            state_q <= S_B_RD;
-          end else if (bl_level_q < root_q) begin
-            state_q <= S_B_RD;
-          end else if (sb_q == {levels_q, 1'b0} + {1'b0, levels_q}) begin
-            state_q <= S_P_INIT;
-          end else begin
-            sb_q <= sb_q + 1'b1;
-            state_q <= S_B_SB;
-          end
-        end
-
-        // packet setup and record fetch
         S_P_INIT: begin
-          state_q <= S_P_INIT2;
           if (pkt_q >= close_at_q) begin
             closed_q <= 1'b1;
           end
         end
-        S_P_INIT2: state_q <= S_P_INIT3;
-        S_P_INIT3: state_q <= closed_q ? S_P_START : S_P_FETCH;
-        S_P_FWAIT: begin
-          if (fetch_pipe_q == 2'b00) begin
-            state_q <= S_P_START;
-          end
-        end
         S_P_FETCH: begin
-          if (rec_done) begin
-            state_q <= S_P_FWAIT;
-            if (any_err_q || (rec_valid && rec_err)) begin
-              closed_q <= 1'b1;
-            end
-          end
-        end
-        S_P_START: begin
-          if (hdr_idle && fsm_tok_ready) begin
-            state_q <= sop_q ? S_P_SOP : S_P_BIT1;
-          end
-        end
-        S_REWIND: begin
-          if (hdr_idle && fsm_tok_ready) begin
-            state_q <= sop_q ? S_P_SOP : S_P_BIT1;
-          end
-        end
-        S_P_SOP: begin
-          if (raw_ready && raw_index_q == 3'd5) begin
-            state_q <= S_P_BIT1;
-          end
-        end
-        S_P_BIT1: begin
-          if (item_ready) begin
-            if (closed_q || !any_np_q) begin
-              state_q <= S_P_FLUSH;
-            end else begin
-              state_q <= S_K_SB;
-              sb_q <= (res_q == 3'd0) ? 4'd0 : {res_q, 1'b0} + {1'b0, res_q} - 4'd2;
-            end
-          end
-        end
-
-        // blocks of the packet
-        S_K_SB:   state_q <= S_K_SB2;
-        S_K_SB2: begin
-          if (geom_nbx == 6'd0 || geom_nby == 6'd0) begin
-            if (sb_q == sb_last_q) begin
-              state_q <= S_P_FLUSH;
-            end else begin
-              sb_q <= sb_q + 1'b1;
-              state_q <= S_K_SB;
-            end
-          end else begin
-            state_q <= S_K_RD;
-          end
-        end
-        S_K_RD:   state_q <= S_K_WAIT;
-        S_K_WAIT: begin
-          if (node_rd_valid) begin
-            state_q <= (node_unc || ent_unc) ? S_REWIND : S_K_DEC;
-          end
-        end
-        S_K_DEC: begin
-          if (incl_before) begin
-            if (item_ready) begin
-              state_q <= (ent_np != {PASS_W{1'b0}}) ? S_K_CODE : S_K_NEXT;
-            end
-          end else begin
-            state_q <= S_W_RD;
-          end
-        end
-        S_W_RD:   state_q <= S_W_WAIT;
-        S_W_WAIT: begin
-          if (node_rd_valid) begin
-            state_q <= node_unc ? S_REWIND : S_W_UPD;
-          end
-        end
-        S_W_UPD: begin
-          if (walk_bits == 6'd0 || item_ready) begin
-            if (walk_level_q != 3'd0) begin
-              state_q <= S_W_RD;
-            end else if (!walk_tree_q && leaf_q[N_IV+:4] == {1'b0, layer_q}) begin
-              state_q <= S_W_RD;
-            end else if (!walk_tree_q) begin
-              state_q <= S_K_NEXT;
-            end else begin
-              state_q <= S_K_CODE;
-            end
-          end
-        end
-        S_K_CODE: state_q <= S_K_PASS;
-        S_K_PASS: begin
-          if (item_ready) begin
-            state_q <= termall_q ? S_K_SEGADR : S_K_LBLK;
-          end
-        end
-        S_K_LBLK: begin
-          if (item_ready) begin
-            state_q <= termall_q ? S_K_SEGR : S_K_LEN;
-          end
-        end
-
-        // one length per pass when every pass is terminated
-        S_K_SEGADR: state_q <= S_K_SEGRD;
-        S_K_SEGRD: begin
-          if (seg_count_q == np_q && seg_left_q == 8'd0) begin
-            state_q <= S_K_SEGLB;
+          if (rec_done && (any_err_q || (rec_valid && rec_err))) begin
+            closed_q <= 1'b1;
           end
         end
         S_K_SEGLB: begin
-          state_q <= seg_err_q ? S_REWIND : S_K_LBLK;
           if (seg_err_q) begin
             closed_q <= 1'b1;
           end
         end
-        S_K_SEGR: state_q <= S_K_SEGW;
-        S_K_SEGW: state_q <= S_K_SEGP;
-        S_K_SEGP: begin
-          if (item_ready) begin
-            state_q <= (seg_index_q + 1'b1 == np_q) ? S_K_WR : S_K_SEGR;
-          end
-        end
-        S_K_LEN: begin
-          if (item_ready) begin
-            state_q <= S_K_WR;
-          end
-        end
-        S_K_WR: state_q <= S_K_NEXT;
-        S_K_NEXT: begin
-          if ({1'b0, bx_q} + 5'd1 < nbx_q || {1'b0, by_q} + 5'd1 < nby_q) begin
-            state_q <= S_K_RD;
-          end else if (sb_q == sb_last_q) begin
-            state_q <= S_P_FLUSH;
-          end else begin
-            sb_q <= sb_q + 1'b1;
-            state_q <= S_K_SB;
-          end
-        end
-
-        // end of the header, markers and bodies
-        S_P_FLUSH: begin
-          if (item_ready) begin
-            state_q <= S_P_FLWAIT;
-          end
-        end
-        S_P_FLWAIT: begin
-          if (hdr_idle) begin
-            state_q <= eph_q ? S_P_EPH : S_D_RD;
-          end
-        end
-        S_P_EPH: begin
-          if (raw_ready && raw_index_q == 3'd1) begin
-            state_q <= S_P_EPHWAIT;
-          end
-        end
-        S_P_EPHWAIT: begin
-          if (hdr_idle) begin
-            state_q <= S_D_RD;
-          end
-        end
-        S_D_RD: begin
-          if (empty_q || k_q == kend_q) begin
-            state_q <= S_P_NEXT;
-          end else begin
-            state_q <= S_D_WAIT;
-          end
-        end
-        S_D_WAIT: begin
-          if (node_rd_valid) begin
-            state_q <= S_D_EMIT;
-          end
-        end
-        S_D_EMIT: begin
-          if (fsm_tok_ready || !body_in) begin
-            state_q <= S_D_RD;
-          end
-        end
-        S_P_NEXT: begin
-          pkt_q   <= pkt_q + 1'b1;
-          state_q <= S_P_INIT;
-          if (prog_q == IJ2_PROG_LRCP) begin
-            if (res_q == levels_q) begin
-              res_q   <= 3'd0;
-              layer_q <= layer_q + 1'b1;
-              if ({1'b0, layer_q} + 4'd1 == layers_q) begin
-                state_q <= S_T_END;
-              end
-            end else begin
-              res_q <= res_q + 1'b1;
-            end
-          end else begin
-            if ({1'b0, layer_q} + 4'd1 == layers_q) begin
-              layer_q <= 3'd0;
-              res_q   <= res_q + 1'b1;
-              if (res_q == levels_q) begin
-                state_q <= S_T_END;
-              end
-            end else begin
-              layer_q <= layer_q + 1'b1;
-            end
-          end
-        end
         S_T_END: begin
-          if (close_dirty_q) begin
-            state_q <= S_C_WR;
-          end else if (presize_q) begin
-            // the padded tile is sized first, then coded again with its size in TILE_START
-            state_q <= S_T_START;
+          if (!close_dirty_q && presize_q) begin
             presize_q <= 1'b0;
             size_mode_q <= IJ2_TMSG_EMIT;
             closed_q <= 1'b0;
-            pkt_q <= 16'd0;
-            layer_q <= 3'd0;
-            res_q <= 3'd0;
-          end else if (fsm_tok_ready) begin
-            state_q <= size_mode_q ? S_SIZE_OUT : S_IDLE;
+          end else if (!close_dirty_q && fsm_tok_ready) begin
             size_index_q <= 3'd0;
           end
         end
         S_SIZE_OUT: begin
           t2_size_valid <= 1'b1;
           size_index_q  <= size_index_q + 3'd1;
-          if ({1'b0, size_index_q} + 4'd1 == layers_q) begin
-            state_q <= S_IDLE;
-          end
         end
-        default: state_q <= S_IDLE;
+        default: begin
+        end
       endcase
 
       // close the tile on an uncorrectable state error
       if ((state_q == S_K_WAIT || state_q == S_W_WAIT) && node_rd_valid && ram_unc) begin
+        closed_q <= 1'b1;
+      end
+      if (state_q == S_K_SEGW && seg_rd_valid && seg_unc) begin
         closed_q <= 1'b1;
       end
       if ((state_q == S_B_WAIT || state_q == S_B_RD) && node_rd_valid && node_unc) begin
@@ -1205,9 +1312,6 @@ module ij2_t2 (
       S_P_INIT2: begin
         kend_q <= (res_q == levels_q) ? tile_msg[IJ2_TMSG_NBLK_LSB+:K_W] : geom_base;
       end
-      S_P_INIT3: begin
-        k_q <= kbase_q;
-      end
       S_P_BIT1: begin
         empty_q <= closed_q | ~any_np_q;
       end
@@ -1215,7 +1319,6 @@ module ij2_t2 (
         if (rec_valid) begin
           any_err_q <= any_err_q | rec_err;
         end
-        k_q <= kbase_q;
       end
       S_P_START, S_REWIND: begin
         raw_index_q <= 3'd0;
@@ -1229,9 +1332,6 @@ module ij2_t2 (
         nbx_q <= geom_nbx[4:0];
         nby_q <= geom_nby[4:0];
         root_q <= root_of(geom_nbx[4:0], geom_nby[4:0]);
-        bx_q <= 4'd0;
-        by_q <= 4'd0;
-        k_q <= geom_base;
       end
       S_K_WAIT: begin
         leaf_q <= node_rdata;
@@ -1308,7 +1408,9 @@ module ij2_t2 (
         seg_index_q <= {PASS_W{1'b0}};
       end
       S_K_SEGW: begin
-        seg_item_q <= seg_rdata;
+        if (seg_rd_valid) begin
+          seg_item_q <= seg_rdata;
+        end
       end
       S_K_SEGP: begin
         if (item_ready) begin
@@ -1316,18 +1418,8 @@ module ij2_t2 (
           leaf_q[N_LB+:5] <= lblock_new_q;
         end
       end
-      S_K_NEXT: begin
-        k_q <= k_q + 1'b1;
-        if ({1'b0, bx_q} + 5'd1 < nbx_q) begin
-          bx_q <= bx_q + 1'b1;
-        end else begin
-          bx_q <= 4'd0;
-          by_q <= by_q + 1'b1;
-        end
-      end
       S_P_FLWAIT: begin
         raw_index_q <= 3'd0;
-        k_q <= kbase_q;
       end
       S_P_EPH: begin
         if (raw_ready) begin
@@ -1337,11 +1429,6 @@ module ij2_t2 (
       S_D_WAIT: begin
         leaf_q <= node_rdata;
         ent_q  <= ent_rdata;
-      end
-      S_D_EMIT: begin
-        if (fsm_tok_ready || !body_in) begin
-          k_q <= k_q + 1'b1;
-        end
       end
       default: begin
       end
@@ -1585,6 +1672,9 @@ module ij2_t2 (
     if ((state_q == S_K_WAIT || state_q == S_W_WAIT) && node_rd_valid && ram_unc) begin
       hdr_clear = 1'b1;
     end
+    if (state_q == S_K_SEGW && seg_rd_valid && seg_unc) begin
+      hdr_clear = 1'b1;
+    end
     if (state_q == S_K_SEGLB && seg_err_q) begin
       hdr_clear = 1'b1;
     end
@@ -1637,6 +1727,8 @@ module ij2_t2 (
     if (ram_unc && state_checks_ram && !closed_q) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_T2_UNC;
+      ev_in_data[IJ2_EV_DETAIL_LSB+:2] = (seg_rd_valid & seg_unc) ? 2'd2 :
+          ((ent_rd_valid & ent_unc) ? 2'd1 : 2'd0);
     end else if (vote_unc && vote_live && !vote_logged_q) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_T2_VOTE;
@@ -1696,8 +1788,9 @@ module ij2_t2 (
   end
 
   // correctable errors
-  assign cor = ({{(IJ2_NCOR - 1) {1'b0}}, (node_rd_valid & node_cor) | (ent_rd_valid & ent_cor)}
-      << IJ2_COR_T2) | ({{(IJ2_NCOR - 1) {1'b0}}, vote_cor} << IJ2_COR_VOTE);
+  assign cor = ({{(IJ2_NCOR - 1) {1'b0}}, (node_rd_valid & node_cor) | (ent_rd_valid & ent_cor) |
+      (seg_rd_valid & seg_cor)} << IJ2_COR_T2) |
+      ({{(IJ2_NCOR - 1) {1'b0}}, vote_cor | state_vote_err | position_vote_err} << IJ2_COR_VOTE);
 
   // Fields and status this unit leaves unused, gathered for the linter.
   wire unused_inputs = &{
