@@ -205,7 +205,7 @@ module ij2_t2 (
   wire vote_unc;
   wire [IJ2_CFG_W-1:0] cfg_in;
   wire [IJ2_CFG_W-1:0] cfg_tile;
-  reg size_mode_q;
+  wire size_mode_q;
   reg [2:0] levels_q;
   reg [3:0] layers_q;
   reg prog_q;
@@ -218,19 +218,35 @@ module ij2_t2 (
   reg [IJ2_ADDR_W-1:0] slot_addr_q;
   reg [IJ2_ADDR_W-1:0] rec_base_q;
   reg [IJ2_ADDR_W-1:0] rec_off_q;
-  reg closed_q;
-  reg vote_logged_q;
+  wire closed_q;
+  wire vote_logged_q;
 
   // closing packet of a faulty tile, kept in the slot across runs
-  reg [CR_ID_W-1:0] last_id_q;
-  reg [CR_ID_W-1:0] run_id_q;
-  reg last_id_valid_q;
-  reg close_known_q;
-  reg [15:0] close_at_q;
-  reg [IJ2_EV_CODE_W-1:0] close_code_q;
-  reg close_dirty_q;
-  reg close_aw_done_q;
-  reg close_w_done_q;
+  localparam CLOSE_W = 2 * CR_ID_W + 1 + 1 + 16 + IJ2_EV_CODE_W + 1 + 1 + 1;
+
+  wire [CR_ID_W-1:0] last_id_q;
+  wire [CR_ID_W-1:0] run_id_q;
+  wire last_id_valid_q;
+  wire close_known_q;
+  wire [15:0] close_at_q;
+  wire [IJ2_EV_CODE_W-1:0] close_code_q;
+  wire close_dirty_q;
+  wire close_aw_done_q;
+  wire close_w_done_q;
+  reg [CR_ID_W-1:0] last_id_d;
+  reg [CR_ID_W-1:0] run_id_d;
+  reg last_id_valid_d;
+  reg close_known_d;
+  reg [15:0] close_at_d;
+  reg [IJ2_EV_CODE_W-1:0] close_code_d;
+  reg close_dirty_d;
+  reg close_aw_done_d;
+  reg close_w_done_d;
+  wire [CLOSE_W-1:0] close_word_d;
+  wire [CLOSE_W-1:0] close_word_q;
+  wire close_vote_cor;
+  wire close_vote_unc;
+  wire fault_close;
   wire close_mode;
   wire replay_in;
   wire first_run_in;
@@ -245,8 +261,17 @@ module ij2_t2 (
   reg [2:0] layer_d;
   wire [2:0] res_q;
   reg [2:0] res_d;
-  reg [K_W-1:0] kbase_q;
-  reg [K_W-1:0] kend_q;
+  wire [K_W-1:0] kbase_q;
+  wire [K_W-1:0] kend_q;
+  wire [2*K_W-1:0] bounds_d;
+  wire bounds_vote_cor;
+  wire bounds_vote_unc;
+  wire state_unc;
+  wire flag_vote_err;
+  reg closed_d;
+  reg vote_logged_d;
+  reg size_mode_d;
+  reg presize_d;
   reg any_np_q;
   reg [1:0] fetch_pipe_q;
   reg [1:0] fetch_np_q;
@@ -295,7 +320,7 @@ module ij2_t2 (
   reg [31:0] bytes_q;
   reg [31:0] total_bytes_q;
   reg [31:0] tile_size_q;
-  reg presize_q;
+  wire presize_q;
   reg pad_q;
   wire pad_in;
   wire [3:0] in_last_layer;
@@ -370,6 +395,8 @@ module ij2_t2 (
   wire hdr_tok_ready;
   wire [63:0] hdr_tok_bytes;
   wire [3:0] hdr_tok_count;
+  wire hdr_vote_err;
+  wire rec_vote_err;
 
   // token queue
   reg fsm_tok_valid;
@@ -506,7 +533,8 @@ module ij2_t2 (
       .mem_r_valid(mem_r_valid & ~seg_mode & ~close_mode),
       .mem_r_data(mem_r_data),
       .mem_r_last(mem_r_last),
-      .mem_r_err(mem_r_err)
+      .mem_r_err(mem_r_err),
+      .vote_err(rec_vote_err)
   );
 
   ij2_ram_secded #(
@@ -562,7 +590,8 @@ module ij2_t2 (
       .tok_valid(hdr_tok_valid),
       .tok_ready(hdr_tok_ready),
       .tok_bytes(hdr_tok_bytes),
-      .tok_count(hdr_tok_count)
+      .tok_count(hdr_tok_count),
+      .vote_err(hdr_vote_err)
   );
 
   // tokens from the header writer or the sequencer
@@ -706,74 +735,87 @@ module ij2_t2 (
   assign first_run_in = !replay_in && !(last_id_valid_q &&
       pcrd_tile_data[CR_ID_W-1:0] == last_id_q);
 
-  // cause of a close that starts in this cycle
-  assign close_cause = (vote_unc && vote_live) ? IJ2_EVC_T2_VOTE :
-      ((state_q == S_P_FETCH || state_q == S_K_SEGLB) ? IJ2_EVC_T2_MERR : IJ2_EVC_T2_UNC);
+  assign close_word_d = {last_id_d, run_id_d, last_id_valid_d, close_known_d, close_code_d,
+      close_dirty_d, close_aw_done_d, close_w_done_d, close_at_d};
+  assign {last_id_q, run_id_q, last_id_valid_q, close_known_q, close_code_q, close_dirty_q,
+      close_aw_done_q, close_w_done_q, close_at_q} = close_word_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_id_q <= {CR_ID_W{1'b0}};
-      run_id_q <= {CR_ID_W{1'b0}};
-      last_id_valid_q <= 1'b0;
-      close_known_q <= 1'b0;
-      close_at_q <= CLOSE_NONE;
-      close_code_q <= {IJ2_EV_CODE_W{1'b0}};
-      close_dirty_q <= 1'b0;
-      close_aw_done_q <= 1'b0;
-      close_w_done_q <= 1'b0;
-    end else begin
-      if (tile_accept) begin
-        close_known_q <= first_run_in;
-        close_dirty_q <= first_run_in;
-        close_at_q <= CLOSE_NONE;
-        close_code_q <= {IJ2_EV_CODE_W{1'b0}};
-        run_id_q <= pcrd_tile_data[CR_ID_W-1:0];
-        if (!replay_in) begin
-          last_id_q <= pcrd_tile_data[CR_ID_W-1:0];
-          last_id_valid_q <= 1'b1;
-        end
-      end
+  // faults that close the tile, and the cause of one that starts in this cycle
+  assign fault_close = (vote_unc && vote_live) || state_unc ||
+      (state_q == S_P_FETCH && rec_done && (any_err_q || (rec_valid && rec_err))) ||
+      (state_q == S_K_SEGLB && seg_err_q) ||
+      ((state_q == S_K_WAIT || state_q == S_W_WAIT) && node_rd_valid && ram_unc) ||
+      (state_q == S_K_SEGW && seg_rd_valid && seg_unc) ||
+      ((state_q == S_B_WAIT || state_q == S_B_RD) && node_rd_valid && node_unc);
+  assign close_cause = state_unc ? IJ2_EVC_T2_STATE : ((vote_unc && vote_live) ? IJ2_EVC_T2_VOTE :
+      ((state_q == S_P_FETCH || state_q == S_K_SEGLB) ? IJ2_EVC_T2_MERR : IJ2_EVC_T2_UNC));
 
-      // take the record, or close from the first packet when it is unreadable
-      if (state_q == S_C_WAIT && mem_r_valid) begin
-        close_known_q <= 1'b1;
-        if (close_bad) begin
-          close_at_q <= 16'd0;
-          close_code_q <= IJ2_EVC_T2_MERR;
-          close_dirty_q <= 1'b1;
-        end else if (mem_r_data[CR_CLOSED]) begin
-          close_at_q <= mem_r_data[CR_PKT_LSB+:16];
-          close_code_q <= mem_r_data[CR_CODE_LSB+:IJ2_EV_CODE_W];
-        end
-      end
-
-      // the first empty packet of this run, if earlier than the record
-      if (state_q == S_P_BIT1 && item_ready && closed_q && pkt_q < close_at_q) begin
-        close_at_q <= pkt_q;
-        close_dirty_q <= 1'b1;
-      end
-      if (!closed_q && state_q != S_P_INIT && (vote_unc && vote_live ||
-          (state_q == S_P_FETCH && rec_done && (any_err_q || (rec_valid && rec_err))) ||
-          (state_q == S_K_SEGLB && seg_err_q) ||
-          ((state_q == S_K_WAIT || state_q == S_W_WAIT) && node_rd_valid && ram_unc) ||
-          (state_q == S_K_SEGW && seg_rd_valid && seg_unc) ||
-          ((state_q == S_B_WAIT || state_q == S_B_RD) && node_rd_valid && node_unc))) begin
-        close_code_q <= close_cause;
-      end
-
-      // write the record, one beat
-      if (state_q == S_C_WR) begin
-        if (mem_aw_ready) close_aw_done_q <= 1'b1;
-        if (mem_w_ready) close_w_done_q <= 1'b1;
-      end else begin
-        close_aw_done_q <= 1'b0;
-        close_w_done_q <= 1'b0;
-      end
-      if (state_q == S_C_RESP && mem_b_valid) begin
-        close_dirty_q <= 1'b0;
+  always @(*) begin
+    last_id_d = last_id_q;
+    last_id_valid_d = last_id_valid_q;
+    run_id_d = run_id_q;
+    close_known_d = close_known_q;
+    close_at_d = close_at_q;
+    close_code_d = close_code_q;
+    close_dirty_d = close_dirty_q;
+    close_aw_done_d = 1'b0;
+    close_w_done_d = 1'b0;
+    if (tile_accept) begin
+      close_known_d = first_run_in;
+      close_dirty_d = first_run_in;
+      close_at_d = CLOSE_NONE;
+      close_code_d = {IJ2_EV_CODE_W{1'b0}};
+      run_id_d = pcrd_tile_data[CR_ID_W-1:0];
+      if (!replay_in) begin
+        last_id_d = pcrd_tile_data[CR_ID_W-1:0];
+        last_id_valid_d = 1'b1;
       end
     end
+
+    // take the record, or close from the first packet when it is unreadable
+    if (state_q == S_C_WAIT && mem_r_valid) begin
+      close_known_d = 1'b1;
+      if (close_bad) begin
+        close_at_d = 16'd0;
+        close_code_d = IJ2_EVC_T2_MERR;
+        close_dirty_d = 1'b1;
+      end else if (mem_r_data[CR_CLOSED]) begin
+        close_at_d = mem_r_data[CR_PKT_LSB+:16];
+        close_code_d = mem_r_data[CR_CODE_LSB+:IJ2_EV_CODE_W];
+      end
+    end
+
+    // the first empty packet of this run, if earlier than the record
+    if (state_q == S_P_BIT1 && item_ready && closed_q && pkt_q < close_at_q) begin
+      close_at_d = pkt_q;
+      close_dirty_d = 1'b1;
+    end
+    if (!closed_q && fault_close) begin
+      close_code_d = close_cause;
+    end
+
+    // write the record, one beat
+    if (state_q == S_C_WR) begin
+      close_aw_done_d = close_aw_done_q | mem_aw_ready;
+      close_w_done_d = close_w_done_q | mem_w_ready;
+    end
+    if (state_q == S_C_RESP && mem_b_valid) begin
+      close_dirty_d = 1'b0;
+    end
   end
+
+  ij2_vote_word #(
+      .WIDTH(CLOSE_W),
+      .RESET_VALUE({{(CLOSE_W - 16) {1'b0}}, CLOSE_NONE})
+  ) u_close_vote (
+      .clk(clk),
+      .rst_n(rst_n),
+      .we(close_word_d != close_word_q || close_vote_unc),
+      .d(close_word_d),
+      .q(close_word_q),
+      .err_cor(close_vote_cor),
+      .err_unc(close_vote_unc)
+  );
 
   // voted sequencer state and packet position
   ij2_vote_bit #(
@@ -1149,18 +1191,49 @@ module ij2_t2 (
     endcase
   end
 
-  // sequencer flags and size count
+  // sequencer flags
+  always @(*) begin
+    closed_d = closed_q;
+    vote_logged_d = vote_logged_q | (vote_unc && vote_live);
+    size_mode_d = size_mode_q;
+    presize_d = presize_q;
+    if (state_q == S_IDLE && tile_accept) begin
+      size_mode_d = pcrd_tile_data[IJ2_TMSG_MODE_LSB] | pad_in;
+      presize_d = (pcrd_tile_data[IJ2_TMSG_MODE_LSB] == IJ2_TMSG_EMIT) && pad_in;
+      closed_d = 1'b0;
+      vote_logged_d = 1'b0;
+    end
+    if (state_q == S_P_INIT && pkt_q >= close_at_q) begin
+      closed_d = 1'b1;
+    end
+    if (state_q == S_T_END && !close_dirty_q && presize_q) begin
+      presize_d = 1'b0;
+      size_mode_d = IJ2_TMSG_EMIT;
+      closed_d = 1'b0;
+    end
+    if (fault_close) begin
+      closed_d = 1'b1;
+    end
+  end
+
+  ij2_vote_bit #(
+      .WIDTH(4)
+  ) u_flag_vote (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({closed_d, vote_logged_d, size_mode_d, presize_d}),
+      .q({closed_q, vote_logged_q, size_mode_q, presize_q}),
+      .err(flag_vote_err)
+  );
+
+  // packet bytes and size replies
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      closed_q <= 1'b0;
-      vote_logged_q <= 1'b0;
-      size_mode_q <= 1'b0;
       t2_size_valid <= 1'b0;
       bytes_q <= 32'd0;
       size_index_q <= 3'd0;
-      presize_q <= 1'b0;
     end else begin
-      t2_size_valid <= 1'b0;
+      t2_size_valid <= (state_q == S_SIZE_OUT);
       if (state_q == S_P_INIT || state_q == S_REWIND) begin
         bytes_q <= 32'd0;
       end else if (hdr_byte) begin
@@ -1169,65 +1242,34 @@ module ij2_t2 (
         bytes_q <= bytes_q + {{(32 - LEN_W) {1'b0}}, ent_q[E_CUR_LEN+:LEN_W] -
             ent_q[E_PREV_LEN+:LEN_W]};
       end
-      if (vote_unc && vote_live && !vote_logged_q) begin
-        vote_logged_q <= 1'b1;
-      end
-      case (state_q)
-        S_IDLE: begin
-          if (tile_accept) begin
-            size_mode_q <= pcrd_tile_data[IJ2_TMSG_MODE_LSB] | pad_in;
-            presize_q <= (pcrd_tile_data[IJ2_TMSG_MODE_LSB] == IJ2_TMSG_EMIT) && pad_in;
-            closed_q <= 1'b0;
-            vote_logged_q <= 1'b0;
-          end
-        end
-        S_P_INIT: begin
-          if (pkt_q >= close_at_q) begin
-            closed_q <= 1'b1;
-          end
-        end
-        S_P_FETCH: begin
-          if (rec_done && (any_err_q || (rec_valid && rec_err))) begin
-            closed_q <= 1'b1;
-          end
-        end
-        S_K_SEGLB: begin
-          if (seg_err_q) begin
-            closed_q <= 1'b1;
-          end
-        end
-        S_T_END: begin
-          if (!close_dirty_q && presize_q) begin
-            presize_q <= 1'b0;
-            size_mode_q <= IJ2_TMSG_EMIT;
-            closed_q <= 1'b0;
-          end else if (!close_dirty_q && fsm_tok_ready) begin
-            size_index_q <= 3'd0;
-          end
-        end
-        S_SIZE_OUT: begin
-          t2_size_valid <= 1'b1;
-          size_index_q  <= size_index_q + 3'd1;
-        end
-        default: begin
-        end
-      endcase
-
-      // close the tile on an uncorrectable state error
-      if ((state_q == S_K_WAIT || state_q == S_W_WAIT) && node_rd_valid && ram_unc) begin
-        closed_q <= 1'b1;
-      end
-      if (state_q == S_K_SEGW && seg_rd_valid && seg_unc) begin
-        closed_q <= 1'b1;
-      end
-      if ((state_q == S_B_WAIT || state_q == S_B_RD) && node_rd_valid && node_unc) begin
-        closed_q <= 1'b1;
-      end
-      if (vote_unc && vote_live) begin
-        closed_q <= 1'b1;
+      if (state_q == S_T_END && !close_dirty_q && !presize_q && fsm_tok_ready) begin
+        size_index_q <= 3'd0;
+      end else if (state_q == S_SIZE_OUT) begin
+        size_index_q <= size_index_q + 3'd1;
       end
     end
   end
+
+  // bounds of the current packet's blocks
+  assign bounds_d = {(state_q == S_P_INIT) ? geom_base : kbase_q,
+      (state_q == S_P_INIT2) ? ((res_q == levels_q) ? tile_msg[IJ2_TMSG_NBLK_LSB+:K_W] :
+      geom_base) : kend_q};
+
+  ij2_vote_word #(
+      .WIDTH(2 * K_W)
+  ) u_bounds_vote (
+      .clk(clk),
+      .rst_n(rst_n),
+      .we(state_q == S_P_INIT || state_q == S_P_INIT2 || bounds_vote_unc),
+      .d(bounds_d),
+      .q({kbase_q, kend_q}),
+      .err_cor(bounds_vote_cor),
+      .err_unc(bounds_vote_unc)
+  );
+
+  // Word voters report a cycle late and keep reporting until they are written, so a voted word
+  // without majority closes the tile once it is live and is then rewritten from its first copy.
+  assign state_unc = (close_vote_unc | bounds_vote_unc) & vote_live;
 
   // root level of a subband tree
   function [2:0] root_of;
@@ -1306,11 +1348,7 @@ module ij2_t2 (
       end
       S_P_INIT: begin
         any_err_q <= 1'b0;
-        kbase_q   <= geom_base;
         sb_last_q <= (res_q == 3'd0) ? 4'd0 : {res_q, 1'b0} + {1'b0, res_q};
-      end
-      S_P_INIT2: begin
-        kend_q <= (res_q == levels_q) ? tile_msg[IJ2_TMSG_NBLK_LSB+:K_W] : geom_base;
       end
       S_P_BIT1: begin
         empty_q <= closed_q | ~any_np_q;
@@ -1729,6 +1767,10 @@ module ij2_t2 (
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_T2_UNC;
       ev_in_data[IJ2_EV_DETAIL_LSB+:2] = (seg_rd_valid & seg_unc) ? 2'd2 :
           ((ent_rd_valid & ent_unc) ? 2'd1 : 2'd0);
+    end else if (state_unc && !closed_q) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_T2_STATE;
+      ev_in_data[IJ2_EV_DETAIL_LSB] = close_vote_unc;
     end else if (vote_unc && vote_live && !vote_logged_q) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_T2_VOTE;
@@ -1790,7 +1832,8 @@ module ij2_t2 (
   // correctable errors
   assign cor = ({{(IJ2_NCOR - 1) {1'b0}}, (node_rd_valid & node_cor) | (ent_rd_valid & ent_cor) |
       (seg_rd_valid & seg_cor)} << IJ2_COR_T2) |
-      ({{(IJ2_NCOR - 1) {1'b0}}, vote_cor | state_vote_err | position_vote_err} << IJ2_COR_VOTE);
+      ({{(IJ2_NCOR - 1) {1'b0}}, vote_cor | state_vote_err | position_vote_err | flag_vote_err |
+      close_vote_cor | bounds_vote_cor | hdr_vote_err | rec_vote_err} << IJ2_COR_VOTE);
 
   // Fields and status this unit leaves unused, gathered for the linter.
   wire unused_inputs = &{

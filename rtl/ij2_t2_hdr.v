@@ -19,7 +19,8 @@ module ij2_t2_hdr (
     tok_valid,
     tok_ready,
     tok_bytes,
-    tok_count
+    tok_count,
+    vote_err
 );
 
   localparam ITEM_W = 39;
@@ -57,17 +58,21 @@ module ij2_t2_hdr (
   input wire tok_ready;
   output wire [63:0] tok_bytes;
   output wire [3:0] tok_count;
+  output wire vote_err;
 
   wire fifo_out_valid;
   wire fifo_out_ready;
   wire [ITEM_W-1:0] fifo_out_data;
   wire [$clog2(ITEM_DEPTH):0] fifo_count;
 
-  reg item_active_q;
+  wire item_active_q;
+  reg item_active_d;
   reg [31:0] item_shift_q;
   reg [5:0] item_left_q;
-  reg [1:0] flush_q;
-  reg drop_q;
+  wire [1:0] flush_q;
+  wire drop_q;
+  reg [1:0] flush_d;
+  reg drop_d;
   reg [7:0] stuff_byte_q;
   reg [3:0] stuff_count_q;
   reg [3:0] stuff_cap_q;
@@ -75,7 +80,8 @@ module ij2_t2_hdr (
 
   reg [63:0] pack_bytes_q;
   reg [3:0] pack_count_q;
-  reg tok_valid_q;
+  wire tok_valid_q;
+  reg tok_valid_d;
   reg [63:0] tok_bytes_q;
   reg [3:0] tok_count_q;
   reg pack_flush_q;
@@ -133,41 +139,26 @@ module ij2_t2_hdr (
   // stuffer, one bit per cycle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      item_active_q <= 1'b0;
       item_left_q <= 6'd0;
-      flush_q <= FL_NONE;
-      drop_q <= 1'b0;
       stuff_count_q <= 4'd0;
       stuff_cap_q <= 4'd8;
       stuff_last_ff_q <= 1'b0;
       stuff_byte_q <= 8'd0;
       item_shift_q <= 32'd0;
     end else if (clear) begin
-      item_active_q <= 1'b0;
-      flush_q <= FL_NONE;
-      drop_q <= 1'b1;
       stuff_count_q <= 4'd0;
       stuff_cap_q <= 4'd8;
       stuff_last_ff_q <= 1'b0;
       stuff_byte_q <= 8'd0;
     end else begin
-      if (drop_q && !fifo_out_valid && !item_valid) begin
-        drop_q <= 1'b0;
-      end
       if (load_item) begin
-        if (fifo_out_data[38]) begin
-          flush_q <= FL_PAD;
-        end else if (fifo_out_data[37:32] != 6'd0) begin
-          item_active_q <= 1'b1;
+        if (!fifo_out_data[38] && fifo_out_data[37:32] != 6'd0) begin
           item_left_q   <= fifo_out_data[37:32];
           item_shift_q  <= fifo_out_data[31:0] << (6'd32 - fifo_out_data[37:32]);
         end
       end else if (bit_step) begin
         item_shift_q <= {item_shift_q[30:0], 1'b0};
         item_left_q  <= item_left_q - 1'b1;
-        if (item_left_q == 6'd1) begin
-          item_active_q <= 1'b0;
-        end
         if (stuff_count_q + 1'b1 == stuff_cap_q) begin
           stuff_byte_q <= 8'd0;
           stuff_count_q <= 4'd0;
@@ -185,33 +176,76 @@ module ij2_t2_hdr (
             end
             stuff_byte_q <= 8'd0;
             stuff_count_q <= 4'd0;
-            flush_q <= FL_ZERO;
           end
           FL_ZERO: begin
             stuff_last_ff_q <= 1'b0;
             stuff_cap_q <= 4'd8;
-            flush_q <= FL_PACK;
           end
-          FL_PACK: begin
-            flush_q <= FL_NONE;
+          default: begin
           end
-          default: flush_q <= FL_NONE;
         endcase
       end
     end
   end
 
+  // next item, flush and token state
+  always @(*) begin
+    item_active_d = item_active_q;
+    flush_d = flush_q;
+    drop_d = drop_q;
+    tok_valid_d = tok_valid_q & ~tok_ready;
+    if (clear) begin
+      item_active_d = 1'b0;
+      flush_d = FL_NONE;
+      drop_d = 1'b1;
+    end else begin
+      if (drop_q && !fifo_out_valid && !item_valid) begin
+        drop_d = 1'b0;
+      end
+      if (load_item) begin
+        if (fifo_out_data[38]) begin
+          flush_d = FL_PAD;
+        end else if (fifo_out_data[37:32] != 6'd0) begin
+          item_active_d = 1'b1;
+        end
+      end else if (bit_step) begin
+        if (item_left_q == 6'd1) begin
+          item_active_d = 1'b0;
+        end
+      end else if (pack_ready) begin
+        case (flush_q)
+          FL_PAD:  flush_d = FL_ZERO;
+          FL_ZERO: flush_d = FL_PACK;
+          default: flush_d = FL_NONE;
+        endcase
+      end
+      if (put_valid) begin
+        if (pack_count_q == 4'd7) begin
+          tok_valid_d = emit;
+        end
+      end else if ((pack_flush_q || (flush_q == FL_PACK)) && pack_ready && pack_count_q != 4'd0) begin
+        tok_valid_d = emit;
+      end
+    end
+  end
+
+  ij2_vote_bit #(
+      .WIDTH(5)
+  ) u_control_vote (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({item_active_d, flush_d, drop_d, tok_valid_d}),
+      .q({item_active_q, flush_q, drop_q, tok_valid_q}),
+      .err(vote_err)
+  );
+
   // gather bytes into groups of eight
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pack_count_q <= 4'd0;
-      tok_valid_q  <= 1'b0;
       tok_count_q  <= 4'd0;
       pack_flush_q <= 1'b0;
     end else begin
-      if (tok_valid_q && tok_ready) begin
-        tok_valid_q <= 1'b0;
-      end
       if (pack_flush) begin
         pack_flush_q <= 1'b1;
       end
@@ -220,7 +254,6 @@ module ij2_t2_hdr (
         pack_flush_q <= 1'b0;
       end else if (put_valid) begin
         if (pack_count_q == 4'd7) begin
-          tok_valid_q  <= emit;
           tok_count_q  <= 4'd8;
           pack_count_q <= 4'd0;
         end else begin
@@ -229,7 +262,6 @@ module ij2_t2_hdr (
       end else if ((pack_flush_q || (flush_q == FL_PACK)) && pack_ready) begin
         pack_flush_q <= 1'b0;
         if (pack_count_q != 4'd0) begin
-          tok_valid_q  <= emit;
           tok_count_q  <= pack_count_q;
           pack_count_q <= 4'd0;
         end

@@ -29,7 +29,8 @@ module ij2_t2_rec (
     mem_r_valid,
     mem_r_data,
     mem_r_last,
-    mem_r_err
+    mem_r_err,
+    vote_err
 );
 
   `include "ij2_defs.vh"
@@ -75,12 +76,19 @@ module ij2_t2_rec (
   input wire [IJ2_DATA_W-1:0] mem_r_data;
   input wire mem_r_last;
   input wire mem_r_err;
+  output wire vote_err;
 
   // issue side
-  reg issue_busy_q;
-  reg issue_addr_ok_q;
-  reg [K_W:0] issue_left_q;
-  reg [K_W-1:0] issue_k_q;
+  localparam COUNT_W = 2 + 2 * (K_W + 1) + 2 * K_W;
+
+  wire issue_busy_q;
+  wire issue_addr_ok_q;
+  wire [K_W:0] issue_left_q;
+  wire [K_W-1:0] issue_k_q;
+  reg issue_busy_d;
+  reg issue_addr_ok_d;
+  reg [K_W:0] issue_left_d;
+  reg [K_W-1:0] issue_k_d;
   reg [IJ2_ADDR_W-1:0] issue_addr_q;
   reg [BEAT_W-1:0] issue_beats_q;
   reg [BEAT_W-1:0] block_beats_q;
@@ -89,8 +97,10 @@ module ij2_t2_rec (
   reg [2:0] layer_q;
 
   // receive side
-  reg [K_W:0] recv_left_q;
-  reg [K_W-1:0] recv_k_q;
+  wire [K_W:0] recv_left_q;
+  wire [K_W-1:0] recv_k_q;
+  reg [K_W:0] recv_left_d;
+  reg [K_W-1:0] recv_k_d;
   reg [BEAT_W-1:0] recv_beat_q;
   reg recv_err_q;
   reg recv_found_q;
@@ -128,35 +138,51 @@ module ij2_t2_rec (
   // walk the blocks, one or two bursts each
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issue_busy_q <= 1'b0;
-      issue_addr_ok_q <= 1'b0;
-      issue_left_q <= {(K_W + 1) {1'b0}};
       packet_mode_q <= 1'b0;
       layer_q <= 3'd0;
     end else if (start) begin
-      issue_busy_q <= (k_count != {(K_W + 1) {1'b0}});
-      issue_addr_ok_q <= 1'b0;
-      issue_left_q <= k_count;
       packet_mode_q <= packet_mode;
       layer_q <= layer;
+    end
+  end
+
+  always @(*) begin
+    issue_busy_d = issue_busy_q;
+    issue_addr_ok_d = issue_addr_ok_q;
+    issue_left_d = issue_left_q;
+    issue_k_d = issue_k_q;
+    if (start) begin
+      issue_busy_d = (k_count != {(K_W + 1) {1'b0}});
+      issue_addr_ok_d = 1'b0;
+      issue_left_d = k_count;
+      issue_k_d = k_first;
     end else if (issue_busy_q) begin
       if (!issue_addr_ok_q) begin
-        issue_addr_ok_q <= 1'b1;
-      end else if (ar_fire) begin
-        if (burst_beats == issue_beats_q) begin
-          issue_addr_ok_q <= 1'b0;
-          issue_left_q <= issue_left_q - 1'b1;
-          if (issue_left_q == {{K_W{1'b0}}, 1'b1}) begin
-            issue_busy_q <= 1'b0;
-          end
+        issue_addr_ok_d = 1'b1;
+      end else if (ar_fire && burst_beats == issue_beats_q) begin
+        issue_addr_ok_d = 1'b0;
+        issue_left_d = issue_left_q - 1'b1;
+        issue_k_d = issue_k_q + 1'b1;
+        if (issue_left_q == {{K_W{1'b0}}, 1'b1}) begin
+          issue_busy_d = 1'b0;
         end
       end
     end
   end
 
+  // Block counters and issue state are voted, because a flip here loses or repeats a block.
+  ij2_vote_bit #(
+      .WIDTH(COUNT_W)
+  ) u_count_vote (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({issue_busy_d, issue_addr_ok_d, issue_left_d, issue_k_d, recv_left_d, recv_k_d}),
+      .q({issue_busy_q, issue_addr_ok_q, issue_left_q, issue_k_q, recv_left_q, recv_k_q}),
+      .err(vote_err)
+  );
+
   always @(posedge clk) begin
     if (start) begin
-      issue_k_q <= k_first;
       if (packet_mode) begin
         block_beats_q <= (layer == 3'd0) ? 4'd1 : 4'd2;
         block_off_q <= (layer == 3'd0) ? IJ2_REC_LAYER_OFF[11:0] :
@@ -171,9 +197,6 @@ module ij2_t2_rec (
     end else if (ar_fire) begin
       issue_addr_q  <= issue_addr_q + {{(IJ2_ADDR_W - BEAT_W - 4) {1'b0}}, burst_beats, 4'd0};
       issue_beats_q <= issue_beats_q - burst_beats;
-      if (burst_beats == issue_beats_q) begin
-        issue_k_q <= issue_k_q + 1'b1;
-      end
     end
   end
 
@@ -204,7 +227,6 @@ module ij2_t2_rec (
   // gather each block as its beats arrive
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      recv_left_q <= {(K_W + 1) {1'b0}};
       recv_beat_q <= {BEAT_W{1'b0}};
       recv_err_q <= 1'b0;
       recv_found_q <= 1'b0;
@@ -214,7 +236,6 @@ module ij2_t2_rec (
       res_valid <= 1'b0;
       done_q <= 1'b0;
       if (start) begin
-        recv_left_q <= k_count;
         recv_beat_q <= {BEAT_W{1'b0}};
         recv_err_q <= 1'b0;
         recv_found_q <= 1'b0;
@@ -224,7 +245,6 @@ module ij2_t2_rec (
           recv_beat_q <= {BEAT_W{1'b0}};
           recv_err_q <= 1'b0;
           recv_found_q <= 1'b0;
-          recv_left_q <= recv_left_q - 1'b1;
           res_valid <= 1'b1;
           done_q <= (recv_left_q == {{K_W{1'b0}}, 1'b1});
         end else begin
@@ -240,7 +260,6 @@ module ij2_t2_rec (
 
   always @(posedge clk) begin
     if (start) begin
-      recv_k_q <= k_first;
       recv_prev_q <= {PASS_W{1'b0}};
       recv_first_q <= layers;
       recv_last_q <= 3'd0;
@@ -264,9 +283,18 @@ module ij2_t2_rec (
         recv_prev_pass_q <= beat_pass;
         recv_prev_len_q  <= beat_len;
       end
-      if (block_end) begin
-        recv_k_q <= recv_k_q + 1'b1;
-      end
+    end
+  end
+
+  always @(*) begin
+    recv_left_d = recv_left_q;
+    recv_k_d = recv_k_q;
+    if (start) begin
+      recv_left_d = k_count;
+      recv_k_d = k_first;
+    end else if (block_end) begin
+      recv_left_d = recv_left_q - 1'b1;
+      recv_k_d = recv_k_q + 1'b1;
     end
   end
 

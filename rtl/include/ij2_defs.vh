@@ -239,6 +239,7 @@ localparam IJ2_EVC_BUDGET_LOW = 6'h1D;
 localparam IJ2_EVC_T2_MERR = 6'h20;
 localparam IJ2_EVC_T2_VOTE = 6'h21;
 localparam IJ2_EVC_T2_UNC = 6'h22;
+localparam IJ2_EVC_T2_STATE = 6'h23;
 localparam IJ2_EVC_CRC_MISMATCH = 6'h24;
 localparam IJ2_EVC_CW_RERR = 6'h25;
 localparam IJ2_EVC_TP_WERR = 6'h26;
