@@ -232,9 +232,13 @@ code name             meaning
                       dispatcher parameter LOG_OMITTED set)
 0x1C PCRD_MERR        hull, allocation or record access failed, block given zero passes
 0x1D BUDGET_LOW       budget below the empty tile-part, tile sent with empty packets
-0x20 T2_MERR          tier-2 record read failed, block given zero passes
+0x20 T2_MERR          tier-2 record read failed, block given zero passes or tile closed
+                      (detail in ``doc/units/t2.rst``)
 0x21 T2_VOTE          tier-2 voter without majority, tile closed with empty packets
-0x22 T2_UNC           uncorrectable tier-2 memory error, tile closed with empty packets
+0x22 T2_UNC           uncorrectable tier-2 memory error, tile closed with empty packets; detail
+                      0 node RAM, 1 packet buffer, 2 pass-length RAM
+0x23 T2_STATE         voted tier-2 packet bounds or closing record without majority, tile closed
+                      with empty packets; detail 0 bounds, 1 closing record
 0x24 CRC_MISMATCH     copied codeword failed its CRC, block re-encoded
 0x25 CW_RERR          codeword read failed during assembly, block re-encoded
 0x26 TP_WERR          tile-part or Psot write failed, rewritten or rebuilt

@@ -152,6 +152,13 @@ tile-part or Psot write error              the burst is written once more, then 
 staged read-back error                     the burst is read once more, then the tile-part is rebuilt in
                                            the spare area by replaying the recorded allocation, zero-pass
                                            decisions and closing packet
+uncorrectable tier-2 pass-length word      as for the other tier-2 RAMs: the packet restarts and the
+                                           tile closes (T2_UNC, detail 2)
+tier-2 packet bounds or closing record     the tile closes from the current packet and the word is
+without majority                           rewritten from its first copy (T2_STATE)
+tier-2 closing record unreadable or of     the tile closes at packet 0, so no packet is longer than
+another tile                               sized (T2_MERR, detail 4)
+tier-2 closing record write error          logged, the tile goes on (T2_MERR, detail 3)
 ========================================== =============================================================
 
 A rebuilt tile-part resumes output at the byte offset already reached, once the CRC-32 of its

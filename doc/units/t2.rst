@@ -68,6 +68,8 @@ node RAM            4096 x 30 SECDED. Leaves at address ``k``; internal nodes of
                               (pitch 4), level 3 at 80 (pitch 2), level 4 at 84
 packet buffer       1024 x 86 SECDED. One entry per block of the current resolution: passes and
                               lengths of layers ``l - 1`` and ``l``, CRC of layer ``l``
+pass-length RAM     128 x 20  SECDED. Segment lengths of the new passes of one block, with
+                              termination on each pass
 tile message        47 bits   three voted copies
 =================== ========= ======================================================================
 
@@ -186,6 +188,41 @@ A record that returns a read error, or whose bits 58:24 do not match the tile me
 tile at packet 0 and is written back so. All packets are then sent empty, which is never longer
 than what an earlier run sized. A failed write is logged and the tile goes on.
 
+Protection
+----------
+
+Every RAM of the unit is SECDED, and every register whose upset could lose, repeat or reorder a
+packet or a block, or stop the unit, is held in three copies. A correctable RAM word or a single
+wrong copy pulses ``cor`` and is repaired. Registers updated in a loop every cycle use bitwise
+voting (ij2_vote_bit): each copy is reloaded from the majority, so an upset lasts one cycle.
+Registers that are loaded and then held use word voting with scrub (ij2_vote_word), which also
+reports a word without majority.
+
+==================================== ================ ============= ===========================
+store or register                    module           protection    uncorrectable case
+==================================== ================ ============= ===========================
+node RAM (tag trees, leaf state)     ij2_t2           SECDED        T2_UNC, detail 0
+packet buffer                        ij2_t2           SECDED        T2_UNC, detail 1
+pass-length RAM                      ij2_t2           SECDED        T2_UNC, detail 2
+tile message                         ij2_t2           word vote     T2_VOTE
+first and last block of the packet   ij2_t2           word vote     T2_STATE, detail 0
+closing record: tile fields of this  ij2_t2           word vote     T2_STATE, detail 1
+and the previous run, closing
+packet, cause, write handshake
+sequencer state                      ij2_t2           bit vote      none
+packet, layer, resolution, subband,  ij2_t2           bit vote      none
+block and block position
+closed, sizing and presize flags     ij2_t2           bit vote      none
+blocks left and next block, issue    ij2_t2_rec       bit vote      none
+and receive side, issue state
+item, flush, drop and token state    ij2_t2_hdr       bit vote      none
+==================================== ================ ============= ===========================
+
+A bit-voted register has no uncorrectable report. Two copies of one bit upset in the same cycle
+give the wrong value. The byte counts, the size replies, the tag-tree build counters and the
+bit writer's shift and stuffing registers are not voted, so an upset there can change the bytes
+or sizes of one packet without an event.
+
 Errors
 ------
 
@@ -207,6 +244,11 @@ closing-packet record read   the tile is closed at packet 0 and the record writt
 error or wrong tile          T2_MERR with detail 4
 closing-packet record write  event T2_MERR with detail 3, the tile goes on
 error
+pass-length word             as an uncorrectable node error, event T2_UNC with detail 2
+uncorrectable
+voted packet bounds or       the tile is closed from the current packet like a voter failure, and
+closing record without       the word is rewritten from its first copy, event T2_STATE. A broken
+majority                     tile field in the record makes later runs close at packet 0
 corrected RAM or vote error  ``cor[IJ2_COR_T2]`` or ``cor[IJ2_COR_VOTE]`` pulses
 ============================ ======================================================================
 
@@ -251,6 +293,7 @@ seed 4, lost record reads                    8       80 passed
 seed 5, one codeword segment per pass        8       97 passed
 seed 6, broken tag-tree words and votes      8       77 passed
 seed 7, faults in mid-header, record         8       135 passed
+seed 16, protected stores and voted copies   18      220 passed
 seed 2, random tables, random start state    6       66 passed
 ============================================ ======= ==========
 
@@ -269,6 +312,14 @@ the emit run without a restart and without an event, the sizing run with the ful
 model gives. The testbench reads the record word back and checks its packet, flag, event code and
 tile fields. Then it resets the unit and sends the tile again as a marked replay, which must give
 the same packets without an event.
+
+In the seed 16 run the testbench breaks two bits of every pass-length word once a block's
+lengths are written, breaks two copies of the packet bounds, or flips one copy of one voted
+register between clock edges, taking each of the seven voters of the unit in turn. Broken pass
+lengths must restart the packet and close the tile with T2_UNC detail 2, and broken bounds must
+close it with T2_STATE detail 0. The later sizing run must close at the recorded packet without an
+event. A flipped copy must leave
+every token and size unchanged and pulse ``cor[IJ2_COR_VOTE]``.
 
 Every third fault-free tile is also reset in the middle of its packets and then sent again, which
 checks that no handshake is active in reset and that a tile is accepted in the first cycle after

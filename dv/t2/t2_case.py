@@ -94,10 +94,12 @@ def main():
     parser.add_argument('--termall', action='store_true')
     parser.add_argument('--upsets', action='store_true')
     parser.add_argument('--record', action='store_true')
+    parser.add_argument('--protect', action='store_true')
     args = parser.parse_args()
     rng = random.Random(args.seed)
     os.makedirs(args.out, exist_ok=True)
 
+    flips = 0
     with open(os.path.join(args.out, 'cases.txt'), 'w') as cases:
         for case in range(args.tiles):
             tile_code = rng.choice((0, 0, 1))
@@ -110,7 +112,7 @@ def main():
             sop = rng.random() < 0.4
             eph = rng.random() < 0.4
             zero_chance = rng.choice((0.0, 0.2, 0.9))
-            style = CBS_TERMALL if args.termall and rng.random() < 0.6 else 0
+            style = CBS_TERMALL if (args.termall or args.protect) and rng.random() < 0.6 else 0
 
             subbands = subbands_of(width, height, levels)
             blocks, grids = model_blocks.partition(subbands)
@@ -163,6 +165,18 @@ def main():
             elif upset == 'vote':
                 first_empty = rng.randrange(len(packets))
                 cases.write('vote %d\n' % first_empty)
+
+            # a broken pass-length word or packet bound, or one wrong copy of a voted register
+            protect = rng.choice(('seg', 'bounds', 'flip', 'flip', None)) if args.protect else None
+            if protect == 'seg' and style and coded:
+                first_empty = rng.choice(coded)
+                cases.write('seg %d\n' % first_empty)
+            elif protect == 'bounds':
+                first_empty = rng.randrange(len(packets))
+                cases.write('bounds %d\n' % first_empty)
+            elif protect == 'flip':
+                cases.write('flip %d %d\n' % (rng.randrange(len(packets)), flips % 7))
+                flips += 1
 
             # the same break once a long header is partly out, in sizing or in emit mode only
             long_headers = [p for p in packets if len(p.header) >= 20]

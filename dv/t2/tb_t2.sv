@@ -88,6 +88,16 @@ module tb_t2;
   bit mid_fired = 1'b0;
   int full_sizes[$];
   int truncated = 0;
+  int seg_packet = -1;
+  bit seg_pending = 1'b0;
+  int bounds_packet = -1;
+  bit bounds_pending = 1'b0;
+  int flip_packet = -1;
+  int flip_target = 0;
+  bit flip_pending = 1'b0;
+  int vote_fixes = 0;
+  logic [7:0] event_codes[$];
+  logic [7:0] code_expected = '0;
 
   always #CLK_HALF clk = ~clk;
 
@@ -166,6 +176,37 @@ module tb_t2;
     end
   end
 
+  // Faults on the protected stores go in between clock edges, because the bit-voted copies are
+  // reloaded on every edge.
+  always @(negedge clk) begin
+    if (seg_pending && dut.pkt_q == 16'(seg_packet) && dut.state_q == 6'd47) begin
+      for (int i = 0; i < 128; i++) dut.u_seg_ram.u_ram.g_array.mem_q[i] ^= 26'b11;
+      seg_pending = 1'b0;
+    end
+    if (bounds_pending && dut.pkt_q == 16'(bounds_packet) && dut.state_q == 6'd13) begin
+      dut.u_bounds_vote.copy_a_q ^= 22'h1;
+      dut.u_bounds_vote.copy_b_q ^= 22'h2;
+      bounds_pending = 1'b0;
+    end
+    if (flip_pending && dut.pkt_q == 16'(flip_packet) && dut.state_q == 6'd13) begin
+      case (flip_target)
+        0: dut.u_state_vote.copy_b_q ^= 6'h1;
+        1: dut.u_position_vote.copy_c_q ^= 45'h1;
+        2: dut.u_flag_vote.copy_a_q ^= 4'h2;
+        3: dut.u_hdr.u_control_vote.copy_b_q ^= 5'h1;
+        4: dut.u_rec.u_count_vote.copy_a_q ^= 1 << 30;
+        5: dut.u_close_vote.copy_b_q ^= 1;
+        default: dut.u_bounds_vote.copy_c_q ^= 22'h1;
+      endcase
+      flip_pending = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && cor[IJ2_COR_VOTE]) vote_fixes++;
+    if (rst_n && ev_valid && ev_ready) event_codes.push_back({ev_data[63:58], ev_data[1:0]});
+  end
+
   // A lost record word, for the pre-pass or from the first packet on. A later run of the tile
   // closes at the recorded packet before it reaches a broken word, so only the first run logs it.
   task automatic arm_fault(bit first_run);
@@ -183,6 +224,29 @@ module tb_t2;
     if (vote_packet >= 0) begin
       vote_pending = 1'b1;
       events_expected++;
+    end
+    if (seg_packet >= 0) begin
+      seg_pending = 1'b1;
+      code_expected = {IJ2_EVC_T2_UNC, 2'd2};
+      if (first_run) events_expected++;
+    end
+    if (bounds_packet >= 0) begin
+      bounds_pending = 1'b1;
+      code_expected = {IJ2_EVC_T2_STATE, 2'd0};
+      if (first_run) events_expected++;
+    end
+    if (flip_packet >= 0) begin
+      flip_pending = 1'b1;
+      vote_fixes = 0;
+    end
+  endtask
+
+  // a single wrong copy is repaired and counted, and changes nothing else
+  task automatic check_flip(int case_index);
+    if (flip_packet >= 0) begin
+      check(!flip_pending && vote_fixes > 0, $sformatf(
+            "case %0d: copy %0d flipped, %0d vote repairs counted", case_index, flip_target,
+            vote_fixes));
     end
   endtask
 
@@ -328,6 +392,12 @@ module tb_t2;
     repeat (10) @(posedge clk);
     check(events == events_expected, $sformatf(
           "case %0d: %0d events, expected %0d", case_index, events, events_expected));
+    if (code_expected != '0) begin
+      check(code_expected inside {event_codes}, $sformatf(
+            "case %0d: no event %h with detail %0d", case_index, code_expected[7:2],
+            code_expected[1:0]));
+    end
+    event_codes.delete();
     u_mem.clear_errors();
     events = 0;
     events_expected = 0;
@@ -500,6 +570,14 @@ module tb_t2;
         mid_run = text;
         $display("tb_t2: case %0d corrupts the tag trees after %0d bytes of packet %0d (%s mode)",
                  case_index, mid_bytes, mid_packet, text);
+      end else if ($sscanf(line, "seg %d", seg_packet) == 1) begin
+        $display("tb_t2: case %0d corrupts the pass lengths in packet %0d", case_index, seg_packet);
+      end else if ($sscanf(line, "bounds %d", bounds_packet) == 1) begin
+        $display("tb_t2: case %0d breaks two copies of the block bounds of packet %0d", case_index,
+                 bounds_packet);
+      end else if ($sscanf(line, "flip %d %d", flip_packet, flip_target) == 2) begin
+        $display("tb_t2: case %0d flips one copy of voted register %0d in packet %0d", case_index,
+                 flip_target, flip_packet);
       end else if ($sscanf(line, "size %d %d", layer, length) == 2) begin
         full_sizes.push_back(length);
       end else if ($sscanf(line, "end %d", count) == 1) begin
@@ -526,10 +604,12 @@ module tb_t2;
         if (mid_run == "") begin
           // emit mode, then sizing mode
           arm_fault(1'b1);
-          run_emit(case_index, msg, (unc_packet >= 0) ? 1 : 0);
+          run_emit(case_index, msg, (unc_packet >= 0 || seg_packet >= 0) ? 1 : 0);
+          check_flip(case_index);
           u_mem.clear_errors();
           arm_fault(1'b0);
           run_size(case_index, msg, sizes);
+          check_flip(case_index);
           check_events(case_index);
         end else begin
           run_record_case(case_index, msg, sizes);
@@ -537,7 +617,7 @@ module tb_t2;
 
         // reset in the middle of the tile, then the whole tile again
         if (case_index % 3 == 1 && fault_mode == "" && unc_packet < 0 && vote_packet < 0 &&
-            mid_run == "") begin
+            mid_run == "" && seg_packet < 0 && bounds_packet < 0 && flip_packet < 0) begin
           msg[IJ2_TMSG_MODE_LSB] = IJ2_TMSG_EMIT;
           send_tile(msg);
           repeat ($urandom_range(10, 800)) @(posedge clk);
@@ -554,6 +634,10 @@ module tb_t2;
         vote_packet = -1;
         mid_packet  = -1;
         mid_run     = "";
+        seg_packet  = -1;
+        bounds_packet = -1;
+        flip_packet = -1;
+        code_expected = '0;
         full_sizes.delete();
       end
     end
