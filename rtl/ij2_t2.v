@@ -1,96 +1,60 @@
 // Tier-2 packet builder
 
+`include "ij2_defs_once.vh"
+
 module ij2_t2 (
-    clk,
-    rst_n,
-    cfg_frame,
-    cfg_glb,
-    pcrd_tile_valid,
-    pcrd_tile_ready,
-    pcrd_tile_data,
-    replay_valid,
-    replay_slot,
-    t2_size_valid,
-    t2_size_bytes,
-    t2_tk_valid,
-    t2_tk_ready,
-    t2_tk_data,
-    mem_ar_valid,
-    mem_ar_ready,
-    mem_ar_addr,
-    mem_ar_len,
-    mem_r_valid,
-    mem_r_data,
-    mem_r_last,
-    mem_r_err,
-    mem_aw_valid,
-    mem_aw_ready,
-    mem_aw_addr,
-    mem_aw_len,
-    mem_w_valid,
-    mem_w_ready,
-    mem_w_data,
-    mem_w_strb,
-    mem_w_last,
-    mem_b_valid,
-    mem_b_err,
-    ev_valid,
-    ev_ready,
-    ev_data,
-    cor
+    input wire clk,
+    input wire rst_n,
+
+    // configuration
+    input wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame,
+    input wire [IJ2_GLB_W-1:0] cfg_glb,
+
+    // allocated tiles, replays and size replies
+    input wire pcrd_tile_valid,
+    output wire pcrd_tile_ready,
+    input wire [IJ2_TMSG_W-1:0] pcrd_tile_data,
+    input wire replay_valid,
+    input wire [IJ2_DESC_SLOT_W-1:0] replay_slot,
+    output wire t2_size_valid,
+    output wire [IJ2_SIZE_W-1:0] t2_size_bytes,
+
+    // tokens to the codestream unit
+    output wire t2_tk_valid,
+    input wire t2_tk_ready,
+    output wire [IJ2_TK_W-1:0] t2_tk_data,
+
+    // memory read port
+    output wire mem_ar_valid,
+    input wire mem_ar_ready,
+    output wire [IJ2_ADDR_W-1:0] mem_ar_addr,
+    output wire [IJ2_LEN_W-1:0] mem_ar_len,
+    input wire mem_r_valid,
+    input wire [IJ2_DATA_W-1:0] mem_r_data,
+    input wire mem_r_last,
+    input wire mem_r_err,
+
+    // memory write port, closing-packet record only
+    output wire mem_aw_valid,
+    input wire mem_aw_ready,
+    output wire [IJ2_ADDR_W-1:0] mem_aw_addr,
+    output wire [IJ2_LEN_W-1:0] mem_aw_len,
+    output wire mem_w_valid,
+    input wire mem_w_ready,
+    output wire [IJ2_DATA_W-1:0] mem_w_data,
+    output wire [IJ2_STRB_W-1:0] mem_w_strb,
+    output wire mem_w_last,
+    input wire mem_b_valid,
+    input wire mem_b_err,
+
+    // events
+    output wire ev_valid,
+    input wire ev_ready,
+    output wire [IJ2_EV_W-1:0] ev_data,
+    output wire [IJ2_NCOR-1:0] cor
 );
 
-  `include "ij2_defs.vh"
-
-  input wire clk;
-  input wire rst_n;
-
-  // configuration
-  input wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame;
-  input wire [IJ2_GLB_W-1:0] cfg_glb;
-
-  // allocated tiles and size replies
-  input wire pcrd_tile_valid;
-  output wire pcrd_tile_ready;
-  input wire [IJ2_TMSG_W-1:0] pcrd_tile_data;
-  input wire replay_valid;
-  input wire [IJ2_DESC_SLOT_W-1:0] replay_slot;
-  output reg t2_size_valid;
-  output reg [31:0] t2_size_bytes;
-
-  // tokens to the codestream unit
-  output wire t2_tk_valid;
-  input wire t2_tk_ready;
-  output wire [IJ2_TK_W-1:0] t2_tk_data;
-
-  // memory read port
-  output wire mem_ar_valid;
-  input wire mem_ar_ready;
-  output wire [IJ2_ADDR_W-1:0] mem_ar_addr;
-  output wire [IJ2_LEN_W-1:0] mem_ar_len;
-  input wire mem_r_valid;
-  input wire [IJ2_DATA_W-1:0] mem_r_data;
-  input wire mem_r_last;
-  input wire mem_r_err;
-
-  // memory write port, closing-packet record only
-  output wire mem_aw_valid;
-  input wire mem_aw_ready;
-  output wire [IJ2_ADDR_W-1:0] mem_aw_addr;
-  output wire [IJ2_LEN_W-1:0] mem_aw_len;
-  output wire mem_w_valid;
-  input wire mem_w_ready;
-  output wire [IJ2_DATA_W-1:0] mem_w_data;
-  output wire [IJ2_STRB_W-1:0] mem_w_strb;
-  output wire mem_w_last;
-  input wire mem_b_valid;
-  input wire mem_b_err;
-
-  // events
-  output wire ev_valid;
-  input wire ev_ready;
-  output wire [IJ2_EV_W-1:0] ev_data;
-  output wire [IJ2_NCOR-1:0] cor;
+  `include "ij2_t2_states.vh"
 
   localparam K_W = IJ2_DESC_BLK_W;
   localparam PASS_W = IJ2_RES_NPASS_W;
@@ -101,7 +65,7 @@ module ij2_t2 (
   localparam N_ZV = 9;
   localparam N_LB = 22;
   localparam N_LAST = 27;
-  localparam NODE_W = 30;
+  localparam NODE_W = IJ2_T2_NODE_W;
   localparam NODE_AW = 12;
   localparam [NODE_AW-1:0] NODE_INNER_BASE = 12'd2048;
   localparam [2:0] LBLOCK_INIT = 3'd3;
@@ -124,80 +88,26 @@ module ij2_t2 (
   localparam TS_SIZE_LSB = 48;
   localparam TS_SIZED = 80;
 
-  // closing-packet record word
-  localparam CR_PKT_LSB = 0;
-  localparam CR_CLOSED = 16;
-  localparam CR_CODE_LSB = 17;
-  localparam CR_ID_LSB = 24;
-  localparam CR_ID_W = IJ2_TMSG_NBLK_LSB;
-  localparam [15:0] CLOSE_NONE = 16'hFFFF;
-
-  localparam EV_DEPTH = 4;
-
-  // sequencer states
-  localparam [5:0] S_IDLE = 6'd0;
-  localparam [5:0] S_DIM0 = 6'd1;
-  localparam [5:0] S_DIM1 = 6'd2;
-  localparam [5:0] S_GEOM = 6'd3;
-  localparam [5:0] S_GEOM_WAIT = 6'd4;
-  localparam [5:0] S_PRE = 6'd5;
-  localparam [5:0] S_B_SB = 6'd6;
-  localparam [5:0] S_B_SB2 = 6'd7;
-  localparam [5:0] S_B_RD = 6'd8;
-  localparam [5:0] S_B_WAIT = 6'd9;
-  localparam [5:0] S_B_WR = 6'd10;
-  localparam [5:0] S_P_INIT = 6'd11;
-  localparam [5:0] S_P_INIT2 = 6'd12;
-  localparam [5:0] S_P_INIT3 = 6'd13;
-  localparam [5:0] S_P_FETCH = 6'd14;
-  localparam [5:0] S_P_START = 6'd15;
-  localparam [5:0] S_P_SOP = 6'd16;
-  localparam [5:0] S_P_BIT1 = 6'd17;
-  localparam [5:0] S_K_SB = 6'd18;
-  localparam [5:0] S_K_SB2 = 6'd19;
-  localparam [5:0] S_K_RD = 6'd20;
-  localparam [5:0] S_K_WAIT = 6'd21;
-  localparam [5:0] S_K_DEC = 6'd22;
-  localparam [5:0] S_W_RD = 6'd23;
-  localparam [5:0] S_W_WAIT = 6'd24;
-  localparam [5:0] S_W_UPD = 6'd25;
-  localparam [5:0] S_K_CODE = 6'd26;
-  localparam [5:0] S_K_PASS = 6'd27;
-  localparam [5:0] S_K_LBLK = 6'd28;
-  localparam [5:0] S_K_LEN = 6'd29;
-  localparam [5:0] S_K_WR = 6'd30;
-  localparam [5:0] S_K_NEXT = 6'd31;
-  localparam [5:0] S_P_FLUSH = 6'd32;
-  localparam [5:0] S_P_FLWAIT = 6'd33;
-  localparam [5:0] S_P_EPH = 6'd34;
-  localparam [5:0] S_P_EPHWAIT = 6'd35;
-  localparam [5:0] S_D_RD = 6'd36;
-  localparam [5:0] S_D_WAIT = 6'd37;
-  localparam [5:0] S_D_EMIT = 6'd38;
-  localparam [5:0] S_P_NEXT = 6'd39;
-  localparam [5:0] S_T_END = 6'd40;
-  localparam [5:0] S_REWIND = 6'd41;
-  localparam [5:0] S_T_START = 6'd42;
-  localparam [5:0] S_P_FWAIT = 6'd43;
-  localparam [5:0] S_SIZE_OUT = 6'd44;
-  localparam [5:0] S_K_SEGADR = 6'd45;
-  localparam [5:0] S_K_SEGRD = 6'd46;
-  localparam [5:0] S_K_SEGLB = 6'd47;
-  localparam [5:0] S_K_SEGR = 6'd48;
-  localparam [5:0] S_K_SEGW = 6'd49;
-  localparam [5:0] S_K_SEGP = 6'd50;
-  localparam [5:0] S_C_RD = 6'd51;
-  localparam [5:0] S_C_WAIT = 6'd52;
-  localparam [5:0] S_C_WR = 6'd53;
-  localparam [5:0] S_C_RESP = 6'd54;
-
-  localparam STATE_W = 6;
-  localparam POS_W = 16 + 3 + 3 + 4 + IJ2_DESC_BLK_W + 4 + 4;
-
-  wire [STATE_W-1:0] state_q;
-  reg [STATE_W-1:0] state_d;
-  wire state_vote_err;
-  wire position_vote_err;
+  // sequencer state and position
+  wire [IJ2_T2_STATE_W-1:0] state_q;
+  wire [IJ2_PKT_W-1:0] pkt_q;
+  wire [IJ2_LAYER_W-1:0] layer_q;
+  wire [IJ2_LEVEL_W-1:0] res_q;
+  wire [IJ2_SBIDX_W-1:0] sb_q;
+  wire [K_W-1:0] k_q;
+  wire [3:0] bx_q;
+  wire [3:0] by_q;
+  wire [K_W-1:0] kbase_q;
+  wire [K_W-1:0] kend_q;
+  wire closed_q;
+  wire vote_logged_q;
+  wire size_mode_q;
+  wire presize_q;
+  wire vote_live;
+  wire state_unc;
+  wire seq_vote_err;
+  wire fault_close;
+  wire [IJ2_EV_CODE_W-1:0] close_cause;
 
   // tile settings
   wire [IJ2_TMSG_W-1:0] tile_msg;
@@ -205,12 +115,12 @@ module ij2_t2 (
   wire vote_unc;
   wire [IJ2_CFG_W-1:0] cfg_in;
   wire [IJ2_CFG_W-1:0] cfg_tile;
-  wire size_mode_q;
-  reg [2:0] levels_q;
-  reg [3:0] layers_q;
+  reg [IJ2_LEVEL_W-1:0] levels_q;
+  reg [IJ2_NLAYER_W-1:0] layers_q;
   reg prog_q;
   reg sop_q;
   reg eph_q;
+  reg termall_q;
   reg [16:0] rem_w_q;
   reg [16:0] rem_h_q;
   reg [11:0] tile_w_q;
@@ -218,80 +128,32 @@ module ij2_t2 (
   reg [IJ2_ADDR_W-1:0] slot_addr_q;
   reg [IJ2_ADDR_W-1:0] rec_base_q;
   reg [IJ2_ADDR_W-1:0] rec_off_q;
-  wire closed_q;
-  wire vote_logged_q;
 
-  // closing packet of a faulty tile, kept in the slot across runs
-  localparam CLOSE_W = 2 * CR_ID_W + 1 + 1 + 16 + IJ2_EV_CODE_W + 1 + 1 + 1;
-
-  wire [CR_ID_W-1:0] last_id_q;
-  wire [CR_ID_W-1:0] run_id_q;
-  wire last_id_valid_q;
-  wire close_known_q;
-  wire [15:0] close_at_q;
-  wire [IJ2_EV_CODE_W-1:0] close_code_q;
-  wire close_dirty_q;
-  wire close_aw_done_q;
-  wire close_w_done_q;
-  reg [CR_ID_W-1:0] last_id_d;
-  reg [CR_ID_W-1:0] run_id_d;
-  reg last_id_valid_d;
-  reg close_known_d;
-  reg [15:0] close_at_d;
-  reg [IJ2_EV_CODE_W-1:0] close_code_d;
-  reg close_dirty_d;
-  reg close_aw_done_d;
-  reg close_w_done_d;
-  wire [CLOSE_W-1:0] close_word_d;
-  wire [CLOSE_W-1:0] close_word_q;
+  // closing-packet record
+  wire close_mode;
+  wire [IJ2_ADDR_W-1:0] close_addr;
+  wire close_known;
+  wire close_dirty;
+  wire [IJ2_PKT_W-1:0] close_at;
+  wire close_bad;
+  wire close_write_done;
   wire close_vote_cor;
   wire close_vote_unc;
-  wire fault_close;
-  wire close_mode;
-  wire replay_in;
-  wire first_run_in;
-  wire [IJ2_ADDR_W-1:0] close_addr;
-  wire close_bad;
-  wire [IJ2_EV_CODE_W-1:0] close_cause;
 
-  // packet position
-  wire [15:0] pkt_q;
-  reg [15:0] pkt_d;
-  wire [2:0] layer_q;
-  reg [2:0] layer_d;
-  wire [2:0] res_q;
-  reg [2:0] res_d;
-  wire [K_W-1:0] kbase_q;
-  wire [K_W-1:0] kend_q;
-  wire [2*K_W-1:0] bounds_d;
-  wire bounds_vote_cor;
-  wire bounds_vote_unc;
-  wire state_unc;
-  wire flag_vote_err;
-  reg closed_d;
-  reg vote_logged_d;
-  reg size_mode_d;
-  reg presize_d;
+  // packet fetch
   reg any_np_q;
   reg [1:0] fetch_pipe_q;
   reg [1:0] fetch_np_q;
   reg any_err_q;
   reg empty_q;
 
-  // subband and block position
-  wire [3:0] sb_q;
-  reg [3:0] sb_d;
-  reg [3:0] sb_last_q;
+  // subband of the current block
+  reg [IJ2_SBIDX_W-1:0] sb_last_q;
   reg [4:0] nbx_q;
   reg [4:0] nby_q;
   reg [K_W-1:0] sb_base_q;
   reg [2:0] root_q;
-  wire [3:0] bx_q;
-  wire [3:0] by_q;
-  wire [K_W-1:0] k_q;
-  reg [3:0] bx_d;
-  reg [3:0] by_d;
-  reg [K_W-1:0] k_d;
+  wire [2:0] geom_root;
 
   // tag-tree build
   reg [2:0] bl_level_q;
@@ -317,16 +179,10 @@ module ij2_t2 (
   reg [2:0] raw_index_q;
 
   // size count
-  reg [31:0] bytes_q;
-  reg [31:0] total_bytes_q;
-  reg [31:0] tile_size_q;
-  wire presize_q;
-  reg pad_q;
+  wire [IJ2_SIZE_W-1:0] tile_size;
+  wire pad;
   wire pad_in;
-  wire [3:0] in_last_layer;
-  reg [31:0] layer_bytes_q[0:IJ2_MAX_LAYERS-1];
-  reg [31:0] size_sum_q;
-  reg [2:0] size_index_q;
+  wire size_last;
 
   // record reader
   reg rec_start;
@@ -345,6 +201,24 @@ module ij2_t2 (
   wire [LEN_W-1:0] rec_prev_len;
   wire [LEN_W-1:0] rec_cur_len;
   wire [31:0] rec_crc;
+  wire rec_ar_valid;
+  wire [IJ2_ADDR_W-1:0] rec_ar_addr;
+  wire [IJ2_LEN_W-1:0] rec_ar_len;
+  wire rec_vote_err;
+
+  // pass lengths
+  wire seg_mode;
+  wire seg_read_done;
+  wire seg_err;
+  wire [LEN_W-1:0] seg_max;
+  wire seg_last;
+  wire [LEN_W-1:0] seg_item;
+  wire seg_rd_valid;
+  wire seg_cor;
+  wire seg_unc;
+  wire seg_ar_valid;
+  wire [IJ2_ADDR_W-1:0] seg_ar_addr;
+  wire [IJ2_LEN_W-1:0] seg_ar_len;
 
   // geometry table
   reg geom_start;
@@ -381,22 +255,21 @@ module ij2_t2 (
   // header writer
   reg item_valid;
   wire item_ready;
-  reg [31:0] item_value;
-  reg [5:0] item_bits;
+  reg [IJ2_T2_ITEM_W-1:0] item_value;
+  reg [IJ2_T2_ITEM_BITS_W-1:0] item_bits;
   reg item_flush;
   reg raw_valid;
   wire raw_ready;
-  reg [7:0] raw_byte;
+  reg [IJ2_BYTE_W-1:0] raw_byte;
   reg pack_flush;
   reg hdr_clear;
   wire hdr_byte;
   wire hdr_idle;
   wire hdr_tok_valid;
   wire hdr_tok_ready;
-  wire [63:0] hdr_tok_bytes;
-  wire [3:0] hdr_tok_count;
+  wire [IJ2_TK_HDR_W-1:0] hdr_tok_bytes;
+  wire [IJ2_TK_HDR_COUNT_W-1:0] hdr_tok_count;
   wire hdr_vote_err;
-  wire rec_vote_err;
 
   // token queue
   reg fsm_tok_valid;
@@ -408,38 +281,8 @@ module ij2_t2 (
   wire [$clog2(4):0] tk_count;
   wire fsm_tok_ready;
 
-  // events
-  reg ev_in_valid;
-  reg [IJ2_EV_W-1:0] ev_in_data;
-  wire ev_in_ready;
-  wire [$clog2(EV_DEPTH):0] ev_count;
-  reg [15:0] ev_lost_q;
-
   wire tile_accept;
   wire ram_unc;
-  wire vote_live;
-  reg termall_q;
-  wire seg_mode;
-  wire [8:0] seg_to_page;
-  wire [4:0] seg_burst;
-  wire seg_ar_fire;
-  wire [LEN_W-1:0] seg_length;
-  wire [LEN_W-1:0] seg_rdata;
-  wire seg_rd_valid;
-  wire seg_cor;
-  wire seg_unc;
-  wire [4:0] seg_max_bits;
-  reg [IJ2_ADDR_W-1:0] seg_addr_q;
-  reg [7:0] seg_left_q;
-  reg [PASS_W-1:0] seg_count_q;
-  reg [PASS_W-1:0] seg_index_q;
-  reg [LEN_W-1:0] seg_last_len_q;
-  reg [LEN_W-1:0] seg_max_q;
-  reg [LEN_W-1:0] seg_item_q;
-  reg seg_err_q;
-  wire rec_ar_valid;
-  wire [IJ2_ADDR_W-1:0] rec_ar_addr;
-  wire [IJ2_LEN_W-1:0] rec_ar_len;
   wire state_checks_ram;
   wire [PASS_W-1:0] ent_np;
   wire incl_before;
@@ -464,7 +307,7 @@ module ij2_t2 (
   wire [2:0] np_log2;
   wire [31:0] pass_value;
   wire [5:0] pass_bits;
-  integer bit_index;
+  wire [4:0] seg_max_bits;
 
   assign cfg_in = cfg_frame[pcrd_tile_data[IJ2_TMSG_BANK_LSB]*IJ2_CFG_W+:IJ2_CFG_W];
   assign cfg_tile = cfg_frame[tile_msg[IJ2_TMSG_BANK_LSB]*IJ2_CFG_W+:IJ2_CFG_W];
@@ -616,43 +459,194 @@ module ij2_t2 (
       .count(tk_count)
   );
 
-  // pass lengths of a block in the current packet, for termination on each pass
-  assign seg_mode = (state_q == S_K_SEGRD);
-  assign seg_to_page = 9'd256 - {1'b0, seg_addr_q[11:4]};
-  assign seg_burst = ({1'b0, seg_left_q} < 9'd16 && {1'b0, seg_left_q} <= seg_to_page) ?
-      seg_left_q[4:0] : ((seg_to_page < 9'd16) ? seg_to_page[4:0] : 5'd16);
-  assign seg_ar_fire = seg_mode && (seg_left_q != 8'd0) && mem_ar_ready;
-  assign mem_ar_valid = close_mode ? (state_q == S_C_RD) :
-      (seg_mode ? (seg_left_q != 8'd0) : rec_ar_valid);
-  assign mem_ar_addr = close_mode ? close_addr : (seg_mode ? seg_addr_q : rec_ar_addr);
-  assign mem_ar_len = (seg_mode && !close_mode) ? seg_burst[3:0] - 4'd1 :
-      (close_mode ? {IJ2_LEN_W{1'b0}} : rec_ar_len);
-  assign seg_length = mem_r_data[LEN_W-1:0] - seg_last_len_q;
+  // memory read port: closing record, pass lengths or block records
+  assign mem_ar_valid = close_mode ? (state_q == S_C_RD) : (seg_mode ? seg_ar_valid : rec_ar_valid);
+  assign mem_ar_addr = close_mode ? close_addr : (seg_mode ? seg_ar_addr : rec_ar_addr);
+  assign mem_ar_len = close_mode ? {IJ2_LEN_W{1'b0}} : (seg_mode ? seg_ar_len : rec_ar_len);
 
-  ij2_ram_secded #(
-      .DATA_W(LEN_W),
-      .DEPTH (1 << PASS_W),
-      .ADDR_W(PASS_W)
-  ) u_seg_ram (
+  ij2_t2_seg u_seg (
       .clk(clk),
       .rst_n(rst_n),
-      .en((seg_mode && mem_r_valid) || state_q == S_K_SEGR),
-      .we(seg_mode),
-      .addr(seg_mode ? seg_count_q : seg_index_q),
-      .wdata(seg_length),
+      .state(state_q),
+      .item_ready(item_ready),
+      .rec_base(rec_base_q),
+      .k(k_q),
+      .np(np_q),
+      .prev_pass(ent_q[E_PREV_PASS+:PASS_W]),
+      .prev_len(ent_q[E_PREV_LEN+:LEN_W]),
+      .seg_mode(seg_mode),
+      .read_done(seg_read_done),
+      .err(seg_err),
+      .max_len(seg_max),
+      .last(seg_last),
+      .item(seg_item),
       .rd_valid(seg_rd_valid),
-      .rdata(seg_rdata),
-      .err_cor(seg_cor),
-      .err_unc(seg_unc)
+      .rd_cor(seg_cor),
+      .rd_unc(seg_unc),
+      .mem_ar_valid(seg_ar_valid),
+      .mem_ar_ready(mem_ar_ready),
+      .mem_ar_addr(seg_ar_addr),
+      .mem_ar_len(seg_ar_len),
+      .mem_r_valid(mem_r_valid),
+      .mem_r_data(mem_r_data),
+      .mem_r_err(mem_r_err)
   );
 
-  // The voter reports a cycle late, so the cycle after a new tile is written still shows the
-  // previous tile's copies and is ignored.
-  assign vote_live = (state_q != S_IDLE) && (state_q != S_DIM0);
+  ij2_t2_close u_close (
+      .clk(clk),
+      .rst_n(rst_n),
+      .state(state_q),
+      .tile_accept(tile_accept),
+      .tile_id(pcrd_tile_data[IJ2_TMSG_NBLK_LSB-1:0]),
+      .pkt(pkt_q),
+      .closed(closed_q),
+      .item_ready(item_ready),
+      .fault_close(fault_close),
+      .close_cause(close_cause),
+      .rec_base(rec_base_q),
+      .replay_valid(replay_valid),
+      .replay_slot(replay_slot),
+      .close_mode(close_mode),
+      .close_addr(close_addr),
+      .close_known(close_known),
+      .close_dirty(close_dirty),
+      .close_at(close_at),
+      .close_bad(close_bad),
+      .vote_cor(close_vote_cor),
+      .vote_unc(close_vote_unc),
+      .mem_r_valid(mem_r_valid),
+      .mem_r_data(mem_r_data),
+      .mem_r_err(mem_r_err),
+      .mem_aw_valid(mem_aw_valid),
+      .mem_aw_ready(mem_aw_ready),
+      .mem_aw_addr(mem_aw_addr),
+      .mem_aw_len(mem_aw_len),
+      .mem_w_valid(mem_w_valid),
+      .mem_w_ready(mem_w_ready),
+      .mem_w_data(mem_w_data),
+      .mem_w_strb(mem_w_strb),
+      .mem_w_last(mem_w_last),
+      .mem_b_valid(mem_b_valid),
+      .write_done(close_write_done)
+  );
+
+  // faults that close the tile, and the cause of one that starts in this cycle
+  assign fault_close = (vote_unc && vote_live) || state_unc ||
+      (state_q == S_P_FETCH && rec_done && (any_err_q || (rec_valid && rec_err))) ||
+      (state_q == S_K_SEGLB && seg_err) ||
+      ((state_q == S_K_WAIT || state_q == S_W_WAIT) && node_rd_valid && ram_unc) ||
+      (state_q == S_K_SEGW && seg_rd_valid && seg_unc) ||
+      ((state_q == S_B_WAIT || state_q == S_B_RD) && node_rd_valid && node_unc);
+  assign close_cause = state_unc ? IJ2_EVC_T2_STATE : ((vote_unc && vote_live) ? IJ2_EVC_T2_VOTE :
+      ((state_q == S_P_FETCH || state_q == S_K_SEGLB) ? IJ2_EVC_T2_MERR : IJ2_EVC_T2_UNC));
+
+  ij2_t2_seq u_seq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tile_accept(tile_accept),
+      .tile_mode(pcrd_tile_data[IJ2_TMSG_MODE_LSB]),
+      .pad_in(pad_in),
+      .tile_blocks(tile_msg[IJ2_TMSG_NBLK_LSB+:K_W]),
+      .levels(levels_q),
+      .layers(layers_q),
+      .prog(prog_q),
+      .sop(sop_q),
+      .eph(eph_q),
+      .termall(termall_q),
+      .vote_unc(vote_unc),
+      .geom_done(geom_done),
+      .geom_busy(geom_busy),
+      .geom_nbx(geom_nbx),
+      .geom_nby(geom_nby),
+      .geom_base(geom_base),
+      .geom_root(geom_root),
+      .rec_done(rec_done),
+      .fetch_pipe(fetch_pipe_q),
+      .bl_child(bl_child_q),
+      .bl_pend(bl_pend_q),
+      .bl_px(bl_px_q),
+      .bl_py(bl_py_q),
+      .bl_level(bl_level_q),
+      .level_w(level_w),
+      .level_h(level_h),
+      .root(root_q),
+      .node_rd_valid(node_rd_valid),
+      .node_unc(node_unc),
+      .ent_unc(ent_unc),
+      .any_np(any_np_q),
+      .sb_last(sb_last_q),
+      .nbx(nbx_q),
+      .nby(nby_q),
+      .incl_before(incl_before),
+      .has_passes(ent_np != {PASS_W{1'b0}}),
+      .body_in(body_in),
+      .empty(empty_q),
+      .walk_idle(walk_bits == 6'd0),
+      .walk_level(walk_level_q),
+      .walk_tree(walk_tree_q),
+      .leaf_incl(leaf_q[N_IV+:4]),
+      .seg_read_done(seg_read_done),
+      .seg_err(seg_err),
+      .seg_last(seg_last),
+      .seg_rd_valid(seg_rd_valid),
+      .seg_unc(seg_unc),
+      .item_ready(item_ready),
+      .hdr_idle(hdr_idle),
+      .raw_ready(raw_ready),
+      .raw_index(raw_index_q),
+      .fsm_tok_ready(fsm_tok_ready),
+      .size_last(size_last),
+      .close_known(close_known),
+      .close_dirty(close_dirty),
+      .close_at(close_at),
+      .close_write_done(close_write_done),
+      .close_vote_unc(close_vote_unc),
+      .fault_close(fault_close),
+      .mem_ar_ready(mem_ar_ready),
+      .mem_r_valid(mem_r_valid),
+      .mem_b_valid(mem_b_valid),
+      .state_q(state_q),
+      .pkt_q(pkt_q),
+      .layer_q(layer_q),
+      .res_q(res_q),
+      .sb_q(sb_q),
+      .k_q(k_q),
+      .bx_q(bx_q),
+      .by_q(by_q),
+      .kbase_q(kbase_q),
+      .kend_q(kend_q),
+      .closed_q(closed_q),
+      .vote_logged_q(vote_logged_q),
+      .size_mode_q(size_mode_q),
+      .presize_q(presize_q),
+      .vote_live(vote_live),
+      .state_unc(state_unc),
+      .vote_err(seq_vote_err)
+  );
+
+  ij2_t2_size u_size (
+      .clk(clk),
+      .rst_n(rst_n),
+      .state(state_q),
+      .cfg_in(cfg_in),
+      .layer(layer_q),
+      .layers(layers_q),
+      .presize(presize_q),
+      .close_dirty(close_dirty),
+      .fsm_tok_ready(fsm_tok_ready),
+      .hdr_byte(hdr_byte),
+      .body_valid(state_q == S_D_EMIT && body_in && fsm_tok_ready),
+      .body_len(ent_q[E_CUR_LEN+:LEN_W] - ent_q[E_PREV_LEN+:LEN_W]),
+      .pad_in(pad_in),
+      .pad(pad),
+      .tile_size(tile_size),
+      .size_last(size_last),
+      .t2_size_valid(t2_size_valid),
+      .t2_size_bytes(t2_size_bytes)
+  );
 
   // block state of the current entry
-  assign ram_unc = (node_rd_valid & node_unc) | (ent_rd_valid & ent_unc) |
-      (seg_rd_valid & seg_unc);
+  assign ram_unc = (node_rd_valid & node_unc) | (ent_rd_valid & ent_unc) | (seg_rd_valid & seg_unc);
   assign state_checks_ram = (state_q == S_K_WAIT) || (state_q == S_W_WAIT) || (state_q == S_K_SEGW) ||
       (state_q == S_B_RD) || (state_q == S_B_WAIT) || (state_q == S_D_WAIT);
   assign ent_np = ent_q[E_CUR_PASS+:PASS_W] - ent_q[E_PREV_PASS+:PASS_W];
@@ -667,7 +661,7 @@ module ij2_t2 (
       .layer(layer_q),
       .np(np_q),
       .seg_len(seg_len_q),
-      .seg_max(seg_max_q),
+      .seg_max(seg_max),
       .walk_node(walk_node),
       .walk_bits(walk_bits),
       .walk_one(walk_one),
@@ -715,561 +709,21 @@ module ij2_t2 (
   assign child_ok = (child_x < child_w) && (child_y < child_h) && (bl_child_q < 3'd4);
   assign leaf_index = sb_base_q + child_y[3:0] * nbx_q + {7'd0, child_x[3:0]};
 
-  // closing-packet record of block 0
-  assign close_mode = (state_q == S_C_RD) || (state_q == S_C_WAIT);
-  assign close_addr = rec_base_q + {{(IJ2_ADDR_W - 11) {1'b0}}, IJ2_REC_CLOSE_OFF[10:0]};
-  assign close_bad = mem_r_err || (mem_r_data[CR_ID_LSB+:CR_ID_W] != run_id_q);
-  assign mem_aw_valid = (state_q == S_C_WR) && !close_aw_done_q;
-  assign mem_aw_addr = close_addr;
-  assign mem_aw_len = {IJ2_LEN_W{1'b0}};
-  assign mem_w_valid = (state_q == S_C_WR) && !close_w_done_q;
-  assign mem_w_strb = {IJ2_STRB_W{1'b1}};
-  assign mem_w_last = 1'b1;
-  assign mem_w_data = {{(IJ2_DATA_W - CR_ID_LSB - CR_ID_W) {1'b0}}, run_id_q,
-      1'b0, close_code_q, close_at_q != CLOSE_NONE, close_at_q};
-
-  // A replay of an earlier tile for a rebuild is never a first run, and it leaves the last tile
-  // alone so that tile's later runs still find their record.
-  assign replay_in = replay_valid && (pcrd_tile_data[IJ2_TMSG_SLOT_LSB+:IJ2_DESC_SLOT_W] ==
-      replay_slot);
-  assign first_run_in = !replay_in && !(last_id_valid_q &&
-      pcrd_tile_data[CR_ID_W-1:0] == last_id_q);
-
-  assign close_word_d = {last_id_d, run_id_d, last_id_valid_d, close_known_d, close_code_d,
-      close_dirty_d, close_aw_done_d, close_w_done_d, close_at_d};
-  assign {last_id_q, run_id_q, last_id_valid_q, close_known_q, close_code_q, close_dirty_q,
-      close_aw_done_q, close_w_done_q, close_at_q} = close_word_q;
-
-  // faults that close the tile, and the cause of one that starts in this cycle
-  assign fault_close = (vote_unc && vote_live) || state_unc ||
-      (state_q == S_P_FETCH && rec_done && (any_err_q || (rec_valid && rec_err))) ||
-      (state_q == S_K_SEGLB && seg_err_q) ||
-      ((state_q == S_K_WAIT || state_q == S_W_WAIT) && node_rd_valid && ram_unc) ||
-      (state_q == S_K_SEGW && seg_rd_valid && seg_unc) ||
-      ((state_q == S_B_WAIT || state_q == S_B_RD) && node_rd_valid && node_unc);
-  assign close_cause = state_unc ? IJ2_EVC_T2_STATE : ((vote_unc && vote_live) ? IJ2_EVC_T2_VOTE :
-      ((state_q == S_P_FETCH || state_q == S_K_SEGLB) ? IJ2_EVC_T2_MERR : IJ2_EVC_T2_UNC));
-
-  always @(*) begin
-    last_id_d = last_id_q;
-    last_id_valid_d = last_id_valid_q;
-    run_id_d = run_id_q;
-    close_known_d = close_known_q;
-    close_at_d = close_at_q;
-    close_code_d = close_code_q;
-    close_dirty_d = close_dirty_q;
-    close_aw_done_d = 1'b0;
-    close_w_done_d = 1'b0;
-    if (tile_accept) begin
-      close_known_d = first_run_in;
-      close_dirty_d = first_run_in;
-      close_at_d = CLOSE_NONE;
-      close_code_d = {IJ2_EV_CODE_W{1'b0}};
-      run_id_d = pcrd_tile_data[CR_ID_W-1:0];
-      if (!replay_in) begin
-        last_id_d = pcrd_tile_data[CR_ID_W-1:0];
-        last_id_valid_d = 1'b1;
-      end
-    end
-
-    // take the record, or close from the first packet when it is unreadable
-    if (state_q == S_C_WAIT && mem_r_valid) begin
-      close_known_d = 1'b1;
-      if (close_bad) begin
-        close_at_d = 16'd0;
-        close_code_d = IJ2_EVC_T2_MERR;
-        close_dirty_d = 1'b1;
-      end else if (mem_r_data[CR_CLOSED]) begin
-        close_at_d = mem_r_data[CR_PKT_LSB+:16];
-        close_code_d = mem_r_data[CR_CODE_LSB+:IJ2_EV_CODE_W];
-      end
-    end
-
-    // the first empty packet of this run, if earlier than the record
-    if (state_q == S_P_BIT1 && item_ready && closed_q && pkt_q < close_at_q) begin
-      close_at_d = pkt_q;
-      close_dirty_d = 1'b1;
-    end
-    if (!closed_q && fault_close) begin
-      close_code_d = close_cause;
-    end
-
-    // write the record, one beat
-    if (state_q == S_C_WR) begin
-      close_aw_done_d = close_aw_done_q | mem_aw_ready;
-      close_w_done_d = close_w_done_q | mem_w_ready;
-    end
-    if (state_q == S_C_RESP && mem_b_valid) begin
-      close_dirty_d = 1'b0;
-    end
-  end
-
-  ij2_vote_word #(
-      .WIDTH(CLOSE_W),
-      .RESET_VALUE({{(CLOSE_W - 16) {1'b0}}, CLOSE_NONE})
-  ) u_close_vote (
-      .clk(clk),
-      .rst_n(rst_n),
-      .we(close_word_d != close_word_q || close_vote_unc),
-      .d(close_word_d),
-      .q(close_word_q),
-      .err_cor(close_vote_cor),
-      .err_unc(close_vote_unc)
-  );
-
-  // voted sequencer state and packet position
-  ij2_vote_bit #(
-      .WIDTH(STATE_W),
-      .RESET_VALUE(S_IDLE)
-  ) u_state_vote (
-      .clk(clk),
-      .rst_n(rst_n),
-      .d(state_d),
-      .q(state_q),
-      .err(state_vote_err)
-  );
-
-  ij2_vote_bit #(
-      .WIDTH(POS_W)
-  ) u_position_vote (
-      .clk(clk),
-      .rst_n(rst_n),
-      .d({pkt_d, layer_d, res_d, sb_d, k_d, bx_d, by_d}),
-      .q({pkt_q, layer_q, res_q, sb_q, k_q, bx_q, by_q}),
-      .err(position_vote_err)
-  );
-
-  // next state and packet position
-  always @(*) begin
-    state_d = state_q;
-    pkt_d = pkt_q;
-    layer_d = layer_q;
-    res_d = res_q;
-    sb_d = sb_q;
-    case (state_q)
-      S_IDLE: begin
-        if (tile_accept) begin
-          state_d = S_DIM0;
-          pkt_d = 16'd0;
-          layer_d = 3'd0;
-          res_d = 3'd0;
-        end
-      end
-      S_DIM0: state_d = S_DIM1;
-      S_DIM1: state_d = S_T_START;
-      S_T_START: begin
-        if (fsm_tok_ready) begin
-          state_d = close_known_q ? S_GEOM : S_C_RD;
-        end
-      end
-      S_C_RD: begin
-        if (mem_ar_ready) begin
-          state_d = S_C_WAIT;
-        end
-      end
-      S_C_WAIT: begin
-        if (mem_r_valid) begin
-          state_d = S_GEOM;
-        end
-      end
-      S_C_WR: begin
-        if ((close_aw_done_q || mem_aw_ready) && (close_w_done_q || mem_w_ready)) begin
-          state_d = S_C_RESP;
-        end
-      end
-      S_C_RESP: begin
-        if (mem_b_valid) begin
-          state_d = S_T_END;
-        end
-      end
-      S_GEOM: state_d = S_GEOM_WAIT;
-      S_GEOM_WAIT: begin
-        if (geom_done && !geom_busy) begin
-          state_d = S_PRE;
-        end
-      end
-      S_PRE: begin
-        if (rec_done) begin
-          state_d = S_B_SB;
-          sb_d = 4'd0;
-        end
-      end
-
-      // tag-tree build, subband by subband
-      S_B_SB: state_d = S_B_SB2;
-      S_B_SB2: begin
-        if (root_of(
-                geom_nbx[4:0], geom_nby[4:0]
-            ) == 3'd0 || geom_nbx == 6'd0 || geom_nby == 6'd0) begin
-          if (sb_q == {levels_q, 1'b0} + {1'b0, levels_q}) begin
-            state_d = S_P_INIT;
-          end else begin
-            sb_d = sb_q + 1'b1;
-            state_d = S_B_SB;
-          end
-        end else begin
-          state_d = S_B_RD;
-        end
-      end
-      S_B_RD: begin
-        if (bl_child_q == 3'd3) begin
-          state_d = S_B_WAIT;
-        end
-      end
-      S_B_WAIT: begin
-        if (bl_pend_q == 3'd0 || (bl_pend_q == 3'd1 && node_rd_valid)) begin
-          state_d = S_B_WR;
-        end
-      end
-      S_B_WR: begin
-        if ({1'b0, bl_px_q} + 5'd1 < {1'b0, level_w}) begin
-          state_d = S_B_RD;
-        end else if ({1'b0, bl_py_q} + 5'd1 < {1'b0, level_h}) begin
-          state_d = S_B_RD;
-        end else if (bl_level_q < root_q) begin
-          state_d = S_B_RD;
-        end else if (sb_q == {levels_q, 1'b0} + {1'b0, levels_q}) begin
-          state_d = S_P_INIT;
-        end else begin
-          sb_d = sb_q + 1'b1;
-          state_d = S_B_SB;
-        end
-      end
-
-      // packet setup and record fetch
-      S_P_INIT: state_d = S_P_INIT2;
-      S_P_INIT2: state_d = S_P_INIT3;
-      S_P_INIT3: state_d = closed_q ? S_P_START : S_P_FETCH;
-      S_P_FWAIT: begin
-        if (fetch_pipe_q == 2'b00) begin
-          state_d = S_P_START;
-        end
-      end
-      S_P_FETCH: begin
-        if (rec_done) begin
-          state_d = S_P_FWAIT;
-        end
-      end
-      S_P_START: begin
-        if (hdr_idle && fsm_tok_ready) begin
-          state_d = sop_q ? S_P_SOP : S_P_BIT1;
-        end
-      end
-      S_REWIND: begin
-        if (hdr_idle && fsm_tok_ready) begin
-          state_d = sop_q ? S_P_SOP : S_P_BIT1;
-        end
-      end
-      S_P_SOP: begin
-        if (raw_ready && raw_index_q == 3'd5) begin
-          state_d = S_P_BIT1;
-        end
-      end
-      S_P_BIT1: begin
-        if (item_ready) begin
-          if (closed_q || !any_np_q) begin
-            state_d = S_P_FLUSH;
-          end else begin
-            state_d = S_K_SB;
-            sb_d = (res_q == 3'd0) ? 4'd0 : {res_q, 1'b0} + {1'b0, res_q} - 4'd2;
-          end
-        end
-      end
-
-      // blocks of the packet
-      S_K_SB: state_d = S_K_SB2;
-      S_K_SB2: begin
-        if (geom_nbx == 6'd0 || geom_nby == 6'd0) begin
-          if (sb_q == sb_last_q) begin
-            state_d = S_P_FLUSH;
-          end else begin
-            sb_d = sb_q + 1'b1;
-            state_d = S_K_SB;
-          end
-        end else begin
-          state_d = S_K_RD;
-        end
-      end
-      S_K_RD: state_d = S_K_WAIT;
-      S_K_WAIT: begin
-        if (node_rd_valid) begin
-          state_d = (node_unc || ent_unc) ? S_REWIND : S_K_DEC;
-        end
-      end
-      S_K_DEC: begin
-        if (incl_before) begin
-          if (item_ready) begin
-            state_d = (ent_np != {PASS_W{1'b0}}) ? S_K_CODE : S_K_NEXT;
-          end
-        end else begin
-          state_d = S_W_RD;
-        end
-      end
-      S_W_RD: state_d = S_W_WAIT;
-      S_W_WAIT: begin
-        if (node_rd_valid) begin
-          state_d = node_unc ? S_REWIND : S_W_UPD;
-        end
-      end
-      S_W_UPD: begin
-        if (walk_bits == 6'd0 || item_ready) begin
-          if (walk_level_q != 3'd0) begin
-            state_d = S_W_RD;
-          end else if (!walk_tree_q && leaf_q[N_IV+:4] == {1'b0, layer_q}) begin
-            state_d = S_W_RD;
-          end else if (!walk_tree_q) begin
-            state_d = S_K_NEXT;
-          end else begin
-            state_d = S_K_CODE;
-          end
-        end
-      end
-      S_K_CODE: state_d = S_K_PASS;
-      S_K_PASS: begin
-        if (item_ready) begin
-          state_d = termall_q ? S_K_SEGADR : S_K_LBLK;
-        end
-      end
-      S_K_LBLK: begin
-        if (item_ready) begin
-          state_d = termall_q ? S_K_SEGR : S_K_LEN;
-        end
-      end
-
-      // one length per pass when every pass is terminated
-      S_K_SEGADR: state_d = S_K_SEGRD;
-      S_K_SEGRD: begin
-        if (seg_count_q == np_q && seg_left_q == 8'd0) begin
-          state_d = S_K_SEGLB;
-        end
-      end
-      S_K_SEGLB: begin
-        state_d = seg_err_q ? S_REWIND : S_K_LBLK;
-      end
-      S_K_SEGR: state_d = S_K_SEGW;
-      S_K_SEGW: begin
-        if (seg_rd_valid) begin
-          state_d = seg_unc ? S_REWIND : S_K_SEGP;
-        end
-      end
-      S_K_SEGP: begin
-        if (item_ready) begin
-          state_d = (seg_index_q + 1'b1 == np_q) ? S_K_WR : S_K_SEGR;
-        end
-      end
-      S_K_LEN: begin
-        if (item_ready) begin
-          state_d = S_K_WR;
-        end
-      end
-      S_K_WR: state_d = S_K_NEXT;
-      S_K_NEXT: begin
-        if ({1'b0, bx_q} + 5'd1 < nbx_q || {1'b0, by_q} + 5'd1 < nby_q) begin
-          state_d = S_K_RD;
-        end else if (sb_q == sb_last_q) begin
-          state_d = S_P_FLUSH;
-        end else begin
-          sb_d = sb_q + 1'b1;
-          state_d = S_K_SB;
-        end
-      end
-
-      // end of the header, markers and bodies
-      S_P_FLUSH: begin
-        if (item_ready) begin
-          state_d = S_P_FLWAIT;
-        end
-      end
-      S_P_FLWAIT: begin
-        if (hdr_idle) begin
-          state_d = eph_q ? S_P_EPH : S_D_RD;
-        end
-      end
-      S_P_EPH: begin
-        if (raw_ready && raw_index_q == 3'd1) begin
-          state_d = S_P_EPHWAIT;
-        end
-      end
-      S_P_EPHWAIT: begin
-        if (hdr_idle) begin
-          state_d = S_D_RD;
-        end
-      end
-      S_D_RD: begin
-        if (empty_q || k_q == kend_q) begin
-          state_d = S_P_NEXT;
-        end else begin
-          state_d = S_D_WAIT;
-        end
-      end
-      S_D_WAIT: begin
-        if (node_rd_valid) begin
-          state_d = S_D_EMIT;
-        end
-      end
-      S_D_EMIT: begin
-        if (fsm_tok_ready || !body_in) begin
-          state_d = S_D_RD;
-        end
-      end
-      S_P_NEXT: begin
-        pkt_d = pkt_q + 1'b1;
-        state_d = S_P_INIT;
-        if (prog_q == IJ2_PROG_LRCP) begin
-          if (res_q == levels_q) begin
-            res_d = 3'd0;
-            layer_d = layer_q + 1'b1;
-            if ({1'b0, layer_q} + 4'd1 == layers_q) begin
-              state_d = S_T_END;
-            end
-          end else begin
-            res_d = res_q + 1'b1;
-          end
-        end else begin
-          if ({1'b0, layer_q} + 4'd1 == layers_q) begin
-            layer_d = 3'd0;
-            res_d = res_q + 1'b1;
-            if (res_q == levels_q) begin
-              state_d = S_T_END;
-            end
-          end else begin
-            layer_d = layer_q + 1'b1;
-          end
-        end
-      end
-      S_T_END: begin
-        if (close_dirty_q) begin
-          state_d = S_C_WR;
-        end else if (presize_q) begin
-
-          // the padded tile is sized first, then coded again with its size in TILE_START
-          state_d = S_T_START;
-          pkt_d = 16'd0;
-          layer_d = 3'd0;
-          res_d = 3'd0;
-        end else if (fsm_tok_ready) begin
-          state_d = size_mode_q ? S_SIZE_OUT : S_IDLE;
-        end
-      end
-      S_SIZE_OUT: begin
-        if ({1'b0, size_index_q} + 4'd1 == layers_q) begin
-          state_d = S_IDLE;
-        end
-      end
-      default: state_d = S_IDLE;
-    endcase
-  end
-
-  // next block and its place in the subband
-  always @(*) begin
-    k_d  = k_q;
-    bx_d = bx_q;
-    by_d = by_q;
-    case (state_q)
-      S_P_INIT3, S_P_FETCH, S_P_FLWAIT: k_d = kbase_q;
-      S_K_SB2: begin
-        k_d  = geom_base;
-        bx_d = 4'd0;
-        by_d = 4'd0;
-      end
-      S_K_NEXT: begin
-        k_d = k_q + 1'b1;
-        if ({1'b0, bx_q} + 5'd1 < nbx_q) begin
-          bx_d = bx_q + 1'b1;
-        end else begin
-          bx_d = 4'd0;
-          by_d = by_q + 1'b1;
-        end
-      end
-      S_D_EMIT: begin
-        if (fsm_tok_ready || !body_in) begin
-          k_d = k_q + 1'b1;
-        end
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  // sequencer flags
-  always @(*) begin
-    closed_d = closed_q;
-    vote_logged_d = vote_logged_q | (vote_unc && vote_live);
-    size_mode_d = size_mode_q;
-    presize_d = presize_q;
-    if (state_q == S_IDLE && tile_accept) begin
-      size_mode_d = pcrd_tile_data[IJ2_TMSG_MODE_LSB] | pad_in;
-      presize_d = (pcrd_tile_data[IJ2_TMSG_MODE_LSB] == IJ2_TMSG_EMIT) && pad_in;
-      closed_d = 1'b0;
-      vote_logged_d = 1'b0;
-    end
-    if (state_q == S_P_INIT && pkt_q >= close_at_q) begin
-      closed_d = 1'b1;
-    end
-    if (state_q == S_T_END && !close_dirty_q && presize_q) begin
-      presize_d = 1'b0;
-      size_mode_d = IJ2_TMSG_EMIT;
-      closed_d = 1'b0;
-    end
-    if (fault_close) begin
-      closed_d = 1'b1;
-    end
-  end
-
-  ij2_vote_bit #(
-      .WIDTH(4)
-  ) u_flag_vote (
-      .clk(clk),
-      .rst_n(rst_n),
-      .d({closed_d, vote_logged_d, size_mode_d, presize_d}),
-      .q({closed_q, vote_logged_q, size_mode_q, presize_q}),
-      .err(flag_vote_err)
-  );
-
-  // packet bytes and size replies
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      t2_size_valid <= 1'b0;
-      bytes_q <= 32'd0;
-      size_index_q <= 3'd0;
-    end else begin
-      t2_size_valid <= (state_q == S_SIZE_OUT);
-      if (state_q == S_P_INIT || state_q == S_REWIND) begin
-        bytes_q <= 32'd0;
-      end else if (hdr_byte) begin
-        bytes_q <= bytes_q + 32'd1;
-      end else if (state_q == S_D_EMIT && body_in && fsm_tok_ready) begin
-        bytes_q <= bytes_q + {{(32 - LEN_W) {1'b0}}, ent_q[E_CUR_LEN+:LEN_W] -
-            ent_q[E_PREV_LEN+:LEN_W]};
-      end
-      if (state_q == S_T_END && !close_dirty_q && !presize_q && fsm_tok_ready) begin
-        size_index_q <= 3'd0;
-      end else if (state_q == S_SIZE_OUT) begin
-        size_index_q <= size_index_q + 3'd1;
-      end
-    end
-  end
-
-  // bounds of the current packet's blocks
-  assign bounds_d = {(state_q == S_P_INIT) ? geom_base : kbase_q,
-      (state_q == S_P_INIT2) ? ((res_q == levels_q) ? tile_msg[IJ2_TMSG_NBLK_LSB+:K_W] :
-      geom_base) : kend_q};
-
-  ij2_vote_word #(
-      .WIDTH(2 * K_W)
-  ) u_bounds_vote (
-      .clk(clk),
-      .rst_n(rst_n),
-      .we(state_q == S_P_INIT || state_q == S_P_INIT2 || bounds_vote_unc),
-      .d(bounds_d),
-      .q({kbase_q, kend_q}),
-      .err_cor(bounds_vote_cor),
-      .err_unc(bounds_vote_unc)
-  );
-
-  // Word voters report a cycle late and keep reporting until they are written, so a voted word
-  // without majority closes the tile once it is live and is then rewritten from its first copy.
-  assign state_unc = (close_vote_unc | bounds_vote_unc) & vote_live;
+  // tag-tree build: parent level size and child position
+  assign level_span_w = ({1'b0, nbx_q} + ((6'd1 << bl_level_q) - 6'd1)) >> bl_level_q;
+  assign level_span_h = ({1'b0, nby_q} + ((6'd1 << bl_level_q) - 6'd1)) >> bl_level_q;
+  assign child_span_w = ({1'b0, nbx_q} + ((6'd1 << (bl_level_q - 3'd1)) - 6'd1)) >>
+      (bl_level_q - 3'd1);
+  assign child_span_h = ({1'b0, nby_q} + ((6'd1 << (bl_level_q - 3'd1)) - 6'd1)) >>
+      (bl_level_q - 3'd1);
+  assign level_w = level_span_w[3:0];
+  assign level_h = level_span_h[3:0];
+  assign child_w = child_span_w[4:0];
+  assign child_h = child_span_h[4:0];
+  assign child_x = {bl_px_q, bl_child_q[0]};
+  assign child_y = {bl_py_q, bl_child_q[1]};
+  assign child_ok = (child_x < child_w) && (child_y < child_h) && (bl_child_q < 3'd4);
+  assign leaf_index = sb_base_q + child_y[3:0] * nbx_q + {7'd0, child_x[3:0]};
 
   // root level of a subband tree
   function [2:0] root_of;
@@ -1285,6 +739,8 @@ module ij2_t2 (
       else root_of = 3'd0;
     end
   endfunction
+
+  assign geom_root = root_of(geom_nbx[4:0], geom_nby[4:0]);
 
   // datapath registers of the sequencer
   always @(posedge clk) begin
@@ -1319,7 +775,7 @@ module ij2_t2 (
         nbx_q <= geom_nbx[4:0];
         nby_q <= geom_nby[4:0];
         sb_base_q <= geom_base;
-        root_q <= root_of(geom_nbx[4:0], geom_nby[4:0]);
+        root_q <= geom_root;
         bl_level_q <= 3'd1;
         bl_px_q <= 4'd0;
         bl_py_q <= 4'd0;
@@ -1367,9 +823,9 @@ module ij2_t2 (
         end
       end
       S_K_SB2: begin
-        nbx_q <= geom_nbx[4:0];
-        nby_q <= geom_nby[4:0];
-        root_q <= root_of(geom_nbx[4:0], geom_nby[4:0]);
+        nbx_q  <= geom_nbx[4:0];
+        nby_q  <= geom_nby[4:0];
+        root_q <= geom_root;
       end
       S_K_WAIT: begin
         leaf_q <= node_rdata;
@@ -1399,7 +855,6 @@ module ij2_t2 (
         end
       end
       S_K_CODE: begin
-        seg_addr_q <= rec_base_q + {10'd0, k_q, IJ2_REC_PASS_OFF[10:0]};
         lg_q <= np_log2;
         if ({1'b0, len_bits} > {3'd0, np_log2} + {1'b0, leaf_q[N_LB+:5]}) begin
           grow_q <= len_bits - {2'd0, np_log2} - leaf_q[N_LB+:5];
@@ -1412,28 +867,6 @@ module ij2_t2 (
       S_K_LEN: begin
         leaf_q[N_LB+:5] <= lblock_new_q;
       end
-      S_K_SEGADR: begin
-        seg_addr_q <= seg_addr_q + {21'd0, ent_q[E_PREV_PASS+:PASS_W], 4'd0};
-        seg_left_q <= {1'b0, np_q};
-        seg_count_q <= {PASS_W{1'b0}};
-        seg_last_len_q <= ent_q[E_PREV_LEN+:LEN_W];
-        seg_max_q <= {LEN_W{1'b0}};
-        seg_err_q <= 1'b0;
-      end
-      S_K_SEGRD: begin
-        if (seg_ar_fire) begin
-          seg_addr_q <= seg_addr_q + {23'd0, seg_burst, 4'd0};
-          seg_left_q <= seg_left_q - {3'd0, seg_burst};
-        end
-        if (mem_r_valid) begin
-          seg_count_q <= seg_count_q + 1'b1;
-          seg_last_len_q <= mem_r_data[LEN_W-1:0];
-          seg_err_q <= seg_err_q | mem_r_err;
-          if (seg_length > seg_max_q) begin
-            seg_max_q <= seg_length;
-          end
-        end
-      end
       S_K_SEGLB: begin
         lg_q <= 3'd0;
         if ({1'b0, seg_max_bits} > {1'b0, leaf_q[N_LB+:5]}) begin
@@ -1443,16 +876,9 @@ module ij2_t2 (
           grow_q <= 5'd0;
           lblock_new_q <= leaf_q[N_LB+:5];
         end
-        seg_index_q <= {PASS_W{1'b0}};
-      end
-      S_K_SEGW: begin
-        if (seg_rd_valid) begin
-          seg_item_q <= seg_rdata;
-        end
       end
       S_K_SEGP: begin
         if (item_ready) begin
-          seg_index_q <= seg_index_q + 1'b1;
           leaf_q[N_LB+:5] <= lblock_new_q;
         end
       end
@@ -1622,8 +1048,8 @@ module ij2_t2 (
         fsm_tok_valid = 1'b1;
         fsm_tok_type = IJ2_TK_TILE_START;
         fsm_tok_payload[IJ2_TMSG_W-1:0] = tile_msg;
-        fsm_tok_payload[TS_SIZE_LSB+:32] = tile_size_q;
-        fsm_tok_payload[TS_SIZED] = pad_q;
+        fsm_tok_payload[TS_SIZE_LSB+:IJ2_SIZE_W] = tile_size;
+        fsm_tok_payload[TS_SIZED] = pad;
       end
       S_P_START, S_REWIND: begin
         fsm_tok_valid = hdr_idle;
@@ -1677,7 +1103,7 @@ module ij2_t2 (
       S_K_SEGP: begin
         item_valid = 1'b1;
         item_bits  = {1'b0, lblock_new_q};
-        item_value = {{(32 - LEN_W) {1'b0}}, seg_item_q};
+        item_value = {{(32 - LEN_W) {1'b0}}, seg_item};
       end
       S_P_FLUSH: begin
         item_valid = 1'b1;
@@ -1699,7 +1125,7 @@ module ij2_t2 (
         fsm_tok_payload[IJ2_TK_BODY_LAST_LSB] = (leaf_q[N_LAST+:3] == layer_q);
       end
       S_T_END: begin
-        fsm_tok_valid = !presize_q && !close_dirty_q;
+        fsm_tok_valid = !presize_q && !close_dirty;
         fsm_tok_type = IJ2_TK_TILE_END;
         fsm_tok_payload[15:0] = pkt_q;
         fsm_tok_payload[TE_CLOSED] = closed_q;
@@ -1713,127 +1139,39 @@ module ij2_t2 (
     if (state_q == S_K_SEGW && seg_rd_valid && seg_unc) begin
       hdr_clear = 1'b1;
     end
-    if (state_q == S_K_SEGLB && seg_err_q) begin
+    if (state_q == S_K_SEGLB && seg_err) begin
       hdr_clear = 1'b1;
     end
   end
 
-  // tile-part length of a padded tile, from its sizing pass
-  always @(posedge clk) begin
-    if (state_q == S_IDLE) begin
-      total_bytes_q <= 32'd14;
-      pad_q <= pad_in;
-    end else if (state_q == S_P_NEXT) begin
-      total_bytes_q <= total_bytes_q + bytes_q;
-    end else if (state_q == S_T_END && presize_q) begin
-      tile_size_q <= total_bytes_q;
-    end
-  end
-
-  // Padding needs the size first: it is on in the bank and the last layer has a budget.
-  assign in_last_layer = cfg_in[IJ2_CFG_LAYERS_LSB+:4] - 4'd1;
-  assign pad_in = cfg_in[IJ2_CFG_PAD_LSB] && (cfg_in[IJ2_CFG_RATE_LSB+IJ2_CFG_RATE_W*
-      in_last_layer[2:0]+:IJ2_CFG_RATE_W] != {IJ2_CFG_RATE_W{1'b0}});
-
-  // Bytes are counted per layer, and the size reply gives, layer by layer, the tile-part length
-  // up to and including that layer.
-  always @(posedge clk) begin
-    if (state_q == S_IDLE) begin
-      for (bit_index = 0; bit_index < IJ2_MAX_LAYERS; bit_index = bit_index + 1) begin
-        layer_bytes_q[bit_index] <= 32'd0;
-      end
-      size_sum_q <= 32'd14;
-    end else if (state_q == S_P_NEXT) begin
-      layer_bytes_q[layer_q] <= layer_bytes_q[layer_q] + bytes_q;
-    end else if (state_q == S_SIZE_OUT) begin
-      size_sum_q <= size_sum_q + layer_bytes_q[size_index_q];
-      t2_size_bytes <= size_sum_q + layer_bytes_q[size_index_q];
-    end
-  end
-
-  // events: lost records, state errors, voter without majority
-  always @(*) begin
-    ev_in_valid = 1'b0;
-    ev_in_data = {IJ2_EV_W{1'b0}};
-    ev_in_data[IJ2_EV_BAND_LSB+:2] = tile_msg[IJ2_TMSG_BAND_LSB+:2];
-    ev_in_data[IJ2_EV_TILE_LSB+:IJ2_TILE_IDX_W] = tile_msg[IJ2_TMSG_TILE_LSB+:IJ2_TILE_IDX_W];
-    ev_in_data[IJ2_EV_BANK_LSB] = tile_msg[IJ2_TMSG_BANK_LSB];
-    ev_in_data[IJ2_EV_ENG_LSB+:4] = IJ2_EV_ENG_NONE;
-    ev_in_data[IJ2_EV_RES_LSB+:3] = res_q;
-    ev_in_data[IJ2_EV_SB_LSB+:2] = (sb_q == 4'd0) ? IJ2_SB_LL : sb_orient(sb_q);
-    ev_in_data[IJ2_EV_BLK_LSB+:K_W] = k_q;
-    if (ram_unc && state_checks_ram && !closed_q) begin
-      ev_in_valid = 1'b1;
-      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_T2_UNC;
-      ev_in_data[IJ2_EV_DETAIL_LSB+:2] = (seg_rd_valid & seg_unc) ? 2'd2 :
-          ((ent_rd_valid & ent_unc) ? 2'd1 : 2'd0);
-    end else if (state_unc && !closed_q) begin
-      ev_in_valid = 1'b1;
-      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_T2_STATE;
-      ev_in_data[IJ2_EV_DETAIL_LSB] = close_vote_unc;
-    end else if (vote_unc && vote_live && !vote_logged_q) begin
-      ev_in_valid = 1'b1;
-      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_T2_VOTE;
-    end else if (state_q == S_K_SEGLB && seg_err_q) begin
-      ev_in_valid = 1'b1;
-      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_T2_MERR;
-      ev_in_data[IJ2_EV_DETAIL_LSB+:2] = 2'd2;
-    end else if (state_q == S_C_WAIT && mem_r_valid && close_bad) begin
-      ev_in_valid = 1'b1;
-      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_T2_MERR;
-      ev_in_data[IJ2_EV_DETAIL_LSB+:3] = 3'd4;
-    end else if (state_q == S_C_RESP && mem_b_valid && mem_b_err) begin
-      ev_in_valid = 1'b1;
-      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_T2_MERR;
-      ev_in_data[IJ2_EV_DETAIL_LSB+:3] = 3'd3;
-    end else if (rec_valid && rec_err && (state_q == S_PRE || !closed_q)) begin
-      ev_in_valid = 1'b1;
-      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_T2_MERR;
-      ev_in_data[IJ2_EV_BLK_LSB+:K_W] = rec_k;
-      ev_in_data[IJ2_EV_DETAIL_LSB] = (state_q != S_PRE);
-    end
-  end
-
-  function [1:0] sb_orient;
-    input [3:0] sb;
-    begin
-      case (sb)
-        4'd1, 4'd4, 4'd7, 4'd10, 4'd13: sb_orient = IJ2_SB_HL;
-        4'd2, 4'd5, 4'd8, 4'd11, 4'd14: sb_orient = IJ2_SB_LH;
-        default: sb_orient = IJ2_SB_HH;
-      endcase
-    end
-  endfunction
-
-  ij2_fifo #(
-      .WIDTH(IJ2_EV_W),
-      .DEPTH(EV_DEPTH)
-  ) u_ev_fifo (
+  ij2_t2_event u_event (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(ev_in_valid),
-      .in_ready(ev_in_ready),
-      .in_data(ev_in_data),
-      .out_valid(ev_valid),
-      .out_ready(ev_ready),
-      .out_data(ev_data),
-      .count(ev_count)
+      .tile_msg(tile_msg),
+      .res(res_q),
+      .sb(sb_q),
+      .k(k_q),
+      .ram_fault(ram_unc && state_checks_ram && !closed_q),
+      .ram_detail((seg_rd_valid & seg_unc) ? 2'd2 : ((ent_rd_valid & ent_unc) ? 2'd1 : 2'd0)),
+      .state_fault(state_unc && !closed_q),
+      .state_detail(close_vote_unc),
+      .vote_fault(vote_unc && vote_live && !vote_logged_q),
+      .seg_fault(state_q == S_K_SEGLB && seg_err),
+      .close_read_fault(state_q == S_C_WAIT && mem_r_valid && close_bad),
+      .close_write_fault(state_q == S_C_RESP && mem_b_valid && mem_b_err),
+      .rec_fault(rec_valid && rec_err && (state_q == S_PRE || !closed_q)),
+      .rec_in_packet(state_q != S_PRE),
+      .rec_k(rec_k),
+      .ev_valid(ev_valid),
+      .ev_ready(ev_ready),
+      .ev_data(ev_data)
   );
-
-  // count events lost to a full queue
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ev_lost_q <= 16'd0;
-    end else if (ev_in_valid && !ev_in_ready && ev_lost_q != 16'hFFFF) begin
-      ev_lost_q <= ev_lost_q + 1'b1;
-    end
-  end
 
   // correctable errors
   assign cor = ({{(IJ2_NCOR - 1) {1'b0}}, (node_rd_valid & node_cor) | (ent_rd_valid & ent_cor) |
       (seg_rd_valid & seg_cor)} << IJ2_COR_T2) |
-      ({{(IJ2_NCOR - 1) {1'b0}}, vote_cor | state_vote_err | position_vote_err | flag_vote_err |
-      close_vote_cor | bounds_vote_cor | hdr_vote_err | rec_vote_err} << IJ2_COR_VOTE);
+      ({{(IJ2_NCOR - 1) {1'b0}}, vote_cor | seq_vote_err | close_vote_cor | hdr_vote_err |
+      rec_vote_err} << IJ2_COR_VOTE);
 
   // Fields and status this unit leaves unused, gathered for the linter.
   wire unused_inputs = &{
@@ -1846,12 +1184,10 @@ module ij2_t2 (
     geom_orient,
     geom_nblocks,
     tk_count,
-    ev_count,
     level_span_w,
     level_span_h,
     child_span_w,
-    child_span_h,
-    in_last_layer
+    child_span_h
   };
 
 endmodule

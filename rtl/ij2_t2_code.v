@@ -1,25 +1,30 @@
 // Tier-2 tag-tree step and code words
 
-module ij2_t2_code (
-    tree,
-    node,
-    carry,
-    layer,
-    np,
-    seg_len,
-    seg_max,
-    walk_node,
-    walk_bits,
-    walk_one,
-    walk_new_low,
-    pass_value,
-    pass_bits,
-    np_log2,
-    len_bits,
-    seg_max_bits
-);
+`include "ij2_defs_once.vh"
 
-  `include "ij2_defs.vh"
+module ij2_t2_code (
+    // node of the walk and its tree: inclusion or zero bit-planes
+    input wire tree,
+    input wire [IJ2_T2_NODE_W-1:0] node,
+    input wire [IJ2_T2_TREE_W-1:0] carry,
+    input wire [IJ2_LAYER_W-1:0] layer,
+
+    // passes and lengths of the block in the packet
+    input wire [IJ2_RES_NPASS_W-1:0] np,
+    input wire [  IJ2_RES_LEN_W-1:0] seg_len,
+    input wire [  IJ2_RES_LEN_W-1:0] seg_max,
+
+    // tree step and code words
+    output reg [IJ2_T2_NODE_W-1:0] walk_node,
+    output reg [IJ2_T2_TREE_W-1:0] walk_bits,
+    output reg walk_one,
+    output reg [IJ2_T2_TREE_W-1:0] walk_new_low,
+    output reg [IJ2_T2_ITEM_W-1:0] pass_value,
+    output reg [IJ2_T2_ITEM_BITS_W-1:0] pass_bits,
+    output reg [IJ2_T2_LOG2_W-1:0] np_log2,
+    output reg [IJ2_T2_LBLOCK_W-1:0] len_bits,
+    output reg [IJ2_T2_LBLOCK_W-1:0] seg_max_bits
+);
 
   localparam LEN_W = IJ2_RES_LEN_W;
   localparam PASS_W = IJ2_RES_NPASS_W;
@@ -31,29 +36,7 @@ module ij2_t2_code (
   localparam N_ZV = 9;
   localparam N_ZL = 15;
   localparam N_ZK = 21;
-  localparam NODE_W = 30;
   localparam [5:0] ZBP_THRESHOLD = 6'd32;
-
-  // node of the walk and its tree: inclusion or zero bit-planes
-  input wire tree;
-  input wire [NODE_W-1:0] node;
-  input wire [5:0] carry;
-  input wire [2:0] layer;
-
-  // passes and lengths of the block in the packet
-  input wire [PASS_W-1:0] np;
-  input wire [LEN_W-1:0] seg_len;
-  input wire [LEN_W-1:0] seg_max;
-
-  output reg [NODE_W-1:0] walk_node;
-  output reg [5:0] walk_bits;
-  output reg walk_one;
-  output reg [5:0] walk_new_low;
-  output reg [31:0] pass_value;
-  output reg [5:0] pass_bits;
-  output reg [2:0] np_log2;
-  output reg [4:0] len_bits;
-  output reg [4:0] seg_max_bits;
 
   wire [5:0] walk_val;
   wire [5:0] walk_low;

@@ -1,26 +1,34 @@
 // Tier-2 header bit writer
 
+`include "ij2_defs_once.vh"
+
 module ij2_t2_hdr (
-    clk,
-    rst_n,
-    clear,
-    emit,
-    item_valid,
-    item_ready,
-    item_value,
-    item_bits,
-    item_flush,
-    raw_valid,
-    raw_ready,
-    raw_byte,
-    pack_flush,
-    byte_valid,
-    idle,
-    tok_valid,
-    tok_ready,
-    tok_bytes,
-    tok_count,
-    vote_err
+    input wire clk,
+    input wire rst_n,
+    input wire clear,
+    input wire emit,
+
+    // bit items, most significant bit first
+    input wire item_valid,
+    output wire item_ready,
+    input wire [IJ2_T2_ITEM_W-1:0] item_value,
+    input wire [IJ2_T2_ITEM_BITS_W-1:0] item_bits,
+    input wire item_flush,
+
+    // marker bytes, never stuffed
+    input wire raw_valid,
+    output wire raw_ready,
+    input wire [IJ2_BYTE_W-1:0] raw_byte,
+    input wire pack_flush,
+    output wire byte_valid,
+    output wire idle,
+
+    // header byte groups
+    output wire tok_valid,
+    input wire tok_ready,
+    output wire [IJ2_TK_HDR_W-1:0] tok_bytes,
+    output wire [IJ2_TK_HDR_COUNT_W-1:0] tok_count,
+    output wire vote_err
 );
 
   localparam ITEM_W = 39;
@@ -31,34 +39,6 @@ module ij2_t2_hdr (
   localparam [1:0] FL_PAD = 2'd1;
   localparam [1:0] FL_ZERO = 2'd2;
   localparam [1:0] FL_PACK = 2'd3;
-
-  input wire clk;
-  input wire rst_n;
-  input wire clear;
-  input wire emit;
-
-  // bit items, most significant bit first
-  input wire item_valid;
-  output wire item_ready;
-  input wire [31:0] item_value;
-  input wire [5:0] item_bits;
-  input wire item_flush;
-
-  // marker bytes, never stuffed
-  input wire raw_valid;
-  output wire raw_ready;
-  input wire [7:0] raw_byte;
-  input wire pack_flush;
-
-  output wire byte_valid;
-  output wire idle;
-
-  // header byte groups
-  output wire tok_valid;
-  input wire tok_ready;
-  output wire [63:0] tok_bytes;
-  output wire [3:0] tok_count;
-  output wire vote_err;
 
   wire fifo_out_valid;
   wire fifo_out_ready;
@@ -153,8 +133,8 @@ module ij2_t2_hdr (
     end else begin
       if (load_item) begin
         if (!fifo_out_data[38] && fifo_out_data[37:32] != 6'd0) begin
-          item_left_q   <= fifo_out_data[37:32];
-          item_shift_q  <= fifo_out_data[31:0] << (6'd32 - fifo_out_data[37:32]);
+          item_left_q  <= fifo_out_data[37:32];
+          item_shift_q <= fifo_out_data[31:0] << (6'd32 - fifo_out_data[37:32]);
         end
       end else if (bit_step) begin
         item_shift_q <= {item_shift_q[30:0], 1'b0};
@@ -174,7 +154,7 @@ module ij2_t2_hdr (
             if (stuff_count_q != 4'd0) begin
               stuff_last_ff_q <= 1'b0;
             end
-            stuff_byte_q <= 8'd0;
+            stuff_byte_q  <= 8'd0;
             stuff_count_q <= 4'd0;
           end
           FL_ZERO: begin

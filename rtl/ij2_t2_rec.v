@@ -1,82 +1,51 @@
 // Tier-2 block record reader
 
-module ij2_t2_rec (
-    clk,
-    rst_n,
-    start,
-    packet_mode,
-    rec_base,
-    k_first,
-    k_count,
-    layers,
-    layer,
-    done,
-    res_valid,
-    res_k,
-    res_err,
-    res_zbp,
-    res_first,
-    res_last,
-    res_prev_pass,
-    res_cur_pass,
-    res_prev_len,
-    res_cur_len,
-    res_crc,
-    mem_ar_valid,
-    mem_ar_ready,
-    mem_ar_addr,
-    mem_ar_len,
-    mem_r_valid,
-    mem_r_data,
-    mem_r_last,
-    mem_r_err,
-    vote_err
-);
+`include "ij2_defs_once.vh"
 
-  `include "ij2_defs.vh"
+module ij2_t2_rec (
+    input wire clk,
+    input wire rst_n,
+
+    // job: a run of blocks, whole records or one layer pair
+    input wire start,
+    input wire packet_mode,
+    input wire [IJ2_ADDR_W-1:0] rec_base,
+    input wire [IJ2_DESC_BLK_W-1:0] k_first,
+    input wire [IJ2_DESC_BLK_W:0] k_count,
+    input wire [IJ2_NLAYER_W-1:0] layers,
+    input wire [IJ2_LAYER_W-1:0] layer,
+    output wire done,
+
+    // one result per block, in block order
+    output reg res_valid,
+    output reg [IJ2_DESC_BLK_W-1:0] res_k,
+    output reg res_err,
+    output reg [IJ2_ZBP_W-1:0] res_zbp,
+    output reg [IJ2_NLAYER_W-1:0] res_first,
+    output reg [IJ2_LAYER_W-1:0] res_last,
+    output reg [IJ2_RES_NPASS_W-1:0] res_prev_pass,
+    output reg [IJ2_RES_NPASS_W-1:0] res_cur_pass,
+    output reg [IJ2_RES_LEN_W-1:0] res_prev_len,
+    output reg [IJ2_RES_LEN_W-1:0] res_cur_len,
+    output reg [IJ2_CRC_W-1:0] res_crc,
+
+    // memory read port
+    output wire mem_ar_valid,
+    input wire mem_ar_ready,
+    output wire [IJ2_ADDR_W-1:0] mem_ar_addr,
+    output wire [IJ2_LEN_W-1:0] mem_ar_len,
+    input wire mem_r_valid,
+    input wire [IJ2_DATA_W-1:0] mem_r_data,
+    input wire mem_r_last,
+    input wire mem_r_err,
+    output wire vote_err
+);
 
   localparam K_W = IJ2_DESC_BLK_W;
   localparam PASS_W = IJ2_RES_NPASS_W;
   localparam LEN_W = IJ2_RES_LEN_W;
   localparam TAG_DEPTH = 16;
   localparam BEAT_W = 4;
-
-  input wire clk;
-  input wire rst_n;
-
-  // job: a run of blocks, whole records or one layer pair
-  input wire start;
-  input wire packet_mode;
-  input wire [IJ2_ADDR_W-1:0] rec_base;
-  input wire [K_W-1:0] k_first;
-  input wire [K_W:0] k_count;
-  input wire [3:0] layers;
-  input wire [2:0] layer;
-  output wire done;
-
-  // one result per block, in block order
-  output reg res_valid;
-  output reg [K_W-1:0] res_k;
-  output reg res_err;
-  output reg [5:0] res_zbp;
-  output reg [3:0] res_first;
-  output reg [2:0] res_last;
-  output reg [PASS_W-1:0] res_prev_pass;
-  output reg [PASS_W-1:0] res_cur_pass;
-  output reg [LEN_W-1:0] res_prev_len;
-  output reg [LEN_W-1:0] res_cur_len;
-  output reg [31:0] res_crc;
-
-  // memory read port
-  output wire mem_ar_valid;
-  input wire mem_ar_ready;
-  output wire [IJ2_ADDR_W-1:0] mem_ar_addr;
-  output wire [IJ2_LEN_W-1:0] mem_ar_len;
-  input wire mem_r_valid;
-  input wire [IJ2_DATA_W-1:0] mem_r_data;
-  input wire mem_r_last;
-  input wire mem_r_err;
-  output wire vote_err;
 
   // issue side
   localparam COUNT_W = 2 + 2 * (K_W + 1) + 2 * K_W;
@@ -260,9 +229,9 @@ module ij2_t2_rec (
 
   always @(posedge clk) begin
     if (start) begin
-      recv_prev_q <= {PASS_W{1'b0}};
+      recv_prev_q  <= {PASS_W{1'b0}};
       recv_first_q <= layers;
-      recv_last_q <= 3'd0;
+      recv_last_q  <= 3'd0;
     end else if (beat_fire) begin
       if (!packet_mode_q) begin
         if (recv_beat_q == {BEAT_W{1'b0}}) begin

@@ -52,6 +52,11 @@ rtl/ij2_pcrd.v
 rtl/ij2_t2_rec.v
 rtl/ij2_t2_hdr.v
 rtl/ij2_t2_code.v
+rtl/ij2_t2_seg.v
+rtl/ij2_t2_close.v
+rtl/ij2_t2_size.v
+rtl/ij2_t2_event.v
+rtl/ij2_t2_seq.v
 rtl/ij2_t2.v
 rtl/ij2_cs_hdr.v
 rtl/ij2_cs_wr.v

@@ -200,6 +200,26 @@ localparam IJ2_TK_BODY_CRC_LSB = 51;
 localparam IJ2_TK_BODY_LAST_LSB = 83;
 localparam IJ2_TK_OFF_W = 20;
 
+// tier-2 internal widths
+localparam IJ2_T2_STATE_W = 6;
+localparam IJ2_T2_NODE_W = 30;
+localparam IJ2_T2_ITEM_W = 32;
+localparam IJ2_T2_ITEM_BITS_W = 6;
+localparam IJ2_T2_TREE_W = 6;
+localparam IJ2_T2_LBLOCK_W = 5;
+localparam IJ2_T2_LOG2_W = 3;
+localparam IJ2_PKT_W = 16;
+localparam IJ2_LAYER_W = 3;
+localparam IJ2_NLAYER_W = 4;
+localparam IJ2_LEVEL_W = 3;
+localparam IJ2_SBIDX_W = 4;
+localparam IJ2_ZBP_W = 6;
+localparam IJ2_SIZE_W = 32;
+localparam IJ2_CRC_W = 32;
+localparam IJ2_BYTE_W = 8;
+localparam IJ2_TK_HDR_W = 64;
+localparam IJ2_TK_HDR_COUNT_W = 4;
+
 // event log entry
 localparam IJ2_EV_W = 64;
 localparam IJ2_EV_DETAIL_LSB = 0;

@@ -1,0 +1,122 @@
+// Tier-2 event log entries
+
+`include "ij2_defs_once.vh"
+
+module ij2_t2_event (
+    input wire clk,
+    input wire rst_n,
+
+    // where the unit is
+    input wire [IJ2_TMSG_W-1:0] tile_msg,
+    input wire [IJ2_LEVEL_W-1:0] res,
+    input wire [IJ2_SBIDX_W-1:0] sb,
+    input wire [IJ2_DESC_BLK_W-1:0] k,
+
+    // faults, highest priority first
+    input wire ram_fault,
+    input wire [1:0] ram_detail,
+    input wire state_fault,
+    input wire state_detail,
+    input wire vote_fault,
+    input wire seg_fault,
+    input wire close_read_fault,
+    input wire close_write_fault,
+    input wire rec_fault,
+    input wire rec_in_packet,
+    input wire [IJ2_DESC_BLK_W-1:0] rec_k,
+
+    // log queue
+    output wire ev_valid,
+    input wire ev_ready,
+    output wire [IJ2_EV_W-1:0] ev_data
+);
+
+  localparam EV_DEPTH = 4;
+
+  reg ev_in_valid;
+  reg [IJ2_EV_W-1:0] ev_in_data;
+  wire ev_in_ready;
+  wire [$clog2(EV_DEPTH):0] ev_count;
+  reg [15:0] ev_lost_q;
+
+  function [1:0] sb_orient;
+    input [IJ2_SBIDX_W-1:0] index;
+    begin
+      case (index)
+        4'd1, 4'd4, 4'd7, 4'd10, 4'd13: sb_orient = IJ2_SB_HL;
+        4'd2, 4'd5, 4'd8, 4'd11, 4'd14: sb_orient = IJ2_SB_LH;
+        default: sb_orient = IJ2_SB_HH;
+      endcase
+    end
+  endfunction
+
+  // build the entry of the highest fault
+  always @(*) begin
+    ev_in_valid = 1'b0;
+    ev_in_data = {IJ2_EV_W{1'b0}};
+    ev_in_data[IJ2_EV_BAND_LSB+:2] = tile_msg[IJ2_TMSG_BAND_LSB+:2];
+    ev_in_data[IJ2_EV_TILE_LSB+:IJ2_TILE_IDX_W] = tile_msg[IJ2_TMSG_TILE_LSB+:IJ2_TILE_IDX_W];
+    ev_in_data[IJ2_EV_BANK_LSB] = tile_msg[IJ2_TMSG_BANK_LSB];
+    ev_in_data[IJ2_EV_ENG_LSB+:4] = IJ2_EV_ENG_NONE;
+    ev_in_data[IJ2_EV_RES_LSB+:IJ2_LEVEL_W] = res;
+    ev_in_data[IJ2_EV_SB_LSB+:2] = (sb == 4'd0) ? IJ2_SB_LL : sb_orient(sb);
+    ev_in_data[IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W] = k;
+    if (ram_fault) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_T2_UNC;
+      ev_in_data[IJ2_EV_DETAIL_LSB+:2] = ram_detail;
+    end else if (state_fault) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_T2_STATE;
+      ev_in_data[IJ2_EV_DETAIL_LSB] = state_detail;
+    end else if (vote_fault) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_T2_VOTE;
+    end else if (seg_fault) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_T2_MERR;
+      ev_in_data[IJ2_EV_DETAIL_LSB+:2] = 2'd2;
+    end else if (close_read_fault) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_T2_MERR;
+      ev_in_data[IJ2_EV_DETAIL_LSB+:3] = 3'd4;
+    end else if (close_write_fault) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_T2_MERR;
+      ev_in_data[IJ2_EV_DETAIL_LSB+:3] = 3'd3;
+    end else if (rec_fault) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_T2_MERR;
+      ev_in_data[IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W] = rec_k;
+      ev_in_data[IJ2_EV_DETAIL_LSB] = rec_in_packet;
+    end
+  end
+
+  ij2_fifo #(
+      .WIDTH(IJ2_EV_W),
+      .DEPTH(EV_DEPTH)
+  ) u_ev_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(ev_in_valid),
+      .in_ready(ev_in_ready),
+      .in_data(ev_in_data),
+      .out_valid(ev_valid),
+      .out_ready(ev_ready),
+      .out_data(ev_data),
+      .count(ev_count)
+  );
+
+  // count events lost to a full queue
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_lost_q <= 16'd0;
+    end else if (ev_in_valid && !ev_in_ready && ev_lost_q != 16'hFFFF) begin
+      ev_lost_q <= ev_lost_q + 1'b1;
+    end
+  end
+
+  // Status this block leaves unused, gathered for the linter.
+  wire unused_inputs = &{1'b0, ev_count};
+
+endmodule
