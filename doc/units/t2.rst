@@ -7,15 +7,26 @@ bit-plane tag trees of every subband, and then writes the packets in LRCP or RPC
 ``doc/coding.rst`` describes them. In emit mode the packets go to ij2_cs as tokens. In sizing mode
 nothing is sent and the tile-part size is returned on ``t2_size``. One tile is worked at a time.
 
-The unit is split into three modules:
+The unit is split into these modules:
 
 =============== =====================================================================
 module          contents
 =============== =====================================================================
-ij2_t2          sequencer, tag-tree build and walks, pass counts, Lblock, tokens
+ij2_t2          tile settings, tag-tree build and walks, RAM ports, header items,
+                tokens, memory port sharing
+ij2_t2_seq      sequencer: voted state, packet position, flags and packet bounds
 ij2_t2_rec      record reader: read bursts per block, split at 4 KB pages
+ij2_t2_seg      pass lengths for termination on each pass, and their RAM
+ij2_t2_code     tag-tree step, pass count and length codes of one block
 ij2_t2_hdr      header bit writer: bit stuffing, final padding, byte groups
+ij2_t2_close    closing-packet record: read, update and write
+ij2_t2_size     packet bytes, per-layer sizes and size replies
+ij2_t2_event    event entries and the event queue
 =============== =====================================================================
+
+The sequencer states are listed once in ``rtl/include/ij2_t2_states.vh``. The modules read
+``ij2_defs.vh`` at file scope through ``ij2_defs_once.vh``, so their ANSI port lists can use the
+shared widths.
 
 ij2_band_geom supplies the subband sizes, block counts and first block number of each subband.
 

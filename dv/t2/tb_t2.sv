@@ -164,7 +164,7 @@ module tb_t2;
       unc_pending = 1'b0;
     end
     if (mid_pending && dut.pkt_q == 16'(mid_packet) && dut.state_q == 6'd20 &&
-        dut.bytes_q >= 32'(mid_bytes)) begin
+        dut.u_size.bytes_q >= 32'(mid_bytes)) begin
       break_node_ram();
       mid_pending = 1'b0;
       mid_fired   = 1'b1;
@@ -180,23 +180,23 @@ module tb_t2;
   // reloaded on every edge.
   always @(negedge clk) begin
     if (seg_pending && dut.pkt_q == 16'(seg_packet) && dut.state_q == 6'd47) begin
-      for (int i = 0; i < 128; i++) dut.u_seg_ram.u_ram.g_array.mem_q[i] ^= 26'b11;
+      for (int i = 0; i < 128; i++) dut.u_seg.u_seg_ram.u_ram.g_array.mem_q[i] ^= 26'b11;
       seg_pending = 1'b0;
     end
     if (bounds_pending && dut.pkt_q == 16'(bounds_packet) && dut.state_q == 6'd13) begin
-      dut.u_bounds_vote.copy_a_q ^= 22'h1;
-      dut.u_bounds_vote.copy_b_q ^= 22'h2;
+      dut.u_seq.u_bounds_vote.copy_a_q ^= 22'h1;
+      dut.u_seq.u_bounds_vote.copy_b_q ^= 22'h2;
       bounds_pending = 1'b0;
     end
     if (flip_pending && dut.pkt_q == 16'(flip_packet) && dut.state_q == 6'd13) begin
       case (flip_target)
-        0: dut.u_state_vote.copy_b_q ^= 6'h1;
-        1: dut.u_position_vote.copy_c_q ^= 45'h1;
-        2: dut.u_flag_vote.copy_a_q ^= 4'h2;
+        0: dut.u_seq.u_state_vote.copy_b_q ^= 6'h1;
+        1: dut.u_seq.u_position_vote.copy_c_q ^= 45'h1;
+        2: dut.u_seq.u_flag_vote.copy_a_q ^= 4'h2;
         3: dut.u_hdr.u_control_vote.copy_b_q ^= 5'h1;
         4: dut.u_rec.u_count_vote.copy_a_q ^= 1 << 30;
-        5: dut.u_close_vote.copy_b_q ^= 1;
-        default: dut.u_bounds_vote.copy_c_q ^= 22'h1;
+        5: dut.u_close.u_close_vote.copy_b_q ^= 1;
+        default: dut.u_seq.u_bounds_vote.copy_c_q ^= 22'h1;
       endcase
       flip_pending = 1'b0;
     end
