@@ -282,6 +282,14 @@ module ij2_t2 (
   wire fsm_tok_ready;
 
   wire tile_accept;
+  wire [IJ2_SBIDX_W-1:0] locate_sel;
+  wire found_valid;
+  wire found_taken;
+  wire [K_W-1:0] found_k;
+  wire [IJ2_SBIDX_W-1:0] found_sb;
+  wire [IJ2_LEVEL_W-1:0] found_res;
+  wire locate_idle;
+  wire locate_pre_done;
   wire ram_unc;
   wire state_checks_ram;
   wire [PASS_W-1:0] ent_np;
@@ -527,6 +535,7 @@ module ij2_t2 (
       .mem_w_strb(mem_w_strb),
       .mem_w_last(mem_w_last),
       .mem_b_valid(mem_b_valid),
+      .mem_b_err(mem_b_err),
       .write_done(close_write_done)
   );
 
@@ -561,6 +570,8 @@ module ij2_t2 (
       .geom_base(geom_base),
       .geom_root(geom_root),
       .rec_done(rec_done),
+      .pre_done(locate_pre_done),
+      .locate_idle(locate_idle),
       .fetch_pipe(fetch_pipe_q),
       .bl_child(bl_child_q),
       .bl_pend(bl_pend_q),
@@ -934,9 +945,10 @@ module ij2_t2 (
   always @(*) begin
     geom_start = (state_q == S_GEOM);
     case (state_q)
-      S_P_INIT:  geom_sel = (res_q == 3'd0) ? 4'd0 : {res_q, 1'b0} + {1'b0, res_q} - 4'd2;
+      S_P_INIT: geom_sel = (res_q == 3'd0) ? 4'd0 : {res_q, 1'b0} + {1'b0, res_q} - 4'd2;
       S_P_INIT2: geom_sel = {res_q, 1'b0} + {1'b0, res_q} + 4'd1;
-      default:   geom_sel = sb_q;
+      S_PRE, S_P_FETCH, S_P_FWAIT: geom_sel = locate_sel;
+      default: geom_sel = sb_q;
     endcase
   end
 
@@ -1144,6 +1156,29 @@ module ij2_t2 (
     end
   end
 
+  // Blocks whose record read failed are logged with their own subband, found from the block
+  // order once the read is back.
+  ij2_t2_locate u_locate (
+      .clk(clk),
+      .rst_n(rst_n),
+      .state(state_q),
+      .levels(levels_q),
+      .res(res_q),
+      .rec_done(rec_done),
+      .fail_valid(rec_valid && rec_err && (state_q == S_PRE || !closed_q)),
+      .fail_k(rec_k),
+      .geom_sel(locate_sel),
+      .geom_base(geom_base),
+      .geom_nblocks(geom_nblocks),
+      .found_valid(found_valid),
+      .found_taken(found_taken),
+      .found_k(found_k),
+      .found_sb(found_sb),
+      .found_res(found_res),
+      .idle(locate_idle),
+      .pre_done(locate_pre_done)
+  );
+
   ij2_t2_event u_event (
       .clk(clk),
       .rst_n(rst_n),
@@ -1159,9 +1194,12 @@ module ij2_t2 (
       .seg_fault(state_q == S_K_SEGLB && seg_err),
       .close_read_fault(state_q == S_C_WAIT && mem_r_valid && close_bad),
       .close_write_fault(state_q == S_C_RESP && mem_b_valid && mem_b_err),
-      .rec_fault(rec_valid && rec_err && (state_q == S_PRE || !closed_q)),
+      .rec_fault(found_valid),
       .rec_in_packet(state_q != S_PRE),
-      .rec_k(rec_k),
+      .rec_k(found_k),
+      .rec_res(found_res),
+      .rec_sb(found_sb),
+      .rec_taken(found_taken),
       .ev_valid(ev_valid),
       .ev_ready(ev_ready),
       .ev_data(ev_data)
@@ -1182,7 +1220,6 @@ module ij2_t2 (
     geom_h,
     geom_level,
     geom_orient,
-    geom_nblocks,
     tk_count,
     level_span_w,
     level_span_h,

@@ -45,6 +45,7 @@ module ij2_t2_close (
     output wire [IJ2_STRB_W-1:0] mem_w_strb,
     output wire mem_w_last,
     input wire mem_b_valid,
+    input wire mem_b_err,
     output wire write_done
 );
 
@@ -57,7 +58,7 @@ module ij2_t2_close (
   localparam CR_ID_LSB = 24;
   localparam CR_ID_W = IJ2_TMSG_NBLK_LSB;
   localparam [IJ2_PKT_W-1:0] CLOSE_NONE = 16'hFFFF;
-  localparam CLOSE_W = 2 * CR_ID_W + 1 + 1 + IJ2_EV_CODE_W + 1 + 1 + 1 + IJ2_PKT_W;
+  localparam CLOSE_W = 2 * CR_ID_W + 1 + 1 + IJ2_EV_CODE_W + 1 + 1 + 1 + 1 + IJ2_PKT_W;
 
   wire [CR_ID_W-1:0] last_id_q;
   wire [CR_ID_W-1:0] run_id_q;
@@ -66,6 +67,7 @@ module ij2_t2_close (
   wire [IJ2_PKT_W-1:0] close_at_q;
   wire [IJ2_EV_CODE_W-1:0] close_code_q;
   wire close_dirty_q;
+  wire write_failed_q;
   wire close_aw_done_q;
   wire close_w_done_q;
   reg [CR_ID_W-1:0] last_id_d;
@@ -75,6 +77,7 @@ module ij2_t2_close (
   reg [IJ2_PKT_W-1:0] close_at_d;
   reg [IJ2_EV_CODE_W-1:0] close_code_d;
   reg close_dirty_d;
+  reg write_failed_d;
   reg close_aw_done_d;
   reg close_w_done_d;
   wire [CLOSE_W-1:0] close_word_d;
@@ -85,7 +88,9 @@ module ij2_t2_close (
   // record of block 0
   assign close_mode = (state == S_C_RD) || (state == S_C_WAIT);
   assign close_addr = rec_base + {{(IJ2_ADDR_W - 11) {1'b0}}, IJ2_REC_CLOSE_OFF[10:0]};
-  assign close_bad = mem_r_err || (mem_r_data[CR_ID_LSB+:CR_ID_W] != run_id_q);
+  // A record whose last write failed may still hold an earlier band-tile's word with the same
+  // tile fields, so it is treated as unreadable.
+  assign close_bad = mem_r_err || write_failed_q || (mem_r_data[CR_ID_LSB+:CR_ID_W] != run_id_q);
   assign mem_aw_valid = (state == S_C_WR) && !close_aw_done_q;
   assign mem_aw_addr = close_addr;
   assign mem_aw_len = {IJ2_LEN_W{1'b0}};
@@ -114,11 +119,15 @@ module ij2_t2_close (
     close_at_d = close_at_q;
     close_code_d = close_code_q;
     close_dirty_d = close_dirty_q;
+    write_failed_d = write_failed_q;
     close_aw_done_d = 1'b0;
     close_w_done_d = 1'b0;
     if (tile_accept) begin
       close_known_d = first_run_in;
       close_dirty_d = first_run_in;
+      if (first_run_in) begin
+        write_failed_d = 1'b0;
+      end
       close_at_d = CLOSE_NONE;
       close_code_d = {IJ2_EV_CODE_W{1'b0}};
       run_id_d = tile_id;
@@ -156,7 +165,8 @@ module ij2_t2_close (
       close_w_done_d  = close_w_done_q | mem_w_ready;
     end
     if (state == S_C_RESP && mem_b_valid) begin
-      close_dirty_d = 1'b0;
+      close_dirty_d  = 1'b0;
+      write_failed_d = mem_b_err;
     end
   end
 
@@ -167,12 +177,13 @@ module ij2_t2_close (
     close_known_d,
     close_code_d,
     close_dirty_d,
+    write_failed_d,
     close_aw_done_d,
     close_w_done_d,
     close_at_d
   };
   assign {last_id_q, run_id_q, last_id_valid_q, close_known_q, close_code_q, close_dirty_q,
-      close_aw_done_q, close_w_done_q, close_at_q} = close_word_q;
+      write_failed_q, close_aw_done_q, close_w_done_q, close_at_q} = close_word_q;
 
   ij2_vote_word #(
       .WIDTH(CLOSE_W),

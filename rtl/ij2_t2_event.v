@@ -24,6 +24,9 @@ module ij2_t2_event (
     input wire rec_fault,
     input wire rec_in_packet,
     input wire [IJ2_DESC_BLK_W-1:0] rec_k,
+    input wire [IJ2_LEVEL_W-1:0] rec_res,
+    input wire [IJ2_SBIDX_W-1:0] rec_sb,
+    output wire rec_taken,
 
     // log queue
     output wire ev_valid,
@@ -88,9 +91,14 @@ module ij2_t2_event (
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_T2_MERR;
       ev_in_data[IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W] = rec_k;
+      ev_in_data[IJ2_EV_RES_LSB+:IJ2_LEVEL_W] = rec_res;
+      ev_in_data[IJ2_EV_SB_LSB+:2] = (rec_sb == 4'd0) ? IJ2_SB_LL : sb_orient(rec_sb);
       ev_in_data[IJ2_EV_DETAIL_LSB] = rec_in_packet;
     end
   end
+
+  assign rec_taken = rec_fault && !(ram_fault || state_fault || vote_fault || seg_fault ||
+      close_read_fault || close_write_fault);
 
   ij2_fifo #(
       .WIDTH(IJ2_EV_W),

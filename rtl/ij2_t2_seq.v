@@ -27,6 +27,8 @@ module ij2_t2_seq (
     input wire [IJ2_DESC_BLK_W-1:0] geom_base,
     input wire [2:0] geom_root,
     input wire rec_done,
+    input wire pre_done,
+    input wire locate_idle,
     input wire [1:0] fetch_pipe,
 
     // tag-tree build
@@ -200,7 +202,7 @@ module ij2_t2_seq (
         end
       end
       S_PRE: begin
-        if (rec_done) begin
+        if (pre_done) begin
           state_d = S_B_SB;
           sb_d = 4'd0;
         end
@@ -250,7 +252,7 @@ module ij2_t2_seq (
       S_P_INIT2: state_d = S_P_INIT3;
       S_P_INIT3: state_d = closed_q ? S_P_START : S_P_FETCH;
       S_P_FWAIT: begin
-        if (fetch_pipe == 2'b00) begin
+        if (fetch_pipe == 2'b00 && locate_idle) begin
           state_d = S_P_START;
         end
       end
