@@ -95,6 +95,7 @@ def main():
     parser.add_argument('--upsets', action='store_true')
     parser.add_argument('--record', action='store_true')
     parser.add_argument('--protect', action='store_true')
+    parser.add_argument('--corners', action='store_true')
     args = parser.parse_args()
     rng = random.Random(args.seed)
     os.makedirs(args.out, exist_ok=True)
@@ -113,6 +114,27 @@ def main():
             eph = rng.random() < 0.4
             zero_chance = rng.choice((0.0, 0.2, 0.9))
             style = CBS_TERMALL if (args.termall or args.protect) and rng.random() < 0.6 else 0
+            corner = None
+            if args.corners:
+                # large and tiny tiles, padding and closing-record faults
+                shape = case % 6
+                tile_code = (3, 2, 0, 0, 2, 1)[shape]
+                size = 256 << tile_code
+                levels = (1, 2, 5, 5, 3, rng.randint(1, 5))[shape]
+                if shape == 0:
+                    width, height = size, size
+                elif shape == 1:
+                    width, height = rng.randint(600, size), rng.randint(300, size)
+                elif shape == 2:
+                    width, height = rng.choice((1, 2, 3)), rng.randint(1, 70)
+                elif shape == 3:
+                    width, height = rng.randint(1, size), rng.choice((1, 2, 3, 5))
+                else:
+                    width, height = rng.randint(1, size), rng.randint(1, size)
+                layers = rng.choice((1, 3, 8, 8))
+                corner = rng.choice(('pad', 'crerr', 'cwerr', 'serr', 'evfull'))
+                style = CBS_TERMALL if corner == 'serr' or rng.random() < 0.3 else 0
+                zero_chance = 0.2
 
             subbands = subbands_of(width, height, levels)
             blocks, grids = model_blocks.partition(subbands)
@@ -138,20 +160,31 @@ def main():
                     cases.write('rec %d %d %s\n' % (block.k, offset,
                                                     word[::-1].hex()))
 
+            if corner == 'pad':
+                cases.write('pad\n')
+            elif corner == 'evfull' and len(blocks) >= 6:
+                lost = sorted(rng.sample(range(len(blocks)), 6))
+                cases.write('evfull %s\n' % ' '.join(str(k) for k in lost))
+                for k in lost:
+                    blocks[k].code.zbp = 31
+                    allocation[k] = [0] * layers
+
             # a lost record read: in the pre-pass the block is dropped, later the tile closes
             fault = rng.choice((None, None, 'pre', 'packet')) if args.faults else None
             fault_k = rng.randrange(len(blocks))
             fault_layer = rng.randrange(layers)
             first_empty = None
             if fault == 'pre':
-                cases.write('rerr %d %d pre\n' % (fault_k, 1536))
+                cases.write('rerr %d %d pre %d %d\n' % (fault_k, 1536, blocks[fault_k].res,
+                                                         blocks[fault_k].orient))
                 blocks[fault_k].code.zbp = 31
                 allocation[fault_k] = [0] * layers
             packets = model_t2.tile_packets(blocks, grids, levels, allocation, layers,
                                             0 if progression == 0 else 2, style, sop, eph)
             if fault == 'packet':
                 res = blocks[fault_k].res
-                cases.write('rerr %d %d packet\n' % (fault_k, 1552 + 16 * fault_layer))
+                cases.write('rerr %d %d packet %d %d\n' % (fault_k, 1552 + 16 * fault_layer, res,
+                                                            blocks[fault_k].orient))
                 first_empty = next(p.index for p in packets if p.res == res and
                                    p.layer in (fault_layer, fault_layer + 1))
 
@@ -177,6 +210,23 @@ def main():
             elif protect == 'flip':
                 cases.write('flip %d %d\n' % (rng.randrange(len(packets)), flips % 7))
                 flips += 1
+
+            # The closing record cannot be read back, or its first write fails, so the sizing run
+            # closes at packet 0. Or a pass length cannot be read, which closes the tile there.
+            if corner in ('crerr', 'cwerr'):
+                cases.write('%s\n' % corner)
+                cumulative = 14
+                for layer in range(layers):
+                    cumulative += sum(1 + (6 if sop else 0) + (2 if eph else 0)
+                                      for packet in packets if packet.layer == layer)
+                    cases.write('size %d %d\n' % (layer, cumulative))
+            elif corner == 'serr' and style:
+                included = [(packet, k) for packet in packets for k, _, _ in packet.pieces]
+                if included:
+                    packet, k = rng.choice(included)
+                    first_pass = allocation[k][packet.layer - 1] if packet.layer else 0
+                    first_empty = packet.index
+                    cases.write('serr %d %d %d\n' % (k, 16 + 16 * first_pass, first_empty))
 
             # the same break once a long header is partly out, in sizing or in emit mode only
             long_headers = [p for p in packets if len(p.header) >= 20]

@@ -88,6 +88,7 @@ module tb_t2;
   bit mid_fired = 1'b0;
   int full_sizes[$];
   int truncated = 0;
+  int padded_size = 0;
   int seg_packet = -1;
   bit seg_pending = 1'b0;
   int bounds_packet = -1;
@@ -96,7 +97,16 @@ module tb_t2;
   int flip_target = 0;
   bit flip_pending = 1'b0;
   int vote_fixes = 0;
-  logic [7:0] event_codes[$];
+  logic [IJ2_EV_W-1:0] event_log[$];
+  int fault_k = 0;
+  bit pad_case = 1'b0;
+  string record_fault = "";
+  int serr_packet = -1;
+  logic [31:0] serr_addr = '0;
+  int evfull_k[6];
+  bit evfull_case = 1'b0;
+  int fault_res = 0;
+  int fault_orient = 0;
   logic [7:0] code_expected = '0;
 
   always #CLK_HALF clk = ~clk;
@@ -204,7 +214,7 @@ module tb_t2;
 
   always @(posedge clk) begin
     if (rst_n && cor[IJ2_COR_VOTE]) vote_fixes++;
-    if (rst_n && ev_valid && ev_ready) event_codes.push_back({ev_data[63:58], ev_data[1:0]});
+    if (rst_n && ev_valid && ev_ready) event_log.push_back(ev_data);
   end
 
   // A lost record word, for the pre-pass or from the first packet on. A later run of the tile
@@ -238,6 +248,38 @@ module tb_t2;
     if (flip_packet >= 0) begin
       flip_pending = 1'b1;
       vote_fixes = 0;
+    end
+  endtask
+
+  // Faults of the corner set: the closing record fails on its read in the second run or on its
+  // write in the first, a pass length is lost, or six allocation words are lost while the event
+  // queue is held.
+  task automatic arm_corner(int case_index, bit first_run);
+    automatic logic [31:0] record = SLOT_BASE + (32'(case_index % 4) << SLOT_LOG2) + REC_OFF +
+        32'd1696;
+    if (record_fault == "crerr" && !first_run) begin
+      u_mem.add_read_error(record, record + 15);
+      code_expected = {IJ2_EVC_T2_MERR, 2'd0};
+      events_expected++;
+    end
+    if (record_fault == "cwerr") begin
+      if (first_run) u_mem.add_write_error(record, record + 15);
+      code_expected = {IJ2_EVC_T2_MERR, 2'd0};
+      events_expected++;
+    end
+    if (serr_packet >= 0 && first_run) begin
+      u_mem.add_read_error(serr_addr, serr_addr + 15);
+      code_expected = {IJ2_EVC_T2_MERR, 2'd2};
+      events_expected++;
+    end
+    if (evfull_case) begin
+      foreach (evfull_k[i]) begin
+        automatic logic [31:0] word = SLOT_BASE + (32'(case_index % 4) << SLOT_LOG2) + REC_OFF +
+            (32'(evfull_k[i]) << 11) + 32'd1536;
+        u_mem.add_read_error(word, word + 15);
+      end
+      events_expected += first_run ? 4 : 6;
+      if (first_run) ev_ready = 1'b0;
     end
   endtask
 
@@ -277,6 +319,11 @@ module tb_t2;
     if (tk_type(token) != IJ2_TK_TILE_START || token[IJ2_TMSG_W-1:0] != msg) begin
       errors++;
       $error("tb_t2: case %0d first token %h is not TILE_START", case_index, token);
+    end
+    if (token[80] != pad_case || (pad_case && token[79:48] != 32'(padded_size))) begin
+      errors++;
+      $error("tb_t2: case %0d TILE_START gives size %0d, flag %0d, expected %0d", case_index,
+             token[79:48], token[80], pad_case ? padded_size : 0);
     end
     foreach (packets[p]) begin
       byte head[$];
@@ -393,11 +440,28 @@ module tb_t2;
     check(events == events_expected, $sformatf(
           "case %0d: %0d events, expected %0d", case_index, events, events_expected));
     if (code_expected != '0) begin
-      check(code_expected inside {event_codes}, $sformatf(
-            "case %0d: no event %h with detail %0d", case_index, code_expected[7:2],
-            code_expected[1:0]));
+      automatic bit seen = 1'b0;
+      foreach (event_log[i]) begin
+        if ({event_log[i][IJ2_EV_CODE_LSB+:6], event_log[i][1:0]} == code_expected) seen = 1'b1;
+      end
+      check(seen, $sformatf("case %0d: no event %h with detail %0d", case_index,
+                            code_expected[7:2], code_expected[1:0]));
     end
-    event_codes.delete();
+
+    // a lost record names its own block, resolution and subband
+    if (fault_mode != "" && events_expected > 0) begin
+      automatic bit seen = 1'b0;
+      foreach (event_log[i]) begin
+        if (event_log[i][IJ2_EV_CODE_LSB+:6] == IJ2_EVC_T2_MERR &&
+            event_log[i][IJ2_EV_BLK_LSB+:11] == 11'(fault_k) &&
+            event_log[i][IJ2_EV_RES_LSB+:3] == 3'(fault_res) &&
+            event_log[i][IJ2_EV_SB_LSB+:2] == 2'(fault_orient))
+          seen = 1'b1;
+      end
+      check(seen, $sformatf("case %0d: no T2_MERR for block %0d, res %0d, subband %0d",
+                            case_index, fault_k, fault_res, fault_orient));
+    end
+    event_log.delete();
     u_mem.clear_errors();
     events = 0;
     events_expected = 0;
@@ -560,7 +624,10 @@ module tb_t2;
       end else if ($sscanf(line, "unc %d", unc_packet) == 1) begin
         $display("tb_t2: case %0d corrupts the tag trees as packet %0d starts", case_index,
                  unc_packet);
-      end else if ($sscanf(line, "rerr %d %d %s", k, offset, text) == 3) begin
+      end else if ($sscanf(
+              line, "rerr %d %d %s %d %d", k, offset, text, fault_res, fault_orient
+          ) == 5) begin
+        fault_k = k;
         fault_addr = SLOT_BASE + (32'(case_index % 4) << SLOT_LOG2) + REC_OFF + (32'(k) << 11) +
             32'(offset);
         fault_mode = text;
@@ -570,6 +637,31 @@ module tb_t2;
         mid_run = text;
         $display("tb_t2: case %0d corrupts the tag trees after %0d bytes of packet %0d (%s mode)",
                  case_index, mid_bytes, mid_packet, text);
+      end else if (line == "pad\n") begin
+        pad_case = 1'b1;
+        cfg_frame[(case_index%2)*IJ2_CFG_W+IJ2_CFG_PAD_LSB] = 1'b1;
+        cfg_frame[(case_index%2)*IJ2_CFG_W+IJ2_CFG_RATE_LSB+IJ2_CFG_RATE_W*(layers-1)+:16] = 16'd1000;
+        $display("tb_t2: case %0d is padded, so it is sized before it is emitted", case_index);
+      end else if (line == "crerr\n" || line == "cwerr\n") begin
+        record_fault = line.substr(0, 4);
+        $display("tb_t2: case %0d fails the closing record (%s)", case_index, record_fault);
+      end else if ($sscanf(line, "serr %d %d %d", k, offset, serr_packet) == 3) begin
+        serr_addr = SLOT_BASE + (32'(case_index % 4) << SLOT_LOG2) + REC_OFF + (32'(k) << 11) +
+            32'(offset);
+        $display("tb_t2: case %0d loses pass %0d of block %0d, read in packet %0d", case_index,
+                 (offset - 16) / 16, k, serr_packet);
+      end else if ($sscanf(
+              line,
+              "evfull %d %d %d %d %d %d",
+              evfull_k[0],
+              evfull_k[1],
+              evfull_k[2],
+              evfull_k[3],
+              evfull_k[4],
+              evfull_k[5]
+          ) == 6) begin
+        evfull_case = 1'b1;
+        $display("tb_t2: case %0d loses six allocation words with the event queue held", case_index);
       end else if ($sscanf(line, "seg %d", seg_packet) == 1) begin
         $display("tb_t2: case %0d corrupts the pass lengths in packet %0d", case_index, seg_packet);
       end else if ($sscanf(line, "bounds %d", bounds_packet) == 1) begin
@@ -601,14 +693,25 @@ module tb_t2;
           check(cumulative == expected_size, "layer sizes add up to the tile-part");
         end
 
+        padded_size = expected_size;
         if (mid_run == "") begin
+          automatic int lost_before = int'(dut.u_event.ev_lost_q);
           // emit mode, then sizing mode
           arm_fault(1'b1);
-          run_emit(case_index, msg, (unc_packet >= 0 || seg_packet >= 0) ? 1 : 0);
+          arm_corner(case_index, 1'b1);
+          run_emit(case_index, msg, (unc_packet >= 0 || seg_packet >= 0 || serr_packet >= 0) ?
+                   1 : 0);
           check_flip(case_index);
+          if (evfull_case) begin
+            check(int'(dut.u_event.ev_lost_q) - lost_before == 2, $sformatf(
+                  "case %0d: %0d events lost to the full queue, expected 2", case_index,
+                  int'(dut.u_event.ev_lost_q) - lost_before));
+            ev_ready = 1'b1;
+          end
           u_mem.clear_errors();
           arm_fault(1'b0);
-          run_size(case_index, msg, sizes);
+          arm_corner(case_index, 1'b0);
+          run_size(case_index, msg, (full_sizes.size() > 0) ? full_sizes : sizes);
           check_flip(case_index);
           check_events(case_index);
         end else begin
@@ -617,7 +720,8 @@ module tb_t2;
 
         // reset in the middle of the tile, then the whole tile again
         if (case_index % 3 == 1 && fault_mode == "" && unc_packet < 0 && vote_packet < 0 &&
-            mid_run == "" && seg_packet < 0 && bounds_packet < 0 && flip_packet < 0) begin
+            mid_run == "" && seg_packet < 0 && bounds_packet < 0 && flip_packet < 0 &&
+            record_fault == "" && serr_packet < 0 && !evfull_case) begin
           msg[IJ2_TMSG_MODE_LSB] = IJ2_TMSG_EMIT;
           send_tile(msg);
           repeat ($urandom_range(10, 800)) @(posedge clk);
@@ -635,6 +739,10 @@ module tb_t2;
         mid_packet  = -1;
         mid_run     = "";
         seg_packet  = -1;
+        serr_packet = -1;
+        record_fault = "";
+        pad_case = 1'b0;
+        evfull_case = 1'b0;
         bounds_packet = -1;
         flip_packet = -1;
         code_expected = '0;
