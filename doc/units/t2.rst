@@ -22,6 +22,7 @@ ij2_t2_hdr      header bit writer: bit stuffing, final padding, byte groups
 ij2_t2_close    closing-packet record: read, update and write
 ij2_t2_size     packet bytes, per-layer sizes and size replies
 ij2_t2_event    event entries and the event queue
+ij2_t2_locate   subband and resolution of a block whose record read failed
 =============== =====================================================================
 
 The sequencer states are listed once in ``rtl/include/ij2_t2_states.vh``. The modules read
@@ -196,7 +197,8 @@ previous tile message on record, so the next run of the tile in progress is not 
 run.
 
 A record that returns a read error, or whose bits 58:24 do not match the tile message, closes the
-tile at packet 0 and is written back so. All packets are then sent empty, which is never longer
+tile at packet 0 and is written back so. A record whose last write failed is treated the same way,
+because the slot can still hold the word of an earlier band-tile with the same tile fields. All packets are then sent empty, which is never longer
 than what an earlier run sized. A failed write is logged and the tile goes on.
 
 Protection
@@ -252,7 +254,8 @@ voted tile message without   every packet whose header has not started is sent e
 majority                     T2_VOTE; the voter reports a cycle late, so its flag is ignored in
                              the cycle after a new tile message is written
 closing-packet record read   the tile is closed at packet 0 and the record written so, event
-error or wrong tile          T2_MERR with detail 4
+error, wrong tile or failed  T2_MERR with detail 4
+last write
 closing-packet record write  event T2_MERR with detail 3, the tile goes on
 error
 pass-length word             as an uncorrectable node error, event T2_UNC with detail 2
@@ -267,7 +270,10 @@ An empty packet is the single header byte 0x00, with SOP and EPH where enabled. 
 still has every packet, so the codestream stays decodable. A node word is written back on every
 tree walk, which also scrubs a corrected leaf or node.
 
-Events that meet a full four-entry event queue are counted in ``ev_lost_q`` and dropped.
+Events that meet a full four-entry event queue are counted in ``ev_lost_q`` and dropped. A block
+whose record read fails is queued (four entries) until its subband is found from the subband
+bases, and the pre-pass and the packet fetch end only when that queue is empty, so every T2_MERR
+names the block's own resolution and subband.
 
 Limits
 ------
@@ -279,6 +285,8 @@ Limits
   block.
 * The spare-area rebuild that sends a replay is not built, so ``replay_valid`` is held low at the
   top level.
+* A fifth failed record read that arrives while four are still waiting for their subband is not
+  logged and not counted.
 
 Verification
 ------------
@@ -291,7 +299,8 @@ testbench loads the records into the memory model, sends each tile in emit mode 
 token, then sends it again in sizing mode and compares every per-layer size with the model's
 packet lengths. Lost record reads are injected in the pre-pass (the model's expectation drops the
 block and sets its zero bit-plane count to 31) and after it (the expectation empties every packet
-from the first one that reads the lost word). The second run starts the unit from a random state. The bound checker
+from the first one that reads the lost word), and the T2_MERR event must name the block with its
+own resolution and subband. The last run starts the unit from a random state. The bound checker
 ``dv/t2/ij2_t2_chk.sv`` checks the token and event handshakes, the header byte counts, the
 TILE_START to TILE_END bracket and that a size reply only follows a tile in sizing mode. The
 testbench also runs in Verilator.
@@ -300,20 +309,21 @@ testbench also runs in Verilator.
 run                                          tiles   checks
 ============================================ ======= ==========
 seed 1, random tables                        10      111 passed
-seed 4, lost record reads                    8       80 passed
+seed 4, lost record reads                    8       86 passed
 seed 5, one codeword segment per pass        8       97 passed
 seed 6, broken tag-tree words and votes      8       77 passed
 seed 7, faults in mid-header, record         8       135 passed
 seed 16, protected stores and voted copies   18      220 passed
+seed 21, large and tiny tiles, record faults 12      165 passed
 seed 2, random tables, random start state    6       66 passed
 ============================================ ======= ==========
 
 In the seed 6 run the testbench either flips two bits of every word of the node RAM as the header
 of a chosen packet starts, or makes the three copies of the voted tile message disagree while a
 chosen packet is set up. For the broken words the unit must restart that packet with the rewind flag,
-send it and every later packet empty, count the restarted packet's bytes only once in sizing mode
-and log one T2_UNC per run. For the broken vote it must send that packet and every later one
-empty and log one T2_VOTE per run. The expectation is the model's packets up to the chosen one and
+send it and every later packet empty and log one T2_UNC. The sizing run that follows must close at
+the recorded packet without an event. For the broken vote, which is broken again in the sizing
+run, it must send that packet and every later one empty and log one T2_VOTE per run. The expectation is the model's packets up to the chosen one and
 empty packets after it.
 
 In the seed 7 run the testbench breaks every node word once part of a long header is out (up to
@@ -331,6 +341,20 @@ lengths must restart the packet and close the tile with T2_UNC detail 2, and bro
 close it with T2_STATE detail 0. The later sizing run must close at the recorded packet without an
 event. A flipped copy must leave
 every token and size unchanged and pulse ``cor[IJ2_COR_VOTE]``.
+
+The seed 21 run takes tiles of 2,048 and 1,024 samples (tag trees of five and four levels and a
+resolution of 768 blocks), tiles one to five samples wide or tall with five levels (empty subbands),
+and up to eight layers. Each tile has one of these corners:
+
+* fixed-rate padding, where TILE_START must carry the model's tile-part length and the padded flag
+  after the unit has sized the tile by itself,
+* a closing record that cannot be read in the sizing run, or whose first write fails, so the
+  sizing run must close at packet 0 (the model's sizes of empty packets) and log T2_MERR with
+  detail 4 (and detail 3 for the write),
+* a lost pass length with termination on each pass, which must restart that packet and close the
+  tile there with T2_MERR detail 2,
+* six lost allocation words while the testbench holds ``ev_ready`` low, so four events are queued
+  and ``ev_lost_q`` must count two.
 
 Every third fault-free tile is also reset in the middle of its packets and then sent again, which
 checks that no handshake is active in reset and that a tile is accepted in the first cycle after
