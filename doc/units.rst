@@ -156,8 +156,8 @@ uncorrectable tier-2 pass-length word      as for the other tier-2 RAMs: the pac
                                            tile closes (T2_UNC, detail 2)
 tier-2 packet bounds or closing record     the tile closes from the current packet and the word is
 without majority                           rewritten from its first copy (T2_STATE)
-tier-2 closing record unreadable or of     the tile closes at packet 0, so no packet is longer than
-another tile                               sized (T2_MERR, detail 4)
+tier-2 closing record unreadable, of       the tile closes at packet 0, so no packet is longer than
+another tile or not written                sized (T2_MERR, detail 4)
 tier-2 closing record write error          logged, the tile goes on (T2_MERR, detail 3)
 ========================================== =============================================================
 

@@ -711,7 +711,8 @@ module tb_t2;
           u_mem.clear_errors();
           arm_fault(1'b0);
           arm_corner(case_index, 1'b0);
-          run_size(case_index, msg, (full_sizes.size() > 0) ? full_sizes : sizes);
+          if (full_sizes.size() > 0) run_size(case_index, msg, full_sizes);
+          else run_size(case_index, msg, sizes);
           check_flip(case_index);
           check_events(case_index);
         end else begin
