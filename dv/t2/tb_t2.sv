@@ -279,7 +279,7 @@ module tb_t2;
         u_mem.add_read_error(word, word + 15);
       end
       events_expected += first_run ? 4 : 6;
-      if (first_run) ev_ready = 1'b0;
+      if (first_run) ev_ready <= 1'b0;
     end
   endtask
 
@@ -706,7 +706,7 @@ module tb_t2;
             check(int'(dut.u_event.ev_lost_q) - lost_before == 2, $sformatf(
                   "case %0d: %0d events lost to the full queue, expected 2", case_index,
                   int'(dut.u_event.ev_lost_q) - lost_before));
-            ev_ready = 1'b1;
+            ev_ready <= 1'b1;
           end
           u_mem.clear_errors();
           arm_fault(1'b0);
