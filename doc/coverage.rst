@@ -132,13 +132,33 @@ ij2_pcrd_alloc.v      84.1 %         74.7 %         ``tb_pcrd`` and eight rate c
 ij2_pcrd_hull.v       85.0 %         84.4 %         as above
 ij2_pcrd_port.v       100 %          89.5 %         as above
 ij2_pcrd_ret.v        93.9 %         79.3 %         as above
-ij2_t2.v              94.5 %         86.1 %         branches of fault paths not reached
-ij2_t2_hdr.v          86.8 %         93.8 %         lines not reached
 ij2_cs.v, ij2_cs_hdr. no points                     ``tb_cs`` and ``tb_chain`` time out in
 v, ij2_cs_wr.v                                      Verilator
 ij2_rst_sync.v,       no points                     reached only by the top-level testbench
 ij2_top.v
 ===================== ============== ============== ================================================
+
+The tier-2 files were measured again in a later run of the tier-2 testbench alone
+(``run_coverage.py --units t2 --top-set none``, eight runs, all passed), after the unit was split and
+its fault, record, protection and corner sets were added to the runs. Every tier-2 file meets the
+goal:
+
+===================== ============== ==============
+file                  lines          branches
+===================== ============== ==============
+ij2_t2.v              339 of 339     76 of 80
+ij2_t2_seq.v          254 of 254     131 of 136
+ij2_t2_rec.v          121 of 121     53 of 54
+ij2_t2_hdr.v          111 of 114     39 of 40
+ij2_t2_code.v         52 of 52       20 of 20
+ij2_t2_event.v        51 of 51       8 of 8
+ij2_t2_close.v        42 of 42       18 of 18
+ij2_t2_size.v         35 of 35       10 of 10
+ij2_t2_seg.v          32 of 32       13 of 14
+ij2_t2_locate.v       23 of 23       10 of 10
+all tier-2 files      1,057 of 1,060 378 of 390
+                      (99.7 %)       (96.9 %)
+===================== ============== ==============
 
 The cover points ``c_one_column_block`` and ``c_roi_top_plane`` were not hit, because no unit
 testbench sends such a descriptor to the dispatcher. The top-level edge tiles are expected to hit
