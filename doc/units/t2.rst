@@ -49,7 +49,7 @@ mem_ar_*, mem_r_*   both                   memory read port (client IJ2_CL_T2)
 mem_aw_*, mem_w_*,  both                   memory write port (client IJ2_CL_T2), closing-packet
 mem_b_*                                    record only
 ev_*                out   IJ2_EV_W         events (valid/ready)
-cor                 out   IJ2_NCOR         correctable-error pulses (T2 RAMs, voted tile message)
+cor                 out   IJ2_NCOR         correctable-error pulses (tier-2 RAMs, every voter)
 =================== ===== ================ ==========================================================
 
 Operation
