@@ -197,9 +197,10 @@ previous tile message on record, so the next run of the tile in progress is not 
 run.
 
 A record that returns a read error, or whose bits 58:24 do not match the tile message, closes the
-tile at packet 0 and is written back so. A record whose last write failed is treated the same way,
-because the slot can still hold the word of an earlier band-tile with the same tile fields. All packets are then sent empty, which is never longer
-than what an earlier run sized. A failed write is logged and the tile goes on.
+tile at packet 0 and is written back so. A record whose last write failed is treated the same
+way, because the slot can still hold the word of an earlier band-tile with the same tile fields.
+All packets are then sent empty, which is never longer than what an earlier run sized. A failed
+write is logged and the tile goes on.
 
 Protection
 ----------
@@ -216,16 +217,16 @@ store or register                    module           protection    uncorrectabl
 ==================================== ================ ============= ===========================
 node RAM (tag trees, leaf state)     ij2_t2           SECDED        T2_UNC, detail 0
 packet buffer                        ij2_t2           SECDED        T2_UNC, detail 1
-pass-length RAM                      ij2_t2           SECDED        T2_UNC, detail 2
+pass-length RAM                      ij2_t2_seg       SECDED        T2_UNC, detail 2
 tile message                         ij2_t2           word vote     T2_VOTE
-first and last block of the packet   ij2_t2           word vote     T2_STATE, detail 0
-closing record: tile fields of this  ij2_t2           word vote     T2_STATE, detail 1
+first and last block of the packet   ij2_t2_seq       word vote     T2_STATE, detail 0
+closing record: tile fields of this  ij2_t2_close     word vote     T2_STATE, detail 1
 and the previous run, closing
-packet, cause, write handshake
-sequencer state                      ij2_t2           bit vote      none
-packet, layer, resolution, subband,  ij2_t2           bit vote      none
+packet, cause, write state
+sequencer state                      ij2_t2_seq       bit vote      none
+packet, layer, resolution, subband,  ij2_t2_seq       bit vote      none
 block and block position
-closed, sizing and presize flags     ij2_t2           bit vote      none
+closed, sizing and presize flags     ij2_t2_seq       bit vote      none
 blocks left and next block, issue    ij2_t2_rec       bit vote      none
 and receive side, issue state
 item, flush, drop and token state    ij2_t2_hdr       bit vote      none
