@@ -720,22 +720,6 @@ module ij2_t2 (
   assign child_ok = (child_x < child_w) && (child_y < child_h) && (bl_child_q < 3'd4);
   assign leaf_index = sb_base_q + child_y[3:0] * nbx_q + {7'd0, child_x[3:0]};
 
-  // tag-tree build: parent level size and child position
-  assign level_span_w = ({1'b0, nbx_q} + ((6'd1 << bl_level_q) - 6'd1)) >> bl_level_q;
-  assign level_span_h = ({1'b0, nby_q} + ((6'd1 << bl_level_q) - 6'd1)) >> bl_level_q;
-  assign child_span_w = ({1'b0, nbx_q} + ((6'd1 << (bl_level_q - 3'd1)) - 6'd1)) >>
-      (bl_level_q - 3'd1);
-  assign child_span_h = ({1'b0, nby_q} + ((6'd1 << (bl_level_q - 3'd1)) - 6'd1)) >>
-      (bl_level_q - 3'd1);
-  assign level_w = level_span_w[3:0];
-  assign level_h = level_span_h[3:0];
-  assign child_w = child_span_w[4:0];
-  assign child_h = child_span_h[4:0];
-  assign child_x = {bl_px_q, bl_child_q[0]};
-  assign child_y = {bl_py_q, bl_child_q[1]};
-  assign child_ok = (child_x < child_w) && (child_y < child_h) && (bl_child_q < 3'd4);
-  assign leaf_index = sb_base_q + child_y[3:0] * nbx_q + {7'd0, child_x[3:0]};
-
   // root level of a subband tree
   function [2:0] root_of;
     input [4:0] nbx;
