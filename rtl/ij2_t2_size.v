@@ -15,7 +15,7 @@ module ij2_t2_size (
     input wire close_dirty,
     input wire fsm_tok_ready,
 
-    // bytes_q of the current packet
+    // bytes of the current packet
     input wire hdr_byte,
     input wire body_valid,
     input wire [IJ2_RES_LEN_W-1:0] body_len,
