@@ -7,15 +7,27 @@ bit-plane tag trees of every subband, and then writes the packets in LRCP or RPC
 ``doc/coding.rst`` describes them. In emit mode the packets go to ij2_cs as tokens. In sizing mode
 nothing is sent and the tile-part size is returned on ``t2_size``. One tile is worked at a time.
 
-The unit is split into three modules:
+The unit is split into these modules:
 
 =============== =====================================================================
 module          contents
 =============== =====================================================================
-ij2_t2          sequencer, tag-tree build and walks, pass counts, Lblock, tokens
+ij2_t2          tile settings, tag-tree build and walks, RAM ports, header items,
+                tokens, memory port sharing
+ij2_t2_seq      sequencer: voted state, packet position, flags and packet bounds
 ij2_t2_rec      record reader: read bursts per block, split at 4 KB pages
+ij2_t2_seg      pass lengths for termination on each pass, and their RAM
+ij2_t2_code     tag-tree step, pass count and length codes of one block
 ij2_t2_hdr      header bit writer: bit stuffing, final padding, byte groups
+ij2_t2_close    closing-packet record: read, update and write
+ij2_t2_size     packet bytes, per-layer sizes and size replies
+ij2_t2_event    event entries and the event queue
+ij2_t2_locate   subband and resolution of a block whose record read failed
 =============== =====================================================================
+
+The sequencer states are listed once in ``rtl/include/ij2_t2_states.vh``. The modules read
+``ij2_defs.vh`` at file scope through ``ij2_defs_once.vh``, so their ANSI port lists can use the
+shared widths.
 
 ij2_band_geom supplies the subband sizes, block counts and first block number of each subband.
 
@@ -28,12 +40,16 @@ port                dir   width            meaning
 cfg_frame           in    2 x IJ2_CFG_W    frame banks; the tile's bank is read at acceptance
 cfg_glb             in    IJ2_GLB_W        SLOT_BASE, SLOT_LOG2, REC_OFF
 pcrd_tile_*         in    IJ2_TMSG_W       tile message (valid/ready); accepted only when idle
+replay_valid        in    1                a replayed tile is offered (level), see below
+replay_slot         in    8                slot of the replayed tile, with ``replay_valid``
 t2_size_valid       out   1                one pulse per layer at the end of a tile in sizing mode
 t2_size_bytes       out   32               tile-part length up to the layer, with ``t2_size_valid``
 t2_tk_*             out   IJ2_TK_W         tokens to ij2_cs (valid/ready)
 mem_ar_*, mem_r_*   both                   memory read port (client IJ2_CL_T2)
+mem_aw_*, mem_w_*,  both                   memory write port (client IJ2_CL_T2), closing-packet
+mem_b_*                                    record only
 ev_*                out   IJ2_EV_W         events (valid/ready)
-cor                 out   IJ2_NCOR         correctable-error pulses (T2 RAMs, voted tile message)
+cor                 out   IJ2_NCOR         correctable-error pulses (tier-2 RAMs, every voter)
 =================== ===== ================ ==========================================================
 
 Operation
@@ -64,6 +80,8 @@ node RAM            4096 x 30 SECDED. Leaves at address ``k``; internal nodes of
                               (pitch 4), level 3 at 80 (pitch 2), level 4 at 84
 packet buffer       1024 x 86 SECDED. One entry per block of the current resolution: passes and
                               lengths of layers ``l - 1`` and ``l``, CRC of layer ``l``
+pass-length RAM     128 x 20  SECDED. Segment lengths of the new passes of one block, with
+                              termination on each pass
 tile message        47 bits   three voted copies
 =================== ========= ======================================================================
 
@@ -135,6 +153,90 @@ SOD) plus the bytes of all packets of layers 0 to ``l``. The last pulse therefor
 tile-part length ``Psot`` without COM padding, and the others are the cumulative lengths that the
 layer budgets of ij2_pcrd cover, in LRCP and RPCL order alike.
 
+Closing-packet record
+---------------------
+
+A tile that is closed by a fault must close at the same packet in every run of that band-tile: in
+the sizing runs, in the emit run and in a replay for a spare-area rebuild. Otherwise a fault in a
+sizing run alone lets the emitted tile-part grow past the size that the allocation was checked
+against, and a rebuild after a fault in the emit run sends packets that the first copy left empty.
+The unit therefore keeps the closing packet in one 16-byte word of the slot, at offset
+``IJ2_REC_CLOSE_OFF`` (1696) of block 0's record, that is at
+``SLOT_BASE + (slot << SLOT_LOG2) + REC_OFF + 1696``. No other unit writes it.
+
+=========== ===============================================================================
+bits        contents
+=========== ===============================================================================
+15:0        closing packet: number in the tile of the first packet sent empty, 0xFFFF when
+            the tile is open
+16          closed
+22:17       event code of the fault that closed the tile (T2_MERR, T2_VOTE or T2_UNC)
+58:24       tile message bits 34:0 (bank, band, tile field and slot) of the band-tile
+127:59      zero
+=========== ===============================================================================
+
+The closing packet of a run is the first packet whose header is coded while the tile is closed.
+A fault before or during the header of packet ``p`` closes the tile at ``p``, and a voter failure
+after the header of ``p`` has started closes it at ``p + 1``. A fault after the last header
+closes nothing.
+
+A run is the first run of its band-tile when its tile message differs in bits 34:0 from the
+previous tile message that the unit accepted, or when it is the first since reset, and it is not a
+replay. A first run does not read the record and always writes it, open or closed, so a word left
+by an earlier band-tile in the slot is overwritten. Every other run reads the record after
+TILE_START and before its first packet, and sends every packet from the recorded one on empty,
+without coding it and without an event. It writes the record again only if it closes at an earlier
+packet itself. The write is made with one single-beat burst and acknowledged before TILE_END in
+emit mode and before the first ``t2_size_valid`` pulse in sizing mode, so ij2_cs holds a valid
+record once it has TILE_END.
+
+A replay is a tile message accepted while ``replay_valid`` is high and its slot equals
+``replay_slot``. The unit has usually moved on to later tiles by then, so you must mark the replay,
+or it is taken for a first run. A replay reads the record like any later run and leaves the
+previous tile message on record, so the next run of the tile in progress is not taken for a first
+run.
+
+A record that returns a read error, or whose bits 58:24 do not match the tile message, closes the
+tile at packet 0 and is written back so. A record whose last write failed is treated the same
+way, because the slot can still hold the word of an earlier band-tile with the same tile fields.
+All packets are then sent empty, which is never longer than what an earlier run sized. A failed
+write is logged and the tile goes on.
+
+Protection
+----------
+
+Every RAM of the unit is SECDED, and every register whose upset could lose, repeat or reorder a
+packet or a block, or stop the unit, is held in three copies. A correctable RAM word or a single
+wrong copy pulses ``cor`` and is repaired. Registers updated in a loop every cycle use bitwise
+voting (ij2_vote_bit): each copy is reloaded from the majority, so an upset lasts one cycle.
+Registers that are loaded and then held use word voting with scrub (ij2_vote_word), which also
+reports a word without majority.
+
+==================================== ================ ============= ===========================
+store or register                    module           protection    uncorrectable case
+==================================== ================ ============= ===========================
+node RAM (tag trees, leaf state)     ij2_t2           SECDED        T2_UNC, detail 0
+packet buffer                        ij2_t2           SECDED        T2_UNC, detail 1
+pass-length RAM                      ij2_t2_seg       SECDED        T2_UNC, detail 2
+tile message                         ij2_t2           word vote     T2_VOTE
+first and last block of the packet   ij2_t2_seq       word vote     T2_STATE, detail 0
+closing record: tile fields of this  ij2_t2_close     word vote     T2_STATE, detail 1
+and the previous run, closing
+packet, cause, write state
+sequencer state                      ij2_t2_seq       bit vote      none
+packet, layer, resolution, subband,  ij2_t2_seq       bit vote      none
+block and block position
+closed, sizing and presize flags     ij2_t2_seq       bit vote      none
+blocks left and next block, issue    ij2_t2_rec       bit vote      none
+and receive side, issue state
+item, flush, drop and token state    ij2_t2_hdr       bit vote      none
+==================================== ================ ============= ===========================
+
+A bit-voted register has no uncorrectable report. Two copies of one bit upset in the same cycle
+give the wrong value. The byte counts, the size replies, the tag-tree build counters and the
+bit writer's shift and stuffing registers are not voted, so an upset there can change the bytes
+or sizes of one packet without an event.
+
 Errors
 ------
 
@@ -152,6 +254,16 @@ tag-tree build
 voted tile message without   every packet whose header has not started is sent empty, event
 majority                     T2_VOTE; the voter reports a cycle late, so its flag is ignored in
                              the cycle after a new tile message is written
+closing-packet record read   the tile is closed at packet 0 and the record written so, event
+error, wrong tile or failed  T2_MERR with detail 4
+last write
+closing-packet record write  event T2_MERR with detail 3, the tile goes on
+error
+pass-length word             as an uncorrectable node error, event T2_UNC with detail 2
+uncorrectable
+voted packet bounds or       the tile is closed from the current packet like a voter failure, and
+closing record without       the word is rewritten from its first copy, event T2_STATE. A broken
+majority                     tile field in the record makes later runs close at packet 0
 corrected RAM or vote error  ``cor[IJ2_COR_T2]`` or ``cor[IJ2_COR_VOTE]`` pulses
 ============================ ======================================================================
 
@@ -159,7 +271,10 @@ An empty packet is the single header byte 0x00, with SOP and EPH where enabled. 
 still has every packet, so the codestream stays decodable. A node word is written back on every
 tree walk, which also scrubs a corrected leaf or node.
 
-Events that meet a full four-entry event queue are counted in ``ev_lost_q`` and dropped.
+Events that meet a full four-entry event queue are counted in ``ev_lost_q`` and dropped. A block
+whose record read fails is queued (four entries) until its subband is found from the subband
+bases, and the pre-pass and the packet fetch end only when that queue is empty, so every T2_MERR
+names the block's own resolution and subband.
 
 Limits
 ------
@@ -169,9 +284,10 @@ Limits
 * A packet buffer of 1,024 entries covers the 768 blocks of the largest resolution.
 * The sequencer codes one block at a time, so a header costs about 40 to 60 cycles per included
   block.
-* The packet at which a faulty tile closes is not recorded in the slot. A fault that strikes only
-  in sizing mode or only in emit mode therefore closes the two runs at different packets, and the
-  emitted tile-part can be longer than the size that the allocation was checked against.
+* The spare-area rebuild that sends a replay is not built, so ``replay_valid`` is held low at the
+  top level.
+* A fifth failed record read that arrives while four are still waiting for their subband is not
+  logged and not counted.
 
 Verification
 ------------
@@ -184,7 +300,8 @@ testbench loads the records into the memory model, sends each tile in emit mode 
 token, then sends it again in sizing mode and compares every per-layer size with the model's
 packet lengths. Lost record reads are injected in the pre-pass (the model's expectation drops the
 block and sets its zero bit-plane count to 31) and after it (the expectation empties every packet
-from the first one that reads the lost word). The second run starts the unit from a random state. The bound checker
+from the first one that reads the lost word), and the T2_MERR event must name the block with its
+own resolution and subband. The last run starts the unit from a random state. The bound checker
 ``dv/t2/ij2_t2_chk.sv`` checks the token and event handshakes, the header byte counts, the
 TILE_START to TILE_END bracket and that a size reply only follows a tile in sizing mode. The
 testbench also runs in Verilator.
@@ -193,19 +310,52 @@ testbench also runs in Verilator.
 run                                          tiles   checks
 ============================================ ======= ==========
 seed 1, random tables                        10      111 passed
-seed 4, lost record reads                    8       80 passed
+seed 4, lost record reads                    8       86 passed
 seed 5, one codeword segment per pass        8       97 passed
 seed 6, broken tag-tree words and votes      8       77 passed
+seed 7, faults in mid-header, record         8       135 passed
+seed 16, protected stores and voted copies   18      220 passed
+seed 21, large and tiny tiles, record faults 12      165 passed
 seed 2, random tables, random start state    6       66 passed
 ============================================ ======= ==========
 
 In the seed 6 run the testbench either flips two bits of every word of the node RAM as the header
 of a chosen packet starts, or makes the three copies of the voted tile message disagree while a
 chosen packet is set up. For the broken words the unit must restart that packet with the rewind flag,
-send it and every later packet empty, count the restarted packet's bytes only once in sizing mode
-and log one T2_UNC per run. For the broken vote it must send that packet and every later one
-empty and log one T2_VOTE per run. The expectation is the model's packets up to the chosen one and
+send it and every later packet empty and log one T2_UNC. The sizing run that follows must close at
+the recorded packet without an event. For the broken vote, which is broken again in the sizing
+run, it must send that packet and every later one empty and log one T2_VOTE per run. The expectation is the model's packets up to the chosen one and
 empty packets after it.
+
+In the seed 7 run the testbench breaks every node word once part of a long header is out (up to
+37 bytes, at least one full header group in emit mode), either in a sizing run that comes first or
+in the emit run that follows a fault-free sizing run. The other run must close at the same packet:
+the emit run without a restart and without an event, the sizing run with the full sizes that the
+model gives. The testbench reads the record word back and checks its packet, flag, event code and
+tile fields. Then it resets the unit and sends the tile again as a marked replay, which must give
+the same packets without an event.
+
+In the seed 16 run the testbench breaks two bits of every pass-length word once a block's
+lengths are written, breaks two copies of the packet bounds, or flips one copy of one voted
+register between clock edges, taking each of the seven voters of the unit in turn. Broken pass
+lengths must restart the packet and close the tile with T2_UNC detail 2, and broken bounds must
+close it with T2_STATE detail 0. The later sizing run must close at the recorded packet without an
+event. A flipped copy must leave
+every token and size unchanged and pulse ``cor[IJ2_COR_VOTE]``.
+
+The seed 21 run takes tiles of 2,048 and 1,024 samples (tag trees of five and four levels and a
+resolution of 768 blocks), tiles one to five samples wide or tall with five levels (empty subbands),
+and up to eight layers. Each tile has one of these corners:
+
+* fixed-rate padding, where TILE_START must carry the model's tile-part length and the padded flag
+  after the unit has sized the tile by itself,
+* a closing record that cannot be read in the sizing run, or whose first write fails, so the
+  sizing run must close at packet 0 (the model's sizes of empty packets) and log T2_MERR with
+  detail 4 (and detail 3 for the write),
+* a lost pass length with termination on each pass, which must restart that packet and close the
+  tile there with T2_MERR detail 2,
+* six lost allocation words while the testbench holds ``ev_ready`` low, so four events are queued
+  and ``ev_lost_q`` must count two.
 
 Every third fault-free tile is also reset in the middle of its packets and then sent again, which
 checks that no handshake is active in reset and that a tile is accepted in the first cycle after

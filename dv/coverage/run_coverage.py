@@ -142,6 +142,8 @@ RUNS = [
     *[rate_run(case) for case in ('three_layers', 'tight_markers', 'last_unlimited', 'near_full', 'one_level',
                                   'two_tiles_flat', 'slow_growth', 'starved', 'lost_passes')],
     t2_run('seed1', 1, 10), t2_run('faults', 4, 8, '--faults'), t2_run('termall', 5, 8, '--termall'),
+    t2_run('upsets', 6, 8, '--upsets'), t2_run('record', 7, 8, '--record'),
+    t2_run('protect', 16, 18, '--protect'), t2_run('corners', 21, 12, '--corners'),
     t2_run('seed2_random_start', 2, 6, random_start=True),
     Run('cs', 'seed1', 1, [], [['python3', 'dv/cs/cs_case.py', '--seed', '1', '--out', '{run}']]),
     Run('cs', 'seed2_random_start', 2, [], [['python3', 'dv/cs/cs_case.py', '--seed', '2', '--out', '{run}']],
