@@ -145,7 +145,8 @@ offset    name           access  fields
 0x02C     FRAME_COUNT    RO      frames completed (all joined bands sent EOC), wraps
 0x030+4i  COR_COUNT[i]   RW      corrected errors of source i (0 DWT line buffers, 1 T1 block
                                  memories, 2 T1 state memories, 3 T2 memories, 4 event log, 5 voted
-                                 registers); saturating at 0xFFFFFFFF; a write sets the value
+                                 registers, 6 coefficient segment buffer); saturating at
+                                 0xFFFFFFFF; a write sets the value
 0x060     STAGE_BASE     RW      staging area base, bits 3:0 read 0
 0x064     STAGE_LOG2     RW      [4:0] log2 of one staging buffer in bytes
 0x068     SLOT_BASE      RW      tile slot ring base, bits 3:0 read 0
@@ -220,6 +221,7 @@ code name             meaning
 0x08 STAGE_RERR       staging read lost, samples read as zero
 0x09 DWT_UNC          uncorrectable line-buffer error, tile marked corrupt
 0x0C COEF_WERR        coefficient write failed, block sent with zero passes
+0x0D SEG_UNC          uncorrectable coefficient segment-buffer error, block sent with zero passes
 0x10 BLKMEM_UNC       uncorrectable block-memory error, job retried
 0x11 STATE_UNC        uncorrectable context-state error, job retried
 0x12 WATCHDOG         job exceeded its watchdog, retried

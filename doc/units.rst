@@ -150,6 +150,8 @@ tile-part or Psot write error              the burst is written once more, then 
 staged read-back error                     the burst is read once more, then the tile-part is rebuilt in
                                            the spare area by replaying the recorded allocation, zero-pass
                                            decisions and closing packet
+uncorrectable coefficient segment-buffer   the beat is written as read, the descriptor is flagged
+error                                      ``wr_err`` and the block retires with zero passes (SEG_UNC)
 ========================================== =============================================================
 
 A rebuilt tile-part resumes output at the byte offset already reached, once the CRC-32 of its

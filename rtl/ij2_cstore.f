@@ -1,6 +1,9 @@
 +incdir+rtl/include
 rtl/ij2_fifo.v
 rtl/ij2_ram_sp.v
+rtl/ij2_secded_enc.v
+rtl/ij2_secded_dec.v
+rtl/ij2_ram_secded.v
 rtl/macros/fakeram7_2048x39.v
 rtl/macros/fakeram7_256x256.v
 rtl/macros/fakeram7_256x34.v

@@ -552,21 +552,27 @@ module ij2_cstore (
   wire seg_rd_en;
   wire [SEG_ADDR_W-1:0] seg_rd_addr;
   wire [IJ2_DATA_W-1:0] seg_rd_data;
+  wire seg_rd_cor;
+  wire seg_rd_unc;
   wire seg_rd_done;
   wire [3:0] seg_rd_sb;
   wire seg_rd_half;
 
-  ij2_ram_sp #(
-      .WIDTH (IJ2_DATA_W),
+  ij2_ram_secded #(
+      .DATA_W(IJ2_DATA_W),
       .DEPTH (1 << SEG_ADDR_W),
       .ADDR_W(SEG_ADDR_W)
   ) u_seg_ram (
-      .clk  (clk),
-      .en   (seg_wr || seg_rd_en),
-      .we   (seg_wr),
-      .addr (seg_wr ? seg_wr_addr : seg_rd_addr),
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(seg_wr || seg_rd_en),
+      .we(seg_wr),
+      .addr(seg_wr ? seg_wr_addr : seg_rd_addr),
       .wdata(f2_beat),
-      .rdata(seg_rd_data)
+      .rd_valid(),
+      .rdata(seg_rd_data),
+      .err_cor(seg_rd_cor),
+      .err_unc(seg_rd_unc)
   );
 
   // update the segments
@@ -714,6 +720,7 @@ module ij2_cstore (
       .seg_rd_en(seg_rd_en),
       .seg_rd_addr(seg_rd_addr),
       .seg_rd_data(seg_rd_data),
+      .seg_rd_unc(seg_rd_unc),
       .seg_rd_done(seg_rd_done),
       .seg_rd_sb(seg_rd_sb),
       .seg_rd_half(seg_rd_half),
@@ -740,6 +747,6 @@ module ij2_cstore (
       .ev_data(ev_data)
   );
 
-  assign cor = {IJ2_NCOR{1'b0}};
+  assign cor = {{(IJ2_NCOR - 1) {1'b0}}, seg_rd_cor} << IJ2_COR_CSTORE;
 
 endmodule

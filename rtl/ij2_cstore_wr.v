@@ -17,6 +17,7 @@ module ij2_cstore_wr #(
     seg_rd_en,
     seg_rd_addr,
     seg_rd_data,
+    seg_rd_unc,
     seg_rd_done,
     seg_rd_sb,
     seg_rd_half,
@@ -59,6 +60,7 @@ module ij2_cstore_wr #(
   output wire seg_rd_en;
   output wire [7:0] seg_rd_addr;
   input wire [IJ2_DATA_W-1:0] seg_rd_data;
+  input wire seg_rd_unc;
   output wire seg_rd_done;
   output wire [3:0] seg_rd_sb;
   output wire seg_rd_half;
@@ -100,7 +102,7 @@ module ij2_cstore_wr #(
 
   // size the completion entry
   localparam TAIL_W = JOB_W - 12 - IJ2_ADDR_W;
-  localparam DONE_W = 3 + TAIL_W;
+  localparam DONE_W = 4 + TAIL_W;
 
   // queue the jobs
   wire job_out_valid;
@@ -158,8 +160,11 @@ module ij2_cstore_wr #(
   reg [3:0] copy_next_q;
   reg [3:0] copy_first_q;
   reg copy_second_q;
+  reg rd_issued_q;
+  reg [3:0] rd_issued_beat_q;
   reg rd_pending_q;
   reg [3:0] rd_beat_q;
+  reg burst_unc_q;
 
   wire [8:0] to_boundary = 9'd256 - {1'b0, job_addr[11:4]};
   wire [3:0] first_beats = (to_boundary < {5'd0, job_beats}) ? to_boundary[3:0] : job_beats;
@@ -168,14 +173,14 @@ module ij2_cstore_wr #(
   wire done_ready;
   wire [5:0] done_count;
   wire [2:0] aw_count;
-  wire [4:0] w_room = W_DEPTH[4:0] - w_count - {4'd0, rd_pending_q};
+  wire [4:0] w_room = W_DEPTH[4:0] - w_count - {4'd0, rd_issued_q} - {4'd0, rd_pending_q};
   reg roi_step_q;
   wire copy_seg = job_out_valid && (job_kind == JOB_SEGMENT) && !roi_step_q;
 
   // The last beat of a burst is read only while its AW and completion entry
-  // have room, counting the push of a burst closing in this cycle.
+  // have room for it and for two bursts closing in the two read cycles ahead.
   wire next_closes = (copy_next_q + 4'd1 == copy_first_q) || (copy_next_q + 4'd1 == job_beats);
-  wire close_room = (aw_count < 3'd3) && (done_count < DONE_DEPTH[5:0] - 6'd1);
+  wire close_room = (aw_count < 3'd2) && (done_count < DONE_DEPTH[5:0] - 6'd2);
 
   assign seg_rd_en = copy_active_q && (copy_next_q != job_beats) && !seg_busy &&
       (w_room > 5'd1) && (!next_closes || close_room);
@@ -199,6 +204,7 @@ module ij2_cstore_wr #(
   wire [3:0] aw_len_push = roi_step_q ? 4'd0 : second_burst ? job_beats - copy_first_q - 4'd1 :
       copy_first_q - 4'd1;
   wire done_push = aw_push || (marker && !copy_active_q);
+  wire burst_unc = !roi_step_q && (burst_unc_q || (rd_pending_q && seg_rd_unc));
   wire done_final = marker || (job[11+IJ2_ADDR_W] && (roi_step_q ||
       (!roi_write && (rd_beat_q + 4'd1 == job_beats))));
 
@@ -213,8 +219,11 @@ module ij2_cstore_wr #(
       copy_next_q <= 4'd0;
       copy_first_q <= 4'd0;
       copy_second_q <= 1'b0;
+      rd_issued_q <= 1'b0;
+      rd_issued_beat_q <= 4'd0;
       rd_pending_q <= 1'b0;
       rd_beat_q <= 4'd0;
+      burst_unc_q <= 1'b0;
       roi_step_q <= 1'b0;
     end else begin
       if (copy_end && roi_write) begin
@@ -222,10 +231,17 @@ module ij2_cstore_wr #(
       end else if (roi_send) begin
         roi_step_q <= 1'b0;
       end
-      rd_pending_q <= seg_rd_en;
+      rd_issued_q <= seg_rd_en;
+      rd_pending_q <= rd_issued_q;
+      rd_beat_q <= rd_issued_beat_q;
       if (seg_rd_en) begin
-        rd_beat_q   <= copy_next_q;
+        rd_issued_beat_q <= copy_next_q;
         copy_next_q <= copy_next_q + 4'd1;
+      end
+      if (aw_push) begin
+        burst_unc_q <= 1'b0;
+      end else if (rd_pending_q && seg_rd_unc) begin
+        burst_unc_q <= 1'b1;
       end
       if (copy_end) begin
         copy_active_q <= 1'b0;
@@ -312,7 +328,7 @@ module ij2_cstore_wr #(
       .rst_n(rst_n),
       .in_valid(done_push),
       .in_ready(done_ready),
-      .in_data({job_tail, done_final, job_kind}),
+      .in_data({burst_unc, job_tail, done_final, job_kind}),
       .out_valid(done_valid),
       .out_ready(done_pop),
       .out_data(done_entry),
@@ -355,8 +371,10 @@ module ij2_cstore_wr #(
   wire done_any = done_entry[38+CTX_W+2*IJ2_MAG_W+ENTRY_W];
   wire done_all = done_entry[39+CTX_W+2*IJ2_MAG_W+ENTRY_W];
   wire [4:0] done_shift = done_entry[40+CTX_W+2*IJ2_MAG_W+ENTRY_W+:5];
+  wire done_unc = done_entry[DONE_W-1];
 
   reg [NENTRY-1:0] err_q;
+  reg [NENTRY-1:0] unc_q;
   reg desc_valid_q;
   reg [IJ2_DESC_W-1:0] desc_q;
   wire out_free = !desc_valid_q || cst_desc_ready;
@@ -364,7 +382,8 @@ module ij2_cstore_wr #(
   wire ev_free;
   wire release_now = done_valid && out_free && (!is_burst || resp_valid) &&
       (!is_burst || !done_last || ev_free);
-  wire block_err = resp_err || err_q[done_col];
+  wire block_unc = done_unc || unc_q[done_col];
+  wire block_err = resp_err || err_q[done_col] || block_unc;
   wire emit = release_now && done_last;
 
   assign done_pop = release_now;
@@ -422,6 +441,7 @@ module ij2_cstore_wr #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_q <= {NENTRY{1'b0}};
+      unc_q <= {NENTRY{1'b0}};
       desc_valid_q <= 1'b0;
       desc_q <= {IJ2_DESC_W{1'b0}};
     end else begin
@@ -430,6 +450,7 @@ module ij2_cstore_wr #(
       end
       if (release_now && is_burst) begin
         err_q[done_col] <= done_last ? 1'b0 : block_err;
+        unc_q[done_col] <= done_last ? 1'b0 : block_unc;
       end
       if (emit) begin
         desc_valid_q <= 1'b1;
@@ -458,7 +479,7 @@ module ij2_cstore_wr #(
       if (emit && is_burst && block_err) begin
         ev_valid_q <= 1'b1;
         ev_data_q <= {
-          IJ2_EVC_COEF_WERR,
+          block_unc ? IJ2_EVC_SEG_UNC : IJ2_EVC_COEF_WERR,
           ctx_desc[IJ2_DESC_BAND_LSB+:2],
           ctx_desc[IJ2_DESC_TILE_LSB+IJ2_TILE_IDX_LSB+:IJ2_TILE_IDX_W],
           done_res,

@@ -112,6 +112,7 @@
 #define IJ2_COR_T2                  3u
 #define IJ2_COR_LOG                 4u
 #define IJ2_COR_VOTE                5u
+#define IJ2_COR_CSTORE              6u
 
 /* STAGE_BASE, SLOT_BASE */
 #define IJ2_BASE_ADDR_MASK          0xFFFFFFF0u
@@ -229,6 +230,7 @@
 #define IJ2_EVC_STAGE_RERR          0x08u
 #define IJ2_EVC_DWT_UNC             0x09u
 #define IJ2_EVC_COEF_WERR           0x0Cu
+#define IJ2_EVC_SEG_UNC             0x0Du
 #define IJ2_EVC_BLKMEM_UNC          0x10u
 #define IJ2_EVC_STATE_UNC           0x11u
 #define IJ2_EVC_WATCHDOG            0x12u

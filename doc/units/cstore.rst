@@ -29,8 +29,9 @@ dwt_cs_*            in    IJ2_DC_W         items from ij2_dwt (valid/ready)
 cst_desc_*          out   IJ2_DESC_W       block descriptors and end-of-tile tokens (valid/ready)
 mem_aw_*, mem_w_*,  both                   memory write port (client IJ2_CL_CSTORE)
 mem_b_*
-ev_*                out   IJ2_EV_W         event COEF_WERR (valid/ready)
-cor                 out   IJ2_NCOR         always zero; the unit has no corrected store
+ev_*                out   IJ2_EV_W         events COEF_WERR and SEG_UNC (valid/ready)
+cor                 out   IJ2_NCOR         ``cor[IJ2_COR_CSTORE]`` pulses for every corrected
+                                           segment-buffer read
 =================== ===== ================ ==========================================================
 
 Coefficient pipeline
@@ -59,7 +60,7 @@ them into the reciprocal. The coefficients are written unshifted, with ROI too.
 
 A segment is the part of one subband row inside one block: 64 coefficients, or fewer at the right
 edge of the subband. Each of the 16 subbands has a 128-bit beat register and two halves of eight
-beats in the segment buffer, a single-port RAM of 256 x 128 bits. A full beat, or the last beat of
+beats in the segment buffer, a single-port SECDED RAM of 256 x 128 bits. A full beat, or the last beat of
 a segment, is written to the current half. A finished segment becomes a write job and the
 subband moves to its other half. A coefficient waits while its half is still being copied out,
 or while the job queue is full.
@@ -151,6 +152,12 @@ COEF_WERR event is logged per block, with band, tile, resolution, subband and bl
 waits in a holding register until ij2_regs takes it, and the descriptor that raised it waits
 with it, so no event is lost.
 
+The segment buffer is read two cycles ahead of the W queue, through the SECDED decoder. A
+corrected beat is written as corrected and pulses ``cor[IJ2_COR_CSTORE]``. A beat with an
+uncorrectable error is still written, because its burst length is already fixed, but the block
+is then treated as if one of its bursts had failed: ``wr_err`` is set and the block retires with
+zero passes. Its one event is SEG_UNC instead of COEF_WERR, with the same fields.
+
 Per-block state
 ---------------
 
@@ -215,6 +222,10 @@ options_*      the same with the backpressure of ``backpressure`` and a random s
 model          twelve band-tiles from the reference model (``dv/cstore/cstore_cases.py``): the
                model's transform output goes in, and the coefficient images, ``Mb``, ``zbp``,
                ROI modes and bitmaps are checked against the model's blocks
+upset_single   one bit flipped in a segment-buffer read: every result unchanged, one correction
+               counted in ``cor[IJ2_COR_CSTORE]``
+upset_double   two bits flipped in one read: that block flagged ``wr_err``, one SEG_UNC event
+               with its band, tile, resolution, subband and block, every other block unchanged
 ============== ==================================================================================
 
 The directed run also sends a 256 x 256 9/7 tile, 5/3 and 9/7 tiles with ROI, a tile wholly in

@@ -111,7 +111,7 @@ word number       contents
 129               log pointers, count and loss counter
 130               FRAME_COUNT
 131               IRQ_STATUS
-132 to 137        COR_COUNT[0] to COR_COUNT[5]
+132 to 138        COR_COUNT[0] to COR_COUNT[6]
 ================= ================================================================
 
 Event log and counters

@@ -127,6 +127,10 @@ module tb_cstore;
   int acked[int];
   int events_werr = 0;
   int werr_blocks[$];
+  int events_unc = 0;
+  bit unc_block[int];
+  int upset_bits = 0;
+  int cor_count = 0;
 
   // tile options: wavelet, quantizer steps, ROI rectangles and shift
   bit tile_wave97;
@@ -587,7 +591,8 @@ module tb_cstore;
         block_t blk;
         int expect_bursts;
         blk = blocks[k];
-        check((blk.err || werr_any || !failed_block.exists(k)) && (!blk.err || failed_block.exists(k)),
+        check((blk.err || werr_any || unc_block.exists(k) || !failed_block.exists(k)) &&
+              (!blk.err || failed_block.exists(k)),
               $sformatf("block %0d: planned write error %0d, seen %0d", k, blk.err,
                         failed_block.exists(k)));
         check(!desc_seen.exists(k), $sformatf("block %0d released twice", k));
@@ -687,6 +692,22 @@ module tb_cstore;
       if (ev_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_COEF_WERR) begin
         events_werr++;
         werr_blocks.push_back(ev_data[IJ2_EV_BLK_LSB+:11]);
+      end else if (ev_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_SEG_UNC) begin
+        int k;
+        k = ev_data[IJ2_EV_BLK_LSB+:11];
+        events_werr++;
+        events_unc++;
+        werr_blocks.push_back(k);
+        check(unc_block.exists(k) && k < blocks.size() &&
+              ev_data[IJ2_EV_BAND_LSB+:2] == tile_band &&
+              ev_data[IJ2_EV_TILE_LSB+:12] == tile_index[IJ2_TILE_IDX_LSB+:12] &&
+              ev_data[IJ2_EV_RES_LSB+:3] == blocks[k].res &&
+              ev_data[IJ2_EV_SB_LSB+:2] == blocks[k].sb &&
+              ev_data[IJ2_EV_ENG_LSB+:4] == IJ2_EV_ENG_NONE,
+              $sformatf("SEG_UNC event %h", ev_data));
+        $display("[%0d] SEG_UNC: band %0d tile %0d res %0d sb %0d block %0d", cycle,
+                 ev_data[IJ2_EV_BAND_LSB+:2], ev_data[IJ2_EV_TILE_LSB+:12],
+                 ev_data[IJ2_EV_RES_LSB+:3], ev_data[IJ2_EV_SB_LSB+:2], k);
       end else begin
         check(0, $sformatf("unexpected event %h", ev_data));
       end
@@ -748,6 +769,7 @@ module tb_cstore;
     end
     errors_before = events_werr;
     failed_block.delete();
+    unc_block.delete();
     werr_blocks.delete();
     $display("[%0d] %s: tile %0dx%0d, %0d levels, %0d blocks, slot %0d%s%s%s", cycle, name, w, h,
              levels, blocks.size(), slot, omit ? ", level-1 HH omitted" : "",
@@ -854,6 +876,36 @@ module tb_cstore;
     rst_n = 1'b1;
   endtask
 
+  // A segment-buffer upset flips bits of one word on its way out of the RAM,
+  // as a cell upset would, so the decoder sees it once. The block being
+  // copied then fails when more than one bit flips.
+  initial begin
+    logic [$bits(dut.u_seg_ram.ram_rcode)-1:0] word;
+    void'($value$plusargs("upset=%d", upset_bits));
+    if (upset_bits > 0) begin
+      int k;
+      wait (rst_n);
+      repeat (3000) @(posedge clk);
+      @(negedge clk iff dut.u_seg_ram.rd_pend_q);
+      k = (dut.u_wr.job_addr - slot_addr(tile_slot)) >> 13;
+      word = dut.u_seg_ram.ram_rcode;
+      for (int bit_index = 0; bit_index < upset_bits; bit_index++) word[5+37*bit_index] ^= 1'b1;
+      force dut.u_seg_ram.ram_rcode = word;
+      @(posedge clk);
+      #0.1 release dut.u_seg_ram.ram_rcode;
+      if (upset_bits > 1) begin
+        failed_block[k] = 1'b1;
+        unc_block[k] = 1'b1;
+      end
+      $display("[%0d] upset: %0d bits flipped in a segment-buffer read of block %0d", cycle,
+               upset_bits, k);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && cor[IJ2_COR_CSTORE]) cor_count++;
+  end
+
   // cycle watchdog
   initial begin
     wait (cycle == WATCHDOG_CYCLES);
@@ -906,6 +958,9 @@ module tb_cstore;
       run_drawn_tiles(seed_tiles, options);
     end
     $display("tb_cstore: %0d write errors, %0d COEF_WERR events", u_mem.write_errs, events_werr);
+    $display("tb_cstore: %0d corrections counted, %0d SEG_UNC events", cor_count, events_unc);
+    check(cor_count == (upset_bits == 1 ? 1 : 0), $sformatf("%0d corrections counted", cor_count));
+    check(events_unc == (upset_bits > 1 ? 1 : 0), $sformatf("%0d SEG_UNC events", events_unc));
     $display("tb_cstore: ROI modes none %0d, all %0d, map %0d; %0d bitmaps checked, %0d saturated",
              roi_modes[0], roi_modes[1], roi_modes[2], bitmap_checked, saturated);
     $display("tb_cstore: %0d passed, %0d failed", passed, failed);

@@ -13,7 +13,9 @@ CSTORE_RUNS := \
   options:5:+tiles=14,+options \
   options_backpressure:6:+tiles=10,+options,+slot_offset=16,+desc_ready_pct=40,+ij2_mem_ready_pct=50,random \
   options_write_errors:7:+tiles=10,+options,+ij2_mem_werr_ppm=20000,+werr_any \
-  model:8:+model=$(CSTORE_BUILD)/model.txt,+desc_ready_pct=70
+  model:8:+model=$(CSTORE_BUILD)/model.txt,+desc_ready_pct=70 \
+  upset_single:9:+tiles=4,+upset=1 \
+  upset_double:10:+tiles=4,+upset=2,+ev_ready_pct=50
 
 .PHONY: test-cstore
 test-cstore:

@@ -224,6 +224,7 @@ localparam IJ2_EVC_BAND_ABORT = 6'h06;
 localparam IJ2_EVC_STAGE_RERR = 6'h08;
 localparam IJ2_EVC_DWT_UNC = 6'h09;
 localparam IJ2_EVC_COEF_WERR = 6'h0C;
+localparam IJ2_EVC_SEG_UNC = 6'h0D;
 localparam IJ2_EVC_BLKMEM_UNC = 6'h10;
 localparam IJ2_EVC_STATE_UNC = 6'h11;
 localparam IJ2_EVC_WATCHDOG = 6'h12;
@@ -264,7 +265,8 @@ localparam IJ2_COR_STATE = 2;
 localparam IJ2_COR_T2 = 3;
 localparam IJ2_COR_LOG = 4;
 localparam IJ2_COR_VOTE = 5;
-localparam IJ2_NCOR = 6;
+localparam IJ2_COR_CSTORE = 6;
+localparam IJ2_NCOR = 7;
 
 // per-frame configuration bank fields
 localparam IJ2_CFG_WIDTH_LSB = 0;
