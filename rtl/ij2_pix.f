@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/ij2_fifo.v
 rtl/ij2_reg_slice.v
+rtl/ij2_vote_bit.v
 rtl/ij2_pix_lane.v
 rtl/ij2_pix_wr.v
 rtl/ij2_pix.v

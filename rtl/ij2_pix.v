@@ -104,6 +104,9 @@ module ij2_pix (
   wire [NEV-1:0] src_ev_ready;
   wire [NEV_POW2*IJ2_EV_W-1:0] src_ev_data;
 
+  wire [IJ2_NBAND-1:0] lane_vote_err;
+  wire wr_vote_err;
+
   // build one lane per band
   genvar band;
   generate
@@ -145,7 +148,8 @@ module ij2_pix (
           .row_tcode(row_tcode[band*2+:2]),
           .ev_valid(src_ev_valid[band]),
           .ev_ready(src_ev_ready[band]),
-          .ev_data(src_ev_data[band*IJ2_EV_W+:IJ2_EV_W])
+          .ev_data(src_ev_data[band*IJ2_EV_W+:IJ2_EV_W]),
+          .vote_err(lane_vote_err[band])
       );
     end
   endgenerate
@@ -185,7 +189,8 @@ module ij2_pix (
       .pix_row_data(pix_row_data),
       .ev_valid(src_ev_valid[IJ2_NBAND]),
       .ev_ready(src_ev_ready[IJ2_NBAND]),
-      .ev_data(src_ev_data[IJ2_NBAND*IJ2_EV_W+:IJ2_EV_W])
+      .ev_data(src_ev_data[IJ2_NBAND*IJ2_EV_W+:IJ2_EV_W]),
+      .vote_err(wr_vote_err)
   );
 
   // merge the event sources, round robin
@@ -231,6 +236,6 @@ module ij2_pix (
 
   assign ev_valid = ev_out_valid_q;
   assign ev_data = ev_out_data_q;
-  assign cor = {IJ2_NCOR{1'b0}};
+  assign cor = {{(IJ2_NCOR - 1) {1'b0}}, |{lane_vote_err, wr_vote_err}} << IJ2_COR_VOTE;
 
 endmodule

@@ -32,7 +32,8 @@ module ij2_pix_lane (
     row_tcode,
     ev_valid,
     ev_ready,
-    ev_data
+    ev_data,
+    vote_err
 );
 
   `include "ij2_defs.vh"
@@ -68,7 +69,7 @@ module ij2_pix_lane (
   output wire beat_row_end;
 
   // tile row start
-  output reg row_valid;
+  output wire row_valid;
   output wire [1:0] row_buf;
   output wire [22:0] row_beats;
   output wire row_bank;
@@ -81,6 +82,7 @@ module ij2_pix_lane (
   output wire ev_valid;
   input wire ev_ready;
   output wire [IJ2_EV_W-1:0] ev_data;
+  output wire vote_err;
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_GRANT = 2'd1;
@@ -89,44 +91,74 @@ module ij2_pix_lane (
 
   localparam [IJ2_PIX_W-1:0] MID_SCALE = 16'd0;
 
-  reg [1:0] state_q;
-  reg held_q;
-  reg held_first_q;
-  reg [IJ2_SAMPLE_BITS-1:0] held_data_q;
-  reg held_eol_q;
-  reg pad_line_q;
-  reg pad_frame_q;
-  reg excess_q;
-  reg no_sof_logged_q;
+  wire [1:0] state_q;
+  reg [1:0] state_d;
+  wire held_q;
+  reg held_d;
+  wire held_first_q;
+  reg held_first_d;
+  wire [IJ2_SAMPLE_BITS-1:0] held_data_q;
+  reg [IJ2_SAMPLE_BITS-1:0] held_data_d;
+  wire held_eol_q;
+  reg held_eol_d;
+  wire pad_line_q;
+  reg pad_line_d;
+  wire pad_frame_q;
+  reg pad_frame_d;
+  wire excess_q;
+  reg excess_d;
+  wire no_sof_logged_q;
+  reg no_sof_logged_d;
 
   // frame geometry
-  reg bank_q;
-  reg [14:0] width_q;
-  reg [14:0] height_q;
-  reg [1:0] tcode_q;
-  reg [11:0] bpl_q;
+  wire bank_q;
+  reg bank_d;
+  wire [14:0] width_q;
+  reg [14:0] width_d;
+  wire [14:0] height_q;
+  reg [14:0] height_d;
+  wire [1:0] tcode_q;
+  reg [1:0] tcode_d;
+  wire [11:0] bpl_q;
+  reg [11:0] bpl_d;
 
   // position
-  reg [14:0] x_q;
-  reg [14:0] y_q;
-  reg [11:0] line_in_row_q;
-  reg [11:0] lines_q;
-  reg [14:0] row_first_q;
-  reg row_open_q;
-  reg row_last_q;
+  wire [14:0] x_q;
+  reg [14:0] x_d;
+  wire [14:0] y_q;
+  reg [14:0] y_d;
+  wire [11:0] line_in_row_q;
+  reg [11:0] line_in_row_d;
+  wire [11:0] lines_q;
+  reg [11:0] lines_d;
+  wire [14:0] row_first_q;
+  reg [14:0] row_first_d;
+  wire row_open_q;
+  reg row_open_d;
+  wire row_last_q;
+  reg row_last_d;
 
   // next tile row, claimed while the current one is written
-  reg claim_q;
-  reg ahead_q;
-  reg [5:0] claim_ty_q;
-  reg [14:0] ann_first_q;
-  reg [11:0] ann_lines_q;
-  reg ann_last_q;
-  reg [5:0] ann_ty_q;
+  wire claim_q;
+  reg claim_d;
+  wire ahead_q;
+  reg ahead_d;
+  wire [5:0] claim_ty_q;
+  reg [5:0] claim_ty_d;
+  wire [14:0] ann_first_q;
+  reg [14:0] ann_first_d;
+  wire [11:0] ann_lines_q;
+  reg [11:0] ann_lines_d;
+  wire ann_last_q;
+  reg ann_last_d;
+  wire [5:0] ann_ty_q;
+  reg [5:0] ann_ty_d;
 
   // staging buffers
-  reg [1:0] cur_buf_q;
-  reg [IJ2_NSTAGE-1:0] busy_q;
+  wire [1:0] cur_buf_q;
+  reg [1:0] cur_buf_d;
+  wire [IJ2_NSTAGE-1:0] busy_q;
+  reg [IJ2_NSTAGE-1:0] busy_d;
 
   // packer
   reg [IJ2_DATA_W-1:0] pack_q;
@@ -242,177 +274,294 @@ module ij2_pix_lane (
     end
   end
 
+  reg row_valid_d;
+
   // advance the lane state
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q <= ST_IDLE;
-      held_q <= 1'b0;
-      held_first_q <= 1'b0;
-      held_data_q <= {IJ2_SAMPLE_BITS{1'b0}};
-      held_eol_q <= 1'b0;
-      pad_line_q <= 1'b0;
-      pad_frame_q <= 1'b0;
-      excess_q <= 1'b0;
-      no_sof_logged_q <= 1'b0;
-      bank_q <= 1'b0;
-      width_q <= 15'd1;
-      height_q <= 15'd1;
-      tcode_q <= 2'd0;
-      bpl_q <= 12'd1;
-      x_q <= 15'd0;
-      y_q <= 15'd0;
-      line_in_row_q <= 12'd0;
-      lines_q <= 12'd1;
-      row_first_q <= 15'd0;
-      row_open_q <= 1'b0;
-      row_last_q <= 1'b0;
-      claim_q <= 1'b0;
-      ahead_q <= 1'b0;
-      claim_ty_q <= 6'd0;
-      ann_first_q <= 15'd0;
-      ann_lines_q <= 12'd1;
-      ann_last_q <= 1'b0;
-      ann_ty_q <= 6'd0;
-      row_valid <= 1'b0;
-      cur_buf_q <= 2'd2;
-    end else begin
-      row_valid <= 1'b0;
-      case (state_q)
-        ST_IDLE, ST_DROP: begin
-          if (held_q) begin
-            state_q <= ST_GRANT;
-          end else if (in_fire && in_sof && (glb_enable || state_q == ST_DROP)) begin
-            held_q <= 1'b1;
-            held_data_q <= in_data[IJ2_SAMPLE_BITS-1:0];
-            held_eol_q <= in_eol;
-            excess_q <= 1'b0;
-            no_sof_logged_q <= 1'b0;
-            state_q <= ST_GRANT;
-          end else if (in_fire && excess_q && in_eol) begin
-            excess_q <= 1'b0;
-          end else if (in_fire && state_q == ST_IDLE && !excess_q && glb_enable) begin
-            no_sof_logged_q <= 1'b1;
+  always @(*) begin
+    state_d = state_q;
+    held_d = held_q;
+    held_first_d = held_first_q;
+    held_data_d = held_data_q;
+    held_eol_d = held_eol_q;
+    pad_line_d = pad_line_q;
+    pad_frame_d = pad_frame_q;
+    excess_d = excess_q;
+    no_sof_logged_d = no_sof_logged_q;
+    bank_d = bank_q;
+    width_d = width_q;
+    height_d = height_q;
+    tcode_d = tcode_q;
+    bpl_d = bpl_q;
+    x_d = x_q;
+    y_d = y_q;
+    line_in_row_d = line_in_row_q;
+    lines_d = lines_q;
+    row_first_d = row_first_q;
+    row_open_d = row_open_q;
+    row_last_d = row_last_q;
+    claim_d = claim_q;
+    ahead_d = ahead_q;
+    claim_ty_d = claim_ty_q;
+    ann_first_d = ann_first_q;
+    ann_lines_d = ann_lines_q;
+    ann_last_d = ann_last_q;
+    ann_ty_d = ann_ty_q;
+    row_valid_d = row_valid;
+    cur_buf_d = cur_buf_q;
+    row_valid_d = 1'b0;
+    case (state_q)
+      ST_IDLE, ST_DROP: begin
+        if (held_q) begin
+          state_d = ST_GRANT;
+        end else if (in_fire && in_sof && (glb_enable || state_q == ST_DROP)) begin
+          held_d = 1'b1;
+          held_data_d = in_data[IJ2_SAMPLE_BITS-1:0];
+          held_eol_d = in_eol;
+          excess_d = 1'b0;
+          no_sof_logged_d = 1'b0;
+          state_d = ST_GRANT;
+        end else if (in_fire && excess_q && in_eol) begin
+          excess_d = 1'b0;
+        end else if (in_fire && state_q == ST_IDLE && !excess_q && glb_enable) begin
+          no_sof_logged_d = 1'b1;
+        end
+      end
+
+      ST_GRANT: begin
+        if (sof_grant) begin
+          bank_d = sof_bank;
+          width_d = grant_cfg_frame[IJ2_CFG_WIDTH_LSB+:15];
+          height_d = grant_cfg_frame[IJ2_CFG_HEIGHT_LSB+:15];
+          tcode_d = grant_cfg_frame[IJ2_CFG_TILE_LSB+:2];
+          bpl_d = grant_cfg_frame[IJ2_CFG_WIDTH_LSB+3+:12] + {11'd0, |grant_cfg_frame[IJ2_CFG_WIDTH_LSB+:3]};
+          x_d = 15'd0;
+          y_d = 15'd0;
+          row_open_d = 1'b0;
+          claim_d = 1'b0;
+          ahead_d = 1'b0;
+          claim_ty_d = 6'd0;
+          pad_line_d = 1'b0;
+          pad_frame_d = 1'b0;
+          if (grant_banden[band_id]) begin
+            held_first_d = 1'b1;
+            state_d = ST_FRAME;
+          end else begin
+            held_d  = 1'b0;
+            state_d = ST_DROP;
+          end
+        end
+      end
+
+      default: begin
+        // claim the next staging buffer, then announce the row
+        if (claim_start) begin
+          cur_buf_d = next_buf;
+          ann_first_d = claim_first;
+          ann_lines_d = lines_next;
+          ann_last_d = (lines_left <= {3'd0, tile_size});
+          ann_ty_d = claim_ty_q;
+          claim_ty_d = claim_ty_q + 6'd1;
+          claim_d = 1'b1;
+        end
+        if (claim_q) begin
+          claim_d = 1'b0;
+          row_valid_d = 1'b1;
+          if (row_open_q && !row_done) begin
+            ahead_d = 1'b1;
+          end
+        end
+        if ((claim_q && !row_open_q) || (row_done && have_next)) begin
+          row_open_d = 1'b1;
+          ahead_d = 1'b0;
+          line_in_row_d = 12'd0;
+          lines_d = ann_lines_q;
+          row_last_d = ann_last_q;
+          row_first_d = ann_first_q;
+        end
+
+        if (use_held) begin
+          held_d = 1'b0;
+          held_first_d = 1'b0;
+        end
+
+        // SOF inside the frame: keep it and finish the frame
+        if (early_sof) begin
+          held_d = 1'b1;
+          held_data_d = in_data[IJ2_SAMPLE_BITS-1:0];
+          held_eol_d = in_eol;
+          pad_frame_d = 1'b1;
+          excess_d = 1'b0;
+        end
+
+        if (in_fire && excess_q && !in_sof && in_eol) begin
+          excess_d = 1'b0;
+        end
+
+        // count columns and lines
+        if (do_sample || do_pad) begin
+          x_d = line_done ? 15'd0 : x_after;
+        end
+        if (do_sample && src_eol && !col_end) begin
+          pad_line_d = 1'b1;
+        end
+        if (do_sample && col_end && !src_eol) begin
+          excess_d = 1'b1;
+        end
+        if (line_done) begin
+          pad_line_d = 1'b0;
+          y_d = y_q + 15'd1;
+          if (!row_done) begin
+            line_in_row_d = line_in_row_q + 12'd1;
+          end
+          if (row_done && !have_next) begin
+            row_open_d = 1'b0;
+          end
+          if (frame_done) begin
+            pad_frame_d = 1'b0;
+            state_d = ST_IDLE;
           end
         end
 
-        ST_GRANT: begin
-          if (sof_grant) begin
-            bank_q <= sof_bank;
-            width_q <= grant_cfg_frame[IJ2_CFG_WIDTH_LSB+:15];
-            height_q <= grant_cfg_frame[IJ2_CFG_HEIGHT_LSB+:15];
-            tcode_q <= grant_cfg_frame[IJ2_CFG_TILE_LSB+:2];
-            bpl_q <= grant_cfg_frame[IJ2_CFG_WIDTH_LSB+3+:12] + {11'd0, |grant_cfg_frame[IJ2_CFG_WIDTH_LSB+:3]};
-            x_q <= 15'd0;
-            y_q <= 15'd0;
-            row_open_q <= 1'b0;
-            claim_q <= 1'b0;
-            ahead_q <= 1'b0;
-            claim_ty_q <= 6'd0;
-            pad_line_q <= 1'b0;
-            pad_frame_q <= 1'b0;
-            if (grant_banden[band_id]) begin
-              held_first_q <= 1'b1;
-              state_q <= ST_FRAME;
-            end else begin
-              held_q  <= 1'b0;
-              state_q <= ST_DROP;
-            end
-          end
+        // abort finishes the frame with mid-scale lines
+        if (band_abort && !frame_done) begin
+          pad_frame_d = 1'b1;
+          excess_d = 1'b0;
         end
-
-        default: begin
-          // claim the next staging buffer, then announce the row
-          if (claim_start) begin
-            cur_buf_q <= next_buf;
-            ann_first_q <= claim_first;
-            ann_lines_q <= lines_next;
-            ann_last_q <= (lines_left <= {3'd0, tile_size});
-            ann_ty_q <= claim_ty_q;
-            claim_ty_q <= claim_ty_q + 6'd1;
-            claim_q <= 1'b1;
-          end
-          if (claim_q) begin
-            claim_q   <= 1'b0;
-            row_valid <= 1'b1;
-            if (row_open_q && !row_done) begin
-              ahead_q <= 1'b1;
-            end
-          end
-          if ((claim_q && !row_open_q) || (row_done && have_next)) begin
-            row_open_q <= 1'b1;
-            ahead_q <= 1'b0;
-            line_in_row_q <= 12'd0;
-            lines_q <= ann_lines_q;
-            row_last_q <= ann_last_q;
-            row_first_q <= ann_first_q;
-          end
-
-          if (use_held) begin
-            held_q <= 1'b0;
-            held_first_q <= 1'b0;
-          end
-
-          // SOF inside the frame: keep it and finish the frame
-          if (early_sof) begin
-            held_q <= 1'b1;
-            held_data_q <= in_data[IJ2_SAMPLE_BITS-1:0];
-            held_eol_q <= in_eol;
-            pad_frame_q <= 1'b1;
-            excess_q <= 1'b0;
-          end
-
-          if (in_fire && excess_q && !in_sof && in_eol) begin
-            excess_q <= 1'b0;
-          end
-
-          // count columns and lines
-          if (do_sample || do_pad) begin
-            x_q <= line_done ? 15'd0 : x_after;
-          end
-          if (do_sample && src_eol && !col_end) begin
-            pad_line_q <= 1'b1;
-          end
-          if (do_sample && col_end && !src_eol) begin
-            excess_q <= 1'b1;
-          end
-          if (line_done) begin
-            pad_line_q <= 1'b0;
-            y_q <= y_q + 15'd1;
-            if (!row_done) begin
-              line_in_row_q <= line_in_row_q + 12'd1;
-            end
-            if (row_done && !have_next) begin
-              row_open_q <= 1'b0;
-            end
-            if (frame_done) begin
-              pad_frame_q <= 1'b0;
-              state_q <= ST_IDLE;
-            end
-          end
-
-          // abort finishes the frame with mid-scale lines
-          if (band_abort && !frame_done) begin
-            pad_frame_q <= 1'b1;
-            excess_q <= 1'b0;
-          end
-        end
-      endcase
-    end
+      end
+    endcase
   end
+
+  localparam LANE_STATE_W = IJ2_SAMPLE_BITS + 170;
+  wire lane_state_err;
+
+  ij2_vote_bit #(
+      .WIDTH(LANE_STATE_W),
+      .RESET_VALUE({
+        ST_IDLE,
+        1'b0,
+        1'b0,
+        {IJ2_SAMPLE_BITS{1'b0}},
+        1'b0,
+        1'b0,
+        1'b0,
+        1'b0,
+        1'b0,
+        1'b0,
+        15'd1,
+        15'd1,
+        2'd0,
+        12'd1,
+        15'd0,
+        15'd0,
+        12'd0,
+        12'd1,
+        15'd0,
+        1'b0,
+        1'b0,
+        1'b0,
+        1'b0,
+        6'd0,
+        15'd0,
+        12'd1,
+        1'b0,
+        6'd0,
+        1'b0,
+        2'd2
+      })
+  ) u_lane_state (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({
+        state_d,
+        held_d,
+        held_first_d,
+        held_data_d,
+        held_eol_d,
+        pad_line_d,
+        pad_frame_d,
+        excess_d,
+        no_sof_logged_d,
+        bank_d,
+        width_d,
+        height_d,
+        tcode_d,
+        bpl_d,
+        x_d,
+        y_d,
+        line_in_row_d,
+        lines_d,
+        row_first_d,
+        row_open_d,
+        row_last_d,
+        claim_d,
+        ahead_d,
+        claim_ty_d,
+        ann_first_d,
+        ann_lines_d,
+        ann_last_d,
+        ann_ty_d,
+        row_valid_d,
+        cur_buf_d
+      }),
+      .q({
+        state_q,
+        held_q,
+        held_first_q,
+        held_data_q,
+        held_eol_q,
+        pad_line_q,
+        pad_frame_q,
+        excess_q,
+        no_sof_logged_q,
+        bank_q,
+        width_q,
+        height_q,
+        tcode_q,
+        bpl_q,
+        x_q,
+        y_q,
+        line_in_row_q,
+        lines_q,
+        row_first_q,
+        row_open_q,
+        row_last_q,
+        claim_q,
+        ahead_q,
+        claim_ty_q,
+        ann_first_q,
+        ann_lines_q,
+        ann_last_q,
+        ann_ty_q,
+        row_valid,
+        cur_buf_q
+      }),
+      .err(lane_state_err)
+  );
 
   // hold buffers until the DWT has read them
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      busy_q <= {IJ2_NSTAGE{1'b0}};
-    end else begin
-      if (strel_valid) begin
-        busy_q[strel_buf] <= 1'b0;
-      end
-      if (claim_start) begin
-        busy_q[next_buf] <= 1'b1;
-      end
+  always @(*) begin
+    busy_d = busy_q;
+    if (strel_valid) begin
+      busy_d[strel_buf] = 1'b0;
+    end
+    if (claim_start) begin
+      busy_d[next_buf] = 1'b1;
     end
   end
+
+  localparam BUSY_W = IJ2_NSTAGE;
+  wire busy_err;
+
+  ij2_vote_bit #(
+      .WIDTH(BUSY_W),
+      .RESET_VALUE({{IJ2_NSTAGE{1'b0}}})
+  ) u_busy (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({busy_d}),
+      .q({busy_q}),
+      .err(busy_err)
+  );
 
   assign row_buf = cur_buf_q;
   assign row_beats = ann_lines_q * bpl_q;
@@ -496,5 +645,7 @@ module ij2_pix_lane (
   assign ev_data[IJ2_EV_ENG_LSB+:4] = IJ2_EV_ENG_NONE;
   assign ev_data[IJ2_EV_BANK_LSB] = ev_bank_q;
   assign ev_data[IJ2_EV_DETAIL_LSB+:IJ2_EV_DETAIL_W] = {{(IJ2_EV_DETAIL_W - 15) {1'b0}}, ev_line_q};
+
+  assign vote_err = lane_state_err | busy_err;
 
 endmodule

@@ -34,7 +34,8 @@ module ij2_pix_wr (
     pix_row_data,
     ev_valid,
     ev_ready,
-    ev_data
+    ev_data,
+    vote_err
 );
 
   `include "ij2_defs.vh"
@@ -83,6 +84,7 @@ module ij2_pix_wr (
   output wire ev_valid;
   input wire ev_ready;
   output wire [IJ2_EV_W-1:0] ev_data;
+  output wire vote_err;
 
   localparam BEAT_W = IJ2_DATA_W + 6;
   localparam BEAT_DEPTH = 32;
@@ -101,21 +103,35 @@ module ij2_pix_wr (
   wire [IJ2_NBAND-1:0] rowq_out_ready;
   wire [IJ2_NBAND*ROWQ_W-1:0] rowq_out_data;
 
-  reg [IJ2_NBAND-1:0] active_q;
-  reg [IJ2_NBAND*32-1:0] addr_q;
-  reg [IJ2_NBAND*23-1:0] rem_q;
-  reg [IJ2_NBAND*5-1:0] len_q;
-  reg [IJ2_NBAND-1:0] len_ok_q;
-  reg [IJ2_NBAND*6-1:0] avail_q;
-  reg [1:0] rr_q;
-  reg [4:0] outstanding_q;
-  reg [IJ2_NBAND*2-1:0] issue_buf_q;
+  wire [IJ2_NBAND-1:0] active_q;
+  reg [IJ2_NBAND-1:0] active_d;
+  wire [IJ2_NBAND*32-1:0] addr_q;
+  reg [IJ2_NBAND*32-1:0] addr_d;
+  wire [IJ2_NBAND*23-1:0] rem_q;
+  reg [IJ2_NBAND*23-1:0] rem_d;
+  wire [IJ2_NBAND*5-1:0] len_q;
+  reg [IJ2_NBAND*5-1:0] len_d;
+  wire [IJ2_NBAND-1:0] len_ok_q;
+  reg [IJ2_NBAND-1:0] len_ok_d;
+  wire [IJ2_NBAND*6-1:0] avail_q;
+  reg [IJ2_NBAND*6-1:0] avail_d;
+  wire [1:0] rr_q;
+  reg [1:0] rr_d;
+  wire [4:0] outstanding_q;
+  reg [4:0] outstanding_d;
+  wire [IJ2_NBAND*2-1:0] issue_buf_q;
+  reg [IJ2_NBAND*2-1:0] issue_buf_d;
 
-  reg aw_valid_q;
-  reg [IJ2_ADDR_W-1:0] aw_addr_q;
-  reg [IJ2_LEN_W-1:0] aw_len_q;
-  reg [1:0] aw_band_q;
-  reg [1:0] aw_buf_q;
+  wire aw_valid_q;
+  reg aw_valid_d;
+  wire [IJ2_ADDR_W-1:0] aw_addr_q;
+  reg [IJ2_ADDR_W-1:0] aw_addr_d;
+  wire [IJ2_LEN_W-1:0] aw_len_q;
+  reg [IJ2_LEN_W-1:0] aw_len_d;
+  wire [1:0] aw_band_q;
+  reg [1:0] aw_band_d;
+  wire [1:0] aw_buf_q;
+  reg [1:0] aw_buf_d;
 
   wire [2:0] wq_count;
   wire wq_out_valid;
@@ -224,74 +240,138 @@ module ij2_pix_wr (
   assign issue = issue_found & issue_room;
 
   // issue bursts and walk the addresses
-  always @(posedge clk or negedge rst_n) begin : p_issue
+  always @(*) begin : p_issue
     integer b;
     reg [31:0] row_base;
     reg [8:0] to_boundary;
     reg [22:0] limit;
-    if (!rst_n) begin
-      active_q <= {IJ2_NBAND{1'b0}};
-      addr_q <= {IJ2_NBAND * 32{1'b0}};
-      rem_q <= {IJ2_NBAND * 23{1'b0}};
-      len_q <= {IJ2_NBAND * 5{1'b0}};
-      len_ok_q <= {IJ2_NBAND{1'b0}};
-      avail_q <= {IJ2_NBAND * 6{1'b0}};
-      rr_q <= 2'd0;
-      aw_valid_q <= 1'b0;
-      aw_addr_q <= {IJ2_ADDR_W{1'b0}};
-      aw_len_q <= {IJ2_LEN_W{1'b0}};
-      aw_band_q <= 2'd0;
-      aw_buf_q <= 2'd0;
-    end else begin
-      if (mem_aw_ready) begin
-        aw_valid_q <= 1'b0;
-      end
-      if (issue) begin
-        aw_valid_q <= 1'b1;
-        aw_addr_q <= addr_q[issue_band*32+:32];
-        aw_len_q <= len_q[issue_band*5+:4] - 4'd1;
-        aw_band_q <= issue_band;
-        aw_buf_q <= issue_buf_q[issue_band*2+:2];
-        rr_q <= issue_band + 2'd1;
-      end
-      for (b = 0; b < IJ2_NBAND; b = b + 1) begin
-        avail_q[b*6+:6] <= avail_q[b*6+:6] + {5'd0, beat_valid[b] & beat_room[b]} -
-            ((issue && issue_band == b[1:0]) ? {1'b0, len_q[b*5+:5]} : 6'd0);
-        if (rowq_out_ready[b]) begin
-          row_base = ({30'd0, rowq_out_data[b*ROWQ_W+23+:2]} + 3 * b) << stage_log2;
-          addr_q[b*32+:32] <= stage_base + row_base;
-          rem_q[b*23+:23] <= rowq_out_data[b*ROWQ_W+:23];
-          active_q[b] <= 1'b1;
-          len_ok_q[b] <= 1'b0;
-        end else if (issue && issue_band == b[1:0]) begin
-          addr_q[b*32+:32] <= addr_q[b*32+:32] + {23'd0, len_q[b*5+:5], 4'd0};
-          rem_q[b*23+:23] <= rem_q[b*23+:23] - {18'd0, len_q[b*5+:5]};
-          len_ok_q[b] <= 1'b0;
-          if (rem_q[b*23+:23] == {18'd0, len_q[b*5+:5]}) begin
-            active_q[b] <= 1'b0;
-          end
-        end else if (active_q[b] && !len_ok_q[b]) begin
-          to_boundary = 9'd256 - {1'b0, addr_q[b*32+4+:8]};
-          limit = (to_boundary < 9'd16) ? {14'd0, to_boundary} : 23'd16;
-          len_q[b*5+:5] <= (rem_q[b*23+:23] < limit) ? rem_q[b*23+:5] : limit[4:0];
-          len_ok_q[b]   <= 1'b1;
+    row_base = 32'd0;
+    to_boundary = 9'd0;
+    limit = 23'd0;
+    active_d = active_q;
+    addr_d = addr_q;
+    rem_d = rem_q;
+    len_d = len_q;
+    len_ok_d = len_ok_q;
+    avail_d = avail_q;
+    rr_d = rr_q;
+    aw_valid_d = aw_valid_q;
+    aw_addr_d = aw_addr_q;
+    aw_len_d = aw_len_q;
+    aw_band_d = aw_band_q;
+    aw_buf_d = aw_buf_q;
+    if (mem_aw_ready) begin
+      aw_valid_d = 1'b0;
+    end
+    if (issue) begin
+      aw_valid_d = 1'b1;
+      aw_addr_d = addr_q[issue_band*32+:32];
+      aw_len_d = len_q[issue_band*5+:4] - 4'd1;
+      aw_band_d = issue_band;
+      aw_buf_d = issue_buf_q[issue_band*2+:2];
+      rr_d = issue_band + 2'd1;
+    end
+    for (b = 0; b < IJ2_NBAND; b = b + 1) begin
+      avail_d[b*6+:6] = avail_q[b*6+:6] + {5'd0, beat_valid[b] & beat_room[b]} -
+          ((issue && issue_band == b[1:0]) ? {1'b0, len_q[b*5+:5]} : 6'd0);
+      if (rowq_out_ready[b]) begin
+        row_base = ({30'd0, rowq_out_data[b*ROWQ_W+23+:2]} + 3 * b) << stage_log2;
+        addr_d[b*32+:32] = stage_base + row_base;
+        rem_d[b*23+:23] = rowq_out_data[b*ROWQ_W+:23];
+        active_d[b] = 1'b1;
+        len_ok_d[b] = 1'b0;
+      end else if (issue && issue_band == b[1:0]) begin
+        addr_d[b*32+:32] = addr_q[b*32+:32] + {23'd0, len_q[b*5+:5], 4'd0};
+        rem_d[b*23+:23] = rem_q[b*23+:23] - {18'd0, len_q[b*5+:5]};
+        len_ok_d[b] = 1'b0;
+        if (rem_q[b*23+:23] == {18'd0, len_q[b*5+:5]}) begin
+          active_d[b] = 1'b0;
         end
+      end else if (active_q[b] && !len_ok_q[b]) begin
+        to_boundary = 9'd256 - {1'b0, addr_q[b*32+4+:8]};
+        limit = (to_boundary < 9'd16) ? {14'd0, to_boundary} : 23'd16;
+        len_d[b*5+:5] = (rem_q[b*23+:23] < limit) ? rem_q[b*23+:5] : limit[4:0];
+        len_ok_d[b] = 1'b1;
       end
     end
   end
+
+  localparam ISSUE_W = IJ2_NBAND + (IJ2_NBAND*32) + (IJ2_NBAND*23) + (IJ2_NBAND*5) + IJ2_NBAND + (IJ2_NBAND*6) + IJ2_ADDR_W + IJ2_LEN_W + 7;
+  wire issue_err;
+
+  ij2_vote_bit #(
+      .WIDTH(ISSUE_W),
+      .RESET_VALUE({
+        {IJ2_NBAND{1'b0}},
+        {IJ2_NBAND * 32{1'b0}},
+        {IJ2_NBAND * 23{1'b0}},
+        {IJ2_NBAND * 5{1'b0}},
+        {IJ2_NBAND{1'b0}},
+        {IJ2_NBAND * 6{1'b0}},
+        2'd0,
+        1'b0,
+        {IJ2_ADDR_W{1'b0}},
+        {IJ2_LEN_W{1'b0}},
+        2'd0,
+        2'd0
+      })
+  ) u_issue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({
+        active_d,
+        addr_d,
+        rem_d,
+        len_d,
+        len_ok_d,
+        avail_d,
+        rr_d,
+        aw_valid_d,
+        aw_addr_d,
+        aw_len_d,
+        aw_band_d,
+        aw_buf_d
+      }),
+      .q({
+        active_q,
+        addr_q,
+        rem_q,
+        len_q,
+        len_ok_q,
+        avail_q,
+        rr_q,
+        aw_valid_q,
+        aw_addr_q,
+        aw_len_q,
+        aw_band_q,
+        aw_buf_q
+      }),
+      .err(issue_err)
+  );
 
   assign mem_aw_valid = aw_valid_q;
   assign mem_aw_addr  = aw_addr_q;
   assign mem_aw_len   = aw_len_q;
 
   // count bursts in flight
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      outstanding_q <= 5'd0;
-    end else begin
-      outstanding_q <= outstanding_q + {4'd0, issue} - {4'd0, b_fire};
-    end
+  always @(*) begin
+    outstanding_d = outstanding_q;
+    outstanding_d = outstanding_q + {4'd0, issue} - {4'd0, b_fire};
   end
+
+  localparam OUTSTANDING_W = 5;
+  wire outstanding_err;
+
+  ij2_vote_bit #(
+      .WIDTH(OUTSTANDING_W),
+      .RESET_VALUE({5'd0})
+  ) u_outstanding (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({outstanding_d}),
+      .q({outstanding_q}),
+      .err(outstanding_err)
+  );
 
   ij2_fifo #(
       .WIDTH(WQ_W),
@@ -309,8 +389,10 @@ module ij2_pix_wr (
   );
 
   // send the W beats of the oldest burst
-  reg [3:0] w_beat_q;
-  reg [4:0] w_first_group_q;
+  wire [3:0] w_beat_q;
+  reg [3:0] w_beat_d;
+  wire [4:0] w_first_group_q;
+  reg [4:0] w_first_group_d;
   wire [1:0] w_band;
   wire [1:0] w_buf;
   wire [4:0] w_len;
@@ -321,18 +403,29 @@ module ij2_pix_wr (
   wire w_last;
 
   // remember the buffer of each band's active row
-  always @(posedge clk or negedge rst_n) begin : p_buf
+  always @(*) begin : p_buf
     integer b;
-    if (!rst_n) begin
-      issue_buf_q <= {IJ2_NBAND * 2{1'b0}};
-    end else begin
-      for (b = 0; b < IJ2_NBAND; b = b + 1) begin
-        if (rowq_out_ready[b]) begin
-          issue_buf_q[b*2+:2] <= rowq_out_data[b*ROWQ_W+23+:2];
-        end
+    issue_buf_d = issue_buf_q;
+    for (b = 0; b < IJ2_NBAND; b = b + 1) begin
+      if (rowq_out_ready[b]) begin
+        issue_buf_d[b*2+:2] = rowq_out_data[b*ROWQ_W+23+:2];
       end
     end
   end
+
+  localparam ISSUE_BUF_W = (IJ2_NBAND * 2);
+  wire issue_buf_err;
+
+  ij2_vote_bit #(
+      .WIDTH(ISSUE_BUF_W),
+      .RESET_VALUE({{IJ2_NBAND * 2{1'b0}}})
+  ) u_issue_buf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({issue_buf_d}),
+      .q({issue_buf_q}),
+      .err(issue_buf_err)
+  );
 
   assign w_band  = wq_out_data[8:7];
   assign w_buf   = wq_out_data[6:5];
@@ -359,17 +452,30 @@ module ij2_pix_wr (
   assign wq_out_ready = w_fire & w_last;
   assign beat_out_ready = {IJ2_NBAND{w_fire}} & (4'b0001 << w_band);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      w_beat_q <= 4'd0;
-      w_first_group_q <= 5'd0;
-    end else if (w_fire) begin
-      w_beat_q <= w_last ? 4'd0 : w_beat_q + 4'd1;
+  always @(*) begin
+    w_beat_d = w_beat_q;
+    w_first_group_d = w_first_group_q;
+    if (w_fire) begin
+      w_beat_d = w_last ? 4'd0 : w_beat_q + 4'd1;
       if (w_beat_q == 4'd0) begin
-        w_first_group_q <= w_beat[IJ2_DATA_W+:5];
+        w_first_group_d = w_beat[IJ2_DATA_W+:5];
       end
     end
   end
+
+  localparam W_BEAT_W = 9;
+  wire w_beat_err;
+
+  ij2_vote_bit #(
+      .WIDTH(W_BEAT_W),
+      .RESET_VALUE({4'd0, 5'd0})
+  ) u_w_beat (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({w_beat_d, w_first_group_d}),
+      .q({w_beat_q, w_first_group_q}),
+      .err(w_beat_err)
+  );
 
   // track bursts until their response, ignoring a response with none open
   assign b_fire = mem_b_valid & track_out_valid;
@@ -398,8 +504,10 @@ module ij2_pix_wr (
   );
 
   // keep row details and lost line groups per buffer
-  reg [NBUF_POW2*INFO_W-1:0] info_q;
-  reg [NBUF_POW2*32-1:0] bad_q;
+  wire [NBUF_POW2*INFO_W-1:0] info_q;
+  reg [NBUF_POW2*INFO_W-1:0] info_d;
+  wire [NBUF_POW2*32-1:0] bad_q;
+  reg [NBUF_POW2*32-1:0] bad_d;
   wire [1:0] b_band;
   wire [1:0] b_buf;
   wire [4:0] b_first;
@@ -420,27 +528,39 @@ module ij2_pix_wr (
   assign b_bad = bad_q[b_index*32+:32] | (mem_b_err ? b_groups : 32'd0);
   assign b_info = info_q[b_index*INFO_W+:INFO_W];
 
-  always @(posedge clk or negedge rst_n) begin : p_info
+  always @(*) begin : p_info
     integer b;
     integer index;
-    if (!rst_n) begin
-      info_q <= {NBUF_POW2 * INFO_W{1'b0}};
-      bad_q  <= {NBUF_POW2 * 32{1'b0}};
-    end else begin
-      if (b_fire) begin
-        bad_q[b_index*32+:32] <= b_bad;
-      end
-      for (b = 0; b < IJ2_NBAND; b = b + 1) begin
-        if (row_valid[b]) begin
-          index = 3 * b + {30'd0, row_buf[b*2+:2]};
-          info_q[index*INFO_W+:INFO_W] <= {
-            row_tcode[b*2+:2], row_bank[b], row_ty[b*6+:6], row_lines[b*12+:12], row_last[b]
-          };
-          bad_q[index*32+:32] <= 32'd0;
-        end
+    index  = 0;
+    info_d = info_q;
+    bad_d  = bad_q;
+    if (b_fire) begin
+      bad_d[b_index*32+:32] = b_bad;
+    end
+    for (b = 0; b < IJ2_NBAND; b = b + 1) begin
+      if (row_valid[b]) begin
+        index = 3 * b + {30'd0, row_buf[b*2+:2]};
+        info_d[index*INFO_W+:INFO_W] = {
+          row_tcode[b*2+:2], row_bank[b], row_ty[b*6+:6], row_lines[b*12+:12], row_last[b]
+        };
+        bad_d[index*32+:32] = 32'd0;
       end
     end
   end
+
+  localparam INFO_VOTE_W = (NBUF_POW2 * INFO_W) + (NBUF_POW2 * 32);
+  wire info_err;
+
+  ij2_vote_bit #(
+      .WIDTH(INFO_VOTE_W),
+      .RESET_VALUE({{NBUF_POW2 * INFO_W{1'b0}}, {NBUF_POW2 * 32{1'b0}}})
+  ) u_info (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({info_d, bad_d}),
+      .q({info_q, bad_q}),
+      .err(info_err)
+  );
 
   // build the row messages
   wire [IJ2_ROWMSG_W-1:0] row_msg;
@@ -510,5 +630,7 @@ module ij2_pix_wr (
 
   assign ev_valid = ev_valid_q;
   assign ev_data  = ev_data_q;
+
+  assign vote_err = issue_err | outstanding_err | issue_buf_err | w_beat_err | info_err;
 
 endmodule

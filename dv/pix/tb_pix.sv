@@ -638,6 +638,57 @@ module tb_pix;
     end
   endtask
 
+  // One bit of one copy of every voted register, while frames run: the rows must come out
+  // unchanged and every flip must be counted once.
+  int vote_flips = 0;
+  int vote_cor_count = 0;
+
+  always @(posedge clk) if (rst_n && cor[IJ2_COR_VOTE]) vote_cor_count++;
+
+  task automatic flip_note(input string name);
+    vote_flips++;
+    $display("  upset: one copy of %s", name);
+    repeat (500) @(negedge clk);
+  endtask
+
+  task automatic phase_vote_upsets();
+    int cor_before;
+    geom_plan.delete();
+    geom_plan.push_back('{300, 600, 0, 4'hF});
+    for (int b = 0; b < NB; b++) sensor_plan[b].push_back(clean_frame(300, 600));
+    gap_pct = 0;
+    cor_before = vote_cor_count;
+    vote_flips = 0;
+    fork
+      begin
+        repeat (3000) @(negedge clk);
+        dut.g_lane[0].u_lane.u_lane_state.copy_a_q[7] ^= 1'b1;
+        flip_note("the lane 0 state");
+        dut.g_lane[1].u_lane.u_lane_state.copy_b_q[60] ^= 1'b1;
+        flip_note("the lane 1 position");
+        dut.g_lane[2].u_lane.u_busy.copy_c_q[1] ^= 1'b1;
+        flip_note("the lane 2 buffer flags");
+        dut.g_lane[3].u_lane.u_lane_state.copy_c_q[169] ^= 1'b1;
+        flip_note("the lane 3 frame state");
+        dut.u_wr.u_issue.copy_a_q[40] ^= 1'b1;
+        flip_note("the burst issue state");
+        dut.u_wr.u_outstanding.copy_b_q[0] ^= 1'b1;
+        flip_note("the outstanding burst count");
+        dut.u_wr.u_issue_buf.copy_c_q[3] ^= 1'b1;
+        flip_note("the issue buffer numbers");
+        dut.u_wr.u_w_beat.copy_a_q[2] ^= 1'b1;
+        flip_note("the W beat count");
+        dut.u_wr.u_info.copy_b_q[100] ^= 1'b1;
+        flip_note("the row details");
+      end
+      run_phase("upsets in the voted registers", 3000000);
+    join
+    $display("  %0d voted copies flipped, %0d corrections counted", vote_flips,
+             vote_cor_count - cor_before);
+    check(vote_cor_count - cor_before == vote_flips, $sformatf(
+          "%0d vote corrections for %0d flips", vote_cor_count - cor_before, vote_flips));
+  endtask
+
   task automatic phase_errors();
     plan_t p;
     geom_plan.delete();
@@ -812,6 +863,7 @@ module tb_pix;
     join_none
     do_reset();
     phase_clean();
+    phase_vote_upsets();
     phase_errors();
     do_reset();
     phase_write_errors();
