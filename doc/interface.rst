@@ -127,7 +127,7 @@ as 0.
 offset    name           access  fields
 ========= ============== ======= ===================================================================
 0x000     ID             RO      0x494A3200
-0x004     VERSION        RO      0x00010000
+0x004     VERSION        RO      [31:16] major, [15:0] minor, 0x00010000 for release 1.0
 0x008     CTRL           RW      [0] ENABLE (reset 0), [1] COMMIT (write 1 to request, reads 1 while
                                  pending), [2] WITHDRAW (W1P), [3] FENCE_CLEAR (W1P), [7:4] ABORT
                                  per band (W1P)
@@ -222,6 +222,10 @@ code name             meaning
 0x09 DWT_UNC          uncorrectable line-buffer error, tile marked corrupt
 0x0C COEF_WERR        coefficient write failed, block sent with zero passes
 0x0D SEG_UNC          uncorrectable coefficient segment-buffer error, block sent with zero passes
+0x0E CST_VOTE         coefficient-store tile context or geometry voter without majority, block
+                      sent with zero passes
+0x0F SUM_UNC          uncorrectable block-summary error in the coefficient store, block sent with
+                      zero passes
 0x10 BLKMEM_UNC       uncorrectable block-memory error, job retried
 0x11 STATE_UNC        uncorrectable context-state error, job retried
 0x12 WATCHDOG         job exceeded its watchdog, retried

@@ -48,7 +48,7 @@
 
 #define IJ2_NUM_BANDS          4u
 #define IJ2_NUM_ENGINES        8u
-#define IJ2_NUM_COR            6u
+#define IJ2_NUM_COR            7u
 #define IJ2_NUM_ROI_RECTS      4u
 #define IJ2_NUM_LAYERS         8u
 #define IJ2_NUM_QSTEPS         16u
@@ -57,6 +57,12 @@
 /* Fixed values */
 #define IJ2_ID_VALUE           0x494A3200u
 #define IJ2_VERSION_VALUE      0x00010000u
+
+/* VERSION */
+#define IJ2_VERSION_MAJOR_SHIFT     16u
+#define IJ2_VERSION_MAJOR_MASK      0xFFFF0000u
+#define IJ2_VERSION_MINOR_SHIFT     0u
+#define IJ2_VERSION_MINOR_MASK      0x0000FFFFu
 
 /* Extract or place a field: IJ2_GET(IJ2_TILING_LEVELS, reg) */
 #define IJ2_GET(field, reg)    (((uint32_t)(reg) & field##_MASK) >> field##_SHIFT)
@@ -231,6 +237,8 @@
 #define IJ2_EVC_DWT_UNC             0x09u
 #define IJ2_EVC_COEF_WERR           0x0Cu
 #define IJ2_EVC_SEG_UNC             0x0Du
+#define IJ2_EVC_CST_VOTE            0x0Eu
+#define IJ2_EVC_SUM_UNC             0x0Fu
 #define IJ2_EVC_BLKMEM_UNC          0x10u
 #define IJ2_EVC_STATE_UNC           0x11u
 #define IJ2_EVC_WATCHDOG            0x12u

@@ -97,6 +97,28 @@ them with no majority logs VOTE_UNC once, when it first fails. The AXI4-Lite han
 ``ij2_vote_word`` cannot be used for the configuration store, because it rewrites a copy at once
 and has no scrub enable, so ``SCRUB`` would have no effect.
 
+Protection
+~~~~~~~~~~
+
+================================================ ================ ==============================
+store                                            protection       on uncorrectable error
+================================================ ================ ==============================
+configuration store and frame banks (124 words)  voted, scrubbed  VOTE_UNC, word rewritten from
+                                                 every ``SCRUB``  the bitwise majority
+frame and bank state                             word vote        VOTE_UNC, copy A is used
+log pointers, FRAME_COUNT, IRQ_STATUS,           word vote        VOTE_UNC, copy A is used
+COR_COUNT[0] to COR_COUNT[6]
+event log (32 x 64)                              SECDED           entry shown as decoded
+AXI4-Lite handshake flags, ``irq``, abort and    bitwise vote     none
+fence-clear pulses
+AXI4-Lite address, data and read-data registers  none             one access changes
+``cor_pulse`` sums, VOTE_UNC event register      none             one count or event changes
+================================================ ================ ==============================
+
+The frame and bank state changes from its own value every cycle, which would suit a bitwise
+voter, but it is a word voter so that a state with no majority is detected and logged as
+VOTE_UNC. The registers left without protection hold one access or one cycle's pulses.
+
 ================= ================================================================
 word number       contents
 ================= ================================================================

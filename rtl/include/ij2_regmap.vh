@@ -59,4 +59,6 @@ localparam IJ2_IRQ_VOTE_UNC = 4;
 localparam IJ2_NIRQ = 5;
 
 localparam IJ2_ID_VALUE = 32'h494A_3200;
-localparam IJ2_VERSION_VALUE = 32'h0001_0000;
+localparam [15:0] IJ2_VERSION_MAJOR = 16'd1;
+localparam [15:0] IJ2_VERSION_MINOR = 16'd0;
+localparam IJ2_VERSION_VALUE = {IJ2_VERSION_MAJOR, IJ2_VERSION_MINOR};
