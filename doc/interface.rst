@@ -143,10 +143,10 @@ offset    name           access  fields
 0x024     LOG_POP        W1P     [0] removes the oldest entry
 0x028     FENCE          RO      [7:0] fenced engines
 0x02C     FRAME_COUNT    RO      frames completed (all joined bands sent EOC), wraps
-0x030+4i  COR_COUNT[i]   RW      corrected errors of source i (0 DWT line buffers, 1 T1 block
-                                 memories, 2 T1 state memories, 3 T2 memories, 4 event log, 5 voted
-                                 registers, 6 coefficient segment buffer); saturating at
-                                 0xFFFFFFFF; a write sets the value
+0x030+4i  COR_COUNT[i]   RW      corrected errors of source i (0 DWT and coefficient-store memories,
+                                 1 T1 block memories, 2 T1 state memories, 3 T2 memories, 4 event
+                                 log, 5 voted registers); saturating at 0xFFFFFFFF; a write sets
+                                 the value
 0x060     STAGE_BASE     RW      staging area base, bits 3:0 read 0
 0x064     STAGE_LOG2     RW      [4:0] log2 of one staging buffer in bytes
 0x068     SLOT_BASE      RW      tile slot ring base, bits 3:0 read 0

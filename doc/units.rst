@@ -152,6 +152,11 @@ staged read-back error                     the burst is read once more, then the
                                            decisions and closing packet
 uncorrectable coefficient segment-buffer   the beat is written as read, the descriptor is flagged
 error                                      ``wr_err`` and the block retires with zero passes (SEG_UNC)
+uncorrectable block-summary error in the   the block is flagged ``wr_err`` and retires with zero passes
+coefficient store                          (SUM_UNC)
+coefficient-store tile context or          every block of the tile released afterwards is flagged
+geometry entry without majority            ``wr_err`` and retires with zero passes, each logged
+                                           (CST_VOTE)
 ========================================== =============================================================
 
 A rebuilt tile-part resumes output at the byte offset already reached, once the CRC-32 of its

@@ -20,3 +20,7 @@ lint_off -rule VARHIDDEN -file "*" -match "*'IJ2_SECDED_CHK'*"
 // The register port has no privileged or secure accesses, so the protection bits are not used.
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*'s_axil_awprot'*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*'s_axil_arprot'*"
+
+// Units with ANSI port lists take the shared definitions at compilation-unit scope, and units that
+// include them inside the module body declare the same names again there.
+lint_off -rule VARHIDDEN -file "*" -match "*hides declaration in upper scope: 'IJ2_*"

@@ -1,49 +1,74 @@
 // Subband and code-block geometry of a tile
 
+`include "ij2_defs_unit.vh"
+
 module ij2_band_geom (
     input wire clk,
     input wire rst_n,
 
     // tile to describe
     input wire start,
-    input wire [11:0] tile_w,
-    input wire [11:0] tile_h,
-    input wire [2:0] levels,
+    input wire [IJ2_TILE_DIM_W-1:0] tile_w,
+    input wire [IJ2_TILE_DIM_W-1:0] tile_h,
+    input wire [IJ2_LEVEL_W-1:0] levels,
     output wire busy,
     output wire done,
 
     // table lookup, subband in codestream order
-    input  wire [ 3:0] rd_sb,
-    output wire [11:0] rd_w,
-    output wire [11:0] rd_h,
-    output wire [ 5:0] rd_nbx,
-    output wire [ 5:0] rd_nby,
-    output wire [10:0] rd_base,
-    output wire [ 2:0] rd_level,
-    output wire [ 1:0] rd_orient,
-    output wire [10:0] nblocks
+    input wire [IJ2_SB_IDX_W-1:0] rd_sb,
+    output wire [IJ2_TILE_DIM_W-1:0] rd_w,
+    output wire [IJ2_TILE_DIM_W-1:0] rd_h,
+    output wire [IJ2_NBLK_W-1:0] rd_nbx,
+    output wire [IJ2_NBLK_W-1:0] rd_nby,
+    output wire [IJ2_DESC_BLK_W-1:0] rd_base,
+    output wire [IJ2_LEVEL_W-1:0] rd_level,
+    output wire [IJ2_ORIENT_W-1:0] rd_orient,
+    output wire [IJ2_DESC_BLK_W-1:0] nblocks,
+
+    // voted table errors
+    output wire vote_cor,
+    output wire vote_unc
 );
 
   localparam NSB = 16;
   localparam SB_W = 12;
   localparam NB_W = 6;
   localparam BASE_W = 11;
+  localparam ENTRY_W = 2 * SB_W + 2 * NB_W + BASE_W + 3;
+  localparam SEQ_W = 2 * SB_W + BASE_W + 9;
 
-  reg [11:0] geom_w_q;
-  reg [11:0] geom_h_q;
-  reg [2:0] geom_levels_q;
-  reg geom_busy_q;
-  reg geom_done_q;
-  reg [3:0] geom_idx_q;
-  reg [BASE_W-1:0] geom_base_q;
+  wire [11:0] geom_w_q;
+  wire [11:0] geom_h_q;
+  wire [2:0] geom_levels_q;
+  wire geom_busy_q;
+  wire geom_done_q;
+  wire [3:0] geom_idx_q;
+  wire [BASE_W-1:0] geom_base_q;
+  reg [11:0] geom_w_d;
+  reg [11:0] geom_h_d;
+  reg [2:0] geom_levels_d;
+  reg geom_busy_d;
+  reg geom_done_d;
+  reg [3:0] geom_idx_d;
+  reg [BASE_W-1:0] geom_base_d;
+  wire seq_err;
 
-  reg [SB_W-1:0] tab_w_q[0:NSB-1];
-  reg [SB_W-1:0] tab_h_q[0:NSB-1];
-  reg [NB_W-1:0] tab_nbx_q[0:NSB-1];
-  reg [NB_W-1:0] tab_nby_q[0:NSB-1];
-  reg [BASE_W-1:0] tab_base_q[0:NSB-1];
-  reg [2:0] tab_level_q[0:NSB-1];
-  reg [1:0] tab_orient_q[0:NSB-1];
+  wire [NSB*ENTRY_W-1:0] tab_q;
+  wire [NSB-1:0] tab_cor;
+  wire [NSB-1:0] tab_unc;
+
+  // The orientation of a table step follows from its index alone.
+  function [1:0] orient_of;
+    input [3:0] index;
+    begin
+      if (index == 4'd0) begin
+        orient_of = 2'd0;
+      end else begin
+        orient_of = index[1:0] - (index >= 4'd13 ? 2'd0 : index >= 4'd10 ? 2'd1 :
+            index >= 4'd7 ? 2'd2 : index >= 4'd4 ? 2'd3 : 2'd0);
+      end
+    end
+  endfunction
 
   // subband of the current step: resolution, orientation, level
   reg [2:0] step_res;
@@ -63,25 +88,21 @@ module ij2_band_geom (
       end
       4'd1, 4'd2, 4'd3: begin
         step_res = 3'd1;
-        step_orient = geom_idx_q[1:0];
       end
       4'd4, 4'd5, 4'd6: begin
         step_res = 3'd2;
-        step_orient = geom_idx_q[1:0] - 2'd3;
       end
       4'd7, 4'd8, 4'd9: begin
         step_res = 3'd3;
-        step_orient = geom_idx_q[1:0] - 2'd2;
       end
       4'd10, 4'd11, 4'd12: begin
         step_res = 3'd4;
-        step_orient = geom_idx_q[1:0] - 2'd1;
       end
       default: begin
         step_res = 3'd5;
-        step_orient = geom_idx_q[1:0];
       end
     endcase
+    step_orient = orient_of(geom_idx_q);
     if (geom_idx_q == 4'd0) begin
       step_level = geom_levels_q;
     end else begin
@@ -141,55 +162,103 @@ module ij2_band_geom (
   wire [BASE_W-1:0] step_count = step_nbx * step_nby;
 
   // sequence one subband per cycle
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      geom_w_q <= 12'd0;
-      geom_h_q <= 12'd0;
-      geom_levels_q <= 3'd1;
-      geom_busy_q <= 1'b0;
-      geom_done_q <= 1'b0;
-      geom_idx_q <= 4'd0;
-      geom_base_q <= {BASE_W{1'b0}};
-    end else if (start) begin
-      geom_w_q <= tile_w;
-      geom_h_q <= tile_h;
-      geom_levels_q <= levels;
-      geom_busy_q <= 1'b1;
-      geom_done_q <= 1'b0;
-      geom_idx_q <= 4'd0;
-      geom_base_q <= {BASE_W{1'b0}};
+  always @(*) begin
+    geom_w_d = geom_w_q;
+    geom_h_d = geom_h_q;
+    geom_levels_d = geom_levels_q;
+    geom_busy_d = geom_busy_q;
+    geom_done_d = geom_done_q;
+    geom_idx_d = geom_idx_q;
+    geom_base_d = geom_base_q;
+    if (start) begin
+      geom_w_d = tile_w;
+      geom_h_d = tile_h;
+      geom_levels_d = levels;
+      geom_busy_d = 1'b1;
+      geom_done_d = 1'b0;
+      geom_idx_d = 4'd0;
+      geom_base_d = {BASE_W{1'b0}};
     end else if (geom_busy_q) begin
-      geom_base_q <= geom_base_q + step_count;
-      geom_idx_q  <= geom_idx_q + 4'd1;
+      geom_base_d = geom_base_q + step_count;
+      geom_idx_d  = geom_idx_q + 4'd1;
       if (geom_idx_q == 4'd15) begin
-        geom_busy_q <= 1'b0;
-        geom_done_q <= 1'b1;
+        geom_busy_d = 1'b0;
+        geom_done_d = 1'b1;
       end
     end
   end
 
-  // store the step's entry
-  always @(posedge clk) begin
-    if (geom_busy_q && !start) begin
-      tab_w_q[geom_idx_q] <= step_w;
-      tab_h_q[geom_idx_q] <= step_h;
-      tab_nbx_q[geom_idx_q] <= step_nbx;
-      tab_nby_q[geom_idx_q] <= step_nby;
-      tab_base_q[geom_idx_q] <= geom_base_q;
-      tab_level_q[geom_idx_q] <= step_level;
-      tab_orient_q[geom_idx_q] <= step_orient;
-    end
-  end
+  ij2_vote_bit #(
+      .WIDTH(SEQ_W),
+      .RESET_VALUE({12'd0, 12'd0, 3'd1, 1'b0, 1'b0, 4'd0, {BASE_W{1'b0}}})
+  ) u_seq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({geom_w_d, geom_h_d, geom_levels_d, geom_busy_d, geom_done_d, geom_idx_d, geom_base_d}),
+      .q({geom_w_q, geom_h_q, geom_levels_q, geom_busy_q, geom_done_q, geom_idx_q, geom_base_q}),
+      .err(seq_err)
+  );
 
-  assign busy = geom_busy_q;
-  assign done = geom_done_q;
-  assign rd_w = tab_w_q[rd_sb];
-  assign rd_h = tab_h_q[rd_sb];
-  assign rd_nbx = tab_nbx_q[rd_sb];
-  assign rd_nby = tab_nby_q[rd_sb];
-  assign rd_base = tab_base_q[rd_sb];
-  assign rd_level = tab_level_q[rd_sb];
-  assign rd_orient = tab_orient_q[rd_sb];
+  // Each step's entry is registered for a cycle before the table write, because
+  // the step arithmetic and the voted table input do not fit in one clock.
+  wire stage_valid_q;
+  wire [3:0] stage_idx_q;
+  wire [ENTRY_W-1:0] stage_entry_q;
+  wire stage_err;
+
+  ij2_vote_bit #(
+      .WIDTH(ENTRY_W + 5),
+      .RESET_VALUE({(ENTRY_W + 5) {1'b0}})
+  ) u_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({
+        geom_busy_q && !start,
+        geom_idx_q,
+        step_w,
+        step_h,
+        step_nbx,
+        step_nby,
+        geom_base_q,
+        step_level
+      }),
+      .q({stage_valid_q, stage_idx_q, stage_entry_q}),
+      .err(stage_err)
+  );
+
+  // store each step's entry in a voted word
+  genvar entry;
+  generate
+    for (entry = 0; entry < NSB; entry = entry + 1) begin : g_tab
+      ij2_vote_word #(
+          .WIDTH(ENTRY_W),
+          .RESET_VALUE({ENTRY_W{1'b0}})
+      ) u_entry (
+          .clk(clk),
+          .rst_n(rst_n),
+          .we(stage_valid_q && (stage_idx_q == entry)),
+          .d(stage_entry_q),
+          .q(tab_q[entry*ENTRY_W+:ENTRY_W]),
+          .err_cor(tab_cor[entry]),
+          .err_unc(tab_unc[entry])
+      );
+    end
+  endgenerate
+
+  // read the table
+  wire [ENTRY_W-1:0] rd_entry = tab_q[rd_sb*ENTRY_W+:ENTRY_W];
+
+  assign busy = geom_busy_q || stage_valid_q;
+  assign done = geom_done_q && !stage_valid_q;
+  assign rd_w = rd_entry[ENTRY_W-1-:SB_W];
+  assign rd_h = rd_entry[ENTRY_W-1-SB_W-:SB_W];
+  assign rd_nbx = rd_entry[3+BASE_W+NB_W+:NB_W];
+  assign rd_nby = rd_entry[3+BASE_W+:NB_W];
+  assign rd_base = rd_entry[3+:BASE_W];
+  assign rd_level = rd_entry[2:0];
+  assign rd_orient = orient_of(rd_sb);
   assign nblocks = geom_base_q;
+  assign vote_cor = seq_err | stage_err | (|tab_cor);
+  assign vote_unc = |tab_unc;
 
 endmodule

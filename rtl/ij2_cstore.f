@@ -1,5 +1,7 @@
 +incdir+rtl/include
 rtl/ij2_fifo.v
+rtl/ij2_vote_bit.v
+rtl/ij2_vote_word.v
 rtl/ij2_ram_sp.v
 rtl/ij2_secded_enc.v
 rtl/ij2_secded_dec.v
@@ -14,5 +16,8 @@ rtl/macros/fakeram7_64x25.v
 rtl/macros/fakeram7_64x21.v
 rtl/ij2_band_geom.v
 rtl/ij2_cstore_roi.v
+rtl/ij2_cstore_quant.v
+rtl/ij2_cstore_tile.v
+rtl/ij2_cstore_sum.v
 rtl/ij2_cstore_wr.v
 rtl/ij2_cstore.v

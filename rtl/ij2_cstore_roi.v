@@ -1,48 +1,33 @@
 // Coefficient store ROI ranges
 
-module ij2_cstore_roi (
-    clk,
-    rst_n,
-    start,
-    cfg,
-    tile_tx,
-    tile_ty,
-    tile_w,
-    tile_h,
-    busy,
-    sel_level,
-    sel_rows_high,
-    sel_cols_high,
-    sel_ranges,
-    sel_live
-);
+`include "ij2_defs_unit.vh"
 
-  `include "ij2_defs.vh"
+module ij2_cstore_roi (
+    input wire clk,
+    input wire rst_n,
+
+    // tile start, with the frame bank of the tile
+    input wire start,
+    input wire [IJ2_CFG_W-1:0] cfg,
+    input wire [IJ2_TILE_TXY_W-1:0] tile_tx,
+    input wire [IJ2_TILE_TXY_W-1:0] tile_ty,
+    input wire [IJ2_TILE_DIM_W-1:0] tile_w,
+    input wire [IJ2_TILE_DIM_W-1:0] tile_h,
+    output wire busy,
+
+    // ranges of one subband, per rectangle: rows first and last, columns first and last
+    input wire [IJ2_LEVEL_W-1:0] sel_level,
+    input wire sel_rows_high,
+    input wire sel_cols_high,
+    output reg [IJ2_NROI*IJ2_ROI_RANGE_W-1:0] sel_ranges,
+    output reg [IJ2_NROI-1:0] sel_live
+);
 
   localparam NRECT = 4;
   localparam NLEV = IJ2_MAX_LEVELS;
   localparam POS_W = 12;
   localparam VAL_W = 17;
   localparam ENTRY_W = 2 * POS_W + 1;
-
-  input wire clk;
-  input wire rst_n;
-
-  // tile start, with the frame bank of the tile
-  input wire start;
-  input wire [IJ2_CFG_W-1:0] cfg;
-  input wire [IJ2_TILE_TXY_W-1:0] tile_tx;
-  input wire [IJ2_TILE_TXY_W-1:0] tile_ty;
-  input wire [11:0] tile_w;
-  input wire [11:0] tile_h;
-  output wire busy;
-
-  // ranges of one subband, per rectangle: rows first and last, columns first and last
-  input wire [2:0] sel_level;
-  input wire sel_rows_high;
-  input wire sel_cols_high;
-  output reg [NRECT*4*POS_W-1:0] sel_ranges;
-  output reg [NRECT-1:0] sel_live;
 
   // axis 0 holds columns, axis 1 rows
   reg [3:0] step_q;

@@ -1,5 +1,7 @@
 // Coefficient store burst writer and block release
 
+`include "ij2_defs_unit.vh"
+
 module ij2_cstore_wr #(
     parameter JOB_W   = 103,
     parameter ROI_W   = 98,
@@ -7,92 +9,56 @@ module ij2_cstore_wr #(
     parameter ENTRY_W = 7,
     parameter NENTRY  = 109
 ) (
-    clk,
-    rst_n,
-    job_valid,
-    job_ready,
-    job_data,
-    job_roi,
-    seg_busy,
-    seg_rd_en,
-    seg_rd_addr,
-    seg_rd_data,
-    seg_rd_unc,
-    seg_rd_done,
-    seg_rd_sb,
-    seg_rd_half,
-    ctx_id,
-    ctx_desc,
-    ctx_free_valid,
-    ctx_free_id,
-    cst_desc_valid,
-    cst_desc_ready,
-    cst_desc_data,
-    mem_aw_valid,
-    mem_aw_ready,
-    mem_aw_addr,
-    mem_aw_len,
-    mem_w_valid,
-    mem_w_ready,
-    mem_w_data,
-    mem_w_strb,
-    mem_w_last,
-    mem_b_valid,
-    mem_b_err,
-    ev_valid,
-    ev_ready,
-    ev_data
+    input wire clk,
+    input wire rst_n,
+
+    // segments, omitted blocks and tile ends, in order
+    input wire job_valid,
+    output wire job_ready,
+    input wire [JOB_W-1:0] job_data,
+    input wire [ROI_W-1:0] job_roi,
+
+    // segment buffer read port, when the front end leaves it free
+    input wire seg_busy,
+    output wire seg_rd_en,
+    output wire [IJ2_SEG_ADDR_W-1:0] seg_rd_addr,
+    input wire [IJ2_DATA_W-1:0] seg_rd_data,
+    input wire seg_rd_unc,
+    output wire seg_rd_done,
+    output wire [IJ2_SB_IDX_W-1:0] seg_rd_sb,
+    output wire seg_rd_half,
+
+    // tile context of the entry being released
+    output wire [CTX_W-1:0] ctx_id,
+    input wire [IJ2_DESC_W-1:0] ctx_desc,
+    input wire ctx_bad,
+    output wire ctx_free_valid,
+    output wire [CTX_W-1:0] ctx_free_id,
+
+    // descriptors
+    output wire cst_desc_valid,
+    input wire cst_desc_ready,
+    output wire [IJ2_DESC_W-1:0] cst_desc_data,
+
+    // memory write port
+    output wire mem_aw_valid,
+    input wire mem_aw_ready,
+    output wire [IJ2_ADDR_W-1:0] mem_aw_addr,
+    output wire [IJ2_LEN_W-1:0] mem_aw_len,
+    output wire mem_w_valid,
+    input wire mem_w_ready,
+    output wire [IJ2_DATA_W-1:0] mem_w_data,
+    output wire [IJ2_STRB_W-1:0] mem_w_strb,
+    output wire mem_w_last,
+    input wire mem_b_valid,
+    input wire mem_b_err,
+
+    // write-error events
+    output wire ev_valid,
+    input wire ev_ready,
+    output wire [IJ2_EV_W-1:0] ev_data,
+    output wire vote_cor
 );
-
-  `include "ij2_defs.vh"
-
-  input wire clk;
-  input wire rst_n;
-
-  // segments, omitted blocks and tile ends, in order
-  input wire job_valid;
-  output wire job_ready;
-  input wire [JOB_W-1:0] job_data;
-  input wire [ROI_W-1:0] job_roi;
-
-  // segment buffer read port, when the front end leaves it free
-  input wire seg_busy;
-  output wire seg_rd_en;
-  output wire [7:0] seg_rd_addr;
-  input wire [IJ2_DATA_W-1:0] seg_rd_data;
-  input wire seg_rd_unc;
-  output wire seg_rd_done;
-  output wire [3:0] seg_rd_sb;
-  output wire seg_rd_half;
-
-  // tile context of the entry being released
-  output wire [CTX_W-1:0] ctx_id;
-  input wire [IJ2_DESC_W-1:0] ctx_desc;
-  output wire ctx_free_valid;
-  output wire [CTX_W-1:0] ctx_free_id;
-
-  // descriptors
-  output wire cst_desc_valid;
-  input wire cst_desc_ready;
-  output wire [IJ2_DESC_W-1:0] cst_desc_data;
-
-  // memory write port
-  output wire mem_aw_valid;
-  input wire mem_aw_ready;
-  output wire [IJ2_ADDR_W-1:0] mem_aw_addr;
-  output wire [IJ2_LEN_W-1:0] mem_aw_len;
-  output wire mem_w_valid;
-  input wire mem_w_ready;
-  output wire [IJ2_DATA_W-1:0] mem_w_data;
-  output wire [IJ2_STRB_W-1:0] mem_w_strb;
-  output wire mem_w_last;
-  input wire mem_b_valid;
-  input wire mem_b_err;
-
-  // write-error events
-  output wire ev_valid;
-  input wire ev_ready;
-  output wire [IJ2_EV_W-1:0] ev_data;
 
   localparam JOB_SEGMENT = 2'd0;
   localparam JOB_OMIT = 2'd1;
@@ -156,15 +122,24 @@ module ij2_cstore_wr #(
   wire [63:0] roi_row = roi[2+IJ2_ADDR_W+:64];
 
   // track the copy
-  reg copy_active_q;
-  reg [3:0] copy_next_q;
-  reg [3:0] copy_first_q;
-  reg copy_second_q;
-  reg rd_issued_q;
-  reg [3:0] rd_issued_beat_q;
-  reg rd_pending_q;
-  reg [3:0] rd_beat_q;
-  reg burst_unc_q;
+  wire copy_active_q;
+  reg copy_active_d;
+  wire [3:0] copy_next_q;
+  reg [3:0] copy_next_d;
+  wire [3:0] copy_first_q;
+  reg [3:0] copy_first_d;
+  wire copy_second_q;
+  reg copy_second_d;
+  wire rd_issued_q;
+  reg rd_issued_d;
+  wire [3:0] rd_issued_beat_q;
+  reg [3:0] rd_issued_beat_d;
+  wire rd_pending_q;
+  reg rd_pending_d;
+  wire [3:0] rd_beat_q;
+  reg [3:0] rd_beat_d;
+  wire burst_unc_q;
+  reg burst_unc_d;
 
   wire [8:0] to_boundary = 9'd256 - {1'b0, job_addr[11:4]};
   wire [3:0] first_beats = (to_boundary < {5'd0, job_beats}) ? to_boundary[3:0] : job_beats;
@@ -174,7 +149,8 @@ module ij2_cstore_wr #(
   wire [5:0] done_count;
   wire [2:0] aw_count;
   wire [4:0] w_room = W_DEPTH[4:0] - w_count - {4'd0, rd_issued_q} - {4'd0, rd_pending_q};
-  reg roi_step_q;
+  wire roi_step_q;
+  reg roi_step_d;
   wire copy_seg = job_out_valid && (job_kind == JOB_SEGMENT) && !roi_step_q;
 
   // The last beat of a burst is read only while its AW and completion entry
@@ -213,46 +189,79 @@ module ij2_cstore_wr #(
   assign seg_rd_sb = job_sb;
   assign seg_rd_half = job_half;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      copy_active_q <= 1'b0;
-      copy_next_q <= 4'd0;
-      copy_first_q <= 4'd0;
-      copy_second_q <= 1'b0;
-      rd_issued_q <= 1'b0;
-      rd_issued_beat_q <= 4'd0;
-      rd_pending_q <= 1'b0;
-      rd_beat_q <= 4'd0;
-      burst_unc_q <= 1'b0;
-      roi_step_q <= 1'b0;
-    end else begin
-      if (copy_end && roi_write) begin
-        roi_step_q <= 1'b1;
-      end else if (roi_send) begin
-        roi_step_q <= 1'b0;
-      end
-      rd_issued_q <= seg_rd_en;
-      rd_pending_q <= rd_issued_q;
-      rd_beat_q <= rd_issued_beat_q;
-      if (seg_rd_en) begin
-        rd_issued_beat_q <= copy_next_q;
-        copy_next_q <= copy_next_q + 4'd1;
-      end
-      if (aw_push) begin
-        burst_unc_q <= 1'b0;
-      end else if (rd_pending_q && seg_rd_unc) begin
-        burst_unc_q <= 1'b1;
-      end
-      if (copy_end) begin
-        copy_active_q <= 1'b0;
-      end else if (!copy_active_q && copy_seg) begin
-        copy_active_q <= 1'b1;
-        copy_next_q   <= 4'd0;
-        copy_first_q  <= first_beats;
-        copy_second_q <= (first_beats != job_beats);
-      end
+  always @(*) begin
+    copy_active_d = copy_active_q;
+    copy_next_d = copy_next_q;
+    copy_first_d = copy_first_q;
+    copy_second_d = copy_second_q;
+    rd_issued_d = rd_issued_q;
+    rd_issued_beat_d = rd_issued_beat_q;
+    rd_pending_d = rd_pending_q;
+    rd_beat_d = rd_beat_q;
+    burst_unc_d = burst_unc_q;
+    roi_step_d = roi_step_q;
+    if (copy_end && roi_write) begin
+      roi_step_d = 1'b1;
+    end else if (roi_send) begin
+      roi_step_d = 1'b0;
+    end
+    rd_issued_d = seg_rd_en;
+    rd_pending_d = rd_issued_q;
+    rd_beat_d = rd_issued_beat_q;
+    if (seg_rd_en) begin
+      rd_issued_beat_d = copy_next_q;
+      copy_next_d = copy_next_q + 4'd1;
+    end
+    if (aw_push) begin
+      burst_unc_d = 1'b0;
+    end else if (rd_pending_q && seg_rd_unc) begin
+      burst_unc_d = 1'b1;
+    end
+    if (copy_end) begin
+      copy_active_d = 1'b0;
+    end else if (!copy_active_q && copy_seg) begin
+      copy_active_d = 1'b1;
+      copy_next_d   = 4'd0;
+      copy_first_d  = first_beats;
+      copy_second_d = (first_beats != job_beats);
     end
   end
+
+  localparam COPY_W = 22;
+  wire copy_err;
+
+  ij2_vote_bit #(
+      .WIDTH(COPY_W),
+      .RESET_VALUE({1'b0, 4'd0, 4'd0, 1'b0, 1'b0, 4'd0, 1'b0, 4'd0, 1'b0, 1'b0})
+  ) u_copy (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({
+        copy_active_d,
+        copy_next_d,
+        copy_first_d,
+        copy_second_d,
+        rd_issued_d,
+        rd_issued_beat_d,
+        rd_pending_d,
+        rd_beat_d,
+        burst_unc_d,
+        roi_step_d
+      }),
+      .q({
+        copy_active_q,
+        copy_next_q,
+        copy_first_q,
+        copy_second_q,
+        rd_issued_q,
+        rd_issued_beat_q,
+        rd_pending_q,
+        rd_beat_q,
+        burst_unc_q,
+        roi_step_q
+      }),
+      .err(copy_err)
+  );
 
   // queue the W beats
   wire w_out_valid;
@@ -279,7 +288,8 @@ module ij2_cstore_wr #(
   // send AW ahead of W
   wire aw_out_valid;
   wire [IJ2_ADDR_W+3:0] aw_out;
-  reg [4:0] aw_ahead_q;
+  wire [4:0] aw_ahead_q;
+  reg [4:0] aw_ahead_d;
 
   ij2_fifo #(
       .WIDTH(IJ2_ADDR_W + 4),
@@ -299,13 +309,24 @@ module ij2_cstore_wr #(
   wire aw_fire = aw_out_valid && mem_aw_ready;
   wire w_burst_end = mem_w_valid && mem_w_ready && w_out_last;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aw_ahead_q <= 5'd0;
-    end else begin
-      aw_ahead_q <= aw_ahead_q + {4'd0, aw_fire} - {4'd0, w_burst_end};
-    end
+  always @(*) begin
+    aw_ahead_d = aw_ahead_q;
+    aw_ahead_d = aw_ahead_q + {4'd0, aw_fire} - {4'd0, w_burst_end};
   end
+
+  localparam AW_AHEAD_W = 5;
+  wire aw_ahead_err;
+
+  ij2_vote_bit #(
+      .WIDTH(AW_AHEAD_W),
+      .RESET_VALUE({5'd0})
+  ) u_aw_ahead (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({aw_ahead_d}),
+      .q({aw_ahead_q}),
+      .err(aw_ahead_err)
+  );
 
   assign mem_aw_valid = aw_out_valid;
   assign mem_aw_addr  = aw_out[IJ2_ADDR_W-1:0];
@@ -372,18 +393,26 @@ module ij2_cstore_wr #(
   wire done_all = done_entry[39+CTX_W+2*IJ2_MAG_W+ENTRY_W];
   wire [4:0] done_shift = done_entry[40+CTX_W+2*IJ2_MAG_W+ENTRY_W+:5];
   wire done_unc = done_entry[DONE_W-1];
+  wire done_sum_unc = done_entry[DONE_W-2];
 
-  reg [NENTRY-1:0] err_q;
-  reg [NENTRY-1:0] unc_q;
-  reg desc_valid_q;
-  reg [IJ2_DESC_W-1:0] desc_q;
+  wire [NENTRY-1:0] err_q;
+  reg [NENTRY-1:0] err_d;
+  wire [NENTRY-1:0] unc_q;
+  reg [NENTRY-1:0] unc_d;
+  wire [NENTRY-1:0] sum_q;
+  reg [NENTRY-1:0] sum_d;
+  wire desc_valid_q;
+  reg desc_valid_d;
+  wire [IJ2_DESC_W-1:0] desc_q;
+  reg [IJ2_DESC_W-1:0] desc_d;
   wire out_free = !desc_valid_q || cst_desc_ready;
   wire is_burst = (done_kind == JOB_SEGMENT);
   wire ev_free;
   wire release_now = done_valid && out_free && (!is_burst || resp_valid) &&
       (!is_burst || !done_last || ev_free);
-  wire block_unc = done_unc || unc_q[done_col];
-  wire block_err = resp_err || err_q[done_col] || block_unc;
+  wire block_sum_unc = done_sum_unc || sum_q[done_col];
+  wire block_unc = done_unc || unc_q[done_col] || block_sum_unc;
+  wire block_err = resp_err || err_q[done_col] || block_unc || ctx_bad;
   wire emit = release_now && done_last;
 
   assign done_pop = release_now;
@@ -438,26 +467,39 @@ module ij2_cstore_wr #(
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      err_q <= {NENTRY{1'b0}};
-      unc_q <= {NENTRY{1'b0}};
-      desc_valid_q <= 1'b0;
-      desc_q <= {IJ2_DESC_W{1'b0}};
-    end else begin
-      if (desc_valid_q && cst_desc_ready) begin
-        desc_valid_q <= 1'b0;
-      end
-      if (release_now && is_burst) begin
-        err_q[done_col] <= done_last ? 1'b0 : block_err;
-        unc_q[done_col] <= done_last ? 1'b0 : block_unc;
-      end
-      if (emit) begin
-        desc_valid_q <= 1'b1;
-        desc_q <= desc_next;
-      end
+  always @(*) begin
+    err_d = err_q;
+    unc_d = unc_q;
+    sum_d = sum_q;
+    desc_valid_d = desc_valid_q;
+    desc_d = desc_q;
+    if (desc_valid_q && cst_desc_ready) begin
+      desc_valid_d = 1'b0;
+    end
+    if (release_now && is_burst) begin
+      err_d[done_col] = done_last ? 1'b0 : block_err;
+      unc_d[done_col] = done_last ? 1'b0 : block_unc;
+      sum_d[done_col] = done_last ? 1'b0 : block_sum_unc;
+    end
+    if (emit) begin
+      desc_valid_d = 1'b1;
+      desc_d = desc_next;
     end
   end
+
+  localparam RELEASE_W = 3 * NENTRY + IJ2_DESC_W + 1;
+  wire release_err;
+
+  ij2_vote_bit #(
+      .WIDTH(RELEASE_W),
+      .RESET_VALUE({{(3 * NENTRY) {1'b0}}, 1'b0, {IJ2_DESC_W{1'b0}}})
+  ) u_release (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({err_d, unc_d, sum_d, desc_valid_d, desc_d}),
+      .q({err_q, unc_q, sum_q, desc_valid_q, desc_q}),
+      .err(release_err)
+  );
 
   assign cst_desc_valid = desc_valid_q;
   assign cst_desc_data  = desc_q;
@@ -479,7 +521,8 @@ module ij2_cstore_wr #(
       if (emit && is_burst && block_err) begin
         ev_valid_q <= 1'b1;
         ev_data_q <= {
-          block_unc ? IJ2_EVC_SEG_UNC : IJ2_EVC_COEF_WERR,
+          ctx_bad ? IJ2_EVC_CST_VOTE : block_sum_unc ? IJ2_EVC_SUM_UNC :
+              block_unc ? IJ2_EVC_SEG_UNC : IJ2_EVC_COEF_WERR,
           ctx_desc[IJ2_DESC_BAND_LSB+:2],
           ctx_desc[IJ2_DESC_TILE_LSB+IJ2_TILE_IDX_LSB+:IJ2_TILE_IDX_W],
           done_res,
@@ -495,5 +538,7 @@ module ij2_cstore_wr #(
 
   assign ev_valid = ev_valid_q;
   assign ev_data  = ev_data_q;
+
+  assign vote_cor = copy_err | aw_ahead_err | release_err;
 
 endmodule

@@ -401,7 +401,9 @@ module ij2_t2 (
       .rd_base(geom_base),
       .rd_level(geom_level),
       .rd_orient(geom_orient),
-      .nblocks(geom_nblocks)
+      .nblocks(geom_nblocks),
+      .vote_cor(),
+      .vote_unc()
   );
 
   ij2_t2_rec u_rec (

@@ -28,6 +28,9 @@ rtl/ij2_dwt_rowbuf.v
 rtl/ij2_dwt_horz.v
 rtl/ij2_dwt.v
 rtl/ij2_cstore_roi.v
+rtl/ij2_cstore_quant.v
+rtl/ij2_cstore_tile.v
+rtl/ij2_cstore_sum.v
 rtl/ij2_cstore_wr.v
 rtl/ij2_cstore.v
 rtl/ij2_disp_rob.v

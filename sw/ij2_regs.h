@@ -48,7 +48,7 @@
 
 #define IJ2_NUM_BANDS          4u
 #define IJ2_NUM_ENGINES        8u
-#define IJ2_NUM_COR            7u
+#define IJ2_NUM_COR            6u
 #define IJ2_NUM_ROI_RECTS      4u
 #define IJ2_NUM_LAYERS         8u
 #define IJ2_NUM_QSTEPS         16u
@@ -118,7 +118,6 @@
 #define IJ2_COR_T2                  3u
 #define IJ2_COR_LOG                 4u
 #define IJ2_COR_VOTE                5u
-#define IJ2_COR_CSTORE              6u
 
 /* STAGE_BASE, SLOT_BASE */
 #define IJ2_BASE_ADDR_MASK          0xFFFFFFF0u

@@ -9,11 +9,20 @@ and once every write of a block has been acknowledged it sends the block's descr
 zero bit-plane count, to ij2_disp. After the last block of a tile it sends the end-of-tile token.
 It takes one coefficient per cycle.
 
-The unit has three modules. ij2_cstore holds the input queue, the coefficient pipeline, the
-segment buffers and the per-block state. ij2_cstore_roi works out the ROI ranges of every level
-at the start of a tile. ij2_cstore_wr copies finished segments into write bursts, takes the write
-responses and releases the descriptors. ij2_band_geom supplies the subband sizes, block counts and
-first block number of each subband.
+The unit has these modules:
+
+================= ==========================================================================
+module            contents
+================= ==========================================================================
+ij2_cstore        input queue, tile start, block stage, segment state and segment buffer
+ij2_cstore_tile   settings and contexts of the open tiles, spoiled-tile flags
+ij2_cstore_quant  first three pipeline stages: operands, quantizer product and shift, region
+                  test
+ij2_cstore_sum    column table of block summaries with its check bits
+ij2_cstore_roi    ROI ranges of every level, worked out at the start of a tile
+ij2_cstore_wr     write bursts from finished segments, write responses, descriptor release
+ij2_band_geom     subband sizes, block counts and first block number of each subband
+================= ==========================================================================
 
 Ports
 -----
@@ -29,9 +38,10 @@ dwt_cs_*            in    IJ2_DC_W         items from ij2_dwt (valid/ready)
 cst_desc_*          out   IJ2_DESC_W       block descriptors and end-of-tile tokens (valid/ready)
 mem_aw_*, mem_w_*,  both                   memory write port (client IJ2_CL_CSTORE)
 mem_b_*
-ev_*                out   IJ2_EV_W         events COEF_WERR and SEG_UNC (valid/ready)
-cor                 out   IJ2_NCOR         ``cor[IJ2_COR_CSTORE]`` pulses for every corrected
-                                           segment-buffer read
+ev_*                out   IJ2_EV_W         events COEF_WERR, SEG_UNC, SUM_UNC and CST_VOTE
+                                           (valid/ready)
+cor                 out   IJ2_NCOR         ``cor[IJ2_COR_DWT]`` pulses for a corrected RAM word,
+                                           ``cor[IJ2_COR_VOTE]`` for a corrected voter
 =================== ===== ================ ==========================================================
 
 Coefficient pipeline
@@ -60,13 +70,13 @@ them into the reciprocal. The coefficients are written unshifted, with ROI too.
 
 A segment is the part of one subband row inside one block: 64 coefficients, or fewer at the right
 edge of the subband. Each of the 16 subbands has a 128-bit beat register and two halves of eight
-beats in the segment buffer, a single-port SECDED RAM of 256 x 128 bits. A full beat, or the last beat of
-a segment, is written to the current half. A finished segment becomes a write job and the
+beats in the segment buffer, a single-port SECDED RAM of 256 x 128 bits. A full beat, or the last
+beat of a segment, is written to the current half. A finished segment becomes a write job and the
 subband moves to its other half. A coefficient waits while its half is still being copied out,
 or while the job queue is full.
 
 TILE_START waits until the pipeline is empty, takes one of four tile contexts (bank, band, tile,
-slot and, at the end, the block count) and runs ij2_band_geom for 17 cycles and ij2_cstore_roi
+slot and, at the end, the block count) and runs ij2_band_geom for 18 cycles and ij2_cstore_roi
 for 7 cycles at the same time. A tile context is
 freed when its end-of-tile token leaves, so up to four tiles can have writes outstanding.
 
@@ -153,10 +163,60 @@ waits in a holding register until ij2_regs takes it, and the descriptor that rai
 with it, so no event is lost.
 
 The segment buffer is read two cycles ahead of the W queue, through the SECDED decoder. A
-corrected beat is written as corrected and pulses ``cor[IJ2_COR_CSTORE]``. A beat with an
+corrected beat is written as corrected and pulses ``cor[IJ2_COR_DWT]``. A beat with an
 uncorrectable error is still written, because its burst length is already fixed, but the block
 is then treated as if one of its bursts had failed: ``wr_err`` is set and the block retires with
 zero passes. Its one event is SEG_UNC instead of COEF_WERR, with the same fields.
+
+Protection
+----------
+
+The segment buffer and the column table carry SECDED check bits. The control state is held in
+voters: bitwise voters (``ij2_vote_bit``) for registers updated from their own value every cycle,
+and word voters with scrub (``ij2_vote_word``) for the tile contexts and the geometry table, which
+are written once per tile. A corrected RAM word pulses ``cor[IJ2_COR_DWT]`` (``COR_COUNT[0]``)
+and a corrected voter ``cor[IJ2_COR_VOTE]`` (``COR_COUNT[5]``). Corrections of several stores in
+one cycle count once.
+
+=================================================== ================ ===========================
+store                                               protection       on uncorrectable error
+=================================================== ================ ===========================
+segment buffer (256 x 128)                          SECDED RAM       block gets ``wr_err``,
+                                                                     SEG_UNC
+column table, background maximum (128 x 15)         SECDED, 6 bits   block gets ``wr_err``,
+                                                                     SUM_UNC
+column table, region maximum and flags (128 x 17)   SECDED, 6 bits   block gets ``wr_err``,
+                                                                     SUM_UNC
+tile contexts (4 x 46: bank, band, tile, slot,      word vote        rest of the tile gets
+block count)                                                         ``wr_err``, CST_VOTE
+geometry table in ij2_band_geom (16 x 50)           word vote        rest of the tile gets
+                                                                     ``wr_err``, CST_VOTE
+tile settings, context pointer and flags, spoiled   bitwise vote     none
+tiles, geometry sequencer
+valid and kind bits of the coefficient pipeline     bitwise vote     none
+segment halves and their busy flags                 bitwise vote     none
+writer: copy state, read stages, AW count, error    bitwise vote     none
+flags, descriptor register
+beat registers (16 x 128), segment summaries        none             a coefficient or the ROI
+(16 x 96), coefficient fields in the pipeline                        mode of a block changes
+ROI ranges (4 x 5 x 4)                              none             the region of one tile
+                                                                     changes
+input, job, bitmap, W, AW, completion and           none             a coefficient, a write or
+response queues                                                      a descriptor changes
+event holding register                              none             one event changes
+=================================================== ================ ===========================
+
+A word voter with no two copies equal shows copy A. Because the context or the geometry of a tile
+can then be wrong, every block of that tile released from then on gets ``wr_err``, retires with
+zero passes and logs CST_VOTE with its band, tile, resolution, subband and block. The flag of a
+context is set while the context is in use and cleared when it is loaded again. A geometry error
+is blamed on the tile whose coefficients are using the table, and not while the table is being
+refilled. The zero bit-plane count and ROI mode of a block that lost its column-table entry are
+undefined, because the block has no passes.
+
+The unprotected stores hold data in flight or the region of one tile. Note that a flip of a
+coefficient's position in the pipeline can end a segment early or late, which this protection
+does not catch.
 
 Per-block state
 ---------------
@@ -164,9 +224,9 @@ Per-block state
 ================ =========== ================================================================
 store            size        contents
 ================ =========== ================================================================
-column table     128 x 32    running largest background and region magnitudes of the block and
+column table     128 x 44    running largest background and region magnitudes of the block and
                              its any and all region flags, in each block column of each
-                             subband, indexed by level, orientation and column
+                             subband, indexed by level, orientation and column, with check bits
 error flags      128         a burst of the block in that column failed
 segment buffer   256 x 128   two halves of eight beats per subband
 beat registers   16 x 128    beat being filled per subband
@@ -182,9 +242,14 @@ being filled. Row 0 of a block resets its entry. The error flags are kept per co
 the responses of one column come in order, so a flag is cleared by the last burst of its block
 before the next block of that column can set it.
 
-Synthesis of the unit alone estimates that it meets the 2,222 ps clock with 13 ps of slack, with
-about 63,400 cells of which 19,000 are registers. Its worst path is in the subband geometry, and
-the quantizer multiply comes close to it.
+A segment end reads its column-table entry in the block stage, one cycle before the commit, and
+decodes it there. When the commit writes the same entry in that cycle, the written value is
+passed on instead of the array's. Only reads that the commit uses are checked and counted.
+
+Synthesis of the unit alone estimates that it meets the 2,222 ps clock with 4 ps of slack, with
+about 121,800 cells of which 24,750 are registers, in 17,344 um2. Without the protection it had
+63,000 cells, 19,009 registers and 10,831 um2. The worst path runs through the voted geometry
+sequencer, whose table input is registered for one cycle to meet the clock.
 
 Verification
 ------------
@@ -223,9 +288,16 @@ model          twelve band-tiles from the reference model (``dv/cstore/cstore_ca
                model's transform output goes in, and the coefficient images, ``Mb``, ``zbp``,
                ROI modes and bitmaps are checked against the model's blocks
 upset_single   one bit flipped in a segment-buffer read: every result unchanged, one correction
-               counted in ``cor[IJ2_COR_CSTORE]``
+               counted in ``cor[IJ2_COR_DWT]``
 upset_double   two bits flipped in one read: that block flagged ``wr_err``, one SEG_UNC event
                with its band, tile, resolution, subband and block, every other block unchanged
+summary_*      one or two bits flipped in a column-table entry between two rows of a block:
+               corrected and counted, or that block flagged with one SUM_UNC event
+vote_single    one bit of one copy of each of the twelve voters flipped, 300 cycles apart: every
+               result unchanged, twelve corrections counted
+vote_context   two copies of the current tile context flipped in different bits: every block of
+               the tile released 40 cycles later or after flagged, one CST_VOTE each
+vote_geometry  the same for a geometry table entry
 ============== ==================================================================================
 
 The directed run also sends a 256 x 256 9/7 tile, 5/3 and 9/7 tiles with ROI, a tile wholly in

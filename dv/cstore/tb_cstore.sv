@@ -129,8 +129,18 @@ module tb_cstore;
   int werr_blocks[$];
   int events_unc = 0;
   bit unc_block[int];
+  // a block whose summary was lost has zero passes, so its zbp and ROI mode are not checked
+  bit summary_lost[int];
   int upset_bits = 0;
   int cor_count = 0;
+  int col_bits = 0;
+  int vote_cor_count = 0;
+  int vote_flips = 0;
+  int events_sum = 0;
+  int events_vote = 0;
+  longint spoil_from = 0;
+  bit spoil_active = 1'b0;
+  int spoiled = 0;
 
   // tile options: wavelet, quantizer steps, ROI rectangles and shift
   bit tile_wave97;
@@ -577,6 +587,14 @@ module tb_cstore;
       int k;
       d = cst_desc_data;
       k = d[IJ2_DESC_BLK_LSB+:IJ2_DESC_BLK_W];
+      // Blocks released 40 cycles after a voter of the tile lost its
+      // majority must carry the flag, the ones in between may.
+      if (spoil_active && cycle >= spoil_from && d[IJ2_DESC_KIND_LSB] != IJ2_KIND_EOT &&
+          (cycle > spoil_from + 40 || d[IJ2_DESC_WRERR_LSB])) begin
+        failed_block[k] = 1'b1;
+        unc_block[k] = 1'b1;
+        spoiled++;
+      end
       check(d[IJ2_DESC_BAND_LSB+:2] == tile_band && d[IJ2_DESC_SLOT_LSB+:8] == tile_slot &&
             d[IJ2_DESC_TILE_LSB+:IJ2_TILE_W] == tile_index,
             $sformatf("descriptor tile fields %h", d));
@@ -601,10 +619,12 @@ module tb_cstore;
               d[IJ2_DESC_WIDTH_LSB+:IJ2_DESC_DIM_W] == blk.w &&
               d[IJ2_DESC_HEIGHT_LSB+:IJ2_DESC_DIM_W] == blk.h &&
               d[IJ2_DESC_MB_LSB+:IJ2_DESC_BP_W] == blk.mb &&
-              d[IJ2_DESC_ZBP_LSB+:IJ2_DESC_BP_W] == (blk.omit ? blk.mb : blk.zbp) &&
+              (summary_lost.exists(k) ||
+               d[IJ2_DESC_ZBP_LSB+:IJ2_DESC_BP_W] == (blk.omit ? blk.mb : blk.zbp)) &&
               d[IJ2_DESC_OMIT_LSB] == blk.omit &&
               d[IJ2_DESC_WRERR_LSB] == failed_block.exists(k) &&
-              d[IJ2_DESC_ROI_LSB+:2] == (blk.omit ? IJ2_ROI_NONE : blk.roi),
+              (summary_lost.exists(k) ||
+               d[IJ2_DESC_ROI_LSB+:2] == (blk.omit ? IJ2_ROI_NONE : blk.roi)),
               $sformatf({"block %0d descriptor %h: res %0d sb %0d %0dx%0d mb %0d zbp %0d roi %0d ",
                          "omit %0d err %0d"}, k, d, blk.res, blk.sb, blk.w, blk.h, blk.mb, blk.zbp,
                         blk.roi, blk.omit, blk.err));
@@ -692,20 +712,25 @@ module tb_cstore;
       if (ev_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_COEF_WERR) begin
         events_werr++;
         werr_blocks.push_back(ev_data[IJ2_EV_BLK_LSB+:11]);
-      end else if (ev_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_SEG_UNC) begin
+      end else if (ev_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] inside
+                   {IJ2_EVC_SEG_UNC, IJ2_EVC_SUM_UNC, IJ2_EVC_CST_VOTE}) begin
         int k;
+        logic [5:0] code;
+        code = ev_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W];
         k = ev_data[IJ2_EV_BLK_LSB+:11];
         events_werr++;
-        events_unc++;
+        if (code == IJ2_EVC_SEG_UNC) events_unc++;
+        if (code == IJ2_EVC_SUM_UNC) events_sum++;
+        if (code == IJ2_EVC_CST_VOTE) events_vote++;
         werr_blocks.push_back(k);
-        check(unc_block.exists(k) && k < blocks.size() &&
+        check((code == IJ2_EVC_CST_VOTE ? spoil_active : unc_block.exists(k)) && k < blocks.size() &&
               ev_data[IJ2_EV_BAND_LSB+:2] == tile_band &&
               ev_data[IJ2_EV_TILE_LSB+:12] == tile_index[IJ2_TILE_IDX_LSB+:12] &&
               ev_data[IJ2_EV_RES_LSB+:3] == blocks[k].res &&
               ev_data[IJ2_EV_SB_LSB+:2] == blocks[k].sb &&
               ev_data[IJ2_EV_ENG_LSB+:4] == IJ2_EV_ENG_NONE,
-              $sformatf("SEG_UNC event %h", ev_data));
-        $display("[%0d] SEG_UNC: band %0d tile %0d res %0d sb %0d block %0d", cycle,
+              $sformatf("event %h", ev_data));
+        $display("[%0d] event %h: band %0d tile %0d res %0d sb %0d block %0d", cycle, code,
                  ev_data[IJ2_EV_BAND_LSB+:2], ev_data[IJ2_EV_TILE_LSB+:12],
                  ev_data[IJ2_EV_RES_LSB+:3], ev_data[IJ2_EV_SB_LSB+:2], k);
       end else begin
@@ -770,6 +795,8 @@ module tb_cstore;
     errors_before = events_werr;
     failed_block.delete();
     unc_block.delete();
+    summary_lost.delete();
+    spoil_active = 1'b0;
     werr_blocks.delete();
     $display("[%0d] %s: tile %0dx%0d, %0d levels, %0d blocks, slot %0d%s%s%s", cycle, name, w, h,
              levels, blocks.size(), slot, omit ? ", level-1 HH omitted" : "",
@@ -903,7 +930,111 @@ module tb_cstore;
   end
 
   always @(posedge clk) begin
-    if (rst_n && cor[IJ2_COR_CSTORE]) cor_count++;
+    if (rst_n && cor[IJ2_COR_DWT]) cor_count++;
+    if (rst_n && cor[IJ2_COR_VOTE]) vote_cor_count++;
+  end
+
+  // A block-summary upset lands in the entry of a block column just written,
+  // in a block at least two wide, so that the next row reads it from the array.
+  initial begin
+    void'($value$plusargs("col_upset=%d", col_bits));
+    if (col_bits > 0) begin
+      int k;
+      int entry;
+      wait (rst_n);
+      repeat (3000) @(posedge clk);
+      @(posedge clk iff dut.col_wr && !dut.f2_final_row_q && dut.f2_bw_q > 1);
+      entry = dut.f2_entry_q;
+      k = dut.f2_k_q;
+      @(negedge clk);
+      for (int bit_index = 0; bit_index < col_bits; bit_index++) begin
+        dut.u_sum.bg_code_q[entry][2+9*bit_index] ^= 1'b1;
+      end
+      if (col_bits > 1) begin
+        failed_block[k] = 1'b1;
+        unc_block[k] = 1'b1;
+        summary_lost[k] = 1'b1;
+      end
+      $display("[%0d] upset: %0d bits flipped in the block summary of block %0d", cycle, col_bits,
+               k);
+    end
+  end
+
+  // One bit of one copy of every voted register, a few hundred cycles apart.
+  task automatic flip_copy(string name);
+    vote_flips++;
+    $display("[%0d] upset: one copy of %s", cycle, name);
+    repeat (300) @(negedge clk);
+  endtask
+
+  initial begin
+    if ($test$plusargs("vote_upset")) begin
+      wait (rst_n);
+      repeat (2000) @(negedge clk);
+      dut.u_quant.u_p_valid.copy_a_q[0] ^= 1'b1;
+      flip_copy("the front pipeline valid bits");
+      dut.u_f1_valid.copy_b_q[1] ^= 1'b1;
+      flip_copy("the f1 valid bit");
+      dut.u_f2_valid.copy_c_q[0] ^= 1'b1;
+      flip_copy("the f2 kind");
+      dut.u_halves.copy_a_q[5] ^= 1'b1;
+      flip_copy("the segment halves");
+      dut.u_tile.u_tile.copy_b_q[3] ^= 1'b1;
+      flip_copy("the tile state");
+      dut.u_tile.g_ctx[1].u_ctx.copy_c_q[7] ^= 1'b1;
+      flip_copy("tile context 1");
+      dut.u_tile.u_ctx_bad.copy_a_q[2] ^= 1'b1;
+      flip_copy("the spoiled-tile flags");
+      dut.u_geom.u_seq.copy_b_q[4] ^= 1'b1;
+      flip_copy("the geometry sequencer");
+      dut.u_geom.g_tab[2].u_entry.copy_c_q[11] ^= 1'b1;
+      flip_copy("geometry entry 2");
+      dut.u_wr.u_copy.copy_a_q[1] ^= 1'b1;
+      flip_copy("the segment copy state");
+      dut.u_wr.u_aw_ahead.copy_b_q[2] ^= 1'b1;
+      flip_copy("the AW-ahead count");
+      dut.u_wr.u_release.copy_c_q[9] ^= 1'b1;
+      flip_copy("the release state");
+    end
+  end
+
+  // Two copies of a voter of the current tile are flipped in different bits, which
+  // leaves no majority. Every block of the tile released later must be flagged.
+  initial begin
+    string target;
+    if ($value$plusargs("vote_unc=%s", target)) begin
+      int ctx;
+      wait (rst_n);
+      repeat (3000) @(negedge clk);
+      ctx = dut.ctx_cur;
+      if (target == "ctx") begin
+        case (ctx)
+          0: begin
+            dut.u_tile.g_ctx[0].u_ctx.copy_b_q[3] ^= 1'b1;
+            dut.u_tile.g_ctx[0].u_ctx.copy_c_q[40] ^= 1'b1;
+          end
+          1: begin
+            dut.u_tile.g_ctx[1].u_ctx.copy_b_q[3] ^= 1'b1;
+            dut.u_tile.g_ctx[1].u_ctx.copy_c_q[40] ^= 1'b1;
+          end
+          2: begin
+            dut.u_tile.g_ctx[2].u_ctx.copy_b_q[3] ^= 1'b1;
+            dut.u_tile.g_ctx[2].u_ctx.copy_c_q[40] ^= 1'b1;
+          end
+          default: begin
+            dut.u_tile.g_ctx[3].u_ctx.copy_b_q[3] ^= 1'b1;
+            dut.u_tile.g_ctx[3].u_ctx.copy_c_q[40] ^= 1'b1;
+          end
+        endcase
+      end else begin
+        dut.u_geom.g_tab[9].u_entry.copy_b_q[1] ^= 1'b1;
+        dut.u_geom.g_tab[9].u_entry.copy_c_q[30] ^= 1'b1;
+      end
+      spoil_from = cycle;
+      spoil_active = 1'b1;
+      $display("[%0d] upset: no majority left in the %s voter of tile context %0d", cycle, target,
+               ctx);
+    end
   end
 
   // cycle watchdog
@@ -958,9 +1089,20 @@ module tb_cstore;
       run_drawn_tiles(seed_tiles, options);
     end
     $display("tb_cstore: %0d write errors, %0d COEF_WERR events", u_mem.write_errs, events_werr);
-    $display("tb_cstore: %0d corrections counted, %0d SEG_UNC events", cor_count, events_unc);
-    check(cor_count == (upset_bits == 1 ? 1 : 0), $sformatf("%0d corrections counted", cor_count));
+    $display("tb_cstore: %0d RAM corrections counted, %0d SEG_UNC and %0d SUM_UNC events",
+             cor_count, events_unc, events_sum);
+    $display("tb_cstore: %0d voted copies flipped, %0d vote corrections counted", vote_flips,
+             vote_cor_count);
+    $display("tb_cstore: %0d blocks flagged after a voter lost its majority, %0d CST_VOTE events",
+             spoiled, events_vote);
+    check(cor_count == (upset_bits == 1 ? 1 : 0) + (col_bits == 1 ? 1 : 0),
+          $sformatf("%0d RAM corrections counted", cor_count));
     check(events_unc == (upset_bits > 1 ? 1 : 0), $sformatf("%0d SEG_UNC events", events_unc));
+    check(events_sum == (col_bits > 1 ? 1 : 0), $sformatf("%0d SUM_UNC events", events_sum));
+    check(vote_cor_count == vote_flips, $sformatf("%0d vote corrections for %0d flips",
+                                                  vote_cor_count, vote_flips));
+    check(events_vote == spoiled && (spoil_from == 0) == (spoiled == 0),
+          $sformatf("%0d CST_VOTE events for %0d flagged blocks", events_vote, spoiled));
     $display("tb_cstore: ROI modes none %0d, all %0d, map %0d; %0d bitmaps checked, %0d saturated",
              roi_modes[0], roi_modes[1], roi_modes[2], bitmap_checked, saturated);
     $display("tb_cstore: %0d passed, %0d failed", passed, failed);

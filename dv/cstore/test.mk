@@ -15,7 +15,12 @@ CSTORE_RUNS := \
   options_write_errors:7:+tiles=10,+options,+ij2_mem_werr_ppm=20000,+werr_any \
   model:8:+model=$(CSTORE_BUILD)/model.txt,+desc_ready_pct=70 \
   upset_single:9:+tiles=4,+upset=1 \
-  upset_double:10:+tiles=4,+upset=2,+ev_ready_pct=50
+  upset_double:10:+tiles=4,+upset=2,+ev_ready_pct=50 \
+  summary_single:11:+tiles=4,+col_upset=1 \
+  summary_double:12:+tiles=4,+col_upset=2,+desc_ready_pct=60 \
+  vote_single:13:+tiles=4,+vote_upset,+ev_ready_pct=70 \
+  vote_context:14:+tiles=4,+vote_unc=ctx,+ev_ready_pct=40 \
+  vote_geometry:15:+tiles=4,+vote_unc=geom,+desc_ready_pct=60
 
 .PHONY: test-cstore
 test-cstore:

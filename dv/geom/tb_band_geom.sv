@@ -18,12 +18,17 @@ module tb_band_geom;
   logic [2:0] rd_level;
   logic [1:0] rd_orient;
   logic [10:0] nblocks;
+  logic vote_cor;
+  logic vote_unc;
+  int cor_count = 0;
   int passed = 0;
   int failed = 0;
 
   always #1 clk = ~clk;
 
   ij2_band_geom dut (.*);
+
+  always @(posedge clk) if (rst_n && vote_cor) cor_count++;
 
   // reference sizes by repeated halving
   task automatic check_tile(input int w, input int h, input int nlev);
@@ -65,7 +70,8 @@ module tb_band_geom;
       nby = (exp_h + 63) / 64;
       rd_sb = sb[3:0];
       #0.1;
-      if (rd_w != exp_w || rd_h != exp_h || rd_nbx != nbx || rd_nby != nby || rd_base != exp_base) begin
+      if (rd_w != exp_w || rd_h != exp_h || rd_nbx != nbx || rd_nby != nby || rd_base != exp_base ||
+          (exp_w != 0 && rd_level != lev) || rd_orient != orient) begin
         $display("  tile %0dx%0d L%0d sb %0d: got %0dx%0d base %0d, expected %0dx%0d base %0d",
                  w, h, nlev, sb, rd_w, rd_h, rd_base, exp_w, exp_h, exp_base);
         errors++;
@@ -73,7 +79,53 @@ module tb_band_geom;
       exp_base += nbx * nby;
     end
     if (nblocks != exp_base) errors++;
+    if (vote_unc) errors++;
     if (errors == 0) passed++; else failed++;
+  endtask
+
+  // Flip one copy of a table entry and of the sequencer: the tile must come out unchanged and
+  // each flip must be counted once.
+  task automatic check_single_upsets();
+    int cor_before;
+    cor_before = cor_count;
+    fork
+      begin
+        @(posedge clk iff dut.geom_busy_q && dut.geom_idx_q == 4'd6);
+        @(negedge clk);
+        dut.u_seq.copy_b_q[3] ^= 1'b1;
+        $display("  upset: sequencer base bit 3 of copy B");
+      end
+      check_tile(300, 200, 5);
+    join
+    @(negedge clk);
+    dut.g_tab[4].u_entry.copy_c_q[20] ^= 1'b1;
+    $display("  upset: table entry 4 bit 20 of copy C");
+    repeat (3) @(negedge clk);
+    check_tile(300, 200, 5);
+    if (cor_count - cor_before == 2 && !vote_unc) passed++;
+    else begin
+      failed++;
+      $display("  %0d corrections counted for two single upsets", cor_count - cor_before);
+    end
+  endtask
+
+  // Flip different bits of two copies of one entry: no two copies agree any longer.
+  task automatic check_double_upset();
+    dut.g_tab[7].u_entry.copy_b_q[9] ^= 1'b1;
+    dut.g_tab[7].u_entry.copy_c_q[30] ^= 1'b1;
+    $display("  upset: table entry 7, bit 9 of copy B and bit 30 of copy C");
+    repeat (2) @(negedge clk);
+    if (vote_unc) passed++;
+    else begin
+      failed++;
+      $display("  no uncorrectable error after a double upset");
+    end
+    check_tile(300, 200, 5);
+    if (!vote_unc) passed++;
+    else begin
+      failed++;
+      $display("  uncorrectable error held after the entry was rewritten");
+    end
   endtask
 
   initial begin
@@ -89,6 +141,10 @@ module tb_band_geom;
     for (int n = 0; n < 200; n++) begin
       check_tile($urandom_range(1, 2048), $urandom_range(1, 2048), $urandom_range(1, 5));
     end
+    $display("band geometry: upsets");
+    check_single_upsets();
+    check_double_upset();
+    $display("band geometry: %0d corrections counted", cor_count);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("band geometry mismatches");
     $finish;

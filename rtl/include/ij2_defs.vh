@@ -225,6 +225,8 @@ localparam IJ2_EVC_STAGE_RERR = 6'h08;
 localparam IJ2_EVC_DWT_UNC = 6'h09;
 localparam IJ2_EVC_COEF_WERR = 6'h0C;
 localparam IJ2_EVC_SEG_UNC = 6'h0D;
+localparam IJ2_EVC_CST_VOTE = 6'h0E;
+localparam IJ2_EVC_SUM_UNC = 6'h0F;
 localparam IJ2_EVC_BLKMEM_UNC = 6'h10;
 localparam IJ2_EVC_STATE_UNC = 6'h11;
 localparam IJ2_EVC_WATCHDOG = 6'h12;
@@ -265,8 +267,7 @@ localparam IJ2_COR_STATE = 2;
 localparam IJ2_COR_T2 = 3;
 localparam IJ2_COR_LOG = 4;
 localparam IJ2_COR_VOTE = 5;
-localparam IJ2_COR_CSTORE = 6;
-localparam IJ2_NCOR = 7;
+localparam IJ2_NCOR = 6;
 
 // per-frame configuration bank fields
 localparam IJ2_CFG_WIDTH_LSB = 0;
@@ -318,6 +319,34 @@ localparam IJ2_GLB_WDOG_BASE_LSB = 280;
 localparam IJ2_GLB_WDOG_BP_LSB = 312;
 localparam IJ2_GLB_FENCE_WIN_LSB = 328;
 localparam IJ2_GLB_W = 336;
+
+// front-end port widths
+localparam IJ2_BAND_W = 2;
+localparam IJ2_LEVEL_W = 3;
+localparam IJ2_ORIENT_W = 2;
+localparam IJ2_SB_IDX_W = 4;
+localparam IJ2_TILE_DIM_W = 12;
+localparam IJ2_NBLK_W = 6;
+localparam IJ2_ROI_SHIFT_W = 5;
+localparam IJ2_NROI = 4;
+localparam IJ2_ROI_RANGE_W = 48;
+localparam IJ2_SUM_W = 32;
+localparam IJ2_SEG_ADDR_W = 8;
+localparam IJ2_STAGE_BUF_W = 2;
+localparam IJ2_STAGE_LOG2_W = 5;
+localparam IJ2_GROUP_W = 5;
+localparam IJ2_ROW_BEATS_W = 23;
+localparam IJ2_TCODE_W = 2;
+localparam IJ2_RB_ADDR_W = 10;
+localparam IJ2_STEP_KIND_W = 3;
+localparam IJ2_AXIL_ADDR_W = 12;
+localparam IJ2_AXIL_DATA_W = 32;
+localparam IJ2_AXIL_STRB_W = 4;
+localparam IJ2_AXIL_PROT_W = 3;
+localparam IJ2_AXIL_RESP_W = 2;
+localparam IJ2_SCRUB_WORD_W = 7;
+localparam IJ2_LOG_COUNT_W = 6;
+localparam IJ2_LOG_LOST_W = 16;
 
 // SECDED check bits for a data width
 function integer IJ2_SECDED_CHK;
