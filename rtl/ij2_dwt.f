@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/ij2_fifo.v
+rtl/ij2_vote_bit.v
 rtl/ij2_secded_enc.v
 rtl/ij2_secded_dec.v
 rtl/ij2_ram_sp.v

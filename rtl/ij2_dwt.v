@@ -1,72 +1,46 @@
 // Discrete wavelet transform unit
 
+`include "ij2_defs_unit.vh"
+
 module ij2_dwt (
-    clk,
-    rst_n,
-    cfg_frame,
-    cfg_glb,
-    pix_row_valid,
-    pix_row_ready,
-    pix_row_data,
-    dwt_strel_valid,
-    dwt_strel_data,
-    cs_slot_free,
-    dwt_cs_valid,
-    dwt_cs_ready,
-    dwt_cs_data,
-    mem_ar_valid,
-    mem_ar_ready,
-    mem_ar_addr,
-    mem_ar_len,
-    mem_r_valid,
-    mem_r_data,
-    mem_r_last,
-    mem_r_err,
-    ev_valid,
-    ev_ready,
-    ev_data,
-    cor
+    input wire clk,
+    input wire rst_n,
+
+    // settings
+    input wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame,
+    input wire [IJ2_GLB_W-1:0] cfg_glb,
+
+    // staged rows from ij2_pix
+    input wire pix_row_valid,
+    output wire pix_row_ready,
+    input wire [IJ2_ROWMSG_W-1:0] pix_row_data,
+    output wire dwt_strel_valid,
+    output wire [IJ2_STREL_W-1:0] dwt_strel_data,
+
+    // slot ring
+    input wire cs_slot_free,
+
+    // coefficients to ij2_cstore
+    output wire dwt_cs_valid,
+    input wire dwt_cs_ready,
+    output wire [IJ2_DC_W-1:0] dwt_cs_data,
+
+    // staging reads
+    output wire mem_ar_valid,
+    input wire mem_ar_ready,
+    output wire [IJ2_ADDR_W-1:0] mem_ar_addr,
+    output wire [IJ2_LEN_W-1:0] mem_ar_len,
+    input wire mem_r_valid,
+    input wire [IJ2_DATA_W-1:0] mem_r_data,
+    input wire mem_r_last,
+    input wire mem_r_err,
+
+    // events and corrected errors
+    output wire ev_valid,
+    input wire ev_ready,
+    output wire [IJ2_EV_W-1:0] ev_data,
+    output wire [IJ2_NCOR-1:0] cor
 );
-
-  `include "ij2_defs.vh"
-
-  input wire clk;
-  input wire rst_n;
-
-  // settings
-  input wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame;
-  input wire [IJ2_GLB_W-1:0] cfg_glb;
-
-  // staged rows from ij2_pix
-  input wire pix_row_valid;
-  output wire pix_row_ready;
-  input wire [IJ2_ROWMSG_W-1:0] pix_row_data;
-  output wire dwt_strel_valid;
-  output wire [IJ2_STREL_W-1:0] dwt_strel_data;
-
-  // slot ring
-  input wire cs_slot_free;
-
-  // coefficients to ij2_cstore
-  output wire dwt_cs_valid;
-  input wire dwt_cs_ready;
-  output wire [IJ2_DC_W-1:0] dwt_cs_data;
-
-  // staging reads
-  output wire mem_ar_valid;
-  input wire mem_ar_ready;
-  output wire [IJ2_ADDR_W-1:0] mem_ar_addr;
-  output wire [IJ2_LEN_W-1:0] mem_ar_len;
-  input wire mem_r_valid;
-  input wire [IJ2_DATA_W-1:0] mem_r_data;
-  input wire mem_r_last;
-  input wire mem_r_err;
-
-  // events and corrected errors
-  output wire ev_valid;
-  input wire ev_ready;
-  output wire [IJ2_EV_W-1:0] ev_data;
-  output wire [IJ2_NCOR-1:0] cor;
 
   localparam OUT_DEPTH = 64;
   localparam CREDIT_MARGIN = 6;
@@ -85,6 +59,9 @@ module ij2_dwt (
   wire                    stage_ev_valid;
   wire                    stage_ev_ready;
   wire [    IJ2_EV_W-1:0] stage_ev_data;
+
+  wire                    stage_vote_err;
+  wire                    sched_vote_err;
 
   ij2_dwt_stage u_stage (
       .clk(clk),
@@ -116,7 +93,8 @@ module ij2_dwt (
       .pair_data(pair_data),
       .ev_valid(stage_ev_valid),
       .ev_ready(stage_ev_ready),
-      .ev_data(stage_ev_data)
+      .ev_data(stage_ev_data),
+      .vote_err(stage_vote_err)
   );
 
   // schedule passes
@@ -172,7 +150,8 @@ module ij2_dwt (
       .cur_band(cur_band),
       .cur_tile_idx(cur_tile_idx),
       .cur_levels(cur_levels),
-      .cur_wave97(cur_wave97)
+      .cur_wave97(cur_wave97),
+      .vote_err(sched_vote_err)
   );
 
   // hold low-low rows
@@ -382,6 +361,7 @@ module ij2_dwt (
     end
   end
 
-  assign cor = {{(IJ2_NCOR - 1) {1'b0}}, cor_q};
+  assign cor = ({{(IJ2_NCOR - 1) {1'b0}}, cor_q} << IJ2_COR_DWT) |
+      ({{(IJ2_NCOR - 1) {1'b0}}, stage_vote_err | sched_vote_err} << IJ2_COR_VOTE);
 
 endmodule

@@ -1,56 +1,37 @@
 // DWT horizontal lifting and subband routing
 
+`include "ij2_defs_unit.vh"
+
 module ij2_dwt_horz (
-    clk,
-    rst_n,
-    wave97,
-    v_valid,
-    v_level,
-    v_pass,
-    v_col,
-    v_w,
-    v_deepest,
-    v_value,
-    slot_exit,
-    coef_valid,
-    coef_payload,
-    rb_wr_en,
-    rb_wr_level,
-    rb_wr_addr,
-    rb_wr_data,
-    row_done
+    input wire clk,
+    input wire rst_n,
+
+    // tile uses the 9/7 path
+    input wire wave97,
+
+    // vertical results
+    input wire v_valid,
+    input wire [IJ2_LEVEL_W-1:0] v_level,
+    input wire [IJ2_TILE_DIM_W-1:0] v_pass,
+    input wire [IJ2_TILE_DIM_W-1:0] v_col,
+    input wire [IJ2_TILE_DIM_W-1:0] v_w,
+    input wire v_deepest,
+    input wire [IJ2_COEF_W-1:0] v_value,
+
+    // slot leaving the pipeline
+    output wire slot_exit,
+
+    // coefficients for the output queue
+    output wire coef_valid,
+    output wire [IJ2_DC_PAYLOAD_W-1:0] coef_payload,
+
+    // low-low rows for the next level
+    output wire rb_wr_en,
+    output wire [IJ2_LEVEL_W-1:0] rb_wr_level,
+    output wire [IJ2_RB_ADDR_W-1:0] rb_wr_addr,
+    output wire [IJ2_COEF_W-1:0] rb_wr_data,
+    output wire [IJ2_MAX_LEVELS-1:0] row_done
 );
-
-  `include "ij2_defs.vh"
-
-  input wire clk;
-  input wire rst_n;
-
-  // tile uses the 9/7 path
-  input wire wave97;
-
-  // vertical results
-  input wire v_valid;
-  input wire [2:0] v_level;
-  input wire [11:0] v_pass;
-  input wire [11:0] v_col;
-  input wire [11:0] v_w;
-  input wire v_deepest;
-  input wire [IJ2_COEF_W-1:0] v_value;
-
-  // slot leaving the pipeline
-  output wire slot_exit;
-
-  // coefficients for the output queue
-  output wire coef_valid;
-  output wire [IJ2_DC_PAYLOAD_W-1:0] coef_payload;
-
-  // low-low rows for the next level
-  output wire rb_wr_en;
-  output wire [2:0] rb_wr_level;
-  output wire [9:0] rb_wr_addr;
-  output wire [IJ2_COEF_W-1:0] rb_wr_data;
-  output wire [4:0] row_done;
 
   localparam W = IJ2_COEF_W;
   localparam META_W = 3 + 12 + 12 + 12 + 1;

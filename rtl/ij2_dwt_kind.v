@@ -1,10 +1,12 @@
 // DWT lifting step kind of a position
 
+`include "ij2_defs_unit.vh"
+
 module ij2_dwt_kind (
-    input  wire [11:0] pos,
-    input  wire [11:0] len,
-    output reg  [ 2:0] kind,
-    output reg         first
+    input wire [IJ2_TILE_DIM_W-1:0] pos,
+    input wire [IJ2_TILE_DIM_W-1:0] len,
+    output reg [IJ2_STEP_KIND_W-1:0] kind,
+    output reg first
 );
 
   localparam LIFT_NONE = 3'd0;

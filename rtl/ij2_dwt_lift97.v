@@ -1,67 +1,46 @@
 // DWT fixed-point 9/7 lifting pipeline
 
+`include "ij2_defs_unit.vh"
+
 module ij2_dwt_lift97 #(
     parameter META_W  = 8,
     parameter FORWARD = 0
 ) (
-    clk,
-    rst_n,
-    in_valid,
-    in_row,
-    in_pos,
-    in_len,
-    in_x,
-    in_even,
-    in_odd,
-    in_y1,
-    in_y2,
-    in_y3,
-    in_meta,
-    st_valid,
-    st_state,
-    st_meta,
-    out_valid,
-    out_emit,
-    out_value,
-    out_meta
-);
+    input wire clk,
+    input wire rst_n,
 
-  `include "ij2_defs.vh"
+    // position along the signal and its length
+    input wire in_valid,
+    input wire in_row,
+    input wire [IJ2_TILE_DIM_W-1:0] in_pos,
+    input wire [IJ2_TILE_DIM_W-1:0] in_len,
+    input wire [IJ2_COEF_W-1:0] in_x,
+
+    // signal state before this position
+    input wire [IJ2_COEF_W-1:0] in_even,
+    input wire [IJ2_COEF_W-1:0] in_odd,
+    input wire [IJ2_COEF_W-1:0] in_y1,
+    input wire [IJ2_COEF_W-1:0] in_y2,
+    input wire [IJ2_COEF_W-1:0] in_y3,
+    input wire [META_W-1:0] in_meta,
+
+    // state after this position, tenth stage
+    output wire st_valid,
+    output wire [5*IJ2_COEF_W-1:0] st_state,
+    output wire [META_W-1:0] st_meta,
+
+    // result of position pos - 4, fourteenth stage
+    output wire out_valid,
+    output wire out_emit,
+    output wire [IJ2_COEF_W-1:0] out_value,
+    output wire [META_W-1:0] out_meta
+);
 
   localparam W = IJ2_COEF_W;
   localparam SUM_W = W + 1;
   localparam COEF_W = 16;
   localparam PROD_W = SUM_W + COEF_W;
   localparam STAGES = 14;
-
-  input wire clk;
-  input wire rst_n;
-
-  // position along the signal and its length
-  input wire in_valid;
-  input wire in_row;
-  input wire [11:0] in_pos;
-  input wire [11:0] in_len;
-  input wire [W-1:0] in_x;
-
-  // signal state before this position
-  input wire [W-1:0] in_even;
-  input wire [W-1:0] in_odd;
-  input wire [W-1:0] in_y1;
-  input wire [W-1:0] in_y2;
-  input wire [W-1:0] in_y3;
-  input wire [META_W-1:0] in_meta;
-
-  // state after this position, tenth stage
-  output wire st_valid;
-  output wire [5*W-1:0] st_state;
-  output wire [META_W-1:0] st_meta;
-
-  // result of position pos - 4, fourteenth stage
-  output wire out_valid;
-  output wire out_emit;
-  output wire [W-1:0] out_value;
-  output wire [META_W-1:0] out_meta;
 
   // Q14 lifting and scaling multipliers
   localparam signed [COEF_W-1:0] ALPHA = -16'sd25987;

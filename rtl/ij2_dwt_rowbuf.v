@@ -1,38 +1,25 @@
 // DWT low-band row buffers
 
+`include "ij2_defs_unit.vh"
+
 module ij2_dwt_rowbuf (
-    clk,
-    rst_n,
-    rd_en,
-    rd_level,
-    rd_addr,
-    rd_data,
-    rd_cor,
-    rd_unc,
-    wr_en,
-    wr_level,
-    wr_addr,
-    wr_data
+    input wire clk,
+    input wire rst_n,
+
+    // reads for input rows of levels 2 and deeper
+    input wire rd_en,
+    input wire [IJ2_LEVEL_W-1:0] rd_level,
+    input wire [IJ2_RB_ADDR_W-1:0] rd_addr,
+    output wire [IJ2_COEF_W-1:0] rd_data,
+    output wire rd_cor,
+    output wire rd_unc,
+
+    // low-low results of the level above
+    input wire wr_en,
+    input wire [IJ2_LEVEL_W-1:0] wr_level,
+    input wire [IJ2_RB_ADDR_W-1:0] wr_addr,
+    input wire [IJ2_COEF_W-1:0] wr_data
 );
-
-  `include "ij2_defs.vh"
-
-  input wire clk;
-  input wire rst_n;
-
-  // reads for input rows of levels 2 and deeper
-  input wire rd_en;
-  input wire [2:0] rd_level;
-  input wire [9:0] rd_addr;
-  output wire [IJ2_COEF_W-1:0] rd_data;
-  output wire rd_cor;
-  output wire rd_unc;
-
-  // low-low results of the level above
-  input wire wr_en;
-  input wire [2:0] wr_level;
-  input wire [9:0] wr_addr;
-  input wire [IJ2_COEF_W-1:0] wr_data;
 
   wire [           3:0] ram_valid;
   wire [           3:0] ram_cor;

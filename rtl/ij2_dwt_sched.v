@@ -1,97 +1,65 @@
 // DWT band-tile and row scheduler
 
+`include "ij2_defs_unit.vh"
+
 module ij2_dwt_sched (
-    clk,
-    rst_n,
-    cfg_frame,
-    cfg_glb,
-    tile_valid,
-    tile_ready,
-    tile_bank,
-    tile_band,
-    tile_field,
-    tile_w,
-    tile_h,
-    cs_slot_free,
-    pair_valid,
-    pair_ready,
-    pair_data,
-    credit_ok,
-    row_done,
-    unc_seen,
-    slot_valid,
-    slot_level,
-    slot_pass,
-    slot_col,
-    slot_w,
-    slot_h,
-    slot_deepest,
-    slot_x,
-    mark_valid,
-    mark_data,
-    cur_bank,
-    cur_band,
-    cur_tile_idx,
-    cur_levels,
-    cur_wave97
+    input wire clk,
+    input wire rst_n,
+
+    // settings
+    input wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame,
+    input wire [IJ2_GLB_W-1:0] cfg_glb,
+
+    // band-tiles ready in staging
+    input wire tile_valid,
+    output wire tile_ready,
+    input wire tile_bank,
+    input wire [IJ2_BAND_W-1:0] tile_band,
+    input wire [IJ2_TILE_W-1:0] tile_field,
+    input wire [IJ2_TILE_DIM_W-1:0] tile_w,
+    input wire [IJ2_TILE_DIM_W-1:0] tile_h,
+
+    // slot ring
+    input wire cs_slot_free,
+
+    // level-1 sample pairs
+    input wire pair_valid,
+    output wire pair_ready,
+    input wire [2*IJ2_COEF_W-1:0] pair_data,
+
+    // room in the output queue, rows finished in the row buffers
+    input wire credit_ok,
+    input wire [IJ2_MAX_LEVELS-1:0] row_done,
+    input wire unc_seen,
+
+    // issued slots
+    output wire slot_valid,
+    output wire [IJ2_LEVEL_W-1:0] slot_level,
+    output wire [IJ2_TILE_DIM_W-1:0] slot_pass,
+    output wire [IJ2_TILE_DIM_W-1:0] slot_col,
+    output wire [IJ2_TILE_DIM_W-1:0] slot_w,
+    output wire [IJ2_TILE_DIM_W-1:0] slot_h,
+    output wire slot_deepest,
+    output wire [IJ2_COEF_W-1:0] slot_x,
+
+    // tile start and end items
+    output wire mark_valid,
+    output wire [IJ2_DC_W-1:0] mark_data,
+
+    // tile in work
+    output wire cur_bank,
+    output wire [IJ2_BAND_W-1:0] cur_band,
+    output wire [IJ2_TILE_DIM_W-1:0] cur_tile_idx,
+    output wire [IJ2_LEVEL_W-1:0] cur_levels,
+    output wire cur_wave97,
+    output wire vote_err
 );
-
-  `include "ij2_defs.vh"
-
-  input wire clk;
-  input wire rst_n;
-
-  // settings
-  input wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame;
-  input wire [IJ2_GLB_W-1:0] cfg_glb;
-
-  // band-tiles ready in staging
-  input wire tile_valid;
-  output wire tile_ready;
-  input wire tile_bank;
-  input wire [1:0] tile_band;
-  input wire [IJ2_TILE_W-1:0] tile_field;
-  input wire [11:0] tile_w;
-  input wire [11:0] tile_h;
-
-  // slot ring
-  input wire cs_slot_free;
-
-  // level-1 sample pairs
-  input wire pair_valid;
-  output wire pair_ready;
-  input wire [2*IJ2_COEF_W-1:0] pair_data;
-
-  // room in the output queue, rows finished in the row buffers
-  input wire credit_ok;
-  input wire [4:0] row_done;
-  input wire unc_seen;
-
-  // issued slots
-  output wire slot_valid;
-  output wire [2:0] slot_level;
-  output wire [11:0] slot_pass;
-  output wire [11:0] slot_col;
-  output wire [11:0] slot_w;
-  output wire [11:0] slot_h;
-  output wire slot_deepest;
-  output wire [IJ2_COEF_W-1:0] slot_x;
-
-  // tile start and end items
-  output wire mark_valid;
-  output wire [IJ2_DC_W-1:0] mark_data;
-
-  // tile in work
-  output wire cur_bank;
-  output wire [1:0] cur_band;
-  output wire [11:0] cur_tile_idx;
-  output wire [2:0] cur_levels;
-  output wire cur_wave97;
 
   localparam NLEV = IJ2_MAX_LEVELS;
   localparam GAP_53 = 8;
   localparam GAP_97 = 14;
   localparam DRAIN_CYCLES = 6'd40;
+  localparam MARK_FIELD_W = 59;
 
   localparam ST_IDLE = 3'd0;
   localparam ST_LOAD = 3'd1;
@@ -100,54 +68,93 @@ module ij2_dwt_sched (
   localparam ST_DRAIN = 3'd4;
   localparam ST_END = 3'd5;
 
-  reg [2:0] state_q;
-  reg phase_q;
+  wire [2:0] state_q;
+
+  reg [2:0] state_d;
+  wire phase_q;
+  reg phase_d;
 
   // tile in work
-  reg t_bank_q;
-  reg [1:0] t_band_q;
-  reg [IJ2_TILE_IDX_W-1:0] t_idx_q;
-  reg [11:0] t_w_q;
-  reg [11:0] t_h_q;
-  reg [2:0] t_levels_q;
-  reg t_wave97_q;
-  reg t_corrupt_q;
+  wire t_bank_q;
+  reg t_bank_d;
+  wire [1:0] t_band_q;
+  reg [1:0] t_band_d;
+  wire [IJ2_TILE_IDX_W-1:0] t_idx_q;
+  reg [IJ2_TILE_IDX_W-1:0] t_idx_d;
+  wire [11:0] t_w_q;
+  reg [11:0] t_w_d;
+  wire [11:0] t_h_q;
+  reg [11:0] t_h_d;
+  wire [2:0] t_levels_q;
+  reg [2:0] t_levels_d;
+  wire t_wave97_q;
+  reg t_wave97_d;
+  wire t_corrupt_q;
+  reg t_corrupt_d;
 
   // slot ring
-  reg [7:0] ring_next_q;
-  reg [8:0] ring_used_q;
+  wire [7:0] ring_next_q;
+  reg [7:0] ring_next_d;
+  wire [8:0] ring_used_q;
+  reg [8:0] ring_used_d;
 
   // per-level progress
-  reg [11:0] lev_w_q[1:NLEV];
-  reg [11:0] lev_h_q[1:NLEV];
-  reg [11:0] lev_pass_q[1:NLEV];
-  reg [11:0] lev_avail_q[1:NLEV];
-  reg [3:0] lev_wait_q[1:NLEV];
+  wire [11:0] lev_w_q[1:NLEV];
+  reg [11:0] lev_w_d[1:NLEV];
+  wire [11:0] lev_h_q[1:NLEV];
+  reg [11:0] lev_h_d[1:NLEV];
+  wire [11:0] lev_pass_q[1:NLEV];
+  reg [11:0] lev_pass_d[1:NLEV];
+  wire [11:0] lev_avail_q[1:NLEV];
+  reg [11:0] lev_avail_d[1:NLEV];
+  wire [3:0] lev_wait_q[1:NLEV];
+  reg [3:0] lev_wait_d[1:NLEV];
   reg [NLEV:1] lev_elig_q;
   reg [NLEV:1] lev_done_q;
 
   // pass in work
-  reg [2:0] run_level_q;
-  reg [11:0] run_pass_q;
-  reg [11:0] run_col_q;
-  reg [11:0] run_w_q;
-  reg [11:0] run_h_q;
+  wire [2:0] run_level_q;
+  reg [2:0] run_level_d;
+  wire [11:0] run_pass_q;
+  reg [11:0] run_pass_d;
+  wire [11:0] run_col_q;
+  reg [11:0] run_col_d;
+  wire [11:0] run_w_q;
+  reg [11:0] run_w_d;
+  wire [11:0] run_h_q;
+  reg [11:0] run_h_d;
 
   // slot outputs
-  reg slot_valid_q;
-  reg [2:0] slot_level_q;
-  reg [11:0] slot_pass_q;
-  reg [11:0] slot_col_q;
-  reg [11:0] slot_w_q;
-  reg [11:0] slot_h_q;
-  reg slot_deepest_q;
-  reg [IJ2_COEF_W-1:0] slot_x_q;
-  reg second_q;
-  reg [IJ2_COEF_W-1:0] second_x_q;
+  wire slot_valid_q;
+  reg slot_valid_d;
+  wire [2:0] slot_level_q;
+  reg [2:0] slot_level_d;
+  wire [11:0] slot_pass_q;
+  reg [11:0] slot_pass_d;
+  wire [11:0] slot_col_q;
+  reg [11:0] slot_col_d;
+  wire [11:0] slot_w_q;
+  reg [11:0] slot_w_d;
+  wire [11:0] slot_h_q;
+  reg [11:0] slot_h_d;
+  wire slot_deepest_q;
+  reg slot_deepest_d;
+  wire [IJ2_COEF_W-1:0] slot_x_q;
+  reg [IJ2_COEF_W-1:0] slot_x_d;
+  wire second_q;
+  reg second_d;
+  wire [IJ2_COEF_W-1:0] second_x_q;
+  reg [IJ2_COEF_W-1:0] second_x_d;
 
-  reg mark_valid_q;
-  reg [IJ2_DC_W-1:0] mark_data_q;
-  reg [5:0] drain_q;
+  wire mark_valid_q;
+
+  reg mark_valid_d;
+  wire [IJ2_DC_TYPE_W-1:0] mark_kind_q;
+  reg [IJ2_DC_TYPE_W-1:0] mark_kind_d;
+  wire [MARK_FIELD_W-1:0] mark_fields_q;
+  reg [MARK_FIELD_W-1:0] mark_fields_d;
+  wire [5:0] drain_q;
+  reg [5:0] drain_d;
 
   wire [2:0] cfg_levels = cfg_frame[tile_bank*IJ2_CFG_W+IJ2_CFG_LEVELS_LSB+:3];
   wire cfg_wave97 = (cfg_frame[tile_bank*IJ2_CFG_W+IJ2_CFG_WAVE_LSB] == IJ2_WAVE_97);
@@ -242,177 +249,304 @@ module ij2_dwt_sched (
   end
 
   // run tiles and passes
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q <= ST_IDLE;
-      phase_q <= 1'b0;
-      t_bank_q <= 1'b0;
-      t_band_q <= 2'd0;
-      t_idx_q <= {IJ2_TILE_IDX_W{1'b0}};
-      t_w_q <= 12'd1;
-      t_h_q <= 12'd1;
-      t_levels_q <= 3'd1;
-      t_wave97_q <= 1'b0;
-      t_corrupt_q <= 1'b0;
-      ring_next_q <= 8'd0;
-      ring_used_q <= 9'd0;
-      run_level_q <= 3'd1;
-      run_pass_q <= 12'd0;
-      run_col_q <= 12'd0;
-      run_w_q <= 12'd1;
-      run_h_q <= 12'd1;
-      slot_valid_q <= 1'b0;
-      second_q <= 1'b0;
-      mark_valid_q <= 1'b0;
-      mark_data_q <= {IJ2_DC_W{1'b0}};
-      drain_q <= 6'd0;
-      for (d = 1; d <= NLEV; d = d + 1) begin
-        lev_w_q[d] <= 12'd1;
-        lev_h_q[d] <= 12'd1;
-        lev_pass_q[d] <= 12'd0;
-        lev_avail_q[d] <= 12'd0;
-        lev_wait_q[d] <= 4'd0;
-      end
-    end else begin
-      phase_q <= ~phase_q;
-      mark_valid_q <= 1'b0;
-
-      // take and free slots
-      if (start_tile && !cs_slot_free) begin
-        ring_used_q <= ring_used_q + 9'd1;
-      end else if (!start_tile && cs_slot_free && ring_used_q != 9'd0) begin
-        ring_used_q <= ring_used_q - 9'd1;
-      end
-
-      // count down the narrow-row waits
-      for (d = 1; d <= NLEV; d = d + 1) begin
-        if (lev_wait_q[d] != 4'd0) begin
-          lev_wait_q[d] <= lev_wait_q[d] - 4'd1;
-        end
-      end
-
-      // count finished row-buffer rows
-      for (d = 2; d <= NLEV; d = d + 1) begin
-        if (row_done[d-1]) begin
-          lev_avail_q[d] <= lev_avail_q[d] + 12'd1;
-        end
-      end
-
-      if (unc_seen) begin
-        t_corrupt_q <= 1'b1;
-      end
-
-      // send the second slot
-      slot_valid_q <= second_q;
-      second_q <= 1'b0;
-      if (second_q) begin
-        slot_col_q <= slot_col_q + 12'd1;
-        slot_x_q   <= second_x_q;
-      end
-
-      case (state_q)
-        ST_IDLE: begin
-          if (start_tile) begin
-            t_bank_q <= tile_bank;
-            t_band_q <= tile_band;
-            t_idx_q <= tile_field[IJ2_TILE_IDX_LSB+:IJ2_TILE_IDX_W];
-            t_w_q <= tile_w;
-            t_h_q <= tile_h;
-            t_levels_q <= (cfg_levels == 3'd0) ? 3'd1 : (cfg_levels > 3'd5) ? 3'd5 : cfg_levels;
-            t_wave97_q <= cfg_wave97;
-            t_corrupt_q <= 1'b0;
-            ring_next_q <= (ring_next_q + 8'd1 >= ring_count) ? 8'd0 : ring_next_q + 8'd1;
-            mark_valid_q <= 1'b1;
-            mark_data_q <= {
-              IJ2_DC_TILE_START,
-              {(IJ2_DC_PAYLOAD_W - 59) {1'b0}},
-              tile_h,
-              tile_w,
-              ring_next_q,
-              tile_field,
-              tile_band,
-              tile_bank
-            };
-            state_q <= ST_LOAD;
-          end
-        end
-
-        ST_LOAD: begin
-          for (d = 1; d <= NLEV; d = d + 1) begin
-            lev_w_q[d] <= level_size(t_w_q, d - 1);
-            lev_h_q[d] <= level_size(t_h_q, d - 1);
-            lev_pass_q[d] <= 12'd0;
-            lev_avail_q[d] <= 12'd0;
-            lev_wait_q[d] <= 4'd0;
-          end
-          state_q <= ST_PICK;
-        end
-
-        ST_PICK: begin
-          if (!phase_q) begin
-            if (lev_done_q == {NLEV{1'b1}}) begin
-              drain_q <= DRAIN_CYCLES;
-              state_q <= ST_DRAIN;
-            end else if (pick_any) begin
-              run_level_q <= pick_level;
-              run_col_q   <= 12'd0;
-              for (d = 1; d <= NLEV; d = d + 1) begin
-                if (pick_level == d[2:0]) begin
-                  run_pass_q <= lev_pass_q[d];
-                  run_w_q <= lev_w_q[d];
-                  run_h_q <= lev_h_q[d];
-                  lev_pass_q[d] <= lev_pass_q[d] + 12'd1;
-                end
-              end
-              state_q <= ST_RUN;
-            end
-          end
-        end
-
-        ST_RUN: begin
-          if (issue_pair) begin
-            slot_valid_q <= 1'b1;
-            slot_level_q <= run_level_q;
-            slot_pass_q <= run_pass_q;
-            slot_col_q <= run_col_q;
-            slot_w_q <= run_w_q;
-            slot_h_q <= run_h_q;
-            slot_deepest_q <= (run_level_q == t_levels_q);
-            slot_x_q <= need_pair ? pair_data[IJ2_COEF_W-1:0] : {IJ2_COEF_W{1'b0}};
-            second_q <= 1'b1;
-            second_x_q <= need_pair ? pair_data[2*IJ2_COEF_W-1:IJ2_COEF_W] : {IJ2_COEF_W{1'b0}};
-            run_col_q <= run_col_q + 12'd2;
-
-            // Hold back the next pass of this level until the words just
-            // read have been written back, which matters only on narrow rows.
-            for (d = 1; d <= NLEV; d = d + 1) begin
-              if ((run_level_q == d[2:0]) && run_data && (run_word < gap_words) &&
-                  (lev_wait_q[d] < gap_wait)) begin
-                lev_wait_q[d] <= gap_wait;
-              end
-            end
-            if (run_last_pair) begin
-              state_q <= ST_PICK;
-            end
-          end
-        end
-
-        ST_DRAIN: begin
-          if (drain_q != 6'd0) begin
-            drain_q <= drain_q - 6'd1;
-          end else if (credit_ok && !unc_seen) begin
-            state_q <= ST_END;
-          end
-        end
-
-        default: begin
-          mark_valid_q <= 1'b1;
-          mark_data_q <= {IJ2_DC_TILE_END, {(IJ2_DC_PAYLOAD_W - 1) {1'b0}}, t_corrupt_q};
-          state_q <= ST_IDLE;
-        end
-      endcase
+  always @(*) begin
+    state_d = state_q;
+    phase_d = phase_q;
+    t_bank_d = t_bank_q;
+    t_band_d = t_band_q;
+    t_idx_d = t_idx_q;
+    t_w_d = t_w_q;
+    t_h_d = t_h_q;
+    t_levels_d = t_levels_q;
+    t_wave97_d = t_wave97_q;
+    t_corrupt_d = t_corrupt_q;
+    ring_next_d = ring_next_q;
+    ring_used_d = ring_used_q;
+    run_level_d = run_level_q;
+    run_pass_d = run_pass_q;
+    run_col_d = run_col_q;
+    run_w_d = run_w_q;
+    run_h_d = run_h_q;
+    slot_valid_d = slot_valid_q;
+    slot_level_d = slot_level_q;
+    slot_pass_d = slot_pass_q;
+    slot_col_d = slot_col_q;
+    slot_w_d = slot_w_q;
+    slot_h_d = slot_h_q;
+    slot_deepest_d = slot_deepest_q;
+    slot_x_d = slot_x_q;
+    second_d = second_q;
+    second_x_d = second_x_q;
+    mark_valid_d = mark_valid_q;
+    mark_kind_d = mark_kind_q;
+    mark_fields_d = mark_fields_q;
+    drain_d = drain_q;
+    for (d = 1; d <= NLEV; d = d + 1) begin
+      lev_w_d[d] = lev_w_q[d];
+      lev_h_d[d] = lev_h_q[d];
+      lev_pass_d[d] = lev_pass_q[d];
+      lev_avail_d[d] = lev_avail_q[d];
+      lev_wait_d[d] = lev_wait_q[d];
     end
+
+    phase_d = ~phase_q;
+    mark_valid_d = 1'b0;
+
+    // take and free slots
+    if (start_tile && !cs_slot_free) begin
+      ring_used_d = ring_used_q + 9'd1;
+    end else if (!start_tile && cs_slot_free && ring_used_q != 9'd0) begin
+      ring_used_d = ring_used_q - 9'd1;
+    end
+
+    // count down the narrow-row waits
+    for (d = 1; d <= NLEV; d = d + 1) begin
+      if (lev_wait_q[d] != 4'd0) begin
+        lev_wait_d[d] = lev_wait_q[d] - 4'd1;
+      end
+    end
+
+    // count finished row-buffer rows
+    for (d = 2; d <= NLEV; d = d + 1) begin
+      if (row_done[d-1]) begin
+        lev_avail_d[d] = lev_avail_q[d] + 12'd1;
+      end
+    end
+
+    if (unc_seen) begin
+      t_corrupt_d = 1'b1;
+    end
+
+    // send the second slot
+    slot_valid_d = second_q;
+    second_d = 1'b0;
+    if (second_q) begin
+      slot_col_d = slot_col_q + 12'd1;
+      slot_x_d   = second_x_q;
+    end
+
+    case (state_q)
+      ST_IDLE: begin
+        if (start_tile) begin
+          t_bank_d = tile_bank;
+          t_band_d = tile_band;
+          t_idx_d = tile_field[IJ2_TILE_IDX_LSB+:IJ2_TILE_IDX_W];
+          t_w_d = tile_w;
+          t_h_d = tile_h;
+          t_levels_d = (cfg_levels == 3'd0) ? 3'd1 : (cfg_levels > 3'd5) ? 3'd5 : cfg_levels;
+          t_wave97_d = cfg_wave97;
+          t_corrupt_d = 1'b0;
+          ring_next_d = (ring_next_q + 8'd1 >= ring_count) ? 8'd0 : ring_next_q + 8'd1;
+          mark_valid_d = 1'b1;
+          mark_kind_d = IJ2_DC_TILE_START;
+          mark_fields_d = {tile_h, tile_w, ring_next_q, tile_field, tile_band, tile_bank};
+          state_d = ST_LOAD;
+        end
+      end
+
+      ST_LOAD: begin
+        for (d = 1; d <= NLEV; d = d + 1) begin
+          lev_w_d[d] = level_size(t_w_q, d - 1);
+          lev_h_d[d] = level_size(t_h_q, d - 1);
+          lev_pass_d[d] = 12'd0;
+          lev_avail_d[d] = 12'd0;
+          lev_wait_d[d] = 4'd0;
+        end
+        state_d = ST_PICK;
+      end
+
+      ST_PICK: begin
+        if (!phase_q) begin
+          if (lev_done_q == {NLEV{1'b1}}) begin
+            drain_d = DRAIN_CYCLES;
+            state_d = ST_DRAIN;
+          end else if (pick_any) begin
+            run_level_d = pick_level;
+            run_col_d   = 12'd0;
+            for (d = 1; d <= NLEV; d = d + 1) begin
+              if (pick_level == d[2:0]) begin
+                run_pass_d = lev_pass_q[d];
+                run_w_d = lev_w_q[d];
+                run_h_d = lev_h_q[d];
+                lev_pass_d[d] = lev_pass_q[d] + 12'd1;
+              end
+            end
+            state_d = ST_RUN;
+          end
+        end
+      end
+
+      ST_RUN: begin
+        if (issue_pair) begin
+          slot_valid_d = 1'b1;
+          slot_level_d = run_level_q;
+          slot_pass_d = run_pass_q;
+          slot_col_d = run_col_q;
+          slot_w_d = run_w_q;
+          slot_h_d = run_h_q;
+          slot_deepest_d = (run_level_q == t_levels_q);
+          slot_x_d = need_pair ? pair_data[IJ2_COEF_W-1:0] : {IJ2_COEF_W{1'b0}};
+          second_d = 1'b1;
+          second_x_d = need_pair ? pair_data[2*IJ2_COEF_W-1:IJ2_COEF_W] : {IJ2_COEF_W{1'b0}};
+          run_col_d = run_col_q + 12'd2;
+
+          // Hold back the next pass of this level until the words just
+          // read have been written back, which matters only on narrow rows.
+          for (d = 1; d <= NLEV; d = d + 1) begin
+            if ((run_level_q == d[2:0]) && run_data && (run_word < gap_words) &&
+                (lev_wait_q[d] < gap_wait)) begin
+              lev_wait_d[d] = gap_wait;
+            end
+          end
+          if (run_last_pair) begin
+            state_d = ST_PICK;
+          end
+        end
+      end
+
+      ST_DRAIN: begin
+        if (drain_q != 6'd0) begin
+          drain_d = drain_q - 6'd1;
+        end else if (credit_ok && !unc_seen) begin
+          state_d = ST_END;
+        end
+      end
+
+      default: begin
+        mark_valid_d = 1'b1;
+        mark_kind_d = IJ2_DC_TILE_END;
+        mark_fields_d = {{(MARK_FIELD_W - 1) {1'b0}}, t_corrupt_q};
+        state_d = ST_IDLE;
+      end
+    endcase
   end
+
+  // pack the voted state
+  localparam LEV_W = 52;
+  localparam SCHED_W = IJ2_TILE_IDX_W + IJ2_COEF_W + IJ2_COEF_W + IJ2_DC_TYPE_W + MARK_FIELD_W + 165 + NLEV * LEV_W;
+  wire [NLEV*LEV_W-1:0] lev_d;
+  wire [NLEV*LEV_W-1:0] lev_q;
+  wire sched_err;
+
+  genvar level;
+  generate
+    for (level = 1; level <= NLEV; level = level + 1) begin : g_lev
+      assign lev_d[(level-1)*LEV_W+:LEV_W] = {
+        lev_w_d[level], lev_h_d[level], lev_pass_d[level], lev_avail_d[level], lev_wait_d[level]
+      };
+      assign {lev_w_q[level], lev_h_q[level], lev_pass_q[level], lev_avail_q[level], lev_wait_q[level]} = lev_q[(level-1)*LEV_W+:LEV_W];
+    end
+  endgenerate
+
+  ij2_vote_bit #(
+      .WIDTH(SCHED_W),
+      .RESET_VALUE({
+        ST_IDLE,
+        1'b0,
+        1'b0,
+        2'd0,
+        {IJ2_TILE_IDX_W{1'b0}},
+        12'd1,
+        12'd1,
+        3'd1,
+        1'b0,
+        1'b0,
+        8'd0,
+        9'd0,
+        3'd1,
+        12'd0,
+        12'd0,
+        12'd1,
+        12'd1,
+        1'b0,
+        3'd0,
+        12'd0,
+        12'd0,
+        12'd0,
+        12'd0,
+        1'b0,
+        {IJ2_COEF_W{1'b0}},
+        1'b0,
+        {IJ2_COEF_W{1'b0}},
+        1'b0,
+        IJ2_DC_COEF,
+        {MARK_FIELD_W{1'b0}},
+        6'd0,
+        {NLEV{12'd1, 12'd1, 12'd0, 12'd0, 4'd0}}
+      })
+  ) u_sched_state (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({
+        state_d,
+        phase_d,
+        t_bank_d,
+        t_band_d,
+        t_idx_d,
+        t_w_d,
+        t_h_d,
+        t_levels_d,
+        t_wave97_d,
+        t_corrupt_d,
+        ring_next_d,
+        ring_used_d,
+        run_level_d,
+        run_pass_d,
+        run_col_d,
+        run_w_d,
+        run_h_d,
+        slot_valid_d,
+        slot_level_d,
+        slot_pass_d,
+        slot_col_d,
+        slot_w_d,
+        slot_h_d,
+        slot_deepest_d,
+        slot_x_d,
+        second_d,
+        second_x_d,
+        mark_valid_d,
+        mark_kind_d,
+        mark_fields_d,
+        drain_d,
+        lev_d
+      }),
+      .q({
+        state_q,
+        phase_q,
+        t_bank_q,
+        t_band_q,
+        t_idx_q,
+        t_w_q,
+        t_h_q,
+        t_levels_q,
+        t_wave97_q,
+        t_corrupt_q,
+        ring_next_q,
+        ring_used_q,
+        run_level_q,
+        run_pass_q,
+        run_col_q,
+        run_w_q,
+        run_h_q,
+        slot_valid_q,
+        slot_level_q,
+        slot_pass_q,
+        slot_col_q,
+        slot_w_q,
+        slot_h_q,
+        slot_deepest_q,
+        slot_x_q,
+        second_q,
+        second_x_q,
+        mark_valid_q,
+        mark_kind_q,
+        mark_fields_q,
+        drain_q,
+        lev_q
+      }),
+      .err(sched_err)
+  );
 
   assign slot_valid = slot_valid_q;
   assign slot_level = slot_level_q;
@@ -423,11 +557,13 @@ module ij2_dwt_sched (
   assign slot_deepest = slot_deepest_q;
   assign slot_x = slot_x_q;
   assign mark_valid = mark_valid_q;
-  assign mark_data = mark_data_q;
+  assign mark_data = {mark_kind_q, {(IJ2_DC_PAYLOAD_W - MARK_FIELD_W) {1'b0}}, mark_fields_q};
   assign cur_bank = t_bank_q;
   assign cur_band = t_band_q;
   assign cur_tile_idx = t_idx_q;
   assign cur_levels = t_levels_q;
   assign cur_wave97 = t_wave97_q;
+
+  assign vote_err = sched_err;
 
 endmodule

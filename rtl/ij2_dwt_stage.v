@@ -1,82 +1,52 @@
 // DWT staging reader
 
+`include "ij2_defs_unit.vh"
+
 module ij2_dwt_stage (
-    clk,
-    rst_n,
-    cfg_frame,
-    cfg_glb,
-    pix_row_valid,
-    pix_row_ready,
-    pix_row_data,
-    dwt_strel_valid,
-    dwt_strel_data,
-    mem_ar_valid,
-    mem_ar_ready,
-    mem_ar_addr,
-    mem_ar_len,
-    mem_r_valid,
-    mem_r_data,
-    mem_r_last,
-    mem_r_err,
-    tile_valid,
-    tile_ready,
-    tile_bank,
-    tile_band,
-    tile_field,
-    tile_w,
-    tile_h,
-    pair_valid,
-    pair_ready,
-    pair_data,
-    ev_valid,
-    ev_ready,
-    ev_data
+    input wire clk,
+    input wire rst_n,
+
+    // settings
+    input wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame,
+    input wire [IJ2_GLB_W-1:0] cfg_glb,
+
+    // staged tile rows
+    input wire pix_row_valid,
+    output wire pix_row_ready,
+    input wire [IJ2_ROWMSG_W-1:0] pix_row_data,
+    output wire dwt_strel_valid,
+    output wire [IJ2_STREL_W-1:0] dwt_strel_data,
+
+    // staging reads
+    output wire mem_ar_valid,
+    input wire mem_ar_ready,
+    output wire [IJ2_ADDR_W-1:0] mem_ar_addr,
+    output wire [IJ2_LEN_W-1:0] mem_ar_len,
+    input wire mem_r_valid,
+    input wire [IJ2_DATA_W-1:0] mem_r_data,
+    input wire mem_r_last,
+    input wire mem_r_err,
+
+    // band-tiles in staging order
+    output wire tile_valid,
+    input wire tile_ready,
+    output wire tile_bank,
+    output wire [IJ2_BAND_W-1:0] tile_band,
+    output wire [IJ2_TILE_W-1:0] tile_field,
+    output wire [IJ2_TILE_DIM_W-1:0] tile_w,
+    output wire [IJ2_TILE_DIM_W-1:0] tile_h,
+
+    // level-1 sample pairs
+    output wire pair_valid,
+    input wire pair_ready,
+    output wire [2*IJ2_COEF_W-1:0] pair_data,
+
+    // lost staging reads
+    output wire ev_valid,
+    input wire ev_ready,
+    output wire [IJ2_EV_W-1:0] ev_data,
+    output wire vote_err
 );
-
-  `include "ij2_defs.vh"
-
-  input wire clk;
-  input wire rst_n;
-
-  // settings
-  input wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame;
-  input wire [IJ2_GLB_W-1:0] cfg_glb;
-
-  // staged tile rows
-  input wire pix_row_valid;
-  output wire pix_row_ready;
-  input wire [IJ2_ROWMSG_W-1:0] pix_row_data;
-  output wire dwt_strel_valid;
-  output wire [IJ2_STREL_W-1:0] dwt_strel_data;
-
-  // staging reads
-  output wire mem_ar_valid;
-  input wire mem_ar_ready;
-  output wire [IJ2_ADDR_W-1:0] mem_ar_addr;
-  output wire [IJ2_LEN_W-1:0] mem_ar_len;
-  input wire mem_r_valid;
-  input wire [IJ2_DATA_W-1:0] mem_r_data;
-  input wire mem_r_last;
-  input wire mem_r_err;
-
-  // band-tiles in staging order
-  output wire tile_valid;
-  input wire tile_ready;
-  output wire tile_bank;
-  output wire [1:0] tile_band;
-  output wire [IJ2_TILE_W-1:0] tile_field;
-  output wire [11:0] tile_w;
-  output wire [11:0] tile_h;
-
-  // level-1 sample pairs
-  output wire pair_valid;
-  input wire pair_ready;
-  output wire [2*IJ2_COEF_W-1:0] pair_data;
-
-  // lost staging reads
-  output wire ev_valid;
-  input wire ev_ready;
-  output wire [IJ2_EV_W-1:0] ev_data;
 
   localparam BEAT_DEPTH = 32;
   localparam MAX_BURSTS = 16;
@@ -129,32 +99,58 @@ module ij2_dwt_stage (
   );
 
   // reader state
-  reg [2:0] rd_state_q;
-  reg r_bank_q;
-  reg [1:0] r_band_q;
-  reg [1:0] r_buf_q;
-  reg [5:0] r_ty_q;
-  reg [11:0] r_lines_q;
-  reg [31:0] r_bad_q;
-  reg [1:0] r_code_q;
-  reg [14:0] r_width_q;
-  reg [7:0] r_ntx_q;
-  reg [16:0] r_stride_q;
-  reg [IJ2_ADDR_W-1:0] r_base_q;
-  reg [5:0] r_tx_q;
-  reg [11:0] t_w_q;
-  reg [11:0] t_idx_q;
-  reg [IJ2_ADDR_W-1:0] line_addr_q;
-  reg [11:0] line_q;
-  reg [IJ2_ADDR_W-1:0] beat_addr_q;
-  reg [8:0] beats_left_q;
-  reg ar_valid_q;
-  reg [IJ2_ADDR_W-1:0] ar_addr_q;
-  reg [4:0] ar_beats_q;
-  reg [6:0] reserved_q;
-  reg [4:0] bursts_q;
-  reg [SEQ_W-1:0] issued_seq_q;
-  reg [SEQ_W-1:0] done_seq_q;
+  wire [2:0] rd_state_q;
+  reg [2:0] rd_state_d;
+  wire r_bank_q;
+  reg r_bank_d;
+  wire [1:0] r_band_q;
+  reg [1:0] r_band_d;
+  wire [1:0] r_buf_q;
+  reg [1:0] r_buf_d;
+  wire [5:0] r_ty_q;
+  reg [5:0] r_ty_d;
+  wire [11:0] r_lines_q;
+  reg [11:0] r_lines_d;
+  wire [31:0] r_bad_q;
+  reg [31:0] r_bad_d;
+  wire [1:0] r_code_q;
+  reg [1:0] r_code_d;
+  wire [14:0] r_width_q;
+  reg [14:0] r_width_d;
+  wire [7:0] r_ntx_q;
+  reg [7:0] r_ntx_d;
+  wire [16:0] r_stride_q;
+  reg [16:0] r_stride_d;
+  wire [IJ2_ADDR_W-1:0] r_base_q;
+  reg [IJ2_ADDR_W-1:0] r_base_d;
+  wire [5:0] r_tx_q;
+  reg [5:0] r_tx_d;
+  wire [11:0] t_w_q;
+  reg [11:0] t_w_d;
+  wire [11:0] t_idx_q;
+  reg [11:0] t_idx_d;
+  wire [IJ2_ADDR_W-1:0] line_addr_q;
+  reg [IJ2_ADDR_W-1:0] line_addr_d;
+  wire [11:0] line_q;
+  reg [11:0] line_d;
+  wire [IJ2_ADDR_W-1:0] beat_addr_q;
+  reg [IJ2_ADDR_W-1:0] beat_addr_d;
+  wire [8:0] beats_left_q;
+  reg [8:0] beats_left_d;
+  wire ar_valid_q;
+  reg ar_valid_d;
+  wire [IJ2_ADDR_W-1:0] ar_addr_q;
+  reg [IJ2_ADDR_W-1:0] ar_addr_d;
+  wire [4:0] ar_beats_q;
+  reg [4:0] ar_beats_d;
+  wire [6:0] reserved_q;
+  reg [6:0] reserved_d;
+  wire [4:0] bursts_q;
+  reg [4:0] bursts_d;
+  wire [SEQ_W-1:0] issued_seq_q;
+  reg [SEQ_W-1:0] issued_seq_d;
+  wire [SEQ_W-1:0] done_seq_q;
+  reg [SEQ_W-1:0] done_seq_d;
 
   // read the row settings
   wire head_bank = row_data[IJ2_ROWMSG_BANK_LSB];
@@ -206,129 +202,218 @@ module ij2_dwt_stage (
 
   assign row_pop = row_end && strel_rec_ready;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_state_q <= RD_IDLE;
-      r_bank_q <= 1'b0;
-      r_band_q <= 2'd0;
-      r_buf_q <= 2'd0;
-      r_ty_q <= 6'd0;
-      r_lines_q <= 12'd0;
-      r_bad_q <= 32'd0;
-      r_code_q <= 2'd0;
-      r_width_q <= 15'd0;
-      r_ntx_q <= 8'd0;
-      r_stride_q <= 17'd0;
-      r_base_q <= {IJ2_ADDR_W{1'b0}};
-      r_tx_q <= 6'd0;
-      t_w_q <= 12'd0;
-      t_idx_q <= 12'd0;
-      line_addr_q <= {IJ2_ADDR_W{1'b0}};
-      line_q <= 12'd0;
-      beat_addr_q <= {IJ2_ADDR_W{1'b0}};
-      beats_left_q <= 9'd0;
-      ar_valid_q <= 1'b0;
-      ar_addr_q <= {IJ2_ADDR_W{1'b0}};
-      ar_beats_q <= 5'd0;
-      reserved_q <= 7'd0;
-      bursts_q <= 5'd0;
-      issued_seq_q <= {SEQ_W{1'b0}};
-    end else begin
+  always @(*) begin
+    rd_state_d = rd_state_q;
+    r_bank_d = r_bank_q;
+    r_band_d = r_band_q;
+    r_buf_d = r_buf_q;
+    r_ty_d = r_ty_q;
+    r_lines_d = r_lines_q;
+    r_bad_d = r_bad_q;
+    r_code_d = r_code_q;
+    r_width_d = r_width_q;
+    r_ntx_d = r_ntx_q;
+    r_stride_d = r_stride_q;
+    r_base_d = r_base_q;
+    r_tx_d = r_tx_q;
+    t_w_d = t_w_q;
+    t_idx_d = t_idx_q;
+    line_addr_d = line_addr_q;
+    line_d = line_q;
+    beat_addr_d = beat_addr_q;
+    beats_left_d = beats_left_q;
+    ar_valid_d = ar_valid_q;
+    ar_addr_d = ar_addr_q;
+    ar_beats_d = ar_beats_q;
+    reserved_d = reserved_q;
+    bursts_d = bursts_q;
+    issued_seq_d = issued_seq_q;
 
-      // reserve room for every beat
-      reserved_q <= reserved_q + (ar_fire ? {2'b00, ar_beats_q} : 7'd0) - {6'd0, beat_pop};
-      if (ar_fire && !(mem_r_valid && mem_r_last)) begin
-        bursts_q <= bursts_q + 5'd1;
-      end else if (!ar_fire && mem_r_valid && mem_r_last) begin
-        bursts_q <= bursts_q - 5'd1;
-      end
-      if (ar_fire) begin
-        issued_seq_q <= issued_seq_q + 1'b1;
-        ar_valid_q   <= 1'b0;
-      end
-
-      case (rd_state_q)
-        RD_IDLE: begin
-          if (row_valid) begin
-            rd_state_q <= RD_ROW;
-          end
-        end
-
-        RD_ROW: begin
-          r_bank_q <= head_bank;
-          r_band_q <= head_band;
-          r_buf_q <= head_buf;
-          r_ty_q <= row_data[IJ2_ROWMSG_TY_LSB+:6];
-          r_lines_q <= row_data[IJ2_ROWMSG_LINES_LSB+:IJ2_ROWMSG_LINES_W];
-          r_bad_q <= row_data[IJ2_ROWMSG_BAD_LSB+:IJ2_ROWMSG_BAD_W];
-          r_code_q <= head_code;
-          r_width_q <= head_width;
-          r_ntx_q <= head_tiles;
-          r_stride_q <= {head_words, 4'd0};
-          r_base_q <= stage_base + ({28'd0, head_index} << stage_log2);
-          r_tx_q <= 6'd0;
-          rd_state_q <= RD_TILE;
-        end
-
-        RD_TILE: begin
-          t_w_q <= tile_cols;
-          t_idx_q <= tile_index;
-          line_addr_q <= r_base_q + tile_offset;
-          line_q <= 12'd0;
-          rd_state_q <= RD_PUSH;
-        end
-
-        RD_PUSH: begin
-          if (tinfo_ready && uinfo_ready) begin
-            rd_state_q <= RD_LINE;
-          end
-        end
-
-        RD_LINE: begin
-          if (line_q == r_lines_q) begin
-            rd_state_q <= RD_NEXT;
-          end else if (line_bad) begin
-            line_q <= line_q + 12'd1;
-            line_addr_q <= line_addr_q + {15'd0, r_stride_q};
-          end else begin
-            beat_addr_q  <= line_addr_q;
-            beats_left_q <= line_beats;
-            rd_state_q   <= RD_BURST;
-          end
-        end
-
-        RD_BURST: begin
-          if (!ar_valid_q) begin
-            if (({1'b0, reserved_q} + {3'd0, burst_beats} <= BEAT_DEPTH) &&
-                (bursts_q < MAX_BURSTS) && side_ready) begin
-              ar_valid_q <= 1'b1;
-              ar_addr_q  <= beat_addr_q;
-              ar_beats_q <= burst_beats;
-            end
-          end else if (ar_fire) begin
-            beat_addr_q  <= beat_addr_q + {23'd0, ar_beats_q, 4'd0};
-            beats_left_q <= beats_left_q - {4'd0, ar_beats_q};
-            if (beats_left_q == {4'd0, ar_beats_q}) begin
-              line_q <= line_q + 12'd1;
-              line_addr_q <= line_addr_q + {15'd0, r_stride_q};
-              rd_state_q <= RD_LINE;
-            end
-          end
-        end
-
-        default: begin
-          if (row_end) begin
-            if (strel_rec_ready) begin
-              rd_state_q <= RD_IDLE;
-            end
-          end else begin
-            r_tx_q <= r_tx_q + 6'd1;
-            rd_state_q <= RD_TILE;
-          end
-        end
-      endcase
+    // reserve room for every beat
+    reserved_d = reserved_q + (ar_fire ? {2'b00, ar_beats_q} : 7'd0) - {6'd0, beat_pop};
+    if (ar_fire && !(mem_r_valid && mem_r_last)) begin
+      bursts_d = bursts_q + 5'd1;
+    end else if (!ar_fire && mem_r_valid && mem_r_last) begin
+      bursts_d = bursts_q - 5'd1;
     end
+    if (ar_fire) begin
+      issued_seq_d = issued_seq_q + 1'b1;
+      ar_valid_d   = 1'b0;
+    end
+
+    case (rd_state_q)
+      RD_IDLE: begin
+        if (row_valid) begin
+          rd_state_d = RD_ROW;
+        end
+      end
+
+      RD_ROW: begin
+        r_bank_d = head_bank;
+        r_band_d = head_band;
+        r_buf_d = head_buf;
+        r_ty_d = row_data[IJ2_ROWMSG_TY_LSB+:6];
+        r_lines_d = row_data[IJ2_ROWMSG_LINES_LSB+:IJ2_ROWMSG_LINES_W];
+        r_bad_d = row_data[IJ2_ROWMSG_BAD_LSB+:IJ2_ROWMSG_BAD_W];
+        r_code_d = head_code;
+        r_width_d = head_width;
+        r_ntx_d = head_tiles;
+        r_stride_d = {head_words, 4'd0};
+        r_base_d = stage_base + ({28'd0, head_index} << stage_log2);
+        r_tx_d = 6'd0;
+        rd_state_d = RD_TILE;
+      end
+
+      RD_TILE: begin
+        t_w_d = tile_cols;
+        t_idx_d = tile_index;
+        line_addr_d = r_base_q + tile_offset;
+        line_d = 12'd0;
+        rd_state_d = RD_PUSH;
+      end
+
+      RD_PUSH: begin
+        if (tinfo_ready && uinfo_ready) begin
+          rd_state_d = RD_LINE;
+        end
+      end
+
+      RD_LINE: begin
+        if (line_q == r_lines_q) begin
+          rd_state_d = RD_NEXT;
+        end else if (line_bad) begin
+          line_d = line_q + 12'd1;
+          line_addr_d = line_addr_q + {15'd0, r_stride_q};
+        end else begin
+          beat_addr_d  = line_addr_q;
+          beats_left_d = line_beats;
+          rd_state_d   = RD_BURST;
+        end
+      end
+
+      RD_BURST: begin
+        if (!ar_valid_q) begin
+          if (({1'b0, reserved_q} + {3'd0, burst_beats} <= BEAT_DEPTH) &&
+              (bursts_q < MAX_BURSTS) && side_ready) begin
+            ar_valid_d = 1'b1;
+            ar_addr_d  = beat_addr_q;
+            ar_beats_d = burst_beats;
+          end
+        end else if (ar_fire) begin
+          beat_addr_d  = beat_addr_q + {23'd0, ar_beats_q, 4'd0};
+          beats_left_d = beats_left_q - {4'd0, ar_beats_q};
+          if (beats_left_q == {4'd0, ar_beats_q}) begin
+            line_d = line_q + 12'd1;
+            line_addr_d = line_addr_q + {15'd0, r_stride_q};
+            rd_state_d = RD_LINE;
+          end
+        end
+      end
+
+      default: begin
+        if (row_end) begin
+          if (strel_rec_ready) begin
+            rd_state_d = RD_IDLE;
+          end
+        end else begin
+          r_tx_d = r_tx_q + 6'd1;
+          rd_state_d = RD_TILE;
+        end
+      end
+    endcase
   end
+
+  localparam READER_W = IJ2_ADDR_W + IJ2_ADDR_W + IJ2_ADDR_W + IJ2_ADDR_W + SEQ_W + 169;
+  wire reader_err;
+
+  ij2_vote_bit #(
+      .WIDTH(READER_W),
+      .RESET_VALUE({
+        RD_IDLE,
+        1'b0,
+        2'd0,
+        2'd0,
+        6'd0,
+        12'd0,
+        32'd0,
+        2'd0,
+        15'd0,
+        8'd0,
+        17'd0,
+        {IJ2_ADDR_W{1'b0}},
+        6'd0,
+        12'd0,
+        12'd0,
+        {IJ2_ADDR_W{1'b0}},
+        12'd0,
+        {IJ2_ADDR_W{1'b0}},
+        9'd0,
+        1'b0,
+        {IJ2_ADDR_W{1'b0}},
+        5'd0,
+        7'd0,
+        5'd0,
+        {SEQ_W{1'b0}}
+      })
+  ) u_reader (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({
+        rd_state_d,
+        r_bank_d,
+        r_band_d,
+        r_buf_d,
+        r_ty_d,
+        r_lines_d,
+        r_bad_d,
+        r_code_d,
+        r_width_d,
+        r_ntx_d,
+        r_stride_d,
+        r_base_d,
+        r_tx_d,
+        t_w_d,
+        t_idx_d,
+        line_addr_d,
+        line_d,
+        beat_addr_d,
+        beats_left_d,
+        ar_valid_d,
+        ar_addr_d,
+        ar_beats_d,
+        reserved_d,
+        bursts_d,
+        issued_seq_d
+      }),
+      .q({
+        rd_state_q,
+        r_bank_q,
+        r_band_q,
+        r_buf_q,
+        r_ty_q,
+        r_lines_q,
+        r_bad_q,
+        r_code_q,
+        r_width_q,
+        r_ntx_q,
+        r_stride_q,
+        r_base_q,
+        r_tx_q,
+        t_w_q,
+        t_idx_q,
+        line_addr_q,
+        line_q,
+        beat_addr_q,
+        beats_left_q,
+        ar_valid_q,
+        ar_addr_q,
+        ar_beats_q,
+        reserved_q,
+        bursts_q,
+        issued_seq_q
+      }),
+      .err(reader_err)
+  );
 
   assign mem_ar_valid = ar_valid_q;
   assign mem_ar_addr  = ar_addr_q;
@@ -419,24 +504,37 @@ module ij2_dwt_stage (
       .count()
   );
 
-  reg strel_valid_q;
-  reg [IJ2_STREL_W-1:0] strel_data_q;
+  wire strel_valid_q;
+  reg strel_valid_d;
+  wire [IJ2_STREL_W-1:0] strel_data_q;
+  reg [IJ2_STREL_W-1:0] strel_data_d;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_seq_q <= {SEQ_W{1'b0}};
-      strel_valid_q <= 1'b0;
-      strel_data_q <= {IJ2_STREL_W{1'b0}};
-    end else begin
-      if (mem_r_valid && mem_r_last) begin
-        done_seq_q <= done_seq_q + 1'b1;
-      end
-      strel_valid_q <= strel_fire;
-      if (strel_fire) begin
-        strel_data_q <= strel_rec[3:0];
-      end
+  always @(*) begin
+    done_seq_d = done_seq_q;
+    strel_valid_d = strel_valid_q;
+    strel_data_d = strel_data_q;
+    if (mem_r_valid && mem_r_last) begin
+      done_seq_d = done_seq_q + 1'b1;
+    end
+    strel_valid_d = strel_fire;
+    if (strel_fire) begin
+      strel_data_d = strel_rec[3:0];
     end
   end
+
+  localparam RELEASE_W = SEQ_W + IJ2_STREL_W + 1;
+  wire release_err;
+
+  ij2_vote_bit #(
+      .WIDTH(RELEASE_W),
+      .RESET_VALUE({{SEQ_W{1'b0}}, 1'b0, {IJ2_STREL_W{1'b0}}})
+  ) u_release (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({done_seq_d, strel_valid_d, strel_data_d}),
+      .q({done_seq_q, strel_valid_q, strel_data_q}),
+      .err(release_err)
+  );
 
   assign dwt_strel_valid = strel_valid_q;
   assign dwt_strel_data  = strel_data_q;
@@ -506,8 +604,10 @@ module ij2_dwt_stage (
   assign ev_data  = ev_data_q;
 
   // unpack sample pairs
-  reg  [11:0] u_line_q;
-  reg  [10:0] u_pair_q;
+  wire [11:0] u_line_q;
+  reg  [11:0] u_line_d;
+  wire [10:0] u_pair_q;
+  reg  [10:0] u_pair_d;
   wire [11:0] u_w = uinfo_data[11:0];
   wire [11:0] u_h = uinfo_data[23:12];
   wire [31:0] u_bad = uinfo_data[55:24];
@@ -531,20 +631,33 @@ module ij2_dwt_stage (
     u_lane[15:0]
   };
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      u_line_q <= 12'd0;
-      u_pair_q <= 11'd0;
-    end else begin
-      if (pair_fire) begin
-        if (u_last_pair) begin
-          u_pair_q <= 11'd0;
-          u_line_q <= u_last_line ? 12'd0 : u_line_q + 12'd1;
-        end else begin
-          u_pair_q <= u_pair_q + 11'd1;
-        end
+  always @(*) begin
+    u_line_d = u_line_q;
+    u_pair_d = u_pair_q;
+    if (pair_fire) begin
+      if (u_last_pair) begin
+        u_pair_d = 11'd0;
+        u_line_d = u_last_line ? 12'd0 : u_line_q + 12'd1;
+      end else begin
+        u_pair_d = u_pair_q + 11'd1;
       end
     end
   end
+
+  localparam UNPACK_W = 23;
+  wire unpack_err;
+
+  ij2_vote_bit #(
+      .WIDTH(UNPACK_W),
+      .RESET_VALUE({12'd0, 11'd0})
+  ) u_unpack (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({u_line_d, u_pair_d}),
+      .q({u_line_q, u_pair_q}),
+      .err(unpack_err)
+  );
+
+  assign vote_err = reader_err | release_err | unpack_err;
 
 endmodule

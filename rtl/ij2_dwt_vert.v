@@ -1,66 +1,42 @@
 // DWT vertical lifting with line buffers
 
+`include "ij2_defs_unit.vh"
+
 module ij2_dwt_vert (
-    clk,
-    rst_n,
-    wave97,
-    slot_valid,
-    slot_level,
-    slot_pass,
-    slot_col,
-    slot_w,
-    slot_h,
-    slot_deepest,
-    slot_x,
-    rb_data,
-    v_valid,
-    v_level,
-    v_pass,
-    v_col,
-    v_w,
-    v_deepest,
-    v_value,
-    lb_cor,
-    lb_unc,
-    lb_err_level,
-    lb_err_pass
+    input wire clk,
+    input wire rst_n,
+
+    // tile uses the 9/7 path
+    input wire wave97,
+
+    // issued slots
+    input wire slot_valid,
+    input wire [IJ2_LEVEL_W-1:0] slot_level,
+    input wire [IJ2_TILE_DIM_W-1:0] slot_pass,
+    input wire [IJ2_TILE_DIM_W-1:0] slot_col,
+    input wire [IJ2_TILE_DIM_W-1:0] slot_w,
+    input wire [IJ2_TILE_DIM_W-1:0] slot_h,
+    input wire slot_deepest,
+    input wire [IJ2_COEF_W-1:0] slot_x,
+
+    // row-buffer samples, two cycles after the slot
+    input wire [IJ2_COEF_W-1:0] rb_data,
+
+    // vertical results, six cycles after the slot
+    output wire v_valid,
+    output wire [IJ2_LEVEL_W-1:0] v_level,
+    output wire [IJ2_TILE_DIM_W-1:0] v_pass,
+    output wire [IJ2_TILE_DIM_W-1:0] v_col,
+    output wire [IJ2_TILE_DIM_W-1:0] v_w,
+    output wire v_deepest,
+    output wire [IJ2_COEF_W-1:0] v_value,
+
+    // line-buffer errors
+    output wire lb_cor,
+    output wire lb_unc,
+    output wire [IJ2_LEVEL_W-1:0] lb_err_level,
+    output wire [IJ2_TILE_DIM_W-1:0] lb_err_pass
 );
-
-  `include "ij2_defs.vh"
-
-  input wire clk;
-  input wire rst_n;
-
-  // tile uses the 9/7 path
-  input wire wave97;
-
-  // issued slots
-  input wire slot_valid;
-  input wire [2:0] slot_level;
-  input wire [11:0] slot_pass;
-  input wire [11:0] slot_col;
-  input wire [11:0] slot_w;
-  input wire [11:0] slot_h;
-  input wire slot_deepest;
-  input wire [IJ2_COEF_W-1:0] slot_x;
-
-  // row-buffer samples, two cycles after the slot
-  input wire [IJ2_COEF_W-1:0] rb_data;
-
-  // vertical results, six cycles after the slot
-  output wire v_valid;
-  output wire [2:0] v_level;
-  output wire [11:0] v_pass;
-  output wire [11:0] v_col;
-  output wire [11:0] v_w;
-  output wire v_deepest;
-  output wire [IJ2_COEF_W-1:0] v_value;
-
-  // line-buffer errors
-  output wire lb_cor;
-  output wire lb_unc;
-  output wire [2:0] lb_err_level;
-  output wire [11:0] lb_err_pass;
 
   localparam W = IJ2_COEF_W;
 

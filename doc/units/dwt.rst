@@ -40,7 +40,8 @@ cs_slot_free        in    1                one-cycle pulse: the oldest slot is f
 dwt_cs_*            out   IJ2_DC_W         TILE_START, coefficients, TILE_END (valid/ready)
 mem_ar_*, mem_r_*   both                   memory read port (client IJ2_CL_DWT)
 ev_*                out   IJ2_EV_W         events STAGE_RERR and DWT_UNC (valid/ready)
-cor                 out   IJ2_NCOR         bit IJ2_COR_DWT pulses once per corrected word
+cor                 out   IJ2_NCOR         bit IJ2_COR_DWT pulses once per corrected word, bit
+                                           IJ2_COR_VOTE when a voter is corrected
 =================== ===== ================ ==========================================================
 
 Band-tiles and slots
@@ -183,6 +184,39 @@ DWT_UNC       band, tile, bank, resolution of the level; detail bits 11:0 the pa
               level, bits 22:16 the events merged into this one
 ============= =======================================================================================
 
+Protection
+----------
+
+The line buffer and the row buffers are SECDED RAMs, as above. The scheduler and the staging reader
+keep their state in bitwise voters (``ij2_vote_bit``), reloaded every cycle from the voted value.
+A single upset there is gone after one cycle and pulses ``cor[IJ2_COR_VOTE]``, which ij2_regs
+counts in ``COR_COUNT[5]``. A bitwise voter has a majority in every bit, so it has no
+uncorrectable case. Corrections in several voters in one cycle count once.
+
+=================================================== ============== ==============================
+store                                               protection     on error
+=================================================== ============== ==============================
+line buffer, row buffers of levels 2 to 5           SECDED         corrected and counted, or
+                                                                   DWT_UNC and a corrupt tile
+scheduler: state, tile fields, slot ring, progress  bitwise vote   corrected and counted
+of every level, pass in work, slot and mark
+registers (``u_sched_state``)
+staging reader: row and tile fields, line and       bitwise vote   corrected and counted
+burst addresses, AR register, reserved beats,
+bursts and sequence numbers (``u_reader``)
+buffer release sequence and pulse (``u_release``)   bitwise vote   corrected and counted
+pair unpacker line and pair counters                bitwise vote   corrected and counted
+(``u_unpack``)
+staged-row queue, beat queue, output queue          none           a coefficient or row message
+                                                                   changes silently
+lifting pipelines and routing registers             none           coefficients change
+level eligibility flags                             none           recomputed every cycle
+event holding registers                             none           one event changes
+=================================================== ============== ==============================
+
+The queues and the lifting pipelines hold data in flight and are left unprotected. Flips in the
+staging queues are part of the acceptance runs on unprotected registers (``doc/accept.rst``).
+
 Output queue
 ------------
 
@@ -201,8 +235,10 @@ per pass, the vertical finishing passes per level (two or four), the narrow-row 
 drain at the end of a band-tile. The rate below is the number of samples over all levels (87,296
 for a 256 x 256 tile with five levels) divided by the cycles from TILE_START to TILE_END at the
 output. Synthesis of the unit alone with both paths estimates that it meets the 2,222 ps clock
-(4 ps of slack), with about 58,300 cells of which 19,200 are registers. Its worst path is the
-line-buffer SECDED decode, and the 9/7 multiplies are not critical.
+(28 ps of slack), with about 75,800 cells of which 21,000 are registers, in 35,369 um2. The
+voters added 1,815 registers and 1,905 um2 to the 58,300 cells, 19,187 registers and 33,464 um2
+of the unit without them. Its worst path runs from the staging base setting into the voted
+staging reader, and the 9/7 multiplies are not critical.
 
 =============================================== =============================
 measurement (test-dwt)                          engine samples per cycle
@@ -249,6 +285,8 @@ wide97         9/7 2,047 x 6 and 1,029-wide rows
 mixed          the wavelet changes from row to row in both banks, memory ready 70 % of cycles
 throughput97   256 x 256 9/7 tile with five levels, fails below 0.90 samples per cycle
 upset97_*      row-buffer and line-buffer upsets of one and two bits during 9/7 tiles
+vote_single    one bit of one copy of each voter flipped, 300 cycles apart: output unchanged,
+               every flip counted once; ``vote97_single`` does the same during 9/7 tiles
 reset97        reset in the middle of a 9/7 tile, the next row message right after it
 ============== ==================================================================================
 

@@ -124,6 +124,8 @@ module tb_dwt;
   int upset_bits = 0;
   int reset_case = -1;
   int cor_count = 0;
+  int vote_flips = 0;
+  int vote_cor_count = 0;
   bit corrupt_expected = 1'b0;
   int aborted[int];
   string case_file;
@@ -390,6 +392,32 @@ module tb_dwt;
 
   always @(posedge clk) begin
     if (rst_n && cor[IJ2_COR_DWT]) cor_count++;
+    if (rst_n && cor[IJ2_COR_VOTE]) vote_cor_count++;
+  end
+
+  // One bit of one copy of every voted register, a few hundred cycles apart:
+  // the output must not change and every flip must be counted once.
+  task automatic flip_note(input string name);
+    vote_flips++;
+    $display("[%0d] upset: one copy of %s", cycle, name);
+    repeat (300) @(negedge clk);
+  endtask
+
+  initial begin
+    if ($test$plusargs("vote_upset")) begin
+      wait (rst_n);
+      repeat (2000) @(negedge clk);
+      dut.u_sched.u_sched_state.copy_a_q[5] ^= 1'b1;
+      flip_note("the scheduler state");
+      dut.u_sched.u_sched_state.copy_b_q[200] ^= 1'b1;
+      flip_note("the scheduler tile fields");
+      dut.u_stage.u_reader.copy_c_q[12] ^= 1'b1;
+      flip_note("the staging reader");
+      dut.u_stage.u_release.copy_a_q[1] ^= 1'b1;
+      flip_note("the buffer release state");
+      dut.u_stage.u_unpack.copy_b_q[3] ^= 1'b1;
+      flip_note("the pair unpacker");
+    end
   end
 
   // output and event backpressure
@@ -554,6 +582,10 @@ module tb_dwt;
           $sformatf("%0d STAGE_RERR events, %0d lost beats", events_rerr, total_errors));
     check(events_unc == (upset_bits > 1 ? 1 : 0), $sformatf("%0d DWT_UNC events", events_unc));
     check(cor_count == (upset_bits == 1 ? 1 : 0), $sformatf("%0d corrections counted", cor_count));
+    $display("tb_dwt: %0d voted copies flipped, %0d vote corrections counted", vote_flips,
+             vote_cor_count);
+    check(vote_cor_count == vote_flips, $sformatf("%0d vote corrections for %0d flips",
+                                                  vote_cor_count, vote_flips));
     check(pending.size() == 0, $sformatf("%0d tiles never started", pending.size()));
     if (speed_limit > 0.0) begin
       $display("tb_dwt: lowest throughput %0.3f engine samples per cycle", speed_min);

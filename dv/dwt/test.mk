@@ -27,7 +27,9 @@ DWT_RUNS := \
   upset97_single:upset97:18:+upset=1 \
   lb_upset97_single:upset97:19:+lb_upset=1 \
   lb_upset97_double:upset97:20:+lb_upset=2,+ready_pct=70 \
-  reset97:random97:21:+reset_case=2,+ready_pct=80
+  reset97:random97:21:+reset_case=2,+ready_pct=80 \
+  vote_single:random:22:+vote_upset,+ready_pct=80 \
+  vote97_single:random97:23:+vote_upset,+ev_ready_pct=60
 
 .PHONY: test-dwt
 test-dwt:
