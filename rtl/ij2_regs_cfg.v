@@ -1,66 +1,40 @@
 // Configuration store, frame banks and scrubber
 
+`include "ij2_defs_unit.vh"
+
 module ij2_regs_cfg (
-    clk,
-    rst_n,
-    wr_valid,
-    wr_addr,
-    wr_data,
-    wr_strb,
-    wr_shadow,
-    rd_addr,
-    rd_hit,
-    rd_data,
-    fill_valid,
-    fill_bank,
-    fill_shadow,
-    cfg_frame,
-    cfg_glb,
-    shadow_band_mask,
-    bank_band_mask,
-    ctrl_enable,
-    irq_enable,
-    scrub_cor,
-    scrub_unc,
-    scrub_unc_word,
-    timer_cor
+    input wire clk,
+    input wire rst_n,
+
+    // host access
+    input wire wr_valid,
+    input wire [IJ2_AXIL_ADDR_W-1:0] wr_addr,
+    input wire [IJ2_AXIL_DATA_W-1:0] wr_data,
+    input wire [IJ2_AXIL_STRB_W-1:0] wr_strb,
+    output wire wr_shadow,
+    input wire [IJ2_AXIL_ADDR_W-1:0] rd_addr,
+    output wire rd_hit,
+    output wire [IJ2_AXIL_DATA_W-1:0] rd_data,
+
+    // bank fill at a frame opening
+    input wire fill_valid,
+    input wire fill_bank,
+    input wire fill_shadow,
+
+    // settings out
+    output wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame,
+    output wire [IJ2_GLB_W-1:0] cfg_glb,
+    output wire [IJ2_NBAND-1:0] shadow_band_mask,
+    output wire [IJ2_NBANK*IJ2_NBAND-1:0] bank_band_mask,
+    output wire ctrl_enable,
+    output wire [IJ2_NIRQ-1:0] irq_enable,
+
+    // scrub results
+    output reg scrub_cor,
+    output reg scrub_unc,
+    output reg [IJ2_SCRUB_WORD_W-1:0] scrub_unc_word,
+    output wire timer_cor
 );
-
-  `include "ij2_defs.vh"
-  `include "ij2_regmap.vh"
-
-  input wire clk;
-  input wire rst_n;
-
-  // host access
-  input wire wr_valid;
-  input wire [11:0] wr_addr;
-  input wire [31:0] wr_data;
-  input wire [3:0] wr_strb;
-  output wire wr_shadow;
-  input wire [11:0] rd_addr;
-  output wire rd_hit;
-  output wire [31:0] rd_data;
-
-  // bank fill at a frame opening
-  input wire fill_valid;
-  input wire fill_bank;
-  input wire fill_shadow;
-
-  // settings out
-  output wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame;
-  output wire [IJ2_GLB_W-1:0] cfg_glb;
-  output wire [IJ2_NBAND-1:0] shadow_band_mask;
-  output wire [IJ2_NBANK*IJ2_NBAND-1:0] bank_band_mask;
-  output wire ctrl_enable;
-  output wire [IJ2_NIRQ-1:0] irq_enable;
-
-  // scrub results
-  output reg scrub_cor;
-  output reg scrub_unc;
-  output reg [6:0] scrub_unc_word;
-  output wire timer_cor;
-
 
   // word map of the store
   localparam NSHADOW = 36;

@@ -1,64 +1,40 @@
 // Frame numbering and bank ownership
 
+`include "ij2_defs_unit.vh"
+
 module ij2_regs_frame (
-    clk,
-    rst_n,
-    pix_sof_req,
-    regs_sof_grant,
-    regs_sof_bank,
-    abort,
-    cs_eoc_valid,
-    cs_eoc_band,
-    cs_eoc_bank,
-    commit_set,
-    commit_withdraw,
-    shadow_band_mask,
-    bank_band_mask,
-    commit_pending,
-    fill_valid,
-    fill_bank,
-    fill_shadow,
-    bank_held,
-    bands_in_frame,
-    frame_done,
-    sof_held,
-    vote_cor,
-    vote_unc
+    input wire clk,
+    input wire rst_n,
+
+    // SOF requests and grants
+    input  wire [IJ2_NBAND-1:0] pix_sof_req,
+    output wire [IJ2_NBAND-1:0] regs_sof_grant,
+    output wire [IJ2_NBAND-1:0] regs_sof_bank,
+    input  wire [IJ2_NBAND-1:0] abort,
+
+    // end of codestream
+    input wire cs_eoc_valid,
+    input wire [IJ2_BAND_W-1:0] cs_eoc_band,
+    input wire cs_eoc_bank,
+
+    // commit request from the host
+    input wire commit_set,
+    input wire commit_withdraw,
+    input wire [IJ2_NBAND-1:0] shadow_band_mask,
+    input wire [IJ2_NBANK*IJ2_NBAND-1:0] bank_band_mask,
+    output wire commit_pending,
+
+    // bank fill and status
+    output reg fill_valid,
+    output reg fill_bank,
+    output reg fill_shadow,
+    output wire [IJ2_NBANK-1:0] bank_held,
+    output wire [IJ2_NBAND-1:0] bands_in_frame,
+    output reg [IJ2_NBANK-1:0] frame_done,
+    output reg sof_held,
+    output wire vote_cor,
+    output wire vote_unc
 );
-
-  `include "ij2_defs.vh"
-
-  input wire clk;
-  input wire rst_n;
-
-  // SOF requests and grants
-  input wire [IJ2_NBAND-1:0] pix_sof_req;
-  output wire [IJ2_NBAND-1:0] regs_sof_grant;
-  output wire [IJ2_NBAND-1:0] regs_sof_bank;
-  input wire [IJ2_NBAND-1:0] abort;
-
-  // end of codestream
-  input wire cs_eoc_valid;
-  input wire [1:0] cs_eoc_band;
-  input wire cs_eoc_bank;
-
-  // commit request from the host
-  input wire commit_set;
-  input wire commit_withdraw;
-  input wire [IJ2_NBAND-1:0] shadow_band_mask;
-  input wire [IJ2_NBANK*IJ2_NBAND-1:0] bank_band_mask;
-  output wire commit_pending;
-
-  // bank fill and status
-  output reg fill_valid;
-  output reg fill_bank;
-  output reg fill_shadow;
-  output wire [IJ2_NBANK-1:0] bank_held;
-  output wire [IJ2_NBAND-1:0] bands_in_frame;
-  output reg [1:0] frame_done;
-  output reg sof_held;
-  output wire vote_cor;
-  output wire vote_unc;
 
   // voted state layout
   localparam ST_PENDING = 0;
@@ -93,6 +69,7 @@ module ij2_regs_frame (
   reg [IJ2_NBAND-1:0] grant_bank;
 
   reg [IJ2_NBAND-1:0] sof_candidates;
+  reg [IJ2_NBAND-1:0] sof_blocked;
   reg sof_found;
   reg [1:0] sof_band;
   reg [1:0] sof_lag;
@@ -159,10 +136,25 @@ module ij2_regs_frame (
       end
     end
 
-    // pick one SOF, lowest band first
+    // A SOF that would be held is picked only when no other can be granted,
+    // so a held band never keeps a lagging band from the frame it waits for.
     sof_candidates = pix_sof_req & ~grant_q & ~abort;
+    for (band = 0; band < IJ2_NBAND; band = band + 1) begin
+      if (detached[band]) begin
+        sof_blocked[band] = !(lag[band*2+:2] != LAG_CURRENT && held_q[open_bank_q]) &&
+            held_q[new_bank];
+      end else begin
+        sof_blocked[band] = (lag[band*2+:2] != LAG_NEWEST) && (lag[band*2+:2] != LAG_OLDER) &&
+            held_q[new_bank];
+      end
+    end
+    if ((sof_candidates & ~sof_blocked) != {IJ2_NBAND{1'b0}}) begin
+      sof_candidates = sof_candidates & ~sof_blocked;
+    end
+
+    // pick one SOF, lowest band first
     sof_found = 1'b0;
-    sof_band = 2'd0;
+    sof_band  = 2'd0;
     for (band = IJ2_NBAND - 1; band >= 0; band = band - 1) begin
       if (sof_candidates[band]) begin
         sof_found = 1'b1;

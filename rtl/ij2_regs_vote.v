@@ -4,14 +4,14 @@ module ij2_regs_vote #(
     parameter WIDTH = 32,
     parameter [WIDTH-1:0] RESET_VALUE = {WIDTH{1'b0}}
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             we,
-    input  wire [WIDTH-1:0] d,
-    input  wire             scrub,
+    input wire clk,
+    input wire rst_n,
+    input wire we,
+    input wire [WIDTH-1:0] d,
+    input wire scrub,
     output wire [WIDTH-1:0] q,
-    output wire             err_cor,
-    output wire             err_unc
+    output wire err_cor,
+    output wire err_unc
 );
 
   (* keep = "true" *) reg [WIDTH-1:0] copy_a_q;

@@ -43,7 +43,9 @@ Frames and banks
 
 Every SOF that ``ij2_pix`` takes raises ``pix_sof_req`` for that band until it sees
 ``regs_sof_grant``. One request is served per cycle, lowest band first, and a request is ignored
-in the cycle of its grant and in the cycle in which the same band is aborted. The grant is
+in the cycle of its grant and in the cycle in which the same band is aborted. A request that would
+be held for a busy bank is served only when no other request can be granted, so a held band never
+keeps a lagging band from joining the frame that the busy bank waits for. The grant is
 registered, so it comes at the earliest one cycle after the request, and a bank that is filled by
 the SOF already holds the new settings when the grant is seen.
 
@@ -107,7 +109,7 @@ configuration store and frame banks (124 words)  voted, scrubbed  VOTE_UNC, word
                                                  every ``SCRUB``  the bitwise majority
 frame and bank state                             word vote        VOTE_UNC, copy A is used
 log pointers, FRAME_COUNT, IRQ_STATUS,           word vote        VOTE_UNC, copy A is used
-COR_COUNT[0] to COR_COUNT[6]
+COR_COUNT[0] to COR_COUNT[5]
 event log (32 x 64)                              SECDED           entry shown as decoded
 AXI4-Lite handshake flags, ``irq``, abort and    bitwise vote     none
 fence-clear pulses
@@ -133,7 +135,7 @@ word number       contents
 129               log pointers, count and loss counter
 130               FRAME_COUNT
 131               IRQ_STATUS
-132 to 138        COR_COUNT[0] to COR_COUNT[6]
+132 to 137        COR_COUNT[0] to COR_COUNT[5]
 ================= ================================================================
 
 Event log and counters
@@ -209,6 +211,8 @@ commit sequence                                  SOF between shadow writes, SLVE
                                                  pending, WITHDRAW, commit meeting a SOF
 skewed SOFs                                      two bands of one frame share a bank across a
                                                  commit written between their SOFs
+held SOF beside a lagging band                   band 0 held for frame 2 while band 1, two
+                                                 frames behind, joins frame 0 and releases it
 third bank                                       a SOF held while both banks are busy, granted
                                                  after the release
 abort                                            a silent band stops holding banks, rejoins

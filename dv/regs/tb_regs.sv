@@ -307,7 +307,7 @@ module tb_regs;
   task automatic test_reset_values();
     logic [31:0] data;
     logic [1:0] resp;
-    logic [11:0] undefined_offsets[5] = '{12'h04C, 12'h098, 12'h0FC, 12'h190, 12'hFFC};
+    logic [11:0] undefined_offsets[5] = '{12'h048, 12'h098, 12'h0FC, 12'h190, 12'hFFC};
     $display("[%0d] reset values and access types", cycle);
     rd_expect(IJ2_REG_ID, 32'h494A_3200, "ID");
     rd_expect(IJ2_REG_VERSION, 32'h0001_0000, "VERSION 1.0");
@@ -661,6 +661,41 @@ module tb_regs;
     rd_expect(IJ2_REG_STATUS, 32'h0000_0008, "idle");
   endtask
 
+  // A SOF held for a busy bank must not keep a lagging band from joining the frame that the bank
+  // waits for.
+  task automatic test_held_lagging();
+    logic bank;
+    bit ok;
+    $display("[%0d] held SOF beside a lagging band", cycle);
+    do_reset();
+    shadow_write(2, 32'h3);
+    wr(IJ2_REG_CTRL, 32'h2);
+    sof(0, bank);
+    check(bank == 1'b0, "frame 0 opened by band 0");
+    eoc(0, 1'b0);
+    sof(0, bank);
+    check(bank == 1'b1, "frame 1 opened by band 0");
+    eoc(0, 1'b1);
+    sof_request(0);
+    sof_wait(0, 30, ok, bank);
+    check(!ok, "frame 2 of band 0 held while bank 0 waits for band 1");
+    sof_request(1);
+    sof_wait(1, 30, ok, bank);
+    check(ok && bank == 1'b0, "band 1 joins frame 0 beside the held SOF");
+    eoc(1, 1'b0);
+    sof_wait(0, 30, ok, bank);
+    check(ok && bank == 1'b0, "frame 2 of band 0 granted bank 0 after the release");
+    sof(1, bank);
+    check(bank == 1'b1, "band 1 joins frame 1");
+    eoc(1, 1'b1);
+    sof(1, bank);
+    check(bank == 1'b0, "band 1 joins frame 2");
+    eoc(0, 1'b0);
+    eoc(1, 1'b0);
+    repeat (3) @(posedge clk);
+    rd_expect(IJ2_REG_FRAME_COUNT, 32'd3, "three frames complete");
+  endtask
+
   // scrubbing of flipped copies
   task automatic test_scrub();
     logic [31:0] data;
@@ -902,6 +937,7 @@ module tb_regs;
     test_abort();
     test_rejoin();
     test_two_behind();
+    test_held_lagging();
     test_scrub();
     test_log();
     test_counters();
