@@ -84,6 +84,35 @@ sends the ``pix_row`` message with the mask (group ``g`` covers lines ``g*T/32``
 after it, while it pads, while its next buffer is still claimed, and while its beat queue is full.
 The last case only happens when the memory takes beats for longer than the queue can cover.
 
+Protection
+----------
+
+Every register that decides where a sample, a line, a row or a burst goes is held in a bitwise
+voter (``ij2_vote_bit``). Each copy is reloaded every cycle from the voted value, so a single upset
+is gone after one cycle and pulses ``cor[IJ2_COR_VOTE]``, which ij2_regs counts in
+``COR_COUNT[5]``. A bitwise voter has a majority in every bit, so it has no uncorrectable case.
+Corrections in several voters of the unit in the same cycle count once.
+
+=================================================== ============== ============================
+store                                               protection     on error
+=================================================== ============== ============================
+lane state, held SOF sample, frame geometry,        bitwise vote   corrected and counted
+column and line counters, row claim and
+announcement (``u_lane_state``)
+lane buffer flags (``u_busy``)                      bitwise vote   corrected and counted
+write port: active rows, addresses, remaining       bitwise vote   corrected and counted
+beats, burst lengths, beat counts, round robin,
+AW register (``u_issue``)
+outstanding bursts, buffer per band, W beat         bitwise vote   corrected and counted
+counter, row details and bad masks per buffer
+beat queues (4 x 32 beats), row queues, W burst     none           the staged data or a row
+queue, burst tracking queue, row message queue                     message changes silently
+packer register, event holding registers            none           one beat or event changes
+=================================================== ============== ============================
+
+The queues are left unprotected, because they hold data in flight and most of the unit's flops.
+Flips in them are part of the acceptance runs on unprotected registers (``doc/accept.rst``).
+
 Ports
 -----
 
@@ -109,7 +138,7 @@ dwt_strel_*        in     1, 4       staging buffer released
 mem_aw_*, mem_w_*  out/in            write bursts, client ID 0
 mem_b_valid, _err  in     1          write response
 ev_*               out/in 64         events of all four lanes and the write port, round robin
-cor                out    6          always 0, the unit holds no protected storage
+cor                out    6          ``cor[IJ2_COR_VOTE]`` pulses when a voter is corrected
 ================== ====== ========== ==========================================================
 
 Verification
@@ -133,6 +162,8 @@ phase                                               held off (cycles with ``tval
 =================================================== ==========================================
 four streams at one sample per cycle, skewed,       0.001 % per band (limit 1 %)
 300 x 600 and 1000 x 300 frames, 80 % memory ready
+one bit of one copy of each of the nine voters      0.001 % per band, the nine flips counted
+flipped, 500 cycles apart, during a 300 x 600 frame
 line errors of each kind, abort, a disabled band    up to 20 %, from padding
 staging write errors, bursts over several groups    0.006 % per band
 30 % memory ready, 20 % row ready, slow release,    47 % per band, from memory and buffer waits
@@ -145,6 +176,8 @@ same figures. Line coverage measured in Verilator on the seed 1 run reaches ever
 unit's RTL except the loss counters of the event registers, which only lines of a few samples with
 line errors can reach.
 
-Synthesis of the unit alone at the slow corner with the block's constraints gives 63,800 cells, of
-which 20,500 are flops, and meets the 2,222 ps clock with 18 ps to spare by the layout estimate.
-The beat queues hold most of the flops, and the latest path is the address step of a burst issue.
+Synthesis of the unit alone at the slow corner with the block's constraints gives 101,300 cells,
+of which 24,600 are flops, and meets the 2,222 ps clock with 8 ps to spare by the layout estimate.
+The voters added 4,100 flops and 4,100 um2 to the 63,800 cells and 9,900 um2 the unit had
+without them. The beat queues hold most of the flops, and the latest path runs from the staging
+base setting into the voted burst address.
