@@ -211,7 +211,12 @@ can then be wrong, every block of that tile released from then on gets ``wr_err`
 zero passes and logs CST_VOTE with its band, tile, resolution, subband and block. The flag of a
 context is set while the context is in use and cleared when it is loaded again. A geometry error
 is blamed on the tile whose coefficients are using the table, and not while the table is being
-refilled. The zero bit-plane count and ROI mode of a block that lost its column-table entry are
+refilled.
+
+The geometry table uses word voters and not check bits, although check bits would cost less area.
+An entry read with a double error would place the coefficients of its subband in the wrong blocks,
+so that a block of the tile is never released. A voted entry is rewritten in the cycle after a
+single upset, so it loses its majority only when two of its copies are hit in the same cycle. The zero bit-plane count and ROI mode of a block that lost its column-table entry are
 undefined, because the block has no passes.
 
 The unprotected stores hold data in flight or the region of one tile. Note that a flip of a
