@@ -317,6 +317,11 @@ follow their AW, that each end-of-tile token counts the blocks released before i
 coefficient enters while the ROI ranges are being worked out, that a partial strobe appears only
 on a one-beat bitmap burst, and that a bitmap beat never overlaps a segment copy.
 
+``make test-geom`` checks ij2_band_geom alone: the sizes, block counts, first block numbers,
+levels and orientations of 205 tiles against repeated halving, a flipped copy of the sequencer
+and of a table entry, each read back unchanged and counted once, and an entry with two copies
+flipped, which must report no majority until the next tile rewrites it.
+
 The measured input rate is 1.000 coefficients per cycle for a 256 x 256 tile sent in runs of up
 to 70 coefficients of one subband, with 5/3 and with 9/7, and 0.999 for a 256 x 140 9/7 tile with
 ROI, whose bitmap bursts share the write port. Tiles of one to three columns fall to about 0.3, because every
