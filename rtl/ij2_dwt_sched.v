@@ -423,7 +423,8 @@ module ij2_dwt_sched (
 
   // pack the voted state
   localparam LEV_W = 52;
-  localparam SCHED_W = IJ2_TILE_IDX_W + IJ2_COEF_W + IJ2_COEF_W + IJ2_DC_TYPE_W + MARK_FIELD_W + 165 + NLEV * LEV_W;
+  localparam SCHED_W = IJ2_TILE_IDX_W + 2 * IJ2_COEF_W + IJ2_DC_TYPE_W + MARK_FIELD_W + 165 +
+      NLEV * LEV_W;
   wire [NLEV*LEV_W-1:0] lev_d;
   wire [NLEV*LEV_W-1:0] lev_q;
   wire sched_err;
@@ -434,7 +435,8 @@ module ij2_dwt_sched (
       assign lev_d[(level-1)*LEV_W+:LEV_W] = {
         lev_w_d[level], lev_h_d[level], lev_pass_d[level], lev_avail_d[level], lev_wait_d[level]
       };
-      assign {lev_w_q[level], lev_h_q[level], lev_pass_q[level], lev_avail_q[level], lev_wait_q[level]} = lev_q[(level-1)*LEV_W+:LEV_W];
+      assign {lev_w_q[level], lev_h_q[level], lev_pass_q[level], lev_avail_q[level],
+              lev_wait_q[level]} = lev_q[(level-1)*LEV_W+:LEV_W];
     end
   endgenerate
 

@@ -260,7 +260,7 @@ module ij2_pix_wr (
     end
   end
 
-  localparam ISSUE_W = IJ2_NBAND + (IJ2_NBAND*32) + (IJ2_NBAND*23) + (IJ2_NBAND*5) + IJ2_NBAND + (IJ2_NBAND*6) + IJ2_ADDR_W + IJ2_LEN_W + 7;
+  localparam ISSUE_W = IJ2_NBAND * (1 + 32 + 23 + 5 + 1 + 6) + IJ2_ADDR_W + IJ2_LEN_W + 7;
   wire issue_err;
 
   ij2_vote_bit #(
