@@ -127,7 +127,7 @@ as 0.
 offset    name           access  fields
 ========= ============== ======= ===================================================================
 0x000     ID             RO      0x494A3200
-0x004     VERSION        RO      0x00010000
+0x004     VERSION        RO      [31:16] major, [15:0] minor, 0x00010000 for release 1.0
 0x008     CTRL           RW      [0] ENABLE (reset 0), [1] COMMIT (write 1 to request, reads 1 while
                                  pending), [2] WITHDRAW (W1P), [3] FENCE_CLEAR (W1P), [7:4] ABORT
                                  per band (W1P)
@@ -143,9 +143,10 @@ offset    name           access  fields
 0x024     LOG_POP        W1P     [0] removes the oldest entry
 0x028     FENCE          RO      [7:0] fenced engines
 0x02C     FRAME_COUNT    RO      frames completed (all joined bands sent EOC), wraps
-0x030+4i  COR_COUNT[i]   RW      corrected errors of source i (0 DWT line buffers, 1 T1 block
-                                 memories, 2 T1 state memories, 3 T2 memories, 4 event log, 5 voted
-                                 registers); saturating at 0xFFFFFFFF; a write sets the value
+0x030+4i  COR_COUNT[i]   RW      corrected errors of source i (0 DWT and coefficient-store memories,
+                                 1 T1 block memories, 2 T1 state memories, 3 T2 memories, 4 event
+                                 log, 5 voted registers); saturating at 0xFFFFFFFF; a write sets
+                                 the value
 0x060     STAGE_BASE     RW      staging area base, bits 3:0 read 0
 0x064     STAGE_LOG2     RW      [4:0] log2 of one staging buffer in bytes
 0x068     SLOT_BASE      RW      tile slot ring base, bits 3:0 read 0
@@ -220,6 +221,11 @@ code name             meaning
 0x08 STAGE_RERR       staging read lost, samples read as zero
 0x09 DWT_UNC          uncorrectable line-buffer error, tile marked corrupt
 0x0C COEF_WERR        coefficient write failed, block sent with zero passes
+0x0D SEG_UNC          uncorrectable coefficient segment-buffer error, block sent with zero passes
+0x0E CST_VOTE         coefficient-store tile context or geometry voter without majority, block
+                      sent with zero passes
+0x0F SUM_UNC          uncorrectable block-summary error in the coefficient store, block sent with
+                      zero passes
 0x10 BLKMEM_UNC       uncorrectable block-memory error, job retried
 0x11 STATE_UNC        uncorrectable context-state error, job retried
 0x12 WATCHDOG         job exceeded its watchdog, retried

@@ -152,6 +152,13 @@ tile-part or Psot write error              the burst is written once more, then 
 staged read-back error                     the burst is read once more, then the tile-part is rebuilt in
                                            the spare area by replaying the recorded allocation, zero-pass
                                            decisions and closing packet
+uncorrectable coefficient segment-buffer   the beat is written as read, the descriptor is flagged
+error                                      ``wr_err`` and the block retires with zero passes (SEG_UNC)
+uncorrectable block-summary error in the   the block is flagged ``wr_err`` and retires with zero passes
+coefficient store                          (SUM_UNC)
+coefficient-store tile context or          every block of the tile released afterwards is flagged
+geometry entry without majority            ``wr_err`` and retires with zero passes, each logged
+                                           (CST_VOTE)
 uncorrectable tier-2 pass-length word      as for the other tier-2 RAMs: the packet restarts and the
                                            tile closes (T2_UNC, detail 2)
 tier-2 packet bounds or closing record     the tile closes from the current packet and the word is

@@ -58,6 +58,12 @@
 #define IJ2_ID_VALUE           0x494A3200u
 #define IJ2_VERSION_VALUE      0x00010000u
 
+/* VERSION */
+#define IJ2_VERSION_MAJOR_SHIFT     16u
+#define IJ2_VERSION_MAJOR_MASK      0xFFFF0000u
+#define IJ2_VERSION_MINOR_SHIFT     0u
+#define IJ2_VERSION_MINOR_MASK      0x0000FFFFu
+
 /* Extract or place a field: IJ2_GET(IJ2_TILING_LEVELS, reg) */
 #define IJ2_GET(field, reg)    (((uint32_t)(reg) & field##_MASK) >> field##_SHIFT)
 #define IJ2_SET(field, value)  (((uint32_t)(value) << field##_SHIFT) & field##_MASK)
@@ -229,6 +235,9 @@
 #define IJ2_EVC_STAGE_RERR          0x08u
 #define IJ2_EVC_DWT_UNC             0x09u
 #define IJ2_EVC_COEF_WERR           0x0Cu
+#define IJ2_EVC_SEG_UNC             0x0Du
+#define IJ2_EVC_CST_VOTE            0x0Eu
+#define IJ2_EVC_SUM_UNC             0x0Fu
 #define IJ2_EVC_BLKMEM_UNC          0x10u
 #define IJ2_EVC_STATE_UNC           0x11u
 #define IJ2_EVC_WATCHDOG            0x12u
