@@ -1,6 +1,6 @@
 // Tier-2 tag-tree step and code words
 
-`include "ij2_defs_once.vh"
+`include "ij2_defs_unit.vh"
 
 module ij2_t2_code (
     // node of the walk and its tree: inclusion or zero bit-planes

@@ -1,6 +1,6 @@
 // Tier-2 event log entries
 
-`include "ij2_defs_once.vh"
+`include "ij2_defs_unit.vh"
 
 module ij2_t2_event (
     input wire clk,

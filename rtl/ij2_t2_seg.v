@@ -1,6 +1,6 @@
 // Tier-2 pass lengths for termination on each pass
 
-`include "ij2_defs_once.vh"
+`include "ij2_defs_unit.vh"
 
 module ij2_t2_seg (
     input wire clk,

@@ -1,6 +1,6 @@
 // Tier-2 sequencer
 
-`include "ij2_defs_once.vh"
+`include "ij2_defs_unit.vh"
 
 module ij2_t2_seq (
     input wire clk,

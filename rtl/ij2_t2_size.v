@@ -1,6 +1,6 @@
 // Tier-2 packet bytes and size replies
 
-`include "ij2_defs_once.vh"
+`include "ij2_defs_unit.vh"
 
 module ij2_t2_size (
     input wire clk,

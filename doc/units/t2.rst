@@ -26,7 +26,7 @@ ij2_t2_locate   subband and resolution of a block whose record read failed
 =============== =====================================================================
 
 The sequencer states are listed once in ``rtl/include/ij2_t2_states.vh``. The modules read
-``ij2_defs.vh`` at file scope through ``ij2_defs_once.vh``, so their ANSI port lists can use the
+``ij2_defs.vh`` at file scope through ``ij2_defs_unit.vh``, so their ANSI port lists can use the
 shared widths.
 
 ij2_band_geom supplies the subband sizes, block counts and first block number of each subband.

@@ -344,7 +344,6 @@ localparam IJ2_GLB_W = 336;
 
 // front-end port widths
 localparam IJ2_BAND_W = 2;
-localparam IJ2_LEVEL_W = 3;
 localparam IJ2_ORIENT_W = 2;
 localparam IJ2_SB_IDX_W = 4;
 localparam IJ2_TILE_DIM_W = 12;
