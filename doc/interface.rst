@@ -243,8 +243,9 @@ code name             meaning
 0x21 T2_VOTE          tier-2 voter without majority, tile closed with empty packets
 0x22 T2_UNC           uncorrectable tier-2 memory error, tile closed with empty packets; detail
                       0 node RAM, 1 packet buffer, 2 pass-length RAM
-0x23 T2_STATE         voted tier-2 packet bounds or closing record without majority, tile closed
-                      with empty packets; detail 0 bounds, 1 closing record
+0x23 T2_STATE         voted tier-2 packet bounds, subband geometry or closing record without
+                      majority, tile closed with empty packets; detail 0 bounds or geometry, 1
+                      closing record
 0x24 CRC_MISMATCH     copied codeword failed its CRC, block re-encoded
 0x25 CW_RERR          codeword read failed during assembly, block re-encoded
 0x26 TP_WERR          tile-part or Psot write failed, rewritten or rebuilt

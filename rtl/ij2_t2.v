@@ -105,6 +105,9 @@ module ij2_t2 (
   wire presize_q;
   wire vote_live;
   wire state_unc;
+  wire geom_vote_cor;
+  wire geom_vote_unc;
+  wire table_unc;
   wire seq_vote_err;
   wire fault_close;
   wire [IJ2_EV_CODE_W-1:0] close_cause;
@@ -353,8 +356,8 @@ module ij2_t2 (
       .rd_level(geom_level),
       .rd_orient(geom_orient),
       .nblocks(geom_nblocks),
-      .vote_cor(),
-      .vote_unc()
+      .vote_cor(geom_vote_cor),
+      .vote_unc(geom_vote_unc)
   );
 
   ij2_t2_rec u_rec (
@@ -541,14 +544,17 @@ module ij2_t2 (
       .write_done(close_write_done)
   );
 
+  // A geometry entry without majority closes the tile like a lost sequencer state
+  assign table_unc = state_unc | (geom_vote_unc & vote_live);
+
   // faults that close the tile, and the cause of one that starts in this cycle
-  assign fault_close = (vote_unc && vote_live) || state_unc ||
+  assign fault_close = (vote_unc && vote_live) || table_unc ||
       (state_q == S_P_FETCH && rec_done && (any_err_q || (rec_valid && rec_err))) ||
       (state_q == S_K_SEGLB && seg_err) ||
       ((state_q == S_K_WAIT || state_q == S_W_WAIT) && node_rd_valid && ram_unc) ||
       (state_q == S_K_SEGW && seg_rd_valid && seg_unc) ||
       ((state_q == S_B_WAIT || state_q == S_B_RD) && node_rd_valid && node_unc);
-  assign close_cause = state_unc ? IJ2_EVC_T2_STATE : ((vote_unc && vote_live) ? IJ2_EVC_T2_VOTE :
+  assign close_cause = table_unc ? IJ2_EVC_T2_STATE : ((vote_unc && vote_live) ? IJ2_EVC_T2_VOTE :
       ((state_q == S_P_FETCH || state_q == S_K_SEGLB) ? IJ2_EVC_T2_MERR : IJ2_EVC_T2_UNC));
 
   ij2_t2_seq u_seq (
@@ -1174,7 +1180,7 @@ module ij2_t2 (
       .k(k_q),
       .ram_fault(ram_unc && state_checks_ram && !closed_q),
       .ram_detail((seg_rd_valid & seg_unc) ? 2'd2 : ((ent_rd_valid & ent_unc) ? 2'd1 : 2'd0)),
-      .state_fault(state_unc && !closed_q),
+      .state_fault(table_unc && !closed_q),
       .state_detail(close_vote_unc),
       .vote_fault(vote_unc && vote_live && !vote_logged_q),
       .seg_fault(state_q == S_K_SEGLB && seg_err),
@@ -1195,7 +1201,7 @@ module ij2_t2 (
   assign cor = ({{(IJ2_NCOR - 1) {1'b0}}, (node_rd_valid & node_cor) | (ent_rd_valid & ent_cor) |
       (seg_rd_valid & seg_cor)} << IJ2_COR_T2) |
       ({{(IJ2_NCOR - 1) {1'b0}}, vote_cor | seq_vote_err | close_vote_cor | hdr_vote_err |
-      rec_vote_err} << IJ2_COR_VOTE);
+      rec_vote_err | geom_vote_cor} << IJ2_COR_VOTE);
 
   // Fields and status this unit leaves unused, gathered for the linter.
   wire unused_inputs = &{

@@ -220,6 +220,7 @@ packet buffer                        ij2_t2           SECDED        T2_UNC, deta
 pass-length RAM                      ij2_t2_seg       SECDED        T2_UNC, detail 2
 tile message                         ij2_t2           word vote     T2_VOTE
 first and last block of the packet   ij2_t2_seq       word vote     T2_STATE, detail 0
+subband geometry of the tile         ij2_band_geom    word vote     T2_STATE, detail 0
 closing record: tile fields of this  ij2_t2_close     word vote     T2_STATE, detail 1
 and the previous run, closing
 packet, cause, write state
