@@ -23,7 +23,8 @@ mq.py          MQ coder with its four tables, FLUSH and predictable termination
 t1.py          tier-1 passes, contexts, distortion tables, pass records
 t2.py          tag trees, packet headers, bit stuffing, SOP and EPH
 codestream.py  SOC, SIZ, COD, QCD, RGN, SOT and SOD, EOC
-ratecontrol.py convex hulls and the slope-threshold allocation under byte budgets
+ratecontrol.py integer hulls, key search, fill and sizing loop of the rate control rules, and the
+               floating-point reference allocation
 encoder.py     ``Config`` and the band encoder
 frame.py       frame settings from register writes and the expected output of every band
 quality.py     decoding and PSNR
@@ -90,14 +91,20 @@ Without ``--rates`` the layers follow the pass limits. A block gets ``min(passes
 to a layer, never fewer than in the layer before, and a limit of 0 takes all of them. This matches
 the hardware for every layer of rate 0.
 
-With ``--rates`` the model allocates passes itself, layer by layer. The budget of a layer is
-``rate * samples / 2048`` bytes of the tile-part from SOT onward, rounded down. Each block's passes
-form a convex hull of length against distortion, with ``D_p`` scaled by ``4^p``, the squared step
-and the squared synthesis norm of the subband. The threshold is the steepest hull slope at which
-the exact tile-part size still fits, found by bisection over the slopes. A fill step then gives
-each block, in ``k`` order, its next hull point while the tile-part still fits. This allocation is
-the floating-point reference for rate control and not a model of ij2_pcrd, so the hardware's
-allocation may differ from it.
+With ``--rates`` the 5/3 and fixed-point 9/7 paths allocate passes by the rate control rules of
+the coding specification: integer hulls, the smallest key whose size estimate meets each layer's
+effective target, the fill of every budgeted layer, and the sizing loop with retries, key steps and
+the refill, in which the model's own tier-2 gives the exact sizes. The records therefore equal the
+hardware's, and so does the codestream. ``tile.rate`` of a tile result holds the keys, the
+measured sizes and counts of the sizing runs, retries, key steps and refills, and the failing layer
+when the budget is below the empty tile-part.
+
+The floating-point 9/7 path (``--wavelet 97f``) allocates by exact trials instead, as the accuracy
+reference. Its hulls use floating-point slopes of ``D_p`` scaled by ``4^p``, the squared step and
+the squared synthesis norm. Each layer aims at the same effective target as the hardware, which
+keeps room for the empty packets of later layers, bisects the hull slopes with the exact tile-part
+size, and then offers every block its next hull point in ``k`` order, round after round, until a
+whole round adds nothing.
 
 The 9/7 paths
 ~~~~~~~~~~~~~
@@ -177,11 +184,8 @@ subband to zero, as the quantizer rule gives.
 
 ``band<b>.transfers`` has one ``transfer`` record per tile-part transfer of the output stream (the
 main header rides in front of tile-part 0 and EOC behind the last one): index, length in bytes and
-CRC-32 (hex). The command prints one line per band that ends with ``exact`` when every
-``LAYER_RATE`` of the frame is 0, so the hardware must match the codestream byte for byte, or with
-``reference allocation`` otherwise. In that case only the headers and the budgets can be compared,
-and the PSNR through ``accuracy``. Fixed-rate padding (``CODING`` bit 25) is not modeled and the
-command refuses it.
+CRC-32 (hex). The hardware must match every codestream byte for byte, with or without layer
+budgets. Fixed-rate padding (``CODING`` bit 25) is not modeled and the command refuses it.
 
 From Python, ``ij2model.encode_frame(writes, band_words)`` takes ``(offset, value)`` pairs and a
 mapping from band to a height x width array of words and returns the band results.
@@ -354,9 +358,9 @@ fixed against floating point         PSNR after decoding at equal steps and at 3
 fixed-point 9/7 edges and styles     one-sample edge tiles, two layers, omitted level-1 HH and
                                      four code-block styles decode within their budgets
 fill with coarse hulls               the same settings on noise use 98 % of each budget
-                                     (listed in ``dv/model/KNOWN_ISSUES``)
 9/7 and rate control                 every tile and layer within its budget, at least 98 % of
-                                     it used where hull points remain, PSNR above a floor
+                                     each budget of 1,000 bytes or more used where hull points
+                                     remain (smaller layers reported), PSNR above a floor
 ROI                                  masks equal the support of synthesis impulses for 5/3 and
                                      9/7, ROI codestreams decode losslessly, the region keeps
                                      its quality under a tight budget with 5/3 and with the

@@ -578,7 +578,7 @@ def psnr(reference, decoded):
 def last_hull_point(block, zero_blocks):
     from ij2model.ratecontrol import block_hull
     hull = [] if block.k in zero_blocks else block_hull(block)
-    return hull[-1][0] if hull else 0
+    return hull[-1].passes if hull else 0
 
 
 def rate_case(name, image, minimum_psnr, region_psnr=None, **options):
@@ -588,6 +588,7 @@ def rate_case(name, image, minimum_psnr, region_psnr=None, **options):
     result = encode(image, config)
     parse_codestream(result.codestream, config)
     used = []
+    small = []
     for tile in result.tiles:
         for block in tile.blocks:
             if config.omit_hh and block.level == 1 and block.orient == t1.SB_HH:
@@ -601,11 +602,13 @@ def rate_case(name, image, minimum_psnr, region_psnr=None, **options):
                 continue
             assert size <= budget, 'tile %d layer %d: %d bytes over %d' % (
                 tile.index, layer, size, budget)
-            # a small edge tile, or one with every hull point taken, cannot fill its budget
+
+            # A layer with every hull point taken cannot fill its budget. Below 1,000 bytes 2 %
+            # is less than the header cost of one segment, so those layers are only reported.
             complete = all(tile.allocation[b.k][layer] >= last_hull_point(b, tile.zero_blocks)
                            for b in tile.blocks)
-            if not complete and budget >= 1000:
-                used.append(size / budget)
+            if not complete:
+                (used if budget >= 1000 else small).append(size / budget)
     decoded = decode(result.codestream, width, height, name)
     quality = psnr(image & 0xFFF, decoded)
     assert quality >= minimum_psnr, 'PSNR %.2f dB below %.1f' % (quality, minimum_psnr)
@@ -613,11 +616,15 @@ def rate_case(name, image, minimum_psnr, region_psnr=None, **options):
         x0, y0, x1, y1 = config.roi_rects[0]
         inside = psnr(image[y0:y1, x0:x1] & 0xFFF, decoded[y0:y1, x0:x1])
         assert inside >= region_psnr, 'ROI PSNR %.2f dB below %.1f' % (inside, region_psnr)
-    if used and not config.roi_enable:
+    if used:
         assert min(used) >= 0.98, 'a layer uses only %.1f %% of its budget' % (100 * min(used))
-    return '%d bytes, PSNR %.2f dB, budget use %s' % (
+    detail = '%d bytes, PSNR %.2f dB, budget use %s' % (
         len(result.codestream), quality,
         'none' if not used else '%.1f to %.1f %%' % (100 * min(used), 100 * max(used)))
+    if small:
+        detail += ', layers under 1,000 bytes %.1f to %.1f %%' % (100 * min(small),
+                                                                  100 * max(small))
+    return detail
 
 
 @test
@@ -1418,9 +1425,9 @@ def frame_from_registers():
     with open(os.path.join(output, 'band0.j2k'), 'rb') as stream:
         assert stream.read() == encode(images[3], Config(width=width, height=height)).codestream
 
-    # rates make the allocation the model's own, and padding is refused
+    # take the layer rates, and refuse padding
     settings = frame.FrameSettings([(0x130, 300)])
-    assert not settings.exact() and settings.config().rates == [300]
+    assert settings.config().rates == [300]
     try:
         frame.FrameSettings([(0x108, 1 | 1 << 25)]).config()
     except ValueError:

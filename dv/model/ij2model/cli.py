@@ -134,7 +134,6 @@ def command_frame(args):
             sys.exit('%d input files for the %d enabled bands' % (len(args.input), len(bands)))
         band_words = {band: read_samples(path, config.width, config.height)
                       for band, path in zip(bands, args.input)}
-    exact = settings.exact()
     os.makedirs(args.out_dir, exist_ok=True)
     start = time.time()
     for band in bands:
@@ -152,9 +151,8 @@ def command_frame(args):
         if args.dump:
             dump.write_band(result, os.path.join(args.dump, 'band%d' % band))
         if not args.quiet:
-            print('band %d: %d tiles, %d bytes, %s' % (
-                band, len(result.tiles), len(result.codestream),
-                'exact' if exact else 'reference allocation'), flush=True)
+            print('band %d: %d tiles, %d bytes' % (
+                band, len(result.tiles), len(result.codestream)), flush=True)
     return 0
 
 

@@ -66,7 +66,7 @@ class Config:
 class TileResult:
     __slots__ = ('index', 'tx', 'ty', 'x0', 'y0', 'width', 'height', 'samples',
                  'subbands', 'blocks', 'grids', 'allocation', 'zero_blocks',
-                 'packets', 'data')
+                 'packets', 'data', 'rate')
 
 
 class BandResult:

@@ -82,10 +82,6 @@ class FrameSettings:
             if wavelet == '97' else [],
             reciprocals=[field(word, 16, 16) for word in qsteps] if wavelet == '97' else [])
 
-    def exact(self):
-        """True when the hardware must match the model byte for byte."""
-        return not any(self.config().rates)
-
 
 def parse_writes(text):
     """Register writes from text lines of a name or offset and a value."""
