@@ -231,3 +231,147 @@ On the output stream a transfer (ended by ``tlast``) carries one tile-part. The 
 in front of tile-part 0 and EOC behind the last tile-part, inside the same transfers. Bytes are
 packed from lane 0 (``tdata[7:0]`` first), ``tkeep`` has its set bits contiguous from bit 0, and
 only the last beat of a transfer can be partial. ``tdest`` carries the band.
+
+Rate control
+------------
+
+A band whose ``LAYER_RATE[0]`` is 0 is lossless, and every layer of it takes every pass. In any
+other band the passes of each tile are allocated to the layers by the rules below, which use
+integer arithmetic only, so the reference model and the RTL reach the same records for the same
+pass records.
+
+Numbers written ``{e, m}`` are 24-bit words, an 8-bit exponent ``e`` over a 16-bit mantissa
+``m``, meaning ``m * 2^(e - 128)``. They compare as 24-bit unsigned integers. ``F(v, x)`` turns a
+positive integer ``v`` with its leading one at bit ``n`` into ``{x + n - 15, m}``, where ``m`` is
+``v`` shifted so that its leading one lands at bit 15, the bits shifted out dropped. An exponent
+of 0 or less gives ``{1, m}``, an exponent of 256 or more gives ``{255, 0xFFFF}``, and ``v = 0``
+gives 0. The product of ``{a, ma}`` and ``{b, mb}`` is ``p = ma * mb`` (32 bits) with exponent
+``a + b - 112`` and mantissa ``p[31:16]`` when bit 31 of ``p`` is set, otherwise ``a + b - 113``
+and ``p[30:15]``, clipped to ``{1, 0x8000}`` and ``{255, 0xFFFF}`` in the same way.
+
+Block hulls
+~~~~~~~~~~~
+
+Pass ``p`` of a block (from 0) lies in bit-plane ``b = Mb - zbp - 1 - ceil(p / 3)``, where ``Mb``
+includes the ROI shift. The running sum ``A_p`` adds ``D_p * 4^min(b, 15)`` as a 64-bit two's
+complement integer. The hull is a stack of vertices, each with a sum ``A``, a length ``L``, the
+pass count, the CRC, a step ``S = F(A - A_below, 113)`` and a length step ``dL = L - L_below``
+(20 bits). It starts with the origin, where everything is 0. For each pass in order, with ``top``
+the top vertex:
+
+#. When ``A_p - A_top`` is 0 or negative as a 64-bit unsigned difference, the pass is skipped.
+#. With only the origin on the stack, or when ``dL_top`` is 0, the pass is pushed.
+#. When ``L_p - L_top`` is 0, the top is popped and the pass is tried again from step 1.
+#. Otherwise the top is popped, and the pass tried again from step 1, when
+   ``F(m_top * (L_p - L_top), e_top) <= F(m_new * dL_top, e_new)``, with ``{e_top, m_top}`` the
+   step of the top and ``{e_new, m_new}`` that of the pass. Otherwise the pass is pushed.
+
+Every vertex above the origin, from the bottom, is a hull segment. Its weighted step is its step
+times the subband weight. For 5/3 the weight is the entry of the table below, for 9/7 the product
+of that entry and ``{128 + 2R - 2eps - 14, q[23:8]}`` when bit 23 of ``q = (2048 + mu)^2`` is set,
+otherwise ``{128 + 2R - 2eps - 15, q[22:7]}``, with ``R = 12 + gain`` and ``eps`` and ``mu`` from
+the subband's ``QSTEP``. A block with zero passes, or whose pass records could not be read, has no
+segment.
+
+===== ============= ============= ============= ============= ============= =============
+level 5/3 LL        5/3 HL, LH    5/3 HH        9/7 LL        9/7 HL, LH    9/7 HH
+===== ============= ============= ============= ============= ============= =============
+1     ``0x729000``  ``0x718A00``  ``0x708440``  ``0x72F759``  ``0x7182E8``  ``0x6F8A90``
+2     ``0x73F200``  ``0x72A240``  ``0x70D990``  ``0x7587F4``  ``0x72FF2F``  ``0x70EF7D``
+3     ``0x75E720``  ``0x748864``  ``0x72A0F9``  ``0x778DAF``  ``0x758C01``  ``0x738A59``
+4     ``0x77E472``  ``0x768216``  ``0x749428``  ``0x798F68``  ``0x7791AA``  ``0x7593F4``
+5     ``0x79E3C7``  ``0x788085``  ``0x769108``  ``0x7B8FDD``  ``0x799359``  ``0x7796EB``
+===== ============= ============= ============= ============= ============= =============
+
+The LL band of a tile is the LL entry of its deepest level.
+
+Thresholds and the size estimate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A threshold is a 19-bit key ``K``. Segment ``i`` of a block, with weighted step ``W_i`` and
+length step ``dL_i``, passes ``K`` when ``W_i >= F(16 * (2048 + K[10:0]) * dL_i, K[18:11])``, so a
+larger key passes fewer segments. A segment whose hull beat could not be read passes no key.
+
+Layer ``l`` of a tile gives each block a segment count ``s`` (0 for none). Its cumulative passes,
+length and CRC are those of segment ``s - 1``, or all 0 for ``s = 0``. At key ``K`` with floor
+``f`` a block takes ``s(K) = max(f, r(K))`` segments, where ``r(K)`` is the number of segments
+before the first one that fails ``K``. The floor of layer 0 is 0, and the floor of layer ``l > 0``
+is the block's count in layer ``l - 1``, so layers are nested.
+
+The size estimate of layer ``l`` at key ``K`` is::
+
+    E_l(K) = 14 + sum of the blocks' lengths + (l + 1) * (P * M + 3 * N)
+
+with ``P = LEVELS + 1`` packets per layer, ``M = 1 + 6 * SOP + 2 * EPH`` bytes of an empty packet
+with its markers, and ``N`` the number of blocks with ``s > 0``.
+
+Search targets
+~~~~~~~~~~~~~~
+
+The budget of layer ``l`` is ``B_l = floor(A * LAYER_RATE[l] / 2048)`` bytes, with ``A`` the
+tile's sample count. It covers the tile-part from the first byte of SOT to the last byte of the
+layer's packets. A layer of rate 0, and every layer after it, takes every pass of every block.
+The other layers are budgeted.
+
+Each budgeted layer has a target ``t_l``, set to ``B_l`` when the tile starts and corrected by the
+sizing loop below. Because every later layer costs at least ``P * M`` bytes even when it adds
+nothing, the search of layer ``l`` aims at the effective target::
+
+    T_l = min over budgeted layers m >= l of (t_m - (m - l) * P * M)
+
+This keeps an early layer from taking room that a later layer with a slowly growing budget needs
+for its own empty packets.
+
+Search result
+~~~~~~~~~~~~~
+
+The key of layer ``l`` is the smallest key ``K_l`` from 0 to ``U_l`` with ``E_l(K_l) <= T_l``,
+where ``U_0 = 2^19 - 1`` and ``U_l = K_(l-1)``. When no key in that range qualifies, ``K_l = U_l``.
+Because ``E_l`` never grows with the key, the result is unique, and any search that finds it gives
+the same records.
+
+Fill
+~~~~
+
+Every budgeted layer is filled after its search. The room is ``T_l - E_l(K_l)``, or 0 when that is
+negative. The blocks are visited once, in block order. Each block first takes its ``s(K_l)``
+segments, then tries its following segments in order. A segment is taken when its cost fits in the
+room, and the room shrinks by the cost. The block stops at the first segment that does not fit,
+and the next block is tried. The cost of a segment is its length step plus 2 bytes when the block
+already has a segment in this layer, otherwise plus ``4 * (l + 1) + 4`` bytes.
+
+A segment that does not fit costs more than the room that is left at that point, and the room
+only shrinks, so when the visit ends the room is smaller than the cost of every segment that
+could still be added. The filled counts are the layer's counts, and they are the floors of the
+next layer.
+
+Sizing loop
+~~~~~~~~~~~
+
+With the records of every layer written, tier-2 measures the exact tile-part length ``S_l`` up to
+each layer. The tile is sent when every budgeted layer fits, after the refill below. Otherwise,
+with ``l`` the lowest budgeted layer over its budget and ``j`` the highest budgeted layer at or
+below ``l`` whose key is below ``U_j``, the following is tried in this order, each step followed by
+new records and a new measurement:
+
+#. Retry. ``t_j`` is lowered by ``S_l - B_l`` (to no less than 0), and the search is repeated
+   from layer ``j`` upwards. Each layer is retried at most three times per tile.
+#. Key step. Layer ``j`` is written again at ``min(K_j + d, U_j)`` without a fill, where ``d``
+   starts at 512 for the tile and doubles after each step. Later layers keep their keys.
+#. When no such layer ``j`` exists, every layer up to ``l`` is empty and its budget is below the
+   empty tile-part. BUDGET_LOW is logged with ``l`` in its detail, and the tile is sent as it
+   stands.
+
+Because the effective target already reserves the empty packets of later layers, budgets that
+grow by less than ``P * M`` bytes a layer are met by the search and the retries, and the key step
+is only a last resort.
+
+Refill
+~~~~~~
+
+When every layer fits the first time and the last budgeted layer ``z`` uses less than 63/64 of
+its budget, that layer is filled again with room ``R0 + (G >> n)``, where ``R0`` is the room of
+its first fill, ``G = B_z - S_z - floor(B_z / 128) - 8`` (0 when negative) and ``n`` counts the
+refills that did not fit, starting at 0. After a refill that does not fit, ``n`` grows and the
+layer is refilled again, up to four refills. When the fourth does not fit either, the layer is
+written with room ``R0`` again and the tile is sent without another measurement.
