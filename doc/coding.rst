@@ -255,13 +255,14 @@ Block hulls
 Pass ``p`` of a block (from 0) lies in bit-plane ``b = Mb - zbp - 1 - ceil(p / 3)``, where ``Mb``
 includes the ROI shift. The running sum ``A_p`` adds ``D_p * 4^min(b, 15)`` as a 64-bit two's
 complement integer. The hull is a stack of vertices, each with a sum ``A``, a length ``L``, the
-pass count, the CRC, a step ``S = F(A - A_below, 113)`` and a length step ``dL = L - L_below``
+pass count, the CRC, a step ``S = F(A - A_below, 128)`` and a length step ``dL = L - L_below``
 (20 bits). It starts with the origin, where everything is 0. For each pass in order, with ``top``
 the top vertex:
 
-#. When ``A_p - A_top`` is 0 or negative as a 64-bit unsigned difference, the pass is skipped.
-#. With only the origin on the stack, or when ``dL_top`` is 0, the pass is pushed.
+#. When ``A_p`` is not above ``A_top`` as 64-bit unsigned integers, the pass is skipped.
+#. With only the origin on the stack, the pass is pushed.
 #. When ``L_p - L_top`` is 0, the top is popped and the pass is tried again from step 1.
+#. When ``dL_top`` is 0, the pass is pushed.
 #. Otherwise the top is popped, and the pass tried again from step 1, when
    ``F(m_top * (L_p - L_top), e_top) <= F(m_new * dL_top, e_new)``, with ``{e_top, m_top}`` the
    step of the top and ``{e_new, m_new}`` that of the pass. Otherwise the pass is pushed.
@@ -290,7 +291,8 @@ Thresholds and the size estimate
 
 A threshold is a 19-bit key ``K``. Segment ``i`` of a block, with weighted step ``W_i`` and
 length step ``dL_i``, passes ``K`` when ``W_i >= F(16 * (2048 + K[10:0]) * dL_i, K[18:11])``, so a
-larger key passes fewer segments. A segment whose hull beat could not be read passes no key.
+larger key passes fewer segments. A segment whose hull beat could not be read passes no key, but it is still taken below a
+floor.
 
 Layer ``l`` of a tile gives each block a segment count ``s`` (0 for none). Its cumulative passes,
 length and CRC are those of segment ``s - 1``, or all 0 for ``s = 0``. At key ``K`` with floor
@@ -354,8 +356,9 @@ with ``l`` the lowest budgeted layer over its budget and ``j`` the highest budge
 below ``l`` whose key is below ``U_j``, the following is tried in this order, each step followed by
 new records and a new measurement:
 
-#. Retry. ``t_j`` is lowered by ``S_l - B_l`` (to no less than 0), and the search is repeated
-   from layer ``j`` upwards. Each layer is retried at most three times per tile.
+#. Retry. Every target from ``t_j`` to ``t_l`` is lowered by ``S_l - B_l`` (to no less than 0),
+   and the search is repeated from layer ``j`` upwards. Each layer ``j`` is retried at most three
+   times per tile, and only before the first refill.
 #. Key step. Layer ``j`` is written again at ``min(K_j + d, U_j)`` without a fill, where ``d``
    starts at 512 for the tile and doubles after each step. Later layers keep their keys.
 #. When no such layer ``j`` exists, every layer up to ``l`` is empty and its budget is below the
@@ -369,8 +372,8 @@ is only a last resort.
 Refill
 ~~~~~~
 
-When every layer fits the first time and the last budgeted layer ``z`` uses less than 63/64 of
-its budget, that layer is filled again with room ``R0 + (G >> n)``, where ``R0`` is the room of
+The first time every layer fits, and unless a key step has written the last budgeted layer ``z``
+without a fill, ``z`` is refilled when it uses less than 63/64 of its budget. Then that layer is filled again with room ``R0 + (G >> n)``, where ``R0`` is the room of
 its first fill, ``G = B_z - S_z - floor(B_z / 128) - 8`` (0 when negative) and ``n`` counts the
 refills that did not fit, starting at 0. After a refill that does not fit, ``n`` grows and the
 layer is refilled again, up to four refills. When the fourth does not fit either, the layer is
