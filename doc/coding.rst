@@ -335,16 +335,17 @@ the same records.
 Fill
 ~~~~
 
-Every budgeted layer is filled after its search. The room is ``T_l - E_l(K_l)``, or 0 when that is
-negative. The blocks are visited once, in block order. Each block first takes its ``s(K_l)``
-segments, then tries its following segments in order. A segment is taken when its cost fits in the
-room, and the room shrinks by the cost. The block stops at the first segment that does not fit,
-and the next block is tried. The cost of a segment is its length step plus 2 bytes when the block
-already has a segment in this layer, otherwise plus ``4 * (l + 1) + 4`` bytes.
+Every budgeted layer is filled after its search, in rounds. The room is ``T_l - E_l(K_l)``, or 0
+when that is negative. Each block starts with its ``s(K_l)`` segments. In a round the blocks are
+visited in block order, and each block tries the one segment that follows its segments so far. The
+segment is taken when its cost fits in the room, and the room shrinks by the cost. Rounds are
+repeated until a round takes no segment. The cost of a segment is its length step plus 2 bytes
+when the block already has a segment in this layer, otherwise plus ``4 * (l + 1) + 4`` bytes.
 
-A segment that does not fit costs more than the room that is left at that point, and the room
-only shrinks, so when the visit ends the room is smaller than the cost of every segment that
-could still be added. The filled counts are the layer's counts, and they are the floors of the
+In the last round every block tried its next segment against the same room and none fitted, so
+the room left is smaller than the cost of every segment that could still be added. Taking one
+segment a block per round keeps the fill on the steepest remaining segments, which a later layer
+would take first anyway. The filled counts are the layer's counts, and they are the floors of the
 next layer.
 
 Sizing loop
@@ -373,8 +374,9 @@ Refill
 ~~~~~~
 
 The first time every layer fits, and unless a key step has written the last budgeted layer ``z``
-without a fill, ``z`` is refilled when it uses less than 63/64 of its budget. Then that layer is filled again with room ``R0 + (G >> n)``, where ``R0`` is the room of
-its first fill, ``G = B_z - S_z - floor(B_z / 128) - 8`` (0 when negative) and ``n`` counts the
-refills that did not fit, starting at 0. After a refill that does not fit, ``n`` grows and the
-layer is refilled again, up to four refills. When the fourth does not fit either, the layer is
-written with room ``R0`` again and the tile is sent without another measurement.
+without a fill, ``z`` is refilled when it uses less than 63/64 of its budget. The refill starts
+again from the search counts of ``z`` with room ``R0 + (G >> n)``, where ``R0`` is the room of its
+first fill, ``G = B_z - S_z - floor(B_z / 128) - 8`` (0 when negative) and ``n`` counts the refills
+that did not fit, starting at 0. After a refill that does not fit, ``n`` grows and the layer is
+refilled again, up to four refills. When the fourth does not fit either, the layer is written with
+room ``R0`` again and the tile is sent without another measurement.
