@@ -45,6 +45,8 @@ module ij2_pcrd_alloc (
   localparam KEY_W = 19;
   localparam [KEY_W-1:0] KEY_MAX = {KEY_W{1'b1}};
   localparam MAX_RETRY = 3;
+  localparam CANDS = 8;
+  localparam CAND_LOG2 = 3;
 
   // block summary: segment count, total passes, length and CRC of the codeword
   localparam B_COUNT = 0;
@@ -86,6 +88,10 @@ module ij2_pcrd_alloc (
   localparam [4:0] A_JUDGE2 = 5'd19;
   localparam [4:0] A_REFILL = 5'd20;
   localparam [4:0] A_REVERT = 5'd21;
+  localparam [4:0] A_TARGET = 5'd22;
+  localparam [4:0] A_PICK = 5'd23;
+  localparam [4:0] A_CHECK0 = 5'd24;
+  localparam [4:0] A_ROUND = 5'd25;
 
   // second fill on measured slack: not yet, being sized, being undone
   localparam [1:0] REFILL_NONE = 2'd0;
@@ -170,7 +176,14 @@ module ij2_pcrd_alloc (
   reg [3:0] size_count_q;
   reg [KEY_W-1:0] lo_q;
   reg [KEY_W-1:0] hi_q;
-  reg [KEY_W-1:0] mid_q;
+  reg signed [33:0] eff_q;
+  reg [33:0] offset_q;
+  reg [3:0] target_scan_q;
+  reg [CANDS-1:0] fits_q;
+  reg fail_found_q;
+  reg [31:0] overshoot_q;
+  reg pick_found;
+  reg [CAND_LOG2-1:0] pick_index;
   reg low_logged_q;
   reg fallback_q;
   reg [7:0] pk_bytes_q;
@@ -190,7 +203,7 @@ module ij2_pcrd_alloc (
   // stream control
   reg [1:0] run_kind_q;
   reg run_all_q;
-  reg [KEY_W-1:0] run_key_q;
+  reg [KEY_W-1:0] cand_q[0:CANDS-1];
   reg [2:0] run_layer_q;
   reg [K_W:0] iss_k_q;
   reg iss_busy_q;
@@ -198,6 +211,10 @@ module ij2_pcrd_alloc (
   reg iss_seg_busy_q;
   reg [IJ2_ADDR_W-1:0] iss_addr_q;
   reg [PASS_W:0] iss_left_q;
+  reg iss_floor_q;
+  wire [4:0] iss_beats;
+  wire [IJ2_ADDR_W-1:0] floor_addr;
+  wire floor_run;
   reg [K_W:0] pend_q;
   reg [5:0] flight_q;
   wire [8:0] iss_to_page;
@@ -227,17 +244,44 @@ module ij2_pcrd_alloc (
   reg [PASS_W-1:0] seg_index_q;
   reg s1_valid_q;
   reg s1_last_q;
+  reg s1_first_q;
+  reg s1_floor_q;
+  reg s1_err_q;
   reg [K_W-1:0] s1_k_q;
-  reg [35:0] s1_prod_q;
+  reg [35:0] s1_prod_q[0:CANDS-1];
   reg [23:0] s1_fw_q;
   reg [LEN_W-1:0] s1_len_q;
   reg [LEN_W-1:0] s1_dl_q;
-  reg next_valid_q;
-  reg [LEN_W-1:0] next_len_q;
-  reg [31:0] next_crc_q;
-  reg [PASS_W-1:0] next_pass_q;
-  reg [LEN_W-1:0] next_dl_q;
+  reg [31:0] s1_crc_q;
+  reg [PASS_W-1:0] s1_pass_q;
+  reg [PASS_W-1:0] floor_q;
+  wire [PASS_W-1:0] floor_now;
+  wire forced;
+  reg [CANDS-1:0] seg_pass;
+  reg [CANDS-1:0] alive_q;
+  reg s2_valid_q;
+  reg s2_last_q;
+  reg s2_first_q;
+  reg [K_W-1:0] s2_k_q;
+  reg [CANDS-1:0] s2_taken_q;
+  reg [LEN_W-1:0] s2_len_q;
+  reg [31:0] s2_crc_q;
+  reg [PASS_W-1:0] s2_pass_q;
+  reg [31:0] s2_cost_has_q;
+  reg [31:0] s2_cost_new_q;
+  reg [CANDS-1:0] has_q;
+  wire [CANDS-1:0] has_now;
+  reg filling_q;
+  wire filling_now;
+  wire [31:0] fill_cost;
+  wire fill_take;
+  wire [CANDS-1:0] take;
+  reg [LEN_W-1:0] pick_len_q[0:CANDS-1];
+  reg [31:0] pick_crc_q;
+  reg [PASS_W-1:0] pick_pass_q;
   reg fill_en_q;
+  reg floor_self_q;
+  reg round_took_q;
   reg [31:0] slack_init_q;
   reg [31:0] kept_slack_q;
   reg [1:0] refill_q;
@@ -246,31 +290,17 @@ module ij2_pcrd_alloc (
   reg [1:0] refill_tries_q;
   wire refill_worth;
   wire [31:0] refill_slack;
-  reg [31:0] slack_q;
+  reg [31:0] room_q;
   reg [31:0] hi_est_q;
   reg hi_est_valid_q;
   reg [2:0] last_lossy;
-  wire [31:0] fill_cost;
-  wire fill_take;
-  reg [31:0] s1_crc_q;
-  reg [PASS_W-1:0] s1_pass_q;
-  reg s1_err_q;
-  reg s1_first_q;
-  reg run_alive_q;
-  reg [LEN_W-1:0] pick_len_q;
-  reg [31:0] pick_crc_q;
-  reg [PASS_W-1:0] pick_pass_q;
-  reg [31:0] sum_len_q;
-  reg [K_W:0] sum_blocks_q;
-  wire [15:0] key_mant;
-  wire [7:0] key_exp;
-  wire [23:0] seg_rhs;
-  wire seg_pass;
+  reg [31:0] sum_len_q[0:CANDS-1];
+  reg [K_W:0] sum_blocks_q[0:CANDS-1];
   reg cons_done_valid;
   reg [K_W-1:0] cons_done_k;
-  reg [LEN_W-1:0] cons_done_len;
-  reg [31:0] cons_done_crc;
-  reg [PASS_W-1:0] cons_done_pass;
+  wire [LEN_W-1:0] cons_done_len;
+  wire [31:0] cons_done_crc;
+  wire [PASS_W-1:0] cons_done_pass;
 
   // layer record writes
   reg rq_in_valid;
@@ -291,12 +321,11 @@ module ij2_pcrd_alloc (
   wire [$clog2(4):0] ev_count;
   reg [15:0] ev_lost_q;
 
-  reg [31:0] est_q;
-  wire [14:0] layer_share;
-  wire [18:0] est_headers;
+  reg [31:0] est_q[0:CANDS-1];
   wire [2:0] scan_layer;
   reg [3:0] scan_q;
   integer layer;
+  integer cand;
 
   assign cfg_tile = cfg_frame[tile_q[IJ2_TMSG_BANK_LSB]*IJ2_CFG_W+:IJ2_CFG_W];
   assign nblocks  = tile_q[IJ2_TMSG_NBLK_LSB+:K_W];
@@ -332,10 +361,6 @@ module ij2_pcrd_alloc (
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // the threshold of a key: exponent, then a 12-bit mantissa
-  assign key_exp = run_key_q[KEY_W-1:11];
-  assign key_mant = {1'b1, run_key_q[10:0], 4'd0};
 
   // the tile is taken when idle; lossless tiles pass straight on
   assign tile_ready = rst_n & (state_q == A_IDLE);
@@ -381,9 +406,14 @@ module ij2_pcrd_alloc (
             state_q <= A_LAYER;
           end
         end
-        A_LAYER: state_q <= A_LAYER2;
+        A_LAYER: state_q <= A_TARGET;
+        A_TARGET: begin
+          if (all_q[layer_q] || target_scan_q > {1'b0, last_lossy}) begin
+            state_q <= A_LAYER2;
+          end
+        end
         A_LAYER2: begin
-          state_q <= (all_q[layer_q] || lo_q == hi_q) ? A_COMMIT : A_ITER;
+          state_q <= all_q[layer_q] ? A_COMMIT : A_ITER;
         end
         A_ITER:  state_q <= A_SEARCH;
         A_SEARCH: begin
@@ -391,7 +421,8 @@ module ij2_pcrd_alloc (
             state_q <= A_JUDGE;
           end
         end
-        A_JUDGE: state_q <= A_JUDGE2;
+        A_JUDGE: state_q <= A_PICK;
+        A_PICK:  state_q <= A_JUDGE2;
         A_JUDGE2: begin
           state_q <= (lo_q == hi_q) ? A_COMMIT : A_ITER;
         end
@@ -401,7 +432,9 @@ module ij2_pcrd_alloc (
           end
         end
         A_NEXT: begin
-          if (fallback_q || refill_q != REFILL_NONE || {1'b0, layer_q} + 4'd1 == layers_q) begin
+          if (fill_en_q && round_took_q) begin
+            state_q <= A_ROUND;
+          end else if (fallback_q || refill_q != REFILL_NONE || {1'b0, layer_q} + 4'd1 == layers_q) begin
             state_q <= A_DRAIN;
             fallback_q <= 1'b0;
           end else begin
@@ -430,23 +463,24 @@ module ij2_pcrd_alloc (
           if (t2_size_valid) begin
             size_count_q <= size_count_q + 4'd1;
             if (size_count_q + 4'd1 == layers_q) begin
-              state_q <= A_CHECK;
+              state_q <= A_CHECK0;
             end
           end
         end
+        A_CHECK0: state_q <= A_CHECK;
         A_CHECK: begin
-          if (fail_found && refill_q == REFILL_TRIED && refill_tries_q != 2'd3) begin
+          if (fail_found_q && refill_q == REFILL_TRIED && refill_tries_q != 2'd3) begin
             layer_q <= last_lossy;
             state_q <= A_REFILL;
-          end else if (fail_found && refill_q == REFILL_TRIED) begin
+          end else if (fail_found_q && refill_q == REFILL_TRIED) begin
             layer_q  <= last_lossy;
             refill_q <= REFILL_UNDO;
             state_q  <= A_REVERT;
-          end else if (!fail_found && refill_q == REFILL_NONE && refill_worth) begin
+          end else if (!fail_found_q && refill_q == REFILL_NONE && refill_worth) begin
             layer_q  <= last_lossy;
             refill_q <= REFILL_TRIED;
             state_q  <= A_REFILL;
-          end else if (fail_found) begin
+          end else if (fail_found_q) begin
             if (fall_found && retry_q[fall_layer] != MAX_RETRY[1:0]) begin
               layer_q <= fall_layer;
               state_q <= A_LAYER;
@@ -467,7 +501,7 @@ module ij2_pcrd_alloc (
             state_q <= A_LOW;
           end
         end
-        A_REFILL, A_REVERT: begin
+        A_REFILL, A_REVERT, A_ROUND: begin
           state_q <= A_COMMIT;
         end
         A_LOW: begin
@@ -502,11 +536,23 @@ module ij2_pcrd_alloc (
     fall_key   = KEY_MAX;
     for (layer = 0; layer < IJ2_MAX_LAYERS; layer = layer + 1) begin
       fall_upper = (layer == 0) ? KEY_MAX : key_q[layer-1];
-      if (layer <= fail_layer && !all_q[layer] && key_q[layer] != fall_upper) begin
+      if (layer <= fail_q && !all_q[layer] && key_q[layer] != fall_upper) begin
         fall_found = 1'b1;
         fall_layer = layer[2:0];
         fall_key = (fall_upper - key_q[layer] <= fall_step_q) ? fall_upper :
             key_q[layer] + fall_step_q;
+      end
+    end
+  end
+
+  // lowest candidate key whose estimate meets the effective target
+  always @(*) begin
+    pick_found = 1'b0;
+    pick_index = {CAND_LOG2{1'b0}};
+    for (cand = CANDS - 1; cand >= 0; cand = cand - 1) begin
+      if (fits_q[cand]) begin
+        pick_found = 1'b1;
+        pick_index = cand[CAND_LOG2-1:0];
       end
     end
   end
@@ -563,15 +609,40 @@ module ij2_pcrd_alloc (
         lo_q <= {KEY_W{1'b0}};
         hi_q <= all_q[layer_q] ? {KEY_W{1'b0}} :
             ((layer_q == 3'd0) ? KEY_MAX : key_q[layer_q-3'd1]);
+        eff_q <= {2'b00, target_q[layer_q]};
+        offset_q <= {26'd0, pk_bytes_q};
+        target_scan_q <= {1'b0, layer_q} + 4'd1;
+      end
+      A_TARGET: begin
+        // Reserve the empty packets of every later budgeted layer.
+        if (target_scan_q <= {1'b0, last_lossy}) begin
+          if ($signed({2'b00, target_q[target_scan_q[2:0]]} - offset_q) < eff_q) begin
+            eff_q <= $signed({2'b00, target_q[target_scan_q[2:0]]} - offset_q);
+          end
+          offset_q <= offset_q + {26'd0, pk_bytes_q};
+          target_scan_q <= target_scan_q + 4'd1;
+        end
       end
       A_JUDGE: begin
-        if (est_q <= target_q[layer_q]) begin
-          hi_q <= mid_q;
-          hi_est_q <= est_q;
-          hi_est_valid_q <= 1'b1;
-        end else begin
-          lo_q <= mid_q + 1'b1;
+        for (cand = 0; cand < CANDS; cand = cand + 1) begin
+          fits_q[cand] <= ($signed({2'b00, est_q[cand]}) <= eff_q);
         end
+      end
+      A_PICK: begin
+        // Every key below lo fails, and hi fits unless it is the upper limit.
+        if (pick_found) begin
+          hi_q <= cand_q[pick_index];
+          hi_est_q <= est_q[pick_index];
+          hi_est_valid_q <= 1'b1;
+          lo_q <= (pick_index == {CAND_LOG2{1'b0}}) ? lo_q : cand_q[pick_index-1'b1] + 1'b1;
+        end else begin
+          lo_q <= hi_q;
+        end
+      end
+      A_CHECK0: begin
+        fail_found_q <= fail_found;
+        fail_q <= fail_layer;
+        overshoot_q <= overshoot;
       end
       A_NEXT: begin
         key_q[layer_q] <= hi_q;
@@ -582,20 +653,23 @@ module ij2_pcrd_alloc (
         end
       end
       A_CHECK: begin
-        // the overshoot comes off the target of the highest layer that still adds passes
-        fail_q <= fail_layer;
-        if (refill_q == REFILL_NONE && fail_found && fall_found &&
+        // the overshoot comes off every target from the retried layer to the failing one
+        if (refill_q == REFILL_NONE && fail_found_q && fall_found &&
             retry_q[fall_layer] != MAX_RETRY[1:0]) begin
           retry_q[fall_layer] <= retry_q[fall_layer] + 2'd1;
-          target_q[fall_layer] <= (overshoot >= target_q[fall_layer]) ? 32'd0 :
-              target_q[fall_layer] - overshoot;
+          for (layer = 0; layer < IJ2_MAX_LAYERS; layer = layer + 1) begin
+            if (layer >= fall_layer && layer <= fail_q) begin
+              target_q[layer] <= (overshoot_q >= target_q[layer]) ? 32'd0 :
+                  target_q[layer] - overshoot_q;
+            end
+          end
         end
 
         // each further refill gets half the slack of the one before
         if (refill_q == REFILL_NONE) begin
           refill_base_q  <= refill_slack;
           refill_tries_q <= 2'd0;
-        end else if (refill_q == REFILL_TRIED && fail_found) begin
+        end else if (refill_q == REFILL_TRIED && fail_found_q) begin
           refill_tries_q <= refill_tries_q + 2'd1;
         end
       end
@@ -613,47 +687,61 @@ module ij2_pcrd_alloc (
     endcase
   end
 
-  // the stream each run state starts: kind, threshold key, layer
+  // the stream each run state starts: kind, candidate keys, layer
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_kind_q <= RUN_COUNTS;
       run_all_q <= 1'b0;
-      run_key_q <= {KEY_W{1'b0}};
       run_layer_q <= 3'd0;
-      mid_q <= {KEY_W{1'b0}};
       fill_en_q <= 1'b0;
+      floor_self_q <= 1'b0;
       last_filled_q <= 1'b0;
+      for (cand = 0; cand < CANDS; cand = cand + 1) begin
+        cand_q[cand] <= {KEY_W{1'b0}};
+      end
     end else begin
+      if (state_q == A_IDLE || state_q == A_LAYER || state_q == A_REFILL ||
+          state_q == A_REVERT || state_q == A_FALLBACK) begin
+        floor_self_q <= 1'b0;
+      end else if (state_q == A_ROUND) begin
+        floor_self_q <= 1'b1;
+      end
       case (state_q)
         A_DIM1: begin
           run_kind_q <= RUN_COUNTS;
         end
         A_ITER: begin
+          // Split lo to hi into eight parts, the last candidate being hi itself.
           run_kind_q <= RUN_SEARCH;
           run_all_q <= 1'b0;
-          run_key_q <= lo_q + ((hi_q - lo_q) >> 1);
-          mid_q <= lo_q + ((hi_q - lo_q) >> 1);
+          for (cand = 0; cand < CANDS; cand = cand + 1) begin
+            cand_q[cand] <= lo_q + candidate_step(hi_q - lo_q, cand[CAND_LOG2-1:0]);
+          end
           run_layer_q <= layer_q;
           fill_en_q <= 1'b0;
         end
         A_LAYER2, A_JUDGE2: begin
           run_kind_q <= RUN_COMMIT;
           run_all_q <= all_q[layer_q];
-          run_key_q <= hi_q;
+          for (cand = 0; cand < CANDS; cand = cand + 1) begin
+            cand_q[cand] <= hi_q;
+          end
           run_layer_q <= layer_q;
-          fill_en_q <= !all_q[layer_q] && (layer_q == last_lossy);
-          slack_init_q <= (hi_est_valid_q && target_q[layer_q] > hi_est_q) ?
-              target_q[layer_q] - hi_est_q : 32'd0;
+          fill_en_q <= !all_q[layer_q];
+          slack_init_q <= (hi_est_valid_q && eff_q > $signed({2'b00, hi_est_q})) ?
+              eff_q[31:0] - hi_est_q : 32'd0;
           if (layer_q == last_lossy) begin
-            kept_slack_q <= (hi_est_valid_q && target_q[layer_q] > hi_est_q) ?
-                target_q[layer_q] - hi_est_q : 32'd0;
+            kept_slack_q <= (hi_est_valid_q && eff_q > $signed({2'b00, hi_est_q})) ?
+                eff_q[31:0] - hi_est_q : 32'd0;
             last_filled_q <= 1'b1;
           end
         end
         A_REFILL: begin
           run_kind_q <= RUN_COMMIT;
           run_all_q <= 1'b0;
-          run_key_q <= key_q[last_lossy];
+          for (cand = 0; cand < CANDS; cand = cand + 1) begin
+            cand_q[cand] <= key_q[last_lossy];
+          end
           run_layer_q <= last_lossy;
           fill_en_q <= 1'b1;
           slack_init_q <= kept_slack_q + (refill_base_q >> refill_tries_q);
@@ -661,19 +749,26 @@ module ij2_pcrd_alloc (
         A_REVERT: begin
           run_kind_q <= RUN_COMMIT;
           run_all_q <= 1'b0;
-          run_key_q <= key_q[last_lossy];
+          for (cand = 0; cand < CANDS; cand = cand + 1) begin
+            cand_q[cand] <= key_q[last_lossy];
+          end
           run_layer_q <= last_lossy;
           fill_en_q <= 1'b1;
           slack_init_q <= kept_slack_q;
+        end
+        A_ROUND: begin
+          slack_init_q <= room_q;
         end
         A_FALLBACK: begin
           fill_en_q <= 1'b0;
           if (fall_layer == last_lossy) begin
             last_filled_q <= 1'b0;
           end
-          run_kind_q  <= RUN_COMMIT;
-          run_all_q   <= 1'b0;
-          run_key_q   <= fall_key;
+          run_kind_q <= RUN_COMMIT;
+          run_all_q  <= 1'b0;
+          for (cand = 0; cand < CANDS; cand = cand + 1) begin
+            cand_q[cand] <= fall_key;
+          end
           run_layer_q <= fall_layer;
         end
         default: begin
@@ -681,6 +776,22 @@ module ij2_pcrd_alloc (
       endcase
     end
   end
+
+  // The candidate offset drops the bits below an eighth of the range.
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // offset of candidate i: (i + 1) eighths of the range, rounded down
+  function [KEY_W-1:0] candidate_step;
+    input [KEY_W-1:0] range;
+    input [CAND_LOG2-1:0] index;
+    reg [KEY_W+CAND_LOG2-1:0] scaled;
+    begin
+      scaled = {{CAND_LOG2{1'b0}}, range} * {{(KEY_W - 1) {1'b0}}, {1'b0, index} + 4'd1};
+      candidate_step = scaled[KEY_W+CAND_LOG2-1:CAND_LOG2];
+    end
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Each run state starts its stream on entry.
   always @(posedge clk or negedge rst_n) begin
@@ -694,7 +805,8 @@ module ij2_pcrd_alloc (
   assign run_state = (state_q == A_COUNTS) || (state_q == A_SEARCH) || (state_q == A_COMMIT);
   assign run_go = run_state && !entered_q;
   assign run_busy = iss_busy_q || iss_blk_valid_q || iss_seg_busy_q ||
-      (pend_q != {(K_W + 1) {1'b0}}) || (flight_q != 6'd0) || s1_valid_q || cons_done_valid ||
+      (pend_q != {(K_W + 1) {1'b0}}) || (flight_q != 6'd0) || s1_valid_q || s2_valid_q ||
+      cons_done_valid ||
       rq_out_valid || (wr_out_q != 6'd0);
   assign run_done = entered_q && !run_busy;
 
@@ -702,11 +814,17 @@ module ij2_pcrd_alloc (
   assign iss_to_page = 9'd256 - {1'b0, iss_addr_q[11:4]};
   assign iss_burst = ({1'b0, iss_left_q} < 9'd16 && {1'b0, iss_left_q} <= iss_to_page) ?
       iss_left_q[4:0] : ((iss_to_page < 9'd16) ? iss_to_page[4:0] : 5'd16);
+  assign iss_beats = iss_floor_q ? 5'd1 : iss_burst;
   assign mem_ar_valid = (run_kind_q == RUN_COUNTS) ? (iss_busy_q && flight_q < 6'd16) :
       (iss_seg_busy_q && flight_q < 6'd32);
   assign mem_ar_addr = (run_kind_q == RUN_COUNTS) ?
-      (hull_base_q + {10'd0, iss_k_q[K_W-1:0], 11'd0}) : iss_addr_q;
-  assign mem_ar_len = (run_kind_q == RUN_COUNTS) ? 4'd0 : iss_burst[3:0] - 4'd1;
+      (hull_base_q + {10'd0, iss_k_q[K_W-1:0], 11'd0}) : (iss_floor_q ? floor_addr : iss_addr_q);
+  assign mem_ar_len = (run_kind_q == RUN_COUNTS || iss_floor_q) ? 4'd0 : iss_burst[3:0] - 4'd1;
+
+  // A block of a layer above 0 first reads its record of the layer below as its floor.
+  assign floor_run = (run_layer_q != 3'd0) || floor_self_q;
+  assign floor_addr = rec_base_q + {10'd0, iss_k_q[K_W-1:0], 11'd0} + IJ2_REC_LAYER_OFF +
+      {25'd0, run_layer_q - {2'd0, !floor_self_q}, 4'd0};
   assign ar_fire = mem_ar_valid & mem_ar_ready;
   assign iss_lookup = iss_busy_q && !iss_blk_valid_q && !iss_seg_busy_q &&
       (run_kind_q != RUN_COUNTS);
@@ -720,6 +838,7 @@ module ij2_pcrd_alloc (
       pend_q <= {(K_W + 1) {1'b0}};
       flight_q <= 6'd0;
       iss_left_q <= {(PASS_W + 1) {1'b0}};
+      iss_floor_q <= 1'b0;
     end else begin
       if (run_go) begin
         iss_busy_q <= (nblocks != {K_W{1'b0}});
@@ -740,6 +859,7 @@ module ij2_pcrd_alloc (
             if (mq_in_valid) begin
               iss_blk_valid_q <= 1'b0;
               iss_seg_busy_q <= 1'b1;
+              iss_floor_q <= floor_run;
               iss_left_q <= {1'b0, blk_rdata[B_COUNT+:PASS_W]};
             end
           end else if (run_kind_q == RUN_SEARCH || direct_record) begin
@@ -749,6 +869,8 @@ module ij2_pcrd_alloc (
               iss_busy_q <= 1'b0;
             end
           end
+        end else if (iss_seg_busy_q && ar_fire && iss_floor_q) begin
+          iss_floor_q <= 1'b0;
         end else if (iss_seg_busy_q && ar_fire) begin
           iss_left_q <= iss_left_q - {{(PASS_W - 4) {1'b0}}, iss_burst};
           if ({1'b0, iss_left_q} == {4'd0, iss_burst}) begin
@@ -773,9 +895,9 @@ module ij2_pcrd_alloc (
 
       // beats requested and not yet returned
       if (ar_fire && !mem_r_valid) begin
-        flight_q <= flight_q + ((run_kind_q == RUN_COUNTS) ? 6'd1 : {1'b0, iss_burst});
+        flight_q <= flight_q + ((run_kind_q == RUN_COUNTS) ? 6'd1 : {1'b0, iss_beats});
       end else if (ar_fire) begin
-        flight_q <= flight_q + ((run_kind_q == RUN_COUNTS) ? 6'd1 : {1'b0, iss_burst}) - 6'd1;
+        flight_q <= flight_q + ((run_kind_q == RUN_COUNTS) ? 6'd1 : {1'b0, iss_beats}) - 6'd1;
       end else if (mem_r_valid) begin
         flight_q <= flight_q - 6'd1;
       end
@@ -785,7 +907,7 @@ module ij2_pcrd_alloc (
   always @(posedge clk) begin
     if (iss_blk_valid_q) begin
       iss_addr_q <= hull_base_q + {10'd0, iss_k_q[K_W-1:0], 11'd0} + 32'd16;
-    end else if (ar_fire) begin
+    end else if (ar_fire && !iss_floor_q) begin
       iss_addr_q <= iss_addr_q + {23'd0, iss_burst, 4'd0};
     end
   end
@@ -795,7 +917,7 @@ module ij2_pcrd_alloc (
     mq_in_valid = iss_blk_valid_q && (blk_rdata[B_COUNT+:PASS_W] != {PASS_W{1'b0}}) &&
         !run_all_q && (run_kind_q != RUN_COUNTS) && mq_in_ready && (run_kind_q == RUN_SEARCH ||
         {7'd0, rq_count} + pend_q < 12'd15);
-    mq_in_data = {blk_rdata[B_COUNT+:PASS_W], iss_k_q[K_W-1:0]};
+    mq_in_data = {blk_rdata[B_COUNT+:PASS_W] + {{(PASS_W - 1) {1'b0}}, floor_run}, iss_k_q[K_W-1:0]};
   end
 
   ij2_fifo #(
@@ -863,8 +985,10 @@ module ij2_pcrd_alloc (
     if (!rst_n) begin
       seg_index_q <= {PASS_W{1'b0}};
       s1_valid_q  <= 1'b0;
+      s2_valid_q  <= 1'b0;
     end else begin
       s1_valid_q <= (run_kind_q != RUN_COUNTS) && mem_r_valid;
+      s2_valid_q <= s1_valid_q && !s1_floor_q;
       if (run_go) begin
         seg_index_q <= {PASS_W{1'b0}};
       end else if ((run_kind_q != RUN_COUNTS) && mem_r_valid) begin
@@ -873,11 +997,15 @@ module ij2_pcrd_alloc (
     end
   end
 
+  // stage 1: products of every candidate key with the length step
   always @(posedge clk) begin
     s1_last_q <= mq_out_ready;
-    s1_first_q <= (seg_index_q == {PASS_W{1'b0}});
+    s1_floor_q <= floor_run && (seg_index_q == {PASS_W{1'b0}});
+    s1_first_q <= (seg_index_q == {{(PASS_W - 1) {1'b0}}, floor_run});
     s1_k_q <= mq_out_data[M_K+:K_W];
-    s1_prod_q <= key_mant * mem_r_data[96+:LEN_W];
+    for (cand = 0; cand < CANDS; cand = cand + 1) begin
+      s1_prod_q[cand] <= {1'b1, cand_q[cand][10:0], 4'd0} * mem_r_data[96+:LEN_W];
+    end
     s1_fw_q <= mem_r_data[95:72];
     s1_len_q <= mem_r_data[LEN_W-1:0];
     s1_dl_q <= mem_r_data[96+:LEN_W];
@@ -886,73 +1014,107 @@ module ij2_pcrd_alloc (
     s1_err_q <= mem_r_err;
   end
 
-  assign seg_rhs  = float36(s1_prod_q, key_exp);
-  assign seg_pass = !s1_err_q && (s1_fw_q >= seg_rhs);
+  // A floor beat that fails to read leaves the block without a floor.
+  always @(posedge clk) begin
+    if (s1_valid_q && s1_floor_q) begin
+      floor_q <= s1_err_q ? {PASS_W{1'b0}} : s1_len_q[PASS_W-1:0];
+    end
+  end
 
-  // keep the longest run of passing segments of each block
+  assign floor_now = floor_run ? floor_q : {PASS_W{1'b0}};
+  assign forced = (s1_pass_q <= floor_now);
+
+  always @(*) begin
+    for (cand = 0; cand < CANDS; cand = cand + 1) begin
+      seg_pass[cand] = !s1_err_q &&
+          (s1_fw_q >= float36(s1_prod_q[cand], cand_q[cand][KEY_W-1:11]));
+    end
+  end
+
+  // stage 2: segments each candidate takes, the floor first, then the run of passing segments
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive_q <= {CANDS{1'b0}};
+    end else if (s1_valid_q && !s1_floor_q) begin
+      alive_q <= (s1_first_q ? {CANDS{1'b1}} : alive_q) & seg_pass;
+    end
+  end
+
+  always @(posedge clk) begin
+    s2_last_q <= s1_last_q;
+    s2_first_q <= s1_first_q;
+    s2_k_q <= s1_k_q;
+    s2_taken_q <= {CANDS{forced}} | ((s1_first_q ? {CANDS{1'b1}} : alive_q) & seg_pass);
+    s2_len_q <= s1_len_q;
+    s2_crc_q <= s1_crc_q;
+    s2_pass_q <= s1_pass_q;
+    s2_cost_has_q <= {12'd0, s1_dl_q} + 32'd2;
+    s2_cost_new_q <= {12'd0, s1_dl_q} + {26'd0, ({1'b0, run_layer_q} + 4'd1), 2'b00} + 32'd4;
+  end
+
+  // Stage 3 fills on candidate 0: a block takes the segment after its taken ones when it fits in
+  // the room, one segment a round.
+  assign has_now = s2_first_q ? {CANDS{1'b0}} : has_q;
+  assign filling_now = s2_first_q | filling_q;
+  assign fill_cost = has_now[0] ? s2_cost_has_q : s2_cost_new_q;
+  assign fill_take = fill_en_q && filling_now && !s2_taken_q[0] && (fill_cost <= room_q);
+  assign take = s2_taken_q | {{(CANDS - 1) {1'b0}}, fill_take};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cons_done_valid <= 1'b0;
-      run_alive_q <= 1'b0;
+      has_q <= {CANDS{1'b0}};
+      filling_q <= 1'b0;
     end else begin
-      cons_done_valid <= 1'b0;
-      if (s1_valid_q) begin
-        if (s1_first_q) begin
-          run_alive_q <= seg_pass;
-        end else if (!seg_pass) begin
-          run_alive_q <= 1'b0;
-        end
-        if (s1_last_q) begin
-          cons_done_valid <= 1'b1;
-        end
+      cons_done_valid <= s2_valid_q && s2_last_q;
+      if (s2_valid_q) begin
+        has_q <= has_now | take;
+        filling_q <= filling_now && s2_taken_q[0];
       end
     end
   end
-  always @(posedge clk) begin
-    if (s1_valid_q) begin
-      if ((s1_first_q || run_alive_q) && seg_pass) begin
-        pick_len_q  <= s1_len_q;
-        pick_crc_q  <= s1_crc_q;
-        pick_pass_q <= s1_pass_q;
-      end else if (s1_first_q) begin
-        pick_len_q  <= {LEN_W{1'b0}};
-        pick_crc_q  <= 32'd0;
-        pick_pass_q <= {PASS_W{1'b0}};
-      end
-      if (s1_first_q) begin
-        next_valid_q <= !seg_pass;
-      end else if (run_alive_q && !seg_pass) begin
-        next_valid_q <= 1'b1;
-      end
-      if ((s1_first_q || run_alive_q) && !seg_pass) begin
-        next_len_q  <= s1_len_q;
-        next_crc_q  <= s1_crc_q;
-        next_pass_q <= s1_pass_q;
-        next_dl_q   <= s1_dl_q;
-      end
-      cons_done_k <= s1_k_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      round_took_q <= 1'b0;
+    end else if (run_go) begin
+      round_took_q <= 1'b0;
+    end else if (s2_valid_q && fill_take) begin
+      round_took_q <= 1'b1;
     end
-  end
-
-  // The fill step adds, in block order, the next segment of each block while it fits in what the
-  // search left of the target; a block that starts to contribute is charged its header estimate.
-  assign fill_cost = {12'd0, next_dl_q} + ((pick_pass_q == {PASS_W{1'b0}}) ?
-      {26'd0, ({1'b0, run_layer_q} + 4'd1), 2'b00} + 32'd4 : 32'd2);
-  assign fill_take = fill_en_q && next_valid_q && (fill_cost <= slack_q);
-
-  always @(*) begin
-    cons_done_len  = fill_take ? next_len_q : pick_len_q;
-    cons_done_crc  = fill_take ? next_crc_q : pick_crc_q;
-    cons_done_pass = fill_take ? next_pass_q : pick_pass_q;
   end
 
   always @(posedge clk) begin
     if (run_go) begin
-      slack_q <= slack_init_q;
-    end else if (cons_done_valid && fill_take) begin
-      slack_q <= slack_q - fill_cost;
+      room_q <= slack_init_q;
+    end else if (s2_valid_q && fill_take) begin
+      room_q <= room_q - fill_cost;
     end
   end
+
+  always @(posedge clk) begin
+    if (s2_valid_q) begin
+      for (cand = 0; cand < CANDS; cand = cand + 1) begin
+        if (take[cand]) begin
+          pick_len_q[cand] <= s2_len_q;
+        end else if (s2_first_q) begin
+          pick_len_q[cand] <= {LEN_W{1'b0}};
+        end
+      end
+      if (take[0]) begin
+        pick_crc_q  <= s2_crc_q;
+        pick_pass_q <= s2_pass_q;
+      end else if (s2_first_q) begin
+        pick_crc_q  <= 32'd0;
+        pick_pass_q <= {PASS_W{1'b0}};
+      end
+      cons_done_k <= s2_k_q;
+    end
+  end
+
+  assign cons_done_len  = pick_len_q[0];
+  assign cons_done_crc  = pick_crc_q;
+  assign cons_done_pass = pick_pass_q;
 
   // A tile that fits with the last budgeted layer under 98 % of its budget is filled once more
   // with the measured slack, less a margin of 1/128 of the budget and 8 bytes for the headers
@@ -973,22 +1135,31 @@ module ij2_pcrd_alloc (
     end
   end
 
-  // size estimate of the search: bodies, SOT and SOD, packet markers, four header bytes a block
+  // size estimate of each candidate: bodies, SOT and SOD, packet markers, three header bytes a
+  // contributing block and layer
   always @(posedge clk) begin
-    if (run_go) begin
-      sum_len_q <= 32'd0;
-      sum_blocks_q <= {(K_W + 1) {1'b0}};
-    end else if (cons_done_valid) begin
-      sum_len_q <= sum_len_q + {12'd0, cons_done_len};
-      if (cons_done_pass != {PASS_W{1'b0}}) begin
-        sum_blocks_q <= sum_blocks_q + 1'b1;
+    for (cand = 0; cand < CANDS; cand = cand + 1) begin
+      if (run_go) begin
+        sum_len_q[cand] <= 32'd0;
+        sum_blocks_q[cand] <= {(K_W + 1) {1'b0}};
+      end else if (cons_done_valid) begin
+        sum_len_q[cand] <= sum_len_q[cand] + {12'd0, pick_len_q[cand]};
+        if (has_q[cand]) begin
+          sum_blocks_q[cand] <= sum_blocks_q[cand] + 1'b1;
+        end
       end
+      est_q[cand] <= sum_len_q[cand] + 32'd14 + estimate_headers(sum_blocks_q[cand]);
     end
-    est_q <= sum_len_q + 32'd14 + {13'd0, est_headers};
   end
 
-  assign layer_share = {7'd0, pk_bytes_q} + {2'd0, sum_blocks_q, 1'b0} + {3'd0, sum_blocks_q};
-  assign est_headers = {4'd0, layer_share} * {15'd0, {1'b0, run_layer_q} + 4'd1};
+  function [31:0] estimate_headers;
+    input [K_W:0] blocks;
+    reg [14:0] share;
+    begin
+      share = {7'd0, pk_bytes_q} + {2'd0, blocks, 1'b0} + {3'd0, blocks};
+      estimate_headers = {17'd0, share} * {28'd0, {1'b0, run_layer_q} + 4'd1};
+    end
+  endfunction
 
   // layer records: from the segment run, or straight from the summary
   assign rec_done_valid = (run_kind_q == RUN_COMMIT) && cons_done_valid;
