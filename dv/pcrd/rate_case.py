@@ -28,7 +28,19 @@ CASES = {
     'two_tiles_flat': (512, 256, 2, (200, 201), 2, False, True),
     'slow_growth': (256, 256, 5, (8, 9, 10, 11), 0, True, True),
     'lost_passes': (256, 256, 4, (200, 0), 0, False, False),
+    'eight_layers': (256, 256, 5, (20, 40, 80, 120, 180, 260, 340, 410), 0, False, False),
+    'eight_layers_2048': (2048, 2048, 5, (20, 40, 80, 120, 180, 260, 340, 410), 0, False, False),
 }
+
+# tile side of the cases that do not use 256
+TILE = {'eight_layers_2048': 2048}
+
+# Cases run for their allocation cycles only: the model's own allocation of a 2,048 x 2,048 tile
+# sizes every trial with its tier-2 and takes hours, so their quality is not compared.
+THROUGHPUT_ONLY = {'eight_layers_2048'}
+
+# smallest share of a layer's reachable budget that the allocation must use
+USAGE = 0.98
 
 # blocks of tile 0 whose pass records cannot be read
 LOST = {'lost_passes': (3, 11)}
@@ -49,6 +61,17 @@ def infeasible(levels, rates, samples, sop, eph):
             if rate and samples * rate // 2048 < empty_size(None, levels, layer, sop, eph)]
 
 
+def reachable(budgets, levels, sop, eph):
+    """Largest size each layer can reach while every later layer still fits empty."""
+    empty_layer = (levels + 1) * (1 + 6 * sop + 2 * eph)
+    result = []
+    for layer, budget in enumerate(budgets):
+        later = [b - (m - layer) * empty_layer for m, b in enumerate(budgets)
+                 if m >= layer and b is not None]
+        result.append(min(later) if budget is not None else None)
+    return result
+
+
 def scene(width, height, seed):
     rng = np.random.default_rng(seed)
     y, x = np.mgrid[0:height, 0:width]
@@ -60,8 +83,8 @@ def scene(width, height, seed):
 
 def coded(name):
     width, height, levels, rates, progression, sop, eph = CASES[name]
-    config = Config(width=width, height=height, tile=256, levels=levels, layers=1,
-                    progression=progression, sop=sop, eph=eph)
+    config = Config(width=width, height=height, tile=TILE.get(name, 256), levels=levels,
+                    layers=1, progression=progression, sop=sop, eph=eph)
     return config, encode(scene(width, height, len(name)), config)
 
 
@@ -72,6 +95,7 @@ def prepare(name, out):
         text.write('config %d %d %d %d %d %d %d %s\n' % (
             width, height, levels, len(rates), progression // 2, int(sop), int(eph),
             ' '.join(str(r) for r in rates)))
+        text.write('tiling %d\n' % (TILE.get(name, 256).bit_length() - 9))
         low = sum(1 for tile in result.tiles
                   if infeasible(levels, rates, tile.width * tile.height, sop, eph))
         lost = LOST.get(name, ())
@@ -105,19 +129,20 @@ def reduction(tile, counts_of, layer):
 def model_allocation(name):
     """The reference model's own allocation of the case at the same budgets."""
     width, height, levels, rates, progression, sop, eph = CASES[name]
-    config = Config(width=width, height=height, tile=256, levels=levels, layers=len(rates),
-                    progression=progression, sop=sop, eph=eph, rates=list(rates))
+    config = Config(width=width, height=height, tile=TILE.get(name, 256), levels=levels,
+                    layers=len(rates), progression=progression, sop=sop, eph=eph,
+                    rates=list(rates))
     return encode(scene(width, height, len(name)), config)
 
 
-def known_quality_issues():
-    """Cases whose quality shortfall is listed as a known issue."""
+def known_issues(kind):
+    """Cases whose shortfall of one kind (quality or usage) is listed as a known issue."""
     path = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'KNOWN_ISSUES')
     names = set()
     if os.path.exists(path):
         for line in open(path):
             fields = line.split()
-            if len(fields) >= 2 and fields[0] == 'quality':
+            if len(fields) >= 2 and fields[0] == kind:
                 names.add(fields[1].rstrip(':'))
     return names
 
@@ -149,8 +174,9 @@ def check(name, out):
             print('rate_case: FAIL %s' % text)
 
     lost = LOST.get(name, ())
-    reference = model_allocation(name)
-    known = known_quality_issues()
+    reference = None if name in THROUGHPUT_ONLY else model_allocation(name)
+    known = known_issues('quality')
+    known_usage = known_issues('usage')
     for tile in result.tiles:
         records = allocation.get(tile.index, {})
         if tile.index == 0:
@@ -192,6 +218,10 @@ def check(name, out):
         samples = tile.width * tile.height
         usage = []
         starved = infeasible(levels, rates, samples, sop, eph)
+        budgets = [samples * rate // 2048 if rate else None for rate in rates]
+        if 0 in rates:
+            budgets = budgets[:rates.index(0)] + [None] * (len(rates) - rates.index(0))
+        reach = reachable(budgets, levels, sop, eph)
         for layer, rate in enumerate(rates):
             size = SOT_SOD_BYTES + sum(len(p.data) for p in packets if p.layer <= layer)
             if starved and layer <= max(starved):
@@ -204,6 +234,16 @@ def check(name, out):
                 verdict(size <= budget, 'tile %d layer %d: %d bytes over budget %d' % (
                     tile.index, layer, size, budget))
                 usage.append('%d/%d' % (size, budget))
+                if reach[layer] < budget:
+                    usage[-1] += ' (%d reachable)' % reach[layer]
+                short = size < USAGE * reach[layer]
+                if short and name in known_usage:
+                    print('rate_case: known issue, tile %d layer %d uses %.1f %% of the %d bytes '
+                          'it can reach (dv/pcrd/KNOWN_ISSUES)' % (
+                              tile.index, layer, 100.0 * size / reach[layer], reach[layer]))
+                else:
+                    verdict(not short, 'tile %d layer %d uses %d of the %d bytes it can reach' % (
+                        tile.index, layer, size, reach[layer]))
             else:
                 every = all(cumulative[b.k][layer] == len(b.code.passes) for b in tile.blocks
                             if b.k not in tile.zero_blocks)
@@ -214,7 +254,10 @@ def check(name, out):
         # the allocation removes nearly as much distortion as the model's own
         lossy = [layer for layer, rate in enumerate(rates) if rate] or [0]
         last = lossy[-1]
-        if not starved and tile.index not in LOST_TILES.get(name, ()):
+        if reference is None:
+            print('rate_case: %s tile %d quality not compared (throughput case)' % (
+                name, tile.index))
+        elif not starved and tile.index not in LOST_TILES.get(name, ()):
             model_tile = reference.tiles[tile.index]
             every = reduction(tile, lambda k: [len(tile.blocks[k].code.passes)] * layers, last)
             ours = every - reduction(tile, lambda k: cumulative[k], last)

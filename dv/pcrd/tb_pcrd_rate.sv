@@ -49,6 +49,7 @@ module tb_pcrd_rate;
   int events_expected = 0;
   int alloc_fd;
   int nblocks_of[int];
+  longint eot_cycle[int];
 
   always #CLK_HALF clk = ~clk;
 
@@ -131,7 +132,7 @@ module tb_pcrd_rate;
   generate
     for (port = 0; port < 2; port++) begin : g_mem
       ij2_client_mem #(
-          .READ_LATENCY(80),
+          .READ_LATENCY(120),
           .WRITE_LATENCY(40),
           .SEED(9 + port)
       ) u_mem (
@@ -215,6 +216,9 @@ module tb_pcrd_rate;
         tiles_emitted++;
         $display("tb_pcrd_rate: tile %0d allocated after %0d sizing runs, cycle %0d", tile,
                  sizings, cycle);
+        if (eot_cycle.exists(tile)) begin
+          $display("tb_pcrd_rate: tile %0d allocation cycles %0d", tile, cycle - eot_cycle[tile]);
+        end
         sizings = 0;
       end
     end
@@ -234,12 +238,18 @@ module tb_pcrd_rate;
     disp_ret_valid <= 1'b0;
   endtask
 
+  // send an end-of-tile token and note when it was taken
+  task automatic send_eot(logic [IJ2_RET_W-1:0] item);
+    send_ret(item);
+    eot_cycle[int'(item[IJ2_DESC_TILE_LSB+:12])] = cycle;
+  endtask
+
   initial begin
     int fd;
     string line;
     string name;
     string text;
-    int width, height, levels, prog, sop, eph, tiles_sent;
+    int width, height, levels, prog, sop, eph, tiles_sent, tiling;
     int rate[8];
     int index, tx, ty, nblocks, k, res, orient, mb, zbp, npass, length, distortion, pass_index;
     logic [31:0] crc;
@@ -268,7 +278,7 @@ module tb_pcrd_rate;
       rate = '{0, 0, 0, 0, 0, 0, 0, 0};
       if ($sscanf(
               line,
-              "config %d %d %d %d %d %d %d %d %d %d %d",
+              "config %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
               width,
               height,
               levels,
@@ -279,7 +289,11 @@ module tb_pcrd_rate;
               rate[0],
               rate[1],
               rate[2],
-              rate[3]
+              rate[3],
+              rate[4],
+              rate[5],
+              rate[6],
+              rate[7]
           ) >= 8) begin
         automatic logic [IJ2_CFG_W-1:0] cfg = '0;
         cfg[IJ2_CFG_WIDTH_LSB+:15] = 15'(width);
@@ -289,10 +303,13 @@ module tb_pcrd_rate;
         cfg[IJ2_CFG_PROG_LSB] = prog[0];
         cfg[IJ2_CFG_SOP_LSB] = sop[0];
         cfg[IJ2_CFG_EPH_LSB] = eph[0];
-        for (int l = 0; l < 4; l++) cfg[IJ2_CFG_RATE_LSB+16*l+:16] = 16'(rate[l]);
+        for (int l = 0; l < 8; l++) cfg[IJ2_CFG_RATE_LSB+16*l+:16] = 16'(rate[l]);
         cfg_frame[0+:IJ2_CFG_W] = cfg;
-        $display("tb_pcrd_rate: %s, %0dx%0d, %0d levels, %0d layers, rates %0d %0d %0d", name,
-                 width, height, levels, layers, rate[0], rate[1], rate[2]);
+        $display("tb_pcrd_rate: %s, %0dx%0d, %0d levels, %0d layers, rates %p", name, width,
+                 height, levels, layers, rate);
+      end else if ($sscanf(line, "tiling %d", tiling) == 1) begin
+        cfg_frame[IJ2_CFG_TILE_LSB+:2] = 2'(tiling);
+        $display("tb_pcrd_rate: tiles of %0d samples", 256 << tiling);
       end else if ($sscanf(line, "rerr %d %d", k, npass) == 2) begin
         pass_base = SLOT_BASE + (32'(index % SLOTS) << SLOT_LOG2) + REC_OFF + (32'(k) << 11) + 16;
         g_mem[0].u_mem.add_read_error(pass_base, pass_base + 32'(16 * npass) - 1);
@@ -300,7 +317,7 @@ module tb_pcrd_rate;
       end else if ($sscanf(line, "events %d", events_expected) == 1) begin
         $display("tb_pcrd_rate: %0d budget events expected", events_expected);
       end else if ($sscanf(line, "tile %d %d %d %d", index, tx, ty, nblocks) == 4) begin
-        if (index > 0) send_ret(tile_item);
+        if (index > 0) send_eot(tile_item);
         tile_item = '0;
         tile_item[IJ2_DESC_KIND_LSB] = IJ2_KIND_EOT;
         tile_item[IJ2_DESC_TILE_LSB+:IJ2_TILE_W] = {6'(ty), 6'(tx), 12'(index)};
@@ -334,7 +351,7 @@ module tb_pcrd_rate;
         end
       end
     end
-    send_ret(tile_item);
+    send_eot(tile_item);
     $fclose(fd);
 
     while (tiles_emitted < tiles_sent) @(posedge clk);

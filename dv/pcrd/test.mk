@@ -23,7 +23,7 @@ LINT_FILELISTS += rtl/ij2_pcrd.f
 # rate allocation with tier-2 sizing on model-coded tiles, checked by the model's packet sizes
 RATE_BUILD := $(BUILD)/pcrd_rate
 RATE_CASES := three_layers tight_markers last_unlimited near_full one_level two_tiles_flat \
-	slow_growth starved lost_passes
+	slow_growth starved lost_passes eight_layers
 RATE_SOURCES := $(CURDIR)/dv/common/ij2_client_mem.sv $(CURDIR)/dv/pcrd/ij2_pcrd_chk.sv \
 	$(CURDIR)/dv/t2/ij2_t2_chk.sv $(CURDIR)/dv/pcrd/tb_pcrd_rate.sv
 
@@ -49,3 +49,8 @@ test-pcrd-rate:
 	python3 dv/pcrd/rate_case.py check --case three_layers --out $(RATE_BUILD)
 
 test-pcrd: test-pcrd-rate
+
+# allocation cycles of a 2,048 x 2,048 tile with eight budgeted layers, outside the quick set
+.PHONY: test-pcrd-rate-long
+test-pcrd-rate-long:
+	$(MAKE) --no-print-directory test-pcrd-rate RATE_CASES=eight_layers_2048
