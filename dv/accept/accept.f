@@ -1,2 +1,3 @@
 -f dv/tb/top.f
 dv/accept/ij2_acc_probe.sv
+dv/accept/ij2_acc_alloc.sv

@@ -20,6 +20,7 @@ sys.path.insert(0, str(ROOT / 'dv' / 'tests'))
 sys.path.insert(0, str(ROOT / 'dv' / 'model'))
 sys.path.insert(0, str(ROOT / 'dv' / 'accept'))
 
+import accept_rate  # noqa: E402
 import run_top  # noqa: E402
 import scenes  # noqa: E402
 import ij2model  # noqa: E402
@@ -465,6 +466,9 @@ def check_rate(run, work, figures, problems, results):
     float_psnr = quality.psnr(reference, quality.decode(floating, width, height, directory=str(work)))
     fixed = ij2model.encode(frame.image, frame.settings.model_config('97')).codestream
     fixed_psnr = quality.psnr(reference, quality.decode(fixed, width, height, directory=str(work)))
+    results['equal_to_model'] = stream == fixed
+    if stream != fixed:
+        problems.append(f'{len(stream)} bytes differ from the fixed-point model\'s {len(fixed)}')
     results.update(psnr_db=round(measured, 3), float_model_psnr_db=round(float_psnr, 3),
                    fixed_model_psnr_db=round(fixed_psnr, 3), delta_db=round(measured - float_psnr, 3))
     log(f'  PSNR {measured:.3f} dB, floating-point model {float_psnr:.3f} dB, fixed-point model '
@@ -543,7 +547,8 @@ def check_datapath(run, work, figures, problems, results):
 
 
 CHECKS = dict(throughput=check_throughput, rate=check_rate, upsets=check_upsets, exact=check_exact,
-              datapath=check_datapath)
+              datapath=check_datapath,
+              rate_throughput=lambda *args: accept_rate.check_layered_throughput(sys.modules[__name__], *args))
 
 
 def execute(simulator, run):
@@ -589,6 +594,7 @@ def build_runs(selection, work):
         runs.append(plan_throughput(work, 512, 512))
         runs.append(plan_rate(work, 3.75, 512, 512))
         runs.append(plan_rate(work, 7.5, 512, 512))
+        runs += accept_rate.layered_runs(sys.modules[__name__], work)
         campaign = (10, 200, 256, 256)
     count, per_run, width, height = campaign
     for index in range(count):

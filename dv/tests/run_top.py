@@ -15,6 +15,8 @@ from pathlib import Path
 
 import numpy as np
 
+import plans_rate
+
 ROOT = Path(__file__).resolve().parents[2]
 CASES = ROOT / 'dv' / 'tests' / 'cases'
 TB = ROOT / 'dv' / 'tb'
@@ -515,11 +517,13 @@ PLANS = [
     ('reset_mid_traffic', 'top', True, plan_reset),
     ('stray_samples', 'top', True, plan_reset_events),
     ('upsets', 'top', True, lambda work: plan_upsets(work, True)),
+    ('budget_layers', 'top', True, plans_rate.plan_budget_layers),
     ('one_band_texture_long', 'top', False,
      lambda work: plan_one_band(work, 'one_band_texture_long', 'texture', 512, 300, False)),
     ('four_bands_settings_long', 'top', False, lambda work: plan_four_bands(work, False)),
     ('upsets_long', 'top', False, lambda work: plan_upsets(work, False)),
     ('sensor_faults', 'top', False, plan_sensor_faults),
+    ('budget_eight_layers', 'top', False, plans_rate.plan_budget_eight_layers),
 ]
 
 

@@ -1,0 +1,60 @@
+# Top-level plans with layer budgets
+
+from dataclasses import dataclass
+
+
+def rated_settings(*args, rates=(), **options):
+    """Frame settings whose layers carry byte budgets."""
+    from run_top import REG, Settings
+
+    @dataclass
+    class Rated(Settings):
+        rates: tuple = ()
+
+        def registers(self):
+            writes = super().registers()
+            return writes + [(REG['LAYER_RATE0'] + 4 * layer, rate) for layer, rate in enumerate(self.rates)]
+
+    return Rated(*args, rates=tuple(rates), **options)
+
+
+def plan_budget_layers(work):
+    """Two bands of 9/7 with three budgeted layers, then an unlimited last layer on RPCL with EPH."""
+    from run_top import Plan, case_image, hex_file
+    plan = Plan('budget_layers', 'top', True)
+    plan.add('seed 91')
+    plan.add('sink 30')
+    plan.program_memory()
+    frames = [rated_settings(128, 96, wavelet='97', layers=3, bands=0x5, sop=True, rates=(40, 160, 480)),
+              rated_settings(128, 96, wavelet='97', layers=3, bands=0x5, eph=True, progression='RPCL',
+                             levels=4, rates=(24, 200, 0))]
+    for index, settings in enumerate(frames):
+        plan.program(settings)
+        for band in (0, 2):
+            _, image = case_image(('texture', 'scene')[(band // 2 + index) % 2], 128, 96, seed=band + 3)
+            plan.frame(band, image, hex_file(work, image, f'b{band}f{index}'), settings=settings)
+        plan.add('wait_commit')
+    plan.add('wait_sensors 10000000')
+    plan.add(f'wait_streams {len(plan.expected)} 10000000')
+    plan.add('expect_no_events')
+    plan.add('end')
+    return plan
+
+
+def plan_budget_eight_layers(work):
+    """Eight budgeted layers on two tiles of one band, with SOP and EPH."""
+    from run_top import Plan, case_image, hex_file
+    plan = Plan('budget_eight_layers', 'top', False)
+    plan.add('seed 93')
+    plan.add('sink 30')
+    plan.program_memory()
+    settings = rated_settings(300, 200, wavelet='97', layers=8, sop=True, eph=True,
+                              rates=(13, 26, 51, 102, 205, 307, 409, 819))
+    plan.program(settings)
+    _, image = case_image('scene', 300, 200, 5)
+    plan.frame(0, image, hex_file(work, image, 'b0'), settings=settings)
+    plan.add('wait_sensors 20000000')
+    plan.add('wait_streams 1 20000000')
+    plan.add('expect_no_events')
+    plan.add('end')
+    return plan
