@@ -931,6 +931,13 @@ def fixed_97_edges_and_styles():
 
 
 @test
+def eight_budgeted_layers():
+    return rate_case('eight_layers_rate', smooth(256, 256, 37), 40.0, levels=5, wavelet='97',
+                     base_step=8.0, layers=8, rates=[13, 26, 51, 102, 205, 307, 409, 819],
+                     sop=True)
+
+
+@test
 def fill_with_coarse_hulls():
     style = t1.CBS_TERMALL | t1.CBS_PTERM | t1.CBS_SEGSYM | t1.CBS_VCAUSAL
     return rate_case('coarse_hulls', noise(257, 129, 36), 15.0, levels=5, wavelet='97',
