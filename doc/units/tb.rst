@@ -209,12 +209,17 @@ upsets                           quick six upsets during a 64 x 40 frame: output
 lost_block                       quick every coefficient read of block 5 of the first tile poisoned:
                                        the block is sent with zero passes (the model is told the
                                        same) and one COEF_RERR event names block 5
+budget_layers                    quick two bands of 9/7 at 128 x 96: three budgeted layers with SOP,
+                                       then RPCL with EPH, four levels and an unlimited last layer;
+                                       every codestream equal to the model's allocation
 one_band_texture_long            long  512 x 300 texture: two full tile columns over a 44-row edge tile row
 four_bands_settings_long         long  the four-band plan on 300 x 260 frames
 upsets_long                      long  40 upsets during a 300 x 260 frame
 sensor_faults                    long  a short line, a long line, an early SOF and a frame without
                                        SOF on one band, with the padded or cut frames compared and
                                        one event of each kind expected
+budget_eight_layers              long  eight budgeted layers of 9/7 with SOP and EPH on a 300 x 200
+                                       scene (four tiles)
 ================================ ===== ============================================================
 
 Expected codestreams come from the reference model, configured from the same register writes
@@ -252,6 +257,8 @@ upsets_long               325,092   445       75         with the configuration 
                                                          15 RAM words read back and 15 corrections
                                                          counted; 13 voted flips, 13 counted
 sensor_faults             61,214    20        18         one event of each of the four kinds
+budget_layers             238,529   233       not run    simulator only, on a heavily loaded machine;
+                                                         all four codestreams equal to the model
 four_bands_settings_long  1,608,659 415       309        the simulator figures come from an earlier
                                                          run; in the last one, under more load, the
                                                          script's former 1,800 s limit stopped it
