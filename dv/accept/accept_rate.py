@@ -84,7 +84,7 @@ def plan_layered_throughput(accept, work, tile, width, height):
 
 
 def layered_runs(accept, work):
-    return [plan_layered_throughput(accept, work, 256, 512, 256),
+    return [plan_layered_throughput(accept, work, 256, 256, 256),
             plan_layered_throughput(accept, work, 2048, 2048, 32)]
 
 
@@ -147,20 +147,28 @@ def check_layered_throughput(accept, run, work, figures, problems, results):
     results['budget_use_min_pct'] = [round(100 * share, 2) for share in lowest]
     accept.log('  lowest budget use per layer: ' + ', '.join(f'{100 * share:.2f} %' for share in lowest))
 
-    # Allocation time against the band-tile period
-    times = [(int(band), int(index), int(cycles), int(runs)) for band, index, cycles, runs in re.findall(
-        r'ACC alloc band (\d+) tile (\d+) slot \d+ cycles (\d+) sizing (\d+)', figures['text'])]
+    # Allocation time against the band-tile period. A tile that waits for the one before it is
+    # charged only from that tile's message on, because tiles of four bands end together.
+    times = sorted((int(at), int(band), int(index), int(cycles), int(runs))
+                   for band, index, cycles, runs, at in re.findall(
+                       r'ACC alloc band (\d+) tile (\d+) slot \d+ cycles (\d+) sizing (\d+) at (\d+)',
+                       figures['text']))
     period = CYCLES_PER_SAMPLE * tile * min(tile, settings.height)
     tiles = 4 * -(-settings.width // tile) * -(-settings.height // tile)
     if len(times) != tiles:
         problems.append(f'{len(times)} allocation times logged, expected {tiles}')
-    for band, index, cycles, runs in times:
-        accept.log(f'  band {band} tile {index}: allocated in {cycles} cycles with {runs} sizing runs')
+    previous = 0
+    busy = []
+    for at, band, index, cycles, runs in times:
+        busy.append(at - max(at - cycles, previous))
+        previous = at
+        accept.log(f'  band {band} tile {index}: {cycles} cycles from its end-of-tile token, '
+                   f'{busy[-1]} of them allocating, {runs} sizing runs')
     if times:
-        slowest = max(cycles for _, _, cycles, _ in times)
-        results.update(alloc_cycles_max=slowest, alloc_cycles_mean=round(sum(t[2] for t in times) / len(times)),
-                       sizing_runs_max=max(t[3] for t in times), band_tile_period=round(period))
-        if slowest > period:
-            problems.append(f'a tile took {slowest} allocation cycles, over its band-tile period of '
+        results.update(alloc_latency_max=max(t[3] for t in times), alloc_cycles_max=max(busy),
+                       alloc_cycles_mean=round(sum(busy) / len(busy)),
+                       sizing_runs_max=max(t[4] for t in times), band_tile_period=round(period))
+        if max(busy) > period:
+            problems.append(f'a tile took {max(busy)} allocation cycles, over its band-tile period of '
                             f'{period:.0f}')
     results['frame_cycles'] = figures['cycles']

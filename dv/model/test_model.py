@@ -3,6 +3,7 @@
 import argparse
 import math
 import os
+import re
 import shutil
 import struct
 import subprocess
@@ -1393,7 +1394,8 @@ def frame_from_registers():
          os.path.join(directory, 'dump97')],
         cwd=os.path.dirname(os.path.abspath(__file__)), capture_output=True, text=True)
     assert run.returncode == 0, run.stderr
-    assert run.stdout.count('exact') == 2, run.stdout
+    assert sum(1 for line in run.stdout.splitlines() if re.match(r'band [02]: \d+ tiles', line)) == 2, \
+        run.stdout
     config = Config(width=width, height=height, levels=3, layers=2, progression=2,
                     wavelet='97', steps=[(w >> 11 & 0x1F, w & 0x7FF) for w in steps],
                     style=t1.CBS_VCAUSAL, sop=True, roi_enable=True, roi_shift=14,

@@ -11,7 +11,6 @@ MASK64 = (1 << 64) - 1
 KEY_LIMIT = (1 << 19) - 1
 LARGEST = 255 << 16 | 0xFFFF
 RETRIES = 3
-REFILLS = 4
 FIRST_KEY_STEP = 512
 
 # Squared synthesis norms as {e, m} words: level 1 to 5, columns LL, HL/LH, HH
@@ -173,11 +172,11 @@ class Allocator:
         while self.budgeted < self.layers and budgets[self.budgeted] is not None:
             self.budgeted += 1
         self.budgets = budgets[:self.budgeted]
-        self.targets = list(self.budgets)
+        self.corrections = [0] * self.budgeted
         self.empty_packets = (config.levels + 1) * (1 + 6 * config.sop + 2 * config.eph)
         self.keys = [KEY_LIMIT] * self.budgeted
         self.counts = [[0] * len(self.hulls) for _ in range(self.budgeted)]
-        self.rooms = [0] * self.budgeted
+        self.headers = [0] * self.budgeted
         self.trace = RateTrace(budgets=list(self.budgets))
 
     def upper(self, layer):
@@ -191,12 +190,18 @@ class Allocator:
 
     def estimate(self, layer, counts):
         lengths = sum(hull[s - 1].length for s, hull in zip(counts, self.hulls) if s)
-        included = sum(1 for s in counts if s)
-        return SOT_SOD_BYTES + lengths + (layer + 1) * (self.empty_packets + 3 * included)
+        adding = sum(1 for s, low in zip(counts, self.floor(layer)) if s > low)
+        earlier = self.headers[layer - 1] if layer else 0
+        return SOT_SOD_BYTES + lengths + (layer + 1) * self.empty_packets + earlier + 3 * adding
+
+    def write(self, layer, counts):
+        """Records of one layer, and the header bytes counted up to it."""
+        self.counts[layer] = counts
+        adding = sum(1 for s, low in zip(counts, self.floor(layer)) if s > low)
+        self.headers[layer] = (self.headers[layer - 1] if layer else 0) + 3 * adding
 
     def effective_target(self, layer):
-        return min(self.targets[m] - (m - layer) * self.empty_packets
-                   for m in range(layer, self.budgeted))
+        return self.reachable()[layer] + self.corrections[layer]
 
     def search(self, layer):
         """Smallest key up to the layer's limit whose estimate meets the effective target."""
@@ -214,6 +219,7 @@ class Allocator:
 
     def fill(self, layer, counts, room):
         """Offer every block its next segment, round after round, while any fits."""
+        floor = self.floor(layer)
         filled = list(counts)
         taken = True
         while taken:
@@ -221,7 +227,7 @@ class Allocator:
             for k, hull in enumerate(self.hulls):
                 if filled[k] == len(hull):
                     continue
-                cost = hull[filled[k]].length_step + (2 if filled[k] else 4 * (layer + 1) + 4)
+                cost = hull[filled[k]].length_step + (2 if filled[k] > floor[k] else 5)
                 if cost <= room:
                     room -= cost
                     filled[k] += 1
@@ -233,13 +239,8 @@ class Allocator:
             key, target = self.search(layer)
             self.keys[layer] = key
             counts = self.at_key(layer, key)
-            self.rooms[layer] = max(0, target - self.estimate(layer, counts))
-            self.counts[layer] = self.fill(layer, counts, self.rooms[layer])
-
-    def refill(self, room):
-        last = self.budgeted - 1
-        counts = self.at_key(last, self.keys[last])
-        self.counts[last] = self.fill(last, counts, room)
+            room = max(0, target - self.estimate(layer, counts))
+            self.write(layer, self.fill(layer, counts, room))
 
     def allocation(self):
         rows = []
@@ -261,56 +262,65 @@ class Allocator:
                 sizes[layer] += len(packet.data)
         return sizes
 
+    def reachable(self):
+        """Largest size of each budgeted layer that leaves later layers their empty packets."""
+        sizes = [0] * self.budgeted
+        sizes[-1] = self.budgets[-1]
+        for layer in range(self.budgeted - 2, -1, -1):
+            sizes[layer] = min(self.budgets[layer], sizes[layer + 1] - self.empty_packets)
+        return sizes
+
     def run(self):
         if not self.budgeted:
             return self.allocation()
         retries = [0] * self.budgeted
         step = FIRST_KEY_STEP
-        last_stepped = False
+        refilled = False
+        starved = -1
         self.search_from(0)
+        sizes = self.measure()
 
-        # measure, and retry or step the key of an overfull layer
+        # retry or step the key of an overfull layer, and refill short layers once
         while True:
-            sizes = self.measure()
-            over = [l for l in range(self.budgeted) if sizes[l] > self.budgets[l]]
+            over = [l for l in range(starved + 1, self.budgeted) if sizes[l] > self.budgets[l]]
             if not over:
-                break
+                if refilled:
+                    break
+                refilled = True
+                short = []
+                for layer, reach in enumerate(self.reachable()):
+                    gain = reach - sizes[layer] - reach // 128
+                    if 64 * sizes[layer] < 63 * reach and gain > 0:
+                        self.corrections[layer] += gain
+                        short.append(layer)
+                if not short:
+                    break
+                self.trace.refills += 1
+                self.search_from(short[0])
+                sizes = self.measure()
+                continue
             failing = over[0]
             movable = [j for j in range(failing + 1) if self.keys[j] < self.upper(j)]
             if not movable:
-                self.trace.budget_low = failing
-                self.trace.sizes = sizes
-                self.trace.keys = list(self.keys)
-                return self.allocation()
+                # count the starved layers as fitting and judge the rest again
+                if self.trace.budget_low is None:
+                    self.trace.budget_low = failing
+                starved = failing
+                continue
             chosen = movable[-1]
             if retries[chosen] < RETRIES:
                 retries[chosen] += 1
                 self.trace.retries += 1
                 excess = sizes[failing] - self.budgets[failing]
                 for layer in range(chosen, failing + 1):
-                    self.targets[layer] = max(0, self.targets[layer] - excess)
+                    self.corrections[layer] -= excess
                 self.search_from(chosen)
             else:
                 self.trace.key_steps += 1
                 self.keys[chosen] = min(self.keys[chosen] + step, self.upper(chosen))
                 step *= 2
-                self.counts[chosen] = self.at_key(chosen, self.keys[chosen])
-                last_stepped |= chosen == self.budgeted - 1
-
-        # refill the last budgeted layer once when it leaves more than 1/64 unused
-        last = self.budgeted - 1
-        budget = self.budgets[last]
-        if not last_stepped and 64 * sizes[last] < 63 * budget:
-            slack = max(0, budget - sizes[last] - budget // 128 - 8)
-            for attempt in range(REFILLS):
-                self.trace.refills += 1
-                self.refill(self.rooms[last] + (slack >> attempt))
-                measured = self.measure()
-                if measured[last] <= budget:
-                    sizes = measured
-                    break
-            else:
-                self.refill(self.rooms[last])
+                self.write(chosen, self.at_key(chosen, self.keys[chosen]))
+            sizes = self.measure()
         self.trace.sizes = sizes
         self.trace.keys = list(self.keys)
         return self.allocation()
