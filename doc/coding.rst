@@ -291,8 +291,8 @@ Thresholds and the size estimate
 
 A threshold is a 19-bit key ``K``. Segment ``i`` of a block, with weighted step ``W_i`` and
 length step ``dL_i``, passes ``K`` when ``W_i >= F(16 * (2048 + K[10:0]) * dL_i, K[18:11])``, so a
-larger key passes fewer segments. A segment whose hull beat could not be read passes no key, but it is still taken below a
-floor.
+larger key passes fewer segments. A segment whose hull beat could not be read passes no key, but
+it is still taken below a floor.
 
 Layer ``l`` of a tile gives each block a segment count ``s`` (0 for none). Its cumulative passes,
 length and CRC are those of segment ``s - 1``, or all 0 for ``s = 0``. At key ``K`` with floor
@@ -302,10 +302,14 @@ is the block's count in layer ``l - 1``, so layers are nested.
 
 The size estimate of layer ``l`` at key ``K`` is::
 
-    E_l(K) = 14 + sum of the blocks' lengths + (l + 1) * (P * M + 3 * N)
+    E_l(K) = 14 + sum of the blocks' lengths + (l + 1) * P * M + H_(l-1) + 3 * N
 
 with ``P = LEVELS + 1`` packets per layer, ``M = 1 + 6 * SOP + 2 * EPH`` bytes of an empty packet
-with its markers, and ``N`` the number of blocks with ``s > 0``.
+with its markers, and ``N`` the number of blocks with ``s(K) > f``, which add segments in this
+layer. ``H_l = H_(l-1) + 3 * N_l`` counts the header bytes of the layers up to ``l``, where
+``N_l`` is the number of blocks whose count in layer ``l`` (after the fill) is above their floor.
+``H_(-1) = 0``, and ``H_l`` is set each time the records of layer ``l`` are written, from the
+counts written then.
 
 Search targets
 ~~~~~~~~~~~~~~
@@ -340,7 +344,7 @@ when that is negative. Each block starts with its ``s(K_l)`` segments. In a roun
 visited in block order, and each block tries the one segment that follows its segments so far. The
 segment is taken when its cost fits in the room, and the room shrinks by the cost. Rounds are
 repeated until a round takes no segment. The cost of a segment is its length step plus 2 bytes
-when the block already has a segment in this layer, otherwise plus ``4 * (l + 1) + 4`` bytes.
+when the block already has more segments than its floor, otherwise plus 5 bytes.
 
 In the last round every block tried its next segment against the same room and none fitted, so
 the room left is smaller than the cost of every segment that could still be added. Taking one
@@ -352,16 +356,16 @@ Sizing loop
 ~~~~~~~~~~~
 
 With the records of every layer written, tier-2 measures the exact tile-part length ``S_l`` up to
-each layer. The tile is sent when every budgeted layer fits, after the refill below. Otherwise,
-with ``l`` the lowest budgeted layer over its budget and ``j`` the highest budgeted layer at or
-below ``l`` whose key is below ``U_j``, the following is tried in this order, each step followed by
-new records and a new measurement:
+each layer. When every budgeted layer fits, the tile is sent, unless the refill below applies.
+Otherwise, with ``l`` the lowest budgeted layer over its budget and ``j`` the highest budgeted
+layer at or below ``l`` whose key is below ``U_j``, the following is tried in this order, each step
+followed by new records and a new measurement:
 
 #. Retry. Every target from ``t_j`` to ``t_l`` is lowered by ``S_l - B_l`` (to no less than 0),
    and the search is repeated from layer ``j`` upwards. Each layer ``j`` is retried at most three
-   times per tile, and only before the first refill.
+   times per tile.
 #. Key step. Layer ``j`` is written again at ``min(K_j + d, U_j)`` without a fill, where ``d``
-   starts at 512 for the tile and doubles after each step. Later layers keep their keys.
+   starts at 512 for the tile and doubles after each step. Later layers keep their records.
 #. When no such layer ``j`` exists, every layer up to ``l`` is empty and its budget is below the
    empty tile-part. BUDGET_LOW is logged with ``l`` in its detail, and the tile is sent as it
    stands.
@@ -373,10 +377,10 @@ is only a last resort.
 Refill
 ~~~~~~
 
-The first time every layer fits, and unless a key step has written the last budgeted layer ``z``
-without a fill, ``z`` is refilled when it uses less than 63/64 of its budget. The refill starts
-again from the search counts of ``z`` with room ``R0 + (G >> n)``, where ``R0`` is the room of its
-first fill, ``G = B_z - S_z - floor(B_z / 128) - 8`` (0 when negative) and ``n`` counts the refills
-that did not fit, starting at 0. After a refill that does not fit, ``n`` grows and the layer is
-refilled again, up to four refills. When the fourth does not fit either, the layer is written with
-room ``R0`` again and the tile is sent without another measurement.
+The size estimate is not exact, so the first measurement in which every layer fits is used once
+to raise the targets of the layers that came out short. The reachable size of the last budgeted
+layer ``z`` is ``R_z = B_z``, and going down, ``R_l = min(B_l, R_(l+1) - P * M)``. A budgeted
+layer is short when ``64 * S_l < 63 * R_l`` and its gain ``G_l = R_l - S_l - floor(R_l / 128)``
+is above 0. The target of every short layer grows by its gain, and the search is repeated from the
+lowest short layer upwards. The new records are measured and handled by the sizing loop above. No
+refill is made in a tile in which a key step has been taken, or more than once per tile.
