@@ -367,8 +367,8 @@ followed by new records and a new measurement:
 #. Key step. Layer ``j`` is written again at ``min(K_j + d, U_j)`` without a fill, where ``d``
    starts at 512 for the tile and doubles after each step. Later layers keep their records.
 #. When no such layer ``j`` exists, every layer up to ``l`` is empty and its budget is below the
-   empty tile-part. BUDGET_LOW is logged with ``l`` in its detail, and the tile is sent as it
-   stands.
+   empty tile-part. BUDGET_LOW is logged with ``l`` in its detail (once per tile), the layers up
+   to ``l`` count as fitting from then on, and the measurement is judged again without them.
 
 Because the effective target already reserves the empty packets of later layers, budgets that
 grow by less than ``P * M`` bytes a layer are met by the search and the retries, and the key step
@@ -382,5 +382,5 @@ to raise the targets of the layers that came out short. The reachable size of th
 layer ``z`` is ``R_z = B_z``, and going down, ``R_l = min(B_l, R_(l+1) - P * M)``. A budgeted
 layer is short when ``64 * S_l < 63 * R_l`` and its gain ``G_l = R_l - S_l - floor(R_l / 128)``
 is above 0. The target of every short layer grows by its gain, and the search is repeated from the
-lowest short layer upwards. The new records are measured and handled by the sizing loop above. No
-refill is made in a tile in which a key step has been taken, or more than once per tile.
+lowest short layer upwards. The new records are measured and handled by the sizing loop above. A
+tile is refilled at most once, which bounds its allocation time.
