@@ -319,14 +319,12 @@ tile's sample count. It covers the tile-part from the first byte of SOT to the l
 layer's packets. A layer of rate 0, and every layer after it, takes every pass of every block.
 The other layers are budgeted.
 
-Each budgeted layer has a target ``t_l``, set to ``B_l`` when the tile starts and corrected by the
-sizing loop below. Because every later layer costs at least ``P * M`` bytes even when it adds
-nothing, the search of layer ``l`` aims at the effective target::
-
-    T_l = min over budgeted layers m >= l of (t_m - (m - l) * P * M)
-
-This keeps an early layer from taking room that a later layer with a slowly growing budget needs
-for its own empty packets.
+Every later layer costs at least ``P * M`` bytes even when it adds nothing, so a layer can only
+reach ``R_l``, where ``R_z = B_z`` for the last budgeted layer ``z`` and, going down,
+``R_l = min(B_l, R_(l+1) - P * M)``. This keeps an early layer from taking room that a later
+layer with a slowly growing budget needs for its own empty packets. The search of layer ``l``
+aims at the effective target ``T_l = R_l + a_l``, where the correction ``a_l`` starts at 0 for
+the tile and is changed by the sizing loop and the refill below.
 
 Search result
 ~~~~~~~~~~~~~
@@ -361,8 +359,8 @@ Otherwise, with ``l`` the lowest budgeted layer over its budget and ``j`` the hi
 layer at or below ``l`` whose key is below ``U_j``, the following is tried in this order, each step
 followed by new records and a new measurement:
 
-#. Retry. Every target from ``t_j`` to ``t_l`` is lowered by ``S_l - B_l`` (to no less than 0),
-   and the search is repeated from layer ``j`` upwards. Each layer ``j`` is retried at most three
+#. Retry. Every correction from ``a_j`` to ``a_l`` is lowered by ``S_l - B_l``, and the search is
+   repeated from layer ``j`` upwards. Each layer ``j`` is retried at most three
    times per tile.
 #. Key step. Layer ``j`` is written again at ``min(K_j + d, U_j)`` without a fill, where ``d``
    starts at 512 for the tile and doubles after each step. Later layers keep their records.
@@ -370,7 +368,7 @@ followed by new records and a new measurement:
    empty tile-part. BUDGET_LOW is logged with ``l`` in its detail (once per tile), the layers up
    to ``l`` count as fitting from then on, and the measurement is judged again without them.
 
-Because the effective target already reserves the empty packets of later layers, budgets that
+Because the reachable sizes already reserve the empty packets of later layers, budgets that
 grow by less than ``P * M`` bytes a layer are met by the search and the retries, and the key step
 is only a last resort.
 
@@ -378,9 +376,8 @@ Refill
 ~~~~~~
 
 The size estimate is not exact, so the first measurement in which every layer fits is used once
-to raise the targets of the layers that came out short. The reachable size of the last budgeted
-layer ``z`` is ``R_z = B_z``, and going down, ``R_l = min(B_l, R_(l+1) - P * M)``. A budgeted
-layer is short when ``64 * S_l < 63 * R_l`` and its gain ``G_l = R_l - S_l - floor(R_l / 128)``
-is above 0. The target of every short layer grows by its gain, and the search is repeated from the
+to raise the targets of the layers that came out short. A budgeted layer is short when
+``64 * S_l < 63 * R_l`` and its gain ``G_l = R_l - S_l - floor(R_l / 128)`` is above 0. The
+correction ``a_l`` of every short layer grows by its gain, and the search is repeated from the
 lowest short layer upwards. The new records are measured and handled by the sizing loop above. A
 tile is refilled at most once, which bounds its allocation time.

@@ -120,15 +120,15 @@ does not exist yet, and every such row is also in the README's known issues.
    * - R3-1
      - Eight budgeted layers on a 256 x 256 9/7 tile with SOP (rates 13 to 819): layers 1 to 6 end at 95.0 % to 97.1 % of their budgets, because the estimate charges 3 header bytes per included block and layer and only the last layer is refilled from measured sizes.
      - high
-     - Not fixed yet. Refill every budgeted layer from its measured slack, lowest first, or raise each target by its measured slack and search once more.
+     - Every short layer has its target raised by its measured gain and the search is repeated once from the lowest of them, and the estimate counts header bytes only for blocks that add segments in a layer.
      - ``make test-model``: eight_budgeted_layers (listed in ``dv/model/KNOWN_ISSUES``); ``make test-accept-rate``: lowest use per layer of rate_throughput_256 and rate_throughput_2048
    * - R3-2
      - A layer-0 budget below the empty tile-part (``starved``, rates 1 and 40 with SOP and EPH) logs BUDGET_LOW and sends the tile at once, so layer 1 is never refilled and ends at 1,219 of 1,280 bytes.
      - medium
-     - Not fixed yet. Count a BUDGET_LOW layer as fitting and go on to the refill of the last layer.
+     - The layers up to a BUDGET_LOW layer count as fitting from then on, so the layers above still get the refill.
      - ``make test-pcrd``: starved
    * - R3-3
      - A low-rate ROI tile (300 x 260, 5/3, shift 15, rate 300) ends at 1,614 of 1,650 bytes (97.8 %) after one refill that fits, with one-byte segments left, because the refill keeps back 1/128 of the budget and 8 bytes and is not repeated.
      - medium
-     - Not fixed yet. Refill again from the new measurement while the layer fits and stays below 63/64, within the four refills.
+     - The 8-byte margin is dropped, so the gain is the slack less 1/128 of the reachable size. The refill stays once per tile to bound the allocation time.
      - ``make test-model``: roi_at_a_low_rate (listed in ``dv/model/KNOWN_ISSUES``)
