@@ -94,7 +94,30 @@ byte of its packets, which is the tile-part's ``Psot``. The run walks the receiv
 SOT to SOT and requires every ``Psot`` to be at most the budget and at least 98 % of it. The
 codestream is decoded with FFmpeg, and its PSNR must be no more than 0.2 dB below that of the
 model's floating-point 9/7 encoder at the same steps and budget. The fixed-point model's PSNR is
-reported beside it.
+reported beside it. Because the model allocates by the same rate control rules as the hardware,
+the codestream must also equal the fixed-point model's byte for byte.
+
+Rate control at the full input rate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two runs code four bands at the sensor rate of the throughput run, with 120-cycle memory and 30 %
+output backpressure, in the fixed-point 9/7 with five levels, eight budgeted layers, LRCP and SOP.
+The cumulative layer rates are 13, 26, 51, 102, 205, 307, 409 and 819, from about 236:1 down to
+3.75:1. ``rate_throughput_256`` codes 256 x 256 per band (one 256-sample tile each), and
+``rate_throughput_2048`` codes 2048 x 32 per band (one tile of the 2,048-sample size each, 32 rows
+tall, so the run stays within an hour of simulation).
+
+The pixel inputs are measured as in the throughput run and must be held off under 1 % of cycles.
+Each layer's size is read from the codestream: in LRCP the SOP marker of the first packet of layer
+``l + 1`` ends layer ``l``, and ``Psot`` ends the last one. No layer may exceed its budget, and the
+lowest use of every layer is reported. Every codestream must equal the model's and decode.
+
+A probe bound into ij2_pcrd by its port names times each tile from its end-of-tile token on
+``disp_ret`` to its tile message in emit mode on ``pcrd_tile``, matched by slot, and counts the
+sizing messages in between. The four bands end their tiles together, so a tile that waits for
+the tile before it is charged only from that tile's message on. That allocation time must not
+exceed the band-tile period at the full input rate, 2.25 cycles per sample of the tile (147,456
+cycles for 256 x 256 and for 2048 x 32).
 
 Upsets
 ~~~~~~
@@ -180,9 +203,13 @@ quick           throughput on 256 x 512 per band (two tile rows), rate control o
                 ratios, two upset runs of 25 upsets on 128 x 128, the two corner cases, four datapath
                 flips
 long            throughput on 512 x 512 per band, rate control on 512 x 512 (four tiles) at both
-                ratios, ten upset runs of 200 upsets on 256 x 256 (2,000 upsets), the two corner
-                cases, forty datapath flips
+                ratios, rate control with eight layers at the full input rate on 256- and
+                2,048-sample tiles, ten upset runs of 200 upsets on 256 x 256 (2,000 upsets), the
+                two corner cases, forty datapath flips
 =============== ========================================================================================
+
+``make test-accept-rate`` runs only the two rate control runs of the long set and the two runs
+with eight layers.
 
 The quick set took 56 minutes on a shared machine with many other simulations running, most of
 it in the throughput run, which simulates 1.65 million cycles. That is well above the eight
