@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had only the requirements and the plan.
 They worked concrete cases through it and reported the faults they could show. A second review
 of the plan added the cases R2-1 to R2-6, and a review of the rate control rules of the coding
-specification added R3-1 to R3-3. Each row gives the failing case, its severity, the fix
+specification added R3-1 to R3-4. Each row gives the failing case, its severity, the fix
 now in the specification, and the test or run that covers it. "Planned" means the covering test
 does not exist yet, and every such row is also in the README's known issues.
 
@@ -132,3 +132,8 @@ does not exist yet, and every such row is also in the README's known issues.
      - medium
      - The 8-byte margin is dropped, so the gain is the slack less 1/128 of the reachable size. The refill stays once per tile to bound the allocation time.
      - ``make test-model``: roi_at_a_low_rate (listed in ``dv/model/KNOWN_ISSUES``)
+   * - R3-4
+     - ``near_full`` (256 x 256, SOP, rates 1100 and 1300): layer 0 is one byte over, and three retries that each lower its correction by that byte return the same records. The key step then drops it to 34,010 bytes, the refill's gain measured there is added to a search that starts from the old records and overshoots by 920 bytes, and a second key step leaves layer 0 at 96.6 % of its budget.
+     - medium
+     - Not fixed yet. Lower the correction on a retry by at least the estimate's error at the measured key, or double the decrement on each retry, and take the refill gain of a key-stepped layer from its last searched records.
+     - ``make test-pcrd``: near_full; the model gives the same records

@@ -359,7 +359,7 @@ fixed-point 9/7 edges and styles     one-sample edge tiles, two layers, omitted 
                                      four code-block styles decode within their budgets
 fill with coarse hulls               the same settings on noise use 98 % of each budget
 eight budgeted layers                every layer of an eight-layer 9/7 tile with SOP uses 98 % of
-                                     its budget (listed in ``dv/model/KNOWN_ISSUES``)
+                                     its budget
 9/7 and rate control                 every tile and layer within its budget, at least 98 % of
                                      each budget of 1,000 bytes or more used where hull points
                                      remain (smaller layers reported), PSNR above a floor
