@@ -45,8 +45,10 @@ module ij2_pcrd_alloc (
   localparam KEY_W = 19;
   localparam [KEY_W-1:0] KEY_MAX = {KEY_W{1'b1}};
   localparam MAX_RETRY = 3;
-  localparam CANDS = 8;
-  localparam CAND_LOG2 = 3;
+  localparam CANDS = 16;
+  localparam ADJ_W = 30;
+  localparam [22:0] STEP_CAP = {23{1'b1}};
+  localparam CAND_LOG2 = 4;
 
   // block summary: segment count, total passes, length and CRC of the codeword
   localparam B_COUNT = 0;
@@ -86,17 +88,15 @@ module ij2_pcrd_alloc (
   localparam [4:0] A_LOW = 5'd17;
   localparam [4:0] A_LAYER2 = 5'd18;
   localparam [4:0] A_JUDGE2 = 5'd19;
-  localparam [4:0] A_REFILL = 5'd20;
-  localparam [4:0] A_REVERT = 5'd21;
+  localparam [4:0] A_GAIN = 5'd20;
   localparam [4:0] A_TARGET = 5'd22;
   localparam [4:0] A_PICK = 5'd23;
   localparam [4:0] A_CHECK0 = 5'd24;
   localparam [4:0] A_ROUND = 5'd25;
+  localparam [4:0] A_CHECK1 = 5'd26;
+  localparam [4:0] A_CHECK2 = 5'd27;
+  localparam [4:0] A_CHECK3 = 5'd28;
 
-  // second fill on measured slack: not yet, being sized, being undone
-  localparam [1:0] REFILL_NONE = 2'd0;
-  localparam [1:0] REFILL_TRIED = 2'd1;
-  localparam [1:0] REFILL_UNDO = 2'd2;
 
   input wire clk;
   input wire rst_n;
@@ -165,7 +165,8 @@ module ij2_pcrd_alloc (
 
   // per layer: budget, search target, key, every-pass flag, reruns
   reg [31:0] budget_q[0:IJ2_MAX_LAYERS-1];
-  reg [31:0] target_q[0:IJ2_MAX_LAYERS-1];
+  reg signed [ADJ_W-1:0] reach_tab_q[0:IJ2_MAX_LAYERS-1];
+  reg signed [ADJ_W-1:0] adjust_q[0:IJ2_MAX_LAYERS-1];
   reg [KEY_W-1:0] key_q[0:IJ2_MAX_LAYERS-1];
   reg [IJ2_MAX_LAYERS-1:0] unlimited_q;
   reg [IJ2_MAX_LAYERS-1:0] all_q;
@@ -177,11 +178,16 @@ module ij2_pcrd_alloc (
   reg [KEY_W-1:0] lo_q;
   reg [KEY_W-1:0] hi_q;
   reg signed [33:0] eff_q;
-  reg [33:0] offset_q;
-  reg [3:0] target_scan_q;
+  reg signed [ADJ_W-1:0] eff_reach_q;
+  reg signed [ADJ_W-1:0] eff_adjust_q;
+  reg [3:0] reach_scan_q;
   reg [CANDS-1:0] fits_q;
   reg fail_found_q;
-  reg [31:0] overshoot_q;
+  reg [22:0] overshoot_q;
+  reg [22:0] decrement_q;
+  reg [22:0] room_left_q[0:IJ2_MAX_LAYERS-1];
+  wire [23:0] decrement_sum;
+  reg signed [ADJ_W-1:0] lowered_q[0:IJ2_MAX_LAYERS-1];
   reg pick_found;
   reg [CAND_LOG2-1:0] pick_index;
   reg low_logged_q;
@@ -192,6 +198,9 @@ module ij2_pcrd_alloc (
   reg fall_found;
   reg [2:0] fall_layer;
   reg [KEY_W-1:0] fall_key;
+  reg fall_found_q;
+  reg [2:0] fall_layer_q;
+  reg [KEY_W-1:0] fall_key_q;
   reg [KEY_W-1:0] fall_upper;
   reg [KEY_W-1:0] fall_step_q;
   reg [31:0] overshoot;
@@ -214,9 +223,10 @@ module ij2_pcrd_alloc (
   reg iss_floor_q;
   wire [4:0] iss_beats;
   wire [IJ2_ADDR_W-1:0] floor_addr;
-  wire floor_run;
+  wire floor_lower;
+  wire [1:0] floor_beats;
   reg [K_W:0] pend_q;
-  reg [5:0] flight_q;
+  reg [7:0] flight_q;
   wire [8:0] iss_to_page;
   wire [4:0] iss_burst;
   wire ar_fire;
@@ -242,10 +252,19 @@ module ij2_pcrd_alloc (
 
   // segment pipeline
   reg [PASS_W-1:0] seg_index_q;
+  reg r0_valid_q;
+  reg r0_last_q;
+  reg r0_first_q;
+  reg r0_floor_q;
+  reg r0_own_q;
+  reg r0_err_q;
+  reg [K_W-1:0] r0_k_q;
+  reg [LEN_W+96-1:0] r0_data_q;
   reg s1_valid_q;
   reg s1_last_q;
   reg s1_first_q;
   reg s1_floor_q;
+  reg s1_own_q;
   reg s1_err_q;
   reg [K_W-1:0] s1_k_q;
   reg [35:0] s1_prod_q[0:CANDS-1];
@@ -254,8 +273,9 @@ module ij2_pcrd_alloc (
   reg [LEN_W-1:0] s1_dl_q;
   reg [31:0] s1_crc_q;
   reg [PASS_W-1:0] s1_pass_q;
-  reg [PASS_W-1:0] floor_q;
-  wire [PASS_W-1:0] floor_now;
+  reg [PASS_W-1:0] floor_lower_q;
+  reg [PASS_W-1:0] floor_own_q;
+  wire [PASS_W-1:0] floor_lower_now;
   wire forced;
   reg [CANDS-1:0] seg_pass;
   reg [CANDS-1:0] alive_q;
@@ -267,10 +287,14 @@ module ij2_pcrd_alloc (
   reg [LEN_W-1:0] s2_len_q;
   reg [31:0] s2_crc_q;
   reg [PASS_W-1:0] s2_pass_q;
+  reg s2_beyond_q;
   reg [31:0] s2_cost_has_q;
   reg [31:0] s2_cost_new_q;
-  reg [CANDS-1:0] has_q;
-  wire [CANDS-1:0] has_now;
+  reg [CANDS-1:0] new_q;
+  wire [CANDS-1:0] new_now;
+  reg [31:0] next_cost_q;
+  reg [15:0] hdr_q[0:IJ2_MAX_LAYERS-1];
+  wire [15:0] hdr_base;
   reg filling_q;
   wire filling_now;
   wire [31:0] fill_cost;
@@ -283,13 +307,23 @@ module ij2_pcrd_alloc (
   reg floor_self_q;
   reg round_took_q;
   reg [31:0] slack_init_q;
-  reg [31:0] kept_slack_q;
-  reg [1:0] refill_q;
-  reg last_filled_q;
-  reg [31:0] refill_base_q;
-  reg [1:0] refill_tries_q;
-  wire refill_worth;
-  wire [31:0] refill_slack;
+  reg refilled_q;
+  reg [IJ2_MAX_LAYERS-1:0] low_mask_q;
+  reg refill_any_q;
+  reg [2:0] refill_low_q;
+  reg [3:0] gain_scan_q;
+  reg [1:0] gain_phase_q;
+  reg signed [ADJ_W-1:0] slack_q;
+  reg signed [ADJ_W-1:0] least_slack_q;
+  reg signed [ADJ_W-1:0] gain_reach_q;
+  reg signed [ADJ_W-1:0] gain_q;
+  reg short_q;
+  reg reach_phase_q;
+  reg signed [ADJ_W-1:0] reach_q;
+  reg signed [ADJ_W-1:0] reach_less_q;
+  reg signed [ADJ_W-1:0] reach_budget_q;
+  wire [2:0] reach_layer;
+  wire [2:0] gain_layer;
   reg [31:0] room_q;
   reg [31:0] hi_est_q;
   reg hi_est_valid_q;
@@ -376,7 +410,8 @@ module ij2_pcrd_alloc (
       size_count_q <= 4'd0;
       low_logged_q <= 1'b0;
       fallback_q <= 1'b0;
-      refill_q <= REFILL_NONE;
+      refilled_q <= 1'b0;
+      low_mask_q <= {IJ2_MAX_LAYERS{1'b0}};
     end else begin
       case (state_q)
         A_IDLE: begin
@@ -385,7 +420,8 @@ module ij2_pcrd_alloc (
             layer_q <= 3'd0;
             low_logged_q <= 1'b0;
             fallback_q <= 1'b0;
-            refill_q <= REFILL_NONE;
+            refilled_q <= 1'b0;
+            low_mask_q <= {IJ2_MAX_LAYERS{1'b0}};
             state_q <= tile_data[TILE_W-1] ? A_DIM0 : A_EMIT;
           end
         end
@@ -398,6 +434,11 @@ module ij2_pcrd_alloc (
         A_DIM1:  state_q <= A_BUDGET;
         A_BUDGET: begin
           if (scan_q == 4'd9) begin
+            state_q <= A_TARGET;
+          end
+        end
+        A_TARGET: begin
+          if (reach_scan_q == 4'd1 && reach_phase_q) begin
             state_q <= A_COUNTS;
           end
         end
@@ -406,12 +447,7 @@ module ij2_pcrd_alloc (
             state_q <= A_LAYER;
           end
         end
-        A_LAYER: state_q <= A_TARGET;
-        A_TARGET: begin
-          if (all_q[layer_q] || target_scan_q > {1'b0, last_lossy}) begin
-            state_q <= A_LAYER2;
-          end
-        end
+        A_LAYER: state_q <= A_LAYER2;
         A_LAYER2: begin
           state_q <= all_q[layer_q] ? A_COMMIT : A_ITER;
         end
@@ -432,9 +468,9 @@ module ij2_pcrd_alloc (
           end
         end
         A_NEXT: begin
-          if (fill_en_q && round_took_q) begin
+          if (fill_en_q && round_took_q && next_cost_q <= room_q) begin
             state_q <= A_ROUND;
-          end else if (fallback_q || refill_q != REFILL_NONE || {1'b0, layer_q} + 4'd1 == layers_q) begin
+          end else if (fallback_q || {1'b0, layer_q} + 4'd1 == layers_q) begin
             state_q <= A_DRAIN;
             fallback_q <= 1'b0;
           end else begin
@@ -444,13 +480,8 @@ module ij2_pcrd_alloc (
         end
         A_DRAIN: begin
           if (wr_out_q == 6'd0 && !rq_out_valid) begin
-            if (refill_q == REFILL_UNDO) begin
-              state_q <= A_EMIT;
-              size_mode_q <= IJ2_TMSG_EMIT;
-            end else begin
-              state_q <= A_SIZE;
-              size_mode_q <= IJ2_TMSG_SIZE;
-            end
+            state_q <= A_SIZE;
+            size_mode_q <= IJ2_TMSG_SIZE;
             size_count_q <= 4'd0;
           end
         end
@@ -467,22 +498,23 @@ module ij2_pcrd_alloc (
             end
           end
         end
-        A_CHECK0: state_q <= A_CHECK;
+        A_CHECK0: state_q <= A_CHECK1;
+        A_CHECK1: state_q <= A_CHECK2;
+        A_CHECK2: state_q <= A_CHECK3;
+        A_CHECK3: state_q <= (fail_found_q || refilled_q) ? A_CHECK : A_GAIN;
+        A_GAIN: begin
+          if (gain_scan_q == 4'd0) begin
+            state_q <= A_CHECK;
+          end
+        end
         A_CHECK: begin
-          if (fail_found_q && refill_q == REFILL_TRIED && refill_tries_q != 2'd3) begin
-            layer_q <= last_lossy;
-            state_q <= A_REFILL;
-          end else if (fail_found_q && refill_q == REFILL_TRIED) begin
-            layer_q  <= last_lossy;
-            refill_q <= REFILL_UNDO;
-            state_q  <= A_REVERT;
-          end else if (!fail_found_q && refill_q == REFILL_NONE && refill_worth) begin
-            layer_q  <= last_lossy;
-            refill_q <= REFILL_TRIED;
-            state_q  <= A_REFILL;
+          if (!fail_found_q && !refilled_q && refill_any_q) begin
+            layer_q <= refill_low_q;
+            refilled_q <= 1'b1;
+            state_q <= A_LAYER;
           end else if (fail_found_q) begin
-            if (fall_found && retry_q[fall_layer] != MAX_RETRY[1:0]) begin
-              layer_q <= fall_layer;
+            if (fall_found_q && retry_q[fall_layer_q] != MAX_RETRY[1:0]) begin
+              layer_q <= fall_layer_q;
               state_q <= A_LAYER;
             end else begin
               state_q <= A_FALLBACK;
@@ -493,22 +525,28 @@ module ij2_pcrd_alloc (
           end
         end
         A_FALLBACK: begin
-          if (fall_found) begin
-            layer_q <= fall_layer;
+          if (fall_found_q) begin
+            layer_q <= fall_layer_q;
             fallback_q <= 1'b1;
             state_q <= A_COMMIT;
           end else begin
             state_q <= A_LOW;
           end
         end
-        A_REFILL, A_REVERT, A_ROUND: begin
+        A_ROUND: begin
           state_q <= A_COMMIT;
         end
         A_LOW: begin
+          // Layers below the empty tile-part count as fitting from now on, so the layers above
+          // them still get their refill.
           low_logged_q <= 1'b1;
           if (low_logged_q || ev_in_ready) begin
-            size_mode_q <= IJ2_TMSG_EMIT;
-            state_q <= A_EMIT;
+            for (layer = 0; layer < IJ2_MAX_LAYERS; layer = layer + 1) begin
+              if (layer <= fail_q) begin
+                low_mask_q[layer] <= 1'b1;
+              end
+            end
+            state_q <= A_CHECK0;
           end
         end
         default: state_q <= A_IDLE;
@@ -521,7 +559,8 @@ module ij2_pcrd_alloc (
     fail_found = 1'b0;
     fail_layer = 3'd0;
     for (layer = IJ2_MAX_LAYERS - 1; layer >= 0; layer = layer - 1) begin
-      if (layer < layers_q && !unlimited_q[layer] && size_q[layer] > budget_q[layer]) begin
+      if (layer < layers_q && !unlimited_q[layer] && !low_mask_q[layer] &&
+          size_q[layer] > budget_q[layer]) begin
         fail_found = 1'b1;
         fail_layer = layer[2:0];
       end
@@ -594,11 +633,13 @@ module ij2_pcrd_alloc (
       A_BUDGET: begin
         // the area, then one layer budget a cycle
         scan_q <= scan_q + 4'd1;
+        reach_scan_q <= {1'b0, last_lossy} + 4'd1;
+        reach_phase_q <= 1'b0;
         if (scan_q == 4'd0) begin
           area_q <= tile_w_q * tile_h_q;
         end else if (scan_q != 4'd9) begin
           budget_q[scan_layer] <= budget_of(area_q, rate_of(scan_layer));
-          target_q[scan_layer] <= budget_of(area_q, rate_of(scan_layer));
+          adjust_q[scan_layer] <= {ADJ_W{1'b0}};
           retry_q[scan_layer] <= 2'd0;
           key_q[scan_layer] <= KEY_MAX;
           unlimited_q[scan_layer] <= (rate_of(scan_layer) == 16'd0);
@@ -609,18 +650,28 @@ module ij2_pcrd_alloc (
         lo_q <= {KEY_W{1'b0}};
         hi_q <= all_q[layer_q] ? {KEY_W{1'b0}} :
             ((layer_q == 3'd0) ? KEY_MAX : key_q[layer_q-3'd1]);
-        eff_q <= {2'b00, target_q[layer_q]};
-        offset_q <= {26'd0, pk_bytes_q};
-        target_scan_q <= {1'b0, layer_q} + 4'd1;
+        eff_reach_q <= reach_tab_q[layer_q];
+        eff_adjust_q <= adjust_q[layer_q];
+      end
+      A_LAYER2: begin
+        eff_q <= {{(34 - ADJ_W) {eff_reach_q[ADJ_W-1]}}, eff_reach_q} +
+            {{(34 - ADJ_W) {eff_adjust_q[ADJ_W-1]}}, eff_adjust_q};
       end
       A_TARGET: begin
-        // Reserve the empty packets of every later budgeted layer.
-        if (target_scan_q <= {1'b0, last_lossy}) begin
-          if ($signed({2'b00, target_q[target_scan_q[2:0]]} - offset_q) < eff_q) begin
-            eff_q <= $signed({2'b00, target_q[target_scan_q[2:0]]} - offset_q);
+        // From the top budgeted layer down, keep room for the empty packets of the layers above.
+        reach_phase_q <= !reach_phase_q;
+        if (!reach_phase_q) begin
+          reach_less_q <= reach_q - $signed({{(ADJ_W - 8) {1'b0}}, pk_bytes_q});
+          reach_budget_q <= $signed({{(ADJ_W - 28) {1'b0}}, budget_q[reach_layer][27:0]});
+        end else begin
+          reach_scan_q <= reach_scan_q - 4'd1;
+          if (reach_layer == last_lossy || reach_budget_q < reach_less_q) begin
+            reach_q <= reach_budget_q;
+            reach_tab_q[reach_layer] <= reach_budget_q;
+          end else begin
+            reach_q <= reach_less_q;
+            reach_tab_q[reach_layer] <= reach_less_q;
           end
-          offset_q <= offset_q + {26'd0, pk_bytes_q};
-          target_scan_q <= target_scan_q + 4'd1;
         end
       end
       A_JUDGE: begin
@@ -642,10 +693,63 @@ module ij2_pcrd_alloc (
       A_CHECK0: begin
         fail_found_q <= fail_found;
         fail_q <= fail_layer;
-        overshoot_q <= overshoot;
+        overshoot_q <= (overshoot[31:23] != 9'd0) ? STEP_CAP : overshoot[22:0];
+        refill_any_q <= 1'b0;
+        gain_scan_q <= {1'b0, last_lossy} + 4'd1;
+        gain_phase_q <= 2'd0;
+      end
+      A_CHECK1: begin
+        fall_found_q <= fall_found;
+        fall_layer_q <= fall_layer;
+        fall_key_q <= fall_key;
+      end
+      A_CHECK2: begin
+        // A retry takes off the overshoot and the room that the fill left, so that the records
+        // change even when the estimate was far below the measured size.
+        decrement_q <= decrement_sum[23] ? STEP_CAP : decrement_sum[22:0];
+      end
+      A_CHECK3: begin
+        for (layer = 0; layer < IJ2_MAX_LAYERS; layer = layer + 1) begin
+          lowered_q[layer] <= adjust_q[layer] - $signed({{(ADJ_W - 23) {1'b0}}, decrement_q});
+        end
+      end
+      A_GAIN: begin
+        // From the top budgeted layer down, raise the target of each layer that measured short,
+        // by no more than the least slack of the layers above it, over four cycles a layer.
+        gain_phase_q <= gain_phase_q + 2'd1;
+        case (gain_phase_q)
+          2'd0: begin
+            gain_reach_q <= reach_tab_q[gain_layer];
+            slack_q <= reach_tab_q[gain_layer] -
+                $signed({{(ADJ_W - 28) {1'b0}}, size_q[gain_layer][27:0]});
+          end
+          2'd1: begin
+            if (gain_layer == last_lossy || slack_q < least_slack_q) begin
+              least_slack_q <= slack_q;
+            end
+            short_q <= !gain_reach_q[ADJ_W-1] && (slack_q > (gain_reach_q >>> 6));
+          end
+          2'd2: begin
+            gain_q <= least_slack_q - (gain_reach_q >>> 7);
+          end
+          default: begin
+            gain_scan_q <= gain_scan_q - 4'd1;
+            if (short_q && gain_q > $signed({ADJ_W{1'b0}})) begin
+              adjust_q[gain_layer] <= adjust_q[gain_layer] +
+                  ((gain_q > $signed({{(ADJ_W - 23) {1'b0}}, STEP_CAP})) ?
+                  $signed({{(ADJ_W - 23) {1'b0}}, STEP_CAP}) : gain_q);
+              refill_any_q <= 1'b1;
+              refill_low_q <= gain_layer;
+            end
+          end
+        endcase
       end
       A_NEXT: begin
         key_q[layer_q] <= hi_q;
+        room_left_q[layer_q] <= (!fill_en_q || room_q[31:23] != 9'd0) ?
+            (fill_en_q ? STEP_CAP : 23'd0) : room_q[22:0];
+        hdr_q[layer_q] <= hdr_base + {4'd0, sum_blocks_q[0][K_W-1:0], 1'b0} +
+            {4'd0, sum_blocks_q[0]};
       end
       A_SIZEWAIT: begin
         if (t2_size_valid) begin
@@ -653,32 +757,26 @@ module ij2_pcrd_alloc (
         end
       end
       A_CHECK: begin
-        // the overshoot comes off every target from the retried layer to the failing one
-        if (refill_q == REFILL_NONE && fail_found_q && fall_found &&
-            retry_q[fall_layer] != MAX_RETRY[1:0]) begin
-          retry_q[fall_layer] <= retry_q[fall_layer] + 2'd1;
+        // retries start again after the refill
+        if (!fail_found_q && !refilled_q && refill_any_q) begin
           for (layer = 0; layer < IJ2_MAX_LAYERS; layer = layer + 1) begin
-            if (layer >= fall_layer && layer <= fail_q) begin
-              target_q[layer] <= (overshoot_q >= target_q[layer]) ? 32'd0 :
-                  target_q[layer] - overshoot_q;
-            end
+            retry_q[layer] <= 2'd0;
           end
         end
 
-        // each further refill gets half the slack of the one before
-        if (refill_q == REFILL_NONE) begin
-          refill_base_q  <= refill_slack;
-          refill_tries_q <= 2'd0;
-        end else if (refill_q == REFILL_TRIED && fail_found_q) begin
-          refill_tries_q <= refill_tries_q + 2'd1;
+        // the decrement comes off every target from the retried layer to the failing one
+        if (fail_found_q && fall_found_q && retry_q[fall_layer_q] != MAX_RETRY[1:0]) begin
+          retry_q[fall_layer_q] <= retry_q[fall_layer_q] + 2'd1;
+          for (layer = 0; layer < IJ2_MAX_LAYERS; layer = layer + 1) begin
+            if (layer >= fall_layer_q && layer <= fail_q) begin
+              adjust_q[layer] <= lowered_q[layer];
+            end
+          end
         end
       end
-      A_REFILL, A_REVERT: begin
-        hi_q <= key_q[last_lossy];
-      end
       A_FALLBACK: begin
-        if (fall_found) begin
-          hi_q <= fall_key;
+        if (fall_found_q) begin
+          hi_q <= fall_key_q;
           fall_step_q <= (fall_step_q[KEY_W-1]) ? fall_step_q : {fall_step_q[KEY_W-2:0], 1'b0};
         end
       end
@@ -695,13 +793,11 @@ module ij2_pcrd_alloc (
       run_layer_q <= 3'd0;
       fill_en_q <= 1'b0;
       floor_self_q <= 1'b0;
-      last_filled_q <= 1'b0;
       for (cand = 0; cand < CANDS; cand = cand + 1) begin
         cand_q[cand] <= {KEY_W{1'b0}};
       end
     end else begin
-      if (state_q == A_IDLE || state_q == A_LAYER || state_q == A_REFILL ||
-          state_q == A_REVERT || state_q == A_FALLBACK) begin
+      if (state_q == A_IDLE || state_q == A_LAYER || state_q == A_FALLBACK) begin
         floor_self_q <= 1'b0;
       end else if (state_q == A_ROUND) begin
         floor_self_q <= 1'b1;
@@ -711,7 +807,7 @@ module ij2_pcrd_alloc (
           run_kind_q <= RUN_COUNTS;
         end
         A_ITER: begin
-          // Split lo to hi into eight parts, the last candidate being hi itself.
+          // Split lo to hi into sixteen parts, the last candidate being hi itself.
           run_kind_q <= RUN_SEARCH;
           run_all_q <= 1'b0;
           for (cand = 0; cand < CANDS; cand = cand + 1) begin
@@ -730,46 +826,18 @@ module ij2_pcrd_alloc (
           fill_en_q <= !all_q[layer_q];
           slack_init_q <= (hi_est_valid_q && eff_q > $signed({2'b00, hi_est_q})) ?
               eff_q[31:0] - hi_est_q : 32'd0;
-          if (layer_q == last_lossy) begin
-            kept_slack_q <= (hi_est_valid_q && eff_q > $signed({2'b00, hi_est_q})) ?
-                eff_q[31:0] - hi_est_q : 32'd0;
-            last_filled_q <= 1'b1;
-          end
-        end
-        A_REFILL: begin
-          run_kind_q <= RUN_COMMIT;
-          run_all_q <= 1'b0;
-          for (cand = 0; cand < CANDS; cand = cand + 1) begin
-            cand_q[cand] <= key_q[last_lossy];
-          end
-          run_layer_q <= last_lossy;
-          fill_en_q <= 1'b1;
-          slack_init_q <= kept_slack_q + (refill_base_q >> refill_tries_q);
-        end
-        A_REVERT: begin
-          run_kind_q <= RUN_COMMIT;
-          run_all_q <= 1'b0;
-          for (cand = 0; cand < CANDS; cand = cand + 1) begin
-            cand_q[cand] <= key_q[last_lossy];
-          end
-          run_layer_q <= last_lossy;
-          fill_en_q <= 1'b1;
-          slack_init_q <= kept_slack_q;
         end
         A_ROUND: begin
           slack_init_q <= room_q;
         end
         A_FALLBACK: begin
           fill_en_q <= 1'b0;
-          if (fall_layer == last_lossy) begin
-            last_filled_q <= 1'b0;
-          end
           run_kind_q <= RUN_COMMIT;
           run_all_q  <= 1'b0;
           for (cand = 0; cand < CANDS; cand = cand + 1) begin
-            cand_q[cand] <= fall_key;
+            cand_q[cand] <= fall_key_q;
           end
-          run_layer_q <= fall_layer;
+          run_layer_q <= fall_layer_q;
         end
         default: begin
         end
@@ -777,10 +845,10 @@ module ij2_pcrd_alloc (
     end
   end
 
-  // The candidate offset drops the bits below an eighth of the range.
+  // The candidate offset drops the bits below a sixteenth of the range.
   /* verilator lint_off UNUSEDSIGNAL */
 
-  // offset of candidate i: (i + 1) eighths of the range, rounded down
+  // offset of candidate i: (i + 1) sixteenths of the range, rounded down
   function [KEY_W-1:0] candidate_step;
     input [KEY_W-1:0] range;
     input [CAND_LOG2-1:0] index;
@@ -805,7 +873,8 @@ module ij2_pcrd_alloc (
   assign run_state = (state_q == A_COUNTS) || (state_q == A_SEARCH) || (state_q == A_COMMIT);
   assign run_go = run_state && !entered_q;
   assign run_busy = iss_busy_q || iss_blk_valid_q || iss_seg_busy_q ||
-      (pend_q != {(K_W + 1) {1'b0}}) || (flight_q != 6'd0) || s1_valid_q || s2_valid_q ||
+      (pend_q != {(K_W + 1) {1'b0}}) || (flight_q != 8'd0) || r0_valid_q || s1_valid_q ||
+      s2_valid_q ||
       cons_done_valid ||
       rq_out_valid || (wr_out_q != 6'd0);
   assign run_done = entered_q && !run_busy;
@@ -814,17 +883,19 @@ module ij2_pcrd_alloc (
   assign iss_to_page = 9'd256 - {1'b0, iss_addr_q[11:4]};
   assign iss_burst = ({1'b0, iss_left_q} < 9'd16 && {1'b0, iss_left_q} <= iss_to_page) ?
       iss_left_q[4:0] : ((iss_to_page < 9'd16) ? iss_to_page[4:0] : 5'd16);
-  assign iss_beats = iss_floor_q ? 5'd1 : iss_burst;
-  assign mem_ar_valid = (run_kind_q == RUN_COUNTS) ? (iss_busy_q && flight_q < 6'd16) :
-      (iss_seg_busy_q && flight_q < 6'd32);
+  assign iss_beats = iss_floor_q ? {3'd0, floor_beats} : iss_burst;
+  assign mem_ar_valid = (run_kind_q == RUN_COUNTS) ? (iss_busy_q && flight_q < 8'd16) :
+      (iss_seg_busy_q && flight_q < 8'd128);
   assign mem_ar_addr = (run_kind_q == RUN_COUNTS) ?
       (hull_base_q + {10'd0, iss_k_q[K_W-1:0], 11'd0}) : (iss_floor_q ? floor_addr : iss_addr_q);
-  assign mem_ar_len = (run_kind_q == RUN_COUNTS || iss_floor_q) ? 4'd0 : iss_burst[3:0] - 4'd1;
+  assign mem_ar_len = (run_kind_q == RUN_COUNTS) ? 4'd0 :
+      (iss_floor_q ? {3'd0, floor_beats[1]} : iss_burst[3:0] - 4'd1);
 
-  // A block of a layer above 0 first reads its record of the layer below as its floor.
-  assign floor_run = (run_layer_q != 3'd0) || floor_self_q;
+  // A block first reads its record of the layer below, and in a later fill round its own record.
+  assign floor_lower = (run_layer_q != 3'd0);
+  assign floor_beats = {1'b0, floor_lower} + {1'b0, floor_self_q};
   assign floor_addr = rec_base_q + {10'd0, iss_k_q[K_W-1:0], 11'd0} + IJ2_REC_LAYER_OFF +
-      {25'd0, run_layer_q - {2'd0, !floor_self_q}, 4'd0};
+      {25'd0, run_layer_q - {2'd0, floor_lower}, 4'd0};
   assign ar_fire = mem_ar_valid & mem_ar_ready;
   assign iss_lookup = iss_busy_q && !iss_blk_valid_q && !iss_seg_busy_q &&
       (run_kind_q != RUN_COUNTS);
@@ -836,7 +907,7 @@ module ij2_pcrd_alloc (
       iss_seg_busy_q <= 1'b0;
       iss_k_q <= {(K_W + 1) {1'b0}};
       pend_q <= {(K_W + 1) {1'b0}};
-      flight_q <= 6'd0;
+      flight_q <= 8'd0;
       iss_left_q <= {(PASS_W + 1) {1'b0}};
       iss_floor_q <= 1'b0;
     end else begin
@@ -859,7 +930,7 @@ module ij2_pcrd_alloc (
             if (mq_in_valid) begin
               iss_blk_valid_q <= 1'b0;
               iss_seg_busy_q <= 1'b1;
-              iss_floor_q <= floor_run;
+              iss_floor_q <= (floor_beats != 2'd0);
               iss_left_q <= {1'b0, blk_rdata[B_COUNT+:PASS_W]};
             end
           end else if (run_kind_q == RUN_SEARCH || direct_record) begin
@@ -895,11 +966,11 @@ module ij2_pcrd_alloc (
 
       // beats requested and not yet returned
       if (ar_fire && !mem_r_valid) begin
-        flight_q <= flight_q + ((run_kind_q == RUN_COUNTS) ? 6'd1 : {1'b0, iss_beats});
+        flight_q <= flight_q + ((run_kind_q == RUN_COUNTS) ? 8'd1 : {3'd0, iss_beats});
       end else if (ar_fire) begin
-        flight_q <= flight_q + ((run_kind_q == RUN_COUNTS) ? 6'd1 : {1'b0, iss_beats}) - 6'd1;
+        flight_q <= flight_q + ((run_kind_q == RUN_COUNTS) ? 8'd1 : {3'd0, iss_beats}) - 8'd1;
       end else if (mem_r_valid) begin
-        flight_q <= flight_q - 6'd1;
+        flight_q <= flight_q - 8'd1;
       end
     end
   end
@@ -917,7 +988,9 @@ module ij2_pcrd_alloc (
     mq_in_valid = iss_blk_valid_q && (blk_rdata[B_COUNT+:PASS_W] != {PASS_W{1'b0}}) &&
         !run_all_q && (run_kind_q != RUN_COUNTS) && mq_in_ready && (run_kind_q == RUN_SEARCH ||
         {7'd0, rq_count} + pend_q < 12'd15);
-    mq_in_data = {blk_rdata[B_COUNT+:PASS_W] + {{(PASS_W - 1) {1'b0}}, floor_run}, iss_k_q[K_W-1:0]};
+    mq_in_data = {
+      blk_rdata[B_COUNT+:PASS_W] + {{(PASS_W - 2) {1'b0}}, floor_beats}, iss_k_q[K_W-1:0]
+    };
   end
 
   ij2_fifo #(
@@ -984,10 +1057,12 @@ module ij2_pcrd_alloc (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seg_index_q <= {PASS_W{1'b0}};
+      r0_valid_q  <= 1'b0;
       s1_valid_q  <= 1'b0;
       s2_valid_q  <= 1'b0;
     end else begin
-      s1_valid_q <= (run_kind_q != RUN_COUNTS) && mem_r_valid;
+      r0_valid_q <= (run_kind_q != RUN_COUNTS) && mem_r_valid;
+      s1_valid_q <= r0_valid_q;
       s2_valid_q <= s1_valid_q && !s1_floor_q;
       if (run_go) begin
         seg_index_q <= {PASS_W{1'b0}};
@@ -997,32 +1072,46 @@ module ij2_pcrd_alloc (
     end
   end
 
+  // Register each beat before the eight multipliers, because the read data arrives late.
+  always @(posedge clk) begin
+    r0_last_q <= mq_out_ready;
+    r0_floor_q <= (seg_index_q < {{(PASS_W - 2) {1'b0}}, floor_beats});
+    r0_own_q <= floor_self_q && (seg_index_q + 1'b1 == {{(PASS_W - 2) {1'b0}}, floor_beats});
+    r0_first_q <= (seg_index_q == {{(PASS_W - 2) {1'b0}}, floor_beats});
+    r0_k_q <= mq_out_data[M_K+:K_W];
+    r0_data_q <= mem_r_data[LEN_W+96-1:0];
+    r0_err_q <= mem_r_err;
+  end
+
   // stage 1: products of every candidate key with the length step
   always @(posedge clk) begin
-    s1_last_q <= mq_out_ready;
-    s1_floor_q <= floor_run && (seg_index_q == {PASS_W{1'b0}});
-    s1_first_q <= (seg_index_q == {{(PASS_W - 1) {1'b0}}, floor_run});
-    s1_k_q <= mq_out_data[M_K+:K_W];
+    s1_last_q <= r0_last_q;
+    s1_floor_q <= r0_floor_q;
+    s1_own_q <= r0_own_q;
+    s1_first_q <= r0_first_q;
+    s1_k_q <= r0_k_q;
     for (cand = 0; cand < CANDS; cand = cand + 1) begin
-      s1_prod_q[cand] <= {1'b1, cand_q[cand][10:0], 4'd0} * mem_r_data[96+:LEN_W];
+      s1_prod_q[cand] <= {1'b1, cand_q[cand][10:0], 4'd0} * r0_data_q[96+:LEN_W];
     end
-    s1_fw_q <= mem_r_data[95:72];
-    s1_len_q <= mem_r_data[LEN_W-1:0];
-    s1_dl_q <= mem_r_data[96+:LEN_W];
-    s1_crc_q <= mem_r_data[63:32];
-    s1_pass_q <= mem_r_data[70:64];
-    s1_err_q <= mem_r_err;
+    s1_fw_q <= r0_data_q[95:72];
+    s1_len_q <= r0_data_q[LEN_W-1:0];
+    s1_dl_q <= r0_data_q[96+:LEN_W];
+    s1_crc_q <= r0_data_q[63:32];
+    s1_pass_q <= r0_data_q[70:64];
+    s1_err_q <= r0_err_q;
   end
 
-  // A floor beat that fails to read leaves the block without a floor.
+  // A floor beat that fails to read leaves the block without that floor.
   always @(posedge clk) begin
-    if (s1_valid_q && s1_floor_q) begin
-      floor_q <= s1_err_q ? {PASS_W{1'b0}} : s1_len_q[PASS_W-1:0];
+    if (s1_valid_q && s1_floor_q && s1_own_q) begin
+      floor_own_q <= s1_err_q ? {PASS_W{1'b0}} : s1_len_q[PASS_W-1:0];
+    end else if (s1_valid_q && s1_floor_q) begin
+      floor_lower_q <= s1_err_q ? {PASS_W{1'b0}} : s1_len_q[PASS_W-1:0];
     end
   end
 
-  assign floor_now = floor_run ? floor_q : {PASS_W{1'b0}};
-  assign forced = (s1_pass_q <= floor_now);
+  assign floor_lower_now = floor_lower ? floor_lower_q : {PASS_W{1'b0}};
+  assign forced = (s1_pass_q <= (floor_self_q ? floor_own_q : floor_lower_now));
 
   always @(*) begin
     for (cand = 0; cand < CANDS; cand = cand + 1) begin
@@ -1048,27 +1137,28 @@ module ij2_pcrd_alloc (
     s2_len_q <= s1_len_q;
     s2_crc_q <= s1_crc_q;
     s2_pass_q <= s1_pass_q;
+    s2_beyond_q <= (s1_pass_q > floor_lower_now);
     s2_cost_has_q <= {12'd0, s1_dl_q} + 32'd2;
-    s2_cost_new_q <= {12'd0, s1_dl_q} + {26'd0, ({1'b0, run_layer_q} + 4'd1), 2'b00} + 32'd4;
+    s2_cost_new_q <= {12'd0, s1_dl_q} + 32'd5;
   end
 
   // Stage 3 fills on candidate 0: a block takes the segment after its taken ones when it fits in
   // the room, one segment a round.
-  assign has_now = s2_first_q ? {CANDS{1'b0}} : has_q;
+  assign new_now = s2_first_q ? {CANDS{1'b0}} : new_q;
   assign filling_now = s2_first_q | filling_q;
-  assign fill_cost = has_now[0] ? s2_cost_has_q : s2_cost_new_q;
+  assign fill_cost = new_now[0] ? s2_cost_has_q : s2_cost_new_q;
   assign fill_take = fill_en_q && filling_now && !s2_taken_q[0] && (fill_cost <= room_q);
   assign take = s2_taken_q | {{(CANDS - 1) {1'b0}}, fill_take};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cons_done_valid <= 1'b0;
-      has_q <= {CANDS{1'b0}};
+      new_q <= {CANDS{1'b0}};
       filling_q <= 1'b0;
     end else begin
       cons_done_valid <= s2_valid_q && s2_last_q;
       if (s2_valid_q) begin
-        has_q <= has_now | take;
+        new_q <= new_now | (take & {CANDS{s2_beyond_q}});
         filling_q <= filling_now && s2_taken_q[0];
       end
     end
@@ -1081,6 +1171,15 @@ module ij2_pcrd_alloc (
       round_took_q <= 1'b0;
     end else if (s2_valid_q && fill_take) begin
       round_took_q <= 1'b1;
+    end
+  end
+
+  // The cheapest segment that the next round could try decides whether that round is needed.
+  always @(posedge clk) begin
+    if (run_go) begin
+      next_cost_q <= 32'hFFFF_FFFF;
+    end else if (s2_valid_q && filling_now && !take[0] && fill_cost < next_cost_q) begin
+      next_cost_q <= fill_cost;
     end
   end
 
@@ -1116,16 +1215,11 @@ module ij2_pcrd_alloc (
   assign cons_done_crc  = pick_crc_q;
   assign cons_done_pass = pick_pass_q;
 
-  // A tile that fits with the last budgeted layer under 98 % of its budget is filled once more
-  // with the measured slack, less a margin of 1/128 of the budget and 8 bytes for the headers
-  // that the fill estimate misses; if that tile does not fit, the previous records return.
-  assign refill_worth = !all_q[last_lossy] && last_filled_q &&
-      ({size_q[last_lossy], 6'd0} < {budget_q[last_lossy], 6'd0} - {6'd0, budget_q[last_lossy]});
-  assign refill_slack = (budget_q[last_lossy] - size_q[last_lossy] >
-      (budget_q[last_lossy] >> 7) + 32'd8) ?
-      budget_q[last_lossy] - size_q[last_lossy] - (budget_q[last_lossy] >> 7) - 32'd8 : 32'd0;
+  assign decrement_sum = {1'b0, overshoot_q} + {1'b0, room_left_q[fall_layer_q]};
+  assign reach_layer = reach_scan_q[2:0] - 3'd1;
+  assign gain_layer = gain_scan_q[2:0] - 3'd1;
 
-  // only the last layer with a budget is filled, so later layers cannot fall below it
+  // highest layer with a budget
   always @(*) begin
     last_lossy = 3'd0;
     for (layer = 0; layer < IJ2_MAX_LAYERS; layer = layer + 1) begin
@@ -1135,8 +1229,10 @@ module ij2_pcrd_alloc (
     end
   end
 
-  // size estimate of each candidate: bodies, SOT and SOD, packet markers, three header bytes a
-  // contributing block and layer
+  // size estimate of each candidate: bodies, SOT and SOD, packets, the header bytes of the layers
+  // below and three bytes a block that adds segments in this layer
+  assign hdr_base = (run_layer_q == 3'd0) ? 16'd0 : hdr_q[run_layer_q-3'd1];
+
   always @(posedge clk) begin
     for (cand = 0; cand < CANDS; cand = cand + 1) begin
       if (run_go) begin
@@ -1144,20 +1240,20 @@ module ij2_pcrd_alloc (
         sum_blocks_q[cand] <= {(K_W + 1) {1'b0}};
       end else if (cons_done_valid) begin
         sum_len_q[cand] <= sum_len_q[cand] + {12'd0, pick_len_q[cand]};
-        if (has_q[cand]) begin
+        if (new_q[cand]) begin
           sum_blocks_q[cand] <= sum_blocks_q[cand] + 1'b1;
         end
       end
-      est_q[cand] <= sum_len_q[cand] + 32'd14 + estimate_headers(sum_blocks_q[cand]);
+      est_q[cand] <= sum_len_q[cand] + 32'd14 + {16'd0, hdr_base} + packet_bytes(run_layer_q) +
+          {19'd0, sum_blocks_q[cand][K_W-1:0], 1'b0} + {20'd0, sum_blocks_q[cand]};
     end
   end
 
-  function [31:0] estimate_headers;
-    input [K_W:0] blocks;
-    reg [14:0] share;
+  // empty packets up to a layer
+  function [31:0] packet_bytes;
+    input [2:0] index;
     begin
-      share = {7'd0, pk_bytes_q} + {2'd0, blocks, 1'b0} + {3'd0, blocks};
-      estimate_headers = {17'd0, share} * {28'd0, {1'b0, run_layer_q} + 4'd1};
+      packet_bytes = {24'd0, pk_bytes_q} * {28'd0, {1'b0, index} + 4'd1};
     end
   endfunction
 
@@ -1316,7 +1412,17 @@ module ij2_pcrd_alloc (
 
   // Fields and status this module leaves unused, gathered for the linter.
   wire unused_inputs = &{
-    1'b0, cfg_glb, mem_r_last, mem_r_data, mq_count, rq_count, ev_count, mq_out_valid, rq_in_ready
+    1'b0,
+    cfg_glb,
+    mem_r_last,
+    mem_r_data,
+    mq_count,
+    rq_count,
+    ev_count,
+    mq_out_valid,
+    rq_in_ready,
+    r0_data_q[31:20],
+    r0_data_q[71]
   };
 
   assign scan_layer = scan_q[2:0] - 3'd1;
