@@ -56,6 +56,15 @@ module ij2_pcrd_hull (
   // tile to the allocator: the tile message and the lossy flag
   localparam TILE_W = IJ2_TMSG_W + 1;
 
+  // block of an outstanding hull write burst
+  localparam TAG_BAND = 0;
+  localparam TAG_TILE = 2;
+  localparam TAG_RES = TAG_TILE + IJ2_TILE_IDX_W;
+  localparam TAG_SB = TAG_RES + 3;
+  localparam TAG_K = TAG_SB + 2;
+  localparam TAG_BANK = TAG_K + IJ2_DESC_BLK_W;
+  localparam TAG_W = TAG_BANK + 1;
+
   // hull vertex: cumulative distortion, length, CRC, passes, step from the previous vertex
   localparam V_D = 0;
   localparam V_L = 64;
@@ -214,6 +223,11 @@ module ij2_pcrd_hull (
   reg [4:0] wr_burst_q;
   reg [4:0] wr_beat_q;
   reg [5:0] wr_out_q;
+  wire [TAG_W-1:0] burst_tag_in;
+  wire [TAG_W-1:0] burst_tag;
+  wire burst_tag_ready;
+  wire burst_tag_valid;
+  wire [$clog2(16):0] burst_tag_count;
   wire [8:0] wr_to_page;
   wire [4:0] wr_burst_max;
   wire [4:0] wr_burst_len;
@@ -763,6 +777,32 @@ module ij2_pcrd_hull (
     end
   end
 
+  // A write response can come back after the next block has started, so each burst keeps the
+  // block it belongs to until its response.
+  assign burst_tag_in = {
+    job_q[JOB_BANK],
+    job_q[JOB_K+:IJ2_DESC_BLK_W],
+    job_q[JOB_SB+:2],
+    job_q[JOB_RES+:3],
+    job_q[JOB_TILE+:IJ2_TILE_IDX_W],
+    job_q[JOB_BAND+:2]
+  };
+
+  ij2_fifo #(
+      .WIDTH(TAG_W),
+      .DEPTH(16)
+  ) u_burst_tag_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(mem_aw_valid & mem_aw_ready),
+      .in_ready(burst_tag_ready),
+      .in_data(burst_tag_in),
+      .out_valid(burst_tag_valid),
+      .out_ready(mem_b_valid),
+      .out_data(burst_tag),
+      .count(burst_tag_count)
+  );
+
   // reset the address, because it feeds the burst-size logic behind mem_aw_valid
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -819,6 +859,12 @@ module ij2_pcrd_hull (
     end else if (mem_b_valid && mem_b_err) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_DETAIL_LSB+:2] = 2'd3;
+      ev_in_data[IJ2_EV_BAND_LSB+:2] = burst_tag[TAG_BAND+:2];
+      ev_in_data[IJ2_EV_TILE_LSB+:IJ2_TILE_IDX_W] = burst_tag[TAG_TILE+:IJ2_TILE_IDX_W];
+      ev_in_data[IJ2_EV_RES_LSB+:3] = burst_tag[TAG_RES+:3];
+      ev_in_data[IJ2_EV_SB_LSB+:2] = burst_tag[TAG_SB+:2];
+      ev_in_data[IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W] = burst_tag[TAG_K+:IJ2_DESC_BLK_W];
+      ev_in_data[IJ2_EV_BANK_LSB] = burst_tag[TAG_BANK];
     end
   end
 
@@ -856,7 +902,10 @@ module ij2_pcrd_hull (
     tq_count,
     ev_count,
     out_vertex_q,
-    step_square
+    step_square,
+    burst_tag_ready,
+    burst_tag_valid,
+    burst_tag_count
   };
 
 endmodule
