@@ -94,7 +94,7 @@ def prepare(name, out):
     with open(os.path.join(out, name + '.txt'), 'w') as text:
         text.write('config %d %d %d %d %d %d %d %s\n' % (
             width, height, levels, len(rates), progression // 2, int(sop), int(eph),
-            ' '.join(str(r) for r in rates)))
+            ' '.join(str(r) for r in list(rates) + [0] * (8 - len(rates)))))
         text.write('tiling %d\n' % (TILE.get(name, 256).bit_length() - 9))
         low = sum(1 for tile in result.tiles
                   if infeasible(levels, rates, tile.width * tile.height, sop, eph))
@@ -177,6 +177,7 @@ def check(name, out):
     reference = None if name in THROUGHPUT_ONLY else model_allocation(name)
     known = known_issues('quality')
     known_usage = known_issues('usage')
+    known_match = known_issues('match')
     for tile in result.tiles:
         records = allocation.get(tile.index, {})
         if tile.index == 0:
@@ -250,6 +251,23 @@ def check(name, out):
                 verdict(every, 'tile %d layer %d of rate 0 lacks passes' % (tile.index, layer))
                 usage.append('%d/all' % size)
         print('rate_case: %s tile %d layers %s' % (name, tile.index, ' '.join(usage)))
+
+        # the records equal the model's allocation under the same rules
+        if reference is not None and tile.index not in LOST_TILES.get(name, ()):
+            model_tile = reference.tiles[tile.index]
+            differ = [b.k for b in tile.blocks
+                      if b.k not in tile.zero_blocks
+                      and list(cumulative[b.k]) != list(model_tile.allocation[b.k])]
+            if differ and name in known_match:
+                print('rate_case: known issue, tile %d: %d blocks differ from the model, first '
+                      'block %d: %s against %s (dv/pcrd/KNOWN_ISSUES)' % (
+                          tile.index, len(differ), differ[0], cumulative[differ[0]],
+                          list(model_tile.allocation[differ[0]])))
+            else:
+                verdict(not differ, 'tile %d: %d blocks differ from the model%s' % (
+                    tile.index, len(differ), ', first block %d: %s against %s' % (
+                        differ[0], cumulative[differ[0]],
+                        list(model_tile.allocation[differ[0]])) if differ else ''))
 
         # the allocation removes nearly as much distortion as the model's own
         lossy = [layer for layer, rate in enumerate(rates) if rate] or [0]

@@ -294,7 +294,7 @@ module tb_pcrd_rate;
               rate[5],
               rate[6],
               rate[7]
-          ) >= 8) begin
+          ) == 15) begin
         automatic logic [IJ2_CFG_W-1:0] cfg = '0;
         cfg[IJ2_CFG_WIDTH_LSB+:15] = 15'(width);
         cfg[IJ2_CFG_HEIGHT_LSB+:15] = 15'(height);
