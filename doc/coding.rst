@@ -359,9 +359,13 @@ Otherwise, with ``l`` the lowest budgeted layer over its budget and ``j`` the hi
 layer at or below ``l`` whose key is below ``U_j``, the following is tried in this order, each step
 followed by new records and a new measurement:
 
-#. Retry. Every correction from ``a_j`` to ``a_l`` is lowered by ``S_l - B_l``, and the search is
-   repeated from layer ``j`` upwards. Each layer ``j`` is retried at most three
-   times per tile.
+#. Retry. Every correction from ``a_j`` to ``a_l`` is lowered by ``S_l - B_l`` plus the room
+   ``W_j`` that the last fill of layer ``j`` left (0 when it was written without a fill), or by
+   ``2^23 - 1`` when that is less, and the search is repeated from layer ``j`` upwards. The room
+   is added because the estimate of the old records is ``T_j - W_j``, so a smaller decrement
+   could return the same records. Each layer ``j`` is retried at most three times before the
+   refill and three times after it.
+
 #. Key step. Layer ``j`` is written again at ``min(K_j + d, U_j)`` without a fill, where ``d``
    starts at 512 for the tile and doubles after each step. Later layers keep their records.
 #. When no such layer ``j`` exists, every layer up to ``l`` is empty and its budget is below the
@@ -377,7 +381,9 @@ Refill
 
 The size estimate is not exact, so the first measurement in which every layer fits is used once
 to raise the targets of the layers that came out short. A budgeted layer is short when
-``64 * S_l < 63 * R_l`` and its gain ``G_l = R_l - S_l - floor(R_l / 128)`` is above 0. The
-correction ``a_l`` of every short layer grows by its gain, and the search is repeated from the
+``64 * S_l < 63 * R_l`` and its gain is above 0. The gain ``G_l`` is the least of ``R_m - S_m``
+over the budgeted layers ``m >= l``, less ``floor(R_l / 128)``, and at most ``2^23 - 1``, because
+every byte added to layer ``l`` is also added to every later layer. The correction ``a_l`` of
+every short layer grows by its gain, and the search is repeated from the
 lowest short layer upwards. The new records are measured and handled by the sizing loop above. A
 tile is refilled at most once, which bounds its allocation time.

@@ -121,7 +121,7 @@ does not exist yet, and every such row is also in the README's known issues.
      - Eight budgeted layers on a 256 x 256 9/7 tile with SOP (rates 13 to 819): layers 1 to 6 end at 95.0 % to 97.1 % of their budgets, because the estimate charges 3 header bytes per included block and layer and only the last layer is refilled from measured sizes.
      - high
      - Every short layer has its target raised by its measured gain and the search is repeated once from the lowest of them, and the estimate counts header bytes only for blocks that add segments in a layer.
-     - ``make test-model``: eight_budgeted_layers (listed in ``dv/model/KNOWN_ISSUES``); ``make test-accept-rate``: lowest use per layer of rate_throughput_256 and rate_throughput_2048
+     - ``make test-model``: eight_budgeted_layers; ``make test-pcrd``: eight_layers; ``make test-accept-rate``: lowest use per layer of rate_throughput_256 and rate_throughput_2048
    * - R3-2
      - A layer-0 budget below the empty tile-part (``starved``, rates 1 and 40 with SOP and EPH) logs BUDGET_LOW and sends the tile at once, so layer 1 is never refilled and ends at 1,219 of 1,280 bytes.
      - medium
@@ -131,9 +131,9 @@ does not exist yet, and every such row is also in the README's known issues.
      - A low-rate ROI tile (300 x 260, 5/3, shift 15, rate 300) ends at 1,614 of 1,650 bytes (97.8 %) after one refill that fits, with one-byte segments left, because the refill keeps back 1/128 of the budget and 8 bytes and is not repeated.
      - medium
      - The 8-byte margin is dropped, so the gain is the slack less 1/128 of the reachable size. The refill stays once per tile to bound the allocation time.
-     - ``make test-model``: roi_at_a_low_rate (listed in ``dv/model/KNOWN_ISSUES``)
+     - ``make test-model``: roi_at_a_low_rate
    * - R3-4
      - ``near_full`` (256 x 256, SOP, rates 1100 and 1300): layer 0 is one byte over, and three retries that each lower its correction by that byte return the same records. The key step then drops it to 34,010 bytes, the refill's gain measured there is added to a search that starts from the old records and overshoots by 920 bytes, and a second key step leaves layer 0 at 96.6 % of its budget.
      - medium
-     - Not fixed yet. Lower the correction on a retry by at least the estimate's error at the measured key, or double the decrement on each retry, and take the refill gain of a key-stepped layer from its last searched records.
+     - A retry lowers the correction by the overshoot plus the room that the layer's last fill left, so the old records no longer meet the target, and the retry counts start again after the refill.
      - ``make test-pcrd``: near_full; the model gives the same records

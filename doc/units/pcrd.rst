@@ -108,50 +108,62 @@ offset       contents
 A block with zero passes, or whose pass records could not be read, has a header with zero
 segments and zero totals.
 
-Threshold search
-----------------
+Allocation
+----------
 
-The budget of layer ``l`` is ``floor(A * LAYER_RATE[l] / 2048)`` bytes, with ``A`` the tile's
-sample count, and it covers the tile-part from the first byte of SOT to the last byte of the
-layer's packets.
+The allocator follows the rules of ``doc/coding.rst`` (rate control) and writes the records they
+define. It first reads every block's hull header into a 2,048-entry summary RAM. All later work
+is done in passes, each streaming the hull segments of every block of the tile from memory in
+block order, one beat a cycle. A block with segments first sends one or two record beats of its
+own, which give its floor: the record of the layer below and, in a later fill round, its own
+record. Blocks without segments are skipped in search passes and get their record straight from
+the summary in commit passes.
 
-A threshold is a 19-bit key: an 8-bit exponent and the 11 bits below the leading one of a 12-bit
-mantissa, so keys order like thresholds. A segment passes a threshold ``T`` when its weighted
-distortion step is at least ``T`` times its length step, a 12 x 20-bit multiply and a compare of
-two normalized floats. A block takes the segments up to the first one that fails.
+Search passes test sixteen candidate keys at once. Each candidate has its own multiplier, slope
+compare, run flag and length and block sums, so one pass gives the size estimate of all sixteen.
+The candidates split the range from ``lo`` to ``hi`` into sixteen parts (candidate ``i`` is
+``lo + floor((hi - lo) * (i + 1) / 16)``, the last being ``hi``), and the lowest candidate that
+meets the effective target becomes the new ``hi``. Every key below ``lo`` is known to miss the
+target. A 19-bit range closes in at most five passes, and the final ``hi`` is the search result,
+whose estimate gives the room of the fill. The first pass always tests the upper limit, so its
+estimate is known even when no lower key qualifies.
 
-The allocator first reads every block's hull header into a 2,048-entry summary RAM. Then, layer by
-layer, it bisects on the key (at most 19 runs, each streaming every segment of the tile once from
-memory, one a cycle) for the smallest key whose estimated size fits the layer's target. The
-estimate is 14 bytes for SOT and SOD, the bodies, one byte plus the SOP and EPH bytes per packet up
-to the layer, and three header bytes per contributing block and layer. A layer searches only keys
-at or above the key of the layer below, so layers are nested. A layer of rate 0 (and every layer
-after it) takes all passes of every block, with the codeword length and CRC from the summary.
+Commit passes use the first candidate at the chosen key and write one record per block. The fill
+runs in the same passes. A round that took a segment is followed by another only when the
+cheapest segment that it left untried fits in the room left, because otherwise that round would
+take nothing.
 
-The last layer with a budget is then filled. While its records are written, each block whose run
-of passing segments stops at a failing segment takes that one segment as well, in block order, as
-long as its cost fits in what the search left of the layer's target. The cost is the segment's
-length plus 2 header bytes, or, for a block without a pass so far, plus 4 bytes per layer up to
-this one and 4 more. Earlier layers are not filled, so a later layer can never fall below one of
-them.
+After the last layer, the records are acknowledged and the tile goes to ij2_t2 in sizing mode,
+which answers with the exact tile-part length up to each layer. The sizing loop, the refill and
+the fallback then run as specified, each ending in another sizing run, and the tile is emitted
+after a sizing run in which every layer fits (or after BUDGET_LOW).
 
-With all layer records written and acknowledged, the tile goes to ij2_t2 in sizing mode, which
-answers with the exact tile-part length up to each layer. When every layer fits but the last
-budgeted layer uses less than 63/64 of its budget, that layer is filled once more with the measured
-slack, less 1/128 of the budget and 8 bytes, and sized again. A refill that does not fit is tried
-again with half the slack, up to three more times, and then the previous records are written back
-and the tile is emitted without another sizing run. A layer over its budget is handled in this order:
+Allocation time
+~~~~~~~~~~~~~~~
 
-#. The overshoot is taken off the search target of the highest layer at or below it that still
-   adds passes, and the search is run again from that layer (at most three times per layer).
-#. Then that layer's key is raised by a step of 512 (about a quarter of the threshold), doubling
-   on each further step, until the layer holds no passes beyond the layer below.
-#. If every layer up to the failing one is already empty, the budget is below the empty
-   tile-part. The event BUDGET_LOW is logged and the tile is sent with those layers empty.
+With ``S`` hull segments in the tile, ``B`` blocks with segments, ``Lr`` cycles of read latency
+and ``n_l`` fill rounds of layer ``l``, a pass takes about ``S + 3B + Lr`` cycles, so a tile with
+``Λ`` budgeted layers and ``z`` sizing runs takes about::
 
-Each step is followed by new layer records and a new sizing run, and the tile is emitted only
-after a sizing run in which every layer fits, so no layer ever exceeds its budget apart from the
-BUDGET_LOW case.
+    C = B + Lr + sum over searched layers l of (5 + n_l) * (S + 3B + Lr) + z * C_size
+
+where ``C_size`` is the tier-2 sizing time of the tile (``doc/units/t2.rst``). A refill or a retry
+searches the layers from the lowest changed one again, so each counts in the sum. Up to 128 segment
+beats are requested ahead of the stream, so a latency of 120 cycles does not stall it. The
+period of one band-tile with four bands at the full input rate is 2.25 cycles per tile sample:
+147,456 cycles for a 256 x 256 tile and 9,437,184 for 2,048 x 2,048.
+
+==================================== ======== ========= ======== ============ ==============
+case (``make`` target)               tile     budgeted  sizing   allocation   band-tile
+                                              layers    runs     cycles       period
+==================================== ======== ========= ======== ============ ==============
+eight_layers (``test-pcrd``)         256      8         RESULT8  CYC8         147,456
+eight_layers_2048                    2,048    8         RESULT20 CYC20        9,437,184
+(``test-pcrd-rate-long``)
+three_layers (``test-pcrd``)         256      3         1        29,263       147,456
+==================================== ======== ========= ======== ============ ==============
+
+The testbench memory answers reads after 120 cycles and writes after 40, with no other client.
 
 Errors
 ------
@@ -165,6 +177,7 @@ pass record read error            detail 2; the block gets an empty hull (zero p
 hull write error                  detail 3; logged only
 hull header read error            detail 4; the block gets zero passes
 layer record write error          detail 5; logged only
+floor record read error           not logged; that floor is taken as 0 for the pass
 budget below the empty tile-part  BUDGET_LOW, detail the failing layer
 ================================= ========================================================
 
@@ -174,14 +187,12 @@ own four-entry event queue is full counts the dropped event.
 Limits
 ------
 
-* The fill adds at most one hull segment per block, so a tile whose next segments are all larger
-  than the remaining slack can stay below 98 % of its budget (89 to 94 % in the small layers of
-  ``one_level`` and ``three_layers``).
-* A 256 x 256 tile with three budgeted layers takes about 85,000 cycles from its end-of-tile token
-  to the emitted tile message with 80 cycles of memory latency, mostly in the 19 search runs per
-  layer.
-* The sizing loop can take many tier-2 runs when budgets grow by less than the empty packets of a
-  layer, and its fallback then gives up more quality than needed (``slow_growth``).
+* A floor record that cannot be read is taken as 0, so in that pass the block can fall below its
+  count in the layer beneath. The layer record writes before it were acknowledged without error,
+  so this needs a read fault of memory that was just written.
+* The tile is refilled once, so a layer can end between 63/64 of its reachable size and the
+  1/128 margin of the refill. In small budgets with SOP and EPH a whole segment can be larger
+  than the room left (``tight_markers``, ``dv/pcrd/KNOWN_ISSUES``).
 * Fixed-rate padding is written by ij2_cs from the size that ij2_t2 measures (``doc/units/cs.rst``).
 
 Verification
