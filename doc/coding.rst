@@ -381,9 +381,8 @@ Refill
 
 The size estimate is not exact, so the first measurement in which every layer fits is used once
 to raise the targets of the layers that came out short. A budgeted layer is short when
-``64 * S_l < 63 * R_l`` and its gain is above 0. The gain ``G_l`` is the least of ``R_m - S_m``
-over the budgeted layers ``m >= l``, less ``floor(R_l / 128)``, and at most ``2^23 - 1``, because
-every byte added to layer ``l`` is also added to every later layer. The correction ``a_l`` of
-every short layer grows by its gain, and the search is repeated from the
-lowest short layer upwards. The new records are measured and handled by the sizing loop above. A
-tile is refilled at most once, which bounds its allocation time.
+``64 * S_l < 63 * R_l`` and its gain ``G_l = R_l - S_l - floor(R_l / 128)`` is above 0. The
+correction ``a_l`` of every short layer grows by its gain, or by ``2^23 - 1`` when that is less,
+and the search is repeated from the lowest short layer upwards. The new records are measured and
+handled by the sizing loop above. A tile is refilled at most once, which bounds its allocation
+time.

@@ -314,7 +314,6 @@ module ij2_pcrd_alloc (
   reg [3:0] gain_scan_q;
   reg [1:0] gain_phase_q;
   reg signed [ADJ_W-1:0] slack_q;
-  reg signed [ADJ_W-1:0] least_slack_q;
   reg signed [ADJ_W-1:0] gain_reach_q;
   reg signed [ADJ_W-1:0] gain_q;
   reg short_q;
@@ -715,7 +714,7 @@ module ij2_pcrd_alloc (
       end
       A_GAIN: begin
         // From the top budgeted layer down, raise the target of each layer that measured short,
-        // by no more than the least slack of the layers above it, over four cycles a layer.
+        // over four cycles a layer.
         gain_phase_q <= gain_phase_q + 2'd1;
         case (gain_phase_q)
           2'd0: begin
@@ -724,13 +723,10 @@ module ij2_pcrd_alloc (
                 $signed({{(ADJ_W - 28) {1'b0}}, size_q[gain_layer][27:0]});
           end
           2'd1: begin
-            if (gain_layer == last_lossy || slack_q < least_slack_q) begin
-              least_slack_q <= slack_q;
-            end
             short_q <= !gain_reach_q[ADJ_W-1] && (slack_q > (gain_reach_q >>> 6));
           end
           2'd2: begin
-            gain_q <= least_slack_q - (gain_reach_q >>> 7);
+            gain_q <= slack_q - (gain_reach_q >>> 7);
           end
           default: begin
             gain_scan_q <= gain_scan_q - 4'd1;
