@@ -297,6 +297,8 @@ module ij2_pcrd_alloc (
   wire [15:0] hdr_base;
   reg filling_q;
   wire filling_now;
+  reg untried_q;
+  wire untried_now;
   wire [31:0] fill_cost;
   wire fill_take;
   wire [CANDS-1:0] take;
@@ -1142,6 +1144,7 @@ module ij2_pcrd_alloc (
   // the room, one segment a round.
   assign new_now = s2_first_q ? {CANDS{1'b0}} : new_q;
   assign filling_now = s2_first_q | filling_q;
+  assign untried_now = s2_first_q | untried_q;
   assign fill_cost = new_now[0] ? s2_cost_has_q : s2_cost_new_q;
   assign fill_take = fill_en_q && filling_now && !s2_taken_q[0] && (fill_cost <= room_q);
   assign take = s2_taken_q | {{(CANDS - 1) {1'b0}}, fill_take};
@@ -1151,11 +1154,13 @@ module ij2_pcrd_alloc (
       cons_done_valid <= 1'b0;
       new_q <= {CANDS{1'b0}};
       filling_q <= 1'b0;
+      untried_q <= 1'b0;
     end else begin
       cons_done_valid <= s2_valid_q && s2_last_q;
       if (s2_valid_q) begin
         new_q <= new_now | (take & {CANDS{s2_beyond_q}});
         filling_q <= filling_now && s2_taken_q[0];
+        untried_q <= untried_now && take[0];
       end
     end
   end
@@ -1170,11 +1175,12 @@ module ij2_pcrd_alloc (
     end
   end
 
-  // The cheapest segment that the next round could try decides whether that round is needed.
+  // The cheapest segment that the next round would try, the first one this round left in each
+  // block, decides whether that round is needed.
   always @(posedge clk) begin
     if (run_go) begin
       next_cost_q <= 32'hFFFF_FFFF;
-    end else if (s2_valid_q && filling_now && !take[0] && fill_cost < next_cost_q) begin
+    end else if (s2_valid_q && untried_now && !take[0] && fill_cost < next_cost_q) begin
       next_cost_q <= fill_cost;
     end
   end
