@@ -157,10 +157,10 @@ period of one band-tile with four bands at the full input rate is 2.25 cycles pe
 case (``make`` target)               tile     budgeted  sizing   allocation   band-tile
                                               layers    runs     cycles       period
 ==================================== ======== ========= ======== ============ ==============
-eight_layers (``test-pcrd``)         256      8         RESULT8  CYC8         147,456
-eight_layers_2048                    2,048    8         RESULT20 CYC20        9,437,184
+eight_layers (``test-pcrd``)         256      8         2        101,966      147,456
+eight_layers_2048                    2,048    8         1        1,076,266    9,437,184
 (``test-pcrd-rate-long``)
-three_layers (``test-pcrd``)         256      3         1        29,263       147,456
+three_layers (``test-pcrd``)         256      3         1        28,900       147,456
 ==================================== ======== ========= ======== ============ ==============
 
 The testbench memory answers reads after 120 cycles and writes after 40, with no other client.
@@ -208,29 +208,47 @@ must stay as it was and the next tile must not count it) and a reset in the midd
 
 ``dv/pcrd/tb_pcrd_rate.sv`` connects ij2_pcrd to ij2_t2. ``dv/pcrd/rate_case.py`` codes synthetic
 tiles with the reference model and the testbench retires their blocks, with the model's pass
-records in memory. After each tile the final layer records are dumped, and the script checks with
-the reference model's tier-2 that every layer of nonzero rate fits its budget, that records are
-nested and that each record's length and CRC match the block's passes. It also weighs the
-distortion that the allocation leaves (the sum of the pass decrements, scaled by plane and
-subband weight, of the passes not sent) against the reference model's own allocation at the same
-budgets, and fails a tile that keeps more than 0.2 dB more. One case exceeds that and is listed in
-``dv/pcrd/KNOWN_ISSUES``, so it is reported without failing the run. A last run repeats
-``three_layers`` from a random start state.
+records in memory. The testbench reports each tile's allocation cycles, from the end-of-tile
+token to the emitted tile message. After each tile the final layer records are dumped, and the
+script checks the following:
 
-================ ====================================== ============================================ =========
-case             settings                               bytes used / budget per layer                dB above
-                                                                                                     the model
-================ ====================================== ============================================ =========
-three_layers     256 x 256, 5 levels, rates 64/256/640  2012/2048, 7631/8192, 20345/20480             0.05
-tight_markers    300 x 200, RPCL, SOP, EPH, 16/96       355/400, 2394/2400; 65/68, 395/412           0.02, 0.06
-last_unlimited   256 x 128, 128 then 0                  2029/2048, all passes                        0.00
-near_full        256 x 256, 1100/1300                   35118/35200, 41557/41600                     0.02
-one_level        256 x 256, 1 level, SOP, EPH, 30/60/90 903/960, 1813/1920, 2849/2880                0.04
-two_tiles_flat   512 x 256, RPCL, EPH, 200/201          6298/6400, 6307/6432; 6372/6400, 6381/6432   0.00, 0.00
-slow_growth      256 x 256, SOP, EPH, 8/9/10/11         136/256, 190/288, 275/320, 336/352           1.69
-starved          256 x 256, SOP, EPH, 1/40              BUDGET_LOW, layer 0 empty, 1228/1280         -
-lost_passes      256 x 256, 4 levels, 200 then 0        6382/6400, all passes; blocks 3 and 11 empty -
-================ ====================================== ============================================ =========
+* every layer of nonzero rate fits its budget, measured with the model's tier-2;
+* records are nested, and each record's length and CRC match the block's passes;
+* every budgeted layer uses at least 98 % of its reachable size (``doc/coding.rst``);
+* every block's cumulative passes equal the model's allocation under the same rules;
+* the distortion that the allocation leaves (the sum of the pass decrements, scaled by plane and
+  subband weight, of the passes not sent) is within 0.2 dB of the model's allocation.
+
+A case listed in ``dv/pcrd/KNOWN_ISSUES`` for one of these checks is reported without failing the
+run. A last run repeats ``three_layers`` from a random start state. ``make test-pcrd-rate-long``
+runs ``eight_layers_2048`` for its allocation cycles and budget checks only.
+
+================ ===================================== ============================================ ======== ==========
+case             settings                              bytes used / budget per layer                sizing   allocation
+                                                                                                    runs     cycles
+================ ===================================== ============================================ ======== ==========
+three_layers     256 x 256, 5 levels, 64/256/640       2029/2048, 8123/8192, 20397/20480             1        28,900
+tight_markers    300 x 200, RPCL, SOP, EPH, 16/96      395/400, 2375/2400; 65/68, 410/412            2; 3     28,553;
+                                                                                                             40,478
+last_unlimited   256 x 128, 128 then 0                 2029/2048, all passes                        1        14,917
+near_full        256 x 256, SOP, 1100/1300             35195/35200, 41581/41600                     2        33,282
+one_level        256 x 256, 1 level, SOP, EPH,         946/960, 1902/1920, 2858/2880                1        20,832
+                 30/60/90
+two_tiles_flat   512 x 256, RPCL, EPH, 200/201         6298/6400, 6307/6432; 6372/6400, 6381/6432   2; 1     24,537;
+                                                                                                             23,237
+slow_growth      256 x 256, SOP, EPH, 8/9/10/11        181/256, 235/288, 289/320, 343/352 (of        3        66,371
+                                                       190, 244, 298 and 352 reachable)
+starved          256 x 256, SOP, EPH, 1/40             BUDGET_LOW, layer 0 empty, 1273/1280         2        21,828
+lost_passes      256 x 256, 4 levels, 200 then 0       6382/6400, all passes; blocks 3 and 11 empty 1        15,789
+eight_layers     256 x 256, 5 levels, 20/40/80/120/    630/640, 1266/1280, 2537/2560, 3806/3840,    2        101,966
+                 180/260/340/410                       5718/5760, 8253/8320, 10719/10880,
+                                                       12923/13120
+================ ===================================== ============================================ ======== ==========
+
+Every case keeps the same distortion as the model (0.000 dB). The records equal the model's in
+every case but ``near_full`` (``dv/pcrd/KNOWN_ISSUES``). Two cases use less than 98 % of a
+reachable size and are listed there: layer 0 of the second ``tight_markers`` tile (95.6 %) and
+every layer of ``slow_growth`` (95.3 % to 97.4 %), in both with the model's own records.
 
 The chain test of the codestream unit (``doc/units/cs.rst``) also runs a budgeted band through
 ij2_pcrd, ij2_t2 and ij2_cs and decodes it with ffmpeg: 49.87 dB against 49.94 dB for the
