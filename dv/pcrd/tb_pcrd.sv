@@ -146,8 +146,12 @@ module tb_pcrd;
   task automatic send_ret(logic [IJ2_RET_W-1:0] item);
     disp_ret_data  <= item;
     disp_ret_valid <= 1'b1;
+
+    // Sample the ready at the falling edge. At the rising edge the second simulator can resume
+    // this task after the unit's registers have moved on and see the next cycle's ready.
+    @(negedge clk);
+    while (!disp_ret_ready) @(negedge clk);
     @(posedge clk);
-    while (!disp_ret_ready) @(posedge clk);
     disp_ret_valid <= 1'b0;
     repeat ($urandom_range(0, 3)) @(posedge clk);
   endtask
