@@ -234,12 +234,14 @@ module tb_pcrd_rate;
     disp_ret_data  <= item;
     disp_ret_valid <= 1'b1;
 
-    // Sample the ready at the falling edge. At the rising edge the second simulator can resume
-    // this task after the unit's registers have moved on and see the next cycle's ready.
     @(negedge clk);
     while (!disp_ret_ready) @(negedge clk);
     @(posedge clk);
     disp_ret_valid <= 1'b0;
+
+    // Return at the falling edge. When the next retirement set the valid again in the same time
+    // step, the second simulator kept the earlier assignment and dropped that retirement.
+    @(negedge clk);
   endtask
 
   // send an end-of-tile token and note when it was taken
