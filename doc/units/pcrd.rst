@@ -221,7 +221,10 @@ script checks the following:
 
 A case listed in ``dv/pcrd/KNOWN_ISSUES`` for one of these checks is reported without failing the
 run. A last run repeats ``three_layers`` from a random start state. ``make test-pcrd-rate-long``
-runs ``eight_layers_2048`` for its allocation cycles and budget checks only.
+runs ``eight_layers_2048``, a 2,048 x 2,048 tile with 1,024 blocks and the budgets of
+``eight_layers``, with the same checks. Its layers use 40582/40960, 80908/81920, 162246/163840,
+243827/245760, 366258/368640, 529544/532480, 692631/696320 and 835243/839680 bytes, and its
+records equal the model's.
 
 ================ ===================================== ============================================ ======== ==========
 case             settings                              bytes used / budget per layer                sizing   allocation

@@ -35,10 +35,6 @@ CASES = {
 # tile side of the cases that do not use 256
 TILE = {'eight_layers_2048': 2048}
 
-# Cases run for their allocation cycles only: the model's own allocation of a 2,048 x 2,048 tile
-# sizes every trial with its tier-2 and takes hours, so their quality is not compared.
-THROUGHPUT_ONLY = {'eight_layers_2048'}
-
 # smallest share of a layer's reachable budget that the allocation must use
 USAGE = 0.98
 
@@ -174,7 +170,7 @@ def check(name, out):
             print('rate_case: FAIL %s' % text)
 
     lost = LOST.get(name, ())
-    reference = None if name in THROUGHPUT_ONLY else model_allocation(name)
+    reference = model_allocation(name)
     known = known_issues('quality')
     known_usage = known_issues('usage')
     known_match = known_issues('match')
@@ -253,7 +249,7 @@ def check(name, out):
         print('rate_case: %s tile %d layers %s' % (name, tile.index, ' '.join(usage)))
 
         # the records equal the model's allocation under the same rules
-        if reference is not None and tile.index not in LOST_TILES.get(name, ()):
+        if tile.index not in LOST_TILES.get(name, ()):
             model_tile = reference.tiles[tile.index]
             differ = [b.k for b in tile.blocks
                       if b.k not in tile.zero_blocks
@@ -272,10 +268,7 @@ def check(name, out):
         # the allocation removes nearly as much distortion as the model's own
         lossy = [layer for layer, rate in enumerate(rates) if rate] or [0]
         last = lossy[-1]
-        if reference is None:
-            print('rate_case: %s tile %d quality not compared (throughput case)' % (
-                name, tile.index))
-        elif not starved and tile.index not in LOST_TILES.get(name, ()):
+        if not starved and tile.index not in LOST_TILES.get(name, ()):
             model_tile = reference.tiles[tile.index]
             every = reduction(tile, lambda k: [len(tile.blocks[k].code.passes)] * layers, last)
             ours = every - reduction(tile, lambda k: cumulative[k], last)
