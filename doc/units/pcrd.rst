@@ -135,15 +135,16 @@ take nothing.
 
 After the last layer, the records are acknowledged and the tile goes to ij2_t2 in sizing mode,
 which answers with the exact tile-part length up to each layer. The sizing loop, the refill and
-the fallback then run as specified, each ending in another sizing run, and the tile is emitted
-after a sizing run in which every layer fits (or after BUDGET_LOW).
+the fallback then run as specified, each ending in another sizing run. The tile is emitted after
+a sizing run in which every layer fits, a layer below its empty tile-part counting as fitting once
+BUDGET_LOW is logged.
 
 Allocation time
 ~~~~~~~~~~~~~~~
 
 With ``S`` hull segments in the tile, ``B`` blocks with segments, ``Lr`` cycles of read latency
 and ``n_l`` fill rounds of layer ``l``, a pass takes about ``S + 3B + Lr`` cycles, so a tile with
-``Λ`` budgeted layers and ``z`` sizing runs takes about::
+``z`` sizing runs takes about::
 
     C = B + Lr + sum over searched layers l of (5 + n_l) * (S + 3B + Lr) + z * C_size
 
