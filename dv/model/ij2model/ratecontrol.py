@@ -12,6 +12,7 @@ KEY_LIMIT = (1 << 19) - 1
 LARGEST = 255 << 16 | 0xFFFF
 RETRIES = 3
 FIRST_KEY_STEP = 512
+STEP_LIMIT = (1 << 23) - 1
 
 # Squared synthesis norms as {e, m} words: level 1 to 5, columns LL, HL/LH, HH
 WEIGHTS = {
@@ -177,6 +178,7 @@ class Allocator:
         self.keys = [KEY_LIMIT] * self.budgeted
         self.counts = [[0] * len(self.hulls) for _ in range(self.budgeted)]
         self.headers = [0] * self.budgeted
+        self.left = [0] * self.budgeted
         self.trace = RateTrace(budgets=list(self.budgets))
 
     def upper(self, layer):
@@ -232,7 +234,7 @@ class Allocator:
                     room -= cost
                     filled[k] += 1
                     taken = True
-        return filled
+        return filled, room
 
     def search_from(self, first):
         for layer in range(first, self.budgeted):
@@ -240,7 +242,8 @@ class Allocator:
             self.keys[layer] = key
             counts = self.at_key(layer, key)
             room = max(0, target - self.estimate(layer, counts))
-            self.write(layer, self.fill(layer, counts, room))
+            filled, self.left[layer] = self.fill(layer, counts, room)
+            self.write(layer, filled)
 
     def allocation(self):
         rows = []
@@ -291,10 +294,11 @@ class Allocator:
                 for layer, reach in enumerate(self.reachable()):
                     gain = reach - sizes[layer] - reach // 128
                     if 64 * sizes[layer] < 63 * reach and gain > 0:
-                        self.corrections[layer] += gain
+                        self.corrections[layer] += min(gain, STEP_LIMIT)
                         short.append(layer)
                 if not short:
                     break
+                retries = [0] * self.budgeted
                 self.trace.refills += 1
                 self.search_from(short[0])
                 sizes = self.measure()
@@ -311,14 +315,15 @@ class Allocator:
             if retries[chosen] < RETRIES:
                 retries[chosen] += 1
                 self.trace.retries += 1
-                excess = sizes[failing] - self.budgets[failing]
+                decrement = min(sizes[failing] - self.budgets[failing] + self.left[chosen], STEP_LIMIT)
                 for layer in range(chosen, failing + 1):
-                    self.corrections[layer] -= excess
+                    self.corrections[layer] -= decrement
                 self.search_from(chosen)
             else:
                 self.trace.key_steps += 1
                 self.keys[chosen] = min(self.keys[chosen] + step, self.upper(chosen))
                 step *= 2
+                self.left[chosen] = 0
                 self.write(chosen, self.at_key(chosen, self.keys[chosen]))
             sizes = self.measure()
         self.trace.sizes = sizes
