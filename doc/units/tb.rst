@@ -257,9 +257,8 @@ upsets_long               325,092   445       75         with the configuration 
                                                          15 RAM words read back and 15 corrections
                                                          counted; 13 voted flips, 13 counted
 sensor_faults             61,214    20        18         one event of each of the four kinds
-budget_layers             226,625   60        not run    simulator only; band 2 differs from the
-                                                         model after the refill (listed in
-                                                         ``dv/tb/KNOWN_ISSUES``)
+budget_layers             226,625   59        not run    simulator only; all four codestreams
+                                                         equal to the model
 four_bands_settings_long  1,608,659 415       309        the simulator figures come from an earlier
                                                          run; in the last one, under more load, the
                                                          script's former 1,800 s limit stopped it
