@@ -257,7 +257,7 @@ upsets_long               325,092   445       75         with the configuration 
                                                          15 RAM words read back and 15 corrections
                                                          counted; 13 voted flips, 13 counted
 sensor_faults             61,214    20        18         one event of each of the four kinds
-budget_layers             226,625   59        not run    simulator only; all four codestreams
+budget_layers             229,249   59        not run    simulator only; all four codestreams
                                                          equal to the model
 four_bands_settings_long  1,608,659 415       309        the simulator figures come from an earlier
                                                          run; in the last one, under more load, the
