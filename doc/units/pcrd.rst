@@ -249,10 +249,10 @@ eight_layers     256 x 256, 5 levels, 20/40/80/120/    630/640, 1266/1280, 2537/
                                                        12923/13120
 ================ ===================================== ============================================ ======== ==========
 
-Every case keeps the same distortion as the model (0.000 dB). The records equal the model's in
-every case but ``near_full`` (``dv/pcrd/KNOWN_ISSUES``). Two cases use less than 98 % of a
-reachable size and are listed there: layer 0 of the second ``tight_markers`` tile (95.6 %) and
-every layer of ``slow_growth`` (95.3 % to 97.4 %), in both with the model's own records.
+Every case gives the model's records block for block, so the distortion is the model's
+(0.000 dB). Two cases use less than 98 % of a reachable size and are listed in
+``dv/pcrd/KNOWN_ISSUES``: layer 0 of the second ``tight_markers`` tile (95.6 %) and every layer
+of ``slow_growth`` (95.3 % to 97.4 %).
 
 The chain test of the codestream unit (``doc/units/cs.rst``) also runs a budgeted band through
 ij2_pcrd, ij2_t2 and ij2_cs and decodes it with ffmpeg: 49.87 dB against 49.94 dB for the
