@@ -365,7 +365,6 @@ followed by new records and a new measurement:
    is added because the estimate of the old records is ``T_j - W_j``, so a smaller decrement
    could return the same records. Each layer ``j`` is retried at most three times before the
    refill and three times after it.
-
 #. Key step. Layer ``j`` is written again at ``min(K_j + d, U_j)`` without a fill, where ``d``
    starts at 512 for the tile and doubles after each step. Later layers keep their records.
 #. When no such layer ``j`` exists, every layer up to ``l`` is empty and its budget is below the
