@@ -40,32 +40,18 @@ module ij2_pcrd_alloc (
 
   localparam TILE_W = IJ2_TMSG_W + 1;
   localparam K_W = IJ2_DESC_BLK_W;
-  localparam LEN_W = IJ2_RES_LEN_W;
-  localparam PASS_W = IJ2_RES_NPASS_W;
-  localparam KEY_W = 19;
+  localparam KEY_W = IJ2_PCRD_KEY_W;
   localparam [KEY_W-1:0] KEY_MAX = {KEY_W{1'b1}};
   localparam MAX_RETRY = 3;
-  localparam CANDS = 16;
+  localparam CANDS = IJ2_PCRD_CANDS;
   localparam ADJ_W = 30;
   localparam [22:0] STEP_CAP = {23{1'b1}};
   localparam CAND_LOG2 = 4;
 
-  // block summary: segment count, total passes, length and CRC of the codeword
-  localparam B_COUNT = 0;
-  localparam B_PASS = 7;
-  localparam B_LEN = 14;
-  localparam B_CRC = 34;
-  localparam BLK_W = 66;
-
-  // marker of a block whose segments are on the way
-  localparam M_K = 0;
-  localparam M_COUNT = K_W;
-  localparam M_W = K_W + PASS_W;
-
-  // stream kinds
-  localparam [1:0] RUN_COUNTS = 2'd0;
-  localparam [1:0] RUN_SEARCH = 2'd1;
-  localparam [1:0] RUN_COMMIT = 2'd2;
+  // pass kinds
+  localparam [1:0] RUN_COUNTS = IJ2_PCRD_RUN_COUNTS;
+  localparam [1:0] RUN_SEARCH = IJ2_PCRD_RUN_SEARCH;
+  localparam [1:0] RUN_COMMIT = IJ2_PCRD_RUN_COMMIT;
 
   // sequencer states
   localparam [4:0] A_IDLE = 5'd0;
@@ -214,100 +200,26 @@ module ij2_pcrd_alloc (
   reg run_all_q;
   reg [KEY_W-1:0] cand_q[0:CANDS-1];
   reg [2:0] run_layer_q;
-  reg [K_W:0] iss_k_q;
-  reg iss_busy_q;
-  reg iss_blk_valid_q;
-  reg iss_seg_busy_q;
-  reg [IJ2_ADDR_W-1:0] iss_addr_q;
-  reg [PASS_W:0] iss_left_q;
-  reg iss_floor_q;
-  wire [4:0] iss_beats;
-  wire [IJ2_ADDR_W-1:0] floor_addr;
-  wire floor_lower;
-  wire [1:0] floor_beats;
-  reg [K_W:0] pend_q;
-  reg [7:0] flight_q;
-  wire [8:0] iss_to_page;
-  wire [4:0] iss_burst;
-  wire ar_fire;
-  wire iss_lookup;
   wire run_done;
 
-  // block summaries
-  reg [K_W-1:0] count_k_q;
-  reg blk_en;
-  reg blk_we;
-  reg [K_W-1:0] blk_addr;
-  reg [BLK_W-1:0] blk_wdata;
-  wire [BLK_W-1:0] blk_rdata;
-
-  // markers of blocks with segments in flight
-  reg mq_in_valid;
-  wire mq_in_ready;
-  reg [M_W-1:0] mq_in_data;
-  wire mq_out_valid;
-  wire mq_out_ready;
-  wire [M_W-1:0] mq_out_data;
-  wire [$clog2(16):0] mq_count;
-
-  // segment pipeline
-  reg [PASS_W-1:0] seg_index_q;
-  reg r0_valid_q;
-  reg r0_last_q;
-  reg r0_first_q;
-  reg r0_floor_q;
-  reg r0_own_q;
-  reg r0_err_q;
-  reg [K_W-1:0] r0_k_q;
-  reg [LEN_W+96-1:0] r0_data_q;
-  reg s1_valid_q;
-  reg s1_last_q;
-  reg s1_first_q;
-  reg s1_floor_q;
-  reg s1_own_q;
-  reg s1_err_q;
-  reg [K_W-1:0] s1_k_q;
-  reg [35:0] s1_prod_q[0:CANDS-1];
-  reg [23:0] s1_fw_q;
-  reg [LEN_W-1:0] s1_len_q;
-  reg [LEN_W-1:0] s1_dl_q;
-  reg [31:0] s1_crc_q;
-  reg [PASS_W-1:0] s1_pass_q;
-  reg [PASS_W-1:0] floor_lower_q;
-  reg [PASS_W-1:0] floor_own_q;
-  wire [PASS_W-1:0] floor_lower_now;
-  wire forced;
-  reg [CANDS-1:0] seg_pass;
-  reg [CANDS-1:0] alive_q;
-  reg s2_valid_q;
-  reg s2_last_q;
-  reg s2_first_q;
-  reg [K_W-1:0] s2_k_q;
-  reg [CANDS-1:0] s2_taken_q;
-  reg [LEN_W-1:0] s2_len_q;
-  reg [31:0] s2_crc_q;
-  reg [PASS_W-1:0] s2_pass_q;
-  reg s2_beyond_q;
-  reg [31:0] s2_cost_has_q;
-  reg [31:0] s2_cost_new_q;
-  reg [CANDS-1:0] new_q;
-  wire [CANDS-1:0] new_now;
-  reg [31:0] next_cost_q;
+  // pass results
+  wire [CANDS*KEY_W-1:0] cand_keys;
+  wire [CANDS*32-1:0] estimates;
+  wire [31:0] est_q[0:CANDS-1];
+  wire [31:0] room_q;
+  wire [31:0] next_cost_q;
+  wire round_took_q;
+  wire [K_W:0] added_blocks;
+  wire writes_idle;
+  wire hdr_err_valid;
+  wire [K_W-1:0] hdr_err_block;
+  wire rec_err_valid;
   reg [15:0] hdr_q[0:IJ2_MAX_LAYERS-1];
   wire [15:0] hdr_base;
-  reg filling_q;
-  wire filling_now;
-  reg untried_q;
-  wire untried_now;
-  wire [31:0] fill_cost;
-  wire fill_take;
-  wire [CANDS-1:0] take;
-  reg [LEN_W-1:0] pick_len_q[0:CANDS-1];
-  reg [31:0] pick_crc_q;
-  reg [PASS_W-1:0] pick_pass_q;
+  genvar lane;
+
   reg fill_en_q;
   reg floor_self_q;
-  reg round_took_q;
   reg [31:0] slack_init_q;
   reg refilled_q;
   reg [IJ2_MAX_LAYERS-1:0] low_mask_q;
@@ -325,29 +237,9 @@ module ij2_pcrd_alloc (
   reg signed [ADJ_W-1:0] reach_budget_q;
   wire [2:0] reach_layer;
   wire [2:0] gain_layer;
-  reg [31:0] room_q;
   reg [31:0] hi_est_q;
   reg hi_est_valid_q;
   reg [2:0] last_lossy;
-  reg [31:0] sum_len_q[0:CANDS-1];
-  reg [K_W:0] sum_blocks_q[0:CANDS-1];
-  reg cons_done_valid;
-  reg [K_W-1:0] cons_done_k;
-  wire [LEN_W-1:0] cons_done_len;
-  wire [31:0] cons_done_crc;
-  wire [PASS_W-1:0] cons_done_pass;
-
-  // layer record writes
-  reg rq_in_valid;
-  reg [IJ2_ADDR_W+96-1:0] rq_in_data;
-  wire rq_in_ready;
-  wire rq_out_valid;
-  wire [IJ2_ADDR_W+96-1:0] rq_out_data;
-  wire [$clog2(16):0] rq_count;
-  reg wr_aw_done_q;
-  reg [5:0] wr_out_q;
-  wire rec_done_valid;
-  wire direct_record;
 
   // events
   reg ev_in_valid;
@@ -356,7 +248,6 @@ module ij2_pcrd_alloc (
   wire [$clog2(4):0] ev_count;
   reg [15:0] ev_lost_q;
 
-  reg [31:0] est_q[0:CANDS-1];
   wire [2:0] scan_layer;
   reg [3:0] scan_q;
   integer layer;
@@ -364,38 +255,6 @@ module ij2_pcrd_alloc (
 
   assign cfg_tile = cfg_frame[tile_q[IJ2_TMSG_BANK_LSB]*IJ2_CFG_W+:IJ2_CFG_W];
   assign nblocks  = tile_q[IJ2_TMSG_NBLK_LSB+:K_W];
-
-  // The float helper keeps only the top bits of its aligned value.
-  /* verilator lint_off UNUSEDSIGNAL */
-
-  // a 36-bit product scaled by 2^(e - 128), as {e, m}
-  function [23:0] float36;
-    input [35:0] value;
-    input [7:0] exponent;
-    integer bit_index;
-    reg [5:0] lead;
-    reg [35:0] aligned;
-    reg [9:0] result;
-    begin
-      lead = 6'd0;
-      for (bit_index = 0; bit_index < 36; bit_index = bit_index + 1) begin
-        if (value[bit_index]) lead = bit_index[5:0];
-      end
-      aligned = value << (6'd35 - lead);
-      result  = {2'd0, exponent} + {4'd0, lead} - 10'd15;
-      if (value == 36'd0) begin
-        float36 = 24'd0;
-      end else if (result[9] || result == 10'd0) begin
-        float36 = {8'd1, aligned[35:20]};
-      end else if (result[8]) begin
-        float36 = {8'hFF, 16'hFFFF};
-      end else begin
-        float36 = {result[7:0], aligned[35:20]};
-      end
-    end
-  endfunction
-
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // the tile is taken when idle; lossless tiles pass straight on
   assign tile_ready = rst_n & (state_q == A_IDLE);
@@ -480,7 +339,7 @@ module ij2_pcrd_alloc (
           end
         end
         A_DRAIN: begin
-          if (wr_out_q == 6'd0 && !rq_out_valid) begin
+          if (writes_idle) begin
             state_q <= A_SIZE;
             size_mode_q <= IJ2_TMSG_SIZE;
             size_count_q <= 4'd0;
@@ -746,8 +605,7 @@ module ij2_pcrd_alloc (
         key_q[layer_q] <= hi_q;
         room_left_q[layer_q] <= (!fill_en_q || room_q[31:23] != 9'd0) ?
             (fill_en_q ? STEP_CAP : 23'd0) : room_q[22:0];
-        hdr_q[layer_q] <= hdr_base + {4'd0, sum_blocks_q[0][K_W-1:0], 1'b0} +
-            {4'd0, sum_blocks_q[0]};
+        hdr_q[layer_q] <= hdr_base + {4'd0, added_blocks[K_W-1:0], 1'b0} + {4'd0, added_blocks};
       end
       A_SIZEWAIT: begin
         if (t2_size_valid) begin
@@ -870,352 +728,7 @@ module ij2_pcrd_alloc (
 
   assign run_state = (state_q == A_COUNTS) || (state_q == A_SEARCH) || (state_q == A_COMMIT);
   assign run_go = run_state && !entered_q;
-  assign run_busy = iss_busy_q || iss_blk_valid_q || iss_seg_busy_q ||
-      (pend_q != {(K_W + 1) {1'b0}}) || (flight_q != 8'd0) || r0_valid_q || s1_valid_q ||
-      s2_valid_q ||
-      cons_done_valid ||
-      rq_out_valid || (wr_out_q != 6'd0);
   assign run_done = entered_q && !run_busy;
-
-  // issue side: one block summary a cycle, then the block's segment reads
-  assign iss_to_page = 9'd256 - {1'b0, iss_addr_q[11:4]};
-  assign iss_burst = ({1'b0, iss_left_q} < 9'd16 && {1'b0, iss_left_q} <= iss_to_page) ?
-      iss_left_q[4:0] : ((iss_to_page < 9'd16) ? iss_to_page[4:0] : 5'd16);
-  assign iss_beats = iss_floor_q ? {3'd0, floor_beats} : iss_burst;
-  assign mem_ar_valid = (run_kind_q == RUN_COUNTS) ? (iss_busy_q && flight_q < 8'd16) :
-      (iss_seg_busy_q && flight_q < 8'd128);
-  assign mem_ar_addr = (run_kind_q == RUN_COUNTS) ?
-      (hull_base_q + {10'd0, iss_k_q[K_W-1:0], 11'd0}) : (iss_floor_q ? floor_addr : iss_addr_q);
-  assign mem_ar_len = (run_kind_q == RUN_COUNTS) ? 4'd0 :
-      (iss_floor_q ? {3'd0, floor_beats[1]} : iss_burst[3:0] - 4'd1);
-
-  // A block first reads its record of the layer below, and in a later fill round its own record.
-  assign floor_lower = (run_layer_q != 3'd0);
-  assign floor_beats = {1'b0, floor_lower} + {1'b0, floor_self_q};
-  assign floor_addr = rec_base_q + {10'd0, iss_k_q[K_W-1:0], 11'd0} + IJ2_REC_LAYER_OFF +
-      {25'd0, run_layer_q - {2'd0, floor_lower}, 4'd0};
-  assign ar_fire = mem_ar_valid & mem_ar_ready;
-  assign iss_lookup = iss_busy_q && !iss_blk_valid_q && !iss_seg_busy_q &&
-      (run_kind_q != RUN_COUNTS);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      iss_busy_q <= 1'b0;
-      iss_blk_valid_q <= 1'b0;
-      iss_seg_busy_q <= 1'b0;
-      iss_k_q <= {(K_W + 1) {1'b0}};
-      pend_q <= {(K_W + 1) {1'b0}};
-      flight_q <= 8'd0;
-      iss_left_q <= {(PASS_W + 1) {1'b0}};
-      iss_floor_q <= 1'b0;
-    end else begin
-      if (run_go) begin
-        iss_busy_q <= (nblocks != {K_W{1'b0}});
-        iss_k_q <= {(K_W + 1) {1'b0}};
-      end else if (run_kind_q == RUN_COUNTS) begin
-        if (ar_fire) begin
-          iss_k_q <= iss_k_q + 1'b1;
-          if (iss_k_q + 1'b1 == {1'b0, nblocks}) begin
-            iss_busy_q <= 1'b0;
-          end
-        end
-      end else begin
-        // look the block up, then send its reads or its record
-        if (iss_lookup) begin
-          iss_blk_valid_q <= 1'b1;
-        end else if (iss_blk_valid_q) begin
-          if (blk_rdata[B_COUNT+:PASS_W] != {PASS_W{1'b0}} && !run_all_q) begin
-            if (mq_in_valid) begin
-              iss_blk_valid_q <= 1'b0;
-              iss_seg_busy_q <= 1'b1;
-              iss_floor_q <= (floor_beats != 2'd0);
-              iss_left_q <= {1'b0, blk_rdata[B_COUNT+:PASS_W]};
-            end
-          end else if (run_kind_q == RUN_SEARCH || direct_record) begin
-            iss_blk_valid_q <= 1'b0;
-            iss_k_q <= iss_k_q + 1'b1;
-            if (iss_k_q + 1'b1 == {1'b0, nblocks}) begin
-              iss_busy_q <= 1'b0;
-            end
-          end
-        end else if (iss_seg_busy_q && ar_fire && iss_floor_q) begin
-          iss_floor_q <= 1'b0;
-        end else if (iss_seg_busy_q && ar_fire) begin
-          iss_left_q <= iss_left_q - {{(PASS_W - 4) {1'b0}}, iss_burst};
-          if ({1'b0, iss_left_q} == {4'd0, iss_burst}) begin
-            iss_seg_busy_q <= 1'b0;
-            iss_k_q <= iss_k_q + 1'b1;
-            if (iss_k_q + 1'b1 == {1'b0, nblocks}) begin
-              iss_busy_q <= 1'b0;
-            end
-          end
-        end
-      end
-
-      // blocks whose record is still to come
-      if (mq_in_valid && mq_in_ready && !cons_done_valid) begin
-        pend_q <= pend_q + 1'b1;
-      end else if (!(mq_in_valid && mq_in_ready) && cons_done_valid && run_kind_q != RUN_COUNTS) begin
-        pend_q <= pend_q - 1'b1;
-      end
-      if (run_kind_q == RUN_COUNTS) begin
-        pend_q <= {(K_W + 1) {1'b0}};
-      end
-
-      // beats requested and not yet returned
-      if (ar_fire && !mem_r_valid) begin
-        flight_q <= flight_q + ((run_kind_q == RUN_COUNTS) ? 8'd1 : {3'd0, iss_beats});
-      end else if (ar_fire) begin
-        flight_q <= flight_q + ((run_kind_q == RUN_COUNTS) ? 8'd1 : {3'd0, iss_beats}) - 8'd1;
-      end else if (mem_r_valid) begin
-        flight_q <= flight_q - 8'd1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (iss_blk_valid_q) begin
-      iss_addr_q <= hull_base_q + {10'd0, iss_k_q[K_W-1:0], 11'd0} + 32'd16;
-    end else if (ar_fire && !iss_floor_q) begin
-      iss_addr_q <= iss_addr_q + {23'd0, iss_burst, 4'd0};
-    end
-  end
-
-  // a marker for every block whose segments are requested
-  always @(*) begin
-    mq_in_valid = iss_blk_valid_q && (blk_rdata[B_COUNT+:PASS_W] != {PASS_W{1'b0}}) &&
-        !run_all_q && (run_kind_q != RUN_COUNTS) && mq_in_ready && (run_kind_q == RUN_SEARCH ||
-        {7'd0, rq_count} + pend_q < 12'd15);
-    mq_in_data = {
-      blk_rdata[B_COUNT+:PASS_W] + {{(PASS_W - 2) {1'b0}}, floor_beats}, iss_k_q[K_W-1:0]
-    };
-  end
-
-  ij2_fifo #(
-      .WIDTH(M_W),
-      .DEPTH(16)
-  ) u_marker_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(mq_in_valid),
-      .in_ready(mq_in_ready),
-      .in_data(mq_in_data),
-      .out_valid(mq_out_valid),
-      .out_ready(mq_out_ready),
-      .out_data(mq_out_data),
-      .count(mq_count)
-  );
-
-  // block summaries: written by the count run, read by the issue side
-  always @(*) begin
-    blk_en = 1'b0;
-    blk_we = 1'b0;
-    blk_addr = iss_k_q[K_W-1:0];
-    blk_wdata = {BLK_W{1'b0}};
-    if (run_kind_q == RUN_COUNTS && mem_r_valid) begin
-      blk_en   = 1'b1;
-      blk_we   = 1'b1;
-      blk_addr = count_k_q;
-      if (!mem_r_err) begin
-        blk_wdata[B_COUNT+:PASS_W] = mem_r_data[6:0];
-        blk_wdata[B_PASS+:PASS_W] = mem_r_data[14:8];
-        blk_wdata[B_LEN+:LEN_W] = mem_r_data[32+:LEN_W];
-        blk_wdata[B_CRC+:32] = mem_r_data[95:64];
-      end
-    end else if (iss_lookup) begin
-      blk_en = 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (run_go) begin
-      count_k_q <= {K_W{1'b0}};
-    end else if (run_kind_q == RUN_COUNTS && mem_r_valid) begin
-      count_k_q <= count_k_q + 1'b1;
-    end
-  end
-
-  ij2_ram_sp #(
-      .WIDTH (BLK_W),
-      .DEPTH (1 << K_W),
-      .ADDR_W(K_W)
-  ) u_block_ram (
-      .clk(clk),
-      .en(blk_en),
-      .we(blk_we),
-      .addr(blk_addr),
-      .wdata(blk_wdata),
-      .rdata(blk_rdata)
-  );
-
-  // segment test: distortion against threshold times length, one beat a cycle
-  assign mq_out_ready = (run_kind_q != RUN_COUNTS) && mem_r_valid &&
-      (seg_index_q + 1'b1 == mq_out_data[M_COUNT+:PASS_W]);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seg_index_q <= {PASS_W{1'b0}};
-      r0_valid_q  <= 1'b0;
-      s1_valid_q  <= 1'b0;
-      s2_valid_q  <= 1'b0;
-    end else begin
-      r0_valid_q <= (run_kind_q != RUN_COUNTS) && mem_r_valid;
-      s1_valid_q <= r0_valid_q;
-      s2_valid_q <= s1_valid_q && !s1_floor_q;
-      if (run_go) begin
-        seg_index_q <= {PASS_W{1'b0}};
-      end else if ((run_kind_q != RUN_COUNTS) && mem_r_valid) begin
-        seg_index_q <= mq_out_ready ? {PASS_W{1'b0}} : seg_index_q + 1'b1;
-      end
-    end
-  end
-
-  // Register each beat before the eight multipliers, because the read data arrives late.
-  always @(posedge clk) begin
-    r0_last_q <= mq_out_ready;
-    r0_floor_q <= (seg_index_q < {{(PASS_W - 2) {1'b0}}, floor_beats});
-    r0_own_q <= floor_self_q && (seg_index_q + 1'b1 == {{(PASS_W - 2) {1'b0}}, floor_beats});
-    r0_first_q <= (seg_index_q == {{(PASS_W - 2) {1'b0}}, floor_beats});
-    r0_k_q <= mq_out_data[M_K+:K_W];
-    r0_data_q <= mem_r_data[LEN_W+96-1:0];
-    r0_err_q <= mem_r_err;
-  end
-
-  // stage 1: products of every candidate key with the length step
-  always @(posedge clk) begin
-    s1_last_q <= r0_last_q;
-    s1_floor_q <= r0_floor_q;
-    s1_own_q <= r0_own_q;
-    s1_first_q <= r0_first_q;
-    s1_k_q <= r0_k_q;
-    for (cand = 0; cand < CANDS; cand = cand + 1) begin
-      s1_prod_q[cand] <= {1'b1, cand_q[cand][10:0], 4'd0} * r0_data_q[96+:LEN_W];
-    end
-    s1_fw_q <= r0_data_q[95:72];
-    s1_len_q <= r0_data_q[LEN_W-1:0];
-    s1_dl_q <= r0_data_q[96+:LEN_W];
-    s1_crc_q <= r0_data_q[63:32];
-    s1_pass_q <= r0_data_q[70:64];
-    s1_err_q <= r0_err_q;
-  end
-
-  // A floor beat that fails to read leaves the block without that floor.
-  always @(posedge clk) begin
-    if (s1_valid_q && s1_floor_q && s1_own_q) begin
-      floor_own_q <= s1_err_q ? {PASS_W{1'b0}} : s1_len_q[PASS_W-1:0];
-    end else if (s1_valid_q && s1_floor_q) begin
-      floor_lower_q <= s1_err_q ? {PASS_W{1'b0}} : s1_len_q[PASS_W-1:0];
-    end
-  end
-
-  assign floor_lower_now = floor_lower ? floor_lower_q : {PASS_W{1'b0}};
-  assign forced = (s1_pass_q <= (floor_self_q ? floor_own_q : floor_lower_now));
-
-  always @(*) begin
-    for (cand = 0; cand < CANDS; cand = cand + 1) begin
-      seg_pass[cand] = !s1_err_q &&
-          (s1_fw_q >= float36(s1_prod_q[cand], cand_q[cand][KEY_W-1:11]));
-    end
-  end
-
-  // stage 2: segments each candidate takes, the floor first, then the run of passing segments
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alive_q <= {CANDS{1'b0}};
-    end else if (s1_valid_q && !s1_floor_q) begin
-      alive_q <= (s1_first_q ? {CANDS{1'b1}} : alive_q) & seg_pass;
-    end
-  end
-
-  always @(posedge clk) begin
-    s2_last_q <= s1_last_q;
-    s2_first_q <= s1_first_q;
-    s2_k_q <= s1_k_q;
-    s2_taken_q <= {CANDS{forced}} | ((s1_first_q ? {CANDS{1'b1}} : alive_q) & seg_pass);
-    s2_len_q <= s1_len_q;
-    s2_crc_q <= s1_crc_q;
-    s2_pass_q <= s1_pass_q;
-    s2_beyond_q <= (s1_pass_q > floor_lower_now);
-    s2_cost_has_q <= {12'd0, s1_dl_q} + 32'd2;
-    s2_cost_new_q <= {12'd0, s1_dl_q} + 32'd5;
-  end
-
-  // Stage 3 fills on candidate 0: a block takes the segment after its taken ones when it fits in
-  // the room, one segment a round.
-  assign new_now = s2_first_q ? {CANDS{1'b0}} : new_q;
-  assign filling_now = s2_first_q | filling_q;
-  assign untried_now = s2_first_q | untried_q;
-  assign fill_cost = new_now[0] ? s2_cost_has_q : s2_cost_new_q;
-  assign fill_take = fill_en_q && filling_now && !s2_taken_q[0] && (fill_cost <= room_q);
-  assign take = s2_taken_q | {{(CANDS - 1) {1'b0}}, fill_take};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cons_done_valid <= 1'b0;
-      new_q <= {CANDS{1'b0}};
-      filling_q <= 1'b0;
-      untried_q <= 1'b0;
-    end else begin
-      cons_done_valid <= s2_valid_q && s2_last_q;
-      if (s2_valid_q) begin
-        new_q <= new_now | (take & {CANDS{s2_beyond_q}});
-        filling_q <= filling_now && s2_taken_q[0];
-        untried_q <= untried_now && take[0];
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      round_took_q <= 1'b0;
-    end else if (run_go) begin
-      round_took_q <= 1'b0;
-    end else if (s2_valid_q && fill_take) begin
-      round_took_q <= 1'b1;
-    end
-  end
-
-  // The cheapest segment that the next round would try, the first one this round left in each
-  // block, decides whether that round is needed.
-  always @(posedge clk) begin
-    if (run_go) begin
-      next_cost_q <= 32'hFFFF_FFFF;
-    end else if (s2_valid_q && untried_now && !take[0] && fill_cost < next_cost_q) begin
-      next_cost_q <= fill_cost;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (run_go) begin
-      room_q <= slack_init_q;
-    end else if (s2_valid_q && fill_take) begin
-      room_q <= room_q - fill_cost;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s2_valid_q) begin
-      for (cand = 0; cand < CANDS; cand = cand + 1) begin
-        if (take[cand]) begin
-          pick_len_q[cand] <= s2_len_q;
-        end else if (s2_first_q) begin
-          pick_len_q[cand] <= {LEN_W{1'b0}};
-        end
-      end
-      if (take[0]) begin
-        pick_crc_q  <= s2_crc_q;
-        pick_pass_q <= s2_pass_q;
-      end else if (s2_first_q) begin
-        pick_crc_q  <= 32'd0;
-        pick_pass_q <= {PASS_W{1'b0}};
-      end
-      cons_done_k <= s2_k_q;
-    end
-  end
-
-  assign cons_done_len  = pick_len_q[0];
-  assign cons_done_crc  = pick_crc_q;
-  assign cons_done_pass = pick_pass_q;
 
   assign decrement_sum = {1'b0, overshoot_q} + {1'b0, room_left_q[fall_layer_q]};
   assign reach_layer = reach_scan_q[2:0] - 3'd1;
@@ -1231,103 +744,62 @@ module ij2_pcrd_alloc (
     end
   end
 
-  // size estimate of each candidate: bodies, SOT and SOD, packets, the header bytes of the layers
-  // below and three bytes a block that adds segments in this layer
+  // header bytes of the layers below the pass's layer
   assign hdr_base = (run_layer_q == 3'd0) ? 16'd0 : hdr_q[run_layer_q-3'd1];
 
-  always @(posedge clk) begin
-    for (cand = 0; cand < CANDS; cand = cand + 1) begin
-      if (run_go) begin
-        sum_len_q[cand] <= 32'd0;
-        sum_blocks_q[cand] <= {(K_W + 1) {1'b0}};
-      end else if (cons_done_valid) begin
-        sum_len_q[cand] <= sum_len_q[cand] + {12'd0, pick_len_q[cand]};
-        if (new_q[cand]) begin
-          sum_blocks_q[cand] <= sum_blocks_q[cand] + 1'b1;
-        end
-      end
-      est_q[cand] <= sum_len_q[cand] + 32'd14 + {16'd0, hdr_base} + packet_bytes(run_layer_q) +
-          {19'd0, sum_blocks_q[cand][K_W-1:0], 1'b0} + {20'd0, sum_blocks_q[cand]};
+  // passes over the tile's hull segments
+  generate
+    for (lane = 0; lane < CANDS; lane = lane + 1) begin : g_lane
+      assign cand_keys[lane*KEY_W+:KEY_W] = cand_q[lane];
+      assign est_q[lane] = estimates[lane*32+:32];
     end
-  end
+  endgenerate
 
-  // empty packets up to a layer
-  function [31:0] packet_bytes;
-    input [2:0] index;
-    begin
-      packet_bytes = {24'd0, pk_bytes_q} * {28'd0, {1'b0, index} + 4'd1};
-    end
-  endfunction
-
-  // layer records: from the segment run, or straight from the summary
-  assign rec_done_valid = (run_kind_q == RUN_COMMIT) && cons_done_valid;
-
-  // Records of the segment run are never held back, so a record straight from the summary waits
-  // for a cycle without one, and only while the queue keeps room for every pending block.
-  assign direct_record = (run_kind_q == RUN_COMMIT) && iss_blk_valid_q &&
-      (blk_rdata[B_COUNT+:PASS_W] == {PASS_W{1'b0}} || run_all_q) && !cons_done_valid &&
-      ({7'd0, rq_count} + pend_q < 12'd15);
-
-  always @(*) begin
-    rq_in_valid = 1'b0;
-    rq_in_data  = {(IJ2_ADDR_W + 96) {1'b0}};
-    if (rec_done_valid) begin
-      rq_in_valid = 1'b1;
-      rq_in_data[95:0] = {cons_done_crc, 12'd0, cons_done_len, 25'd0, cons_done_pass};
-      rq_in_data[96+:IJ2_ADDR_W] = rec_base_q + {10'd0, cons_done_k, 11'd0} +
-          IJ2_REC_LAYER_OFF + {25'd0, run_layer_q, 4'd0};
-    end else if (direct_record) begin
-      rq_in_valid = 1'b1;
-      if (run_all_q) begin
-        rq_in_data[95:0] = {
-          blk_rdata[B_CRC+:32], 12'd0, blk_rdata[B_LEN+:LEN_W], 25'd0, blk_rdata[B_PASS+:PASS_W]
-        };
-      end
-      rq_in_data[96+:IJ2_ADDR_W] = rec_base_q + {10'd0, iss_k_q[K_W-1:0], 11'd0} +
-          IJ2_REC_LAYER_OFF + {25'd0, run_layer_q, 4'd0};
-    end
-  end
-
-  ij2_fifo #(
-      .WIDTH(IJ2_ADDR_W + 96),
-      .DEPTH(16)
-  ) u_record_fifo (
+  ij2_pcrd_pass u_pass (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(rq_in_valid),
-      .in_ready(rq_in_ready),
-      .in_data(rq_in_data),
-      .out_valid(rq_out_valid),
-      .out_ready(mem_w_valid & mem_w_ready),
-      .out_data(rq_out_data),
-      .count(rq_count)
+      .run_go(run_go),
+      .run_kind(run_kind_q),
+      .run_all(run_all_q),
+      .run_layer(run_layer_q),
+      .cand_keys(cand_keys),
+      .fill_en(fill_en_q),
+      .floor_self(floor_self_q),
+      .slack_init(slack_init_q),
+      .hdr_base(hdr_base),
+      .nblocks(nblocks),
+      .hull_base(hull_base_q),
+      .rec_base(rec_base_q),
+      .pk_bytes(pk_bytes_q),
+      .run_busy(run_busy),
+      .estimates(estimates),
+      .room(room_q),
+      .next_cost(next_cost_q),
+      .round_took(round_took_q),
+      .added_blocks(added_blocks),
+      .writes_idle(writes_idle),
+      .hdr_err_valid(hdr_err_valid),
+      .hdr_err_block(hdr_err_block),
+      .rec_err_valid(rec_err_valid),
+      .mem_ar_valid(mem_ar_valid),
+      .mem_ar_ready(mem_ar_ready),
+      .mem_ar_addr(mem_ar_addr),
+      .mem_ar_len(mem_ar_len),
+      .mem_r_valid(mem_r_valid),
+      .mem_r_data(mem_r_data),
+      .mem_r_last(mem_r_last),
+      .mem_r_err(mem_r_err),
+      .mem_aw_valid(mem_aw_valid),
+      .mem_aw_ready(mem_aw_ready),
+      .mem_aw_addr(mem_aw_addr),
+      .mem_aw_len(mem_aw_len),
+      .mem_w_valid(mem_w_valid),
+      .mem_w_ready(mem_w_ready),
+      .mem_w_data(mem_w_data),
+      .mem_w_last(mem_w_last),
+      .mem_b_valid(mem_b_valid),
+      .mem_b_err(mem_b_err)
   );
-
-  // one single-beat burst per record
-  assign mem_aw_valid = rq_out_valid && !wr_aw_done_q && (wr_out_q < 6'd16);
-  assign mem_aw_addr  = rq_out_data[96+:IJ2_ADDR_W];
-  assign mem_aw_len   = 4'd0;
-  assign mem_w_valid  = rq_out_valid && wr_aw_done_q;
-  assign mem_w_data   = {32'd0, rq_out_data[95:0]};
-  assign mem_w_last   = 1'b1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_aw_done_q <= 1'b0;
-      wr_out_q <= 6'd0;
-    end else begin
-      if (mem_aw_valid && mem_aw_ready) begin
-        wr_aw_done_q <= 1'b1;
-      end else if (mem_w_valid && mem_w_ready) begin
-        wr_aw_done_q <= 1'b0;
-      end
-      if (mem_aw_valid && mem_aw_ready && !mem_b_valid) begin
-        wr_out_q <= wr_out_q + 6'd1;
-      end else if (mem_b_valid && !(mem_aw_valid && mem_aw_ready)) begin
-        wr_out_q <= wr_out_q - 6'd1;
-      end
-    end
-  end
 
   // events: lost hull reads, failed record writes, budget below the empty tile-part
   always @(*) begin
@@ -1342,11 +814,11 @@ module ij2_pcrd_alloc (
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_BUDGET_LOW;
       ev_in_data[IJ2_EV_DETAIL_LSB+:3] = fail_q;
-    end else if (run_kind_q == RUN_COUNTS && mem_r_valid && mem_r_err) begin
+    end else if (hdr_err_valid) begin
       ev_in_valid = 1'b1;
-      ev_in_data[IJ2_EV_BLK_LSB+:K_W] = count_k_q;
+      ev_in_data[IJ2_EV_BLK_LSB+:K_W] = hdr_err_block;
       ev_in_data[IJ2_EV_DETAIL_LSB+:3] = 3'd4;
-    end else if (mem_b_valid && mem_b_err) begin
+    end else if (rec_err_valid) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_DETAIL_LSB+:3] = 3'd5;
     end
@@ -1416,15 +888,7 @@ module ij2_pcrd_alloc (
   wire unused_inputs = &{
     1'b0,
     cfg_glb,
-    mem_r_last,
-    mem_r_data,
-    mq_count,
-    rq_count,
-    ev_count,
-    mq_out_valid,
-    rq_in_ready,
-    r0_data_q[31:20],
-    r0_data_q[71]
+    ev_count
   };
 
   assign scan_layer = scan_q[2:0] - 3'd1;

@@ -48,6 +48,13 @@ localparam IJ2_REC_ALLOC_OFF = 1536;
 localparam IJ2_REC_LAYER_OFF = 1552;
 localparam IJ2_REC_DESC_OFF = 1680;
 
+// rate allocation: threshold keys, candidate keys per pass, pass kinds
+localparam IJ2_PCRD_KEY_W = 19;
+localparam IJ2_PCRD_CANDS = 16;
+localparam [1:0] IJ2_PCRD_RUN_COUNTS = 2'd0;
+localparam [1:0] IJ2_PCRD_RUN_SEARCH = 2'd1;
+localparam [1:0] IJ2_PCRD_RUN_COMMIT = 2'd2;
+
 // subbands
 localparam IJ2_SB_LL = 2'd0;
 localparam IJ2_SB_HL = 2'd1;
