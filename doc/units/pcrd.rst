@@ -8,14 +8,15 @@ unit builds each block's rate-distortion hull at retirement and, when the tile i
 one slope threshold per layer that fills the layer's byte budget, writes the layer records and
 checks the exact sizes with ij2_t2 in sizing mode before the tile is emitted.
 
-The unit has four parts, each in its own module:
+The unit has five parts, each in its own module:
 
 ================= ===================================================================================
 module            job
 ================= ===================================================================================
 ij2_pcrd_ret      takes retirements, writes allocation words (and, for lossless tiles, every layer)
 ij2_pcrd_hull     reads a lossy block's pass records, builds its hull, writes the hull segments
-ij2_pcrd_alloc    per tile: threshold search, layer records, sizing loop, tile messages to ij2_t2
+ij2_pcrd_alloc    per tile: targets, search and fill control, sizing loop, tile messages to ij2_t2
+ij2_pcrd_pass     passes over a tile's hull segments: candidate keys, fill, estimates, layer records
 ij2_pcrd_port     shares the unit's memory client between the three parts
 ================= ===================================================================================
 
@@ -113,8 +114,8 @@ Allocation
 
 The allocator follows the rules of ``doc/coding.rst`` (rate control) and writes the records they
 define. It first reads every block's hull header into a 2,048-entry summary RAM. All later work
-is done in passes, each streaming the hull segments of every block of the tile from memory in
-block order, one beat a cycle. A block with segments first sends one or two record beats of its
+is done in passes (ij2_pcrd_pass), each streaming the hull segments of every block of the tile
+from memory in block order, one beat a cycle. A block with segments first sends one or two record beats of its
 own, which give its floor: the record of the layer below and, in a later fill round, its own
 record. Blocks without segments are skipped in search passes and get their record straight from
 the summary in commit passes.
@@ -158,10 +159,10 @@ period of one band-tile with four bands at the full input rate is 2.25 cycles pe
 case (``make`` target)               tile     budgeted  sizing   allocation   band-tile
                                               layers    runs     cycles       period
 ==================================== ======== ========= ======== ============ ==============
-eight_layers (``test-pcrd``)         256      8         2        101,966      147,456
+eight_layers (``test-pcrd``)         256      8         2        101,965      147,456
 eight_layers_2048                    2,048    8         1        1,076,266    9,437,184
 (``test-pcrd-rate-long``)
-three_layers (``test-pcrd``)         256      3         1        28,900       147,456
+three_layers (``test-pcrd``)         256      3         1        28,899       147,456
 ==================================== ======== ========= ======== ============ ==============
 
 The testbench memory answers reads after 120 cycles and writes after 40, with no other client.
@@ -235,20 +236,20 @@ records equal the model's.
 case             settings                              bytes used / budget per layer                sizing   allocation
                                                                                                     runs     cycles
 ================ ===================================== ============================================ ======== ==========
-three_layers     256 x 256, 5 levels, 64/256/640       2029/2048, 8123/8192, 20397/20480             1        28,900
-tight_markers    300 x 200, RPCL, SOP, EPH, 16/96      395/400, 2375/2400; 65/68, 410/412            2; 3     28,553;
-                                                                                                             40,478
-last_unlimited   256 x 128, 128 then 0                 2029/2048, all passes                        1        14,917
-near_full        256 x 256, SOP, 1100/1300             35195/35200, 41581/41600                     2        33,282
-one_level        256 x 256, 1 level, SOP, EPH,         946/960, 1902/1920, 2858/2880                1        20,832
+three_layers     256 x 256, 5 levels, 64/256/640       2029/2048, 8123/8192, 20397/20480             1        28,899
+tight_markers    300 x 200, RPCL, SOP, EPH, 16/96      395/400, 2375/2400; 65/68, 410/412            2; 3     28,552;
+                                                                                                             40,477
+last_unlimited   256 x 128, 128 then 0                 2029/2048, all passes                        1        14,916
+near_full        256 x 256, SOP, 1100/1300             35195/35200, 41581/41600                     2        33,281
+one_level        256 x 256, 1 level, SOP, EPH,         946/960, 1902/1920, 2858/2880                1        20,831
                  30/60/90
-two_tiles_flat   512 x 256, RPCL, EPH, 200/201         6298/6400, 6307/6432; 6372/6400, 6381/6432   2; 1     24,537;
-                                                                                                             23,237
-slow_growth      256 x 256, SOP, EPH, 8/9/10/11        181/256, 235/288, 289/320, 343/352 (of        3        66,371
+two_tiles_flat   512 x 256, RPCL, EPH, 200/201         6298/6400, 6307/6432; 6372/6400, 6381/6432   2; 1     24,536;
+                                                                                                             23,236
+slow_growth      256 x 256, SOP, EPH, 8/9/10/11        181/256, 235/288, 289/320, 343/352 (of        3        66,370
                                                        190, 244, 298 and 352 reachable)
-starved          256 x 256, SOP, EPH, 1/40             BUDGET_LOW, layer 0 empty, 1273/1280         2        21,828
-lost_passes      256 x 256, 4 levels, 200 then 0       6382/6400, all passes; blocks 3 and 11 empty 1        15,789
-eight_layers     256 x 256, 5 levels, 20/40/80/120/    630/640, 1266/1280, 2537/2560, 3806/3840,    2        101,966
+starved          256 x 256, SOP, EPH, 1/40             BUDGET_LOW, layer 0 empty, 1273/1280         2        21,827
+lost_passes      256 x 256, 4 levels, 200 then 0       6382/6400, all passes; blocks 3 and 11 empty 1        15,788
+eight_layers     256 x 256, 5 levels, 20/40/80/120/    630/640, 1266/1280, 2537/2560, 3806/3840,    2        101,965
                  180/260/340/410                       5718/5760, 8253/8320, 10719/10880,
                                                        12923/13120
 ================ ===================================== ============================================ ======== ==========
