@@ -160,7 +160,7 @@ case (``make`` target)               tile     budgeted  sizing   allocation   ba
                                               layers    runs     cycles       period
 ==================================== ======== ========= ======== ============ ==============
 eight_layers (``test-pcrd``)         256      8         2        101,965      147,456
-eight_layers_2048                    2,048    8         1        1,076,266    9,437,184
+eight_layers_2048                    2,048    8         1        1,076,265    9,437,184
 (``test-pcrd-rate-long``)
 three_layers (``test-pcrd``)         256      3         1        28,899       147,456
 ==================================== ======== ========= ======== ============ ==============
@@ -226,7 +226,9 @@ script checks the following:
   subband weight, of the passes not sent) is within 0.2 dB of the model's allocation.
 
 A case listed in ``dv/pcrd/KNOWN_ISSUES`` for one of these checks is reported without failing the
-run. A last run repeats ``three_layers`` from a random start state. ``make test-pcrd-rate-long``
+run. In ``lost_passes`` the pass records of two blocks cannot be read, and in ``lost_hull`` the
+hull writes of one block fail, so the testbench also checks that every failed hull burst logs
+PCRD_MERR detail 3 with that block. A last run repeats ``three_layers`` from a random start state. ``make test-pcrd-rate-long``
 runs ``eight_layers_2048``, a 2,048 x 2,048 tile with 1,024 blocks and the budgets of
 ``eight_layers``, with the same checks. Its layers use 40582/40960, 80908/81920, 162246/163840,
 243827/245760, 366258/368640, 529544/532480, 692631/696320 and 835243/839680 bytes, and its
@@ -249,6 +251,7 @@ slow_growth      256 x 256, SOP, EPH, 8/9/10/11        181/256, 235/288, 289/320
                                                        190, 244, 298 and 352 reachable)
 starved          256 x 256, SOP, EPH, 1/40             BUDGET_LOW, layer 0 empty, 1273/1280         2        21,827
 lost_passes      256 x 256, 4 levels, 200 then 0       6382/6400, all passes; blocks 3 and 11 empty 1        15,788
+lost_hull        256 x 256, 4 levels, 200 then 0       6374/6400, all passes; block 5 empty         1        16,687
 eight_layers     256 x 256, 5 levels, 20/40/80/120/    630/640, 1266/1280, 2537/2560, 3806/3840,    2        101,965
                  180/260/340/410                       5718/5760, 8253/8320, 10719/10880,
                                                        12923/13120

@@ -12,6 +12,7 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', 'model'))
 
 from ij2model import quant  # noqa: E402
+from ij2model import ratecontrol  # noqa: E402
 from ij2model import t2 as model_t2  # noqa: E402
 from ij2model.encoder import Config, encode  # noqa: E402
 
@@ -28,6 +29,7 @@ CASES = {
     'two_tiles_flat': (512, 256, 2, (200, 201), 2, False, True),
     'slow_growth': (256, 256, 5, (8, 9, 10, 11), 0, True, True),
     'lost_passes': (256, 256, 4, (200, 0), 0, False, False),
+    'lost_hull': (256, 256, 4, (200, 0), 0, False, False),
     'eight_layers': (256, 256, 5, (20, 40, 80, 120, 180, 260, 340, 410), 0, False, False),
     'eight_layers_2048': (2048, 2048, 5, (20, 40, 80, 120, 180, 260, 340, 410), 0, False, False),
 }
@@ -40,7 +42,10 @@ USAGE = 0.98
 
 # blocks of tile 0 whose pass records cannot be read
 LOST = {'lost_passes': (3, 11)}
-LOST_TILES = {'lost_passes': (0,)}
+
+# blocks of tile 0 whose hull area cannot be written
+LOST_HULL = {'lost_hull': (5,)}
+LOST_TILES = {'lost_passes': (0,), 'lost_hull': (0,)}
 
 # how much more distortion than the reference model's own allocation a tile may keep
 QUALITY_DB = 0.2
@@ -95,12 +100,17 @@ def prepare(name, out):
         low = sum(1 for tile in result.tiles
                   if infeasible(levels, rates, tile.width * tile.height, sop, eph))
         lost = LOST.get(name, ())
-        text.write('events %d\n' % (low + len(lost)))
+        first = result.tiles[0].blocks
+        hull_bursts = sum(-(-(len(ratecontrol.block_hull(first[k])) + 1) // 16)
+                          for k in LOST_HULL.get(name, ()))
+        text.write('events %d\n' % (low + len(lost) + hull_bursts))
         for tile in result.tiles:
             text.write('tile %d %d %d %d\n' % (tile.index, tile.tx, tile.ty, len(tile.blocks)))
             if tile.index == 0:
                 for k in lost:
                     text.write('rerr %d %d\n' % (k, len(tile.blocks[k].code.passes)))
+                for k in LOST_HULL.get(name, ()):
+                    text.write('herr %d\n' % k)
             for block in tile.blocks:
                 code = block.code
                 text.write('blk %d %d %d %d %d %d %d %08x\n' % (
@@ -169,7 +179,7 @@ def check(name, out):
             failed += 1
             print('rate_case: FAIL %s' % text)
 
-    lost = LOST.get(name, ())
+    lost = LOST.get(name, ()) + LOST_HULL.get(name, ())
     reference = model_allocation(name)
     known = known_issues('quality')
     known_usage = known_issues('usage')
@@ -179,7 +189,7 @@ def check(name, out):
         if tile.index == 0:
             for k in lost:
                 verdict(all(r is not None and r[0] == 0 for r in records.get(k, [None])),
-                        'tile 0 block %d with lost pass records has passes' % k)
+                        'tile 0 block %d with lost pass records or hull has passes' % k)
                 tile.zero_blocks.add(k)
                 for layer in range(layers):
                     records.get(k, [None] * layers)[layer] = (0, 0, 0)

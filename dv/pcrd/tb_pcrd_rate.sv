@@ -50,6 +50,7 @@ module tb_pcrd_rate;
   int alloc_fd;
   int nblocks_of[int];
   longint eot_cycle[int];
+  int hull_lost = -1;
 
   always #CLK_HALF clk = ~clk;
 
@@ -226,6 +227,12 @@ module tb_pcrd_rate;
       if (rst_n && ev_valid[unit]) begin
         events++;
         $display("tb_pcrd_rate: event %h from unit %0d", ev_data[unit], unit);
+        if (ev_data[unit][IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_PCRD_MERR &&
+            ev_data[unit][IJ2_EV_DETAIL_LSB+:3] == 3'd3) begin
+          check(int'(ev_data[unit][IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W]) == hull_lost, $sformatf(
+                "hull write event names block %0d, expected %0d",
+                ev_data[unit][IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W], hull_lost));
+        end
       end
     end
   end
@@ -316,6 +323,11 @@ module tb_pcrd_rate;
       end else if ($sscanf(line, "tiling %d", tiling) == 1) begin
         cfg_frame[IJ2_CFG_TILE_LSB+:2] = 2'(tiling);
         $display("tb_pcrd_rate: tiles of %0d samples", 256 << tiling);
+      end else if ($sscanf(line, "herr %d", k) == 1) begin
+        pass_base = SLOT_BASE + (32'(index % SLOTS) << SLOT_LOG2) + HULL_OFF + (32'(k) << 11);
+        g_mem[0].u_mem.add_write_error(pass_base, pass_base + 32'd2047);
+        hull_lost = k;
+        $display("tb_pcrd_rate: hull writes of block %0d fail", k);
       end else if ($sscanf(line, "rerr %d %d", k, npass) == 2) begin
         pass_base = SLOT_BASE + (32'(index % SLOTS) << SLOT_LOG2) + REC_OFF + (32'(k) << 11) + 16;
         g_mem[0].u_mem.add_read_error(pass_base, pass_base + 32'(16 * npass) - 1);
