@@ -140,7 +140,7 @@ RUNS = [
                               '+write_latency=90'], ENGINE_CASES, random_start=True),
     Run('pcrd', 'seed1', 1), Run('pcrd', 'seed2_random_start', 2, random_start=True),
     *[rate_run(case) for case in ('three_layers', 'tight_markers', 'last_unlimited', 'near_full', 'one_level',
-                                  'two_tiles_flat', 'slow_growth', 'starved', 'lost_passes')],
+                                  'two_tiles_flat', 'slow_growth', 'starved', 'lost_passes', 'lost_hull')],
     t2_run('seed1', 1, 10), t2_run('faults', 4, 8, '--faults'), t2_run('termall', 5, 8, '--termall'),
     t2_run('seed2_random_start', 2, 6, random_start=True),
     Run('cs', 'seed1', 1, [], [['python3', 'dv/cs/cs_case.py', '--seed', '1', '--out', '{run}']]),
