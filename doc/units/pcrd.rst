@@ -176,7 +176,7 @@ condition                         action (all events PCRD_MERR unless noted)
 allocation word write error       detail 0; the block is rewritten once with zero passes
 failed rewrite                    detail 1; not retried
 pass record read error            detail 2; the block gets an empty hull (zero passes)
-hull write error                  detail 3; logged only
+hull write error                  detail 3 per failed burst, with its block; logged only
 hull header read error            detail 4; the block gets zero passes
 layer record write error          detail 5; logged only
 floor record read error           not logged; that floor is taken as 0 for the pass
