@@ -195,10 +195,14 @@ Limits
 * The tile is refilled once, so a layer can end between 63/64 of its reachable size and the
   1/128 margin of the refill. In small budgets with SOP and EPH a whole segment can be larger
   than the room left (``tight_markers``, ``dv/pcrd/KNOWN_ISSUES``).
+* A tile that needs retries after its refill searches its layers up to three times. At the top
+  level, with four bands sharing the memory, two of the four 256 x 256 bands of the eight-layer
+  throughput run took 231,255 and 250,293 cycles (4 and 5 sizing runs) against the period of
+  147,456 (review finding R3-5).
 * A short edge tile (2,048 x 32) has about four times the blocks per sample of a square tile, and
-  the per-block cycles of every pass and sizing run do not shrink with its height. By the formula
-  above it takes about 190,000 cycles against its period of 147,456 (review finding R3-5). The
-  unit testbench does not run such a tile.
+  the per-block cycles of every pass and sizing run do not shrink with its height. At the top level
+  such tiles took 282,965 to 407,973 cycles against their period of 147,456 (review finding R3-6).
+  The unit testbench does not run such a tile.
 * Fixed-rate padding is written by ij2_cs from the size that ij2_t2 measures (``doc/units/cs.rst``).
 
 Verification
