@@ -231,3 +231,157 @@ On the output stream a transfer (ended by ``tlast``) carries one tile-part. The 
 in front of tile-part 0 and EOC behind the last tile-part, inside the same transfers. Bytes are
 packed from lane 0 (``tdata[7:0]`` first), ``tkeep`` has its set bits contiguous from bit 0, and
 only the last beat of a transfer can be partial. ``tdest`` carries the band.
+
+Rate control
+------------
+
+A band whose ``LAYER_RATE[0]`` is 0 is lossless, and every layer of it takes every pass. In any
+other band the passes of each tile are allocated to the layers by the rules below, which use
+integer arithmetic only, so the reference model and the RTL reach the same records for the same
+pass records.
+
+Numbers written ``{e, m}`` are 24-bit words, an 8-bit exponent ``e`` over a 16-bit mantissa
+``m``, meaning ``m * 2^(e - 128)``. They compare as 24-bit unsigned integers. ``F(v, x)`` turns a
+positive integer ``v`` with its leading one at bit ``n`` into ``{x + n - 15, m}``, where ``m`` is
+``v`` shifted so that its leading one lands at bit 15, the bits shifted out dropped. An exponent
+of 0 or less gives ``{1, m}``, an exponent of 256 or more gives ``{255, 0xFFFF}``, and ``v = 0``
+gives 0. The product of ``{a, ma}`` and ``{b, mb}`` is ``p = ma * mb`` (32 bits) with exponent
+``a + b - 112`` and mantissa ``p[31:16]`` when bit 31 of ``p`` is set, otherwise ``a + b - 113``
+and ``p[30:15]``, clipped to ``{1, 0x8000}`` and ``{255, 0xFFFF}`` in the same way.
+
+Block hulls
+~~~~~~~~~~~
+
+Pass ``p`` of a block (from 0) lies in bit-plane ``b = Mb - zbp - 1 - ceil(p / 3)``, where ``Mb``
+includes the ROI shift. The running sum ``A_p`` adds ``D_p * 4^min(b, 15)`` as a 64-bit two's
+complement integer. The hull is a stack of vertices, each with a sum ``A``, a length ``L``, the
+pass count, the CRC, a step ``S = F(A - A_below, 128)`` and a length step ``dL = L - L_below``
+(20 bits). It starts with the origin, where everything is 0. For each pass in order, with ``top``
+the top vertex:
+
+#. When ``A_p`` is not above ``A_top`` as 64-bit unsigned integers, the pass is skipped.
+#. With only the origin on the stack, the pass is pushed.
+#. When ``L_p - L_top`` is 0, the top is popped and the pass is tried again from step 1.
+#. When ``dL_top`` is 0, the pass is pushed.
+#. Otherwise the top is popped, and the pass tried again from step 1, when
+   ``F(m_top * (L_p - L_top), e_top) <= F(m_new * dL_top, e_new)``, with ``{e_top, m_top}`` the
+   step of the top and ``{e_new, m_new}`` that of the pass. Otherwise the pass is pushed.
+
+Every vertex above the origin, from the bottom, is a hull segment. Its weighted step is its step
+times the subband weight. For 5/3 the weight is the entry of the table below, for 9/7 the product
+of that entry and ``{128 + 2R - 2eps - 14, q[23:8]}`` when bit 23 of ``q = (2048 + mu)^2`` is set,
+otherwise ``{128 + 2R - 2eps - 15, q[22:7]}``, with ``R = 12 + gain`` and ``eps`` and ``mu`` from
+the subband's ``QSTEP``. A block with zero passes, or whose pass records could not be read, has no
+segment.
+
+===== ============= ============= ============= ============= ============= =============
+level 5/3 LL        5/3 HL, LH    5/3 HH        9/7 LL        9/7 HL, LH    9/7 HH
+===== ============= ============= ============= ============= ============= =============
+1     ``0x729000``  ``0x718A00``  ``0x708440``  ``0x72F759``  ``0x7182E8``  ``0x6F8A90``
+2     ``0x73F200``  ``0x72A240``  ``0x70D990``  ``0x7587F4``  ``0x72FF2F``  ``0x70EF7D``
+3     ``0x75E720``  ``0x748864``  ``0x72A0F9``  ``0x778DAF``  ``0x758C01``  ``0x738A59``
+4     ``0x77E472``  ``0x768216``  ``0x749428``  ``0x798F68``  ``0x7791AA``  ``0x7593F4``
+5     ``0x79E3C7``  ``0x788085``  ``0x769108``  ``0x7B8FDD``  ``0x799359``  ``0x7796EB``
+===== ============= ============= ============= ============= ============= =============
+
+The LL band of a tile is the LL entry of its deepest level.
+
+Thresholds and the size estimate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A threshold is a 19-bit key ``K``. Segment ``i`` of a block, with weighted step ``W_i`` and
+length step ``dL_i``, passes ``K`` when ``W_i >= F(16 * (2048 + K[10:0]) * dL_i, K[18:11])``, so a
+larger key passes fewer segments. A segment whose hull beat could not be read passes no key, but
+it is still taken below a floor.
+
+Layer ``l`` of a tile gives each block a segment count ``s`` (0 for none). Its cumulative passes,
+length and CRC are those of segment ``s - 1``, or all 0 for ``s = 0``. At key ``K`` with floor
+``f`` a block takes ``s(K) = max(f, r(K))`` segments, where ``r(K)`` is the number of segments
+before the first one that fails ``K``. The floor of layer 0 is 0, and the floor of layer ``l > 0``
+is the block's count in layer ``l - 1``, so layers are nested.
+
+The size estimate of layer ``l`` at key ``K`` is::
+
+    E_l(K) = 14 + sum of the blocks' lengths + (l + 1) * P * M + H_(l-1) + 3 * N
+
+with ``P = LEVELS + 1`` packets per layer, ``M = 1 + 6 * SOP + 2 * EPH`` bytes of an empty packet
+with its markers, and ``N`` the number of blocks with ``s(K) > f``, which add segments in this
+layer. ``H_l = H_(l-1) + 3 * N_l`` counts the header bytes of the layers up to ``l``, where
+``N_l`` is the number of blocks whose count in layer ``l`` (after the fill) is above their floor.
+``H_(-1) = 0``, and ``H_l`` is set each time the records of layer ``l`` are written, from the
+counts written then.
+
+Search targets
+~~~~~~~~~~~~~~
+
+The budget of layer ``l`` is ``B_l = floor(A * LAYER_RATE[l] / 2048)`` bytes, with ``A`` the
+tile's sample count. It covers the tile-part from the first byte of SOT to the last byte of the
+layer's packets. A layer of rate 0, and every layer after it, takes every pass of every block.
+The other layers are budgeted.
+
+Every later layer costs at least ``P * M`` bytes even when it adds nothing, so a layer can only
+reach ``R_l``, where ``R_z = B_z`` for the last budgeted layer ``z`` and, going down,
+``R_l = min(B_l, R_(l+1) - P * M)``. This keeps an early layer from taking room that a later
+layer with a slowly growing budget needs for its own empty packets. The search of layer ``l``
+aims at the effective target ``T_l = R_l + a_l``, where the correction ``a_l`` starts at 0 for
+the tile and is changed by the sizing loop and the refill below.
+
+Search result
+~~~~~~~~~~~~~
+
+The key of layer ``l`` is the smallest key ``K_l`` from 0 to ``U_l`` with ``E_l(K_l) <= T_l``,
+where ``U_0 = 2^19 - 1`` and ``U_l = K_(l-1)``. When no key in that range qualifies, ``K_l = U_l``.
+Because ``E_l`` never grows with the key, the result is unique, and any search that finds it gives
+the same records.
+
+Fill
+~~~~
+
+Every budgeted layer is filled after its search, in rounds. The room is ``T_l - E_l(K_l)``, or 0
+when that is negative. Each block starts with its ``s(K_l)`` segments. In a round the blocks are
+visited in block order, and each block tries the one segment that follows its segments so far. The
+segment is taken when its cost fits in the room, and the room shrinks by the cost. Rounds are
+repeated until a round takes no segment. The cost of a segment is its length step plus 2 bytes
+when the block already has more segments than its floor, otherwise plus 5 bytes.
+
+In the last round every block tried its next segment against the same room and none fitted, so
+the room left is smaller than the cost of every segment that could still be added. Taking one
+segment a block per round keeps the fill on the steepest remaining segments, which a later layer
+would take first anyway. The filled counts are the layer's counts, and they are the floors of the
+next layer.
+
+Sizing loop
+~~~~~~~~~~~
+
+With the records of every layer written, tier-2 measures the exact tile-part length ``S_l`` up to
+each layer. When every budgeted layer fits, the tile is sent, unless the refill below applies.
+Otherwise, with ``l`` the lowest budgeted layer over its budget and ``j`` the highest budgeted
+layer at or below ``l`` whose key is below ``U_j``, the following is tried in this order, each step
+followed by new records and a new measurement:
+
+#. Retry. Every correction from ``a_j`` to ``a_l`` is lowered by ``S_l - B_l`` plus the room
+   ``W_j`` that the last fill of layer ``j`` left (0 when it was written without a fill), or by
+   ``2^23 - 1`` when that is less, and the search is repeated from layer ``j`` upwards. The room
+   is added because the estimate of the old records is ``T_j - W_j``, so a smaller decrement
+   could return the same records. Each layer ``j`` is retried at most three times before the
+   refill and three times after it.
+#. Key step. Layer ``j`` is written again at ``min(K_j + d, U_j)`` without a fill, where ``d``
+   starts at 512 for the tile and doubles after each step. Later layers keep their records.
+#. When no such layer ``j`` exists, every layer up to ``l`` is empty and its budget is below the
+   empty tile-part. BUDGET_LOW is logged with ``l`` in its detail (once per tile), the layers up
+   to ``l`` count as fitting from then on, and the measurement is judged again without them.
+
+Because the reachable sizes already reserve the empty packets of later layers, budgets that
+grow by less than ``P * M`` bytes a layer are met by the search and the retries, and the key step
+is only a last resort.
+
+Refill
+~~~~~~
+
+The size estimate is not exact, so the first measurement in which every layer fits is used once
+to raise the targets of the layers that came out short. A budgeted layer is short when
+``64 * S_l < 63 * R_l`` and its gain ``G_l = R_l - S_l - floor(R_l / 128)`` is above 0. The
+correction ``a_l`` of every short layer grows by its gain, or by ``2^23 - 1`` when that is less,
+and the search is repeated from the lowest short layer upwards. The new records are measured and
+handled by the sizing loop above. A tile is refilled at most once, which bounds its allocation
+time.

@@ -40,28 +40,18 @@ module ij2_pcrd_alloc (
 
   localparam TILE_W = IJ2_TMSG_W + 1;
   localparam K_W = IJ2_DESC_BLK_W;
-  localparam LEN_W = IJ2_RES_LEN_W;
-  localparam PASS_W = IJ2_RES_NPASS_W;
-  localparam KEY_W = 19;
+  localparam KEY_W = IJ2_PCRD_KEY_W;
   localparam [KEY_W-1:0] KEY_MAX = {KEY_W{1'b1}};
   localparam MAX_RETRY = 3;
+  localparam CANDS = IJ2_PCRD_CANDS;
+  localparam ADJ_W = 30;
+  localparam [22:0] STEP_CAP = {23{1'b1}};
+  localparam CAND_LOG2 = 4;
 
-  // block summary: segment count, total passes, length and CRC of the codeword
-  localparam B_COUNT = 0;
-  localparam B_PASS = 7;
-  localparam B_LEN = 14;
-  localparam B_CRC = 34;
-  localparam BLK_W = 66;
-
-  // marker of a block whose segments are on the way
-  localparam M_K = 0;
-  localparam M_COUNT = K_W;
-  localparam M_W = K_W + PASS_W;
-
-  // stream kinds
-  localparam [1:0] RUN_COUNTS = 2'd0;
-  localparam [1:0] RUN_SEARCH = 2'd1;
-  localparam [1:0] RUN_COMMIT = 2'd2;
+  // pass kinds
+  localparam [1:0] RUN_COUNTS = IJ2_PCRD_RUN_COUNTS;
+  localparam [1:0] RUN_SEARCH = IJ2_PCRD_RUN_SEARCH;
+  localparam [1:0] RUN_COMMIT = IJ2_PCRD_RUN_COMMIT;
 
   // sequencer states
   localparam [4:0] A_IDLE = 5'd0;
@@ -84,13 +74,15 @@ module ij2_pcrd_alloc (
   localparam [4:0] A_LOW = 5'd17;
   localparam [4:0] A_LAYER2 = 5'd18;
   localparam [4:0] A_JUDGE2 = 5'd19;
-  localparam [4:0] A_REFILL = 5'd20;
-  localparam [4:0] A_REVERT = 5'd21;
+  localparam [4:0] A_GAIN = 5'd20;
+  localparam [4:0] A_TARGET = 5'd22;
+  localparam [4:0] A_PICK = 5'd23;
+  localparam [4:0] A_CHECK0 = 5'd24;
+  localparam [4:0] A_ROUND = 5'd25;
+  localparam [4:0] A_CHECK1 = 5'd26;
+  localparam [4:0] A_CHECK2 = 5'd27;
+  localparam [4:0] A_CHECK3 = 5'd28;
 
-  // second fill on measured slack: not yet, being sized, being undone
-  localparam [1:0] REFILL_NONE = 2'd0;
-  localparam [1:0] REFILL_TRIED = 2'd1;
-  localparam [1:0] REFILL_UNDO = 2'd2;
 
   input wire clk;
   input wire rst_n;
@@ -159,7 +151,8 @@ module ij2_pcrd_alloc (
 
   // per layer: budget, search target, key, every-pass flag, reruns
   reg [31:0] budget_q[0:IJ2_MAX_LAYERS-1];
-  reg [31:0] target_q[0:IJ2_MAX_LAYERS-1];
+  reg signed [ADJ_W-1:0] reach_tab_q[0:IJ2_MAX_LAYERS-1];
+  reg signed [ADJ_W-1:0] adjust_q[0:IJ2_MAX_LAYERS-1];
   reg [KEY_W-1:0] key_q[0:IJ2_MAX_LAYERS-1];
   reg [IJ2_MAX_LAYERS-1:0] unlimited_q;
   reg [IJ2_MAX_LAYERS-1:0] all_q;
@@ -170,7 +163,19 @@ module ij2_pcrd_alloc (
   reg [3:0] size_count_q;
   reg [KEY_W-1:0] lo_q;
   reg [KEY_W-1:0] hi_q;
-  reg [KEY_W-1:0] mid_q;
+  reg signed [33:0] eff_q;
+  reg signed [ADJ_W-1:0] eff_reach_q;
+  reg signed [ADJ_W-1:0] eff_adjust_q;
+  reg [3:0] reach_scan_q;
+  reg [CANDS-1:0] fits_q;
+  reg fail_found_q;
+  reg [22:0] overshoot_q;
+  reg [22:0] decrement_q;
+  reg [22:0] room_left_q[0:IJ2_MAX_LAYERS-1];
+  wire [23:0] decrement_sum;
+  reg signed [ADJ_W-1:0] lowered_q[0:IJ2_MAX_LAYERS-1];
+  reg pick_found;
+  reg [CAND_LOG2-1:0] pick_index;
   reg low_logged_q;
   reg fallback_q;
   reg [7:0] pk_bytes_q;
@@ -179,6 +184,9 @@ module ij2_pcrd_alloc (
   reg fall_found;
   reg [2:0] fall_layer;
   reg [KEY_W-1:0] fall_key;
+  reg fall_found_q;
+  reg [2:0] fall_layer_q;
+  reg [KEY_W-1:0] fall_key_q;
   reg [KEY_W-1:0] fall_upper;
   reg [KEY_W-1:0] fall_step_q;
   reg [31:0] overshoot;
@@ -190,99 +198,48 @@ module ij2_pcrd_alloc (
   // stream control
   reg [1:0] run_kind_q;
   reg run_all_q;
-  reg [KEY_W-1:0] run_key_q;
+  reg [KEY_W-1:0] cand_q[0:CANDS-1];
   reg [2:0] run_layer_q;
-  reg [K_W:0] iss_k_q;
-  reg iss_busy_q;
-  reg iss_blk_valid_q;
-  reg iss_seg_busy_q;
-  reg [IJ2_ADDR_W-1:0] iss_addr_q;
-  reg [PASS_W:0] iss_left_q;
-  reg [K_W:0] pend_q;
-  reg [5:0] flight_q;
-  wire [8:0] iss_to_page;
-  wire [4:0] iss_burst;
-  wire ar_fire;
-  wire iss_lookup;
   wire run_done;
 
-  // block summaries
-  reg [K_W-1:0] count_k_q;
-  reg blk_en;
-  reg blk_we;
-  reg [K_W-1:0] blk_addr;
-  reg [BLK_W-1:0] blk_wdata;
-  wire [BLK_W-1:0] blk_rdata;
+  // pass results
+  wire [CANDS*KEY_W-1:0] cand_keys;
+  wire [CANDS*32-1:0] estimates;
+  wire [31:0] est_q[0:CANDS-1];
+  wire [31:0] room_q;
+  wire [31:0] next_cost_q;
+  wire round_took_q;
+  wire [K_W:0] added_blocks;
+  wire writes_idle;
+  wire hdr_err_valid;
+  wire [K_W-1:0] hdr_err_block;
+  wire rec_err_valid;
+  reg [15:0] hdr_q[0:IJ2_MAX_LAYERS-1];
+  wire [15:0] hdr_base;
+  genvar lane;
 
-  // markers of blocks with segments in flight
-  reg mq_in_valid;
-  wire mq_in_ready;
-  reg [M_W-1:0] mq_in_data;
-  wire mq_out_valid;
-  wire mq_out_ready;
-  wire [M_W-1:0] mq_out_data;
-  wire [$clog2(16):0] mq_count;
-
-  // segment pipeline
-  reg [PASS_W-1:0] seg_index_q;
-  reg s1_valid_q;
-  reg s1_last_q;
-  reg [K_W-1:0] s1_k_q;
-  reg [35:0] s1_prod_q;
-  reg [23:0] s1_fw_q;
-  reg [LEN_W-1:0] s1_len_q;
-  reg [LEN_W-1:0] s1_dl_q;
-  reg next_valid_q;
-  reg [LEN_W-1:0] next_len_q;
-  reg [31:0] next_crc_q;
-  reg [PASS_W-1:0] next_pass_q;
-  reg [LEN_W-1:0] next_dl_q;
   reg fill_en_q;
+  reg floor_self_q;
   reg [31:0] slack_init_q;
-  reg [31:0] kept_slack_q;
-  reg [1:0] refill_q;
-  reg last_filled_q;
-  reg [31:0] refill_base_q;
-  reg [1:0] refill_tries_q;
-  wire refill_worth;
-  wire [31:0] refill_slack;
-  reg [31:0] slack_q;
+  reg refilled_q;
+  reg [IJ2_MAX_LAYERS-1:0] low_mask_q;
+  reg refill_any_q;
+  reg [2:0] refill_low_q;
+  reg [3:0] gain_scan_q;
+  reg [1:0] gain_phase_q;
+  reg signed [ADJ_W-1:0] slack_q;
+  reg signed [ADJ_W-1:0] gain_reach_q;
+  reg signed [ADJ_W-1:0] gain_q;
+  reg short_q;
+  reg reach_phase_q;
+  reg signed [ADJ_W-1:0] reach_q;
+  reg signed [ADJ_W-1:0] reach_less_q;
+  reg signed [ADJ_W-1:0] reach_budget_q;
+  wire [2:0] reach_layer;
+  wire [2:0] gain_layer;
   reg [31:0] hi_est_q;
   reg hi_est_valid_q;
   reg [2:0] last_lossy;
-  wire [31:0] fill_cost;
-  wire fill_take;
-  reg [31:0] s1_crc_q;
-  reg [PASS_W-1:0] s1_pass_q;
-  reg s1_err_q;
-  reg s1_first_q;
-  reg run_alive_q;
-  reg [LEN_W-1:0] pick_len_q;
-  reg [31:0] pick_crc_q;
-  reg [PASS_W-1:0] pick_pass_q;
-  reg [31:0] sum_len_q;
-  reg [K_W:0] sum_blocks_q;
-  wire [15:0] key_mant;
-  wire [7:0] key_exp;
-  wire [23:0] seg_rhs;
-  wire seg_pass;
-  reg cons_done_valid;
-  reg [K_W-1:0] cons_done_k;
-  reg [LEN_W-1:0] cons_done_len;
-  reg [31:0] cons_done_crc;
-  reg [PASS_W-1:0] cons_done_pass;
-
-  // layer record writes
-  reg rq_in_valid;
-  reg [IJ2_ADDR_W+96-1:0] rq_in_data;
-  wire rq_in_ready;
-  wire rq_out_valid;
-  wire [IJ2_ADDR_W+96-1:0] rq_out_data;
-  wire [$clog2(16):0] rq_count;
-  reg wr_aw_done_q;
-  reg [5:0] wr_out_q;
-  wire rec_done_valid;
-  wire direct_record;
 
   // events
   reg ev_in_valid;
@@ -291,51 +248,13 @@ module ij2_pcrd_alloc (
   wire [$clog2(4):0] ev_count;
   reg [15:0] ev_lost_q;
 
-  reg [31:0] est_q;
-  wire [14:0] layer_share;
-  wire [18:0] est_headers;
   wire [2:0] scan_layer;
   reg [3:0] scan_q;
   integer layer;
+  integer cand;
 
   assign cfg_tile = cfg_frame[tile_q[IJ2_TMSG_BANK_LSB]*IJ2_CFG_W+:IJ2_CFG_W];
   assign nblocks  = tile_q[IJ2_TMSG_NBLK_LSB+:K_W];
-
-  // The float helper keeps only the top bits of its aligned value.
-  /* verilator lint_off UNUSEDSIGNAL */
-
-  // a 36-bit product scaled by 2^(e - 128), as {e, m}
-  function [23:0] float36;
-    input [35:0] value;
-    input [7:0] exponent;
-    integer bit_index;
-    reg [5:0] lead;
-    reg [35:0] aligned;
-    reg [9:0] result;
-    begin
-      lead = 6'd0;
-      for (bit_index = 0; bit_index < 36; bit_index = bit_index + 1) begin
-        if (value[bit_index]) lead = bit_index[5:0];
-      end
-      aligned = value << (6'd35 - lead);
-      result  = {2'd0, exponent} + {4'd0, lead} - 10'd15;
-      if (value == 36'd0) begin
-        float36 = 24'd0;
-      end else if (result[9] || result == 10'd0) begin
-        float36 = {8'd1, aligned[35:20]};
-      end else if (result[8]) begin
-        float36 = {8'hFF, 16'hFFFF};
-      end else begin
-        float36 = {result[7:0], aligned[35:20]};
-      end
-    end
-  endfunction
-
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // the threshold of a key: exponent, then a 12-bit mantissa
-  assign key_exp = run_key_q[KEY_W-1:11];
-  assign key_mant = {1'b1, run_key_q[10:0], 4'd0};
 
   // the tile is taken when idle; lossless tiles pass straight on
   assign tile_ready = rst_n & (state_q == A_IDLE);
@@ -351,7 +270,8 @@ module ij2_pcrd_alloc (
       size_count_q <= 4'd0;
       low_logged_q <= 1'b0;
       fallback_q <= 1'b0;
-      refill_q <= REFILL_NONE;
+      refilled_q <= 1'b0;
+      low_mask_q <= {IJ2_MAX_LAYERS{1'b0}};
     end else begin
       case (state_q)
         A_IDLE: begin
@@ -360,7 +280,8 @@ module ij2_pcrd_alloc (
             layer_q <= 3'd0;
             low_logged_q <= 1'b0;
             fallback_q <= 1'b0;
-            refill_q <= REFILL_NONE;
+            refilled_q <= 1'b0;
+            low_mask_q <= {IJ2_MAX_LAYERS{1'b0}};
             state_q <= tile_data[TILE_W-1] ? A_DIM0 : A_EMIT;
           end
         end
@@ -373,6 +294,11 @@ module ij2_pcrd_alloc (
         A_DIM1:  state_q <= A_BUDGET;
         A_BUDGET: begin
           if (scan_q == 4'd9) begin
+            state_q <= A_TARGET;
+          end
+        end
+        A_TARGET: begin
+          if (reach_scan_q == 4'd1 && reach_phase_q) begin
             state_q <= A_COUNTS;
           end
         end
@@ -383,7 +309,7 @@ module ij2_pcrd_alloc (
         end
         A_LAYER: state_q <= A_LAYER2;
         A_LAYER2: begin
-          state_q <= (all_q[layer_q] || lo_q == hi_q) ? A_COMMIT : A_ITER;
+          state_q <= all_q[layer_q] ? A_COMMIT : A_ITER;
         end
         A_ITER:  state_q <= A_SEARCH;
         A_SEARCH: begin
@@ -391,7 +317,8 @@ module ij2_pcrd_alloc (
             state_q <= A_JUDGE;
           end
         end
-        A_JUDGE: state_q <= A_JUDGE2;
+        A_JUDGE: state_q <= A_PICK;
+        A_PICK:  state_q <= A_JUDGE2;
         A_JUDGE2: begin
           state_q <= (lo_q == hi_q) ? A_COMMIT : A_ITER;
         end
@@ -401,7 +328,9 @@ module ij2_pcrd_alloc (
           end
         end
         A_NEXT: begin
-          if (fallback_q || refill_q != REFILL_NONE || {1'b0, layer_q} + 4'd1 == layers_q) begin
+          if (fill_en_q && round_took_q && next_cost_q <= room_q) begin
+            state_q <= A_ROUND;
+          end else if (fallback_q || {1'b0, layer_q} + 4'd1 == layers_q) begin
             state_q <= A_DRAIN;
             fallback_q <= 1'b0;
           end else begin
@@ -410,14 +339,9 @@ module ij2_pcrd_alloc (
           end
         end
         A_DRAIN: begin
-          if (wr_out_q == 6'd0 && !rq_out_valid) begin
-            if (refill_q == REFILL_UNDO) begin
-              state_q <= A_EMIT;
-              size_mode_q <= IJ2_TMSG_EMIT;
-            end else begin
-              state_q <= A_SIZE;
-              size_mode_q <= IJ2_TMSG_SIZE;
-            end
+          if (writes_idle) begin
+            state_q <= A_SIZE;
+            size_mode_q <= IJ2_TMSG_SIZE;
             size_count_q <= 4'd0;
           end
         end
@@ -430,25 +354,27 @@ module ij2_pcrd_alloc (
           if (t2_size_valid) begin
             size_count_q <= size_count_q + 4'd1;
             if (size_count_q + 4'd1 == layers_q) begin
-              state_q <= A_CHECK;
+              state_q <= A_CHECK0;
             end
           end
         end
+        A_CHECK0: state_q <= A_CHECK1;
+        A_CHECK1: state_q <= A_CHECK2;
+        A_CHECK2: state_q <= A_CHECK3;
+        A_CHECK3: state_q <= (fail_found_q || refilled_q) ? A_CHECK : A_GAIN;
+        A_GAIN: begin
+          if (gain_scan_q == 4'd0) begin
+            state_q <= A_CHECK;
+          end
+        end
         A_CHECK: begin
-          if (fail_found && refill_q == REFILL_TRIED && refill_tries_q != 2'd3) begin
-            layer_q <= last_lossy;
-            state_q <= A_REFILL;
-          end else if (fail_found && refill_q == REFILL_TRIED) begin
-            layer_q  <= last_lossy;
-            refill_q <= REFILL_UNDO;
-            state_q  <= A_REVERT;
-          end else if (!fail_found && refill_q == REFILL_NONE && refill_worth) begin
-            layer_q  <= last_lossy;
-            refill_q <= REFILL_TRIED;
-            state_q  <= A_REFILL;
-          end else if (fail_found) begin
-            if (fall_found && retry_q[fall_layer] != MAX_RETRY[1:0]) begin
-              layer_q <= fall_layer;
+          if (!fail_found_q && !refilled_q && refill_any_q) begin
+            layer_q <= refill_low_q;
+            refilled_q <= 1'b1;
+            state_q <= A_LAYER;
+          end else if (fail_found_q) begin
+            if (fall_found_q && retry_q[fall_layer_q] != MAX_RETRY[1:0]) begin
+              layer_q <= fall_layer_q;
               state_q <= A_LAYER;
             end else begin
               state_q <= A_FALLBACK;
@@ -459,22 +385,28 @@ module ij2_pcrd_alloc (
           end
         end
         A_FALLBACK: begin
-          if (fall_found) begin
-            layer_q <= fall_layer;
+          if (fall_found_q) begin
+            layer_q <= fall_layer_q;
             fallback_q <= 1'b1;
             state_q <= A_COMMIT;
           end else begin
             state_q <= A_LOW;
           end
         end
-        A_REFILL, A_REVERT: begin
+        A_ROUND: begin
           state_q <= A_COMMIT;
         end
         A_LOW: begin
+          // Layers below the empty tile-part count as fitting from now on, so the layers above
+          // them still get their refill.
           low_logged_q <= 1'b1;
           if (low_logged_q || ev_in_ready) begin
-            size_mode_q <= IJ2_TMSG_EMIT;
-            state_q <= A_EMIT;
+            for (layer = 0; layer < IJ2_MAX_LAYERS; layer = layer + 1) begin
+              if (layer <= fail_q) begin
+                low_mask_q[layer] <= 1'b1;
+              end
+            end
+            state_q <= A_CHECK0;
           end
         end
         default: state_q <= A_IDLE;
@@ -487,7 +419,8 @@ module ij2_pcrd_alloc (
     fail_found = 1'b0;
     fail_layer = 3'd0;
     for (layer = IJ2_MAX_LAYERS - 1; layer >= 0; layer = layer - 1) begin
-      if (layer < layers_q && !unlimited_q[layer] && size_q[layer] > budget_q[layer]) begin
+      if (layer < layers_q && !unlimited_q[layer] && !low_mask_q[layer] &&
+          size_q[layer] > budget_q[layer]) begin
         fail_found = 1'b1;
         fail_layer = layer[2:0];
       end
@@ -502,11 +435,23 @@ module ij2_pcrd_alloc (
     fall_key   = KEY_MAX;
     for (layer = 0; layer < IJ2_MAX_LAYERS; layer = layer + 1) begin
       fall_upper = (layer == 0) ? KEY_MAX : key_q[layer-1];
-      if (layer <= fail_layer && !all_q[layer] && key_q[layer] != fall_upper) begin
+      if (layer <= fail_q && !all_q[layer] && key_q[layer] != fall_upper) begin
         fall_found = 1'b1;
         fall_layer = layer[2:0];
         fall_key = (fall_upper - key_q[layer] <= fall_step_q) ? fall_upper :
             key_q[layer] + fall_step_q;
+      end
+    end
+  end
+
+  // lowest candidate key whose estimate meets the effective target
+  always @(*) begin
+    pick_found = 1'b0;
+    pick_index = {CAND_LOG2{1'b0}};
+    for (cand = CANDS - 1; cand >= 0; cand = cand - 1) begin
+      if (fits_q[cand]) begin
+        pick_found = 1'b1;
+        pick_index = cand[CAND_LOG2-1:0];
       end
     end
   end
@@ -548,11 +493,13 @@ module ij2_pcrd_alloc (
       A_BUDGET: begin
         // the area, then one layer budget a cycle
         scan_q <= scan_q + 4'd1;
+        reach_scan_q <= {1'b0, last_lossy} + 4'd1;
+        reach_phase_q <= 1'b0;
         if (scan_q == 4'd0) begin
           area_q <= tile_w_q * tile_h_q;
         end else if (scan_q != 4'd9) begin
           budget_q[scan_layer] <= budget_of(area_q, rate_of(scan_layer));
-          target_q[scan_layer] <= budget_of(area_q, rate_of(scan_layer));
+          adjust_q[scan_layer] <= {ADJ_W{1'b0}};
           retry_q[scan_layer] <= 2'd0;
           key_q[scan_layer] <= KEY_MAX;
           unlimited_q[scan_layer] <= (rate_of(scan_layer) == 16'd0);
@@ -563,18 +510,102 @@ module ij2_pcrd_alloc (
         lo_q <= {KEY_W{1'b0}};
         hi_q <= all_q[layer_q] ? {KEY_W{1'b0}} :
             ((layer_q == 3'd0) ? KEY_MAX : key_q[layer_q-3'd1]);
+        eff_reach_q <= reach_tab_q[layer_q];
+        eff_adjust_q <= adjust_q[layer_q];
+      end
+      A_LAYER2: begin
+        eff_q <= {{(34 - ADJ_W) {eff_reach_q[ADJ_W-1]}}, eff_reach_q} +
+            {{(34 - ADJ_W) {eff_adjust_q[ADJ_W-1]}}, eff_adjust_q};
+      end
+      A_TARGET: begin
+        // From the top budgeted layer down, keep room for the empty packets of the layers above.
+        reach_phase_q <= !reach_phase_q;
+        if (!reach_phase_q) begin
+          reach_less_q <= reach_q - $signed({{(ADJ_W - 8) {1'b0}}, pk_bytes_q});
+          reach_budget_q <= $signed({{(ADJ_W - 28) {1'b0}}, budget_q[reach_layer][27:0]});
+        end else begin
+          reach_scan_q <= reach_scan_q - 4'd1;
+          if (reach_layer == last_lossy || reach_budget_q < reach_less_q) begin
+            reach_q <= reach_budget_q;
+            reach_tab_q[reach_layer] <= reach_budget_q;
+          end else begin
+            reach_q <= reach_less_q;
+            reach_tab_q[reach_layer] <= reach_less_q;
+          end
+        end
       end
       A_JUDGE: begin
-        if (est_q <= target_q[layer_q]) begin
-          hi_q <= mid_q;
-          hi_est_q <= est_q;
-          hi_est_valid_q <= 1'b1;
-        end else begin
-          lo_q <= mid_q + 1'b1;
+        for (cand = 0; cand < CANDS; cand = cand + 1) begin
+          fits_q[cand] <= ($signed({2'b00, est_q[cand]}) <= eff_q);
         end
+      end
+      A_PICK: begin
+        // Every key below lo fails, and hi fits unless it is the upper limit.
+        if (pick_found) begin
+          hi_q <= cand_q[pick_index];
+          hi_est_q <= est_q[pick_index];
+          hi_est_valid_q <= 1'b1;
+          lo_q <= (pick_index == {CAND_LOG2{1'b0}}) ? lo_q : cand_q[pick_index-1'b1] + 1'b1;
+        end else begin
+          lo_q <= hi_q;
+        end
+      end
+      A_CHECK0: begin
+        fail_found_q <= fail_found;
+        fail_q <= fail_layer;
+        overshoot_q <= (overshoot[31:23] != 9'd0) ? STEP_CAP : overshoot[22:0];
+        refill_any_q <= 1'b0;
+        gain_scan_q <= {1'b0, last_lossy} + 4'd1;
+        gain_phase_q <= 2'd0;
+      end
+      A_CHECK1: begin
+        fall_found_q <= fall_found;
+        fall_layer_q <= fall_layer;
+        fall_key_q <= fall_key;
+      end
+      A_CHECK2: begin
+        // A retry takes off the overshoot and the room that the fill left, so that the records
+        // change even when the estimate was far below the measured size.
+        decrement_q <= decrement_sum[23] ? STEP_CAP : decrement_sum[22:0];
+      end
+      A_CHECK3: begin
+        for (layer = 0; layer < IJ2_MAX_LAYERS; layer = layer + 1) begin
+          lowered_q[layer] <= adjust_q[layer] - $signed({{(ADJ_W - 23) {1'b0}}, decrement_q});
+        end
+      end
+      A_GAIN: begin
+        // From the top budgeted layer down, raise the target of each layer that measured short,
+        // over four cycles a layer.
+        gain_phase_q <= gain_phase_q + 2'd1;
+        case (gain_phase_q)
+          2'd0: begin
+            gain_reach_q <= reach_tab_q[gain_layer];
+            slack_q <= reach_tab_q[gain_layer] -
+                $signed({{(ADJ_W - 28) {1'b0}}, size_q[gain_layer][27:0]});
+          end
+          2'd1: begin
+            short_q <= !gain_reach_q[ADJ_W-1] && (slack_q > (gain_reach_q >>> 6));
+          end
+          2'd2: begin
+            gain_q <= slack_q - (gain_reach_q >>> 7);
+          end
+          default: begin
+            gain_scan_q <= gain_scan_q - 4'd1;
+            if (short_q && gain_q > $signed({ADJ_W{1'b0}})) begin
+              adjust_q[gain_layer] <= adjust_q[gain_layer] +
+                  ((gain_q > $signed({{(ADJ_W - 23) {1'b0}}, STEP_CAP})) ?
+                  $signed({{(ADJ_W - 23) {1'b0}}, STEP_CAP}) : gain_q);
+              refill_any_q <= 1'b1;
+              refill_low_q <= gain_layer;
+            end
+          end
+        endcase
       end
       A_NEXT: begin
         key_q[layer_q] <= hi_q;
+        room_left_q[layer_q] <= (!fill_en_q || room_q[31:23] != 9'd0) ?
+            (fill_en_q ? STEP_CAP : 23'd0) : room_q[22:0];
+        hdr_q[layer_q] <= hdr_base + {4'd0, added_blocks[K_W-1:0], 1'b0} + {4'd0, added_blocks};
       end
       A_SIZEWAIT: begin
         if (t2_size_valid) begin
@@ -582,29 +613,26 @@ module ij2_pcrd_alloc (
         end
       end
       A_CHECK: begin
-        // the overshoot comes off the target of the highest layer that still adds passes
-        fail_q <= fail_layer;
-        if (refill_q == REFILL_NONE && fail_found && fall_found &&
-            retry_q[fall_layer] != MAX_RETRY[1:0]) begin
-          retry_q[fall_layer] <= retry_q[fall_layer] + 2'd1;
-          target_q[fall_layer] <= (overshoot >= target_q[fall_layer]) ? 32'd0 :
-              target_q[fall_layer] - overshoot;
+        // retries start again after the refill
+        if (!fail_found_q && !refilled_q && refill_any_q) begin
+          for (layer = 0; layer < IJ2_MAX_LAYERS; layer = layer + 1) begin
+            retry_q[layer] <= 2'd0;
+          end
         end
 
-        // each further refill gets half the slack of the one before
-        if (refill_q == REFILL_NONE) begin
-          refill_base_q  <= refill_slack;
-          refill_tries_q <= 2'd0;
-        end else if (refill_q == REFILL_TRIED && fail_found) begin
-          refill_tries_q <= refill_tries_q + 2'd1;
+        // the decrement comes off every target from the retried layer to the failing one
+        if (fail_found_q && fall_found_q && retry_q[fall_layer_q] != MAX_RETRY[1:0]) begin
+          retry_q[fall_layer_q] <= retry_q[fall_layer_q] + 2'd1;
+          for (layer = 0; layer < IJ2_MAX_LAYERS; layer = layer + 1) begin
+            if (layer >= fall_layer_q && layer <= fail_q) begin
+              adjust_q[layer] <= lowered_q[layer];
+            end
+          end
         end
       end
-      A_REFILL, A_REVERT: begin
-        hi_q <= key_q[last_lossy];
-      end
       A_FALLBACK: begin
-        if (fall_found) begin
-          hi_q <= fall_key;
+        if (fall_found_q) begin
+          hi_q <= fall_key_q;
           fall_step_q <= (fall_step_q[KEY_W-1]) ? fall_step_q : {fall_step_q[KEY_W-2:0], 1'b0};
         end
       end
@@ -613,74 +641,81 @@ module ij2_pcrd_alloc (
     endcase
   end
 
-  // the stream each run state starts: kind, threshold key, layer
+  // the stream each run state starts: kind, candidate keys, layer
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_kind_q <= RUN_COUNTS;
       run_all_q <= 1'b0;
-      run_key_q <= {KEY_W{1'b0}};
       run_layer_q <= 3'd0;
-      mid_q <= {KEY_W{1'b0}};
       fill_en_q <= 1'b0;
-      last_filled_q <= 1'b0;
+      floor_self_q <= 1'b0;
+      for (cand = 0; cand < CANDS; cand = cand + 1) begin
+        cand_q[cand] <= {KEY_W{1'b0}};
+      end
     end else begin
+      if (state_q == A_IDLE || state_q == A_LAYER || state_q == A_FALLBACK) begin
+        floor_self_q <= 1'b0;
+      end else if (state_q == A_ROUND) begin
+        floor_self_q <= 1'b1;
+      end
       case (state_q)
         A_DIM1: begin
           run_kind_q <= RUN_COUNTS;
         end
         A_ITER: begin
+          // Split lo to hi into sixteen parts, the last candidate being hi itself.
           run_kind_q <= RUN_SEARCH;
           run_all_q <= 1'b0;
-          run_key_q <= lo_q + ((hi_q - lo_q) >> 1);
-          mid_q <= lo_q + ((hi_q - lo_q) >> 1);
+          for (cand = 0; cand < CANDS; cand = cand + 1) begin
+            cand_q[cand] <= lo_q + candidate_step(hi_q - lo_q, cand[CAND_LOG2-1:0]);
+          end
           run_layer_q <= layer_q;
           fill_en_q <= 1'b0;
         end
         A_LAYER2, A_JUDGE2: begin
           run_kind_q <= RUN_COMMIT;
           run_all_q <= all_q[layer_q];
-          run_key_q <= hi_q;
-          run_layer_q <= layer_q;
-          fill_en_q <= !all_q[layer_q] && (layer_q == last_lossy);
-          slack_init_q <= (hi_est_valid_q && target_q[layer_q] > hi_est_q) ?
-              target_q[layer_q] - hi_est_q : 32'd0;
-          if (layer_q == last_lossy) begin
-            kept_slack_q <= (hi_est_valid_q && target_q[layer_q] > hi_est_q) ?
-                target_q[layer_q] - hi_est_q : 32'd0;
-            last_filled_q <= 1'b1;
+          for (cand = 0; cand < CANDS; cand = cand + 1) begin
+            cand_q[cand] <= hi_q;
           end
+          run_layer_q <= layer_q;
+          fill_en_q <= !all_q[layer_q];
+          slack_init_q <= (hi_est_valid_q && eff_q > $signed({2'b00, hi_est_q})) ?
+              eff_q[31:0] - hi_est_q : 32'd0;
         end
-        A_REFILL: begin
-          run_kind_q <= RUN_COMMIT;
-          run_all_q <= 1'b0;
-          run_key_q <= key_q[last_lossy];
-          run_layer_q <= last_lossy;
-          fill_en_q <= 1'b1;
-          slack_init_q <= kept_slack_q + (refill_base_q >> refill_tries_q);
-        end
-        A_REVERT: begin
-          run_kind_q <= RUN_COMMIT;
-          run_all_q <= 1'b0;
-          run_key_q <= key_q[last_lossy];
-          run_layer_q <= last_lossy;
-          fill_en_q <= 1'b1;
-          slack_init_q <= kept_slack_q;
+        A_ROUND: begin
+          slack_init_q <= room_q;
         end
         A_FALLBACK: begin
           fill_en_q <= 1'b0;
-          if (fall_layer == last_lossy) begin
-            last_filled_q <= 1'b0;
+          run_kind_q <= RUN_COMMIT;
+          run_all_q  <= 1'b0;
+          for (cand = 0; cand < CANDS; cand = cand + 1) begin
+            cand_q[cand] <= fall_key_q;
           end
-          run_kind_q  <= RUN_COMMIT;
-          run_all_q   <= 1'b0;
-          run_key_q   <= fall_key;
-          run_layer_q <= fall_layer;
+          run_layer_q <= fall_layer_q;
         end
         default: begin
         end
       endcase
     end
   end
+
+  // The candidate offset drops the bits below a sixteenth of the range.
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // offset of candidate i: (i + 1) sixteenths of the range, rounded down
+  function [KEY_W-1:0] candidate_step;
+    input [KEY_W-1:0] range;
+    input [CAND_LOG2-1:0] index;
+    reg [KEY_W+CAND_LOG2-1:0] scaled;
+    begin
+      scaled = {{CAND_LOG2{1'b0}}, range} * {{(KEY_W - 1) {1'b0}}, {1'b0, index} + 4'd1};
+      candidate_step = scaled[KEY_W+CAND_LOG2-1:CAND_LOG2];
+    end
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Each run state starts its stream on entry.
   always @(posedge clk or negedge rst_n) begin
@@ -693,277 +728,13 @@ module ij2_pcrd_alloc (
 
   assign run_state = (state_q == A_COUNTS) || (state_q == A_SEARCH) || (state_q == A_COMMIT);
   assign run_go = run_state && !entered_q;
-  assign run_busy = iss_busy_q || iss_blk_valid_q || iss_seg_busy_q ||
-      (pend_q != {(K_W + 1) {1'b0}}) || (flight_q != 6'd0) || s1_valid_q || cons_done_valid ||
-      rq_out_valid || (wr_out_q != 6'd0);
   assign run_done = entered_q && !run_busy;
 
-  // issue side: one block summary a cycle, then the block's segment reads
-  assign iss_to_page = 9'd256 - {1'b0, iss_addr_q[11:4]};
-  assign iss_burst = ({1'b0, iss_left_q} < 9'd16 && {1'b0, iss_left_q} <= iss_to_page) ?
-      iss_left_q[4:0] : ((iss_to_page < 9'd16) ? iss_to_page[4:0] : 5'd16);
-  assign mem_ar_valid = (run_kind_q == RUN_COUNTS) ? (iss_busy_q && flight_q < 6'd16) :
-      (iss_seg_busy_q && flight_q < 6'd32);
-  assign mem_ar_addr = (run_kind_q == RUN_COUNTS) ?
-      (hull_base_q + {10'd0, iss_k_q[K_W-1:0], 11'd0}) : iss_addr_q;
-  assign mem_ar_len = (run_kind_q == RUN_COUNTS) ? 4'd0 : iss_burst[3:0] - 4'd1;
-  assign ar_fire = mem_ar_valid & mem_ar_ready;
-  assign iss_lookup = iss_busy_q && !iss_blk_valid_q && !iss_seg_busy_q &&
-      (run_kind_q != RUN_COUNTS);
+  assign decrement_sum = {1'b0, overshoot_q} + {1'b0, room_left_q[fall_layer_q]};
+  assign reach_layer = reach_scan_q[2:0] - 3'd1;
+  assign gain_layer = gain_scan_q[2:0] - 3'd1;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      iss_busy_q <= 1'b0;
-      iss_blk_valid_q <= 1'b0;
-      iss_seg_busy_q <= 1'b0;
-      iss_k_q <= {(K_W + 1) {1'b0}};
-      pend_q <= {(K_W + 1) {1'b0}};
-      flight_q <= 6'd0;
-      iss_left_q <= {(PASS_W + 1) {1'b0}};
-    end else begin
-      if (run_go) begin
-        iss_busy_q <= (nblocks != {K_W{1'b0}});
-        iss_k_q <= {(K_W + 1) {1'b0}};
-      end else if (run_kind_q == RUN_COUNTS) begin
-        if (ar_fire) begin
-          iss_k_q <= iss_k_q + 1'b1;
-          if (iss_k_q + 1'b1 == {1'b0, nblocks}) begin
-            iss_busy_q <= 1'b0;
-          end
-        end
-      end else begin
-        // look the block up, then send its reads or its record
-        if (iss_lookup) begin
-          iss_blk_valid_q <= 1'b1;
-        end else if (iss_blk_valid_q) begin
-          if (blk_rdata[B_COUNT+:PASS_W] != {PASS_W{1'b0}} && !run_all_q) begin
-            if (mq_in_valid) begin
-              iss_blk_valid_q <= 1'b0;
-              iss_seg_busy_q <= 1'b1;
-              iss_left_q <= {1'b0, blk_rdata[B_COUNT+:PASS_W]};
-            end
-          end else if (run_kind_q == RUN_SEARCH || direct_record) begin
-            iss_blk_valid_q <= 1'b0;
-            iss_k_q <= iss_k_q + 1'b1;
-            if (iss_k_q + 1'b1 == {1'b0, nblocks}) begin
-              iss_busy_q <= 1'b0;
-            end
-          end
-        end else if (iss_seg_busy_q && ar_fire) begin
-          iss_left_q <= iss_left_q - {{(PASS_W - 4) {1'b0}}, iss_burst};
-          if ({1'b0, iss_left_q} == {4'd0, iss_burst}) begin
-            iss_seg_busy_q <= 1'b0;
-            iss_k_q <= iss_k_q + 1'b1;
-            if (iss_k_q + 1'b1 == {1'b0, nblocks}) begin
-              iss_busy_q <= 1'b0;
-            end
-          end
-        end
-      end
-
-      // blocks whose record is still to come
-      if (mq_in_valid && mq_in_ready && !cons_done_valid) begin
-        pend_q <= pend_q + 1'b1;
-      end else if (!(mq_in_valid && mq_in_ready) && cons_done_valid && run_kind_q != RUN_COUNTS) begin
-        pend_q <= pend_q - 1'b1;
-      end
-      if (run_kind_q == RUN_COUNTS) begin
-        pend_q <= {(K_W + 1) {1'b0}};
-      end
-
-      // beats requested and not yet returned
-      if (ar_fire && !mem_r_valid) begin
-        flight_q <= flight_q + ((run_kind_q == RUN_COUNTS) ? 6'd1 : {1'b0, iss_burst});
-      end else if (ar_fire) begin
-        flight_q <= flight_q + ((run_kind_q == RUN_COUNTS) ? 6'd1 : {1'b0, iss_burst}) - 6'd1;
-      end else if (mem_r_valid) begin
-        flight_q <= flight_q - 6'd1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (iss_blk_valid_q) begin
-      iss_addr_q <= hull_base_q + {10'd0, iss_k_q[K_W-1:0], 11'd0} + 32'd16;
-    end else if (ar_fire) begin
-      iss_addr_q <= iss_addr_q + {23'd0, iss_burst, 4'd0};
-    end
-  end
-
-  // a marker for every block whose segments are requested
-  always @(*) begin
-    mq_in_valid = iss_blk_valid_q && (blk_rdata[B_COUNT+:PASS_W] != {PASS_W{1'b0}}) &&
-        !run_all_q && (run_kind_q != RUN_COUNTS) && mq_in_ready && (run_kind_q == RUN_SEARCH ||
-        {7'd0, rq_count} + pend_q < 12'd15);
-    mq_in_data = {blk_rdata[B_COUNT+:PASS_W], iss_k_q[K_W-1:0]};
-  end
-
-  ij2_fifo #(
-      .WIDTH(M_W),
-      .DEPTH(16)
-  ) u_marker_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(mq_in_valid),
-      .in_ready(mq_in_ready),
-      .in_data(mq_in_data),
-      .out_valid(mq_out_valid),
-      .out_ready(mq_out_ready),
-      .out_data(mq_out_data),
-      .count(mq_count)
-  );
-
-  // block summaries: written by the count run, read by the issue side
-  always @(*) begin
-    blk_en = 1'b0;
-    blk_we = 1'b0;
-    blk_addr = iss_k_q[K_W-1:0];
-    blk_wdata = {BLK_W{1'b0}};
-    if (run_kind_q == RUN_COUNTS && mem_r_valid) begin
-      blk_en   = 1'b1;
-      blk_we   = 1'b1;
-      blk_addr = count_k_q;
-      if (!mem_r_err) begin
-        blk_wdata[B_COUNT+:PASS_W] = mem_r_data[6:0];
-        blk_wdata[B_PASS+:PASS_W] = mem_r_data[14:8];
-        blk_wdata[B_LEN+:LEN_W] = mem_r_data[32+:LEN_W];
-        blk_wdata[B_CRC+:32] = mem_r_data[95:64];
-      end
-    end else if (iss_lookup) begin
-      blk_en = 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (run_go) begin
-      count_k_q <= {K_W{1'b0}};
-    end else if (run_kind_q == RUN_COUNTS && mem_r_valid) begin
-      count_k_q <= count_k_q + 1'b1;
-    end
-  end
-
-  ij2_ram_sp #(
-      .WIDTH (BLK_W),
-      .DEPTH (1 << K_W),
-      .ADDR_W(K_W)
-  ) u_block_ram (
-      .clk(clk),
-      .en(blk_en),
-      .we(blk_we),
-      .addr(blk_addr),
-      .wdata(blk_wdata),
-      .rdata(blk_rdata)
-  );
-
-  // segment test: distortion against threshold times length, one beat a cycle
-  assign mq_out_ready = (run_kind_q != RUN_COUNTS) && mem_r_valid &&
-      (seg_index_q + 1'b1 == mq_out_data[M_COUNT+:PASS_W]);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seg_index_q <= {PASS_W{1'b0}};
-      s1_valid_q  <= 1'b0;
-    end else begin
-      s1_valid_q <= (run_kind_q != RUN_COUNTS) && mem_r_valid;
-      if (run_go) begin
-        seg_index_q <= {PASS_W{1'b0}};
-      end else if ((run_kind_q != RUN_COUNTS) && mem_r_valid) begin
-        seg_index_q <= mq_out_ready ? {PASS_W{1'b0}} : seg_index_q + 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    s1_last_q <= mq_out_ready;
-    s1_first_q <= (seg_index_q == {PASS_W{1'b0}});
-    s1_k_q <= mq_out_data[M_K+:K_W];
-    s1_prod_q <= key_mant * mem_r_data[96+:LEN_W];
-    s1_fw_q <= mem_r_data[95:72];
-    s1_len_q <= mem_r_data[LEN_W-1:0];
-    s1_dl_q <= mem_r_data[96+:LEN_W];
-    s1_crc_q <= mem_r_data[63:32];
-    s1_pass_q <= mem_r_data[70:64];
-    s1_err_q <= mem_r_err;
-  end
-
-  assign seg_rhs  = float36(s1_prod_q, key_exp);
-  assign seg_pass = !s1_err_q && (s1_fw_q >= seg_rhs);
-
-  // keep the longest run of passing segments of each block
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cons_done_valid <= 1'b0;
-      run_alive_q <= 1'b0;
-    end else begin
-      cons_done_valid <= 1'b0;
-      if (s1_valid_q) begin
-        if (s1_first_q) begin
-          run_alive_q <= seg_pass;
-        end else if (!seg_pass) begin
-          run_alive_q <= 1'b0;
-        end
-        if (s1_last_q) begin
-          cons_done_valid <= 1'b1;
-        end
-      end
-    end
-  end
-  always @(posedge clk) begin
-    if (s1_valid_q) begin
-      if ((s1_first_q || run_alive_q) && seg_pass) begin
-        pick_len_q  <= s1_len_q;
-        pick_crc_q  <= s1_crc_q;
-        pick_pass_q <= s1_pass_q;
-      end else if (s1_first_q) begin
-        pick_len_q  <= {LEN_W{1'b0}};
-        pick_crc_q  <= 32'd0;
-        pick_pass_q <= {PASS_W{1'b0}};
-      end
-      if (s1_first_q) begin
-        next_valid_q <= !seg_pass;
-      end else if (run_alive_q && !seg_pass) begin
-        next_valid_q <= 1'b1;
-      end
-      if ((s1_first_q || run_alive_q) && !seg_pass) begin
-        next_len_q  <= s1_len_q;
-        next_crc_q  <= s1_crc_q;
-        next_pass_q <= s1_pass_q;
-        next_dl_q   <= s1_dl_q;
-      end
-      cons_done_k <= s1_k_q;
-    end
-  end
-
-  // The fill step adds, in block order, the next segment of each block while it fits in what the
-  // search left of the target; a block that starts to contribute is charged its header estimate.
-  assign fill_cost = {12'd0, next_dl_q} + ((pick_pass_q == {PASS_W{1'b0}}) ?
-      {26'd0, ({1'b0, run_layer_q} + 4'd1), 2'b00} + 32'd4 : 32'd2);
-  assign fill_take = fill_en_q && next_valid_q && (fill_cost <= slack_q);
-
-  always @(*) begin
-    cons_done_len  = fill_take ? next_len_q : pick_len_q;
-    cons_done_crc  = fill_take ? next_crc_q : pick_crc_q;
-    cons_done_pass = fill_take ? next_pass_q : pick_pass_q;
-  end
-
-  always @(posedge clk) begin
-    if (run_go) begin
-      slack_q <= slack_init_q;
-    end else if (cons_done_valid && fill_take) begin
-      slack_q <= slack_q - fill_cost;
-    end
-  end
-
-  // A tile that fits with the last budgeted layer under 98 % of its budget is filled once more
-  // with the measured slack, less a margin of 1/128 of the budget and 8 bytes for the headers
-  // that the fill estimate misses; if that tile does not fit, the previous records return.
-  assign refill_worth = !all_q[last_lossy] && last_filled_q &&
-      ({size_q[last_lossy], 6'd0} < {budget_q[last_lossy], 6'd0} - {6'd0, budget_q[last_lossy]});
-  assign refill_slack = (budget_q[last_lossy] - size_q[last_lossy] >
-      (budget_q[last_lossy] >> 7) + 32'd8) ?
-      budget_q[last_lossy] - size_q[last_lossy] - (budget_q[last_lossy] >> 7) - 32'd8 : 32'd0;
-
-  // only the last layer with a budget is filled, so later layers cannot fall below it
+  // highest layer with a budget
   always @(*) begin
     last_lossy = 3'd0;
     for (layer = 0; layer < IJ2_MAX_LAYERS; layer = layer + 1) begin
@@ -973,92 +744,62 @@ module ij2_pcrd_alloc (
     end
   end
 
-  // size estimate of the search: bodies, SOT and SOD, packet markers, four header bytes a block
-  always @(posedge clk) begin
-    if (run_go) begin
-      sum_len_q <= 32'd0;
-      sum_blocks_q <= {(K_W + 1) {1'b0}};
-    end else if (cons_done_valid) begin
-      sum_len_q <= sum_len_q + {12'd0, cons_done_len};
-      if (cons_done_pass != {PASS_W{1'b0}}) begin
-        sum_blocks_q <= sum_blocks_q + 1'b1;
-      end
+  // header bytes of the layers below the pass's layer
+  assign hdr_base = (run_layer_q == 3'd0) ? 16'd0 : hdr_q[run_layer_q-3'd1];
+
+  // passes over the tile's hull segments
+  generate
+    for (lane = 0; lane < CANDS; lane = lane + 1) begin : g_lane
+      assign cand_keys[lane*KEY_W+:KEY_W] = cand_q[lane];
+      assign est_q[lane] = estimates[lane*32+:32];
     end
-    est_q <= sum_len_q + 32'd14 + {13'd0, est_headers};
-  end
+  endgenerate
 
-  assign layer_share = {7'd0, pk_bytes_q} + {2'd0, sum_blocks_q, 1'b0} + {3'd0, sum_blocks_q};
-  assign est_headers = {4'd0, layer_share} * {15'd0, {1'b0, run_layer_q} + 4'd1};
-
-  // layer records: from the segment run, or straight from the summary
-  assign rec_done_valid = (run_kind_q == RUN_COMMIT) && cons_done_valid;
-
-  // Records of the segment run are never held back, so a record straight from the summary waits
-  // for a cycle without one, and only while the queue keeps room for every pending block.
-  assign direct_record = (run_kind_q == RUN_COMMIT) && iss_blk_valid_q &&
-      (blk_rdata[B_COUNT+:PASS_W] == {PASS_W{1'b0}} || run_all_q) && !cons_done_valid &&
-      ({7'd0, rq_count} + pend_q < 12'd15);
-
-  always @(*) begin
-    rq_in_valid = 1'b0;
-    rq_in_data  = {(IJ2_ADDR_W + 96) {1'b0}};
-    if (rec_done_valid) begin
-      rq_in_valid = 1'b1;
-      rq_in_data[95:0] = {cons_done_crc, 12'd0, cons_done_len, 25'd0, cons_done_pass};
-      rq_in_data[96+:IJ2_ADDR_W] = rec_base_q + {10'd0, cons_done_k, 11'd0} +
-          IJ2_REC_LAYER_OFF + {25'd0, run_layer_q, 4'd0};
-    end else if (direct_record) begin
-      rq_in_valid = 1'b1;
-      if (run_all_q) begin
-        rq_in_data[95:0] = {
-          blk_rdata[B_CRC+:32], 12'd0, blk_rdata[B_LEN+:LEN_W], 25'd0, blk_rdata[B_PASS+:PASS_W]
-        };
-      end
-      rq_in_data[96+:IJ2_ADDR_W] = rec_base_q + {10'd0, iss_k_q[K_W-1:0], 11'd0} +
-          IJ2_REC_LAYER_OFF + {25'd0, run_layer_q, 4'd0};
-    end
-  end
-
-  ij2_fifo #(
-      .WIDTH(IJ2_ADDR_W + 96),
-      .DEPTH(16)
-  ) u_record_fifo (
+  ij2_pcrd_pass u_pass (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(rq_in_valid),
-      .in_ready(rq_in_ready),
-      .in_data(rq_in_data),
-      .out_valid(rq_out_valid),
-      .out_ready(mem_w_valid & mem_w_ready),
-      .out_data(rq_out_data),
-      .count(rq_count)
+      .run_go(run_go),
+      .run_kind(run_kind_q),
+      .run_all(run_all_q),
+      .run_layer(run_layer_q),
+      .cand_keys(cand_keys),
+      .fill_en(fill_en_q),
+      .floor_self(floor_self_q),
+      .slack_init(slack_init_q),
+      .hdr_base(hdr_base),
+      .nblocks(nblocks),
+      .hull_base(hull_base_q),
+      .rec_base(rec_base_q),
+      .pk_bytes(pk_bytes_q),
+      .run_busy(run_busy),
+      .estimates(estimates),
+      .room(room_q),
+      .next_cost(next_cost_q),
+      .round_took(round_took_q),
+      .added_blocks(added_blocks),
+      .writes_idle(writes_idle),
+      .hdr_err_valid(hdr_err_valid),
+      .hdr_err_block(hdr_err_block),
+      .rec_err_valid(rec_err_valid),
+      .mem_ar_valid(mem_ar_valid),
+      .mem_ar_ready(mem_ar_ready),
+      .mem_ar_addr(mem_ar_addr),
+      .mem_ar_len(mem_ar_len),
+      .mem_r_valid(mem_r_valid),
+      .mem_r_data(mem_r_data),
+      .mem_r_last(mem_r_last),
+      .mem_r_err(mem_r_err),
+      .mem_aw_valid(mem_aw_valid),
+      .mem_aw_ready(mem_aw_ready),
+      .mem_aw_addr(mem_aw_addr),
+      .mem_aw_len(mem_aw_len),
+      .mem_w_valid(mem_w_valid),
+      .mem_w_ready(mem_w_ready),
+      .mem_w_data(mem_w_data),
+      .mem_w_last(mem_w_last),
+      .mem_b_valid(mem_b_valid),
+      .mem_b_err(mem_b_err)
   );
-
-  // one single-beat burst per record
-  assign mem_aw_valid = rq_out_valid && !wr_aw_done_q && (wr_out_q < 6'd16);
-  assign mem_aw_addr  = rq_out_data[96+:IJ2_ADDR_W];
-  assign mem_aw_len   = 4'd0;
-  assign mem_w_valid  = rq_out_valid && wr_aw_done_q;
-  assign mem_w_data   = {32'd0, rq_out_data[95:0]};
-  assign mem_w_last   = 1'b1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_aw_done_q <= 1'b0;
-      wr_out_q <= 6'd0;
-    end else begin
-      if (mem_aw_valid && mem_aw_ready) begin
-        wr_aw_done_q <= 1'b1;
-      end else if (mem_w_valid && mem_w_ready) begin
-        wr_aw_done_q <= 1'b0;
-      end
-      if (mem_aw_valid && mem_aw_ready && !mem_b_valid) begin
-        wr_out_q <= wr_out_q + 6'd1;
-      end else if (mem_b_valid && !(mem_aw_valid && mem_aw_ready)) begin
-        wr_out_q <= wr_out_q - 6'd1;
-      end
-    end
-  end
 
   // events: lost hull reads, failed record writes, budget below the empty tile-part
   always @(*) begin
@@ -1073,11 +814,11 @@ module ij2_pcrd_alloc (
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_BUDGET_LOW;
       ev_in_data[IJ2_EV_DETAIL_LSB+:3] = fail_q;
-    end else if (run_kind_q == RUN_COUNTS && mem_r_valid && mem_r_err) begin
+    end else if (hdr_err_valid) begin
       ev_in_valid = 1'b1;
-      ev_in_data[IJ2_EV_BLK_LSB+:K_W] = count_k_q;
+      ev_in_data[IJ2_EV_BLK_LSB+:K_W] = hdr_err_block;
       ev_in_data[IJ2_EV_DETAIL_LSB+:3] = 3'd4;
-    end else if (mem_b_valid && mem_b_err) begin
+    end else if (rec_err_valid) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_DETAIL_LSB+:3] = 3'd5;
     end
@@ -1145,7 +886,9 @@ module ij2_pcrd_alloc (
 
   // Fields and status this module leaves unused, gathered for the linter.
   wire unused_inputs = &{
-    1'b0, cfg_glb, mem_r_last, mem_r_data, mq_count, rq_count, ev_count, mq_out_valid, rq_in_ready
+    1'b0,
+    cfg_glb,
+    ev_count
   };
 
   assign scan_layer = scan_q[2:0] - 3'd1;

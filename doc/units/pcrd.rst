@@ -8,14 +8,15 @@ unit builds each block's rate-distortion hull at retirement and, when the tile i
 one slope threshold per layer that fills the layer's byte budget, writes the layer records and
 checks the exact sizes with ij2_t2 in sizing mode before the tile is emitted.
 
-The unit has four parts, each in its own module:
+The unit has five parts, each in its own module:
 
 ================= ===================================================================================
 module            job
 ================= ===================================================================================
 ij2_pcrd_ret      takes retirements, writes allocation words (and, for lossless tiles, every layer)
 ij2_pcrd_hull     reads a lossy block's pass records, builds its hull, writes the hull segments
-ij2_pcrd_alloc    per tile: threshold search, layer records, sizing loop, tile messages to ij2_t2
+ij2_pcrd_alloc    per tile: targets, search and fill control, sizing loop, tile messages to ij2_t2
+ij2_pcrd_pass     passes over a tile's hull segments: candidate keys, fill, estimates, layer records
 ij2_pcrd_port     shares the unit's memory client between the three parts
 ================= ===================================================================================
 
@@ -108,50 +109,63 @@ offset       contents
 A block with zero passes, or whose pass records could not be read, has a header with zero
 segments and zero totals.
 
-Threshold search
-----------------
+Allocation
+----------
 
-The budget of layer ``l`` is ``floor(A * LAYER_RATE[l] / 2048)`` bytes, with ``A`` the tile's
-sample count, and it covers the tile-part from the first byte of SOT to the last byte of the
-layer's packets.
+The allocator follows the rules of ``doc/coding.rst`` (rate control) and writes the records they
+define. It first reads every block's hull header into a 2,048-entry summary RAM. All later work
+is done in passes (ij2_pcrd_pass), each streaming the hull segments of every block of the tile
+from memory in block order, one beat a cycle. A block with segments first sends one or two record beats of its
+own, which give its floor: the record of the layer below and, in a later fill round, its own
+record. Blocks without segments are skipped in search passes and get their record straight from
+the summary in commit passes.
 
-A threshold is a 19-bit key: an 8-bit exponent and the 11 bits below the leading one of a 12-bit
-mantissa, so keys order like thresholds. A segment passes a threshold ``T`` when its weighted
-distortion step is at least ``T`` times its length step, a 12 x 20-bit multiply and a compare of
-two normalized floats. A block takes the segments up to the first one that fails.
+Search passes test sixteen candidate keys at once. Each candidate has its own multiplier, slope
+compare, run flag and length and block sums, so one pass gives the size estimate of all sixteen.
+The candidates split the range from ``lo`` to ``hi`` into sixteen parts (candidate ``i`` is
+``lo + floor((hi - lo) * (i + 1) / 16)``, the last being ``hi``), and the lowest candidate that
+meets the effective target becomes the new ``hi``. Every key below ``lo`` is known to miss the
+target. A 19-bit range closes in at most five passes, and the final ``hi`` is the search result,
+whose estimate gives the room of the fill. The first pass always tests the upper limit, so its
+estimate is known even when no lower key qualifies.
 
-The allocator first reads every block's hull header into a 2,048-entry summary RAM. Then, layer by
-layer, it bisects on the key (at most 19 runs, each streaming every segment of the tile once from
-memory, one a cycle) for the smallest key whose estimated size fits the layer's target. The
-estimate is 14 bytes for SOT and SOD, the bodies, one byte plus the SOP and EPH bytes per packet up
-to the layer, and three header bytes per contributing block and layer. A layer searches only keys
-at or above the key of the layer below, so layers are nested. A layer of rate 0 (and every layer
-after it) takes all passes of every block, with the codeword length and CRC from the summary.
+Commit passes use the first candidate at the chosen key and write one record per block. The fill
+runs in the same passes. A round that took a segment is followed by another only when the
+cheapest segment that it left untried fits in the room left, because otherwise that round would
+take nothing.
 
-The last layer with a budget is then filled. While its records are written, each block whose run
-of passing segments stops at a failing segment takes that one segment as well, in block order, as
-long as its cost fits in what the search left of the layer's target. The cost is the segment's
-length plus 2 header bytes, or, for a block without a pass so far, plus 4 bytes per layer up to
-this one and 4 more. Earlier layers are not filled, so a later layer can never fall below one of
-them.
+After the last layer, the records are acknowledged and the tile goes to ij2_t2 in sizing mode,
+which answers with the exact tile-part length up to each layer. The sizing loop, the refill and
+the fallback then run as specified, each ending in another sizing run. The tile is emitted after
+a sizing run in which every layer fits, a layer below its empty tile-part counting as fitting once
+BUDGET_LOW is logged.
 
-With all layer records written and acknowledged, the tile goes to ij2_t2 in sizing mode, which
-answers with the exact tile-part length up to each layer. When every layer fits but the last
-budgeted layer uses less than 63/64 of its budget, that layer is filled once more with the measured
-slack, less 1/128 of the budget and 8 bytes, and sized again. A refill that does not fit is tried
-again with half the slack, up to three more times, and then the previous records are written back
-and the tile is emitted without another sizing run. A layer over its budget is handled in this order:
+Allocation time
+~~~~~~~~~~~~~~~
 
-#. The overshoot is taken off the search target of the highest layer at or below it that still
-   adds passes, and the search is run again from that layer (at most three times per layer).
-#. Then that layer's key is raised by a step of 512 (about a quarter of the threshold), doubling
-   on each further step, until the layer holds no passes beyond the layer below.
-#. If every layer up to the failing one is already empty, the budget is below the empty
-   tile-part. The event BUDGET_LOW is logged and the tile is sent with those layers empty.
+With ``S`` hull segments in the tile, ``B`` blocks with segments, ``Lr`` cycles of read latency
+and ``n_l`` fill rounds of layer ``l``, a pass takes about ``S + 3B + Lr`` cycles, so a tile with
+``z`` sizing runs takes about::
 
-Each step is followed by new layer records and a new sizing run, and the tile is emitted only
-after a sizing run in which every layer fits, so no layer ever exceeds its budget apart from the
-BUDGET_LOW case.
+    C = B + Lr + sum over searched layers l of (5 + n_l) * (S + 3B + Lr) + z * C_size
+
+where ``C_size`` is the tier-2 sizing time of the tile (``doc/units/t2.rst``). A refill or a retry
+searches the layers from the lowest changed one again, so each counts in the sum. Up to 128 segment
+beats are requested ahead of the stream, so a latency of 120 cycles does not stall it. The
+period of one band-tile with four bands at the full input rate is 2.25 cycles per tile sample:
+147,456 cycles for a 256 x 256 tile and 9,437,184 for 2,048 x 2,048.
+
+==================================== ======== ========= ======== ============ ==============
+case (``make`` target)               tile     budgeted  sizing   allocation   band-tile
+                                              layers    runs     cycles       period
+==================================== ======== ========= ======== ============ ==============
+eight_layers (``test-pcrd``)         256      8         2        101,965      147,456
+eight_layers_2048                    2,048    8         1        1,076,265    9,437,184
+(``test-pcrd-rate-long``)
+three_layers (``test-pcrd``)         256      3         1        28,899       147,456
+==================================== ======== ========= ======== ============ ==============
+
+The testbench memory answers reads after 120 cycles and writes after 40, with no other client.
 
 Errors
 ------
@@ -162,9 +176,10 @@ condition                         action (all events PCRD_MERR unless noted)
 allocation word write error       detail 0; the block is rewritten once with zero passes
 failed rewrite                    detail 1; not retried
 pass record read error            detail 2; the block gets an empty hull (zero passes)
-hull write error                  detail 3; logged only
+hull write error                  detail 3 per failed burst, with its block; logged only
 hull header read error            detail 4; the block gets zero passes
 layer record write error          detail 5; logged only
+floor record read error           not logged; that floor is taken as 0 for the pass
 budget below the empty tile-part  BUDGET_LOW, detail the failing layer
 ================================= ========================================================
 
@@ -174,14 +189,20 @@ own four-entry event queue is full counts the dropped event.
 Limits
 ------
 
-* The fill adds at most one hull segment per block, so a tile whose next segments are all larger
-  than the remaining slack can stay below 98 % of its budget (89 to 94 % in the small layers of
-  ``one_level`` and ``three_layers``).
-* A 256 x 256 tile with three budgeted layers takes about 85,000 cycles from its end-of-tile token
-  to the emitted tile message with 80 cycles of memory latency, mostly in the 19 search runs per
-  layer.
-* The sizing loop can take many tier-2 runs when budgets grow by less than the empty packets of a
-  layer, and its fallback then gives up more quality than needed (``slow_growth``).
+* A floor record that cannot be read is taken as 0, so in that pass the block can fall below its
+  count in the layer beneath. The layer record writes before it were acknowledged without error,
+  so this needs a read fault of memory that was just written.
+* The tile is refilled once, so a layer can end between 63/64 of its reachable size and the
+  1/128 margin of the refill. In small budgets with SOP and EPH a whole segment can be larger
+  than the room left (``tight_markers``, ``dv/pcrd/KNOWN_ISSUES``).
+* A tile that needs retries after its refill searches its layers up to three times. At the top
+  level, with four bands sharing the memory, two of the four 256 x 256 bands of the eight-layer
+  throughput run took 231,255 and 250,293 cycles (4 and 5 sizing runs) against the period of
+  147,456 (review finding R3-5).
+* A short edge tile (2,048 x 32) has about four times the blocks per sample of a square tile, and
+  the per-block cycles of every pass and sizing run do not shrink with its height. At the top level
+  such tiles took 282,965 to 407,973 cycles against their period of 147,456 (review finding R3-6).
+  The unit testbench does not run such a tile.
 * Fixed-rate padding is written by ij2_cs from the size that ij2_t2 measures (``doc/units/cs.rst``).
 
 Verification
@@ -197,29 +218,53 @@ must stay as it was and the next tile must not count it) and a reset in the midd
 
 ``dv/pcrd/tb_pcrd_rate.sv`` connects ij2_pcrd to ij2_t2. ``dv/pcrd/rate_case.py`` codes synthetic
 tiles with the reference model and the testbench retires their blocks, with the model's pass
-records in memory. After each tile the final layer records are dumped, and the script checks with
-the reference model's tier-2 that every layer of nonzero rate fits its budget, that records are
-nested and that each record's length and CRC match the block's passes. It also weighs the
-distortion that the allocation leaves (the sum of the pass decrements, scaled by plane and
-subband weight, of the passes not sent) against the reference model's own allocation at the same
-budgets, and fails a tile that keeps more than 0.2 dB more. One case exceeds that and is listed in
-``dv/pcrd/KNOWN_ISSUES``, so it is reported without failing the run. A last run repeats
-``three_layers`` from a random start state.
+records in memory. The testbench reports each tile's allocation cycles, from the end-of-tile
+token to the emitted tile message. After each tile the final layer records are dumped, and the
+script checks the following:
 
-================ ====================================== ============================================ =========
-case             settings                               bytes used / budget per layer                dB above
-                                                                                                     the model
-================ ====================================== ============================================ =========
-three_layers     256 x 256, 5 levels, rates 64/256/640  2012/2048, 7631/8192, 20345/20480             0.05
-tight_markers    300 x 200, RPCL, SOP, EPH, 16/96       355/400, 2394/2400; 65/68, 395/412           0.02, 0.06
-last_unlimited   256 x 128, 128 then 0                  2029/2048, all passes                        0.00
-near_full        256 x 256, 1100/1300                   35118/35200, 41557/41600                     0.02
-one_level        256 x 256, 1 level, SOP, EPH, 30/60/90 903/960, 1813/1920, 2849/2880                0.04
-two_tiles_flat   512 x 256, RPCL, EPH, 200/201          6298/6400, 6307/6432; 6372/6400, 6381/6432   0.00, 0.00
-slow_growth      256 x 256, SOP, EPH, 8/9/10/11         136/256, 190/288, 275/320, 336/352           1.69
-starved          256 x 256, SOP, EPH, 1/40              BUDGET_LOW, layer 0 empty, 1228/1280         -
-lost_passes      256 x 256, 4 levels, 200 then 0        6382/6400, all passes; blocks 3 and 11 empty -
-================ ====================================== ============================================ =========
+* every layer of nonzero rate fits its budget, measured with the model's tier-2;
+* records are nested, and each record's length and CRC match the block's passes;
+* every budgeted layer uses at least 98 % of its reachable size (``doc/coding.rst``);
+* every block's cumulative passes equal the model's allocation under the same rules;
+* the distortion that the allocation leaves (the sum of the pass decrements, scaled by plane and
+  subband weight, of the passes not sent) is within 0.2 dB of the model's allocation.
+
+A case listed in ``dv/pcrd/KNOWN_ISSUES`` for one of these checks is reported without failing the
+run. In ``lost_passes`` the pass records of two blocks cannot be read, and in ``lost_hull`` the
+hull writes of one block fail, so the testbench also checks that every failed hull burst logs
+PCRD_MERR detail 3 with that block. A last run repeats ``three_layers`` from a random start state. ``make test-pcrd-rate-long``
+runs ``eight_layers_2048``, a 2,048 x 2,048 tile with 1,024 blocks and the budgets of
+``eight_layers``, with the same checks. Its layers use 40582/40960, 80908/81920, 162246/163840,
+243827/245760, 366258/368640, 529544/532480, 692631/696320 and 835243/839680 bytes, and its
+records equal the model's.
+
+================ ===================================== ============================================ ======== ==========
+case             settings                              bytes used / budget per layer                sizing   allocation
+                                                                                                    runs     cycles
+================ ===================================== ============================================ ======== ==========
+three_layers     256 x 256, 5 levels, 64/256/640       2029/2048, 8123/8192, 20397/20480             1        28,899
+tight_markers    300 x 200, RPCL, SOP, EPH, 16/96      395/400, 2375/2400; 65/68, 410/412            2; 3     28,552;
+                                                                                                             40,477
+last_unlimited   256 x 128, 128 then 0                 2029/2048, all passes                        1        14,916
+near_full        256 x 256, SOP, 1100/1300             35195/35200, 41581/41600                     2        33,281
+one_level        256 x 256, 1 level, SOP, EPH,         946/960, 1902/1920, 2858/2880                1        20,831
+                 30/60/90
+two_tiles_flat   512 x 256, RPCL, EPH, 200/201         6298/6400, 6307/6432; 6372/6400, 6381/6432   2; 1     24,536;
+                                                                                                             23,236
+slow_growth      256 x 256, SOP, EPH, 8/9/10/11        181/256, 235/288, 289/320, 343/352 (of        3        66,370
+                                                       190, 244, 298 and 352 reachable)
+starved          256 x 256, SOP, EPH, 1/40             BUDGET_LOW, layer 0 empty, 1273/1280         2        21,827
+lost_passes      256 x 256, 4 levels, 200 then 0       6382/6400, all passes; blocks 3 and 11 empty 1        15,788
+lost_hull        256 x 256, 4 levels, 200 then 0       6374/6400, all passes; block 5 empty         1        16,687
+eight_layers     256 x 256, 5 levels, 20/40/80/120/    630/640, 1266/1280, 2537/2560, 3806/3840,    2        101,965
+                 180/260/340/410                       5718/5760, 8253/8320, 10719/10880,
+                                                       12923/13120
+================ ===================================== ============================================ ======== ==========
+
+Every case gives the model's records block for block, so the distortion is the model's
+(0.000 dB). Two cases use less than 98 % of a reachable size and are listed in
+``dv/pcrd/KNOWN_ISSUES``: layer 0 of the second ``tight_markers`` tile (95.6 %) and every layer
+of ``slow_growth`` (95.3 % to 97.4 %).
 
 The chain test of the codestream unit (``doc/units/cs.rst``) also runs a budgeted band through
 ij2_pcrd, ij2_t2 and ij2_cs and decodes it with ffmpeg: 49.87 dB against 49.94 dB for the

@@ -12,6 +12,7 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', 'model'))
 
 from ij2model import quant  # noqa: E402
+from ij2model import ratecontrol  # noqa: E402
 from ij2model import t2 as model_t2  # noqa: E402
 from ij2model.encoder import Config, encode  # noqa: E402
 
@@ -28,11 +29,23 @@ CASES = {
     'two_tiles_flat': (512, 256, 2, (200, 201), 2, False, True),
     'slow_growth': (256, 256, 5, (8, 9, 10, 11), 0, True, True),
     'lost_passes': (256, 256, 4, (200, 0), 0, False, False),
+    'lost_hull': (256, 256, 4, (200, 0), 0, False, False),
+    'eight_layers': (256, 256, 5, (20, 40, 80, 120, 180, 260, 340, 410), 0, False, False),
+    'eight_layers_2048': (2048, 2048, 5, (20, 40, 80, 120, 180, 260, 340, 410), 0, False, False),
 }
+
+# tile side of the cases that do not use 256
+TILE = {'eight_layers_2048': 2048}
+
+# smallest share of a layer's reachable budget that the allocation must use
+USAGE = 0.98
 
 # blocks of tile 0 whose pass records cannot be read
 LOST = {'lost_passes': (3, 11)}
-LOST_TILES = {'lost_passes': (0,)}
+
+# blocks of tile 0 whose hull area cannot be written
+LOST_HULL = {'lost_hull': (5,)}
+LOST_TILES = {'lost_passes': (0,), 'lost_hull': (0,)}
 
 # how much more distortion than the reference model's own allocation a tile may keep
 QUALITY_DB = 0.2
@@ -49,6 +62,17 @@ def infeasible(levels, rates, samples, sop, eph):
             if rate and samples * rate // 2048 < empty_size(None, levels, layer, sop, eph)]
 
 
+def reachable(budgets, levels, sop, eph):
+    """Largest size each layer can reach while every later layer still fits empty."""
+    empty_layer = (levels + 1) * (1 + 6 * sop + 2 * eph)
+    result = []
+    for layer, budget in enumerate(budgets):
+        later = [b - (m - layer) * empty_layer for m, b in enumerate(budgets)
+                 if m >= layer and b is not None]
+        result.append(min(later) if budget is not None else None)
+    return result
+
+
 def scene(width, height, seed):
     rng = np.random.default_rng(seed)
     y, x = np.mgrid[0:height, 0:width]
@@ -60,8 +84,8 @@ def scene(width, height, seed):
 
 def coded(name):
     width, height, levels, rates, progression, sop, eph = CASES[name]
-    config = Config(width=width, height=height, tile=256, levels=levels, layers=1,
-                    progression=progression, sop=sop, eph=eph)
+    config = Config(width=width, height=height, tile=TILE.get(name, 256), levels=levels,
+                    layers=1, progression=progression, sop=sop, eph=eph)
     return config, encode(scene(width, height, len(name)), config)
 
 
@@ -71,16 +95,22 @@ def prepare(name, out):
     with open(os.path.join(out, name + '.txt'), 'w') as text:
         text.write('config %d %d %d %d %d %d %d %s\n' % (
             width, height, levels, len(rates), progression // 2, int(sop), int(eph),
-            ' '.join(str(r) for r in rates)))
+            ' '.join(str(r) for r in list(rates) + [0] * (8 - len(rates)))))
+        text.write('tiling %d\n' % (TILE.get(name, 256).bit_length() - 9))
         low = sum(1 for tile in result.tiles
                   if infeasible(levels, rates, tile.width * tile.height, sop, eph))
         lost = LOST.get(name, ())
-        text.write('events %d\n' % (low + len(lost)))
+        first = result.tiles[0].blocks
+        hull_bursts = sum(-(-(len(ratecontrol.block_hull(first[k])) + 1) // 16)
+                          for k in LOST_HULL.get(name, ()))
+        text.write('events %d\n' % (low + len(lost) + hull_bursts))
         for tile in result.tiles:
             text.write('tile %d %d %d %d\n' % (tile.index, tile.tx, tile.ty, len(tile.blocks)))
             if tile.index == 0:
                 for k in lost:
                     text.write('rerr %d %d\n' % (k, len(tile.blocks[k].code.passes)))
+                for k in LOST_HULL.get(name, ()):
+                    text.write('herr %d\n' % k)
             for block in tile.blocks:
                 code = block.code
                 text.write('blk %d %d %d %d %d %d %d %08x\n' % (
@@ -105,19 +135,20 @@ def reduction(tile, counts_of, layer):
 def model_allocation(name):
     """The reference model's own allocation of the case at the same budgets."""
     width, height, levels, rates, progression, sop, eph = CASES[name]
-    config = Config(width=width, height=height, tile=256, levels=levels, layers=len(rates),
-                    progression=progression, sop=sop, eph=eph, rates=list(rates))
+    config = Config(width=width, height=height, tile=TILE.get(name, 256), levels=levels,
+                    layers=len(rates), progression=progression, sop=sop, eph=eph,
+                    rates=list(rates))
     return encode(scene(width, height, len(name)), config)
 
 
-def known_quality_issues():
-    """Cases whose quality shortfall is listed as a known issue."""
+def known_issues(kind):
+    """Cases whose shortfall of one kind (quality or usage) is listed as a known issue."""
     path = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'KNOWN_ISSUES')
     names = set()
     if os.path.exists(path):
         for line in open(path):
             fields = line.split()
-            if len(fields) >= 2 and fields[0] == 'quality':
+            if len(fields) >= 2 and fields[0] == kind:
                 names.add(fields[1].rstrip(':'))
     return names
 
@@ -148,15 +179,17 @@ def check(name, out):
             failed += 1
             print('rate_case: FAIL %s' % text)
 
-    lost = LOST.get(name, ())
+    lost = LOST.get(name, ()) + LOST_HULL.get(name, ())
     reference = model_allocation(name)
-    known = known_quality_issues()
+    known = known_issues('quality')
+    known_usage = known_issues('usage')
+    known_match = known_issues('match')
     for tile in result.tiles:
         records = allocation.get(tile.index, {})
         if tile.index == 0:
             for k in lost:
                 verdict(all(r is not None and r[0] == 0 for r in records.get(k, [None])),
-                        'tile 0 block %d with lost pass records has passes' % k)
+                        'tile 0 block %d with lost pass records or hull has passes' % k)
                 tile.zero_blocks.add(k)
                 for layer in range(layers):
                     records.get(k, [None] * layers)[layer] = (0, 0, 0)
@@ -192,6 +225,10 @@ def check(name, out):
         samples = tile.width * tile.height
         usage = []
         starved = infeasible(levels, rates, samples, sop, eph)
+        budgets = [samples * rate // 2048 if rate else None for rate in rates]
+        if 0 in rates:
+            budgets = budgets[:rates.index(0)] + [None] * (len(rates) - rates.index(0))
+        reach = reachable(budgets, levels, sop, eph)
         for layer, rate in enumerate(rates):
             size = SOT_SOD_BYTES + sum(len(p.data) for p in packets if p.layer <= layer)
             if starved and layer <= max(starved):
@@ -204,12 +241,39 @@ def check(name, out):
                 verdict(size <= budget, 'tile %d layer %d: %d bytes over budget %d' % (
                     tile.index, layer, size, budget))
                 usage.append('%d/%d' % (size, budget))
+                if reach[layer] < budget:
+                    usage[-1] += ' (%d reachable)' % reach[layer]
+                short = size < USAGE * reach[layer]
+                if short and name in known_usage:
+                    print('rate_case: known issue, tile %d layer %d uses %.1f %% of the %d bytes '
+                          'it can reach (dv/pcrd/KNOWN_ISSUES)' % (
+                              tile.index, layer, 100.0 * size / reach[layer], reach[layer]))
+                else:
+                    verdict(not short, 'tile %d layer %d uses %d of the %d bytes it can reach' % (
+                        tile.index, layer, size, reach[layer]))
             else:
                 every = all(cumulative[b.k][layer] == len(b.code.passes) for b in tile.blocks
                             if b.k not in tile.zero_blocks)
                 verdict(every, 'tile %d layer %d of rate 0 lacks passes' % (tile.index, layer))
                 usage.append('%d/all' % size)
         print('rate_case: %s tile %d layers %s' % (name, tile.index, ' '.join(usage)))
+
+        # the records equal the model's allocation under the same rules
+        if tile.index not in LOST_TILES.get(name, ()):
+            model_tile = reference.tiles[tile.index]
+            differ = [b.k for b in tile.blocks
+                      if b.k not in tile.zero_blocks
+                      and list(cumulative[b.k]) != list(model_tile.allocation[b.k])]
+            if differ and name in known_match:
+                print('rate_case: known issue, tile %d: %d blocks differ from the model, first '
+                      'block %d: %s against %s (dv/pcrd/KNOWN_ISSUES)' % (
+                          tile.index, len(differ), differ[0], cumulative[differ[0]],
+                          list(model_tile.allocation[differ[0]])))
+            else:
+                verdict(not differ, 'tile %d: %d blocks differ from the model%s' % (
+                    tile.index, len(differ), ', first block %d: %s against %s' % (
+                        differ[0], cumulative[differ[0]],
+                        list(model_tile.allocation[differ[0]])) if differ else ''))
 
         # the allocation removes nearly as much distortion as the model's own
         lossy = [layer for layer, rate in enumerate(rates) if rate] or [0]

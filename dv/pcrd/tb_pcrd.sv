@@ -146,9 +146,15 @@ module tb_pcrd;
   task automatic send_ret(logic [IJ2_RET_W-1:0] item);
     disp_ret_data  <= item;
     disp_ret_valid <= 1'b1;
+
+    @(negedge clk);
+    while (!disp_ret_ready) @(negedge clk);
     @(posedge clk);
-    while (!disp_ret_ready) @(posedge clk);
     disp_ret_valid <= 1'b0;
+
+    // Return at the falling edge. When the next retirement set the valid again in the same time
+    // step, the second simulator kept the earlier assignment and dropped that retirement.
+    @(negedge clk);
     repeat ($urandom_range(0, 3)) @(posedge clk);
   endtask
 

@@ -49,6 +49,8 @@ module tb_pcrd_rate;
   int events_expected = 0;
   int alloc_fd;
   int nblocks_of[int];
+  longint eot_cycle[int];
+  int hull_lost = -1;
 
   always #CLK_HALF clk = ~clk;
 
@@ -137,7 +139,7 @@ module tb_pcrd_rate;
   generate
     for (port = 0; port < 2; port++) begin : g_mem
       ij2_client_mem #(
-          .READ_LATENCY(80),
+          .READ_LATENCY(120),
           .WRITE_LATENCY(40),
           .SEED(9 + port)
       ) u_mem (
@@ -221,6 +223,9 @@ module tb_pcrd_rate;
         tiles_emitted++;
         $display("tb_pcrd_rate: tile %0d allocated after %0d sizing runs, cycle %0d", tile,
                  sizings, cycle);
+        if (eot_cycle.exists(tile)) begin
+          $display("tb_pcrd_rate: tile %0d allocation cycles %0d", tile, cycle - eot_cycle[tile]);
+        end
         sizings = 0;
       end
     end
@@ -228,6 +233,12 @@ module tb_pcrd_rate;
       if (rst_n && ev_valid[unit]) begin
         events++;
         $display("tb_pcrd_rate: event %h from unit %0d", ev_data[unit], unit);
+        if (ev_data[unit][IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_PCRD_MERR &&
+            ev_data[unit][IJ2_EV_DETAIL_LSB+:3] == 3'd3) begin
+          check(int'(ev_data[unit][IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W]) == hull_lost, $sformatf(
+                "hull write event names block %0d, expected %0d",
+                ev_data[unit][IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W], hull_lost));
+        end
       end
     end
   end
@@ -235,9 +246,21 @@ module tb_pcrd_rate;
   task automatic send_ret(logic [IJ2_RET_W-1:0] item);
     disp_ret_data  <= item;
     disp_ret_valid <= 1'b1;
+
+    @(negedge clk);
+    while (!disp_ret_ready) @(negedge clk);
     @(posedge clk);
-    while (!disp_ret_ready) @(posedge clk);
     disp_ret_valid <= 1'b0;
+
+    // Return at the falling edge. When the next retirement set the valid again in the same time
+    // step, the second simulator kept the earlier assignment and dropped that retirement.
+    @(negedge clk);
+  endtask
+
+  // send an end-of-tile token and note when it was taken
+  task automatic send_eot(logic [IJ2_RET_W-1:0] item);
+    send_ret(item);
+    eot_cycle[int'(item[IJ2_DESC_TILE_LSB+:12])] = cycle;
   endtask
 
   initial begin
@@ -245,7 +268,7 @@ module tb_pcrd_rate;
     string line;
     string name;
     string text;
-    int width, height, levels, prog, sop, eph, tiles_sent;
+    int width, height, levels, prog, sop, eph, tiles_sent, tiling;
     int rate[8];
     int index, tx, ty, nblocks, k, res, orient, mb, zbp, npass, length, distortion, pass_index;
     logic [31:0] crc;
@@ -274,7 +297,7 @@ module tb_pcrd_rate;
       rate = '{0, 0, 0, 0, 0, 0, 0, 0};
       if ($sscanf(
               line,
-              "config %d %d %d %d %d %d %d %d %d %d %d",
+              "config %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
               width,
               height,
               levels,
@@ -285,8 +308,12 @@ module tb_pcrd_rate;
               rate[0],
               rate[1],
               rate[2],
-              rate[3]
-          ) >= 8) begin
+              rate[3],
+              rate[4],
+              rate[5],
+              rate[6],
+              rate[7]
+          ) == 15) begin
         automatic logic [IJ2_CFG_W-1:0] cfg = '0;
         cfg[IJ2_CFG_WIDTH_LSB+:15] = 15'(width);
         cfg[IJ2_CFG_HEIGHT_LSB+:15] = 15'(height);
@@ -295,10 +322,18 @@ module tb_pcrd_rate;
         cfg[IJ2_CFG_PROG_LSB] = prog[0];
         cfg[IJ2_CFG_SOP_LSB] = sop[0];
         cfg[IJ2_CFG_EPH_LSB] = eph[0];
-        for (int l = 0; l < 4; l++) cfg[IJ2_CFG_RATE_LSB+16*l+:16] = 16'(rate[l]);
+        for (int l = 0; l < 8; l++) cfg[IJ2_CFG_RATE_LSB+16*l+:16] = 16'(rate[l]);
         cfg_frame[0+:IJ2_CFG_W] = cfg;
-        $display("tb_pcrd_rate: %s, %0dx%0d, %0d levels, %0d layers, rates %0d %0d %0d", name,
-                 width, height, levels, layers, rate[0], rate[1], rate[2]);
+        $display("tb_pcrd_rate: %s, %0dx%0d, %0d levels, %0d layers, rates %p", name, width,
+                 height, levels, layers, rate);
+      end else if ($sscanf(line, "tiling %d", tiling) == 1) begin
+        cfg_frame[IJ2_CFG_TILE_LSB+:2] = 2'(tiling);
+        $display("tb_pcrd_rate: tiles of %0d samples", 256 << tiling);
+      end else if ($sscanf(line, "herr %d", k) == 1) begin
+        pass_base = SLOT_BASE + (32'(index % SLOTS) << SLOT_LOG2) + HULL_OFF + (32'(k) << 11);
+        g_mem[0].u_mem.add_write_error(pass_base, pass_base + 32'd2047);
+        hull_lost = k;
+        $display("tb_pcrd_rate: hull writes of block %0d fail", k);
       end else if ($sscanf(line, "rerr %d %d", k, npass) == 2) begin
         pass_base = SLOT_BASE + (32'(index % SLOTS) << SLOT_LOG2) + REC_OFF + (32'(k) << 11) + 16;
         g_mem[0].u_mem.add_read_error(pass_base, pass_base + 32'(16 * npass) - 1);
@@ -306,7 +341,7 @@ module tb_pcrd_rate;
       end else if ($sscanf(line, "events %d", events_expected) == 1) begin
         $display("tb_pcrd_rate: %0d budget events expected", events_expected);
       end else if ($sscanf(line, "tile %d %d %d %d", index, tx, ty, nblocks) == 4) begin
-        if (index > 0) send_ret(tile_item);
+        if (index > 0) send_eot(tile_item);
         tile_item = '0;
         tile_item[IJ2_DESC_KIND_LSB] = IJ2_KIND_EOT;
         tile_item[IJ2_DESC_TILE_LSB+:IJ2_TILE_W] = {6'(ty), 6'(tx), 12'(index)};
@@ -340,7 +375,7 @@ module tb_pcrd_rate;
         end
       end
     end
-    send_ret(tile_item);
+    send_eot(tile_item);
     $fclose(fd);
 
     while (tiles_emitted < tiles_sent) @(posedge clk);

@@ -15,6 +15,8 @@ from pathlib import Path
 
 import numpy as np
 
+import plans_rate
+
 ROOT = Path(__file__).resolve().parents[2]
 CASES = ROOT / 'dv' / 'tests' / 'cases'
 TB = ROOT / 'dv' / 'tb'
@@ -541,6 +543,7 @@ PLANS = [
     ('reset_mid_traffic', 'top', True, plan_reset),
     ('stray_samples', 'top', True, plan_reset_events),
     ('upsets', 'top', True, lambda work: plan_upsets(work, True)),
+    ('budget_layers', 'top', True, plans_rate.plan_budget_layers),
     ('one_band_texture_long', 'top', False,
      lambda work: plan_one_band(work, 'one_band_texture_long', 'texture', 512, 300, False)),
     ('four_bands_settings_long', 'top', False, lambda work: plan_four_bands(work, False)),
@@ -549,6 +552,7 @@ PLANS = [
     ('netlist_one_band', 'netlist', False,
      lambda work: plan_one_band(work, 'netlist_one_band', 'scene', 64, 40, False, kind='netlist')),
     ('netlist_voted_copies', 'netlist', False, plan_netlist_voted_copies),
+    ('budget_eight_layers', 'top', False, plans_rate.plan_budget_eight_layers),
 ]
 
 

@@ -49,6 +49,13 @@ localparam IJ2_REC_LAYER_OFF = 1552;
 localparam IJ2_REC_DESC_OFF = 1680;
 localparam IJ2_REC_CLOSE_OFF = 1696;
 
+// rate allocation: threshold keys, candidate keys per pass, pass kinds
+localparam IJ2_PCRD_KEY_W = 19;
+localparam IJ2_PCRD_CANDS = 16;
+localparam [1:0] IJ2_PCRD_RUN_COUNTS = 2'd0;
+localparam [1:0] IJ2_PCRD_RUN_SEARCH = 2'd1;
+localparam [1:0] IJ2_PCRD_RUN_COMMIT = 2'd2;
+
 // subbands
 localparam IJ2_SB_LL = 2'd0;
 localparam IJ2_SB_HL = 2'd1;
