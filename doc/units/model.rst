@@ -99,6 +99,18 @@ each block, in ``k`` order, its next hull point while the tile-part still fits. 
 the floating-point reference for rate control and not a model of ij2_pcrd, so the hardware's
 allocation may differ from it.
 
+To compare a budgeted codestream byte for byte anyway, you can take the allocation from the
+codestream itself. ``t2.read_tile_allocation`` parses the packet headers of one tile-part against
+the model's blocks of that tile and returns every block's cumulative passes per layer and the bytes
+of each layer's packets. Set ``Config.allocation_of`` to a function of the tile index and the tile
+that returns such an allocation, and the model codes the tile with it instead of its own. Every
+header, codeword and length is then the model's again, and only the choice of passes came from
+the other encoder. The budgets are checked separately from the layer sizes.
+
+With ``CODING.PAD`` (``Config.pad``) and a nonzero rate on the last layer, every tile-part shorter
+than the budget of its last layer by 6 bytes or more is filled up to that budget with COM segments
+between SOT and SOD, as ``doc/units/cs.rst`` describes. ``Psot`` counts the padding.
+
 The 9/7 paths
 ~~~~~~~~~~~~~
 
@@ -180,8 +192,8 @@ main header rides in front of tile-part 0 and EOC behind the last one): index, l
 CRC-32 (hex). The command prints one line per band that ends with ``exact`` when every
 ``LAYER_RATE`` of the frame is 0, so the hardware must match the codestream byte for byte, or with
 ``reference allocation`` otherwise. In that case only the headers and the budgets can be compared,
-and the PSNR through ``accuracy``. Fixed-rate padding (``CODING`` bit 25) is not modeled and the
-command refuses it.
+and the PSNR through ``accuracy``, unless the allocation is read back from the hardware's
+codestream as described under layers.
 
 From Python, ``ij2model.encode_frame(writes, band_words)`` takes ``(offset, value)`` pairs and a
 mapping from band to a height x width array of words and returns the band results.
@@ -376,7 +388,12 @@ horizontal-first order               encoding with the horizontal steps first do
 command line and dumps               every dump file reads back to the in-memory result, for
                                      5/3 and for the fixed-point 9/7 with a given reciprocal
 frame settings                       register writes by name and offset give the codestreams
-                                     of the enabled bands, and padding is refused
+                                     of the enabled bands, and the padding bit reaches the config
+fixed-rate padding                   padded tile-parts equal their budget, COM segments hold
+                                     zeros and split at 65,537 bytes, and the stream decodes
+allocation read-back                 the allocation parsed from eight-layer tile-parts, with and
+                                     without TERMALL, SOP and EPH, equals the model's and codes
+                                     the same codestream again
 accuracy command                     the command rates a codestream against both 9/7 paths
 compare                              a flipped byte is named with its tile, packet and block
 ==================================== ===========================================================

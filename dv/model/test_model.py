@@ -14,7 +14,8 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from ij2model import dwt as dwt_module, mq, t1  # noqa: E402
+from ij2model import codestream, dwt as dwt_module, mq, t1, t2  # noqa: E402
+from ij2model.compare import split_tile_parts  # noqa: E402
 from ij2model.blocks import BLOCK_SIZE  # noqa: E402
 from ij2model.dwt import decompose, level_shift, reconstruct  # noqa: E402
 from ij2model.encoder import Config, encode  # noqa: E402
@@ -1418,16 +1419,75 @@ def frame_from_registers():
     with open(os.path.join(output, 'band0.j2k'), 'rb') as stream:
         assert stream.read() == encode(images[3], Config(width=width, height=height)).codestream
 
-    # rates make the allocation the model's own, and padding is refused
+    # rates make the allocation the model's own, and the padding bit reaches the config
     settings = frame.FrameSettings([(0x130, 300)])
     assert not settings.exact() and settings.config().rates == [300]
-    try:
-        frame.FrameSettings([(0x108, 1 | 1 << 25)]).config()
-    except ValueError:
-        pass
-    else:
-        raise AssertionError('fixed-rate padding accepted')
+    assert frame.FrameSettings([(0x108, 1 | 1 << 25)]).config().pad, 'padding bit lost'
     return 'bands 0 and 2 of a 9/7 frame, PSNR of band 2 %.2f dB, one 5/3 band' % quality
+
+
+@test
+def fixed_rate_padding():
+    width, height = 300, 260
+    image = smooth(width, height, 91)
+    config = Config(width=width, height=height, layers=2, rates=[200, 700], pad=True)
+    result = encode(image, config)
+    _, parts, _ = split_tile_parts(result.codestream)
+    padded = 0
+    for tile, part in zip(result.tiles, parts):
+        budget = tile.width * tile.height * 700 // 2048
+        unpadded = 14 + sum(len(p.data) for p in tile.packets)
+        position = 12
+        while part[position:position + 2] == b'\xff\x64':
+            size = 2 + struct.unpack_from('>H', part, position + 2)[0]
+            assert size >= 6 and part[position + 4:position + 6] == b'\0\0', 'COM header'
+            assert not any(part[position + 6:position + size]), 'COM payload not zero'
+            position += size
+        assert part[position:position + 2] == b'\xff\x93', 'SOD after the COM segments'
+        assert len(part) == (budget if budget - unpadded >= 6 else unpadded), 'tile %d' % tile.index
+        padded += position > 12
+
+    # the segments split at 65,537 bytes and never leave a remainder under six
+    for left in (6, 65537, 65538, 65543, 65544, 200000):
+        fill = codestream.padding(0, left)
+        assert len(fill) == left, 'padding of %d bytes' % left
+        sizes = []
+        position = 0
+        while position < len(fill):
+            sizes.append(2 + struct.unpack_from('>H', fill, position + 2)[0])
+            position += sizes[-1]
+        assert position == left and min(sizes) >= 6 and max(sizes) <= 65537, sizes
+    assert codestream.padding(100, 105) == b'', 'a tile-part 5 bytes short is padded'
+    decoded = decode(result.codestream, width, height, 'padded')
+    quality = psnr(image, decoded)
+    assert quality > 30.0, 'padded codestream PSNR %.2f dB' % quality
+    return '%d of %d tile-parts padded, PSNR %.2f dB' % (padded, len(parts), quality)
+
+
+@test
+def allocation_read_back():
+    width, height = 300, 260
+    image = smooth(width, height, 92)
+    checked = 0
+    for style, progression, sop, eph in ((0, 0, True, False), (t1.CBS_TERMALL, 2, False, True),
+                                         (0x3E, 2, True, True)):
+        config = Config(width=width, height=height, layers=8, progression=progression, style=style,
+                        sop=sop, eph=eph, rates=[60, 120, 200, 300, 450, 650, 900, 0])
+        result = encode(image, config)
+        _, parts, _ = split_tile_parts(result.codestream)
+        allocations = {}
+        for tile, part in zip(result.tiles, parts):
+            allocation, layer_bytes = t2.read_tile_allocation(
+                part, tile.blocks, tile.grids, config.levels, config.layers, progression, style, sop, eph)
+            assert allocation == [list(layers) for layers in tile.allocation], 'tile %d' % tile.index
+            assert 14 + sum(layer_bytes) == len(part), 'tile %d layer bytes' % tile.index
+            allocations[tile.index] = allocation
+            checked += 1
+
+        # the read-back allocation gives the same codestream again
+        config.allocation_of = lambda index, tile: allocations[index]
+        assert encode(image, config).codestream == result.codestream, 'style 0x%02x' % style
+    return '%d tile-parts read back' % checked
 
 
 @test

@@ -8,6 +8,7 @@ from .t1 import SB_LL, SB_HL, SB_LH, SB_HH
 SOC = b'\xff\x4f'
 SOD = b'\xff\x93'
 EOC = b'\xff\xd9'
+COM_MAX = 65537
 
 
 def marker_segment(code, body):
@@ -51,8 +52,24 @@ def main_header(config):
     return header
 
 
-def tile_part(index, packets):
+def padding(length, budget):
+    """COM segments that fill a tile-part of this length up to its budget."""
+    left = budget - length if budget is not None and budget - length >= 6 else 0
+    segments = b''
+    while left:
+        size = min(left, COM_MAX)
+
+        # Never leave a remainder shorter than a segment header
+        if 0 < left - size < 6:
+            size = left - 6
+        segments += struct.pack('>HHH', 0xFF64, size - 2, 0) + bytes(size - 6)
+        left -= size
+    return segments
+
+
+def tile_part(index, packets, budget=None):
     body = b''.join(p.data for p in packets)
-    length = 12 + 2 + len(body)
+    fill = padding(12 + 2 + len(body), budget)
+    length = 12 + len(fill) + 2 + len(body)
     sot = struct.pack('>HHHIBB', 0xFF90, 10, index, length, 0, 1)
-    return sot + SOD + body
+    return sot + fill + SOD + body

@@ -35,6 +35,8 @@ class Config:
     omit_hh: bool = False
     drop_planes: int = 0
     zero_rows: list = field(default_factory=list)
+    pad: bool = False
+    allocation_of: object = None
 
     def layer_caps(self):
         caps = list(self.layer_passes[:self.layers])
@@ -87,7 +89,7 @@ def allocate(blocks, caps, zero_blocks=()):
     return allocation
 
 
-def encode_tile(samples, config, record_decisions=False, zero_blocks=(), origin=(0, 0)):
+def encode_tile(samples, config, record_decisions=False, zero_blocks=(), origin=(0, 0), index=0):
     tile = TileResult()
     tile.samples = samples
     tile.height, tile.width = samples.shape
@@ -146,7 +148,9 @@ def encode_tile(samples, config, record_decisions=False, zero_blocks=(), origin=
         block.code = t1.code_block(values, block.orient, block.mb, config.style,
                                    record_decisions, config.drop_planes)
     zero_blocks = tile.zero_blocks
-    if any(config.layer_rates()):
+    if config.allocation_of is not None:
+        tile.allocation = config.allocation_of(index, tile)
+    elif any(config.layer_rates()):
         tile.allocation = ratecontrol.allocate(tile, config, zero_blocks)
     else:
         tile.allocation = allocate(tile.blocks, config.layer_caps(), zero_blocks)
@@ -155,6 +159,14 @@ def encode_tile(samples, config, record_decisions=False, zero_blocks=(), origin=
                                    config.progression, config.style,
                                    config.sop, config.eph)
     return tile
+
+
+def padded_budget(config, samples):
+    """Tile-part length that fixed-rate padding fills up to, None without padding."""
+    rate = config.layer_rates()[-1]
+    if not config.pad or rate == 0:
+        return None
+    return rate * samples // 2048
 
 
 def encode(words, config, record_decisions=False, progress=None):
@@ -173,10 +185,10 @@ def encode(words, config, record_decisions=False, progress=None):
             config.width, config.height, config.tile):
         zero = {k for t, k in config.zero_blocks if t == index}
         tile = encode_tile(image[y0:y0 + height, x0:x0 + width], config,
-                           record_decisions, zero, (x0, y0))
+                           record_decisions, zero, (x0, y0), index)
         tile.index, tile.tx, tile.ty = index, tx, ty
         tile.x0, tile.y0 = x0, y0
-        tile.data = codestream.tile_part(index, tile.packets)
+        tile.data = codestream.tile_part(index, tile.packets, padded_budget(config, width * height))
         stream += tile.data
         result.tiles.append(tile)
         if progress:

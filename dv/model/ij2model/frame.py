@@ -51,8 +51,6 @@ class FrameSettings:
         size = self.read(IMG_SIZE)
         tiling = self.read(TILING)
         coding = self.read(CODING)
-        if field(coding, 25, 1):
-            raise ValueError('fixed-rate padding is not modeled')
         levels = field(tiling, 4, 3)
         layers = field(tiling, 12, 4)
         width, height = field(size, 0, 15), field(size, 16, 15)
@@ -74,7 +72,8 @@ class FrameSettings:
             progression=2 if field(tiling, 9, 1) else 0,
             style=field(coding, 8, 6), sop=bool(field(coding, 16, 1)),
             eph=bool(field(coding, 17, 1)), drop_planes=field(coding, 20, 4),
-            omit_hh=bool(field(coding, 24, 1)), roi_enable=bool(field(coding, 26, 1)),
+            omit_hh=bool(field(coding, 24, 1)), pad=bool(field(coding, 25, 1)),
+            roi_enable=bool(field(coding, 26, 1)),
             roi_shift=field(self.read(ROI_SHIFT), 0, 5), roi_rects=rectangles,
             rates=[field(self.read(LAYER_RATE + 4 * layer), 0, 16) for layer in range(layers)],
             wavelet=wavelet,

@@ -38,6 +38,40 @@ class BitWriter:
         return bytes(self.data)
 
 
+class BitReader:
+    """Header bits from a byte position, skipping the stuffed bit after 0xFF."""
+
+    def __init__(self, data, position):
+        self.data = data
+        self.position = position
+        self.current = 0
+        self.left = 0
+
+    def bit(self):
+        if self.left == 0:
+            if self.position >= len(self.data):
+                raise ValueError('packet header runs past the tile-part')
+            stuffed = self.current == 0xFF
+            self.current = self.data[self.position]
+            self.position += 1
+            self.left = 7 if stuffed else 8
+        self.left -= 1
+        return (self.current >> self.left) & 1
+
+    def bits(self, width):
+        value = 0
+        for _ in range(width):
+            value = value << 1 | self.bit()
+        return value
+
+    def finish(self):
+        """Byte position after the header, past a closing 0x00 that follows 0xFF."""
+        self.left = 0
+        if self.current == 0xFF:
+            self.position += 1
+        return self.position
+
+
 class TagTree:
     def __init__(self, columns, rows, values):
         self.levels = []
@@ -59,6 +93,26 @@ class TagTree:
             width, height, current = parent_width, parent_height, parent
         self.low = [[0] * len(level[2]) for level in self.levels]
         self.known = [[False] * len(level[2]) for level in self.levels]
+
+    def path(self, x, y):
+        return [(depth, (y >> depth) * self.levels[depth][0] + (x >> depth))
+                for depth in range(len(self.levels))]
+
+    def decode(self, reader, x, y, threshold):
+        """Read the leaf at (x, y) against the threshold; its value, or None when above."""
+        low = 0
+        for depth, node in reversed(self.path(x, y)):
+            if low > self.low[depth][node]:
+                self.low[depth][node] = low
+            else:
+                low = self.low[depth][node]
+            while low < threshold and not self.known[depth][node]:
+                if reader.bit():
+                    self.known[depth][node] = True
+                else:
+                    low += 1
+            self.low[depth][node] = low
+        return low if self.known[0][self.path(x, y)[0][1]] else None
 
     def encode(self, writer, x, y, threshold):
         """Code the leaf at (x, y) against the threshold, root first."""
@@ -98,6 +152,20 @@ def put_pass_count(writer, count):
     else:
         writer.put_bits(0b111111111, 9)
         writer.put_bits(count - 37, 7)
+
+
+def get_pass_count(reader):
+    if not reader.bit():
+        return 1
+    if not reader.bit():
+        return 2
+    value = reader.bits(2)
+    if value < 3:
+        return 3 + value
+    value = reader.bits(5)
+    if value < 31:
+        return 6 + value
+    return 37 + reader.bits(7)
 
 
 def floor_log2(value):
@@ -220,3 +288,81 @@ def tile_packets(blocks, grids, levels, allocation, num_layers, progression,
         packet.data = bytes(data)
         packets.append(packet)
     return packets
+
+
+def expect_marker(data, position, marker, what):
+    if data[position:position + 2] != marker:
+        raise ValueError('%s missing at byte %d' % (what, position))
+
+
+def read_packet(state, layer, data, position, layer_counts, style, sop, eph):
+    """Parse one packet from position; add its new passes to layer_counts, return its end."""
+    if sop:
+        expect_marker(data, position, SOP, 'SOP')
+        position += 6
+    reader = BitReader(data, position)
+    lengths = []
+    if reader.bit():
+        for grid, inclusion, zero_planes in state.subbands:
+            for block in grid:
+                k = block.k
+                if k in state.included:
+                    included = reader.bit()
+                else:
+                    included = inclusion.decode(reader, block.bx, block.by, layer + 1) is not None
+                if not included:
+                    continue
+                if k not in state.included:
+                    state.included[k] = True
+                    state.lblock[k] = 3
+                    zero_planes.decode(reader, block.bx, block.by, 1 << 30)
+                count = get_pass_count(reader)
+                while reader.bit():
+                    state.lblock[k] += 1
+                segments = [1] * count if style & CBS_TERMALL else [count]
+                lengths += [reader.bits(state.lblock[k] + floor_log2(n)) for n in segments]
+                layer_counts[k] += count
+    position = reader.finish()
+    if eph:
+        expect_marker(data, position, EPH, 'EPH')
+        position += 2
+    return position + sum(lengths)
+
+
+def read_tile_allocation(tile_part, blocks, grids, levels, num_layers, progression,
+                         style=0, sop=False, eph=False):
+    """Cumulative passes of every block per layer, and the bytes of each layer's packets,
+    read back from the packet headers of a tile-part (SOT to the last packet)."""
+    by_res = [[] for _ in range(levels + 1)]
+    for index, grid in enumerate(grids):
+        by_res[0 if index == 0 else (index - 1) // 3 + 1].append(grid)
+    empty = [[0] * num_layers for _ in blocks]
+    states = [PrecinctState(by_res[r], empty, num_layers) for r in range(levels + 1)]
+    if progression == 0:
+        order = [(l, r) for l in range(num_layers) for r in range(levels + 1)]
+    else:
+        order = [(l, r) for r in range(levels + 1) for l in range(num_layers)]
+
+    # Packets start after SOD, behind any COM segments
+    position = 12
+    while tile_part[position:position + 2] == b'\xff\x64':
+        position += 2 + int.from_bytes(tile_part[position + 2:position + 4], 'big')
+    expect_marker(tile_part, position, b'\xff\x93', 'SOD')
+    position += 2
+    counts = [[0] * len(blocks) for _ in range(num_layers)]
+    layer_bytes = [0] * num_layers
+    for layer, res in order:
+        end = read_packet(states[res], layer, tile_part, position, counts[layer], style, sop, eph)
+        layer_bytes[layer] += end - position
+        position = end
+    if position != len(tile_part):
+        raise ValueError('packets end at byte %d of a %d-byte tile-part' % (position, len(tile_part)))
+    allocation = []
+    for block in blocks:
+        total = 0
+        layers = []
+        for layer in range(num_layers):
+            total += counts[layer][block.k]
+            layers.append(total)
+        allocation.append(layers)
+    return allocation, layer_bytes
