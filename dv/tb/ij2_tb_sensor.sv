@@ -47,9 +47,14 @@ module ij2_tb_sensor #(
   bit busy = 0;
   longint samples_sent = 0;
   longint stall_cycles = 0;
+  longint cycles = 0;
+  longint first_sof_cycle = -1;
+  longint last_taken_cycle = -1;
 
   string who;
   initial who = $sformatf("sensor%0d", BAND);
+
+  always @(posedge clk) cycles++;
 
   function void reseed(int unsigned seed);
     rng = new(seed * 4 + BAND + 1);
@@ -121,6 +126,7 @@ module ij2_tb_sensor #(
     tdata  <= {4'(rng.next()), sample};
     tuser  <= sof;
     tlast  <= eol;
+    if (sof && first_sof_cycle < 0) first_sof_cycle = cycles;
     forever begin
       bit taken;
       @(negedge clk);
@@ -133,6 +139,7 @@ module ij2_tb_sensor #(
       if (taken) break;
       stall_cycles++;
     end
+    last_taken_cycle = cycles;
     samples_sent++;
   endtask
 

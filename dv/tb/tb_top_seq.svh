@@ -110,6 +110,12 @@ task automatic read_corrections(output longint ram_total, output longint vote_to
   end
 endtask
 
+// Report the held-off cycles of one input between its first SOF and its last sample
+function automatic void report_span(int band, longint stalls, longint first, longint last);
+  if (first >= 0 && last >= first)
+    note("tb", $sformatf("pixel band %0d held off %0d of %0d cycles", band, stalls, last - first + 1));
+endfunction
+
 // End the run with a summary the test script reads
 task automatic finish_run();
   u_sink.final_check();
@@ -123,6 +129,10 @@ task automatic finish_run();
                        u_sink.streams_done[2], u_sink.streams_done[3], u_sink.partial_dropped));
   note("tb", $sformatf("pixel stalls %0d %0d %0d %0d of %0d cycles", u_sensor0.stall_cycles,
                        u_sensor1.stall_cycles, u_sensor2.stall_cycles, u_sensor3.stall_cycles, cycle));
+  report_span(0, u_sensor0.stall_cycles, u_sensor0.first_sof_cycle, u_sensor0.last_taken_cycle);
+  report_span(1, u_sensor1.stall_cycles, u_sensor1.first_sof_cycle, u_sensor1.last_taken_cycle);
+  report_span(2, u_sensor2.stall_cycles, u_sensor2.first_sof_cycle, u_sensor2.last_taken_cycle);
+  report_span(3, u_sensor3.stall_cycles, u_sensor3.first_sof_cycle, u_sensor3.last_taken_cycle);
   note("tb", $sformatf("upsets: %0d RAM, %0d voted word, %0d voted bit, %0d skipped",
                        u_upset.injected[UPSET_RAM], u_upset.injected[UPSET_VOTE_WORD],
                        u_upset.injected[UPSET_VOTE_BIT], u_upset.skipped));
