@@ -215,7 +215,47 @@ upsets_long                      long  40 upsets during a 300 x 260 frame
 sensor_faults                    long  a short line, a long line, an early SOF and a frame without
                                        SOF on one band, with the padded or cut frames compared and
                                        one event of each kind expected
+roi_single_tile                  quick ROI from four overlapping rectangles that touch the tile
+                                       edges, 5/3 with shift 15 and 9/7 with its steps coarsened
+                                       until the shift brings the largest ``Mb`` to 30 planes, then
+                                       one rectangle covering the whole tile
+roi_tiles_long                   long  the same on 300 x 260 (four tiles): rectangles overlapping,
+                                       crossing the tile corner, covering tile 1 and touching the
+                                       bottom edge
+styles_53, styles_97             quick each code-block style alone and all five together, without
+                                       a budget, then again with a layer-0 budget, SOP and EPH
+simple_modes                     quick every DROP count from 0 to 15, omitted level-1 HH, and both
+                                       with a budget on 5/3 and on 9/7
+eight_layers                     quick eight budgeted layers in LRCP and RPCL with SOP and EPH,
+                                       and fixed-rate padding on 5/3 and 9/7
+eight_layers_long                long  the same on one 256 x 256 tile, four bands
+tiles_512                        quick 512 tiles, 1100 x 24 on four skewed bands
+tiles_1024, tiles_2048           long  1024 tiles on 2100 x 12, 2048 tiles on 4200 x 8
+wide_16384                       long  16,384 x 5 in 512 tiles on four bands
+short_row_frames                 quick three back-to-back frames of 64 x 257 on four bands at 12 %
+                                       sensor rate, held-off share of every input under 1 %
+short_row_frames_long            long  the same with 256 x 257 frames
+settings_mixed                   quick four skewed bands over four frames that change wavelet,
+                                       levels, tile size, styles, ROI, layers and budgets
+settings_mixed_long              long  the same on 300 x 260
 ================================ ===== ============================================================
+
+The coding plans are in ``dv/tests/plans_coding.py``. Their edge tiles lie at the right and bottom
+of every image, so each size above has a short last tile in both directions. They program their
+own memory map, with every staging buffer holding ``T * stride`` bytes and slots sized for the
+block count of the tile size.
+
+A frame with a nonzero ``LAYER_RATE`` cannot be compared with the model's own allocation, which
+is not a model of rate control. The script reads the allocation back from the packet headers of
+the received codestream (``doc/units/model.rst``) and codes it with the model, so every header,
+codeword and length must still match byte for byte. It then checks every layer of every
+tile-part against its budget and, with fixed-rate padding, that a tile-part 6 or more bytes short
+was padded to its budget exactly. A lossy frame must decode above 30 dB, or with ``n`` dropped
+planes above ``20 log10(4095 / 2^n) - 12`` dB.
+
+The summary gives the cycles that each pixel input was held off between its first SOF and its
+last sample (``pixel band B held off N of M cycles``). The short-row plans require that share to
+stay under 1 % on every input.
 
 Expected codestreams come from the reference model, configured from the same register writes
 that the plan makes. Every 5/3 codestream must also decode with FFmpeg to exactly the input

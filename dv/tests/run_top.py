@@ -20,6 +20,8 @@ CASES = ROOT / 'dv' / 'tests' / 'cases'
 TB = ROOT / 'dv' / 'tb'
 sys.path.insert(0, str(ROOT / 'dv' / 'model'))
 
+import plans_coding  # noqa: E402
+
 # Units the top level instantiates, and the shared testbench models it needs
 TOP_SOURCES = ['rtl/ij2_top.f', 'dv/common/ij2_axi_mem.sv', 'dv/common/ij2_axi_chk.sv']
 TOP_UNITS = ['ij2_rst_sync', 'ij2_regs', 'ij2_pix', 'ij2_dwt', 'ij2_cstore', 'ij2_disp', 'ij2_engine',
@@ -158,6 +160,7 @@ class Plan:
     commands: list = field(default_factory=list)
     expected: list = field(default_factory=list)
     max_cycles: int = 20_000_000
+    checks: list = field(default_factory=list)
 
     def add(self, line):
         self.commands.append(line)
@@ -521,6 +524,7 @@ PLANS = [
     ('upsets_long', 'top', False, lambda work: plan_upsets(work, False)),
     ('sensor_faults', 'top', False, plan_sensor_faults),
 ]
+PLANS += plans_coding.plans(sys.modules[__name__])
 
 
 def build_plan(name, build):
@@ -582,7 +586,10 @@ def compare(plan, work):
             seen = bytes(int(t, 16) for t in path.read_text().split())
             binary = path.with_suffix('.j2c')
             binary.write_bytes(seen)
-            want = expected_stream(item, plan.kind)
+            if hasattr(item.settings, 'reference'):
+                want = item.settings.reference(item.image, seen)
+            else:
+                want = expected_stream(item, plan.kind)
             (work / f'model_b{band}_{index}.j2c').write_bytes(want)
             if seen != want:
                 where = next((i for i in range(min(len(seen), len(want))) if seen[i] != want[i]),
@@ -601,7 +608,7 @@ def compare(plan, work):
                     mse = float(np.mean(error * error))
                     psnr = 99.0 if mse == 0 else 10 * np.log10(4095.0 ** 2 / mse)
                     log(f'  band {band} frame {index}: {psnr:.1f} dB after decoding')
-                    if psnr < LOSSY_PSNR_FLOOR:
+                    if psnr < getattr(item.settings, 'psnr_floor', LOSSY_PSNR_FLOOR):
                         problems.append(f'band {band} frame {index}: {psnr:.1f} dB after decoding')
                 elif not np.array_equal(decoded, item.image & 0xFFF):
                     wrong = int(np.count_nonzero(decoded != (item.image & 0xFFF)))
@@ -702,6 +709,8 @@ def run_plan(plan, simulator, simulators, args):
         problems.append('testbench did not pass' + (': ' + errors[0].strip() if errors else ''))
         problems += [e.strip() for e in errors[1:4]]
     problems += compare(plan, work)
+    for check in plan.checks:
+        problems += check(work, text)
     log(f'  {name}: {time.time() - started:.0f} s, log {work / "sim.log"}')
     return name, not problems, problems
 
