@@ -51,6 +51,9 @@ module ij2_tb_sensor #(
   longint first_sof_cycle = -1;
   longint last_taken_cycle = -1;
 
+  // Stalls at least this long are printed with the sample they delayed
+  localparam int LONG_HOLD = 256;
+
   string who;
   initial who = $sformatf("sensor%0d", BAND);
 
@@ -113,6 +116,7 @@ module ij2_tb_sensor #(
   // Drive one sample and wait for its transfer. Bits 15:12 carry
   // noise because the input must ignore them.
   task automatic send(logic [11:0] sample, logic sof, logic eol, output bit aborted);
+    int held;
     aborted = 0;
     while (rate_pct < 100 && !rng.percent(rate_pct)) begin
       idle();
@@ -127,6 +131,7 @@ module ij2_tb_sensor #(
     tuser  <= sof;
     tlast  <= eol;
     if (sof && first_sof_cycle < 0) first_sof_cycle = cycles;
+    held = 0;
     forever begin
       bit taken;
       @(negedge clk);
@@ -138,7 +143,10 @@ module ij2_tb_sensor #(
       end
       if (taken) break;
       stall_cycles++;
+      held++;
     end
+    if (held >= LONG_HOLD)
+      note(who, $sformatf("held off %0d cycles before sample %0d%s", held, samples_sent, sof ? " (SOF)" : ""));
     last_taken_cycle = cycles;
     samples_sent++;
   endtask

@@ -367,9 +367,9 @@ def plan_short_row(top, work, name, width, quick):
     return builder.finish(limit=80_000_000)
 
 
-def plan_mixed(top, work, quick):
+def plan_mixed(top, work, name, quick, skew=(0, 800, 2600, 5200)):
     size = (64, 40) if quick else (300, 260)
-    builder = Builder(top, work, 'settings_mixed' if quick else 'settings_mixed_long', quick, 161)
+    builder = Builder(top, work, name, quick, 161)
     for band, rate in enumerate((100, 70, 45, 90)):
         builder.plan.add(f'rate {band} {rate}')
     builder.memory(1024, size[0])
@@ -383,8 +383,25 @@ def plan_mixed(top, work, quick):
               Coding(*size, bands=0xB, wavelet='97', levels=4, style=ALL_STYLES, layers=2, rates=(512, 0), sop=True)]
     for index, settings in enumerate(frames):
         builder.frame(settings, ('scene', 'texture', 'gradient', 'noise'), seed=29,
-                      skew=(0, 800, 2600, 5200) if index == 0 else (0, 0, 0, 0))
+                      skew=skew if index == 0 else (0, 0, 0, 0))
     return builder.finish()
+
+
+def plan_lagging_band(top, work):
+    builder = Builder(top, work, 'lagging_band', True, 171)
+    builder.memory(256, 64)
+
+    # Start band 1 once band 0 has sent two whole frames and asks for a third
+    settings = Coding(64, 40, bands=0x3)
+    builder.plan.program(settings)
+    for index in range(3):
+        for band in range(2):
+            _, image = top.case_image(SMOOTH[index], 64, 40, 31 + band)
+            path = top.hex_file(work, image, f'b{band}f{index}')
+            builder.plan.frame(band, image, path, gap=40000 if band and not index else 0, settings=settings)
+    plan = builder.finish(limit=400_000)
+    plan.max_cycles = 450_000
+    return plan
 
 
 def plans(top):
@@ -403,7 +420,10 @@ def plans(top):
         ('wide_16384', False, lambda t, w: plan_tiles(t, w, 'wide_16384', 512, 16384, 5, False)),
         ('short_row_frames', True, lambda t, w: plan_short_row(t, w, 'short_row_frames', 64, True)),
         ('short_row_frames_long', False, lambda t, w: plan_short_row(t, w, 'short_row_frames_long', 256, False)),
-        ('settings_mixed', True, lambda t, w: plan_mixed(t, w, True)),
-        ('settings_mixed_long', False, lambda t, w: plan_mixed(t, w, False)),
+        ('settings_mixed', True, lambda t, w: plan_mixed(t, w, 'settings_mixed', True)),
+        ('settings_mixed_near', True,
+         lambda t, w: plan_mixed(t, w, 'settings_mixed_near', True, skew=(0, 300, 900, 1500))),
+        ('settings_mixed_long', False, lambda t, w: plan_mixed(t, w, 'settings_mixed_long', False)),
+        ('lagging_band', True, plan_lagging_band),
     ]
     return [(name, 'top', quick, lambda work, build=build: build(top, work)) for name, quick, build in entries]
