@@ -232,18 +232,24 @@ eight_layers_long                long  the same on one 256 x 256 tile, four band
 tiles_512                        quick 512 tiles, 1100 x 24 on four skewed bands
 tiles_1024, tiles_2048           long  1024 tiles on 2100 x 12, 2048 tiles on 4200 x 8
 wide_16384                       long  16,384 x 5 in 512 tiles on four bands
-short_row_frames                 quick three back-to-back frames of 64 x 257 on four bands at 12 %
+short_row_frames                 long  three back-to-back frames of 64 x 257 on four bands at 12 %
                                        sensor rate, held-off share of every input under 1 %
 short_row_frames_long            long  the same with 256 x 257 frames
-settings_mixed                   quick four skewed bands over four frames that change wavelet,
-                                       levels, tile size, styles, ROI, layers and budgets
+settings_mixed_near              quick four bands skewed by up to 1,500 cycles over four frames that
+                                       change wavelet, levels, tile size, styles, ROI, layers and
+                                       budgets
+settings_mixed                   long  the same with skews up to 5,200 cycles, so that band 0 runs
+                                       two frames ahead of band 3
 settings_mixed_long              long  the same on 300 x 260
+lagging_band                     quick two bands, band 1 starting 40,000 cycles late, so that band 0
+                                       waits for a bank while band 1 must still join frame 0
 ================================ ===== ============================================================
 
-The coding plans are in ``dv/tests/plans_coding.py``. Their edge tiles lie at the right and bottom
-of every image, so each size above has a short last tile in both directions. They program their
-own memory map, with every staging buffer holding ``T * stride`` bytes and slots sized for the
-block count of the tile size.
+The coding plans are in ``dv/tests/plans_coding.py``. Every image wider than one tile ends in a
+partial tile both at the right and at the bottom, except the 16,384-wide one, because every tile
+size divides that width. The plans program their own
+memory map, with every staging buffer holding ``T * stride`` bytes and slots sized for the block
+count of the tile size.
 
 A frame with a nonzero ``LAYER_RATE`` cannot be compared with the model's own allocation, which
 is not a model of rate control. The script reads the allocation back from the packet headers of

@@ -367,8 +367,8 @@ def plan_short_row(top, work, name, width, quick):
     return builder.finish(limit=80_000_000)
 
 
-def plan_mixed(top, work, name, quick, skew=(0, 800, 2600, 5200)):
-    size = (64, 40) if quick else (300, 260)
+def plan_mixed(top, work, name, quick, small=True, skew=(0, 800, 2600, 5200)):
+    size = (64, 40) if small else (300, 260)
     builder = Builder(top, work, name, quick, 161)
     for band, rate in enumerate((100, 70, 45, 90)):
         builder.plan.add(f'rate {band} {rate}')
@@ -384,7 +384,9 @@ def plan_mixed(top, work, name, quick, skew=(0, 800, 2600, 5200)):
     for index, settings in enumerate(frames):
         builder.frame(settings, ('scene', 'texture', 'gradient', 'noise'), seed=29,
                       skew=skew if index == 0 else (0, 0, 0, 0))
-    return builder.finish()
+    plan = builder.finish(limit=800_000 if small else 20_000_000)
+    plan.max_cycles = 850_000 if small else 21_000_000
+    return plan
 
 
 def plan_lagging_band(top, work):
@@ -399,8 +401,8 @@ def plan_lagging_band(top, work):
             _, image = top.case_image(SMOOTH[index], 64, 40, 31 + band)
             path = top.hex_file(work, image, f'b{band}f{index}')
             builder.plan.frame(band, image, path, gap=40000 if band and not index else 0, settings=settings)
-    plan = builder.finish(limit=400_000)
-    plan.max_cycles = 450_000
+    plan = builder.finish(limit=200_000)
+    plan.max_cycles = 220_000
     return plan
 
 
@@ -418,12 +420,12 @@ def plans(top):
         ('tiles_1024', False, lambda t, w: plan_tiles(t, w, 'tiles_1024', 1024, 2100, 12, False)),
         ('tiles_2048', False, lambda t, w: plan_tiles(t, w, 'tiles_2048', 2048, 4200, 8, False)),
         ('wide_16384', False, lambda t, w: plan_tiles(t, w, 'wide_16384', 512, 16384, 5, False)),
-        ('short_row_frames', True, lambda t, w: plan_short_row(t, w, 'short_row_frames', 64, True)),
+        ('short_row_frames', False, lambda t, w: plan_short_row(t, w, 'short_row_frames', 64, False)),
         ('short_row_frames_long', False, lambda t, w: plan_short_row(t, w, 'short_row_frames_long', 256, False)),
-        ('settings_mixed', True, lambda t, w: plan_mixed(t, w, 'settings_mixed', True)),
+        ('settings_mixed', False, lambda t, w: plan_mixed(t, w, 'settings_mixed', False)),
         ('settings_mixed_near', True,
          lambda t, w: plan_mixed(t, w, 'settings_mixed_near', True, skew=(0, 300, 900, 1500))),
-        ('settings_mixed_long', False, lambda t, w: plan_mixed(t, w, 'settings_mixed_long', False)),
+        ('settings_mixed_long', False, lambda t, w: plan_mixed(t, w, 'settings_mixed_long', False, small=False)),
         ('lagging_band', True, plan_lagging_band),
     ]
     return [(name, 'top', quick, lambda work, build=build: build(top, work)) for name, quick, build in entries]
