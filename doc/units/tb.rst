@@ -302,3 +302,32 @@ four_bands_settings_long  1,608,659 415       309        the simulator figures c
                                                          run; in the last one, under more load, the
                                                          script's former 1,800 s limit stopped it
 ========================= ========= ========= ========== ==========================================
+
+The coding plans were run with seed 1 in the simulator only, not in Verilator, on the same
+machine under a load average of 60 to 140. Their wall times are therefore several times what an
+idle machine gives. Every received codestream of a passing plan equals the model's and decodes
+with FFmpeg, losslessly where the frame is lossless. FFmpeg decoded every feature, so none is
+checked against the model alone.
+
+========================= ========= ========= ==============================================
+plan                      cycles    sim (s)   notes
+========================= ========= ========= ==============================================
+roi_single_tile           51,867    79        9/7 frame decodes at 54 dB
+roi_tiles_long            551,288   543
+styles_53                 264,412   140       twelve frames, six with a budget
+styles_97                 394,504   256       twelve frames, six with a budget
+simple_modes              178,875   135       DROP 15 decodes at 18 dB, as its floor allows
+eight_layers              445,822   287       every layer within its budget
+tiles_512                 261,032   256
+tiles_1024                264,168   301
+tiles_2048                366,696   1,490     the simulator restarted itself once after an
+                                              internal fault
+wide_16384                873,320   1,987     the same restart
+short_row_frames          593,834   684       fails: inputs held off 6.2 % to 7.0 %
+short_row_frames_long     2,109,205 706       inputs held off at most 5 of 1.64 million
+                                              cycles
+settings_mixed_near       482,046   951
+settings_mixed            stopped   1,653     fails: stops as lagging_band does (run cut)
+settings_mixed_long       3,482,606 976       fails: frame 3 coded with frame 2's settings
+lagging_band              450,000   201       fails: stops at the cycle limit
+========================= ========= ========= ==============================================
