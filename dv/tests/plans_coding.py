@@ -2,9 +2,7 @@
 
 import math
 import re
-from dataclasses import dataclass, field
-
-import numpy as np
+from dataclasses import dataclass
 
 from ij2model import compare as model_compare
 from ij2model import encoder, frame, quant, t1, t2
@@ -362,7 +360,8 @@ def plan_short_row(top, work, name, width, quick):
         builder.plan.add(f'rate {band} {SENSOR_RATE_PCT}')
     builder.memory(256, width)
     for index in range(3):
-        builder.frame(Coding(width, 257, bands=0xF), ('scene', 'texture', 'gradient', 'noise'), seed=23 + index)
+        builder.frame(Coding(width, 257, bands=0xF), ('scene', 'texture', 'gradient', 'noise'),
+                      seed=23 + index)
     builder.plan.checks.append(held_off_check(range(4)))
     return builder.finish(limit=80_000_000)
 
@@ -379,8 +378,10 @@ def plan_mixed(top, work, name, quick, small=True, skew=(0, 800, 2600, 5200)):
                                 style=STYLES['reset'] | STYLES['segsym'], rects=rects, layers=4,
                                 rates=(128, 384, 768, 1536))),
               Coding(*size, bands=0xF, levels=2, tile=1024, layers=8, progression='RPCL', eph=True,
-                     style=STYLES['termall'] | STYLES['pterm'] | STYLES['vcausal'], rects=rects[:1], roi_shift=15),
-              Coding(*size, bands=0xB, wavelet='97', levels=4, style=ALL_STYLES, layers=2, rates=(512, 0), sop=True)]
+                     style=STYLES['termall'] | STYLES['pterm'] | STYLES['vcausal'], rects=rects[:1],
+                     roi_shift=15),
+              Coding(*size, bands=0xB, wavelet='97', levels=4, style=ALL_STYLES, layers=2, rates=(512, 0),
+                     sop=True)]
     for index, settings in enumerate(frames):
         builder.frame(settings, ('scene', 'texture', 'gradient', 'noise'), seed=29,
                       skew=skew if index == 0 else (0, 0, 0, 0))
