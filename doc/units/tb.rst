@@ -318,6 +318,8 @@ styles_53                 264,412   140       twelve frames, six with a budget
 styles_97                 394,504   256       twelve frames, six with a budget
 simple_modes              178,875   135       DROP 15 decodes at 18 dB, as its floor allows
 eight_layers              445,822   287       every layer within its budget
+eight_layers_long         3,368,201 2,878     sixteen codestreams, every layer within its
+                                              budget
 tiles_512                 261,032   256
 tiles_1024                264,168   301
 tiles_2048                366,696   1,490     the simulator restarted itself once after an
