@@ -4,6 +4,8 @@ import math
 import re
 from dataclasses import dataclass
 
+import numpy as np
+
 from ij2model import compare as model_compare
 from ij2model import encoder, frame, quant, t1, t2
 
@@ -54,7 +56,17 @@ class Coding:
         # Dropped planes lose up to 2^n of every coefficient, so only ask for a plausible image
         if self.drop:
             return max(0.0, 20 * math.log10(4095 / 2 ** self.drop) - 12)
+
+        # A budget spent on the region first can starve the background, which roi_check covers
+        if self.rects and any(self.rates):
+            return 0.0
         return 30.0
+
+    def region(self):
+        mask = np.zeros((self.height, self.width), dtype=bool)
+        for x0, y0, x1, y1 in self.rects:
+            mask[y0:y1, x0:x1] = True
+        return mask
 
     def registers(self):
         tiling = (TILE_CODES[self.tile] | self.levels << 4 | (self.wavelet == '97') << 8
@@ -229,6 +241,35 @@ def budget_check(plan):
     return check
 
 
+def roi_check(top, plan):
+    """Region PSNR of every budgeted ROI frame after decoding."""
+    def check(work, text):
+        problems = []
+        counts = {}
+        for item in plan.expected:
+            index = counts.get(item.band, 0)
+            counts[item.band] = index + 1
+            if not (item.settings.rects and any(item.settings.rates)):
+                continue
+            path = work / f'cs_b{item.band}_{index}.j2c'
+            if not path.exists():
+                continue
+            height, width = item.image.shape
+            decoded, error = top.decode(path, width, height, work)
+            if decoded is None:
+                problems.append(f'band {item.band} frame {index}: decoder failed: {error}')
+                continue
+            region = item.settings.region()
+            difference = (decoded.astype(np.float64) - (item.image & 0xFFF))[region]
+            mse = float(np.mean(difference * difference))
+            psnr = 99.0 if mse == 0 else 10 * np.log10(4095.0 ** 2 / mse)
+            print(f'  band {item.band} frame {index}: {psnr:.1f} dB inside the region', flush=True)
+            if psnr < 30.0:
+                problems.append(f'band {item.band} frame {index}: {psnr:.1f} dB inside the region')
+        return problems
+    return check
+
+
 class Builder:
     """Plan writer on top of the top-level script's plan and image helpers."""
 
@@ -266,6 +307,8 @@ class Builder:
         self.plan.max_cycles = limit + 1_000_000
         if any(any(item.settings.rates) for item in self.plan.expected):
             self.plan.checks.append(budget_check(self.plan))
+        if any(item.settings.rects and any(item.settings.rates) for item in self.plan.expected):
+            self.plan.checks.append(roi_check(self.top, self.plan))
         return self.plan
 
 
