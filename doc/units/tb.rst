@@ -114,7 +114,8 @@ Running the tests
 -----------------
 
 ``make test-top`` runs the quick set in the simulator, and the loopback self-test in both the
-simulator and Verilator. It takes about three minutes. ``make test-top-long`` runs every plan, quick
+simulator and Verilator. With the coding plans it took about 15 minutes on one job of a loaded
+machine (load average about 45). ``make test-top-long`` runs every plan, quick
 and long, in both simulators. The Verilator build of the whole design alone takes five minutes or
 more, which is why it is left to the long target. ``make test-tb`` runs only the self-test. The
 script can also be called directly::
@@ -257,7 +258,9 @@ the received codestream (``doc/units/model.rst``) and codes it with the model, s
 codeword and length must still match byte for byte. It then checks every layer of every
 tile-part against its budget and, with fixed-rate padding, that a tile-part 6 or more bytes short
 was padded to its budget exactly. A lossy frame must decode above 30 dB, or with ``n`` dropped
-planes above ``20 log10(4095 / 2^n) - 12`` dB.
+planes above ``20 log10(4095 / 2^n) - 12`` dB. A budgeted frame with ROI must reach 30 dB inside
+its rectangles only, because the budget goes to the region first and can leave the background
+far below that.
 
 The summary gives the cycles that each pixel input was held off between its first SOF and its
 last sample (``pixel band B held off N of M cycles``). The short-row plans require that share to
@@ -328,8 +331,9 @@ wide_16384                873,320   1,987     the same restart
 short_row_frames          593,834   684       fails: inputs held off 6.2 % to 7.0 %
 short_row_frames_long     2,109,205 706       inputs held off at most 5 of 1.64 million
                                               cycles
-settings_mixed_near       482,046   951
+settings_mixed_near       482,046   60        budgeted ROI frames 38 to 73 dB inside the
+                                              region
 settings_mixed            stopped   1,653     fails: stops as lagging_band does (run cut)
 settings_mixed_long       3,482,606 976       fails: frame 3 coded with frame 2's settings
-lagging_band              450,000   201       fails: stops at the cycle limit
+lagging_band              220,000   38        fails: stops at the cycle limit
 ========================= ========= ========= ==============================================
