@@ -147,7 +147,8 @@ command                                   action
 ``write A D``, ``write_refused A D``      register write expecting OKAY, or SLVERR
 ``write_strb A D S``                      register write with byte strobes ``S``
 ``read A D [M]``                          read and compare under mask ``M``
-``commit``, ``wait_commit``               request a commit, wait until a SOF has taken it
+``commit``, ``wait_commit [N]``           request a commit, wait until a SOF has taken it (``N`` polls
+                                          of ``STATUS``, about 60 cycles each, 20,000 by default)
 ``frame B FILE W H [GAP]``                queue a frame on band ``B``
 ``fault B KIND LINE COUNT``               fault on the last queued frame (``short``, ``long``,
                                           ``sof_early``, ``no_sof``)

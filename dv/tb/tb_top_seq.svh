@@ -187,7 +187,12 @@ task automatic execute(string line);
       u_host.expect_reg(addr[11:0], data, mask);
     end
     "commit": u_host.commit();
-    "wait_commit": u_host.wait_commit(20000, taken);
+    "wait_commit": begin
+      int polls;
+      polls = 20000;
+      count = $sscanf(line, "%s %d", word, polls);
+      u_host.wait_commit(polls, taken);
+    end
     "frame": begin
       gap = 0;
       count = $sscanf(line, "%s %d %s %d %d %d", word, band, text, width, height, gap);

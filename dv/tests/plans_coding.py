@@ -7,7 +7,7 @@ from dataclasses import dataclass
 import numpy as np
 
 from ij2model import compare as model_compare
-from ij2model import encoder, frame, quant, t1, t2
+from ij2model import dwt, encoder, frame, quant, t1, t2
 
 # Register offsets and fields
 ROI_SHIFT = 0x10C
@@ -130,6 +130,23 @@ def received_allocations(seen, model, config):
     return allocations
 
 
+def empty_bytes(settings, layer):
+    """Tile-part length through a layer when every packet up to it is empty."""
+    packet = 1 + 6 * settings.sop + 2 * settings.eph
+    return 14 + (layer + 1) * (settings.levels + 1) * packet
+
+
+def starved_layers(settings, samples):
+    """Layers whose budget is below the empty tile-part, which are sent empty with BUDGET_LOW."""
+    return [layer for layer, rate in enumerate(settings.rates[:settings.layers])
+            if rate and rate * samples // 2048 < empty_bytes(settings, layer)]
+
+
+def budget_low_tiles(settings):
+    return sum(1 for _, _, _, _, _, width, height in dwt.tile_grid(settings.width, settings.height, settings.tile)
+               if starved_layers(settings, width * height))
+
+
 def budget_problems(seen, image, settings):
     """Layers of every tile-part over their budgets, or a padded tile-part short of its own."""
     config = settings.model_config()
@@ -148,10 +165,15 @@ def budget_problems(seen, image, settings):
             problems.append(f'tile {tile.index}: packets do not parse: {error}')
             continue
         total = 14
+        starved = starved_layers(settings, samples)
         for layer, rate in enumerate(config.layer_rates()):
             total += layer_bytes[layer]
             budget = rate * samples // 2048
-            if rate and total > budget:
+            if layer in starved or layer < max(starved, default=-1):
+                if total != empty_bytes(settings, layer):
+                    problems.append(f'tile {tile.index} layer {layer}: {total} bytes, but a starved layer '
+                                    f'must be empty ({empty_bytes(settings, layer)})')
+            elif rate and total > budget:
                 problems.append(f'tile {tile.index} layer {layer}: {total} bytes over the budget of {budget}')
         budget = encoder.padded_budget(config, samples)
         if budget is not None and len(part) != max(budget if budget - total >= 6 else total, total):
@@ -280,6 +302,7 @@ class Builder:
         self.plan.add(f'seed {seed}')
         self.plan.add('sink 30')
         self.frames = 0
+        self.commit_polls = None
 
     def memory(self, tile, width):
         for addr, value in memory_writes(tile, width):
@@ -295,13 +318,16 @@ class Builder:
             _, image = self.top.case_image(kind, settings.width, settings.height, seed + band)
             path = self.top.hex_file(self.work, image, f'b{band}f{self.frames}')
             self.plan.frame(band, image, path, gap=skew[band], settings=settings)
-        self.plan.add('wait_commit')
+        self.plan.add(f'wait_commit {self.commit_polls}' if self.commit_polls else 'wait_commit')
         self.frames += 1
 
     def finish(self, limit=40_000_000, events=True):
         self.plan.add(f'wait_sensors {limit}')
         self.plan.add(f'wait_streams {len(self.plan.expected)} {limit}')
-        if events:
+        starved = sum(budget_low_tiles(item.settings) for item in self.plan.expected if any(item.settings.rates))
+        if events and starved:
+            self.plan.add(f'expect_event 1d {starved}')
+        elif events:
             self.plan.add('expect_no_events')
         self.plan.add('end')
         self.plan.max_cycles = limit + 1_000_000
@@ -412,6 +438,11 @@ def plan_short_row(top, work, name, width, quick):
 def plan_mixed(top, work, name, quick, small=True, skew=(0, 800, 2600, 5200)):
     size = (64, 40) if small else (300, 260)
     builder = Builder(top, work, name, quick, 161)
+
+    # The third frame's SOF waits for the first frame's bank, which on 300 x 260 takes longer than the
+    # default commit wait
+    if not small:
+        builder.commit_polls = 200_000
     for band, rate in enumerate((100, 70, 45, 90)):
         builder.plan.add(f'rate {band} {rate}')
     builder.memory(1024, size[0])
