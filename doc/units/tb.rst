@@ -335,6 +335,8 @@ short_row_frames_long     2,109,205 706       inputs held off at most 5 of 1.64 
 settings_mixed_near       482,046   60        budgeted ROI frames 38 to 73 dB inside the
                                               region
 settings_mixed            stopped   1,653     fails: stops as lagging_band does (run cut)
-settings_mixed_long       3,482,606 976       fails: frame 3 coded with frame 2's settings
+settings_mixed_long       3,675,777 169       passes, but band 2's joining SOF waited 1.4
+                                              million cycles behind the held requests of
+                                              the lower bands
 lagging_band              220,000   38        fails: stops at the cycle limit
 ========================= ========= ========= ==============================================
