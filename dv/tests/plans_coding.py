@@ -242,19 +242,22 @@ def held_off_check(bands):
     return check
 
 
+def received(plan, work, wanted):
+    """Expected frames that pass the filter, with their frame number and received codestream."""
+    counts = {}
+    for item in plan.expected:
+        index = counts.get(item.band, 0)
+        counts[item.band] = index + 1
+        path = work / f'cs_b{item.band}_{index}.j2c'
+        if wanted(item.settings) and path.exists():
+            yield item, index, path
+
+
 def budget_check(plan):
     """Budgets of every received codestream whose frame has layer rates."""
     def check(work, text):
         problems = []
-        counts = {}
-        for item in plan.expected:
-            index = counts.get(item.band, 0)
-            counts[item.band] = index + 1
-            if not any(item.settings.rates):
-                continue
-            path = work / f'cs_b{item.band}_{index}.j2c'
-            if not path.exists():
-                continue
+        for item, index, path in received(plan, work, lambda settings: any(settings.rates)):
             found = budget_problems(path.read_bytes(), item.image, item.settings)
             problems += [f'band {item.band} frame {index}: {p}' for p in found]
             if not found:
@@ -267,15 +270,7 @@ def roi_check(top, plan):
     """Region PSNR of every budgeted ROI frame after decoding."""
     def check(work, text):
         problems = []
-        counts = {}
-        for item in plan.expected:
-            index = counts.get(item.band, 0)
-            counts[item.band] = index + 1
-            if not (item.settings.rects and any(item.settings.rates)):
-                continue
-            path = work / f'cs_b{item.band}_{index}.j2c'
-            if not path.exists():
-                continue
+        for item, index, path in received(plan, work, lambda settings: settings.rects and any(settings.rates)):
             height, width = item.image.shape
             decoded, error = top.decode(path, width, height, work)
             if decoded is None:
