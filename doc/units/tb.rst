@@ -249,16 +249,17 @@ lagging_band                     quick two bands, band 1 starting 40,000 cycles 
 
 The coding plans are in ``dv/tests/plans_coding.py``. Every image wider than one tile ends in a
 partial tile both at the right and at the bottom, except the 16,384-wide one, because every tile
-size divides that width. The plans program their own
-memory map, with every staging buffer holding ``T * stride`` bytes and slots sized for the block
-count of the tile size.
+size divides that width. The plans program their own memory map, with every staging buffer
+holding ``T * stride`` bytes and slots sized for the block count of the tile size.
 
 A frame with a nonzero ``LAYER_RATE`` cannot be compared with the model's own allocation, which
 is not a model of rate control. The script reads the allocation back from the packet headers of
 the received codestream (``doc/units/model.rst``) and codes it with the model, so every header,
 codeword and length must still match byte for byte. It then checks every layer of every
 tile-part against its budget and, with fixed-rate padding, that a tile-part 6 or more bytes short
-was padded to its budget exactly. A lossy frame must decode above 30 dB, or with ``n`` dropped
+was padded to its budget exactly. A layer whose budget is below the empty tile-part must be sent
+empty together with the layers below it, and the plan then expects one BUDGET_LOW event for each
+such tile. A lossy frame must decode above 30 dB, or with ``n`` dropped
 planes above ``20 log10(4095 / 2^n) - 12`` dB. A budgeted frame with ROI must reach 30 dB inside
 its rectangles only, because the budget goes to the region first and can leave the background
 far below that.
