@@ -114,7 +114,8 @@ Running the tests
 -----------------
 
 ``make test-top`` runs the quick set in the simulator, and the loopback self-test in both the
-simulator and Verilator. It takes about three minutes. ``make test-top-long`` runs every plan, quick
+simulator and Verilator. With the coding plans it took about 15 minutes on one job of a loaded
+machine (load average about 45). ``make test-top-long`` runs every plan, quick
 and long, in both simulators. The Verilator build of the whole design alone takes five minutes or
 more, which is why it is left to the long target. ``make test-tb`` runs only the self-test. The
 script can also be called directly::
@@ -146,7 +147,8 @@ command                                   action
 ``write A D``, ``write_refused A D``      register write expecting OKAY, or SLVERR
 ``write_strb A D S``                      register write with byte strobes ``S``
 ``read A D [M]``                          read and compare under mask ``M``
-``commit``, ``wait_commit``               request a commit, wait until a SOF has taken it
+``commit``, ``wait_commit [N]``           request a commit, wait until a SOF has taken it (``N`` polls
+                                          of ``STATUS``, about 60 cycles each, 20,000 by default)
 ``frame B FILE W H [GAP]``                queue a frame on band ``B``
 ``fault B KIND LINE COUNT``               fault on the last queued frame (``short``, ``long``,
                                           ``sof_early``, ``no_sof``)
@@ -220,7 +222,56 @@ sensor_faults                    long  a short line, a long line, an early SOF a
                                        one event of each kind expected
 budget_eight_layers              long  eight budgeted layers of 9/7 with SOP and EPH on a 300 x 200
                                        scene (four tiles)
+roi_single_tile                  quick ROI from four overlapping rectangles that touch the tile
+                                       edges, 5/3 with shift 15 and 9/7 with its steps coarsened
+                                       until the shift brings the largest ``Mb`` to 30 planes, then
+                                       one rectangle covering the whole tile
+roi_tiles_long                   long  the same on 300 x 260 (four tiles): rectangles overlapping,
+                                       crossing the tile corner, covering tile 1 and touching the
+                                       bottom edge
+styles_53, styles_97             quick each code-block style alone and all five together, without
+                                       a budget, then again with a layer-0 budget, SOP and EPH
+simple_modes                     quick every DROP count from 0 to 15, omitted level-1 HH, and both
+                                       with a budget on 5/3 and on 9/7
+eight_layers                     quick eight budgeted layers in LRCP and RPCL with SOP and EPH,
+                                       and fixed-rate padding on 5/3 and 9/7
+eight_layers_long                long  the same on one 256 x 256 tile, four bands
+tiles_512                        quick 512 tiles, 1100 x 24 on four skewed bands
+tiles_1024, tiles_2048           long  1024 tiles on 2100 x 12, 2048 tiles on 4200 x 8
+wide_16384                       long  16,384 x 5 in 512 tiles on four bands
+short_row_frames                 long  three back-to-back frames of 64 x 257 on four bands at 12 %
+                                       sensor rate, held-off share of every input under 1 %
+short_row_frames_long            long  the same with 256 x 257 frames
+settings_mixed_near              quick four bands skewed by up to 1,500 cycles over four frames that
+                                       change wavelet, levels, tile size, styles, ROI, layers and
+                                       budgets
+settings_mixed                   long  the same with skews up to 5,200 cycles, so that band 0 runs
+                                       two frames ahead of band 3
+settings_mixed_long              long  the same on 300 x 260
+lagging_band                     quick two bands, band 1 starting 40,000 cycles late, so that band 0
+                                       waits for a bank while band 1 must still join frame 0
 ================================ ===== ============================================================
+
+The coding plans are in ``dv/tests/plans_coding.py``. Every image wider than one tile ends in a
+partial tile both at the right and at the bottom, except the 16,384-wide one, because every tile
+size divides that width. The plans program their own memory map, with every staging buffer
+holding ``T * stride`` bytes and slots sized for the block count of the tile size.
+
+A frame with a nonzero ``LAYER_RATE`` cannot be compared with the model's own allocation, which
+is not a model of rate control. The script reads the allocation back from the packet headers of
+the received codestream (``doc/units/model.rst``) and codes it with the model, so every header,
+codeword and length must still match byte for byte. It then checks every layer of every
+tile-part against its budget and, with fixed-rate padding, that a tile-part 6 or more bytes short
+was padded to its budget exactly. A layer whose budget is below the empty tile-part must be sent
+empty together with the layers below it, and the plan then expects one BUDGET_LOW event for each
+such tile. A lossy frame must decode above 30 dB, or with ``n`` dropped
+planes above ``20 log10(4095 / 2^n) - 12`` dB. A budgeted frame with ROI must reach 30 dB inside
+its rectangles only, because the budget goes to the region first and can leave the background
+far below that.
+
+The summary gives the cycles that each pixel input was held off between its first SOF and its
+last sample (``pixel band B held off N of M cycles``). The short-row plans require that share to
+stay under 1 % on every input.
 
 Expected codestreams come from the reference model, configured from the same register writes
 that the plan makes. Every 5/3 codestream must also decode with FFmpeg to exactly the input
@@ -263,3 +314,37 @@ four_bands_settings_long  1,608,659 415       309        the simulator figures c
                                                          run; in the last one, under more load, the
                                                          script's former 1,800 s limit stopped it
 ========================= ========= ========= ========== ==========================================
+
+The coding plans were run with seed 1 in the simulator only, not in Verilator, on the same
+machine under a load average of 60 to 140. Their wall times are therefore several times what an
+idle machine gives. Every received codestream of a passing plan equals the model's and decodes
+with FFmpeg, losslessly where the frame is lossless. FFmpeg decoded every feature, so none is
+checked against the model alone.
+
+========================= ========= ========= ==============================================
+plan                      cycles    sim (s)   notes
+========================= ========= ========= ==============================================
+roi_single_tile           51,867    79        9/7 frame decodes at 54 dB
+roi_tiles_long            551,288   543
+styles_53                 264,412   140       twelve frames, six with a budget
+styles_97                 394,504   256       twelve frames, six with a budget
+simple_modes              178,875   135       DROP 15 decodes at 18 dB, as its floor allows
+eight_layers              445,822   287       every layer within its budget
+eight_layers_long         3,368,201 2,878     sixteen codestreams, every layer within its
+                                              budget
+tiles_512                 261,032   256
+tiles_1024                264,168   301
+tiles_2048                366,696   1,490     the simulator restarted itself once after an
+                                              internal fault
+wide_16384                873,320   1,987     the same restart
+short_row_frames          593,834   684       fails: inputs held off 6.2 % to 7.0 %
+short_row_frames_long     2,109,205 706       inputs held off at most 5 of 1.64 million
+                                              cycles
+settings_mixed_near       482,046   60        budgeted ROI frames 38 to 73 dB inside the
+                                              region
+settings_mixed            stopped   1,653     fails: stops as lagging_band does (run cut)
+settings_mixed_long       3,675,777 169       passes, but band 2's joining SOF waited 1.4
+                                              million cycles behind the held requests of
+                                              the lower bands
+lagging_band              220,000   38        fails: stops at the cycle limit
+========================= ========= ========= ==============================================
