@@ -82,11 +82,11 @@ A job is a descriptor with its job id (the reorder-buffer entry) and attempt num
 ``job_ready`` is high while it has a free job slot; it holds two jobs, one coding and one loading.
 The engine pulses ``start`` when it begins coding a job and ``res`` when it finishes, with status
 DONE, FAULT (uncorrectable block or state memory error, MQ context parity), LOST (a coefficient or
-bitmap read error) or CWERR (a codeword or record write error), the pass count, the codeword length
-and the CRC-32 of the whole codeword. A DONE result is sent only after every codeword and record
+bitmap read error) or CWERR (a codeword or record write error), the job id and attempt number of the
+job, the pass count, the codeword length and the CRC-32 of the whole codeword. A DONE result is sent only after every codeword and record
 write of the job has been acknowledged. After ``kill`` the engine abandons that job and sends no
-result for it. A result already on its way can still arrive in the cycle of the kill or the cycle
-after, and the dispatcher drops it.
+result for it. A result already on its way can still arrive after the kill, and the dispatcher
+drops it whenever it comes, because it takes a result only for the attempt that a slot holds.
 
 Engine memory use: the engine reads the block's coefficients (and its ROI bitmap), writes the
 codeword to its codeword area and the pass records and record header to its block record
@@ -150,6 +150,12 @@ tile-part or Psot write error              the burst is written once more, then 
 staged read-back error                     the burst is read once more, then the tile-part is rebuilt in
                                            the spare area by replaying the recorded allocation, zero-pass
                                            decisions and closing packet
+uncorrectable pass-record store error      engine fault (REC_UNC): the job is retried like a block-memory
+                                           error, and the retry rewrites the whole record
+uncorrectable reorder-buffer entry or      the entry retires with zero passes (ROB_UNC), its descriptor as
+outcome word                               read, and the event carries that descriptor's fields
+dispatcher fence table word without        the word is cleared, so the engine is unfenced with no charged
+majority                                   fault, and STATE_VOTE names the engines in its detail
 ========================================== =============================================================
 
 A rebuilt tile-part resumes output at the byte offset already reached, once the CRC-32 of its

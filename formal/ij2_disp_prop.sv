@@ -8,7 +8,7 @@ module ij2_disp_prop (
     input wire [ 79:0] cst_desc_data,
     input wire [  7:0] eng_job_ready,
     input wire [  7:0] eng_res_valid,
-    input wire [535:0] eng_res_data,
+    input wire [551:0] eng_res_data,
     input wire [  7:0] eng_start_valid,
     input wire [ 47:0] eng_start_id,
     input wire         disp_ret_ready,
@@ -68,7 +68,8 @@ module ij2_disp_prop (
       .ev_valid       (ev_valid),
       .ev_ready       (ev_ready),
       .ev_data        (ev_data),
-      .cor            (cor)
+      .cor            (cor),
+      .mem_vote_err   (1'b0)
   );
 
   reg         started_q = 1'b0;
@@ -104,7 +105,7 @@ module ij2_disp_prop (
     holders = 5'd0;
     for (first = 0; first < NSLOT; first = first + 1) begin
       if (u_dut.slot_busy[first] &&
-          u_dut.u_slots.job_q[first][IJ2_JOB_ID_LSB+:IJ2_JOBID_W] == probe_id) begin
+          u_dut.u_slots.job_view[first][IJ2_JOB_ID_LSB+:IJ2_JOBID_W] == probe_id) begin
         holders = holders + 5'd1;
       end
     end

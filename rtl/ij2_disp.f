@@ -10,6 +10,10 @@ rtl/macros/fakeram7_128x64.v
 rtl/macros/fakeram7_64x28.v
 rtl/macros/fakeram7_64x25.v
 rtl/macros/fakeram7_64x21.v
+rtl/ij2_vote_bit.v
+rtl/ij2_secded_enc.v
+rtl/ij2_secded_dec.v
 rtl/ij2_disp_rob.v
+rtl/ij2_disp_timer.v
 rtl/ij2_disp_slots.v
 rtl/ij2_disp.v

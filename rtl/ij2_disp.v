@@ -22,7 +22,7 @@ module ij2_disp #(
     input  wire [  7:0] eng_job_ready,
     output wire [703:0] disp_job_data,
     input  wire [  7:0] eng_res_valid,
-    input  wire [535:0] eng_res_data,
+    input  wire [551:0] eng_res_data,
     input  wire [  7:0] eng_start_valid,
     input  wire [ 47:0] eng_start_id,
     output wire [  7:0] disp_kill_valid,
@@ -47,7 +47,10 @@ module ij2_disp #(
     output wire        ev_valid,
     input  wire        ev_ready,
     output wire [63:0] ev_data,
-    output wire [ 5:0] cor
+    output wire [ 5:0] cor,
+
+    // corrected voted copies of the memory arbiter
+    input wire mem_vote_err
 );
 
   `include "ij2_defs.vh"
@@ -55,8 +58,9 @@ module ij2_disp #(
   localparam NSLOT = 2 * IJ2_NENG;
   localparam RETRY_W = IJ2_NENG + IJ2_JOB_W;
   localparam ROB_W = IJ2_DESC_W + 1;
-  localparam RES_PAY_W = IJ2_RES_W - IJ2_RES_NPASS_LSB;
+  localparam RES_PAY_W = IJ2_RES_TRY_LSB - IJ2_RES_NPASS_LSB;
   localparam FENCE_W = 10;
+  localparam RESULT_CODE_W = RES_PAY_W + 9;
   localparam [4:0] INFLIGHT_MAX = NSLOT;
 
   // read the settings
@@ -141,6 +145,7 @@ module ij2_disp #(
   wire [1:0] done_status;
   wire done_killed;
   wire [RES_PAY_W-1:0] done_result;
+  wire [NSLOT-1:0] slot_vote_err;
 
   ij2_disp_slots u_slots (
       .clk(clk),
@@ -165,7 +170,8 @@ module ij2_disp #(
       .done_avoid(done_avoid),
       .done_status(done_status),
       .done_killed(done_killed),
-      .done_result(done_result)
+      .done_result(done_result),
+      .vote_err(slot_vote_err)
   );
 
   // vote the fence tables
@@ -173,6 +179,9 @@ module ij2_disp #(
   reg [FENCE_W-1:0] fence_d[0:IJ2_NENG-1];
   reg [IJ2_NENG-1:0] fence_we;
   wire [IJ2_NENG-1:0] fence_err_cor;
+  wire [IJ2_NENG-1:0] fence_err_unc;
+  wire [IJ2_NENG-1:0] fence_unc_new;
+  reg [IJ2_NENG-1:0] fence_unc_seen_q;
   wire [IJ2_NENG-1:0] fenced;
 
   genvar eng_index;
@@ -188,11 +197,23 @@ module ij2_disp #(
           .d(fence_d[eng_index]),
           .q(fence_q[eng_index]),
           .err_cor(fence_err_cor[eng_index]),
-          .err_unc()
+          .err_unc(fence_err_unc[eng_index])
       );
       assign fenced[eng_index] = fence_q[eng_index][9];
     end
   endgenerate
+
+  // A word without majority is cleared, and its error is reported one cycle late, so the flag
+  // of the cycle after the clear is ignored.
+  assign fence_unc_new = fence_err_unc & ~fence_unc_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_unc_seen_q <= {IJ2_NENG{1'b0}};
+    end else begin
+      fence_unc_seen_q <= fence_unc_new;
+    end
+  end
 
   assign disp_fenced = fenced;
 
@@ -244,11 +265,14 @@ module ij2_disp #(
   assign pick_retry = pick_engine(elig_retry, eng_idle);
 
   // choose the item to dispatch
-  reg out_valid_q;
-  reg [2:0] out_eng_q;
+  wire out_valid_q;
+  wire [2:0] out_eng_q;
+  reg out_valid_d;
+  reg [2:0] out_eng_d;
   reg [IJ2_JOB_W-1:0] out_job_q;
-  reg [4:0] inflight_q;
-  reg [IJ2_JOBID_W-1:0] rob_tail_q;
+  wire [4:0] inflight_q;
+  reg [4:0] inflight_d;
+  wire [IJ2_JOBID_W-1:0] rob_tail_q;
   wire out_free;
   wire rob_room;
   wire inflight_ok;
@@ -305,15 +329,14 @@ module ij2_disp #(
   assign slot_wr_avoid = disp_avoid;
 
   // present the job to one engine at a time
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid_q <= 1'b0;
-      out_eng_q   <= 3'd0;
-    end else if (dispatch) begin
-      out_valid_q <= 1'b1;
-      out_eng_q   <= disp_eng;
+  always @* begin
+    out_valid_d = out_valid_q;
+    out_eng_d   = out_eng_q;
+    if (dispatch) begin
+      out_valid_d = 1'b1;
+      out_eng_d   = disp_eng;
     end else if (out_free) begin
-      out_valid_q <= 1'b0;
+      out_valid_d = 1'b0;
     end
   end
 
@@ -384,7 +407,7 @@ module ij2_disp #(
     for (eng = 0; eng < IJ2_NENG; eng = eng + 1) begin
       fence_d[eng]  = fence_q[eng];
       fence_we[eng] = 1'b0;
-      if (regs_fence_clear) begin
+      if (regs_fence_clear || fence_unc_new[eng]) begin
         fence_d[eng]  = {FENCE_W{1'b0}};
         fence_we[eng] = 1'b1;
       end else if (c2_apply && c2_counted && done_eng == eng[2:0]) begin
@@ -403,27 +426,32 @@ module ij2_disp #(
   end
 
   // count jobs out on engines or in the retry queue
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inflight_q <= 5'd0;
-    end else begin
-      case ({
-        take_reenc | take_new_block, c2_apply & c2_finish
-      })
-        2'b10:   inflight_q <= inflight_q + 5'd1;
-        2'b01:   inflight_q <= inflight_q - 5'd1;
-        default: inflight_q <= inflight_q;
-      endcase
-    end
+  always @* begin
+    case ({
+      take_reenc | take_new_block, c2_apply & c2_finish
+    })
+      2'b10:   inflight_d = inflight_q + 5'd1;
+      2'b01:   inflight_d = inflight_q - 5'd1;
+      default: inflight_d = inflight_q;
+    endcase
   end
 
   // store reorder buffer entries
   wire rob_out_valid;
   wire rob_pop;
   wire [ROB_W-1:0] rob_head_entry;
-  reg [IJ2_JOBID_W-1:0] rob_head_q;
-  reg [IJ2_ROB_DEPTH-1:0] complete_q;
+  wire [IJ2_JOBID_W-1:0] rob_head_q;
+  wire [IJ2_ROB_DEPTH-1:0] complete_q;
+  reg [IJ2_JOBID_W-1:0] rob_tail_d;
+  reg [IJ2_JOBID_W-1:0] rob_head_d;
+  reg [IJ2_ROB_DEPTH-1:0] complete_d;
+  wire rob_head_unc;
+  wire rob_err_cor;
+  wire rob_vote_err;
   reg [RES_PAY_W:0] result_q[0:IJ2_ROB_DEPTH-1];
+  reg [RESULT_CODE_W-RES_PAY_W-2:0] result_check_q[0:IJ2_ROB_DEPTH-1];
+  reg [RES_PAY_W:0] result_word;
+  wire [RESULT_CODE_W-1:0] result_code;
 
   ij2_disp_rob u_rob (
       .clk(clk),
@@ -433,42 +461,58 @@ module ij2_disp #(
       .in_data({alloc_reenc, alloc_desc}),
       .out_valid(rob_out_valid),
       .out_ready(rob_pop),
-      .out_data(rob_head_entry)
+      .out_data(rob_head_entry),
+      .out_unc(rob_head_unc),
+      .err_cor(rob_err_cor),
+      .vote_err(rob_vote_err)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rob_tail_q <= {IJ2_JOBID_W{1'b0}};
-      rob_head_q <= {IJ2_JOBID_W{1'b0}};
-      complete_q <= {IJ2_ROB_DEPTH{1'b0}};
-    end else begin
-      if (allocate) begin
-        rob_tail_q <= rob_tail_q + 1'b1;
-        complete_q[rob_tail_q] <= alloc_complete;
-      end
-      if (c2_apply && c2_finish) begin
-        complete_q[c2_id] <= 1'b1;
-      end
-      if (rob_pop) begin
-        rob_head_q <= rob_head_q + 1'b1;
-      end
+  always @* begin
+    rob_tail_d = rob_tail_q;
+    rob_head_d = rob_head_q;
+    complete_d = complete_q;
+    if (allocate) begin
+      rob_tail_d = rob_tail_q + 1'b1;
+      complete_d[rob_tail_q] = alloc_complete;
+    end
+    if (c2_apply && c2_finish) begin
+      complete_d[c2_id] = 1'b1;
+    end
+    if (rob_pop) begin
+      rob_head_d = rob_head_q + 1'b1;
     end
   end
 
-  // record the outcome: zero flag and engine result
+  // record the outcome with check bits: zero flag and engine result
+  always @* begin
+    if (done_status == IJ2_ST_DONE) begin
+      result_word = {1'b0, done_result};
+    end else begin
+      result_word = {1'b1, {RES_PAY_W{1'b0}}};
+    end
+  end
+
+  ij2_secded_enc #(
+      .DATA_W(RES_PAY_W + 1)
+  ) u_result_enc (
+      .data(result_word),
+      .code(result_code)
+  );
+
+  // Keep the check bits in an array of their own, because synthesis maps a flop array over
+  // 4,096 bits to a RAM macro, and the outcome store is written and read in the same cycle.
   always @(posedge clk) begin
     if (c2_apply && c2_finish) begin
-      if (done_status == IJ2_ST_DONE) begin
-        result_q[c2_id] <= {1'b0, done_result};
-      end else begin
-        result_q[c2_id] <= {1'b1, {RES_PAY_W{1'b0}}};
-      end
+      result_q[c2_id] <= result_code[RES_PAY_W:0];
+      result_check_q[c2_id] <= result_code[RESULT_CODE_W-1:RES_PAY_W+1];
     end
   end
 
   // retire the head entry
-  reg ret_valid_q;
-  reg ret_reenc_q;
+  wire ret_valid_q;
+  wire ret_reenc_q;
+  reg ret_valid_d;
+  reg ret_reenc_d;
   reg [IJ2_RET_W-1:0] ret_data_q;
   wire ret_free;
   wire [IJ2_DESC_W-1:0] head_desc;
@@ -476,30 +520,69 @@ module ij2_disp #(
   wire head_flagged;
   wire [RES_PAY_W:0] head_result;
   wire head_zero;
+  wire head_result_cor;
+  wire head_result_unc;
+  wire head_coded;
+  wire head_unc;
+  wire rob_hold_free;
 
   assign ret_free = ~ret_valid_q | disp_ret_ready;
-  assign rob_pop = ret_free & rob_out_valid & complete_q[rob_head_q];
   assign head_desc = rob_head_entry[IJ2_DESC_W-1:0];
   assign head_block = (head_desc[IJ2_DESC_KIND_LSB] == IJ2_KIND_BLOCK);
   assign head_flagged = head_desc[IJ2_DESC_WRERR_LSB] | head_desc[IJ2_DESC_OMIT_LSB];
-  assign head_result = result_q[rob_head_q];
-  assign head_zero = head_block & (head_flagged | head_result[RES_PAY_W]);
+
+  ij2_secded_dec #(
+      .DATA_W(RES_PAY_W + 1)
+  ) u_result_dec (
+      .code   ({result_check_q[rob_head_q], result_q[rob_head_q]}),
+      .data   (head_result),
+      .err_cor(head_result_cor),
+      .err_unc(head_result_unc)
+  );
+
+  // An entry that cannot be read retires with zero passes and is logged.
+  assign head_coded = head_block & ~head_flagged;
+  assign head_unc = rob_head_unc | (head_coded & head_result_unc);
+  assign rob_pop = ret_free & rob_out_valid & complete_q[rob_head_q] & (~head_unc | rob_hold_free);
+  assign head_zero = head_block & (head_flagged | head_result[RES_PAY_W] | head_unc);
+
+  always @* begin
+    ret_valid_d = ret_valid_q;
+    ret_reenc_d = ret_reenc_q;
+    if (rob_pop) begin
+      ret_valid_d = 1'b1;
+      ret_reenc_d = rob_head_entry[IJ2_DESC_W];
+    end else if (disp_ret_ready) begin
+      ret_valid_d = 1'b0;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ret_valid_q     <= 1'b0;
-      ret_reenc_q     <= 1'b0;
       disp_reenc_done <= 1'b0;
     end else begin
       disp_reenc_done <= ret_valid_q & disp_ret_ready & ret_reenc_q;
-      if (rob_pop) begin
-        ret_valid_q <= 1'b1;
-        ret_reenc_q <= rob_head_entry[IJ2_DESC_W];
-      end else if (disp_ret_ready) begin
-        ret_valid_q <= 1'b0;
-      end
     end
   end
+
+  // vote the control state that orders jobs and retirements
+  localparam CTL_W = 5 + 2 * IJ2_JOBID_W + IJ2_ROB_DEPTH + 6;
+  wire [CTL_W-1:0] ctl_q;
+  wire ctl_err;
+
+  ij2_vote_bit #(
+      .WIDTH(CTL_W)
+  ) u_ctl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({inflight_d, rob_tail_d, rob_head_d, complete_d, out_valid_d, out_eng_d, ret_valid_d,
+          ret_reenc_d}),
+      .q(ctl_q),
+      .err(ctl_err)
+  );
+
+  assign {inflight_q, rob_tail_q, rob_head_q, complete_q, out_valid_q, out_eng_q, ret_valid_q,
+          ret_reenc_q} = ctl_q;
 
   always @(posedge clk) begin
     if (rob_pop) begin
@@ -518,6 +601,10 @@ module ij2_disp #(
   reg hold_limit_q;
   reg hold_fence_q;
   reg hold_omit_q;
+  reg hold_rob_q;
+  reg [IJ2_EV_W-1:0] ev_rob_q;
+  reg hold_vote_q;
+  reg [IJ2_NENG-1:0] vote_mask_q;
   reg [IJ2_EV_W-1:0] ev_wdog_q;
   reg [IJ2_EV_W-1:0] ev_limit_q;
   reg [IJ2_EV_W-1:0] ev_fence_q;
@@ -525,7 +612,7 @@ module ij2_disp #(
   reg ev_valid_q;
   reg [IJ2_EV_W-1:0] ev_data_q;
   wire ev_out_free;
-  wire [3:0] ev_grant;
+  wire [5:0] ev_grant;
 
   // build an event word from a descriptor
   function [IJ2_EV_W-1:0] event_word;
@@ -552,13 +639,18 @@ module ij2_disp #(
   assign hold_limit_free = ~hold_limit_q | ev_grant[1];
   assign hold_fence_free = ~hold_fence_q | ev_grant[2];
   assign omit_hold_free = ~hold_omit_q | ev_grant[3];
+  assign rob_hold_free = ~hold_rob_q | ev_grant[4];
 
-  // grant in fixed order: watchdog, retry limit, fence, omitted
+  // grant in fixed order: watchdog, retry limit, fence, omitted, reorder buffer, fence voter
   assign ev_out_free = ~ev_valid_q | ev_ready;
   assign ev_grant[0] = ev_out_free & hold_wdog_q;
   assign ev_grant[1] = ev_out_free & hold_limit_q & ~hold_wdog_q;
   assign ev_grant[2] = ev_out_free & hold_fence_q & ~hold_wdog_q & ~hold_limit_q;
   assign ev_grant[3] = ev_out_free & hold_omit_q & ~hold_wdog_q & ~hold_limit_q & ~hold_fence_q;
+  assign ev_grant[4] = ev_out_free & hold_rob_q & ~hold_wdog_q & ~hold_limit_q & ~hold_fence_q &
+      ~hold_omit_q;
+  assign ev_grant[5] = ev_out_free & hold_vote_q & ~hold_wdog_q & ~hold_limit_q & ~hold_fence_q &
+      ~hold_omit_q & ~hold_rob_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -566,6 +658,9 @@ module ij2_disp #(
       hold_limit_q <= 1'b0;
       hold_fence_q <= 1'b0;
       hold_omit_q  <= 1'b0;
+      hold_rob_q   <= 1'b0;
+      hold_vote_q  <= 1'b0;
+      vote_mask_q  <= {IJ2_NENG{1'b0}};
       ev_valid_q   <= 1'b0;
     end else begin
       if (c2_apply && done_killed) begin
@@ -588,6 +683,19 @@ module ij2_disp #(
         hold_omit_q <= 1'b1;
       end else if (ev_grant[3]) begin
         hold_omit_q <= 1'b0;
+      end
+      if (rob_pop && head_unc) begin
+        hold_rob_q <= 1'b1;
+      end else if (ev_grant[4]) begin
+        hold_rob_q <= 1'b0;
+      end
+      // merge further words without majority into the waiting event
+      if (|fence_unc_new) begin
+        hold_vote_q <= 1'b1;
+        vote_mask_q <= (ev_grant[5] ? {IJ2_NENG{1'b0}} : vote_mask_q) | fence_unc_new;
+      end else if (ev_grant[5]) begin
+        hold_vote_q <= 1'b0;
+        vote_mask_q <= {IJ2_NENG{1'b0}};
       end
       if (|ev_grant) begin
         ev_valid_q <= 1'b1;
@@ -621,6 +729,10 @@ module ij2_disp #(
     if (take_new_direct && omit_event) begin
       ev_omit_q <= event_word(IJ2_EVC_OMITTED, new_desc, IJ2_EV_ENG_NONE, {IJ2_EV_DETAIL_W{1'b0}});
     end
+    if (rob_pop && head_unc) begin
+      ev_rob_q <= event_word(IJ2_EVC_ROB_UNC, head_desc, IJ2_EV_ENG_NONE,
+                             {21'd0, head_coded & head_result_unc, rob_head_unc});
+    end
     if (ev_grant[0]) begin
       ev_data_q <= ev_wdog_q;
     end else if (ev_grant[1]) begin
@@ -629,6 +741,11 @@ module ij2_disp #(
       ev_data_q <= ev_fence_q;
     end else if (ev_grant[3]) begin
       ev_data_q <= ev_omit_q;
+    end else if (ev_grant[4]) begin
+      ev_data_q <= ev_rob_q;
+    end else if (ev_grant[5]) begin
+      ev_data_q <= event_word(IJ2_EVC_STATE_VOTE, {IJ2_DESC_W{1'b0}}, IJ2_EV_ENG_NONE,
+                              {15'd0, vote_mask_q});
     end
   end
 
@@ -637,28 +754,56 @@ module ij2_disp #(
 
   // Count every corrected copy: several voters can correct in one cycle, and each one is
   // reported as a pulse of its own in the following cycles.
-  reg [3:0] vote_pending_q;
-  reg [3:0] vote_new;
+  reg [5:0] vote_pending_q;
+  reg [5:0] vote_new;
   wire vote_cor;
 
   integer cor_index;
   always @* begin
-    vote_new = 4'd0;
+    vote_new = 6'd0;
     for (cor_index = 0; cor_index < IJ2_NENG; cor_index = cor_index + 1) begin
-      vote_new = vote_new + {3'd0, fence_err_cor[cor_index]};
+      vote_new = vote_new + {5'd0, fence_err_cor[cor_index]};
     end
+    for (cor_index = 0; cor_index < NSLOT; cor_index = cor_index + 1) begin
+      vote_new = vote_new + {5'd0, slot_vote_err[cor_index]};
+    end
+    vote_new = vote_new + {5'd0, ctl_err} + {5'd0, rob_vote_err} + {5'd0, mem_vote_err};
   end
 
-  assign vote_cor = (vote_pending_q != 4'd0);
+  assign vote_cor = (vote_pending_q != 6'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vote_pending_q <= 4'd0;
+      vote_pending_q <= 6'd0;
     end else begin
-      vote_pending_q <= vote_pending_q + vote_new - {3'd0, vote_cor};
+      vote_pending_q <= vote_pending_q + vote_new - {5'd0, vote_cor};
     end
   end
 
-  assign cor = {{(IJ2_NCOR - IJ2_COR_VOTE - 1) {1'b0}}, vote_cor, {IJ2_COR_VOTE{1'b0}}};
+  // Count corrected reorder-buffer and outcome words, which can come in the same cycle.
+  reg [1:0] mem_pending_q;
+  reg result_cor_q;
+  wire mem_cor;
+
+  assign mem_cor = (mem_pending_q != 2'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_cor_q  <= 1'b0;
+      mem_pending_q <= 2'd0;
+    end else begin
+      result_cor_q  <= rob_pop & head_coded & head_result_cor;
+      mem_pending_q <= mem_pending_q + {1'b0, rob_err_cor} + {1'b0, result_cor_q} -
+          {1'b0, mem_cor};
+    end
+  end
+
+  assign cor = {
+    {(IJ2_NCOR - IJ2_COR_VOTE - 1) {1'b0}},
+    vote_cor,
+    {(IJ2_COR_VOTE - IJ2_COR_BLKMEM - 1) {1'b0}},
+    mem_cor,
+    {IJ2_COR_BLKMEM{1'b0}}
+  };
 
 endmodule

@@ -12,31 +12,46 @@ module ij2_disp_rob (
     // retirement at the head
     output wire        out_valid,
     input  wire        out_ready,
-    output wire [80:0] out_data
+    output wire [80:0] out_data,
+    output wire        out_unc,
+
+    // corrected RAM word and voted copy
+    output wire        err_cor,
+    output wire        vote_err
 );
 
   `include "ij2_defs.vh"
 
   localparam ENTRY_W = 81;
   localparam WORD_W = 2 * ENTRY_W;
+  localparam CODE_W = ENTRY_W + 8;
   localparam ADDR_W = IJ2_JOBID_W - 1;
   localparam NWORD = IJ2_ROB_DEPTH / 2;
 
   // Two entries share one RAM word, so that allocation and retirement at one entry per cycle
   // each need the single port only every other cycle. Words being filled or waiting for the
   // port are read from their own registers.
-  reg  [IJ2_JOBID_W-1:0] tail_q;
-  reg  [IJ2_JOBID_W-1:0] head_q;
-  reg  [  IJ2_JOBID_W:0] count_q;
+  wire [IJ2_JOBID_W-1:0] tail_q;
+  wire [IJ2_JOBID_W-1:0] head_q;
+  wire [  IJ2_JOBID_W:0] count_q;
   reg  [    ENTRY_W-1:0] even_q;
-  reg                    pend_valid_q;
-  reg  [     ADDR_W-1:0] pend_word_q;
+  wire                   pend_valid_q;
+  wire [     ADDR_W-1:0] pend_word_q;
   reg  [     WORD_W-1:0] pend_data_q;
-  reg                    read_valid_q;
-  reg  [     ADDR_W-1:0] read_word_q;
-  reg  [            1:0] held_valid_q;
-  reg  [     ADDR_W-1:0] held_word_q  [0:1];
+  wire                   read_valid_q;
+  wire [     ADDR_W-1:0] read_word_q;
+  wire [            1:0] held_valid_q;
+  wire [     ADDR_W-1:0] held_word_q  [0:1];
   reg  [     WORD_W-1:0] held_data_q  [0:1];
+  reg  [            1:0] held_unc_q   [0:1];
+  reg  [IJ2_JOBID_W-1:0] tail_d;
+  reg  [IJ2_JOBID_W-1:0] head_d;
+  reg  [  IJ2_JOBID_W:0] count_d;
+  reg                    pend_valid_d;
+  reg  [     ADDR_W-1:0] pend_word_d;
+  reg  [            1:0] held_valid_d;
+  reg  [     ADDR_W-1:0] held_word_d  [0:1];
+  reg                    err_cor_q;
 
   wire                   push;
   wire                   pop;
@@ -56,6 +71,10 @@ module ij2_disp_rob (
   wire                   ram_we;
   wire [     ADDR_W-1:0] ram_addr;
   wire [     WORD_W-1:0] ram_rdata;
+  wire [ 2*CODE_W-1:0] ram_wcode;
+  wire [ 2*CODE_W-1:0] ram_rcode;
+  wire [            1:0] dec_cor;
+  wire [            1:0] dec_unc;
   wire [     WORD_W-1:0] head_pair;
 
   assign in_ready = rst_n & (count_q != IJ2_ROB_DEPTH[IJ2_JOBID_W:0]);
@@ -89,8 +108,31 @@ module ij2_disp_rob (
   assign ram_we = pend_valid_q;
   assign ram_addr = pend_valid_q ? pend_word_q : (read_head ? head_word : next_word);
 
+  // Each entry of a word has check bits of its own, so that a word with one bad entry still
+  // retires the other one normally.
+  genvar half;
+  generate
+    for (half = 0; half < 2; half = half + 1) begin : g_code
+      ij2_secded_enc #(
+          .DATA_W(ENTRY_W)
+      ) u_enc (
+          .data(pend_data_q[half*ENTRY_W+:ENTRY_W]),
+          .code(ram_wcode[half*CODE_W+:CODE_W])
+      );
+
+      ij2_secded_dec #(
+          .DATA_W(ENTRY_W)
+      ) u_dec (
+          .code   (ram_rcode[half*CODE_W+:CODE_W]),
+          .data   (ram_rdata[half*ENTRY_W+:ENTRY_W]),
+          .err_cor(dec_cor[half]),
+          .err_unc(dec_unc[half])
+      );
+    end
+  endgenerate
+
   ij2_ram_sp #(
-      .WIDTH (WORD_W),
+      .WIDTH (2 * CODE_W),
       .DEPTH (NWORD),
       .ADDR_W(ADDR_W)
   ) u_ram (
@@ -98,8 +140,8 @@ module ij2_disp_rob (
       .en(ram_en),
       .we(ram_we),
       .addr(ram_addr),
-      .wdata(pend_data_q),
-      .rdata(ram_rdata)
+      .wdata(ram_wcode),
+      .rdata(ram_rcode)
   );
 
   // select the head entry
@@ -107,49 +149,64 @@ module ij2_disp_rob (
   assign out_valid = head_in_even | head_in_pend | ((count_q != 0) & head_held);
   assign out_data = head_in_even ? even_q :
       (head_odd ? head_pair[WORD_W-1:ENTRY_W] : head_pair[ENTRY_W-1:0]);
+  assign out_unc = ~head_in_even & ~head_in_pend & held_unc_q[head_word[0]][head_odd];
 
   // move pointers, the pending word and reads
+  always @* begin
+    tail_d = tail_q;
+    head_d = head_q;
+    count_d = count_q;
+    held_valid_d = held_valid_q;
+    held_word_d[0] = held_word_q[0];
+    held_word_d[1] = held_word_q[1];
+    if (push) begin
+      tail_d = tail_q + 1'b1;
+    end
+    if (pop) begin
+      head_d = head_q + 1'b1;
+    end
+    if (push && !pop) begin
+      count_d = count_q + 1'b1;
+    end else if (pop && !push) begin
+      count_d = count_q - 1'b1;
+    end
+
+    // write a completed word in the next cycle
+    pend_valid_d = push & tail_q[0];
+    pend_word_d  = (push && tail_q[0]) ? tail_q[IJ2_JOBID_W-1:1] : pend_word_q;
+
+    // free a read-ahead register with its word's odd entry
+    if (pop && head_odd && held_word_q[head_word[0]] == head_word) begin
+      held_valid_d[head_word[0]] = 1'b0;
+    end
+    if (read_valid_q) begin
+      held_valid_d[read_word_q[0]] = 1'b1;
+      held_word_d[read_word_q[0]]  = read_word_q;
+    end
+  end
+
+  localparam CTL_W = 3 * IJ2_JOBID_W + 5 + 4 * ADDR_W;
+  wire [CTL_W-1:0] ctl_q;
+
+  ij2_vote_bit #(
+      .WIDTH(CTL_W)
+  ) u_ctl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({tail_d, head_d, count_d, pend_valid_d, pend_word_d, ram_en & ~ram_we, ram_addr,
+          held_valid_d, held_word_d[1], held_word_d[0]}),
+      .q(ctl_q),
+      .err(vote_err)
+  );
+
+  assign {tail_q, head_q, count_q, pend_valid_q, pend_word_q, read_valid_q, read_word_q,
+          held_valid_q, held_word_q[1], held_word_q[0]} = ctl_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tail_q       <= {IJ2_JOBID_W{1'b0}};
-      head_q       <= {IJ2_JOBID_W{1'b0}};
-      count_q      <= {(IJ2_JOBID_W + 1) {1'b0}};
-      pend_valid_q <= 1'b0;
-      pend_word_q  <= {ADDR_W{1'b0}};
-      read_valid_q <= 1'b0;
-      read_word_q  <= {ADDR_W{1'b0}};
-      held_valid_q <= 2'b00;
+      err_cor_q <= 1'b0;
     end else begin
-      if (push) begin
-        tail_q <= tail_q + 1'b1;
-      end
-      if (pop) begin
-        head_q <= head_q + 1'b1;
-      end
-      if (push && !pop) begin
-        count_q <= count_q + 1'b1;
-      end else if (pop && !push) begin
-        count_q <= count_q - 1'b1;
-      end
-
-      // write a completed word in the next cycle
-      if (push && tail_q[0]) begin
-        pend_valid_q <= 1'b1;
-        pend_word_q  <= tail_q[IJ2_JOBID_W-1:1];
-      end else begin
-        pend_valid_q <= 1'b0;
-      end
-
-      read_valid_q <= ram_en & ~ram_we;
-      read_word_q  <= ram_addr;
-
-      // free a read-ahead register with its word's odd entry
-      if (pop && head_odd && held_word_q[head_word[0]] == head_word) begin
-        held_valid_q[head_word[0]] <= 1'b0;
-      end
-      if (read_valid_q) begin
-        held_valid_q[read_word_q[0]] <= 1'b1;
-      end
+      err_cor_q <= read_valid_q & (|dec_cor);
     end
   end
 
@@ -162,9 +219,11 @@ module ij2_disp_rob (
       pend_data_q <= {in_data, even_q};
     end
     if (read_valid_q) begin
-      held_word_q[read_word_q[0]] <= read_word_q;
       held_data_q[read_word_q[0]] <= ram_rdata;
+      held_unc_q[read_word_q[0]]  <= dec_unc;
     end
   end
+
+  assign err_cor = err_cor_q;
 
 endmodule

@@ -17,7 +17,7 @@ module ij2_disp_slots (
 
     // engine side
     input  wire [  7:0] eng_res_valid,
-    input  wire [535:0] eng_res_data,
+    input  wire [551:0] eng_res_data,
     input  wire [  7:0] eng_start_valid,
     input  wire [ 47:0] eng_start_id,
     output reg  [  7:0] disp_kill_valid,
@@ -31,25 +31,33 @@ module ij2_disp_slots (
     output reg  [ 7:0] done_avoid,
     output reg  [ 1:0] done_status,
     output reg         done_killed,
-    output reg  [58:0] done_result
+    output reg  [58:0] done_result,
+
+    // corrected voted copies
+    output wire [15:0] vote_err
 );
 
   `include "ij2_defs.vh"
 
   localparam NSLOT = 2 * IJ2_NENG;
-  localparam PAY_W = IJ2_RES_W - IJ2_RES_NPASS_LSB;
+  localparam PAY_W = IJ2_RES_TRY_LSB - IJ2_RES_NPASS_LSB;
   localparam [1:0] SLOT_FREE = 2'd0;
   localparam [1:0] SLOT_LIVE = 2'd1;
   localparam [1:0] SLOT_PEND = 2'd2;
 
-  reg  [              1:0] state_q     [0:NSLOT-1];
-  reg                      started_q   [0:NSLOT-1];
-  reg                      killed_q    [0:NSLOT-1];
-  reg                      expired_q   [0:NSLOT-1];
-  reg  [             31:0] timer_q     [0:NSLOT-1];
-  reg  [IJ2_DESC_BP_W-1:0] planes_q    [0:NSLOT-1];
-  reg  [              1:0] status_q    [0:NSLOT-1];
+  localparam CTL_W = 7 + IJ2_DESC_BP_W + IJ2_JOBID_W + 2;
+
+  wire [              1:0] state_q     [0:NSLOT-1];
+  wire                     started_q   [0:NSLOT-1];
+  wire                     killed_q    [0:NSLOT-1];
+  wire                     expired_q   [0:NSLOT-1];
+  wire [IJ2_DESC_BP_W-1:0] planes_q    [0:NSLOT-1];
+  wire [              1:0] status_q    [0:NSLOT-1];
   reg  [    IJ2_JOB_W-1:0] job_q       [0:NSLOT-1];
+  wire [    IJ2_JOB_W-1:0] job_view    [0:NSLOT-1];
+  wire [        NSLOT-1:0] ctl_err;
+  wire [  IJ2_JOBID_W-1:0] slot_id     [0:NSLOT-1];
+  wire [              1:0] slot_try    [0:NSLOT-1];
   reg  [     IJ2_NENG-1:0] avoid_q     [0:NSLOT-1];
   reg  [        PAY_W-1:0] result_q    [0:NSLOT-1];
 
@@ -61,7 +69,9 @@ module ij2_disp_slots (
   wire [        NSLOT-1:0] expire_take;
   wire [        NSLOT-1:0] ticking;
   wire [     IJ2_NENG-1:0] eng_coding;
-  wire [             15:0] bp_reload;
+  reg  [             15:0] bp_reload_q;
+  wire [        NSLOT-1:0] timer_zero;
+  wire [        NSLOT-1:0] timer_err;
   wire                     c1_take;
   reg  [        NSLOT-1:0] c1_grant;
   reg  [              3:0] c1_index;
@@ -69,20 +79,37 @@ module ij2_disp_slots (
 
   genvar slot;
 
+  assign vote_err = timer_err | ctl_err;
+
   assign c1_take   = c1_any & (~done_valid | done_ready);
-  assign bp_reload = (wdog_bp == 16'd0) ? 16'd0 : wdog_bp - 16'd1;
+
+  // Register the per-plane reload, because the setting comes across the die and only changes
+  // between frames.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bp_reload_q <= 16'd0;
+    end else begin
+      bp_reload_q <= (wdog_bp == 16'd0) ? 16'd0 : wdog_bp - 16'd1;
+    end
+  end
 
   // decode each slot
   generate
     for (slot = 0; slot < NSLOT; slot = slot + 1) begin : g_dec
       wire [IJ2_JOBID_W-1:0] res_id;
       wire [IJ2_JOBID_W-1:0] job_id;
+      wire [1:0] res_try;
+      wire [1:0] job_try;
       assign res_id = eng_res_data[(slot/2)*IJ2_RES_W+IJ2_RES_ID_LSB+:IJ2_JOBID_W];
-      assign job_id = job_q[slot][IJ2_JOB_ID_LSB+:IJ2_JOBID_W];
+      assign res_try = eng_res_data[(slot/2)*IJ2_RES_W+IJ2_RES_TRY_LSB+:2];
+      assign job_id = slot_id[slot];
+      assign job_try = slot_try[slot];
+
       assign live[slot] = (state_q[slot] == SLOT_LIVE);
       assign pend[slot] = (state_q[slot] == SLOT_PEND);
       assign slot_busy[slot] = (state_q[slot] != SLOT_FREE);
-      assign res_hit[slot] = eng_res_valid[slot/2] & slot_busy[slot] & (res_id == job_id);
+      assign res_hit[slot] = eng_res_valid[slot/2] & slot_busy[slot] & (res_id == job_id) &
+          (res_try == job_try);
       assign start_hit[slot] = eng_start_valid[slot/2] & live[slot] &
           (eng_start_id[(slot/2)*IJ2_JOBID_W+:IJ2_JOBID_W] == job_id);
       assign expire_req[slot] = live[slot] & expired_q[slot] & ~res_hit[slot];
@@ -121,70 +148,118 @@ module ij2_disp_slots (
   // advance each slot
   generate
     for (slot = 0; slot < NSLOT; slot = slot + 1) begin : g_slot
-      wire [IJ2_RES_W-IJ2_RES_STATUS_LSB-1:0] res_word;
+      wire [IJ2_RES_TRY_LSB-IJ2_RES_STATUS_LSB-1:0] res_word;
       wire [IJ2_DESC_BP_W-1:0] mb;
       wire [IJ2_DESC_BP_W-1:0] zbp;
       wire [IJ2_DESC_BP_W-1:0] nbp;
       wire write_here;
-      assign res_word = eng_res_data[(slot/2)*IJ2_RES_W+IJ2_RES_STATUS_LSB+:IJ2_RES_W-IJ2_RES_STATUS_LSB];
+      wire timer_load;
+      wire timer_tick;
+      wire [31:0] timer_value;
+      assign res_word = eng_res_data[(slot/2)*IJ2_RES_W+IJ2_RES_STATUS_LSB+:IJ2_RES_TRY_LSB-IJ2_RES_STATUS_LSB];
       assign mb = job_q[slot][IJ2_DESC_MB_LSB+:IJ2_DESC_BP_W];
       assign zbp = job_q[slot][IJ2_DESC_ZBP_LSB+:IJ2_DESC_BP_W];
       assign nbp = (mb > zbp) ? mb - zbp : {IJ2_DESC_BP_W{1'b0}};
       assign write_here = wr_valid & (wr_slot == slot);
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          state_q[slot]   <= SLOT_FREE;
-          started_q[slot] <= 1'b0;
-          killed_q[slot]  <= 1'b0;
-          expired_q[slot] <= 1'b0;
-          timer_q[slot]   <= 32'd0;
-          planes_q[slot]  <= {IJ2_DESC_BP_W{1'b0}};
-          status_q[slot]  <= IJ2_ST_DONE;
-        end else begin
-          case (state_q[slot])
-            SLOT_FREE: begin
-              if (write_here) begin
-                state_q[slot]   <= SLOT_LIVE;
-                started_q[slot] <= 1'b0;
-                killed_q[slot]  <= 1'b0;
-                expired_q[slot] <= 1'b0;
-                timer_q[slot]   <= wdog_base;
-                planes_q[slot]  <= {IJ2_DESC_BP_W{1'b0}};
+      // count the watchdog
+      wire slot_idle_step;
+      assign slot_idle_step = live[slot] & ~res_hit[slot] & ~expire_take[slot] & ~start_hit[slot] &
+          ticking[slot] & ~expired_q[slot];
+      // Hold a free slot's timer at the base, so that the engine choice does not reach the timer.
+      assign timer_load = ~slot_busy[slot] |
+          (live[slot] & ~res_hit[slot] & ~expire_take[slot] & start_hit[slot]) |
+          (slot_idle_step & timer_zero[slot] & (planes_q[slot] != {IJ2_DESC_BP_W{1'b0}}));
+      assign timer_value = (slot_idle_step & timer_zero[slot]) ? {16'd0, bp_reload_q} : wdog_base;
+      assign timer_tick = slot_idle_step;
+
+      ij2_disp_timer u_timer (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load(timer_load),
+          .load_value(timer_value),
+          .tick(timer_tick),
+          .zero(timer_zero[slot]),
+          .err(timer_err[slot])
+      );
+
+      // step the slot's control word
+      reg [1:0] state_d;
+      reg started_d;
+      reg killed_d;
+      reg expired_d;
+      reg [IJ2_DESC_BP_W-1:0] planes_d;
+      reg [1:0] status_d;
+      reg [IJ2_JOBID_W+1:0] tag_d;
+      wire [CTL_W-1:0] ctl_q;
+
+      always @* begin
+        state_d   = state_q[slot];
+        started_d = started_q[slot];
+        killed_d  = killed_q[slot];
+        expired_d = expired_q[slot];
+        planes_d  = planes_q[slot];
+        status_d  = status_q[slot];
+        tag_d     = {slot_try[slot], slot_id[slot]};
+        case (state_q[slot])
+          SLOT_FREE: begin
+            if (write_here) begin
+              state_d   = SLOT_LIVE;
+              started_d = 1'b0;
+              killed_d  = 1'b0;
+              expired_d = 1'b0;
+              planes_d  = {IJ2_DESC_BP_W{1'b0}};
+              tag_d     = {wr_job[IJ2_JOB_TRY_LSB+:2], wr_job[IJ2_JOB_ID_LSB+:IJ2_JOBID_W]};
+            end
+          end
+          SLOT_LIVE: begin
+            if (res_hit[slot]) begin
+              state_d  = SLOT_PEND;
+              status_d = res_word[1:0];
+            end else if (expire_take[slot]) begin
+              state_d  = SLOT_PEND;
+              status_d = IJ2_ST_FAULT;
+              killed_d = 1'b1;
+            end else if (start_hit[slot]) begin
+              started_d = 1'b1;
+              expired_d = 1'b0;
+              planes_d  = nbp;
+            end else if (ticking[slot] && !expired_q[slot] && timer_zero[slot]) begin
+              if (planes_q[slot] != {IJ2_DESC_BP_W{1'b0}}) begin
+                planes_d = planes_q[slot] - 1'b1;
+              end else begin
+                expired_d = 1'b1;
               end
             end
-            SLOT_LIVE: begin
-              if (res_hit[slot]) begin
-                state_q[slot]  <= SLOT_PEND;
-                status_q[slot] <= res_word[1:0];
-              end else if (expire_take[slot]) begin
-                state_q[slot]  <= SLOT_PEND;
-                status_q[slot] <= IJ2_ST_FAULT;
-                killed_q[slot] <= 1'b1;
-              end else if (start_hit[slot]) begin
-                started_q[slot] <= 1'b1;
-                expired_q[slot] <= 1'b0;
-                timer_q[slot]   <= wdog_base;
-                planes_q[slot]  <= nbp;
-              end else if (ticking[slot] && !expired_q[slot]) begin
-                if (timer_q[slot] != 32'd0) begin
-                  timer_q[slot] <= timer_q[slot] - 32'd1;
-                end else if (planes_q[slot] != {IJ2_DESC_BP_W{1'b0}}) begin
-                  timer_q[slot]  <= {16'd0, bp_reload};
-                  planes_q[slot] <= planes_q[slot] - 1'b1;
-                end else begin
-                  expired_q[slot] <= 1'b1;
-                end
-              end
+          end
+          default: begin
+            if (c1_grant[slot] && c1_take) begin
+              state_d = SLOT_FREE;
             end
-            default: begin
-              if (c1_grant[slot] && c1_take) begin
-                state_q[slot] <= SLOT_FREE;
-              end
-            end
-          endcase
-        end
+          end
+        endcase
       end
+
+      // A free slot reads as state 0 with a cleared control word, which is the reset value.
+      ij2_vote_bit #(
+          .WIDTH(CTL_W)
+      ) u_ctl (
+          .clk(clk),
+          .rst_n(rst_n),
+          .d({tag_d, status_d, planes_d, expired_d, killed_d, started_d, state_d}),
+          .q(ctl_q),
+          .err(ctl_err[slot])
+      );
+
+      assign state_q[slot] = ctl_q[1:0];
+      assign started_q[slot] = ctl_q[2];
+      assign killed_q[slot] = ctl_q[3];
+      assign expired_q[slot] = ctl_q[4];
+      assign planes_q[slot] = ctl_q[5+:IJ2_DESC_BP_W];
+      assign status_q[slot] = ctl_q[5+IJ2_DESC_BP_W+:2];
+      assign slot_id[slot] = ctl_q[7+IJ2_DESC_BP_W+:IJ2_JOBID_W];
+      assign slot_try[slot] = ctl_q[CTL_W-2+:2];
+      assign job_view[slot] = {slot_try[slot], slot_id[slot], job_q[slot][IJ2_DESC_W-1:0]};
 
       // keep the job copy and result payload
       always @(posedge clk) begin
@@ -193,7 +268,7 @@ module ij2_disp_slots (
           avoid_q[slot] <= wr_avoid;
         end
         if (live[slot] && res_hit[slot]) begin
-          result_q[slot] <= res_word[IJ2_RES_W-IJ2_RES_STATUS_LSB-1:2];
+          result_q[slot] <= res_word[IJ2_RES_TRY_LSB-IJ2_RES_STATUS_LSB-1:2];
         end
       end
     end
@@ -209,8 +284,8 @@ module ij2_disp_slots (
       for (eng = 0; eng < IJ2_NENG; eng = eng + 1) begin
         disp_kill_valid[eng] <= expire_take[2*eng] | expire_take[2*eng+1];
         disp_kill_id[eng*IJ2_JOBID_W+:IJ2_JOBID_W] <= expire_take[2*eng] ?
-            job_q[2*eng][IJ2_JOB_ID_LSB+:IJ2_JOBID_W] :
-            job_q[2*eng+1][IJ2_JOB_ID_LSB+:IJ2_JOBID_W];
+            job_view[2*eng][IJ2_JOB_ID_LSB+:IJ2_JOBID_W] :
+            job_view[2*eng+1][IJ2_JOB_ID_LSB+:IJ2_JOBID_W];
       end
     end
   end
@@ -229,7 +304,7 @@ module ij2_disp_slots (
   always @(posedge clk) begin
     if (c1_take) begin
       done_eng    <= c1_index[3:1];
-      done_job    <= job_q[c1_index];
+      done_job    <= job_view[c1_index];
       done_avoid  <= avoid_q[c1_index];
       done_status <= status_q[c1_index];
       done_killed <= killed_q[c1_index];

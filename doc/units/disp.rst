@@ -38,8 +38,10 @@ port                         dir    use
 ``regs_fence_clear``         in     pulse from ``CTRL.FENCE_CLEAR``
 ``disp_fenced``              out    fenced engines (``FENCE`` register)
 ``ev_*``                     out    events (``IJ2_EV``)
-``cor``                      out    ``cor[IJ2_COR_VOTE]`` pulses once for every corrected fence
-                                    table copy, the other bits are 0
+``cor``                      out    ``cor[IJ2_COR_VOTE]`` pulses once for every corrected voted
+                                    copy, ``cor[IJ2_COR_BLKMEM]`` once for every corrected
+                                    reorder-buffer or outcome word, the other bits are 0
+``mem_vote_err``             in     a corrected voted copy in ij2_mem, counted with the others
 ============================ ====== ==========================================================
 
 The parameter ``LOG_OMITTED`` (default 0) makes the dispatcher log OMITTED for every block
@@ -70,7 +72,7 @@ engine alone until it is taken. Dispatch and the slot update happen in the same 
 choice, so the next choice already sees the slot as busy.
 
 A slot stays busy from dispatch until its outcome has been applied. An engine result is matched to
-the slot by engine and job id in the cycle it arrives. A start pulse restarts the slot's watchdog
+the slot by engine, job id and attempt number in the cycle it arrives. A start pulse restarts the slot's watchdog
 with the full limit. Finished slots are taken one per cycle, lowest slot first, into the outcome
 stage, which applies them:
 
@@ -133,6 +135,8 @@ start               running       watchdog restarts with the full limit, ignored
 DONE, LOST          running       finished
 FAULT, CWERR        running       finished
 any result          finished      dropped as stale when the slot was killed
+result of another   (any)         dropped, whatever its status
+attempt
 watchdog expiry     running       killed, unless a result arrives in the same cycle
 fence clear         (any)         every fence and every charged fault is forgotten
 retirement taken    complete      retired
@@ -165,6 +169,12 @@ A slot's limit after the start pulse is ``WDOG_BASE + WDOG_BP * (Mb - zbp)`` cyc
 ``Mb - zbp`` taken as 0 when ``zbp`` is not below ``Mb``. The slot expires when the job has coded for
 longer than the limit. The kill pulse comes at least the limit and at most the limit plus four
 cycles after the start pulse.
+The counter of each slot is kept in four 8-bit segments, and a segment that wraps passes its borrow
+to the next one in the following cycle. No carry ripples further than one segment in a cycle, and
+the count stays exact because a borrow reaches the top segment long before the lowest segment
+wraps again. A free slot holds its counter at ``WDOG_BASE``, so the engine choice does not reach
+the counter in the cycle of a dispatch.
+
 Before its start pulse a job gets ``WDOG_BASE`` cycles, which count only while no job of that engine
 is coding, so a job waiting behind a coding job is never charged for it. An engine that stops
 without starting its next job is therefore killed too. When both slots of an engine expire in the
@@ -173,21 +183,18 @@ same cycle, slot 0 is killed first and slot 1 in the next cycle.
 Stale results
 -------------
 
-Results carry only the job id, so a late result of a killed attempt cannot be told from the
-result of a retry on the same engine. The engine contract (``doc/units.rst``) is that a killed job
-sends no result. A result that has already left the engine when the kill arrives is the one that
-can still reach the dispatcher, and the dispatcher handles it as follows:
+Every engine result carries the job id and the attempt number of the job it answers. A slot takes
+a result only when the engine, the job id and the attempt number all match, so the result of a
+killed attempt is dropped whenever it arrives, also while the retry of the same job runs on the
+same engine. A result that arrives in the cycle of the kill pulse or later finds no slot with its
+attempt and is dropped, and the attempt counts as a watchdog fault. A result in the cycle before
+the kill would have been sent stops the kill, because a result wins over an expiry in the same
+cycle.
 
-* A result that arrives in the cycle of the kill pulse, or in the cycle after it, finds the slot
-  killed or free and is dropped, and the attempt counts as a watchdog fault.
-* A result in the cycle before the kill would have been sent stops the kill, because a result
-  wins over an expiry in the same cycle.
-* The retry of a killed job is queued only after the kill pulse, and it cannot be in a slot before
-  the third cycle after it, so no retry is running when a dropped result arrives.
-
-A result later than the cycle after the kill is outside the contract. It is dropped when no busy
-slot of that engine has its id, and it would be taken for the retry's result if the retry were on
-the same engine.
+The attempt number starts again at 0 when a reorder-buffer entry is reused. A result held back
+until its entry has been reused, and then sent by the engine that runs the first attempt of the
+new job, would still be taken. The engine contract (``doc/units.rst``) rules this out, because an
+engine abandons a killed job at once and sends no result for it.
 
 Note that the engine finishes a write burst that is in progress when a kill arrives. If the retry
 runs on another engine, its codeword writes start only after it has read the block and coded it,
@@ -209,6 +216,52 @@ Band, tile index, resolution, subband, block and bank come from the job's descri
 has a one-entry holding register. The outcome stage waits while a holding register it needs is
 full, and it can wait safely because a slot stays busy until its outcome is applied, so no engine
 result can overflow. The holding registers drain to the event port in the order of the table.
+
+Protection
+----------
+
+The slot table, the watchdog counters and the control state that orders jobs and retirements are
+held as three copies with a bitwise vote (``ij2_vote_bit``). Each of these registers is written
+every cycle from its own voted value, so a flipped copy is outvoted at once and rewritten in the
+next cycle, and the vote never lacks a majority. The fence table keeps its word vote with scrub.
+The stores below are protected, and every correction is counted in ``COR_COUNT``.
+
+============================== ========================== ==========================================
+store                          protection                 on error
+============================== ========================== ==========================================
+reorder-buffer RAM             SECDED per entry, checked  corrected into the read-ahead register and
+                               as the word is read ahead  counted on ``cor[IJ2_COR_BLKMEM]``, or
+                                                          the entry retires with zero passes and
+                                                          ROB_UNC (detail bit 0)
+outcome store (64 entries)     SECDED, checked at         corrected and counted on
+                               retirement                 ``cor[IJ2_COR_BLKMEM]``, or the block
+                                                          retires with zero passes and ROB_UNC
+                                                          (detail bit 1)
+slot control words: state,     bitwise vote               corrected, ``cor[IJ2_COR_VOTE]``
+flags, plane count, status,
+job id and attempt
+watchdog counters              bitwise vote               corrected, ``cor[IJ2_COR_VOTE]``
+in-flight count, reorder-      bitwise vote               corrected, ``cor[IJ2_COR_VOTE]``
+buffer pointers, count and
+complete bits, job output and
+retirement register control
+reorder-buffer pointers, count bitwise vote               corrected, ``cor[IJ2_COR_VOTE]``
+pending word and read-ahead
+tags
+fence table words              word vote with scrub       corrected, ``cor[IJ2_COR_VOTE]``, or the
+                                                          word is cleared and STATE_VOTE is logged
+                                                          with the engines in its detail
+memory arbiter copies          bitwise vote in ij2_mem    counted here on ``cor[IJ2_COR_VOTE]``
+============================== ========================== ==========================================
+
+The ROB_UNC event carries the descriptor as it was read. When both flipped bits lie in the
+descriptor itself, the event and the retirement name the block that those bits give.
+
+The descriptor copies in the slots and in the job output register, the result payload of a slot,
+the avoided-engine masks, the word being filled and the word waiting for the RAM port, the
+retirement data register, the event holding registers and the correction counters are datapath
+registers and are not protected. The three input queues (``ij2_fifo``) are not protected either,
+so a flip in the retry queue's pointers or count can still lose or repeat a job.
 
 Reset
 -----
@@ -295,6 +348,11 @@ job that never starts                           an engine that never starts its 
                                                 after ``WDOG_BASE`` cycles
 fence table upset                               one copy of two fence table words flipped at
                                                 once gives two correction pulses and no change
+reorder buffer and outcome store upsets         24 blocks complete behind a held retirement, one
+                                                bit flipped in a RAM entry and in an outcome
+                                                word (two correction pulses, identical
+                                                retirements), and two bits in each of two more
+                                                (zero passes, one ROB_UNC each with its detail)
 faults with two engines unfenced                six engines fenced, a job fails on both others
                                                 and reuses one, zero passes after the third
                                                 failure (message model, ``STRICT_AVOID``)
@@ -304,6 +362,10 @@ lost read on a tile's last block, two engines   the tile's last block is lost wh
 fenced                                          7 are fenced, and it retires with zero passes before
                                                 the token and the fence mask is unchanged
 results crossing a kill                         results in the kill cycle and the cycle after
+stale results long after a kill                 killed attempts answer 6 to 40 cycles after the
+                                                kill, first with one engine unfenced so that the
+                                                retry runs beside the stale result, then in
+                                                random traffic
 re-encode ahead of queued jobs                  four queued descriptors, then a re-encode that is
                                                 dispatched first
 fence clear                                     a fenced engine gets jobs again after the clear
@@ -313,7 +375,9 @@ reset under traffic                             reset in mid-run, then a descrip
                                                 cycle after it
 =============================================== =================================================
 
-All fourteen tests pass with both seeds, and the testbench also runs in Verilator. The throughput
+All sixteen tests pass with both seeds, and the testbench also runs in Verilator. A third run,
+``dv/disp/tb_disp_timer.sv``, compares the segmented watchdog counter with a plain count over
+segment edges, random values and loads in mid-count. The throughput
 test measured 199 cycles between the first and last of 200 streamed retirements, 63 cycles for the
 64 held items and 15 cycles between the first and last of the 16 dispatches.
 

@@ -10,7 +10,7 @@ module ij2_cov_disp (
     input logic [  7:0] eng_job_ready,
     input logic [703:0] disp_job_data,
     input logic [  7:0] eng_res_valid,
-    input logic [535:0] eng_res_data,
+    input logic [551:0] eng_res_data,
     input logic [  7:0] disp_kill_valid,
     input logic         disp_ret_valid,
     input logic         disp_ret_ready,

@@ -24,6 +24,7 @@ module ij2_disp_chk (
     input logic rob_in_ready,
     input logic [80:0] rob_head_entry,
     input logic rob_pop,
+    input logic head_unc,
     input logic retry_push,
     input logic retry_in_ready,
     input logic [4:0] inflight_q,
@@ -94,7 +95,8 @@ module ij2_disp_chk (
         if (shadow.size() == 0) begin
           $error("retirement without an allocation");
         end else begin
-          if (shadow[0] != rob_head_entry) begin
+          // an unreadable entry retires as read, with zero passes
+          if (shadow[0] != rob_head_entry && !head_unc) begin
             $error("retired entry %h, expected %h", rob_head_entry, shadow[0]);
           end
           void'(shadow.pop_front());
@@ -118,7 +120,7 @@ module ij2_disp_slots_chk (
     input logic [7:0] disp_kill_valid,
     input logic [47:0] disp_kill_id,
     input logic [7:0] eng_res_valid,
-    input logic [535:0] eng_res_data
+    input logic [551:0] eng_res_data
 );
 
   // observe the job ids held by the slots at the write port
@@ -137,17 +139,22 @@ module ij2_disp_slots_chk (
     end
   end
 
-  // match every result to a busy slot of its engine, or to a kill it crossed
+  // match every result to a busy slot of its engine, or to a job id it was told to kill
   for (genvar engine = 0; engine < 8; engine++) begin : g_result
     logic [5:0] res_id;
-    assign res_id = eng_res_data[engine*67+:6];
+    logic [63:0] killed_ids;
+    assign res_id = eng_res_data[engine*69+:6];
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) killed_ids <= '0;
+      else if (disp_kill_valid[engine]) killed_ids[disp_kill_id[engine*6+:6]] <= 1'b1;
+    end
     a_result_owner :
     assert property (@(posedge clk) disable iff (!rst_n)
       eng_res_valid[engine] |->
         (slot_busy[2*engine] && held_id[2*engine] == res_id) ||
         (slot_busy[2*engine+1] && held_id[2*engine+1] == res_id) ||
         (disp_kill_valid[engine] && disp_kill_id[engine*6+:6] == res_id) ||
-        ($past(disp_kill_valid[engine]) && $past(disp_kill_id[engine*6+:6]) == res_id))
+        killed_ids[res_id])
     else $error("engine %0d result for job %0d it was not given", engine, res_id);
   end
 

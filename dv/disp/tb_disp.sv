@@ -6,6 +6,7 @@ module tb_disp;
 
   localparam int NENG = 8;
   localparam int MAX_CYCLES = 400000;
+  localparam int RES_W = 69;
 
   // outcomes an engine can give an attempt
   typedef enum int {
@@ -43,7 +44,7 @@ module tb_disp;
   logic [7:0] eng_job_ready;
   logic [703:0] disp_job_data;
   logic [7:0] eng_res_valid;
-  logic [535:0] eng_res_data;
+  logic [NENG*RES_W-1:0] eng_res_data;
   logic [7:0] eng_start_valid;
   logic [47:0] eng_start_id;
   logic [7:0] disp_kill_valid;
@@ -61,6 +62,7 @@ module tb_disp;
   logic ev_ready;
   logic [63:0] ev_data;
   logic [5:0] cor;
+  logic mem_vote_err = 1'b0;
 
   ij2_disp #(
       .LOG_OMITTED(1)
@@ -93,7 +95,8 @@ module tb_disp;
       .ev_valid(ev_valid),
       .ev_ready(ev_ready),
       .ev_data(ev_data),
-      .cor(cor)
+      .cor(cor),
+      .mem_vote_err(mem_vote_err)
   );
 
   // tune each test
@@ -161,6 +164,10 @@ module tb_disp;
   int seen_limit = 0;
   int seen_fence = 0;
   int seen_omitted = 0;
+  int seen_rob_unc = 0;
+  int mem_cor_seen = 0;
+  logic [79:0] rob_unc_mask[int];
+  logic [1:0] rob_unc_detail[int];
   int reenc_done_expect = 0;
   int reenc_done_seen = 0;
   int retired_count = 0;
@@ -242,12 +249,18 @@ module tb_disp;
   outcome_t eout[NENG][2];
   int eattempt[NENG][2];
   bit ready_q[NENG];
-  logic [66:0] res_q[NENG];
+  logic [RES_W-1:0] res_q[NENG];
   bit res_valid_q[NENG];
   bit start_valid_q[NENG];
   logic [5:0] start_id_q[NENG];
   bit late_valid_q[NENG];
-  logic [66:0] late_q[NENG];
+  logic [RES_W-1:0] late_q[NENG];
+  logic [RES_W-1:0] stale_word[NENG][$];
+  int stale_due[NENG][$];
+  int stale_delay_min = 0;
+  int stale_delay_max = 0;
+  int stale_sent = 0;
+  int stale_beside_retry = 0;
   int last_serial[NENG];
   int last_attempt[NENG];
   logic [5:0] last_id[NENG];
@@ -257,7 +270,7 @@ module tb_disp;
     for (int e = 0; e < NENG; e++) begin
       eng_job_ready[e] = ready_q[e];
       eng_res_valid[e] = res_valid_q[e];
-      eng_res_data[e*67+:67] = res_q[e];
+      eng_res_data[e*RES_W+:RES_W] = res_q[e];
       eng_start_valid[e] = start_valid_q[e];
       eng_start_id[e*6+:6] = start_id_q[e];
     end
@@ -290,6 +303,8 @@ module tb_disp;
       start_valid_q[e] = 0;
       start_id_q[e] = '0;
       late_valid_q[e] = 0;
+      stale_word[e].delete();
+      stale_due[e].delete();
       last_valid[e] = 0;
     end
   endtask
@@ -437,11 +452,12 @@ module tb_disp;
 
       if (disp_ret_valid && disp_ret_ready) check_retire(disp_ret_data);
       if (disp_reenc_done) reenc_done_seen++;
+      if (cor[1]) mem_cor_seen++;
       if (ev_valid && ev_ready) check_event(ev_data);
 
       for (int e = 0; e < NENG; e++) begin
         automatic bit emitted = 0;
-        automatic logic [66:0] res_word;
+        automatic logic [RES_W-1:0] res_word;
         automatic int coding = -1;
 
         res_valid_q[e] <= 0;
@@ -455,9 +471,15 @@ module tb_disp;
             if (eph[e][s] != SL_FREE && ejob[e][s][85:80] == id) begin
               found = 1;
               note_kill(e, serial_of(ejob[e][s][79:0]), eattempt[e][s]);
-              if ($urandom_range(99, 0) < pct_late) begin
+              if (stale_delay_max > 0) begin
+                stale_word[e].push_back({2'(eattempt[e][s]),
+                                         payload_of(serial_of(ejob[e][s][79:0]), eattempt[e][s]),
+                                         2'd0, id});
+                stale_due[e].push_back(cycle + $urandom_range(stale_delay_max, stale_delay_min));
+              end else if ($urandom_range(99, 0) < pct_late) begin
                 late_valid_q[e] = 1;
-                late_q[e] = {payload_of(serial_of(ejob[e][s][79:0]), eattempt[e][s]), 2'd0, id};
+                late_q[e] = {2'(eattempt[e][s]),
+                             payload_of(serial_of(ejob[e][s][79:0]), eattempt[e][s]), 2'd0, id};
               end
               eph[e][s] = SL_FREE;
             end
@@ -481,6 +503,21 @@ module tb_disp;
           last_id[e] = 6'h3F;
         end
 
+        // send a killed attempt's result long after its kill
+        if (!emitted && stale_due[e].size() > 0 && stale_due[e][0] <= cycle) begin
+          automatic logic [RES_W-1:0] word = stale_word[e].pop_front();
+          void'(stale_due[e].pop_front());
+          for (int s = 0; s < 2; s++)
+            if (eph[e][s] != SL_FREE && ejob[e][s][85:80] == word[5:0]) stale_beside_retry++;
+          if ($test$plusargs("trace"))
+            $display("[%0d] stale result e%0d id %0d try %0d", cycle, e, word[5:0], word[68:67]);
+          res_valid_q[e] <= 1;
+          res_q[e] <= word;
+          stale_sent++;
+          emitted = 1;
+          last_id[e] = 6'h3F;
+        end
+
         // take a job
         if (disp_job_valid[e] && eng_job_ready[e]) begin
           automatic int s = (eph[e][0] == SL_FREE) ? 0 : 1;
@@ -497,7 +534,7 @@ module tb_disp;
           if (eph[e][s] == SL_LOAD) begin
             if (etimer[e][s] > 0) etimer[e][s]--;
             else if (eout[e][s] == OUT_LOST && !emitted) begin
-              res_word = {59'd0, 2'd2, ejob[e][s][85:80]};
+              res_word = {2'(eattempt[e][s]), 59'd0, 2'd2, ejob[e][s][85:80]};
               res_valid_q[e] <= 1;
               res_q[e] <= res_word;
               note_result(serial_of(ejob[e][s][79:0]), eattempt[e][s], OUT_LOST, 0);
@@ -540,6 +577,7 @@ module tb_disp;
               default:   status = 2'd0;
             endcase
             res_word = {
+              2'(eattempt[e][coding]),
               (status == 2'd0) ? payload_of(serial, eattempt[e][coding]) : 59'd0,
               status,
               ejob[e][coding][85:80]
@@ -576,7 +614,9 @@ module tb_disp;
     end
     if (jobs[serial].retired) fail($sformatf("serial %0d retired twice", serial));
     jobs[serial].retired = 1;
-    if (ret[79:0] != jobs[serial].desc) fail($sformatf("serial %0d descriptor changed", serial));
+    if (((ret[79:0] ^ jobs[serial].desc) & ~(rob_unc_mask.exists(serial) ? rob_unc_mask[serial] : '0))
+        != '0)
+      fail($sformatf("serial %0d descriptor changed", serial));
 
     // check the order: descriptors in arrival order, re-encodes ahead of later arrivals
     if (jobs[serial].reenc) begin
@@ -636,6 +676,10 @@ module tb_disp;
       end
       if (!final_seen) fail($sformatf("serial %0d retired without a final attempt", serial));
     end
+    if (rob_unc_mask.exists(serial)) begin
+      zero_exp = 1;
+      payload_exp = '0;
+    end
     if (ret[80] != zero_exp || ret[139:81] != payload_exp)
       fail($sformatf("serial %0d retired zero %0d payload %h, expected zero %0d payload %h", serial,
                      ret[80], ret[139:81], zero_exp, payload_exp));
@@ -649,6 +693,13 @@ module tb_disp;
       'h16: seen_limit++;
       'h17: seen_fence++;
       'h18: seen_omitted++;
+      'h1A: begin
+        seen_rob_unc++;
+        if (!rob_unc_mask.exists(serial)) fail($sformatf("reorder-buffer event for serial %0d", serial));
+        else if (ev[0+:2] != rob_unc_detail[serial])
+          fail($sformatf("reorder-buffer event detail %0d, expected %0d", ev[0+:2],
+                         rob_unc_detail[serial]));
+      end
       default: fail($sformatf("unexpected event code %h", code));
     endcase
     if (!jobs.exists(serial)) begin
@@ -658,8 +709,8 @@ module tb_disp;
     if (ev[56+:2] != jobs[serial].desc[2+:2] || ev[41+:3] != jobs[serial].desc[36+:3] ||
         ev[39+:2] != jobs[serial].desc[39+:2] || ev[23] != jobs[serial].desc[1])
       fail($sformatf("event %h fields do not match serial %0d", code, serial));
-    if (code == 'h18 && ev[24+:4] != 4'hF) fail("omitted event names an engine");
-    if (code != 'h18 && ev[24+:4] > 7) fail("event without its engine");
+    if ((code == 'h18 || code == 'h1A) && ev[24+:4] != 4'hF) fail("event names an engine");
+    if (code != 'h18 && code != 'h1A && ev[24+:4] > 7) fail("event without its engine");
   endtask
 
   // drive the stimulus
@@ -757,6 +808,10 @@ module tb_disp;
     seen_limit = 0;
     seen_fence = 0;
     seen_omitted = 0;
+    seen_rob_unc = 0;
+    mem_cor_seen = 0;
+    rob_unc_mask.delete();
+    rob_unc_detail.delete();
     reenc_done_expect = 0;
     reenc_done_seen = 0;
     for (int e = 0; e < NENG; e++) begin
@@ -774,6 +829,10 @@ module tb_disp;
     pct_ready_stall = 0;
     pct_ret_stall = 0;
     pct_ev_stall = 0;
+    stale_delay_min = 0;
+    stale_delay_max = 0;
+    stale_sent = 0;
+    stale_beside_retry = 0;
     fence_win = 8'd64;
     rst_n = 1;
   endtask
@@ -783,12 +842,22 @@ module tb_disp;
 
   task automatic end_test();
     drain(20000);
+    for (int e = 0; e < NENG; e++) begin
+      automatic int waited = 0;
+      while (stale_due[e].size() > 0 && waited < 1000) begin
+        @(negedge clk);
+        waited++;
+      end
+    end
+    repeat (4) @(negedge clk);
     if (seen_watchdog != expect_kills)
       fail($sformatf("%0d watchdog events for %0d kills", seen_watchdog, expect_kills));
     if (seen_limit != expect_limits)
       fail($sformatf("%0d retry-limit events, expected %0d", seen_limit, expect_limits));
     if (seen_fence != expect_fences)
       fail($sformatf("%0d fence events for %0d fences", seen_fence, expect_fences));
+    if (seen_rob_unc != rob_unc_mask.size())
+      fail($sformatf("%0d reorder-buffer events, expected %0d", seen_rob_unc, rob_unc_mask.size()));
     if (seen_omitted != expect_omitted)
       fail($sformatf("%0d omitted events, expected %0d", seen_omitted, expect_omitted));
     if (reenc_done_seen != reenc_done_expect)

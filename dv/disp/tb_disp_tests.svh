@@ -70,6 +70,42 @@ task automatic test_vote_upset();
   report_test();
 endtask
 
+// upsets in the reorder buffer RAM and the outcome store, one and two bits per entry
+task automatic test_rob_upsets();
+  int serials[24];
+  start_test("reorder buffer and outcome store upsets");
+  pct_ret_stall = 100;
+  for (int n = 0; n < 24; n++) begin
+    logic [79:0] desc = make_desc(0, 0, 0);
+    serials[n] = serial_of(desc);
+    send_desc(desc);
+  end
+  repeat (400) @(negedge clk);
+  if (dut.complete_q[23:0] != 24'hFFFFFF) fail("entries not complete before the upsets");
+
+  // entry 6 (word 3) and the outcome of entry 14 are corrected
+  dut.u_rob.u_ram.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[3][25] ^= 1'b1;
+  dut.result_q[14][3] ^= 1'b1;
+
+  // entry 10 (word 5) loses two tile-column bits, and the outcome of entry 18 two payload bits
+  dut.u_rob.u_ram.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[5][20] ^= 1'b1;
+  dut.u_rob.u_ram.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[5][21] ^= 1'b1;
+  rob_unc_mask[serials[10]] = 80'h3 << 20;
+  rob_unc_detail[serials[10]] = 2'b01;
+  dut.result_q[18][2] ^= 1'b1;
+  dut.result_q[18][5] ^= 1'b1;
+  rob_unc_mask[serials[18]] = '0;
+  rob_unc_detail[serials[18]] = 2'b10;
+
+  pct_ret_stall = 20;
+  pct_ev_stall = 50;
+  end_test();
+  if (mem_cor_seen != 2) fail($sformatf("%0d memory correction pulses, expected 2", mem_cor_seen));
+  send_random(60, 3);
+  end_test();
+  report_test();
+endtask
+
 // a job that faulted on every unfenced engine reuses one
 task automatic test_two_unfenced();
   start_test("faults with two engines unfenced");
@@ -133,6 +169,32 @@ task automatic test_crossing_results();
   $display("[%0d] %s: %0d results in the kill cycle, %0d one cycle after", cycle, test_name,
            crossings, late_results);
   if (crossings == 0 || late_results == 0) fail("no result crossed a kill");
+  report_test();
+endtask
+
+// results of killed attempts that arrive long after the kill, beside the retry
+task automatic test_stale_results();
+  start_test("stale results long after a kill");
+  fence_engines(8'hFE);
+  stale_delay_min = 6;
+  stale_delay_max = 40;
+  for (int job = 0; job < 20; job++) begin
+    forced[0].push_back(OUT_HANG);
+    forced[0].push_back(OUT_DONE);
+    send_desc(make_desc(0, 0, 0));
+    drain(2000);
+  end
+  $display("[%0d] %s: %0d stale results, %0d while the retry held the job id", cycle, test_name,
+           stale_sent, stale_beside_retry);
+  if (stale_beside_retry == 0) fail("no stale result arrived while the retry ran");
+  clear_fences();
+  pct_hang = 10;
+  pct_slow = 10;
+  pct_fault = 3;
+  send_random(200, 3);
+  end_test();
+  $display("[%0d] %s: %0d stale results in all", cycle, test_name, stale_sent);
+  if (expect_kills < 20) fail($sformatf("%0d kills, expected at least 20", expect_kills));
   report_test();
 endtask
 
@@ -278,10 +340,12 @@ task automatic run_tests();
   test_kill_then_retry();
   test_never_started();
   test_vote_upset();
+  test_rob_upsets();
   test_two_unfenced();
   test_one_unfenced();
   test_last_read_two_fenced();
   test_crossing_results();
+  test_stale_results();
   test_reenc_ahead();
   test_fence_clear();
   test_random_faults(600, 64);
