@@ -17,7 +17,7 @@ module ij2_engine #(
     output wire        job_ready,
     input  wire [87:0] job_data,
     output wire        res_valid,
-    output wire [66:0] res_data,
+    output wire [68:0] res_data,
     output wire        start_valid,
     output wire [ 5:0] start_id,
     input  wire        kill_valid,
@@ -98,7 +98,7 @@ module ij2_engine #(
   wire    [ 3:0] cd_drop;
   reg     [ 4:0] cw_log2_q;
   reg            res_valid_q;
-  reg     [66:0] res_data_q;
+  reg     [68:0] res_data_q;
   reg            start_valid_q;
   reg     [ 5:0] start_id_q;
 
@@ -129,6 +129,9 @@ module ij2_engine #(
   wire    [31:0] mq_crc;
   wire           mq_ctx_err;
   wire           mq_vote_cor;
+  wire           mq_rec_cor;
+  wire           cm_vote_err;
+  wire           mq_rec_unc;
   wire           mq_idle;
   wire           blk_unc;
   wire           state_unc;
@@ -288,7 +291,7 @@ module ij2_engine #(
 
   // Bit-planes below CODING.DROP are not coded; a block with none above codes nothing.
   assign cd_drop = cfg_frame[cd_job[IJ2_DESC_BANK_LSB]*IJ2_CFG_W+IJ2_CFG_DROP_LSB+:4];
-  assign fault = blk_unc | state_unc | mq_ctx_err;
+  assign fault = blk_unc | state_unc | mq_ctx_err | mq_rec_unc;
   assign cm_abort = (cd_q == CD_DRAIN);
 
   always @(*) begin
@@ -356,7 +359,8 @@ module ij2_engine #(
       end
       if (cd_q == CD_RUN && fault) begin
         cd_status_q <= IJ2_ST_FAULT;
-        cd_event_q <= blk_unc ? IJ2_EVC_BLKMEM_UNC : (state_unc ? IJ2_EVC_STATE_UNC : IJ2_EVC_MQ_CTX);
+        cd_event_q <= blk_unc ? IJ2_EVC_BLKMEM_UNC : (state_unc ? IJ2_EVC_STATE_UNC :
+            (mq_ctx_err ? IJ2_EVC_MQ_CTX : IJ2_EVC_REC_UNC));
       end
       if (cd_q == CD_RUN && mq_done && !fault && mq_wr_err) begin
         cd_status_q <= IJ2_ST_CWERR;
@@ -382,6 +386,7 @@ module ij2_engine #(
     if (cd_q == CD_RESULT) begin
       res_data_q[IJ2_RES_ID_LSB+:IJ2_JOBID_W] <= cd_job[IJ2_JOB_ID_LSB+:IJ2_JOBID_W];
       res_data_q[IJ2_RES_STATUS_LSB+:2] <= cd_status_q;
+      res_data_q[IJ2_RES_TRY_LSB+:2] <= cd_job[IJ2_JOB_TRY_LSB+:2];
       if (cd_status_q == IJ2_ST_DONE) begin
         res_data_q[IJ2_RES_NPASS_LSB+:IJ2_RES_NPASS_W] <= mq_npasses;
         res_data_q[IJ2_RES_LEN_LSB+:IJ2_RES_LEN_W] <= mq_len;
@@ -447,7 +452,8 @@ module ij2_engine #(
       .blk_unc     (blk_unc),
       .state_unc   (state_unc),
       .blk_cor     (blk_cor),
-      .state_cor   (state_cor)
+      .state_cor   (state_cor),
+      .vote_err    (cm_vote_err)
   );
 
   // MQ coder and writer
@@ -486,6 +492,8 @@ module ij2_engine #(
       .cw_crc      (mq_crc),
       .ctx_err     (mq_ctx_err),
       .vote_cor    (mq_vote_cor),
+      .rec_cor     (mq_rec_cor),
+      .rec_unc     (mq_rec_unc),
       .idle        (mq_idle)
   );
 
@@ -544,11 +552,11 @@ module ij2_engine #(
   assign start_id = start_id_q;
 
   assign cor[IJ2_COR_DWT] = 1'b0;
-  assign cor[IJ2_COR_BLKMEM] = blk_cor;
+  assign cor[IJ2_COR_BLKMEM] = blk_cor | mq_rec_cor;
   assign cor[IJ2_COR_STATE] = state_cor;
   assign cor[IJ2_COR_T2] = 1'b0;
   assign cor[IJ2_COR_LOG] = 1'b0;
-  assign cor[IJ2_COR_VOTE] = mq_vote_cor | cd_vote_err | (|slot_vote_err);
+  assign cor[IJ2_COR_VOTE] = mq_vote_cor | cd_vote_err | (|slot_vote_err) | cm_vote_err;
 
   // Fields and status this unit leaves unused, gathered for the linter.
   wire unused_inputs = &{1'b0, cfg_glb, cm_done, ld_job, ev_count};

@@ -43,6 +43,8 @@ module ij2_mq (
     output wire [31:0] cw_crc,
     output wire        ctx_err,
     output wire        vote_cor,
+    output wire        rec_cor,
+    output wire        rec_unc,
     output wire        idle
 );
 
@@ -433,6 +435,7 @@ module ij2_mq (
   wire         rec_closed;
   wire [  7:0] rec_beats;
   wire         rec_idle;
+  wire         rec_vote_err;
 
   ij2_mq_rec u_rec (
       .clk        (clk),
@@ -461,11 +464,15 @@ module ij2_mq (
       .npasses    (npasses),
       .cw_len     (cw_len),
       .cw_crc     (cw_crc),
-      .idle       (rec_idle)
+      .idle       (rec_idle),
+      .rec_cor    (rec_cor),
+      .rec_unc    (rec_unc),
+      .vote_err   (rec_vote_err)
   );
 
   // write the codeword and the record
   wire wr_idle;
+  wire wr_vote_err;
 
   ij2_mq_wr u_wr (
       .clk         (clk),
@@ -496,10 +503,11 @@ module ij2_mq (
       .mem_b_err   (mem_b_err),
       .done        (done),
       .wr_err      (wr_err),
-      .idle        (wr_idle)
+      .idle        (wr_idle),
+      .vote_err    (wr_vote_err)
   );
 
-  assign vote_cor = a_err | bout_vote_cor;
+  assign vote_cor = a_err | bout_vote_cor | wr_vote_err | rec_vote_err;
   assign idle = ~m0_valid_q & ~m1_valid_q & ~fifo_out_valid & bout_idle & rec_idle & wr_idle;
 
   // Table fields and status this unit leaves unused, gathered for the linter.

@@ -35,7 +35,12 @@ module ij2_mq_rec (
     output wire [ 6:0] npasses,
     output wire [19:0] cw_len,
     output wire [31:0] cw_crc,
-    output wire        idle
+    output wire        idle,
+
+    // record store errors
+    output wire        rec_cor,
+    output wire        rec_unc,
+    output wire        vote_err
 );
 
   localparam PH_IDLE = 2'd0;
@@ -44,22 +49,30 @@ module ij2_mq_rec (
   localparam PH_DONE = 2'd3;
 
   localparam REC_W = 84;
+  localparam CODE_W = REC_W + 8;
 
-  reg  [      1:0] phase_q;
+  wire [      1:0] phase_q;
+  reg  [      1:0] phase_d;
   reg  [     19:0] f_q;
   reg  [     31:0] crc_q;
-  reg              final_q;
+  wire             final_q;
+  reg              final_d;
   reg  [     19:0] lfin_q;
   reg  [     19:0] seg_base_q;
-  reg  [      6:0] np_q;
-  reg  [      6:0] rp_q;
-  reg              cw_closed_q;
+  wire [      6:0] np_q;
+  reg  [      6:0] np_d;
+  wire [      6:0] rp_q;
+  reg  [      6:0] rp_d;
+  wire             cw_closed_q;
+  reg              cw_closed_d;
   reg  [    127:0] pack_q;
   reg              out_valid_q;
   reg  [    127:0] out_data_q;
   reg  [     15:0] out_strb_q;
-  reg  [      7:0] gen_idx_q;
-  reg              gen_rd_q;
+  wire [      7:0] gen_idx_q;
+  reg  [      7:0] gen_idx_d;
+  wire             gen_rd_q;
+  reg              gen_rd_d;
 
   wire [     31:0] crc_next;
   wire             byte_fire;
@@ -67,8 +80,10 @@ module ij2_mq_rec (
   wire             lane_last;
 
   wire             q_in_valid;
-  reg              head_valid_q;
-  reg              head_rd_q;
+  wire             head_valid_q;
+  reg              head_valid_d;
+  wire             head_rd_q;
+  reg              head_rd_d;
   reg  [     19:0] head_len_q;
   reg  [     31:0] head_dist_q;
   wire             head_last;
@@ -86,6 +101,12 @@ module ij2_mq_rec (
   wire [      6:0] ram_addr;
   wire [REC_W-1:0] ram_wdata;
   wire [REC_W-1:0] ram_rdata;
+  wire [CODE_W-1:0] ram_wcode;
+  wire [CODE_W-1:0] ram_rcode;
+  wire             dec_cor;
+  wire             dec_unc;
+  reg              rec_cor_q;
+  reg              rec_unc_q;
 
   wire             gen_header;
   wire             gen_issue;
@@ -138,8 +159,16 @@ module ij2_mq_rec (
   assign head_last = final_q & (rp_q + 7'd1 == np_q);
   assign back_off = ~termall & ~head_last & (f_q != 20'd0) & (last_byte_q == 8'hFF);
 
+  // store records with check bits
+  ij2_secded_enc #(
+      .DATA_W(REC_W)
+  ) u_rec_enc (
+      .data(ram_wdata),
+      .code(ram_wcode)
+  );
+
   ij2_ram_sp #(
-      .WIDTH (REC_W),
+      .WIDTH (CODE_W),
       .DEPTH (128),
       .ADDR_W(7)
   ) u_rec_ram (
@@ -147,52 +176,51 @@ module ij2_mq_rec (
       .en   (ram_en),
       .we   (ram_we),
       .addr (ram_addr),
-      .wdata(ram_wdata),
-      .rdata(ram_rdata)
+      .wdata(ram_wcode),
+      .rdata(ram_rcode)
   );
 
-  // track phase, counters and CRC
+  // Correct the word on its way to the head and beat registers. A head word is rewritten with
+  // its CRC anyway, and a word read for its beat is not read again, so nothing is written back.
+  ij2_secded_dec #(
+      .DATA_W(REC_W)
+  ) u_rec_dec (
+      .code   (ram_rcode),
+      .data   (ram_rdata),
+      .err_cor(dec_cor),
+      .err_unc(dec_unc)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase_q <= PH_IDLE;
-      f_q <= 20'd0;
-      crc_q <= 32'hFFFF_FFFF;
-      crc_prev_q <= 32'hFFFF_FFFF;
-      last_byte_q <= 8'd0;
-      final_q <= 1'b0;
-      lfin_q <= 20'd0;
-      seg_base_q <= 20'd0;
-      np_q <= 7'd0;
-      rp_q <= 7'd0;
-      head_valid_q <= 1'b0;
-      head_rd_q <= 1'b0;
-      cw_closed_q <= 1'b0;
-      gen_idx_q <= 8'd0;
-      gen_rd_q <= 1'b0;
-    end else if (abort) begin
-      phase_q <= PH_IDLE;
-      final_q <= 1'b0;
-      head_valid_q <= 1'b0;
-      head_rd_q <= 1'b0;
-      cw_closed_q <= 1'b0;
-      gen_rd_q <= 1'b0;
-    end else if (init) begin
-      phase_q <= empty ? PH_GEN : PH_RUN;
-      f_q <= 20'd0;
-      crc_q <= 32'hFFFF_FFFF;
-      crc_prev_q <= 32'hFFFF_FFFF;
-      last_byte_q <= 8'd0;
-      final_q <= empty;
-      lfin_q <= 20'd0;
-      seg_base_q <= 20'd0;
-      np_q <= 7'd0;
-      rp_q <= 7'd0;
-      head_valid_q <= 1'b0;
-      head_rd_q <= 1'b0;
-      cw_closed_q <= empty;
-      gen_idx_q <= 8'd0;
-      gen_rd_q <= 1'b0;
+      rec_cor_q <= 1'b0;
+      rec_unc_q <= 1'b0;
     end else begin
+      rec_cor_q <= (head_rd_q | gen_rd_q) & dec_cor & ~abort;
+      rec_unc_q <= (head_rd_q | gen_rd_q) & dec_unc & ~abort;
+    end
+  end
+
+  assign rec_cor = rec_cor_q;
+  assign rec_unc = rec_unc_q;
+
+  // track the byte count and CRC
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f_q <= 20'd0;
+      crc_q <= 32'hFFFF_FFFF;
+      crc_prev_q <= 32'hFFFF_FFFF;
+      last_byte_q <= 8'd0;
+      lfin_q <= 20'd0;
+      seg_base_q <= 20'd0;
+    end else if (init && !abort) begin
+      f_q <= 20'd0;
+      crc_q <= 32'hFFFF_FFFF;
+      crc_prev_q <= 32'hFFFF_FFFF;
+      last_byte_q <= 8'd0;
+      lfin_q <= 20'd0;
+      seg_base_q <= 20'd0;
+    end else if (!abort) begin
       if (byte_fire) begin
         f_q <= f_q + 20'd1;
         crc_q <= crc_next;
@@ -200,46 +228,91 @@ module ij2_mq_rec (
         last_byte_q <= byte_data;
       end
       if (pass_valid) begin
-        np_q <= np_q + 7'd1;
         seg_base_q <= pass_len;
       end
       if (final_valid) begin
-        np_q <= np_q + 7'd1;
-        final_q <= 1'b1;
         lfin_q <= final_total;
+      end
+    end
+  end
+
+  // step the phase and the record pointers
+  always @* begin
+    phase_d = phase_q;
+    final_d = final_q;
+    np_d = np_q;
+    rp_d = rp_q;
+    head_valid_d = head_valid_q;
+    head_rd_d = head_rd_q;
+    cw_closed_d = cw_closed_q;
+    gen_idx_d = gen_idx_q;
+    gen_rd_d = gen_rd_q;
+    if (abort) begin
+      phase_d = PH_IDLE;
+      final_d = 1'b0;
+      head_valid_d = 1'b0;
+      head_rd_d = 1'b0;
+      cw_closed_d = 1'b0;
+      gen_rd_d = 1'b0;
+    end else if (init) begin
+      phase_d = empty ? PH_GEN : PH_RUN;
+      final_d = empty;
+      np_d = 7'd0;
+      rp_d = 7'd0;
+      head_valid_d = 1'b0;
+      head_rd_d = 1'b0;
+      cw_closed_d = empty;
+      gen_idx_d = 8'd0;
+      gen_rd_d = 1'b0;
+    end else begin
+      if (pass_valid || final_valid) begin
+        np_d = np_q + 7'd1;
+      end
+      if (final_valid) begin
+        final_d = 1'b1;
       end
 
       // read the oldest waiting pass, hold it, store it with its CRC
-      head_rd_q <= head_read;
+      head_rd_d = head_read;
       if (head_rd_q) begin
-        head_valid_q <= 1'b1;
+        head_valid_d = 1'b1;
       end else if (pop_write) begin
-        head_valid_q <= 1'b0;
-        rp_q <= rp_q + 7'd1;
+        head_valid_d = 1'b0;
+        rp_d = rp_q + 7'd1;
       end
 
       // close the codeword once its last beat has left the packer
       if (phase_q == PH_RUN && all_bytes && !cw_closed_q && (f_q[3:0] == 4'd0 || out_free)) begin
-        cw_closed_q <= 1'b1;
+        cw_closed_d = 1'b1;
       end
       if (phase_q == PH_RUN && cw_closed_q && !head_valid_q && !head_rd_q && rp_q == np_q) begin
-        phase_q <= PH_GEN;
+        phase_d = PH_GEN;
       end
 
       // send the header beat, then one read and one beat per pass
       if (gen_header && out_free) begin
-        gen_idx_q <= 8'd1;
+        gen_idx_d = 8'd1;
       end else if (gen_issue) begin
-        gen_rd_q <= 1'b1;
+        gen_rd_d = 1'b1;
       end else if (gen_rd_q) begin
-        gen_rd_q  <= 1'b0;
-        gen_idx_q <= gen_idx_q + 8'd1;
+        gen_rd_d  = 1'b0;
+        gen_idx_d = gen_idx_q + 8'd1;
       end
       if (phase_q == PH_GEN && gen_idx_q == {1'b0, np_q} + 8'd1 && !gen_rd_q) begin
-        phase_q <= PH_DONE;
+        phase_d = PH_DONE;
       end
     end
   end
+
+  ij2_vote_bit #(
+      .WIDTH(29)
+  ) u_ctl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({phase_d, final_d, np_d, rp_d, head_valid_d, head_rd_d, cw_closed_d, gen_idx_d, gen_rd_d}),
+      .q({phase_q, final_q, np_q, rp_q, head_valid_q, head_rd_q, cw_closed_q, gen_idx_q, gen_rd_q}),
+      .err(vote_err)
+  );
 
   always @(posedge clk) begin
     if (head_rd_q) begin

@@ -35,7 +35,8 @@ module ij2_mq_wr (
 
     output wire done,
     output wire wr_err,
-    output wire idle
+    output wire idle,
+    output wire vote_err
 );
 
   localparam ST_IDLE = 3'd0;
@@ -47,15 +48,25 @@ module ij2_mq_wr (
 
   localparam BEAT_W = 144;
 
-  reg  [       2:0] state_q;
-  reg               region_q;
-  reg  [      15:0] issued_q;
-  reg  [       4:0] burst_q;
-  reg  [       4:0] sent_q;
+  localparam CTL_W = 3 + 1 + 16 + 5 + 5 + 5 + 2;
+
+  wire [       2:0] state_q;
+  wire              region_q;
+  wire [      15:0] issued_q;
+  wire [       4:0] burst_q;
+  wire [       4:0] sent_q;
   reg  [      31:0] addr_q;
-  reg  [       4:0] b_pend_q;
-  reg               err_q;
-  reg               done_q;
+  wire [       4:0] b_pend_q;
+  wire              err_q;
+  wire              done_q;
+  reg  [       2:0] state_d;
+  reg               region_d;
+  reg  [      15:0] issued_d;
+  reg  [       4:0] burst_d;
+  reg  [       4:0] sent_d;
+  reg  [       4:0] b_pend_d;
+  reg               err_d;
+  reg               done_d;
 
   wire              fifo_out_valid;
   wire              fifo_out_ready;
@@ -114,90 +125,103 @@ module ij2_mq_wr (
   assign w_fire = mem_w_valid & mem_w_ready;
 
   // sequence the bursts
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q  <= ST_IDLE;
-      region_q <= 1'b0;
-      issued_q <= 16'd0;
-      burst_q  <= 5'd0;
-      sent_q   <= 5'd0;
-      addr_q   <= 32'd0;
-      err_q    <= 1'b0;
-      done_q   <= 1'b0;
-    end else begin
-      done_q <= 1'b0;
-      case (state_q)
-        ST_IDLE: begin
-          if (init && !abort) begin
-            state_q  <= ST_PICK;
-            region_q <= 1'b0;
-            issued_q <= 16'd0;
-            err_q    <= 1'b0;
-          end
+  always @* begin
+    state_d  = state_q;
+    region_d = region_q;
+    issued_d = issued_q;
+    burst_d  = burst_q;
+    sent_d   = sent_q;
+    err_d    = err_q;
+    done_d   = 1'b0;
+    case (state_q)
+      ST_IDLE: begin
+        if (init && !abort) begin
+          state_d  = ST_PICK;
+          region_d = 1'b0;
+          issued_d = 16'd0;
+          err_d    = 1'b0;
         end
-        ST_PICK: begin
-          if (abort) begin
-            state_q <= ST_DROP;
-          end else if (region_closed && region_left == 16'd0) begin
-            if (region_q) begin
-              state_q <= ST_WAIT;
-            end else begin
-              region_q <= 1'b1;
-              issued_q <= 16'd0;
-            end
-          end else if (over_cap && fifo_out_valid) begin
-            // A codeword larger than its area is cut at the area end.
-            err_q <= 1'b1;
-            issued_q <= issued_q + 16'd1;
-          end else if (burst_ok) begin
-            state_q <= ST_ADDR;
-            burst_q <= burst_len;
-            sent_q  <= 5'd0;
-            addr_q  <= next_addr;
-          end
-        end
-        ST_ADDR: begin
-          if (aw_fire) begin
-            state_q  <= ST_DATA;
-            issued_q <= issued_q + {11'd0, burst_q};
-          end
-        end
-        ST_DATA: begin
-          if (w_fire) begin
-            sent_q <= sent_q + 5'd1;
-            if (sent_q + 5'd1 == burst_q) begin
-              state_q <= abort ? ST_DROP : ST_PICK;
-            end
-          end
-        end
-        ST_DROP: begin
-          if (!fifo_out_valid && b_pend_q == 5'd0) begin
-            state_q <= ST_IDLE;
-          end
-        end
-        default: begin
-          if (abort) begin
-            state_q <= ST_DROP;
-          end else if (b_pend_q == 5'd0) begin
-            state_q <= ST_IDLE;
-            done_q  <= 1'b1;
-          end
-        end
-      endcase
-      if (mem_b_valid && mem_b_err) begin
-        err_q <= 1'b1;
       end
+      ST_PICK: begin
+        if (abort) begin
+          state_d = ST_DROP;
+        end else if (region_closed && region_left == 16'd0) begin
+          if (region_q) begin
+            state_d = ST_WAIT;
+          end else begin
+            region_d = 1'b1;
+            issued_d = 16'd0;
+          end
+        end else if (over_cap && fifo_out_valid) begin
+          // A codeword larger than its area is cut at the area end.
+          err_d = 1'b1;
+          issued_d = issued_q + 16'd1;
+        end else if (burst_ok) begin
+          state_d = ST_ADDR;
+          burst_d = burst_len;
+          sent_d  = 5'd0;
+        end
+      end
+      ST_ADDR: begin
+        if (aw_fire) begin
+          state_d  = ST_DATA;
+          issued_d = issued_q + {11'd0, burst_q};
+        end
+      end
+      ST_DATA: begin
+        if (w_fire) begin
+          sent_d = sent_q + 5'd1;
+          if (sent_q + 5'd1 == burst_q) begin
+            state_d = abort ? ST_DROP : ST_PICK;
+          end
+        end
+      end
+      ST_DROP: begin
+        if (!fifo_out_valid && b_pend_q == 5'd0) begin
+          state_d = ST_IDLE;
+        end
+      end
+      default: begin
+        if (abort) begin
+          state_d = ST_DROP;
+        end else if (b_pend_q == 5'd0) begin
+          state_d = ST_IDLE;
+          done_d  = 1'b1;
+        end
+      end
+    endcase
+    if (mem_b_valid && mem_b_err) begin
+      err_d = 1'b1;
     end
   end
 
   // count outstanding bursts
+  always @* begin
+    b_pend_d = b_pend_q;
+    if (aw_fire && !mem_b_valid) begin
+      b_pend_d = b_pend_q + 5'd1;
+    end else if (!aw_fire && mem_b_valid) begin
+      b_pend_d = b_pend_q - 5'd1;
+    end
+  end
+
+  ij2_vote_bit #(
+      .WIDTH(CTL_W)
+  ) u_ctl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({state_d, region_d, issued_d, burst_d, sent_d, b_pend_d, err_d, done_d}),
+      .q({state_q, region_q, issued_q, burst_q, sent_q, b_pend_q, err_q, done_q}),
+      .err(vote_err)
+  );
+
+  // keep the burst address
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b_pend_q <= 5'd0;
-    end else if (aw_fire && !mem_b_valid) begin
-      b_pend_q <= b_pend_q + 5'd1;
-    end else if (!aw_fire && mem_b_valid) begin
-      b_pend_q <= b_pend_q - 5'd1;
+      addr_q <= 32'd0;
+    end else if (state_q == ST_PICK && !abort && !(region_closed && region_left == 16'd0) &&
+                 !(over_cap && fifo_out_valid) && burst_ok) begin
+      addr_q <= next_addr;
     end
   end
 

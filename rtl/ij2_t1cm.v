@@ -54,7 +54,8 @@ module ij2_t1cm (
     output wire blk_unc,
     output wire state_unc,
     output wire blk_cor,
-    output wire state_cor
+    output wire state_cor,
+    output wire vote_err
 );
 
   `include "ij2_defs.vh"
@@ -125,6 +126,8 @@ module ij2_t1cm (
   wire [ENTRY_W-1:0] head_data;
   wire               fetch_idle;
   wire               win_idle;
+  wire               fetch_vote_err;
+  wire               win_vote_err;
 
   ij2_t1cm_fetch #(
       .ENTRY_W(ENTRY_W)
@@ -167,7 +170,8 @@ module ij2_t1cm (
       .state_unc  (state_unc),
       .blk_cor    (blk_cor),
       .state_cor  (state_cor),
-      .idle       (fetch_idle)
+      .idle       (fetch_idle),
+      .vote_err   (fetch_vote_err)
   );
 
   // code the quad in the window
@@ -218,7 +222,8 @@ module ij2_t1cm (
       .x_neg     (x_neg),
       .x_plane   (x_plane),
       .x_last    (x_last),
-      .idle      (win_idle)
+      .idle      (win_idle),
+      .vote_err  (win_vote_err)
   );
 
   // label contexts and sum distortion
@@ -249,6 +254,7 @@ module ij2_t1cm (
   );
 
   assign cm_idle = fetch_idle & win_idle & ~dec_valid;
+  assign vote_err = fetch_vote_err | win_vote_err;
 
   // keep state per stripe parity; the window's write-back wins
   wire [63:0] st_rdata[0:1];

@@ -52,7 +52,8 @@ module ij2_t1cm_fetch #(
     output wire state_unc,
     output wire blk_cor,
     output wire state_cor,
-    output wire idle
+    output wire idle,
+    output wire vote_err
 );
 
   localparam PASS_CUP = 2'd0;
@@ -64,12 +65,18 @@ module ij2_t1cm_fetch #(
   localparam TAG_W = 16;
   localparam FIFO_DEPTH = 4;
 
-  reg     [        1:0] state_q;
-  reg     [        1:0] kind_q;
-  reg     [        4:0] plane_q;
-  reg                   first_q;
-  reg     [        3:0] s_q;
-  reg     [        3:0] q_q;
+  wire    [        1:0] state_q;
+  wire    [        1:0] kind_q;
+  wire    [        4:0] plane_q;
+  wire                  first_q;
+  wire    [        3:0] s_q;
+  wire    [        3:0] q_q;
+  reg     [        1:0] state_d;
+  reg     [        1:0] kind_d;
+  reg     [        4:0] plane_d;
+  reg                   first_d;
+  reg     [        3:0] s_d;
+  reg     [        3:0] q_d;
   reg                   t1_valid_q;
   reg     [  TAG_W-1:0] t1_tag_q;
   reg                   t2_valid_q;
@@ -145,57 +152,57 @@ module ij2_t1cm_fetch #(
   assign issue = (state_q == ST_RUN) && !abort && !wb_busy && !fix_valid_q &&
       (credit_used < FIFO_DEPTH[3:0]);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q <= ST_IDLE;
-      kind_q <= PASS_CUP;
-      plane_q <= 5'd0;
-      first_q <= 1'b1;
-      s_q <= 4'd0;
-      q_q <= 4'd0;
-    end else if (abort) begin
-      state_q <= ST_IDLE;
+  // step the pass sequencer
+  always @* begin
+    state_d = state_q;
+    kind_d  = kind_q;
+    plane_d = plane_q;
+    first_d = first_q;
+    s_d     = s_q;
+    q_d     = q_q;
+    if (abort) begin
+      state_d = ST_IDLE;
     end else begin
       case (state_q)
         ST_IDLE: begin
           if (start) begin
-            state_q <= ST_RUN;
-            kind_q <= PASS_CUP;
-            plane_q <= nplanes - 5'd1;
-            first_q <= 1'b1;
-            s_q <= 4'd0;
-            q_q <= 4'd0;
+            state_d = ST_RUN;
+            kind_d = PASS_CUP;
+            plane_d = nplanes - 5'd1;
+            first_d = 1'b1;
+            s_d = 4'd0;
+            q_d = 4'd0;
           end
         end
         ST_RUN: begin
           if (issue) begin
             if (last_q_in_stripe) begin
-              q_q <= 4'd0;
-              s_q <= s_next;
+              q_d = 4'd0;
+              s_d = s_next;
               if (last_s) begin
-                state_q <= ST_WAIT;
+                state_d = ST_WAIT;
               end
             end else begin
-              q_q <= q_q + 4'd1;
+              q_d = q_q + 4'd1;
             end
           end
         end
         default: begin
           if (pass_done) begin
-            s_q <= 4'd0;
-            q_q <= 4'd0;
-            first_q <= 1'b0;
+            s_d = 4'd0;
+            q_d = 4'd0;
+            first_d = 1'b0;
             if (pass_last) begin
-              state_q <= ST_IDLE;
+              state_d = ST_IDLE;
             end else begin
-              state_q <= ST_RUN;
+              state_d = ST_RUN;
               case (kind_q)
                 PASS_CUP: begin
-                  kind_q  <= PASS_SPP;
-                  plane_q <= plane_q - 5'd1;
+                  kind_d  = PASS_SPP;
+                  plane_d = plane_q - 5'd1;
                 end
-                PASS_SPP: kind_q <= PASS_MRP;
-                default:  kind_q <= PASS_CUP;
+                PASS_SPP: kind_d = PASS_MRP;
+                default:  kind_d = PASS_CUP;
               endcase
             end
           end
@@ -204,7 +211,17 @@ module ij2_t1cm_fetch #(
     end
   end
 
-  // drive the read strobes
+  ij2_vote_bit #(
+      .WIDTH(18),
+      .RESET_VALUE({ST_IDLE, PASS_CUP, 5'd0, 1'b1, 4'd0, 4'd0})
+  ) u_seq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({state_d, kind_d, plane_d, first_d, s_d, q_d}),
+      .q({state_q, kind_q, plane_q, first_q, s_q, q_q}),
+      .err(vote_err)
+  );
+
   assign st_en[0] = issue & ((~first_q & ~s_q[0]) | (below_ok & s_q[0]));
   assign st_en[1] = issue & ((~first_q & s_q[0]) | (below_ok & ~s_q[0]));
   assign st_addr0 = s_q[0] ? {s_next[3:1], q_q} : {s_q[3:1], q_q};

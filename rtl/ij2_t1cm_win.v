@@ -45,7 +45,8 @@ module ij2_t1cm_win #(
     output wire [ 4:0] x_plane,
     output wire        x_last,
 
-    output wire idle
+    output wire idle,
+    output wire vote_err
 );
 
   localparam PASS_CUP = 2'd0;
@@ -102,7 +103,7 @@ module ij2_t1cm_win #(
   reg     [ 63:0] prow_sig_q;
   reg     [ 63:0] prow_sgn_q;
 
-  reg     [  2:0] phase_q;
+  wire    [  2:0] phase_q;
   reg     [  3:0] sign_i_q;
   reg     [  1:0] rl_r_q;
   reg     [  1:0] seg_cnt_q;
@@ -450,10 +451,21 @@ module ij2_t1cm_win #(
   assign vis_wb = (pass_kind == PASS_CUP) ? 16'd0 : vis_d;
   assign need_wb = pass_first | cur_force_q | dec_made_q | emit | ((pass_kind == PASS_CUP) & (|vis_q));
 
+  // vote the decision phase
+  ij2_vote_bit #(
+      .WIDTH(3),
+      .RESET_VALUE(PH_NORMAL)
+  ) u_phase (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d((abort || start) ? PH_NORMAL : phase_d),
+      .q(phase_q),
+      .err(vote_err)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_valid_q <= 1'b0;
-      phase_q <= PH_NORMAL;
       seg_cnt_q <= 2'd0;
       dec_made_q <= 1'b0;
       wb_valid_q <= 1'b0;
@@ -461,14 +473,12 @@ module ij2_t1cm_win #(
       block_done_q <= 1'b0;
     end else if (abort || start) begin
       cur_valid_q <= 1'b0;
-      phase_q <= PH_NORMAL;
       seg_cnt_q <= 2'd0;
       dec_made_q <= 1'b0;
       wb_valid_q <= 1'b0;
       pass_done_q <= 1'b0;
       block_done_q <= 1'b0;
     end else begin
-      phase_q <= phase_d;
       pass_done_q <= finish_pass;
       block_done_q <= finish_pass & pass_last;
       wb_valid_q <= advance & step & need_wb;

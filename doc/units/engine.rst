@@ -60,7 +60,8 @@ FAULT     an uncorrectable block-memory or state-memory word, or an MQ context p
 CWERR     a codeword or record write failed, or the codeword did not fit its area
 ========= =====================================================================================
 
-The pass count, length and CRC fields are zero for every status but DONE. A LOST job also gets a
+Every result also carries the job id and the attempt number of its job. The pass count, length and
+CRC fields are zero for every status but DONE. A LOST job also gets a
 ``start_valid`` pulse, one cycle before its result, so that every result follows a start.
 
 ``kill_valid`` with the id of a job in a slot abandons it. A waiting or loaded job is dropped at
@@ -210,13 +211,29 @@ store                       protection                  on error
 =========================== =========================== ========================================
 block memory                SECDED, word written back   corrected and counted, or FAULT
 state memory                SECDED, word written back   corrected and counted, or FAULT
+record store                SECDED, checked when a      corrected and counted on
+                            record is read for its CRC  ``cor[IJ2_COR_BLKMEM]``, or FAULT with
+                            and for its beat            REC_UNC
 A, C, CT, B                 bitwise vote, reloaded      corrected, ``cor[IJ2_COR_VOTE]``
 job slot and coder states   bitwise vote, reloaded      corrected, ``cor[IJ2_COR_VOTE]``
+pass sequencer (state,      bitwise vote, reloaded      corrected, ``cor[IJ2_COR_VOTE]``
+pass, plane, stripe, quad)
+window decision phase       bitwise vote, reloaded      corrected, ``cor[IJ2_COR_VOTE]``
+record stage phase and      bitwise vote, reloaded      corrected, ``cor[IJ2_COR_VOTE]``
+pointers
+writer state, burst counts  bitwise vote, reloaded      corrected, ``cor[IJ2_COR_VOTE]``
+and outstanding responses
 context table               parity, checked on every    FAULT with MQ_CTX
                             read and at block end
 =========================== =========================== ========================================
 
-Datapath pipeline registers, the queues and the record store are not protected.
+A corrected record word is not written back. A word read for its CRC is rewritten with the CRC
+anyway, and a word read for its beat is not read again. An uncorrectable record word ends the job
+with FAULT, and the retry writes the whole record again. Corrections of the block memory and of
+the record store in the same cycle give one pulse.
+
+Datapath pipeline registers, the byte count and CRC of the record stage, the burst address of the
+writer, the loader's counters and the queues are not protected.
 
 Throughput
 ----------

@@ -8,7 +8,7 @@ module ij2_engine_chk (
     input logic        job_ready,
     input logic [87:0] job_data,
     input logic        res_valid,
-    input logic [66:0] res_data,
+    input logic [68:0] res_data,
     input logic        start_valid,
     input logic [ 5:0] start_id,
     input logic        kill_valid,

@@ -414,6 +414,9 @@ module tb_engine;
       end else begin
         check(!jobs[id].killed, $sformatf("no result for killed job %0d", id));
         check(!jobs[id].done, $sformatf("one result for job %0d", id));
+        check(res_data[IJ2_RES_TRY_LSB+:2] == 2'(id % 3),
+              $sformatf("job %0d result carries attempt %0d, job had %0d", id,
+                        res_data[IJ2_RES_TRY_LSB+:2], id % 3));
         check(status == jobs[id].want_status, $sformatf("job %0d status %0d, expected %0d", id,
                                                         status, jobs[id].want_status));
         if (status == IJ2_ST_DONE && jobs[id].want_status == IJ2_ST_DONE) begin
@@ -514,6 +517,10 @@ module tb_engine;
   endtask
 
   // a state memory word, both stripe parities
+  task automatic flip_record_store(int addr, int bit_index);
+    dut.u_mq.u_rec.u_rec_ram.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[addr][bit_index] ^= 1'b1;
+  endtask
+
   task automatic flip_state_memory(int part, int addr, int bit_index);
     if (part == 0) begin
       dut.u_t1cm.g_state[0].u_state_ram.u_ram.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[addr][bit_index] ^= 1'b1;
@@ -690,8 +697,16 @@ module tb_engine;
       repeat (500) @(posedge clk);
       #0.1 dut.u_mq.u_bout.u_b_vote.copy_c_q[2] = ~dut.u_mq.u_bout.u_b_vote.copy_c_q[2];
       flip_block_memory(bank, 2, 7 * 8 + 3, 40);
+      repeat (50) @(posedge clk);
+      #0.1 dut.u_t1cm.u_fetch.u_seq.copy_a_q[16] = ~dut.u_t1cm.u_fetch.u_seq.copy_a_q[16];
+      repeat (50) @(posedge clk);
+      #0.1 dut.u_t1cm.u_win.u_phase.copy_b_q[1] = ~dut.u_t1cm.u_win.u_phase.copy_b_q[1];
+      repeat (50) @(posedge clk);
+      #0.1 dut.u_mq.u_rec.u_ctl.copy_c_q[27] = ~dut.u_mq.u_rec.u_ctl.copy_c_q[27];
+      repeat (50) @(posedge clk);
+      #0.1 dut.u_mq.u_wr.u_ctl.copy_a_q[34] = ~dut.u_mq.u_wr.u_ctl.copy_a_q[34];
       wait_results();
-      check(vote_cor_seen >= before_vote + 3, $sformatf("voted MQ register corrections seen (%0d)",
+      check(vote_cor_seen >= before_vote + 7, $sformatf("voted register corrections seen (%0d)",
                                                           vote_cor_seen - before_vote));
       check(blk_cor_seen > before_blk, "block memory correction counted");
     end
@@ -726,6 +741,31 @@ module tb_engine;
     wait_coding(id, 4000);
     flip_state_memory(0, 3 * 16 + 4, 3);
     flip_state_memory(0, 3 * 16 + 4, 40);
+    wait_results();
+
+    // record store upset: the first pass record, after its CRC is stored and before its beat
+    $display("tb_engine: record store upset");
+    begin
+      int before_blk;
+      before_blk = blk_cor_seen;
+      id = next_id;
+      run_case(find_case("natural", 3), 0);
+      wait_coding(id, 4000);
+      repeat (1500) @(posedge clk);
+      flip_record_store(0, 5);
+      wait_results();
+      check(blk_cor_seen == before_blk + 1, $sformatf("record store corrections counted (%0d)",
+                                                      blk_cor_seen - before_blk));
+    end
+
+    // uncorrectable record store word
+    $display("tb_engine: uncorrectable record store error");
+    id = next_id;
+    run_case(find_case("natural", 4), 0, IJ2_ST_FAULT, IJ2_EVC_REC_UNC);
+    wait_coding(id, 4000);
+    repeat (1500) @(posedge clk);
+    flip_record_store(0, 2);
+    flip_record_store(0, 7);
     wait_results();
 
     // MQ context parity
