@@ -62,7 +62,10 @@ module ij2_mem #(
     input  wire                   m_axi_rlast,
     input  wire [            0:0] m_axi_ruser,
     input  wire                   m_axi_rvalid,
-    output wire                   m_axi_rready
+    output wire                   m_axi_rready,
+
+    // corrected voted copies
+    output wire                   vote_err
 );
 
   localparam ID_W = 4;
@@ -79,8 +82,12 @@ module ij2_mem #(
   localparam [3:0] AXI_CACHE = 4'b0011;
   localparam [2:0] AXI_PROT = 3'b000;
 
-  reg  [CNT_W-1:0] mem_outstanding_q;
-  reg              mem_last_to_write_q;
+  wire [CNT_W-1:0] mem_outstanding_q;
+  wire             mem_last_to_write_q;
+  reg  [CNT_W-1:0] mem_outstanding_d;
+  reg              mem_last_to_write_d;
+  wire             credit_vote_err;
+  wire             wr_vote_err;
   wire             mem_rd_credit_ok;
   wire             mem_wr_credit_ok;
   wire             mem_rd_issue;
@@ -98,23 +105,42 @@ module ij2_mem #(
       (mem_last_credit & mem_last_to_write_q);
 
   // count bursts from grant to last response
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mem_outstanding_q   <= {CNT_W{1'b0}};
-      mem_last_to_write_q <= 1'b0;
-    end else begin
-      mem_outstanding_q <= mem_outstanding_q
-          + {{(CNT_W - 1) {1'b0}}, mem_rd_issue}
-          + {{(CNT_W - 1) {1'b0}}, mem_wr_issue}
-          - {{(CNT_W - 1) {1'b0}}, mem_rd_done}
-          - {{(CNT_W - 1) {1'b0}}, mem_wr_done};
-      if (mem_last_credit && mem_rd_issue) begin
-        mem_last_to_write_q <= 1'b1;
-      end else if (mem_last_credit && mem_wr_issue) begin
-        mem_last_to_write_q <= 1'b0;
-      end
+  always @* begin
+    mem_outstanding_d = mem_outstanding_q
+        + {{(CNT_W - 1) {1'b0}}, mem_rd_issue}
+        + {{(CNT_W - 1) {1'b0}}, mem_wr_issue}
+        - {{(CNT_W - 1) {1'b0}}, mem_rd_done}
+        - {{(CNT_W - 1) {1'b0}}, mem_wr_done};
+    mem_last_to_write_d = mem_last_to_write_q;
+    if (mem_last_credit && mem_rd_issue) begin
+      mem_last_to_write_d = 1'b1;
+    end else if (mem_last_credit && mem_wr_issue) begin
+      mem_last_to_write_d = 1'b0;
     end
   end
+
+  ij2_vote_bit #(
+      .WIDTH(CNT_W + 1)
+  ) u_credit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({mem_outstanding_d, mem_last_to_write_d}),
+      .q({mem_outstanding_q, mem_last_to_write_q}),
+      .err(credit_vote_err)
+  );
+
+  // report corrected copies to the dispatcher, which counts them
+  reg vote_err_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vote_err_q <= 1'b0;
+    end else begin
+      vote_err_q <= credit_vote_err | wr_vote_err;
+    end
+  end
+
+  assign vote_err = vote_err_q;
 
   ij2_mem_rd #(
       .NCLIENT(NCLIENT),
@@ -184,7 +210,8 @@ module ij2_mem #(
       .m_axi_wready (m_axi_wready),
       .m_axi_bid    (m_axi_bid),
       .m_axi_bresp  (m_axi_bresp),
-      .m_axi_bvalid (m_axi_bvalid)
+      .m_axi_bvalid (m_axi_bvalid),
+      .vote_err     (wr_vote_err)
   );
 
   // constant attributes

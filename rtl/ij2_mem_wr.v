@@ -35,7 +35,8 @@ module ij2_mem_wr #(
     input  wire                        m_axi_wready,
     input  wire [            ID_W-1:0] m_axi_bid,
     input  wire [                 1:0] m_axi_bresp,
-    input  wire                        m_axi_bvalid
+    input  wire                        m_axi_bvalid,
+    output wire                        vote_err
 );
 
   localparam STRB_W = DATA_W / 8;
@@ -57,7 +58,7 @@ module ij2_mem_wr #(
   wire    [          ORDER_W-1:0] wr_order_head;
   wire    [             ID_W-1:0] wr_cur_id;
   wire    [            LEN_W-1:0] wr_cur_len;
-  reg     [            LEN_W-1:0] wr_beat_q;
+  wire    [            LEN_W-1:0] wr_beat_q;
   wire                            wr_beat_ready;
   reg                             wr_beat_valid;
   reg     [           DATA_W-1:0] wr_beat_data;
@@ -70,10 +71,19 @@ module ij2_mem_wr #(
   reg     [          NCLIENT-1:0] wr_b_valid_q;
   reg                             wr_b_err_q;
 
-  // The credit limit already bounds the order queue, so its count is unused.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire    [$clog2(ORDER_DEPTH):0] wr_order_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  localparam PTR_W = $clog2(ORDER_DEPTH);
+  localparam CTL_W = ORDER_DEPTH * ORDER_W + 3 * PTR_W + 1 + LEN_W;
+
+  wire    [ORDER_DEPTH*ORDER_W-1:0] order_store_q;
+  reg     [ORDER_DEPTH*ORDER_W-1:0] order_store_d;
+  wire    [            PTR_W-1:0] order_wr_q;
+  reg     [            PTR_W-1:0] order_wr_d;
+  wire    [            PTR_W-1:0] order_rd_q;
+  reg     [            PTR_W-1:0] order_rd_d;
+  wire    [              PTR_W:0] order_count_q;
+  reg     [              PTR_W:0] order_count_d;
+  wire                            order_pop;
+  reg     [            LEN_W-1:0] wr_beat_d;
 
   integer                         client;
 
@@ -124,20 +134,29 @@ module ij2_mem_wr #(
   assign m_axi_awaddr = wr_slice_out[ADDR_W-1:0];
 
   // keep the AW order for the W channel
-  ij2_fifo #(
-      .WIDTH(ORDER_W),
-      .DEPTH(ORDER_DEPTH)
-  ) u_order (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (wr_issue),
-      .in_ready (wr_order_ready),
-      .in_data  ({wr_sel_id, wr_sel_len}),
-      .out_valid(wr_order_valid),
-      .out_ready(wr_beat_fire & wr_beat_last),
-      .out_data (wr_order_head),
-      .count    (wr_order_count)
-  );
+  assign wr_order_ready = rst_n & (order_count_q != ORDER_DEPTH[PTR_W:0]);
+  assign wr_order_valid = (order_count_q != {(PTR_W + 1) {1'b0}});
+  assign wr_order_head = order_store_q[order_rd_q*ORDER_W+:ORDER_W];
+  assign order_pop = wr_beat_fire & wr_beat_last;
+
+  always @* begin
+    order_store_d = order_store_q;
+    order_wr_d = order_wr_q;
+    order_rd_d = order_rd_q;
+    order_count_d = order_count_q;
+    if (wr_issue) begin
+      order_store_d[order_wr_q*ORDER_W+:ORDER_W] = {wr_sel_id, wr_sel_len};
+      order_wr_d = order_wr_q + 1'b1;
+    end
+    if (order_pop) begin
+      order_rd_d = order_rd_q + 1'b1;
+    end
+    if (wr_issue && !order_pop) begin
+      order_count_d = order_count_q + 1'b1;
+    end else if (order_pop && !wr_issue) begin
+      order_count_d = order_count_q - 1'b1;
+    end
+  end
 
   assign wr_cur_id  = wr_order_head[ORDER_W-1-:ID_W];
   assign wr_cur_len = wr_order_head[LEN_W-1:0];
@@ -161,13 +180,25 @@ module ij2_mem_wr #(
   assign wr_beat_last = (wr_beat_q == wr_cur_len);
   assign wr_beat_fire = wr_beat_valid & wr_beat_ready;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_beat_q <= {LEN_W{1'b0}};
-    end else if (wr_beat_fire) begin
-      wr_beat_q <= wr_beat_last ? {LEN_W{1'b0}} : wr_beat_q + 1'b1;
+  always @* begin
+    wr_beat_d = wr_beat_q;
+    if (wr_beat_fire) begin
+      wr_beat_d = wr_beat_last ? {LEN_W{1'b0}} : wr_beat_q + 1'b1;
     end
   end
+
+  // Vote the order queue and the beat count bitwise. Each entry holds itself through its own
+  // feedback, so a flipped copy is outvoted in the next cycle, and a flip in the order once sent
+  // the beats of one client's burst under another client's ID.
+  ij2_vote_bit #(
+      .WIDTH(CTL_W)
+  ) u_ctl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({order_store_d, order_wr_d, order_rd_d, order_count_d, wr_beat_d}),
+      .q({order_store_q, order_wr_q, order_rd_q, order_count_q, wr_beat_q}),
+      .err(vote_err)
+  );
 
   // register the W channel
   ij2_reg_slice #(

@@ -94,6 +94,7 @@ module ij2_top (
   wire [IJ2_NBAND-1:0] regs_abort;
   wire regs_fence_clear;
   wire [IJ2_NENG-1:0] disp_fenced;
+  wire mem_vote_err;
   wire cs_eoc_valid;
   wire [1:0] cs_eoc_band;
   wire cs_eoc_bank;
@@ -353,7 +354,8 @@ module ij2_top (
       .ev_valid(ev_valid[IJ2_EVS_DISP]),
       .ev_ready(ev_ready[IJ2_EVS_DISP]),
       .ev_data(ev_data[IJ2_EVS_DISP*IJ2_EV_W+:IJ2_EV_W]),
-      .cor(cor_pulse[IJ2_EVS_DISP*IJ2_NCOR+:IJ2_NCOR])
+      .cor(cor_pulse[IJ2_EVS_DISP*IJ2_NCOR+:IJ2_NCOR]),
+      .mem_vote_err(mem_vote_err)
   );
 
   genvar eng;
@@ -579,7 +581,8 @@ module ij2_top (
       .m_axi_rlast(m_axi_rlast),
       .m_axi_ruser(m_axi_ruser),
       .m_axi_rvalid(m_axi_rvalid),
-      .m_axi_rready(m_axi_rready)
+      .m_axi_rready(m_axi_rready),
+      .vote_err(mem_vote_err)
   );
 
 endmodule

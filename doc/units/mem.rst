@@ -64,6 +64,7 @@ m_axi_w*        out                  W channel, ``wready`` in
 m_axi_b*        in                   B channel, ``bready`` out
 m_axi_ar*       out                  AR channel, ``arready`` in
 m_axi_r*        in                   R channel with ``ruser[0]`` as poison, ``rready`` out
+vote_err        out   1              one pulse for every corrected voted copy
 =============== ===== ============== ============================================================
 
 Every AXI request is an INCR burst of 1 to 16 beats of 16 bytes (``size`` 4), with
@@ -117,6 +118,29 @@ Reset
 While ``rst_n`` is low every client ready is low and ``m_axi_rready`` and ``m_axi_bready`` are low,
 so no port accepts a transfer. In the first cycle after reset every port can accept one. The
 request and response state is dropped by reset, which is safe because the memory shares the reset.
+
+Protection
+----------
+
+The credit count, the last-credit direction, the write order queue (entries, pointers and count)
+and the beat count of the W channel are held as three copies with a bitwise vote
+(``ij2_vote_bit``). Every one of them is written each cycle from its own voted value, so a flipped
+copy is outvoted and rewritten in the next cycle, and no vote lacks a majority. A correction
+pulses ``vote_err``, which the top level passes to the dispatcher, where it is counted in
+``COR_COUNT[5]``. A flip in the write order queue once sent the beats of one client's burst under
+another client's ID, which left a codestream that does not decode.
+
+========================== ================ ====================================================
+store                      protection       on error
+========================== ================ ====================================================
+credit count, last-credit  bitwise vote     corrected, ``vote_err``
+direction
+write order queue          bitwise vote     corrected, ``vote_err``
+W beat count               bitwise vote     corrected, ``vote_err``
+arbiter priority masks     none             a flip changes only which client is granted next
+request and beat slices    none             datapath registers
+read and response routing  none             datapath registers, one cycle each
+========================== ================ ====================================================
 
 Measured results
 ----------------
@@ -201,7 +225,9 @@ mem_seed1                ``tb_mem``: 14 clients with random traffic, strobes, ba
                          read and write errors in ranges owned by five clients, checked against
                          a reference memory per client, reset in mid-traffic, a read and a
                          write in the first cycle after each reset, a phase without read
-                         interleaving, and the throughput measurements
+                         interleaving, one flipped copy in the write order queue and one in the
+                         credit count (two ``vote_err`` pulses, every beat still checked), and
+                         the throughput measurements
 mem_seed2_random_start   the same from a random start state of ``ij2_mem``, seed 2
 mem_seed3_random_start   the same from a random start state of ``ij2_mem``, seed 3
 ======================== ==================================================================

@@ -324,6 +324,10 @@ module tb_mem;
   logic [NCLIENT-1:0] cl_w_last;
   logic [NCLIENT-1:0] cl_b_valid;
   logic mem_b_err;
+  logic vote_err;
+  int vote_errs = 0;
+
+  always @(posedge clk) if (vote_err) vote_errs++;
 
   // AXI side
   logic [3:0] m_axi_awid;
@@ -618,6 +622,24 @@ module tb_mem;
     set_all(1);
     run(8000);
     drain("no interleaving");
+
+    $display("tb_mem: upsets in the write order queue and the credit count");
+    begin
+      int errs_before;
+      int entry;
+      set_all(1);
+      run(2000);
+      errs_before = vote_errs;
+      @(negedge clk);
+      entry = int'(u_dut.u_wr.order_rd_q);
+      u_dut.u_wr.u_ctl.copy_b_q[17 + 8 * entry + 5] = ~u_dut.u_wr.u_ctl.copy_b_q[17 + 8 * entry + 5];
+      repeat (7) @(negedge clk);
+      u_dut.u_credit.copy_a_q[2] = ~u_dut.u_credit.copy_a_q[2];
+      run(3000);
+      drain("order queue and credit upsets");
+      expect_true(vote_errs == errs_before + 2, $sformatf("two voted copies corrected and reported (%0d)",
+                                                     vote_errs - errs_before));
+    end
 
     $display("tb_mem: throughput");
     configure_memory(100, 0, 0, 1'b1);
