@@ -1,5 +1,4 @@
 +incdir+rtl/include
-rtl/ij2_fifo.v
 rtl/ij2_vote_word.v
 rtl/ij2_ram_sp.v
 rtl/macros/fakeram7_2048x39.v
@@ -15,5 +14,9 @@ rtl/ij2_secded_enc.v
 rtl/ij2_secded_dec.v
 rtl/ij2_disp_rob.v
 rtl/ij2_disp_timer.v
+rtl/ij2_disp_fence.v
+rtl/ij2_disp_events.v
+rtl/ij2_disp_outcome.v
+rtl/ij2_disp_queue.v
 rtl/ij2_disp_slots.v
 rtl/ij2_disp.v

@@ -59,8 +59,6 @@ module ij2_disp #(
   localparam RETRY_W = IJ2_NENG + IJ2_JOB_W;
   localparam ROB_W = IJ2_DESC_W + 1;
   localparam RES_PAY_W = IJ2_RES_TRY_LSB - IJ2_RES_NPASS_LSB;
-  localparam FENCE_W = 10;
-  localparam RESULT_CODE_W = RES_PAY_W + 9;
   localparam [4:0] INFLIGHT_MAX = NSLOT;
 
   // read the settings
@@ -73,6 +71,9 @@ module ij2_disp #(
   assign fence_win = cfg_glb[IJ2_GLB_FENCE_WIN_LSB+:8];
 
   // queue the inputs
+  wire new_q_err;
+  wire reenc_q_err;
+  wire retry_q_err;
   wire new_valid;
   wire new_pop;
   wire [IJ2_DESC_W-1:0] new_desc;
@@ -86,7 +87,7 @@ module ij2_disp #(
   wire retry_in_ready;
   wire [RETRY_W-1:0] retry_push_entry;
 
-  ij2_fifo #(
+  ij2_disp_queue #(
       .WIDTH(IJ2_DESC_W),
       .DEPTH(4)
   ) u_new_q (
@@ -98,10 +99,10 @@ module ij2_disp #(
       .out_valid(new_valid),
       .out_ready(new_pop),
       .out_data(new_desc),
-      .count()
+      .vote_err(new_q_err)
   );
 
-  ij2_fifo #(
+  ij2_disp_queue #(
       .WIDTH(IJ2_DESC_W),
       .DEPTH(2)
   ) u_reenc_q (
@@ -113,10 +114,10 @@ module ij2_disp #(
       .out_valid(reenc_valid),
       .out_ready(reenc_pop),
       .out_data(reenc_desc),
-      .count()
+      .vote_err(reenc_q_err)
   );
 
-  ij2_fifo #(
+  ij2_disp_queue #(
       .WIDTH(RETRY_W),
       .DEPTH(NSLOT)
   ) u_retry_q (
@@ -128,7 +129,7 @@ module ij2_disp #(
       .out_valid(retry_valid),
       .out_ready(retry_pop),
       .out_data(retry_entry),
-      .count()
+      .vote_err(retry_q_err)
   );
 
   // keep the engine slots
@@ -174,46 +175,29 @@ module ij2_disp #(
       .vote_err(slot_vote_err)
   );
 
-  // vote the fence tables
-  wire [FENCE_W-1:0] fence_q[0:IJ2_NENG-1];
-  reg [FENCE_W-1:0] fence_d[0:IJ2_NENG-1];
-  reg [IJ2_NENG-1:0] fence_we;
+  // keep the fence tables
   wire [IJ2_NENG-1:0] fence_err_cor;
-  wire [IJ2_NENG-1:0] fence_err_unc;
   wire [IJ2_NENG-1:0] fence_unc_new;
-  reg [IJ2_NENG-1:0] fence_unc_seen_q;
   wire [IJ2_NENG-1:0] fenced;
+  wire c2_counted;
+  wire c2_apply;
+  wire c2_fences;
 
-  genvar eng_index;
-  generate
-    for (eng_index = 0; eng_index < IJ2_NENG; eng_index = eng_index + 1) begin : g_fence
-      ij2_vote_word #(
-          .WIDTH(FENCE_W),
-          .RESET_VALUE({FENCE_W{1'b0}})
-      ) u_fence (
-          .clk(clk),
-          .rst_n(rst_n),
-          .we(fence_we[eng_index]),
-          .d(fence_d[eng_index]),
-          .q(fence_q[eng_index]),
-          .err_cor(fence_err_cor[eng_index]),
-          .err_unc(fence_err_unc[eng_index])
-      );
-      assign fenced[eng_index] = fence_q[eng_index][9];
-    end
-  endgenerate
-
-  // A word without majority is cleared, and its error is reported one cycle late, so the flag
-  // of the cycle after the clear is ignored.
-  assign fence_unc_new = fence_err_unc & ~fence_unc_seen_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fence_unc_seen_q <= {IJ2_NENG{1'b0}};
-    end else begin
-      fence_unc_seen_q <= fence_unc_new;
-    end
-  end
+  ij2_disp_fence u_fence (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fence_win(fence_win),
+      .fence_clear(regs_fence_clear),
+      .fault_counted(c2_counted),
+      .fault_apply(c2_apply),
+      .fault_eng(done_eng),
+      .fault_fences(c2_fences),
+      .dispatch(dispatch),
+      .dispatch_eng(disp_eng),
+      .fenced(fenced),
+      .err_cor(fence_err_cor),
+      .unc_new(fence_unc_new)
+  );
 
   assign disp_fenced = fenced;
 
@@ -355,28 +339,15 @@ module ij2_disp #(
   endgenerate
 
   // apply outcomes
-  wire c2_counted;
   wire c2_failed;
   wire c2_final;
   wire c2_finish;
   wire [1:0] c2_try;
   wire [IJ2_JOBID_W-1:0] c2_id;
-  wire c2_fences;
   wire [IJ2_NENG-1:0] c2_new_avoid;
-  reg [3:0] unfenced_count;
-  wire [FENCE_W-1:0] c2_fence_word;
   wire hold_wdog_free;
   wire hold_limit_free;
   wire hold_fence_free;
-  wire c2_apply;
-
-  integer count_index;
-  always @* begin
-    unfenced_count = 4'd0;
-    for (count_index = 0; count_index < IJ2_NENG; count_index = count_index + 1) begin
-      unfenced_count = unfenced_count + {3'd0, ~fenced[count_index]};
-    end
-  end
 
   assign c2_try = done_job[IJ2_JOB_TRY_LSB+:2];
   assign c2_id = done_job[IJ2_JOB_ID_LSB+:IJ2_JOBID_W];
@@ -384,9 +355,6 @@ module ij2_disp #(
   assign c2_failed = (done_status == IJ2_ST_FAULT) | (done_status == IJ2_ST_CWERR);
   assign c2_final = c2_failed & (c2_try == 2'd2);
   assign c2_finish = ~c2_failed | c2_final;
-  assign c2_fence_word = fence_q[done_eng];
-  assign c2_fences = c2_counted & ~c2_fence_word[9] & c2_fence_word[8] &
-      (c2_fence_word[7:0] < fence_win) & (unfenced_count > 4'd1);
   assign c2_new_avoid = done_avoid | ({{(IJ2_NENG - 1) {1'b0}}, c2_counted} << done_eng);
 
   assign c2_apply = done_valid & (~done_killed | hold_wdog_free) & (~c2_final | hold_limit_free) &
@@ -400,30 +368,6 @@ module ij2_disp #(
   assign retry_push_entry = {
     c2_new_avoid, c2_try + 2'd1, done_job[IJ2_JOB_ID_LSB+:IJ2_JOBID_W], done_job[IJ2_DESC_W-1:0]
   };
-
-  // update the fence tables: clear, then fault, then dispatch
-  integer eng;
-  always @* begin
-    for (eng = 0; eng < IJ2_NENG; eng = eng + 1) begin
-      fence_d[eng]  = fence_q[eng];
-      fence_we[eng] = 1'b0;
-      if (regs_fence_clear || fence_unc_new[eng]) begin
-        fence_d[eng]  = {FENCE_W{1'b0}};
-        fence_we[eng] = 1'b1;
-      end else if (c2_apply && c2_counted && done_eng == eng[2:0]) begin
-        fence_we[eng] = ~fence_q[eng][9];
-        if (c2_fences) begin
-          fence_d[eng] = {1'b1, 1'b0, 8'd0};
-        end else begin
-          fence_d[eng] = {1'b0, 1'b1, 8'd0};
-        end
-      end else if (dispatch && disp_eng == eng[2:0] && fence_q[eng][8] &&
-                   fence_q[eng][7:0] != 8'hFF) begin
-        fence_d[eng]  = {fence_q[eng][9:8], fence_q[eng][7:0] + 8'd1};
-        fence_we[eng] = 1'b1;
-      end
-    end
-  end
 
   // count jobs out on engines or in the retry queue
   always @* begin
@@ -448,10 +392,6 @@ module ij2_disp #(
   wire rob_head_unc;
   wire rob_err_cor;
   wire rob_vote_err;
-  reg [RES_PAY_W:0] result_q[0:IJ2_ROB_DEPTH-1];
-  reg [RESULT_CODE_W-RES_PAY_W-2:0] result_check_q[0:IJ2_ROB_DEPTH-1];
-  reg [RES_PAY_W:0] result_word;
-  wire [RESULT_CODE_W-1:0] result_code;
 
   ij2_disp_rob u_rob (
       .clk(clk),
@@ -483,30 +423,22 @@ module ij2_disp #(
     end
   end
 
-  // record the outcome with check bits: zero flag and engine result
-  always @* begin
-    if (done_status == IJ2_ST_DONE) begin
-      result_word = {1'b0, done_result};
-    end else begin
-      result_word = {1'b1, {RES_PAY_W{1'b0}}};
-    end
-  end
+  // record the outcome of every finished entry
+  wire [RES_PAY_W:0] head_result;
+  wire head_result_cor;
+  wire head_result_unc;
 
-  ij2_secded_enc #(
-      .DATA_W(RES_PAY_W + 1)
-  ) u_result_enc (
-      .data(result_word),
-      .code(result_code)
+  ij2_disp_outcome u_outcome (
+      .clk(clk),
+      .wr_valid(c2_apply & c2_finish),
+      .wr_id(c2_id),
+      .wr_done(done_status == IJ2_ST_DONE),
+      .wr_result(done_result),
+      .rd_id(rob_head_q),
+      .rd_data(head_result),
+      .rd_cor(head_result_cor),
+      .rd_unc(head_result_unc)
   );
-
-  // Keep the check bits in an array of their own, because synthesis maps a flop array over
-  // 4,096 bits to a RAM macro, and the outcome store is written and read in the same cycle.
-  always @(posedge clk) begin
-    if (c2_apply && c2_finish) begin
-      result_q[c2_id] <= result_code[RES_PAY_W:0];
-      result_check_q[c2_id] <= result_code[RESULT_CODE_W-1:RES_PAY_W+1];
-    end
-  end
 
   // retire the head entry
   wire ret_valid_q;
@@ -518,10 +450,7 @@ module ij2_disp #(
   wire [IJ2_DESC_W-1:0] head_desc;
   wire head_block;
   wire head_flagged;
-  wire [RES_PAY_W:0] head_result;
   wire head_zero;
-  wire head_result_cor;
-  wire head_result_unc;
   wire head_coded;
   wire head_unc;
   wire rob_hold_free;
@@ -530,15 +459,6 @@ module ij2_disp #(
   assign head_desc = rob_head_entry[IJ2_DESC_W-1:0];
   assign head_block = (head_desc[IJ2_DESC_KIND_LSB] == IJ2_KIND_BLOCK);
   assign head_flagged = head_desc[IJ2_DESC_WRERR_LSB] | head_desc[IJ2_DESC_OMIT_LSB];
-
-  ij2_secded_dec #(
-      .DATA_W(RES_PAY_W + 1)
-  ) u_result_dec (
-      .code   ({result_check_q[rob_head_q], result_q[rob_head_q]}),
-      .data   (head_result),
-      .err_cor(head_result_cor),
-      .err_unc(head_result_unc)
-  );
 
   // An entry that cannot be read retires with zero passes and is logged.
   assign head_coded = head_block & ~head_flagged;
@@ -597,160 +517,32 @@ module ij2_disp #(
   assign disp_ret_data  = ret_data_q;
 
   // hold events
-  reg hold_wdog_q;
-  reg hold_limit_q;
-  reg hold_fence_q;
-  reg hold_omit_q;
-  reg hold_rob_q;
-  reg [IJ2_EV_W-1:0] ev_rob_q;
-  reg hold_vote_q;
-  reg [IJ2_NENG-1:0] vote_mask_q;
-  reg [IJ2_EV_W-1:0] ev_wdog_q;
-  reg [IJ2_EV_W-1:0] ev_limit_q;
-  reg [IJ2_EV_W-1:0] ev_fence_q;
-  reg [IJ2_EV_W-1:0] ev_omit_q;
-  reg ev_valid_q;
-  reg [IJ2_EV_W-1:0] ev_data_q;
-  wire ev_out_free;
-  wire [5:0] ev_grant;
-
-  // build an event word from a descriptor
-  function [IJ2_EV_W-1:0] event_word;
-    input [5:0] code;
-    input [IJ2_DESC_W-1:0] desc;
-    input [3:0] engine;
-    input [IJ2_EV_DETAIL_W-1:0] detail;
-    begin
-      event_word = {IJ2_EV_W{1'b0}};
-      event_word[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = code;
-      event_word[IJ2_EV_BAND_LSB+:2] = desc[IJ2_DESC_BAND_LSB+:2];
-      event_word[IJ2_EV_TILE_LSB+:IJ2_TILE_IDX_W] =
-          desc[IJ2_DESC_TILE_LSB+IJ2_TILE_IDX_LSB+:IJ2_TILE_IDX_W];
-      event_word[IJ2_EV_RES_LSB+:3] = desc[IJ2_DESC_RES_LSB+:3];
-      event_word[IJ2_EV_SB_LSB+:2] = desc[IJ2_DESC_SB_LSB+:2];
-      event_word[IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W] = desc[IJ2_DESC_BLK_LSB+:IJ2_DESC_BLK_W];
-      event_word[IJ2_EV_ENG_LSB+:4] = engine;
-      event_word[IJ2_EV_BANK_LSB] = desc[IJ2_DESC_BANK_LSB];
-      event_word[IJ2_EV_DETAIL_LSB+:IJ2_EV_DETAIL_W] = detail;
-    end
-  endfunction
-
-  assign hold_wdog_free = ~hold_wdog_q | ev_grant[0];
-  assign hold_limit_free = ~hold_limit_q | ev_grant[1];
-  assign hold_fence_free = ~hold_fence_q | ev_grant[2];
-  assign omit_hold_free = ~hold_omit_q | ev_grant[3];
-  assign rob_hold_free = ~hold_rob_q | ev_grant[4];
-
-  // grant in fixed order: watchdog, retry limit, fence, omitted, reorder buffer, fence voter
-  assign ev_out_free = ~ev_valid_q | ev_ready;
-  assign ev_grant[0] = ev_out_free & hold_wdog_q;
-  assign ev_grant[1] = ev_out_free & hold_limit_q & ~hold_wdog_q;
-  assign ev_grant[2] = ev_out_free & hold_fence_q & ~hold_wdog_q & ~hold_limit_q;
-  assign ev_grant[3] = ev_out_free & hold_omit_q & ~hold_wdog_q & ~hold_limit_q & ~hold_fence_q;
-  assign ev_grant[4] = ev_out_free & hold_rob_q & ~hold_wdog_q & ~hold_limit_q & ~hold_fence_q &
-      ~hold_omit_q;
-  assign ev_grant[5] = ev_out_free & hold_vote_q & ~hold_wdog_q & ~hold_limit_q & ~hold_fence_q &
-      ~hold_omit_q & ~hold_rob_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_wdog_q  <= 1'b0;
-      hold_limit_q <= 1'b0;
-      hold_fence_q <= 1'b0;
-      hold_omit_q  <= 1'b0;
-      hold_rob_q   <= 1'b0;
-      hold_vote_q  <= 1'b0;
-      vote_mask_q  <= {IJ2_NENG{1'b0}};
-      ev_valid_q   <= 1'b0;
-    end else begin
-      if (c2_apply && done_killed) begin
-        hold_wdog_q <= 1'b1;
-      end else if (ev_grant[0]) begin
-        hold_wdog_q <= 1'b0;
-      end
-      if (c2_apply && c2_final) begin
-        hold_limit_q <= 1'b1;
-      end else if (ev_grant[1]) begin
-        hold_limit_q <= 1'b0;
-      end
-      // a fence clear in the same cycle wins, and the fence is not logged
-      if (c2_apply && c2_fences && !regs_fence_clear) begin
-        hold_fence_q <= 1'b1;
-      end else if (ev_grant[2]) begin
-        hold_fence_q <= 1'b0;
-      end
-      if (take_new_direct && omit_event) begin
-        hold_omit_q <= 1'b1;
-      end else if (ev_grant[3]) begin
-        hold_omit_q <= 1'b0;
-      end
-      if (rob_pop && head_unc) begin
-        hold_rob_q <= 1'b1;
-      end else if (ev_grant[4]) begin
-        hold_rob_q <= 1'b0;
-      end
-      // merge further words without majority into the waiting event
-      if (|fence_unc_new) begin
-        hold_vote_q <= 1'b1;
-        vote_mask_q <= (ev_grant[5] ? {IJ2_NENG{1'b0}} : vote_mask_q) | fence_unc_new;
-      end else if (ev_grant[5]) begin
-        hold_vote_q <= 1'b0;
-        vote_mask_q <= {IJ2_NENG{1'b0}};
-      end
-      if (|ev_grant) begin
-        ev_valid_q <= 1'b1;
-      end else if (ev_ready) begin
-        ev_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (c2_apply && done_killed) begin
-      ev_wdog_q <=
-          event_word(IJ2_EVC_WATCHDOG, done_job[IJ2_DESC_W-1:0], {1'b0, done_eng}, {21'd0, c2_try});
-    end
-    if (c2_apply && c2_final) begin
-      ev_limit_q <= event_word(IJ2_EVC_RETRY_LIMIT, done_job[IJ2_DESC_W-1:0], {1'b0, done_eng},
-                               {15'd0, c2_new_avoid});
-    end
-    if (c2_apply && c2_fences && !regs_fence_clear) begin
-      ev_fence_q <= event_word(
-          IJ2_EVC_FENCE,
-          done_job[IJ2_DESC_W-1:0],
-          {
-            1'b0, done_eng
-          },
-          {
-            15'd0, fenced | (8'd1 << done_eng)
-          }
-      );
-    end
-    if (take_new_direct && omit_event) begin
-      ev_omit_q <= event_word(IJ2_EVC_OMITTED, new_desc, IJ2_EV_ENG_NONE, {IJ2_EV_DETAIL_W{1'b0}});
-    end
-    if (rob_pop && head_unc) begin
-      ev_rob_q <= event_word(IJ2_EVC_ROB_UNC, head_desc, IJ2_EV_ENG_NONE,
-                             {21'd0, head_coded & head_result_unc, rob_head_unc});
-    end
-    if (ev_grant[0]) begin
-      ev_data_q <= ev_wdog_q;
-    end else if (ev_grant[1]) begin
-      ev_data_q <= ev_limit_q;
-    end else if (ev_grant[2]) begin
-      ev_data_q <= ev_fence_q;
-    end else if (ev_grant[3]) begin
-      ev_data_q <= ev_omit_q;
-    end else if (ev_grant[4]) begin
-      ev_data_q <= ev_rob_q;
-    end else if (ev_grant[5]) begin
-      ev_data_q <= event_word(IJ2_EVC_STATE_VOTE, {IJ2_DESC_W{1'b0}}, IJ2_EV_ENG_NONE,
-                              {15'd0, vote_mask_q});
-    end
-  end
-
-  assign ev_valid = ev_valid_q;
-  assign ev_data  = ev_data_q;
+  ij2_disp_events u_events (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wdog_set(c2_apply & done_killed),
+      .limit_set(c2_apply & c2_final),
+      .fence_set(c2_apply & c2_fences & ~regs_fence_clear),
+      .job_desc(done_job[IJ2_DESC_W-1:0]),
+      .job_eng(done_eng),
+      .job_try(c2_try),
+      .job_avoid(c2_new_avoid),
+      .fenced(fenced),
+      .wdog_free(hold_wdog_free),
+      .limit_free(hold_limit_free),
+      .fence_free(hold_fence_free),
+      .omit_set(take_new_direct & omit_event),
+      .omit_desc(new_desc),
+      .omit_free(omit_hold_free),
+      .rob_set(rob_pop & head_unc),
+      .rob_desc(head_desc),
+      .rob_detail({head_coded & head_result_unc, rob_head_unc}),
+      .rob_free(rob_hold_free),
+      .vote_unc(fence_unc_new),
+      .ev_valid(ev_valid),
+      .ev_ready(ev_ready),
+      .ev_data(ev_data)
+  );
 
   // Count every corrected copy: several voters can correct in one cycle, and each one is
   // reported as a pulse of its own in the following cycles.
@@ -767,7 +559,8 @@ module ij2_disp #(
     for (cor_index = 0; cor_index < NSLOT; cor_index = cor_index + 1) begin
       vote_new = vote_new + {5'd0, slot_vote_err[cor_index]};
     end
-    vote_new = vote_new + {5'd0, ctl_err} + {5'd0, rob_vote_err} + {5'd0, mem_vote_err};
+    vote_new = vote_new + {5'd0, ctl_err} + {5'd0, rob_vote_err} + {5'd0, mem_vote_err} +
+        {5'd0, new_q_err} + {5'd0, reenc_q_err} + {5'd0, retry_q_err};
   end
 
   assign vote_cor = (vote_pending_q != 6'd0);

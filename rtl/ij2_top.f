@@ -32,6 +32,10 @@ rtl/ij2_cstore_wr.v
 rtl/ij2_cstore.v
 rtl/ij2_disp_rob.v
 rtl/ij2_disp_timer.v
+rtl/ij2_disp_fence.v
+rtl/ij2_disp_events.v
+rtl/ij2_disp_outcome.v
+rtl/ij2_disp_queue.v
 rtl/ij2_disp_slots.v
 rtl/ij2_disp.v
 rtl/ij2_t1cm_load.v

@@ -11,10 +11,17 @@ engines that fail repeatedly, and retires every item in dispatch order to ij2_pc
 module               contents
 ==================== ===========================================================================
 ij2_disp             input queues, retry queue, engine choice, job output register, outcome
-                     stage, fence tables, reorder buffer, retirement, events
+                     stage, reorder-buffer pointers and complete bits, retirement, correction
+                     counts
 ij2_disp_slots       the sixteen engine slots (two per engine): job copy, watchdog, results,
                      kills, and the choice of the next finished slot
+ij2_disp_timer       one slot's watchdog counter
 ij2_disp_rob         reorder buffer entries (descriptor and re-encode flag) in a single-port RAM
+ij2_disp_outcome     outcome of every reorder-buffer entry (zero-pass flag, pass count, length,
+                     CRC)
+ij2_disp_fence       the voted fence table words and the fencing decision
+ij2_disp_events      event holding registers and the event output register
+ij2_disp_queue       the descriptor, re-encode and retry queues, with voted pointers
 ==================== ===========================================================================
 
 Ports
@@ -248,6 +255,9 @@ retirement register control
 reorder-buffer pointers, count bitwise vote               corrected, ``cor[IJ2_COR_VOTE]``
 pending word and read-ahead
 tags
+descriptor, re-encode and      bitwise vote               corrected, ``cor[IJ2_COR_VOTE]``
+retry queue pointers and
+counts
 fence table words              word vote with scrub       corrected, ``cor[IJ2_COR_VOTE]``, or the
                                                           word is cleared and STATE_VOTE is logged
                                                           with the engines in its detail
@@ -257,11 +267,11 @@ memory arbiter copies          bitwise vote in ij2_mem    counted here on ``cor[
 The ROB_UNC event carries the descriptor as it was read. When both flipped bits lie in the
 descriptor itself, the event and the retirement name the block that those bits give.
 
-The descriptor copies in the slots and in the job output register, the result payload of a slot,
-the avoided-engine masks, the word being filled and the word waiting for the RAM port, the
-retirement data register, the event holding registers and the correction counters are datapath
-registers and are not protected. The three input queues (``ij2_fifo``) are not protected either,
-so a flip in the retry queue's pointers or count can still lose or repeat a job.
+The descriptor copies in the slots, in the queue entries and in the job output register, the
+result payload of a slot, the avoided-engine masks, the word being filled and the word waiting
+for the RAM port, the retirement data register, the event holding registers and the correction
+counters are datapath registers and are not protected. A flip in the job id of a queued retry can
+therefore still complete the wrong reorder-buffer entry.
 
 Reset
 -----
@@ -348,6 +358,11 @@ job that never starts                           an engine that never starts its 
                                                 after ``WDOG_BASE`` cycles
 fence table upset                               one copy of two fence table words flipped at
                                                 once gives two correction pulses and no change
+voted register upsets                           one copy flipped in a slot control word, a
+                                                watchdog counter, the control word of ij2_disp
+                                                and that of the reorder buffer, and one pulse on
+                                                ``mem_vote_err``, under traffic: five correction
+                                                pulses and every check still met
 reorder buffer and outcome store upsets         24 blocks complete behind a held retirement, one
                                                 bit flipped in a RAM entry and in an outcome
                                                 word (two correction pulses, identical
@@ -375,7 +390,7 @@ reset under traffic                             reset in mid-run, then a descrip
                                                 cycle after it
 =============================================== =================================================
 
-All sixteen tests pass with both seeds, and the testbench also runs in Verilator. A third run,
+All seventeen tests pass with both seeds, and the testbench also runs in Verilator. A third run,
 ``dv/disp/tb_disp_timer.sv``, compares the segmented watchdog counter with a plain count over
 segment edges, random values and loads in mid-count. The throughput
 test measured 199 cycles between the first and last of 200 streamed retirements, 63 cycles for the

@@ -56,8 +56,8 @@ task automatic test_vote_upset();
   int pulses = 0;
   start_test("fence table upset");
   fence_engines(8'h20);
-  dut.g_fence[5].u_fence.copy_b_q[9] = 1'b0;
-  dut.g_fence[2].u_fence.copy_c_q[8] = 1'b1;
+  dut.u_fence.g_fence[5].u_fence.copy_b_q[9] = 1'b0;
+  dut.u_fence.g_fence[2].u_fence.copy_c_q[8] = 1'b1;
   repeat (6) begin
     @(negedge clk);
     if (cor[5]) pulses++;
@@ -67,6 +67,40 @@ task automatic test_vote_upset();
   if (cor[4:0] != 0) fail("correction pulse on another counter");
   send_random(40, 0);
   end_test();
+  report_test();
+endtask
+
+// one copy flipped in each kind of voted register under traffic
+task automatic test_voted_upsets();
+  int pulses = 0;
+  start_test("voted register upsets");
+  pct_ready_stall = 20;
+  pct_ret_stall = 30;
+  fork
+    send_random(120, 3);
+    begin
+      repeat (60) @(negedge clk);
+      dut.u_slots.g_slot[3].u_ctl.copy_a_q[0] ^= 1'b1;
+      repeat (10) @(negedge clk);
+      dut.u_slots.g_slot[5].u_timer.u_state.copy_b_q[2] ^= 1'b1;
+      repeat (10) @(negedge clk);
+      dut.u_ctl.copy_c_q[20] ^= 1'b1;
+      repeat (10) @(negedge clk);
+      dut.u_rob.u_ctl.copy_a_q[7] ^= 1'b1;
+      repeat (10) @(negedge clk);
+      mem_vote_err = 1'b1;
+      @(negedge clk);
+      mem_vote_err = 1'b0;
+    end
+    begin
+      repeat (150) begin
+        @(negedge clk);
+        if (cor[5]) pulses++;
+      end
+    end
+  join
+  end_test();
+  if (pulses != 5) fail($sformatf("%0d vote correction pulses, expected 5", pulses));
   report_test();
 endtask
 
@@ -85,15 +119,15 @@ task automatic test_rob_upsets();
 
   // entry 6 (word 3) and the outcome of entry 14 are corrected
   dut.u_rob.u_ram.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[3][25] ^= 1'b1;
-  dut.result_q[14][3] ^= 1'b1;
+  dut.u_outcome.data_q[14][3] ^= 1'b1;
 
   // entry 10 (word 5) loses two tile-column bits, and the outcome of entry 18 two payload bits
   dut.u_rob.u_ram.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[5][20] ^= 1'b1;
   dut.u_rob.u_ram.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[5][21] ^= 1'b1;
   rob_unc_mask[serials[10]] = 80'h3 << 20;
   rob_unc_detail[serials[10]] = 2'b01;
-  dut.result_q[18][2] ^= 1'b1;
-  dut.result_q[18][5] ^= 1'b1;
+  dut.u_outcome.data_q[18][2] ^= 1'b1;
+  dut.u_outcome.data_q[18][5] ^= 1'b1;
   rob_unc_mask[serials[18]] = '0;
   rob_unc_detail[serials[18]] = 2'b10;
 
@@ -341,6 +375,7 @@ task automatic run_tests();
   test_never_started();
   test_vote_upset();
   test_rob_upsets();
+  test_voted_upsets();
   test_two_unfenced();
   test_one_unfenced();
   test_last_read_two_fenced();

@@ -1,0 +1,69 @@
+// Dispatcher queue with voted pointers
+
+module ij2_disp_queue #(
+    parameter WIDTH = 8,
+    parameter DEPTH = 4
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire             in_valid,
+    output wire             in_ready,
+    input  wire [WIDTH-1:0] in_data,
+    output wire             out_valid,
+    input  wire             out_ready,
+    output wire [WIDTH-1:0] out_data,
+    output wire             vote_err
+);
+
+  localparam PTR_W = $clog2(DEPTH);
+  localparam COUNT_W = PTR_W + 1;
+  localparam [COUNT_W-1:0] COUNT_FULL = DEPTH[COUNT_W-1:0];
+
+  reg  [  WIDTH-1:0] store_q [0:DEPTH-1];
+  wire [  PTR_W-1:0] wr_ptr_q;
+  wire [  PTR_W-1:0] rd_ptr_q;
+  wire [COUNT_W-1:0] count_q;
+  reg  [  PTR_W-1:0] wr_ptr_d;
+  reg  [  PTR_W-1:0] rd_ptr_d;
+  reg  [COUNT_W-1:0] count_d;
+  wire               in_fire;
+  wire               out_fire;
+
+  // handshakes, never ready in reset
+  assign in_ready  = rst_n & (count_q != COUNT_FULL);
+  assign out_valid = (count_q != {COUNT_W{1'b0}});
+  assign in_fire   = in_valid & in_ready;
+  assign out_fire  = out_valid & out_ready;
+
+  // step the pointers and the count
+  always @* begin
+    wr_ptr_d = in_fire ? wr_ptr_q + 1'b1 : wr_ptr_q;
+    rd_ptr_d = out_fire ? rd_ptr_q + 1'b1 : rd_ptr_q;
+    count_d  = count_q;
+    if (in_fire && !out_fire) begin
+      count_d = count_q + 1'b1;
+    end else if (out_fire && !in_fire) begin
+      count_d = count_q - 1'b1;
+    end
+  end
+
+  ij2_vote_bit #(
+      .WIDTH(2 * PTR_W + COUNT_W)
+  ) u_ptr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({wr_ptr_d, rd_ptr_d, count_d}),
+      .q({wr_ptr_q, rd_ptr_q, count_q}),
+      .err(vote_err)
+  );
+
+  // keep the entries
+  always @(posedge clk) begin
+    if (in_fire) begin
+      store_q[wr_ptr_q] <= in_data;
+    end
+  end
+
+  assign out_data = store_q[rd_ptr_q];
+
+endmodule
