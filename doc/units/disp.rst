@@ -396,6 +396,8 @@ segment edges, random values and loads in mid-count. The throughput
 test measured 199 cycles between the first and last of 200 streamed retirements, 63 cycles for the
 64 held items and 15 cycles between the first and last of the 16 dispatches.
 
-Synthesis of the unit at the slow corner gives 45,500 cells and 10,600 flops besides the RAM
-macros, with a slack estimate of +7 ps at 450 MHz. The worst path runs from the retry queue's read
-pointer through the engine choice into a slot's state.
+Synthesis of the unit at the slow corner (``make synth-unit-disp``) gives 67,600 cells, 13,380
+flops and 9,046 um2 besides the RAM macros, with a slack estimate of +9 ps at 450 MHz. Before the
+protection it gave 45,300 cells, 10,617 flops and 6,483 um2. The worst path runs from the retry
+queue's read pointer through the engine choice into a slot's control word. No watchdog counter is
+among the 20 worst endpoints.

@@ -256,9 +256,11 @@ The remaining cycles are quads with nothing to code (one cycle for four columns)
 about five cycles per pass while the next pass's first quads are read, and the cycles in which a
 byte-out shift crosses a byte boundary and fills the item queue.
 
-Synthesis of one engine at the slow corner of ASAP7 meets the 2,222 ps clock with about 42,600
-cells, 8,800 of them flops, beside the RAM macros. Its latest path is the coefficient read
-address, from the row counter to the memory port. The interval loop, the code register step
+Synthesis of one engine at the slow corner of ASAP7 (``make synth-unit-engine``) meets the
+2,222 ps clock by +23 ps with about 47,800 cells, 8,960 of them flops, and 15,820 um2 beside the
+RAM macros (42,400 cells, 8,773 flops and 15,320 um2 before the record store and the coder state
+machines were protected). Its latest path is the coefficient read address, from the row counter to
+the memory port. The interval loop, the code register step
 and the window's sample selection all finish earlier.
 
 Verification
