@@ -160,5 +160,10 @@ two_tiles_flat
 pcrd_rate three_layers,     the output check finds far more distortion than the model
 near_full, one_level,
 last_unlimited
-engine slow                 ``ij2_engine_chk.a_ready_in_reset`` fails from a random start state
 =========================== ===================================================================
+
+The slow run of ``tb_engine`` failed ``ij2_engine_chk.a_ready_in_reset`` at the first clock edge
+from a random start state, because the testbench held reset low from time 0. A reset that never
+falls has no edge for the asynchronous reset of the flops, so they kept their random values until
+that first edge. The testbench now drops reset just after time 0, and both engine runs pass in
+Verilator.

@@ -182,6 +182,8 @@ module ij2_disp #(
   wire c2_counted;
   wire c2_apply;
   wire c2_fences;
+  wire dispatch;
+  wire [2:0] disp_eng;
 
   ij2_disp_fence u_fence (
       .clk(clk),
@@ -268,9 +270,7 @@ module ij2_disp #(
   wire take_retry;
   wire take_new_block;
   wire take_new_direct;
-  wire dispatch;
   wire allocate;
-  wire [2:0] disp_eng;
   wire [IJ2_JOB_W-1:0] disp_job;
   wire [IJ2_NENG-1:0] disp_avoid;
   wire [IJ2_DESC_W-1:0] alloc_desc;

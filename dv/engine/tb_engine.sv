@@ -65,8 +65,13 @@ module tb_engine;
   event_t events_want[$];
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   longint cycle = 0;
+
+  // Drop reset just after time 0, so that the asynchronous reset acts before the first clock
+  // edge. A reset that is low from the start has no falling edge, and a random start state then
+  // holds until that edge.
+  initial #0.2 rst_n = 1'b0;
   int passed = 0;
   int failed = 0;
   int results = 0;
