@@ -129,7 +129,8 @@ module ij2_mem_prop #(
       .m_axi_rlast  (m_axi_rlast),
       .m_axi_ruser  (m_axi_ruser),
       .m_axi_rvalid (m_axi_rvalid),
-      .m_axi_rready (m_axi_rready)
+      .m_axi_rready (m_axi_rready),
+      .vote_err     ()
   );
 
   reg                    started_q = 1'b0;

@@ -136,7 +136,22 @@ module ij2_mem_wr #(
   // keep the AW order for the W channel
   assign wr_order_ready = rst_n & (order_count_q != ORDER_DEPTH[PTR_W:0]);
   assign wr_order_valid = (order_count_q != {(PTR_W + 1) {1'b0}});
-  assign wr_order_head = order_store_q[order_rd_q*ORDER_W+:ORDER_W];
+
+  // Select entries with a loop and not an indexed part-select, which would read undefined bits
+  // for a pointer past the last entry and leave them in the proofs' model.
+  integer entry;
+  integer write_entry;
+  reg [ORDER_W-1:0] order_head;
+  always @* begin
+    order_head = {ORDER_W{1'b0}};
+    for (entry = 0; entry < ORDER_DEPTH; entry = entry + 1) begin
+      if (order_rd_q == entry[PTR_W-1:0]) begin
+        order_head = order_store_q[entry*ORDER_W+:ORDER_W];
+      end
+    end
+  end
+
+  assign wr_order_head = order_head;
   assign order_pop = wr_beat_fire & wr_beat_last;
 
   always @* begin
@@ -144,8 +159,12 @@ module ij2_mem_wr #(
     order_wr_d = order_wr_q;
     order_rd_d = order_rd_q;
     order_count_d = order_count_q;
+    for (write_entry = 0; write_entry < ORDER_DEPTH; write_entry = write_entry + 1) begin
+      if (wr_issue && order_wr_q == write_entry[PTR_W-1:0]) begin
+        order_store_d[write_entry*ORDER_W+:ORDER_W] = {wr_sel_id, wr_sel_len};
+      end
+    end
     if (wr_issue) begin
-      order_store_d[order_wr_q*ORDER_W+:ORDER_W] = {wr_sel_id, wr_sel_len};
       order_wr_d = order_wr_q + 1'b1;
     end
     if (order_pop) begin

@@ -157,8 +157,8 @@ all 14 clients, both directions    1.000        1.000
 ================================== ============ =============
 
 Synthesized alone at the slow corner (``make synth-unit-mem``), with 600 ps input and output
-budgets on every port, the unit meets the 2.22 ns clock by +19 ps. It takes about 7,100 cells,
-1,099 of them flops, and 883 um2 (4,300 cells, 794 flops and 558 um2 before the voting).
+budgets on every port, the unit meets the 2.22 ns clock by +11 ps. It takes about 7,100 cells,
+1,099 of them flops, and 884 um2 (4,300 cells, 794 flops and 558 um2 before the voting).
 
 Memory models for testbenches
 -----------------------------
