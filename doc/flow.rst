@@ -143,6 +143,15 @@ A later ``make synth`` of the whole block, after the port budgets moved to the v
 the last RTL changes, gave 784,397 cells, 182,890 registers and 232,792 um2, and missed the clock
 by 142 ps, still on the dispatcher watchdog timers (``u_disp/u_slots.timer_q``).
 
+After the watchdog counters were split into segments and the dispatcher, engine and memory master
+state was voted, the whole block gave 852,544 cells, 187,454 registers and 239,756 um2, and
+missed the clock by 120 ps on the read address of the codestream unit
+(``u_cs/u_reader.rd_addr_q``). The watchdog counters are no longer among the reported paths. The
+worst paths of the dispatcher, engine and memory master blocks in that run are the job data port
+of the dispatcher (-21 ps), ``mem_ar_ready`` to the loader's pending count in an engine (-36 ps),
+the burst address port of an engine's writer (-18 ps) and the read-beat valid port of the memory
+master (-0.4 ps).
+
 Layout of each unit (``make pnr-unit-<unit>``). Cells include the buffers of the layout and
 exclude taps and fill. No signal net is left unrouted in any unit.
 
