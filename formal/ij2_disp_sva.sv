@@ -13,12 +13,21 @@ module ij2_disp_sva (
     input logic         out_valid_q,
     input logic         rob_in_ready,
     input logic [  4:0] inflight_q,
-    input logic         dispatch
+    input logic         dispatch,
+    input logic         rob_pop,
+    input logic         head_unc
 );
 
   logic [79:0] order_q[$];
   logic [79:0] oldest;
   int          held;
+  logic        ret_unc_q;
+
+  // an entry that could not be read retires with its descriptor as read
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ret_unc_q <= 1'b0;
+    else if (rob_pop) ret_unc_q <= head_unc;
+  end
 
   // mirror allocation and retirement
   always @(posedge clk or negedge rst_n) begin
@@ -34,7 +43,7 @@ module ij2_disp_sva (
 
   a_retire_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      disp_ret_valid |-> held > 0 && disp_ret_data[79:0] == oldest)
+      disp_ret_valid |-> held > 0 && (disp_ret_data[79:0] == oldest || ret_unc_q))
   else $error("ij2_disp: retired item is not the oldest allocated one");
 
   a_items_bounded :
