@@ -119,7 +119,8 @@ module ij2_disp #(
 
   ij2_disp_queue #(
       .WIDTH(RETRY_W),
-      .DEPTH(NSLOT)
+      .DEPTH(NSLOT),
+      .VOTE_W(RETRY_W - IJ2_DESC_W)
   ) u_retry_q (
       .clk(clk),
       .rst_n(rst_n),

@@ -1,8 +1,9 @@
 // Dispatcher queue with voted pointers
 
 module ij2_disp_queue #(
-    parameter WIDTH = 8,
-    parameter DEPTH = 4
+    parameter WIDTH  = 8,
+    parameter DEPTH  = 4,
+    parameter VOTE_W = 0
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -18,8 +19,9 @@ module ij2_disp_queue #(
   localparam PTR_W = $clog2(DEPTH);
   localparam COUNT_W = PTR_W + 1;
   localparam [COUNT_W-1:0] COUNT_FULL = DEPTH[COUNT_W-1:0];
+  localparam PLAIN_W = WIDTH - VOTE_W;
 
-  reg  [  WIDTH-1:0] store_q [0:DEPTH-1];
+  reg  [PLAIN_W-1:0] store_q [0:DEPTH-1];
   wire [  PTR_W-1:0] wr_ptr_q;
   wire [  PTR_W-1:0] rd_ptr_q;
   wire [COUNT_W-1:0] count_q;
@@ -28,6 +30,7 @@ module ij2_disp_queue #(
   reg  [COUNT_W-1:0] count_d;
   wire               in_fire;
   wire               out_fire;
+  wire               ptr_err;
 
   // handshakes, never ready in reset
   assign in_ready  = rst_n & (count_q != COUNT_FULL);
@@ -54,16 +57,62 @@ module ij2_disp_queue #(
       .rst_n(rst_n),
       .d({wr_ptr_d, rd_ptr_d, count_d}),
       .q({wr_ptr_q, rd_ptr_q, count_q}),
-      .err(vote_err)
+      .err(ptr_err)
   );
 
   // keep the entries
   always @(posedge clk) begin
     if (in_fire) begin
-      store_q[wr_ptr_q] <= in_data;
+      store_q[wr_ptr_q] <= in_data[PLAIN_W-1:0];
     end
   end
 
-  assign out_data = store_q[rd_ptr_q];
+  assign out_data[PLAIN_W-1:0] = store_q[rd_ptr_q];
+
+  // Vote the top VOTE_W bits of every entry, which carry what orders a job. Each entry holds
+  // itself through its own feedback, so a flipped copy is outvoted in the next cycle.
+  generate
+    if (VOTE_W > 0) begin : g_vote
+      wire [DEPTH*VOTE_W-1:0] voted_q;
+      reg  [DEPTH*VOTE_W-1:0] voted_d;
+      reg  [      VOTE_W-1:0] voted_out;
+      wire                    entry_err;
+      integer entry;
+      integer read_entry;
+
+      always @* begin
+        voted_d = voted_q;
+        for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+          if (in_fire && wr_ptr_q == entry[PTR_W-1:0]) begin
+            voted_d[entry*VOTE_W+:VOTE_W] = in_data[WIDTH-1:PLAIN_W];
+          end
+        end
+      end
+
+      always @* begin
+        voted_out = {VOTE_W{1'b0}};
+        for (read_entry = 0; read_entry < DEPTH; read_entry = read_entry + 1) begin
+          if (rd_ptr_q == read_entry[PTR_W-1:0]) begin
+            voted_out = voted_q[read_entry*VOTE_W+:VOTE_W];
+          end
+        end
+      end
+
+      ij2_vote_bit #(
+          .WIDTH(DEPTH * VOTE_W)
+      ) u_entry (
+          .clk(clk),
+          .rst_n(rst_n),
+          .d(voted_d),
+          .q(voted_q),
+          .err(entry_err)
+      );
+
+      assign out_data[WIDTH-1:PLAIN_W] = voted_out;
+      assign vote_err = ptr_err | entry_err;
+    end else begin : g_plain
+      assign vote_err = ptr_err;
+    end
+  endgenerate
 
 endmodule

@@ -21,7 +21,8 @@ ij2_disp_outcome     outcome of every reorder-buffer entry (zero-pass flag, pass
                      CRC)
 ij2_disp_fence       the voted fence table words and the fencing decision
 ij2_disp_events      event holding registers and the event output register
-ij2_disp_queue       the descriptor, re-encode and retry queues, with voted pointers
+ij2_disp_queue       the descriptor, re-encode and retry queues, with voted pointers, and voted
+                     job ids in the retry queue
 ==================== ===========================================================================
 
 Ports
@@ -258,6 +259,9 @@ tags
 descriptor, re-encode and      bitwise vote               corrected, ``cor[IJ2_COR_VOTE]``
 retry queue pointers and
 counts
+job id, attempt and avoided    bitwise vote               corrected, ``cor[IJ2_COR_VOTE]``
+engines of every retry queue
+entry
 fence table words              word vote with scrub       corrected, ``cor[IJ2_COR_VOTE]``, or the
                                                           word is cleared and STATE_VOTE is logged
                                                           with the engines in its detail
@@ -268,10 +272,10 @@ The ROB_UNC event carries the descriptor as it was read. When both flipped bits 
 descriptor itself, the event and the retirement name the block that those bits give.
 
 The descriptor copies in the slots, in the queue entries and in the job output register, the
-result payload of a slot, the avoided-engine masks, the word being filled and the word waiting
-for the RAM port, the retirement data register, the event holding registers and the correction
-counters are datapath registers and are not protected. A flip in the job id of a queued retry can
-therefore still complete the wrong reorder-buffer entry.
+result payload of a slot, the avoided-engine masks of the slots, the word being filled and the
+word waiting for the RAM port, the retirement data register, the event holding registers and the
+correction counters are datapath registers and are not protected. A flip in a descriptor copy can
+change the block that a retry codes or the fields of its events, but not the entry it completes.
 
 Reset
 -----
@@ -359,10 +363,11 @@ job that never starts                           an engine that never starts its 
 fence table upset                               one copy of two fence table words flipped at
                                                 once gives two correction pulses and no change
 voted register upsets                           one copy flipped in a slot control word, a
-                                                watchdog counter, the control word of ij2_disp
-                                                and that of the reorder buffer, and one pulse on
-                                                ``mem_vote_err``, under traffic: five correction
-                                                pulses and every check still met
+                                                watchdog counter, the control word of ij2_disp,
+                                                that of the reorder buffer and a retry queue
+                                                entry, and one pulse on ``mem_vote_err``, under
+                                                traffic: six correction pulses and every check
+                                                still met
 reorder buffer and outcome store upsets         24 blocks complete behind a held retirement, one
                                                 bit flipped in a RAM entry and in an outcome
                                                 word (two correction pulses, identical
@@ -396,8 +401,8 @@ segment edges, random values and loads in mid-count. The throughput
 test measured 199 cycles between the first and last of 200 streamed retirements, 63 cycles for the
 64 held items and 15 cycles between the first and last of the 16 dispatches.
 
-Synthesis of the unit at the slow corner (``make synth-unit-disp``) gives 67,600 cells, 13,380
-flops and 9,046 um2 besides the RAM macros, with a slack estimate of +9 ps at 450 MHz. Before the
-protection it gave 45,300 cells, 10,617 flops and 6,483 um2. The worst path runs from the retry
-queue's read pointer through the engine choice into a slot's control word. No watchdog counter is
-among the 20 worst endpoints.
+Synthesis of the unit at the slow corner (``make synth-unit-disp``) gives 69,800 cells, 13,893
+flops and 9,446 um2 besides the RAM macros, with a slack estimate of +2 ps at 450 MHz. Before the
+protection it gave 45,300 cells, 10,617 flops and 6,483 um2. The worst path runs from a fence
+table word through the engine choice into a slot's control word. No watchdog counter is among
+the 20 worst endpoints.

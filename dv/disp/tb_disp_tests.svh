@@ -88,6 +88,8 @@ task automatic test_voted_upsets();
       repeat (10) @(negedge clk);
       dut.u_rob.u_ctl.copy_a_q[7] ^= 1'b1;
       repeat (10) @(negedge clk);
+      dut.u_retry_q.g_vote.u_entry.copy_b_q[5] ^= 1'b1;
+      repeat (10) @(negedge clk);
       mem_vote_err = 1'b1;
       @(negedge clk);
       mem_vote_err = 1'b0;
@@ -100,7 +102,7 @@ task automatic test_voted_upsets();
     end
   join
   end_test();
-  if (pulses != 5) fail($sformatf("%0d vote correction pulses, expected 5", pulses));
+  if (pulses != 6) fail($sformatf("%0d vote correction pulses, expected 6", pulses));
   report_test();
 endtask
 
