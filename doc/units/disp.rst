@@ -177,6 +177,7 @@ A slot's limit after the start pulse is ``WDOG_BASE + WDOG_BP * (Mb - zbp)`` cyc
 ``Mb - zbp`` taken as 0 when ``zbp`` is not below ``Mb``. The slot expires when the job has coded for
 longer than the limit. The kill pulse comes at least the limit and at most the limit plus four
 cycles after the start pulse.
+
 The counter of each slot is kept in four 8-bit segments, and a segment that wraps passes its borrow
 to the next one in the following cycle. No carry ripples further than one segment in a cycle, and
 the count stays exact because a borrow reaches the top segment long before the lowest segment
