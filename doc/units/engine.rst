@@ -276,10 +276,15 @@ magnitude depth from 1 to 15 bits, an all-zero block, partial blocks down to 1 x
 30 planes), and every block of two small bands that the model's command line codes and dumps
 (``doc/units/model.rst``), and dropped bit-planes. The testbench then runs a coefficient read
 error, a codeword write error, a codeword larger than its area, a kill while coding, one while
-loading and one of a loaded job, upsets in A, C and B and in a block memory word and a state
-memory word, uncorrectable block and state memory words, a context parity error, a slot ring
-base that is only 16-byte aligned, a full event queue, and a reset while coding and loading. The whole run is repeated with slow memory (30 % ready, 120-cycle read
-latency) and another seed. It also runs in Verilator.
+loading and one of a loaded job, upsets in A, C and B, in one copy of the pass sequencer, the
+window phase, the record stage and the writer state, and in a block memory word and a state
+memory word, one and two flipped bits in a stored pass record (corrected and counted, or FAULT
+with REC_UNC), uncorrectable block and state memory words, a context parity error, a slot ring
+base that is only 16-byte aligned, a full event queue, and a reset while coding and loading.
+Every result is also checked to carry the attempt number of its job. The whole run is repeated
+with slow memory (30 % ready, 120-cycle read latency) and another seed. It also runs in
+Verilator, where both runs pass in the coverage build. Reset falls just after time 0, so that
+the asynchronous reset acts before the first clock edge from a random start state.
 
 The checker asserts that no codeword byte after 0xFF exceeds 0x8F, that requests and events are
 held until taken, that no burst crosses 4 KB, that a write burst is requested only with all its
