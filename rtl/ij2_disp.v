@@ -22,7 +22,7 @@ module ij2_disp #(
     input  wire [  7:0] eng_job_ready,
     output wire [703:0] disp_job_data,
     input  wire [  7:0] eng_res_valid,
-    input  wire [535:0] eng_res_data,
+    input  wire [551:0] eng_res_data,
     input  wire [  7:0] eng_start_valid,
     input  wire [ 47:0] eng_start_id,
     output wire [  7:0] disp_kill_valid,
@@ -47,7 +47,10 @@ module ij2_disp #(
     output wire        ev_valid,
     input  wire        ev_ready,
     output wire [63:0] ev_data,
-    output wire [ 5:0] cor
+    output wire [ 5:0] cor,
+
+    // corrected voted copies of the memory arbiter
+    input wire mem_vote_err
 );
 
   `include "ij2_defs.vh"
@@ -55,8 +58,7 @@ module ij2_disp #(
   localparam NSLOT = 2 * IJ2_NENG;
   localparam RETRY_W = IJ2_NENG + IJ2_JOB_W;
   localparam ROB_W = IJ2_DESC_W + 1;
-  localparam RES_PAY_W = IJ2_RES_W - IJ2_RES_NPASS_LSB;
-  localparam FENCE_W = 10;
+  localparam RES_PAY_W = IJ2_RES_TRY_LSB - IJ2_RES_NPASS_LSB;
   localparam [4:0] INFLIGHT_MAX = NSLOT;
 
   // read the settings
@@ -69,6 +71,9 @@ module ij2_disp #(
   assign fence_win = cfg_glb[IJ2_GLB_FENCE_WIN_LSB+:8];
 
   // queue the inputs
+  wire new_q_err;
+  wire reenc_q_err;
+  wire retry_q_err;
   wire new_valid;
   wire new_pop;
   wire [IJ2_DESC_W-1:0] new_desc;
@@ -82,7 +87,7 @@ module ij2_disp #(
   wire retry_in_ready;
   wire [RETRY_W-1:0] retry_push_entry;
 
-  ij2_fifo #(
+  ij2_disp_queue #(
       .WIDTH(IJ2_DESC_W),
       .DEPTH(4)
   ) u_new_q (
@@ -94,10 +99,10 @@ module ij2_disp #(
       .out_valid(new_valid),
       .out_ready(new_pop),
       .out_data(new_desc),
-      .count()
+      .vote_err(new_q_err)
   );
 
-  ij2_fifo #(
+  ij2_disp_queue #(
       .WIDTH(IJ2_DESC_W),
       .DEPTH(2)
   ) u_reenc_q (
@@ -109,12 +114,13 @@ module ij2_disp #(
       .out_valid(reenc_valid),
       .out_ready(reenc_pop),
       .out_data(reenc_desc),
-      .count()
+      .vote_err(reenc_q_err)
   );
 
-  ij2_fifo #(
+  ij2_disp_queue #(
       .WIDTH(RETRY_W),
-      .DEPTH(NSLOT)
+      .DEPTH(NSLOT),
+      .VOTE_W(RETRY_W - IJ2_DESC_W)
   ) u_retry_q (
       .clk(clk),
       .rst_n(rst_n),
@@ -124,7 +130,7 @@ module ij2_disp #(
       .out_valid(retry_valid),
       .out_ready(retry_pop),
       .out_data(retry_entry),
-      .count()
+      .vote_err(retry_q_err)
   );
 
   // keep the engine slots
@@ -141,6 +147,7 @@ module ij2_disp #(
   wire [1:0] done_status;
   wire done_killed;
   wire [RES_PAY_W-1:0] done_result;
+  wire [NSLOT-1:0] slot_vote_err;
 
   ij2_disp_slots u_slots (
       .clk(clk),
@@ -165,34 +172,35 @@ module ij2_disp #(
       .done_avoid(done_avoid),
       .done_status(done_status),
       .done_killed(done_killed),
-      .done_result(done_result)
+      .done_result(done_result),
+      .vote_err(slot_vote_err)
   );
 
-  // vote the fence tables
-  wire [FENCE_W-1:0] fence_q[0:IJ2_NENG-1];
-  reg [FENCE_W-1:0] fence_d[0:IJ2_NENG-1];
-  reg [IJ2_NENG-1:0] fence_we;
+  // keep the fence tables
   wire [IJ2_NENG-1:0] fence_err_cor;
+  wire [IJ2_NENG-1:0] fence_unc_new;
   wire [IJ2_NENG-1:0] fenced;
+  wire c2_counted;
+  wire c2_apply;
+  wire c2_fences;
+  wire dispatch;
+  wire [2:0] disp_eng;
 
-  genvar eng_index;
-  generate
-    for (eng_index = 0; eng_index < IJ2_NENG; eng_index = eng_index + 1) begin : g_fence
-      ij2_vote_word #(
-          .WIDTH(FENCE_W),
-          .RESET_VALUE({FENCE_W{1'b0}})
-      ) u_fence (
-          .clk(clk),
-          .rst_n(rst_n),
-          .we(fence_we[eng_index]),
-          .d(fence_d[eng_index]),
-          .q(fence_q[eng_index]),
-          .err_cor(fence_err_cor[eng_index]),
-          .err_unc()
-      );
-      assign fenced[eng_index] = fence_q[eng_index][9];
-    end
-  endgenerate
+  ij2_disp_fence u_fence (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fence_win(fence_win),
+      .fence_clear(regs_fence_clear),
+      .fault_counted(c2_counted),
+      .fault_apply(c2_apply),
+      .fault_eng(done_eng),
+      .fault_fences(c2_fences),
+      .dispatch(dispatch),
+      .dispatch_eng(disp_eng),
+      .fenced(fenced),
+      .err_cor(fence_err_cor),
+      .unc_new(fence_unc_new)
+  );
 
   assign disp_fenced = fenced;
 
@@ -244,11 +252,14 @@ module ij2_disp #(
   assign pick_retry = pick_engine(elig_retry, eng_idle);
 
   // choose the item to dispatch
-  reg out_valid_q;
-  reg [2:0] out_eng_q;
+  wire out_valid_q;
+  wire [2:0] out_eng_q;
+  reg out_valid_d;
+  reg [2:0] out_eng_d;
   reg [IJ2_JOB_W-1:0] out_job_q;
-  reg [4:0] inflight_q;
-  reg [IJ2_JOBID_W-1:0] rob_tail_q;
+  wire [4:0] inflight_q;
+  reg [4:0] inflight_d;
+  wire [IJ2_JOBID_W-1:0] rob_tail_q;
   wire out_free;
   wire rob_room;
   wire inflight_ok;
@@ -260,9 +271,7 @@ module ij2_disp #(
   wire take_retry;
   wire take_new_block;
   wire take_new_direct;
-  wire dispatch;
   wire allocate;
-  wire [2:0] disp_eng;
   wire [IJ2_JOB_W-1:0] disp_job;
   wire [IJ2_NENG-1:0] disp_avoid;
   wire [IJ2_DESC_W-1:0] alloc_desc;
@@ -305,15 +314,14 @@ module ij2_disp #(
   assign slot_wr_avoid = disp_avoid;
 
   // present the job to one engine at a time
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid_q <= 1'b0;
-      out_eng_q   <= 3'd0;
-    end else if (dispatch) begin
-      out_valid_q <= 1'b1;
-      out_eng_q   <= disp_eng;
+  always @* begin
+    out_valid_d = out_valid_q;
+    out_eng_d   = out_eng_q;
+    if (dispatch) begin
+      out_valid_d = 1'b1;
+      out_eng_d   = disp_eng;
     end else if (out_free) begin
-      out_valid_q <= 1'b0;
+      out_valid_d = 1'b0;
     end
   end
 
@@ -332,28 +340,15 @@ module ij2_disp #(
   endgenerate
 
   // apply outcomes
-  wire c2_counted;
   wire c2_failed;
   wire c2_final;
   wire c2_finish;
   wire [1:0] c2_try;
   wire [IJ2_JOBID_W-1:0] c2_id;
-  wire c2_fences;
   wire [IJ2_NENG-1:0] c2_new_avoid;
-  reg [3:0] unfenced_count;
-  wire [FENCE_W-1:0] c2_fence_word;
   wire hold_wdog_free;
   wire hold_limit_free;
   wire hold_fence_free;
-  wire c2_apply;
-
-  integer count_index;
-  always @* begin
-    unfenced_count = 4'd0;
-    for (count_index = 0; count_index < IJ2_NENG; count_index = count_index + 1) begin
-      unfenced_count = unfenced_count + {3'd0, ~fenced[count_index]};
-    end
-  end
 
   assign c2_try = done_job[IJ2_JOB_TRY_LSB+:2];
   assign c2_id = done_job[IJ2_JOB_ID_LSB+:IJ2_JOBID_W];
@@ -361,9 +356,6 @@ module ij2_disp #(
   assign c2_failed = (done_status == IJ2_ST_FAULT) | (done_status == IJ2_ST_CWERR);
   assign c2_final = c2_failed & (c2_try == 2'd2);
   assign c2_finish = ~c2_failed | c2_final;
-  assign c2_fence_word = fence_q[done_eng];
-  assign c2_fences = c2_counted & ~c2_fence_word[9] & c2_fence_word[8] &
-      (c2_fence_word[7:0] < fence_win) & (unfenced_count > 4'd1);
   assign c2_new_avoid = done_avoid | ({{(IJ2_NENG - 1) {1'b0}}, c2_counted} << done_eng);
 
   assign c2_apply = done_valid & (~done_killed | hold_wdog_free) & (~c2_final | hold_limit_free) &
@@ -378,52 +370,29 @@ module ij2_disp #(
     c2_new_avoid, c2_try + 2'd1, done_job[IJ2_JOB_ID_LSB+:IJ2_JOBID_W], done_job[IJ2_DESC_W-1:0]
   };
 
-  // update the fence tables: clear, then fault, then dispatch
-  integer eng;
-  always @* begin
-    for (eng = 0; eng < IJ2_NENG; eng = eng + 1) begin
-      fence_d[eng]  = fence_q[eng];
-      fence_we[eng] = 1'b0;
-      if (regs_fence_clear) begin
-        fence_d[eng]  = {FENCE_W{1'b0}};
-        fence_we[eng] = 1'b1;
-      end else if (c2_apply && c2_counted && done_eng == eng[2:0]) begin
-        fence_we[eng] = ~fence_q[eng][9];
-        if (c2_fences) begin
-          fence_d[eng] = {1'b1, 1'b0, 8'd0};
-        end else begin
-          fence_d[eng] = {1'b0, 1'b1, 8'd0};
-        end
-      end else if (dispatch && disp_eng == eng[2:0] && fence_q[eng][8] &&
-                   fence_q[eng][7:0] != 8'hFF) begin
-        fence_d[eng]  = {fence_q[eng][9:8], fence_q[eng][7:0] + 8'd1};
-        fence_we[eng] = 1'b1;
-      end
-    end
-  end
-
   // count jobs out on engines or in the retry queue
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inflight_q <= 5'd0;
-    end else begin
-      case ({
-        take_reenc | take_new_block, c2_apply & c2_finish
-      })
-        2'b10:   inflight_q <= inflight_q + 5'd1;
-        2'b01:   inflight_q <= inflight_q - 5'd1;
-        default: inflight_q <= inflight_q;
-      endcase
-    end
+  always @* begin
+    case ({
+      take_reenc | take_new_block, c2_apply & c2_finish
+    })
+      2'b10:   inflight_d = inflight_q + 5'd1;
+      2'b01:   inflight_d = inflight_q - 5'd1;
+      default: inflight_d = inflight_q;
+    endcase
   end
 
   // store reorder buffer entries
   wire rob_out_valid;
   wire rob_pop;
   wire [ROB_W-1:0] rob_head_entry;
-  reg [IJ2_JOBID_W-1:0] rob_head_q;
-  reg [IJ2_ROB_DEPTH-1:0] complete_q;
-  reg [RES_PAY_W:0] result_q[0:IJ2_ROB_DEPTH-1];
+  wire [IJ2_JOBID_W-1:0] rob_head_q;
+  wire [IJ2_ROB_DEPTH-1:0] complete_q;
+  reg [IJ2_JOBID_W-1:0] rob_tail_d;
+  reg [IJ2_JOBID_W-1:0] rob_head_d;
+  reg [IJ2_ROB_DEPTH-1:0] complete_d;
+  wire rob_head_unc;
+  wire rob_err_cor;
+  wire rob_vote_err;
 
   ij2_disp_rob u_rob (
       .clk(clk),
@@ -433,73 +402,108 @@ module ij2_disp #(
       .in_data({alloc_reenc, alloc_desc}),
       .out_valid(rob_out_valid),
       .out_ready(rob_pop),
-      .out_data(rob_head_entry)
+      .out_data(rob_head_entry),
+      .out_unc(rob_head_unc),
+      .err_cor(rob_err_cor),
+      .vote_err(rob_vote_err)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rob_tail_q <= {IJ2_JOBID_W{1'b0}};
-      rob_head_q <= {IJ2_JOBID_W{1'b0}};
-      complete_q <= {IJ2_ROB_DEPTH{1'b0}};
-    end else begin
-      if (allocate) begin
-        rob_tail_q <= rob_tail_q + 1'b1;
-        complete_q[rob_tail_q] <= alloc_complete;
-      end
-      if (c2_apply && c2_finish) begin
-        complete_q[c2_id] <= 1'b1;
-      end
-      if (rob_pop) begin
-        rob_head_q <= rob_head_q + 1'b1;
-      end
+  always @* begin
+    rob_tail_d = rob_tail_q;
+    rob_head_d = rob_head_q;
+    complete_d = complete_q;
+    if (allocate) begin
+      rob_tail_d = rob_tail_q + 1'b1;
+      complete_d[rob_tail_q] = alloc_complete;
+    end
+    if (c2_apply && c2_finish) begin
+      complete_d[c2_id] = 1'b1;
+    end
+    if (rob_pop) begin
+      rob_head_d = rob_head_q + 1'b1;
     end
   end
 
-  // record the outcome: zero flag and engine result
-  always @(posedge clk) begin
-    if (c2_apply && c2_finish) begin
-      if (done_status == IJ2_ST_DONE) begin
-        result_q[c2_id] <= {1'b0, done_result};
-      end else begin
-        result_q[c2_id] <= {1'b1, {RES_PAY_W{1'b0}}};
-      end
-    end
-  end
+  // record the outcome of every finished entry
+  wire [RES_PAY_W:0] head_result;
+  wire head_result_cor;
+  wire head_result_unc;
+
+  ij2_disp_outcome u_outcome (
+      .clk(clk),
+      .wr_valid(c2_apply & c2_finish),
+      .wr_id(c2_id),
+      .wr_done(done_status == IJ2_ST_DONE),
+      .wr_result(done_result),
+      .rd_id(rob_head_q),
+      .rd_data(head_result),
+      .rd_cor(head_result_cor),
+      .rd_unc(head_result_unc)
+  );
 
   // retire the head entry
-  reg ret_valid_q;
-  reg ret_reenc_q;
+  wire ret_valid_q;
+  wire ret_reenc_q;
+  reg ret_valid_d;
+  reg ret_reenc_d;
   reg [IJ2_RET_W-1:0] ret_data_q;
   wire ret_free;
   wire [IJ2_DESC_W-1:0] head_desc;
   wire head_block;
   wire head_flagged;
-  wire [RES_PAY_W:0] head_result;
   wire head_zero;
+  wire head_coded;
+  wire head_unc;
+  wire rob_hold_free;
 
   assign ret_free = ~ret_valid_q | disp_ret_ready;
-  assign rob_pop = ret_free & rob_out_valid & complete_q[rob_head_q];
   assign head_desc = rob_head_entry[IJ2_DESC_W-1:0];
   assign head_block = (head_desc[IJ2_DESC_KIND_LSB] == IJ2_KIND_BLOCK);
   assign head_flagged = head_desc[IJ2_DESC_WRERR_LSB] | head_desc[IJ2_DESC_OMIT_LSB];
-  assign head_result = result_q[rob_head_q];
-  assign head_zero = head_block & (head_flagged | head_result[RES_PAY_W]);
+
+  // An entry that cannot be read retires with zero passes and is logged.
+  assign head_coded = head_block & ~head_flagged;
+  assign head_unc = rob_head_unc | (head_coded & head_result_unc);
+  assign rob_pop = ret_free & rob_out_valid & complete_q[rob_head_q] & (~head_unc | rob_hold_free);
+  assign head_zero = head_block & (head_flagged | head_result[RES_PAY_W] | head_unc);
+
+  always @* begin
+    ret_valid_d = ret_valid_q;
+    ret_reenc_d = ret_reenc_q;
+    if (rob_pop) begin
+      ret_valid_d = 1'b1;
+      ret_reenc_d = rob_head_entry[IJ2_DESC_W];
+    end else if (disp_ret_ready) begin
+      ret_valid_d = 1'b0;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ret_valid_q     <= 1'b0;
-      ret_reenc_q     <= 1'b0;
       disp_reenc_done <= 1'b0;
     end else begin
       disp_reenc_done <= ret_valid_q & disp_ret_ready & ret_reenc_q;
-      if (rob_pop) begin
-        ret_valid_q <= 1'b1;
-        ret_reenc_q <= rob_head_entry[IJ2_DESC_W];
-      end else if (disp_ret_ready) begin
-        ret_valid_q <= 1'b0;
-      end
     end
   end
+
+  // vote the control state that orders jobs and retirements
+  localparam CTL_W = 5 + 2 * IJ2_JOBID_W + IJ2_ROB_DEPTH + 6;
+  wire [CTL_W-1:0] ctl_q;
+  wire ctl_err;
+
+  ij2_vote_bit #(
+      .WIDTH(CTL_W)
+  ) u_ctl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({inflight_d, rob_tail_d, rob_head_d, complete_d, out_valid_d, out_eng_d, ret_valid_d,
+          ret_reenc_d}),
+      .q(ctl_q),
+      .err(ctl_err)
+  );
+
+  assign {inflight_q, rob_tail_q, rob_head_q, complete_q, out_valid_q, out_eng_q, ret_valid_q,
+          ret_reenc_q} = ctl_q;
 
   always @(posedge clk) begin
     if (rob_pop) begin
@@ -514,151 +518,86 @@ module ij2_disp #(
   assign disp_ret_data  = ret_data_q;
 
   // hold events
-  reg hold_wdog_q;
-  reg hold_limit_q;
-  reg hold_fence_q;
-  reg hold_omit_q;
-  reg [IJ2_EV_W-1:0] ev_wdog_q;
-  reg [IJ2_EV_W-1:0] ev_limit_q;
-  reg [IJ2_EV_W-1:0] ev_fence_q;
-  reg [IJ2_EV_W-1:0] ev_omit_q;
-  reg ev_valid_q;
-  reg [IJ2_EV_W-1:0] ev_data_q;
-  wire ev_out_free;
-  wire [3:0] ev_grant;
-
-  // build an event word from a descriptor
-  function [IJ2_EV_W-1:0] event_word;
-    input [5:0] code;
-    input [IJ2_DESC_W-1:0] desc;
-    input [3:0] engine;
-    input [IJ2_EV_DETAIL_W-1:0] detail;
-    begin
-      event_word = {IJ2_EV_W{1'b0}};
-      event_word[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = code;
-      event_word[IJ2_EV_BAND_LSB+:2] = desc[IJ2_DESC_BAND_LSB+:2];
-      event_word[IJ2_EV_TILE_LSB+:IJ2_TILE_IDX_W] =
-          desc[IJ2_DESC_TILE_LSB+IJ2_TILE_IDX_LSB+:IJ2_TILE_IDX_W];
-      event_word[IJ2_EV_RES_LSB+:3] = desc[IJ2_DESC_RES_LSB+:3];
-      event_word[IJ2_EV_SB_LSB+:2] = desc[IJ2_DESC_SB_LSB+:2];
-      event_word[IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W] = desc[IJ2_DESC_BLK_LSB+:IJ2_DESC_BLK_W];
-      event_word[IJ2_EV_ENG_LSB+:4] = engine;
-      event_word[IJ2_EV_BANK_LSB] = desc[IJ2_DESC_BANK_LSB];
-      event_word[IJ2_EV_DETAIL_LSB+:IJ2_EV_DETAIL_W] = detail;
-    end
-  endfunction
-
-  assign hold_wdog_free = ~hold_wdog_q | ev_grant[0];
-  assign hold_limit_free = ~hold_limit_q | ev_grant[1];
-  assign hold_fence_free = ~hold_fence_q | ev_grant[2];
-  assign omit_hold_free = ~hold_omit_q | ev_grant[3];
-
-  // grant in fixed order: watchdog, retry limit, fence, omitted
-  assign ev_out_free = ~ev_valid_q | ev_ready;
-  assign ev_grant[0] = ev_out_free & hold_wdog_q;
-  assign ev_grant[1] = ev_out_free & hold_limit_q & ~hold_wdog_q;
-  assign ev_grant[2] = ev_out_free & hold_fence_q & ~hold_wdog_q & ~hold_limit_q;
-  assign ev_grant[3] = ev_out_free & hold_omit_q & ~hold_wdog_q & ~hold_limit_q & ~hold_fence_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_wdog_q  <= 1'b0;
-      hold_limit_q <= 1'b0;
-      hold_fence_q <= 1'b0;
-      hold_omit_q  <= 1'b0;
-      ev_valid_q   <= 1'b0;
-    end else begin
-      if (c2_apply && done_killed) begin
-        hold_wdog_q <= 1'b1;
-      end else if (ev_grant[0]) begin
-        hold_wdog_q <= 1'b0;
-      end
-      if (c2_apply && c2_final) begin
-        hold_limit_q <= 1'b1;
-      end else if (ev_grant[1]) begin
-        hold_limit_q <= 1'b0;
-      end
-      // a fence clear in the same cycle wins, and the fence is not logged
-      if (c2_apply && c2_fences && !regs_fence_clear) begin
-        hold_fence_q <= 1'b1;
-      end else if (ev_grant[2]) begin
-        hold_fence_q <= 1'b0;
-      end
-      if (take_new_direct && omit_event) begin
-        hold_omit_q <= 1'b1;
-      end else if (ev_grant[3]) begin
-        hold_omit_q <= 1'b0;
-      end
-      if (|ev_grant) begin
-        ev_valid_q <= 1'b1;
-      end else if (ev_ready) begin
-        ev_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (c2_apply && done_killed) begin
-      ev_wdog_q <=
-          event_word(IJ2_EVC_WATCHDOG, done_job[IJ2_DESC_W-1:0], {1'b0, done_eng}, {21'd0, c2_try});
-    end
-    if (c2_apply && c2_final) begin
-      ev_limit_q <= event_word(IJ2_EVC_RETRY_LIMIT, done_job[IJ2_DESC_W-1:0], {1'b0, done_eng},
-                               {15'd0, c2_new_avoid});
-    end
-    if (c2_apply && c2_fences && !regs_fence_clear) begin
-      ev_fence_q <= event_word(
-          IJ2_EVC_FENCE,
-          done_job[IJ2_DESC_W-1:0],
-          {
-            1'b0, done_eng
-          },
-          {
-            15'd0, fenced | (8'd1 << done_eng)
-          }
-      );
-    end
-    if (take_new_direct && omit_event) begin
-      ev_omit_q <= event_word(IJ2_EVC_OMITTED, new_desc, IJ2_EV_ENG_NONE, {IJ2_EV_DETAIL_W{1'b0}});
-    end
-    if (ev_grant[0]) begin
-      ev_data_q <= ev_wdog_q;
-    end else if (ev_grant[1]) begin
-      ev_data_q <= ev_limit_q;
-    end else if (ev_grant[2]) begin
-      ev_data_q <= ev_fence_q;
-    end else if (ev_grant[3]) begin
-      ev_data_q <= ev_omit_q;
-    end
-  end
-
-  assign ev_valid = ev_valid_q;
-  assign ev_data  = ev_data_q;
+  ij2_disp_events u_events (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wdog_set(c2_apply & done_killed),
+      .limit_set(c2_apply & c2_final),
+      .fence_set(c2_apply & c2_fences & ~regs_fence_clear),
+      .job_desc(done_job[IJ2_DESC_W-1:0]),
+      .job_eng(done_eng),
+      .job_try(c2_try),
+      .job_avoid(c2_new_avoid),
+      .fenced(fenced),
+      .wdog_free(hold_wdog_free),
+      .limit_free(hold_limit_free),
+      .fence_free(hold_fence_free),
+      .omit_set(take_new_direct & omit_event),
+      .omit_desc(new_desc),
+      .omit_free(omit_hold_free),
+      .rob_set(rob_pop & head_unc),
+      .rob_desc(head_desc),
+      .rob_detail({head_coded & head_result_unc, rob_head_unc}),
+      .rob_free(rob_hold_free),
+      .vote_unc(fence_unc_new),
+      .ev_valid(ev_valid),
+      .ev_ready(ev_ready),
+      .ev_data(ev_data)
+  );
 
   // Count every corrected copy: several voters can correct in one cycle, and each one is
   // reported as a pulse of its own in the following cycles.
-  reg [3:0] vote_pending_q;
-  reg [3:0] vote_new;
+  reg [5:0] vote_pending_q;
+  reg [5:0] vote_new;
   wire vote_cor;
 
   integer cor_index;
   always @* begin
-    vote_new = 4'd0;
+    vote_new = 6'd0;
     for (cor_index = 0; cor_index < IJ2_NENG; cor_index = cor_index + 1) begin
-      vote_new = vote_new + {3'd0, fence_err_cor[cor_index]};
+      vote_new = vote_new + {5'd0, fence_err_cor[cor_index]};
     end
+    for (cor_index = 0; cor_index < NSLOT; cor_index = cor_index + 1) begin
+      vote_new = vote_new + {5'd0, slot_vote_err[cor_index]};
+    end
+    vote_new = vote_new + {5'd0, ctl_err} + {5'd0, rob_vote_err} + {5'd0, mem_vote_err} +
+        {5'd0, new_q_err} + {5'd0, reenc_q_err} + {5'd0, retry_q_err};
   end
 
-  assign vote_cor = (vote_pending_q != 4'd0);
+  assign vote_cor = (vote_pending_q != 6'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vote_pending_q <= 4'd0;
+      vote_pending_q <= 6'd0;
     end else begin
-      vote_pending_q <= vote_pending_q + vote_new - {3'd0, vote_cor};
+      vote_pending_q <= vote_pending_q + vote_new - {5'd0, vote_cor};
     end
   end
 
-  assign cor = {{(IJ2_NCOR - IJ2_COR_VOTE - 1) {1'b0}}, vote_cor, {IJ2_COR_VOTE{1'b0}}};
+  // Count corrected reorder-buffer and outcome words, which can come in the same cycle.
+  reg [1:0] mem_pending_q;
+  reg result_cor_q;
+  wire mem_cor;
+
+  assign mem_cor = (mem_pending_q != 2'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_cor_q  <= 1'b0;
+      mem_pending_q <= 2'd0;
+    end else begin
+      result_cor_q  <= rob_pop & head_coded & head_result_cor;
+      mem_pending_q <= mem_pending_q + {1'b0, rob_err_cor} + {1'b0, result_cor_q} -
+          {1'b0, mem_cor};
+    end
+  end
+
+  assign cor = {
+    {(IJ2_NCOR - IJ2_COR_VOTE - 1) {1'b0}},
+    vote_cor,
+    {(IJ2_COR_VOTE - IJ2_COR_BLKMEM - 1) {1'b0}},
+    mem_cor,
+    {IJ2_COR_BLKMEM{1'b0}}
+  };
 
 endmodule

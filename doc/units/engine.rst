@@ -60,7 +60,8 @@ FAULT     an uncorrectable block-memory or state-memory word, or an MQ context p
 CWERR     a codeword or record write failed, or the codeword did not fit its area
 ========= =====================================================================================
 
-The pass count, length and CRC fields are zero for every status but DONE. A LOST job also gets a
+Every result also carries the job id and the attempt number of its job. The pass count, length and
+CRC fields are zero for every status but DONE. A LOST job also gets a
 ``start_valid`` pulse, one cycle before its result, so that every result follows a start.
 
 ``kill_valid`` with the id of a job in a slot abandons it. A waiting or loaded job is dropped at
@@ -210,13 +211,29 @@ store                       protection                  on error
 =========================== =========================== ========================================
 block memory                SECDED, word written back   corrected and counted, or FAULT
 state memory                SECDED, word written back   corrected and counted, or FAULT
+record store                SECDED, checked when a      corrected and counted on
+                            record is read for its CRC  ``cor[IJ2_COR_BLKMEM]``, or FAULT with
+                            and for its beat            REC_UNC
 A, C, CT, B                 bitwise vote, reloaded      corrected, ``cor[IJ2_COR_VOTE]``
 job slot and coder states   bitwise vote, reloaded      corrected, ``cor[IJ2_COR_VOTE]``
+pass sequencer (state,      bitwise vote, reloaded      corrected, ``cor[IJ2_COR_VOTE]``
+pass, plane, stripe, quad)
+window decision phase       bitwise vote, reloaded      corrected, ``cor[IJ2_COR_VOTE]``
+record stage phase and      bitwise vote, reloaded      corrected, ``cor[IJ2_COR_VOTE]``
+pointers
+writer state, burst counts  bitwise vote, reloaded      corrected, ``cor[IJ2_COR_VOTE]``
+and outstanding responses
 context table               parity, checked on every    FAULT with MQ_CTX
                             read and at block end
 =========================== =========================== ========================================
 
-Datapath pipeline registers, the queues and the record store are not protected.
+A corrected record word is not written back. A word read for its CRC is rewritten with the CRC
+anyway, and a word read for its beat is not read again. An uncorrectable record word ends the job
+with FAULT, and the retry writes the whole record again. Corrections of the block memory and of
+the record store in the same cycle give one pulse.
+
+Datapath pipeline registers, the byte count and CRC of the record stage, the burst address of the
+writer, the loader's counters and the queues are not protected.
 
 Throughput
 ----------
@@ -239,9 +256,11 @@ The remaining cycles are quads with nothing to code (one cycle for four columns)
 about five cycles per pass while the next pass's first quads are read, and the cycles in which a
 byte-out shift crosses a byte boundary and fills the item queue.
 
-Synthesis of one engine at the slow corner of ASAP7 meets the 2,222 ps clock with about 42,600
-cells, 8,800 of them flops, beside the RAM macros. Its latest path is the coefficient read
-address, from the row counter to the memory port. The interval loop, the code register step
+Synthesis of one engine at the slow corner of ASAP7 (``make synth-unit-engine``) meets the
+2,222 ps clock by +23 ps with about 47,800 cells, 8,960 of them flops, and 15,820 um2 beside the
+RAM macros (42,400 cells, 8,773 flops and 15,320 um2 before the record store and the coder state
+machines were protected). Its latest path is the coefficient read address, from the row counter to
+the memory port. The interval loop, the code register step
 and the window's sample selection all finish earlier.
 
 Verification
@@ -257,10 +276,15 @@ magnitude depth from 1 to 15 bits, an all-zero block, partial blocks down to 1 x
 30 planes), and every block of two small bands that the model's command line codes and dumps
 (``doc/units/model.rst``), and dropped bit-planes. The testbench then runs a coefficient read
 error, a codeword write error, a codeword larger than its area, a kill while coding, one while
-loading and one of a loaded job, upsets in A, C and B and in a block memory word and a state
-memory word, uncorrectable block and state memory words, a context parity error, a slot ring
-base that is only 16-byte aligned, a full event queue, and a reset while coding and loading. The whole run is repeated with slow memory (30 % ready, 120-cycle read
-latency) and another seed. It also runs in Verilator.
+loading and one of a loaded job, upsets in A, C and B, in one copy of the pass sequencer, the
+window phase, the record stage and the writer state, and in a block memory word and a state
+memory word, one and two flipped bits in a stored pass record (corrected and counted, or FAULT
+with REC_UNC), uncorrectable block and state memory words, a context parity error, a slot ring
+base that is only 16-byte aligned, a full event queue, and a reset while coding and loading.
+Every result is also checked to carry the attempt number of its job. The whole run is repeated
+with slow memory (30 % ready, 120-cycle read latency) and another seed. It also runs in
+Verilator, where both runs pass in the coverage build. Reset falls just after time 0, so that
+the asynchronous reset acts before the first clock edge from a random start state.
 
 The checker asserts that no codeword byte after 0xFF exceeds 0x8F, that requests and events are
 held until taken, that no burst crosses 4 KB, that a write burst is requested only with all its
