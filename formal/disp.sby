@@ -13,28 +13,14 @@ progress: depth 12
 smtbmc yices
 
 [script]
-ownership: read_slang -DCHECK_OWNERSHIP --top ij2_disp_prop -I include ij2_fifo.v ij2_vote_word.v ij2_ram_sp.v fakeram7_2048x39.v fakeram7_256x256.v fakeram7_256x34.v fakeram7_256x32.v fakeram7_128x64.v fakeram7_64x28.v fakeram7_64x25.v fakeram7_64x21.v ij2_disp_rob.v ij2_disp_slots.v ij2_disp.v ij2_fv_queue.sv ij2_disp_prop.sv
-order: read_slang -DCHECK_ORDER --top ij2_disp_prop -I include ij2_fifo.v ij2_vote_word.v ij2_ram_sp.v fakeram7_2048x39.v fakeram7_256x256.v fakeram7_256x34.v fakeram7_256x32.v fakeram7_128x64.v fakeram7_64x28.v fakeram7_64x25.v fakeram7_64x21.v ij2_disp_rob.v ij2_disp_slots.v ij2_disp.v ij2_fv_queue.sv ij2_disp_prop.sv
-progress: read_slang -DCHECK_PROGRESS --top ij2_disp_prop -I include ij2_fifo.v ij2_vote_word.v ij2_ram_sp.v fakeram7_2048x39.v fakeram7_256x256.v fakeram7_256x34.v fakeram7_256x32.v fakeram7_128x64.v fakeram7_64x28.v fakeram7_64x25.v fakeram7_64x21.v ij2_disp_rob.v ij2_disp_slots.v ij2_disp.v ij2_fv_queue.sv ij2_disp_prop.sv
+ownership: read_slang -DCHECK_OWNERSHIP --top ij2_disp_prop -f rtl/ij2_disp.f ij2_fv_queue.sv ij2_disp_prop.sv
+order: read_slang -DCHECK_ORDER --top ij2_disp_prop -f rtl/ij2_disp.f ij2_fv_queue.sv ij2_disp_prop.sv
+progress: read_slang -DCHECK_PROGRESS --top ij2_disp_prop -f rtl/ij2_disp.f ij2_fv_queue.sv ij2_disp_prop.sv
 prep -top ij2_disp_prop
 cutpoint ij2_disp_prop/w:u_dut.u_slots.expired_q
 select -assert-count 1 t:$anyseq
 
 [files]
-rtl/include
-rtl/ij2_fifo.v
-rtl/ij2_vote_word.v
-rtl/ij2_ram_sp.v
-rtl/macros/fakeram7_2048x39.v
-rtl/macros/fakeram7_256x256.v
-rtl/macros/fakeram7_256x34.v
-rtl/macros/fakeram7_256x32.v
-rtl/macros/fakeram7_128x64.v
-rtl/macros/fakeram7_64x28.v
-rtl/macros/fakeram7_64x25.v
-rtl/macros/fakeram7_64x21.v
-rtl/ij2_disp_rob.v
-rtl/ij2_disp_slots.v
-rtl/ij2_disp.v
+rtl
 formal/ij2_fv_queue.sv
 formal/ij2_disp_prop.sv

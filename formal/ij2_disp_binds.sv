@@ -29,6 +29,8 @@ bind ij2_disp ij2_disp_sva u_fv_disp (
     .disp_ret_valid(disp_ret_valid),
     .disp_ret_ready(disp_ret_ready),
     .disp_ret_data (disp_ret_data),
+    .rob_pop       (rob_pop),
+    .rob_unc       (rob_head_unc),
     .head_block    (new_valid && !new_desc[0] && !new_desc[78] && !new_desc[79]),
     .free_engines  (u_fv_free.free_engines),
     .out_valid_q   (out_valid_q),

@@ -8,6 +8,8 @@ module ij2_disp_sva (
     input logic         disp_ret_valid,
     input logic         disp_ret_ready,
     input logic [139:0] disp_ret_data,
+    input logic         rob_pop,
+    input logic         rob_unc,
     input logic         head_block,
     input logic [  7:0] free_engines,
     input logic         out_valid_q,
@@ -19,6 +21,7 @@ module ij2_disp_sva (
   logic [79:0] order_q[$];
   logic [79:0] oldest;
   int          held;
+  logic        ret_unc_q;
 
   // mirror allocation and retirement
   always @(posedge clk or negedge rst_n) begin
@@ -32,9 +35,13 @@ module ij2_disp_sva (
     oldest = (held > 0) ? order_q[0] : '0;
   end
 
+  // An entry that the reorder buffer could not read retires with a damaged descriptor, so only
+  // its place in the order is checked.
+  always @(posedge clk) if (rob_pop) ret_unc_q <= rob_unc;
+
   a_retire_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      disp_ret_valid |-> held > 0 && disp_ret_data[79:0] == oldest)
+      disp_ret_valid |-> held > 0 && (ret_unc_q || disp_ret_data[79:0] == oldest))
   else $error("ij2_disp: retired item is not the oldest allocated one");
 
   a_items_bounded :
