@@ -1,13 +1,21 @@
 [tasks]
-ownership
-order
-progress
+ownership default
+order default
+retire default
+progress default
+reach
 
 [options]
-mode bmc
+ownership: mode bmc
 ownership: depth 5
+order: mode bmc
 order: depth 10
-progress: depth 12
+retire: mode prove
+retire: depth 2
+progress: mode prove
+progress: depth 1
+reach: mode cover
+reach: depth 12
 
 [engines]
 smtbmc yices
@@ -15,10 +23,12 @@ smtbmc yices
 [script]
 ownership: read_slang -DCHECK_OWNERSHIP --top ij2_disp_prop -f rtl/ij2_disp.f ij2_fv_queue.sv ij2_disp_prop.sv
 order: read_slang -DCHECK_ORDER --top ij2_disp_prop -f rtl/ij2_disp.f ij2_fv_queue.sv ij2_disp_prop.sv
+retire: read_slang -DCHECK_RETIRE --top ij2_disp_prop -f rtl/ij2_disp.f ij2_fv_queue.sv ij2_disp_prop.sv
 progress: read_slang -DCHECK_PROGRESS --top ij2_disp_prop -f rtl/ij2_disp.f ij2_fv_queue.sv ij2_disp_prop.sv
+reach: read_slang -DCOVER --top ij2_disp_prop -f rtl/ij2_disp.f ij2_fv_queue.sv ij2_disp_prop.sv
 prep -top ij2_disp_prop
 cutpoint ij2_disp_prop/w:u_dut.u_slots.expired_q
-select -assert-count 1 t:$anyseq
+select -assert-count 16 t:$anyseq
 
 [files]
 rtl

@@ -2,7 +2,10 @@
 
 SBY ?= sby
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_PROOFS := fifo reg_slice vote_bit vote_word mem disp
+FORMAL_PROOFS := fifo reg_slice vote_bit vote_word secded rob mem disp
+
+# cover tasks that measure the depth of the bounded proofs, as proof:task
+FORMAL_REACH := rob:reach disp:reach
 
 # testbenches run again with the proof properties bound, as name:testbench:file set
 FORMAL_SIM_PRIMS := -f rtl/ij2_prims.f dv/common/ij2_vr_chk.sv dv/prims/ij2_fifo_chk.sv \
@@ -10,14 +13,14 @@ FORMAL_SIM_PRIMS := -f rtl/ij2_prims.f dv/common/ij2_vr_chk.sv dv/prims/ij2_fifo
 FORMAL_SIM_MEM := -f rtl/ij2_mem.f dv/common/ij2_axi_mem.sv dv/common/ij2_axi_chk.sv \
   dv/mem/ij2_mem_chk.sv formal/ij2_mem_sva.sv formal/ij2_mem_binds.sv
 FORMAL_SIM_DISP := -f rtl/ij2_disp.f +incdir+dv/disp dv/disp/ij2_disp_chk.sv \
-  formal/ij2_disp_sva.sv formal/ij2_disp_binds.sv
+  formal/ij2_disp_sva.sv formal/ij2_disp_rob_sva.sv formal/ij2_disp_binds.sv
 FORMAL_SIM_RUNS := \
   fifo:dv/prims/tb_fifo.sv:prims \
   vote:dv/prims/tb_vote.sv:prims \
   mem:dv/mem/tb_mem.sv:mem \
   disp:dv/disp/tb_disp.sv:disp
 
-.PHONY: formal formal-proofs formal-sim
+.PHONY: formal formal-proofs formal-sim formal-reach
 
 formal: formal-proofs formal-sim
 
@@ -51,4 +54,20 @@ formal-sim:
 	  fi; \
 	done; \
 	echo "formal-sim: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# Run the cover tasks, and fail on any unreached cover statement
+formal-reach:
+	@mkdir -p $(FORMAL_BUILD); passed=0; failed=0; \
+	for run in $(FORMAL_REACH); do \
+	  proof=$${run%%:*}; task=$${run#*:}; log=$(FORMAL_BUILD)/$${proof}_$$task.log; \
+	  echo "formal-reach: $$proof $$task"; \
+	  if $(SBY) -f --prefix $(FORMAL_BUILD)/$$proof formal/$$proof.sby $$task > $$log 2>&1; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); echo "formal-reach: $$proof $$task FAILED, see $$log"; \
+	  fi; \
+	  grep -E "reached cover statement|DONE \(" $$log | sed -e 's/^SBY [0-9:]* /formal:   /'; \
+	done; \
+	echo "formal-reach: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]

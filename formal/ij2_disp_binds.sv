@@ -45,3 +45,27 @@ bind ij2_disp_slots ij2_disp_slots_sva u_fv_slots (
     .slot_busy(slot_busy),
     .job_q    (job_q)
 );
+
+bind ij2_disp_rob ij2_disp_rob_sva #(
+    .DEPTH (IJ2_ROB_DEPTH),
+    .ADDR_W(ADDR_W)
+) u_fv_rob (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .in_valid    (in_valid),
+    .in_ready    (in_ready),
+    .in_data     (in_data),
+    .out_valid   (out_valid),
+    .out_ready   (out_ready),
+    .out_data    (out_data),
+    .out_unc     (out_unc),
+    .err_cor     (err_cor),
+    .ram_en      (ram_en),
+    .ram_we      (ram_we),
+    .ram_addr    (ram_addr),
+    .ram_wcode   (ram_wcode),
+    .ram_rcode   (ram_rcode),
+    .read_valid_q(read_valid_q),
+    .read_word_q (read_word_q),
+    .head_q      (head_q)
+);

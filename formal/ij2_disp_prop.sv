@@ -135,6 +135,34 @@ module ij2_disp_prop (
 
 `endif
 
+`ifdef CHECK_RETIRE
+  // every entry that leaves the buffer retires once, in order, with its descriptor
+  wire [0:0] retiring;
+
+  ij2_fv_queue #(
+      .WIDTH(IJ2_DESC_W),
+      .DEPTH(1)
+  ) u_retire (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_fire  (u_dut.rob_pop),
+      .in_data  (u_dut.head_desc),
+      .out_valid(disp_ret_valid),
+      .out_fire (disp_ret_valid & disp_ret_ready),
+      .out_data (disp_ret_data[IJ2_DESC_W-1:0]),
+      .pick     (pick),
+      .held_q   (retiring)
+  );
+
+  always @(*) begin
+    if (rst_n) begin
+      assert (u_dut.u_ctl.copy_a_q == u_dut.u_ctl.copy_b_q);
+      assert (u_dut.u_ctl.copy_a_q == u_dut.u_ctl.copy_c_q);
+    end
+  end
+
+`endif
+
   // A descriptor at the head of its queue with a free unfenced engine is
   // dispatched in that cycle unless a re-encode or retry goes first.
   wire       head_block;
@@ -151,6 +179,18 @@ module ij2_disp_prop (
     end
   endgenerate
 
+`ifdef COVER
+  // reach the first allocation, dispatch, retirement and second slot of an engine
+  always @(*) begin
+    if (rst_n) begin
+      cover (u_dut.allocate);
+      cover (u_dut.dispatch);
+      cover (disp_ret_valid);
+      cover (u_dut.slot_busy[0] && u_dut.slot_busy[1]);
+    end
+  end
+
+`endif
 `ifdef CHECK_PROGRESS
   always @(*) begin
     if (rst_n && head_block && free_engines != 8'd0 && !u_dut.out_valid_q &&

@@ -1,0 +1,40 @@
+[tasks]
+depth4 prove_task default
+depth8 prove_task
+reach
+
+[options]
+prove_task: mode prove
+prove_task: depth 2
+reach: mode cover
+reach: depth 10
+
+[engines]
+prove_task: smtbmc --nomem yices
+reach: smtbmc yices
+
+[script]
+prove_task: read_slang --top ij2_disp_rob_prop -I small ij2_secded_model.sv ij2_vote_bit.v ij2_ram_sp.v ij2_disp_rob.v ij2_fv_queue.sv ij2_disp_rob_prop.sv
+reach: read_slang -DCOVER --top ij2_disp_rob_prop -I small ij2_secded_model.sv ij2_vote_bit.v ij2_ram_sp.v ij2_disp_rob.v ij2_fv_queue.sv ij2_disp_rob_prop.sv
+prep -top ij2_disp_rob_prop
+
+[files]
+formal/ij2_secded_model.sv
+rtl/ij2_vote_bit.v
+rtl/ij2_ram_sp.v
+rtl/ij2_disp_rob.v
+formal/ij2_fv_queue.sv
+formal/ij2_disp_rob_prop.sv
+
+--pycode-begin--
+# Shrink the buffer by rewriting its two size constants in a copy of the shared header.
+import os, re
+entries = 8 if task == "depth8" else 4
+header = os.path.join(os.path.dirname(os.path.abspath(sbyfile)), "..", "rtl", "include", "ij2_defs.vh")
+sizes = {"IJ2_JOBID_W": entries.bit_length() - 1, "IJ2_ROB_DEPTH": entries}
+output("[file small/ij2_defs.vh]")
+for line in open(header):
+    for name, value in sizes.items():
+        line = re.sub(r"^(localparam %s = )\d+;" % name, r"\g<1>%d;" % value, line.rstrip("\n"))
+    output(line)
+--pycode-end--
