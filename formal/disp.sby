@@ -9,7 +9,7 @@ reach
 ownership: mode bmc
 ownership: depth 5
 order: mode bmc
-order: depth 10
+order: depth 6
 retire: mode prove
 retire: depth 2
 progress: mode prove

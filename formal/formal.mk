@@ -4,8 +4,8 @@ SBY ?= sby
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_PROOFS := fifo reg_slice vote_bit vote_word secded rob mem disp
 
-# cover tasks that measure the depth of the bounded proofs, as proof:task
-FORMAL_REACH := rob:reach disp:reach
+# tasks left out of formal for time: the cover tasks that measure depths, and the larger buffer
+FORMAL_EXTRA := rob:reach disp:reach rob:depth8
 
 # testbenches run again with the proof properties bound, as name:testbench:file set
 FORMAL_SIM_PRIMS := -f rtl/ij2_prims.f dv/common/ij2_vr_chk.sv dv/prims/ij2_fifo_chk.sv \
@@ -20,7 +20,7 @@ FORMAL_SIM_RUNS := \
   mem:dv/mem/tb_mem.sv:mem \
   disp:dv/disp/tb_disp.sv:disp
 
-.PHONY: formal formal-proofs formal-sim formal-reach
+.PHONY: formal formal-proofs formal-sim formal-extra
 
 formal: formal-proofs formal-sim
 
@@ -28,7 +28,7 @@ formal: formal-proofs formal-sim
 formal-proofs:
 	@mkdir -p $(FORMAL_BUILD); passed=0; failed=0; \
 	for proof in $(FORMAL_PROOFS); do \
-	  echo "formal: proving $$proof"; \
+	  echo "formal: proving $$proof"; start=$$(date +%s); \
 	  if $(SBY) -f --prefix $(FORMAL_BUILD)/$$proof formal/$$proof.sby \
 	      > $(FORMAL_BUILD)/$$proof.log 2>&1; then \
 	    passed=$$((passed + 1)); \
@@ -36,6 +36,7 @@ formal-proofs:
 	    failed=$$((failed + 1)); echo "formal: $$proof FAILED, see $(FORMAL_BUILD)/$$proof.log"; \
 	  fi; \
 	  grep -E "DONE \(" $(FORMAL_BUILD)/$$proof.log | sed -e 's/^SBY [0-9:]* /formal:   /'; \
+	  echo "formal:   $$proof took $$(( $$(date +%s) - start )) s"; \
 	done; \
 	echo "formal-proofs: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
@@ -56,18 +57,19 @@ formal-sim:
 	echo "formal-sim: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-# Run the cover tasks, and fail on any unreached cover statement
-formal-reach:
+# Run the extra tasks, and fail on any unreached cover statement or failed proof
+formal-extra:
 	@mkdir -p $(FORMAL_BUILD); passed=0; failed=0; \
-	for run in $(FORMAL_REACH); do \
+	for run in $(FORMAL_EXTRA); do \
 	  proof=$${run%%:*}; task=$${run#*:}; log=$(FORMAL_BUILD)/$${proof}_$$task.log; \
-	  echo "formal-reach: $$proof $$task"; \
+	  echo "formal-extra: $$proof $$task"; start=$$(date +%s); \
 	  if $(SBY) -f --prefix $(FORMAL_BUILD)/$$proof formal/$$proof.sby $$task > $$log 2>&1; then \
 	    passed=$$((passed + 1)); \
 	  else \
-	    failed=$$((failed + 1)); echo "formal-reach: $$proof $$task FAILED, see $$log"; \
+	    failed=$$((failed + 1)); echo "formal-extra: $$proof $$task FAILED, see $$log"; \
 	  fi; \
 	  grep -E "reached cover statement|DONE \(" $$log | sed -e 's/^SBY [0-9:]* /formal:   /'; \
+	  echo "formal:   $$proof $$task took $$(( $$(date +%s) - start )) s"; \
 	done; \
-	echo "formal-reach: $$passed passed, $$failed failed"; \
+	echo "formal-extra: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]

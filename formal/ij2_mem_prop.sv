@@ -418,6 +418,12 @@ module ij2_mem_prop #(
 `ifdef CHECK_BEATS
   always @(*) begin
     if (rst_n) begin
+      // lemmas: voted copies agree, beat counts match
+      assert (u_dut.u_wr.u_ctl.copy_a_q == u_dut.u_wr.u_ctl.copy_b_q);
+      assert (u_dut.u_wr.u_ctl.copy_a_q == u_dut.u_wr.u_ctl.copy_c_q);
+      assert (u_dut.u_credit.copy_a_q == u_dut.u_credit.copy_b_q);
+      assert (u_dut.u_credit.copy_a_q == u_dut.u_credit.copy_c_q);
+      assert (u_dut.u_wr.wr_beat_q == beat_q);
       assert (order_count_q <= MAX_OUTSTANDING);
       if (order_count_q == {CNT_W{1'b0}}) begin
         assert (cl_w_ready == {NCLIENT{1'b0}});
