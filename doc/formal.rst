@@ -195,10 +195,9 @@ retirement is covered by the ``rob`` and ``disp retire`` proofs. A job id held b
 in a run is caught only in simulation, by ``a_one_slot_per_id`` and the unit testbench's
 checker.
 
-The reorder buffer's ``reach`` task shows that the proved bounds are met: the head waits 2 cycles
-(cycle 6), the buffer is full while it retires (cycle 8), and both read-ahead registers are valid
-(cycle 6). A wait of 3 cycles is not reached within 10 cycles, and the proof rules it out for all
-time.
+The reorder buffer's ``reach`` task shows that the proved bounds are tight and that the proof
+reaches its hardest states: the head waits 2 cycles (cycle 6), the buffer is full while it retires
+(cycle 6), and both read-ahead registers are valid (cycle 8). The proof rules out a longer wait.
 
 Results
 -------
@@ -279,6 +278,8 @@ reorder buffer head wait     ``ij2_disp_rob_sva.a_rob_head_wait``      ``tb_disp
 reorder buffer flags         ``ij2_disp_rob_sva``:                     ``tb_disp``
                              ``a_rob_clean_read``,
                              ``a_rob_unc_damaged``
+SECDED round trip            ``ij2_disp_rob_sva``:                     ``tb_disp``
+                             ``a_rob_code_round_trip``
 one slot per job id          ``ij2_disp_slots_sva.a_one_slot_per_id``  ``tb_disp``
 retirement order             ``ij2_disp_sva``: ``a_retire_in_order``,  ``tb_disp``
                              ``a_items_bounded``

@@ -63,6 +63,7 @@ bind ij2_disp_rob ij2_disp_rob_sva #(
     .ram_en      (ram_en),
     .ram_we      (ram_we),
     .ram_addr    (ram_addr),
+    .ram_wdata   (pend_data_q),
     .ram_wcode   (ram_wcode),
     .ram_rcode   (ram_rcode),
     .read_valid_q(read_valid_q),

@@ -17,6 +17,7 @@ module ij2_disp_rob_sva #(
     input logic              ram_en,
     input logic              ram_we,
     input logic [ADDR_W-1:0] ram_addr,
+    input logic [     161:0] ram_wdata,
     input logic [     177:0] ram_wcode,
     input logic [     177:0] ram_rcode,
     input logic              read_valid_q,
@@ -33,6 +34,21 @@ module ij2_disp_rob_sva #(
   logic [177:0] written    [int];
   logic [  1:0] damaged_q  [0:1];
   logic         read_clean;
+  logic [161:0] round_trip;
+  logic [  1:0] round_cor;
+  logic [  1:0] round_unc;
+
+  // decode every word as it is written
+  for (genvar half = 0; half < 2; half++) begin : g_round
+    ij2_secded_dec #(
+        .DATA_W(81)
+    ) u_dec (
+        .code   (ram_wcode[half*CODE_W+:CODE_W]),
+        .data   (round_trip[half*81+:81]),
+        .err_cor(round_cor[half]),
+        .err_unc(round_unc[half])
+    );
+  end
 
   // mirror allocation and retirement
   always @(posedge clk or negedge rst_n) begin
@@ -66,6 +82,11 @@ module ij2_disp_rob_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid |-> held > 0 && (out_unc || out_data == oldest))
   else $error("ij2_disp_rob: head entry is not the oldest one");
+
+  a_rob_code_round_trip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_en && ram_we |-> round_trip == ram_wdata && round_cor == 2'b00 && round_unc == 2'b00)
+  else $error("ij2_disp_rob: a written word does not decode to itself");
 
   a_rob_ready_with_room :
   assert property (@(posedge clk) disable iff (!rst_n) in_ready == (held < DEPTH))
