@@ -144,7 +144,7 @@ disp retire          ij2_disp      every entry popped from the reorder buffer le
 disp progress        ij2_disp      a block at the head of its queue with a free unfenced engine     k-induction
                                    is dispatched in that cycle, unless a re-encode or retry goes
                                    first
-disp ownership       ij2_disp      a job id is held by one engine slot at most                      bounded, 5
+disp ownership       ij2_disp      a job id is held by one engine slot at most                      bounded, 9
 disp order           ij2_disp      every allocated item retires once and in allocation order        bounded, 6
 ==================== ============= ================================================================ ==============
 
@@ -183,14 +183,15 @@ allocation of a reorder entry      2
 dispatch to an engine              2
 retirement on ``disp_ret_valid``   4
 both slots of one engine busy      4
+dispatch of a retry                6
 ================================== ========================
 
-The ownership task runs to depth 5. This is one cycle past the point where both slots of an
-engine are first busy, which is the first state in which two slots could hold one id. A deeper
-run is not practical, because the solver time grows steeply with depth (depth 6 did not finish in
-ten minutes). The order task runs to depth 6, two cycles past the first retirement. Depth 10 did
-not finish in ten minutes under the usual machine load. These depths do not reach every dispatcher
-state, and the two tasks remain checks of the first jobs after reset. The order of every later
+The ownership task runs to depth 9, so it checks every cycle up to cycle 8. A retry is the one
+way an id can be handed to a second slot, and the first retry is dispatched in cycle 6, so the
+check runs two cycles past it. One more cycle (depth 10) ran for more than three minutes. The
+order task runs to depth 6, two cycles past the first retirement. Depth 10 did not finish in ten
+minutes under the usual machine load. These depths do not reach every dispatcher state, and the
+two tasks remain checks of the first jobs after reset. The order of every later
 retirement is covered by the ``rob`` and ``disp retire`` proofs. A job id held by two slots later
 in a run is caught only in simulation, by ``a_one_slot_per_id`` and the unit testbench's
 checker.
@@ -223,11 +224,11 @@ mem credits                 proved                          28 s
 mem beats                   proved                          73 s
 disp retire                 proved                          25 s
 disp progress               proved                          26 s
-disp ownership              no failure, 5 cycles            24 s
+disp ownership              no failure, 9 cycles            44 s
 disp order                  no failure, 6 cycles            27 s
-rob depth8 (extra)          proved                          204 s
-rob reach (extra)           all 3 covers reached            27 s
-disp reach (extra)          all 4 covers reached            169 s
+rob depth8 (extra)          proved                          205 s
+rob reach (extra)           all 3 covers reached            2 s
+disp reach (extra)          all 5 covers reached            185 s
 =========================== =============================== ========
 
 Each proof was also run against a copy of its unit with one planted fault (a FIFO count or read

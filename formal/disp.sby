@@ -7,7 +7,7 @@ reach
 
 [options]
 ownership: mode bmc
-ownership: depth 5
+ownership: depth 9
 order: mode bmc
 order: depth 6
 retire: mode prove

@@ -180,13 +180,14 @@ module ij2_disp_prop (
   endgenerate
 
 `ifdef COVER
-  // reach the first allocation, dispatch, retirement and second slot of an engine
+  // reach the first allocation, dispatch, retirement, second slot of an engine and retry
   always @(*) begin
     if (rst_n) begin
       cover (u_dut.allocate);
       cover (u_dut.dispatch);
       cover (disp_ret_valid);
       cover (u_dut.slot_busy[0] && u_dut.slot_busy[1]);
+      cover (u_dut.take_retry);
     end
   end
 
