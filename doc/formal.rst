@@ -75,8 +75,9 @@ bits or less. At 64 entries the words sit in memory macros, whose model the proo
 
 The SECDED encoder and decoder are replaced in this proof by a stand-in
 (``formal/ij2_secded_model.sv``) that passes the data through and reports an uncorrectable error
-for any word with a check bit set. This keeps the induction step within a minute, because the
-solver no longer has to show that the decoder undoes the encoder in every step. The ``secded``
+for any word with a check bit set. With the real codec the induction step ran for more than 30
+minutes without a result, because the solver has to show in every step that the decoder undoes the
+encoder. With the stand-in it takes under a minute. The ``secded``
 proof shows exactly that for the real codec at the buffer's 81-bit entry: a word that is encoded
 and decoded unchanged comes back with its data, its data bits are stored as they are, and neither
 error flag is raised. The buffer never looks inside a stored word, so the two proofs together
@@ -157,12 +158,12 @@ count equals the harness's. Without them the engine ran for more than 19 minutes
 result, against under 2 minutes with them.
 
 The k-induction proofs use the ``smtbmc`` engine. The reorder buffer proof maps its arrays to
-registers (``--nomem``), because the induction step did not finish in ten minutes with the arrays
-left to the solver. The progress task passes at depth 1: its assertion holds in every state of the
-dispatcher, reachable or not. The retirement task needs depth 2 for the voted copies to agree.
-Together with the reorder buffer proof it covers the dispatcher's retirement order, because
-allocation drives the buffer's input directly and the retirement register is the only stage after
-it.
+registers (``--nomem``). With the arrays left to the solver, the induction step did not finish in
+four minutes. The progress task passes at depth 1, because its assertion holds in every state of
+the dispatcher, reachable or not. The retirement task also passes at depth 1, with the lemma that
+the voted copies of the dispatcher's control word agree. Together with the reorder buffer proof it
+covers the dispatcher's retirement order, because allocation drives the buffer's input directly
+and the retirement register is the only stage after it.
 
 In the dispatcher proofs the watchdog expiry of every slot (``expired_q``, one bit per slot) is
 replaced by a free value with ``cutpoint``, so a job may be killed in any cycle, as in the protocol
@@ -188,13 +189,15 @@ dispatch of a retry                6
 
 The ownership task runs to depth 9, so it checks every cycle up to cycle 8. A retry is the one
 way an id can be handed to a second slot, and the first retry is dispatched in cycle 6, so the
-check runs two cycles past it. One more cycle (depth 10) ran for more than three minutes. The
-order task runs to depth 6, two cycles past the first retirement. Depth 10 did not finish in ten
-minutes under the usual machine load. These depths do not reach every dispatcher state, and the
-two tasks remain checks of the first jobs after reset. The order of every later
-retirement is covered by the ``rob`` and ``disp retire`` proofs. A job id held by two slots later
-in a run is caught only in simulation, by ``a_one_slot_per_id`` and the unit testbench's
-checker.
+check runs two cycles past it. In one run under heavy load, depth 9 was reached after 74 seconds
+and depth 10 after 162 seconds. The order task runs to depth 6, two cycles past the first
+retirement. A run of the order task at the same time reached depth 8 after 208 seconds, and an
+earlier run to depth 10 did not finish in ten minutes.
+
+These depths do not reach every dispatcher state, and the two tasks remain checks of the first
+jobs after reset. The order of every later retirement is covered by the ``rob`` and
+``disp retire`` proofs. A job id held by two slots later in a run is caught only in simulation, by
+``a_one_slot_per_id`` and the unit testbench's checker.
 
 The reorder buffer's ``reach`` task shows that the proved bounds are tight and that the proof
 reaches its hardest states: the head waits 2 cycles (cycle 6), the buffer is full while it retires
@@ -206,28 +209,28 @@ Results
 The times are the wall-clock times of each task in one run of ``make formal`` (and of
 ``make formal-extra`` for the extra tasks) on a shared 8-core machine under heavy load.
 SymbiYosys runs the tasks of one file in parallel, and ``make formal`` prints the time of each
-file. The whole of ``formal-proofs`` took 2.3 minutes. The abc ``pdr`` engine gives up on a
+file. The whole of ``formal-proofs`` took 2.2 minutes. The abc ``pdr`` engine gives up on a
 subgoal after a time limit and retries it later, so its run time varies with the load.
 
 =========================== =============================== ========
 proof                       result                          time
 =========================== =============================== ========
-fifo depth2, depth4         proved                          3 s
+fifo depth2, depth4         proved                          7 s
 reg_slice                   proved                          1 s
-vote_bit (4 tasks)          proved                          1 s
+vote_bit (4 tasks)          proved                          2 s
 vote_word (5 tasks)         proved                          1 s
 secded                      proved                          2 s
-rob depth4                  proved                          18 s
-mem routing                 proved                          10 s
-mem requests                proved                          16 s
-mem credits                 proved                          28 s
-mem beats                   proved                          73 s
-disp retire                 proved                          25 s
-disp progress               proved                          26 s
-disp ownership              no failure, 9 cycles            44 s
-disp order                  no failure, 6 cycles            27 s
-rob depth8 (extra)          proved                          205 s
-rob reach (extra)           all 3 covers reached            2 s
+rob depth4                  proved                          16 s
+mem routing                 proved                          11 s
+mem requests                proved                          18 s
+mem credits                 proved                          30 s
+mem beats                   proved                          50 s
+disp retire                 proved                          32 s
+disp progress               proved                          32 s
+disp ownership              no failure, 9 cycles            46 s
+disp order                  no failure, 6 cycles            33 s
+rob depth8 (extra)          proved                          203 s
+rob reach (extra)           all 3 covers reached            1 s
 disp reach (extra)          all 5 covers reached            185 s
 =========================== =============================== ========
 

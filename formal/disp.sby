@@ -11,7 +11,7 @@ ownership: depth 9
 order: mode bmc
 order: depth 6
 retire: mode prove
-retire: depth 2
+retire: depth 1
 progress: mode prove
 progress: depth 1
 reach: mode cover
