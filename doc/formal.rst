@@ -309,7 +309,9 @@ damaged word. The unit testbench covers that.
 
 The dispatcher's ownership and order tasks are bounded, so a case that needs a longer history (a
 fence after two faults within the window, the third failure of a job, a full reorder buffer at 64
-entries) is not reached by them. The protocol models and the unit testbench cover those cases. The
-proofs do not cover the watchdog limits, the events, or the round-robin bound of the memory
+entries) is not reached by them. The protocol models and the unit testbench cover those cases.
+The ownership check fails its induction step at depth 3 without further lemmas, because it needs
+invariants that tie the slots to the retry queue, the job output register and the reorder buffer,
+and those are not written. The proofs do not cover the watchdog limits, the events, or the round-robin bound of the memory
 arbiters. The memory master is proved with 3 clients and 4 credits, and the last-credit hand-over
 between reads and writes is the same logic at every size.
