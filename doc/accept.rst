@@ -22,10 +22,10 @@ figure                     target                       measured                
 pixel input held off       under 1 % of cycles          4 of 2,178,844 cycles   ``test-accept-long`` 512 x 512, four tiles, four bands
 engine utilization         reported                     76.3 % (400 jobs)       ``test-accept-long`` the same run, first start to last result
 lossless output            equal to the model, decodes  all four bands equal    ``test-accept-long`` the same run
-budget use at 3.75:1       at most 100 %, at least 98 % 99.64 % to 99.98 %      ``test-accept-long`` 512 x 512 (four tiles), ``LAYER_RATE0`` 819
-budget use at 7.5:1        at most 100 %, at least 98 % 99.67 % to 100.00 %     ``test-accept-long`` 512 x 512 (four tiles), ``LAYER_RATE0`` 409
-PSNR at 3.75:1             at most 0.2 dB below model   45.850 dB, model 45.822 ``test-accept-long`` the same run
-PSNR at 7.5:1              at most 0.2 dB below model   36.804 dB, model 36.802 ``test-accept-long`` the same run
+budget use at 3.75:1       at most 100 %, at least 98 % 99.92 % to 99.98 %      ``test-accept-rate`` 512 x 512 (four tiles), ``LAYER_RATE0`` 819
+budget use at 7.5:1        at most 100 %, at least 98 % 99.86 % to 100.00 %     ``test-accept-rate`` 512 x 512 (four tiles), ``LAYER_RATE0`` 409
+PSNR at 3.75:1             at most 0.2 dB below model   45.854 dB, model 45.824 ``test-accept-rate`` the same run
+PSNR at 7.5:1              at most 0.2 dB below model   36.805 dB, model 36.806 ``test-accept-rate`` the same run
 budget use, 256 x 256      at most 100 %, at least 98 % 99.79 % and 99.45 %     ``test-accept``      one tile at 3.75:1 and 7.5:1
 PSNR, 256 x 256            at most 0.2 dB below model   -0.002 dB and -0.003 dB ``test-accept``      the same runs
 upsets, identical output   at least 99.5 %              99.95 % (1 of 2,000)    ``test-accept-long`` ten runs of 200 on 256 x 256
@@ -57,9 +57,10 @@ flip there is coded as if it were image data. The flip in the write order queue 
 is the only one whose codestream no longer decodes. No flip hung the block. The quick set's four
 flips gave 2 masked, 1 logged and 1 silent.
 
-The fixed-point model reaches the same PSNR as the hardware to within 0.001 dB in every rate run
-(45.850 dB and 36.805 dB at 512 x 512), so the margin over the floating-point model comes from the
-fixed-point transform and quantizer, not from the allocation.
+Both rate runs at 512 x 512 give codestreams equal to the fixed-point model's byte for byte, so
+the hardware allocates exactly by the rate control rules. The floating-point model allocates by
+exact tier-2 trials instead, and the hardware stays within 0.03 dB of it (+0.030 dB at 3.75:1 and
+-0.001 dB at 7.5:1).
 
 How the figures are measured
 ----------------------------
