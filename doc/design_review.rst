@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had only the requirements and the plan.
 They worked concrete cases through it and reported the faults they could show. A second review
 of the plan added the cases R2-1 to R2-6, and a review of the rate control rules of the coding
-specification added R3-1 to R3-4. Each row gives the failing case, its severity, the fix
+specification added R3-1 to R3-5. Each row gives the failing case, its severity, the fix
 now in the specification, and the test or run that covers it. "Planned" means the covering test
 does not exist yet, and every such row is also in the README's known issues.
 
@@ -137,3 +137,8 @@ does not exist yet, and every such row is also in the README's known issues.
      - medium
      - A retry lowers the correction by the overshoot plus the room that the layer's last fill left, so the old records no longer meet the target, and the retry counts start again after the refill.
      - ``make test-pcrd``: near_full; the model gives the same records
+   * - R3-5
+     - Four 256 x 256 bands at the full input rate with eight budgeted layers (rates 13 to 819, SOP): two tiles need two and three retries after the refill, each a search of up to eight layers and a sizing run, and take 231,255 and 250,293 allocation cycles against the band-tile period of 147,456.
+     - high
+     - Not fixed yet. When the refilled records do not fit, write back the records of the measurement that fitted and send the tile without another sizing run, which bounds a tile to two sizing runs after its first fit.
+     - ``make test-accept-rate``: rate_throughput_256 (listed in ``dv/accept/KNOWN_ISSUES``)
