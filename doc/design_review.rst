@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had only the requirements and the plan.
 They worked concrete cases through it and reported the faults they could show. A second review
 of the plan added the cases R2-1 to R2-6, and a review of the rate control rules of the coding
-specification added R3-1 to R3-5. Each row gives the failing case, its severity, the fix
+specification added R3-1 to R3-6. Each row gives the failing case, its severity, the fix
 now in the specification, and the test or run that covers it. "Planned" means the covering test
 does not exist yet, and every such row is also in the README's known issues.
 
@@ -142,3 +142,8 @@ does not exist yet, and every such row is also in the README's known issues.
      - high
      - Not fixed yet. When the refilled records do not fit, write back the records of the measurement that fitted and send the tile without another sizing run, which bounds a tile to two sizing runs after its first fit.
      - ``make test-accept-rate``: rate_throughput_256 (listed in ``dv/accept/KNOWN_ISSUES``)
+   * - R3-6
+     - Four 2048 x 32 bands (one 2,048-sample tile each, 32 rows tall) at the full input rate with eight budgeted layers: 94 blocks and 1,088 segments for 65,536 samples, so the per-block costs of every pass and of every sizing run grow past the period. The tiles take 282,965 to 407,973 allocation cycles against 147,456.
+     - medium
+     - Not fixed yet. A full 2048 x 2048 tile takes 1,076,266 cycles against 9,437,184 at unit level, so only tiles cut short by the image edge are affected, and the eight-entry tile queue absorbs a few of them.
+     - ``make test-accept-rate``: rate_throughput_2048 (listed in ``dv/accept/KNOWN_ISSUES``)
