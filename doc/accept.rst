@@ -28,6 +28,12 @@ PSNR at 3.75:1             at most 0.2 dB below model   45.854 dB, model 45.824 
 PSNR at 7.5:1              at most 0.2 dB below model   36.805 dB, model 36.806 ``test-accept-rate`` the same run
 budget use, 256 x 256      at most 100 %, at least 98 % 99.79 % and 99.45 %     ``test-accept``      one tile at 3.75:1 and 7.5:1
 PSNR, 256 x 256            at most 0.2 dB below model   -0.002 dB and -0.003 dB ``test-accept``      the same runs
+eight layers, held off     under 1 % of cycles          0 cycles                ``test-accept-rate`` ``rate_throughput_256`` and ``_2048``
+eight layers, budgets      no layer over its budget     none over, lowest use   ``test-accept-rate`` the same runs, all eight codestreams equal
+                                                        97.36 % (256, layer 0)                       to the model
+                                                        and 98.08 % (2048)
+allocation, 256 x 256      at most 147,456 cycles       104,255 to 250,293      ``test-accept-rate`` ``rate_throughput_256``, 2 to 5 sizing runs
+allocation, 2048 x 32      at most 147,456 cycles       282,965 to 407,973      ``test-accept-rate`` ``rate_throughput_2048``, 2 or 3 sizing runs
 upsets, identical output   at least 99.5 %              99.95 % (1 of 2,000)    ``test-accept-long`` ten runs of 200 on 256 x 256
 upsets, slowest tile       at most 1.5 x fault-free     1.001                   ``test-accept-long`` the same runs
 upsets, hangs              none                         none                    ``test-accept-long`` the same runs
@@ -119,6 +125,15 @@ sizing messages in between. The four bands end their tiles together, so a tile t
 the tile before it is charged only from that tile's message on. That allocation time must not
 exceed the band-tile period at the full input rate, 2.25 cycles per sample of the tile (147,456
 cycles for 256 x 256 and for 2048 x 32).
+
+Both runs hold no pixel input off and keep every layer within its budget, and all eight
+codestreams equal the model's. Both miss the allocation time (``dv/accept/KNOWN_ISSUES``). On
+256 x 256, the tiles that need retries after the refill take 231,255 and 250,293 cycles, and the
+two that need none take 104,255 and 127,690. The 2048 x 32 tiles carry 94 blocks each, about four
+times the blocks per sample of a square tile, and take 282,965 to 407,973 cycles. A full
+2048 x 2048 tile takes 1,076,266 cycles against its period of 9,437,184 in the unit testbench
+(``doc/units/pcrd.rst``). The lowest layer use of the 256 x 256 run, 97.36 %, is layer 0 of
+band 3, 405 of 416 bytes.
 
 Upsets
 ~~~~~~

@@ -145,5 +145,5 @@ does not exist yet, and every such row is also in the README's known issues.
    * - R3-6
      - Four 2048 x 32 bands (one 2,048-sample tile each, 32 rows tall) at the full input rate with eight budgeted layers: 94 blocks and 1,088 segments for 65,536 samples, so the per-block costs of every pass and of every sizing run grow past the period. The tiles take 282,965 to 407,973 allocation cycles against 147,456.
      - medium
-     - Not fixed yet. A full 2048 x 2048 tile takes 1,076,266 cycles against 9,437,184 at unit level, so only tiles cut short by the image edge are affected, and the eight-entry tile queue absorbs a few of them.
+     - Not fixed yet. A full 2048 x 2048 tile takes 1,076,266 cycles against 9,437,184 at unit level, so only tiles cut short by the image edge are affected. Four such tiles in a row held no pixel input off.
      - ``make test-accept-rate``: rate_throughput_2048 (listed in ``dv/accept/KNOWN_ISSUES``)
