@@ -26,7 +26,7 @@ budget use at 3.75:1       at most 100 %, at least 98 % 99.92 % to 99.98 %      
 budget use at 7.5:1        at most 100 %, at least 98 % 99.86 % to 100.00 %     ``test-accept-rate`` 512 x 512 (four tiles), ``LAYER_RATE0`` 409
 PSNR at 3.75:1             at most 0.2 dB below model   45.854 dB, model 45.824 ``test-accept-rate`` the same run
 PSNR at 7.5:1              at most 0.2 dB below model   36.805 dB, model 36.806 ``test-accept-rate`` the same run
-budget use, 256 x 256      at most 100 %, at least 98 % 99.79 % and 99.45 %     ``test-accept``      one tile at 3.75:1 and 7.5:1
+budget use, 256 x 256      at most 100 %, at least 98 % 99.92 % and 99.76 %     ``test-accept``      one tile at 3.75:1 and 7.5:1, equal to the model
 PSNR, 256 x 256            at most 0.2 dB below model   -0.002 dB and -0.003 dB ``test-accept``      the same runs
 eight layers, held off     under 1 % of cycles          0 cycles                ``test-accept-rate`` ``rate_throughput_256`` and ``_2048``
 eight layers, budgets      no layer over its budget     none over, lowest use   ``test-accept-rate`` the same runs, all eight codestreams equal
