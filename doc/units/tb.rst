@@ -219,7 +219,8 @@ sensor_faults                    long  a short line, a long line, an early SOF a
                                        SOF on one band, with the padded or cut frames compared and
                                        one event of each kind expected
 budget_eight_layers              long  eight budgeted layers of 9/7 with SOP and EPH on a 300 x 200
-                                       scene (four tiles)
+                                       scene (two tiles); the first budget of the 44 x 200 edge
+                                       tile is below its empty tile-part, so one BUDGET_LOW event
 ================================ ===== ============================================================
 
 Expected codestreams come from the reference model, configured from the same register writes
@@ -259,6 +260,8 @@ upsets_long               325,092   445       75         with the configuration 
 sensor_faults             61,214    20        18         one event of each of the four kinds
 budget_layers             229,249   59        not run    simulator only; all four codestreams
                                                          equal to the model
+budget_eight_layers       430,255   48        not run    simulator only; equal to the model, one
+                                                         BUDGET_LOW event for the edge tile
 four_bands_settings_long  1,608,659 415       309        the simulator figures come from an earlier
                                                          run; in the last one, under more load, the
                                                          script's former 1,800 s limit stopped it

@@ -2,6 +2,8 @@
 
 from dataclasses import dataclass
 
+EVENT_BUDGET_LOW = 0x1D
+
 
 def rated_settings(*args, rates=(), **options):
     """Frame settings whose layers carry byte budgets."""
@@ -42,7 +44,7 @@ def plan_budget_layers(work):
 
 
 def plan_budget_eight_layers(work):
-    """Eight budgeted layers on two tiles of one band, with SOP and EPH."""
+    """Eight budgeted layers on two tiles of one band, with SOP and EPH, the edge tile starved."""
     from run_top import Plan, case_image, hex_file
     plan = Plan('budget_eight_layers', 'top', False)
     plan.add('seed 93')
@@ -55,6 +57,8 @@ def plan_budget_eight_layers(work):
     plan.frame(0, image, hex_file(work, image, 'b0'), settings=settings)
     plan.add('wait_sensors 20000000')
     plan.add('wait_streams 1 20000000')
-    plan.add('expect_no_events')
+
+    # The 44 x 200 edge tile's first budget (55 bytes) is below its empty tile-part (68 bytes)
+    plan.add(f'expect_event {EVENT_BUDGET_LOW:02x} 1')
     plan.add('end')
     return plan
