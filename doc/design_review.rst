@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had only the requirements and the plan.
 They worked concrete cases through it and reported the faults they could show. A second review
 of the plan added the cases R2-1 to R2-6, and a review of the rate control rules of the coding
-specification added R3-1 to R3-4. Each row gives the failing case, its severity, the fix
+specification added R3-1 to R3-6. Each row gives the failing case, its severity, the fix
 now in the specification, and the test or run that covers it. "Planned" means the covering test
 does not exist yet, and every such row is also in the README's known issues.
 
@@ -137,3 +137,13 @@ does not exist yet, and every such row is also in the README's known issues.
      - medium
      - A retry lowers the correction by the overshoot plus the room that the layer's last fill left, so the old records no longer meet the target, and the retry counts start again after the refill.
      - ``make test-pcrd``: near_full; the model gives the same records
+   * - R3-5
+     - Four 256 x 256 bands at the full input rate with eight budgeted layers (rates 13 to 819, SOP): two tiles need two and three retries after the refill, each a search of up to eight layers and a sizing run, and take 231,255 and 250,293 allocation cycles against the band-tile period of 147,456.
+     - high
+     - Not fixed yet. When the refilled records do not fit, write back the records of the measurement that fitted and send the tile without another sizing run, which bounds a tile to two sizing runs after its first fit.
+     - ``make test-accept-rate``: rate_throughput_256 (listed in ``dv/accept/KNOWN_ISSUES``)
+   * - R3-6
+     - Four 2048 x 32 bands (one 2,048-sample tile each, 32 rows tall) at the full input rate with eight budgeted layers: 94 blocks and 1,088 segments for 65,536 samples, so the per-block costs of every pass and of every sizing run grow past the period. The tiles take 282,965 to 407,973 allocation cycles against 147,456.
+     - medium
+     - Not fixed yet. A full 2048 x 2048 tile takes 1,076,266 cycles against 9,437,184 at unit level, so only tiles cut short by the image edge are affected. Four such tiles in a row held no pixel input off.
+     - ``make test-accept-rate``: rate_throughput_2048 (listed in ``dv/accept/KNOWN_ISSUES``)

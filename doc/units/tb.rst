@@ -221,7 +221,8 @@ sensor_faults                    long  a short line, a long line, an early SOF a
                                        SOF on one band, with the padded or cut frames compared and
                                        one event of each kind expected
 budget_eight_layers              long  eight budgeted layers of 9/7 with SOP and EPH on a 300 x 200
-                                       scene (four tiles)
+                                       scene (two tiles); the first budget of the 44 x 200 edge
+                                       tile is below its empty tile-part, so one BUDGET_LOW event
 roi_single_tile                  quick ROI from four overlapping rectangles that touch the tile
                                        edges, 5/3 with shift 15 and 9/7 with its steps coarsened
                                        until the shift brings the largest ``Mb`` to 30 planes, then
@@ -257,10 +258,10 @@ partial tile both at the right and at the bottom, except the 16,384-wide one, be
 size divides that width. The plans program their own memory map, with every staging buffer
 holding ``T * stride`` bytes and slots sized for the block count of the tile size.
 
-A frame with a nonzero ``LAYER_RATE`` cannot be compared with the model's own allocation, which
-is not a model of rate control. The script reads the allocation back from the packet headers of
-the received codestream (``doc/units/model.rst``) and codes it with the model, so every header,
-codeword and length must still match byte for byte. It then checks every layer of every
+For a frame with a nonzero ``LAYER_RATE`` the coding plans read the allocation back from the
+packet headers of the received codestream (``doc/units/model.rst``) and code it with the model, so
+every header, codeword and length must still match byte for byte. The allocation itself is
+compared with the model's rate control in the budget plans and the acceptance runs. It then checks every layer of every
 tile-part against its budget and, with fixed-rate padding, that a tile-part 6 or more bytes short
 was padded to its budget exactly. A layer whose budget is below the empty tile-part must be sent
 empty together with the layers below it, and the plan then expects one BUDGET_LOW event for each
@@ -310,6 +311,8 @@ upsets_long               325,092   445       75         with the configuration 
 sensor_faults             61,214    20        18         one event of each of the four kinds
 budget_layers             229,249   59        not run    simulator only; all four codestreams
                                                          equal to the model
+budget_eight_layers       430,255   48        not run    simulator only; equal to the model, one
+                                                         BUDGET_LOW event for the edge tile
 four_bands_settings_long  1,608,659 415       309        the simulator figures come from an earlier
                                                          run; in the last one, under more load, the
                                                          script's former 1,800 s limit stopped it
