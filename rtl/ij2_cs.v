@@ -112,47 +112,49 @@ module ij2_cs (
   localparam EV_DEPTH = 4;
 
   // sequencer states
-  localparam [4:0] S_IDLE = 5'd0;
-  localparam [4:0] S_SETUP0 = 5'd1;
-  localparam [4:0] S_SETUP1 = 5'd2;
-  localparam [4:0] S_MAIN = 5'd3;
-  localparam [4:0] S_SOT = 5'd4;
-  localparam [4:0] S_TOK = 5'd5;
-  localparam [4:0] S_BODY_SETUP = 5'd6;
-  localparam [4:0] S_BODY_ADDR = 5'd7;
-  localparam [4:0] S_BODY = 5'd8;
-  localparam [4:0] S_BODY_CHECK = 5'd9;
-  localparam [4:0] S_EOC = 5'd10;
-  localparam [4:0] S_FLUSH = 5'd11;
-  localparam [4:0] S_DRAIN = 5'd12;
-  localparam [4:0] S_PATCH = 5'd13;
-  localparam [4:0] S_PATCH_WAIT = 5'd14;
-  localparam [4:0] S_OUT = 5'd15;
-  localparam [4:0] S_DONE = 5'd16;
-  localparam [4:0] S_REWIND = 5'd17;
-  localparam [4:0] S_RB_DRAIN = 5'd18;
-  localparam [4:0] S_RB_AGAIN = 5'd19;
-  localparam [4:0] S_SETUP2 = 5'd20;
-  localparam [4:0] S_SETUP3 = 5'd21;
-  localparam [4:0] S_COM = 5'd22;
-  localparam [4:0] S_COM_ZERO = 5'd23;
-  localparam [4:0] S_SOD = 5'd24;
-  localparam [4:0] S_SETUP4 = 5'd25;
-  localparam [4:0] S_DESC0 = 5'd26;
-  localparam [4:0] S_DESC1 = 5'd27;
-  localparam [4:0] S_DESC_WAIT = 5'd28;
-  localparam [4:0] S_REENC_REQ = 5'd29;
-  localparam [4:0] S_REENC_WAIT = 5'd30;
-  localparam [4:0] S_REENC_FAIL = 5'd31;
+  localparam [5:0] S_IDLE = 6'd0;
+  localparam [5:0] S_SETUP0 = 6'd1;
+  localparam [5:0] S_SETUP1 = 6'd2;
+  localparam [5:0] S_MAIN = 6'd3;
+  localparam [5:0] S_SOT = 6'd4;
+  localparam [5:0] S_TOK = 6'd5;
+  localparam [5:0] S_BODY_SETUP = 6'd6;
+  localparam [5:0] S_BODY_ADDR = 6'd7;
+  localparam [5:0] S_BODY = 6'd8;
+  localparam [5:0] S_BODY_CHECK = 6'd9;
+  localparam [5:0] S_EOC = 6'd10;
+  localparam [5:0] S_FLUSH = 6'd11;
+  localparam [5:0] S_DRAIN = 6'd12;
+  localparam [5:0] S_PATCH = 6'd13;
+  localparam [5:0] S_PATCH_WAIT = 6'd14;
+  localparam [5:0] S_OUT = 6'd15;
+  localparam [5:0] S_DONE = 6'd16;
+  localparam [5:0] S_REWIND = 6'd17;
+  localparam [5:0] S_RB_DRAIN = 6'd18;
+  localparam [5:0] S_RB_AGAIN = 6'd19;
+  localparam [5:0] S_SETUP2 = 6'd20;
+  localparam [5:0] S_SETUP3 = 6'd21;
+  localparam [5:0] S_COM = 6'd22;
+  localparam [5:0] S_COM_ZERO = 6'd23;
+  localparam [5:0] S_SOD = 6'd24;
+  localparam [5:0] S_SETUP4 = 6'd25;
+  localparam [5:0] S_DESC0 = 6'd26;
+  localparam [5:0] S_DESC1 = 6'd27;
+  localparam [5:0] S_DESC_WAIT = 6'd28;
+  localparam [5:0] S_REENC_REQ = 6'd29;
+  localparam [5:0] S_REENC_WAIT = 6'd30;
+  localparam [5:0] S_REENC_FAIL = 6'd31;
+  localparam [5:0] S_FAIL_LOG = 6'd32;
 
   // tile-part size that tier-2 found for a padded tile
   localparam TS_SIZE_LSB = 48;
   localparam TS_SIZED = 80;
   localparam [31:0] COM_MAX = 32'd65537;
   localparam PK_REWIND = 23;
+  localparam PK_RES_LSB = 20;
 
 
-  reg [4:0] state_q;
+  reg [5:0] state_q;
 
   // tile
   reg [IJ2_TMSG_W-1:0] tile_q;
@@ -210,6 +212,11 @@ module ij2_cs (
   // re-encoding
   reg [IJ2_DESC_W-1:0] desc_q;
   reg desc_bad_q;
+  reg retry_q;
+  reg [2:0] pkt_res_q;
+  wire desc_bad;
+  wire [2:0] fail_res;
+  wire [1:0] fail_sb;
   reg rewind_piece_q;
   reg reenc_used_q;
   reg [K_W-1:0] reenc_k_q;
@@ -731,21 +738,16 @@ module ij2_cs (
           end
         end
         S_BODY_CHECK: begin
-          if (body_reenc) begin
-            state_q <= S_DESC0;
-          end else if (body_fail) begin
-            state_q <= S_REENC_FAIL;
-          end else begin
-            state_q <= S_TOK;
-          end
+          state_q <= body_fail ? S_DESC0 : S_TOK;
         end
         S_DESC0: state_q <= S_DESC1;
         S_DESC1: state_q <= S_DESC_WAIT;
         S_DESC_WAIT: begin
           if (rq_out_valid) begin
-            state_q <= rq_out_data[IJ2_DATA_W] ? S_REENC_FAIL : S_REENC_REQ;
+            state_q <= S_FAIL_LOG;
           end
         end
+        S_FAIL_LOG: state_q <= (retry_q && !desc_bad_q) ? S_REENC_REQ : S_REENC_FAIL;
         S_REENC_REQ: begin
           if (cs_reenc_ready) begin
             state_q <= S_REWIND;
@@ -927,7 +929,15 @@ module ij2_cs (
     endcase
   end
 
-  // events: CRC mismatch and lost codeword reads are logged
+  // The failing block's resolution and subband come from its record. A descriptor that cannot
+  // be read, or names another block, leaves the packet's resolution and subband 0.
+  assign desc_bad = rq_out_data[IJ2_DATA_W] ||
+      (rq_out_data[IJ2_DESC_SLOT_LSB+:IJ2_DESC_SLOT_W] != tile_q[IJ2_TMSG_SLOT_LSB+:8]) ||
+      (rq_out_data[IJ2_DESC_BLK_LSB+:K_W] != body_k_q);
+  assign fail_res = desc_bad_q ? pkt_res_q : desc_q[IJ2_DESC_RES_LSB+:3];
+  assign fail_sb = desc_bad_q ? IJ2_SB_LL : desc_q[IJ2_DESC_SB_LSB+:2];
+
+  // log failures and write errors
   always @(*) begin
     ev_in_valid = 1'b0;
     ev_in_data = {IJ2_EV_W{1'b0}};
@@ -936,10 +946,14 @@ module ij2_cs (
     ev_in_data[IJ2_EV_BANK_LSB] = tile_q[IJ2_TMSG_BANK_LSB];
     ev_in_data[IJ2_EV_ENG_LSB+:4] = IJ2_EV_ENG_NONE;
     ev_in_data[IJ2_EV_BLK_LSB+:K_W] = body_k_q;
-    if (state_q == S_BODY_CHECK && body_err_q) begin
+    if (state_q == S_FAIL_LOG || state_q == S_REENC_FAIL) begin
+      ev_in_data[IJ2_EV_RES_LSB+:3] = fail_res;
+      ev_in_data[IJ2_EV_SB_LSB+:2]  = fail_sb;
+    end
+    if (state_q == S_FAIL_LOG && body_err_q) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_CW_RERR;
-    end else if (state_q == S_BODY_CHECK && ~crc_q != body_crc_exp_q) begin
+    end else if (state_q == S_FAIL_LOG) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_CRC_MISMATCH;
     end else if (state_q == S_REENC_FAIL) begin
@@ -950,10 +964,12 @@ module ij2_cs (
                  (state_q == S_OUT && rb_retried_q && rq_out_valid && rq_out_data[IJ2_DATA_W] &&
                   !out_half_q && m_cs_tvalid && m_cs_tready)) begin
       ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_BLK_LSB+:K_W] = {K_W{1'b0}};
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_READBACK_ERR;
       ev_in_data[IJ2_EV_DETAIL_LSB] = rb_retried_q;
     end else if (mem_b_valid && mem_b_err) begin
       ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_BLK_LSB+:K_W] = {K_W{1'b0}};
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_TP_WERR;
       ev_in_data[IJ2_EV_DETAIL_LSB+:2] = {
         (state_q == S_PATCH || state_q == S_PATCH_WAIT) ? patch_retry : wr_data_retried,
@@ -1003,6 +1019,7 @@ module ij2_cs (
       reenc_used_q <= 1'b0;
       reenc_done_q <= 1'b0;
       desc_bad_q <= 1'b0;
+      retry_q <= 1'b0;
     end else begin
       if (state_q == S_IDLE) begin
         reenc_used_q <= 1'b0;
@@ -1010,14 +1027,17 @@ module ij2_cs (
       if (rewind_ready) begin
         rewind_piece_q <= 1'b0;
       end
-      if (state_q == S_DESC0) begin
+      if (state_q == S_BODY_CHECK) begin
+        retry_q <= body_reenc;
+      end
+      if (state_q == S_DESC0 && retry_q) begin
         reenc_used_q <= 1'b1;
       end
       if (state_q == S_BODY_CHECK) begin
         desc_bad_q <= 1'b0;
       end
       if (state_q == S_DESC_WAIT && rq_out_valid) begin
-        desc_bad_q <= rq_out_data[IJ2_DATA_W];
+        desc_bad_q <= desc_bad;
       end
       if (disp_reenc_done) begin
         reenc_done_q <= 1'b1;
@@ -1037,8 +1057,11 @@ module ij2_cs (
     if (state_q == S_DESC_WAIT && rq_out_valid) begin
       desc_q <= rq_out_data[IJ2_DESC_W-1:0];
     end
-    if (state_q == S_DESC0) begin
+    if (state_q == S_DESC0 && retry_q) begin
       reenc_k_q <= body_k_q;
+    end
+    if (state_q == S_TOK && tk_take && tk_type == IJ2_TK_PKT_START) begin
+      pkt_res_q <= tk_payload[PK_RES_LSB+:3];
     end
   end
 

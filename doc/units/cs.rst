@@ -102,8 +102,9 @@ Re-encoding
 
 A piece that fails its CRC, or whose codeword read returns an error, is logged and its block is
 coded again once. The unit reads the block's descriptor from offset 1680 of its block record
-(``REC_OFF + (k << 11)``), sends it on ``cs_reenc`` and rewinds the staged tile-part to the offset
-where the piece began, in the same way as a packet rewind. When ``disp_reenc_done`` pulses, the
+(``REC_OFF + (k << 11)``) and logs the failure with the resolution and subband of that
+descriptor. It then sends the descriptor on ``cs_reenc`` and rewinds the staged tile-part to the
+offset where the piece began, in the same way as a packet rewind. When ``disp_reenc_done`` pulses, the
 piece is copied again from the start. Coding is deterministic, so the codeword, its length and the
 allocation do not change and the tokens already taken stay valid. Pieces of the same block that
 were copied earlier were checked by their own prefix CRCs and are kept.
@@ -111,7 +112,9 @@ were copied earlier were checked by their own prefix CRCs and are kept.
 The prefix CRC of a failed piece is not stored, so the retry starts from the CRC of the previous
 piece. The unit remembers the last block it sent for re-encoding in the tile-part. A second failure
 of that block, or a descriptor that cannot be read, is logged as REENCODE_FAIL and the piece is
-sent as read.
+sent as read. A descriptor counts as unreadable when its read returns an error or when it names
+another slot or block. Its events then carry the resolution of the current packet (from
+PKT_START) and subband 0, because the record was the only source of the subband.
 
 Output
 ------
@@ -170,7 +173,8 @@ output byte, ``tdest``, the events of each tile, the freed slots and the EOC pul
 output backpressure. It resets the unit once while a tile-part is leaving and sends that tile
 again. The second run starts the unit from a random state. In the third run the descriptor of
 two failing blocks cannot be read, which must end with REENCODE_FAIL (detail 1) and the bytes as
-read.
+read. Every block event must name the tile, band, resolution and subband of its block record, or
+the packet's resolution and subband 0 when the record is unreadable.
 
 ``dv/cs/tb_chain.sv`` connects ij2_pcrd, ij2_t2 and ij2_cs. ``dv/cs/chain_case.py`` encodes a
 synthetic band with the reference model, and the testbench retires its blocks into ij2_pcrd with
@@ -193,7 +197,14 @@ padded           512 x 300, five levels, RPCL, SOP, one layer of 9.4 bit per  90
                  sample, fixed-rate padding                                   90.53 dB), every
                                                                               tile-part exactly
                                                                               at its budget
+flipped_beat     two_tiles with one codeword bit of a tile-1 block flipped    lossless, one
+                 in memory after its CRC was taken                            CRC_MISMATCH
 ================ ============================================================ ====================
+
+In ``flipped_beat`` the testbench stands in for the dispatcher. On the re-encode request it
+checks the descriptor, restores the codeword, retires the block into ij2_pcrd a second time and
+pulses ``disp_reenc_done``. The codestream must still equal the model's, and the one event must be
+a CRC_MISMATCH naming the block's tile, resolution and subband.
 
 The bound checker ``dv/cs/ij2_cs_chk.sv`` checks the output and event handshakes, the shape of
 ``tkeep``, that a partial beat is always the last, that ``tlast`` ends the tile-part and that

@@ -19,7 +19,12 @@ SCENES = {
     'edge_grid': (520, 270, 2, 0, False, True, '0:3,2:0'),
     'budgeted': (512, 300, 5, 0, False, True, ''),
     'padded': (512, 300, 5, 2, True, False, ''),
+    'flipped_beat': (300, 200, 3, 0, False, False, ''),
 }
+
+# scenes with one codeword bit flipped in memory after its CRC was taken: the tile, and which of
+# its blocks with at least 16 bytes sent
+FLIPPED = {'flipped_beat': (1, 3)}
 
 # layer rates in 1/256 bit per sample of the scenes that have budgets, and how far in dB the
 # decoded band may fall below the reference model's own allocation at the same budgets
@@ -87,6 +92,7 @@ def prepare(name, out):
                     progression=progression, sop=sop, eph=eph, zero_blocks=zero_blocks)
     words = scene(width, height, len(name))
     result = encode(words, config)
+    flip_tile, flip_choice = FLIPPED.get(name, (-1, 0))
     words.astype('<u2').tofile(os.path.join(out, name + '.u16'))
     with open(os.path.join(out, name + '.txt'), 'w') as text:
         rates = BUDGETS.get(name, ((0,), 0))[0]
@@ -95,6 +101,7 @@ def prepare(name, out):
             int(name in PADDED), ' '.join(str(r) for r in rates)))
         for tile in result.tiles:
             text.write('tile %d %d %d %d\n' % (tile.index, tile.tx, tile.ty, len(tile.blocks)))
+            candidates = 0
             for block in tile.blocks:
                 code = block.code
                 zero = block.k in tile.zero_blocks
@@ -107,6 +114,12 @@ def prepare(name, out):
                     text.write('pass %d %d %08x\n' % (entry.length, entry.distortion,
                                                       entry.crc))
                 text.write('cw %s\n' % (code.codeword.hex() or '-'))
+
+                # flip one bit in the middle of the sent bytes of the chosen block
+                if tile.index == flip_tile and length >= 16 and not zero:
+                    if candidates == flip_choice:
+                        text.write('flip %d %d\n' % (length // 2, block.k % 8))
+                    candidates += 1
         text.write('expect %d\n' % len(result.codestream))
     with open(os.path.join(out, name + '.j2k.expect'), 'wb') as expect:
         expect.write(result.codestream)

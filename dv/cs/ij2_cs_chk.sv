@@ -13,7 +13,7 @@ module ij2_cs_chk (
     input logic ev_valid,
     input logic ev_ready,
     input logic [63:0] ev_data,
-    input logic [4:0] state_q,
+    input logic [5:0] state_q,
     input logic [5:0] wr_out,
     input logic mem_ar_valid
 );
@@ -41,13 +41,13 @@ module ij2_cs_chk (
   // tlast only at the end of the staged tile-part
   a_last_at_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_cs_tvalid && m_cs_tready && m_cs_tlast |=> state_q == 5'd16)
+      m_cs_tvalid && m_cs_tready && m_cs_tlast |=> state_q == 6'd16)
   else $error("ij2_cs_chk: tlast before the end of the tile-part");
 
   // read-back only after every staging write was answered
   a_read_after_ack :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (state_q == 5'd15) && mem_ar_valid |-> wr_out == 6'd0)
+      (state_q == 6'd15) && mem_ar_valid |-> wr_out == 6'd0)
   else $error("ij2_cs_chk: read-back with %0d writes unanswered", wr_out);
 
   a_ev_held :

@@ -64,6 +64,17 @@ module tb_chain;
   int eocs = 0;
   int layers = 1;
 
+  // flipped codeword bit and the stand-in for the dispatcher's re-encode
+  logic disp_reenc_done = 1'b0;
+  logic [IJ2_RET_W-1:0] last_item = '0;
+  logic [IJ2_RET_W-1:0] flip_item = '0;
+  logic [31:0] flip_addr;
+  byte flip_value;
+  int flip_tile = -1;
+  int events_expected = 0;
+  int reencodes = 0;
+  bit ret_busy = 1'b0;
+
   always #CLK_HALF clk = ~clk;
 
   ij2_pcrd u_pcrd (
@@ -162,7 +173,7 @@ module tb_chain;
       .cs_reenc_valid(cs_reenc_valid),
       .cs_reenc_ready(1'b1),
       .cs_reenc_data(cs_reenc_data),
-      .disp_reenc_done(1'b0),
+      .disp_reenc_done(disp_reenc_done),
       .mem_ar_valid(ar_valid[2]),
       .mem_ar_ready(ar_ready[2]),
       .mem_ar_addr(ar_addr[2]),
@@ -253,6 +264,14 @@ module tb_chain;
               32'd1536 + 32'(16 * beat);
           g_mem[1].u_mem.backdoor_write_word(addr, g_mem[0].u_mem.backdoor_read_word(addr));
         end
+        begin
+          automatic
+          logic [31:0]
+          desc_addr = SLOT_BASE + (32'(slot) << SLOT_LOG2) + REC_OFF + (32'(k) << 11) +
+              32'(IJ2_REC_DESC_OFF);
+          g_mem[2].u_mem.backdoor_write_word(desc_addr,
+                                             g_mem[0].u_mem.backdoor_read_word(desc_addr));
+        end
       end
     end
   end
@@ -273,17 +292,56 @@ module tb_chain;
       if (rst_n && ev_valid[unit]) begin
         events++;
         $display("tb_chain: event %h from unit %0d", ev_data[unit], unit);
+        if (flip_tile >= 0) check_flip_event(unit, ev_data[unit]);
       end
     end
   end
 
+  // The flipped block is logged once by the codestream unit, with the fields of its retirement.
+  function automatic void check_flip_event(int unit, logic [63:0] event_data);
+    check(unit == 2 && event_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_CRC_MISMATCH,
+          $sformatf("event %h from unit %0d is the CRC mismatch of the flipped block", event_data,
+                    unit));
+    check(event_data[IJ2_EV_TILE_LSB+:12] == 12'(flip_tile) &&
+          event_data[IJ2_EV_BLK_LSB+:11] == flip_item[IJ2_DESC_BLK_LSB+:11] &&
+          event_data[IJ2_EV_RES_LSB+:3] == flip_item[IJ2_DESC_RES_LSB+:3] &&
+          event_data[IJ2_EV_SB_LSB+:2] == flip_item[IJ2_DESC_SB_LSB+:2],
+          $sformatf("event %h names tile %0d block %0d resolution %0d subband %0d", event_data,
+                    flip_tile, flip_item[IJ2_DESC_BLK_LSB+:11], flip_item[IJ2_DESC_RES_LSB+:3],
+                    flip_item[IJ2_DESC_SB_LSB+:2]));
+  endfunction
+
   task automatic send_ret(logic [IJ2_RET_W-1:0] item);
+    while (ret_busy) @(posedge clk);
+    ret_busy = 1'b1;
     disp_ret_data  <= item;
     disp_ret_valid <= 1'b1;
     @(posedge clk);
     while (!disp_ret_ready) @(posedge clk);
     disp_ret_valid <= 1'b0;
+    ret_busy = 1'b0;
   endtask
+
+  // Stand in for the dispatcher: code the block again, which writes the codeword as the engine
+  // first reported it, retire it once more into the rate unit and pulse the re-encode's end.
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (rst_n && cs_reenc_valid) begin
+        reencodes++;
+        $display("tb_chain: re-encode of block %0d in slot %0d",
+                 cs_reenc_data[IJ2_DESC_BLK_LSB+:11], cs_reenc_data[IJ2_DESC_SLOT_LSB+:8]);
+        check(flip_tile >= 0 && cs_reenc_data == flip_item[IJ2_DESC_W-1:0],
+              "re-encode request carries the descriptor of the flipped block");
+        repeat ($urandom_range(50, 300)) @(posedge clk);
+        g_mem[2].u_mem.backdoor_write_byte(flip_addr, flip_value);
+        send_ret(flip_item);
+        disp_reenc_done <= 1'b1;
+        @(posedge clk);
+        disp_reenc_done <= 1'b0;
+      end
+    end
+  end
 
   initial begin
     int fd;
@@ -398,6 +456,7 @@ module tb_chain;
         item[IJ2_RET_NPASS_LSB+:7] = 7'(npass);
         item[IJ2_RET_LEN_LSB+:20] = 20'(length);
         item[IJ2_RET_CRC_LSB+:32] = crc;
+        last_item = item;
         send_ret(item);
       end else if ($sscanf(line, "cw %s", text) == 1) begin
         if (text != "-") begin
@@ -406,6 +465,15 @@ module tb_chain;
                                                8'(text.substr(2 * b, 2 * b + 1).atohex()));
           end
         end
+      end else if ($sscanf(line, "flip %d %d", length, zero) == 2) begin
+        flip_item = last_item;
+        flip_tile = index;
+        flip_addr = cw_base + (32'(k) << CW_LOG2) + 32'(length);
+        flip_value = 8'(g_mem[2].u_mem.backdoor_read_byte(flip_addr));
+        g_mem[2].u_mem.backdoor_write_byte(flip_addr, flip_value ^ 8'(1 << zero));
+        events_expected = 1;
+        $display("tb_chain: tile %0d block %0d, bit %0d of codeword byte %0d flipped", index, k,
+                 zero, length);
       end else if ($sscanf(line, "expect %d", expect_bytes) == 1) begin
         send_ret(tile_item);
       end
@@ -420,7 +488,10 @@ module tb_chain;
       check(out_bytes == expect_bytes, $sformatf(
             "%0d codestream bytes, model %0d", out_bytes, expect_bytes));
     end
-    check(events == 0, $sformatf("%0d unexpected events", events));
+    check(events == events_expected, $sformatf("%0d events, expected %0d", events,
+                                               events_expected));
+    check(reencodes == events_expected, $sformatf("%0d re-encodes, expected %0d", reencodes,
+                                                  events_expected));
     $display("tb_chain: %s done in %0d cycles", scene, cycle);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_chain failed");

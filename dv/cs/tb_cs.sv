@@ -86,6 +86,9 @@ module tb_cs;
   bit read_fault = 1'b0;
   int reencodes = 0;
   int transfer_band = -1;
+  int packet_res = 0;
+  int body_res[int];
+  bit desc_lost[int];
 
   always #CLK_HALF clk = ~clk;
 
@@ -150,17 +153,23 @@ module tb_cs;
         transfers++;
       end
     end
+    if (rst_n && t2_tk_valid && t2_tk_ready &&
+        t2_tk_data[IJ2_TK_PAYLOAD_W+:3] == IJ2_TK_PKT_START)
+      packet_res = t2_tk_data[22:20];
+    if (rst_n && t2_tk_valid && t2_tk_ready && t2_tk_data[IJ2_TK_PAYLOAD_W+:3] == IJ2_TK_BODY)
+      body_res[t2_tk_data[IJ2_TK_BODY_BLK_LSB+:11]] = packet_res;
     if (rst_n && cs_slot_free) slots_freed++;
     if (rst_n && cs_eoc_valid) eocs++;
     if (rst_n && ev_valid && ev_ready) begin
       events++;
       $display("tb_cs: event %h", ev_data);
+      check_block_event(ev_data);
     end
   end
 
   // the first Psot write of the tile fails once
   always @(posedge clk) begin
-    if (psot_fault && !psot_armed && dut.state_q == 5'd13) begin
+    if (psot_fault && !psot_armed && dut.state_q == 6'd13) begin
       u_mem.add_write_error(dut.mem_aw_addr, dut.mem_aw_addr + 15);
       psot_armed = 1'b1;
     end
@@ -173,7 +182,7 @@ module tb_cs;
 
   // the first data burst of the tile-part fails once
   always @(posedge clk) begin
-    if (data_fault && !data_armed && dut.state_q == 5'd1) begin
+    if (data_fault && !data_armed && dut.state_q == 6'd1) begin
       u_mem.add_write_error(
           SLOT_BASE + (32'(dut.tile_q[IJ2_TMSG_SLOT_LSB+:8]) << SLOT_LOG2) + TP_OFF,
           SLOT_BASE + (32'(dut.tile_q[IJ2_TMSG_SLOT_LSB+:8]) << SLOT_LOG2) + TP_OFF + 32'd15);
@@ -188,7 +197,7 @@ module tb_cs;
 
   // the second staged beat of the tile-part is lost on its first read-back
   always @(posedge clk) begin
-    if (readback_fault && !readback_armed && dut.state_q == 5'd15) begin
+    if (readback_fault && !readback_armed && dut.state_q == 6'd15) begin
       u_mem.add_read_error(dut.tp_base_q + 32'd16, dut.tp_base_q + 32'd31);
       readback_armed = 1'b1;
     end
@@ -206,7 +215,33 @@ module tb_cs;
     desc[IJ2_DESC_BLK_LSB+:IJ2_DESC_BLK_W] = 11'(k);
     desc[IJ2_DESC_WIDTH_LSB+:IJ2_DESC_DIM_W] = 7'(k * 3 + slot);
     desc[IJ2_DESC_ZBP_LSB+:IJ2_DESC_BP_W] = 5'(k);
+    desc[IJ2_DESC_RES_LSB+:3] = 3'(k % 6);
+    desc[IJ2_DESC_SB_LSB+:2] = (k % 6 == 0) ? IJ2_SB_LL : 2'(1 + k % 3);
     return desc;
+  endfunction
+
+  // A block event names the resolution and subband of the block record, or the packet's
+  // resolution and subband 0 when the record cannot be read.
+  function automatic void check_block_event(logic [IJ2_EV_W-1:0] event_data);
+    logic [5:0] code = event_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W];
+    int k = event_data[IJ2_EV_BLK_LSB+:11];
+    int slot = dut.tile_q[IJ2_TMSG_SLOT_LSB+:8];
+    logic [IJ2_DESC_W-1:0] desc = block_desc(slot, k);
+    int res = desc[IJ2_DESC_RES_LSB+:3];
+    int sb = desc[IJ2_DESC_SB_LSB+:2];
+    if (code != IJ2_EVC_CRC_MISMATCH && code != IJ2_EVC_CW_RERR && code != IJ2_EVC_REENCODE_FAIL)
+      return;
+    if (desc_lost.exists(slot * 4096 + k)) begin
+      res = body_res[k];
+      sb  = 0;
+    end
+    check(event_data[IJ2_EV_RES_LSB+:3] == 3'(res) && event_data[IJ2_EV_SB_LSB+:2] == 2'(sb),
+          $sformatf("event %h of block %0d: resolution %0d subband %0d, expected %0d and %0d",
+                    event_data, k, event_data[IJ2_EV_RES_LSB+:3], event_data[IJ2_EV_SB_LSB+:2],
+                    res, sb));
+    check(event_data[IJ2_EV_TILE_LSB+:12] == dut.tile_q[IJ2_TMSG_TILE_LSB+:12] &&
+          event_data[IJ2_EV_BAND_LSB+:2] == dut.tile_q[IJ2_TMSG_BAND_LSB+:2],
+          $sformatf("event %h names the tile and band", event_data));
   endfunction
 
   function automatic logic [31:0] record_addr(int slot, int k);
@@ -330,7 +365,8 @@ module tb_cs;
       end else if ($sscanf(line, "pkt %d %d", index, count) == 2) begin
         automatic logic [IJ2_TK_PAYLOAD_W-1:0] payload = '0;
         payload[15:0] = 16'(index);
-        payload[23]   = count[0];
+        payload[22:20] = 3'(index % 6);
+        payload[23] = count[0];
         send_token(IJ2_TK_PKT_START, payload);
       end else if ($sscanf(
               line, "corrupt %d %d %d %d %d %d", slot, k, offset, count, stuck, original
@@ -349,6 +385,7 @@ module tb_cs;
         read_fault = 1'b1;
       end else if ($sscanf(line, "descerr %d %d", slot, k) == 2) begin
         u_mem.add_read_error(record_addr(slot, k), record_addr(slot, k) + 32'd15);
+        desc_lost[slot*4096+k] = 1'b1;
         fix_pending = 1'b0;
       end else if (line.substr(0, 6) == "psoterr") begin
         psot_fault = 1'b1;
@@ -428,6 +465,7 @@ module tb_cs;
         check(events == events_expected, $sformatf(
               "band %0d: %0d events, expected %0d", band, events, events_expected));
         events = 0;
+        desc_lost.delete();
         u_mem.clear_errors();
         psot_fault = 1'b0;
         readback_fault = 1'b0;
