@@ -8,6 +8,12 @@ module ij2_cs (
     t2_tk_valid,
     t2_tk_ready,
     t2_tk_data,
+    pcrd_tile_valid,
+    pcrd_tile_ready,
+    pcrd_tile_data,
+    t2_tile_valid,
+    t2_tile_ready,
+    t2_tile_data,
     m_cs_tdata,
     m_cs_tkeep,
     m_cs_tlast,
@@ -60,6 +66,14 @@ module ij2_cs (
   input wire t2_tk_valid;
   output wire t2_tk_ready;
   input wire [IJ2_TK_W-1:0] t2_tk_data;
+
+  // tile messages to tier-2, with the replay of a rebuilt tile
+  input wire pcrd_tile_valid;
+  output wire pcrd_tile_ready;
+  input wire [IJ2_TMSG_W-1:0] pcrd_tile_data;
+  output wire t2_tile_valid;
+  input wire t2_tile_ready;
+  output wire [IJ2_TMSG_W-1:0] t2_tile_data;
 
   // codestream output
   output wire [IJ2_CS_DATA_W-1:0] m_cs_tdata;
@@ -145,6 +159,7 @@ module ij2_cs (
   localparam [5:0] S_REENC_WAIT = 6'd30;
   localparam [5:0] S_REENC_FAIL = 6'd31;
   localparam [5:0] S_FAIL_LOG = 6'd32;
+  localparam [5:0] S_REPLAY = 6'd33;
 
   // tile-part size that tier-2 found for a padded tile
   localparam TS_SIZE_LSB = 48;
@@ -192,6 +207,29 @@ module ij2_cs (
   wire [15:0] com_lcom;
   reg [27:0] out_beat_q;
   reg rb_retried_q;
+
+  // spare-area rebuild
+  reg spare_q;
+  reg tp_lost_q;
+  reg rebuild_go_q;
+  reg [1:0] rebuild_cause_q;
+  reg [31:0] resume_q;
+  reg [31:0] skip_left_q;
+  reg rebuild_pending_q;
+  reg zero_prefix_q;
+  reg [31:0] sent_crc_q;
+  reg [31:0] skip_crc_q;
+  reg out_crc_valid_q;
+  reg out_crc_skip_q;
+  reg [63:0] out_crc_data_q;
+  reg [3:0] out_crc_count_q;
+  wire [31:0] out_crc_next;
+  wire skip_active;
+  wire out_step;
+  wire replay_emit;
+  wire rebuild_log;
+  wire tile_open;
+  wire [IJ2_ADDR_W-1:0] tp_area;
   wire [15:0] tiles_x;
   wire [15:0] tiles_y;
   // body piece
@@ -359,7 +397,7 @@ module ij2_cs (
 
   always @(posedge clk) begin
     if (piece_load) begin
-      piece_data_q  <= body_shift[63:0];
+      piece_data_q  <= (spare_q && rq_out_data[IJ2_DATA_W]) ? 64'd0 : body_shift[63:0];
       piece_count_q <= body_take;
     end
   end
@@ -441,7 +479,7 @@ module ij2_cs (
         pack_flush = 1'b1;
       end
       S_OUT: begin
-        rq_out_ready = m_cs_tready && m_cs_tvalid && (out_half_q || out_left_q <= 32'd8);
+        rq_out_ready = out_step && (out_half_q || out_left_q <= 32'd8);
       end
       S_RB_DRAIN, S_DESC_WAIT: begin
         rq_out_ready = rq_out_valid;
@@ -498,7 +536,7 @@ module ij2_cs (
       .beat_count(wq_count),
       .flush(wr_flush_q),
       .start(state_q == S_SETUP1),
-      .start_addr(slot_addr_q + cfg_glb[IJ2_GLB_TP_OFF_LSB+:32]),
+      .start_addr(tp_area),
       .rewind(rewind_ready),
       .rewind_addr(tp_base_q + {rewind_off[31:4], 4'd0}),
       .patch(state_q == S_PATCH),
@@ -530,7 +568,7 @@ module ij2_cs (
 
   // reads: codeword pieces, the descriptor, then the staged tile-part
   assign readback_start = (state_q == S_PATCH_WAIT) && (wr_out == 6'd0) &&
-      !(patch_err && !patch_retry);
+      !(patch_err && !(patch_retry && spare_q));
   assign rd_body_beats = (body_len_q == 20'd0) ? 28'd0 :
       ({24'd0, body_src_q[3:0]} + {8'd0, body_len_q} + 28'd15) >> 4;
   assign rd_staged_beats = staged_q[31:4] + {27'd0, staged_q[3:0] != 4'd0};
@@ -605,10 +643,14 @@ module ij2_cs (
 
   // output beats, eight bytes at a time
   assign m_cs_tvalid = rst_n && (state_q == S_OUT) && rq_out_valid && (out_left_q != 32'd0) &&
-      !readback_bad;
+      !readback_bad && !skip_active && !rebuild_pending_q;
+  assign skip_active = (skip_left_q != 32'd0) && (out_left_q > 32'd8);
+  assign out_step = skip_active ? (rq_out_valid && !readback_bad) : (m_cs_tvalid && m_cs_tready);
 
-  // A staged beat that comes back with an error is read once more before any of it leaves.
-  assign readback_bad = rq_out_valid && rq_out_data[IJ2_DATA_W] && !out_half_q && !rb_retried_q;
+  // A staged beat that comes back with an error is read once more before any of it leaves, and
+  // a second error starts the rebuild. Only a rebuilt tile-part sends such a beat as read.
+  assign readback_bad = rq_out_valid && rq_out_data[IJ2_DATA_W] && !out_half_q &&
+      !(rb_retried_q && spare_q);
   assign m_cs_tdata = out_half_q ? rq_out_data[127:64] : rq_out_data[63:0];
   assign m_cs_tkeep = (out_left_q >= 32'd8) ? 8'hFF : ((8'd1 << out_left_q[2:0]) - 8'd1);
   assign m_cs_tlast = (out_left_q <= 32'd8);
@@ -747,7 +789,13 @@ module ij2_cs (
             state_q <= S_FAIL_LOG;
           end
         end
-        S_FAIL_LOG: state_q <= (retry_q && !desc_bad_q) ? S_REENC_REQ : S_REENC_FAIL;
+        S_FAIL_LOG: begin
+          if (retry_q && !desc_bad_q) begin
+            state_q <= S_REENC_REQ;
+          end else begin
+            state_q <= spare_q ? S_TOK : S_REENC_FAIL;
+          end
+        end
         S_REENC_REQ: begin
           if (cs_reenc_ready) begin
             state_q <= S_REWIND;
@@ -784,7 +832,7 @@ module ij2_cs (
         S_DRAIN: begin
           if (wq_count == 0 && !wr_in_burst && !wr_aw_pending && wr_out == 6'd0 &&
               wr_replay_idle) begin
-            state_q <= S_PATCH;
+            state_q <= (tp_lost_q && !spare_q) ? S_REPLAY : S_PATCH;
             wr_flush_q <= 1'b0;
           end
         end
@@ -796,6 +844,8 @@ module ij2_cs (
         S_PATCH_WAIT: begin
           if (wr_out == 6'd0 && patch_err && !patch_retry) begin
             state_q <= S_PATCH;
+          end else if (wr_out == 6'd0 && patch_err && !spare_q) begin
+            state_q <= S_REPLAY;
           end else if (wr_out == 6'd0) begin
             state_q <= S_OUT;
             out_left_q <= staged_q;
@@ -805,7 +855,7 @@ module ij2_cs (
         S_OUT: begin
           if (readback_bad) begin
             state_q <= S_RB_DRAIN;
-          end else if (m_cs_tvalid && m_cs_tready) begin
+          end else if (out_step) begin
             out_half_q <= ~out_half_q;
             if (out_left_q <= 32'd8) begin
               out_left_q <= 32'd0;
@@ -820,7 +870,12 @@ module ij2_cs (
         end
         S_RB_DRAIN: begin
           if (rd_drained && !rq_out_valid) begin
-            state_q <= S_RB_AGAIN;
+            state_q <= rebuild_go_q ? S_REPLAY : S_RB_AGAIN;
+          end
+        end
+        S_REPLAY: begin
+          if (t2_tile_ready) begin
+            state_q <= S_IDLE;
           end
         end
         S_RB_AGAIN: state_q <= S_OUT;
@@ -885,7 +940,7 @@ module ij2_cs (
             (12'd256 << cfg_tile[IJ2_CFG_TILE_LSB+:2]) : rem_w_q[11:0];
         tile_h_q <= (rem_h_q > ({5'd0, 12'd256} << cfg_tile[IJ2_CFG_TILE_LSB+:2])) ?
             (12'd256 << cfg_tile[IJ2_CFG_TILE_LSB+:2]) : rem_h_q[11:0];
-        tp_base_q <= slot_addr_q + cfg_glb[IJ2_GLB_TP_OFF_LSB+:32];
+        tp_base_q <= tp_area;
         cw_base_q <= slot_addr_q + cfg_glb[IJ2_GLB_CW_OFF_LSB+:32];
         last_tile_q <= ({2'd0, tile_q[IJ2_TMSG_TILE_LSB+:IJ2_TILE_IDX_W]} + 14'd1 ==
             tiles_x_q[6:0] * tiles_y_q[6:0]);
@@ -950,6 +1005,9 @@ module ij2_cs (
       ev_in_data[IJ2_EV_RES_LSB+:3] = fail_res;
       ev_in_data[IJ2_EV_SB_LSB+:2]  = fail_sb;
     end
+    if (state_q == S_FAIL_LOG) begin
+      ev_in_data[IJ2_EV_DETAIL_LSB] = spare_q;
+    end
     if (state_q == S_FAIL_LOG && body_err_q) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_CW_RERR;
@@ -960,9 +1018,14 @@ module ij2_cs (
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_REENCODE_FAIL;
       ev_in_data[IJ2_EV_DETAIL_LSB] = desc_bad_q;
+    end else if (rebuild_log) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_BLK_LSB+:K_W] = {K_W{1'b0}};
+      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_REBUILD;
+      ev_in_data[IJ2_EV_DETAIL_LSB+:4] = {zero_prefix_q, skip_crc_q == sent_crc_q, rebuild_cause_q};
     end else if ((state_q == S_OUT && readback_bad) ||
                  (state_q == S_OUT && rb_retried_q && rq_out_valid && rq_out_data[IJ2_DATA_W] &&
-                  !out_half_q && m_cs_tvalid && m_cs_tready)) begin
+                  !out_half_q && out_step)) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_BLK_LSB+:K_W] = {K_W{1'b0}};
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_READBACK_ERR;
@@ -1028,7 +1091,7 @@ module ij2_cs (
         rewind_piece_q <= 1'b0;
       end
       if (state_q == S_BODY_CHECK) begin
-        retry_q <= body_reenc;
+        retry_q <= body_reenc && !spare_q;
       end
       if (state_q == S_DESC0 && retry_q) begin
         reenc_used_q <= 1'b1;
@@ -1064,6 +1127,124 @@ module ij2_cs (
       pkt_res_q <= tk_payload[PK_RES_LSB+:3];
     end
   end
+
+  // Rebuild in the spare area: a tile-part whose data burst or Psot write failed twice, or whose
+  // read-back failed twice, is staged again from a replay of the tile by tier-2.
+  assign tp_area = slot_addr_q + (spare_q ? cfg_glb[IJ2_GLB_SPARE_OFF_LSB+:32] :
+      cfg_glb[IJ2_GLB_TP_OFF_LSB+:32]);
+  assign rebuild_log = (state_q == S_OUT) && rebuild_pending_q && !skip_active &&
+      !out_crc_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spare_q <= 1'b0;
+      tp_lost_q <= 1'b0;
+      rebuild_go_q <= 1'b0;
+      rebuild_cause_q <= 2'd0;
+      resume_q <= 32'd0;
+      zero_prefix_q <= 1'b0;
+      skip_left_q <= 32'd0;
+      rebuild_pending_q <= 1'b0;
+    end else begin
+      // note a data burst lost twice
+      if (state_q == S_IDLE && tk_take) begin
+        tp_lost_q <= 1'b0;
+      end else if (mem_b_valid && mem_b_err && wr_data_retried && state_q != S_PATCH &&
+                   state_q != S_PATCH_WAIT) begin
+        tp_lost_q <= 1'b1;
+      end
+
+      // choose the cause and the resume offset
+      if (state_q == S_DRAIN && !spare_q) begin
+        rebuild_cause_q <= 2'd0;
+        resume_q <= 32'd0;
+      end
+      if (state_q == S_PATCH_WAIT && wr_out == 6'd0 && patch_err && patch_retry && !spare_q) begin
+        rebuild_cause_q <= 2'd1;
+      end
+      if (readback_start) begin
+        rebuild_go_q <= 1'b0;
+      end else if (state_q == S_OUT && readback_bad) begin
+        rebuild_go_q <= rb_retried_q;
+        if (rb_retried_q) begin
+          rebuild_cause_q <= 2'd2;
+          resume_q <= {out_beat_q, 4'd0};
+        end
+      end
+
+      // enter and leave the spare area
+      if (state_q == S_REPLAY) begin
+        spare_q <= 1'b1;
+        zero_prefix_q <= 1'b0;
+      end else if (state_q == S_DONE && rd_drained && !rq_out_valid) begin
+        spare_q <= 1'b0;
+      end
+
+      // note a zero-filled block inside the prefix already sent
+      if (state_q == S_BODY_CHECK && spare_q && body_err_q && piece_off_q < resume_q) begin
+        zero_prefix_q <= 1'b1;
+      end
+
+      // skip the prefix already sent
+      if (readback_start) begin
+        skip_left_q <= spare_q ? resume_q : 32'd0;
+        rebuild_pending_q <= spare_q;
+      end else begin
+        if (out_step && skip_active) begin
+          skip_left_q <= skip_left_q - 32'd8;
+        end
+        if (rebuild_log) begin
+          rebuild_pending_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // CRC of the bytes sent, and of the rebuilt prefix
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_crc_valid_q <= 1'b0;
+    end else begin
+      out_crc_valid_q <= out_step;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (out_step) begin
+      out_crc_data_q  <= m_cs_tdata;
+      out_crc_count_q <= (out_left_q >= 32'd8) ? 4'd8 : {1'b0, out_left_q[2:0]};
+      out_crc_skip_q  <= skip_active;
+    end
+    if (state_q == S_SETUP0 && !spare_q) begin
+      sent_crc_q <= 32'hFFFF_FFFF;
+    end
+    if (readback_start) begin
+      skip_crc_q <= 32'hFFFF_FFFF;
+    end else if (out_crc_valid_q && out_crc_skip_q) begin
+      skip_crc_q <= out_crc_next;
+    end else if (out_crc_valid_q) begin
+      sent_crc_q <= out_crc_next;
+    end
+  end
+
+  ij2_crc32 #(
+      .BYTES(8)
+  ) u_out_crc (
+      .crc_in(out_crc_skip_q ? skip_crc_q : sent_crc_q),
+      .data(out_crc_data_q),
+      .count(out_crc_count_q),
+      .crc_out(out_crc_next)
+  );
+
+  // Emit messages wait while a tile is open, so that tier-2 is free for its replay.
+  assign replay_emit = (state_q == S_REPLAY);
+  assign tile_open = (state_q != S_IDLE) || spare_q;
+  assign t2_tile_valid = replay_emit ||
+      (pcrd_tile_valid && !(tile_open && pcrd_tile_data[IJ2_TMSG_MODE_LSB] == IJ2_TMSG_EMIT));
+  assign t2_tile_data = replay_emit ?
+      {IJ2_TMSG_EMIT, tile_q[IJ2_TMSG_MODE_LSB-1:0]} : pcrd_tile_data;
+  assign pcrd_tile_ready = t2_tile_ready && !replay_emit &&
+      !(tile_open && pcrd_tile_data[IJ2_TMSG_MODE_LSB] == IJ2_TMSG_EMIT);
 
   // Fields and status this unit leaves unused, gathered for the linter.
   wire unused_inputs = &{

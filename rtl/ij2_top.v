@@ -167,6 +167,9 @@ module ij2_top (
   wire pcrd_tile_valid;
   wire pcrd_tile_ready;
   wire [IJ2_TMSG_W-1:0] pcrd_tile_data;
+  wire t2_tile_valid;
+  wire t2_tile_ready;
+  wire [IJ2_TMSG_W-1:0] t2_tile_data;
   wire t2_size_valid;
   wire [31:0] t2_size_bytes;
   wire t2_tk_valid;
@@ -448,9 +451,9 @@ module ij2_top (
       .rst_n(rst_sync_n),
       .cfg_frame(cfg_frame),
       .cfg_glb(cfg_glb),
-      .pcrd_tile_valid(pcrd_tile_valid),
-      .pcrd_tile_ready(pcrd_tile_ready),
-      .pcrd_tile_data(pcrd_tile_data),
+      .pcrd_tile_valid(t2_tile_valid),
+      .pcrd_tile_ready(t2_tile_ready),
+      .pcrd_tile_data(t2_tile_data),
       .t2_size_valid(t2_size_valid),
       .t2_size_bytes(t2_size_bytes),
       .t2_tk_valid(t2_tk_valid),
@@ -485,6 +488,12 @@ module ij2_top (
       .t2_tk_valid(t2_tk_valid),
       .t2_tk_ready(t2_tk_ready),
       .t2_tk_data(t2_tk_data),
+      .pcrd_tile_valid(pcrd_tile_valid),
+      .pcrd_tile_ready(pcrd_tile_ready),
+      .pcrd_tile_data(pcrd_tile_data),
+      .t2_tile_valid(t2_tile_valid),
+      .t2_tile_ready(t2_tile_ready),
+      .t2_tile_data(t2_tile_data),
       .m_cs_tdata(m_cs_tdata),
       .m_cs_tkeep(m_cs_tkeep),
       .m_cs_tlast(m_cs_tlast),

@@ -20,8 +20,12 @@ Ports
 port                dir   width          meaning
 =================== ===== ============== ============================================================
 cfg_frame           in    2 x IJ2_CFG_W  frame banks, read through the tile's bank
-cfg_glb             in    IJ2_GLB_W      SLOT_BASE, SLOT_LOG2, CW_LOG2, CW_OFF, REC_OFF, TP_OFF
+cfg_glb             in    IJ2_GLB_W      SLOT_BASE, SLOT_LOG2, CW_LOG2, CW_OFF, REC_OFF, TP_OFF,
+                                         SPARE_OFF
 t2_tk_*             in    IJ2_TK_W       tokens from ij2_t2 (valid/ready)
+pcrd_tile_*         in    IJ2_TMSG_W     tile messages from ij2_pcrd (valid/ready)
+t2_tile_*           out   IJ2_TMSG_W     tile messages to ij2_t2 (valid/ready), with the replay of a
+                                         tile that is rebuilt
 m_cs_tdata          out   64             codestream bytes, first byte in bits 7:0
 m_cs_tkeep          out   8              valid bytes, contiguous from bit 0
 m_cs_tlast          out   1              last beat of a tile-part
@@ -116,6 +120,41 @@ sent as read. A descriptor counts as unreadable when its read returns an error o
 another slot or block. Its events then carry the resolution of the current packet (from
 PKT_START) and subband 0, because the record was the only source of the subband.
 
+Rebuild in the spare area
+-------------------------
+
+A tile-part that cannot be staged or read back is built again in the slot's spare area
+(``SLOT_BASE + (slot << SLOT_LOG2) + SPARE_OFF``) from a replay of the tile by ij2_t2. Three
+faults start a rebuild:
+
+* a data burst whose write fails twice (noted, and acted on once the tile-part is drained),
+* a ``Psot`` write that fails twice,
+* a staged beat that fails its read-back twice.
+
+The tile messages from ij2_pcrd pass through this unit on their way to ij2_t2. While a tile is
+open, from its TILE_START until its slot is freed, emit messages are held back and sizing
+messages pass, so ij2_t2 is always free for a replay once its sizing run ends. For the replay the
+unit sends the tile's own message in emit mode. ij2_t2 reads the recorded allocation and pass
+records again, so the replayed tokens match the first ones, and the unit stages them in the spare
+area exactly as before. In the rebuild a piece is never re-encoded: a beat that cannot be read is
+copied as zero bytes, which keeps every length, and a piece that fails is logged (CW_RERR or
+CRC_MISMATCH with detail 1) and kept as read.
+
+Output of the rebuilt tile-part resumes at the byte offset the first output reached, which is 0
+after a write failure. The bytes in front of it are read back but not sent, and their CRC-32 is
+compared with that of the bytes already sent. Then REBUILD is logged and output goes on, whether
+the CRCs match or not, so the output never waits on a match that cannot come. When a zero-filled
+block lies inside the prefix already sent, the mismatch is expected and the event says so. A
+fault in the spare area is handled as before the rebuild: the bytes are written or sent as read.
+
+============ ===============================================================================
+detail bit   meaning of the REBUILD event
+============ ===============================================================================
+1:0          cause: 0 data burst, 1 ``Psot``, 2 read-back
+2            the CRC-32 of the rebuilt prefix equals that of the bytes sent
+3            a zero-filled block lies inside the prefix already sent
+============ ===============================================================================
+
 Output
 ------
 
@@ -136,20 +175,19 @@ codeword read error             event CW_RERR (block ``k``); as for a CRC mismat
 second failure of a block       event REENCODE_FAIL (block ``k``) after the CRC_MISMATCH or CW_RERR,
                                 detail 1 when the descriptor read failed; the bytes are sent as read
 Psot write error                event TP_WERR with detail 1; ``Psot`` is written once more, and a
-                                second failure logs TP_WERR with detail 3 and output goes on
+                                second failure logs TP_WERR with detail 3 and starts a rebuild
 tile-part data write error      event TP_WERR with detail 0; the burst is written once more from its
                                 replay slot, ahead of any new burst. A second failure logs TP_WERR
-                                with detail 2 and output goes on
+                                with detail 2 and starts a rebuild after the tile-part is drained
 read-back error on a beat       event READBACK_ERR with detail 0; before any byte of that beat leaves,
                                 the reads in flight are dropped and read-back starts again at that
                                 beat. A second error in the same tile-part logs READBACK_ERR with
-                                detail 1 and the beat is sent as read
+                                detail 1 and starts a rebuild
+rebuilt tile-part resumes       event REBUILD with the detail of the table above
 =============================== ====================================================================
 
-A block that fails after its re-encode keeps its passes, and its tile is not reallocated. A
-tile-part whose rewrite or read-back fails is not rebuilt in the spare area. Both need a replay of
-the tile's allocation by ij2_pcrd and ij2_t2, which is not built. Events that meet a full four-entry
-event queue are counted in ``ev_lost_q`` and dropped.
+A block that fails after its re-encode keeps its passes, and its tile is not reallocated. Events
+that meet a full four-entry event queue are counted in ``ev_lost_q`` and dropped.
 
 Verification
 ------------
@@ -199,12 +237,23 @@ padded           512 x 300, five levels, RPCL, SOP, one layer of 9.4 bit per  90
                                                                               at its budget
 flipped_beat     two_tiles with one codeword bit of a tile-1 block flipped    lossless, one
                  in memory after its CRC was taken                            CRC_MISMATCH
+rebuild_readback two_tiles. After 5,000 bytes of tile 0 have left, its staged lossless, rebuilt,
+                 bytes from 5,632 on and the codeword of block 3 (sent at     REBUILD detail 0xA
+                 bytes 2,535 to 3,298) cannot be read
+rebuild_match    rebuild_readback with every codeword readable                lossless, rebuilt,
+                                                                              REBUILD detail 6
+rebuild_psot     two_tiles, every ``Psot`` write of tile 1 fails              lossless, rebuilt,
+                                                                              REBUILD detail 5
 ================ ============================================================ ====================
 
 In ``flipped_beat`` the testbench stands in for the dispatcher. On the re-encode request it
 checks the descriptor, restores the codeword, retires the block into ij2_pcrd a second time and
 pulses ``disp_reenc_done``. The codestream must still equal the model's, and the one event must be
 a CRC_MISMATCH naming the block's tile, resolution and subband.
+
+In the three rebuild scenes the testbench arms the fault, and the events of the codestream unit
+must come in the order the scene lists, with their codes, details, tiles and blocks. The rebuilt
+codestream must equal the model's byte for byte and decode to the input.
 
 The bound checker ``dv/cs/ij2_cs_chk.sv`` checks the output and event handshakes, the shape of
 ``tkeep``, that a partial beat is always the last, that ``tlast`` ends the tile-part and that

@@ -20,6 +20,31 @@ SCENES = {
     'budgeted': (512, 300, 5, 0, False, True, ''),
     'padded': (512, 300, 5, 2, True, False, ''),
     'flipped_beat': (300, 200, 3, 0, False, False, ''),
+    'rebuild_readback': (300, 200, 3, 0, False, False, ''),
+    'rebuild_psot': (300, 200, 3, 0, False, False, ''),
+    'rebuild_match': (300, 200, 3, 0, False, False, ''),
+}
+
+# Staged faults that end in a rebuild in the spare area, and the events the codestream unit must
+# log for them (code, detail, tile, block). After 5,000 bytes of tile 0 have left, its staged
+# bytes from 5,632 on cannot be read and neither can the codeword of block 3, which lies in the
+# bytes already sent. The rebuild resumes there without a CRC match (REBUILD detail 0xA). With
+# every codeword readable the rebuilt prefix must match the bytes sent (detail 6).
+EVENT_READBACK_ERR = 0x27
+EVENT_CW_RERR = 0x25
+EVENT_TP_WERR = 0x26
+EVENT_REBUILD = 0x29
+REBUILD_SENT, REBUILD_FROM, REBUILD_BLOCK = 5000, 5632, 3
+FAULTS = {
+    'rebuild_readback': (['readback_fault 0 %d %d %d' % (REBUILD_SENT, REBUILD_FROM, REBUILD_BLOCK)],
+                         [(EVENT_READBACK_ERR, 0, 0, 0), (EVENT_READBACK_ERR, 1, 0, 0),
+                          (EVENT_CW_RERR, 1, 0, REBUILD_BLOCK), (EVENT_REBUILD, 0xA, 0, 0)]),
+    'rebuild_match': (['readback_fault 0 %d %d -1' % (REBUILD_SENT, REBUILD_FROM)],
+                      [(EVENT_READBACK_ERR, 0, 0, 0), (EVENT_READBACK_ERR, 1, 0, 0),
+                       (EVENT_REBUILD, 0x6, 0, 0)]),
+    'rebuild_psot': (['psot_fault 1'],
+                     [(EVENT_TP_WERR, 1, 1, 0), (EVENT_TP_WERR, 3, 1, 0),
+                      (EVENT_REBUILD, 0x5, 1, 0)]),
 }
 
 # scenes with one codeword bit flipped in memory after its CRC was taken: the tile, and which of
@@ -120,6 +145,24 @@ def prepare(name, out):
                     if candidates == flip_choice:
                         text.write('flip %d %d\n' % (length // 2, block.k % 8))
                     candidates += 1
+        lines, events = FAULTS.get(name, ([], []))
+        for line in lines:
+            text.write(line + '\n')
+        for code, detail, tile, block in events:
+            text.write('event %02x %d %d %d\n' % (code, detail, tile, block))
+        if name == 'rebuild_readback':
+            # the lost block must lie inside the bytes already sent
+            tile = result.tiles[0]
+            block = next(b for b in tile.blocks if b.k == REBUILD_BLOCK)
+            npass = tile.allocation[block.k][-1]
+            length = block.code.passes[npass - 1].length if npass else 0
+            position = result.codestream.find(block.code.codeword[:length])
+            if length < 16 or position < 0 or position + length > REBUILD_SENT:
+                print('chain_case: block %d of tile 0 is not inside the first %d bytes' % (
+                    REBUILD_BLOCK, REBUILD_SENT))
+                sys.exit(1)
+            print('chain_case: block %d sent at bytes %d to %d' % (
+                REBUILD_BLOCK, position, position + length))
         text.write('expect %d\n' % len(result.codestream))
     with open(os.path.join(out, name + '.j2k.expect'), 'wb') as expect:
         expect.write(result.codestream)

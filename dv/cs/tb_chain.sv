@@ -13,6 +13,7 @@ module tb_chain;
   localparam logic [31:0] REC_OFF = 32'h0080_0000;
   localparam logic [31:0] TP_OFF = 32'h00C0_0000;
   localparam logic [31:0] HULL_OFF = 32'h00A0_0000;
+  localparam logic [31:0] SPARE_OFF = 32'h00E0_0000;
   localparam int SLOTS = 16;
 
   logic clk = 1'b0;
@@ -26,6 +27,9 @@ module tb_chain;
   logic pcrd_tile_valid;
   logic pcrd_tile_ready;
   logic [IJ2_TMSG_W-1:0] pcrd_tile_data;
+  logic t2_tile_valid;
+  logic t2_tile_ready;
+  logic [IJ2_TMSG_W-1:0] t2_tile_data;
   logic t2_size_valid;
   logic [31:0] t2_size_bytes;
   logic t2_tk_valid;
@@ -75,6 +79,17 @@ module tb_chain;
   int reencodes = 0;
   bit ret_busy = 1'b0;
 
+  // staged faults: the read-back of a tile-part after some bytes have left, or its Psot write
+  int fault_tile = -1;
+  int fault_after = 0;
+  int fault_from = 0;
+  int fault_block = -1;
+  bit fault_psot = 1'b0;
+  bit fault_armed = 1'b0;
+  int tile_bytes = 0;
+  int tiles_out = 0;
+  logic [63:0] events_wanted[$];
+
   always #CLK_HALF clk = ~clk;
 
   ij2_pcrd u_pcrd (
@@ -123,9 +138,9 @@ module tb_chain;
       .rst_n(rst_n),
       .cfg_frame(cfg_frame),
       .cfg_glb(cfg_glb),
-      .pcrd_tile_valid(pcrd_tile_valid),
-      .pcrd_tile_ready(pcrd_tile_ready),
-      .pcrd_tile_data(pcrd_tile_data),
+      .pcrd_tile_valid(t2_tile_valid),
+      .pcrd_tile_ready(t2_tile_ready),
+      .pcrd_tile_data(t2_tile_data),
       .t2_size_valid(t2_size_valid),
       .t2_size_bytes(t2_size_bytes),
       .t2_tk_valid(t2_tk_valid),
@@ -160,6 +175,12 @@ module tb_chain;
       .t2_tk_valid(t2_tk_valid),
       .t2_tk_ready(t2_tk_ready),
       .t2_tk_data(t2_tk_data),
+      .pcrd_tile_valid(pcrd_tile_valid),
+      .pcrd_tile_ready(pcrd_tile_ready),
+      .pcrd_tile_data(pcrd_tile_data),
+      .t2_tile_valid(t2_tile_valid),
+      .t2_tile_ready(t2_tile_ready),
+      .t2_tile_data(t2_tile_data),
       .m_cs_tdata(m_cs_tdata),
       .m_cs_tkeep(m_cs_tkeep),
       .m_cs_tlast(m_cs_tlast),
@@ -284,8 +305,18 @@ module tb_chain;
         if (m_cs_tkeep[b]) begin
           $fwrite(out_fd, "%c", m_cs_tdata[8*b+:8]);
           out_bytes++;
+          tile_bytes++;
         end
       end
+      if (m_cs_tlast) begin
+        tile_bytes = 0;
+        tiles_out++;
+      end
+    end
+    if (rst_n && cs_slot_free && fault_armed) begin
+      g_mem[2].u_mem.clear_errors();
+      fault_armed = 1'b0;
+      fault_tile  = -1;
     end
     if (rst_n && cs_eoc_valid) eocs++;
     for (int unit = 0; unit < 3; unit++) begin
@@ -293,6 +324,7 @@ module tb_chain;
         events++;
         $display("tb_chain: event %h from unit %0d", ev_data[unit], unit);
         if (flip_tile >= 0) check_flip_event(unit, ev_data[unit]);
+        if (events_wanted.size() != 0) check_wanted_event(unit, ev_data[unit]);
       end
     end
   end
@@ -310,6 +342,46 @@ module tb_chain;
                     flip_tile, flip_item[IJ2_DESC_BLK_LSB+:11], flip_item[IJ2_DESC_RES_LSB+:3],
                     flip_item[IJ2_DESC_SB_LSB+:2]));
   endfunction
+
+  // Events of a staged fault come from the codestream unit in the order listed: code, detail,
+  // tile and block.
+  function automatic void check_wanted_event(int unit, logic [63:0] event_data);
+    logic [63:0] want = events_wanted.pop_front();
+    check(unit == 2 && event_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == want[5:0] &&
+          event_data[IJ2_EV_DETAIL_LSB+:IJ2_EV_DETAIL_W] == want[8+:IJ2_EV_DETAIL_W] &&
+          event_data[IJ2_EV_TILE_LSB+:12] == want[32+:12] &&
+          event_data[IJ2_EV_BLK_LSB+:11] == want[48+:11],
+          $sformatf("event %h from unit %0d, expected code %h detail %0d tile %0d block %0d",
+                    event_data, unit, want[5:0], want[8+:IJ2_EV_DETAIL_W], want[32+:12],
+                    want[48+:11]));
+  endfunction
+
+  // Arm the staged fault: the read-back of the tile-part from a given byte on, and the codeword of
+  // one block already sent, once enough bytes have left; or the tile's Psot line once its
+  // staging is written.
+  always @(posedge clk) begin
+    automatic logic [31:0] tp_area = SLOT_BASE + (32'(fault_tile % SLOTS) << SLOT_LOG2) + TP_OFF;
+    if (fault_tile >= 0 && !fault_armed && !fault_psot && tiles_out == fault_tile &&
+        tile_bytes >= fault_after) begin
+      g_mem[2].u_mem.add_read_error(tp_area + 32'(fault_from), tp_area + 32'(fault_from) + 32'd255);
+      if (fault_block >= 0) begin
+        g_mem[2].u_mem.add_read_error(
+            SLOT_BASE + (32'(fault_tile % SLOTS) << SLOT_LOG2) + CW_OFF +
+                (32'(fault_block) << CW_LOG2),
+            SLOT_BASE + (32'(fault_tile % SLOTS) << SLOT_LOG2) + CW_OFF +
+                (32'(fault_block + 1) << CW_LOG2) - 1);
+      end
+      fault_armed = 1'b1;
+      $display("tb_chain: %0d bytes of tile %0d sent, read-back from byte %0d and block %0d lost",
+               tile_bytes, fault_tile, fault_from, fault_block);
+    end
+    if (fault_tile >= 0 && !fault_armed && fault_psot && tiles_out == fault_tile &&
+        u_cs.state_q == 6'd13) begin
+      g_mem[2].u_mem.add_write_error(tp_area, tp_area + 32'd15);
+      fault_armed = 1'b1;
+      $display("tb_chain: Psot write of tile %0d fails from now on", fault_tile);
+    end
+  end
 
   task automatic send_ret(logic [IJ2_RET_W-1:0] item);
     while (ret_busy) @(posedge clk);
@@ -369,6 +441,7 @@ module tb_chain;
     cfg_glb[IJ2_GLB_REC_OFF_LSB+:32] = REC_OFF;
     cfg_glb[IJ2_GLB_TP_OFF_LSB+:32] = TP_OFF;
     cfg_glb[IJ2_GLB_HULL_OFF_LSB+:32] = HULL_OFF;
+    cfg_glb[IJ2_GLB_SPARE_OFF_LSB+:32] = SPARE_OFF;
     rate = '{0, 0, 0, 0};
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -465,6 +538,17 @@ module tb_chain;
                                                8'(text.substr(2 * b, 2 * b + 1).atohex()));
           end
         end
+      end else if ($sscanf(line, "readback_fault %d %d %d %d", tx, length, zero, npass) == 4) begin
+        fault_tile = tx;
+        fault_after = length;
+        fault_from = zero;
+        fault_block = npass;
+      end else if ($sscanf(line, "psot_fault %d", tx) == 1) begin
+        fault_tile = tx;
+        fault_psot = 1'b1;
+      end else if ($sscanf(line, "event %h %d %d %d", crc, length, tx, npass) == 4) begin
+        events_wanted.push_back({5'd0, 11'(npass), 4'd0, 12'(tx), 1'b0, 23'(length), 2'd0, 6'(crc)});
+        events_expected++;
       end else if ($sscanf(line, "flip %d %d", length, zero) == 2) begin
         flip_item = last_item;
         flip_tile = index;
@@ -490,8 +574,7 @@ module tb_chain;
     end
     check(events == events_expected, $sformatf("%0d events, expected %0d", events,
                                                events_expected));
-    check(reencodes == events_expected, $sformatf("%0d re-encodes, expected %0d", reencodes,
-                                                  events_expected));
+    check(reencodes == (flip_tile >= 0 ? 1 : 0), $sformatf("%0d re-encodes", reencodes));
     $display("tb_chain: %s done in %0d cycles", scene, cycle);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_chain failed");

@@ -20,6 +20,12 @@ module tb_cs;
   logic t2_tk_valid = 1'b0;
   logic t2_tk_ready;
   logic [IJ2_TK_W-1:0] t2_tk_data = '0;
+  logic pcrd_tile_valid = 1'b0;
+  logic pcrd_tile_ready;
+  logic [IJ2_TMSG_W-1:0] pcrd_tile_data = '0;
+  logic t2_tile_valid;
+  logic t2_tile_ready = 1'b0;
+  logic [IJ2_TMSG_W-1:0] t2_tile_data;
   logic [63:0] m_cs_tdata;
   logic [7:0] m_cs_tkeep;
   logic m_cs_tlast;
@@ -158,6 +164,7 @@ module tb_cs;
       packet_res = t2_tk_data[22:20];
     if (rst_n && t2_tk_valid && t2_tk_ready && t2_tk_data[IJ2_TK_PAYLOAD_W+:3] == IJ2_TK_BODY)
       body_res[t2_tk_data[IJ2_TK_BODY_BLK_LSB+:11]] = packet_res;
+    if (rst_n && t2_tile_valid) check(1'b0, "replay requested, though every fault here clears");
     if (rst_n && cs_slot_free) slots_freed++;
     if (rst_n && cs_eoc_valid) eocs++;
     if (rst_n && ev_valid && ev_ready) begin
