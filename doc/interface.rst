@@ -144,7 +144,7 @@ offset    name           access  fields
 0x028     FENCE          RO      [7:0] fenced engines
 0x02C     FRAME_COUNT    RO      frames completed (all joined bands sent EOC), wraps
 0x030+4i  COR_COUNT[i]   RW      corrected errors of source i (0 DWT line buffers, 1 T1 block
-                                 memories, 2 T1 state memories, 3 T2 memories, 4 event log, 5 voted
+                                 memories, 2 T1 state memories, 3 T2 and CS memories, 4 event log, 5 voted
                                  registers); saturating at 0xFFFFFFFF; a write sets the value
 0x060     STAGE_BASE     RW      staging area base, bits 3:0 read 0
 0x064     STAGE_LOG2     RW      [4:0] log2 of one staging buffer in bytes
@@ -241,6 +241,7 @@ code name             meaning
 0x27 READBACK_ERR     staged tile-part read-back failed, burst retried or tile-part rebuilt
 0x28 REENCODE_FAIL    second failure of a block, block given zero passes, tile reallocated
 0x29 REBUILD          tile-part rebuilt in the spare area
+0x2A CS_CRC_UNC       uncorrectable prefix CRC in the codestream unit, piece sent unchecked
 0x30 VOTE_UNC         voted register without majority
 ==== ================ ===================================================================
 

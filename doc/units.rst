@@ -150,6 +150,8 @@ tile-part or Psot write error              the burst is written once more, then 
 staged read-back error                     the burst is read once more, then the tile-part is rebuilt in
                                            the spare area by replaying the recorded allocation, zero-pass
                                            decisions and closing packet
+uncorrectable prefix CRC of a block in the the piece is copied without its CRC check and the CRC it
+codestream unit                            computes is stored for the next piece (CS_CRC_UNC)
 ========================================== =============================================================
 
 A rebuilt tile-part resumes output at the byte offset already reached, once the CRC-32 of its

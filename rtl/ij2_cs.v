@@ -330,6 +330,10 @@ module ij2_cs (
   wire crc_ram_en;
   wire crc_ram_we;
   wire [31:0] crc_ram_rdata;
+  wire crc_ram_valid;
+  wire crc_ram_cor;
+  wire crc_ram_unc;
+  reg crc_lost_q;
   reg ev_in_valid;
   reg [IJ2_EV_W-1:0] ev_in_data;
   wire ev_in_ready;
@@ -412,25 +416,41 @@ module ij2_cs (
   );
 
   // A failed piece is re-encoded once, so its prefix CRC is kept only when no retry follows.
-  assign body_fail  = body_err_q || (~crc_q != body_crc_exp_q);
+  assign body_fail  = body_err_q || (~crc_q != body_crc_exp_q && !crc_lost_q);
   assign body_reenc = body_fail && !(reenc_used_q && reenc_k_q == body_k_q);
 
   // prefix CRC of each block between its pieces
-  assign crc_ram_en = (state_q == S_BODY_SETUP) || (state_q == S_BODY_CHECK);
+  assign crc_ram_en = (state_q == S_BODY_SETUP) || crc_ram_we;
   assign crc_ram_we = (state_q == S_BODY_CHECK) && !body_reenc;
 
-  ij2_ram_sp #(
-      .WIDTH (32),
+  ij2_ram_secded #(
+      .DATA_W(32),
       .DEPTH (2048),
       .ADDR_W(K_W)
   ) u_crc_ram (
       .clk(clk),
+      .rst_n(rst_n),
       .en(crc_ram_en),
       .we(crc_ram_we),
       .addr(body_k_q),
       .wdata(crc_q),
-      .rdata(crc_ram_rdata)
+      .rd_valid(crc_ram_valid),
+      .rdata(crc_ram_rdata),
+      .err_cor(crc_ram_cor),
+      .err_unc(crc_ram_unc)
   );
+
+  // A prefix CRC lost to an uncorrectable error cannot check the piece, so its bytes are sent as
+  // read and the computed CRC is stored for the next piece.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_lost_q <= 1'b0;
+    end else if (state_q == S_BODY_ADDR) begin
+      crc_lost_q <= 1'b0;
+    end else if (state_q == S_BODY && crc_ram_valid && crc_ram_unc && body_off_q != 20'd0) begin
+      crc_lost_q <= 1'b1;
+    end
+  end
 
   // packer input by state
   always @(*) begin
@@ -967,7 +987,7 @@ module ij2_cs (
         body_left_q <= body_len_q;
       end
       S_BODY_ADDR: begin
-        crc_q <= (body_off_q == 20'd0) ? 32'hFFFF_FFFF : crc_ram_rdata;
+        crc_q <= 32'hFFFF_FFFF;
         body_pos_q <= body_src_q[3:0];
       end
       S_BODY: begin
@@ -977,6 +997,8 @@ module ij2_cs (
         end
         if (pack_push) begin
           crc_q <= crc_next;
+        end else if (crc_ram_valid && body_off_q != 20'd0) begin
+          crc_q <= crc_ram_rdata;
         end
       end
       default: begin
@@ -1008,7 +1030,11 @@ module ij2_cs (
     if (state_q == S_FAIL_LOG) begin
       ev_in_data[IJ2_EV_DETAIL_LSB] = spare_q;
     end
-    if (state_q == S_FAIL_LOG && body_err_q) begin
+    if (state_q == S_BODY_CHECK && crc_lost_q) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_RES_LSB+:3] = pkt_res_q;
+      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_CS_CRC_UNC;
+    end else if (state_q == S_FAIL_LOG && body_err_q) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_CW_RERR;
     end else if (state_q == S_FAIL_LOG) begin
@@ -1068,7 +1094,7 @@ module ij2_cs (
   // re-encode request with the descriptor read from the block record
   assign cs_reenc_valid = (state_q == S_REENC_REQ);
   assign cs_reenc_data = desc_q;
-  assign cor = {IJ2_NCOR{1'b0}};
+  assign cor = {{(IJ2_NCOR - IJ2_COR_T2 - 1) {1'b0}}, crc_ram_cor, {IJ2_COR_T2{1'b0}}};
 
   // A piece restart rewinds like a packet, to the staged offset where the piece began.
   assign rewind_ready = (state_q == S_REWIND) && (pack_fill_q < 5'd16) && (wq_count == 0) &&

@@ -40,7 +40,7 @@ mem_ar_*, mem_r_*   both                 codeword, descriptor and read-back read
 mem_aw_*, mem_w_*,  both                 tile-part and Psot writes
 mem_b_*
 ev_*                out   IJ2_EV_W       events (valid/ready)
-cor                 out   IJ2_NCOR       correctable-error pulses; none in this unit
+cor                 out   IJ2_NCOR       correctable-error pulses, CRC RAM in ``IJ2_COR_T2``
 =================== ===== ============== ============================================================
 
 Staged layout
@@ -184,10 +184,26 @@ read-back error on a beat       event READBACK_ERR with detail 0; before any byt
                                 beat. A second error in the same tile-part logs READBACK_ERR with
                                 detail 1 and starts a rebuild
 rebuilt tile-part resumes       event REBUILD with the detail of the table above
+uncorrectable prefix CRC        event CS_CRC_UNC (block ``k``); the piece is copied without its CRC
+                                check, and the CRC computed over it is stored for the next piece
 =============================== ====================================================================
 
 A block that fails after its re-encode keeps its passes, and its tile is not reallocated. Events
 that meet a full four-entry event queue are counted in ``ev_lost_q`` and dropped.
+
+Protection
+----------
+
+================== ============ ===================================================================
+store              size         protection
+================== ============ ===================================================================
+prefix CRC RAM     2048 x 32    SECDED. A single error is corrected and pulses ``cor``, a double
+                                error logs CS_CRC_UNC
+replay RAM         32 x 144     none
+read and write     32 beats     none
+queues
+sequencer state    6 bits       none
+================== ============ ===================================================================
 
 Verification
 ------------

@@ -132,7 +132,8 @@ module tb_cs;
   always @(posedge clk) begin
     cycle++;
     if (cycle > WATCHDOG_CYCLES) begin
-      $error("tb_cs: watchdog expired at cycle %0d", cycle);
+      $error("tb_cs: watchdog expired at cycle %0d in state %0d with %0d bytes out", cycle,
+             dut.state_q, received.size());
       $display("%0d passed, %0d failed", passed, failed + 1);
       $fatal(1, "tb_cs hung");
     end

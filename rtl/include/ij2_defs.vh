@@ -244,6 +244,7 @@ localparam IJ2_EVC_TP_WERR = 6'h26;
 localparam IJ2_EVC_READBACK_ERR = 6'h27;
 localparam IJ2_EVC_REENCODE_FAIL = 6'h28;
 localparam IJ2_EVC_REBUILD = 6'h29;
+localparam IJ2_EVC_CS_CRC_UNC = 6'h2A;
 localparam IJ2_EVC_VOTE_UNC = 6'h30;
 
 // event sources at ij2_regs
