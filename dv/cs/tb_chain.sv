@@ -383,13 +383,15 @@ module tb_chain;
     end
   end
 
+  // Sample ready between clock edges. A process resumed at the edge may see the values after
+  // that edge in some simulators, which would repeat or drop a retirement.
   task automatic send_ret(logic [IJ2_RET_W-1:0] item);
     while (ret_busy) @(posedge clk);
     ret_busy = 1'b1;
     disp_ret_data  <= item;
     disp_ret_valid <= 1'b1;
+    do @(negedge clk); while (!disp_ret_ready);
     @(posedge clk);
-    while (!disp_ret_ready) @(posedge clk);
     disp_ret_valid <= 1'b0;
     ret_busy = 1'b0;
   endtask
@@ -398,8 +400,9 @@ module tb_chain;
   // first reported it, retire it once more into the rate unit and pulse the re-encode's end.
   initial begin
     forever begin
-      @(posedge clk);
+      @(negedge clk);
       if (rst_n && cs_reenc_valid) begin
+        @(posedge clk);
         reencodes++;
         $display("tb_chain: re-encode of block %0d in slot %0d",
                  cs_reenc_data[IJ2_DESC_BLK_LSB+:11], cs_reenc_data[IJ2_DESC_SLOT_LSB+:8]);

@@ -285,11 +285,13 @@ module tb_cs;
     end
   end
 
+  // Sample ready between clock edges. A process resumed at the edge may see the values after
+  // that edge in some simulators, which would repeat or drop a token.
   task automatic send_token(logic [2:0] kind, logic [IJ2_TK_PAYLOAD_W-1:0] payload);
     t2_tk_data  <= {kind, payload};
     t2_tk_valid <= 1'b1;
+    do @(negedge clk); while (!t2_tk_ready);
     @(posedge clk);
-    while (!t2_tk_ready) @(posedge clk);
     t2_tk_valid <= 1'b0;
     if ($urandom_range(0, 3) == 0) repeat ($urandom_range(1, 5)) @(posedge clk);
   endtask
