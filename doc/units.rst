@@ -160,6 +160,6 @@ sent as zero bytes of its recorded length and lies inside the prefix already sen
 unchanged, so output resumes at the same offset without the CRC match and the event is logged. The
 output therefore never waits on a match that cannot come.
 
-Two of these actions are not built yet and are in the README's known issues: the zero passes and
-reallocation after a second failure of a re-encoded block, and the recording of the closing packet
-of a tier-2 fault in the slot.
+One of these actions is not built yet and is in the README's known issues: the recording of the
+closing packet of a tier-2 fault in the slot. A budgeted tile whose block gets zero passes after a
+second failure is emitted again within its budget but not allocated again.

@@ -28,6 +28,12 @@ module ij2_cs (
     cs_reenc_ready,
     cs_reenc_data,
     disp_reenc_done,
+    cs_zero_valid,
+    cs_zero_ready,
+    cs_zero_data,
+    pcrd_zero_done,
+    t2_replay_valid,
+    t2_replay_slot,
     mem_ar_valid,
     mem_ar_ready,
     mem_ar_addr,
@@ -92,6 +98,14 @@ module ij2_cs (
   input wire cs_reenc_ready;
   output wire [IJ2_DESC_W-1:0] cs_reenc_data;
   input wire disp_reenc_done;
+
+  // zero passes for a block that failed after its re-encode, and the replay mark for tier-2
+  output wire cs_zero_valid;
+  input wire cs_zero_ready;
+  output wire [IJ2_DESC_W-1:0] cs_zero_data;
+  input wire pcrd_zero_done;
+  output wire t2_replay_valid;
+  output wire [7:0] t2_replay_slot;
 
   // memory read port
   output wire mem_ar_valid;
@@ -160,6 +174,8 @@ module ij2_cs (
   localparam [5:0] S_REENC_FAIL = 6'd31;
   localparam [5:0] S_FAIL_LOG = 6'd32;
   localparam [5:0] S_REPLAY = 6'd33;
+  localparam [5:0] S_ZERO_REQ = 6'd34;
+  localparam [5:0] S_ZERO_WAIT = 6'd35;
 
   // tile-part size that tier-2 found for a padded tile
   localparam TS_SIZE_LSB = 48;
@@ -229,6 +245,11 @@ module ij2_cs (
   wire replay_emit;
   wire rebuild_log;
   wire tile_open;
+  reg realloc_q;
+  reg reemit_go_q;
+  reg reemit_q;
+  reg zero_done_q;
+  reg [IJ2_DESC_W-1:0] zero_desc;
   wire [IJ2_ADDR_W-1:0] tp_area;
   wire [15:0] tiles_x;
   wire [15:0] tiles_y;
@@ -827,7 +848,17 @@ module ij2_cs (
             state_q <= S_BODY_SETUP;
           end
         end
-        S_REENC_FAIL: state_q <= S_TOK;
+        S_REENC_FAIL: state_q <= reemit_q ? S_TOK : S_ZERO_REQ;
+        S_ZERO_REQ: begin
+          if (cs_zero_ready) begin
+            state_q <= S_ZERO_WAIT;
+          end
+        end
+        S_ZERO_WAIT: begin
+          if (zero_done_q) begin
+            state_q <= S_TOK;
+          end
+        end
         S_EOC: begin
           if (pack_push) begin
             index_q <= index_q + 7'd1;
@@ -852,7 +883,7 @@ module ij2_cs (
         S_DRAIN: begin
           if (wq_count == 0 && !wr_in_burst && !wr_aw_pending && wr_out == 6'd0 &&
               wr_replay_idle) begin
-            state_q <= (tp_lost_q && !spare_q) ? S_REPLAY : S_PATCH;
+            state_q <= ((tp_lost_q && !spare_q) || realloc_q) ? S_REPLAY : S_PATCH;
             wr_flush_q <= 1'b0;
           end
         end
@@ -1171,6 +1202,10 @@ module ij2_cs (
       zero_prefix_q <= 1'b0;
       skip_left_q <= 32'd0;
       rebuild_pending_q <= 1'b0;
+      realloc_q <= 1'b0;
+      reemit_go_q <= 1'b0;
+      reemit_q <= 1'b0;
+      zero_done_q <= 1'b0;
     end else begin
       // note a data burst lost twice
       if (state_q == S_IDLE && tk_take) begin
@@ -1198,12 +1233,29 @@ module ij2_cs (
         end
       end
 
-      // enter and leave the spare area
+      // enter and leave the spare area, or emit a reallocated tile again in place
+      if (state_q == S_DRAIN) begin
+        reemit_go_q <= realloc_q && !(tp_lost_q && !spare_q);
+      end
       if (state_q == S_REPLAY) begin
-        spare_q <= 1'b1;
+        spare_q <= spare_q || !reemit_go_q;
+        reemit_q <= reemit_q || reemit_go_q;
         zero_prefix_q <= 1'b0;
       end else if (state_q == S_DONE && rd_drained && !rq_out_valid) begin
         spare_q <= 1'b0;
+        reemit_q <= 1'b0;
+      end
+
+      // note a block given zero passes
+      if (state_q == S_REPLAY) begin
+        realloc_q <= 1'b0;
+      end else if (state_q == S_ZERO_WAIT && zero_done_q) begin
+        realloc_q <= 1'b1;
+      end
+      if (state_q == S_ZERO_REQ) begin
+        zero_done_q <= 1'b0;
+      end else if (pcrd_zero_done) begin
+        zero_done_q <= 1'b1;
       end
 
       // note a zero-filled block inside the prefix already sent
@@ -1264,7 +1316,23 @@ module ij2_cs (
 
   // Emit messages wait while a tile is open, so that tier-2 is free for its replay.
   assign replay_emit = (state_q == S_REPLAY);
-  assign tile_open = (state_q != S_IDLE) || spare_q;
+  assign t2_replay_valid = replay_emit;
+  assign t2_replay_slot = tile_q[IJ2_TMSG_SLOT_LSB+:8];
+
+  // zero-pass request, named by the tile and block in case the record was unreadable
+  assign cs_zero_valid = (state_q == S_ZERO_REQ);
+  always @(*) begin
+    zero_desc = desc_q;
+    zero_desc[IJ2_DESC_BANK_LSB] = tile_q[IJ2_TMSG_BANK_LSB];
+    zero_desc[IJ2_DESC_BAND_LSB+:2] = tile_q[IJ2_TMSG_BAND_LSB+:2];
+    zero_desc[IJ2_DESC_TILE_LSB+:IJ2_TILE_W] = tile_q[IJ2_TMSG_TILE_LSB+:IJ2_TILE_W];
+    zero_desc[IJ2_DESC_SLOT_LSB+:IJ2_DESC_SLOT_W] = tile_q[IJ2_TMSG_SLOT_LSB+:8];
+    zero_desc[IJ2_DESC_BLK_LSB+:K_W] = body_k_q;
+    zero_desc[IJ2_DESC_RES_LSB+:3] = fail_res;
+    zero_desc[IJ2_DESC_SB_LSB+:2] = fail_sb;
+  end
+  assign cs_zero_data = zero_desc;
+  assign tile_open = (state_q != S_IDLE) || spare_q || reemit_q;
   assign t2_tile_valid = replay_emit ||
       (pcrd_tile_valid && !(tile_open && pcrd_tile_data[IJ2_TMSG_MODE_LSB] == IJ2_TMSG_EMIT));
   assign t2_tile_data = replay_emit ?

@@ -11,6 +11,10 @@ module ij2_pcrd (
     cs_reenc_valid,
     cs_reenc_ready,
     cs_reenc_data,
+    cs_zero_valid,
+    cs_zero_ready,
+    cs_zero_data,
+    pcrd_zero_done,
     pcrd_tile_valid,
     pcrd_tile_ready,
     pcrd_tile_data,
@@ -59,6 +63,10 @@ module ij2_pcrd (
   input wire cs_reenc_valid;
   input wire cs_reenc_ready;
   input wire [IJ2_DESC_W-1:0] cs_reenc_data;
+  input wire cs_zero_valid;
+  output wire cs_zero_ready;
+  input wire [IJ2_DESC_W-1:0] cs_zero_data;
+  output wire pcrd_zero_done;
 
   // allocated tiles to tier-2
   output wire pcrd_tile_valid;
@@ -144,6 +152,10 @@ module ij2_pcrd (
       .reenc_valid(cs_reenc_valid),
       .reenc_ready(cs_reenc_ready),
       .reenc_data(cs_reenc_data),
+      .zero_valid(cs_zero_valid),
+      .zero_ready(cs_zero_ready),
+      .zero_data(cs_zero_data),
+      .zero_done(pcrd_zero_done),
       .job_valid(job_valid),
       .job_ready(job_ready),
       .job_data(job_data),

@@ -11,6 +11,10 @@ module ij2_pcrd_ret (
     reenc_valid,
     reenc_ready,
     reenc_data,
+    zero_valid,
+    zero_ready,
+    zero_data,
+    zero_done,
     job_valid,
     job_ready,
     job_data,
@@ -65,6 +69,12 @@ module ij2_pcrd_ret (
   input wire reenc_valid;
   input wire reenc_ready;
   input wire [IJ2_DESC_W-1:0] reenc_data;
+
+  // zero-pass rewrite of a block that failed again after its re-encode
+  input wire zero_valid;
+  output wire zero_ready;
+  input wire [IJ2_DESC_W-1:0] zero_data;
+  output wire zero_done;
 
   // hull jobs and tile ends, in retirement order
   output wire job_valid;
@@ -185,6 +195,8 @@ module ij2_pcrd_ret (
   wire w_fire;
   wire room;
   wire serve_rewrite;
+  wire own_rewrite;
+  reg [TAG_W-1:0] zero_tag;
   wire serve_block;
   wire eot_ready;
   wire burst_done;
@@ -370,6 +382,9 @@ module ij2_pcrd_ret (
       wr_layers_q <= sel_lossy ? 4'd0 : sel_cfg[IJ2_CFG_LAYERS_LSB+:4];
       wr_full_q <= sel_rate_zero;
     end
+    if (serve_rewrite && rw_out_data[JOB_EOT]) begin
+      wr_job_q[JOB_LOSSY] <= 1'b0;
+    end
     if (wr_state_q == ST_ADDR) begin
       wr_slot_addr_q <= slot_addr;
       wr_blk_off_q   <= blk_off;
@@ -450,8 +465,27 @@ module ij2_pcrd_ret (
   // failed record: rewrite once with zero passes
   assign burst_done  = mem_b_valid & tag_out_data[TAG_LAST];
   assign burst_fail  = burst_done & (b_err_acc_q | mem_b_err);
-  assign rw_in_valid = burst_fail & ~tag_out_data[TAG_REWRITE];
-  assign rw_in_data  = tag_out_data;
+  assign rw_in_valid = own_rewrite | zero_valid;
+  assign rw_in_data  = own_rewrite ? tag_out_data : zero_tag;
+  assign own_rewrite = burst_fail & ~tag_out_data[TAG_REWRITE];
+
+  // A requested rewrite is marked by JOB_EOT and written as a lossless record, so that no hull
+  // job follows for its tile, which is already allocated.
+  assign zero_ready = rw_in_ready & ~own_rewrite;
+  assign zero_done = burst_done & tag_out_data[TAG_REWRITE] & tag_out_data[JOB_EOT];
+
+  always @(*) begin
+    zero_tag = {TAG_W{1'b0}};
+    zero_tag[TAG_REWRITE] = 1'b1;
+    zero_tag[JOB_EOT] = 1'b1;
+    zero_tag[JOB_BANK] = zero_data[IJ2_DESC_BANK_LSB];
+    zero_tag[JOB_BAND+:2] = zero_data[IJ2_DESC_BAND_LSB+:2];
+    zero_tag[JOB_TILE+:IJ2_TILE_W] = zero_data[IJ2_DESC_TILE_LSB+:IJ2_TILE_W];
+    zero_tag[JOB_SLOT+:8] = zero_data[IJ2_DESC_SLOT_LSB+:IJ2_DESC_SLOT_W];
+    zero_tag[JOB_RES+:3] = zero_data[IJ2_DESC_RES_LSB+:3];
+    zero_tag[JOB_SB+:2] = zero_data[IJ2_DESC_SB_LSB+:2];
+    zero_tag[JOB_K+:IJ2_DESC_BLK_W] = zero_data[IJ2_DESC_BLK_LSB+:IJ2_DESC_BLK_W];
+  end
 
   ij2_fifo #(
       .WIDTH(TAG_W),

@@ -162,6 +162,12 @@ module ij2_top (
   wire cs_reenc_ready;
   wire [IJ2_DESC_W-1:0] cs_reenc_data;
   wire disp_reenc_done;
+  wire cs_zero_valid;
+  wire cs_zero_ready;
+  wire [IJ2_DESC_W-1:0] cs_zero_data;
+  wire pcrd_zero_done;
+  wire t2_replay_valid;
+  wire [7:0] t2_replay_slot;
 
   // rate allocation and tier-2
   wire pcrd_tile_valid;
@@ -416,6 +422,10 @@ module ij2_top (
       .cs_reenc_valid(cs_reenc_valid),
       .cs_reenc_ready(cs_reenc_ready),
       .cs_reenc_data(cs_reenc_data),
+      .cs_zero_valid(cs_zero_valid),
+      .cs_zero_ready(cs_zero_ready),
+      .cs_zero_data(cs_zero_data),
+      .pcrd_zero_done(pcrd_zero_done),
       .pcrd_tile_valid(pcrd_tile_valid),
       .pcrd_tile_ready(pcrd_tile_ready),
       .pcrd_tile_data(pcrd_tile_data),
@@ -508,6 +518,12 @@ module ij2_top (
       .cs_reenc_ready(cs_reenc_ready),
       .cs_reenc_data(cs_reenc_data),
       .disp_reenc_done(disp_reenc_done),
+      .cs_zero_valid(cs_zero_valid),
+      .cs_zero_ready(cs_zero_ready),
+      .cs_zero_data(cs_zero_data),
+      .pcrd_zero_done(pcrd_zero_done),
+      .t2_replay_valid(t2_replay_valid),
+      .t2_replay_slot(t2_replay_slot),
       .mem_ar_valid(cl_ar_valid[IJ2_CL_CS]),
       .mem_ar_ready(cl_ar_ready[IJ2_CL_CS]),
       .mem_ar_addr(cl_ar_addr[IJ2_CL_CS*IJ2_ADDR_W+:IJ2_ADDR_W]),
@@ -590,5 +606,9 @@ module ij2_top (
       .m_axi_rvalid(m_axi_rvalid),
       .m_axi_rready(m_axi_rready)
   );
+
+  // The replay mark of a rebuilt tile is not taken by this tier-2 unit, which codes a replay
+  // like any other emit run.
+  wire unused_replay = &{1'b0, t2_replay_valid, t2_replay_slot};
 
 endmodule

@@ -36,6 +36,11 @@ cs_eoc_valid        out   1              pulse: the band's EOC of this frame has
 cs_eoc_band/bank    out   2, 1           band and bank of ``cs_eoc_valid``
 cs_reenc_*          out   IJ2_DESC_W     re-encode request, the block's descriptor (valid/ready)
 disp_reenc_done     in    1              pulse: the re-encoded block has retired
+cs_zero_*           out   IJ2_DESC_W     zero-pass request to ij2_pcrd, the block's descriptor
+                                         (valid/ready)
+pcrd_zero_done      in    1              pulse: the block's record is rewritten with zero passes
+t2_replay_valid     out   1              the tile message on ``t2_tile_*`` is a replay
+t2_replay_slot      out   8              slot of that replay
 mem_ar_*, mem_r_*   both                 codeword, descriptor and read-back reads (client IJ2_CL_CS)
 mem_aw_*, mem_w_*,  both                 tile-part and Psot writes
 mem_b_*
@@ -115,8 +120,13 @@ were copied earlier were checked by their own prefix CRCs and are kept.
 
 The prefix CRC of a failed piece is not stored, so the retry starts from the CRC of the previous
 piece. The unit remembers the last block it sent for re-encoding in the tile-part. A second failure
-of that block, or a descriptor that cannot be read, is logged as REENCODE_FAIL and the piece is
-sent as read. A descriptor counts as unreadable when its read returns an error or when it names
+of that block, or a descriptor that cannot be read, is logged as REENCODE_FAIL, and the block is
+given zero passes. The unit asks ij2_pcrd on ``cs_zero`` to rewrite the block's record with zero
+passes, waits for ``pcrd_zero_done`` and takes the rest of the tile's tokens as usual. Once the
+tile-part is drained, ij2_t2 codes the tile again from the records, as for a rebuild, and the unit
+stages it in the tile-part area again. The tile only shrinks, so every layer stays within its
+budget, and a padded tile is sized again by ij2_t2. No REBUILD is logged for this second emission.
+In it a second failure of any block is sent as read, so a tile is emitted again at most once. A descriptor counts as unreadable when its read returns an error or when it names
 another slot or block. Its events then carry the resolution of the current packet (from
 PKT_START) and subband 0, because the record was the only source of the subband.
 
@@ -173,7 +183,8 @@ copied piece fails its CRC      event CRC_MISMATCH (block ``k``); the block is r
                                 piece copied again
 codeword read error             event CW_RERR (block ``k``); as for a CRC mismatch
 second failure of a block       event REENCODE_FAIL (block ``k``) after the CRC_MISMATCH or CW_RERR,
-                                detail 1 when the descriptor read failed; the bytes are sent as read
+                                detail 1 when the descriptor read failed; the block gets zero
+                                passes and the tile is emitted again
 Psot write error                event TP_WERR with detail 1; ``Psot`` is written once more, and a
                                 second failure logs TP_WERR with detail 3 and starts a rebuild
 tile-part data write error      event TP_WERR with detail 0; the burst is written once more from its
@@ -188,8 +199,9 @@ uncorrectable prefix CRC        event CS_CRC_UNC (block ``k``); the piece is cop
                                 check, and the CRC computed over it is stored for the next piece
 =============================== ====================================================================
 
-A block that fails after its re-encode keeps its passes, and its tile is not reallocated. Events
-that meet a full four-entry event queue are counted in ``ev_lost_q`` and dropped.
+A budgeted tile is not allocated again when a block gets zero passes, so the bytes the block
+leaves free are not used by other blocks. Events that meet a full four-entry event queue are
+counted in ``ev_lost_q`` and dropped.
 
 Protection
 ----------
@@ -217,17 +229,21 @@ bytes, a failing first ``Psot`` write, a failing first data burst and a staged b
 first read-back. The four tile-parts of the last band are padded to budgets of up to 160,000
 bytes, so they carry up to three COM segments. The script builds the expected transfer from the same
 tokens with the reference model's main header and tile-part writers. A flipped byte is either
-repaired by the re-encode, and the original codeword is expected, or stuck, and the flipped bytes
-are expected with a REENCODE_FAIL for each failing piece after the first. A codeword beat lost on
+repaired by the re-encode, and the original codeword is expected, or stuck, and the block's
+bodies are left out of the expected transfer, with a REENCODE_FAIL for each failing piece. After
+the first pass of such a tile the script lists its tokens again without those bodies, as ij2_t2
+would send them for the block at zero passes. A codeword beat lost on
 its read fails its piece once, and the re-encode clears the error. The testbench stands in
 for the dispatcher. It checks that every request carries the descriptor it placed in the block
 record and names the tile's slot, repairs the byte or clears the read error after 20 to 300 cycles
-unless the byte is stuck, and pulses ``disp_reenc_done``. The testbench compares every
+unless the byte is stuck, and pulses ``disp_reenc_done``. It also stands in for ij2_pcrd, whose
+zero-pass request must name the block of the last REENCODE_FAIL, and for ij2_t2, whose replay
+request must carry the tile's own message. The testbench compares every
 output byte, ``tdest``, the events of each tile, the freed slots and the EOC pulses, under 30 %
 output backpressure. It resets the unit once while a tile-part is leaving and sends that tile
 again. The second run starts the unit from a random state. In the third run the descriptor of
-two failing blocks cannot be read, which must end with REENCODE_FAIL (detail 1) and the bytes as
-read. Every block event must name the tile, band, resolution and subband of its block record, or
+two failing blocks cannot be read, which must end with REENCODE_FAIL (detail 1) and the blocks at
+zero passes. Every block event must name the tile, band, resolution and subband of its block record, or
 the packet's resolution and subband 0 when the record is unreadable.
 
 ``dv/cs/tb_chain.sv`` connects ij2_pcrd, ij2_t2 and ij2_cs. ``dv/cs/chain_case.py`` encodes a
@@ -260,6 +276,9 @@ rebuild_match    rebuild_readback with every codeword readable                lo
                                                                               REBUILD detail 6
 rebuild_psot     two_tiles, every ``Psot`` write of tile 1 fails              lossless, rebuilt,
                                                                               REBUILD detail 5
+reencode_fail    flipped_beat, but the bit sticks, so the re-encoded block    equal to the model
+                 fails again                                                  with that block at
+                                                                              zero passes
 ================ ============================================================ ====================
 
 In ``flipped_beat`` the testbench stands in for the dispatcher. On the re-encode request it
@@ -267,8 +286,10 @@ checks the descriptor, restores the codeword, retires the block into ij2_pcrd a 
 pulses ``disp_reenc_done``. The codestream must still equal the model's, and the one event must be
 a CRC_MISMATCH naming the block's tile, resolution and subband.
 
-In the three rebuild scenes the testbench arms the fault, and the events of the codestream unit
-must come in the order the scene lists, with their codes, details, tiles and blocks. The rebuilt
+In the rebuild scenes and ``reencode_fail`` the testbench arms the fault, and the events of the
+codestream unit must come in the order the scene lists, with their codes, details, tiles and
+blocks. In ``reencode_fail`` the rewritten record is copied to the tier-2 memory, and the model
+encodes the band with the failing block at zero passes. The rebuilt
 codestream must equal the model's byte for byte and decode to the input.
 
 The bound checker ``dv/cs/ij2_cs_chk.sv`` checks the output and event handshakes, the shape of

@@ -34,6 +34,8 @@ cfg_frame           in    2 x IJ2_CFG_W  frame banks: LEVELS, LAYERS, LAYER_RATE
 cfg_glb             in    IJ2_GLB_W      SLOT_BASE, SLOT_LOG2, REC_OFF, HULL_OFF
 disp_ret_*          in    IJ2_RET_W      retired blocks and end-of-tile tokens (valid/ready)
 cs_reenc_*          in    IJ2_DESC_W     re-encode requests from ij2_cs to ij2_disp, observed only
+cs_zero_*           in    IJ2_DESC_W     zero-pass rewrite requests from ij2_cs (valid/ready)
+pcrd_zero_done      out   1              pulse: the requested rewrite is answered
 pcrd_tile_*         out   IJ2_TMSG_W     tiles to ij2_t2, mode SIZE or EMIT (valid/ready)
 t2_size_valid       in    1              one pulse per layer after a sizing request
 t2_size_bytes       in    32             tile-part length up to and including that layer
@@ -72,6 +74,12 @@ A re-encoded block retires again through ``disp_ret``. The unit notes the slot a
 request it sees on ``cs_reenc`` and takes the matching retirement without a record write or a hull
 job, because coding is deterministic and the records already hold its result. Only one request
 can be open, since ij2_cs waits for each re-encode to finish.
+
+When a re-encoded block fails again, ij2_cs sends its descriptor on ``cs_zero``. The request joins
+the queue of zero-pass rewrites behind any rewrite of a failed record write, and its record is
+written as for a lossless bank with zero passes, so no hull job follows for a tile that is already
+allocated. ``pcrd_zero_done`` pulses on the response of its last burst, after which ij2_cs has
+ij2_t2 code the tile again.
 
 Hull building
 -------------

@@ -23,6 +23,7 @@ SCENES = {
     'rebuild_readback': (300, 200, 3, 0, False, False, ''),
     'rebuild_psot': (300, 200, 3, 0, False, False, ''),
     'rebuild_match': (300, 200, 3, 0, False, False, ''),
+    'reencode_fail': (300, 200, 3, 0, False, False, ''),
 }
 
 # Staged faults that end in a rebuild in the spare area, and the events the codestream unit must
@@ -34,6 +35,8 @@ EVENT_READBACK_ERR = 0x27
 EVENT_CW_RERR = 0x25
 EVENT_TP_WERR = 0x26
 EVENT_REBUILD = 0x29
+EVENT_CRC_MISMATCH = 0x24
+EVENT_REENCODE_FAIL = 0x28
 REBUILD_SENT, REBUILD_FROM, REBUILD_BLOCK = 5000, 5632, 3
 FAULTS = {
     'rebuild_readback': (['readback_fault 0 %d %d %d' % (REBUILD_SENT, REBUILD_FROM, REBUILD_BLOCK)],
@@ -49,7 +52,10 @@ FAULTS = {
 
 # scenes with one codeword bit flipped in memory after its CRC was taken: the tile, and which of
 # its blocks with at least 16 bytes sent
-FLIPPED = {'flipped_beat': (1, 3)}
+FLIPPED = {'flipped_beat': (1, 3), 'reencode_fail': (1, 3)}
+
+# scenes whose flipped bit sticks, so the re-encoded block fails again and gets zero passes
+STUCK = ('reencode_fail',)
 
 # layer rates in 1/256 bit per sample of the scenes that have budgets, and how far in dB the
 # decoded band may fall below the reference model's own allocation at the same budgets
@@ -118,6 +124,7 @@ def prepare(name, out):
     words = scene(width, height, len(name))
     result = encode(words, config)
     flip_tile, flip_choice = FLIPPED.get(name, (-1, 0))
+    stuck_block = None
     words.astype('<u2').tofile(os.path.join(out, name + '.u16'))
     with open(os.path.join(out, name + '.txt'), 'w') as text:
         rates = BUDGETS.get(name, ((0,), 0))[0]
@@ -143,7 +150,10 @@ def prepare(name, out):
                 # flip one bit in the middle of the sent bytes of the chosen block
                 if tile.index == flip_tile and length >= 16 and not zero:
                     if candidates == flip_choice:
-                        text.write('flip %d %d\n' % (length // 2, block.k % 8))
+                        text.write('flip %d %d %d\n' % (length // 2, block.k % 8,
+                                                         int(name in STUCK)))
+                        if name in STUCK:
+                            stuck_block = block.k
                     candidates += 1
         lines, events = FAULTS.get(name, ([], []))
         for line in lines:
@@ -163,6 +173,12 @@ def prepare(name, out):
                 sys.exit(1)
             print('chain_case: block %d sent at bytes %d to %d' % (
                 REBUILD_BLOCK, position, position + length))
+        if stuck_block is not None:
+            # the model sends the failing block with zero passes, as the rebuilt tile must
+            for code in (EVENT_CRC_MISMATCH, EVENT_CRC_MISMATCH, EVENT_REENCODE_FAIL):
+                text.write('event %02x 0 %d %d\n' % (code, flip_tile, stuck_block))
+            config.zero_blocks = {(flip_tile, stuck_block)}
+            result = encode(words, config)
         text.write('expect %d\n' % len(result.codestream))
     with open(os.path.join(out, name + '.j2k.expect'), 'wb') as expect:
         expect.write(result.codestream)
@@ -214,7 +230,7 @@ def check(name, out):
             name, quality, reference_quality))
         if quality < reference_quality - budget[1]:
             failures += 1
-    elif not SCENES[name][6]:
+    elif not SCENES[name][6] and name not in STUCK:
         decoded = np.frombuffer(run.stdout, dtype='<u2').reshape(height, width) >> 4
         source = np.fromfile(os.path.join(out, name + '.u16'), dtype='<u2').reshape(
             height, width)
@@ -228,6 +244,8 @@ def check(name, out):
         outcome = 'decoded within every budget'
     elif SCENES[name][6]:
         outcome = 'decoded, blocks %s sent empty' % SCENES[name][6]
+    elif name in STUCK:
+        outcome = 'equal to the model with the failing block sent empty, and decoded'
     else:
         outcome = 'decoded losslessly'
     print('chain_case: %s %s' % (name, outcome))

@@ -51,6 +51,7 @@ def main():
                     final_out.write('tperr\n')
                 out = io.StringIO()
                 packets = []
+                zeroed = set()
                 written = {}
                 actual = {}
                 sent = {}
@@ -66,13 +67,13 @@ def main():
                     out.write('pkt %d 0\n' % number)
                     if rewind_at is not None and number > rewind_at:
                         out.write('hdr 00\n')
-                        packets.append(types.SimpleNamespace(data=b'\x00'))
+                        packets.append(types.SimpleNamespace(data=[(None, b'\x00')]))
                         continue
-                    data = bytearray()
+                    data = []
                     for _ in range(rng.randint(1, 4)):
                         chunk = bytes(rng.randrange(256) for _ in range(rng.randint(1, 8)))
                         out.write('hdr %s\n' % chunk.hex())
-                        data += chunk
+                        data.append((None, chunk))
                     for _ in range(rng.randint(0, 3)):
                         k = rng.randint(0, 40)
                         if k not in written:
@@ -115,21 +116,20 @@ def main():
                                 stuck = True
                             else:
                                 events += 3 if stuck else 1
+                            if stuck:
+                                zeroed.add(k)
                         elif k == corrupt_k and stuck:
                             events += 2
                         out.write('body %d %d %d %08x\n' % (
                             k, offset, length, zlib.crc32(codeword[:offset + length])))
-                        if stuck and k == corrupt_k:
-                            data += actual[k][offset:offset + length]
-                        else:
-                            data += codeword[offset:offset + length]
+                        data.append((k, bytes(codeword[offset:offset + length])))
                         if failing and not stuck:
                             actual[k] = bytearray(codeword)
                     if number == rewind_at:
                         out.write('pkt %d 1\n' % number)
                         out.write('hdr 00\n')
-                        data = b'\x00'
-                    packets.append(types.SimpleNamespace(data=bytes(data)))
+                        data = [(None, b'\x00')]
+                    packets.append(types.SimpleNamespace(data=data))
                 if not clean and rng.random() < 0.2:
                     out.write('psoterr\n')
                     events += 1
@@ -138,7 +138,11 @@ def main():
                     events += 1
 
                 out.write('events %d\n' % events)
-                body = b''.join(p.data for p in packets)
+
+                # A block that fails after its re-encode gets zero passes, and tier-2 sends the
+                # tile again without its bodies. The bytes of the first pass never leave.
+                body = b''.join(piece for p in packets for k, piece in p.data
+                                if k is None or k not in zeroed)
                 unpadded = 14 + len(body)
                 tx, ty = index % columns, index // columns
                 samples = min(size, width - size * tx) * min(size, height - size * ty)
@@ -160,6 +164,17 @@ def main():
                 if index == tiles - 1:
                     expect += codestream.EOC
                 out.write('end\n')
+                if zeroed:
+                    out.write('replay\n')
+                    out.write('tile %d %d %d %d %d\n' % (index, slot, band, unpadded, int(pad)))
+                    for line in out.getvalue().splitlines():
+                        if line == 'replay':
+                            break
+                        word = line.split()[0]
+                        if word == 'body' and int(line.split()[1]) in zeroed:
+                            continue
+                        if word in ('pkt', 'hdr', 'body', 'end'):
+                            out.write(line + '\n')
                 out.write('expect %d %s\n' % (len(expect), expect.hex()))
                 final_out.write('tile %d %d %d %d %d\n' % (index, slot, band, unpadded,
                                                            int(pad)))

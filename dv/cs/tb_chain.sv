@@ -47,6 +47,12 @@ module tb_chain;
   logic cs_eoc_bank;
   logic cs_reenc_valid;
   logic [IJ2_DESC_W-1:0] cs_reenc_data;
+  logic cs_zero_valid;
+  logic cs_zero_ready;
+  logic [IJ2_DESC_W-1:0] cs_zero_data;
+  logic pcrd_zero_done;
+  logic t2_replay_valid;
+  logic [7:0] t2_replay_slot;
 
   // one memory port per unit
   logic [2:0] ar_valid, ar_ready, r_valid, r_last, r_err;
@@ -75,6 +81,7 @@ module tb_chain;
   logic [31:0] flip_addr;
   byte flip_value;
   int flip_tile = -1;
+  bit flip_stuck = 1'b0;
   int events_expected = 0;
   int reencodes = 0;
   bit ret_busy = 1'b0;
@@ -103,6 +110,10 @@ module tb_chain;
       .cs_reenc_valid(cs_reenc_valid),
       .cs_reenc_ready(1'b1),
       .cs_reenc_data(cs_reenc_data),
+      .cs_zero_valid(cs_zero_valid),
+      .cs_zero_ready(cs_zero_ready),
+      .cs_zero_data(cs_zero_data),
+      .pcrd_zero_done(pcrd_zero_done),
       .pcrd_tile_valid(pcrd_tile_valid),
       .pcrd_tile_ready(pcrd_tile_ready),
       .pcrd_tile_data(pcrd_tile_data),
@@ -195,6 +206,12 @@ module tb_chain;
       .cs_reenc_ready(1'b1),
       .cs_reenc_data(cs_reenc_data),
       .disp_reenc_done(disp_reenc_done),
+      .cs_zero_valid(cs_zero_valid),
+      .cs_zero_ready(cs_zero_ready),
+      .cs_zero_data(cs_zero_data),
+      .pcrd_zero_done(pcrd_zero_done),
+      .t2_replay_valid(t2_replay_valid),
+      .t2_replay_slot(t2_replay_slot),
       .mem_ar_valid(ar_valid[2]),
       .mem_ar_ready(ar_ready[2]),
       .mem_ar_addr(ar_addr[2]),
@@ -313,6 +330,17 @@ module tb_chain;
         tiles_out++;
       end
     end
+    // a record rewritten with zero passes reaches the tier-2 memory too
+    if (rst_n && pcrd_zero_done) begin
+      for (int beat = 0; beat <= layers; beat++) begin
+        automatic
+        logic [31:0]
+        addr = SLOT_BASE + (32'(cs_zero_data[IJ2_DESC_SLOT_LSB+:8]) << SLOT_LOG2) + REC_OFF +
+            (32'(cs_zero_data[IJ2_DESC_BLK_LSB+:11]) << 11) + 32'd1536 + 32'(16 * beat);
+        g_mem[1].u_mem.backdoor_write_word(addr, g_mem[0].u_mem.backdoor_read_word(addr));
+      end
+      $display("tb_chain: block %0d rewritten with zero passes", cs_zero_data[IJ2_DESC_BLK_LSB+:11]);
+    end
     if (rst_n && cs_slot_free && fault_armed) begin
       g_mem[2].u_mem.clear_errors();
       fault_armed = 1'b0;
@@ -323,7 +351,7 @@ module tb_chain;
       if (rst_n && ev_valid[unit]) begin
         events++;
         $display("tb_chain: event %h from unit %0d", ev_data[unit], unit);
-        if (flip_tile >= 0) check_flip_event(unit, ev_data[unit]);
+        if (flip_tile >= 0 && !flip_stuck) check_flip_event(unit, ev_data[unit]);
         if (events_wanted.size() != 0) check_wanted_event(unit, ev_data[unit]);
       end
     end
@@ -383,16 +411,22 @@ module tb_chain;
     end
   end
 
-  // Sample ready between clock edges. A process resumed at the edge may see the values after
-  // that edge in some simulators, which would repeat or drop a retirement.
+  // Drive the retirement on the falling edge and sample ready in the middle of the cycle, as
+  // tb_cs does with its tokens, so that Verilator neither repeats nor drops one.
   task automatic send_ret(logic [IJ2_RET_W-1:0] item);
+    bit taken;
     while (ret_busy) @(posedge clk);
     ret_busy = 1'b1;
-    disp_ret_data  <= item;
-    disp_ret_valid <= 1'b1;
-    do @(negedge clk); while (!disp_ret_ready);
-    @(posedge clk);
-    disp_ret_valid <= 1'b0;
+    @(negedge clk);
+    disp_ret_data  = item;
+    disp_ret_valid = 1'b1;
+    do begin
+      #(CLK_HALF / 2.0);
+      taken = disp_ret_ready;
+      @(posedge clk);
+    end while (!taken);
+    @(negedge clk);
+    disp_ret_valid = 1'b0;
     ret_busy = 1'b0;
   endtask
 
@@ -409,7 +443,7 @@ module tb_chain;
         check(flip_tile >= 0 && cs_reenc_data == flip_item[IJ2_DESC_W-1:0],
               "re-encode request carries the descriptor of the flipped block");
         repeat ($urandom_range(50, 300)) @(posedge clk);
-        g_mem[2].u_mem.backdoor_write_byte(flip_addr, flip_value);
+        if (!flip_stuck) g_mem[2].u_mem.backdoor_write_byte(flip_addr, flip_value);
         send_ret(flip_item);
         disp_reenc_done <= 1'b1;
         @(posedge clk);
@@ -552,13 +586,14 @@ module tb_chain;
       end else if ($sscanf(line, "event %h %d %d %d", crc, length, tx, npass) == 4) begin
         events_wanted.push_back({5'd0, 11'(npass), 4'd0, 12'(tx), 1'b0, 23'(length), 2'd0, 6'(crc)});
         events_expected++;
-      end else if ($sscanf(line, "flip %d %d", length, zero) == 2) begin
+      end else if ($sscanf(line, "flip %d %d %d", length, zero, coded) == 3) begin
         flip_item = last_item;
         flip_tile = index;
+        flip_stuck = coded[0];
         flip_addr = cw_base + (32'(k) << CW_LOG2) + 32'(length);
         flip_value = 8'(g_mem[2].u_mem.backdoor_read_byte(flip_addr));
         g_mem[2].u_mem.backdoor_write_byte(flip_addr, flip_value ^ 8'(1 << zero));
-        events_expected = 1;
+        if (!flip_stuck) events_expected = 1;
         $display("tb_chain: tile %0d block %0d, bit %0d of codeword byte %0d flipped", index, k,
                  zero, length);
       end else if ($sscanf(line, "expect %d", expect_bytes) == 1) begin

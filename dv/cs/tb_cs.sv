@@ -40,6 +40,12 @@ module tb_cs;
   logic cs_reenc_ready = 1'b0;
   logic [IJ2_DESC_W-1:0] cs_reenc_data;
   logic disp_reenc_done = 1'b0;
+  logic cs_zero_valid;
+  logic cs_zero_ready = 1'b0;
+  logic [IJ2_DESC_W-1:0] cs_zero_data;
+  logic pcrd_zero_done = 1'b0;
+  logic t2_replay_valid;
+  logic [7:0] t2_replay_slot;
   logic mem_ar_valid;
   logic mem_ar_ready;
   logic [31:0] mem_ar_addr;
@@ -93,6 +99,10 @@ module tb_cs;
   int reencodes = 0;
   int transfer_band = -1;
   int packet_res = 0;
+  int failed_block = -1;
+  int zero_requests = 0;
+  bit replay_allowed = 1'b0;
+  logic [IJ2_TMSG_W-1:0] tile_message;
   int body_res[int];
   bit desc_lost[int];
 
@@ -165,13 +175,16 @@ module tb_cs;
       packet_res = t2_tk_data[22:20];
     if (rst_n && t2_tk_valid && t2_tk_ready && t2_tk_data[IJ2_TK_PAYLOAD_W+:3] == IJ2_TK_BODY)
       body_res[t2_tk_data[IJ2_TK_BODY_BLK_LSB+:11]] = packet_res;
-    if (rst_n && t2_tile_valid) check(1'b0, "replay requested, though every fault here clears");
+    if (rst_n && t2_tile_valid && !replay_allowed)
+      check(1'b0, "replay requested, though every fault of this tile clears");
     if (rst_n && cs_slot_free) slots_freed++;
     if (rst_n && cs_eoc_valid) eocs++;
     if (rst_n && ev_valid && ev_ready) begin
       events++;
       $display("tb_cs: event %h", ev_data);
       check_block_event(ev_data);
+      if (ev_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_REENCODE_FAIL)
+        failed_block = ev_data[IJ2_EV_BLK_LSB+:11];
     end
   end
 
@@ -285,14 +298,46 @@ module tb_cs;
     end
   end
 
-  // Sample ready between clock edges. A process resumed at the edge may see the values after
-  // that edge in some simulators, which would repeat or drop a token.
+  // Drive the token on the falling edge and sample ready in the middle of the cycle. Verilator
+  // may resume a process after the rising edge's updates and may reorder two nonblocking writes
+  // of one step, which repeated or dropped tokens when they were driven on the rising edge.
+  // Stand in for the rate unit: take the zero-pass request of a block that failed after its
+  // re-encode and answer once its record would be written.
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (rst_n && cs_zero_valid) begin
+        // let the REENCODE_FAIL event ahead of the request leave its queue
+        repeat ($urandom_range(3, 8)) @(negedge clk);
+        zero_requests++;
+        check(cs_zero_data[IJ2_DESC_BLK_LSB+:11] == 11'(failed_block) &&
+              cs_zero_data[IJ2_DESC_SLOT_LSB+:8] == dut.tile_q[IJ2_TMSG_SLOT_LSB+:8],
+              $sformatf("zero passes asked for block %0d in slot %0d, block %0d failed",
+                        cs_zero_data[IJ2_DESC_BLK_LSB+:11], cs_zero_data[IJ2_DESC_SLOT_LSB+:8],
+                        failed_block));
+        cs_zero_ready = 1'b1;
+        @(negedge clk);
+        cs_zero_ready = 1'b0;
+        repeat ($urandom_range(10, 80)) @(negedge clk);
+        pcrd_zero_done = 1'b1;
+        @(negedge clk);
+        pcrd_zero_done = 1'b0;
+      end
+    end
+  end
+
   task automatic send_token(logic [2:0] kind, logic [IJ2_TK_PAYLOAD_W-1:0] payload);
-    t2_tk_data  <= {kind, payload};
-    t2_tk_valid <= 1'b1;
-    do @(negedge clk); while (!t2_tk_ready);
-    @(posedge clk);
-    t2_tk_valid <= 1'b0;
+    bit taken;
+    @(negedge clk);
+    t2_tk_data  = {kind, payload};
+    t2_tk_valid = 1'b1;
+    do begin
+      #(CLK_HALF / 2.0);
+      taken = t2_tk_ready;
+      @(posedge clk);
+    end while (!taken);
+    @(negedge clk);
+    t2_tk_valid = 1'b0;
     if ($urandom_range(0, 3) == 0) repeat ($urandom_range(1, 5)) @(posedge clk);
   endtask
 
@@ -371,6 +416,7 @@ module tb_cs;
         received.delete();
         transfer_done = 1'b0;
         transfer_band = -1;
+        tile_message = payload[IJ2_TMSG_W-1:0];
         send_token(IJ2_TK_TILE_START, payload);
       end else if ($sscanf(line, "pkt %d %d", index, count) == 2) begin
         automatic logic [IJ2_TK_PAYLOAD_W-1:0] payload = '0;
@@ -397,6 +443,18 @@ module tb_cs;
         u_mem.add_read_error(record_addr(slot, k), record_addr(slot, k) + 32'd15);
         desc_lost[slot*4096+k] = 1'b1;
         fix_pending = 1'b0;
+      end else if (line.substr(0, 5) == "replay") begin
+        // stand in for tier-2: take the replay of the tile, whose tokens follow
+        replay_allowed = 1'b1;
+        while (!t2_tile_valid) @(negedge clk);
+        check(t2_tile_data == tile_message && t2_replay_valid &&
+              t2_replay_slot == tile_message[IJ2_TMSG_SLOT_LSB+:8],
+              "replay carries the tile's own emit message");
+        t2_tile_ready = 1'b1;
+        @(negedge clk);
+        t2_tile_ready = 1'b0;
+        replay_allowed = 1'b0;
+        $display("tb_cs: tile sent again without block %0d", failed_block);
       end else if (line.substr(0, 6) == "psoterr") begin
         psot_fault = 1'b1;
       end else if (line.substr(0, 4) == "rberr") begin
@@ -491,7 +549,7 @@ module tb_cs;
           "%0d slots freed for %0d tile-parts", slots_freed, transfers));
     check(eocs == 3, $sformatf("%0d EOC pulses, expected 3", eocs));
     check(reencodes > 0, "no block was re-encoded");
-    $display("tb_cs: %0d re-encodes", reencodes);
+    $display("tb_cs: %0d re-encodes, %0d zero-pass requests", reencodes, zero_requests);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_cs failed");
     $finish;
