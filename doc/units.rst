@@ -152,6 +152,11 @@ staged read-back error                     the burst is read once more, then the
                                            decisions and closing packet
 uncorrectable prefix CRC of a block in the the piece is copied without its CRC check and the CRC it
 codestream unit                            computes is stored for the next piece (CS_CRC_UNC)
+uncorrectable beat in the replay RAM of    the burst is written as read and the tile-part is rebuilt in
+the codestream unit                        the spare area (REPLAY_UNC)
+tile message or block number of the        logged once (CS_VOTE_UNC) and the first copy is used; a wrong
+codestream unit without a majority         block number fails its CRC check and is handled as a CRC
+                                           mismatch
 ========================================== =============================================================
 
 A rebuilt tile-part resumes output at the byte offset already reached, once the CRC-32 of its

@@ -3,4 +3,6 @@
 rtl/ij2_cs_hdr.v
 rtl/ij2_cs_wr.v
 rtl/ij2_cs_rd.v
+rtl/ij2_cs_out.v
+rtl/ij2_cs_pad.v
 rtl/ij2_cs.v

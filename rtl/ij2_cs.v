@@ -180,23 +180,31 @@ module ij2_cs (
   // tile-part size that tier-2 found for a padded tile
   localparam TS_SIZE_LSB = 48;
   localparam TS_SIZED = 80;
-  localparam [31:0] COM_MAX = 32'd65537;
   localparam PK_REWIND = 23;
   localparam PK_RES_LSB = 20;
 
 
-  reg [5:0] state_q;
+  wire [5:0] state_q;
+  reg [5:0] state_d;
+  wire state_cor;
+  wire tile_cor;
+  wire tile_unc;
+  wire block_cor;
+  wire block_unc;
+  wire wr_state_cor;
+  wire replay_cor;
+  wire replay_unc;
+  reg vote_unc_q;
+  wire vote_unc_log;
 
   // tile
-  reg [IJ2_TMSG_W-1:0] tile_q;
+  wire [IJ2_TMSG_W-1:0] tile_q;
   wire [IJ2_CFG_W-1:0] cfg_tile;
   reg [IJ2_ADDR_W-1:0] slot_addr_q;
   reg [IJ2_ADDR_W-1:0] tp_base_q;
   reg [IJ2_ADDR_W-1:0] cw_base_q;
-  reg first_tile_q;
-  reg last_tile_q;
-  reg [11:0] tiles_x_q;
-  reg [11:0] tiles_y_q;
+  wire first_tile_q;
+  wire last_tile_q;
   reg [6:0] index_q;
   reg [31:0] staged_q;
   reg [31:0] sot_off_q;
@@ -207,22 +215,10 @@ module ij2_cs (
   wire readback_bad;
   reg tp_sized_q;
   reg [31:0] tp_size_q;
-  reg [16:0] rem_w_q;
-  reg [16:0] rem_h_q;
-  reg [11:0] tile_w_q;
-  reg [11:0] tile_h_q;
-  reg [23:0] area_q;
-  reg [28:0] pad_budget_q;
-  reg [31:0] com_left_q;
-  reg [31:0] seg_left_q;
-  wire pad_on;
+  wire com_more;
+  wire [31:0] seg_left;
   wire [3:0] pad_last;
-  wire [39:0] pad_product;
-  wire [31:0] seg_full;
-  wire [31:0] seg_size;
   wire [15:0] com_lcom;
-  reg [27:0] out_beat_q;
-  reg rb_retried_q;
 
   // spare-area rebuild
   reg spare_q;
@@ -230,18 +226,14 @@ module ij2_cs (
   reg rebuild_go_q;
   reg [1:0] rebuild_cause_q;
   reg [31:0] resume_q;
-  reg [31:0] skip_left_q;
-  reg rebuild_pending_q;
   reg zero_prefix_q;
-  reg [31:0] sent_crc_q;
-  reg [31:0] skip_crc_q;
-  reg out_crc_valid_q;
-  reg out_crc_skip_q;
-  reg [63:0] out_crc_data_q;
-  reg [3:0] out_crc_count_q;
-  wire [31:0] out_crc_next;
-  wire skip_active;
   wire out_step;
+  wire out_pop;
+  wire out_last;
+  wire sent_bad;
+  wire rb_retried;
+  wire [IJ2_CS_BEAT_W-1:0] out_beat;
+  wire prefix_match;
   wire replay_emit;
   wire rebuild_log;
   wire tile_open;
@@ -251,10 +243,8 @@ module ij2_cs (
   reg zero_done_q;
   reg [IJ2_DESC_W-1:0] zero_desc;
   wire [IJ2_ADDR_W-1:0] tp_area;
-  wire [15:0] tiles_x;
-  wire [15:0] tiles_y;
   // body piece
-  reg [K_W-1:0] body_k_q;
+  wire [K_W-1:0] body_k_q;
   reg [19:0] body_off_q;
   reg [19:0] body_len_q;
   reg [31:0] body_crc_exp_q;
@@ -331,8 +321,6 @@ module ij2_cs (
   wire [IJ2_DATA_W:0] rq_out_data;
 
   // output
-  reg [31:0] out_left_q;
-  reg out_half_q;
 
   // checks
   wire [IJ2_ADDR_W-1:0] slot_addr;
@@ -497,8 +485,8 @@ module ij2_cs (
         pack_count = 5'd6;
       end
       S_COM_ZERO: begin
-        pack_push  = pack_ready && (seg_left_q != 32'd0);
-        pack_count = (seg_left_q >= 32'd8) ? 5'd8 : {1'b0, seg_left_q[3:0]};
+        pack_push  = pack_ready && (seg_left != 32'd0);
+        pack_count = (seg_left >= 32'd8) ? 5'd8 : {1'b0, seg_left[3:0]};
       end
       S_TOK: begin
         pack_push = t2_tk_valid && tk_type == IJ2_TK_HDR && pack_ready;
@@ -520,7 +508,7 @@ module ij2_cs (
         pack_flush = 1'b1;
       end
       S_OUT: begin
-        rq_out_ready = out_step && (out_half_q || out_left_q <= 32'd8);
+        rq_out_ready = out_pop;
       end
       S_RB_DRAIN, S_DESC_WAIT: begin
         rq_out_ready = rq_out_valid;
@@ -594,6 +582,9 @@ module ij2_cs (
       .wr_out(wr_out),
       .replay_idle(wr_replay_idle),
       .data_retried(wr_data_retried),
+      .replay_cor(replay_cor),
+      .replay_unc(replay_unc),
+      .state_cor(wr_state_cor),
       .mem_aw_valid(mem_aw_valid),
       .mem_aw_ready(mem_aw_ready),
       .mem_aw_addr(mem_aw_addr),
@@ -621,8 +612,8 @@ module ij2_cs (
       rd_start_addr  = {body_src_q[31:4], 4'd0};
       rd_start_beats = rd_body_beats;
     end else if (state_q == S_RB_AGAIN) begin
-      rd_start_addr  = tp_base_q + {out_beat_q, 4'd0};
-      rd_start_beats = rd_staged_beats - out_beat_q;
+      rd_start_addr  = tp_base_q + {out_beat, 4'd0};
+      rd_start_beats = rd_staged_beats - out_beat;
     end else if (state_q == S_DESC1) begin
       rd_start_addr = desc_base_q + {{(IJ2_ADDR_W - K_W - IJ2_REC_BYTES_LOG2) {1'b0}}, body_k_q,
           IJ2_REC_DESC_OFF[IJ2_REC_BYTES_LOG2-1:0]};
@@ -664,65 +655,289 @@ module ij2_cs (
       .mem_r_err(mem_r_err)
   );
 
-  // beats already sent, and one retry per tile-part
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_beat_q   <= 28'd0;
-      rb_retried_q <= 1'b0;
-    end else if (readback_start) begin
-      out_beat_q   <= 28'd0;
-      rb_retried_q <= 1'b0;
-    end else begin
-      if (state_q == S_OUT && rq_out_valid && rq_out_ready) begin
-        out_beat_q <= out_beat_q + 28'd1;
-      end
-      if (state_q == S_RB_AGAIN) begin
-        rb_retried_q <= 1'b1;
-      end
-    end
-  end
+  ij2_cs_out #(
+      .DATA_W(IJ2_DATA_W),
+      .OFF_W (IJ2_CS_OFF_W),
+      .BEAT_W(IJ2_CS_BEAT_W)
+  ) u_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fresh(state_q == S_SETUP0 && !spare_q),
+      .start(readback_start),
+      .load(state_q == S_PATCH_WAIT && state_d == S_OUT),
+      .active(state_q == S_OUT),
+      .again(state_q == S_RB_AGAIN),
+      .staged(staged_q),
+      .spare(spare_q),
+      .resume(resume_q),
+      .band(tile_q[IJ2_TMSG_BAND_LSB+:2]),
+      .beat_valid(rq_out_valid),
+      .beat_data(rq_out_data[IJ2_DATA_W-1:0]),
+      .beat_err(rq_out_data[IJ2_DATA_W]),
+      .beat_pop(out_pop),
+      .m_cs_tdata(m_cs_tdata),
+      .m_cs_tkeep(m_cs_tkeep),
+      .m_cs_tlast(m_cs_tlast),
+      .m_cs_tdest(m_cs_tdest),
+      .m_cs_tvalid(m_cs_tvalid),
+      .m_cs_tready(m_cs_tready),
+      .out_step(out_step),
+      .out_last(out_last),
+      .readback_bad(readback_bad),
+      .sent_bad(sent_bad),
+      .rb_retried(rb_retried),
+      .sent_beats(out_beat),
+      .rebuild_log(rebuild_log),
+      .prefix_match(prefix_match)
+  );
 
-  // output beats, eight bytes at a time
-  assign m_cs_tvalid = rst_n && (state_q == S_OUT) && rq_out_valid && (out_left_q != 32'd0) &&
-      !readback_bad && !skip_active && !rebuild_pending_q;
-  assign skip_active = (skip_left_q != 32'd0) && (out_left_q > 32'd8);
-  assign out_step = skip_active ? (rq_out_valid && !readback_bad) : (m_cs_tvalid && m_cs_tready);
-
-  // A staged beat that comes back with an error is read once more before any of it leaves, and
-  // a second error starts the rebuild. Only a rebuilt tile-part sends such a beat as read.
-  assign readback_bad = rq_out_valid && rq_out_data[IJ2_DATA_W] && !out_half_q &&
-      !(rb_retried_q && spare_q);
-  assign m_cs_tdata = out_half_q ? rq_out_data[127:64] : rq_out_data[63:0];
-  assign m_cs_tkeep = (out_left_q >= 32'd8) ? 8'hFF : ((8'd1 << out_left_q[2:0]) - 8'd1);
-  assign m_cs_tlast = (out_left_q <= 32'd8);
-  assign m_cs_tdest = tile_q[IJ2_TMSG_BAND_LSB+:2];
-
-  // tile grid of the band
-  assign tiles_x = ({1'b0, cfg_tile[IJ2_CFG_WIDTH_LSB+:15]} +
-      ((16'd256 << cfg_tile[IJ2_CFG_TILE_LSB+:2]) - 16'd1)) >>
-      (4'd8 + {2'd0, cfg_tile[IJ2_CFG_TILE_LSB+:2]});
-  assign tiles_y = ({1'b0, cfg_tile[IJ2_CFG_HEIGHT_LSB+:15]} +
-      ((16'd256 << cfg_tile[IJ2_CFG_TILE_LSB+:2]) - 16'd1)) >>
-      (4'd8 + {2'd0, cfg_tile[IJ2_CFG_TILE_LSB+:2]});
-
-  // Fixed-rate padding fills a sized tile-part up to the last layer's budget with COM segments of
-  // at most 65,537 bytes; no segment is left shorter than its 6-byte header.
-  assign pad_on = cfg_tile[IJ2_CFG_PAD_LSB] && tp_sized_q;
+  ij2_cs_pad #(
+      .DIM_W (IJ2_CFG_DIM_W),
+      .TILE_W(IJ2_TILE_W),
+      .RATE_W(IJ2_CFG_RATE_W),
+      .OFF_W (IJ2_CS_OFF_W)
+  ) u_pad (
+      .clk(clk),
+      .setup0(state_q == S_SETUP0),
+      .setup1(state_q == S_SETUP1),
+      .setup2(state_q == S_SETUP2),
+      .setup3(state_q == S_SETUP3),
+      .setup4(state_q == S_SETUP4),
+      .com_push(state_q == S_COM && pack_push),
+      .zero_push(state_q == S_COM_ZERO && pack_push),
+      .tile(tile_q[IJ2_TMSG_TILE_LSB+:IJ2_TILE_W]),
+      .image_w(cfg_tile[IJ2_CFG_WIDTH_LSB+:IJ2_CFG_DIM_W]),
+      .image_h(cfg_tile[IJ2_CFG_HEIGHT_LSB+:IJ2_CFG_DIM_W]),
+      .tile_code(cfg_tile[IJ2_CFG_TILE_LSB+:2]),
+      .pad_on(cfg_tile[IJ2_CFG_PAD_LSB] && tp_sized_q),
+      .last_rate(cfg_tile[IJ2_CFG_RATE_LSB+IJ2_CFG_RATE_W*pad_last[2:0]+:IJ2_CFG_RATE_W]),
+      .tp_size(tp_size_q),
+      .first_tile(first_tile_q),
+      .last_tile(last_tile_q),
+      .com_more(com_more),
+      .seg_left(seg_left),
+      .com_lcom(com_lcom)
+  );
   assign pad_last = cfg_tile[IJ2_CFG_LAYERS_LSB+:4] - 4'd1;
-  assign pad_product = {16'd0, area_q} *
-      {24'd0, cfg_tile[IJ2_CFG_RATE_LSB+IJ2_CFG_RATE_W*pad_last[2:0]+:IJ2_CFG_RATE_W]};
-  assign seg_full = (com_left_q > COM_MAX) ? COM_MAX : com_left_q;
-  assign seg_size = (com_left_q - seg_full != 32'd0 && com_left_q - seg_full < 32'd6) ?
-      com_left_q - 32'd6 : seg_full;
-  assign com_lcom = seg_size[15:0] - 16'd2;
 
   // sequencer
   assign slot_addr = cfg_glb[IJ2_GLB_SLOT_BASE_LSB+:32] +
       ({24'd0, tile_q[IJ2_TMSG_SLOT_LSB+:8]} << cfg_glb[IJ2_GLB_SLOT_LOG2_LSB+:5]);
 
+  // voted tile message and block number
+  ij2_vote_word #(
+      .WIDTH(IJ2_TMSG_W)
+  ) u_tile_vote (
+      .clk(clk),
+      .rst_n(rst_n),
+      .we(state_q == S_IDLE && tk_take),
+      .d(tk_payload[IJ2_TMSG_W-1:0]),
+      .q(tile_q),
+      .err_cor(tile_cor),
+      .err_unc(tile_unc)
+  );
+
+  ij2_vote_word #(
+      .WIDTH(K_W)
+  ) u_block_vote (
+      .clk(clk),
+      .rst_n(rst_n),
+      .we(state_q == S_TOK && tk_take && tk_type == IJ2_TK_BODY),
+      .d(tk_payload[IJ2_TK_BODY_BLK_LSB+:K_W]),
+      .q(body_k_q),
+      .err_cor(block_cor),
+      .err_unc(block_unc)
+  );
+
+  // A word without a majority is logged once, and the unit goes on with the first copy.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= S_IDLE;
+      vote_unc_q <= 1'b0;
+    end else begin
+      vote_unc_q <= tile_unc || block_unc;
+    end
+  end
+  assign vote_unc_log = (tile_unc || block_unc) && !vote_unc_q;
+
+  // The sequencer state is voted bit by bit, because it feeds back on itself every cycle.
+  ij2_vote_bit #(
+      .WIDTH(6),
+      .RESET_VALUE(S_IDLE)
+  ) u_state_vote (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d(state_d),
+      .q(state_q),
+      .err(state_cor)
+  );
+
+  // next sequencer state
+  always @(*) begin
+    state_d = state_q;
+    case (state_q)
+      S_IDLE: begin
+        if (tk_take) begin
+          state_d = S_SETUP0;
+        end
+      end
+      S_SETUP0: state_d = S_SETUP1;
+      S_SETUP1: state_d = S_SETUP2;
+      S_SETUP2: state_d = S_SETUP3;
+      S_SETUP3: state_d = S_SETUP4;
+      S_SETUP4: begin
+        state_d = first_tile_q ? S_MAIN : S_SOT;
+      end
+      S_MAIN: begin
+        if (pack_push && index_q + 7'd1 == main_len) begin
+          state_d = S_SOT;
+        end
+      end
+      S_SOT: begin
+        if (pack_push && index_q == 7'd11) begin
+          state_d = (com_more) ? S_COM : S_SOD;
+        end
+      end
+      S_COM: begin
+        if (pack_push) begin
+          state_d = S_COM_ZERO;
+        end
+      end
+      S_COM_ZERO: begin
+        if (pack_push && seg_left <= 32'd8) begin
+          state_d = (com_more) ? S_COM : S_SOD;
+        end else if (seg_left == 32'd0) begin
+          state_d = (com_more) ? S_COM : S_SOD;
+        end
+      end
+      S_SOD: begin
+        if (pack_push && index_q == 7'd13) begin
+          state_d = S_TOK;
+        end
+      end
+      S_TOK: begin
+        if (tk_take && tk_type == IJ2_TK_PKT_START && tk_payload[PK_REWIND]) begin
+          state_d = S_REWIND;
+        end else if (tk_take && tk_type == IJ2_TK_BODY) begin
+          state_d = S_BODY_SETUP;
+        end else if (tk_take && tk_type == IJ2_TK_TILE_END) begin
+          state_d = last_tile_q ? S_EOC : S_FLUSH;
+        end
+      end
+      S_BODY_SETUP: begin
+        if (pack_ready) begin
+          state_d = S_BODY_ADDR;
+        end
+      end
+      S_BODY_ADDR: begin
+        state_d = S_BODY;
+      end
+      S_BODY: begin
+        if (body_left_q == 20'd0 && !piece_valid_q && rd_idle) begin
+          state_d = S_BODY_CHECK;
+        end
+      end
+      S_BODY_CHECK: begin
+        state_d = body_fail ? S_DESC0 : S_TOK;
+      end
+      S_DESC0: state_d = S_DESC1;
+      S_DESC1: state_d = S_DESC_WAIT;
+      S_DESC_WAIT: begin
+        if (rq_out_valid) begin
+          state_d = S_FAIL_LOG;
+        end
+      end
+      S_FAIL_LOG: begin
+        if (retry_q && !desc_bad_q) begin
+          state_d = S_REENC_REQ;
+        end else begin
+          state_d = spare_q ? S_TOK : S_REENC_FAIL;
+        end
+      end
+      S_REENC_REQ: begin
+        if (cs_reenc_ready) begin
+          state_d = S_REWIND;
+        end
+      end
+      S_REENC_WAIT: begin
+        if (reenc_done_q) begin
+          state_d = S_BODY_SETUP;
+        end
+      end
+      S_REENC_FAIL: state_d = reemit_q ? S_TOK : S_ZERO_REQ;
+      S_ZERO_REQ: begin
+        if (cs_zero_ready) begin
+          state_d = S_ZERO_WAIT;
+        end
+      end
+      S_ZERO_WAIT: begin
+        if (zero_done_q) begin
+          state_d = S_TOK;
+        end
+      end
+      S_EOC: begin
+        if (pack_push && index_q[0]) begin
+          state_d = S_FLUSH;
+        end
+      end
+      S_FLUSH: begin
+        if (pack_fill_q == 5'd0 || (wq_in_valid && wq_in_ready && pack_fill_q < 5'd16)) begin
+          state_d = S_DRAIN;
+        end
+      end
+      S_REWIND: begin
+        if (rewind_ready) begin
+          state_d = rewind_piece_q ? S_REENC_WAIT : S_TOK;
+        end
+      end
+      S_DRAIN: begin
+        if (wq_count == 0 && !wr_in_burst && !wr_aw_pending && wr_out == 6'd0 &&
+            wr_replay_idle) begin
+          state_d = ((tp_lost_q && !spare_q) || realloc_q) ? S_REPLAY : S_PATCH;
+        end
+      end
+      S_PATCH: begin
+        if (patch_done) begin
+          state_d = S_PATCH_WAIT;
+        end
+      end
+      S_PATCH_WAIT: begin
+        if (wr_out == 6'd0 && patch_err && !patch_retry) begin
+          state_d = S_PATCH;
+        end else if (wr_out == 6'd0 && patch_err && !spare_q) begin
+          state_d = S_REPLAY;
+        end else if (wr_out == 6'd0) begin
+          state_d = S_OUT;
+        end
+      end
+      S_OUT: begin
+        if (readback_bad) begin
+          state_d = S_RB_DRAIN;
+        end else if (out_step && out_last) begin
+          state_d = S_DONE;
+        end
+      end
+      S_RB_DRAIN: begin
+        if (rd_drained && !rq_out_valid) begin
+          state_d = rebuild_go_q ? S_REPLAY : S_RB_AGAIN;
+        end
+      end
+      S_REPLAY: begin
+        if (t2_tile_ready) begin
+          state_d = S_IDLE;
+        end
+      end
+      S_RB_AGAIN: state_d = S_OUT;
+      S_DONE: begin
+        if (rd_drained && !rq_out_valid) begin
+          state_d = S_IDLE;
+        end
+      end
+      default: state_d = S_IDLE;
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       wr_flush_q <= 1'b0;
       cs_slot_free <= 1'b0;
       cs_eoc_valid <= 1'b0;
@@ -730,8 +945,6 @@ module ij2_cs (
       cs_eoc_bank <= 1'b0;
       index_q <= 7'd0;
       staged_q <= 32'd0;
-      out_left_q <= 32'd0;
-      out_half_q <= 1'b0;
       body_err_q <= 1'b0;
     end else begin
       cs_slot_free <= 1'b0;
@@ -742,204 +955,65 @@ module ij2_cs (
       case (state_q)
         S_IDLE: begin
           if (tk_take) begin
-            state_q <= S_SETUP0;
             staged_q <= 32'd0;
             wr_flush_q <= 1'b0;
           end
         end
-        S_SETUP0: state_q <= S_SETUP1;
-        S_SETUP1: state_q <= S_SETUP2;
-        S_SETUP2: state_q <= S_SETUP3;
-        S_SETUP3: state_q <= S_SETUP4;
-        S_SETUP4: begin
-          index_q <= 7'd0;
-          state_q <= first_tile_q ? S_MAIN : S_SOT;
-        end
+        S_SETUP4: index_q <= 7'd0;
         S_MAIN: begin
           if (pack_push) begin
-            index_q <= index_q + 7'd1;
-            if (index_q + 7'd1 == main_len) begin
-              index_q <= 7'd0;
-              state_q <= S_SOT;
-            end
+            index_q <= (index_q + 7'd1 == main_len) ? 7'd0 : index_q + 7'd1;
           end
         end
-        S_SOT: begin
+        S_SOT, S_SOD, S_EOC: begin
           if (pack_push) begin
             index_q <= index_q + 7'd1;
-            if (index_q == 7'd11) begin
-              state_q <= (com_left_q != 32'd0) ? S_COM : S_SOD;
-            end
-          end
-        end
-        S_COM: begin
-          if (pack_push) begin
-            state_q <= S_COM_ZERO;
-          end
-        end
-        S_COM_ZERO: begin
-          if (pack_push && seg_left_q <= 32'd8) begin
-            state_q <= (com_left_q != 32'd0) ? S_COM : S_SOD;
-          end else if (seg_left_q == 32'd0) begin
-            state_q <= (com_left_q != 32'd0) ? S_COM : S_SOD;
-          end
-        end
-        S_SOD: begin
-          if (pack_push) begin
-            index_q <= index_q + 7'd1;
-            if (index_q == 7'd13) begin
-              state_q <= S_TOK;
-            end
           end
         end
         S_TOK: begin
           if (tk_take && tk_type == IJ2_TK_PKT_START && tk_payload[PK_REWIND]) begin
-            state_q <= S_REWIND;
             wr_flush_q <= 1'b1;
-          end else if (tk_take && tk_type == IJ2_TK_BODY) begin
-            state_q <= S_BODY_SETUP;
           end else if (tk_take && tk_type == IJ2_TK_TILE_END) begin
             index_q <= 7'd0;
-            state_q <= last_tile_q ? S_EOC : S_FLUSH;
           end
         end
-        S_BODY_SETUP: begin
-          if (pack_ready) begin
-            state_q <= S_BODY_ADDR;
-          end
-        end
-        S_BODY_ADDR: begin
-          state_q <= S_BODY;
-          body_err_q <= 1'b0;
-        end
+        S_BODY_ADDR: body_err_q <= 1'b0;
         S_BODY: begin
-          if (body_left_q == 20'd0 && !piece_valid_q && rd_idle) begin
-            state_q <= S_BODY_CHECK;
-          end
           if (piece_load && rq_out_data[IJ2_DATA_W]) begin
             body_err_q <= 1'b1;
           end
         end
-        S_BODY_CHECK: begin
-          state_q <= body_fail ? S_DESC0 : S_TOK;
-        end
-        S_DESC0: state_q <= S_DESC1;
-        S_DESC1: state_q <= S_DESC_WAIT;
-        S_DESC_WAIT: begin
-          if (rq_out_valid) begin
-            state_q <= S_FAIL_LOG;
-          end
-        end
-        S_FAIL_LOG: begin
-          if (retry_q && !desc_bad_q) begin
-            state_q <= S_REENC_REQ;
-          end else begin
-            state_q <= spare_q ? S_TOK : S_REENC_FAIL;
-          end
-        end
         S_REENC_REQ: begin
           if (cs_reenc_ready) begin
-            state_q <= S_REWIND;
             wr_flush_q <= 1'b1;
-          end
-        end
-        S_REENC_WAIT: begin
-          if (reenc_done_q) begin
-            state_q <= S_BODY_SETUP;
-          end
-        end
-        S_REENC_FAIL: state_q <= reemit_q ? S_TOK : S_ZERO_REQ;
-        S_ZERO_REQ: begin
-          if (cs_zero_ready) begin
-            state_q <= S_ZERO_WAIT;
-          end
-        end
-        S_ZERO_WAIT: begin
-          if (zero_done_q) begin
-            state_q <= S_TOK;
-          end
-        end
-        S_EOC: begin
-          if (pack_push) begin
-            index_q <= index_q + 7'd1;
-            if (index_q[0]) begin
-              state_q <= S_FLUSH;
-            end
           end
         end
         S_FLUSH: begin
           if (pack_fill_q == 5'd0 || (wq_in_valid && wq_in_ready && pack_fill_q < 5'd16)) begin
-            state_q <= S_DRAIN;
             wr_flush_q <= 1'b1;
           end
         end
         S_REWIND: begin
           if (rewind_ready) begin
-            state_q <= rewind_piece_q ? S_REENC_WAIT : S_TOK;
             wr_flush_q <= 1'b0;
             staged_q <= rewind_off;
           end
         end
         S_DRAIN: begin
-          if (wq_count == 0 && !wr_in_burst && !wr_aw_pending && wr_out == 6'd0 &&
-              wr_replay_idle) begin
-            state_q <= ((tp_lost_q && !spare_q) || realloc_q) ? S_REPLAY : S_PATCH;
+          if (state_d != S_DRAIN) begin
             wr_flush_q <= 1'b0;
           end
         end
-        S_PATCH: begin
-          if (patch_done) begin
-            state_q <= S_PATCH_WAIT;
-          end
-        end
-        S_PATCH_WAIT: begin
-          if (wr_out == 6'd0 && patch_err && !patch_retry) begin
-            state_q <= S_PATCH;
-          end else if (wr_out == 6'd0 && patch_err && !spare_q) begin
-            state_q <= S_REPLAY;
-          end else if (wr_out == 6'd0) begin
-            state_q <= S_OUT;
-            out_left_q <= staged_q;
-            out_half_q <= 1'b0;
-          end
-        end
-        S_OUT: begin
-          if (readback_bad) begin
-            state_q <= S_RB_DRAIN;
-          end else if (out_step) begin
-            out_half_q <= ~out_half_q;
-            if (out_left_q <= 32'd8) begin
-              out_left_q <= 32'd0;
-              state_q <= S_DONE;
-            end else begin
-              out_left_q <= out_left_q - 32'd8;
-              if (out_half_q) begin
-                out_half_q <= 1'b0;
-              end
-            end
-          end
-        end
-        S_RB_DRAIN: begin
-          if (rd_drained && !rq_out_valid) begin
-            state_q <= rebuild_go_q ? S_REPLAY : S_RB_AGAIN;
-          end
-        end
-        S_REPLAY: begin
-          if (t2_tile_ready) begin
-            state_q <= S_IDLE;
-          end
-        end
-        S_RB_AGAIN: state_q <= S_OUT;
         S_DONE: begin
           if (rd_drained && !rq_out_valid) begin
-            state_q <= S_IDLE;
             cs_slot_free <= 1'b1;
             cs_eoc_valid <= last_tile_q;
             cs_eoc_band <= tile_q[IJ2_TMSG_BAND_LSB+:2];
             cs_eoc_bank <= tile_q[IJ2_TMSG_BANK_LSB];
           end
         end
-        default: state_q <= S_IDLE;
+        default: begin
+        end
       endcase
     end
   end
@@ -948,58 +1022,19 @@ module ij2_cs (
   always @(posedge clk) begin
     case (state_q)
       S_IDLE: begin
-        tile_q <= tk_payload[IJ2_TMSG_W-1:0];
         tp_sized_q <= tk_payload[TS_SIZED];
         tp_size_q <= tk_payload[TS_SIZE_LSB+:32];
       end
       S_SETUP0: begin
-        rem_w_q <= {2'b0, cfg_tile[IJ2_CFG_WIDTH_LSB+:15]} -
-            ({11'd0, tile_q[IJ2_TMSG_TILE_LSB+IJ2_TILE_TX_LSB+:6]} <<
-            (5'd8 + {3'd0, cfg_tile[IJ2_CFG_TILE_LSB+:2]}));
-        rem_h_q <= {2'b0, cfg_tile[IJ2_CFG_HEIGHT_LSB+:15]} -
-            ({11'd0, tile_q[IJ2_TMSG_TILE_LSB+IJ2_TILE_TY_LSB+:6]} <<
-            (5'd8 + {3'd0, cfg_tile[IJ2_CFG_TILE_LSB+:2]}));
-        com_left_q <= 32'd0;
         slot_addr_q <= slot_addr;
-        tiles_x_q <= tiles_x[11:0];
-        tiles_y_q <= tiles_y[11:0];
-        first_tile_q <= (tile_q[IJ2_TMSG_TILE_LSB+:IJ2_TILE_IDX_W] == 12'd0);
-      end
-      S_SETUP2: begin
-        area_q <= tile_w_q * tile_h_q;
-      end
-      S_SETUP3: begin
-        pad_budget_q <= pad_product[39:11];
-      end
-      S_SETUP4: begin
-        com_left_q <= (pad_on && {3'd0, pad_budget_q} > tp_size_q + 32'd5) ?
-            {3'd0, pad_budget_q} - tp_size_q : 32'd0;
-      end
-      S_COM: begin
-        if (pack_push) begin
-          com_left_q <= com_left_q - seg_size;
-          seg_left_q <= seg_size - 32'd6;
-        end
-      end
-      S_COM_ZERO: begin
-        if (pack_push) begin
-          seg_left_q <= (seg_left_q >= 32'd8) ? seg_left_q - 32'd8 : 32'd0;
-        end
       end
       S_SETUP1: begin
-        tile_w_q <= (rem_w_q > ({5'd0, 12'd256} << cfg_tile[IJ2_CFG_TILE_LSB+:2])) ?
-            (12'd256 << cfg_tile[IJ2_CFG_TILE_LSB+:2]) : rem_w_q[11:0];
-        tile_h_q <= (rem_h_q > ({5'd0, 12'd256} << cfg_tile[IJ2_CFG_TILE_LSB+:2])) ?
-            (12'd256 << cfg_tile[IJ2_CFG_TILE_LSB+:2]) : rem_h_q[11:0];
         tp_base_q <= tp_area;
         cw_base_q <= slot_addr_q + cfg_glb[IJ2_GLB_CW_OFF_LSB+:32];
-        last_tile_q <= ({2'd0, tile_q[IJ2_TMSG_TILE_LSB+:IJ2_TILE_IDX_W]} + 14'd1 ==
-            tiles_x_q[6:0] * tiles_y_q[6:0]);
         sot_off_q <= first_tile_q ? {25'd0, main_len} : 32'd0;
       end
       S_TOK: begin
         if (tk_take && tk_type == IJ2_TK_BODY) begin
-          body_k_q <= tk_payload[IJ2_TK_BODY_BLK_LSB+:K_W];
           body_off_q <= tk_payload[IJ2_TK_BODY_OFF_LSB+:20];
           body_len_q <= tk_payload[IJ2_TK_BODY_LEN_LSB+:20];
           body_crc_exp_q <= tk_payload[IJ2_TK_BODY_CRC_LSB+:32];
@@ -1061,7 +1096,15 @@ module ij2_cs (
     if (state_q == S_FAIL_LOG) begin
       ev_in_data[IJ2_EV_DETAIL_LSB] = spare_q;
     end
-    if (state_q == S_BODY_CHECK && crc_lost_q) begin
+    if (vote_unc_log) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_CS_VOTE_UNC;
+      ev_in_data[IJ2_EV_DETAIL_LSB+:2] = {block_unc, tile_unc};
+    end else if (replay_unc) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_BLK_LSB+:K_W] = {K_W{1'b0}};
+      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_REPLAY_UNC;
+    end else if (state_q == S_BODY_CHECK && crc_lost_q) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_RES_LSB+:3] = pkt_res_q;
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_CS_CRC_UNC;
@@ -1079,14 +1122,12 @@ module ij2_cs (
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_BLK_LSB+:K_W] = {K_W{1'b0}};
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_REBUILD;
-      ev_in_data[IJ2_EV_DETAIL_LSB+:4] = {zero_prefix_q, skip_crc_q == sent_crc_q, rebuild_cause_q};
-    end else if ((state_q == S_OUT && readback_bad) ||
-                 (state_q == S_OUT && rb_retried_q && rq_out_valid && rq_out_data[IJ2_DATA_W] &&
-                  !out_half_q && out_step)) begin
+      ev_in_data[IJ2_EV_DETAIL_LSB+:4] = {zero_prefix_q, prefix_match, rebuild_cause_q};
+    end else if (readback_bad || sent_bad) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_BLK_LSB+:K_W] = {K_W{1'b0}};
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_READBACK_ERR;
-      ev_in_data[IJ2_EV_DETAIL_LSB] = rb_retried_q;
+      ev_in_data[IJ2_EV_DETAIL_LSB] = rb_retried;
     end else if (mem_b_valid && mem_b_err) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_BLK_LSB+:K_W] = {K_W{1'b0}};
@@ -1125,7 +1166,9 @@ module ij2_cs (
   // re-encode request with the descriptor read from the block record
   assign cs_reenc_valid = (state_q == S_REENC_REQ);
   assign cs_reenc_data = desc_q;
-  assign cor = {{(IJ2_NCOR - IJ2_COR_T2 - 1) {1'b0}}, crc_ram_cor, {IJ2_COR_T2{1'b0}}};
+  assign cor = {{(IJ2_NCOR - IJ2_COR_VOTE - 1) {1'b0}},
+      state_cor | wr_state_cor | tile_cor | block_cor,
+      {(IJ2_COR_VOTE - IJ2_COR_T2 - 1) {1'b0}}, crc_ram_cor | replay_cor, {IJ2_COR_T2{1'b0}}};
 
   // A piece restart rewinds like a packet, to the staged offset where the piece began.
   assign rewind_ready = (state_q == S_REWIND) && (pack_fill_q < 5'd16) && (wq_count == 0) &&
@@ -1189,8 +1232,6 @@ module ij2_cs (
   // read-back failed twice, is staged again from a replay of the tile by tier-2.
   assign tp_area = slot_addr_q + (spare_q ? cfg_glb[IJ2_GLB_SPARE_OFF_LSB+:32] :
       cfg_glb[IJ2_GLB_TP_OFF_LSB+:32]);
-  assign rebuild_log = (state_q == S_OUT) && rebuild_pending_q && !skip_active &&
-      !out_crc_valid_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1200,8 +1241,6 @@ module ij2_cs (
       rebuild_cause_q <= 2'd0;
       resume_q <= 32'd0;
       zero_prefix_q <= 1'b0;
-      skip_left_q <= 32'd0;
-      rebuild_pending_q <= 1'b0;
       realloc_q <= 1'b0;
       reemit_go_q <= 1'b0;
       reemit_q <= 1'b0;
@@ -1210,8 +1249,8 @@ module ij2_cs (
       // note a data burst lost twice
       if (state_q == S_IDLE && tk_take) begin
         tp_lost_q <= 1'b0;
-      end else if (mem_b_valid && mem_b_err && wr_data_retried && state_q != S_PATCH &&
-                   state_q != S_PATCH_WAIT) begin
+      end else if ((mem_b_valid && mem_b_err && wr_data_retried && state_q != S_PATCH &&
+                    state_q != S_PATCH_WAIT) || replay_unc) begin
         tp_lost_q <= 1'b1;
       end
 
@@ -1226,10 +1265,10 @@ module ij2_cs (
       if (readback_start) begin
         rebuild_go_q <= 1'b0;
       end else if (state_q == S_OUT && readback_bad) begin
-        rebuild_go_q <= rb_retried_q;
-        if (rb_retried_q) begin
+        rebuild_go_q <= rb_retried;
+        if (rb_retried) begin
           rebuild_cause_q <= 2'd2;
-          resume_q <= {out_beat_q, 4'd0};
+          resume_q <= {out_beat, 4'd0};
         end
       end
 
@@ -1262,57 +1301,8 @@ module ij2_cs (
       if (state_q == S_BODY_CHECK && spare_q && body_err_q && piece_off_q < resume_q) begin
         zero_prefix_q <= 1'b1;
       end
-
-      // skip the prefix already sent
-      if (readback_start) begin
-        skip_left_q <= spare_q ? resume_q : 32'd0;
-        rebuild_pending_q <= spare_q;
-      end else begin
-        if (out_step && skip_active) begin
-          skip_left_q <= skip_left_q - 32'd8;
-        end
-        if (rebuild_log) begin
-          rebuild_pending_q <= 1'b0;
-        end
-      end
     end
   end
-
-  // CRC of the bytes sent, and of the rebuilt prefix
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_crc_valid_q <= 1'b0;
-    end else begin
-      out_crc_valid_q <= out_step;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (out_step) begin
-      out_crc_data_q  <= m_cs_tdata;
-      out_crc_count_q <= (out_left_q >= 32'd8) ? 4'd8 : {1'b0, out_left_q[2:0]};
-      out_crc_skip_q  <= skip_active;
-    end
-    if (state_q == S_SETUP0 && !spare_q) begin
-      sent_crc_q <= 32'hFFFF_FFFF;
-    end
-    if (readback_start) begin
-      skip_crc_q <= 32'hFFFF_FFFF;
-    end else if (out_crc_valid_q && out_crc_skip_q) begin
-      skip_crc_q <= out_crc_next;
-    end else if (out_crc_valid_q) begin
-      sent_crc_q <= out_crc_next;
-    end
-  end
-
-  ij2_crc32 #(
-      .BYTES(8)
-  ) u_out_crc (
-      .crc_in(out_crc_skip_q ? skip_crc_q : sent_crc_q),
-      .data(out_crc_data_q),
-      .count(out_crc_count_q),
-      .crc_out(out_crc_next)
-  );
 
   // Emit messages wait while a tile is open, so that tier-2 is free for its replay.
   assign replay_emit = (state_q == S_REPLAY);
@@ -1344,12 +1334,7 @@ module ij2_cs (
   wire unused_inputs = &{
     1'b0,
     cfg_glb,
-    tiles_x_q,
-    tiles_y_q,
-    tiles_x,
-    tiles_y,
     pad_last,
-    pad_product,
     body_shift,
     ev_count
   };

@@ -26,6 +26,9 @@ module ij2_cs_wr (
     wr_out,
     replay_idle,
     data_retried,
+    replay_cor,
+    replay_unc,
+    state_cor,
     mem_aw_valid,
     mem_aw_ready,
     mem_aw_addr,
@@ -77,6 +80,11 @@ module ij2_cs_wr (
   output wire replay_idle;
   output wire data_retried;
 
+  // protection
+  output wire replay_cor;
+  output wire replay_unc;
+  output wire state_cor;
+
   // memory write port
   output wire mem_aw_valid;
   input wire mem_aw_ready;
@@ -91,10 +99,11 @@ module ij2_cs_wr (
   input wire mem_b_err;
 
   // replay of a failed data burst
-  localparam [1:0] RP_IDLE = 2'd0;
-  localparam [1:0] RP_AW = 2'd1;
-  localparam [1:0] RP_RD = 2'd2;
-  localparam [1:0] RP_W = 2'd3;
+  localparam [2:0] RP_IDLE = 3'd0;
+  localparam [2:0] RP_AW = 3'd1;
+  localparam [2:0] RP_FILL = 3'd2;
+  localparam [2:0] RP_W = 3'd3;
+  localparam RPQ_DEPTH = 4;
 
   wire wq_out_valid;
   wire wq_out_ready;
@@ -122,7 +131,17 @@ module ij2_cs_wr (
   reg [1:0] replay_req_q;
   reg issue_slot_q;
   reg cur_slot_q;
-  reg [1:0] rp_state_q;
+  wire [2:0] rp_state_q;
+  reg [2:0] rp_state_d;
+  wire replay_valid;
+  reg [4:0] rp_read_q;
+  reg [1:0] rp_inflight_q;
+  wire rp_issue;
+  wire rpq_out_valid;
+  wire [IJ2_DATA_W+IJ2_STRB_W-1:0] rpq_out_data;
+  wire [$clog2(RPQ_DEPTH):0] rpq_count;
+  wire rpq_in_ready;
+  wire [4:0] rp_fill_need;
   reg rp_slot_q;
   reg [4:0] rp_beat_q;
   reg [IJ2_ADDR_W-1:0] slot_base_q[0:1];
@@ -187,13 +206,13 @@ module ij2_cs_wr (
   assign mem_aw_len = patch ? 4'd0 :
       ((rp_state_q == RP_AW) ? slot_len_q[rp_slot_q][3:0] - 4'd1 : wr_burst_q[3:0] - 4'd1);
   assign mem_w_valid = patch ? (patch_phase_q == 1'b1) :
-      ((rp_state_q == RP_W) || (wr_in_burst_q && wq_out_valid));
+      ((rp_state_q == RP_W && rpq_out_valid) || (wr_in_burst_q && wq_out_valid));
   assign mem_w_data = patch ?
       (patch_beat_q[0] ? patch_data[255:128] : patch_data[127:0]) :
-      ((rp_state_q == RP_W) ? replay_rdata[IJ2_DATA_W-1:0] : wq_out_data[IJ2_DATA_W-1:0]);
+      ((rp_state_q == RP_W) ? rpq_out_data[IJ2_DATA_W-1:0] : wq_out_data[IJ2_DATA_W-1:0]);
   assign mem_w_strb = patch ?
       (patch_beat_q[0] ? patch_strb[31:16] : patch_strb[15:0]) :
-      ((rp_state_q == RP_W) ? replay_rdata[IJ2_DATA_W+:IJ2_STRB_W] :
+      ((rp_state_q == RP_W) ? rpq_out_data[IJ2_DATA_W+:IJ2_STRB_W] :
       wq_out_data[IJ2_DATA_W+:IJ2_STRB_W]);
   assign mem_w_last = patch ? 1'b1 : ((rp_state_q == RP_W) ?
       (rp_beat_q + 5'd1 == slot_len_q[rp_slot_q]) : (wr_beat_q + 5'd1 == wr_burst_q));
@@ -211,8 +230,9 @@ module ij2_cs_wr (
       replay_req_q <= 2'b00;
       issue_slot_q <= 1'b0;
       cur_slot_q <= 1'b0;
-      rp_state_q <= RP_IDLE;
       rp_slot_q <= 1'b0;
+      rp_read_q <= 5'd0;
+      rp_inflight_q <= 2'd0;
       rp_beat_q <= 5'd0;
     end else begin
       if (normal_aw_fire) begin
@@ -228,34 +248,86 @@ module ij2_cs_wr (
           slot_busy_q[slotq_out_data] <= 1'b0;
         end
       end
-      case (rp_state_q)
-        RP_IDLE: begin
-          if (replay_req_q != 2'b00 && !wr_in_burst_q && !wr_aw_pending_q && !patch) begin
-            rp_state_q <= RP_AW;
-            rp_slot_q  <= replay_req_q[0] ? 1'b0 : 1'b1;
-          end
-        end
-        RP_AW: begin
-          if (mem_aw_ready) begin
-            rp_state_q <= RP_RD;
-            rp_beat_q <= 5'd0;
-            replay_req_q[rp_slot_q] <= 1'b0;
-            slot_retried_q[rp_slot_q] <= 1'b1;
-          end
-        end
-        RP_RD:   rp_state_q <= RP_W;
-        RP_W: begin
-          if (mem_w_ready) begin
-            rp_beat_q <= rp_beat_q + 5'd1;
-            if (rp_beat_q + 5'd1 == slot_len_q[rp_slot_q]) begin
-              rp_state_q <= RP_IDLE;
-            end
-          end
-        end
-        default: rp_state_q <= RP_IDLE;
-      endcase
+      if (rp_state_q == RP_IDLE && rp_state_d == RP_FILL) begin
+        rp_slot_q <= replay_req_q[0] ? 1'b0 : 1'b1;
+        rp_read_q <= 5'd0;
+      end else if (rp_issue) begin
+        rp_read_q <= rp_read_q + 5'd1;
+      end
+      if (rp_issue && !replay_valid) begin
+        rp_inflight_q <= rp_inflight_q + 2'd1;
+      end else if (replay_valid && !rp_issue) begin
+        rp_inflight_q <= rp_inflight_q - 2'd1;
+      end
+      if (rp_state_q == RP_AW && mem_aw_ready) begin
+        rp_beat_q <= 5'd0;
+        replay_req_q[rp_slot_q] <= 1'b0;
+        slot_retried_q[rp_slot_q] <= 1'b1;
+      end
+      if (rp_state_q == RP_W && mem_w_ready && rpq_out_valid) begin
+        rp_beat_q <= rp_beat_q + 5'd1;
+      end
     end
   end
+
+  // A replayed burst is read two cycles ahead of its write through a four-beat queue. The burst
+  // starts once three beats (or all of a shorter burst) are queued, so W never drops inside it.
+  assign rp_fill_need = (slot_len_q[rp_slot_q] < 5'd3) ? slot_len_q[rp_slot_q] : 5'd3;
+  assign rp_issue = (rp_state_q != RP_IDLE) && (rp_read_q != slot_len_q[rp_slot_q]) &&
+      ({1'b0, rpq_count} + {2'd0, rp_inflight_q} < RPQ_DEPTH);
+
+  always @(*) begin
+    rp_state_d = rp_state_q;
+    case (rp_state_q)
+      RP_IDLE: begin
+        if (replay_req_q != 2'b00 && !wr_in_burst_q && !wr_aw_pending_q && !patch) begin
+          rp_state_d = RP_FILL;
+        end
+      end
+      RP_FILL: begin
+        if ({2'd0, rpq_count} >= rp_fill_need) begin
+          rp_state_d = RP_AW;
+        end
+      end
+      RP_AW: begin
+        if (mem_aw_ready) begin
+          rp_state_d = RP_W;
+        end
+      end
+      RP_W: begin
+        if (mem_w_ready && rpq_out_valid && rp_beat_q + 5'd1 == slot_len_q[rp_slot_q]) begin
+          rp_state_d = RP_IDLE;
+        end
+      end
+      default: rp_state_d = RP_IDLE;
+    endcase
+  end
+
+  ij2_fifo #(
+      .WIDTH(IJ2_DATA_W + IJ2_STRB_W),
+      .DEPTH(RPQ_DEPTH)
+  ) u_replay_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(replay_valid),
+      .in_ready(rpq_in_ready),
+      .in_data(replay_rdata),
+      .out_valid(rpq_out_valid),
+      .out_ready(rp_state_q == RP_W && mem_w_ready),
+      .out_data(rpq_out_data),
+      .count(rpq_count)
+  );
+
+  ij2_vote_bit #(
+      .WIDTH(3),
+      .RESET_VALUE(RP_IDLE)
+  ) u_rp_state_vote (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d(rp_state_d),
+      .q(rp_state_q),
+      .err(state_cor)
+  );
 
   always @(posedge clk) begin
     if (normal_aw_fire) begin
@@ -264,10 +336,8 @@ module ij2_cs_wr (
     end
   end
 
-  // The next replay beat is read as the current one is taken, so W stays valid through the burst.
-  assign replay_read = (rp_state_q == RP_RD) ||
-      ((rp_state_q == RP_W) && mem_w_ready && (rp_beat_q + 5'd1 != slot_len_q[rp_slot_q]));
-  assign replay_beat = (rp_state_q == RP_RD) ? rp_beat_q[3:0] : rp_beat_q[3:0] + 4'd1;
+  assign replay_read = rp_issue;
+  assign replay_beat = rp_read_q[3:0];
 
   // slots of the data bursts waiting for their response, in order
   ij2_fifo #(
@@ -285,17 +355,21 @@ module ij2_cs_wr (
       .count(slotq_count)
   );
 
-  ij2_ram_sp #(
-      .WIDTH (IJ2_DATA_W + IJ2_STRB_W),
+  ij2_ram_secded #(
+      .DATA_W(IJ2_DATA_W + IJ2_STRB_W),
       .DEPTH (32),
       .ADDR_W(5)
   ) u_replay_ram (
       .clk(clk),
+      .rst_n(rst_n),
       .en((wq_out_valid && wq_out_ready) || replay_read),
       .we(!replay_read),
       .addr(replay_read ? {rp_slot_q, replay_beat} : {cur_slot_q, wr_beat_q[3:0]}),
       .wdata(wq_out_data),
-      .rdata(replay_rdata)
+      .rd_valid(replay_valid),
+      .rdata(replay_rdata),
+      .err_cor(replay_cor),
+      .err_unc(replay_unc)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -387,6 +461,8 @@ module ij2_cs_wr (
   assign patch_retry = patch_retry_q;
 
   // Fields and status this module leaves unused, gathered for the linter.
-  wire unused_inputs = &{1'b0, sq_in_ready, sq_out_valid, sq_count, slotq_in_ready, slotq_count};
+  wire unused_inputs = &{
+    1'b0, sq_in_ready, sq_out_valid, sq_count, slotq_in_ready, slotq_count, rpq_in_ready
+  };
 
 endmodule

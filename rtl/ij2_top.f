@@ -56,6 +56,8 @@ rtl/ij2_t2.v
 rtl/ij2_cs_hdr.v
 rtl/ij2_cs_wr.v
 rtl/ij2_cs_rd.v
+rtl/ij2_cs_out.v
+rtl/ij2_cs_pad.v
 rtl/ij2_cs.v
 rtl/ij2_mem_arb.v
 rtl/ij2_mem_rd.v

@@ -8,10 +8,20 @@ last tile. When every write is acknowledged it patches ``Psot``, reads the stage
 sends them on ``m_cs_*`` as one ``tlast``-delimited transfer. Tiles are handled one at a time, in
 token order, which is band-tile order, so slots are freed in the order they were taken.
 
-The main header generator is the module ij2_cs_hdr, a table of the header bytes computed from the
-tile's frame bank. The tile-part writer ij2_cs_wr holds the write queue, issues the data bursts,
-replays a failed burst and writes ``Psot``. The reader ij2_cs_rd issues the codeword, descriptor
-and read-back bursts and holds their beats in its read queue.
+The unit is split into these modules:
+
+=============== ==================================================================================
+module          contents
+=============== ==================================================================================
+ij2_cs          sequencer, byte packer, body copy with its CRC check, re-encode, rebuild and
+                events
+ij2_cs_hdr      main header bytes, a table computed from the tile's frame bank
+ij2_cs_pad      tile size, tile position in the band and the COM segments of fixed-rate padding
+ij2_cs_wr       write queue, data bursts, replay of a failed burst, ``Psot`` writes
+ij2_cs_rd       codeword, descriptor and read-back bursts and their read queue
+ij2_cs_out      output beats, the skipped prefix of a rebuilt tile-part and the CRC-32 of the
+                bytes sent
+=============== ==================================================================================
 
 Ports
 -----
@@ -45,7 +55,8 @@ mem_ar_*, mem_r_*   both                 codeword, descriptor and read-back read
 mem_aw_*, mem_w_*,  both                 tile-part and Psot writes
 mem_b_*
 ev_*                out   IJ2_EV_W       events (valid/ready)
-cor                 out   IJ2_NCOR       correctable-error pulses, CRC RAM in ``IJ2_COR_T2``
+cor                 out   IJ2_NCOR       correctable-error pulses: RAMs in ``IJ2_COR_T2``, voters in
+                                         ``IJ2_COR_VOTE``
 =================== ===== ============== ============================================================
 
 Staged layout
@@ -86,7 +97,9 @@ Bytes are gathered by a packer that takes up to 8 bytes a cycle and hands out 16
 32-beat write queue. The write side sends a burst once 16 beats are queued, or fewer when the
 burst would cross a 4 KB page, and at the end of the tile-part sends the partial last beat with
 its byte strobes. Each data burst keeps a copy of its beats in one of two replay slots (a 32-beat
-RAM) until its write response, so at most two data bursts are outstanding.
+RAM) until its write response, so at most two data bursts are outstanding. A replayed burst is
+read from that RAM through a four-beat queue and sent once three beats (or all of a shorter burst)
+are queued, so its write data never pauses inside the burst.
 
 A BODY token copies ``length`` bytes from ``CW_OFF + (k << CW_LOG2) + offset`` in the slot. The
 codeword is read in bursts of up to 16 beats, with room for every beat reserved in a 32-beat read
@@ -209,12 +222,19 @@ Protection
 ================== ============ ===================================================================
 store              size         protection
 ================== ============ ===================================================================
-prefix CRC RAM     2048 x 32    SECDED. A single error is corrected and pulses ``cor``, a double
-                                error logs CS_CRC_UNC
-replay RAM         32 x 144     none
+prefix CRC RAM     2048 x 32    SECDED. A single error is corrected and counted with the tier-2
+                                memories, a double error logs CS_CRC_UNC
+replay RAM         32 x 144     SECDED, counted as above. A replayed beat is read, decoded and
+                                written one at a time. A double error logs REPLAY_UNC and the
+                                tile-part is rebuilt
+sequencer state    6 bits       three copies voted bit by bit (ij2_vote_bit), a disagreement
+                                counted with the voted registers
+replay state       3 bits       as the sequencer state, in ij2_cs_wr
+tile message       47 bits      three copies voted by word with scrub (ij2_vote_word). No majority
+                                logs CS_VOTE_UNC (detail bit 0)
+block number       11 bits      as the tile message (detail bit 1)
 read and write     32 beats     none
 queues
-sequencer state    6 bits       none
 ================== ============ ===================================================================
 
 Verification

@@ -146,7 +146,9 @@ RUNS = [
     Run('cs', 'seed1', 1, [], [['python3', 'dv/cs/cs_case.py', '--seed', '1', '--out', '{run}']]),
     Run('cs', 'seed2_random_start', 2, [], [['python3', 'dv/cs/cs_case.py', '--seed', '2', '--out', '{run}']],
         random_start=True),
-    *[chain_run(scene) for scene in ('two_tiles', 'rpcl_markers', 'edge_grid', 'budgeted')],
+    Run('cs', 'seed6', 6, [], [['python3', 'dv/cs/cs_case.py', '--seed', '6', '--out', '{run}']]),
+    *[chain_run(scene) for scene in ('two_tiles', 'rpcl_markers', 'edge_grid', 'budgeted', 'padded', 'flipped_beat',
+                                     'rebuild_readback', 'rebuild_match', 'rebuild_psot', 'reencode_fail')],
 ]
 
 

@@ -85,6 +85,7 @@ module tb_chain;
   int events_expected = 0;
   int reencodes = 0;
   bit ret_busy = 1'b0;
+  int retirements = 0;
 
   // staged faults: the read-back of a tile-part after some bytes have left, or its Psot write
   int fault_tile = -1;
@@ -274,7 +275,8 @@ module tb_chain;
   always @(posedge clk) begin
     cycle++;
     if (cycle > WATCHDOG_CYCLES) begin
-      $error("tb_chain: watchdog expired at cycle %0d", cycle);
+      $error("tb_chain: watchdog expired at cycle %0d: %0d retirements taken, %0d bytes out, tier-2 state %0d, codestream state %0d",
+             cycle, retirements, out_bytes, u_t2.state_q, u_cs.state_q);
       $display("%0d passed, %0d failed", passed, failed + 1);
       $fatal(1, "tb_chain hung");
     end
@@ -425,6 +427,7 @@ module tb_chain;
       taken = disp_ret_ready;
       @(posedge clk);
     end while (!taken);
+    retirements++;
     @(negedge clk);
     disp_ret_valid = 1'b0;
     ret_busy = 1'b0;

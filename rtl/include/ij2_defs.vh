@@ -33,6 +33,8 @@ localparam IJ2_CL_CS = 13;
 // codestream output
 localparam IJ2_CS_DATA_W = 64;
 localparam IJ2_CS_KEEP_W = 8;
+localparam IJ2_CS_OFF_W = 32;
+localparam IJ2_CS_BEAT_W = 28;
 
 // coefficients
 localparam IJ2_COEF_W = 20;
@@ -245,6 +247,8 @@ localparam IJ2_EVC_READBACK_ERR = 6'h27;
 localparam IJ2_EVC_REENCODE_FAIL = 6'h28;
 localparam IJ2_EVC_REBUILD = 6'h29;
 localparam IJ2_EVC_CS_CRC_UNC = 6'h2A;
+localparam IJ2_EVC_REPLAY_UNC = 6'h2B;
+localparam IJ2_EVC_CS_VOTE_UNC = 6'h2C;
 localparam IJ2_EVC_VOTE_UNC = 6'h30;
 
 // event sources at ij2_regs
