@@ -139,6 +139,11 @@ ij2_cs      36,977    10,510    9,169        33
 ij2_mem     4,323     794       558          13
 =========== ========= ========= ============ ===========
 
+After the recovery paths and protection were added to the codestream unit, ``make synth-unit-cs``
+gave 46,343 cells, 11,706 registers, 10,285 um2 and 18 ps, and ``make synth-unit-pcrd`` with its
+zero-pass request 49,462 cells, 13,032 registers, 14,819 um2 and 6 ps. Neither unit was laid out
+again, so their rows below are from the earlier RTL.
+
 A later ``make synth`` of the whole block, after the port budgets moved to the virtual clock and
 the last RTL changes, gave 784,397 cells, 182,890 registers and 232,792 um2, and missed the clock
 by 142 ps, still on the dispatcher watchdog timers (``u_disp/u_slots.timer_q``).

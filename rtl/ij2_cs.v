@@ -356,7 +356,10 @@ module ij2_cs (
   assign tk_type = t2_tk_data[IJ2_TK_PAYLOAD_W+:IJ2_TK_TYPE_W];
   assign tk_payload = t2_tk_data[IJ2_TK_PAYLOAD_W-1:0];
 
-  ij2_cs_hdr u_main_hdr (
+  ij2_cs_hdr #(
+      .CFG_W  (IJ2_CFG_W),
+      .INDEX_W(IJ2_CS_INDEX_W)
+  ) u_main_hdr (
       .cfg(cfg_tile),
       .index(index_q),
       .length(main_len),
@@ -556,7 +559,14 @@ module ij2_cs (
       {patch_pos[3:0], 3'd0};
   assign patch_strb = 32'h0000_000F << patch_pos[3:0];
 
-  ij2_cs_wr u_writer (
+  ij2_cs_wr #(
+      .ADDR_W  (IJ2_ADDR_W),
+      .DATA_W  (IJ2_DATA_W),
+      .STRB_W  (IJ2_STRB_W),
+      .LEN_W   (IJ2_LEN_W),
+      .OUT_W   (IJ2_CS_OUT_W),
+      .WQ_DEPTH(IJ2_CS_QUEUE_DEPTH)
+  ) u_writer (
       .clk(clk),
       .rst_n(rst_n),
       .beat_valid(wq_in_valid),
@@ -630,7 +640,12 @@ module ij2_cs (
     end
   end
 
-  ij2_cs_rd u_reader (
+  ij2_cs_rd #(
+      .ADDR_W(IJ2_ADDR_W),
+      .DATA_W(IJ2_DATA_W),
+      .LEN_W (IJ2_LEN_W),
+      .BEAT_W(IJ2_CS_BEAT_W)
+  ) u_reader (
       .clk(clk),
       .rst_n(rst_n),
       .start(rd_start),

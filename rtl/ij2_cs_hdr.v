@@ -1,18 +1,16 @@
 // Main header byte generator
 
-module ij2_cs_hdr (
-    cfg,
-    index,
-    length,
-    data
+module ij2_cs_hdr #(
+    parameter CFG_W = 945,
+    parameter INDEX_W = 7
+) (
+    input wire [CFG_W-1:0] cfg,
+    input wire [INDEX_W-1:0] index,
+    output reg [INDEX_W-1:0] length,
+    output reg [7:0] data
 );
 
   `include "ij2_defs.vh"
-
-  input wire [IJ2_CFG_W-1:0] cfg;
-  input wire [6:0] index;
-  output reg [6:0] length;
-  output reg [7:0] data;
 
   wire [14:0] width;
   wire [14:0] height;

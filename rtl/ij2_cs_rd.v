@@ -1,64 +1,47 @@
 // Codeword and read-back reads
 
-module ij2_cs_rd (
-    clk,
-    rst_n,
-    start,
-    start_addr,
-    start_beats,
-    stop,
-    finish,
-    idle,
-    drained,
-    beat_valid,
-    beat_ready,
-    beat_data,
-    beat_err,
-    mem_ar_valid,
-    mem_ar_ready,
-    mem_ar_addr,
-    mem_ar_len,
-    mem_r_valid,
-    mem_r_data,
-    mem_r_last,
-    mem_r_err
+module ij2_cs_rd #(
+    parameter ADDR_W = 32,
+    parameter DATA_W = 128,
+    parameter LEN_W = 4,
+    parameter BEAT_W = 28
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // requests from the sequencer
+    input wire start,
+    input wire [ADDR_W-1:0] start_addr,
+    input wire [BEAT_W-1:0] start_beats,
+    input wire stop,
+    input wire finish,
+    output wire idle,
+    output wire drained,
+
+    // read beats with their error flag
+    output wire beat_valid,
+    input wire beat_ready,
+    output wire [DATA_W-1:0] beat_data,
+    output wire beat_err,
+
+    // memory read port
+    output wire mem_ar_valid,
+    input wire mem_ar_ready,
+    output wire [ADDR_W-1:0] mem_ar_addr,
+    output wire [LEN_W-1:0] mem_ar_len,
+    input wire mem_r_valid,
+    input wire [DATA_W-1:0] mem_r_data,
+    input wire mem_r_last,
+    input wire mem_r_err
 );
 
   `include "ij2_defs.vh"
 
   localparam RQ_DEPTH = 32;
 
-  input wire clk;
-  input wire rst_n;
-
-  // requests from the sequencer
-  input wire start;
-  input wire [IJ2_ADDR_W-1:0] start_addr;
-  input wire [27:0] start_beats;
-  input wire stop;
-  input wire finish;
-  output wire idle;
-  output wire drained;
-
-  // read beats with their error flag
-  output wire beat_valid;
-  input wire beat_ready;
-  output wire [IJ2_DATA_W-1:0] beat_data;
-  output wire beat_err;
-
-  // memory read port
-  output wire mem_ar_valid;
-  input wire mem_ar_ready;
-  output wire [IJ2_ADDR_W-1:0] mem_ar_addr;
-  output wire [IJ2_LEN_W-1:0] mem_ar_len;
-  input wire mem_r_valid;
-  input wire [IJ2_DATA_W-1:0] mem_r_data;
-  input wire mem_r_last;
-  input wire mem_r_err;
-
   reg rd_busy_q;
-  reg [IJ2_ADDR_W-1:0] rd_addr_q;
-  reg [27:0] rd_beats_q;
+  reg [ADDR_W-1:0] rd_addr_q;
+  reg [BEAT_W-1:0] rd_beats_q;
   reg [6:0] rd_reserved_q;
   wire [8:0] rd_to_page;
   wire [4:0] rd_burst;
@@ -121,7 +104,7 @@ module ij2_cs_rd (
   assign drained = (rd_reserved_q == 7'd0);
 
   ij2_fifo #(
-      .WIDTH(IJ2_DATA_W),
+      .WIDTH(DATA_W),
       .DEPTH(RQ_DEPTH)
   ) u_read_fifo (
       .clk(clk),

@@ -1,102 +1,67 @@
 // Tile-part writer
 
-module ij2_cs_wr (
-    clk,
-    rst_n,
-    beat_valid,
-    beat_ready,
-    beat_data,
-    beat_count,
-    flush,
-    start,
-    start_addr,
-    rewind,
-    rewind_addr,
-    patch,
-    patch_wait,
-    patch_clear,
-    patch_addr,
-    patch_data,
-    patch_strb,
-    patch_done,
-    patch_err,
-    patch_retry,
-    wr_in_burst,
-    wr_aw_pending,
-    wr_out,
-    replay_idle,
-    data_retried,
-    replay_cor,
-    replay_unc,
-    state_cor,
-    mem_aw_valid,
-    mem_aw_ready,
-    mem_aw_addr,
-    mem_aw_len,
-    mem_w_valid,
-    mem_w_ready,
-    mem_w_data,
-    mem_w_strb,
-    mem_w_last,
-    mem_b_valid,
-    mem_b_err
+module ij2_cs_wr #(
+    parameter ADDR_W = 32,
+    parameter DATA_W = 128,
+    parameter STRB_W = 16,
+    parameter LEN_W = 4,
+    parameter OUT_W = 6,
+    parameter WQ_DEPTH = 32
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // staged beats with their byte strobes
+    input wire beat_valid,
+    output wire beat_ready,
+    input wire [DATA_W+STRB_W-1:0] beat_data,
+    output wire [$clog2(WQ_DEPTH):0] beat_count,
+    input wire flush,
+
+    // write address
+    input wire start,
+    input wire [ADDR_W-1:0] start_addr,
+    input wire rewind,
+    input wire [ADDR_W-1:0] rewind_addr,
+
+    // Psot patch
+    input wire patch,
+    input wire patch_wait,
+    input wire patch_clear,
+    input wire [ADDR_W-1:0] patch_addr,
+    input wire [2*DATA_W-1:0] patch_data,
+    input wire [2*STRB_W-1:0] patch_strb,
+    output wire patch_done,
+    output wire patch_err,
+    output wire patch_retry,
+
+    // status
+    output wire wr_in_burst,
+    output wire wr_aw_pending,
+    output wire [OUT_W-1:0] wr_out,
+    output wire replay_idle,
+    output wire data_retried,
+
+    // protection
+    output wire replay_cor,
+    output wire replay_unc,
+    output wire state_cor,
+
+    // memory write port
+    output wire mem_aw_valid,
+    input wire mem_aw_ready,
+    output wire [ADDR_W-1:0] mem_aw_addr,
+    output wire [LEN_W-1:0] mem_aw_len,
+    output wire mem_w_valid,
+    input wire mem_w_ready,
+    output wire [DATA_W-1:0] mem_w_data,
+    output wire [STRB_W-1:0] mem_w_strb,
+    output wire mem_w_last,
+    input wire mem_b_valid,
+    input wire mem_b_err
 );
 
   `include "ij2_defs.vh"
-
-  localparam WQ_DEPTH = 32;
-
-  input wire clk;
-  input wire rst_n;
-
-  // staged beats with their byte strobes
-  input wire beat_valid;
-  output wire beat_ready;
-  input wire [IJ2_DATA_W+IJ2_STRB_W-1:0] beat_data;
-  output wire [$clog2(WQ_DEPTH):0] beat_count;
-  input wire flush;
-
-  // write address
-  input wire start;
-  input wire [IJ2_ADDR_W-1:0] start_addr;
-  input wire rewind;
-  input wire [IJ2_ADDR_W-1:0] rewind_addr;
-
-  // Psot patch
-  input wire patch;
-  input wire patch_wait;
-  input wire patch_clear;
-  input wire [IJ2_ADDR_W-1:0] patch_addr;
-  input wire [255:0] patch_data;
-  input wire [31:0] patch_strb;
-  output wire patch_done;
-  output wire patch_err;
-  output wire patch_retry;
-
-  // status
-  output wire wr_in_burst;
-  output wire wr_aw_pending;
-  output wire [5:0] wr_out;
-  output wire replay_idle;
-  output wire data_retried;
-
-  // protection
-  output wire replay_cor;
-  output wire replay_unc;
-  output wire state_cor;
-
-  // memory write port
-  output wire mem_aw_valid;
-  input wire mem_aw_ready;
-  output wire [IJ2_ADDR_W-1:0] mem_aw_addr;
-  output wire [IJ2_LEN_W-1:0] mem_aw_len;
-  output wire mem_w_valid;
-  input wire mem_w_ready;
-  output wire [IJ2_DATA_W-1:0] mem_w_data;
-  output wire [IJ2_STRB_W-1:0] mem_w_strb;
-  output wire mem_w_last;
-  input wire mem_b_valid;
-  input wire mem_b_err;
 
   // replay of a failed data burst
   localparam [2:0] RP_IDLE = 3'd0;
@@ -107,14 +72,14 @@ module ij2_cs_wr (
 
   wire wq_out_valid;
   wire wq_out_ready;
-  wire [IJ2_DATA_W+IJ2_STRB_W-1:0] wq_out_data;
+  wire [DATA_W+STRB_W-1:0] wq_out_data;
   wire sq_in_ready;
   wire sq_out_valid;
   wire [$clog2(WQ_DEPTH):0] sq_count;
 
   // write bursts
   reg wr_aw_pending_q;
-  reg [IJ2_ADDR_W-1:0] wr_addr_q;
+  reg [ADDR_W-1:0] wr_addr_q;
   reg [4:0] wr_burst_q;
   reg [4:0] wr_beat_q;
   reg wr_in_burst_q;
@@ -138,19 +103,19 @@ module ij2_cs_wr (
   reg [1:0] rp_inflight_q;
   wire rp_issue;
   wire rpq_out_valid;
-  wire [IJ2_DATA_W+IJ2_STRB_W-1:0] rpq_out_data;
+  wire [DATA_W+STRB_W-1:0] rpq_out_data;
   wire [$clog2(RPQ_DEPTH):0] rpq_count;
   wire rpq_in_ready;
   wire [4:0] rp_fill_need;
   reg rp_slot_q;
   reg [4:0] rp_beat_q;
-  reg [IJ2_ADDR_W-1:0] slot_base_q[0:1];
+  reg [ADDR_W-1:0] slot_base_q[0:1];
   reg [4:0] slot_len_q[0:1];
   wire slotq_in_ready;
   wire slotq_out_valid;
   wire slotq_out_data;
   wire [1:0] slotq_count;
-  wire [IJ2_DATA_W+IJ2_STRB_W-1:0] replay_rdata;
+  wire [DATA_W+STRB_W-1:0] replay_rdata;
   wire [4:0] wr_burst_len;
 
   // Psot patch
@@ -160,32 +125,32 @@ module ij2_cs_wr (
   reg patch_retry_q;
 
   ij2_fifo #(
-      .WIDTH(IJ2_DATA_W),
+      .WIDTH(DATA_W),
       .DEPTH(WQ_DEPTH)
   ) u_write_fifo (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(beat_valid),
       .in_ready(beat_ready),
-      .in_data(beat_data[IJ2_DATA_W-1:0]),
+      .in_data(beat_data[DATA_W-1:0]),
       .out_valid(wq_out_valid),
       .out_ready(wq_out_ready),
-      .out_data(wq_out_data[IJ2_DATA_W-1:0]),
+      .out_data(wq_out_data[DATA_W-1:0]),
       .count(beat_count)
   );
 
   ij2_fifo #(
-      .WIDTH(IJ2_STRB_W),
+      .WIDTH(STRB_W),
       .DEPTH(WQ_DEPTH)
   ) u_strobe_fifo (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(beat_valid),
       .in_ready(sq_in_ready),
-      .in_data(beat_data[IJ2_DATA_W+:IJ2_STRB_W]),
+      .in_data(beat_data[DATA_W+:STRB_W]),
       .out_valid(sq_out_valid),
       .out_ready(wq_out_ready),
-      .out_data(wq_out_data[IJ2_DATA_W+:IJ2_STRB_W]),
+      .out_data(wq_out_data[DATA_W+:STRB_W]),
       .count(sq_count)
   );
 
@@ -196,7 +161,6 @@ module ij2_cs_wr (
   assign wr_can_issue = !wr_in_burst_q && !wr_aw_pending_q && !patch &&
       ((beat_count >= {1'b0, wr_burst_max}) || (flush && beat_count != 0)) &&
       !slot_busy_q[issue_slot_q] && (replay_req_q == 2'b00) && (rp_state_q == RP_IDLE);
-
 
   assign mem_aw_valid = patch ? (patch_phase_q == 1'b0) :
       ((rp_state_q == RP_AW) || wr_aw_pending_q);
@@ -209,11 +173,11 @@ module ij2_cs_wr (
       ((rp_state_q == RP_W && rpq_out_valid) || (wr_in_burst_q && wq_out_valid));
   assign mem_w_data = patch ?
       (patch_beat_q[0] ? patch_data[255:128] : patch_data[127:0]) :
-      ((rp_state_q == RP_W) ? rpq_out_data[IJ2_DATA_W-1:0] : wq_out_data[IJ2_DATA_W-1:0]);
+      ((rp_state_q == RP_W) ? rpq_out_data[DATA_W-1:0] : wq_out_data[DATA_W-1:0]);
   assign mem_w_strb = patch ?
       (patch_beat_q[0] ? patch_strb[31:16] : patch_strb[15:0]) :
-      ((rp_state_q == RP_W) ? rpq_out_data[IJ2_DATA_W+:IJ2_STRB_W] :
-      wq_out_data[IJ2_DATA_W+:IJ2_STRB_W]);
+      ((rp_state_q == RP_W) ? rpq_out_data[DATA_W+:STRB_W] :
+      wq_out_data[DATA_W+:STRB_W]);
   assign mem_w_last = patch ? 1'b1 : ((rp_state_q == RP_W) ?
       (rp_beat_q + 5'd1 == slot_len_q[rp_slot_q]) : (wr_beat_q + 5'd1 == wr_burst_q));
   assign wq_out_ready = !patch && (rp_state_q != RP_W) && wr_in_burst_q && mem_w_ready;
@@ -304,7 +268,7 @@ module ij2_cs_wr (
   end
 
   ij2_fifo #(
-      .WIDTH(IJ2_DATA_W + IJ2_STRB_W),
+      .WIDTH(DATA_W + STRB_W),
       .DEPTH(RPQ_DEPTH)
   ) u_replay_fifo (
       .clk(clk),
@@ -356,7 +320,7 @@ module ij2_cs_wr (
   );
 
   ij2_ram_secded #(
-      .DATA_W(IJ2_DATA_W + IJ2_STRB_W),
+      .DATA_W(DATA_W + STRB_W),
       .DEPTH (32),
       .ADDR_W(5)
   ) u_replay_ram (
@@ -423,7 +387,7 @@ module ij2_cs_wr (
   // reset the address, because it feeds the burst-size logic behind mem_aw_valid
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_addr_q <= {IJ2_ADDR_W{1'b0}};
+      wr_addr_q <= {ADDR_W{1'b0}};
     end else if (start) begin
       wr_addr_q <= start_addr;
     end else if (normal_aw_fire) begin

@@ -124,24 +124,26 @@ Re-encoding
 
 A piece that fails its CRC, or whose codeword read returns an error, is logged and its block is
 coded again once. The unit reads the block's descriptor from offset 1680 of its block record
-(``REC_OFF + (k << 11)``) and logs the failure with the resolution and subband of that
-descriptor. It then sends the descriptor on ``cs_reenc`` and rewinds the staged tile-part to the
-offset where the piece began, in the same way as a packet rewind. When ``disp_reenc_done`` pulses, the
-piece is copied again from the start. Coding is deterministic, so the codeword, its length and the
-allocation do not change and the tokens already taken stay valid. Pieces of the same block that
-were copied earlier were checked by their own prefix CRCs and are kept.
+(``REC_OFF + (k << 11)``) and logs the failure with the resolution and subband of that descriptor.
+It then sends the descriptor on ``cs_reenc`` and rewinds the staged tile-part to the offset where
+the piece began, in the same way as a packet rewind. When ``disp_reenc_done`` pulses, the piece is
+copied again from the start. Coding is deterministic, so the codeword, its length and the allocation
+do not change and the tokens already taken stay valid. Pieces of the same block that were copied
+earlier were checked by their own prefix CRCs and are kept.
 
 The prefix CRC of a failed piece is not stored, so the retry starts from the CRC of the previous
-piece. The unit remembers the last block it sent for re-encoding in the tile-part. A second failure
-of that block, or a descriptor that cannot be read, is logged as REENCODE_FAIL, and the block is
+piece. A descriptor counts as unreadable when its read returns an error or when it names another
+slot or block. Its events then carry the resolution of the current packet (from PKT_START) and
+subband 0, because the record was the only source of the subband.
+
+The unit remembers the last block it sent for re-encoding in the tile-part. A second failure of
+that block, or a descriptor that cannot be read, is logged as REENCODE_FAIL, and the block is
 given zero passes. The unit asks ij2_pcrd on ``cs_zero`` to rewrite the block's record with zero
 passes, waits for ``pcrd_zero_done`` and takes the rest of the tile's tokens as usual. Once the
 tile-part is drained, ij2_t2 codes the tile again from the records, as for a rebuild, and the unit
 stages it in the tile-part area again. The tile only shrinks, so every layer stays within its
 budget, and a padded tile is sized again by ij2_t2. No REBUILD is logged for this second emission.
-In it a second failure of any block is sent as read, so a tile is emitted again at most once. A descriptor counts as unreadable when its read returns an error or when it names
-another slot or block. Its events then carry the resolution of the current packet (from
-PKT_START) and subband 0, because the record was the only source of the subband.
+In it a second failure of any block is sent as read, so a tile is emitted again at most once.
 
 Rebuild in the spare area
 -------------------------
@@ -154,14 +156,15 @@ faults start a rebuild:
 * a ``Psot`` write that fails twice,
 * a staged beat that fails its read-back twice.
 
-The tile messages from ij2_pcrd pass through this unit on their way to ij2_t2. While a tile is
-open, from its TILE_START until its slot is freed, emit messages are held back and sizing
-messages pass, so ij2_t2 is always free for a replay once its sizing run ends. For the replay the
-unit sends the tile's own message in emit mode. ij2_t2 reads the recorded allocation and pass
-records again, so the replayed tokens match the first ones, and the unit stages them in the spare
-area exactly as before. In the rebuild a piece is never re-encoded: a beat that cannot be read is
-copied as zero bytes, which keeps every length, and a piece that fails is logged (CW_RERR or
-CRC_MISMATCH with detail 1) and kept as read.
+The tile messages from ij2_pcrd pass through this unit on their way to ij2_t2. While a tile is open,
+from its TILE_START until its slot is freed, emit messages are held back and sizing messages pass,
+so ij2_t2 is always free for a replay once its sizing run ends. For the replay the unit sends the
+tile's own message in emit mode and holds ``t2_replay_valid`` with the tile's slot on
+``t2_replay_slot``, so that ij2_t2 can tell a replay from a first run. ij2_t2 reads the recorded
+allocation and pass records again, so the replayed tokens match the first ones, and the unit stages
+them in the spare area exactly as before. In the rebuild a piece is never re-encoded: a beat that
+cannot be read is copied as zero bytes, which keeps every length, and a piece that fails is logged
+(CW_RERR or CRC_MISMATCH with detail 1) and kept as read.
 
 Output of the rebuilt tile-part resumes at the byte offset the first output reached, which is 0
 after a write failure. The bytes in front of it are read back but not sent, and their CRC-32 is
@@ -242,29 +245,28 @@ Verification
 
 ``make test-cs`` runs two testbenches.
 
-``dv/cs/tb_cs.sv`` feeds hand-built token streams written by
-``dv/cs/cs_case.py``: three bands of one, two and four tiles, one to six packets per tile, header groups of one to eight bytes, body
+``dv/cs/tb_cs.sv`` feeds hand-built token streams written by ``dv/cs/cs_case.py``: three bands of
+one, two and four tiles, one to six packets per tile, header groups of one to eight bytes, body
 pieces of 0 to 700 bytes that continue each block's codeword, rewound packets, flipped codeword
 bytes, a failing first ``Psot`` write, a failing first data burst and a staged beat lost on its
-first read-back. The four tile-parts of the last band are padded to budgets of up to 160,000
-bytes, so they carry up to three COM segments. The script builds the expected transfer from the same
-tokens with the reference model's main header and tile-part writers. A flipped byte is either
-repaired by the re-encode, and the original codeword is expected, or stuck, and the block's
-bodies are left out of the expected transfer, with a REENCODE_FAIL for each failing piece. After
-the first pass of such a tile the script lists its tokens again without those bodies, as ij2_t2
-would send them for the block at zero passes. A codeword beat lost on
-its read fails its piece once, and the re-encode clears the error. The testbench stands in
-for the dispatcher. It checks that every request carries the descriptor it placed in the block
-record and names the tile's slot, repairs the byte or clears the read error after 20 to 300 cycles
-unless the byte is stuck, and pulses ``disp_reenc_done``. It also stands in for ij2_pcrd, whose
-zero-pass request must name the block of the last REENCODE_FAIL, and for ij2_t2, whose replay
-request must carry the tile's own message. The testbench compares every
+first read-back. The four tile-parts of the last band are padded to budgets of up to 160,000 bytes,
+so they carry up to three COM segments. The script builds the expected transfer from the same tokens
+with the reference model's main header and tile-part writers. A flipped byte is either repaired by
+the re-encode, and the original codeword is expected, or stuck, and the block's bodies are left out
+of the expected transfer, with a REENCODE_FAIL for each failing piece. After the first pass of such
+a tile the script lists its tokens again without those bodies, as ij2_t2 would send them for the
+block at zero passes. A codeword beat lost on its read fails its piece once, and the re-encode
+clears the error. The testbench stands in for the dispatcher. It checks that every request carries
+the descriptor it placed in the block record and names the tile's slot, repairs the byte or clears
+the read error after 20 to 300 cycles unless the byte is stuck, and pulses ``disp_reenc_done``. It
+also stands in for ij2_pcrd, whose zero-pass request must name the block of the last REENCODE_FAIL,
+and for ij2_t2, whose replay request must carry the tile's own message. The testbench compares every
 output byte, ``tdest``, the events of each tile, the freed slots and the EOC pulses, under 30 %
-output backpressure. It resets the unit once while a tile-part is leaving and sends that tile
-again. The second run starts the unit from a random state. In the third run the descriptor of
-two failing blocks cannot be read, which must end with REENCODE_FAIL (detail 1) and the blocks at
-zero passes. Every block event must name the tile, band, resolution and subband of its block record, or
-the packet's resolution and subband 0 when the record is unreadable.
+output backpressure. It resets the unit once while a tile-part is leaving and sends that tile again.
+The second run starts the unit from a random state. In the third run the descriptor of two failing
+blocks cannot be read, which must end with REENCODE_FAIL (detail 1) and the blocks at zero passes.
+Every block event must name the tile, band, resolution and subband of its block record, or the
+packet's resolution and subband 0 when the record is unreadable.
 
 ``dv/cs/tb_chain.sv`` connects ij2_pcrd, ij2_t2 and ij2_cs. ``dv/cs/chain_case.py`` encodes a
 synthetic band with the reference model, and the testbench retires its blocks into ij2_pcrd with

@@ -35,6 +35,9 @@ localparam IJ2_CS_DATA_W = 64;
 localparam IJ2_CS_KEEP_W = 8;
 localparam IJ2_CS_OFF_W = 32;
 localparam IJ2_CS_BEAT_W = 28;
+localparam IJ2_CS_INDEX_W = 7;
+localparam IJ2_CS_OUT_W = 6;
+localparam IJ2_CS_QUEUE_DEPTH = 32;
 
 // coefficients
 localparam IJ2_COEF_W = 20;
