@@ -134,17 +134,19 @@ ij2_pcrd_port.v       100 %          89.5 %         as above
 ij2_pcrd_ret.v        93.9 %         79.3 %         as above
 ij2_t2.v              94.5 %         86.1 %         branches of fault paths not reached
 ij2_t2_hdr.v          86.8 %         93.8 %         lines not reached
-ij2_cs_hdr.v          84.5 %         41.7 %         ``tb_cs`` only (``tb_chain`` fails in
-                                                    Verilator): no ROI, RGN or code-block style
-ij2_cs_out.v          92.6 %         89.3 %         the rebuild is tested in ``tb_chain`` only
+ij2_cs_hdr.v          84.5 %         41.7 %         no ROI, RGN or code-block style in ``tb_cs``
+                                                    or ``tb_chain``
 ij2_rst_sync.v,       no points                     reached only by the top-level testbench
 ij2_top.v
 ===================== ============== ============== ================================================
 
-The rows of ij2_cs_hdr.v and ij2_cs_out.v come from a later run of the codestream unit's runs
-alone (``run_coverage.py --units cs``), which is not in the totals above. In that run ij2_cs.v
-reaches 94.7 % of lines and 91.2 % of branches, ij2_cs_pad.v 96.4 % and 96.2 %, and ij2_cs_rd.v
-and ij2_cs_wr.v every point.
+The row of ij2_cs_hdr.v comes from a later run of the ``cs`` and ``chain`` runs alone
+(``run_coverage.py --units cs --units chain``), which is not in the totals above. In that run
+ij2_cs.v reaches 97.0 % of lines and 94.1 % of branches, ij2_cs_pad.v 96.4 % and 96.2 %, and
+ij2_cs_out.v, ij2_cs_rd.v and ij2_cs_wr.v every point. ``tb_cs`` failed in Verilator because its
+tokens were driven on the rising edge, which Verilator may order after the design's updates, and
+``tb_chain`` because Verilator's ``$sscanf`` returned a smaller count for a configuration line
+with fewer numbers than its format, so every unit ran with a zero configuration.
 
 The cover points ``c_one_column_block`` and ``c_roi_top_plane`` were not hit, because no unit
 testbench sends such a descriptor to the dispatcher. The top-level edge tiles are expected to hit
@@ -156,8 +158,6 @@ lost because the testbench stops at the failure:
 =========================== ===================================================================
 run                         failure in Verilator
 =========================== ===================================================================
-chain (every scene)         the testbench watchdog expires at cycle 4,000,001, with ij2_t2
-                            looping over empty packets of the first tile
 pcrd seed1, seed2           allocation word 0 for a block with 53 passes
 pcrd_rate starved,          the expected events are missing
 lost_passes

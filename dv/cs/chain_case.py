@@ -128,9 +128,10 @@ def prepare(name, out):
     words.astype('<u2').tofile(os.path.join(out, name + '.u16'))
     with open(os.path.join(out, name + '.txt'), 'w') as text:
         rates = BUDGETS.get(name, ((0,), 0))[0]
+        # four rate fields always, because Verilator's $sscanf counts a short line differently
         text.write('config %d %d 0 %d %d %d %d %d %d %s\n' % (
             width, height, levels, len(rates), progression // 2, int(sop), int(eph),
-            int(name in PADDED), ' '.join(str(r) for r in rates)))
+            int(name in PADDED), ' '.join(str(r) for r in (list(rates) + [0, 0, 0])[:4])))
         for tile in result.tiles:
             text.write('tile %d %d %d %d\n' % (tile.index, tile.tx, tile.ty, len(tile.blocks)))
             candidates = 0

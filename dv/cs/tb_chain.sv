@@ -507,7 +507,7 @@ module tb_chain;
               rate[1],
               rate[2],
               rate[3]
-          ) >= 10) begin
+          ) == 13) begin
         automatic logic [IJ2_CFG_W-1:0] cfg = '0;
         cfg[IJ2_CFG_WIDTH_LSB+:15] = 15'(width);
         cfg[IJ2_CFG_HEIGHT_LSB+:15] = 15'(height);
