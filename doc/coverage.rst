@@ -132,8 +132,8 @@ ij2_pcrd_alloc.v      84.1 %         74.7 %         ``tb_pcrd`` and eight rate c
 ij2_pcrd_hull.v       85.0 %         84.4 %         as above
 ij2_pcrd_port.v       100 %          89.5 %         as above
 ij2_pcrd_ret.v        93.9 %         79.3 %         as above
-ij2_cs.v, ij2_cs_hdr. no points                     ``tb_cs`` and ``tb_chain`` time out in
-v, ij2_cs_wr.v                                      Verilator
+ij2_cs_hdr.v          84.5 %         41.7 %         no ROI, RGN or code-block style in ``tb_cs``
+                                                    or ``tb_chain``
 ij2_rst_sync.v,       no points                     reached only by the top-level testbench
 ij2_top.v
 ===================== ============== ============== ================================================
@@ -160,6 +160,14 @@ all tier-2 files      1,057 of 1,060 378 of 390
                       (99.7 %)       (96.9 %)
 ===================== ============== ==============
 
+The row of ij2_cs_hdr.v comes from a later run of the ``cs`` and ``chain`` runs alone
+(``run_coverage.py --units cs --units chain``), which is not in the totals above. In that run
+ij2_cs.v reaches 97.0 % of lines and 94.1 % of branches, ij2_cs_pad.v 96.4 % and 96.2 %, and
+ij2_cs_out.v, ij2_cs_rd.v and ij2_cs_wr.v every point. ``tb_cs`` failed in Verilator because its
+tokens were driven on the rising edge, which Verilator may order after the design's updates, and
+``tb_chain`` because Verilator's ``$sscanf`` returned a smaller count for a configuration line
+with fewer numbers than its format, so every unit ran with a zero configuration.
+
 The cover points ``c_one_column_block`` and ``c_roi_top_plane`` were not hit, because no unit
 testbench sends such a descriptor to the dispatcher. The top-level edge tiles are expected to hit
 the first one.
@@ -170,8 +178,6 @@ lost because the testbench stops at the failure:
 =========================== ===================================================================
 run                         failure in Verilator
 =========================== ===================================================================
-cs seed1, seed2             the testbench watchdog expires at cycle 2,000,001
-chain (all four scenes)     the testbench watchdog expires at cycle 4,000,001
 pcrd seed1, seed2           allocation word 0 for a block with 53 passes
 pcrd_rate starved,          the expected events are missing
 lost_passes

@@ -172,6 +172,13 @@ without majority                           rewritten from its first copy (T2_STA
 tier-2 closing record unreadable, of       the tile closes at packet 0, so no packet is longer than
 another tile or not written                sized (T2_MERR, detail 4)
 tier-2 closing record write error          logged, the tile goes on (T2_MERR, detail 3)
+uncorrectable prefix CRC of a block in the the piece is copied without its CRC check and the CRC it
+codestream unit                            computes is stored for the next piece (CS_CRC_UNC)
+uncorrectable beat in the replay RAM of    the burst is written as read and the tile-part is rebuilt in
+the codestream unit                        the spare area (REPLAY_UNC)
+tile message or block number of the        logged once (CS_VOTE_UNC) and the first copy is used; a wrong
+codestream unit without a majority         block number fails its CRC check and is handled as a CRC
+                                           mismatch
 ========================================== =============================================================
 
 A rebuilt tile-part resumes output at the byte offset already reached, once the CRC-32 of its
@@ -180,6 +187,5 @@ sent as zero bytes of its recorded length and lies inside the prefix already sen
 unchanged, so output resumes at the same offset without the CRC match and the event is logged. The
 output therefore never waits on a match that cannot come.
 
-Two of these actions are not built yet and are in the README's known issues: the zero passes and
-reallocation after a second failure of a re-encoded block, and the spare-area rebuild with its
-resume rules.
+Every action of the table is built. A budgeted tile whose block gets zero passes after a second
+failure is coded again within its budget, but its layers are not allocated again.

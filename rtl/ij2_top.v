@@ -163,11 +163,20 @@ module ij2_top (
   wire cs_reenc_ready;
   wire [IJ2_DESC_W-1:0] cs_reenc_data;
   wire disp_reenc_done;
+  wire cs_zero_valid;
+  wire cs_zero_ready;
+  wire [IJ2_DESC_W-1:0] cs_zero_data;
+  wire pcrd_zero_done;
+  wire t2_replay_valid;
+  wire [7:0] t2_replay_slot;
 
   // rate allocation and tier-2
   wire pcrd_tile_valid;
   wire pcrd_tile_ready;
   wire [IJ2_TMSG_W-1:0] pcrd_tile_data;
+  wire t2_tile_valid;
+  wire t2_tile_ready;
+  wire [IJ2_TMSG_W-1:0] t2_tile_data;
   wire t2_size_valid;
   wire [31:0] t2_size_bytes;
   wire t2_tk_valid;
@@ -415,6 +424,10 @@ module ij2_top (
       .cs_reenc_valid(cs_reenc_valid),
       .cs_reenc_ready(cs_reenc_ready),
       .cs_reenc_data(cs_reenc_data),
+      .cs_zero_valid(cs_zero_valid),
+      .cs_zero_ready(cs_zero_ready),
+      .cs_zero_data(cs_zero_data),
+      .pcrd_zero_done(pcrd_zero_done),
       .pcrd_tile_valid(pcrd_tile_valid),
       .pcrd_tile_ready(pcrd_tile_ready),
       .pcrd_tile_data(pcrd_tile_data),
@@ -450,11 +463,11 @@ module ij2_top (
       .rst_n(rst_sync_n),
       .cfg_frame(cfg_frame),
       .cfg_glb(cfg_glb),
-      .pcrd_tile_valid(pcrd_tile_valid),
-      .pcrd_tile_ready(pcrd_tile_ready),
-      .pcrd_tile_data(pcrd_tile_data),
-      .replay_valid(1'b0),
-      .replay_slot({IJ2_DESC_SLOT_W{1'b0}}),
+      .pcrd_tile_valid(t2_tile_valid),
+      .pcrd_tile_ready(t2_tile_ready),
+      .pcrd_tile_data(t2_tile_data),
+      .replay_valid(t2_replay_valid),
+      .replay_slot(t2_replay_slot),
       .t2_size_valid(t2_size_valid),
       .t2_size_bytes(t2_size_bytes),
       .t2_tk_valid(t2_tk_valid),
@@ -493,6 +506,12 @@ module ij2_top (
       .t2_tk_valid(t2_tk_valid),
       .t2_tk_ready(t2_tk_ready),
       .t2_tk_data(t2_tk_data),
+      .pcrd_tile_valid(pcrd_tile_valid),
+      .pcrd_tile_ready(pcrd_tile_ready),
+      .pcrd_tile_data(pcrd_tile_data),
+      .t2_tile_valid(t2_tile_valid),
+      .t2_tile_ready(t2_tile_ready),
+      .t2_tile_data(t2_tile_data),
       .m_cs_tdata(m_cs_tdata),
       .m_cs_tkeep(m_cs_tkeep),
       .m_cs_tlast(m_cs_tlast),
@@ -507,6 +526,12 @@ module ij2_top (
       .cs_reenc_ready(cs_reenc_ready),
       .cs_reenc_data(cs_reenc_data),
       .disp_reenc_done(disp_reenc_done),
+      .cs_zero_valid(cs_zero_valid),
+      .cs_zero_ready(cs_zero_ready),
+      .cs_zero_data(cs_zero_data),
+      .pcrd_zero_done(pcrd_zero_done),
+      .t2_replay_valid(t2_replay_valid),
+      .t2_replay_slot(t2_replay_slot),
       .mem_ar_valid(cl_ar_valid[IJ2_CL_CS]),
       .mem_ar_ready(cl_ar_ready[IJ2_CL_CS]),
       .mem_ar_addr(cl_ar_addr[IJ2_CL_CS*IJ2_ADDR_W+:IJ2_ADDR_W]),

@@ -8,10 +8,20 @@ last tile. When every write is acknowledged it patches ``Psot``, reads the stage
 sends them on ``m_cs_*`` as one ``tlast``-delimited transfer. Tiles are handled one at a time, in
 token order, which is band-tile order, so slots are freed in the order they were taken.
 
-The main header generator is the module ij2_cs_hdr, a table of the header bytes computed from the
-tile's frame bank. The tile-part writer ij2_cs_wr holds the write queue, issues the data bursts,
-replays a failed burst and writes ``Psot``. The reader ij2_cs_rd issues the codeword, descriptor
-and read-back bursts and holds their beats in its read queue.
+The unit is split into these modules:
+
+=============== ==================================================================================
+module          contents
+=============== ==================================================================================
+ij2_cs          sequencer, byte packer, body copy with its CRC check, re-encode, rebuild and
+                events
+ij2_cs_hdr      main header bytes, a table computed from the tile's frame bank
+ij2_cs_pad      tile size, tile position in the band and the COM segments of fixed-rate padding
+ij2_cs_wr       write queue, data bursts, replay of a failed burst, ``Psot`` writes
+ij2_cs_rd       codeword, descriptor and read-back bursts and their read queue
+ij2_cs_out      output beats, the skipped prefix of a rebuilt tile-part and the CRC-32 of the
+                bytes sent
+=============== ==================================================================================
 
 Ports
 -----
@@ -20,8 +30,12 @@ Ports
 port                dir   width          meaning
 =================== ===== ============== ============================================================
 cfg_frame           in    2 x IJ2_CFG_W  frame banks, read through the tile's bank
-cfg_glb             in    IJ2_GLB_W      SLOT_BASE, SLOT_LOG2, CW_LOG2, CW_OFF, REC_OFF, TP_OFF
+cfg_glb             in    IJ2_GLB_W      SLOT_BASE, SLOT_LOG2, CW_LOG2, CW_OFF, REC_OFF, TP_OFF,
+                                         SPARE_OFF
 t2_tk_*             in    IJ2_TK_W       tokens from ij2_t2 (valid/ready)
+pcrd_tile_*         in    IJ2_TMSG_W     tile messages from ij2_pcrd (valid/ready)
+t2_tile_*           out   IJ2_TMSG_W     tile messages to ij2_t2 (valid/ready), with the replay of a
+                                         tile that is rebuilt
 m_cs_tdata          out   64             codestream bytes, first byte in bits 7:0
 m_cs_tkeep          out   8              valid bytes, contiguous from bit 0
 m_cs_tlast          out   1              last beat of a tile-part
@@ -32,11 +46,17 @@ cs_eoc_valid        out   1              pulse: the band's EOC of this frame has
 cs_eoc_band/bank    out   2, 1           band and bank of ``cs_eoc_valid``
 cs_reenc_*          out   IJ2_DESC_W     re-encode request, the block's descriptor (valid/ready)
 disp_reenc_done     in    1              pulse: the re-encoded block has retired
+cs_zero_*           out   IJ2_DESC_W     zero-pass request to ij2_pcrd, the block's descriptor
+                                         (valid/ready)
+pcrd_zero_done      in    1              pulse: the block's record is rewritten with zero passes
+t2_replay_valid     out   1              the tile message on ``t2_tile_*`` is a replay
+t2_replay_slot      out   8              slot of that replay
 mem_ar_*, mem_r_*   both                 codeword, descriptor and read-back reads (client IJ2_CL_CS)
 mem_aw_*, mem_w_*,  both                 tile-part and Psot writes
 mem_b_*
 ev_*                out   IJ2_EV_W       events (valid/ready)
-cor                 out   IJ2_NCOR       correctable-error pulses; none in this unit
+cor                 out   IJ2_NCOR       correctable-error pulses: RAMs in ``IJ2_COR_T2``, voters in
+                                         ``IJ2_COR_VOTE``
 =================== ===== ============== ============================================================
 
 Staged layout
@@ -77,7 +97,9 @@ Bytes are gathered by a packer that takes up to 8 bytes a cycle and hands out 16
 32-beat write queue. The write side sends a burst once 16 beats are queued, or fewer when the
 burst would cross a 4 KB page, and at the end of the tile-part sends the partial last beat with
 its byte strobes. Each data burst keeps a copy of its beats in one of two replay slots (a 32-beat
-RAM) until its write response, so at most two data bursts are outstanding.
+RAM) until its write response, so at most two data bursts are outstanding. A replayed burst is
+read from that RAM through a four-beat queue and sent once three beats (or all of a shorter burst)
+are queued, so its write data never pauses inside the burst.
 
 A BODY token copies ``length`` bytes from ``CW_OFF + (k << CW_LOG2) + offset`` in the slot. The
 codeword is read in bursts of up to 16 beats, with room for every beat reserved in a 32-beat read
@@ -102,16 +124,62 @@ Re-encoding
 
 A piece that fails its CRC, or whose codeword read returns an error, is logged and its block is
 coded again once. The unit reads the block's descriptor from offset 1680 of its block record
-(``REC_OFF + (k << 11)``), sends it on ``cs_reenc`` and rewinds the staged tile-part to the offset
-where the piece began, in the same way as a packet rewind. When ``disp_reenc_done`` pulses, the
-piece is copied again from the start. Coding is deterministic, so the codeword, its length and the
-allocation do not change and the tokens already taken stay valid. Pieces of the same block that
-were copied earlier were checked by their own prefix CRCs and are kept.
+(``REC_OFF + (k << 11)``) and logs the failure with the resolution and subband of that descriptor.
+It then sends the descriptor on ``cs_reenc`` and rewinds the staged tile-part to the offset where
+the piece began, in the same way as a packet rewind. When ``disp_reenc_done`` pulses, the piece is
+copied again from the start. Coding is deterministic, so the codeword, its length and the allocation
+do not change and the tokens already taken stay valid. Pieces of the same block that were copied
+earlier were checked by their own prefix CRCs and are kept.
 
 The prefix CRC of a failed piece is not stored, so the retry starts from the CRC of the previous
-piece. The unit remembers the last block it sent for re-encoding in the tile-part. A second failure
-of that block, or a descriptor that cannot be read, is logged as REENCODE_FAIL and the piece is
-sent as read.
+piece. A descriptor counts as unreadable when its read returns an error or when it names another
+slot or block. Its events then carry the resolution of the current packet (from PKT_START) and
+subband 0, because the record was the only source of the subband.
+
+The unit remembers the last block it sent for re-encoding in the tile-part. A second failure of
+that block, or a descriptor that cannot be read, is logged as REENCODE_FAIL, and the block is
+given zero passes. The unit asks ij2_pcrd on ``cs_zero`` to rewrite the block's record with zero
+passes, waits for ``pcrd_zero_done`` and takes the rest of the tile's tokens as usual. Once the
+tile-part is drained, ij2_t2 codes the tile again from the records, as for a rebuild, and the unit
+stages it in the tile-part area again. The tile only shrinks, so every layer stays within its
+budget, and a padded tile is sized again by ij2_t2. No REBUILD is logged for this second emission.
+In it a second failure of any block is sent as read, so a tile is emitted again at most once.
+
+Rebuild in the spare area
+-------------------------
+
+A tile-part that cannot be staged or read back is built again in the slot's spare area
+(``SLOT_BASE + (slot << SLOT_LOG2) + SPARE_OFF``) from a replay of the tile by ij2_t2. Three
+faults start a rebuild:
+
+* a data burst whose write fails twice (noted, and acted on once the tile-part is drained),
+* a ``Psot`` write that fails twice,
+* a staged beat that fails its read-back twice.
+
+The tile messages from ij2_pcrd pass through this unit on their way to ij2_t2. While a tile is open,
+from its TILE_START until its slot is freed, emit messages are held back and sizing messages pass,
+so ij2_t2 is always free for a replay once its sizing run ends. For the replay the unit sends the
+tile's own message in emit mode and holds ``t2_replay_valid`` with the tile's slot on
+``t2_replay_slot``, so that ij2_t2 can tell a replay from a first run. ij2_t2 reads the recorded
+allocation and pass records again, so the replayed tokens match the first ones, and the unit stages
+them in the spare area exactly as before. In the rebuild a piece is never re-encoded: a beat that
+cannot be read is copied as zero bytes, which keeps every length, and a piece that fails is logged
+(CW_RERR or CRC_MISMATCH with detail 1) and kept as read.
+
+Output of the rebuilt tile-part resumes at the byte offset the first output reached, which is 0
+after a write failure. The bytes in front of it are read back but not sent, and their CRC-32 is
+compared with that of the bytes already sent. Then REBUILD is logged and output goes on, whether
+the CRCs match or not, so the output never waits on a match that cannot come. When a zero-filled
+block lies inside the prefix already sent, the mismatch is expected and the event says so. A
+fault in the spare area is handled as before the rebuild: the bytes are written or sent as read.
+
+============ ===============================================================================
+detail bit   meaning of the REBUILD event
+============ ===============================================================================
+1:0          cause: 0 data burst, 1 ``Psot``, 2 read-back
+2            the CRC-32 of the rebuilt prefix equals that of the bytes sent
+3            a zero-filled block lies inside the prefix already sent
+============ ===============================================================================
 
 Output
 ------
@@ -131,46 +199,74 @@ copied piece fails its CRC      event CRC_MISMATCH (block ``k``); the block is r
                                 piece copied again
 codeword read error             event CW_RERR (block ``k``); as for a CRC mismatch
 second failure of a block       event REENCODE_FAIL (block ``k``) after the CRC_MISMATCH or CW_RERR,
-                                detail 1 when the descriptor read failed; the bytes are sent as read
+                                detail 1 when the descriptor read failed; the block gets zero
+                                passes and the tile is emitted again
 Psot write error                event TP_WERR with detail 1; ``Psot`` is written once more, and a
-                                second failure logs TP_WERR with detail 3 and output goes on
+                                second failure logs TP_WERR with detail 3 and starts a rebuild
 tile-part data write error      event TP_WERR with detail 0; the burst is written once more from its
                                 replay slot, ahead of any new burst. A second failure logs TP_WERR
-                                with detail 2 and output goes on
+                                with detail 2 and starts a rebuild after the tile-part is drained
 read-back error on a beat       event READBACK_ERR with detail 0; before any byte of that beat leaves,
                                 the reads in flight are dropped and read-back starts again at that
                                 beat. A second error in the same tile-part logs READBACK_ERR with
-                                detail 1 and the beat is sent as read
+                                detail 1 and starts a rebuild
+rebuilt tile-part resumes       event REBUILD with the detail of the table above
+uncorrectable prefix CRC        event CS_CRC_UNC (block ``k``); the piece is copied without its CRC
+                                check, and the CRC computed over it is stored for the next piece
 =============================== ====================================================================
 
-A block that fails after its re-encode keeps its passes, and its tile is not reallocated. A
-tile-part whose rewrite or read-back fails is not rebuilt in the spare area. Both need a replay of
-the tile's allocation by ij2_pcrd and ij2_t2, which is not built. Events that meet a full four-entry
-event queue are counted in ``ev_lost_q`` and dropped.
+A budgeted tile is not allocated again when a block gets zero passes, so the bytes the block
+leaves free are not used by other blocks. Events that meet a full four-entry event queue are
+counted in ``ev_lost_q`` and dropped.
+
+Protection
+----------
+
+================== ============ ===================================================================
+store              size         protection
+================== ============ ===================================================================
+prefix CRC RAM     2048 x 32    SECDED. A single error is corrected and counted with the tier-2
+                                memories, a double error logs CS_CRC_UNC
+replay RAM         32 x 144     SECDED, counted as above. A replayed beat is read, decoded and
+                                written one at a time. A double error logs REPLAY_UNC and the
+                                tile-part is rebuilt
+sequencer state    6 bits       three copies voted bit by bit (ij2_vote_bit), a disagreement
+                                counted with the voted registers
+replay state       3 bits       as the sequencer state, in ij2_cs_wr
+tile message       47 bits      three copies voted by word with scrub (ij2_vote_word). No majority
+                                logs CS_VOTE_UNC (detail bit 0)
+block number       11 bits      as the tile message (detail bit 1)
+read and write     32 beats     none
+queues
+================== ============ ===================================================================
 
 Verification
 ------------
 
 ``make test-cs`` runs two testbenches.
 
-``dv/cs/tb_cs.sv`` feeds hand-built token streams written by
-``dv/cs/cs_case.py``: three bands of one, two and four tiles, one to six packets per tile, header groups of one to eight bytes, body
+``dv/cs/tb_cs.sv`` feeds hand-built token streams written by ``dv/cs/cs_case.py``: three bands of
+one, two and four tiles, one to six packets per tile, header groups of one to eight bytes, body
 pieces of 0 to 700 bytes that continue each block's codeword, rewound packets, flipped codeword
 bytes, a failing first ``Psot`` write, a failing first data burst and a staged beat lost on its
-first read-back. The four tile-parts of the last band are padded to budgets of up to 160,000
-bytes, so they carry up to three COM segments. The script builds the expected transfer from the same
-tokens with the reference model's main header and tile-part writers. A flipped byte is either
-repaired by the re-encode, and the original codeword is expected, or stuck, and the flipped bytes
-are expected with a REENCODE_FAIL for each failing piece after the first. A codeword beat lost on
-its read fails its piece once, and the re-encode clears the error. The testbench stands in
-for the dispatcher. It checks that every request carries the descriptor it placed in the block
-record and names the tile's slot, repairs the byte or clears the read error after 20 to 300 cycles
-unless the byte is stuck, and pulses ``disp_reenc_done``. The testbench compares every
+first read-back. The four tile-parts of the last band are padded to budgets of up to 160,000 bytes,
+so they carry up to three COM segments. The script builds the expected transfer from the same tokens
+with the reference model's main header and tile-part writers. A flipped byte is either repaired by
+the re-encode, and the original codeword is expected, or stuck, and the block's bodies are left out
+of the expected transfer, with a REENCODE_FAIL for each failing piece. After the first pass of such
+a tile the script lists its tokens again without those bodies, as ij2_t2 would send them for the
+block at zero passes. A codeword beat lost on its read fails its piece once, and the re-encode
+clears the error. The testbench stands in for the dispatcher. It checks that every request carries
+the descriptor it placed in the block record and names the tile's slot, repairs the byte or clears
+the read error after 20 to 300 cycles unless the byte is stuck, and pulses ``disp_reenc_done``. It
+also stands in for ij2_pcrd, whose zero-pass request must name the block of the last REENCODE_FAIL,
+and for ij2_t2, whose replay request must carry the tile's own message. The testbench compares every
 output byte, ``tdest``, the events of each tile, the freed slots and the EOC pulses, under 30 %
-output backpressure. It resets the unit once while a tile-part is leaving and sends that tile
-again. The second run starts the unit from a random state. In the third run the descriptor of
-two failing blocks cannot be read, which must end with REENCODE_FAIL (detail 1) and the bytes as
-read.
+output backpressure. It resets the unit once while a tile-part is leaving and sends that tile again.
+The second run starts the unit from a random state. In the third run the descriptor of two failing
+blocks cannot be read, which must end with REENCODE_FAIL (detail 1) and the blocks at zero passes.
+Every block event must name the tile, band, resolution and subband of its block record, or the
+packet's resolution and subband 0 when the record is unreadable.
 
 ``dv/cs/tb_chain.sv`` connects ij2_pcrd, ij2_t2 and ij2_cs. ``dv/cs/chain_case.py`` encodes a
 synthetic band with the reference model, and the testbench retires its blocks into ij2_pcrd with
@@ -193,7 +289,30 @@ padded           512 x 300, five levels, RPCL, SOP, one layer of 9.4 bit per  90
                  sample, fixed-rate padding                                   90.53 dB), every
                                                                               tile-part exactly
                                                                               at its budget
+flipped_beat     two_tiles with one codeword bit of a tile-1 block flipped    lossless, one
+                 in memory after its CRC was taken                            CRC_MISMATCH
+rebuild_readback two_tiles. After 5,000 bytes of tile 0 have left, its staged lossless, rebuilt,
+                 bytes from 5,632 on and the codeword of block 3 (sent at     REBUILD detail 0xA
+                 bytes 2,535 to 3,298) cannot be read
+rebuild_match    rebuild_readback with every codeword readable                lossless, rebuilt,
+                                                                              REBUILD detail 6
+rebuild_psot     two_tiles, every ``Psot`` write of tile 1 fails              lossless, rebuilt,
+                                                                              REBUILD detail 5
+reencode_fail    flipped_beat, but the bit sticks, so the re-encoded block    equal to the model
+                 fails again                                                  with that block at
+                                                                              zero passes
 ================ ============================================================ ====================
+
+In ``flipped_beat`` the testbench stands in for the dispatcher. On the re-encode request it
+checks the descriptor, restores the codeword, retires the block into ij2_pcrd a second time and
+pulses ``disp_reenc_done``. The codestream must still equal the model's, and the one event must be
+a CRC_MISMATCH naming the block's tile, resolution and subband.
+
+In the rebuild scenes and ``reencode_fail`` the testbench arms the fault, and the events of the
+codestream unit must come in the order the scene lists, with their codes, details, tiles and
+blocks. In ``reencode_fail`` the rewritten record is copied to the tier-2 memory, and the model
+encodes the band with the failing block at zero passes. The rebuilt
+codestream must equal the model's byte for byte and decode to the input.
 
 The bound checker ``dv/cs/ij2_cs_chk.sv`` checks the output and event handshakes, the shape of
 ``tkeep``, that a partial beat is always the last, that ``tlast`` ends the tile-part and that

@@ -19,7 +19,43 @@ SCENES = {
     'edge_grid': (520, 270, 2, 0, False, True, '0:3,2:0'),
     'budgeted': (512, 300, 5, 0, False, True, ''),
     'padded': (512, 300, 5, 2, True, False, ''),
+    'flipped_beat': (300, 200, 3, 0, False, False, ''),
+    'rebuild_readback': (300, 200, 3, 0, False, False, ''),
+    'rebuild_psot': (300, 200, 3, 0, False, False, ''),
+    'rebuild_match': (300, 200, 3, 0, False, False, ''),
+    'reencode_fail': (300, 200, 3, 0, False, False, ''),
 }
+
+# Staged faults that end in a rebuild in the spare area, and the events the codestream unit must
+# log for them (code, detail, tile, block). After 5,000 bytes of tile 0 have left, its staged
+# bytes from 5,632 on cannot be read and neither can the codeword of block 3, which lies in the
+# bytes already sent. The rebuild resumes there without a CRC match (REBUILD detail 0xA). With
+# every codeword readable the rebuilt prefix must match the bytes sent (detail 6).
+EVENT_READBACK_ERR = 0x27
+EVENT_CW_RERR = 0x25
+EVENT_TP_WERR = 0x26
+EVENT_REBUILD = 0x29
+EVENT_CRC_MISMATCH = 0x24
+EVENT_REENCODE_FAIL = 0x28
+REBUILD_SENT, REBUILD_FROM, REBUILD_BLOCK = 5000, 5632, 3
+FAULTS = {
+    'rebuild_readback': (['readback_fault 0 %d %d %d' % (REBUILD_SENT, REBUILD_FROM, REBUILD_BLOCK)],
+                         [(EVENT_READBACK_ERR, 0, 0, 0), (EVENT_READBACK_ERR, 1, 0, 0),
+                          (EVENT_CW_RERR, 1, 0, REBUILD_BLOCK), (EVENT_REBUILD, 0xA, 0, 0)]),
+    'rebuild_match': (['readback_fault 0 %d %d -1' % (REBUILD_SENT, REBUILD_FROM)],
+                      [(EVENT_READBACK_ERR, 0, 0, 0), (EVENT_READBACK_ERR, 1, 0, 0),
+                       (EVENT_REBUILD, 0x6, 0, 0)]),
+    'rebuild_psot': (['psot_fault 1'],
+                     [(EVENT_TP_WERR, 1, 1, 0), (EVENT_TP_WERR, 3, 1, 0),
+                      (EVENT_REBUILD, 0x5, 1, 0)]),
+}
+
+# scenes with one codeword bit flipped in memory after its CRC was taken: the tile, and which of
+# its blocks with at least 16 bytes sent
+FLIPPED = {'flipped_beat': (1, 3), 'reencode_fail': (1, 3)}
+
+# scenes whose flipped bit sticks, so the re-encoded block fails again and gets zero passes
+STUCK = ('reencode_fail',)
 
 # layer rates in 1/256 bit per sample of the scenes that have budgets, and how far in dB the
 # decoded band may fall below the reference model's own allocation at the same budgets
@@ -87,14 +123,18 @@ def prepare(name, out):
                     progression=progression, sop=sop, eph=eph, zero_blocks=zero_blocks)
     words = scene(width, height, len(name))
     result = encode(words, config)
+    flip_tile, flip_choice = FLIPPED.get(name, (-1, 0))
+    stuck_block = None
     words.astype('<u2').tofile(os.path.join(out, name + '.u16'))
     with open(os.path.join(out, name + '.txt'), 'w') as text:
         rates = BUDGETS.get(name, ((0,), 0))[0]
+        # four rate fields always, because Verilator's $sscanf counts a short line differently
         text.write('config %d %d 0 %d %d %d %d %d %d %s\n' % (
             width, height, levels, len(rates), progression // 2, int(sop), int(eph),
-            int(name in PADDED), ' '.join(str(r) for r in rates)))
+            int(name in PADDED), ' '.join(str(r) for r in (list(rates) + [0, 0, 0])[:4])))
         for tile in result.tiles:
             text.write('tile %d %d %d %d\n' % (tile.index, tile.tx, tile.ty, len(tile.blocks)))
+            candidates = 0
             for block in tile.blocks:
                 code = block.code
                 zero = block.k in tile.zero_blocks
@@ -107,6 +147,39 @@ def prepare(name, out):
                     text.write('pass %d %d %08x\n' % (entry.length, entry.distortion,
                                                       entry.crc))
                 text.write('cw %s\n' % (code.codeword.hex() or '-'))
+
+                # flip one bit in the middle of the sent bytes of the chosen block
+                if tile.index == flip_tile and length >= 16 and not zero:
+                    if candidates == flip_choice:
+                        text.write('flip %d %d %d\n' % (length // 2, block.k % 8,
+                                                         int(name in STUCK)))
+                        if name in STUCK:
+                            stuck_block = block.k
+                    candidates += 1
+        lines, events = FAULTS.get(name, ([], []))
+        for line in lines:
+            text.write(line + '\n')
+        for code, detail, tile, block in events:
+            text.write('event %02x %d %d %d\n' % (code, detail, tile, block))
+        if name == 'rebuild_readback':
+            # the lost block must lie inside the bytes already sent
+            tile = result.tiles[0]
+            block = next(b for b in tile.blocks if b.k == REBUILD_BLOCK)
+            npass = tile.allocation[block.k][-1]
+            length = block.code.passes[npass - 1].length if npass else 0
+            position = result.codestream.find(block.code.codeword[:length])
+            if length < 16 or position < 0 or position + length > REBUILD_SENT:
+                print('chain_case: block %d of tile 0 is not inside the first %d bytes' % (
+                    REBUILD_BLOCK, REBUILD_SENT))
+                sys.exit(1)
+            print('chain_case: block %d sent at bytes %d to %d' % (
+                REBUILD_BLOCK, position, position + length))
+        if stuck_block is not None:
+            # the model sends the failing block with zero passes, as the rebuilt tile must
+            for code in (EVENT_CRC_MISMATCH, EVENT_CRC_MISMATCH, EVENT_REENCODE_FAIL):
+                text.write('event %02x 0 %d %d\n' % (code, flip_tile, stuck_block))
+            config.zero_blocks = {(flip_tile, stuck_block)}
+            result = encode(words, config)
         text.write('expect %d\n' % len(result.codestream))
     with open(os.path.join(out, name + '.j2k.expect'), 'wb') as expect:
         expect.write(result.codestream)
@@ -158,7 +231,7 @@ def check(name, out):
             name, quality, reference_quality))
         if quality < reference_quality - budget[1]:
             failures += 1
-    elif not SCENES[name][6]:
+    elif not SCENES[name][6] and name not in STUCK:
         decoded = np.frombuffer(run.stdout, dtype='<u2').reshape(height, width) >> 4
         source = np.fromfile(os.path.join(out, name + '.u16'), dtype='<u2').reshape(
             height, width)
@@ -172,6 +245,8 @@ def check(name, out):
         outcome = 'decoded within every budget'
     elif SCENES[name][6]:
         outcome = 'decoded, blocks %s sent empty' % SCENES[name][6]
+    elif name in STUCK:
+        outcome = 'equal to the model with the failing block sent empty, and decoded'
     else:
         outcome = 'decoded losslessly'
     print('chain_case: %s %s' % (name, outcome))

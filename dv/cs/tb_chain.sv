@@ -13,6 +13,7 @@ module tb_chain;
   localparam logic [31:0] REC_OFF = 32'h0080_0000;
   localparam logic [31:0] TP_OFF = 32'h00C0_0000;
   localparam logic [31:0] HULL_OFF = 32'h00A0_0000;
+  localparam logic [31:0] SPARE_OFF = 32'h00E0_0000;
   localparam int SLOTS = 16;
 
   logic clk = 1'b0;
@@ -26,6 +27,9 @@ module tb_chain;
   logic pcrd_tile_valid;
   logic pcrd_tile_ready;
   logic [IJ2_TMSG_W-1:0] pcrd_tile_data;
+  logic t2_tile_valid;
+  logic t2_tile_ready;
+  logic [IJ2_TMSG_W-1:0] t2_tile_data;
   logic t2_size_valid;
   logic [31:0] t2_size_bytes;
   logic t2_tk_valid;
@@ -43,6 +47,12 @@ module tb_chain;
   logic cs_eoc_bank;
   logic cs_reenc_valid;
   logic [IJ2_DESC_W-1:0] cs_reenc_data;
+  logic cs_zero_valid;
+  logic cs_zero_ready;
+  logic [IJ2_DESC_W-1:0] cs_zero_data;
+  logic pcrd_zero_done;
+  logic t2_replay_valid;
+  logic [7:0] t2_replay_slot;
 
   // one memory port per unit
   logic [2:0] ar_valid, ar_ready, r_valid, r_last, r_err;
@@ -64,6 +74,30 @@ module tb_chain;
   int eocs = 0;
   int layers = 1;
 
+  // flipped codeword bit and the stand-in for the dispatcher's re-encode
+  logic disp_reenc_done = 1'b0;
+  logic [IJ2_RET_W-1:0] last_item = '0;
+  logic [IJ2_RET_W-1:0] flip_item = '0;
+  logic [31:0] flip_addr;
+  byte flip_value;
+  int flip_tile = -1;
+  bit flip_stuck = 1'b0;
+  int events_expected = 0;
+  int reencodes = 0;
+  bit ret_busy = 1'b0;
+  int retirements = 0;
+
+  // staged faults: the read-back of a tile-part after some bytes have left, or its Psot write
+  int fault_tile = -1;
+  int fault_after = 0;
+  int fault_from = 0;
+  int fault_block = -1;
+  bit fault_psot = 1'b0;
+  bit fault_armed = 1'b0;
+  int tile_bytes = 0;
+  int tiles_out = 0;
+  logic [63:0] events_wanted[$];
+
   always #CLK_HALF clk = ~clk;
 
   ij2_pcrd u_pcrd (
@@ -77,6 +111,10 @@ module tb_chain;
       .cs_reenc_valid(cs_reenc_valid),
       .cs_reenc_ready(1'b1),
       .cs_reenc_data(cs_reenc_data),
+      .cs_zero_valid(cs_zero_valid),
+      .cs_zero_ready(cs_zero_ready),
+      .cs_zero_data(cs_zero_data),
+      .pcrd_zero_done(pcrd_zero_done),
       .pcrd_tile_valid(pcrd_tile_valid),
       .pcrd_tile_ready(pcrd_tile_ready),
       .pcrd_tile_data(pcrd_tile_data),
@@ -112,11 +150,11 @@ module tb_chain;
       .rst_n(rst_n),
       .cfg_frame(cfg_frame),
       .cfg_glb(cfg_glb),
-      .pcrd_tile_valid(pcrd_tile_valid),
-      .pcrd_tile_ready(pcrd_tile_ready),
-      .pcrd_tile_data(pcrd_tile_data),
-      .replay_valid(1'b0),
-      .replay_slot(8'd0),
+      .pcrd_tile_valid(t2_tile_valid),
+      .pcrd_tile_ready(t2_tile_ready),
+      .pcrd_tile_data(t2_tile_data),
+      .replay_valid(t2_replay_valid),
+      .replay_slot(t2_replay_slot),
       .t2_size_valid(t2_size_valid),
       .t2_size_bytes(t2_size_bytes),
       .t2_tk_valid(t2_tk_valid),
@@ -155,6 +193,12 @@ module tb_chain;
       .t2_tk_valid(t2_tk_valid),
       .t2_tk_ready(t2_tk_ready),
       .t2_tk_data(t2_tk_data),
+      .pcrd_tile_valid(pcrd_tile_valid),
+      .pcrd_tile_ready(pcrd_tile_ready),
+      .pcrd_tile_data(pcrd_tile_data),
+      .t2_tile_valid(t2_tile_valid),
+      .t2_tile_ready(t2_tile_ready),
+      .t2_tile_data(t2_tile_data),
       .m_cs_tdata(m_cs_tdata),
       .m_cs_tkeep(m_cs_tkeep),
       .m_cs_tlast(m_cs_tlast),
@@ -168,7 +212,13 @@ module tb_chain;
       .cs_reenc_valid(cs_reenc_valid),
       .cs_reenc_ready(1'b1),
       .cs_reenc_data(cs_reenc_data),
-      .disp_reenc_done(1'b0),
+      .disp_reenc_done(disp_reenc_done),
+      .cs_zero_valid(cs_zero_valid),
+      .cs_zero_ready(cs_zero_ready),
+      .cs_zero_data(cs_zero_data),
+      .pcrd_zero_done(pcrd_zero_done),
+      .t2_replay_valid(t2_replay_valid),
+      .t2_replay_slot(t2_replay_slot),
       .mem_ar_valid(ar_valid[2]),
       .mem_ar_ready(ar_ready[2]),
       .mem_ar_addr(ar_addr[2]),
@@ -231,7 +281,8 @@ module tb_chain;
   always @(posedge clk) begin
     cycle++;
     if (cycle > WATCHDOG_CYCLES) begin
-      $error("tb_chain: watchdog expired at cycle %0d", cycle);
+      $error("tb_chain: watchdog expired at cycle %0d: %0d retirements taken, %0d bytes out, tier-2 state %0d, codestream state %0d",
+             cycle, retirements, out_bytes, u_t2.state_q, u_cs.state_q);
       $display("%0d passed, %0d failed", passed, failed + 1);
       $fatal(1, "tb_chain hung");
     end
@@ -259,6 +310,14 @@ module tb_chain;
               32'd1536 + 32'(16 * beat);
           g_mem[1].u_mem.backdoor_write_word(addr, g_mem[0].u_mem.backdoor_read_word(addr));
         end
+        begin
+          automatic
+          logic [31:0]
+          desc_addr = SLOT_BASE + (32'(slot) << SLOT_LOG2) + REC_OFF + (32'(k) << 11) +
+              32'(IJ2_REC_DESC_OFF);
+          g_mem[2].u_mem.backdoor_write_word(desc_addr,
+                                             g_mem[0].u_mem.backdoor_read_word(desc_addr));
+        end
       end
     end
   end
@@ -271,25 +330,136 @@ module tb_chain;
         if (m_cs_tkeep[b]) begin
           $fwrite(out_fd, "%c", m_cs_tdata[8*b+:8]);
           out_bytes++;
+          tile_bytes++;
         end
       end
+      if (m_cs_tlast) begin
+        tile_bytes = 0;
+        tiles_out++;
+      end
+    end
+    // a record rewritten with zero passes reaches the tier-2 memory too
+    if (rst_n && pcrd_zero_done) begin
+      for (int beat = 0; beat <= layers; beat++) begin
+        automatic
+        logic [31:0]
+        addr = SLOT_BASE + (32'(cs_zero_data[IJ2_DESC_SLOT_LSB+:8]) << SLOT_LOG2) + REC_OFF +
+            (32'(cs_zero_data[IJ2_DESC_BLK_LSB+:11]) << 11) + 32'd1536 + 32'(16 * beat);
+        g_mem[1].u_mem.backdoor_write_word(addr, g_mem[0].u_mem.backdoor_read_word(addr));
+      end
+      $display("tb_chain: block %0d rewritten with zero passes", cs_zero_data[IJ2_DESC_BLK_LSB+:11]);
+    end
+    if (rst_n && cs_slot_free && fault_armed) begin
+      g_mem[2].u_mem.clear_errors();
+      fault_armed = 1'b0;
+      fault_tile  = -1;
     end
     if (rst_n && cs_eoc_valid) eocs++;
     for (int unit = 0; unit < 3; unit++) begin
       if (rst_n && ev_valid[unit]) begin
         events++;
         $display("tb_chain: event %h from unit %0d", ev_data[unit], unit);
+        if (flip_tile >= 0 && !flip_stuck) check_flip_event(unit, ev_data[unit]);
+        if (events_wanted.size() != 0) check_wanted_event(unit, ev_data[unit]);
       end
     end
   end
 
+  // The flipped block is logged once by the codestream unit, with the fields of its retirement.
+  function automatic void check_flip_event(int unit, logic [63:0] event_data);
+    check(unit == 2 && event_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_CRC_MISMATCH,
+          $sformatf("event %h from unit %0d is the CRC mismatch of the flipped block", event_data,
+                    unit));
+    check(event_data[IJ2_EV_TILE_LSB+:12] == 12'(flip_tile) &&
+          event_data[IJ2_EV_BLK_LSB+:11] == flip_item[IJ2_DESC_BLK_LSB+:11] &&
+          event_data[IJ2_EV_RES_LSB+:3] == flip_item[IJ2_DESC_RES_LSB+:3] &&
+          event_data[IJ2_EV_SB_LSB+:2] == flip_item[IJ2_DESC_SB_LSB+:2],
+          $sformatf("event %h names tile %0d block %0d resolution %0d subband %0d", event_data,
+                    flip_tile, flip_item[IJ2_DESC_BLK_LSB+:11], flip_item[IJ2_DESC_RES_LSB+:3],
+                    flip_item[IJ2_DESC_SB_LSB+:2]));
+  endfunction
+
+  // Events of a staged fault come from the codestream unit in the order listed: code, detail,
+  // tile and block.
+  function automatic void check_wanted_event(int unit, logic [63:0] event_data);
+    logic [63:0] want = events_wanted.pop_front();
+    check(unit == 2 && event_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == want[5:0] &&
+          event_data[IJ2_EV_DETAIL_LSB+:IJ2_EV_DETAIL_W] == want[8+:IJ2_EV_DETAIL_W] &&
+          event_data[IJ2_EV_TILE_LSB+:12] == want[32+:12] &&
+          event_data[IJ2_EV_BLK_LSB+:11] == want[48+:11],
+          $sformatf("event %h from unit %0d, expected code %h detail %0d tile %0d block %0d",
+                    event_data, unit, want[5:0], want[8+:IJ2_EV_DETAIL_W], want[32+:12],
+                    want[48+:11]));
+  endfunction
+
+  // Arm the staged fault: the read-back of the tile-part from a given byte on, and the codeword of
+  // one block already sent, once enough bytes have left; or the tile's Psot line once its
+  // staging is written.
+  always @(posedge clk) begin
+    automatic logic [31:0] tp_area = SLOT_BASE + (32'(fault_tile % SLOTS) << SLOT_LOG2) + TP_OFF;
+    if (fault_tile >= 0 && !fault_armed && !fault_psot && tiles_out == fault_tile &&
+        tile_bytes >= fault_after) begin
+      g_mem[2].u_mem.add_read_error(tp_area + 32'(fault_from), tp_area + 32'(fault_from) + 32'd255);
+      if (fault_block >= 0) begin
+        g_mem[2].u_mem.add_read_error(
+            SLOT_BASE + (32'(fault_tile % SLOTS) << SLOT_LOG2) + CW_OFF +
+                (32'(fault_block) << CW_LOG2),
+            SLOT_BASE + (32'(fault_tile % SLOTS) << SLOT_LOG2) + CW_OFF +
+                (32'(fault_block + 1) << CW_LOG2) - 1);
+      end
+      fault_armed = 1'b1;
+      $display("tb_chain: %0d bytes of tile %0d sent, read-back from byte %0d and block %0d lost",
+               tile_bytes, fault_tile, fault_from, fault_block);
+    end
+    if (fault_tile >= 0 && !fault_armed && fault_psot && tiles_out == fault_tile &&
+        u_cs.state_q == 6'd13) begin
+      g_mem[2].u_mem.add_write_error(tp_area, tp_area + 32'd15);
+      fault_armed = 1'b1;
+      $display("tb_chain: Psot write of tile %0d fails from now on", fault_tile);
+    end
+  end
+
+  // Drive the retirement on the falling edge and sample ready in the middle of the cycle, as
+  // tb_cs does with its tokens, so that Verilator neither repeats nor drops one.
   task automatic send_ret(logic [IJ2_RET_W-1:0] item);
-    disp_ret_data  <= item;
-    disp_ret_valid <= 1'b1;
-    @(posedge clk);
-    while (!disp_ret_ready) @(posedge clk);
-    disp_ret_valid <= 1'b0;
+    bit taken;
+    while (ret_busy) @(posedge clk);
+    ret_busy = 1'b1;
+    @(negedge clk);
+    disp_ret_data  = item;
+    disp_ret_valid = 1'b1;
+    do begin
+      #(CLK_HALF / 2.0);
+      taken = disp_ret_ready;
+      @(posedge clk);
+    end while (!taken);
+    retirements++;
+    @(negedge clk);
+    disp_ret_valid = 1'b0;
+    ret_busy = 1'b0;
   endtask
+
+  // Stand in for the dispatcher: code the block again, which writes the codeword as the engine
+  // first reported it, retire it once more into the rate unit and pulse the re-encode's end.
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (rst_n && cs_reenc_valid) begin
+        @(posedge clk);
+        reencodes++;
+        $display("tb_chain: re-encode of block %0d in slot %0d",
+                 cs_reenc_data[IJ2_DESC_BLK_LSB+:11], cs_reenc_data[IJ2_DESC_SLOT_LSB+:8]);
+        check(flip_tile >= 0 && cs_reenc_data == flip_item[IJ2_DESC_W-1:0],
+              "re-encode request carries the descriptor of the flipped block");
+        repeat ($urandom_range(50, 300)) @(posedge clk);
+        if (!flip_stuck) g_mem[2].u_mem.backdoor_write_byte(flip_addr, flip_value);
+        send_ret(flip_item);
+        disp_reenc_done <= 1'b1;
+        @(posedge clk);
+        disp_reenc_done <= 1'b0;
+      end
+    end
+  end
 
   initial begin
     int fd;
@@ -317,6 +487,7 @@ module tb_chain;
     cfg_glb[IJ2_GLB_REC_OFF_LSB+:32] = REC_OFF;
     cfg_glb[IJ2_GLB_TP_OFF_LSB+:32] = TP_OFF;
     cfg_glb[IJ2_GLB_HULL_OFF_LSB+:32] = HULL_OFF;
+    cfg_glb[IJ2_GLB_SPARE_OFF_LSB+:32] = SPARE_OFF;
     rate = '{0, 0, 0, 0};
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -342,7 +513,7 @@ module tb_chain;
               rate[1],
               rate[2],
               rate[3]
-          ) >= 10) begin
+          ) == 13) begin
         automatic logic [IJ2_CFG_W-1:0] cfg = '0;
         cfg[IJ2_CFG_WIDTH_LSB+:15] = 15'(width);
         cfg[IJ2_CFG_HEIGHT_LSB+:15] = 15'(height);
@@ -404,6 +575,7 @@ module tb_chain;
         item[IJ2_RET_NPASS_LSB+:7] = 7'(npass);
         item[IJ2_RET_LEN_LSB+:20] = 20'(length);
         item[IJ2_RET_CRC_LSB+:32] = crc;
+        last_item = item;
         send_ret(item);
       end else if ($sscanf(line, "cw %s", text) == 1) begin
         if (text != "-") begin
@@ -412,6 +584,27 @@ module tb_chain;
                                                8'(text.substr(2 * b, 2 * b + 1).atohex()));
           end
         end
+      end else if ($sscanf(line, "readback_fault %d %d %d %d", tx, length, zero, npass) == 4) begin
+        fault_tile = tx;
+        fault_after = length;
+        fault_from = zero;
+        fault_block = npass;
+      end else if ($sscanf(line, "psot_fault %d", tx) == 1) begin
+        fault_tile = tx;
+        fault_psot = 1'b1;
+      end else if ($sscanf(line, "event %h %d %d %d", crc, length, tx, npass) == 4) begin
+        events_wanted.push_back({5'd0, 11'(npass), 4'd0, 12'(tx), 1'b0, 23'(length), 2'd0, 6'(crc)});
+        events_expected++;
+      end else if ($sscanf(line, "flip %d %d %d", length, zero, coded) == 3) begin
+        flip_item = last_item;
+        flip_tile = index;
+        flip_stuck = coded[0];
+        flip_addr = cw_base + (32'(k) << CW_LOG2) + 32'(length);
+        flip_value = 8'(g_mem[2].u_mem.backdoor_read_byte(flip_addr));
+        g_mem[2].u_mem.backdoor_write_byte(flip_addr, flip_value ^ 8'(1 << zero));
+        if (!flip_stuck) events_expected = 1;
+        $display("tb_chain: tile %0d block %0d, bit %0d of codeword byte %0d flipped", index, k,
+                 zero, length);
       end else if ($sscanf(line, "expect %d", expect_bytes) == 1) begin
         send_ret(tile_item);
       end
@@ -426,7 +619,9 @@ module tb_chain;
       check(out_bytes == expect_bytes, $sformatf(
             "%0d codestream bytes, model %0d", out_bytes, expect_bytes));
     end
-    check(events == 0, $sformatf("%0d unexpected events", events));
+    check(events == events_expected, $sformatf("%0d events, expected %0d", events,
+                                               events_expected));
+    check(reencodes == (flip_tile >= 0 ? 1 : 0), $sformatf("%0d re-encodes", reencodes));
     $display("tb_chain: %s done in %0d cycles", scene, cycle);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_chain failed");

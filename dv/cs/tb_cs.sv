@@ -20,6 +20,12 @@ module tb_cs;
   logic t2_tk_valid = 1'b0;
   logic t2_tk_ready;
   logic [IJ2_TK_W-1:0] t2_tk_data = '0;
+  logic pcrd_tile_valid = 1'b0;
+  logic pcrd_tile_ready;
+  logic [IJ2_TMSG_W-1:0] pcrd_tile_data = '0;
+  logic t2_tile_valid;
+  logic t2_tile_ready = 1'b0;
+  logic [IJ2_TMSG_W-1:0] t2_tile_data;
   logic [63:0] m_cs_tdata;
   logic [7:0] m_cs_tkeep;
   logic m_cs_tlast;
@@ -34,6 +40,12 @@ module tb_cs;
   logic cs_reenc_ready = 1'b0;
   logic [IJ2_DESC_W-1:0] cs_reenc_data;
   logic disp_reenc_done = 1'b0;
+  logic cs_zero_valid;
+  logic cs_zero_ready = 1'b0;
+  logic [IJ2_DESC_W-1:0] cs_zero_data;
+  logic pcrd_zero_done = 1'b0;
+  logic t2_replay_valid;
+  logic [7:0] t2_replay_slot;
   logic mem_ar_valid;
   logic mem_ar_ready;
   logic [31:0] mem_ar_addr;
@@ -86,6 +98,13 @@ module tb_cs;
   bit read_fault = 1'b0;
   int reencodes = 0;
   int transfer_band = -1;
+  int packet_res = 0;
+  int failed_block = -1;
+  int zero_requests = 0;
+  bit replay_allowed = 1'b0;
+  logic [IJ2_TMSG_W-1:0] tile_message;
+  int body_res[int];
+  bit desc_lost[int];
 
   always #CLK_HALF clk = ~clk;
 
@@ -123,7 +142,8 @@ module tb_cs;
   always @(posedge clk) begin
     cycle++;
     if (cycle > WATCHDOG_CYCLES) begin
-      $error("tb_cs: watchdog expired at cycle %0d", cycle);
+      $error("tb_cs: watchdog expired at cycle %0d in state %0d with %0d bytes out", cycle,
+             dut.state_q, received.size());
       $display("%0d passed, %0d failed", passed, failed + 1);
       $fatal(1, "tb_cs hung");
     end
@@ -150,17 +170,27 @@ module tb_cs;
         transfers++;
       end
     end
+    if (rst_n && t2_tk_valid && t2_tk_ready &&
+        t2_tk_data[IJ2_TK_PAYLOAD_W+:3] == IJ2_TK_PKT_START)
+      packet_res = t2_tk_data[22:20];
+    if (rst_n && t2_tk_valid && t2_tk_ready && t2_tk_data[IJ2_TK_PAYLOAD_W+:3] == IJ2_TK_BODY)
+      body_res[t2_tk_data[IJ2_TK_BODY_BLK_LSB+:11]] = packet_res;
+    if (rst_n && t2_tile_valid && !replay_allowed)
+      check(1'b0, "replay requested, though every fault of this tile clears");
     if (rst_n && cs_slot_free) slots_freed++;
     if (rst_n && cs_eoc_valid) eocs++;
     if (rst_n && ev_valid && ev_ready) begin
       events++;
       $display("tb_cs: event %h", ev_data);
+      check_block_event(ev_data);
+      if (ev_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_REENCODE_FAIL)
+        failed_block = ev_data[IJ2_EV_BLK_LSB+:11];
     end
   end
 
   // the first Psot write of the tile fails once
   always @(posedge clk) begin
-    if (psot_fault && !psot_armed && dut.state_q == 5'd13) begin
+    if (psot_fault && !psot_armed && dut.state_q == 6'd13) begin
       u_mem.add_write_error(dut.mem_aw_addr, dut.mem_aw_addr + 15);
       psot_armed = 1'b1;
     end
@@ -173,7 +203,7 @@ module tb_cs;
 
   // the first data burst of the tile-part fails once
   always @(posedge clk) begin
-    if (data_fault && !data_armed && dut.state_q == 5'd1) begin
+    if (data_fault && !data_armed && dut.state_q == 6'd1) begin
       u_mem.add_write_error(
           SLOT_BASE + (32'(dut.tile_q[IJ2_TMSG_SLOT_LSB+:8]) << SLOT_LOG2) + TP_OFF,
           SLOT_BASE + (32'(dut.tile_q[IJ2_TMSG_SLOT_LSB+:8]) << SLOT_LOG2) + TP_OFF + 32'd15);
@@ -188,7 +218,7 @@ module tb_cs;
 
   // the second staged beat of the tile-part is lost on its first read-back
   always @(posedge clk) begin
-    if (readback_fault && !readback_armed && dut.state_q == 5'd15) begin
+    if (readback_fault && !readback_armed && dut.state_q == 6'd15) begin
       u_mem.add_read_error(dut.tp_base_q + 32'd16, dut.tp_base_q + 32'd31);
       readback_armed = 1'b1;
     end
@@ -206,7 +236,33 @@ module tb_cs;
     desc[IJ2_DESC_BLK_LSB+:IJ2_DESC_BLK_W] = 11'(k);
     desc[IJ2_DESC_WIDTH_LSB+:IJ2_DESC_DIM_W] = 7'(k * 3 + slot);
     desc[IJ2_DESC_ZBP_LSB+:IJ2_DESC_BP_W] = 5'(k);
+    desc[IJ2_DESC_RES_LSB+:3] = 3'(k % 6);
+    desc[IJ2_DESC_SB_LSB+:2] = (k % 6 == 0) ? IJ2_SB_LL : 2'(1 + k % 3);
     return desc;
+  endfunction
+
+  // A block event names the resolution and subband of the block record, or the packet's
+  // resolution and subband 0 when the record cannot be read.
+  function automatic void check_block_event(logic [IJ2_EV_W-1:0] event_data);
+    logic [5:0] code = event_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W];
+    int k = event_data[IJ2_EV_BLK_LSB+:11];
+    int slot = dut.tile_q[IJ2_TMSG_SLOT_LSB+:8];
+    logic [IJ2_DESC_W-1:0] desc = block_desc(slot, k);
+    int res = desc[IJ2_DESC_RES_LSB+:3];
+    int sb = desc[IJ2_DESC_SB_LSB+:2];
+    if (code != IJ2_EVC_CRC_MISMATCH && code != IJ2_EVC_CW_RERR && code != IJ2_EVC_REENCODE_FAIL)
+      return;
+    if (desc_lost.exists(slot * 4096 + k)) begin
+      res = body_res[k];
+      sb  = 0;
+    end
+    check(event_data[IJ2_EV_RES_LSB+:3] == 3'(res) && event_data[IJ2_EV_SB_LSB+:2] == 2'(sb),
+          $sformatf("event %h of block %0d: resolution %0d subband %0d, expected %0d and %0d",
+                    event_data, k, event_data[IJ2_EV_RES_LSB+:3], event_data[IJ2_EV_SB_LSB+:2],
+                    res, sb));
+    check(event_data[IJ2_EV_TILE_LSB+:12] == dut.tile_q[IJ2_TMSG_TILE_LSB+:12] &&
+          event_data[IJ2_EV_BAND_LSB+:2] == dut.tile_q[IJ2_TMSG_BAND_LSB+:2],
+          $sformatf("event %h names the tile and band", event_data));
   endfunction
 
   function automatic logic [31:0] record_addr(int slot, int k);
@@ -242,12 +298,46 @@ module tb_cs;
     end
   end
 
+  // Drive the token on the falling edge and sample ready in the middle of the cycle. Verilator
+  // may resume a process after the rising edge's updates and may reorder two nonblocking writes
+  // of one step, which repeated or dropped tokens when they were driven on the rising edge.
+  // Stand in for the rate unit: take the zero-pass request of a block that failed after its
+  // re-encode and answer once its record would be written.
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (rst_n && cs_zero_valid) begin
+        // let the REENCODE_FAIL event ahead of the request leave its queue
+        repeat ($urandom_range(3, 8)) @(negedge clk);
+        zero_requests++;
+        check(cs_zero_data[IJ2_DESC_BLK_LSB+:11] == 11'(failed_block) &&
+              cs_zero_data[IJ2_DESC_SLOT_LSB+:8] == dut.tile_q[IJ2_TMSG_SLOT_LSB+:8],
+              $sformatf("zero passes asked for block %0d in slot %0d, block %0d failed",
+                        cs_zero_data[IJ2_DESC_BLK_LSB+:11], cs_zero_data[IJ2_DESC_SLOT_LSB+:8],
+                        failed_block));
+        cs_zero_ready = 1'b1;
+        @(negedge clk);
+        cs_zero_ready = 1'b0;
+        repeat ($urandom_range(10, 80)) @(negedge clk);
+        pcrd_zero_done = 1'b1;
+        @(negedge clk);
+        pcrd_zero_done = 1'b0;
+      end
+    end
+  end
+
   task automatic send_token(logic [2:0] kind, logic [IJ2_TK_PAYLOAD_W-1:0] payload);
-    t2_tk_data  <= {kind, payload};
-    t2_tk_valid <= 1'b1;
-    @(posedge clk);
-    while (!t2_tk_ready) @(posedge clk);
-    t2_tk_valid <= 1'b0;
+    bit taken;
+    @(negedge clk);
+    t2_tk_data  = {kind, payload};
+    t2_tk_valid = 1'b1;
+    do begin
+      #(CLK_HALF / 2.0);
+      taken = t2_tk_ready;
+      @(posedge clk);
+    end while (!taken);
+    @(negedge clk);
+    t2_tk_valid = 1'b0;
     if ($urandom_range(0, 3) == 0) repeat ($urandom_range(1, 5)) @(posedge clk);
   endtask
 
@@ -326,11 +416,13 @@ module tb_cs;
         received.delete();
         transfer_done = 1'b0;
         transfer_band = -1;
+        tile_message = payload[IJ2_TMSG_W-1:0];
         send_token(IJ2_TK_TILE_START, payload);
       end else if ($sscanf(line, "pkt %d %d", index, count) == 2) begin
         automatic logic [IJ2_TK_PAYLOAD_W-1:0] payload = '0;
         payload[15:0] = 16'(index);
-        payload[23]   = count[0];
+        payload[22:20] = 3'(index % 6);
+        payload[23] = count[0];
         send_token(IJ2_TK_PKT_START, payload);
       end else if ($sscanf(
               line, "corrupt %d %d %d %d %d %d", slot, k, offset, count, stuck, original
@@ -349,7 +441,20 @@ module tb_cs;
         read_fault = 1'b1;
       end else if ($sscanf(line, "descerr %d %d", slot, k) == 2) begin
         u_mem.add_read_error(record_addr(slot, k), record_addr(slot, k) + 32'd15);
+        desc_lost[slot*4096+k] = 1'b1;
         fix_pending = 1'b0;
+      end else if (line.substr(0, 5) == "replay") begin
+        // stand in for tier-2: take the replay of the tile, whose tokens follow
+        replay_allowed = 1'b1;
+        while (!t2_tile_valid) @(negedge clk);
+        check(t2_tile_data == tile_message && t2_replay_valid &&
+              t2_replay_slot == tile_message[IJ2_TMSG_SLOT_LSB+:8],
+              "replay carries the tile's own emit message");
+        t2_tile_ready = 1'b1;
+        @(negedge clk);
+        t2_tile_ready = 1'b0;
+        replay_allowed = 1'b0;
+        $display("tb_cs: tile sent again without block %0d", failed_block);
       end else if (line.substr(0, 6) == "psoterr") begin
         psot_fault = 1'b1;
       end else if (line.substr(0, 4) == "rberr") begin
@@ -428,6 +533,7 @@ module tb_cs;
         check(events == events_expected, $sformatf(
               "band %0d: %0d events, expected %0d", band, events, events_expected));
         events = 0;
+        desc_lost.delete();
         u_mem.clear_errors();
         psot_fault = 1'b0;
         readback_fault = 1'b0;
@@ -443,7 +549,7 @@ module tb_cs;
           "%0d slots freed for %0d tile-parts", slots_freed, transfers));
     check(eocs == 3, $sformatf("%0d EOC pulses, expected 3", eocs));
     check(reencodes > 0, "no block was re-encoded");
-    $display("tb_cs: %0d re-encodes", reencodes);
+    $display("tb_cs: %0d re-encodes, %0d zero-pass requests", reencodes, zero_requests);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_cs failed");
     $finish;
