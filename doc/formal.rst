@@ -105,7 +105,8 @@ id that is held from the first cycle, so it covers every id.
 Results
 -------
 
-The times were taken on a shared 8-core machine under heavy load.
+The times were taken on a shared 8-core machine under heavy load. The memory and dispatcher
+figures are from the runs on the voted versions of those units, which take longer than before.
 
 =========================== ===================== ================
 proof                       result                time
@@ -114,13 +115,13 @@ fifo depth2, depth4         proved                under 1 minute
 reg_slice                   proved                under 1 minute
 vote_bit (4 tasks)          proved                under 1 minute
 vote_word (5 tasks)         proved                under 1 minute
-mem routing                 proved                1 minute
-mem requests                proved                1 minute
-mem beats                   proved                6 minutes
+mem routing                 proved                under 1 minute
+mem requests                proved                under 1 minute
+mem beats                   proved                2 minutes
 mem credits                 proved                1 minute
-disp progress               no failure, 12 cycles 1 minute
-disp order                  no failure, 10 cycles 5 minutes
-disp ownership              no failure, 5 cycles  2 minutes
+disp progress               no failure, 12 cycles 3 minutes
+disp order                  no failure, 10 cycles 26 minutes
+disp ownership              no failure, 5 cycles  1 minute
 =========================== ===================== ================
 
 Each proof was also run against a copy of its unit with one planted fault (a FIFO count or read
