@@ -105,8 +105,8 @@ id that is held from the first cycle, so it covers every id.
 Results
 -------
 
-The times were taken on a shared 8-core machine under heavy load. The memory and dispatcher
-figures are from the runs on the voted versions of those units, which take longer than before.
+The times were taken on a shared 8-core machine under heavy load, on the voted versions of the
+memory master and the dispatcher.
 
 =========================== ===================== ================
 proof                       result                time
@@ -117,8 +117,8 @@ vote_bit (4 tasks)          proved                under 1 minute
 vote_word (5 tasks)         proved                under 1 minute
 mem routing                 proved                under 1 minute
 mem requests                proved                under 1 minute
-mem beats                   proved                2 minutes
-mem credits                 proved                1 minute
+mem beats                   proved                1 minute
+mem credits                 proved                under 1 minute
 disp progress               no failure, 12 cycles 3 minutes
 disp order                  no failure, 10 cycles 26 minutes
 disp ownership              no failure, 5 cycles  1 minute
