@@ -42,6 +42,7 @@ module ij2_t1cm_load (
   reg  [  5:0] ry_q;
   reg  [  2:0] rj_q;
   reg  [  9:0] pend_q;
+  reg  [  3:0] owed_q;
   reg          err_q;
   reg          done_q;
   reg          ar_hold_q;
@@ -130,7 +131,7 @@ module ij2_t1cm_load (
             ij_q <= ij_q + burst_len[2:0];
           end
         end
-        if ((issue_end_q || stop) && pend_q == 10'd0 && !ar_fire) begin
+        if ((issue_end_q || stop) && pend_q == 10'd0 && owed_q == 4'd0 && !ar_fire) begin
           busy_q <= 1'b0;
           done_q <= ~abort;
         end
@@ -146,13 +147,16 @@ module ij2_t1cm_load (
     end
   end
 
-  // count beats owed by memory
+  // Count beats owed by memory. A granted burst is added a cycle late, so that mem_ar_ready,
+  // which comes across the die from the arbiter, reaches only a register. No beat of a burst
+  // can arrive in the cycle after its grant.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      owed_q <= 4'd0;
       pend_q <= 10'd0;
     end else begin
-      pend_q <= pend_q + (ar_fire ? (map_issue ? 10'd1 : {6'd0, burst_len}) : 10'd0) -
-          {9'd0, mem_r_valid};
+      owed_q <= ar_fire ? (map_issue ? 4'd1 : burst_len) : 4'd0;
+      pend_q <= pend_q + {6'd0, owed_q} - {9'd0, mem_r_valid};
     end
   end
 

@@ -257,10 +257,11 @@ about five cycles per pass while the next pass's first quads are read, and the c
 byte-out shift crosses a byte boundary and fills the item queue.
 
 Synthesis of one engine at the slow corner of ASAP7 (``make synth-unit-engine``) meets the
-2,222 ps clock by +23 ps with about 47,800 cells, 8,960 of them flops, and 15,820 um2 beside the
+2,222 ps clock by +33 ps with about 48,200 cells, 8,964 of them flops, and 15,839 um2 beside the
 RAM macros (42,400 cells, 8,773 flops and 15,320 um2 before the record store and the coder state
-machines were protected). Its latest path is the coefficient read address, from the row counter to
-the memory port. The interval loop, the code register step
+machines were protected). Its latest path runs from the window's quad register into the count of
+the quad queue. The loader adds a granted burst to its count of owed beats one cycle after the
+grant, so that ``mem_ar_ready`` reaches only a register. The interval loop, the code register step
 and the window's sample selection all finish earlier.
 
 Verification
