@@ -36,9 +36,7 @@ bind ij2_disp ij2_disp_sva u_fv_disp (
     .out_valid_q   (out_valid_q),
     .rob_in_ready  (rob_in_ready),
     .inflight_q    (inflight_q),
-    .dispatch      (dispatch),
-    .rob_pop       (rob_pop),
-    .head_unc      (head_unc)
+    .dispatch      (dispatch)
 );
 
 bind ij2_disp_slots ij2_disp_slots_sva u_fv_slots (
