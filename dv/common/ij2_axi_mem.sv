@@ -72,6 +72,9 @@ module ij2_axi_mem #(
     logic [31:0] hi;
     err_kind_t   kind;
     bit          on_write;
+    int          id;
+    int          skip;
+    int          count;
   } range_t;
 
   typedef struct {
@@ -159,11 +162,18 @@ module ij2_axi_mem #(
 
   // error injection
   function automatic void add_read_error(logic [31:0] lo, logic [31:0] hi, err_kind_t kind);
-    err_ranges.push_back('{lo, hi, kind, 1'b0});
+    err_ranges.push_back('{lo, hi, kind, 1'b0, -1, 0, -1});
   endfunction
 
   function automatic void add_write_error(logic [31:0] lo, logic [31:0] hi, err_kind_t kind);
-    err_ranges.push_back('{lo, hi, kind, 1'b1});
+    err_ranges.push_back('{lo, hi, kind, 1'b1, -1, 0, -1});
+  endfunction
+
+  // Fail only accesses of one ID (-1 for any), after passing the first SKIP matches, and COUNT
+  // times (0 for no limit). Reads match per beat and writes per burst.
+  function automatic void add_error(logic [31:0] lo, logic [31:0] hi, err_kind_t kind, bit on_write, int id,
+                                    int skip, int count);
+    err_ranges.push_back('{lo, hi, kind, on_write, id, skip, count > 0 ? count : -1});
   endfunction
 
   function automatic void clear_errors();
@@ -179,11 +189,17 @@ module ij2_axi_mem #(
   endfunction
 
   // error of a beat or burst from the ranges, -1 for none
-  function automatic int range_error(logic [31:0] lo, logic [31:0] hi, bit on_write);
+  function automatic int range_error(logic [31:0] lo, logic [31:0] hi, bit on_write, int id = -1);
     foreach (err_ranges[index]) begin
       if (err_ranges[index].on_write == on_write && lo <= err_ranges[index].hi &&
-          hi >= err_ranges[index].lo) begin
-        return int'(err_ranges[index].kind);
+          hi >= err_ranges[index].lo && (err_ranges[index].id < 0 || err_ranges[index].id == id) &&
+          err_ranges[index].count != 0) begin
+        if (err_ranges[index].skip > 0) begin
+          err_ranges[index].skip--;
+        end else begin
+          if (err_ranges[index].count > 0) err_ranges[index].count--;
+          return int'(err_ranges[index].kind);
+        end
       end
     end
     return -1;
@@ -234,7 +250,8 @@ module ij2_axi_mem #(
     int kind;
     while (write_q.size() > 0 && wbeat_q.size() > 0) begin
       if (write_beat == 0) begin
-        kind = range_error(write_q[0].addr, write_q[0].addr + 32'(16 * write_q[0].len + 15), 1'b1);
+        kind = range_error(write_q[0].addr, write_q[0].addr + 32'(16 * write_q[0].len + 15), 1'b1,
+                           write_q[0].id);
         if (kind < 0 && chance_ppm(write_err_ppm)) kind = int'(next_random() % 2);
         write_resp = (kind < 0) ? RESP_OKAY : (kind == ERR_DECERR) ? RESP_DECERR : RESP_SLVERR;
       end
@@ -309,7 +326,7 @@ module ij2_axi_mem #(
         id = chance_pct(gap_pct) ? -1 : pick_read();
         if (id >= 0 && read_q[id].size() > 0 && read_q[id][0].due <= cycle) begin
           beat_addr = read_q[id][0].addr + 32'(16 * read_beat[id]);
-          kind = range_error(beat_addr, beat_addr + 15, 1'b0);
+          kind = range_error(beat_addr, beat_addr + 15, 1'b0, id);
           if (kind < 0 && chance_ppm(read_err_ppm)) kind = int'(next_random() % 3);
           s_axi_rvalid <= 1'b1;
           s_axi_rid <= 4'(id);

@@ -86,6 +86,12 @@ package ij2_tb_pkg;
   bit upset_applied = 0;
   string upset_report;
 
+  // a second flipped bit in the same RAM word makes it uncorrectable
+  int upset_flip_bits = 1;
+
+  // cycles a RAM target waits for a write before it flips any word holding a known value
+  int upset_write_wait = 2000;
+
   // width of every RAM wrapper, for the unused bits of a macro tiling
   int ram_width[string];
 
@@ -150,6 +156,27 @@ package ij2_tb_pkg;
       default: foreach (ram_paths[i]) if (ram_paths[i] == path) return i;
     endcase
     return -1;
+  endfunction
+
+  // Name the design unit of an instance path: the instance below the top, engines counted as one
+  function automatic string upset_unit_of(string path);
+    string tail;
+    int start;
+    start = -1;
+    for (int i = 0; i + 6 <= path.len(); i++)
+      if (path.substr(i, i + 5) == "u_dut.") begin
+        start = i + 6;
+        break;
+      end
+    if (start < 0) return path;
+    tail = path.substr(start, path.len() - 1);
+    for (int i = 0; i < tail.len(); i++) if (tail[i] == "." || tail[i] == "[") return tail.substr(0, i - 1);
+    return tail;
+  endfunction
+
+  function automatic bit path_contains(string path, string name);
+    for (int i = 0; i + name.len() <= path.len(); i++) if (path.substr(i, i + name.len() - 1) == name) return 1;
+    return 0;
   endfunction
 
   // a plain RAM inside a SECDED wrapper holds a code word

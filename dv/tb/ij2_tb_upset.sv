@@ -13,8 +13,6 @@ module ij2_tb_upset_ram #(
 );
   import ij2_tb_pkg::*;
 
-  localparam int WRITE_WAIT = 2000;
-
   initial ram_width[ij2_tb_parent_path($sformatf("%m"))] = WIDTH;
 
   // Arrays above 4,096 bits are macro tilings and register through the macro models
@@ -48,11 +46,11 @@ module ij2_tb_upset_ram #(
     end
 
     // Flip a bit of the next word written, which the design will read later. Without a write
-    // in WRITE_WAIT cycles, take any word holding a known value instead.
+    // in upset_write_wait cycles, take any word holding a known value instead.
     always @(negedge clk) begin
       if (upset_go && !upset_done && upset_target_kind == UPSET_RAM && upset_target_index == index) begin
         if (wait_cycles < 0) wait_cycles = 0;
-        if (written_word >= 0 || wait_cycles > WRITE_WAIT) begin
+        if (written_word >= 0 || wait_cycles > upset_write_wait) begin
           int word;
           int bit_index;
           bit found;
@@ -65,8 +63,11 @@ module ij2_tb_upset_ram #(
           end
           if (found) begin
             g_array.mem_q[word][bit_index] = ~g_array.mem_q[word][bit_index];
+            if (upset_flip_bits > 1)
+              g_array.mem_q[word][(bit_index+1)%WIDTH] = ~g_array.mem_q[word][(bit_index+1)%WIDTH];
             watch_word = word;
-            upset_report = $sformatf("%s word %0d bit %0d%s", path, word, bit_index,
+            upset_report = $sformatf("%s word %0d bit %0d%s%s", path, word, bit_index,
+                                     upset_flip_bits > 1 ? " and the next" : "",
                                      written_word >= 0 ? " after a write" : "");
           end else begin
             upset_report = $sformatf("%s has no written word", path);
@@ -94,8 +95,6 @@ module ij2_tb_upset_macro #(
     input logic [ADDR_W-1:0] addr
 );
   import ij2_tb_pkg::*;
-
-  localparam int WRITE_WAIT = 2000;
 
   string path;
   int index = -1;
@@ -126,11 +125,11 @@ module ij2_tb_upset_macro #(
   end
 
   // Flip a bit of the next word written, which the design will read later. Without a write
-  // in WRITE_WAIT cycles, take any word holding a known value instead.
+  // in upset_write_wait cycles, take any word holding a known value instead.
   always @(negedge clk) begin
     if (upset_go && !upset_done && upset_target_kind == UPSET_RAM && upset_target_index == index) begin
       if (wait_cycles < 0) wait_cycles = 0;
-      if (written_word >= 0 || wait_cycles > WRITE_WAIT) begin
+      if (written_word >= 0 || wait_cycles > upset_write_wait) begin
         int word;
         int bit_index;
         bit found;
@@ -143,8 +142,14 @@ module ij2_tb_upset_macro #(
         end
         if (found) begin
           u_macro.mem_q[word][bit_index] = ~u_macro.mem_q[word][bit_index];
+          if (upset_flip_bits > 1) begin
+            int second;
+            second = (bit_index + 1) % macro_used_bits(path, WIDTH);
+            u_macro.mem_q[word][second] = ~u_macro.mem_q[word][second];
+          end
           watch_word = word;
-          upset_report = $sformatf("%s word %0d bit %0d%s", path, word, bit_index,
+          upset_report = $sformatf("%s word %0d bit %0d%s%s", path, word, bit_index,
+                                   upset_flip_bits > 1 ? " and the next" : "",
                                    written_word >= 0 ? " after a write" : "");
         end else begin
           upset_report = $sformatf("%s has no written word", path);
@@ -282,16 +287,64 @@ module ij2_tb_upset_injector (
   int injected[4] = '{0, 0, 0, 0};
   int skipped = 0;
   string protected_rams[$];
+  int landed[string];
+  int targets_of[string];
+
+  function automatic string kind_name(upset_kind_e kind);
+    case (kind)
+      UPSET_RAM: return "ram";
+      UPSET_VOTE_WORD: return "vote_word";
+      UPSET_VOTE_BIT: return "vote_bit";
+      default: return "secded";
+    endcase
+  endfunction
+
+  function automatic string target_path(upset_kind_e kind, int index);
+    case (kind)
+      UPSET_RAM: return ram_paths[index];
+      UPSET_VOTE_WORD: return vote_word_paths[index];
+      default: return vote_bit_paths[index];
+    endcase
+  endfunction
+
+  // Print every target, and the count of each kind per unit
+  function void list_targets();
+    foreach (protected_rams[i]) note("upset", $sformatf("target ram %s", protected_rams[i]));
+    foreach (vote_word_paths[i]) note("upset", $sformatf("target vote_word %s", vote_word_paths[i]));
+    foreach (vote_bit_paths[i]) note("upset", $sformatf("target vote_bit %s", vote_bit_paths[i]));
+    foreach (targets_of[key]) note("upset", $sformatf("targets %s %0d", key, targets_of[key]));
+  endfunction
+
+  // Count a flip by kind and unit
+  function void account(upset_kind_e kind, string path);
+    string key;
+    key = {kind_name(kind), " ", upset_unit_of(path)};
+    if (landed.exists(key)) landed[key]++;
+    else landed[key] = 1;
+    note("upset", $sformatf("landed %s in %s", key, path));
+  endfunction
+
+  function void report_landed();
+    foreach (landed[key]) note("upset", $sformatf("share %s %0d", key, landed[key]));
+  endfunction
 
   // Close the registry once elaboration has run every registration
   initial begin
     #1;
     upset_registry_close();
     foreach (ram_paths[i]) if (ram_is_protected(ram_paths[i])) protected_rams.push_back(ram_paths[i]);
+    foreach (protected_rams[i]) count_target({"ram ", upset_unit_of(protected_rams[i])});
+    foreach (vote_word_paths[i]) count_target({"vote_word ", upset_unit_of(vote_word_paths[i])});
+    foreach (vote_bit_paths[i]) count_target({"vote_bit ", upset_unit_of(vote_bit_paths[i])});
     note("upset", $sformatf("%0d RAMs (%0d under SECDED), %0d voted words, %0d voted bit groups",
                             ram_paths.size(), protected_rams.size(), vote_word_paths.size(),
                             vote_bit_paths.size()));
   end
+
+  function void count_target(string key);
+    if (targets_of.exists(key)) targets_of[key]++;
+    else targets_of[key] = 1;
+  endfunction
 
   function void reseed(int unsigned seed);
     rng = new(seed);
@@ -348,8 +401,62 @@ module ij2_tb_upset_injector (
       return;
     end
     applied = upset_applied;
-    if (applied) injected[upset_target_kind]++;
-    else skipped++;
+    if (applied) begin
+      injected[upset_target_kind]++;
+      account(upset_target_kind, target_path(upset_target_kind, upset_target_index));
+    end else begin
+      skipped++;
+    end
+    note("upset", upset_report);
+  endtask
+
+  // Flip the first target whose path contains the name, RAMs under SECDED first
+  task automatic inject_at(string name, int bits, output bit applied);
+    applied = 0;
+    upset_target_index = -1;
+    foreach (protected_rams[i])
+      if (upset_target_index < 0 && path_contains(protected_rams[i], name)) begin
+        upset_target_kind = UPSET_RAM;
+        upset_target_index = upset_index_of(UPSET_RAM, protected_rams[i]);
+      end
+    foreach (vote_word_paths[i])
+      if (upset_target_index < 0 && path_contains(vote_word_paths[i], name)) begin
+        upset_target_kind = UPSET_VOTE_WORD;
+        upset_target_index = i;
+      end
+    foreach (vote_bit_paths[i])
+      if (upset_target_index < 0 && path_contains(vote_bit_paths[i], name)) begin
+        upset_target_kind = UPSET_VOTE_BIT;
+        upset_target_index = i;
+      end
+    if (upset_target_index < 0) begin
+      fail("upset", {"no registered target contains ", name});
+      return;
+    end
+    upset_flip_bits = bits;
+    upset_word_pick = rng.next();
+    upset_bit_pick = rng.next();
+    upset_copy_pick = rng.next();
+    upset_done = 0;
+    upset_applied = 0;
+    upset_go = 1;
+    for (int wait_edges = 0; wait_edges < upset_write_wait + 3000 && !upset_done; wait_edges++) begin
+      @(negedge clk);
+      @(posedge clk);
+    end
+    upset_go = 0;
+    upset_flip_bits = 1;
+    if (!upset_done) begin
+      fail("upset", {name, " did not answer"});
+      return;
+    end
+    applied = upset_applied;
+    if (applied) begin
+      injected[upset_target_kind]++;
+      account(upset_target_kind, target_path(upset_target_kind, upset_target_index));
+    end else begin
+      skipped++;
+    end
     note("upset", upset_report);
   endtask
 

@@ -123,6 +123,7 @@ task automatic finish_run();
                        u_sink.streams_done[2], u_sink.streams_done[3], u_sink.partial_dropped));
   note("tb", $sformatf("pixel stalls %0d %0d %0d %0d of %0d cycles", u_sensor0.stall_cycles,
                        u_sensor1.stall_cycles, u_sensor2.stall_cycles, u_sensor3.stall_cycles, cycle));
+  u_upset.report_landed();
   note("tb", $sformatf("upsets: %0d RAM, %0d voted word, %0d voted bit, %0d skipped",
                        u_upset.injected[UPSET_RAM], u_upset.injected[UPSET_VOTE_WORD],
                        u_upset.injected[UPSET_VOTE_BIT], u_upset.skipped));
@@ -298,6 +299,95 @@ task automatic execute(string line);
           seen++;
       if (seen != value) fail("tb", $sformatf("event %02x logged %0d times, expected %0d", addr, seen, value));
     end
+    "expect_log": begin
+      // expect_log CODE MIN MAX BAND TILE RES SB BLOCK, -1 for a field left open. Every entry of
+      // the code must carry the fields, and their number must lie within MIN and MAX.
+      int fields[5];
+      int low;
+      int high;
+      int seen;
+      void'($sscanf(line, "%s %h %d %d %d %d %d %d %d", word, addr, low, high, fields[0], fields[1], fields[2],
+                    fields[3], fields[4]));
+      u_host.drain_log();
+      seen = 0;
+      foreach (u_host.log_entries[i]) begin
+        logic [63:0] entry;
+        int actual[5];
+        bit match;
+        entry = u_host.log_entries[i];
+        if (entry[63:58] != addr[5:0]) continue;
+        actual = '{int'(entry[57:56]), int'(entry[55:44]), int'(entry[43:41]), int'(entry[40:39]),
+                   int'(entry[38:28])};
+        match = 1;
+        foreach (fields[f]) if (fields[f] >= 0 && fields[f] != actual[f]) match = 0;
+        if (match) seen++;
+        else
+          fail("tb", $sformatf("event %02x logged band %0d tile %0d res %0d sb %0d block %0d, expected %0d %0d %0d %0d %0d",
+                               addr[5:0], actual[0], actual[1], actual[2], actual[3], actual[4], fields[0],
+                               fields[1], fields[2], fields[3], fields[4]));
+      end
+      if (seen < low || seen > high)
+        fail("tb", $sformatf("event %02x logged %0d times, expected %0d to %0d", addr[5:0], seen, low, high));
+    end
+    "wait_event": begin
+      // wait_event CODE N LIMIT: wait until N entries of that code have been logged
+      longint limit;
+      longint start;
+      void'($sscanf(line, "%s %h %d %d", word, addr, value, limit));
+      start = cycle;
+      while (u_host.count_events(addr[5:0]) < value && cycle - start < limit) begin
+        settle(64);
+        u_host.drain_log();
+      end
+      if (u_host.count_events(addr[5:0]) < value)
+        fail("tb", $sformatf("event %02x logged %0d times after %0d cycles, %0d awaited", addr[5:0],
+                             u_host.count_events(addr[5:0]), limit, value));
+    end
+    "expect_codes": begin
+      // expect_codes C1 [C2 ... C8]: no log entry with any other code
+      int codes[8];
+      bit allowed[64];
+      foreach (codes[i]) codes[i] = -1;
+      count = $sscanf(line, "%s %h %h %h %h %h %h %h %h", word, codes[0], codes[1], codes[2], codes[3], codes[4],
+                      codes[5], codes[6], codes[7]);
+      foreach (codes[i]) if (codes[i] >= 0) allowed[codes[i][5:0]] = 1;
+      u_host.drain_log();
+      foreach (u_host.log_entries[i])
+        if (!allowed[u_host.log_entries[i][63:58]])
+          fail("tb", $sformatf("unexpected event %02x", u_host.log_entries[i][63:58]));
+    end
+    "expect_stalls": begin
+      // expect_stalls BAND MAX: the band's input was held off for at most MAX cycles
+      longint stalls;
+      void'($sscanf(line, "%s %d %d", word, band, value));
+      case (band)
+        0: stalls = u_sensor0.stall_cycles;
+        1: stalls = u_sensor1.stall_cycles;
+        2: stalls = u_sensor2.stall_cycles;
+        default: stalls = u_sensor3.stall_cycles;
+      endcase
+      note("tb", $sformatf("band %0d held off for %0d cycles", band, stalls));
+      if (stalls > value) fail("tb", $sformatf("band %0d held off for %0d cycles, at most %0d allowed", band, stalls, value));
+    end
+    "expect_no_irq": begin
+      void'($sscanf(line, "%s %d", word, band));
+      settle(256);
+      if (u_host.irq_seen[band] != 0)
+        fail("tb", $sformatf("IRQ_STATUS bit %0d seen %0d times", band, u_host.irq_seen[band]));
+    end
+    "list_targets": u_upset.list_targets();
+    "upset_at": begin
+      // upset_at NAME [BITS [WAIT]]: flip BITS bits (2 makes a RAM word uncorrectable) of the first
+      // target whose path contains NAME, in a RAM the next word written within WAIT cycles
+      bit applied;
+      value = 1;
+      width = 2000;
+      void'($sscanf(line, "%s %s %d %d", word, text, value, width));
+      upset_write_wait = width;
+      u_upset.inject_at(text, value, applied);
+      upset_write_wait = 2000;
+      if (!applied) fail("upset", {"no flip landed in ", text});
+    end
     "expect_no_events": begin
       u_host.drain_log();
       if (u_host.log_entries.size() != 0)
@@ -319,18 +409,33 @@ task automatic execute(string line);
       u_mem.write_latency = height;
     end
     "mem_error": begin
-      // mem_error read|write LO HI slverr|decerr|poison, addresses in hexadecimal
+      // mem_error read|write LO HI slverr|decerr|poison [ID [SKIP [COUNT]]], addresses in hexadecimal
       string direction;
       string kind;
-      void'($sscanf(line, "%s %s %h %h %s", word, direction, addr, data, kind));
+      int id;
+      int skip;
+      int times;
+      id = -1;
+      skip = 0;
+      times = 0;
+      void'($sscanf(line, "%s %s %h %h %s %d %d %d", word, direction, addr, data, kind, id, skip, times));
       case ({direction, " ", kind})
-        "read slverr": u_mem.add_read_error(addr, data, u_mem.ERR_SLVERR);
-        "read decerr": u_mem.add_read_error(addr, data, u_mem.ERR_DECERR);
-        "read poison": u_mem.add_read_error(addr, data, u_mem.ERR_POISON);
-        "write slverr": u_mem.add_write_error(addr, data, u_mem.ERR_SLVERR);
-        "write decerr": u_mem.add_write_error(addr, data, u_mem.ERR_DECERR);
+        "read slverr": u_mem.add_error(addr, data, u_mem.ERR_SLVERR, 1'b0, id, skip, times);
+        "read decerr": u_mem.add_error(addr, data, u_mem.ERR_DECERR, 1'b0, id, skip, times);
+        "read poison": u_mem.add_error(addr, data, u_mem.ERR_POISON, 1'b0, id, skip, times);
+        "write slverr": u_mem.add_error(addr, data, u_mem.ERR_SLVERR, 1'b1, id, skip, times);
+        "write decerr": u_mem.add_error(addr, data, u_mem.ERR_DECERR, 1'b1, id, skip, times);
         default: fail("cmd", {"unknown memory error ", direction, " ", kind});
       endcase
+    end
+    "expect_mem_errors": begin
+      // The error ranges must have hit, or the plan tests nothing
+      void'($sscanf(line, "%s %d", word, value));
+      note("tb", $sformatf("memory errors returned: %0d read beats, %0d write bursts", u_mem.r_err_beats,
+                           u_mem.b_err_count));
+      if (u_mem.r_err_beats + u_mem.b_err_count < value)
+        fail("tb", $sformatf("%0d memory errors returned, at least %0d expected",
+                             u_mem.r_err_beats + u_mem.b_err_count, value));
     end
     "mem_clear": u_mem.clear_errors();
 `endif

@@ -15,6 +15,8 @@ from pathlib import Path
 
 import numpy as np
 
+import plans_recovery
+
 ROOT = Path(__file__).resolve().parents[2]
 CASES = ROOT / 'dv' / 'tests' / 'cases'
 TB = ROOT / 'dv' / 'tb'
@@ -521,6 +523,7 @@ PLANS = [
     ('upsets_long', 'top', False, lambda work: plan_upsets(work, False)),
     ('sensor_faults', 'top', False, plan_sensor_faults),
 ]
+PLANS += plans_recovery.plans(sys.modules[__name__])
 
 
 def build_plan(name, build):

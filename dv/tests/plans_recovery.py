@@ -1,0 +1,543 @@
+# Recovery plans of the top level
+
+from dataclasses import dataclass
+
+import numpy as np
+
+# Memory clients by AXI ID
+ID_STAGE_WRITE = 0
+ID_STAGE_READ = 1
+ID_CSTORE = 2
+ID_PCRD = 11
+ID_T2 = 12
+ID_CS = 13
+
+# Event codes
+STAGE_WERR = 0x05
+BAND_ABORT = 0x06
+STAGE_RERR = 0x08
+COEF_WERR = 0x0C
+COEF_RERR = 0x13
+CW_WERR = 0x14
+RETRY_LIMIT = 0x16
+FENCE = 0x17
+BLKMEM_UNC = 0x10
+STATE_UNC = 0x11
+PCRD_MERR = 0x1C
+T2_MERR = 0x20
+CRC_MISMATCH = 0x24
+CW_RERR = 0x25
+TP_WERR = 0x26
+READBACK_ERR = 0x27
+REENCODE_FAIL = 0x28
+REBUILD = 0x29
+
+REG_FENCE = 0x028
+ROI_RECT0 = 0x110
+IRQ_FRAME_DONE = 2
+IRQ_SOF_HELD = 3
+CTRL_ENABLE = 0x1
+ROI_ENABLE = 1 << 26
+MID_SCALE = 2048
+
+# Memory map of memory_map(): staging buffers of 256 KB, slots of 2 MB, codeword areas of 16 KB
+STAGE_BASE = 0x0010_0000
+STAGE_LOG2 = 18
+SLOT_LOG2 = 21
+CW_LOG2 = 14
+CW_OFF = 0x4_0000
+REC_OFF = 0xC_0000
+HULL_OFF = 0xD_0000
+ROI_OFF = 0xE_0000
+TP_OFF = 0x10_0000
+RECORD_ALLOCATION = 1536
+RECORD_END = 1696
+
+# A budget far above any lossless tile makes the rate unit run its hulls and search
+# while every pass is still taken
+WIDE_RATE = 0xFFFF
+
+READ_KINDS = ('slverr', 'decerr', 'poison')
+WRITE_KINDS = ('slverr', 'decerr', 'slverr')
+
+
+def staging(band, buffer):
+    return STAGE_BASE + ((3 * band + buffer) << STAGE_LOG2)
+
+
+def stride(width):
+    return 16 * -(-width // 8)
+
+
+class Areas:
+    """Addresses of one tile slot."""
+
+    def __init__(self, slot_base, slot, psot=0):
+        self.base = slot_base + (slot << SLOT_LOG2)
+        self.psot = psot
+
+    def coefficients(self, k):
+        return self.base + (k << 13), self.base + ((k + 1) << 13) - 1
+
+    def codeword(self, k):
+        low = self.base + CW_OFF + (k << CW_LOG2)
+        return low, low + (1 << CW_LOG2) - 1
+
+    def record(self, k, first=0, last=2047):
+        low = self.base + REC_OFF + (k << 11)
+        return low + first, low + last
+
+    def hull(self, k):
+        low = self.base + HULL_OFF + (k << 11)
+        return low, low + 2047
+
+    def bitmap(self, k):
+        low = self.base + ROI_OFF + (k << 9)
+        return low, low + 511
+
+    def tilepart(self, first, last):
+        return self.base + TP_OFF + first, self.base + TP_OFF + last
+
+    def psot_beat(self):
+        return self.tilepart(self.psot, self.psot + 15)
+
+
+def block_fields(settings, image, k, tile=0):
+    """Resolution and subband of block k, from the model's partition."""
+    import ij2model
+    config = settings.model_config()
+    config.zero_blocks = set()
+    result = ij2model.encode(image, config)
+    block = result.tiles[tile].blocks[k]
+    return block.res, block.orient, len(result.tiles[tile].blocks)
+
+
+def psot_beat(settings):
+    """Offset of the beat that holds Psot of a band's first tile-part, behind the main header."""
+    from ij2model import codestream
+    return (len(codestream.main_header(settings.model_config())) + 6) // 16 * 16
+
+
+def expect_log(plan, code, low, high, band=-1, tile=-1, res=-1, subband=-1, block=-1):
+    plan.add(f'expect_log {code:02x} {low} {high} {band} {tile} {res} {subband} {block}')
+
+
+WIDTH, HEIGHT = 64, 40
+BLOCK = 5
+
+# Block 13 (level-1 HL) is cut by the left-half ROI rectangle, so it has a bitmap
+ROI_BLOCK = 13
+
+
+@dataclass
+class Channel:
+    """One memory client and direction, the error ranges of a frame and the expected outcome."""
+    name: str
+    direction: str
+    client: int
+    area: object
+    code: int
+    zero_block: bool = False
+    zero_rows: object = None
+    count: int = 0
+    skip: int = 0
+    events: tuple = (1, 1)
+    extra_codes: tuple = ()
+    block_fields: bool = True
+    budget: bool = False
+    roi: bool = False
+    quick: bool = True
+    block: int = BLOCK
+
+
+
+
+def channels():
+    """Every memory client and channel, with the action the recovery table gives it."""
+    line = 10
+    first_group = line // 8 * 8
+    one_beat = lambda low_high: (low_high[0], low_high[0] + 15)
+    return [
+        Channel('stage_write', 'write', ID_STAGE_WRITE,
+                lambda areas, frame: (staging(0, frame % 3) + line * stride(WIDTH),
+                                      staging(0, frame % 3) + (line + 1) * stride(WIDTH) - 1),
+                STAGE_WERR, zero_rows=(first_group, first_group + 7), block_fields=False),
+        Channel('stage_read', 'read', ID_STAGE_READ,
+                lambda areas, frame: (staging(0, frame % 3) + line * stride(WIDTH),
+                                      staging(0, frame % 3) + (line + 1) * stride(WIDTH) - 1),
+                STAGE_RERR, zero_rows=(line, line), events=(1, 8), block_fields=False),
+        Channel('coef_write', 'write', ID_CSTORE, lambda areas, frame: areas.coefficients(BLOCK),
+                COEF_WERR, zero_block=True),
+        Channel('coef_read', 'read', -1, lambda areas, frame: areas.coefficients(BLOCK),
+                COEF_RERR, zero_block=True),
+        Channel('bitmap_write', 'write', ID_CSTORE, lambda areas, frame: areas.bitmap(ROI_BLOCK),
+                COEF_WERR, zero_block=True, roi=True, block=ROI_BLOCK),
+        Channel('bitmap_read', 'read', -1, lambda areas, frame: areas.bitmap(ROI_BLOCK),
+                COEF_RERR, zero_block=True, roi=True, block=ROI_BLOCK),
+        Channel('codeword_write', 'write', -1, lambda areas, frame: areas.codeword(BLOCK),
+                CW_WERR, count=1),
+        Channel('codeword_write_third', 'write', -1, lambda areas, frame: areas.codeword(BLOCK),
+                CW_WERR, zero_block=True, events=(1, 3), extra_codes=(RETRY_LIMIT,), quick=False),
+        Channel('record_write', 'write', -1,
+                lambda areas, frame: areas.record(BLOCK, 0, RECORD_ALLOCATION - 1), CW_WERR, count=1),
+        Channel('record_read', 'read', ID_PCRD,
+                lambda areas, frame: areas.record(BLOCK, 16, RECORD_ALLOCATION - 1),
+                PCRD_MERR, zero_block=True, budget=True),
+        Channel('hull_write', 'write', ID_PCRD, lambda areas, frame: areas.hull(BLOCK),
+                PCRD_MERR, zero_block=True, budget=True),
+        Channel('hull_read', 'read', ID_PCRD, lambda areas, frame: areas.hull(BLOCK),
+                PCRD_MERR, zero_block=True, budget=True),
+        Channel('allocation_write', 'write', ID_PCRD,
+                lambda areas, frame: areas.record(BLOCK, RECORD_ALLOCATION, RECORD_END - 1),
+                PCRD_MERR, zero_block=True, count=1),
+        Channel('t2_record_read', 'read', ID_T2,
+                lambda areas, frame: areas.record(BLOCK, RECORD_ALLOCATION, RECORD_ALLOCATION + 15),
+                T2_MERR, zero_block=True),
+        Channel('codeword_read', 'read', ID_CS, lambda areas, frame: one_beat(areas.codeword(BLOCK)),
+                CW_RERR, count=1),
+        Channel('tilepart_write', 'write', ID_CS, lambda areas, frame: areas.tilepart(0x40, 0x4F),
+                TP_WERR, count=1, block_fields=False),
+        Channel('psot_write', 'write', ID_CS, lambda areas, frame: areas.psot_beat(),
+                TP_WERR, skip=1, count=1, block_fields=False),
+        Channel('readback', 'read', ID_CS, lambda areas, frame: areas.tilepart(0x40, 0x4F),
+                READBACK_ERR, count=1, block_fields=False),
+    ]
+
+
+def plans(top):
+    """Plan table entries; top is the run_top module, passed in to avoid a circular import."""
+
+    class BandSettings(top.Settings):
+        """Settings with the ROI and a layer budget, which the top-level Settings leave at reset."""
+
+        def __init__(self, *args, roi=False, budget=False, zero_rows=None, roi_shift=15, **kwargs):
+            super().__init__(*args, **kwargs)
+            self.roi = roi
+            self.roi_shift = roi_shift
+            self.budget = budget
+            self.zero_rows = zero_rows
+
+        def __repr__(self):
+            return super().__repr__() + f'roi={self.roi}/{self.roi_shift} budget={self.budget} rows={self.zero_rows}'
+
+        def registers(self):
+            writes = super().registers()
+            if self.roi:
+                writes = [(addr, value | ROI_ENABLE) if addr == top.REG['CODING'] else (addr, value)
+                          for addr, value in writes]
+                writes += [(top.REG['ROI_SHIFT'], self.roi_shift), (ROI_RECT0, 0),
+                           (ROI_RECT0 + 4, (self.width // 2) | self.height << 16)]
+            if self.budget:
+                writes += [(top.REG['LAYER_RATE0'], WIDE_RATE)]
+            return writes
+
+        def model_config(self):
+            config = super().model_config()
+            if self.zero_rows:
+                config.zero_rows = [self.zero_rows]
+            return config
+
+    def staged(image, rows):
+        """The image as the transform reads it after lost staging lines."""
+        if rows is None:
+            return image
+        copy = image.copy()
+        copy[rows[0]:rows[1] + 1, :] = MID_SCALE
+        return copy
+
+    def plan_channel(work, channel):
+        """Three frames, each with one kind of error on the channel, in its own slot or buffer."""
+        plan = top.Plan(f'axi_{channel.name}', 'top', channel.quick)
+        plan.add('seed 91')
+        plan.add('sink 30')
+        plan.program_memory()
+        plain = BandSettings(WIDTH, HEIGHT, roi=channel.roi, budget=channel.budget)
+        plan.program(plain)
+        kinds = READ_KINDS if channel.direction == 'read' else WRITE_KINDS
+        codes = [channel.code, *channel.extra_codes]
+        for frame, kind in enumerate(kinds):
+            areas = Areas(top.SLOT_BASE, frame, psot_beat(plain))
+            low, high = channel.area(areas, frame)
+            plan.add(f'mem_error {channel.direction} {low:08x} {high:08x} {kind} {channel.client} '
+                     f'{channel.skip} {channel.count}')
+        for frame, kind in enumerate(kinds):
+            _, image = top.case_image('texture', WIDTH, HEIGHT, 6 + frame)
+            zero = ((0, channel.block),) if channel.zero_block else ()
+            settings = BandSettings(WIDTH, HEIGHT, roi=channel.roi, budget=channel.budget,
+                                    zero_rows=channel.zero_rows, zero_blocks=zero)
+            plan.frame(0, staged(image, channel.zero_rows), top.hex_file(work, image, f'f{frame}'),
+                       settings=settings)
+        plan.add('wait_sensors 20000000')
+        plan.add(f'wait_streams {len(kinds)} 20000000')
+        plan.add('wait 2000')
+        if channel.block_fields:
+            res, subband, _ = block_fields(plain, top.case_image('texture', WIDTH, HEIGHT, 6)[1], channel.block)
+            fields = (0, 0, res, subband, channel.block)
+        elif channel.code == STAGE_WERR:
+            fields = (0, 0, 0, 0, 0)
+        else:
+            fields = (0, 0, -1, -1, -1)
+        low, high = channel.events
+        expect_log(plan, channel.code, low * len(kinds), high * len(kinds), *fields)
+        plan.add(f'expect_mem_errors {len(kinds)}')
+        plan.add('expect_codes ' + ' '.join(f'{code:02x}' for code in codes))
+        plan.add('end')
+        return plan
+
+    def plan_abort(work):
+        """Band 0 stops at line 20 and is aborted while bands 1 to 3 run three frames each."""
+        plan = top.Plan('abort_one_band', 'top', True)
+        plan.add('seed 93')
+        plan.add('sink 30')
+        plan.program_memory()
+        settings = top.Settings(WIDTH, HEIGHT, bands=0xF)
+        plan.program(settings)
+        stop = HEIGHT // 2
+
+        # Send only the first lines of band 0; the rest of its frame comes from the abort
+        _, image = top.case_image('texture', WIDTH, HEIGHT, 1)
+        cut = top.hex_file(work, image[:stop], 'b0cut')
+        plan.add(f'frame 0 {cut} {WIDTH} {stop} 0')
+        ended = image.copy()
+        ended[stop:, :] = MID_SCALE
+        plan.expected.append(top.Expected(0, ended, settings))
+
+        # Space the other bands' frames so that none waits for a bank in a clean run
+        for band in range(1, 4):
+            for frame in range(3):
+                _, other = top.case_image(('scene', 'noise', 'gradient')[band - 1], WIDTH, HEIGHT, band + 3 * frame)
+                plan.frame(band, other, top.hex_file(work, other, f'b{band}f{frame}'),
+                           gap=(200 * band if frame == 0 else 40000), settings=settings)
+        plan.add('wait 8000')
+        plan.add(f'write {top.REG["CTRL"]:03x} {CTRL_ENABLE | 1 << 4:08x}')
+        plan.add('wait_sensors 40000000')
+        plan.add('wait_streams 10 40000000')
+        plan.add('wait 2000')
+        expect_log(plan, BAND_ABORT, 1, 1, 0, 0, 0, 0, 0)
+        plan.add('expect_codes 06')
+        for band in range(1, 4):
+            plan.add(f'expect_stalls {band} {3 * WIDTH * HEIGHT // 100}')
+        plan.add(f'expect_no_irq {IRQ_SOF_HELD}')
+        plan.add(f'read {top.REG["FRAME_COUNT"]:03x} 00000003')
+        plan.add('end')
+        return plan
+
+    def plan_odd_widths(work):
+        """Odd tile widths whose deepest subbands are one sample wide, and a 3 x 5 frame."""
+        plan = top.Plan('corner_odd_widths', 'top', True)
+        plan.add('seed 95')
+        plan.add('sink 30')
+        plan.program_memory()
+        for index, (width, height) in enumerate(((17, 13), (31, 7), (3, 5))):
+            settings = top.Settings(width, height)
+            plan.program(settings)
+            _, image = top.case_image('noise', width, height, 20 + index)
+            plan.frame(0, image, top.hex_file(work, image, f'f{index}'), settings=settings)
+            plan.add('wait_commit')
+        plan.add('wait_sensors 20000000')
+        plan.add('wait_streams 3 20000000')
+        plan.add('expect_no_events')
+        plan.add('end')
+        return plan
+
+    def plan_zero_blocks(work):
+        """All-zero blocks beside coded ones, then an all-zero frame."""
+        plan = top.Plan('corner_zero_blocks', 'top', True)
+        plan.add('seed 97')
+        plan.add('sink 30')
+        plan.program_memory()
+        settings = top.Settings(128, 64, levels=2)
+        plan.program(settings)
+        _, image = top.case_image('texture', 128, 64, 9)
+        half = image.copy()
+        half[:, :64] = 0
+        plan.frame(0, half, top.hex_file(work, half, 'half'), settings=settings)
+        _, zero = top.case_image('zero', 128, 64)
+        plan.frame(0, zero, top.hex_file(work, zero, 'zero'), settings=settings)
+        plan.add('wait_sensors 20000000')
+        plan.add('wait_streams 2 20000000')
+        plan.add('expect_no_events')
+        plan.add('end')
+        return plan
+
+    def plan_roi_top(work):
+        """ROI shift 16, which puts the level-1 HH region magnitudes into bit-plane 31."""
+        plan = top.Plan('corner_roi_top_plane', 'top', True)
+        plan.add('seed 99')
+        plan.add('sink 30')
+        plan.program_memory()
+        settings = BandSettings(WIDTH, HEIGHT, roi=True, roi_shift=16)
+        plan.program(settings)
+        _, image = top.case_image('noise', WIDTH, HEIGHT, 11)
+        plan.frame(0, image, top.hex_file(work, image, 'roi'), settings=settings)
+        plan.add('wait_sensors 20000000')
+        plan.add('wait_streams 1 20000000')
+        plan.add('expect_no_events')
+        plan.add('end')
+        return plan
+
+    def plan_mq_upset(work):
+        """One copy of the MQ interval register of every engine flipped while it codes."""
+        plan = top.Plan('corner_mq_interval_upset', 'top', True)
+        plan.add('seed 101')
+        plan.add('sink 30')
+        plan.program_memory()
+        settings = top.Settings(128, 128)
+        plan.program(settings)
+        _, image = top.case_image('noise', 128, 128, 12)
+        plan.frame(0, image, top.hex_file(work, image, 'mq'), settings=settings)
+        plan.add('wait_sensors 20000000')
+        plan.add('wait 3000')
+        plan.add('list_targets')
+        for _ in range(3):
+            for engine in range(8):
+                plan.add(f'upset_at g_eng[{engine}].u_engine.u_mq.u_a_vote')
+                plan.add('wait 300')
+        plan.add('wait_streams 1 20000000')
+        plan.add('expect_cor 24')
+        plan.add('expect_no_events')
+        plan.add('end')
+        return plan
+
+    def plan_fenced_last_read(work):
+        """Engines 6 and 7 are fenced by two uncorrectable block-memory words each, then the last
+        coefficient row of the last block of the next frame is lost."""
+        plan = top.Plan('corner_axi_error_two_fenced', 'top', False)
+        plan.add('seed 103')
+        plan.add('sink 30')
+        plan.program_memory()
+        settings = top.Settings(256, 256)
+        plan.program(settings)
+        _, first = top.case_image('texture', 256, 256, 13)
+        plan.frame(0, first, top.hex_file(work, first, 'first'), settings=settings)
+        memory = 'u_engine.u_t1cm.g_bank[0].g_row[0].u_blk_ram.u_ram.g_macro.g_row[0].g_col[0]'
+        faults = 0
+        for engine in (6, 7):
+            for _ in range(2):
+                plan.add(f'upset_at g_eng[{engine}].{memory} 2 200000')
+                faults += 1
+                plan.add(f'wait_event {BLKMEM_UNC:02x} {faults} 400000')
+        plan.add('wait_sensors 20000000')
+        plan.add('wait_streams 1 20000000')
+        plan.add('wait 2000')
+        plan.add(f'read {REG_FENCE:03x} 000000c0')
+        expect_log(plan, BLKMEM_UNC, 4, 4, 0, 0)
+        expect_log(plan, FENCE, 2, 2, 0)
+        plan.add('clear_events')
+
+        # The second frame takes slot 1; its last block is lost on its last coefficient row
+        _, second = top.case_image('texture', 256, 256, 14)
+        last = block_fields(settings, second, 0)[2] - 1
+        res, subband, _ = block_fields(settings, second, last)
+        low = Areas(top.SLOT_BASE, 1).coefficients(last)[0] + 63 * 128
+        plan.add(f'mem_error read {low:08x} {low + 127:08x} slverr')
+        lost = top.Settings(256, 256, zero_blocks=((0, last),))
+        plan.frame(0, second, top.hex_file(work, second, 'second'), settings=lost)
+        plan.add('wait_sensors 20000000')
+        plan.add('wait_streams 2 20000000')
+        plan.add('wait 2000')
+        expect_log(plan, COEF_RERR, 1, 1, 0, 0, res, subband, last)
+        plan.add('expect_codes 13')
+        plan.add(f'read {REG_FENCE:03x} 000000c0')
+        plan.add('end')
+        plan.max_cycles = 40_000_000
+        return plan
+
+    def plan_second_failure(work):
+        """Every codeword read of block 5 fails: after the re-encode fails too, the block gets zero
+        passes and the tile is reallocated."""
+        plan = top.Plan('reencode_second_failure', 'top', True)
+        plan.add('seed 105')
+        plan.add('sink 30')
+        plan.program_memory()
+        settings = top.Settings(WIDTH, HEIGHT)
+        plan.program(settings)
+        _, image = top.case_image('texture', WIDTH, HEIGHT, 15)
+        low, high = Areas(top.SLOT_BASE, 0).codeword(BLOCK)
+        plan.add(f'mem_error read {low:08x} {high:08x} slverr {ID_CS}')
+        lost = top.Settings(WIDTH, HEIGHT, zero_blocks=((0, BLOCK),))
+        plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=lost)
+        res, subband, _ = block_fields(settings, image, BLOCK)
+        plan.add('wait_sensors 20000000')
+        plan.add('wait_streams 1 20000000')
+        plan.add('wait 2000')
+        expect_log(plan, CW_RERR, 1, 1, 0, 0, res, subband, BLOCK)
+        expect_log(plan, REENCODE_FAIL, 1, 1, 0, 0, res, subband, BLOCK)
+        plan.add(f'expect_codes {CW_RERR:02x} {REENCODE_FAIL:02x}')
+        plan.add('end')
+        return plan
+
+    def plan_rebuild(work, name, direction, area, skip, code):
+        """A tile-part burst fails twice, so the tile-part is rebuilt in the spare area, and the
+        next frame still finds a free slot."""
+        plan = top.Plan(name, 'top', True)
+        plan.add('seed 107')
+        plan.add('sink 30')
+        plan.program_memory()
+        settings = top.Settings(128, 64)
+        plan.program(settings)
+        low, high = area(Areas(top.SLOT_BASE, 0, psot_beat(settings)))
+        plan.add(f'mem_error {direction} {low:08x} {high:08x} slverr {ID_CS} {skip} 2')
+        for frame in range(2):
+            _, image = top.case_image('noise', 128, 64, 30 + frame)
+            plan.frame(0, image, top.hex_file(work, image, f'f{frame}'), settings=settings)
+        plan.add('wait_sensors 20000000')
+        plan.add('wait_streams 2 20000000')
+        plan.add('wait 2000')
+        expect_log(plan, code, 2, 2, 0, 0)
+        expect_log(plan, REBUILD, 1, 1, 0, 0)
+        plan.add('expect_mem_errors 2')
+        plan.add(f'expect_codes {code:02x} {REBUILD:02x}')
+        plan.add('end')
+        return plan
+
+    def plan_review_rebuild(work):
+        """5,000 bytes of a tile-part, block 3 among them, have left when the next read-back burst
+        fails twice, and block 3's codeword can no longer be read for the rebuild."""
+        plan = top.Plan('rebuild_review_case', 'top', True)
+        plan.add('seed 109')
+        plan.add('sink 30')
+        plan.program_memory()
+        settings = top.Settings(128, 64)
+        plan.program(settings)
+        areas = Areas(top.SLOT_BASE, 0)
+        sent = 5008
+        low, high = areas.tilepart(sent, sent + 15)
+        plan.add(f'mem_error read {low:08x} {high:08x} slverr {ID_CS} 0 2')
+
+        # Let the first copy of block 3 through, and fail every later read of it
+        low, _ = areas.codeword(3)
+        plan.add(f'mem_error read {low:08x} {low + 15:08x} slverr {ID_CS} 1 0')
+        for frame in range(2):
+            _, image = top.case_image('noise', 128, 64, 40 + frame)
+            plan.frame(0, image, top.hex_file(work, image, f'f{frame}'), settings=settings)
+        plan.add('wait_sensors 20000000')
+        plan.add('wait_streams 2 20000000')
+        plan.add('wait 2000')
+        expect_log(plan, READBACK_ERR, 2, 2, 0, 0)
+        expect_log(plan, REBUILD, 1, 1, 0, 0)
+        plan.add('expect_mem_errors 3')
+        plan.add(f'expect_codes {READBACK_ERR:02x} {REBUILD:02x} {CW_RERR:02x} {REENCODE_FAIL:02x}')
+        plan.add('end')
+        return plan
+
+    entries = [('abort_one_band', 'top', True, plan_abort),
+               ('corner_odd_widths', 'top', True, plan_odd_widths),
+               ('corner_zero_blocks', 'top', True, plan_zero_blocks),
+               ('corner_roi_top_plane', 'top', True, plan_roi_top),
+               ('corner_mq_interval_upset', 'top', True, plan_mq_upset),
+               ('corner_axi_error_two_fenced', 'top', False, plan_fenced_last_read),
+               ('reencode_second_failure', 'top', True, plan_second_failure),
+               ('rebuild_tilepart_write', 'top', True,
+                lambda work: plan_rebuild(work, 'rebuild_tilepart_write', 'write',
+                                          lambda areas: areas.tilepart(0x100, 0x10F), 0, TP_WERR)),
+               ('rebuild_psot_write', 'top', True,
+                lambda work: plan_rebuild(work, 'rebuild_psot_write', 'write', Areas.psot_beat, 1, TP_WERR)),
+               ('rebuild_readback', 'top', True,
+                lambda work: plan_rebuild(work, 'rebuild_readback', 'read',
+                                          lambda areas: areas.tilepart(0x1000, 0x100F), 0, READBACK_ERR)),
+               ('rebuild_review_case', 'top', True, plan_review_rebuild)]
+    for channel in channels():
+        entries.append((f'axi_{channel.name}', 'top', channel.quick,
+                        lambda work, channel=channel: plan_channel(work, channel)))
+    return entries
