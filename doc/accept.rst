@@ -110,6 +110,12 @@ upset with changed output. Every run must reach its end within three times the f
 from the start of the run, no engine may be fenced, and the correction counters must account for
 every flipped RAM word that was read back and every flip of a bit-voted copy.
 
+The campaign summary gives, for each target kind (SECDED RAM, voted word, voted bit) and each
+unit, the number of upsets that landed there and their share of the campaign, beside that unit's
+share of the registered targets. A kind and unit without upsets is listed with zero. Because the
+injector aims a RAM flip at a RAM written in the last 2,000 ns, busy RAMs take more than their
+share of the targets. The same figures are in ``results.json`` under ``shares``.
+
 Silent corruption in unprotected registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -119,7 +125,8 @@ slices. Their outputs are nets driven by the register, so a flip is modeled by f
 to the flipped value until the item is taken and releasing it after that edge. Each run codes a
 64 x 64 band and flips one bit of a queue that holds an item at a seeded time. The outcome is
 masked (output equal to the model), detected (output changed and an event logged), silent (output
-changed, nothing logged) or a hang. The silent share is reported and does not fail the run.
+changed, nothing logged) or a hang. The silent share is reported and does not fail the run. The
+summary also counts flips and silent outcomes per unit.
 
 Corner cases
 ------------

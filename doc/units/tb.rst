@@ -36,7 +36,8 @@ ij2_tb_host         AXI4-Lite master with write, refused write (SLVERR expected)
                     drains the event log through ``LOG_DATA_LO``, ``LOG_DATA_HI`` and ``LOG_POP``,
                     and clears the bits it saw. Every log entry is kept and printed decoded.
 ij2_axi_mem         The shared AXI4 memory: 120-cycle read latency, reordering across IDs, SLVERR,
-                    DECERR and poisoned beats on request.
+                    DECERR and poisoned beats on request, by address range, optionally for one ID
+                    only and for a given number of accesses after some have passed.
 ij2_tb_loopback     A stand-in with the port list of ``ij2_top``, used only by the testbench
                     self-test. It holds a small register file and turns each band's frame into
                     SOC, the samples as little-endian pairs, and EOC, one transfer per line.
@@ -105,6 +106,13 @@ macro tiling the flip stays inside the wrapper's bits, because the unused bits o
 are written as zero and never checked. After a RAM flip the bound module watches that word's port
 and records whether it is read back or overwritten first. A voted flip changes one copy only.
 
+Every applied flip is printed with its kind (``ram``, ``vote_word``, ``vote_bit``) and its unit,
+the instance below ``ij2_top`` in the target's path (the eight engines count as ``g_eng``). The run
+starts with the number of targets of each kind per unit and ends with the number of flips that
+landed in each, which the acceptance script adds up over the campaign. ``upset_at`` and
+``upset_each`` name their targets by path, so directed plans written over the registry pick up
+every RAM and voted register that a unit adds, without naming it.
+
 ``expect_cor`` uses these records. Every flipped RAM word read back must be counted in the
 COR_COUNT registers of the RAMs, and every flip of a bit-voted copy in COR_COUNT[5], because its
 disagreement is seen at the next clock edge. A voted word flip can be overwritten by a write
@@ -161,10 +169,30 @@ command                                   action
                                           release and require each to be taken at the third rising edge
 ``upset N WINDOW``, ``wait_upsets``       inject N upsets at seeded times across WINDOW cycles
 ``mem_error read|write LO HI KIND``        fail memory accesses in an address range (``slverr``,
-                                          ``decerr``, or ``poison`` on reads)
+``[ID [SKIP [COUNT]]]``                   ``decerr``, or ``poison`` on reads), only those of AXI ID
+                                          ``ID`` (-1 for any), after letting ``SKIP`` of them pass,
+                                          and ``COUNT`` times (0 for every one); reads count per
+                                          beat, writes per burst
 ``mem_latency R W``, ``mem_clear``        memory latencies, remove the error ranges
+``expect_mem_errors N``                   require at least N error responses from the memory, so a
+                                          range that never matched fails the plan
+``upset_at NAME [BITS [WAIT]]``           flip one bit, or two bits of one RAM word, in the first
+                                          target whose path contains ``NAME``; a RAM target waits up
+                                          to ``WAIT`` cycles for a write
+``upset_each ram|vote NAME BITS GAP``     the same for every target of the kind whose path contains
+                                          ``NAME``, engine 0 standing for all eight, ``GAP`` cycles
+                                          apart
+``list_targets``                          print every target and the count of each kind per unit
 ``expect_cor N``                          require the COR_COUNT registers to add up to at least N
 ``expect_event CODE N [K]``               require exactly N log entries with that code (and block K)
+``expect_log CODE MIN MAX B T R S K``     require MIN to MAX entries with that code, and every one
+                                          of them to name band ``B``, tile ``T``, resolution ``R``,
+                                          subband ``S`` and block ``K`` (-1 leaves a field open)
+``expect_codes C...``                     require every log entry to have one of the codes
+``wait_event CODE N LIMIT``               wait until N entries with that code have been logged
+``expect_stalls B MAX``                   require pixel input ``B`` to have been held off for at
+                                          most ``MAX`` cycles
+``expect_no_irq BIT``                     require that IRQ_STATUS bit ``BIT`` was never seen
 ``expect_no_events``, ``clear_events``    require an empty log, forget the entries read
 ``expect_irq BIT N``                      require the interrupt service to have seen IRQ_STATUS bit
                                           ``BIT`` at least N times
@@ -215,7 +243,69 @@ upsets_long                      long  40 upsets during a 300 x 260 frame
 sensor_faults                    long  a short line, a long line, an early SOF and a frame without
                                        SOF on one band, with the padded or cut frames compared and
                                        one event of each kind expected
+axi_<channel>                    quick three 64 x 40 frames, each in its own slot or staging buffer
+                                       with one error kind (SLVERR, DECERR, and a poisoned beat on
+                                       reads) on one memory client and channel, listed below
+abort_one_band                   quick band 0 stops after 20 of 40 lines and is aborted while bands
+                                       1 to 3 send three frames each: band 0 is finished with
+                                       mid-scale lines, the others equal the model, are held off
+                                       for at most 1 % of their samples and never see SOF_HELD
+corner_odd_widths                quick frames of 17 x 13, 31 x 7 and 3 x 5 with five levels, whose
+                                       deepest subbands are one sample wide or empty
+corner_zero_blocks               quick a 128 x 64 frame whose left half is zero, then an all-zero frame
+corner_roi_top_plane             quick ROI over the left half with shift 16, so level-1 HH codes in
+                                       31 planes
+corner_mq_interval_upset         quick 24 flips of one copy of the MQ interval register, three per
+                                       engine, while the engines code a 128 x 128 frame: output
+                                       identical, 24 corrections counted
+corner_axi_error_two_fenced      long  engines 6 and 7 fenced by two uncorrectable block-memory
+                                       words each, then the last coefficient row of the next
+                                       frame's last block is lost
+reencode_second_failure          quick every codeword read of block 5 fails, so its re-encode fails
+                                       too: the block gets zero passes and the tile is reallocated
+rebuild_tilepart_write,          quick a tile-part data burst, the Psot beat, or a read-back beat
+rebuild_psot_write,                    fails twice: the tile-part is rebuilt in the spare area,
+rebuild_readback                       equals the model, and the next frame runs
+rebuild_review_case              quick the review's case: a read-back beat 5,008 bytes into a
+                                       12 kB tile-part fails twice, and block 3's codeword, already
+                                       sent, can no longer be read for the rebuild
+upsets_each_target               long  one flip in every voted register and every SECDED RAM that
+                                       the injector has registered, during a 256 x 256 frame
+upsets_engine_uncorrectable      long  two bits flipped in one word of every SECDED RAM of engine
+                                       0: each fault is retried and the output does not change
 ================================ ===== ============================================================
+
+The memory-error plans cover every client and channel of the recovery table. The error lands on
+block 5 (resolution 2, LH) unless noted, and the expected output and log follow the table.
+
+======================== ==== =================================== ==============================================
+plan                     ID   range                               expected
+======================== ==== =================================== ==============================================
+axi_stage_write          0    line 10 of the staging buffer       lines 8 to 15 staged as zero, STAGE_WERR
+axi_stage_read           1    line 10 of the staging buffer       line 10 read as zero, STAGE_RERR
+axi_coef_write           2    the block's coefficients            zero passes, COEF_WERR
+axi_coef_read            3-10 the block's coefficients            zero passes, COEF_RERR
+axi_bitmap_write         2    ROI bitmap of block 13              zero passes, COEF_WERR
+axi_bitmap_read          3-10 ROI bitmap of block 13              zero passes, COEF_RERR
+axi_codeword_write       3-10 the codeword area, once             retried, output unchanged, CW_WERR
+axi_codeword_write_third 3-10 the codeword area, always           zero passes after the third attempt (long set)
+axi_record_write         3-10 pass records, once                  retried, output unchanged, CW_WERR
+axi_record_read          11   pass records, layer budget          zero passes, PCRD_MERR
+axi_hull_write           11   hull area, layer budget             zero passes, PCRD_MERR
+axi_hull_read            11   hull area, layer budget             zero passes, PCRD_MERR
+axi_allocation_write     11   allocation and descriptor, once     zero passes, PCRD_MERR
+axi_t2_record_read       12   allocation word                     zero passes, T2_MERR
+axi_codeword_read        13   first codeword beat, once           re-encoded, output unchanged, CW_RERR
+axi_tilepart_write       13   tile-part beat 4, once              rewritten, output unchanged, TP_WERR
+axi_psot_write           13   the Psot beat, after the data, once rewritten, output unchanged, TP_WERR
+axi_readback             13   tile-part beat 4, once              read again, output unchanged, READBACK_ERR
+======================== ==== =================================== ==============================================
+
+The layer budget of 0xFFFF in 1/256 bit per sample makes the rate unit build hulls and search while
+every pass still fits, so the model's lossless output with the block at zero passes is expected
+byte for byte. Every memory-error plan also requires the memory to have returned the errors
+(``expect_mem_errors``) and no log entry of another code. Staging events leave resolution,
+subband and block open for the DWT and require them zero for ij2_pix.
 
 Expected codestreams come from the reference model, configured from the same register writes
 that the plan makes. Every 5/3 codestream must also decode with FFmpeg to exactly the input

@@ -334,6 +334,12 @@ def parse_log(work):
         band, tile, res, sb, block, engine, bank, detail = (int(v) for v in match.groups()[1:])
         figures['events'].append(dict(code=code, band=band, tile=tile, res=res, sb=sb, block=block,
                                       engine=engine, detail=detail))
+    figures['landed'] = {}
+    for match in re.finditer(r'upset: landed (\S+) (\S+) in ', text):
+        key = f'{match.group(1)} {match.group(2)}'
+        figures['landed'][key] = figures['landed'].get(key, 0) + 1
+    figures['targets'] = {f'{kind} {unit}': int(count)
+                          for kind, unit, count in re.findall(r'upset: targets (\S+) (\S+) (\d+)', text)}
     match = re.search(r'upsets: (\d+) RAM, (\d+) voted word, (\d+) voted bit, (\d+) skipped', text)
     figures['upsets'] = tuple(int(v) for v in match.groups()) if match else (0, 0, 0, 0)
     match = re.search(r'tb: cycles (\d+),', text)
@@ -481,7 +487,7 @@ def check_upsets(run, work, figures, problems, results):
     identical = compare_exact(run, work, quiet)
     applied = sum(figures['upsets'][:3])
     results.update(applied=applied, skipped=figures['upsets'][3], identical=identical,
-                   events=len(figures['events']))
+                   events=len(figures['events']), landed=figures['landed'], targets=figures['targets'])
     if identical:
         results['affected'] = 0
     else:
@@ -623,8 +629,33 @@ def summarize(outcomes, selection):
     share = 100.0 * (applied - affected) / applied if applied else 0.0
     log(f'upset campaign ({selection}): {applied} upsets in {len(campaign)} runs, {applied - affected} '
         f'({share:.2f} %) with bit-identical output, slowest tile {slowest:.3f} of its fault-free cycles')
+
+    # Share of the upsets by target kind and unit, beside the share of targets each holds
+    landed = {}
+    targets = {}
+    for _, results in campaign:
+        for key, count in results.get('landed', {}).items():
+            landed[key] = landed.get(key, 0) + count
+        targets.update(results.get('targets', {}))
+    total = sum(landed.values())
+    target_total = sum(targets.values())
+    shares = {}
+    log(f'  {"kind":10} {"unit":10} {"upsets":>7} {"share":>8} {"targets":>8} {"share":>8}')
+    for key in sorted(set(landed) | set(targets)):
+        kind, unit = key.split(' ', 1)
+        count = landed.get(key, 0)
+        pct = 100.0 * count / total if total else 0.0
+        target_pct = 100.0 * targets.get(key, 0) / target_total if target_total else 0.0
+        shares[key] = dict(upsets=count, pct=round(pct, 2), targets=targets.get(key, 0),
+                           target_pct=round(target_pct, 2))
+        log(f'  {kind:10} {unit:10} {count:7d} {pct:7.2f}% {targets.get(key, 0):8d} {target_pct:7.2f}%')
+    for kind in sorted({key.split(' ', 1)[0] for key in shares}):
+        count = sum(v['upsets'] for key, v in shares.items() if key.startswith(kind + ' '))
+        log(f'  {kind:10} {"all":10} {count:7d} {100.0 * count / total if total else 0.0:7.2f}%')
+    if total != applied:
+        log(f'  {applied - total} applied upsets were not reported by kind and unit')
     return dict(applied=applied, affected=affected, identical_pct=round(share, 2), slowest_tile_ratio=slowest,
-                runs=len(campaign))
+                runs=len(campaign), shares=shares)
 
 
 def summarize_datapath(outcomes, selection):
@@ -636,6 +667,17 @@ def summarize_datapath(outcomes, selection):
               for kind in ('masked', 'detected', 'silent', 'hang')}
     counts['no_decode'] = sum(1 for r in applied if not r['decodes'])
     figures = dict(applied=len(applied), silent_pct=round(100.0 * counts['silent'] / len(applied), 1), **counts)
+
+    # Outcomes by unit, named by the instance below the top in the flipped register's path
+    units = {}
+    for results in applied:
+        match = re.search(r'u_dut\.([A-Za-z_0-9]+)', results.get('target', ''))
+        unit = units.setdefault(match.group(1) if match else 'other', dict(flips=0, silent=0))
+        unit['flips'] += 1
+        unit['silent'] += results['outcome'] == 'silent'
+    for unit, tally in sorted(units.items()):
+        log(f'  {unit:10} {tally["flips"]:4d} flips, {tally["silent"]:4d} silent')
+    figures['units'] = units
     log(f'datapath upsets ({selection}): {len(applied)} flips, {counts["masked"]} masked, {counts["detected"]} '
         f'logged, {counts["silent"]} silent ({figures["silent_pct"]} %), {counts["hang"]} hung, '
         f'{counts["no_decode"]} not decodable')

@@ -312,7 +312,6 @@ module ij2_tb_upset_injector (
     foreach (protected_rams[i]) note("upset", $sformatf("target ram %s", protected_rams[i]));
     foreach (vote_word_paths[i]) note("upset", $sformatf("target vote_word %s", vote_word_paths[i]));
     foreach (vote_bit_paths[i]) note("upset", $sformatf("target vote_bit %s", vote_bit_paths[i]));
-    foreach (targets_of[key]) note("upset", $sformatf("targets %s %0d", key, targets_of[key]));
   endfunction
 
   // Count a flip by kind and unit
@@ -336,6 +335,7 @@ module ij2_tb_upset_injector (
     foreach (protected_rams[i]) count_target({"ram ", upset_unit_of(protected_rams[i])});
     foreach (vote_word_paths[i]) count_target({"vote_word ", upset_unit_of(vote_word_paths[i])});
     foreach (vote_bit_paths[i]) count_target({"vote_bit ", upset_unit_of(vote_bit_paths[i])});
+    foreach (targets_of[key]) note("upset", $sformatf("targets %s %0d", key, targets_of[key]));
     note("upset", $sformatf("%0d RAMs (%0d under SECDED), %0d voted words, %0d voted bit groups",
                             ram_paths.size(), protected_rams.size(), vote_word_paths.size(),
                             vote_bit_paths.size()));
@@ -408,6 +408,21 @@ module ij2_tb_upset_injector (
       skipped++;
     end
     note("upset", upset_report);
+  endtask
+
+  // Flip every target of a kind whose path contains the name, one after the other. The eight
+  // engines are alike, so only engine 0 is taken.
+  task automatic inject_each(string kind, string name, int bits, int gap);
+    string paths[$];
+    if (kind == "ram") paths = protected_rams;
+    else paths = {vote_word_paths, vote_bit_paths};
+    foreach (paths[i]) begin
+      bit applied;
+      if (!path_contains(paths[i], name)) continue;
+      if (path_contains(paths[i], "g_eng[") && !path_contains(paths[i], "g_eng[0]")) continue;
+      inject_at(paths[i], bits, applied);
+      repeat (gap) @(posedge clk);
+    end
   endtask
 
   // Flip the first target whose path contains the name, RAMs under SECDED first

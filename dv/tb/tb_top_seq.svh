@@ -388,6 +388,12 @@ task automatic execute(string line);
       upset_write_wait = 2000;
       if (!applied) fail("upset", {"no flip landed in ", text});
     end
+    "upset_each": begin
+      // upset_each ram|vote NAME BITS GAP: flip every target of the kind whose path contains NAME
+      string kind;
+      void'($sscanf(line, "%s %s %s %d %d", word, kind, text, value, gap));
+      u_upset.inject_each(kind, text, value, gap);
+    end
     "expect_no_events": begin
       u_host.drain_log();
       if (u_host.log_entries.size() != 0)

@@ -521,6 +521,51 @@ def plans(top):
         plan.add('end')
         return plan
 
+    def plan_each_target(work):
+        """One upset in every SECDED RAM and every voted register the injector has registered."""
+        plan = top.Plan('upsets_each_target', 'top', False)
+        plan.add('seed 111')
+        plan.add('sink 30')
+        plan.program_memory()
+        settings = top.Settings(256, 256)
+        plan.program(settings)
+        _, image = top.case_image('texture', 256, 256, 16)
+        plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=settings)
+        plan.add('list_targets')
+        plan.add('wait 20000')
+        plan.add('upset_each vote u_dut 1 20')
+        plan.add('upset_each ram u_dut 1 0')
+        plan.add('wait_sensors 40000000')
+        plan.add('wait_streams 1 40000000')
+        plan.add('expect_cor 1')
+        plan.add('expect_no_events')
+        plan.add('end')
+        plan.max_cycles = 40_000_000
+        return plan
+
+    def plan_engine_uncorrectable(work):
+        """Two bits flipped in one word of every SECDED RAM of an engine: each is an engine fault,
+        the job is retried and the output does not change."""
+        plan = top.Plan('upsets_engine_uncorrectable', 'top', False)
+        plan.add('seed 113')
+        plan.add('sink 30')
+        plan.program_memory()
+        settings = top.Settings(256, 256)
+        plan.program(settings)
+        _, image = top.case_image('texture', 256, 256, 17)
+        plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=settings)
+        plan.add('wait 20000')
+        plan.add('upset_each ram g_eng[0] 2 0')
+        plan.add('wait_sensors 40000000')
+        plan.add('wait_streams 1 40000000')
+        plan.add('wait 2000')
+        expect_log(plan, BLKMEM_UNC, 0, 64, 0, 0)
+        expect_log(plan, STATE_UNC, 0, 64, 0, 0)
+        plan.add(f'expect_codes {BLKMEM_UNC:02x} {STATE_UNC:02x} {FENCE:02x}')
+        plan.add('end')
+        plan.max_cycles = 40_000_000
+        return plan
+
     entries = [('abort_one_band', 'top', True, plan_abort),
                ('corner_odd_widths', 'top', True, plan_odd_widths),
                ('corner_zero_blocks', 'top', True, plan_zero_blocks),
@@ -536,7 +581,9 @@ def plans(top):
                ('rebuild_readback', 'top', True,
                 lambda work: plan_rebuild(work, 'rebuild_readback', 'read',
                                           lambda areas: areas.tilepart(0x1000, 0x100F), 0, READBACK_ERR)),
-               ('rebuild_review_case', 'top', True, plan_review_rebuild)]
+               ('rebuild_review_case', 'top', True, plan_review_rebuild),
+               ('upsets_each_target', 'top', False, plan_each_target),
+               ('upsets_engine_uncorrectable', 'top', False, plan_engine_uncorrectable)]
     for channel in channels():
         entries.append((f'axi_{channel.name}', 'top', channel.quick,
                         lambda work, channel=channel: plan_channel(work, channel)))
