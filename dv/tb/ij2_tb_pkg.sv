@@ -26,6 +26,7 @@ package ij2_tb_pkg;
   int map_slot_log2 = 0;
   logic [31:0] map_cw_off = 0;
   int map_cw_log2 = 14;
+  int unsigned map_layer_rate[8] = '{default: 0};
 
   // small seeded generator, identical in every simulator
   class ij2_tb_rng;

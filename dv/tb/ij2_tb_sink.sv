@@ -22,6 +22,12 @@ module ij2_tb_sink (
   byte unsigned transfer[4][$];
   byte unsigned stream[4][$];
   bit open_stream[4] = '{0, 0, 0, 0};
+  int unsigned image_width[4];
+  int unsigned image_height[4];
+  int unsigned tile_width[4];
+  int unsigned tile_height[4];
+  int unsigned layers[4];
+  int budgets_checked = 0;
 
   // results for the sequence
   int streams_done[4] = '{0, 0, 0, 0};
@@ -83,6 +89,55 @@ module ij2_tb_sink (
     streams_total++;
   endfunction
 
+  // Read a big-endian field of a transfer
+  function automatic int unsigned field(int band, int at, int bytes);
+    int unsigned value;
+    value = 0;
+    for (int i = 0; i < bytes; i++) value = value << 8 | transfer[band][at+i];
+    return value;
+  endfunction
+
+  // Check a tile-part against the budget of the last layer, which covers it from SOT to its last
+  // packet (Psot). Tile and layer sizes come from the stream's own SIZ and COD.
+  function void check_budget(int band);
+    int at;
+    int unsigned tile;
+    int unsigned psot;
+    int unsigned across;
+    int unsigned width;
+    int unsigned height;
+    int unsigned budget;
+    longint area;
+    at = 0;
+    if (transfer[band].size() >= 2 && transfer[band][0] == 8'hFF && transfer[band][1] == 8'h4F) begin
+      at = 2;
+      while (at + 4 <= transfer[band].size() && !(transfer[band][at] == 8'hFF && transfer[band][at+1] == 8'h90)) begin
+        if (transfer[band][at+1] == 8'h51) begin
+          image_width[band] = field(band, at + 6, 4);
+          image_height[band] = field(band, at + 10, 4);
+          tile_width[band] = field(band, at + 22, 4);
+          tile_height[band] = field(band, at + 26, 4);
+        end
+        if (transfer[band][at+1] == 8'h52) layers[band] = field(band, at + 6, 2);
+        at += 2 + field(band, at + 2, 2);
+      end
+    end
+    if (at + 10 > transfer[band].size() || transfer[band][at] != 8'hFF || transfer[band][at+1] != 8'h90) return;
+    if (layers[band] == 0 || tile_width[band] == 0 || map_layer_rate[layers[band]-1] == 0) return;
+    tile = field(band, at + 4, 2);
+    psot = field(band, at + 6, 4);
+    across = (image_width[band] + tile_width[band] - 1) / tile_width[band];
+    width = image_width[band] - (tile % across) * tile_width[band];
+    height = image_height[band] - (tile / across) * tile_height[band];
+    if (width > tile_width[band]) width = tile_width[band];
+    if (height > tile_height[band]) height = tile_height[band];
+    area = longint'(width) * height;
+    budget = int'(area * map_layer_rate[layers[band]-1] / 2048);
+    budgets_checked++;
+    if (psot > budget)
+      fail("budget", $sformatf("band %0d tile %0d: Psot %0d over the budget of %0d bytes", band, tile, psot, budget));
+  endfunction
+
   // Close a transfer: SOC opens a codestream and EOC ends it
   function void end_transfer(int band);
     int size;
@@ -98,6 +153,7 @@ module ij2_tb_sink (
     end else if (size >= 2 && transfer[band][0] == 8'hFF && transfer[band][1] == 8'h4F) begin
       fail("sink", $sformatf("band %0d: SOC inside an open codestream", band));
     end
+    check_budget(band);
     for (int i = 0; i < size; i++) stream[band].push_back(transfer[band][i]);
     if (size >= 2 && transfer[band][size-2] == 8'hFF && transfer[band][size-1] == 8'hD9) begin
       write_stream(band);

@@ -33,11 +33,12 @@ function void snoop_write(logic [11:0] addr, logic [31:0] data);
       map_cw_log2 = data[20:16];
     end
     IJ2_REG_CW_OFF: map_cw_off = data;
-    default: ;
+    default: if (addr >= IJ2_REG_LAYER_RATE0 && addr < IJ2_REG_LAYER_RATE0 + 32) map_layer_rate[(addr - IJ2_REG_LAYER_RATE0) / 4] = data[15:0];
   endcase
 endfunction
 
 function void reset_map();
+  map_layer_rate = '{default: 0};
   map_slot_base = 0;
   map_slot_log2 = 0;
   map_cw_off = 0;
@@ -118,6 +119,7 @@ task automatic finish_run();
   note("codeword", $sformatf("%0d codewords of %0d bytes checked", u_dut.u_tb_codeword.codewords,
                              u_dut.u_tb_codeword.codeword_bytes));
 `endif
+  note("budget", $sformatf("%0d tile-parts checked against their last layer's budget", u_sink.budgets_checked));
   note("tb", $sformatf("cycles %0d, codestreams %0d (%0d %0d %0d %0d), partial dropped %0d",
                        cycle, u_sink.streams_total, u_sink.streams_done[0], u_sink.streams_done[1],
                        u_sink.streams_done[2], u_sink.streams_done[3], u_sink.partial_dropped));
