@@ -243,19 +243,20 @@ upsets_long                      long  40 upsets during a 300 x 260 frame
 sensor_faults                    long  a short line, a long line, an early SOF and a frame without
                                        SOF on one band, with the padded or cut frames compared and
                                        one event of each kind expected
-axi_<channel>                    quick three 64 x 40 frames, each in its own slot or staging buffer
+axi_<channel>                    both  three 64 x 40 frames, each in its own slot or staging buffer
                                        with one error kind (SLVERR, DECERR, and a poisoned beat on
-                                       reads) on one memory client and channel, listed below
+                                       reads) on one memory client and channel, listed below; one
+                                       channel of each client is in the quick set
 abort_one_band                   quick band 0 stops after 20 of 40 lines and is aborted while bands
                                        1 to 3 send three frames each: band 0 is finished with
                                        mid-scale lines, the others equal the model, are held off
                                        for at most 1 % of their samples and never see SOF_HELD
 corner_odd_widths                quick frames of 17 x 13, 31 x 7 and 3 x 5 with five levels, whose
                                        deepest subbands are one sample wide or empty
-corner_zero_blocks               quick a 128 x 64 frame whose left half is zero, then an all-zero frame
+corner_zero_blocks               long  a 128 x 64 frame whose left half is zero, then an all-zero frame
 corner_roi_top_plane             quick ROI over the left half with shift 16, so level-1 HH codes in
                                        31 planes
-corner_mq_interval_upset         quick 24 flips of one copy of the MQ interval register, three per
+corner_mq_interval_upset         long  24 flips of one copy of the MQ interval register, three per
                                        engine, while the engines code a 128 x 128 frame: output
                                        identical, 24 corrections counted
 corner_axi_error_two_fenced      long  engines 6 and 7 fenced by two uncorrectable block-memory
@@ -263,7 +264,7 @@ corner_axi_error_two_fenced      long  engines 6 and 7 fenced by two uncorrectab
                                        frame's last block is lost
 reencode_second_failure          quick every codeword read of block 5 fails, so its re-encode fails
                                        too: the block gets zero passes and the tile is reallocated
-rebuild_tilepart_write,          quick a tile-part data burst, the Psot beat, or a read-back beat
+rebuild_tilepart_write,          long  a tile-part data burst, the Psot beat, or a read-back beat
 rebuild_psot_write,                    fails twice: the tile-part is rebuilt in the spare area,
 rebuild_readback                       equals the model, and the next frame runs
 rebuild_review_case              quick the review's case: a read-back beat 5,008 bytes into a
@@ -276,7 +277,9 @@ upsets_engine_uncorrectable      long  two bits flipped in one word of every SEC
 ================================ ===== ============================================================
 
 The memory-error plans cover every client and channel of the recovery table. The error lands on
-block 5 (resolution 2, LH) unless noted, and the expected output and log follow the table.
+block 5 (resolution 2, LH) unless noted, and the expected output and log follow the table. The
+quick set holds axi_stage_write, axi_stage_read, axi_coef_write, axi_coef_read, axi_record_read,
+axi_t2_record_read and axi_readback.
 
 ======================== ==== =================================== ==============================================
 plan                     ID   range                               expected

@@ -146,7 +146,7 @@ class Channel:
     block_fields: bool = True
     budget: bool = False
     roi: bool = False
-    quick: bool = True
+    quick: bool = False
     block: int = BLOCK
 
 
@@ -161,15 +161,15 @@ def channels():
         Channel('stage_write', 'write', ID_STAGE_WRITE,
                 lambda areas, frame: (staging(0, frame % 3) + line * stride(WIDTH),
                                       staging(0, frame % 3) + (line + 1) * stride(WIDTH) - 1),
-                STAGE_WERR, zero_rows=(first_group, first_group + 7), block_fields=False),
+                STAGE_WERR, zero_rows=(first_group, first_group + 7), block_fields=False, quick=True),
         Channel('stage_read', 'read', ID_STAGE_READ,
                 lambda areas, frame: (staging(0, frame % 3) + line * stride(WIDTH),
                                       staging(0, frame % 3) + (line + 1) * stride(WIDTH) - 1),
-                STAGE_RERR, zero_rows=(line, line), events=(1, 8), block_fields=False),
+                STAGE_RERR, zero_rows=(line, line), events=(1, 8), block_fields=False, quick=True),
         Channel('coef_write', 'write', ID_CSTORE, lambda areas, frame: areas.coefficients(BLOCK),
-                COEF_WERR, zero_block=True),
+                COEF_WERR, zero_block=True, quick=True),
         Channel('coef_read', 'read', -1, lambda areas, frame: areas.coefficients(BLOCK),
-                COEF_RERR, zero_block=True),
+                COEF_RERR, zero_block=True, quick=True),
         Channel('bitmap_write', 'write', ID_CSTORE, lambda areas, frame: areas.bitmap(ROI_BLOCK),
                 COEF_WERR, zero_block=True, roi=True, block=ROI_BLOCK),
         Channel('bitmap_read', 'read', -1, lambda areas, frame: areas.bitmap(ROI_BLOCK),
@@ -177,12 +177,12 @@ def channels():
         Channel('codeword_write', 'write', -1, lambda areas, frame: areas.codeword(BLOCK),
                 CW_WERR, count=1),
         Channel('codeword_write_third', 'write', -1, lambda areas, frame: areas.codeword(BLOCK),
-                CW_WERR, zero_block=True, events=(1, 3), extra_codes=(RETRY_LIMIT,), quick=False),
+                CW_WERR, zero_block=True, events=(1, 3), extra_codes=(RETRY_LIMIT,)),
         Channel('record_write', 'write', -1,
                 lambda areas, frame: areas.record(BLOCK, 0, RECORD_ALLOCATION - 1), CW_WERR, count=1),
         Channel('record_read', 'read', ID_PCRD,
                 lambda areas, frame: areas.record(BLOCK, 16, RECORD_ALLOCATION - 1),
-                PCRD_MERR, zero_block=True, budget=True),
+                PCRD_MERR, zero_block=True, budget=True, quick=True),
         Channel('hull_write', 'write', ID_PCRD, lambda areas, frame: areas.hull(BLOCK),
                 PCRD_MERR, zero_block=True, budget=True),
         Channel('hull_read', 'read', ID_PCRD, lambda areas, frame: areas.hull(BLOCK),
@@ -192,7 +192,7 @@ def channels():
                 PCRD_MERR, zero_block=True, count=1),
         Channel('t2_record_read', 'read', ID_T2,
                 lambda areas, frame: areas.record(BLOCK, RECORD_ALLOCATION, RECORD_ALLOCATION + 15),
-                T2_MERR, zero_block=True),
+                T2_MERR, zero_block=True, quick=True),
         Channel('codeword_read', 'read', ID_CS, lambda areas, frame: one_beat(areas.codeword(BLOCK)),
                 CW_RERR, count=1),
         Channel('tilepart_write', 'write', ID_CS, lambda areas, frame: areas.tilepart(0x40, 0x4F),
@@ -200,7 +200,7 @@ def channels():
         Channel('psot_write', 'write', ID_CS, lambda areas, frame: areas.psot_beat(),
                 TP_WERR, skip=1, count=1, block_fields=False),
         Channel('readback', 'read', ID_CS, lambda areas, frame: areas.tilepart(0x40, 0x4F),
-                READBACK_ERR, count=1, block_fields=False),
+                READBACK_ERR, count=1, block_fields=False, quick=True),
     ]
 
 
@@ -342,7 +342,7 @@ def plans(top):
 
     def plan_zero_blocks(work):
         """All-zero blocks beside coded ones, then an all-zero frame."""
-        plan = top.Plan('corner_zero_blocks', 'top', True)
+        plan = top.Plan('corner_zero_blocks', 'top', False)
         plan.add('seed 97')
         plan.add('sink 30')
         plan.program_memory()
@@ -378,7 +378,7 @@ def plans(top):
 
     def plan_mq_upset(work):
         """One copy of the MQ interval register of every engine flipped while it codes."""
-        plan = top.Plan('corner_mq_interval_upset', 'top', True)
+        plan = top.Plan('corner_mq_interval_upset', 'top', False)
         plan.add('seed 101')
         plan.add('sink 30')
         plan.program_memory()
@@ -470,7 +470,7 @@ def plans(top):
     def plan_rebuild(work, name, direction, area, skip, code):
         """A tile-part burst fails twice, so the tile-part is rebuilt in the spare area, and the
         next frame still finds a free slot."""
-        plan = top.Plan(name, 'top', True)
+        plan = top.Plan(name, 'top', False)
         plan.add('seed 107')
         plan.add('sink 30')
         plan.program_memory()
@@ -568,17 +568,17 @@ def plans(top):
 
     entries = [('abort_one_band', 'top', True, plan_abort),
                ('corner_odd_widths', 'top', True, plan_odd_widths),
-               ('corner_zero_blocks', 'top', True, plan_zero_blocks),
+               ('corner_zero_blocks', 'top', False, plan_zero_blocks),
                ('corner_roi_top_plane', 'top', True, plan_roi_top),
-               ('corner_mq_interval_upset', 'top', True, plan_mq_upset),
+               ('corner_mq_interval_upset', 'top', False, plan_mq_upset),
                ('corner_axi_error_two_fenced', 'top', False, plan_fenced_last_read),
                ('reencode_second_failure', 'top', True, plan_second_failure),
-               ('rebuild_tilepart_write', 'top', True,
+               ('rebuild_tilepart_write', 'top', False,
                 lambda work: plan_rebuild(work, 'rebuild_tilepart_write', 'write',
                                           lambda areas: areas.tilepart(0x100, 0x10F), 0, TP_WERR)),
-               ('rebuild_psot_write', 'top', True,
+               ('rebuild_psot_write', 'top', False,
                 lambda work: plan_rebuild(work, 'rebuild_psot_write', 'write', Areas.psot_beat, 1, TP_WERR)),
-               ('rebuild_readback', 'top', True,
+               ('rebuild_readback', 'top', False,
                 lambda work: plan_rebuild(work, 'rebuild_readback', 'read',
                                           lambda areas: areas.tilepart(0x1000, 0x100F), 0, READBACK_ERR)),
                ('rebuild_review_case', 'top', True, plan_review_rebuild),
