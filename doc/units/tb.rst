@@ -73,6 +73,10 @@ ij2_tb_chk_codeword Bound to ``ij2_top``. Keeps a byte image of every write with
                    job's codeword area (from the slot and block of the job and the programmed
                    ``SLOT_BASE``, ``SLOT_CFG`` and ``CW_OFF``): every byte written, no byte above
                    0x8F after a 0xFF, and the CRC-32 equal to the reported one
+budget (sink)      Every tile-part whose last layer has a rate: ``Psot`` at most
+                   ``floor(A * LAYER_RATE / 2048)`` bytes, with the tile area ``A`` from the stream's
+                   own SIZ and the layer count from its COD. Budgets of the layers below the last
+                   are not checked at the output.
 watchdog           ``tb_top`` ends a run that passes its cycle limit as a failure, and every wait
                    command has its own limit
 ================== ========================================================================================
