@@ -81,7 +81,11 @@ watchdog           ``tb_top`` ends a run that passes its cycle limit as a failur
                    command has its own limit
 ================== ========================================================================================
 
-A failed check prints ``ERROR`` with the checker's name and counts. The run ends with
+A failed check prints ``ERROR`` with the checker's name and counts. ``make test-checkers`` feeds
+the retirement checker, the codeword checker and the budget check of the sink with short
+hand-made sequences (``dv/tb/tb_checkers.sv``): a retirement out of order, a retirement twice, a
+codeword byte of 0x90 after 0xFF and a tile-part one byte over its budget must each raise exactly
+one error, and their correct counterparts none. The run ends with
 ``TB RESULT: PASS`` or ``TB RESULT: FAIL`` and a summary of codestreams, pixel stall cycles and
 upsets.
 
