@@ -50,7 +50,7 @@ does not exist yet, and every such row is also in the README's known issues.
      - Write errors on several memory clients were ignored, so stale slot data could be coded with a matching CRC.
      - high
      - Every client and channel has a recovery action in the specification's recovery table.
-     - unit tests of each client's errors (``test-pix``, ``test-dwt``, ``test-cstore``, ``test-engine``, ``test-pcrd``, ``test-t2``, ``test-cs``) and ``make test-top`` lost_block; a top-level error on every client is planned
+     - unit tests of each client's errors (``test-pix``, ``test-dwt``, ``test-cstore``, ``test-engine``, ``test-pcrd``, ``test-t2``, ``test-cs``), and at the top level the ``axi_<channel>`` plans, SLVERR, DECERR and a poisoned read on every client and channel (``make test-top``, ``make test-top-long``)
    * - DR-08
      - A SOF lands in the middle of a configuration sequence and commits half of it.
      - medium
@@ -65,7 +65,7 @@ does not exist yet, and every such row is also in the README's known issues.
      - A codeword failure during a read-back rebuild changes the tile-part after part of it has left.
      - medium
      - The rebuild replays the recorded allocation, zero-pass decisions and closing packet.
-     - planned: the spare-area rebuild is not built yet
+     - ``make test-top``: rebuild_review_case, and ``make test-top-long``: rebuild_tilepart_write, rebuild_psot_write and rebuild_readback, listed as known issues until the rebuild is built
    * - DR-11
      - The MQ interval loop with a table read and a leading-zero count needs 3.0 ns against 2.22 ns.
      - high
@@ -115,4 +115,4 @@ does not exist yet, and every such row is also in the README's known issues.
      - A rebuilt tile-part with a zero-filled block in the part already sent can never match the sent CRC, so output hangs.
      - high
      - Resume at the same byte offset without the CRC match when the zero-filled block lies in the sent prefix (lengths are unchanged), and log the event.
-     - planned: the spare-area rebuild is not built yet
+     - ``make test-top``: rebuild_review_case (block 3 inside the sent prefix can no longer be read), a known issue until the rebuild is built
