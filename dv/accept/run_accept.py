@@ -667,6 +667,9 @@ def summarize_datapath(outcomes, selection):
               for kind in ('masked', 'detected', 'silent', 'hang')}
     counts['no_decode'] = sum(1 for r in applied if not r['decodes'])
     figures = dict(applied=len(applied), silent_pct=round(100.0 * counts['silent'] / len(applied), 1), **counts)
+    log(f'datapath upsets ({selection}): {len(applied)} flips, {counts["masked"]} masked, {counts["detected"]} '
+        f'logged, {counts["silent"]} silent ({figures["silent_pct"]} %), {counts["hang"]} hung, '
+        f'{counts["no_decode"]} not decodable')
 
     # Outcomes by unit, named by the instance below the top in the flipped register's path
     units = {}
@@ -678,9 +681,6 @@ def summarize_datapath(outcomes, selection):
     for unit, tally in sorted(units.items()):
         log(f'  {unit:10} {tally["flips"]:4d} flips, {tally["silent"]:4d} silent')
     figures['units'] = units
-    log(f'datapath upsets ({selection}): {len(applied)} flips, {counts["masked"]} masked, {counts["detected"]} '
-        f'logged, {counts["silent"]} silent ({figures["silent_pct"]} %), {counts["hang"]} hung, '
-        f'{counts["no_decode"]} not decodable')
     return figures
 
 
