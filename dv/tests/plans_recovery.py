@@ -461,7 +461,7 @@ def plans(top):
         plan.add('wait_sensors 20000000')
         plan.add('wait_streams 1 20000000')
         plan.add('wait 2000')
-        expect_log(plan, CW_RERR, 1, 1, 0, 0, res, subband, BLOCK)
+        expect_log(plan, CW_RERR, 1, 2, 0, 0, res, subband, BLOCK)
         expect_log(plan, REENCODE_FAIL, 1, 1, 0, 0, res, subband, BLOCK)
         plan.add(f'expect_codes {CW_RERR:02x} {REENCODE_FAIL:02x}')
         plan.add('end')
