@@ -29,6 +29,7 @@ module ij2_tb_chk_retire
   int owner[IJ2_ROB_DEPTH];
   desc_t job_desc[IJ2_ROB_DEPTH];
   bit job_done[IJ2_ROB_DEPTH];
+  bit killed[IJ2_NENG][IJ2_ROB_DEPTH];
   logic [IJ2_RES_W-1:0] job_result[IJ2_ROB_DEPTH];
 
   // statistics
@@ -63,6 +64,7 @@ module ij2_tb_chk_retire
       owner[i] = -1;
       job_done[i] = 0;
     end
+    foreach (killed[engine, id]) killed[engine][id] = 0;
   endfunction
 
   initial clear();
@@ -83,11 +85,19 @@ module ij2_tb_chk_retire
         if (eng_res_valid[engine]) begin
           int id;
           id = eng_res_data[engine*IJ2_RES_W+IJ2_RES_ID_LSB+:IJ2_JOBID_W];
-          if (owner[id] != engine)
-            fail("retire", $sformatf("engine %0d reports job %0d held by %0d", engine, id, owner[id]));
-          owner[id] = -1;
-          job_result[id] = eng_res_data[engine*IJ2_RES_W+:IJ2_RES_W];
-          job_done[id] = eng_res_data[engine*IJ2_RES_W+IJ2_RES_STATUS_LSB+:2] == IJ2_ST_DONE;
+
+          // A result of a job this engine was told to abandon may still arrive; the dispatcher
+          // must drop it, so it neither releases nor completes the job
+          if (owner[id] != engine && killed[engine][id]) begin
+            note("retire", $sformatf("late result of killed job %0d from engine %0d", id, engine));
+            killed[engine][id] = 0;
+          end else begin
+            if (owner[id] != engine)
+              fail("retire", $sformatf("engine %0d reports job %0d held by %0d", engine, id, owner[id]));
+            owner[id] = -1;
+            job_result[id] = eng_res_data[engine*IJ2_RES_W+:IJ2_RES_W];
+            job_done[id] = eng_res_data[engine*IJ2_RES_W+IJ2_RES_STATUS_LSB+:2] == IJ2_ST_DONE;
+          end
         end
         if (disp_kill_valid[engine]) begin
           int id;
@@ -95,6 +105,7 @@ module ij2_tb_chk_retire
           if (owner[id] != engine)
             fail("retire", $sformatf("kill of job %0d on engine %0d, held by %0d", id, engine, owner[id]));
           owner[id] = -1;
+          killed[engine][id] = 1;
         end
       end
 
@@ -113,6 +124,7 @@ module ij2_tb_chk_retire
           if (job[IJ2_DESC_KIND_LSB] == IJ2_KIND_EOT || flagged(job[IJ2_DESC_W-1:0]))
             fail("retire", {"dispatch of a token or flagged block: ", name(job[IJ2_DESC_W-1:0])});
           owner[id] = engine;
+          killed[engine][id] = 0;
           job_desc[id] = job[IJ2_DESC_W-1:0];
           job_done[id] = 0;
           if (job[IJ2_JOB_TRY_LSB+:2] == 0) dispatched++;

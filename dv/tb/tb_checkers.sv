@@ -110,6 +110,13 @@ module tb_checkers;
     eng_res_valid[engine] = 0;
   endtask
 
+  task automatic kill(int engine, int id);
+    disp_kill_id[engine*IJ2_JOBID_W+:IJ2_JOBID_W] = id;
+    disp_kill_valid[engine] = 1;
+    edge_step();
+    disp_kill_valid[engine] = 0;
+  endtask
+
   task automatic retire(desc_t desc, int length, logic [31:0] crc);
     disp_ret_data = '0;
     disp_ret_data[IJ2_DESC_W-1:0] = desc;
@@ -222,6 +229,19 @@ module tb_checkers;
     retire(first, 0, 32'h0);
     retire(first, 0, 32'h0);
     expect_errors("retire twice", errors_at_start, 1);
+
+    // A killed job's late result is dropped, a result from an engine without the job is not
+    errors_at_start = errors;
+    u_retire.clear();
+    take(first);
+    dispatch(2, first, 4);
+    kill(2, 4);
+    repeat (5) edge_step();
+    finish_job(2, 4, 0, 32'h0);
+    expect_errors("late result after a kill", errors_at_start, 0);
+    errors_at_start = errors;
+    finish_job(3, 4, 0, 32'h0);
+    expect_errors("result without a job", errors_at_start, 1);
 
     // Codeword with a byte above 0x8F after 0xFF, CRC as written
     errors_at_start = errors;
