@@ -67,7 +67,8 @@ ij2_tb_chk_retire  Bound to ``ij2_disp`` by its port names. Every descriptor tak
                    retires once, anywhere after it was taken; a job is on at most one engine at a
                    time and only while it waits to retire; tokens and flagged blocks never reach an
                    engine and flagged blocks retire with zero passes; a retired block's pass count,
-                   length and CRC equal the engine's DONE result
+                   length and CRC equal the engine's DONE result. A result of a job that the
+                   engine was told to abandon is allowed at any later time and must not count
 ij2_tb_chk_codeword Bound to ``ij2_top``. Keeps a byte image of every write with IDs 3 to 10 (write
                    data paired with addresses in AW order). When an engine reports DONE, it checks the
                    job's codeword area (from the slot and block of the job and the programmed
@@ -84,8 +85,9 @@ watchdog           ``tb_top`` ends a run that passes its cycle limit as a failur
 A failed check prints ``ERROR`` with the checker's name and counts. ``make test-checkers`` feeds
 the retirement checker, the codeword checker and the budget check of the sink with short
 hand-made sequences (``dv/tb/tb_checkers.sv``): a retirement out of order, a retirement twice, a
-codeword byte of 0x90 after 0xFF and a tile-part one byte over its budget must each raise exactly
-one error, and their correct counterparts none. The run ends with
+result from an engine that does not hold the job, a codeword byte of 0x90 after 0xFF and a
+tile-part one byte over its budget must each raise exactly one error, and their correct
+counterparts (and a late result of a killed job) none. The run ends with
 ``TB RESULT: PASS`` or ``TB RESULT: FAIL`` and a summary of codestreams, pixel stall cycles and
 upsets.
 
