@@ -354,6 +354,34 @@ module ij2_tb_upset_injector (
     return protected_rams.size() + vote_word_paths.size() + vote_bit_paths.size();
   endfunction
 
+  // Let the chosen target flip its bit, and count the flip by kind and unit
+  task automatic fire(output bit applied);
+    upset_word_pick = rng.next();
+    upset_bit_pick = rng.next();
+    upset_copy_pick = rng.next();
+    upset_done = 0;
+    upset_applied = 0;
+    upset_go = 1;
+    for (int wait_edges = 0; wait_edges < upset_write_wait + 3000 && !upset_done; wait_edges++) begin
+      @(negedge clk);
+      @(posedge clk);
+    end
+    upset_go = 0;
+    applied = 0;
+    if (!upset_done) begin
+      fail("upset", $sformatf("%s did not answer", target_path(upset_target_kind, upset_target_index)));
+      return;
+    end
+    applied = upset_applied;
+    if (applied) begin
+      injected[upset_target_kind]++;
+      account(upset_target_kind, target_path(upset_target_kind, upset_target_index));
+    end else begin
+      skipped++;
+    end
+    note("upset", upset_report);
+  endtask
+
   // Pick a target among SECDED RAMs and voted registers and flip one bit
   task automatic inject_one(output bit applied);
     int pick;
@@ -384,30 +412,7 @@ module ij2_tb_upset_injector (
       upset_target_kind = UPSET_VOTE_BIT;
       upset_target_index = pick - protected_rams.size() - vote_word_paths.size();
     end
-    upset_word_pick = rng.next();
-    upset_bit_pick = rng.next();
-    upset_copy_pick = rng.next();
-    upset_done = 0;
-    upset_applied = 0;
-    upset_go = 1;
-    for (int wait_edges = 0; wait_edges < 5000 && !upset_done; wait_edges++) begin
-      @(negedge clk);
-      @(posedge clk);
-    end
-    upset_go = 0;
-    if (!upset_done) begin
-      fail("upset", $sformatf("target %0d of kind %0d did not answer", upset_target_index,
-                              upset_target_kind));
-      return;
-    end
-    applied = upset_applied;
-    if (applied) begin
-      injected[upset_target_kind]++;
-      account(upset_target_kind, target_path(upset_target_kind, upset_target_index));
-    end else begin
-      skipped++;
-    end
-    note("upset", upset_report);
+    fire(applied);
   endtask
 
   // Flip every target of a kind whose path contains the name, one after the other. The eight
@@ -449,30 +454,8 @@ module ij2_tb_upset_injector (
       return;
     end
     upset_flip_bits = bits;
-    upset_word_pick = rng.next();
-    upset_bit_pick = rng.next();
-    upset_copy_pick = rng.next();
-    upset_done = 0;
-    upset_applied = 0;
-    upset_go = 1;
-    for (int wait_edges = 0; wait_edges < upset_write_wait + 3000 && !upset_done; wait_edges++) begin
-      @(negedge clk);
-      @(posedge clk);
-    end
-    upset_go = 0;
+    fire(applied);
     upset_flip_bits = 1;
-    if (!upset_done) begin
-      fail("upset", {name, " did not answer"});
-      return;
-    end
-    applied = upset_applied;
-    if (applied) begin
-      injected[upset_target_kind]++;
-      account(upset_target_kind, target_path(upset_target_kind, upset_target_index));
-    end else begin
-      skipped++;
-    end
-    note("upset", upset_report);
   endtask
 
   // Count of flips that reached SECDED RAMs and voted registers

@@ -207,6 +207,18 @@ def channels():
 def plans(top):
     """Plan table entries; top is the run_top module, passed in to avoid a circular import."""
 
+    def start(name, quick, seed):
+        plan = top.Plan(name, 'top', quick)
+        plan.add(f'seed {seed}')
+        plan.add('sink 30')
+        plan.program_memory()
+        return plan
+
+    def run_out(plan, streams, limit=20000000):
+        plan.add(f'wait_sensors {limit}')
+        plan.add(f'wait_streams {streams} {limit}')
+        plan.add('wait 2000')
+
     class BandSettings(top.Settings):
         """Settings with the ROI and a layer budget, which the top-level Settings leave at reset."""
 
@@ -247,10 +259,7 @@ def plans(top):
 
     def plan_channel(work, channel):
         """Three frames, each with one kind of error on the channel, in its own slot or buffer."""
-        plan = top.Plan(f'axi_{channel.name}', 'top', channel.quick)
-        plan.add('seed 91')
-        plan.add('sink 30')
-        plan.program_memory()
+        plan = start(f'axi_{channel.name}', channel.quick, 91)
         plain = BandSettings(WIDTH, HEIGHT, roi=channel.roi, budget=channel.budget)
         plan.program(plain)
         kinds = READ_KINDS if channel.direction == 'read' else WRITE_KINDS
@@ -267,9 +276,7 @@ def plans(top):
                                     zero_rows=channel.zero_rows, zero_blocks=zero)
             plan.frame(0, staged(image, channel.zero_rows), top.hex_file(work, image, f'f{frame}'),
                        settings=settings)
-        plan.add('wait_sensors 20000000')
-        plan.add(f'wait_streams {len(kinds)} 20000000')
-        plan.add('wait 2000')
+        run_out(plan, len(kinds))
         if channel.block_fields:
             res, subband, _ = block_fields(plain, top.case_image('texture', WIDTH, HEIGHT, 6)[1], channel.block)
             fields = (0, 0, res, subband, channel.block)
@@ -286,10 +293,7 @@ def plans(top):
 
     def plan_abort(work):
         """Band 0 stops at line 20 and is aborted while bands 1 to 3 run three frames each."""
-        plan = top.Plan('abort_one_band', 'top', True)
-        plan.add('seed 93')
-        plan.add('sink 30')
-        plan.program_memory()
+        plan = start('abort_one_band', True, 93)
         settings = top.Settings(WIDTH, HEIGHT, bands=0xF)
         plan.program(settings)
         stop = HEIGHT // 2
@@ -310,9 +314,7 @@ def plans(top):
                            gap=(200 * band if frame == 0 else 40000), settings=settings)
         plan.add('wait 8000')
         plan.add(f'write {top.REG["CTRL"]:03x} {CTRL_ENABLE | 1 << 4:08x}')
-        plan.add('wait_sensors 40000000')
-        plan.add('wait_streams 10 40000000')
-        plan.add('wait 2000')
+        run_out(plan, 10, 40000000)
         expect_log(plan, BAND_ABORT, 1, 1, 0, 0, 0, 0, 0)
         plan.add('expect_codes 06')
         for band in range(1, 4):
@@ -324,10 +326,7 @@ def plans(top):
 
     def plan_odd_widths(work):
         """Odd tile widths whose deepest subbands are one sample wide, and a 3 x 5 frame."""
-        plan = top.Plan('corner_odd_widths', 'top', True)
-        plan.add('seed 95')
-        plan.add('sink 30')
-        plan.program_memory()
+        plan = start('corner_odd_widths', True, 95)
         for index, (width, height) in enumerate(((17, 13), (31, 7), (3, 5))):
             settings = top.Settings(width, height)
             plan.program(settings)
@@ -342,10 +341,7 @@ def plans(top):
 
     def plan_zero_blocks(work):
         """All-zero blocks beside coded ones, then an all-zero frame."""
-        plan = top.Plan('corner_zero_blocks', 'top', False)
-        plan.add('seed 97')
-        plan.add('sink 30')
-        plan.program_memory()
+        plan = start('corner_zero_blocks', False, 97)
         settings = top.Settings(128, 64, levels=2)
         plan.program(settings)
         _, image = top.case_image('texture', 128, 64, 9)
@@ -362,10 +358,7 @@ def plans(top):
 
     def plan_roi_top(work):
         """ROI shift 16, which puts the level-1 HH region magnitudes into bit-plane 31."""
-        plan = top.Plan('corner_roi_top_plane', 'top', True)
-        plan.add('seed 99')
-        plan.add('sink 30')
-        plan.program_memory()
+        plan = start('corner_roi_top_plane', True, 99)
         settings = BandSettings(WIDTH, HEIGHT, roi=True, roi_shift=16)
         plan.program(settings)
         _, image = top.case_image('noise', WIDTH, HEIGHT, 11)
@@ -378,10 +371,7 @@ def plans(top):
 
     def plan_mq_upset(work):
         """One copy of the MQ interval register of every engine flipped while it codes."""
-        plan = top.Plan('corner_mq_interval_upset', 'top', False)
-        plan.add('seed 101')
-        plan.add('sink 30')
-        plan.program_memory()
+        plan = start('corner_mq_interval_upset', False, 101)
         settings = top.Settings(128, 128)
         plan.program(settings)
         _, image = top.case_image('noise', 128, 128, 12)
@@ -402,10 +392,7 @@ def plans(top):
     def plan_fenced_last_read(work):
         """Engines 6 and 7 are fenced by two uncorrectable block-memory words each, then the last
         coefficient row of the last block of the next frame is lost."""
-        plan = top.Plan('corner_axi_error_two_fenced', 'top', False)
-        plan.add('seed 103')
-        plan.add('sink 30')
-        plan.program_memory()
+        plan = start('corner_axi_error_two_fenced', False, 103)
         settings = top.Settings(256, 256)
         plan.program(settings)
         _, first = top.case_image('texture', 256, 256, 13)
@@ -417,9 +404,7 @@ def plans(top):
                 plan.add(f'upset_at g_eng[{engine}].{memory} 2 200000')
                 faults += 1
                 plan.add(f'wait_event {BLKMEM_UNC:02x} {faults} 400000')
-        plan.add('wait_sensors 20000000')
-        plan.add('wait_streams 1 20000000')
-        plan.add('wait 2000')
+        run_out(plan, 1)
         plan.add(f'read {REG_FENCE:03x} 000000c0')
         expect_log(plan, BLKMEM_UNC, 4, 4, 0, 0)
         expect_log(plan, FENCE, 2, 2, 0)
@@ -433,9 +418,7 @@ def plans(top):
         plan.add(f'mem_error read {low:08x} {low + 127:08x} slverr')
         lost = top.Settings(256, 256, zero_blocks=((0, last),))
         plan.frame(0, second, top.hex_file(work, second, 'second'), settings=lost)
-        plan.add('wait_sensors 20000000')
-        plan.add('wait_streams 2 20000000')
-        plan.add('wait 2000')
+        run_out(plan, 2)
         expect_log(plan, COEF_RERR, 1, 1, 0, 0, res, subband, last)
         plan.add('expect_codes 13')
         plan.add(f'read {REG_FENCE:03x} 000000c0')
@@ -446,10 +429,7 @@ def plans(top):
     def plan_second_failure(work):
         """Every codeword read of block 5 fails: after the re-encode fails too, the block gets zero
         passes and the tile is reallocated."""
-        plan = top.Plan('reencode_second_failure', 'top', True)
-        plan.add('seed 105')
-        plan.add('sink 30')
-        plan.program_memory()
+        plan = start('reencode_second_failure', True, 105)
         settings = top.Settings(WIDTH, HEIGHT)
         plan.program(settings)
         _, image = top.case_image('texture', WIDTH, HEIGHT, 15)
@@ -458,9 +438,7 @@ def plans(top):
         lost = top.Settings(WIDTH, HEIGHT, zero_blocks=((0, BLOCK),))
         plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=lost)
         res, subband, _ = block_fields(settings, image, BLOCK)
-        plan.add('wait_sensors 20000000')
-        plan.add('wait_streams 1 20000000')
-        plan.add('wait 2000')
+        run_out(plan, 1)
         expect_log(plan, CW_RERR, 1, 2, 0, 0, res, subband, BLOCK)
         expect_log(plan, REENCODE_FAIL, 1, 1, 0, 0, res, subband, BLOCK)
         plan.add(f'expect_codes {CW_RERR:02x} {REENCODE_FAIL:02x}')
@@ -470,10 +448,7 @@ def plans(top):
     def plan_rebuild(work, name, direction, area, skip, code):
         """A tile-part burst fails twice, so the tile-part is rebuilt in the spare area, and the
         next frame still finds a free slot."""
-        plan = top.Plan(name, 'top', False)
-        plan.add('seed 107')
-        plan.add('sink 30')
-        plan.program_memory()
+        plan = start(name, False, 107)
         settings = top.Settings(128, 64)
         plan.program(settings)
         low, high = area(Areas(top.SLOT_BASE, 0, psot_beat(settings)))
@@ -481,9 +456,7 @@ def plans(top):
         for frame in range(2):
             _, image = top.case_image('noise', 128, 64, 30 + frame)
             plan.frame(0, image, top.hex_file(work, image, f'f{frame}'), settings=settings)
-        plan.add('wait_sensors 20000000')
-        plan.add('wait_streams 2 20000000')
-        plan.add('wait 2000')
+        run_out(plan, 2)
         expect_log(plan, code, 2, 2, 0, 0)
         expect_log(plan, REBUILD, 1, 1, 0, 0)
         plan.add('expect_mem_errors 2')
@@ -494,10 +467,7 @@ def plans(top):
     def plan_review_rebuild(work):
         """5,000 bytes of a tile-part, block 3 among them, have left when the next read-back burst
         fails twice, and block 3's codeword can no longer be read for the rebuild."""
-        plan = top.Plan('rebuild_review_case', 'top', True)
-        plan.add('seed 109')
-        plan.add('sink 30')
-        plan.program_memory()
+        plan = start('rebuild_review_case', True, 109)
         settings = top.Settings(128, 64)
         plan.program(settings)
         areas = Areas(top.SLOT_BASE, 0)
@@ -511,9 +481,7 @@ def plans(top):
         for frame in range(2):
             _, image = top.case_image('noise', 128, 64, 40 + frame)
             plan.frame(0, image, top.hex_file(work, image, f'f{frame}'), settings=settings)
-        plan.add('wait_sensors 20000000')
-        plan.add('wait_streams 2 20000000')
-        plan.add('wait 2000')
+        run_out(plan, 2)
         expect_log(plan, READBACK_ERR, 2, 2, 0, 0)
         expect_log(plan, REBUILD, 1, 1, 0, 0)
         plan.add('expect_mem_errors 3')
@@ -523,10 +491,7 @@ def plans(top):
 
     def plan_each_target(work):
         """One upset in every SECDED RAM and every voted register the injector has registered."""
-        plan = top.Plan('upsets_each_target', 'top', False)
-        plan.add('seed 111')
-        plan.add('sink 30')
-        plan.program_memory()
+        plan = start('upsets_each_target', False, 111)
         settings = top.Settings(256, 256)
         plan.program(settings)
         _, image = top.case_image('texture', 256, 256, 16)
@@ -546,19 +511,14 @@ def plans(top):
     def plan_engine_uncorrectable(work):
         """Two bits flipped in one word of every SECDED RAM of an engine: each is an engine fault,
         the job is retried and the output does not change."""
-        plan = top.Plan('upsets_engine_uncorrectable', 'top', False)
-        plan.add('seed 113')
-        plan.add('sink 30')
-        plan.program_memory()
+        plan = start('upsets_engine_uncorrectable', False, 113)
         settings = top.Settings(256, 256)
         plan.program(settings)
         _, image = top.case_image('texture', 256, 256, 17)
         plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=settings)
         plan.add('wait 20000')
         plan.add('upset_each ram g_eng[0] 2 0')
-        plan.add('wait_sensors 40000000')
-        plan.add('wait_streams 1 40000000')
-        plan.add('wait 2000')
+        run_out(plan, 1, 40000000)
         expect_log(plan, BLKMEM_UNC, 0, 64, 0, 0)
         expect_log(plan, STATE_UNC, 0, 64, 0, 0)
         plan.add(f'expect_codes {BLKMEM_UNC:02x} {STATE_UNC:02x} {FENCE:02x}')
