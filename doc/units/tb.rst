@@ -190,7 +190,7 @@ command                                   action
                                           target whose path contains ``NAME``; a RAM target waits up
                                           to ``WAIT`` cycles for a write
 ``upset_each ram|vote NAME BITS GAP``     the same for every target of the kind whose path contains
-                                          ``NAME``, engine 0 standing for all eight, ``GAP`` cycles
+``[WAIT]``                                ``NAME``, engine 0 standing for all eight, ``GAP`` cycles
                                           apart
 ``list_targets``                          print every target and the count of each kind per unit
 ``expect_cor N``                          require the COR_COUNT registers to add up to at least N
@@ -199,6 +199,8 @@ command                                   action
                                           of them to name band ``B``, tile ``T``, resolution ``R``,
                                           subband ``S`` and block ``K`` (-1 leaves a field open)
 ``expect_codes C...``                     require every log entry to have one of the codes
+``expect_faults C...``                    require a double-flipped RAM word to have been read back,
+                                          and an entry of one of the codes for each one read back
 ``wait_event CODE N LIMIT``               wait until N entries with that code have been logged
 ``expect_stalls B MAX``                   require pixel input ``B`` to have been held off for at
                                           most ``MAX`` cycles
@@ -282,8 +284,10 @@ rebuild_review_case              quick the review's case: a read-back beat 5,008
                                        sent, can no longer be read for the rebuild
 upsets_each_target               long  one flip in every voted register and every SECDED RAM that
                                        the injector has registered, during a 256 x 256 frame
-upsets_engine_uncorrectable      long  two bits flipped in one word of every SECDED RAM of engine
-                                       0: each fault is retried and the output does not change
+upsets_engine_uncorrectable      long  two bits flipped in one word of the first macro of every
+                                       SECDED RAM of engine 0, with a one-job fencing window: every
+                                       word read back gives an engine fault, the job is retried
+                                       and the output does not change
 ================================ ===== ============================================================
 
 The memory-error plans cover every client and channel of the recovery table. The error lands on

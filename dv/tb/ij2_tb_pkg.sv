@@ -124,6 +124,7 @@ package ij2_tb_pkg;
   // fate of RAM flips: read back before a write, or overwritten first
   int upset_ram_read = 0;
   int upset_ram_overwritten = 0;
+  int upset_double_read = 0;
 
   // Strip the last name from an instance path
   function automatic string ij2_tb_parent_path(string path);

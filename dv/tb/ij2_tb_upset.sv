@@ -20,6 +20,7 @@ module ij2_tb_upset_ram #(
     string path;
     int index = -1;
     int watch_word = -1;
+    bit watch_double = 0;
     int written_word = -1;
     int wait_cycles = -1;
 
@@ -35,6 +36,8 @@ module ij2_tb_upset_ram #(
       if (watch_word >= 0 && en && addr == ADDR_W'(watch_word)) begin
         if (we) upset_ram_overwritten++;
         else upset_ram_read++;
+      if (!we && watch_double) upset_double_read++;
+        if (!we && watch_double) upset_double_read++;
         note("upset", $sformatf("%s word %0d %s", path, watch_word, we ? "overwritten" : "read back"));
         watch_word = -1;
       end
@@ -66,6 +69,8 @@ module ij2_tb_upset_ram #(
             if (upset_flip_bits > 1)
               g_array.mem_q[word][(bit_index+1)%WIDTH] = ~g_array.mem_q[word][(bit_index+1)%WIDTH];
             watch_word = word;
+          watch_double = upset_flip_bits > 1;
+            watch_double = upset_flip_bits > 1;
             upset_report = $sformatf("%s word %0d bit %0d%s%s", path, word, bit_index,
                                      upset_flip_bits > 1 ? " and the next" : "",
                                      written_word >= 0 ? " after a write" : "");
@@ -99,6 +104,7 @@ module ij2_tb_upset_macro #(
   string path;
   int index = -1;
   int watch_word = -1;
+  bit watch_double = 0;
   int written_word = -1;
   int wait_cycles = -1;
 
@@ -114,6 +120,7 @@ module ij2_tb_upset_macro #(
     if (watch_word >= 0 && en && addr == ADDR_W'(watch_word)) begin
       if (we) upset_ram_overwritten++;
       else upset_ram_read++;
+      if (!we && watch_double) upset_double_read++;
       note("upset", $sformatf("%s word %0d %s", path, watch_word, we ? "overwritten" : "read back"));
       watch_word = -1;
     end
@@ -148,6 +155,7 @@ module ij2_tb_upset_macro #(
             u_macro.mem_q[word][second] = ~u_macro.mem_q[word][second];
           end
           watch_word = word;
+          watch_double = upset_flip_bits > 1;
           upset_report = $sformatf("%s word %0d bit %0d%s%s", path, word, bit_index,
                                    upset_flip_bits > 1 ? " and the next" : "",
                                    written_word >= 0 ? " after a write" : "");

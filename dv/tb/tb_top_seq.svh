@@ -391,10 +391,30 @@ task automatic execute(string line);
       if (!applied) fail("upset", {"no flip landed in ", text});
     end
     "upset_each": begin
-      // upset_each ram|vote NAME BITS GAP: flip every target of the kind whose path contains NAME
+      // upset_each ram|vote NAME BITS GAP [WAIT]: flip every target of the kind whose path contains
+      // NAME, a RAM target waiting up to WAIT cycles for a write
       string kind;
-      void'($sscanf(line, "%s %s %s %d %d", word, kind, text, value, gap));
+      width = 2000;
+      void'($sscanf(line, "%s %s %s %d %d %d", word, kind, text, value, gap, width));
+      upset_write_wait = width;
       u_upset.inject_each(kind, text, value, gap);
+      upset_write_wait = 2000;
+    end
+    "expect_faults": begin
+      // expect_faults C1 [C2 ...]: every double-flipped RAM word read back gave an entry of one of
+      // the codes, and at least one was read back
+      int codes[8];
+      int seen;
+      foreach (codes[i]) codes[i] = -1;
+      count = $sscanf(line, "%s %h %h %h %h %h %h %h %h", word, codes[0], codes[1], codes[2], codes[3], codes[4],
+                      codes[5], codes[6], codes[7]);
+      u_host.drain_log();
+      seen = 0;
+      foreach (codes[i]) if (codes[i] >= 0) seen += u_host.count_events(codes[i]);
+      note("tb", $sformatf("%0d double-flipped words read back, %0d fault entries", upset_double_read, seen));
+      if (upset_double_read == 0) fail("tb", "no double-flipped word was read back");
+      if (seen < upset_double_read)
+        fail("tb", $sformatf("%0d fault entries for %0d double-flipped words read back", seen, upset_double_read));
     end
     "expect_no_events": begin
       u_host.drain_log();

@@ -33,6 +33,7 @@ REENCODE_FAIL = 0x28
 REBUILD = 0x29
 
 REG_FENCE = 0x028
+REG_FENCE_WIN = 0x090
 ROI_RECT0 = 0x110
 IRQ_FRAME_DONE = 2
 IRQ_SOF_HELD = 3
@@ -509,18 +510,21 @@ def plans(top):
         return plan
 
     def plan_engine_uncorrectable(work):
-        """Two bits flipped in one word of every SECDED RAM of an engine: each is an engine fault,
-        the job is retried and the output does not change."""
+        """Two bits flipped in one word of the first macro of every SECDED RAM of engine 0: each
+        word read back is an engine fault, the job is retried elsewhere and the output does not
+        change. A one-job fencing window keeps engine 0 in use."""
         plan = start('upsets_engine_uncorrectable', False, 113)
+        plan.add(f'write {REG_FENCE_WIN:03x} 00000001')
         settings = top.Settings(256, 256)
         plan.program(settings)
         _, image = top.case_image('texture', 256, 256, 17)
         plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=settings)
         plan.add('wait 20000')
-        plan.add('upset_each ram g_eng[0] 2 0')
+        plan.add('upset_each ram g_macro.g_row[0].g_col[0] 2 0 20000')
         run_out(plan, 1, 40000000)
         expect_log(plan, BLKMEM_UNC, 0, 64, 0, 0)
         expect_log(plan, STATE_UNC, 0, 64, 0, 0)
+        plan.add(f'expect_faults {BLKMEM_UNC:02x} {STATE_UNC:02x}')
         plan.add(f'expect_codes {BLKMEM_UNC:02x} {STATE_UNC:02x} {FENCE:02x}')
         plan.add('end')
         plan.max_cycles = 40_000_000
