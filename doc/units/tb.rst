@@ -187,8 +187,9 @@ command                                   action
 ``expect_mem_errors N``                   require at least N error responses from the memory, so a
                                           range that never matched fails the plan
 ``upset_at NAME [BITS [WAIT]]``           flip one bit, or two bits of one RAM word, in the first
-                                          target whose path contains ``NAME``; a RAM target waits up
-                                          to ``WAIT`` cycles for a write
+                                          target whose path contains ``NAME`` (a ``*`` in the name
+                                          matches any text); a RAM target waits up to ``WAIT`` cycles
+                                          for a write
 ``upset_each ram|vote NAME BITS GAP``     the same for every target of the kind whose path contains
 ``[WAIT]``                                ``NAME``, engine 0 standing for all eight, ``GAP`` cycles
                                           apart

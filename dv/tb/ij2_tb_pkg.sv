@@ -176,9 +176,28 @@ package ij2_tb_pkg;
     return tail;
   endfunction
 
+  // True when the path holds every part of the name between the stars, in order
   function automatic bit path_contains(string path, string name);
-    for (int i = 0; i + name.len() <= path.len(); i++) if (path.substr(i, i + name.len() - 1) == name) return 1;
-    return 0;
+    int from;
+    int part_start;
+    from = 0;
+    part_start = 0;
+    for (int cut = 0; cut <= name.len(); cut++) begin
+      if (cut == name.len() || name[cut] == "*") begin
+        string part;
+        bit found;
+        part = cut > part_start ? name.substr(part_start, cut - 1) : "";
+        found = part.len() == 0;
+        for (int i = from; !found && i + part.len() <= path.len(); i++)
+          if (path.substr(i, i + part.len() - 1) == part) begin
+            found = 1;
+            from = i + part.len();
+          end
+        if (!found) return 0;
+        part_start = cut + 1;
+      end
+    end
+    return 1;
   endfunction
 
   // a plain RAM inside a SECDED wrapper holds a code word
