@@ -2,9 +2,7 @@
 
 from dataclasses import dataclass
 
-import numpy as np
-
-# Memory clients by AXI ID
+# Memory clients by AXI ID, -1 for any engine
 ID_STAGE_WRITE = 0
 ID_STAGE_READ = 1
 ID_CSTORE = 2
@@ -25,7 +23,6 @@ BLKMEM_UNC = 0x10
 STATE_UNC = 0x11
 PCRD_MERR = 0x1C
 T2_MERR = 0x20
-CRC_MISMATCH = 0x24
 CW_RERR = 0x25
 TP_WERR = 0x26
 READBACK_ERR = 0x27
@@ -35,7 +32,6 @@ REBUILD = 0x29
 REG_FENCE = 0x028
 REG_FENCE_WIN = 0x090
 ROI_RECT0 = 0x110
-IRQ_FRAME_DONE = 2
 IRQ_SOF_HELD = 3
 CTRL_ENABLE = 0x1
 ROI_ENABLE = 1 << 26
@@ -58,6 +54,7 @@ RECORD_END = 1696
 # while every pass is still taken
 WIDE_RATE = 0xFFFF
 
+# A write response cannot be poisoned, so the third frame of a write channel repeats SLVERR
 READ_KINDS = ('slverr', 'decerr', 'poison')
 WRITE_KINDS = ('slverr', 'decerr', 'slverr')
 
@@ -151,13 +148,15 @@ class Channel:
     block: int = BLOCK
 
 
+def one_beat(area):
+    return area[0], area[0] + 15
 
 
 def channels():
     """Every memory client and channel, with the action the recovery table gives it."""
+    # A failed staging write loses the whole group of T/32 = 8 lines that its burst touched
     line = 10
     first_group = line // 8 * 8
-    one_beat = lambda low_high: (low_high[0], low_high[0] + 15)
     return [
         Channel('stage_write', 'write', ID_STAGE_WRITE,
                 lambda areas, frame: (staging(0, frame % 3) + line * stride(WIDTH),
