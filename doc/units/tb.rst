@@ -273,8 +273,8 @@ corner_mq_interval_upset         long  24 flips of one copy of the MQ interval r
                                        engine, while the engines code a 128 x 128 frame: output
                                        identical, 24 corrections counted
 corner_axi_error_two_fenced      long  engines 6 and 7 fenced by two uncorrectable block-memory
-                                       words each, then the last coefficient row of the next
-                                       frame's last block is lost
+                                       words each during a 512 x 256 frame, then the last
+                                       coefficient row of a 256 x 256 frame's last block is lost
 reencode_second_failure          quick every codeword read of block 5 fails, so its re-encode fails
                                        too: the block gets zero passes and the tile is reallocated
 rebuild_tilepart_write,          long  a tile-part data burst, the Psot beat, or a read-back beat

@@ -391,12 +391,13 @@ def plans(top):
 
     def plan_fenced_last_read(work):
         """Engines 6 and 7 are fenced by two uncorrectable block-memory words each, then the last
-        coefficient row of the last block of the next frame is lost."""
+        coefficient row of the last block of the next frame is lost. The first frame has two
+        tiles, so that both engines still get jobs after the first is fenced."""
         plan = start('corner_axi_error_two_fenced', False, 103)
-        settings = top.Settings(256, 256)
-        plan.program(settings)
-        _, first = top.case_image('texture', 256, 256, 13)
-        plan.frame(0, first, top.hex_file(work, first, 'first'), settings=settings)
+        wide = top.Settings(512, 256)
+        plan.program(wide)
+        _, first = top.case_image('texture', 512, 256, 13)
+        plan.frame(0, first, top.hex_file(work, first, 'first'), settings=wide)
         memory = 'u_engine.u_t1cm.g_bank[0].g_row[0].u_blk_ram.u_ram.g_macro.g_row[0].g_col[0]'
         faults = 0
         for engine in (6, 7):
@@ -406,18 +407,21 @@ def plans(top):
                 plan.add(f'wait_event {BLKMEM_UNC:02x} {faults} 400000')
         run_out(plan, 1)
         plan.add(f'read {REG_FENCE:03x} 000000c0')
-        expect_log(plan, BLKMEM_UNC, 4, 4, 0, 0)
+        expect_log(plan, BLKMEM_UNC, 4, 4, 0)
         expect_log(plan, FENCE, 2, 2, 0)
         plan.add('clear_events')
 
-        # The second frame takes slot 1; its last block is lost on its last coefficient row
+        # The second frame takes slot 2; its last block is lost on its last coefficient row
+        settings = top.Settings(256, 256)
+        plan.program(settings)
         _, second = top.case_image('texture', 256, 256, 14)
         last = block_fields(settings, second, 0)[2] - 1
         res, subband, _ = block_fields(settings, second, last)
-        low = Areas(top.SLOT_BASE, 1).coefficients(last)[0] + 63 * 128
+        low = Areas(top.SLOT_BASE, 2).coefficients(last)[0] + 63 * 128
         plan.add(f'mem_error read {low:08x} {low + 127:08x} slverr')
         lost = top.Settings(256, 256, zero_blocks=((0, last),))
         plan.frame(0, second, top.hex_file(work, second, 'second'), settings=lost)
+        plan.add('wait_commit')
         run_out(plan, 2)
         expect_log(plan, COEF_RERR, 1, 1, 0, 0, res, subband, last)
         plan.add('expect_codes 13')
