@@ -33,7 +33,9 @@ function void snoop_write(logic [11:0] addr, logic [31:0] data);
       map_cw_log2 = data[20:16];
     end
     IJ2_REG_CW_OFF: map_cw_off = data;
-    default: if (addr >= IJ2_REG_LAYER_RATE0 && addr < IJ2_REG_LAYER_RATE0 + 32) map_layer_rate[(addr - IJ2_REG_LAYER_RATE0) / 4] = data[15:0];
+    default:
+      if (addr >= IJ2_REG_LAYER_RATE0 && addr < IJ2_REG_LAYER_RATE0 + 32)
+        map_layer_rate[(addr-IJ2_REG_LAYER_RATE0)/4] = data[15:0];
   endcase
 endfunction
 
@@ -324,9 +326,10 @@ task automatic execute(string line);
         foreach (fields[f]) if (fields[f] >= 0 && fields[f] != actual[f]) match = 0;
         if (match) seen++;
         else
-          fail("tb", $sformatf("event %02x logged band %0d tile %0d res %0d sb %0d block %0d, expected %0d %0d %0d %0d %0d",
-                               addr[5:0], actual[0], actual[1], actual[2], actual[3], actual[4], fields[0],
-                               fields[1], fields[2], fields[3], fields[4]));
+          fail("tb", $sformatf(
+               "event %02x logged band %0d tile %0d res %0d sb %0d block %0d, expected %0d %0d %0d %0d %0d",
+               addr[5:0], actual[0], actual[1], actual[2], actual[3], actual[4], fields[0], fields[1], fields[2],
+               fields[3], fields[4]));
       end
       if (seen < low || seen > high)
         fail("tb", $sformatf("event %02x logged %0d times, expected %0d to %0d", addr[5:0], seen, low, high));
@@ -369,7 +372,8 @@ task automatic execute(string line);
         default: stalls = u_sensor3.stall_cycles;
       endcase
       note("tb", $sformatf("band %0d held off for %0d cycles", band, stalls));
-      if (stalls > value) fail("tb", $sformatf("band %0d held off for %0d cycles, at most %0d allowed", band, stalls, value));
+      if (stalls > value)
+        fail("tb", $sformatf("band %0d held off for %0d cycles, at most %0d allowed", band, stalls, value));
     end
     "expect_no_irq": begin
       void'($sscanf(line, "%s %d", word, band));
