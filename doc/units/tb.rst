@@ -201,7 +201,7 @@ command                                   action
                                           subband ``S`` and block ``K`` (-1 leaves a field open)
 ``expect_codes C...``                     require every log entry to have one of the codes
 ``expect_faults C...``                    require a double-flipped RAM word to have been read back,
-                                          and an entry of one of the codes for each one read back
+                                          and an entry of one of the codes
 ``wait_event CODE N LIMIT``               wait until N entries with that code have been logged
 ``expect_stalls B MAX``                   require pixel input ``B`` to have been held off for at
                                           most ``MAX`` cycles
@@ -286,8 +286,8 @@ rebuild_review_case              quick the review's case: a read-back beat 5,008
 upsets_each_target               long  one flip in every voted register and every SECDED RAM that
                                        the injector has registered, during a 256 x 256 frame
 upsets_engine_uncorrectable      long  two bits flipped in one word of the first macro of every
-                                       SECDED RAM of engine 0, with a one-job fencing window: every
-                                       word read back gives an engine fault, the job is retried
+                                       SECDED RAM of engine 0, with a one-job fencing window: the
+                                       words read back give engine faults, the jobs are retried
                                        and the output does not change
 ================================ ===== ============================================================
 

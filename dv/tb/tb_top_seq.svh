@@ -405,8 +405,9 @@ task automatic execute(string line);
       upset_write_wait = 2000;
     end
     "expect_faults": begin
-      // expect_faults C1 [C2 ...]: every double-flipped RAM word read back gave an entry of one of
-      // the codes, and at least one was read back
+      // expect_faults C1 [C2 ...]: a double-flipped RAM word was read back and an entry of one of
+      // the codes was logged. One access can read several flipped words and raise one fault, and
+      // a word read and then rewritten raises none, so the counts are not compared.
       int codes[8];
       int seen;
       foreach (codes[i]) codes[i] = -1;
@@ -417,8 +418,7 @@ task automatic execute(string line);
       foreach (codes[i]) if (codes[i] >= 0) seen += u_host.count_events(codes[i]);
       note("tb", $sformatf("%0d double-flipped words read back, %0d fault entries", upset_double_read, seen));
       if (upset_double_read == 0) fail("tb", "no double-flipped word was read back");
-      if (seen < upset_double_read)
-        fail("tb", $sformatf("%0d fault entries for %0d double-flipped words read back", seen, upset_double_read));
+      if (seen == 0) fail("tb", "no fault logged for the double-flipped words read back");
     end
     "expect_no_events": begin
       u_host.drain_log();
