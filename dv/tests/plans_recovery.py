@@ -357,7 +357,8 @@ def plans(top):
         return plan
 
     def plan_roi_top(work):
-        """ROI shift 16, which puts the level-1 HH region magnitudes into bit-plane 31."""
+        """ROI shift 16, the largest that keeps Mb plus the shift within 31, so HH blocks code in
+        31 planes."""
         plan = start('corner_roi_top_plane', True, 99)
         settings = BandSettings(WIDTH, HEIGHT, roi=True, roi_shift=16)
         plan.program(settings)
