@@ -399,11 +399,12 @@ def plans(top):
         plan.program(wide)
         _, first = top.case_image('texture', 512, 256, 13)
         plan.frame(0, first, top.hex_file(work, first, 'first'), settings=wide)
+        plan.add('wait_sensors 20000000')
         memory = 'u_engine.u_t1cm.g_bank[0].g_row[0].u_blk_ram.u_ram.g_macro.g_row[0].g_col[0]'
         faults = 0
         for engine in (6, 7):
             for _ in range(2):
-                plan.add(f'upset_at g_eng[{engine}].{memory} 2 200000')
+                plan.add(f'upset_at g_eng[{engine}].{memory} 2 400000')
                 faults += 1
                 plan.add(f'wait_event {BLKMEM_UNC:02x} {faults} 400000')
         run_out(plan, 1)
@@ -412,19 +413,22 @@ def plans(top):
         expect_log(plan, FENCE, 2, 2, 0)
         plan.add('clear_events')
 
-        # The second frame takes slot 2; its last block is lost on its last coefficient row
+        # Lose the last coefficient row of the second frame's last block, in whichever slot the
+        # tile takes; the first frame has read all of its coefficients by now
         settings = top.Settings(256, 256)
         plan.program(settings)
         _, second = top.case_image('texture', 256, 256, 14)
         last = block_fields(settings, second, 0)[2] - 1
         res, subband, _ = block_fields(settings, second, last)
-        low = Areas(top.SLOT_BASE, 2).coefficients(last)[0] + 63 * 128
-        plan.add(f'mem_error read {low:08x} {low + 127:08x} slverr')
+        for slot in range(8):
+            low = Areas(top.SLOT_BASE, slot).coefficients(last)[0] + 63 * 128
+            plan.add(f'mem_error read {low:08x} {low + 127:08x} slverr')
         lost = top.Settings(256, 256, zero_blocks=((0, last),))
         plan.frame(0, second, top.hex_file(work, second, 'second'), settings=lost)
         plan.add('wait_commit')
         run_out(plan, 2)
         expect_log(plan, COEF_RERR, 1, 1, 0, 0, res, subband, last)
+        plan.add('expect_mem_errors 1')
         plan.add('expect_codes 13')
         plan.add(f'read {REG_FENCE:03x} 000000c0')
         plan.add('end')
