@@ -500,7 +500,9 @@ initial begin
     line = "";
     if ($fgets(line, fd) == 0) break;
     line_number++;
-    while (line.len() > 0 && (line[line.len()-1] == "\n" || line[line.len()-1] == "\r"))
+    // Compare with the carriage return by value, because "\r" is not an escape that every
+    // simulator knows, and one reads it as a plain r and strips a command's trailing letters
+    while (line.len() > 0 && (line[line.len()-1] == 8'd10 || line[line.len()-1] == 8'd13))
       line = line.substr(0, line.len() - 2);
     execute(line);
   end
