@@ -364,3 +364,48 @@ four_bands_settings_long  1,608,659 415       309        the simulator figures c
                                                          run; in the last one, under more load, the
                                                          script's former 1,800 s limit stopped it
 ========================= ========= ========= ========== ==========================================
+
+The recovery plans below were run in the simulator only, with seed 1, on a machine loaded far
+beyond its eight cores, so wall times are left out. They ran on this testbench before the
+recovery actions that they test were merged. A plan marked as a known issue is listed in
+``dv/tb/KNOWN_ISSUES`` with its reason. The plans marked with an asterisk also passed on the
+branch that builds the rebuild and fixes the field of CW_RERR (codestream unit only, not merged
+with the other units).
+
+=========================== ======= =========== ===========================================
+plan                        cycles  result      notes
+=========================== ======= =========== ===========================================
+abort_one_band              119,570 pass        bands 1 to 3 held off for 15 cycles each,
+                                                one BAND_ABORT at line 20
+corner_odd_widths           10,839  pass
+corner_zero_blocks          41,371  pass
+corner_roi_top_plane        38,750  pass
+corner_mq_interval_upset    128,279 pass        24 voted flips, 24 corrections
+axi_stage_write             45,380  pass
+axi_stage_read              45,353  pass        one STAGE_RERR per lost beat, eight a line
+axi_coef_write              44,488  pass
+axi_coef_read               44,884  pass
+axi_bitmap_write            66,239  pass
+axi_bitmap_read             65,697  pass
+axi_codeword_write          44,884  pass
+axi_codeword_write_third    44,663  pass        three CW_WERR and one RETRY_LIMIT a frame
+axi_record_write            44,890  pass
+axi_record_read             95,035  pass
+axi_hull_write              95,035  known issue output right, PCRD_MERR names block 6
+axi_hull_read               95,111  known issue output right, PCRD_MERR names res 0, sb 0
+axi_allocation_write        44,750  pass
+axi_t2_record_read          44,756  known issue output right, T2_MERR names res 0
+axi_codeword_read           48,522  known issue output right, CW_RERR names res 0, sb 0 (*)
+axi_tilepart_write          44,960  pass
+axi_psot_write              44,966  pass
+axi_readback                45,292  pass
+reencode_second_failure     24,606  known issue block keeps its passes
+rebuild_tilepart_write      89,435  known issue no rebuild (*)
+rebuild_psot_write          89,435  known issue no rebuild (*)
+rebuild_readback            89,499  known issue no rebuild (*)
+rebuild_review_case         89,627  known issue no rebuild (*)
+upsets_each_target          297,610 pass        66 RAM and 152 voted flips; 8 RAM words read
+                                                back and corrected, 152 voted corrections
+upsets_engine_uncorrectable 313,649 pass        9 double-flipped words read back, three
+                                                engine faults, output unchanged
+=========================== ======= =========== ===========================================
