@@ -368,9 +368,9 @@ four_bands_settings_long  1,608,659 415       309        the simulator figures c
 The recovery plans below were run in the simulator only, with seed 1, on a machine loaded far
 beyond its eight cores, so wall times are left out. They ran on this testbench before the
 recovery actions that they test were merged. A plan marked as a known issue is listed in
-``dv/tb/KNOWN_ISSUES`` with its reason. The plans marked with an asterisk also passed on the
-branch that builds the rebuild and fixes the field of CW_RERR (codestream unit only, not merged
-with the other units).
+``dv/tb/KNOWN_ISSUES`` with its reason. The plans noted as passing with the rebuild also passed
+on the codestream unit's own line of work, which builds the rebuild and fixes the fields of
+CW_RERR, before it was merged with the other units.
 
 =========================== ======= =========== ===========================================
 plan                        cycles  result      notes
@@ -395,15 +395,16 @@ axi_hull_write              95,035  known issue output right, PCRD_MERR names bl
 axi_hull_read               95,111  known issue output right, PCRD_MERR names res 0, sb 0
 axi_allocation_write        44,750  pass
 axi_t2_record_read          44,756  known issue output right, T2_MERR names res 0
-axi_codeword_read           48,522  known issue output right, CW_RERR names res 0, sb 0 (*)
+axi_codeword_read           48,522  known issue output right, CW_RERR names res 0, sb 0;
+                                                passes with the rebuild
 axi_tilepart_write          44,960  pass
 axi_psot_write              44,966  pass
 axi_readback                45,292  pass
 reencode_second_failure     24,606  known issue block keeps its passes
-rebuild_tilepart_write      89,435  known issue no rebuild (*)
-rebuild_psot_write          89,435  known issue no rebuild (*)
-rebuild_readback            89,499  known issue no rebuild (*)
-rebuild_review_case         89,627  known issue no rebuild (*)
+rebuild_tilepart_write      89,435  known issue passes with the rebuild
+rebuild_psot_write          89,435  known issue passes with the rebuild
+rebuild_readback            89,499  known issue passes with the rebuild
+rebuild_review_case         89,627  known issue passes with the rebuild
 upsets_each_target          297,610 pass        66 RAM and 152 voted flips; 8 RAM words read
                                                 back and corrected, 152 voted corrections
 upsets_engine_uncorrectable 313,649 pass        9 double-flipped words read back, three
