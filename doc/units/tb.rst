@@ -51,36 +51,36 @@ in the compiled simulator alike.
 Checkers
 --------
 
-================== ========================================================================================
-checker            properties
-================== ========================================================================================
-ij2_tb_chk_axil    AW, W and AR held stable until taken; B and R held stable until taken; no unknown
-                   handshake; no B before its AW and W, no R before its AR; no EXOKAY
-ij2_tb_chk_stream  On each pixel input and on the codestream output: ``tvalid`` held until the
-                   transfer, payload stable while stalled, no unknown sideband, and on the output
-                   ``tdest`` constant inside a transfer
-ij2_axi_chk        The shared AXI4 checker on the memory port (burst size, 4 KB rule, ordering per ID)
-ij2_tb_chk_reset   Every ready and valid output low while ``rst_n`` is low and at the two rising
-                   edges after its release; ``rready`` and ``bready`` high from the third edge on
-ij2_tb_chk_retire  Bound to ``ij2_disp`` by its port names. Every descriptor taken on ``cst_desc``
-                   retires exactly once on ``disp_ret`` and in the order taken; a re-encode request
-                   retires once, anywhere after it was taken; a job is on at most one engine at a
-                   time and only while it waits to retire; tokens and flagged blocks never reach an
-                   engine and flagged blocks retire with zero passes; a retired block's pass count,
-                   length and CRC equal the engine's DONE result. A result of a job that the
-                   engine was told to abandon is allowed at any later time and must not count
+=================== ========================================================================================
+checker             properties
+=================== ========================================================================================
+ij2_tb_chk_axil     AW, W and AR held stable until taken; B and R held stable until taken; no unknown
+                    handshake; no B before its AW and W, no R before its AR; no EXOKAY
+ij2_tb_chk_stream   On each pixel input and on the codestream output: ``tvalid`` held until the
+                    transfer, payload stable while stalled, no unknown sideband, and on the output
+                    ``tdest`` constant inside a transfer
+ij2_axi_chk         The shared AXI4 checker on the memory port (burst size, 4 KB rule, ordering per ID)
+ij2_tb_chk_reset    Every ready and valid output low while ``rst_n`` is low and at the two rising
+                    edges after its release; ``rready`` and ``bready`` high from the third edge on
+ij2_tb_chk_retire   Bound to ``ij2_disp`` by its port names. Every descriptor taken on ``cst_desc``
+                    retires exactly once on ``disp_ret`` and in the order taken; a re-encode request
+                    retires once, anywhere after it was taken; a job is on at most one engine at a
+                    time and only while it waits to retire; tokens and flagged blocks never reach an
+                    engine and flagged blocks retire with zero passes; a retired block's pass count,
+                    length and CRC equal the engine's DONE result. A result of a job that the
+                    engine was told to abandon is allowed at any later time and must not count
 ij2_tb_chk_codeword Bound to ``ij2_top``. Keeps a byte image of every write with IDs 3 to 10 (write
-                   data paired with addresses in AW order). When an engine reports DONE, it checks the
-                   job's codeword area (from the slot and block of the job and the programmed
-                   ``SLOT_BASE``, ``SLOT_CFG`` and ``CW_OFF``): every byte written, no byte above
-                   0x8F after a 0xFF, and the CRC-32 equal to the reported one
-budget (sink)      Every tile-part whose last layer has a rate: ``Psot`` at most
-                   ``floor(A * LAYER_RATE / 2048)`` bytes, with the tile area ``A`` from the stream's
-                   own SIZ and the layer count from its COD. Budgets of the layers below the last
-                   are not checked at the output.
-watchdog           ``tb_top`` ends a run that passes its cycle limit as a failure, and every wait
-                   command has its own limit
-================== ========================================================================================
+                    data paired with addresses in AW order). When an engine reports DONE, it checks the
+                    job's codeword area (from the slot and block of the job and the programmed
+                    ``SLOT_BASE``, ``SLOT_CFG`` and ``CW_OFF``): every byte written, no byte above
+                    0x8F after a 0xFF, and the CRC-32 equal to the reported one
+budget (sink)       Every tile-part whose last layer has a rate: ``Psot`` at most
+                    ``floor(A * LAYER_RATE / 2048)`` bytes, with the tile area ``A`` from the stream's
+                    own SIZ and the layer count from its COD. Budgets of the layers below the last
+                    are not checked at the output.
+watchdog            ``tb_top`` ends a run that passes its cycle limit as a failure, and every wait
+                    command has its own limit
+=================== ========================================================================================
 
 A failed check prints ``ERROR`` with the checker's name and counts. ``make test-checkers`` feeds
 the retirement checker, the codeword checker and the budget check of the sink with short
