@@ -405,6 +405,8 @@ rebuild_tilepart_write      89,435  known issue passes with the rebuild
 rebuild_psot_write          89,435  known issue passes with the rebuild
 rebuild_readback            89,499  known issue passes with the rebuild
 rebuild_review_case         89,627  known issue passes with the rebuild
+corner_axi_error_two_fenced 798,619 pass        engines 6 and 7 fenced after two BLKMEM_UNC
+                                                each, then COEF_RERR for block 24 (res 5, HH)
 upsets_each_target          297,610 pass        66 RAM and 152 voted flips; 8 RAM words read
                                                 back and corrected, 152 voted corrections
 upsets_engine_uncorrectable 313,649 pass        9 double-flipped words read back, three
