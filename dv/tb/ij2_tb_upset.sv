@@ -36,7 +36,6 @@ module ij2_tb_upset_ram #(
       if (watch_word >= 0 && en && addr == ADDR_W'(watch_word)) begin
         if (we) upset_ram_overwritten++;
         else upset_ram_read++;
-      if (!we && watch_double) upset_double_read++;
         if (!we && watch_double) upset_double_read++;
         note("upset", $sformatf("%s word %0d %s", path, watch_word, we ? "overwritten" : "read back"));
         watch_word = -1;
@@ -69,7 +68,6 @@ module ij2_tb_upset_ram #(
             if (upset_flip_bits > 1)
               g_array.mem_q[word][(bit_index+1)%WIDTH] = ~g_array.mem_q[word][(bit_index+1)%WIDTH];
             watch_word = word;
-          watch_double = upset_flip_bits > 1;
             watch_double = upset_flip_bits > 1;
             upset_report = $sformatf("%s word %0d bit %0d%s%s", path, word, bit_index,
                                      upset_flip_bits > 1 ? " and the next" : "",
