@@ -132,7 +132,9 @@ Running the tests
 -----------------
 
 ``make test-top`` runs the quick set in the simulator, and the loopback self-test in both the
-simulator and Verilator. It takes about three minutes. ``make test-top-long`` runs every plan, quick
+simulator and Verilator. Without the recovery plans it took about three minutes; with them, the
+24 quick plans took 17 minutes in the simulator with three jobs on a heavily loaded machine.
+``make test-top-long`` runs every plan, quick
 and long, in both simulators. The Verilator build of the whole design alone takes five minutes or
 more, which is why it is left to the long target. ``make test-tb`` runs only the self-test. The
 script can also be called directly::
