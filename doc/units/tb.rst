@@ -36,7 +36,8 @@ ij2_tb_host         AXI4-Lite master with write, refused write (SLVERR expected)
                     drains the event log through ``LOG_DATA_LO``, ``LOG_DATA_HI`` and ``LOG_POP``,
                     and clears the bits it saw. Every log entry is kept and printed decoded.
 ij2_axi_mem         The shared AXI4 memory: 120-cycle read latency, reordering across IDs, SLVERR,
-                    DECERR and poisoned beats on request.
+                    DECERR and poisoned beats on request, by address range, optionally for one ID
+                    only and for a given number of accesses after some have passed.
 ij2_tb_loopback     A stand-in with the port list of ``ij2_top``, used only by the testbench
                     self-test. It holds a small register file and turns each band's frame into
                     SOC, the samples as little-endian pairs, and EOC, one transfer per line.
@@ -50,33 +51,43 @@ in the compiled simulator alike.
 Checkers
 --------
 
-================== ========================================================================================
-checker            properties
-================== ========================================================================================
-ij2_tb_chk_axil    AW, W and AR held stable until taken; B and R held stable until taken; no unknown
-                   handshake; no B before its AW and W, no R before its AR; no EXOKAY
-ij2_tb_chk_stream  On each pixel input and on the codestream output: ``tvalid`` held until the
-                   transfer, payload stable while stalled, no unknown sideband, and on the output
-                   ``tdest`` constant inside a transfer
-ij2_axi_chk        The shared AXI4 checker on the memory port (burst size, 4 KB rule, ordering per ID)
-ij2_tb_chk_reset   Every ready and valid output low while ``rst_n`` is low and at the two rising
-                   edges after its release; ``rready`` and ``bready`` high from the third edge on
-ij2_tb_chk_retire  Bound to ``ij2_disp`` by its port names. Every descriptor taken on ``cst_desc``
-                   retires exactly once on ``disp_ret`` and in the order taken; a re-encode request
-                   retires once, anywhere after it was taken; a job is on at most one engine at a
-                   time and only while it waits to retire; tokens and flagged blocks never reach an
-                   engine and flagged blocks retire with zero passes; a retired block's pass count,
-                   length and CRC equal the engine's DONE result
+=================== ========================================================================================
+checker             properties
+=================== ========================================================================================
+ij2_tb_chk_axil     AW, W and AR held stable until taken; B and R held stable until taken; no unknown
+                    handshake; no B before its AW and W, no R before its AR; no EXOKAY
+ij2_tb_chk_stream   On each pixel input and on the codestream output: ``tvalid`` held until the
+                    transfer, payload stable while stalled, no unknown sideband, and on the output
+                    ``tdest`` constant inside a transfer
+ij2_axi_chk         The shared AXI4 checker on the memory port (burst size, 4 KB rule, ordering per ID)
+ij2_tb_chk_reset    Every ready and valid output low while ``rst_n`` is low and at the two rising
+                    edges after its release; ``rready`` and ``bready`` high from the third edge on
+ij2_tb_chk_retire   Bound to ``ij2_disp`` by its port names. Every descriptor taken on ``cst_desc``
+                    retires exactly once on ``disp_ret`` and in the order taken; a re-encode request
+                    retires once, anywhere after it was taken; a job is on at most one engine at a
+                    time and only while it waits to retire; tokens and flagged blocks never reach an
+                    engine and flagged blocks retire with zero passes; a retired block's pass count,
+                    length and CRC equal the engine's DONE result. A result of a job that the
+                    engine was told to abandon is allowed at any later time and must not count
 ij2_tb_chk_codeword Bound to ``ij2_top``. Keeps a byte image of every write with IDs 3 to 10 (write
-                   data paired with addresses in AW order). When an engine reports DONE, it checks the
-                   job's codeword area (from the slot and block of the job and the programmed
-                   ``SLOT_BASE``, ``SLOT_CFG`` and ``CW_OFF``): every byte written, no byte above
-                   0x8F after a 0xFF, and the CRC-32 equal to the reported one
-watchdog           ``tb_top`` ends a run that passes its cycle limit as a failure, and every wait
-                   command has its own limit
-================== ========================================================================================
+                    data paired with addresses in AW order). When an engine reports DONE, it checks the
+                    job's codeword area (from the slot and block of the job and the programmed
+                    ``SLOT_BASE``, ``SLOT_CFG`` and ``CW_OFF``): every byte written, no byte above
+                    0x8F after a 0xFF, and the CRC-32 equal to the reported one
+budget (sink)       Every tile-part whose last layer has a rate: ``Psot`` at most
+                    ``floor(A * LAYER_RATE / 2048)`` bytes, with the tile area ``A`` from the stream's
+                    own SIZ and the layer count from its COD. Budgets of the layers below the last
+                    are not checked at the output.
+watchdog            ``tb_top`` ends a run that passes its cycle limit as a failure, and every wait
+                    command has its own limit
+=================== ========================================================================================
 
-A failed check prints ``ERROR`` with the checker's name and counts. The run ends with
+A failed check prints ``ERROR`` with the checker's name and counts. ``make test-checkers`` feeds
+the retirement checker, the codeword checker and the budget check of the sink with short
+hand-made sequences (``dv/tb/tb_checkers.sv``): a retirement out of order, a retirement twice, a
+result from an engine that does not hold the job, a codeword byte of 0x90 after 0xFF and a
+tile-part one byte over its budget must each raise exactly one error, and their correct
+counterparts (and a late result of a killed job) none. The run ends with
 ``TB RESULT: PASS`` or ``TB RESULT: FAIL`` and a summary of codestreams, pixel stall cycles and
 upsets.
 
@@ -105,6 +116,13 @@ macro tiling the flip stays inside the wrapper's bits, because the unused bits o
 are written as zero and never checked. After a RAM flip the bound module watches that word's port
 and records whether it is read back or overwritten first. A voted flip changes one copy only.
 
+Every applied flip is printed with its kind (``ram``, ``vote_word``, ``vote_bit``) and its unit,
+the instance below ``ij2_top`` in the target's path (the eight engines count as ``g_eng``). The run
+starts with the number of targets of each kind per unit and ends with the number of flips that
+landed in each, which the acceptance script adds up over the campaign. ``upset_at`` and
+``upset_each`` name their targets by path, so directed plans written over the registry pick up
+every RAM and voted register that a unit adds, without naming it.
+
 ``expect_cor`` uses these records. Every flipped RAM word read back must be counted in the
 COR_COUNT registers of the RAMs, and every flip of a bit-voted copy in COR_COUNT[5], because its
 disagreement is seen at the next clock edge. A voted word flip can be overwritten by a write
@@ -114,8 +132,8 @@ Running the tests
 -----------------
 
 ``make test-top`` runs the quick set in the simulator, and the loopback self-test in both the
-simulator and Verilator. With the coding plans it took about 15 minutes on one job of a loaded
-machine (load average about 45). ``make test-top-long`` runs every plan, quick
+simulator and Verilator. With the coding, rate and recovery plans it took 15 to 17 minutes on a
+heavily loaded machine. ``make test-top-long`` runs every plan, quick
 and long, in both simulators. The Verilator build of the whole design alone takes five minutes or
 more, which is why it is left to the long target. ``make test-tb`` runs only the self-test. The
 script can also be called directly::
@@ -163,10 +181,33 @@ command                                   action
                                           release and require each to be taken at the third rising edge
 ``upset N WINDOW``, ``wait_upsets``       inject N upsets at seeded times across WINDOW cycles
 ``mem_error read|write LO HI KIND``        fail memory accesses in an address range (``slverr``,
-                                          ``decerr``, or ``poison`` on reads)
+``[ID [SKIP [COUNT]]]``                   ``decerr``, or ``poison`` on reads), only those of AXI ID
+                                          ``ID`` (-1 for any), after letting ``SKIP`` of them pass,
+                                          and ``COUNT`` times (0 for every one); reads count per
+                                          beat, writes per burst
 ``mem_latency R W``, ``mem_clear``        memory latencies, remove the error ranges
+``expect_mem_errors N``                   require at least N error responses from the memory, so a
+                                          range that never matched fails the plan
+``upset_at NAME [BITS [WAIT]]``           flip one bit, or two bits of one RAM word, in the first
+                                          target whose path contains ``NAME`` (a ``*`` in the name
+                                          matches any text); a RAM target waits up to ``WAIT`` cycles
+                                          for a write
+``upset_each ram|vote NAME BITS GAP``     the same for every target of the kind whose path contains
+``[WAIT]``                                ``NAME``, engine 0 standing for all eight, ``GAP`` cycles
+                                          apart
+``list_targets``                          print every target and the count of each kind per unit
 ``expect_cor N``                          require the COR_COUNT registers to add up to at least N
 ``expect_event CODE N [K]``               require exactly N log entries with that code (and block K)
+``expect_log CODE MIN MAX B T R S K``     require MIN to MAX entries with that code, and every one
+                                          of them to name band ``B``, tile ``T``, resolution ``R``,
+                                          subband ``S`` and block ``K`` (-1 leaves a field open)
+``expect_codes C...``                     require every log entry to have one of the codes
+``expect_faults C...``                    require a double-flipped RAM word to have been read back,
+                                          and an entry of one of the codes
+``wait_event CODE N LIMIT``               wait until N entries with that code have been logged
+``expect_stalls B MAX``                   require pixel input ``B`` to have been held off for at
+                                          most ``MAX`` cycles
+``expect_no_irq BIT``                     require that IRQ_STATUS bit ``BIT`` was never seen
 ``expect_no_events``, ``clear_events``    require an empty log, forget the entries read
 ``expect_irq BIT N``                      require the interrupt service to have seen IRQ_STATUS bit
                                           ``BIT`` at least N times
@@ -273,6 +314,74 @@ far below that.
 The summary gives the cycles that each pixel input was held off between its first SOF and its
 last sample (``pixel band B held off N of M cycles``). The short-row plans require that share to
 stay under 1 % on every input.
+axi_<channel>                    both  three 64 x 40 frames, each in its own slot or staging buffer
+                                       with one error kind (SLVERR, DECERR, and a poisoned beat on
+                                       reads) on one memory client and channel, listed below; one
+                                       channel of each client is in the quick set
+abort_one_band                   quick band 0 stops after 20 of 40 lines and is aborted while bands
+                                       1 to 3 send three frames each: band 0 is finished with
+                                       mid-scale lines, the others equal the model, are held off
+                                       for at most 1 % of their samples and never see SOF_HELD
+corner_odd_widths                quick frames of 17 x 13, 31 x 7 and 3 x 5 with five levels, whose
+                                       deepest subbands are one sample wide or empty
+corner_zero_blocks               long  a 128 x 64 frame whose left half is zero, then an all-zero frame
+corner_roi_top_plane             quick ROI over the left half with shift 16, so level-1 HH codes in
+                                       31 planes
+corner_mq_interval_upset         long  24 flips of one copy of the MQ interval register, three per
+                                       engine, while the engines code a 128 x 128 frame: output
+                                       identical, 24 corrections counted
+corner_axi_error_two_fenced      long  engines 6 and 7 fenced by two uncorrectable block-memory
+                                       words each during a 512 x 256 frame, then the last
+                                       coefficient row of a 256 x 256 frame's last block is lost
+reencode_second_failure          quick every codeword read of block 5 fails, so its re-encode fails
+                                       too: the block gets zero passes and the tile is reallocated
+rebuild_tilepart_write,          long  a tile-part data burst, the Psot beat, or a read-back beat
+rebuild_psot_write,                    fails twice: the tile-part is rebuilt in the spare area,
+rebuild_readback                       equals the model, and the next frame runs
+rebuild_review_case              quick the review's case: a read-back beat 5,008 bytes into a
+                                       12 kB tile-part fails twice, and block 3's codeword, already
+                                       sent, can no longer be read for the rebuild
+upsets_each_target               long  one flip in every voted register and every SECDED RAM that
+                                       the injector has registered, during a 256 x 256 frame
+upsets_engine_uncorrectable      long  two bits flipped in one word of the first macro of every
+                                       SECDED RAM of engine 0, with a one-job fencing window: the
+                                       words read back give engine faults, the jobs are retried
+                                       and the output does not change
+================================ ===== ============================================================
+
+The memory-error plans cover every client and channel of the recovery table. The error lands on
+block 5 (resolution 2, LH) unless noted, and the expected output and log follow the table. The
+quick set holds axi_stage_write, axi_stage_read, axi_coef_write, axi_coef_read, axi_record_read,
+axi_t2_record_read and axi_readback.
+
+======================== ==== =================================== ==============================================
+plan                     ID   range                               expected
+======================== ==== =================================== ==============================================
+axi_stage_write          0    line 10 of the staging buffer       lines 8 to 15 staged as zero, STAGE_WERR
+axi_stage_read           1    line 10 of the staging buffer       line 10 read as zero, STAGE_RERR
+axi_coef_write           2    the block's coefficients            zero passes, COEF_WERR
+axi_coef_read            3-10 the block's coefficients            zero passes, COEF_RERR
+axi_bitmap_write         2    ROI bitmap of block 13              zero passes, COEF_WERR
+axi_bitmap_read          3-10 ROI bitmap of block 13              zero passes, COEF_RERR
+axi_codeword_write       3-10 the codeword area, once             retried, output unchanged, CW_WERR
+axi_codeword_write_third 3-10 the codeword area, always           zero passes after the third attempt (long set)
+axi_record_write         3-10 pass records, once                  retried, output unchanged, CW_WERR
+axi_record_read          11   pass records, layer budget          zero passes, PCRD_MERR
+axi_hull_write           11   hull area, layer budget             zero passes, PCRD_MERR
+axi_hull_read            11   hull area, layer budget             zero passes, PCRD_MERR
+axi_allocation_write     11   allocation and descriptor, once     zero passes, PCRD_MERR
+axi_t2_record_read       12   allocation word                     zero passes, T2_MERR
+axi_codeword_read        13   first codeword beat, once           re-encoded, output unchanged, CW_RERR
+axi_tilepart_write       13   tile-part beat 4, once              rewritten, output unchanged, TP_WERR
+axi_psot_write           13   the Psot beat, after the data, once rewritten, output unchanged, TP_WERR
+axi_readback             13   tile-part beat 4, once              read again, output unchanged, READBACK_ERR
+======================== ==== =================================== ==============================================
+
+The layer budget of 0xFFFF in 1/256 bit per sample makes the rate unit build hulls and search while
+every pass still fits, so the model's lossless output with the block at zero passes is expected
+byte for byte. Every memory-error plan also requires the memory to have returned the errors
+(``expect_mem_errors``) and no log entry of another code. Staging events leave resolution,
+subband and block open for the DWT and require them zero for ij2_pix.
 
 Expected codestreams come from the reference model, configured from the same register writes
 that the plan makes. Every 5/3 codestream must also decode with FFmpeg to exactly the input
@@ -351,3 +460,50 @@ settings_mixed_long       3,675,777 169       passes, but band 2's joining SOF w
                                               the lower bands
 lagging_band              220,000   38        fails: stops at the cycle limit
 ========================= ========= ========= ==============================================
+The recovery plans below were run in the simulator only, with seed 1, on a machine loaded far
+beyond its eight cores, so wall times are left out. They ran on this testbench before the
+recovery actions that they test were merged. A plan marked as a known issue is listed in
+``dv/tb/KNOWN_ISSUES`` with its reason. The plans noted as passing with the rebuild also passed
+on the codestream unit's own line of work, which builds the rebuild and fixes the fields of
+CW_RERR, before it was merged with the other units.
+
+=========================== ======= =========== ===========================================
+plan                        cycles  result      notes
+=========================== ======= =========== ===========================================
+abort_one_band              119,570 pass        bands 1 to 3 held off for 15 cycles each,
+                                                one BAND_ABORT at line 20
+corner_odd_widths           10,839  pass
+corner_zero_blocks          41,371  pass
+corner_roi_top_plane        38,750  pass
+corner_mq_interval_upset    128,279 pass        24 voted flips, 24 corrections
+axi_stage_write             45,380  pass
+axi_stage_read              45,353  pass        one STAGE_RERR per lost beat, eight a line
+axi_coef_write              44,488  pass
+axi_coef_read               44,884  pass
+axi_bitmap_write            66,239  pass
+axi_bitmap_read             65,697  pass
+axi_codeword_write          44,884  pass
+axi_codeword_write_third    44,663  pass        three CW_WERR and one RETRY_LIMIT a frame
+axi_record_write            44,890  pass
+axi_record_read             95,035  pass
+axi_hull_write              95,035  known issue output right, PCRD_MERR names block 6
+axi_hull_read               95,111  known issue output right, PCRD_MERR names res 0, sb 0
+axi_allocation_write        44,750  pass
+axi_t2_record_read          44,756  known issue output right, T2_MERR names res 0
+axi_codeword_read           48,522  known issue output right, CW_RERR names res 0, sb 0;
+                                                passes with the rebuild
+axi_tilepart_write          44,960  pass
+axi_psot_write              44,966  pass
+axi_readback                45,292  pass
+reencode_second_failure     24,606  known issue block keeps its passes
+rebuild_tilepart_write      89,435  known issue passes with the rebuild
+rebuild_psot_write          89,435  known issue passes with the rebuild
+rebuild_readback            89,499  known issue passes with the rebuild
+rebuild_review_case         89,627  known issue passes with the rebuild
+corner_axi_error_two_fenced 798,619 pass        engines 6 and 7 fenced after two BLKMEM_UNC
+                                                each, then COEF_RERR for block 24 (res 5, HH)
+upsets_each_target          297,610 pass        66 RAM and 152 voted flips; 8 RAM words read
+                                                back and corrected, 152 voted corrections
+upsets_engine_uncorrectable 313,649 pass        9 double-flipped words read back, three
+                                                engine faults, output unchanged
+=========================== ======= =========== ===========================================

@@ -26,6 +26,7 @@ package ij2_tb_pkg;
   int map_slot_log2 = 0;
   logic [31:0] map_cw_off = 0;
   int map_cw_log2 = 14;
+  int unsigned map_layer_rate[8] = '{default: 0};
 
   // small seeded generator, identical in every simulator
   class ij2_tb_rng;
@@ -86,6 +87,12 @@ package ij2_tb_pkg;
   bit upset_applied = 0;
   string upset_report;
 
+  // a second flipped bit in the same RAM word makes it uncorrectable
+  int upset_flip_bits = 1;
+
+  // cycles a RAM target waits for a write before it flips any word holding a known value
+  int upset_write_wait = 2000;
+
   // width of every RAM wrapper, for the unused bits of a macro tiling
   int ram_width[string];
 
@@ -117,6 +124,7 @@ package ij2_tb_pkg;
   // fate of RAM flips: read back before a write, or overwritten first
   int upset_ram_read = 0;
   int upset_ram_overwritten = 0;
+  int upset_double_read = 0;
 
   // Strip the last name from an instance path
   function automatic string ij2_tb_parent_path(string path);
@@ -150,6 +158,46 @@ package ij2_tb_pkg;
       default: foreach (ram_paths[i]) if (ram_paths[i] == path) return i;
     endcase
     return -1;
+  endfunction
+
+  // Name the design unit of an instance path: the instance below the top, engines counted as one
+  function automatic string upset_unit_of(string path);
+    string tail;
+    int start;
+    start = -1;
+    for (int i = 0; i + 6 <= path.len(); i++)
+      if (path.substr(i, i + 5) == "u_dut.") begin
+        start = i + 6;
+        break;
+      end
+    if (start < 0) return path;
+    tail = path.substr(start, path.len() - 1);
+    for (int i = 0; i < tail.len(); i++) if (tail[i] == "." || tail[i] == "[") return tail.substr(0, i - 1);
+    return tail;
+  endfunction
+
+  // True when the path holds every part of the name between the stars, in order
+  function automatic bit path_contains(string path, string name);
+    int from;
+    int part_start;
+    from = 0;
+    part_start = 0;
+    for (int cut = 0; cut <= name.len(); cut++) begin
+      if (cut == name.len() || name[cut] == "*") begin
+        string part;
+        bit found;
+        part = cut > part_start ? name.substr(part_start, cut - 1) : "";
+        found = part.len() == 0;
+        for (int i = from; !found && i + part.len() <= path.len(); i++)
+          if (path.substr(i, i + part.len() - 1) == part) begin
+            found = 1;
+            from = i + part.len();
+          end
+        if (!found) return 0;
+        part_start = cut + 1;
+      end
+    end
+    return 1;
   endfunction
 
   // a plain RAM inside a SECDED wrapper holds a code word

@@ -13,8 +13,6 @@ module ij2_tb_upset_ram #(
 );
   import ij2_tb_pkg::*;
 
-  localparam int WRITE_WAIT = 2000;
-
   initial ram_width[ij2_tb_parent_path($sformatf("%m"))] = WIDTH;
 
   // Arrays above 4,096 bits are macro tilings and register through the macro models
@@ -22,6 +20,7 @@ module ij2_tb_upset_ram #(
     string path;
     int index = -1;
     int watch_word = -1;
+    bit watch_double = 0;
     int written_word = -1;
     int wait_cycles = -1;
 
@@ -37,6 +36,7 @@ module ij2_tb_upset_ram #(
       if (watch_word >= 0 && en && addr == ADDR_W'(watch_word)) begin
         if (we) upset_ram_overwritten++;
         else upset_ram_read++;
+        if (!we && watch_double) upset_double_read++;
         note("upset", $sformatf("%s word %0d %s", path, watch_word, we ? "overwritten" : "read back"));
         watch_word = -1;
       end
@@ -48,11 +48,11 @@ module ij2_tb_upset_ram #(
     end
 
     // Flip a bit of the next word written, which the design will read later. Without a write
-    // in WRITE_WAIT cycles, take any word holding a known value instead.
+    // in upset_write_wait cycles, take any word holding a known value instead.
     always @(negedge clk) begin
       if (upset_go && !upset_done && upset_target_kind == UPSET_RAM && upset_target_index == index) begin
         if (wait_cycles < 0) wait_cycles = 0;
-        if (written_word >= 0 || wait_cycles > WRITE_WAIT) begin
+        if (written_word >= 0 || wait_cycles > upset_write_wait) begin
           int word;
           int bit_index;
           bit found;
@@ -65,8 +65,12 @@ module ij2_tb_upset_ram #(
           end
           if (found) begin
             g_array.mem_q[word][bit_index] = ~g_array.mem_q[word][bit_index];
+            if (upset_flip_bits > 1)
+              g_array.mem_q[word][(bit_index+1)%WIDTH] = ~g_array.mem_q[word][(bit_index+1)%WIDTH];
             watch_word = word;
-            upset_report = $sformatf("%s word %0d bit %0d%s", path, word, bit_index,
+            watch_double = upset_flip_bits > 1;
+            upset_report = $sformatf("%s word %0d bit %0d%s%s", path, word, bit_index,
+                                     upset_flip_bits > 1 ? " and the next" : "",
                                      written_word >= 0 ? " after a write" : "");
           end else begin
             upset_report = $sformatf("%s has no written word", path);
@@ -95,11 +99,10 @@ module ij2_tb_upset_macro #(
 );
   import ij2_tb_pkg::*;
 
-  localparam int WRITE_WAIT = 2000;
-
   string path;
   int index = -1;
   int watch_word = -1;
+  bit watch_double = 0;
   int written_word = -1;
   int wait_cycles = -1;
 
@@ -115,6 +118,7 @@ module ij2_tb_upset_macro #(
     if (watch_word >= 0 && en && addr == ADDR_W'(watch_word)) begin
       if (we) upset_ram_overwritten++;
       else upset_ram_read++;
+      if (!we && watch_double) upset_double_read++;
       note("upset", $sformatf("%s word %0d %s", path, watch_word, we ? "overwritten" : "read back"));
       watch_word = -1;
     end
@@ -126,11 +130,11 @@ module ij2_tb_upset_macro #(
   end
 
   // Flip a bit of the next word written, which the design will read later. Without a write
-  // in WRITE_WAIT cycles, take any word holding a known value instead.
+  // in upset_write_wait cycles, take any word holding a known value instead.
   always @(negedge clk) begin
     if (upset_go && !upset_done && upset_target_kind == UPSET_RAM && upset_target_index == index) begin
       if (wait_cycles < 0) wait_cycles = 0;
-      if (written_word >= 0 || wait_cycles > WRITE_WAIT) begin
+      if (written_word >= 0 || wait_cycles > upset_write_wait) begin
         int word;
         int bit_index;
         bit found;
@@ -143,8 +147,15 @@ module ij2_tb_upset_macro #(
         end
         if (found) begin
           u_macro.mem_q[word][bit_index] = ~u_macro.mem_q[word][bit_index];
+          if (upset_flip_bits > 1) begin
+            int second;
+            second = (bit_index + 1) % macro_used_bits(path, WIDTH);
+            u_macro.mem_q[word][second] = ~u_macro.mem_q[word][second];
+          end
           watch_word = word;
-          upset_report = $sformatf("%s word %0d bit %0d%s", path, word, bit_index,
+          watch_double = upset_flip_bits > 1;
+          upset_report = $sformatf("%s word %0d bit %0d%s%s", path, word, bit_index,
+                                   upset_flip_bits > 1 ? " and the next" : "",
                                    written_word >= 0 ? " after a write" : "");
         end else begin
           upset_report = $sformatf("%s has no written word", path);
@@ -282,16 +293,64 @@ module ij2_tb_upset_injector (
   int injected[4] = '{0, 0, 0, 0};
   int skipped = 0;
   string protected_rams[$];
+  int landed[string];
+  int targets_of[string];
+
+  function automatic string kind_name(upset_kind_e kind);
+    case (kind)
+      UPSET_RAM: return "ram";
+      UPSET_VOTE_WORD: return "vote_word";
+      UPSET_VOTE_BIT: return "vote_bit";
+      default: return "secded";
+    endcase
+  endfunction
+
+  function automatic string target_path(upset_kind_e kind, int index);
+    case (kind)
+      UPSET_RAM: return ram_paths[index];
+      UPSET_VOTE_WORD: return vote_word_paths[index];
+      default: return vote_bit_paths[index];
+    endcase
+  endfunction
+
+  // Print every target, and the count of each kind per unit
+  function void list_targets();
+    foreach (protected_rams[i]) note("upset", $sformatf("target ram %s", protected_rams[i]));
+    foreach (vote_word_paths[i]) note("upset", $sformatf("target vote_word %s", vote_word_paths[i]));
+    foreach (vote_bit_paths[i]) note("upset", $sformatf("target vote_bit %s", vote_bit_paths[i]));
+  endfunction
+
+  // Count a flip by kind and unit
+  function void account(upset_kind_e kind, string path);
+    string key;
+    key = {kind_name(kind), " ", upset_unit_of(path)};
+    if (landed.exists(key)) landed[key]++;
+    else landed[key] = 1;
+    note("upset", $sformatf("landed %s in %s", key, path));
+  endfunction
+
+  function void report_landed();
+    foreach (landed[key]) note("upset", $sformatf("share %s %0d", key, landed[key]));
+  endfunction
 
   // Close the registry once elaboration has run every registration
   initial begin
     #1;
     upset_registry_close();
     foreach (ram_paths[i]) if (ram_is_protected(ram_paths[i])) protected_rams.push_back(ram_paths[i]);
+    foreach (protected_rams[i]) count_target({"ram ", upset_unit_of(protected_rams[i])});
+    foreach (vote_word_paths[i]) count_target({"vote_word ", upset_unit_of(vote_word_paths[i])});
+    foreach (vote_bit_paths[i]) count_target({"vote_bit ", upset_unit_of(vote_bit_paths[i])});
+    foreach (targets_of[key]) note("upset", $sformatf("targets %s %0d", key, targets_of[key]));
     note("upset", $sformatf("%0d RAMs (%0d under SECDED), %0d voted words, %0d voted bit groups",
                             ram_paths.size(), protected_rams.size(), vote_word_paths.size(),
                             vote_bit_paths.size()));
   end
+
+  function void count_target(string key);
+    if (targets_of.exists(key)) targets_of[key]++;
+    else targets_of[key] = 1;
+  endfunction
 
   function void reseed(int unsigned seed);
     rng = new(seed);
@@ -300,6 +359,34 @@ module ij2_tb_upset_injector (
   function int target_count();
     return protected_rams.size() + vote_word_paths.size() + vote_bit_paths.size();
   endfunction
+
+  // Let the chosen target flip its bit, and count the flip by kind and unit
+  task automatic fire(output bit applied);
+    upset_word_pick = rng.next();
+    upset_bit_pick = rng.next();
+    upset_copy_pick = rng.next();
+    upset_done = 0;
+    upset_applied = 0;
+    upset_go = 1;
+    for (int wait_edges = 0; wait_edges < upset_write_wait + 3000 && !upset_done; wait_edges++) begin
+      @(negedge clk);
+      @(posedge clk);
+    end
+    upset_go = 0;
+    applied = 0;
+    if (!upset_done) begin
+      fail("upset", $sformatf("%s did not answer", target_path(upset_target_kind, upset_target_index)));
+      return;
+    end
+    applied = upset_applied;
+    if (applied) begin
+      injected[upset_target_kind]++;
+      account(upset_target_kind, target_path(upset_target_kind, upset_target_index));
+    end else begin
+      skipped++;
+    end
+    note("upset", upset_report);
+  endtask
 
   // Pick a target among SECDED RAMs and voted registers and flip one bit
   task automatic inject_one(output bit applied);
@@ -331,26 +418,50 @@ module ij2_tb_upset_injector (
       upset_target_kind = UPSET_VOTE_BIT;
       upset_target_index = pick - protected_rams.size() - vote_word_paths.size();
     end
-    upset_word_pick = rng.next();
-    upset_bit_pick = rng.next();
-    upset_copy_pick = rng.next();
-    upset_done = 0;
-    upset_applied = 0;
-    upset_go = 1;
-    for (int wait_edges = 0; wait_edges < 5000 && !upset_done; wait_edges++) begin
-      @(negedge clk);
-      @(posedge clk);
+    fire(applied);
+  endtask
+
+  // Flip every target of a kind whose path contains the name, one after the other. The eight
+  // engines are alike, so only engine 0 is taken.
+  task automatic inject_each(string kind, string name, int bits, int gap);
+    string paths[$];
+    if (kind == "ram") paths = protected_rams;
+    else paths = {vote_word_paths, vote_bit_paths};
+    foreach (paths[i]) begin
+      bit applied;
+      if (!path_contains(paths[i], name)) continue;
+      if (path_contains(paths[i], "g_eng[") && !path_contains(paths[i], "g_eng[0]")) continue;
+      inject_at(paths[i], bits, applied);
+      repeat (gap) @(posedge clk);
     end
-    upset_go = 0;
-    if (!upset_done) begin
-      fail("upset", $sformatf("target %0d of kind %0d did not answer", upset_target_index,
-                              upset_target_kind));
+  endtask
+
+  // Flip the first target whose path contains the name, RAMs under SECDED first
+  task automatic inject_at(string name, int bits, output bit applied);
+    applied = 0;
+    upset_target_index = -1;
+    foreach (protected_rams[i])
+      if (upset_target_index < 0 && path_contains(protected_rams[i], name)) begin
+        upset_target_kind = UPSET_RAM;
+        upset_target_index = upset_index_of(UPSET_RAM, protected_rams[i]);
+      end
+    foreach (vote_word_paths[i])
+      if (upset_target_index < 0 && path_contains(vote_word_paths[i], name)) begin
+        upset_target_kind = UPSET_VOTE_WORD;
+        upset_target_index = i;
+      end
+    foreach (vote_bit_paths[i])
+      if (upset_target_index < 0 && path_contains(vote_bit_paths[i], name)) begin
+        upset_target_kind = UPSET_VOTE_BIT;
+        upset_target_index = i;
+      end
+    if (upset_target_index < 0) begin
+      fail("upset", {"no registered target contains ", name});
       return;
     end
-    applied = upset_applied;
-    if (applied) injected[upset_target_kind]++;
-    else skipped++;
-    note("upset", upset_report);
+    upset_flip_bits = bits;
+    fire(applied);
+    upset_flip_bits = 1;
   endtask
 
   // Count of flips that reached SECDED RAMs and voted registers

@@ -16,6 +16,7 @@ from pathlib import Path
 import numpy as np
 
 import plans_rate
+import plans_recovery
 
 ROOT = Path(__file__).resolve().parents[2]
 CASES = ROOT / 'dv' / 'tests' / 'cases'
@@ -558,6 +559,7 @@ PLANS = [
     ('budget_eight_layers', 'top', False, plans_rate.plan_budget_eight_layers),
 ]
 PLANS += plans_coding.plans(sys.modules[__name__])
+PLANS += plans_recovery.plans(sys.modules[__name__])
 
 
 def build_plan(name, build):
