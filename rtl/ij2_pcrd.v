@@ -132,6 +132,12 @@ module ij2_pcrd (
   reg [IJ2_EV_W-1:0] ev_pick_data;
   wire ev_in_ready;
   wire [1:0] ev_count;
+  wire stack_cor;
+  wire summary_cor;
+  wire ret_vote_err;
+  wire hull_vote_err;
+  wire alloc_vote_err;
+  reg [IJ2_NCOR-1:0] cor_q;
 
   ij2_pcrd_ret u_ret (
       .clk(clk),
@@ -160,7 +166,8 @@ module ij2_pcrd (
       .ev_valid(part_ev_valid[0]),
       .ev_ready(part_ev_ready[0]),
       .ev_data(part_ev_data[0*IJ2_EV_W+:IJ2_EV_W]),
-      .out_count(ret_out_count)
+      .out_count(ret_out_count),
+      .vote_err(ret_vote_err)
   );
 
   ij2_pcrd_hull u_hull (
@@ -194,7 +201,9 @@ module ij2_pcrd (
       .mem_b_err(mem_b_err),
       .ev_valid(part_ev_valid[1]),
       .ev_ready(part_ev_ready[1]),
-      .ev_data(part_ev_data[1*IJ2_EV_W+:IJ2_EV_W])
+      .ev_data(part_ev_data[1*IJ2_EV_W+:IJ2_EV_W]),
+      .cor(stack_cor),
+      .vote_err(hull_vote_err)
   );
 
   ij2_pcrd_alloc u_alloc (
@@ -230,7 +239,9 @@ module ij2_pcrd (
       .mem_b_err(mem_b_err),
       .ev_valid(part_ev_valid[2]),
       .ev_ready(part_ev_ready[2]),
-      .ev_data(part_ev_data[2*IJ2_EV_W+:IJ2_EV_W])
+      .ev_data(part_ev_data[2*IJ2_EV_W+:IJ2_EV_W]),
+      .cor(summary_cor),
+      .vote_err(alloc_vote_err)
   );
 
   ij2_pcrd_port u_port (
@@ -301,8 +312,19 @@ module ij2_pcrd (
       .count(ev_count)
   );
 
-  // no correctable sources in this unit
-  assign cor = {IJ2_NCOR{1'b0}};
+  // Count corrected hull stack and summary words with the tier-2 memories. The pulses are
+  // registered because the stack decode leaves little of the cycle for the path to the counters.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cor_q <= {IJ2_NCOR{1'b0}};
+    end else begin
+      cor_q <= ({{(IJ2_NCOR - 1) {1'b0}}, stack_cor | summary_cor} << IJ2_COR_T2) |
+          ({{(IJ2_NCOR - 1) {1'b0}}, ret_vote_err | hull_vote_err | alloc_vote_err} <<
+          IJ2_COR_VOTE);
+    end
+  end
+
+  assign cor = cor_q;
 
   // Status this unit leaves unused, gathered for the linter.
   wire unused_inputs = &{1'b0, ret_out_count, ev_count};

@@ -33,7 +33,9 @@ module ij2_pcrd_alloc (
     mem_b_err,
     ev_valid,
     ev_ready,
-    ev_data
+    ev_data,
+    cor,
+    vote_err
 );
 
   `include "ij2_defs.vh"
@@ -127,8 +129,11 @@ module ij2_pcrd_alloc (
   output wire ev_valid;
   input wire ev_ready;
   output wire [IJ2_EV_W-1:0] ev_data;
+  output wire cor;
+  output wire vote_err;
 
-  reg [4:0] state_q;
+  wire [4:0] state_q;
+  reg [4:0] state_d;
   reg [IJ2_TMSG_W-1:0] tile_q;
   reg size_mode_q;
   wire [IJ2_CFG_W-1:0] cfg_tile;
@@ -213,6 +218,10 @@ module ij2_pcrd_alloc (
   wire writes_idle;
   wire hdr_err_valid;
   wire [K_W-1:0] hdr_err_block;
+  wire sum_unc_valid;
+  wire state_vote_err;
+  wire pass_vote_err;
+  wire [K_W-1:0] sum_unc_block;
   wire rec_err_valid;
   reg [15:0] hdr_q[0:IJ2_MAX_LAYERS-1];
   wire [15:0] hdr_base;
@@ -261,10 +270,139 @@ module ij2_pcrd_alloc (
   assign pcrd_tile_valid = (state_q == A_EMIT) || (state_q == A_SIZE);
   assign pcrd_tile_data = {size_mode_q, tile_q[IJ2_TMSG_W-2:0]};
 
-  // sequencer
+  // voted sequencer state
+  ij2_vote_bit #(
+      .WIDTH(5),
+      .RESET_VALUE(A_IDLE)
+  ) u_state_vote (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d(state_d),
+      .q(state_q),
+      .err(state_vote_err)
+  );
+
+  // next state
+  always @(*) begin
+    state_d = state_q;
+    case (state_q)
+      A_IDLE: begin
+        if (tile_valid) begin
+          state_d = tile_data[TILE_W-1] ? A_DIM0 : A_EMIT;
+        end
+      end
+      A_EMIT: begin
+        if (pcrd_tile_ready) begin
+          state_d = A_IDLE;
+        end
+      end
+      A_DIM0: state_d = A_DIM1;
+      A_DIM1: state_d = A_BUDGET;
+      A_BUDGET: begin
+        if (scan_q == 4'd9) begin
+          state_d = A_TARGET;
+        end
+      end
+      A_TARGET: begin
+        if (reach_scan_q == 4'd1 && reach_phase_q) begin
+          state_d = A_COUNTS;
+        end
+      end
+      A_COUNTS: begin
+        if (run_done) begin
+          state_d = A_LAYER;
+        end
+      end
+      A_LAYER: state_d = A_LAYER2;
+      A_LAYER2: begin
+        state_d = all_q[layer_q] ? A_COMMIT : A_ITER;
+      end
+      A_ITER: state_d = A_SEARCH;
+      A_SEARCH: begin
+        if (run_done) begin
+          state_d = A_JUDGE;
+        end
+      end
+      A_JUDGE: state_d = A_PICK;
+      A_PICK: state_d = A_JUDGE2;
+      A_JUDGE2: begin
+        state_d = (lo_q == hi_q) ? A_COMMIT : A_ITER;
+      end
+      A_COMMIT: begin
+        if (run_done) begin
+          state_d = A_NEXT;
+        end
+      end
+      A_NEXT: begin
+        if (fill_en_q && round_took_q && next_cost_q <= room_q) begin
+          state_d = A_ROUND;
+        end else if (fallback_q || {1'b0, layer_q} + 4'd1 == layers_q) begin
+          state_d = A_DRAIN;
+        end else begin
+          state_d = A_LAYER;
+        end
+      end
+      A_DRAIN: begin
+        if (writes_idle) begin
+          state_d = A_SIZE;
+        end
+      end
+      A_SIZE: begin
+        if (pcrd_tile_ready) begin
+          state_d = A_SIZEWAIT;
+        end
+      end
+      A_SIZEWAIT: begin
+        if (t2_size_valid) begin
+          if (size_count_q + 4'd1 == layers_q) begin
+            state_d = A_CHECK0;
+          end
+        end
+      end
+      A_CHECK0: state_d = A_CHECK1;
+      A_CHECK1: state_d = A_CHECK2;
+      A_CHECK2: state_d = A_CHECK3;
+      A_CHECK3: state_d = (fail_found_q || refilled_q) ? A_CHECK : A_GAIN;
+      A_GAIN: begin
+        if (gain_scan_q == 4'd0) begin
+          state_d = A_CHECK;
+        end
+      end
+      A_CHECK: begin
+        if (!fail_found_q && !refilled_q && refill_any_q) begin
+          state_d = A_LAYER;
+        end else if (fail_found_q) begin
+          if (fall_found_q && retry_q[fall_layer_q] != MAX_RETRY[1:0]) begin
+            state_d = A_LAYER;
+          end else begin
+            state_d = A_FALLBACK;
+          end
+        end else begin
+          state_d = A_EMIT;
+        end
+      end
+      A_FALLBACK: begin
+        if (fall_found_q) begin
+          state_d = A_COMMIT;
+        end else begin
+          state_d = A_LOW;
+        end
+      end
+      A_ROUND: begin
+        state_d = A_COMMIT;
+      end
+      A_LOW: begin
+        if (low_logged_q || ev_in_ready) begin
+          state_d = A_CHECK0;
+        end
+      end
+      default: state_d = A_IDLE;
+    endcase
+  end
+
+  // layer, sizing and fallback control
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= A_IDLE;
       size_mode_q <= IJ2_TMSG_EMIT;
       layer_q <= 3'd0;
       size_count_q <= 4'd0;
@@ -282,119 +420,45 @@ module ij2_pcrd_alloc (
             fallback_q <= 1'b0;
             refilled_q <= 1'b0;
             low_mask_q <= {IJ2_MAX_LAYERS{1'b0}};
-            state_q <= tile_data[TILE_W-1] ? A_DIM0 : A_EMIT;
-          end
-        end
-        A_EMIT: begin
-          if (pcrd_tile_ready) begin
-            state_q <= A_IDLE;
-          end
-        end
-        A_DIM0:  state_q <= A_DIM1;
-        A_DIM1:  state_q <= A_BUDGET;
-        A_BUDGET: begin
-          if (scan_q == 4'd9) begin
-            state_q <= A_TARGET;
-          end
-        end
-        A_TARGET: begin
-          if (reach_scan_q == 4'd1 && reach_phase_q) begin
-            state_q <= A_COUNTS;
-          end
-        end
-        A_COUNTS: begin
-          if (run_done) begin
-            state_q <= A_LAYER;
-          end
-        end
-        A_LAYER: state_q <= A_LAYER2;
-        A_LAYER2: begin
-          state_q <= all_q[layer_q] ? A_COMMIT : A_ITER;
-        end
-        A_ITER:  state_q <= A_SEARCH;
-        A_SEARCH: begin
-          if (run_done) begin
-            state_q <= A_JUDGE;
-          end
-        end
-        A_JUDGE: state_q <= A_PICK;
-        A_PICK:  state_q <= A_JUDGE2;
-        A_JUDGE2: begin
-          state_q <= (lo_q == hi_q) ? A_COMMIT : A_ITER;
-        end
-        A_COMMIT: begin
-          if (run_done) begin
-            state_q <= A_NEXT;
           end
         end
         A_NEXT: begin
-          if (fill_en_q && round_took_q && next_cost_q <= room_q) begin
-            state_q <= A_ROUND;
-          end else if (fallback_q || {1'b0, layer_q} + 4'd1 == layers_q) begin
-            state_q <= A_DRAIN;
-            fallback_q <= 1'b0;
-          end else begin
-            layer_q <= layer_q + 3'd1;
-            state_q <= A_LAYER;
+          if (!(fill_en_q && round_took_q && next_cost_q <= room_q)) begin
+            if (fallback_q || {1'b0, layer_q} + 4'd1 == layers_q) begin
+              fallback_q <= 1'b0;
+            end else begin
+              layer_q <= layer_q + 3'd1;
+            end
           end
         end
         A_DRAIN: begin
           if (writes_idle) begin
-            state_q <= A_SIZE;
             size_mode_q <= IJ2_TMSG_SIZE;
             size_count_q <= 4'd0;
-          end
-        end
-        A_SIZE: begin
-          if (pcrd_tile_ready) begin
-            state_q <= A_SIZEWAIT;
           end
         end
         A_SIZEWAIT: begin
           if (t2_size_valid) begin
             size_count_q <= size_count_q + 4'd1;
-            if (size_count_q + 4'd1 == layers_q) begin
-              state_q <= A_CHECK0;
-            end
-          end
-        end
-        A_CHECK0: state_q <= A_CHECK1;
-        A_CHECK1: state_q <= A_CHECK2;
-        A_CHECK2: state_q <= A_CHECK3;
-        A_CHECK3: state_q <= (fail_found_q || refilled_q) ? A_CHECK : A_GAIN;
-        A_GAIN: begin
-          if (gain_scan_q == 4'd0) begin
-            state_q <= A_CHECK;
           end
         end
         A_CHECK: begin
           if (!fail_found_q && !refilled_q && refill_any_q) begin
             layer_q <= refill_low_q;
             refilled_q <= 1'b1;
-            state_q <= A_LAYER;
           end else if (fail_found_q) begin
             if (fall_found_q && retry_q[fall_layer_q] != MAX_RETRY[1:0]) begin
               layer_q <= fall_layer_q;
-              state_q <= A_LAYER;
-            end else begin
-              state_q <= A_FALLBACK;
             end
           end else begin
             size_mode_q <= IJ2_TMSG_EMIT;
-            state_q <= A_EMIT;
           end
         end
         A_FALLBACK: begin
           if (fall_found_q) begin
             layer_q <= fall_layer_q;
             fallback_q <= 1'b1;
-            state_q <= A_COMMIT;
-          end else begin
-            state_q <= A_LOW;
           end
-        end
-        A_ROUND: begin
-          state_q <= A_COMMIT;
         end
         A_LOW: begin
           // Layers below the empty tile-part count as fitting from now on, so the layers above
@@ -406,10 +470,10 @@ module ij2_pcrd_alloc (
                 low_mask_q[layer] <= 1'b1;
               end
             end
-            state_q <= A_CHECK0;
           end
         end
-        default: state_q <= A_IDLE;
+        default: begin
+        end
       endcase
     end
   end
@@ -780,6 +844,10 @@ module ij2_pcrd_alloc (
       .writes_idle(writes_idle),
       .hdr_err_valid(hdr_err_valid),
       .hdr_err_block(hdr_err_block),
+      .sum_unc_valid(sum_unc_valid),
+      .sum_unc_block(sum_unc_block),
+      .cor(cor),
+      .vote_err(pass_vote_err),
       .rec_err_valid(rec_err_valid),
       .mem_ar_valid(mem_ar_valid),
       .mem_ar_ready(mem_ar_ready),
@@ -801,6 +869,8 @@ module ij2_pcrd_alloc (
       .mem_b_err(mem_b_err)
   );
 
+  assign vote_err = state_vote_err | pass_vote_err;
+
   // events: lost hull reads, failed record writes, budget below the empty tile-part
   always @(*) begin
     ev_in_valid = 1'b0;
@@ -821,6 +891,10 @@ module ij2_pcrd_alloc (
     end else if (rec_err_valid) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_DETAIL_LSB+:3] = 3'd5;
+    end else if (sum_unc_valid) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_BLK_LSB+:K_W] = sum_unc_block;
+      ev_in_data[IJ2_EV_DETAIL_LSB+:3] = 3'd7;
     end
   end
 

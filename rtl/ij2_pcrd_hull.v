@@ -31,7 +31,9 @@ module ij2_pcrd_hull (
     mem_b_err,
     ev_valid,
     ev_ready,
-    ev_data
+    ev_data,
+    cor,
+    vote_err
 );
 
   `include "ij2_defs.vh"
@@ -107,6 +109,9 @@ module ij2_pcrd_hull (
   localparam [4:0] S_DRAIN = 5'd23;
   localparam [4:0] S_O_SEL = 5'd24;
   localparam [4:0] S_P_DIFFCHK = 5'd25;
+  localparam [4:0] S_O_CHK = 5'd26;
+  localparam [4:0] S_O_CHKEND = 5'd27;
+  localparam STACK_CODE_W = V_W + $clog2(V_W + $clog2(V_W) + 1) + 1;
 
   input wire clk;
   input wire rst_n;
@@ -149,8 +154,11 @@ module ij2_pcrd_hull (
   output wire ev_valid;
   input wire ev_ready;
   output wire [IJ2_EV_W-1:0] ev_data;
+  output wire cor;
+  output wire vote_err;
 
-  reg [4:0] state_q;
+  wire [4:0] state_q;
+  reg [4:0] state_d;
   reg [JOB_W-1:0] job_q;
   wire [IJ2_CFG_W-1:0] cfg_job;
 
@@ -189,6 +197,13 @@ module ij2_pcrd_hull (
   reg [PASS_W-1:0] stack_addr;
   reg [V_W-1:0] stack_wdata;
   wire [V_W-1:0] stack_rdata;
+  wire [STACK_CODE_W-1:0] stack_wcode;
+  wire [STACK_CODE_W-1:0] stack_rcode;
+  wire stack_dec_cor;
+  wire stack_dec_unc;
+  reg stack_rd_q;
+  reg stack_unc_q;
+  reg [PASS_W:0] check_index_q;
 
   // output
   reg [PASS_W:0] out_index_q;
@@ -397,99 +412,144 @@ module ij2_pcrd_hull (
   assign cmp_new = float36(prod_new_q, fbc_q[23:16]);
   assign pop_now = (cmp_top <= cmp_new);
 
-  // sequencer
+  // voted sequencer state
+  ij2_vote_bit #(
+      .WIDTH(5),
+      .RESET_VALUE(S_IDLE)
+  ) u_state_vote (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d(state_d),
+      .q(state_q),
+      .err(vote_err)
+  );
+
+  // next state
+  always @(*) begin
+    state_d = state_q;
+    case (state_q)
+      S_IDLE: begin
+        if (job_valid) begin
+          state_d = job_data[JOB_EOT] ? S_EOT : S_SETUP0;
+        end
+      end
+      S_EOT: begin
+        if (wr_out_q == 6'd0 && tq_in_ready) begin
+          state_d = S_IDLE;
+        end
+      end
+      S_SETUP0: state_d = S_SETUP1;
+      S_SETUP1: begin
+        state_d = (npass == {PASS_W{1'b0}}) ? S_O_HDR : S_P_WAIT;
+      end
+      S_P_WAIT: begin
+        if (rq_out_valid) begin
+          state_d = S_P_SHIFT;
+        end
+      end
+      S_P_SHIFT: state_d = S_P_ADDLO;
+      S_P_ADDLO: state_d = S_P_ADDHI;
+      S_P_ADDHI: state_d = S_P_DIFFLO;
+      S_P_DIFFLO: state_d = S_P_DIFFHI;
+      S_P_DIFFHI: state_d = S_P_DIFFCHK;
+      S_P_DIFFCHK: begin
+        state_d = (diff_borrow_q || diff_q == 64'd0) ? S_P_NEXT : S_P_CONV;
+      end
+      S_P_CONV: state_d = S_P_TEST;
+      S_P_TEST: begin
+        if (depth_q < 2) begin
+          state_d = S_PUSH;
+        end else if (dlbc_q == {LEN_W{1'b0}}) begin
+          state_d = S_POP;
+        end else if (top_q[V_DL+:LEN_W] == {LEN_W{1'b0}}) begin
+          state_d = S_PUSH;
+        end else begin
+          state_d = S_P_MUL;
+        end
+      end
+      S_P_MUL: state_d = S_P_CMP;
+      S_P_CMP: state_d = pop_now ? S_POP : S_PUSH;
+      S_POP: begin
+        state_d = S_POP_WAIT;
+      end
+      S_POP_WAIT: state_d = S_P_DIFFLO;
+      S_PUSH: begin
+        state_d = S_P_NEXT;
+      end
+      S_P_NEXT: begin
+        if (pass_q + 1'b1 == npass) begin
+          state_d = (depth_q > 3) ? S_O_CHK : S_O_HDR;
+        end else begin
+          state_d = S_P_WAIT;
+        end
+      end
+      S_O_CHK: begin
+        if (check_index_q + {{(PASS_W - 1) {1'b0}}, 2'd3} == depth_q) begin
+          state_d = S_O_CHKEND;
+        end
+      end
+      S_O_CHKEND: state_d = S_O_HDR;
+      S_O_HDR: begin
+        if (wq_in_ready) begin
+          state_d = (rd_err_q || stack_unc_q || depth_q < 2) ? S_O_DONE : S_O_RD;
+        end
+      end
+      S_O_RD: state_d = S_O_SEL;
+      S_O_SEL: state_d = S_O_MUL;
+      S_O_MUL: state_d = S_O_PUSH;
+      S_O_PUSH: begin
+        if (wq_in_ready) begin
+          state_d = (out_index_q + 1'b1 == depth_q) ? S_O_DONE : S_O_RD;
+        end
+      end
+      S_O_DONE: begin
+        state_d = S_DRAIN;
+      end
+      S_DRAIN: begin
+        if (wq_count == 0 && !wr_in_burst_q && !wr_aw_pending_q && rd_left_q == 0 &&
+            rd_flight_q == 6'd0 && !rq_out_valid) begin
+          state_d = S_IDLE;
+        end
+      end
+      default: state_d = S_IDLE;
+    endcase
+  end
+
+  // block depth and flags
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= S_IDLE;
       depth_q <= {(PASS_W + 1) {1'b0}};
       rd_err_q <= 1'b0;
       out_done_q <= 1'b0;
     end else begin
       case (state_q)
-        S_IDLE: begin
-          if (job_valid) begin
-            state_q <= job_data[JOB_EOT] ? S_EOT : S_SETUP0;
-          end
-        end
-        S_EOT: begin
-          if (wr_out_q == 6'd0 && tq_in_ready) begin
-            state_q <= S_IDLE;
-          end
-        end
-        S_SETUP0: state_q <= S_SETUP1;
         S_SETUP1: begin
-          state_q <= (npass == {PASS_W{1'b0}}) ? S_O_HDR : S_P_WAIT;
           depth_q <= {{PASS_W{1'b0}}, 1'b1};
           rd_err_q <= 1'b0;
           out_done_q <= 1'b0;
         end
         S_P_WAIT: begin
-          if (rq_out_valid) begin
-            state_q <= S_P_SHIFT;
-            if (rq_out_data[84]) begin
-              rd_err_q <= 1'b1;
-            end
+          if (rq_out_valid && rq_out_data[84]) begin
+            rd_err_q <= 1'b1;
           end
         end
-        S_P_SHIFT: state_q <= S_P_ADDLO;
-        S_P_ADDLO: state_q <= S_P_ADDHI;
-        S_P_ADDHI: state_q <= S_P_DIFFLO;
-        S_P_DIFFLO: state_q <= S_P_DIFFHI;
-        S_P_DIFFHI: state_q <= S_P_DIFFCHK;
-        S_P_DIFFCHK: begin
-          state_q <= (diff_borrow_q || diff_q == 64'd0) ? S_P_NEXT : S_P_CONV;
-        end
-        S_P_CONV: state_q <= S_P_TEST;
-        S_P_TEST: begin
-          if (depth_q < 2) begin
-            state_q <= S_PUSH;
-          end else if (dlbc_q == {LEN_W{1'b0}}) begin
-            state_q <= S_POP;
-          end else if (top_q[V_DL+:LEN_W] == {LEN_W{1'b0}}) begin
-            state_q <= S_PUSH;
-          end else begin
-            state_q <= S_P_MUL;
-          end
-        end
-        S_P_MUL: state_q <= S_P_CMP;
-        S_P_CMP: state_q <= pop_now ? S_POP : S_PUSH;
         S_POP: begin
-          state_q <= S_POP_WAIT;
           depth_q <= depth_q - 1'b1;
         end
-        S_POP_WAIT: state_q <= S_P_DIFFLO;
         S_PUSH: begin
-          state_q <= S_P_NEXT;
           depth_q <= depth_q + 1'b1;
-        end
-        S_P_NEXT: begin
-          state_q <= (pass_q + 1'b1 == npass) ? S_O_HDR : S_P_WAIT;
-        end
-        S_O_HDR: begin
-          if (wq_in_ready) begin
-            state_q <= (rd_err_q || depth_q < 2) ? S_O_DONE : S_O_RD;
-          end
-        end
-        S_O_RD: state_q <= S_O_SEL;
-        S_O_SEL: state_q <= S_O_MUL;
-        S_O_MUL: state_q <= S_O_PUSH;
-        S_O_PUSH: begin
-          if (wq_in_ready) begin
-            state_q <= (out_index_q + 1'b1 == depth_q) ? S_O_DONE : S_O_RD;
-          end
         end
         S_O_DONE: begin
           out_done_q <= 1'b1;
-          state_q <= S_DRAIN;
         end
         S_DRAIN: begin
           if (wq_count == 0 && !wr_in_burst_q && !wr_aw_pending_q && rd_left_q == 0 &&
               rd_flight_q == 6'd0 && !rq_out_valid) begin
-            state_q <= S_IDLE;
             out_done_q <= 1'b0;
           end
         end
-        default: state_q <= S_IDLE;
+        default: begin
+        end
       endcase
     end
   end
@@ -578,6 +638,10 @@ module ij2_pcrd_hull (
       end
       S_P_NEXT: begin
         pass_q <= pass_q + 1'b1;
+        check_index_q <= {{PASS_W{1'b0}}, 1'b1};
+      end
+      S_O_CHK: begin
+        check_index_q <= check_index_q + 1'b1;
       end
       S_O_HDR: begin
         out_index_q <= {{PASS_W{1'b0}}, 1'b1};
@@ -615,6 +679,10 @@ module ij2_pcrd_hull (
         stack_we   = 1'b1;
         stack_addr = depth_q[PASS_W-1:0] - {{(PASS_W - 2) {1'b0}}, 2'd2};
       end
+      S_O_CHK: begin
+        stack_en   = 1'b1;
+        stack_addr = check_index_q[PASS_W-1:0];
+      end
       S_O_RD: begin
         stack_en   = 1'b1;
         stack_addr = out_index_q[PASS_W-1:0];
@@ -624,8 +692,15 @@ module ij2_pcrd_hull (
     endcase
   end
 
+  ij2_secded_enc #(
+      .DATA_W(V_W)
+  ) u_stack_enc (
+      .data(stack_wdata),
+      .code(stack_wcode)
+  );
+
   ij2_ram_sp #(
-      .WIDTH (V_W),
+      .WIDTH (STACK_CODE_W),
       .DEPTH (1 << PASS_W),
       .ADDR_W(PASS_W)
   ) u_stack (
@@ -633,9 +708,36 @@ module ij2_pcrd_hull (
       .en(stack_en),
       .we(stack_we),
       .addr(stack_addr),
-      .wdata(stack_wdata),
-      .rdata(stack_rdata)
+      .wdata(stack_wcode),
+      .rdata(stack_rcode)
   );
+
+  ij2_secded_dec #(
+      .DATA_W(V_W)
+  ) u_stack_dec (
+      .code   (stack_rcode),
+      .data   (stack_rdata),
+      .err_cor(stack_dec_cor),
+      .err_unc(stack_dec_unc)
+  );
+
+  // Mark a block whose stack word cannot be corrected. Every word is read once before the header
+  // is written, so such a block gets an empty hull rather than a header with a damaged segment.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stack_rd_q  <= 1'b0;
+      stack_unc_q <= 1'b0;
+    end else begin
+      stack_rd_q <= stack_en & ~stack_we;
+      if (state_q == S_SETUP1) begin
+        stack_unc_q <= 1'b0;
+      end else if (stack_rd_q && stack_dec_unc) begin
+        stack_unc_q <= 1'b1;
+      end
+    end
+  end
+
+  assign cor = stack_rd_q & stack_dec_cor;
 
   // hull area beats: the header, then one segment per hull vertex
   always @(*) begin
@@ -643,7 +745,7 @@ module ij2_pcrd_hull (
     wq_in_data  = {IJ2_DATA_W{1'b0}};
     if (state_q == S_O_HDR) begin
       wq_in_valid = 1'b1;
-      if (!rd_err_q) begin
+      if (!rd_err_q && !stack_unc_q) begin
         wq_in_data[6:0] = depth_q[PASS_W-1:0] - 1'b1;
         wq_in_data[15:8] = {1'b0, npass};
         wq_in_data[32+:LEN_W] = job_q[JOB_LEN+:LEN_W];
@@ -856,6 +958,9 @@ module ij2_pcrd_hull (
     if (state_q == S_O_HDR && wq_in_ready && rd_err_q) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_DETAIL_LSB+:2] = 2'd2;
+    end else if (state_q == S_O_HDR && wq_in_ready && stack_unc_q) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_DETAIL_LSB+:3] = 3'd6;
     end else if (mem_b_valid && mem_b_err) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_DETAIL_LSB+:2] = 2'd3;

@@ -26,6 +26,10 @@ module ij2_pcrd_pass (
     hdr_err_valid,
     hdr_err_block,
     rec_err_valid,
+    sum_unc_valid,
+    sum_unc_block,
+    cor,
+    vote_err,
     mem_ar_valid,
     mem_ar_ready,
     mem_ar_addr,
@@ -63,6 +67,7 @@ module ij2_pcrd_pass (
   localparam B_LEN = 14;
   localparam B_CRC = 34;
   localparam BLK_W = 66;
+  localparam BLK_CODE_W = BLK_W + $clog2(BLK_W + $clog2(BLK_W) + 1) + 1;
 
   // marker of a block whose segments are on the way
   localparam M_K = 0;
@@ -98,6 +103,10 @@ module ij2_pcrd_pass (
   output wire hdr_err_valid;
   output wire [IJ2_DESC_BLK_W-1:0] hdr_err_block;
   output wire rec_err_valid;
+  output wire sum_unc_valid;
+  output wire [IJ2_DESC_BLK_W-1:0] sum_unc_block;
+  output wire cor;
+  output wire vote_err;
 
   // hull reads
   output wire mem_ar_valid;
@@ -122,19 +131,28 @@ module ij2_pcrd_pass (
   input wire mem_b_err;
 
   // issue side
-  reg [K_W:0] iss_k_q;
-  reg iss_busy_q;
-  reg iss_blk_valid_q;
-  reg iss_seg_busy_q;
+  wire [K_W:0] iss_k_q;
+  wire iss_busy_q;
+  wire iss_blk_valid_q;
+  wire iss_seg_busy_q;
+  reg [K_W:0] iss_k_d;
+  reg iss_busy_d;
+  reg iss_blk_valid_d;
+  reg iss_seg_busy_d;
   reg [IJ2_ADDR_W-1:0] iss_addr_q;
-  reg [PASS_W:0] iss_left_q;
-  reg iss_floor_q;
+  wire [PASS_W:0] iss_left_q;
+  wire iss_floor_q;
+  reg [PASS_W:0] iss_left_d;
+  reg iss_floor_d;
   wire [4:0] iss_beats;
   wire [IJ2_ADDR_W-1:0] floor_addr;
   wire floor_lower;
   wire [1:0] floor_beats;
-  reg [K_W:0] pend_q;
-  reg [7:0] flight_q;
+  wire [K_W:0] pend_q;
+  wire [7:0] flight_q;
+  reg [K_W:0] pend_d;
+  reg [7:0] flight_d;
+  localparam ISSUE_W = 2 * (K_W + 1) + (PASS_W + 1) + 12;
   wire [8:0] iss_to_page;
   wire [4:0] iss_burst;
   wire ar_fire;
@@ -147,6 +165,14 @@ module ij2_pcrd_pass (
   reg [K_W-1:0] blk_addr;
   reg [BLK_W-1:0] blk_wdata;
   wire [BLK_W-1:0] blk_rdata;
+  wire [BLK_W-1:0] blk_dec_data;
+  wire [BLK_CODE_W-1:0] blk_wcode;
+  wire [BLK_CODE_W-1:0] blk_rcode;
+  wire blk_dec_cor;
+  wire blk_dec_unc;
+  reg blk_rd_q;
+  reg [K_W-1:0] blk_rd_k_q;
+  reg sum_unc_seen_q;
 
   // markers of blocks with segments in flight
   reg mq_in_valid;
@@ -315,78 +341,89 @@ module ij2_pcrd_pass (
   assign iss_lookup = iss_busy_q && !iss_blk_valid_q && !iss_seg_busy_q &&
       (run_kind != RUN_COUNTS);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      iss_busy_q <= 1'b0;
-      iss_blk_valid_q <= 1'b0;
-      iss_seg_busy_q <= 1'b0;
-      iss_k_q <= {(K_W + 1) {1'b0}};
-      pend_q <= {(K_W + 1) {1'b0}};
-      flight_q <= 8'd0;
-      iss_left_q <= {(PASS_W + 1) {1'b0}};
-      iss_floor_q <= 1'b0;
+  // voted issue control
+  ij2_vote_bit #(
+      .WIDTH(ISSUE_W)
+  ) u_issue_vote (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({iss_busy_d, iss_blk_valid_d, iss_seg_busy_d, iss_k_d, pend_d, flight_d, iss_left_d,
+          iss_floor_d}),
+      .q({iss_busy_q, iss_blk_valid_q, iss_seg_busy_q, iss_k_q, pend_q, flight_q, iss_left_q,
+          iss_floor_q}),
+      .err(vote_err)
+  );
+
+  // next issue control
+  always @(*) begin
+    iss_busy_d = iss_busy_q;
+    iss_blk_valid_d = iss_blk_valid_q;
+    iss_seg_busy_d = iss_seg_busy_q;
+    iss_k_d = iss_k_q;
+    pend_d = pend_q;
+    flight_d = flight_q;
+    iss_left_d = iss_left_q;
+    iss_floor_d = iss_floor_q;
+    if (run_go) begin
+      iss_busy_d = (nblocks != {K_W{1'b0}});
+      iss_k_d = {(K_W + 1) {1'b0}};
+    end else if (run_kind == RUN_COUNTS) begin
+      if (ar_fire) begin
+        iss_k_d = iss_k_q + 1'b1;
+        if (iss_k_q + 1'b1 == {1'b0, nblocks}) begin
+          iss_busy_d = 1'b0;
+        end
+      end
     end else begin
-      if (run_go) begin
-        iss_busy_q <= (nblocks != {K_W{1'b0}});
-        iss_k_q <= {(K_W + 1) {1'b0}};
-      end else if (run_kind == RUN_COUNTS) begin
-        if (ar_fire) begin
-          iss_k_q <= iss_k_q + 1'b1;
+      // look the block up, then send its reads or its record
+      if (iss_lookup) begin
+        iss_blk_valid_d = 1'b1;
+      end else if (iss_blk_valid_q) begin
+        if (blk_rdata[B_COUNT+:PASS_W] != {PASS_W{1'b0}} && !run_all) begin
+          if (mq_in_valid) begin
+            iss_blk_valid_d = 1'b0;
+            iss_seg_busy_d = 1'b1;
+            iss_floor_d = (floor_beats != 2'd0);
+            iss_left_d = {1'b0, blk_rdata[B_COUNT+:PASS_W]};
+          end
+        end else if (run_kind == RUN_SEARCH || direct_record) begin
+          iss_blk_valid_d = 1'b0;
+          iss_k_d = iss_k_q + 1'b1;
           if (iss_k_q + 1'b1 == {1'b0, nblocks}) begin
-            iss_busy_q <= 1'b0;
+            iss_busy_d = 1'b0;
           end
         end
-      end else begin
-        // look the block up, then send its reads or its record
-        if (iss_lookup) begin
-          iss_blk_valid_q <= 1'b1;
-        end else if (iss_blk_valid_q) begin
-          if (blk_rdata[B_COUNT+:PASS_W] != {PASS_W{1'b0}} && !run_all) begin
-            if (mq_in_valid) begin
-              iss_blk_valid_q <= 1'b0;
-              iss_seg_busy_q <= 1'b1;
-              iss_floor_q <= (floor_beats != 2'd0);
-              iss_left_q <= {1'b0, blk_rdata[B_COUNT+:PASS_W]};
-            end
-          end else if (run_kind == RUN_SEARCH || direct_record) begin
-            iss_blk_valid_q <= 1'b0;
-            iss_k_q <= iss_k_q + 1'b1;
-            if (iss_k_q + 1'b1 == {1'b0, nblocks}) begin
-              iss_busy_q <= 1'b0;
-            end
-          end
-        end else if (iss_seg_busy_q && ar_fire && iss_floor_q) begin
-          iss_floor_q <= 1'b0;
-        end else if (iss_seg_busy_q && ar_fire) begin
-          iss_left_q <= iss_left_q - {{(PASS_W - 4) {1'b0}}, iss_burst};
-          if ({1'b0, iss_left_q} == {4'd0, iss_burst}) begin
-            iss_seg_busy_q <= 1'b0;
-            iss_k_q <= iss_k_q + 1'b1;
-            if (iss_k_q + 1'b1 == {1'b0, nblocks}) begin
-              iss_busy_q <= 1'b0;
-            end
+      end else if (iss_seg_busy_q && ar_fire && iss_floor_q) begin
+        iss_floor_d = 1'b0;
+      end else if (iss_seg_busy_q && ar_fire) begin
+        iss_left_d = iss_left_q - {{(PASS_W - 4) {1'b0}}, iss_burst};
+        if ({1'b0, iss_left_q} == {4'd0, iss_burst}) begin
+          iss_seg_busy_d = 1'b0;
+          iss_k_d = iss_k_q + 1'b1;
+          if (iss_k_q + 1'b1 == {1'b0, nblocks}) begin
+            iss_busy_d = 1'b0;
           end
         end
       end
+    end
 
-      // blocks whose record is still to come
-      if (mq_in_valid && mq_in_ready && !cons_done_valid) begin
-        pend_q <= pend_q + 1'b1;
-      end else if (!(mq_in_valid && mq_in_ready) && cons_done_valid && run_kind != RUN_COUNTS) begin
-        pend_q <= pend_q - 1'b1;
-      end
-      if (run_kind == RUN_COUNTS) begin
-        pend_q <= {(K_W + 1) {1'b0}};
-      end
+    // blocks whose record is still to come
+    if (mq_in_valid && mq_in_ready && !cons_done_valid) begin
+      pend_d = pend_q + 1'b1;
+    end else if (!(mq_in_valid && mq_in_ready) && cons_done_valid && run_kind != RUN_COUNTS) begin
+      pend_d = pend_q - 1'b1;
+    end
+    if (run_kind == RUN_COUNTS) begin
+      pend_d = {(K_W + 1) {1'b0}};
+    end
 
-      // beats requested and not yet returned
-      if (ar_fire && !mem_r_valid) begin
-        flight_q <= flight_q + ((run_kind == RUN_COUNTS) ? 8'd1 : {3'd0, iss_beats});
-      end else if (ar_fire) begin
-        flight_q <= flight_q + ((run_kind == RUN_COUNTS) ? 8'd1 : {3'd0, iss_beats}) - 8'd1;
-      end else if (mem_r_valid) begin
-        flight_q <= flight_q - 8'd1;
-      end
+    // beats requested and not yet returned
+    if (ar_fire && !mem_r_valid) begin
+      flight_d = flight_q + ((run_kind == RUN_COUNTS) ? 8'd1 : {3'd0, iss_beats});
+    end else if (ar_fire) begin
+      flight_d = flight_q + ((run_kind == RUN_COUNTS) ? 8'd1 : {3'd0, iss_beats}) - 8'd1;
+    end else if (mem_r_valid) begin
+      flight_d = flight_q - 8'd1;
     end
   end
 
@@ -452,8 +489,15 @@ module ij2_pcrd_pass (
     end
   end
 
+  ij2_secded_enc #(
+      .DATA_W(BLK_W)
+  ) u_block_enc (
+      .data(blk_wdata),
+      .code(blk_wcode)
+  );
+
   ij2_ram_sp #(
-      .WIDTH (BLK_W),
+      .WIDTH (BLK_CODE_W),
       .DEPTH (1 << K_W),
       .ADDR_W(K_W)
   ) u_block_ram (
@@ -461,9 +505,46 @@ module ij2_pcrd_pass (
       .en(blk_en),
       .we(blk_we),
       .addr(blk_addr),
-      .wdata(blk_wdata),
-      .rdata(blk_rdata)
+      .wdata(blk_wcode),
+      .rdata(blk_rcode)
   );
+
+  ij2_secded_dec #(
+      .DATA_W(BLK_W)
+  ) u_block_dec (
+      .code   (blk_rcode),
+      .data   (blk_dec_data),
+      .err_cor(blk_dec_cor),
+      .err_unc(blk_dec_unc)
+  );
+
+  // A summary that cannot be corrected reads as zero, so the block has no segments and no passes.
+  assign blk_rdata = blk_dec_unc ? {BLK_W{1'b0}} : blk_dec_data;
+
+  // track summary reads, log the first lost summary of a tile
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blk_rd_q <= 1'b0;
+      sum_unc_seen_q <= 1'b0;
+    end else begin
+      blk_rd_q <= blk_en & ~blk_we;
+      if (run_go && run_kind == RUN_COUNTS) begin
+        sum_unc_seen_q <= 1'b0;
+      end else if (blk_rd_q && blk_dec_unc) begin
+        sum_unc_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (blk_en && !blk_we) begin
+      blk_rd_k_q <= blk_addr;
+    end
+  end
+
+  assign cor = blk_rd_q & blk_dec_cor;
+  assign sum_unc_valid = blk_rd_q & blk_dec_unc & ~sum_unc_seen_q;
+  assign sum_unc_block = blk_rd_k_q;
 
   // segment test: distortion against threshold times length, one beat a cycle
   assign mq_out_ready = (run_kind != RUN_COUNTS) && mem_r_valid &&

@@ -27,7 +27,8 @@ module ij2_pcrd_ret (
     ev_valid,
     ev_ready,
     ev_data,
-    out_count
+    out_count,
+    vote_err
 );
 
   `include "ij2_defs.vh"
@@ -88,6 +89,7 @@ module ij2_pcrd_ret (
   input wire ev_ready;
   output wire [IJ2_EV_W-1:0] ev_data;
   output wire [3:0] out_count;
+  output wire vote_err;
 
   // record writer states
   localparam [2:0] ST_IDLE = 3'd0;
@@ -122,7 +124,8 @@ module ij2_pcrd_ret (
   wire serve_reenc;
 
   // record writer
-  reg [2:0] wr_state_q;
+  wire [2:0] wr_state_q;
+  reg [2:0] wr_state_d;
   reg [JOB_W-1:0] wr_job_q;
   reg wr_zero_q;
   reg wr_rewrite_q;
@@ -290,10 +293,57 @@ module ij2_pcrd_ret (
   assign first_burst_beats = ({5'd0, beats_left} > beats_to_page) ? beats_to_page[BEAT_W-1:0] :
       beats_left;
 
-  // record writer
+  // voted record writer state
+  ij2_vote_bit #(
+      .WIDTH(3),
+      .RESET_VALUE(ST_IDLE)
+  ) u_state_vote (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d(wr_state_d),
+      .q(wr_state_q),
+      .err(vote_err)
+  );
+
+  // next record writer state
+  always @(*) begin
+    wr_state_d = wr_state_q;
+    case (wr_state_q)
+      ST_IDLE: begin
+        if (serve_rewrite || serve_block) begin
+          wr_state_d = ST_ADDR;
+        end
+      end
+      ST_ADDR: begin
+        wr_state_d = ST_SUM;
+      end
+      ST_SUM: begin
+        wr_state_d = ST_NEXT;
+      end
+      ST_NEXT: begin
+        if (room) begin
+          wr_state_d = ST_AW;
+        end
+      end
+      ST_AW: begin
+        if (mem_aw_ready) begin
+          wr_state_d = ST_W;
+        end
+      end
+      ST_W: begin
+        if (mem_w_ready) begin
+          if (wr_beat_q + 1'b1 == wr_burst_end_q) begin
+            wr_state_d = (wr_burst_end_q == wr_beats_q) ? ST_IDLE : ST_NEXT;
+          end
+        end
+      end
+      default: wr_state_d = ST_IDLE;
+    endcase
+  end
+
+  // beat counters
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_state_q <= ST_IDLE;
       wr_beat_q <= {BEAT_W{1'b0}};
       wr_burst_end_q <= {BEAT_W{1'b0}};
       wr_rewrite_q <= 1'b0;
@@ -301,37 +351,22 @@ module ij2_pcrd_ret (
       case (wr_state_q)
         ST_IDLE: begin
           if (serve_rewrite || serve_block) begin
-            wr_state_q   <= ST_ADDR;
             wr_rewrite_q <= serve_rewrite;
           end
         end
         ST_ADDR: begin
-          wr_state_q <= ST_SUM;
           wr_beat_q  <= {BEAT_W{1'b0}};
-        end
-        ST_SUM: begin
-          wr_state_q <= ST_NEXT;
         end
         ST_NEXT: begin
           wr_burst_end_q <= wr_beat_q + first_burst_beats;
-          if (room) begin
-            wr_state_q <= ST_AW;
-          end
-        end
-        ST_AW: begin
-          if (mem_aw_ready) begin
-            wr_state_q <= ST_W;
-          end
         end
         ST_W: begin
           if (mem_w_ready) begin
             wr_beat_q <= wr_beat_q + 1'b1;
-            if (wr_beat_q + 1'b1 == wr_burst_end_q) begin
-              wr_state_q <= (wr_burst_end_q == wr_beats_q) ? ST_IDLE : ST_NEXT;
-            end
           end
         end
-        default: wr_state_q <= ST_IDLE;
+        default: begin
+        end
       endcase
     end
   end
