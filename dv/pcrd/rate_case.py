@@ -47,6 +47,10 @@ LOST = {'lost_passes': (3, 11)}
 LOST_HULL = {'lost_hull': (5,)}
 LOST_TILES = {'lost_passes': (0,), 'lost_hull': (0,)}
 
+# Upsets in tile 0: one flipped bit in a hull stack word and in a block summary word, and one
+# flipped copy in every voter, are corrected. Two flipped bits leave the block at zero passes.
+UPSETS = {'three_layers': 1, 'lost_passes': 2}
+
 # how much more distortion than the reference model's own allocation a tile may keep
 QUALITY_DB = 0.2
 
@@ -103,7 +107,9 @@ def prepare(name, out):
         first = result.tiles[0].blocks
         hull_bursts = sum(-(-(len(ratecontrol.block_hull(first[k])) + 1) // 16)
                           for k in LOST_HULL.get(name, ()))
-        text.write('events %d\n' % (low + len(lost) + hull_bursts))
+        upsets = upset_blocks(name, result.tiles[0])
+        lost_upsets = len(upsets) if UPSETS.get(name) == 2 else 0
+        text.write('events %d\n' % (low + len(lost) + hull_bursts + lost_upsets))
         for tile in result.tiles:
             text.write('tile %d %d %d %d\n' % (tile.index, tile.tx, tile.ty, len(tile.blocks)))
             if tile.index == 0:
@@ -111,6 +117,10 @@ def prepare(name, out):
                     text.write('rerr %d %d\n' % (k, len(tile.blocks[k].code.passes)))
                 for k in LOST_HULL.get(name, ()):
                     text.write('herr %d\n' % k)
+                if upsets:
+                    stack, summary = upsets
+                    text.write('upset %d %d %d %d %d\n' % (UPSETS[name], stack.k, stack.res,
+                                                           stack.orient, summary.k))
             for block in tile.blocks:
                 code = block.code
                 text.write('blk %d %d %d %d %d %d %d %08x\n' % (
@@ -120,6 +130,18 @@ def prepare(name, out):
                     text.write('pass %d %d %08x\n' % (entry.length, entry.distortion, entry.crc))
     print('rate_case: %s, %dx%d, %d tiles, rates %s' % (name, width, height,
                                                        len(result.tiles), rates))
+
+
+def upset_blocks(name, tile):
+    """Blocks of tile 0 whose hull stack and summary words take the upsets of a case."""
+    if name not in UPSETS:
+        return ()
+    taken = set(LOST.get(name, ()) + LOST_HULL.get(name, ()))
+    # word 1 of the stack holds the first hull vertex below the top two, so the hull needs three
+    deep = [b for b in tile.blocks if b.k not in taken and len(ratecontrol.block_hull(b)) >= 3]
+    stack = deep[0]
+    summary = [b for b in deep if b.k != stack.k][0]
+    return stack, summary
 
 
 def reduction(tile, counts_of, layer):
@@ -180,6 +202,8 @@ def check(name, out):
             print('rate_case: FAIL %s' % text)
 
     lost = LOST.get(name, ()) + LOST_HULL.get(name, ())
+    if UPSETS.get(name) == 2:
+        lost += tuple(b.k for b in upset_blocks(name, result.tiles[0]))
     reference = model_allocation(name)
     known = known_issues('quality')
     known_usage = known_issues('usage')

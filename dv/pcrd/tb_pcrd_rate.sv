@@ -52,6 +52,19 @@ module tb_pcrd_rate;
   longint eot_cycle[int];
   int hull_lost = -1;
 
+  // upsets and what they must cause
+  int upset_bits = 0;
+  int upset_stack_k = -1;
+  int upset_stack_res = 0;
+  int upset_stack_sb = 0;
+  int upset_summary_k = -1;
+  int stack_cor_count = 0;
+  int summary_cor_count = 0;
+  int vote_cor_count = 0;
+  int vote_err_count[4] = '{0, 0, 0, 0};
+  int stack_unc_events = 0;
+  int summary_unc_events = 0;
+
   always #CLK_HALF clk = ~clk;
 
   ij2_pcrd u_pcrd (
@@ -234,6 +247,26 @@ module tb_pcrd_rate;
         events++;
         $display("tb_pcrd_rate: event %h from unit %0d", ev_data[unit], unit);
         if (ev_data[unit][IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_PCRD_MERR &&
+            ev_data[unit][IJ2_EV_DETAIL_LSB+:3] == 3'd6) begin
+          stack_unc_events++;
+          check(ev_data[unit][IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W] == 11'(upset_stack_k) &&
+                ev_data[unit][IJ2_EV_RES_LSB+:3] == 3'(upset_stack_res) &&
+                ev_data[unit][IJ2_EV_SB_LSB+:2] == 2'(upset_stack_sb) &&
+                ev_data[unit][IJ2_EV_TILE_LSB+:12] == 12'd0 &&
+                ev_data[unit][IJ2_EV_BAND_LSB+:2] == 2'd0, $sformatf(
+                "hull stack event %h, expected block %0d res %0d sb %0d of tile 0", ev_data[unit],
+                upset_stack_k, upset_stack_res, upset_stack_sb));
+        end
+        if (ev_data[unit][IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_PCRD_MERR &&
+            ev_data[unit][IJ2_EV_DETAIL_LSB+:3] == 3'd7) begin
+          summary_unc_events++;
+          check(ev_data[unit][IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W] == 11'(upset_summary_k) &&
+                ev_data[unit][IJ2_EV_TILE_LSB+:12] == 12'd0 &&
+                ev_data[unit][IJ2_EV_BAND_LSB+:2] == 2'd0, $sformatf(
+                "block summary event %h, expected block %0d of tile 0", ev_data[unit],
+                upset_summary_k));
+        end
+        if (ev_data[unit][IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_PCRD_MERR &&
             ev_data[unit][IJ2_EV_DETAIL_LSB+:3] == 3'd3) begin
           check(int'(ev_data[unit][IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W]) == hull_lost, $sformatf(
                 "hull write event names block %0d, expected %0d",
@@ -242,6 +275,61 @@ module tb_pcrd_rate;
       end
     end
   end
+
+  // count corrections by source
+  always @(posedge clk) begin
+    if (rst_n) begin
+      stack_cor_count += int'(u_pcrd.stack_cor);
+      summary_cor_count += int'(u_pcrd.summary_cor);
+      vote_cor_count += int'(cor[0][IJ2_COR_VOTE]);
+      vote_err_count[0] += int'(u_pcrd.ret_vote_err);
+      vote_err_count[1] += int'(u_pcrd.hull_vote_err);
+      vote_err_count[2] += int'(u_pcrd.u_alloc.state_vote_err);
+      vote_err_count[3] += int'(u_pcrd.u_alloc.pass_vote_err);
+    end
+  end
+
+  // Flip bits of hull stack word 1 once the last pass of the block is pushed, so the word is
+  // read before its header is written. The stack array is split over three macros of 64 bits.
+  task automatic upset_stack(int k, int bits);
+    wait (u_pcrd.u_hull.state_q == u_pcrd.u_hull.S_P_NEXT &&
+          u_pcrd.u_hull.job_q[u_pcrd.u_hull.JOB_K+:11] == 11'(k) &&
+          u_pcrd.u_hull.pass_q + 7'd1 == u_pcrd.u_hull.npass);
+    @(negedge clk);
+    for (int b = 0; b < bits; b++) begin
+      u_pcrd.u_hull.u_stack.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[1][b] ^= 1'b1;
+    end
+    $display("tb_pcrd_rate: %0d bits of hull stack word 1 of block %0d flipped, cycle %0d", bits,
+             k, cycle);
+  endtask
+
+  // flip bits of a block summary before the first layer is searched
+  task automatic upset_summary(int k, int bits);
+    wait (u_pcrd.u_alloc.state_q == u_pcrd.u_alloc.A_LAYER);
+    @(negedge clk);
+    for (int b = 0; b < bits; b++) begin
+      u_pcrd.u_alloc.u_pass.u_block_ram.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[k][b] ^=
+          1'b1;
+    end
+    $display("tb_pcrd_rate: %0d bits of the summary of block %0d flipped, cycle %0d", bits, k,
+             cycle);
+  endtask
+
+  // flip one copy of every voter while it is in use
+  task automatic upset_votes();
+    wait (u_pcrd.u_ret.wr_state_q == u_pcrd.u_ret.ST_W);
+    @(negedge clk);
+    u_pcrd.u_ret.u_state_vote.copy_a_q[0] ^= 1'b1;
+    wait (u_pcrd.u_hull.state_q == u_pcrd.u_hull.S_P_SHIFT);
+    @(negedge clk);
+    u_pcrd.u_hull.u_state_vote.copy_b_q[1] ^= 1'b1;
+    wait (u_pcrd.u_alloc.state_q == u_pcrd.u_alloc.A_SEARCH);
+    @(negedge clk);
+    u_pcrd.u_alloc.u_state_vote.copy_c_q[2] ^= 1'b1;
+    repeat (20) @(negedge clk);
+    u_pcrd.u_alloc.u_pass.u_issue_vote.copy_a_q[14] ^= 1'b1;
+    $display("tb_pcrd_rate: one copy of every voter flipped, cycle %0d", cycle);
+  endtask
 
   task automatic send_ret(logic [IJ2_RET_W-1:0] item);
     disp_ret_data  <= item;
@@ -268,7 +356,7 @@ module tb_pcrd_rate;
     string line;
     string name;
     string text;
-    int width, height, levels, prog, sop, eph, tiles_sent, tiling;
+    int width, height, levels, prog, sop, eph, tiles_sent, tiling, voters_once;
     int rate[8];
     int index, tx, ty, nblocks, k, res, orient, mb, zbp, npass, length, distortion, pass_index;
     logic [31:0] crc;
@@ -338,6 +426,13 @@ module tb_pcrd_rate;
         pass_base = SLOT_BASE + (32'(index % SLOTS) << SLOT_LOG2) + REC_OFF + (32'(k) << 11) + 16;
         g_mem[0].u_mem.add_read_error(pass_base, pass_base + 32'(16 * npass) - 1);
         $display("tb_pcrd_rate: pass records of block %0d are lost", k);
+      end else if ($sscanf(line, "upset %d %d %d %d %d", upset_bits, upset_stack_k,
+                           upset_stack_res, upset_stack_sb, upset_summary_k) == 5) begin
+        fork
+          upset_stack(upset_stack_k, upset_bits);
+          upset_summary(upset_summary_k, upset_bits);
+          if (upset_bits == 1) upset_votes();
+        join_none
       end else if ($sscanf(line, "events %d", events_expected) == 1) begin
         $display("tb_pcrd_rate: %0d budget events expected", events_expected);
       end else if ($sscanf(line, "tile %d %d %d %d", index, tx, ty, nblocks) == 4) begin
@@ -383,6 +478,23 @@ module tb_pcrd_rate;
     $fclose(alloc_fd);
     check(events == events_expected, $sformatf("%0d events, expected %0d", events, events_expected
           ));
+
+    // corrections and losses of the upsets
+    $display("tb_pcrd_rate: corrected words: hull stack %0d, summary %0d, voters %0d (%p)",
+             stack_cor_count, summary_cor_count, vote_cor_count, vote_err_count);
+    check((stack_cor_count > 0) == (upset_bits == 1) &&
+          (summary_cor_count > 0) == (upset_bits == 1), $sformatf(
+          "corrected memory words %0d and %0d after %0d-bit upsets", stack_cor_count,
+          summary_cor_count, upset_bits));
+    voters_once = 0;
+    foreach (vote_err_count[voter]) voters_once += int'(vote_err_count[voter] == 1);
+    check(vote_err_count.sum() == voters_once && voters_once == (upset_bits == 1 ? 4 : 0) &&
+          vote_cor_count == voters_once, $sformatf(
+          "voter corrections %p, %0d counted", vote_err_count, vote_cor_count));
+    check(stack_unc_events == (upset_bits == 2 ? 1 : 0) &&
+          summary_unc_events == (upset_bits == 2 ? 1 : 0), $sformatf(
+          "%0d hull stack and %0d summary losses logged after %0d-bit upsets", stack_unc_events,
+          summary_unc_events, upset_bits));
     $display("tb_pcrd_rate: %s done in %0d cycles", name, cycle);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_pcrd_rate failed");
