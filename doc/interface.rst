@@ -144,9 +144,9 @@ offset    name           access  fields
 0x028     FENCE          RO      [7:0] fenced engines
 0x02C     FRAME_COUNT    RO      frames completed (all joined bands sent EOC), wraps
 0x030+4i  COR_COUNT[i]   RW      corrected errors of source i (0 DWT and coefficient-store memories,
-                                 1 T1 block memories, 2 T1 state memories, 3 T2 memories, 4 event
-                                 log, 5 voted registers); saturating at 0xFFFFFFFF; a write sets
-                                 the value
+                                 1 T1 block memories, 2 T1 state memories, 3 T2 and rate-control
+                                 memories, 4 event log, 5 voted registers); saturating at
+                                 0xFFFFFFFF; a write sets the value
 0x060     STAGE_BASE     RW      staging area base, bits 3:0 read 0
 0x064     STAGE_LOG2     RW      [4:0] log2 of one staging buffer in bytes
 0x068     SLOT_BASE      RW      tile slot ring base, bits 3:0 read 0
@@ -236,7 +236,8 @@ code name             meaning
 0x17 FENCE            engine fenced
 0x18 OMITTED          block omitted by the level-1 HH option (logged only in a build with the
                       dispatcher parameter LOG_OMITTED set)
-0x1C PCRD_MERR        hull, allocation or record access failed, block given zero passes
+0x1C PCRD_MERR        hull, allocation or record access failed, or a hull stack (detail 6) or
+                      block summary word (detail 7) uncorrectable, block given zero passes
 0x1D BUDGET_LOW       budget below the empty tile-part, tile sent with empty packets
 0x20 T2_MERR          tier-2 record read failed, block given zero passes or tile closed
                       (detail in ``doc/units/t2.rst``)

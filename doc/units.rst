@@ -166,6 +166,8 @@ without majority                           rewritten from its first copy (T2_STA
 tier-2 closing record unreadable, of       the tile closes at packet 0, so no packet is longer than
 another tile or not written                sized (T2_MERR, detail 4)
 tier-2 closing record write error          logged, the tile goes on (T2_MERR, detail 3)
+uncorrectable rate-control hull stack or   the block gets zero passes (PCRD_MERR, detail 6 or 7)
+block summary word
 ========================================== =============================================================
 
 A rebuilt tile-part resumes output at the byte offset already reached, once the CRC-32 of its

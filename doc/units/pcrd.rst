@@ -42,7 +42,9 @@ mem_ar_*, mem_r_*   both                 memory read port (client IJ2_CL_PCRD)
 mem_aw_*, mem_w_*,  both                 memory write port
 mem_b_*
 ev_*                out   IJ2_EV_W       events (valid/ready)
-cor                 out   IJ2_NCOR       correctable-error pulses; none in this unit
+cor                 out   IJ2_NCOR       correctable-error pulses: source 3 for a corrected hull stack
+                                         or block summary word, source 5 for a voter copy that
+                                         disagreed (one cycle after the read or the upset)
 =================== ===== ============== ============================================================
 
 A bank is lossless when LAYER_RATE[0] is 0. Then every layer takes all passes, because a layer of
@@ -90,7 +92,9 @@ further distortion is skipped, and the top of the stack is removed while its slo
 vertex below does not exceed the slope to the new point. The
 slopes are compared by cross-multiplying a 16-bit floating mantissa of each distortion step with
 the other step's length, so no division is needed. The top two vertices are held in flops and the
-rest in a 128-entry RAM.
+rest in a 128-entry SECDED RAM. Once the last pass is pushed, every RAM word of the hull is read
+once before the header is written, so a word that cannot be corrected gives the block an empty
+hull instead of a header that promises a damaged segment.
 
 Each hull step is then weighted by the subband weight, the squared synthesis norm of the subband
 (a constant table for 5/3 and 9/7 at levels 1 to 5) times, for 9/7, the square of the QSTEP step
@@ -113,7 +117,7 @@ Allocation
 ----------
 
 The allocator follows the rules of ``doc/coding.rst`` (rate control) and writes the records they
-define. It first reads every block's hull header into a 2,048-entry summary RAM. All later work
+define. It first reads every block's hull header into a 2,048-entry SECDED summary RAM. All later work
 is done in passes (ij2_pcrd_pass), each streaming the hull segments of every block of the tile
 from memory in block order, one beat a cycle. A block with segments first sends one or two record beats of its
 own, which give its floor: the record of the layer below and, in a later fill round, its own
@@ -179,12 +183,58 @@ pass record read error            detail 2; the block gets an empty hull (zero p
 hull write error                  detail 3 per failed burst, with its block; logged only
 hull header read error            detail 4; the block gets zero passes
 layer record write error          detail 5; logged only
+hull stack word uncorrectable     detail 6, with its block; the block gets an empty hull
+                                  (zero passes)
+block summary word uncorrectable  detail 7, with its block; the summary reads as zero, so the
+                                  block gets zero passes; only the first in a tile is logged
 floor record read error           not logged; that floor is taken as 0 for the pass
 budget below the empty tile-part  BUDGET_LOW, detail the failing layer
 ================================= ========================================================
 
+The resolution and subband fields of details 4 and 7 are 0, because the allocator holds only
+the block number.
+
 Events of the three parts pass through one two-entry queue, retirement side first. A part whose
 own four-entry event queue is full counts the dropped event.
+
+Protection
+----------
+
+The RAMs that hold a value across cycles carry SECDED. A corrected word is counted in
+``COR_COUNT[3]`` on every read, and the stored word keeps its error until it is written again. The
+sequencer states and the issue control of the segment stream are held in bitwise voters
+(``ij2_vote_bit``), because each is a loop of one cycle from its own value. Every cycle the three
+copies are reloaded from the next value of the majority, so a single wrong copy is repaired in the
+next cycle and counted in ``COR_COUNT[5]``.
+
+================================== ===================== ===============================================
+store                              protection            action on an error that cannot be corrected
+================================== ===================== ===============================================
+hull stack, 128 x 167 bits         SECDED                empty hull, PCRD_MERR detail 6
+(ij2_pcrd_hull)
+block summary, 2,048 x 66 bits     SECDED                summary read as zero, PCRD_MERR detail 7
+(ij2_pcrd_pass)
+hull builder state (5 bits)        bitwise vote          none, a bitwise voter always has a majority
+allocator state (5 bits)           bitwise vote          none
+record writer state (3 bits)       bitwise vote          none
+(ij2_pcrd_ret)
+segment issue control, 44 bits:    bitwise vote          none
+busy flags, block counter, blocks
+pending, beats in flight, beats
+left (ij2_pcrd_pass)
+================================== ===================== ===============================================
+
+The following stores are not protected:
+
+* The queues (``ij2_fifo``: job, tile, rewrite, burst tag, record, marker and event queues) and
+  their pointers. The queue primitive is shared by every unit, and a protected variant is not
+  built yet.
+* The allocator's layer, sizing and fallback control (``layer_q``, ``size_count_q``, refill and
+  fallback flags). They feed the per-layer tables of the search, which has 3 ps of slack.
+* The hull builder's depth, pass and read counters and the burst counters of the three parts.
+* Datapath values rebuilt for every block or pass: the top two hull vertices, the candidate keys,
+  sums and estimates, and the per-layer budgets, keys and sizes. A wrong value there changes which
+  passes are chosen, and the sizing run still measures every layer against its budget.
 
 Limits
 ------
@@ -203,6 +253,11 @@ Limits
   the per-block cycles of every pass and sizing run do not shrink with its height. At the top level
   such tiles took 282,965 to 407,973 cycles against their period of 147,456 (review finding R3-6).
   The unit testbench does not run such a tile.
+* A block summary that becomes uncorrectable after a lower layer of its tile was written gives
+  the block zero passes in the later layers only, so its records are no longer nested. The
+  testbench upsets the summary before the first layer is searched.
+* A hull stack word is read twice (the check and the output). When the second bit of a word flips
+  between the two reads, the damaged segment is written.
 * Fixed-rate padding is written by ij2_cs from the size that ij2_t2 measures (``doc/units/cs.rst``).
 
 Verification
@@ -232,7 +287,16 @@ script checks the following:
 A case listed in ``dv/pcrd/KNOWN_ISSUES`` for one of these checks is reported without failing the
 run. In ``lost_passes`` the pass records of two blocks cannot be read, and in ``lost_hull`` the
 hull writes of one block fail, so the testbench also checks that every failed hull burst logs
-PCRD_MERR detail 3 with that block. A last run repeats ``three_layers`` from a random start state. ``make test-pcrd-rate-long``
+PCRD_MERR detail 3 with that block. A last run repeats ``three_layers`` from a random start state.
+
+Two cases take upsets in tile 0. In ``three_layers`` one bit of hull stack word 1 is flipped
+after the last pass of a block is pushed, one bit of another block's summary is flipped before the
+first layer is searched, and one copy of every voter is flipped while it is in use. The records
+must equal the model's, both RAMs must report corrected words, and every voter must report
+exactly one disagreement, counted in ``COR_COUNT[5]``. In ``lost_passes`` two bits of each of the
+same words are flipped. Both blocks must get zero passes, with one PCRD_MERR of detail 6 that
+names the block, tile, band, resolution and subband, and one of detail 7 that names the block,
+tile and band. ``make test-pcrd-rate-long``
 runs ``eight_layers_2048``, a 2,048 x 2,048 tile with 1,024 blocks and the budgets of
 ``eight_layers``, with the same checks. Its layers use 40582/40960, 80908/81920, 162246/163840,
 243827/245760, 366258/368640, 529544/532480, 692631/696320 and 835243/839680 bytes, and its
