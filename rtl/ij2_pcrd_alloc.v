@@ -135,7 +135,8 @@ module ij2_pcrd_alloc (
   wire [4:0] state_q;
   reg [4:0] state_d;
   reg [IJ2_TMSG_W-1:0] tile_q;
-  reg size_mode_q;
+  wire size_mode_q;
+  reg size_mode_d;
   wire [IJ2_CFG_W-1:0] cfg_tile;
   wire [K_W-1:0] nblocks;
 
@@ -163,9 +164,11 @@ module ij2_pcrd_alloc (
   reg [IJ2_MAX_LAYERS-1:0] all_q;
   reg [1:0] retry_q[0:IJ2_MAX_LAYERS-1];
   reg [31:0] size_q[0:IJ2_MAX_LAYERS-1];
-  reg [2:0] layer_q;
+  wire [2:0] layer_q;
+  reg [2:0] layer_d;
   reg [2:0] fail_q;
-  reg [3:0] size_count_q;
+  wire [3:0] size_count_q;
+  reg [3:0] size_count_d;
   reg [KEY_W-1:0] lo_q;
   reg [KEY_W-1:0] hi_q;
   reg signed [33:0] eff_q;
@@ -181,8 +184,10 @@ module ij2_pcrd_alloc (
   reg signed [ADJ_W-1:0] lowered_q[0:IJ2_MAX_LAYERS-1];
   reg pick_found;
   reg [CAND_LOG2-1:0] pick_index;
-  reg low_logged_q;
-  reg fallback_q;
+  wire low_logged_q;
+  reg low_logged_d;
+  wire fallback_q;
+  reg fallback_d;
   reg [7:0] pk_bytes_q;
   reg fail_found;
   reg [2:0] fail_layer;
@@ -220,6 +225,7 @@ module ij2_pcrd_alloc (
   wire [K_W-1:0] hdr_err_block;
   wire sum_unc_valid;
   wire state_vote_err;
+  wire control_vote_err;
   wire pass_vote_err;
   wire [K_W-1:0] sum_unc_block;
   wire rec_err_valid;
@@ -230,8 +236,10 @@ module ij2_pcrd_alloc (
   reg fill_en_q;
   reg floor_self_q;
   reg [31:0] slack_init_q;
-  reg refilled_q;
-  reg [IJ2_MAX_LAYERS-1:0] low_mask_q;
+  wire refilled_q;
+  reg refilled_d;
+  wire [IJ2_MAX_LAYERS-1:0] low_mask_q;
+  reg [IJ2_MAX_LAYERS-1:0] low_mask_d;
   reg refill_any_q;
   reg [2:0] refill_low_q;
   reg [3:0] gain_scan_q;
@@ -400,82 +408,89 @@ module ij2_pcrd_alloc (
     endcase
   end
 
-  // layer, sizing and fallback control
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      size_mode_q <= IJ2_TMSG_EMIT;
-      layer_q <= 3'd0;
-      size_count_q <= 4'd0;
-      low_logged_q <= 1'b0;
-      fallback_q <= 1'b0;
-      refilled_q <= 1'b0;
-      low_mask_q <= {IJ2_MAX_LAYERS{1'b0}};
-    end else begin
-      case (state_q)
-        A_IDLE: begin
-          if (tile_valid) begin
-            size_mode_q <= IJ2_TMSG_EMIT;
-            layer_q <= 3'd0;
-            low_logged_q <= 1'b0;
-            fallback_q <= 1'b0;
-            refilled_q <= 1'b0;
-            low_mask_q <= {IJ2_MAX_LAYERS{1'b0}};
-          end
+  // voted layer, sizing and fallback control
+  ij2_vote_bit #(
+      .WIDTH(IJ2_MAX_LAYERS + 11)
+  ) u_control_vote (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({size_mode_d, layer_d, size_count_d, low_logged_d, fallback_d, refilled_d, low_mask_d}),
+      .q({size_mode_q, layer_q, size_count_q, low_logged_q, fallback_q, refilled_q, low_mask_q}),
+      .err(control_vote_err)
+  );
+
+  always @(*) begin
+    size_mode_d = size_mode_q;
+    layer_d = layer_q;
+    size_count_d = size_count_q;
+    low_logged_d = low_logged_q;
+    fallback_d = fallback_q;
+    refilled_d = refilled_q;
+    low_mask_d = low_mask_q;
+    case (state_q)
+      A_IDLE: begin
+        if (tile_valid) begin
+          size_mode_d = IJ2_TMSG_EMIT;
+          layer_d = 3'd0;
+          low_logged_d = 1'b0;
+          fallback_d = 1'b0;
+          refilled_d = 1'b0;
+          low_mask_d = {IJ2_MAX_LAYERS{1'b0}};
         end
-        A_NEXT: begin
-          if (!(fill_en_q && round_took_q && next_cost_q <= room_q)) begin
-            if (fallback_q || {1'b0, layer_q} + 4'd1 == layers_q) begin
-              fallback_q <= 1'b0;
-            end else begin
-              layer_q <= layer_q + 3'd1;
-            end
-          end
-        end
-        A_DRAIN: begin
-          if (writes_idle) begin
-            size_mode_q <= IJ2_TMSG_SIZE;
-            size_count_q <= 4'd0;
-          end
-        end
-        A_SIZEWAIT: begin
-          if (t2_size_valid) begin
-            size_count_q <= size_count_q + 4'd1;
-          end
-        end
-        A_CHECK: begin
-          if (!fail_found_q && !refilled_q && refill_any_q) begin
-            layer_q <= refill_low_q;
-            refilled_q <= 1'b1;
-          end else if (fail_found_q) begin
-            if (fall_found_q && retry_q[fall_layer_q] != MAX_RETRY[1:0]) begin
-              layer_q <= fall_layer_q;
-            end
+      end
+      A_NEXT: begin
+        if (!(fill_en_q && round_took_q && next_cost_q <= room_q)) begin
+          if (fallback_q || {1'b0, layer_q} + 4'd1 == layers_q) begin
+            fallback_d = 1'b0;
           end else begin
-            size_mode_q <= IJ2_TMSG_EMIT;
+            layer_d = layer_q + 3'd1;
           end
         end
-        A_FALLBACK: begin
-          if (fall_found_q) begin
-            layer_q <= fall_layer_q;
-            fallback_q <= 1'b1;
-          end
+      end
+      A_DRAIN: begin
+        if (writes_idle) begin
+          size_mode_d = IJ2_TMSG_SIZE;
+          size_count_d = 4'd0;
         end
-        A_LOW: begin
-          // Layers below the empty tile-part count as fitting from now on, so the layers above
-          // them still get their refill.
-          low_logged_q <= 1'b1;
-          if (low_logged_q || ev_in_ready) begin
-            for (layer = 0; layer < IJ2_MAX_LAYERS; layer = layer + 1) begin
-              if (layer <= fail_q) begin
-                low_mask_q[layer] <= 1'b1;
-              end
+      end
+      A_SIZEWAIT: begin
+        if (t2_size_valid) begin
+          size_count_d = size_count_q + 4'd1;
+        end
+      end
+      A_CHECK: begin
+        if (!fail_found_q && !refilled_q && refill_any_q) begin
+          layer_d = refill_low_q;
+          refilled_d = 1'b1;
+        end else if (fail_found_q) begin
+          if (fall_found_q && retry_q[fall_layer_q] != MAX_RETRY[1:0]) begin
+            layer_d = fall_layer_q;
+          end
+        end else begin
+          size_mode_d = IJ2_TMSG_EMIT;
+        end
+      end
+      A_FALLBACK: begin
+        if (fall_found_q) begin
+          layer_d = fall_layer_q;
+          fallback_d = 1'b1;
+        end
+      end
+      A_LOW: begin
+        // Layers below the empty tile-part count as fitting from now on, so the layers above
+        // them still get their refill.
+        low_logged_d = 1'b1;
+        if (low_logged_q || ev_in_ready) begin
+          for (layer = 0; layer < IJ2_MAX_LAYERS; layer = layer + 1) begin
+            if (layer <= fail_q) begin
+              low_mask_d[layer] = 1'b1;
             end
           end
         end
-        default: begin
-        end
-      endcase
-    end
+      end
+      default: begin
+      end
+    endcase
   end
 
   // first layer over its budget, and the highest layer at or below it that still adds passes
@@ -869,7 +884,7 @@ module ij2_pcrd_alloc (
       .mem_b_err(mem_b_err)
   );
 
-  assign vote_err = state_vote_err | pass_vote_err;
+  assign vote_err = state_vote_err | control_vote_err | pass_vote_err;
 
   // events: lost hull reads, failed record writes, budget below the empty tile-part
   always @(*) begin

@@ -172,7 +172,8 @@ module ij2_pcrd_hull (
   reg [4:0] plane_q;
   reg [1:0] third_q;
   reg [PASS_W-1:0] pass_q;
-  reg rd_err_q;
+  wire rd_err_q;
+  reg rd_err_d;
 
   // current pass and running sums
   reg [LEN_W-1:0] p_len_q;
@@ -191,7 +192,8 @@ module ij2_pcrd_hull (
   // stack: top and second in flops, the rest in RAM
   reg [V_W-1:0] top_q;
   reg [V_W-1:0] second_q;
-  reg [PASS_W:0] depth_q;
+  wire [PASS_W:0] depth_q;
+  reg [PASS_W:0] depth_d;
   reg stack_en;
   reg stack_we;
   reg [PASS_W-1:0] stack_addr;
@@ -202,6 +204,10 @@ module ij2_pcrd_hull (
   wire stack_dec_cor;
   wire stack_dec_unc;
   reg stack_rd_q;
+  wire state_vote_err;
+  wire depth_vote_err;
+  wire read_vote_err;
+  wire write_vote_err;
   reg stack_unc_q;
   reg [PASS_W:0] check_index_q;
 
@@ -209,12 +215,15 @@ module ij2_pcrd_hull (
   reg [PASS_W:0] out_index_q;
   reg [V_W-1:0] out_vertex_q;
   reg [23:0] out_fw_q;
-  reg out_done_q;
+  wire out_done_q;
+  reg out_done_d;
 
   // pass record reads
-  reg [PASS_W:0] rd_left_q;
+  wire [PASS_W:0] rd_left_q;
+  reg [PASS_W:0] rd_left_d;
   reg [IJ2_ADDR_W-1:0] rd_addr_q;
-  reg [5:0] rd_flight_q;
+  wire [5:0] rd_flight_q;
+  reg [5:0] rd_flight_d;
   wire [8:0] rd_to_page;
   wire [4:0] rd_burst;
   wire rd_room;
@@ -233,11 +242,16 @@ module ij2_pcrd_hull (
   wire [IJ2_DATA_W-1:0] wq_out_data;
   wire [$clog2(WQ_DEPTH):0] wq_count;
   reg [IJ2_ADDR_W-1:0] wr_addr_q;
-  reg wr_aw_pending_q;
-  reg wr_in_burst_q;
-  reg [4:0] wr_burst_q;
-  reg [4:0] wr_beat_q;
-  reg [5:0] wr_out_q;
+  wire wr_aw_pending_q;
+  reg wr_aw_pending_d;
+  wire wr_in_burst_q;
+  reg wr_in_burst_d;
+  wire [4:0] wr_burst_q;
+  reg [4:0] wr_burst_d;
+  wire [4:0] wr_beat_q;
+  reg [4:0] wr_beat_d;
+  wire [5:0] wr_out_q;
+  reg [5:0] wr_out_d;
   wire [TAG_W-1:0] burst_tag_in;
   wire [TAG_W-1:0] burst_tag;
   wire burst_tag_ready;
@@ -421,7 +435,7 @@ module ij2_pcrd_hull (
       .rst_n(rst_n),
       .d(state_d),
       .q(state_q),
-      .err(vote_err)
+      .err(state_vote_err)
   );
 
   // next state
@@ -515,43 +529,50 @@ module ij2_pcrd_hull (
     endcase
   end
 
-  // block depth and flags
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      depth_q <= {(PASS_W + 1) {1'b0}};
-      rd_err_q <= 1'b0;
-      out_done_q <= 1'b0;
-    end else begin
-      case (state_q)
-        S_SETUP1: begin
-          depth_q <= {{PASS_W{1'b0}}, 1'b1};
-          rd_err_q <= 1'b0;
-          out_done_q <= 1'b0;
+  // voted stack depth and flags
+  ij2_vote_bit #(
+      .WIDTH((PASS_W + 1) + 2)
+  ) u_depth_vote (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({depth_d, rd_err_d, out_done_d}),
+      .q({depth_q, rd_err_q, out_done_q}),
+      .err(depth_vote_err)
+  );
+
+  always @(*) begin
+    depth_d = depth_q;
+    rd_err_d = rd_err_q;
+    out_done_d = out_done_q;
+    case (state_q)
+      S_SETUP1: begin
+        depth_d = {{PASS_W{1'b0}}, 1'b1};
+        rd_err_d = 1'b0;
+        out_done_d = 1'b0;
+      end
+      S_P_WAIT: begin
+        if (rq_out_valid && rq_out_data[84]) begin
+          rd_err_d = 1'b1;
         end
-        S_P_WAIT: begin
-          if (rq_out_valid && rq_out_data[84]) begin
-            rd_err_q <= 1'b1;
-          end
+      end
+      S_POP: begin
+        depth_d = depth_q - 1'b1;
+      end
+      S_PUSH: begin
+        depth_d = depth_q + 1'b1;
+      end
+      S_O_DONE: begin
+        out_done_d = 1'b1;
+      end
+      S_DRAIN: begin
+        if (wq_count == 0 && !wr_in_burst_q && !wr_aw_pending_q && rd_left_q == 0 &&
+            rd_flight_q == 6'd0 && !rq_out_valid) begin
+          out_done_d = 1'b0;
         end
-        S_POP: begin
-          depth_q <= depth_q - 1'b1;
-        end
-        S_PUSH: begin
-          depth_q <= depth_q + 1'b1;
-        end
-        S_O_DONE: begin
-          out_done_q <= 1'b1;
-        end
-        S_DRAIN: begin
-          if (wq_count == 0 && !wr_in_burst_q && !wr_aw_pending_q && rd_left_q == 0 &&
-              rd_flight_q == 6'd0 && !rq_out_valid) begin
-            out_done_q <= 1'b0;
-          end
-        end
-        default: begin
-        end
-      endcase
-    end
+      end
+      default: begin
+      end
+    endcase
   end
 
   assign job_ready = ((state_q == S_EOT) && (wr_out_q == 6'd0) && tq_in_ready) ||
@@ -738,6 +759,7 @@ module ij2_pcrd_hull (
   end
 
   assign cor = stack_rd_q & stack_dec_cor;
+  assign vote_err = state_vote_err | depth_vote_err | read_vote_err | write_vote_err;
 
   // hull area beats: the header, then one segment per hull vertex
   always @(*) begin
@@ -772,23 +794,31 @@ module ij2_pcrd_hull (
   assign mem_ar_len = rd_burst[3:0] - 4'd1;
   assign ar_fire = mem_ar_valid & mem_ar_ready;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_left_q   <= {(PASS_W + 1) {1'b0}};
-      rd_flight_q <= 6'd0;
-    end else begin
-      if (state_q == S_SETUP1) begin
-        rd_left_q <= {1'b0, npass};
-      end else if (ar_fire) begin
-        rd_left_q <= rd_left_q - {{(PASS_W - 4) {1'b0}}, rd_burst};
-      end
-      if (ar_fire && !mem_r_valid) begin
-        rd_flight_q <= rd_flight_q + {1'b0, rd_burst};
-      end else if (ar_fire) begin
-        rd_flight_q <= rd_flight_q + {1'b0, rd_burst} - 6'd1;
-      end else if (mem_r_valid) begin
-        rd_flight_q <= rd_flight_q - 6'd1;
-      end
+  // voted read counters
+  ij2_vote_bit #(
+      .WIDTH((PASS_W + 1) + 6)
+  ) u_read_vote (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({rd_left_d, rd_flight_d}),
+      .q({rd_left_q, rd_flight_q}),
+      .err(read_vote_err)
+  );
+
+  always @(*) begin
+    rd_left_d = rd_left_q;
+    rd_flight_d = rd_flight_q;
+    if (state_q == S_SETUP1) begin
+      rd_left_d = {1'b0, npass};
+    end else if (ar_fire) begin
+      rd_left_d = rd_left_q - {{(PASS_W - 4) {1'b0}}, rd_burst};
+    end
+    if (ar_fire && !mem_r_valid) begin
+      rd_flight_d = rd_flight_q + {1'b0, rd_burst};
+    end else if (ar_fire) begin
+      rd_flight_d = rd_flight_q + {1'b0, rd_burst} - 6'd1;
+    end else if (mem_r_valid) begin
+      rd_flight_d = rd_flight_q - 6'd1;
     end
   end
 
@@ -848,34 +878,42 @@ module ij2_pcrd_hull (
   assign mem_w_data = wq_out_data;
   assign mem_w_last = (wr_beat_q + 5'd1 == wr_burst_q);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_aw_pending_q <= 1'b0;
-      wr_in_burst_q <= 1'b0;
-      wr_burst_q <= 5'd0;
-      wr_beat_q <= 5'd0;
-      wr_out_q <= 6'd0;
-    end else begin
-      if (wr_can_issue) begin
-        wr_aw_pending_q <= 1'b1;
-        wr_burst_q <= wr_burst_len;
+  // voted write burst control
+  ij2_vote_bit #(
+      .WIDTH(18)
+  ) u_write_vote (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({wr_aw_pending_d, wr_in_burst_d, wr_burst_d, wr_beat_d, wr_out_d}),
+      .q({wr_aw_pending_q, wr_in_burst_q, wr_burst_q, wr_beat_q, wr_out_q}),
+      .err(write_vote_err)
+  );
+
+  always @(*) begin
+    wr_aw_pending_d = wr_aw_pending_q;
+    wr_in_burst_d = wr_in_burst_q;
+    wr_burst_d = wr_burst_q;
+    wr_beat_d = wr_beat_q;
+    wr_out_d = wr_out_q;
+    if (wr_can_issue) begin
+      wr_aw_pending_d = 1'b1;
+      wr_burst_d = wr_burst_len;
+    end
+    if (wr_aw_pending_q && mem_aw_ready) begin
+      wr_aw_pending_d = 1'b0;
+      wr_in_burst_d = 1'b1;
+      wr_beat_d = 5'd0;
+    end
+    if (mem_w_valid && mem_w_ready) begin
+      wr_beat_d = wr_beat_q + 5'd1;
+      if (wr_beat_q + 5'd1 == wr_burst_q) begin
+        wr_in_burst_d = 1'b0;
       end
-      if (wr_aw_pending_q && mem_aw_ready) begin
-        wr_aw_pending_q <= 1'b0;
-        wr_in_burst_q <= 1'b1;
-        wr_beat_q <= 5'd0;
-      end
-      if (mem_w_valid && mem_w_ready) begin
-        wr_beat_q <= wr_beat_q + 5'd1;
-        if (wr_beat_q + 5'd1 == wr_burst_q) begin
-          wr_in_burst_q <= 1'b0;
-        end
-      end
-      if (mem_aw_valid && mem_aw_ready && !mem_b_valid) begin
-        wr_out_q <= wr_out_q + 6'd1;
-      end else if (mem_b_valid && !(mem_aw_valid && mem_aw_ready)) begin
-        wr_out_q <= wr_out_q - 6'd1;
-      end
+    end
+    if (mem_aw_valid && mem_aw_ready && !mem_b_valid) begin
+      wr_out_d = wr_out_q + 6'd1;
+    end else if (mem_b_valid && !(mem_aw_valid && mem_aw_ready)) begin
+      wr_out_d = wr_out_q - 6'd1;
     end
   end
 

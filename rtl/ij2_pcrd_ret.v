@@ -126,6 +126,8 @@ module ij2_pcrd_ret (
   // record writer
   wire [2:0] wr_state_q;
   reg [2:0] wr_state_d;
+  wire state_vote_err;
+  wire count_vote_err;
   reg [JOB_W-1:0] wr_job_q;
   reg wr_zero_q;
   reg wr_rewrite_q;
@@ -141,8 +143,10 @@ module ij2_pcrd_ret (
   reg [IJ2_DESC_W-1:0] wr_desc_q;
 
   // outstanding bursts
-  reg [OUT_W-1:0] out_count_q;
-  reg b_err_acc_q;
+  wire [OUT_W-1:0] out_count_q;
+  reg [OUT_W-1:0] out_count_d;
+  wire b_err_acc_q;
+  reg b_err_acc_d;
 
   wire [IJ2_CFG_W-1:0] ret_cfg;
   wire [IJ2_CFG_W-1:0] rw_cfg;
@@ -302,7 +306,7 @@ module ij2_pcrd_ret (
       .rst_n(rst_n),
       .d(wr_state_d),
       .q(wr_state_q),
-      .err(vote_err)
+      .err(state_vote_err)
   );
 
   // next record writer state
@@ -466,19 +470,29 @@ module ij2_pcrd_ret (
       .count(tag_count)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_count_q <= {OUT_W{1'b0}};
-      b_err_acc_q <= 1'b0;
-    end else begin
-      if (aw_fire && !mem_b_valid) begin
-        out_count_q <= out_count_q + 1'b1;
-      end else if (mem_b_valid && !aw_fire) begin
-        out_count_q <= out_count_q - 1'b1;
-      end
-      if (mem_b_valid) begin
-        b_err_acc_q <= tag_out_data[TAG_LAST] ? 1'b0 : (b_err_acc_q | mem_b_err);
-      end
+  assign vote_err = state_vote_err | count_vote_err;
+
+  // voted bursts outstanding
+  ij2_vote_bit #(
+      .WIDTH(OUT_W + 1)
+  ) u_count_vote (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({out_count_d, b_err_acc_d}),
+      .q({out_count_q, b_err_acc_q}),
+      .err(count_vote_err)
+  );
+
+  always @(*) begin
+    out_count_d = out_count_q;
+    b_err_acc_d = b_err_acc_q;
+    if (aw_fire && !mem_b_valid) begin
+      out_count_d = out_count_q + 1'b1;
+    end else if (mem_b_valid && !aw_fire) begin
+      out_count_d = out_count_q - 1'b1;
+    end
+    if (mem_b_valid) begin
+      b_err_acc_d = tag_out_data[TAG_LAST] ? 1'b0 : (b_err_acc_q | mem_b_err);
     end
   end
 
