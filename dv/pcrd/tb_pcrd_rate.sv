@@ -61,7 +61,7 @@ module tb_pcrd_rate;
   int stack_cor_count = 0;
   int summary_cor_count = 0;
   int vote_cor_count = 0;
-  int vote_err_count[4] = '{0, 0, 0, 0};
+  int vote_err_count[9] = '{9{0}};
   int stack_unc_events = 0;
   int summary_unc_events = 0;
 
@@ -282,28 +282,34 @@ module tb_pcrd_rate;
       stack_cor_count += int'(u_pcrd.stack_cor);
       summary_cor_count += int'(u_pcrd.summary_cor);
       vote_cor_count += int'(cor[0][IJ2_COR_VOTE]);
-      vote_err_count[0] += int'(u_pcrd.ret_vote_err);
-      vote_err_count[1] += int'(u_pcrd.hull_vote_err);
-      vote_err_count[2] += int'(u_pcrd.u_alloc.state_vote_err);
-      vote_err_count[3] += int'(u_pcrd.u_alloc.pass_vote_err);
+      vote_err_count[0] += int'(u_pcrd.u_ret.u_state_vote.err);
+      vote_err_count[1] += int'(u_pcrd.u_ret.u_count_vote.err);
+      vote_err_count[2] += int'(u_pcrd.u_hull.u_state_vote.err);
+      vote_err_count[3] += int'(u_pcrd.u_hull.u_depth_vote.err);
+      vote_err_count[4] += int'(u_pcrd.u_hull.u_read_vote.err);
+      vote_err_count[5] += int'(u_pcrd.u_hull.u_write_vote.err);
+      vote_err_count[6] += int'(u_pcrd.u_alloc.u_state_vote.err);
+      vote_err_count[7] += int'(u_pcrd.u_alloc.u_control_vote.err);
+      vote_err_count[8] += int'(u_pcrd.u_alloc.u_pass.u_issue_vote.err);
     end
   end
 
   // Flip bits of hull stack word 1 once the last pass of the block is pushed, so the word is
-  // read before its header is written. The stack array is split over three macros of 64 bits.
+  // read before its header is written. The stack array is split over three macros of 64 bits,
+  // and bits 64 up hold the vertex length, so a flip that is not corrected changes the records.
   task automatic upset_stack(int k, int bits);
     wait (u_pcrd.u_hull.state_q == u_pcrd.u_hull.S_P_NEXT &&
           u_pcrd.u_hull.job_q[u_pcrd.u_hull.JOB_K+:11] == 11'(k) &&
           u_pcrd.u_hull.pass_q + 7'd1 == u_pcrd.u_hull.npass);
     @(negedge clk);
     for (int b = 0; b < bits; b++) begin
-      u_pcrd.u_hull.u_stack.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[1][b] ^= 1'b1;
+      u_pcrd.u_hull.u_stack.g_macro.g_row[0].g_col[1].g_kind.u_macro.mem_q[1][b] ^= 1'b1;
     end
     $display("tb_pcrd_rate: %0d bits of hull stack word 1 of block %0d flipped, cycle %0d", bits,
              k, cycle);
   endtask
 
-  // flip bits of a block summary before the first layer is searched
+  // flip segment count bits of a block summary before the first layer is searched
   task automatic upset_summary(int k, int bits);
     wait (u_pcrd.u_alloc.state_q == u_pcrd.u_alloc.A_LAYER);
     @(negedge clk);
@@ -315,17 +321,27 @@ module tb_pcrd_rate;
              cycle);
   endtask
 
-  // flip one copy of every voter while it is in use
+  // flip one copy of every voter while it is in use, one voter a cycle
   task automatic upset_votes();
     wait (u_pcrd.u_ret.wr_state_q == u_pcrd.u_ret.ST_W);
     @(negedge clk);
     u_pcrd.u_ret.u_state_vote.copy_a_q[0] ^= 1'b1;
+    @(negedge clk);
+    u_pcrd.u_ret.u_count_vote.copy_b_q[0] ^= 1'b1;
     wait (u_pcrd.u_hull.state_q == u_pcrd.u_hull.S_P_SHIFT);
     @(negedge clk);
     u_pcrd.u_hull.u_state_vote.copy_b_q[1] ^= 1'b1;
+    @(negedge clk);
+    u_pcrd.u_hull.u_depth_vote.copy_c_q[3] ^= 1'b1;
+    @(negedge clk);
+    u_pcrd.u_hull.u_read_vote.copy_a_q[2] ^= 1'b1;
+    @(negedge clk);
+    u_pcrd.u_hull.u_write_vote.copy_b_q[4] ^= 1'b1;
     wait (u_pcrd.u_alloc.state_q == u_pcrd.u_alloc.A_SEARCH);
     @(negedge clk);
     u_pcrd.u_alloc.u_state_vote.copy_c_q[2] ^= 1'b1;
+    @(negedge clk);
+    u_pcrd.u_alloc.u_control_vote.copy_a_q[9] ^= 1'b1;
     repeat (20) @(negedge clk);
     u_pcrd.u_alloc.u_pass.u_issue_vote.copy_a_q[14] ^= 1'b1;
     $display("tb_pcrd_rate: one copy of every voter flipped, cycle %0d", cycle);
@@ -488,7 +504,7 @@ module tb_pcrd_rate;
           summary_cor_count, upset_bits));
     voters_once = 0;
     foreach (vote_err_count[voter]) voters_once += int'(vote_err_count[voter] == 1);
-    check(vote_err_count.sum() == voters_once && voters_once == (upset_bits == 1 ? 4 : 0) &&
+    check(vote_err_count.sum() == voters_once && voters_once == (upset_bits == 1 ? 9 : 0) &&
           vote_cor_count == voters_once, $sformatf(
           "voter corrections %p, %0d counted", vote_err_count, vote_cor_count));
     check(stack_unc_events == (upset_bits == 2 ? 1 : 0) &&
