@@ -201,40 +201,48 @@ Protection
 ----------
 
 The RAMs that hold a value across cycles carry SECDED. A corrected word is counted in
-``COR_COUNT[3]`` on every read, and the stored word keeps its error until it is written again. The
-sequencer states and the issue control of the segment stream are held in bitwise voters
-(``ij2_vote_bit``), because each is a loop of one cycle from its own value. Every cycle the three
-copies are reloaded from the next value of the majority, so a single wrong copy is repaired in the
-next cycle and counted in ``COR_COUNT[5]``.
+``COR_COUNT[3]`` on every read, and the stored word keeps its error until it is written again.
+The control state is held in bitwise voters (``ij2_vote_bit``), because each register is a loop
+of one cycle from its own value. Every cycle the three copies are reloaded from the next value of
+the majority, so a single wrong copy is repaired in the next cycle and counted in
+``COR_COUNT[5]``. A bitwise voter always has a majority, so it has no uncorrectable case.
 
-================================== ===================== ===============================================
-store                              protection            action on an error that cannot be corrected
-================================== ===================== ===============================================
-hull stack, 128 x 167 bits         SECDED                empty hull, PCRD_MERR detail 6
+====================================== ============== ============================================
+store                                  protection     action on an error that cannot be corrected
+====================================== ============== ============================================
+hull stack, 128 x 167 bits             SECDED         empty hull, PCRD_MERR detail 6
 (ij2_pcrd_hull)
-block summary, 2,048 x 66 bits     SECDED                summary read as zero, PCRD_MERR detail 7
+block summary, 2,048 x 66 bits         SECDED         summary read as zero, PCRD_MERR detail 7
 (ij2_pcrd_pass)
-hull builder state (5 bits)        bitwise vote          none, a bitwise voter always has a majority
-allocator state (5 bits)           bitwise vote          none
-record writer state (3 bits)       bitwise vote          none
-(ij2_pcrd_ret)
-segment issue control, 44 bits:    bitwise vote          none
-busy flags, block counter, blocks
-pending, beats in flight, beats
-left (ij2_pcrd_pass)
-================================== ===================== ===============================================
+record writer state, bursts            bitwise vote   none
+outstanding (ij2_pcrd_ret)
+hull builder state, stack depth, read  bitwise vote   none
+error and done flags, pass reads left
+and in flight, write burst control
+(ij2_pcrd_hull)
+allocator state, layer, sizing count,  bitwise vote   none
+size mode, refill, fallback and
+BUDGET_LOW flags (ij2_pcrd_alloc)
+segment issue control: busy flags,     bitwise vote   none
+block counter, blocks pending, beats
+in flight, beats left (ij2_pcrd_pass)
+====================================== ============== ============================================
 
-The following stores are not protected:
+The unit has no tile or slot counter of its own, because the tile, slot and block travel with
+every retirement and job. The following stores are not protected:
 
 * The queues (``ij2_fifo``: job, tile, rewrite, burst tag, record, marker and event queues) and
   their pointers. The queue primitive is shared by every unit, and a protected variant is not
   built yet.
-* The allocator's layer, sizing and fallback control (``layer_q``, ``size_count_q``, refill and
-  fallback flags). They feed the per-layer tables of the search, which has 3 ps of slack.
-* The hull builder's depth, pass and read counters and the burst counters of the three parts.
+* The block counter of the summary load and the segment index of the stream (``count_k_q``,
+  ``seg_index_q`` in ij2_pcrd_pass). Both are cleared at the start of every pass, but a flip of
+  the block counter during the summary load writes the later summaries to the wrong blocks. They
+  sit in front of the summary RAM and the candidate multipliers, whose paths have no slack to
+  spare.
 * Datapath values rebuilt for every block or pass: the top two hull vertices, the candidate keys,
-  sums and estimates, and the per-layer budgets, keys and sizes. A wrong value there changes which
-  passes are chosen, and the sizing run still measures every layer against its budget.
+  sums and estimates, and the per-layer budgets, keys, corrections and sizes. A wrong value there
+  changes which passes are chosen, and the sizing run still measures every layer against its
+  budget.
 
 Limits
 ------
@@ -289,14 +297,14 @@ run. In ``lost_passes`` the pass records of two blocks cannot be read, and in ``
 hull writes of one block fail, so the testbench also checks that every failed hull burst logs
 PCRD_MERR detail 3 with that block. A last run repeats ``three_layers`` from a random start state.
 
-Two cases take upsets in tile 0. In ``three_layers`` one bit of hull stack word 1 is flipped
-after the last pass of a block is pushed, one bit of another block's summary is flipped before the
-first layer is searched, and one copy of every voter is flipped while it is in use. The records
-must equal the model's, both RAMs must report corrected words, and every voter must report
-exactly one disagreement, counted in ``COR_COUNT[5]``. In ``lost_passes`` two bits of each of the
-same words are flipped. Both blocks must get zero passes, with one PCRD_MERR of detail 6 that
-names the block, tile, band, resolution and subband, and one of detail 7 that names the block,
-tile and band. ``make test-pcrd-rate-long``
+Two cases take upsets in tile 0. In ``three_layers`` one length bit of hull stack word 1 is
+flipped after the last pass of a block is pushed, one segment count bit of another block's
+summary is flipped before the first layer is searched, and one copy of each of the nine voters is
+flipped while it is in use. The records must equal the model's, both RAMs must report corrected
+words, and every voter must report exactly one disagreement, counted in ``COR_COUNT[5]``. In
+``lost_passes`` two bits of each of the same words are flipped. Both blocks must get zero passes,
+with one PCRD_MERR of detail 6 that names the block, tile, band, resolution and subband, and one
+of detail 7 that names the block, tile and band. ``make test-pcrd-rate-long``
 runs ``eight_layers_2048``, a 2,048 x 2,048 tile with 1,024 blocks and the budgets of
 ``eight_layers``, with the same checks. Its layers use 40582/40960, 80908/81920, 162246/163840,
 243827/245760, 366258/368640, 529544/532480, 692631/696320 and 835243/839680 bytes, and its
