@@ -277,7 +277,9 @@ Verification
 layers starting with rate 0) under tile-message backpressure and checks every record against the
 retirement. It covers failed record writes (rewritten with zero passes), records across a 4 KB
 page, a re-encoded block that retires again with other fields after its tile has gone (its record
-must stay as it was and the next tile must not count it) and a reset in the middle of a tile, and runs a second time from a random start state.
+must stay as it was and the next tile must not count it) and a reset in the middle of a tile, and runs a second time from a random start state. One copy of each record writer voter is
+flipped during a record write, and exactly two voter corrections and no memory correction must
+be counted.
 
 ``dv/pcrd/tb_pcrd_rate.sv`` connects ij2_pcrd to ij2_t2. ``dv/pcrd/rate_case.py`` codes synthetic
 tiles with the reference model and the testbench retires their blocks, with the model's pass

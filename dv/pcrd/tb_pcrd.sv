@@ -120,6 +120,27 @@ module tb_pcrd;
     end
   end
 
+  // corrections reported by the unit
+  int memory_cor_count = 0;
+  int vote_cor_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      memory_cor_count += int'(cor[IJ2_COR_T2]);
+      vote_cor_count += int'(cor[IJ2_COR_VOTE]);
+    end
+  end
+
+  // flip one copy of each record writer voter while a record is written
+  task automatic upset_writer_votes();
+    wait (dut.u_ret.wr_state_q == dut.u_ret.ST_W);
+    @(negedge clk);
+    dut.u_ret.u_state_vote.copy_b_q[1] ^= 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    dut.u_ret.u_count_vote.copy_c_q[0] ^= 1'b1;
+  endtask
+
   function automatic void check(bit ok, string what);
     if (ok) begin
       passed++;
@@ -329,6 +350,20 @@ module tb_pcrd;
       tile++;
     end
 
+    // one wrong copy in each record writer voter, repaired and counted
+    $display("tb_pcrd: voter upsets during record writes");
+    while (tiles_expected.size() > 0) @(posedge clk);
+    repeat (5) @(posedge clk);
+    check(vote_cor_count == 0, $sformatf("%0d voter corrections before any upset", vote_cor_count));
+    fork
+      upset_writer_votes();
+    join_none
+    run_tile(1'b1, 2, tile, 11, 12, 1'b0);
+    tile++;
+    while (tiles_expected.size() > 0) @(posedge clk);
+    repeat (5) @(posedge clk);
+    check(vote_cor_count == 2, $sformatf("%0d voter corrections after two upsets", vote_cor_count));
+
     // A re-encoded block retires again after its tile has gone; its record must not change and
     // the next tile must not count it.
     $display("tb_pcrd: re-encoded block retires again");
@@ -423,6 +458,9 @@ module tb_pcrd;
     check(tiles_seen == tile, $sformatf("%0d tile messages, expected %0d", tiles_seen, tile));
     check(events_seen == events_expected, $sformatf(
           "%0d events, expected %0d", events_seen, events_expected));
+    check(memory_cor_count == 0 && vote_cor_count == 2, $sformatf(
+          "%0d memory and %0d voter corrections, expected 0 and 2", memory_cor_count,
+          vote_cor_count));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_pcrd failed");
     $finish;
