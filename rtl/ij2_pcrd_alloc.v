@@ -278,7 +278,7 @@ module ij2_pcrd_alloc (
   assign pcrd_tile_valid = (state_q == A_EMIT) || (state_q == A_SIZE);
   assign pcrd_tile_data = {size_mode_q, tile_q[IJ2_TMSG_W-2:0]};
 
-  // voted sequencer state
+  // vote the sequencer state
   ij2_vote_bit #(
       .WIDTH(5),
       .RESET_VALUE(A_IDLE)
@@ -290,7 +290,7 @@ module ij2_pcrd_alloc (
       .err(state_vote_err)
   );
 
-  // next state
+  // choose the next state
   always @(*) begin
     state_d = state_q;
     case (state_q)
@@ -408,7 +408,7 @@ module ij2_pcrd_alloc (
     endcase
   end
 
-  // voted layer, sizing and fallback control
+  // vote the layer, sizing and fallback control
   ij2_vote_bit #(
       .WIDTH(IJ2_MAX_LAYERS + 11)
   ) u_control_vote (
@@ -419,6 +419,7 @@ module ij2_pcrd_alloc (
       .err(control_vote_err)
   );
 
+  // step the layer, sizing and fallback control
   always @(*) begin
     size_mode_d = size_mode_q;
     layer_d = layer_q;

@@ -426,7 +426,7 @@ module ij2_pcrd_hull (
   assign cmp_new = float36(prod_new_q, fbc_q[23:16]);
   assign pop_now = (cmp_top <= cmp_new);
 
-  // voted sequencer state
+  // vote the sequencer state
   ij2_vote_bit #(
       .WIDTH(5),
       .RESET_VALUE(S_IDLE)
@@ -438,7 +438,7 @@ module ij2_pcrd_hull (
       .err(state_vote_err)
   );
 
-  // next state
+  // choose the next state
   always @(*) begin
     state_d = state_q;
     case (state_q)
@@ -529,7 +529,7 @@ module ij2_pcrd_hull (
     endcase
   end
 
-  // voted stack depth and flags
+  // vote the stack depth and flags
   ij2_vote_bit #(
       .WIDTH((PASS_W + 1) + 2)
   ) u_depth_vote (
@@ -540,6 +540,7 @@ module ij2_pcrd_hull (
       .err(depth_vote_err)
   );
 
+  // step the stack depth and flags
   always @(*) begin
     depth_d = depth_q;
     rd_err_d = rd_err_q;
@@ -794,7 +795,7 @@ module ij2_pcrd_hull (
   assign mem_ar_len = rd_burst[3:0] - 4'd1;
   assign ar_fire = mem_ar_valid & mem_ar_ready;
 
-  // voted read counters
+  // vote the read counters
   ij2_vote_bit #(
       .WIDTH((PASS_W + 1) + 6)
   ) u_read_vote (
@@ -805,6 +806,7 @@ module ij2_pcrd_hull (
       .err(read_vote_err)
   );
 
+  // step the read counters
   always @(*) begin
     rd_left_d = rd_left_q;
     rd_flight_d = rd_flight_q;
@@ -878,7 +880,7 @@ module ij2_pcrd_hull (
   assign mem_w_data = wq_out_data;
   assign mem_w_last = (wr_beat_q + 5'd1 == wr_burst_q);
 
-  // voted write burst control
+  // vote the write burst control
   ij2_vote_bit #(
       .WIDTH(18)
   ) u_write_vote (
@@ -889,6 +891,7 @@ module ij2_pcrd_hull (
       .err(write_vote_err)
   );
 
+  // step the write burst control
   always @(*) begin
     wr_aw_pending_d = wr_aw_pending_q;
     wr_in_burst_d = wr_in_burst_q;

@@ -341,7 +341,7 @@ module ij2_pcrd_pass (
   assign iss_lookup = iss_busy_q && !iss_blk_valid_q && !iss_seg_busy_q &&
       (run_kind != RUN_COUNTS);
 
-  // voted issue control
+  // vote the issue control
   ij2_vote_bit #(
       .WIDTH(ISSUE_W)
   ) u_issue_vote (
@@ -354,7 +354,7 @@ module ij2_pcrd_pass (
       .err(vote_err)
   );
 
-  // next issue control
+  // step the issue control
   always @(*) begin
     iss_busy_d = iss_busy_q;
     iss_blk_valid_d = iss_blk_valid_q;

@@ -297,7 +297,7 @@ module ij2_pcrd_ret (
   assign first_burst_beats = ({5'd0, beats_left} > beats_to_page) ? beats_to_page[BEAT_W-1:0] :
       beats_left;
 
-  // voted record writer state
+  // vote the record writer state
   ij2_vote_bit #(
       .WIDTH(3),
       .RESET_VALUE(ST_IDLE)
@@ -309,7 +309,7 @@ module ij2_pcrd_ret (
       .err(state_vote_err)
   );
 
-  // next record writer state
+  // choose the next writer state
   always @(*) begin
     wr_state_d = wr_state_q;
     case (wr_state_q)
@@ -345,7 +345,7 @@ module ij2_pcrd_ret (
     endcase
   end
 
-  // beat counters
+  // step the beat counters
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_beat_q <= {BEAT_W{1'b0}};
@@ -472,7 +472,7 @@ module ij2_pcrd_ret (
 
   assign vote_err = state_vote_err | count_vote_err;
 
-  // voted bursts outstanding
+  // vote the bursts outstanding
   ij2_vote_bit #(
       .WIDTH(OUT_W + 1)
   ) u_count_vote (
@@ -483,6 +483,7 @@ module ij2_pcrd_ret (
       .err(count_vote_err)
   );
 
+  // step the bursts outstanding
   always @(*) begin
     out_count_d = out_count_q;
     b_err_acc_d = b_err_acc_q;
