@@ -238,9 +238,8 @@ every retirement and job. The following stores are not protected:
   built yet.
 * The block counter of the summary load and the segment index of the stream (``count_k_q``,
   ``seg_index_q`` in ij2_pcrd_pass). Both are cleared at the start of every pass, but a flip of
-  the block counter during the summary load writes the later summaries to the wrong blocks. They
-  sit in front of the summary RAM and the candidate multipliers, whose paths have no slack to
-  spare.
+  the block counter during the summary load writes the later summaries to the wrong blocks.
+  Voting them has not been tried against the clock yet.
 * Datapath values rebuilt for every block or pass: the top two hull vertices, the candidate keys,
   sums and estimates, and the per-layer budgets, keys, corrections and sizes. A wrong value there
   changes which passes are chosen, and the sizing run still measures every layer against its
