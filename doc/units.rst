@@ -179,6 +179,8 @@ the codestream unit                        the spare area (REPLAY_UNC)
 tile message or block number of the        logged once (CS_VOTE_UNC) and the first copy is used; a wrong
 codestream unit without a majority         block number fails its CRC check and is handled as a CRC
                                            mismatch
+uncorrectable rate-control hull stack or   the block gets zero passes (PCRD_MERR, detail 6 or 7)
+block summary word
 ========================================== =============================================================
 
 A rebuilt tile-part resumes output at the byte offset already reached, once the CRC-32 of its

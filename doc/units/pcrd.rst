@@ -44,7 +44,9 @@ mem_ar_*, mem_r_*   both                 memory read port (client IJ2_CL_PCRD)
 mem_aw_*, mem_w_*,  both                 memory write port
 mem_b_*
 ev_*                out   IJ2_EV_W       events (valid/ready)
-cor                 out   IJ2_NCOR       correctable-error pulses; none in this unit
+cor                 out   IJ2_NCOR       correctable-error pulses: source 3 for a corrected hull stack
+                                         or block summary word, source 5 for a voter copy that
+                                         disagreed (one cycle after the read or the upset)
 =================== ===== ============== ============================================================
 
 A bank is lossless when LAYER_RATE[0] is 0. Then every layer takes all passes, because a layer of
@@ -98,7 +100,9 @@ further distortion is skipped, and the top of the stack is removed while its slo
 vertex below does not exceed the slope to the new point. The
 slopes are compared by cross-multiplying a 16-bit floating mantissa of each distortion step with
 the other step's length, so no division is needed. The top two vertices are held in flops and the
-rest in a 128-entry RAM.
+rest in a 128-entry SECDED RAM. Once the last pass is pushed, every RAM word of the hull is read
+once before the header is written, so a word that cannot be corrected gives the block an empty
+hull instead of a header that promises a damaged segment.
 
 Each hull step is then weighted by the subband weight, the squared synthesis norm of the subband
 (a constant table for 5/3 and 9/7 at levels 1 to 5) times, for 9/7, the square of the QSTEP step
@@ -121,7 +125,7 @@ Allocation
 ----------
 
 The allocator follows the rules of ``doc/coding.rst`` (rate control) and writes the records they
-define. It first reads every block's hull header into a 2,048-entry summary RAM. All later work
+define. It first reads every block's hull header into a 2,048-entry SECDED summary RAM. All later work
 is done in passes (ij2_pcrd_pass), each streaming the hull segments of every block of the tile
 from memory in block order, one beat a cycle. A block with segments first sends one or two record beats of its
 own, which give its floor: the record of the layer below and, in a later fill round, its own
@@ -167,13 +171,15 @@ period of one band-tile with four bands at the full input rate is 2.25 cycles pe
 case (``make`` target)               tile     budgeted  sizing   allocation   band-tile
                                               layers    runs     cycles       period
 ==================================== ======== ========= ======== ============ ==============
-eight_layers (``test-pcrd``)         256      8         2        101,965      147,456
-eight_layers_2048                    2,048    8         1        1,076,265    9,437,184
+eight_layers (``test-pcrd``)         256      8         2        102,350      147,456
+eight_layers_2048                    2,048    8         1        1,076,417    9,437,184
 (``test-pcrd-rate-long``)
-three_layers (``test-pcrd``)         256      3         1        28,899       147,456
+three_layers (``test-pcrd``)         256      3         1        29,222       147,456
 ==================================== ======== ========= ======== ============ ==============
 
 The testbench memory answers reads after 120 cycles and writes after 40, with no other client.
+The read-back of the hull stack costs one cycle per stored vertex, which adds up to 290 cycles
+to the allocation time of the 256 x 256 cases.
 
 Errors
 ------
@@ -187,12 +193,65 @@ pass record read error            detail 2; the block gets an empty hull (zero p
 hull write error                  detail 3 per failed burst, with its block; logged only
 hull header read error            detail 4; the block gets zero passes
 layer record write error          detail 5; logged only
+hull stack word uncorrectable     detail 6, with its block; the block gets an empty hull
+                                  (zero passes)
+block summary word uncorrectable  detail 7, with its block; the summary reads as zero, so the
+                                  block gets zero passes; only the first in a tile is logged
 floor record read error           not logged; that floor is taken as 0 for the pass
 budget below the empty tile-part  BUDGET_LOW, detail the failing layer
 ================================= ========================================================
 
+The resolution and subband fields of details 4 and 7 are 0, because the allocator holds only
+the block number.
+
 Events of the three parts pass through one two-entry queue, retirement side first. A part whose
 own four-entry event queue is full counts the dropped event.
+
+Protection
+----------
+
+The RAMs that hold a value across cycles carry SECDED. A corrected word is counted in
+``COR_COUNT[3]`` on every read, and the stored word keeps its error until it is written again.
+The control state is held in bitwise voters (``ij2_vote_bit``), because each register is a loop
+of one cycle from its own value. Every cycle the three copies are reloaded from the next value of
+the majority, so a single wrong copy is repaired in the next cycle and counted in
+``COR_COUNT[5]``. A bitwise voter always has a majority, so it has no uncorrectable case.
+
+====================================== ============== ============================================
+store                                  protection     action on an error that cannot be corrected
+====================================== ============== ============================================
+hull stack, 128 x 167 bits             SECDED         empty hull, PCRD_MERR detail 6
+(ij2_pcrd_hull)
+block summary, 2,048 x 66 bits         SECDED         summary read as zero, PCRD_MERR detail 7
+(ij2_pcrd_pass)
+record writer state, bursts            bitwise vote   none
+outstanding (ij2_pcrd_ret)
+hull builder state, stack depth, read  bitwise vote   none
+error and done flags, pass reads left
+and in flight, write burst control
+(ij2_pcrd_hull)
+allocator state, layer, sizing count,  bitwise vote   none
+size mode, refill, fallback and
+BUDGET_LOW flags (ij2_pcrd_alloc)
+segment issue control: busy flags,     bitwise vote   none
+block counter, blocks pending, beats
+in flight, beats left (ij2_pcrd_pass)
+====================================== ============== ============================================
+
+The unit has no tile or slot counter of its own, because the tile, slot and block travel with
+every retirement and job. The following stores are not protected:
+
+* The queues (``ij2_fifo``: job, tile, rewrite, burst tag, record, marker and event queues) and
+  their pointers. The queue primitive is shared by every unit, and a protected variant is not
+  built yet.
+* The block counter of the summary load and the segment index of the stream (``count_k_q``,
+  ``seg_index_q`` in ij2_pcrd_pass). Both are cleared at the start of every pass, but a flip of
+  the block counter during the summary load writes the later summaries to the wrong blocks.
+  Voting them has not been tried against the clock yet.
+* Datapath values rebuilt for every block or pass: the top two hull vertices, the candidate keys,
+  sums and estimates, and the per-layer budgets, keys, corrections and sizes. A wrong value there
+  changes which passes are chosen, and the sizing run still measures every layer against its
+  budget.
 
 Limits
 ------
@@ -211,6 +270,11 @@ Limits
   the per-block cycles of every pass and sizing run do not shrink with its height. At the top level
   such tiles took 282,965 to 407,973 cycles against their period of 147,456 (review finding R3-6).
   The unit testbench does not run such a tile.
+* A block summary that becomes uncorrectable after a lower layer of its tile was written gives
+  the block zero passes in the later layers only, so its records are no longer nested. The
+  testbench upsets the summary before the first layer is searched.
+* A hull stack word is read twice (the check and the output). When the second bit of a word flips
+  between the two reads, the damaged segment is written.
 * Fixed-rate padding is written by ij2_cs from the size that ij2_t2 measures (``doc/units/cs.rst``).
 
 Verification
@@ -222,7 +286,9 @@ Verification
 layers starting with rate 0) under tile-message backpressure and checks every record against the
 retirement. It covers failed record writes (rewritten with zero passes), records across a 4 KB
 page, a re-encoded block that retires again with other fields after its tile has gone (its record
-must stay as it was and the next tile must not count it) and a reset in the middle of a tile, and runs a second time from a random start state.
+must stay as it was and the next tile must not count it) and a reset in the middle of a tile, and runs a second time from a random start state. One copy of each record writer voter is
+flipped during a record write, and exactly two voter corrections and no memory correction must
+be counted.
 
 ``dv/pcrd/tb_pcrd_rate.sv`` connects ij2_pcrd to ij2_t2. ``dv/pcrd/rate_case.py`` codes synthetic
 tiles with the reference model and the testbench retires their blocks, with the model's pass
@@ -240,7 +306,16 @@ script checks the following:
 A case listed in ``dv/pcrd/KNOWN_ISSUES`` for one of these checks is reported without failing the
 run. In ``lost_passes`` the pass records of two blocks cannot be read, and in ``lost_hull`` the
 hull writes of one block fail, so the testbench also checks that every failed hull burst logs
-PCRD_MERR detail 3 with that block. A last run repeats ``three_layers`` from a random start state. ``make test-pcrd-rate-long``
+PCRD_MERR detail 3 with that block. A last run repeats ``three_layers`` from a random start state.
+
+Two cases take upsets in tile 0. In ``three_layers`` one length bit of hull stack word 1 is
+flipped after the last pass of a block is pushed, one segment count bit of another block's
+summary is flipped before the first layer is searched, and one copy of each of the nine voters is
+flipped while it is in use. The records must equal the model's, both RAMs must report corrected
+words, and every voter must report exactly one disagreement, counted in ``COR_COUNT[5]``. In
+``lost_passes`` two bits of each of the same words are flipped. Both blocks must get zero passes,
+with one PCRD_MERR of detail 6 that names the block, tile, band, resolution and subband, and one
+of detail 7 that names the block, tile and band. ``make test-pcrd-rate-long``
 runs ``eight_layers_2048``, a 2,048 x 2,048 tile with 1,024 blocks and the budgets of
 ``eight_layers``, with the same checks. Its layers use 40582/40960, 80908/81920, 162246/163840,
 243827/245760, 366258/368640, 529544/532480, 692631/696320 and 835243/839680 bytes, and its
@@ -250,21 +325,22 @@ records equal the model's.
 case             settings                              bytes used / budget per layer                sizing   allocation
                                                                                                     runs     cycles
 ================ ===================================== ============================================ ======== ==========
-three_layers     256 x 256, 5 levels, 64/256/640       2029/2048, 8123/8192, 20397/20480             1        28,899
-tight_markers    300 x 200, RPCL, SOP, EPH, 16/96      395/400, 2375/2400; 65/68, 410/412            2; 3     28,552;
-                                                                                                             40,477
-last_unlimited   256 x 128, 128 then 0                 2029/2048, all passes                        1        14,916
-near_full        256 x 256, SOP, 1100/1300             35195/35200, 41581/41600                     2        33,281
-one_level        256 x 256, 1 level, SOP, EPH,         946/960, 1902/1920, 2858/2880                1        20,831
+three_layers     256 x 256, 5 levels, 64/256/640       2029/2048, 8123/8192, 20397/20480             1        29,222
+tight_markers    300 x 200, RPCL, SOP, EPH, 16/96      395/400, 2375/2400; 65/68, 410/412            2; 3     28,948;
+                                                                                                             40,910
+last_unlimited   256 x 128, 128 then 0                 2029/2048, all passes                        1        15,247
+near_full        256 x 256, SOP, 1100/1300             35195/35200, 41581/41600                     2        33,686
+one_level        256 x 256, 1 level, SOP, EPH,         946/960, 1902/1920, 2858/2880                1        21,144
                  30/60/90
-two_tiles_flat   512 x 256, RPCL, EPH, 200/201         6298/6400, 6307/6432; 6372/6400, 6381/6432   2; 1     24,536;
-                                                                                                             23,236
-slow_growth      256 x 256, SOP, EPH, 8/9/10/11        181/256, 235/288, 289/320, 343/352 (of        3        66,370
+two_tiles_flat   512 x 256, RPCL, EPH, 200/201         6298/6400, 6307/6432; 6372/6400, 6381/6432   2; 1     24,954;
+                                                                                                             23,449
+slow_growth      256 x 256, SOP, EPH, 8/9/10/11        181/256, 235/288, 289/320, 343/352 (of        3        66,904
                                                        190, 244, 298 and 352 reachable)
-starved          256 x 256, SOP, EPH, 1/40             BUDGET_LOW, layer 0 empty, 1273/1280         2        21,827
-lost_passes      256 x 256, 4 levels, 200 then 0       6382/6400, all passes; blocks 3 and 11 empty 1        15,788
-lost_hull        256 x 256, 4 levels, 200 then 0       6374/6400, all passes; block 5 empty         1        16,687
-eight_layers     256 x 256, 5 levels, 20/40/80/120/    630/640, 1266/1280, 2537/2560, 3806/3840,    2        101,965
+starved          256 x 256, SOP, EPH, 1/40             BUDGET_LOW, layer 0 empty, 1273/1280         2        22,256
+lost_passes      256 x 256, 4 levels, 200 then 0       6395/6400, all passes; blocks 0, 1, 3 and    1        15,759
+                                                       11 empty
+lost_hull        256 x 256, 4 levels, 200 then 0       6374/6400, all passes; block 5 empty         1        16,979
+eight_layers     256 x 256, 5 levels, 20/40/80/120/    630/640, 1266/1280, 2537/2560, 3806/3840,    2        102,350
                  180/260/340/410                       5718/5760, 8253/8320, 10719/10880,
                                                        12923/13120
 ================ ===================================== ============================================ ======== ==========
