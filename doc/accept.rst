@@ -46,6 +46,33 @@ when no write comes within 2,000 cycles. The double error was logged as DWT_UNC 
 resolution 2) and the codestream decodes, as the requirements ask of an output that changes. The
 quick set adds 50 upsets in two runs, all with identical output. No engine was fenced in any run.
 
+A rerun of the ten long campaign runs, with the injector reporting where each upset landed, gave
+identical output for all 2,000 upsets and a slowest tile of 1.001 times its fault-free cycles. In
+two of the runs (``upsets_02`` and ``upsets_09``) two flips hit different copies and different
+bits of one configuration word before the scrubber reached it, about 1,000 cycles apart. The word
+then had no two equal copies, so VOTE_UNC was raised and logged, as the register section of
+``doc/interface.rst`` specifies, and the host model fails a run on VOTE_UNC. The output of both
+runs was still identical. The upsets landed as follows, beside each kind's and unit's share of the
+registered targets.
+
+========== ====== ====== ====== ======= ======
+kind       unit   upsets share  targets share
+========== ====== ====== ====== ======= ======
+RAM        g_eng  752    37.6 % 288     55.5 %
+RAM        u_dwt  486    24.3 % 16      3.1 %
+RAM        u_t2   20     1.0 %  14      2.7 %
+voted bit  g_eng  204    10.2 % 56      10.8 %
+voted bit  u_regs 1      0.05 % 1       0.2 %
+voted word u_disp 24     1.2 %  8       1.5 %
+voted word u_regs 507    25.4 % 135     26.0 %
+voted word u_t2   6      0.3 %  1       0.2 %
+========== ====== ====== ====== ======= ======
+
+The line-buffer RAMs of the DWT take a quarter of the upsets with 3 % of the targets, because they
+are written on almost every cycle and the injector prefers a RAM written in the last 2,000 ns. The
+units that gain SECDED RAMs and voted state will appear in this table once their protection is in
+the design, since the injector finds its targets by module name.
+
 Of the 40 datapath flips of the long set, 21 left the output unchanged, 5 changed it with an
 event and 14 changed it without one. The five with an event hit the codeword beat queues of the
 engines and were logged as CRC_MISMATCH, and each of them left a changed codeword in the output
