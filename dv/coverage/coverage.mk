@@ -1,7 +1,9 @@
 # Line, branch and cover point coverage
 
+# Keep every generated file its own compile at -O1, because gcc spends hours on
+# the top level's two default groups at -Os and the runs are short
 VLT_COVERAGE ?= $(VLT_BIN) --coverage-line --coverage-user --x-initial unique --x-assign unique \
-  --timescale 1ns/1ps -Wno-lint -Wno-style
+  --timescale 1ns/1ps -Wno-lint -Wno-style --output-groups 0 -MAKEFLAGS OPT_FAST=-O1
 VLT_COVERAGE_MERGE ?= verilator_coverage
 COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_JOBS ?= $(shell nproc)

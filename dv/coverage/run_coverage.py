@@ -339,9 +339,79 @@ def excluded(rules, source, line):
     return False
 
 
+def read_file_list(path, seen=None):
+    """RTL files of a file list, following its nested lists."""
+    seen = seen if seen is not None else set()
+    files = []
+    for word in (ROOT / path).read_text().split():
+        if word.startswith('+'):
+            continue
+        if word == '-f':
+            continue
+        if word.endswith('.f'):
+            if word not in seen:
+                seen.add(word)
+                files += read_file_list(word, seen)
+        elif word.endswith('.v') and word not in files:
+            files.append(word)
+    return files
+
+
+def unit_files():
+    """Each unit's own RTL files, with the primitives as a unit of their own.
+
+    A unit owns the files of its file list that are not primitives. The top
+    level owns what only its own list names.
+    """
+    primitives = set(read_file_list('rtl/ij2_prims.f'))
+    units = {'prims': sorted(primitives)}
+    claimed = set(primitives)
+    for path in sorted((ROOT / 'rtl').glob('ij2_*.f')):
+        name = path.stem[len('ij2_'):]
+        if name in ('prims', 'macros', 'top'):
+            continue
+        own = [f for f in read_file_list(f'rtl/{path.name}') if f not in primitives and not f.startswith('rtl/macros/')]
+        units[name] = sorted(own)
+        claimed.update(own)
+    units['top'] = sorted(f for f in read_file_list('rtl/ij2_top.f') if f not in claimed)
+    return units
+
+
+def plan_cover_points():
+    """Cover point labels of the test plan, as (file, name, first line, last line)."""
+    points = []
+    for path in sorted(COVER_FILES):
+        text = (ROOT / path).read_text().splitlines()
+        for number, line in enumerate(text, 1):
+            match = re.match(r'\s*(\w+)\s*:\s*(cover\s+property.*)?$', line)
+            if not match:
+                continue
+            following = ' '.join(text[number - 1:number + 1])
+            if re.search(r':\s*cover\s+property', following):
+                points.append((path, match.group(1), number, number + 1))
+    return points
+
+
+def read_known_issues():
+    """Known coverage failures, as check name -> note."""
+    path = HERE / 'KNOWN_ISSUES'
+    issues = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if line.strip() and not line.startswith('#') and ' ' in line:
+                name, note = line.split(None, 1)
+                issues[name] = note.strip()
+    return issues
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
 def report(merged, info, results, out):
     points = parse_points(merged)
     rules = read_exclusions()
+    issues = read_known_issues()
     files = {}
     covers = []
     seen = set()
@@ -365,9 +435,13 @@ def report(merged, info, results, out):
                 entry['line'][1] += 1
     rtl = sorted(str(p.relative_to(ROOT)) for p in (ROOT / 'rtl').rglob('*.v'))
 
+    # Checks as (name, passed, detail)
+    checks = [(f'run {label}', ok, note) for label, ok, note in sorted(results)]
+
+    # Per-file figures
     lines = ['Coverage by RTL file (lines and branch points hit, merged over every run)', '',
              f'{"file":34} {"lines":>15} {"branches":>15}  status']
-    below = []
+    counted = {}
     totals = {'line': [0, 0], 'branch': [0, 0]}
     for source in rtl:
         if any(source == path and first == 0 and last == 10 ** 9 for path, first, last, _ in rules) or \
@@ -377,48 +451,74 @@ def report(merged, info, results, out):
         entry = files.get(source)
         if entry is None and source in seen:
             lines.append(f'{source:34} {"no points left":>15} {"":>15}  every point excluded')
+            counted[source] = {'line': [0, 0], 'branch': [0, 0]}
             continue
         if entry is None:
             lines.append(f'{source:34} {"no points":>15} {"":>15}  BELOW GOAL (never built)')
-            below.append(source)
+            checks.append((f'file {source}', False, 'never built'))
+            counted[source] = None
             continue
+        counted[source] = entry
         cells = []
-        status = 'meets goal'
+        ok = True
         for kind in ('line', 'branch'):
             hit, total = entry[kind]
             totals[kind][0] += hit
             totals[kind][1] += total
-            percent = 100.0 * hit / total if total else 100.0
-            cells.append(f'{hit}/{total} {percent:5.1f}%')
-            if percent < GOAL:
-                status = 'BELOW GOAL'
-        if status != 'meets goal':
-            below.append(source)
-        lines.append(f'{source:34} {cells[0]:>15} {cells[1]:>15}  {status}')
+            cells.append(f'{hit}/{total} {percent(hit, total):5.1f}%')
+            ok = ok and percent(hit, total) >= GOAL
+        checks.append((f'file {source}', ok, f'lines {cells[0]}, branches {cells[1]}'))
+        lines.append(f'{source:34} {cells[0]:>15} {cells[1]:>15}  {"meets goal" if ok else "BELOW GOAL"}')
+
+    # Per-unit and whole-design figures
+    lines += ['', 'Coverage by unit (own RTL files) and of the whole design', '',
+              f'{"unit":34} {"lines":>15} {"branches":>15}  status']
+    groups = list(unit_files().items()) + [('design', [f for f in rtl if f in counted])]
+    for name, members in groups:
+        members = [f for f in members if f in counted]
+        if not members:
+            continue
+        sums = {'line': [0, 0], 'branch': [0, 0]}
+        unbuilt = [f for f in members if counted[f] is None]
+        for source in members:
+            for kind in ('line', 'branch'):
+                if counted[source] is not None:
+                    sums[kind][0] += counted[source][kind][0]
+                    sums[kind][1] += counted[source][kind][1]
+        cells = [f'{sums[k][0]}/{sums[k][1]} {percent(*sums[k]):5.1f}%' for k in ('line', 'branch')]
+        ok = not unbuilt and all(percent(*sums[k]) >= GOAL for k in ('line', 'branch'))
+        detail = f'lines {cells[0]}, branches {cells[1]}' + (f', {len(unbuilt)} files never built' if unbuilt else '')
+        checks.append((f'unit {name}', ok, detail))
+        lines.append(f'{name:34} {cells[0]:>15} {cells[1]:>15}  {"meets goal" if ok else "BELOW GOAL"}')
+
     lines.append('')
     for kind in ('line', 'branch'):
         hit, total = totals[kind]
-        lines.append(f'total {kind} coverage: {hit}/{total} {100.0 * hit / max(total, 1):.1f}%')
+        lines.append(f'total {kind} coverage: {hit}/{total} {percent(hit, total):.1f}%')
     lines += ['', 'Exclusions', '']
     for path, first, last, reason in rules:
         span = '' if first == 0 and last == 10 ** 9 else f':{first}-{last}'
         lines.append(f'{path}{span}: {reason}')
+
+    # Cover points of the plan, a point that was never built counts as missed
     lines += ['', 'Cover points (hits)', '']
-    hits = {}
-    for name, source, line, count in covers:
-        label = f'{source}:{line} {name}'
-        hits[label] = hits.get(label, 0) + count
-    missed = [label for label, count in hits.items() if count == 0]
-    for label, count in sorted(hits.items()):
-        lines.append(f'{count:10d}  {label}')
-    lines += ['', 'Runs', '']
-    lines += [f'{"PASS" if ok else "FAIL"} {label} {note}' for label, ok, note in sorted(results)]
-    failed = [label for label, ok, _ in results if not ok]
-    lines += ['', f'{len(results) - len(failed)} runs passed, {len(failed)} failed; '
-                  f'{len(below)} files below the {GOAL:.0f}% goal; {len(missed)} cover points never hit']
+    for path, name, first, last in plan_cover_points():
+        count = sum(c for comment, source, line, c in covers
+                    if source == path and (comment == name or first <= line <= last))
+        built = any(source == path and (comment == name or first <= line <= last) for comment, source, line, _ in covers)
+        checks.append((f'cover {name}', count > 0, f'{count} hits' if built else 'never built'))
+        lines.append(f'{count:10d}  {path}:{first} {name}' + ('' if built else '  (never built)'))
+
+    # Results, known issues still count as failures
+    lines += ['', 'Checks', '']
+    for name, ok, detail in checks:
+        note = f'  [known issue: {issues[name]}]' if not ok and name in issues else ''
+        lines.append(f'{"PASS" if ok else "FAIL"} {name} ({detail}){note}')
+    failed = [name for name, ok, _ in checks if not ok]
+    lines += ['', f'{len(checks) - len(failed)} passed, {len(failed)} failed']
     out.write_text('\n'.join(lines) + '\n')
     log('\n'.join(lines))
-    return not failed and not below and not missed
+    return not failed
 
 
 def main():
