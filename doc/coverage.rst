@@ -11,8 +11,11 @@ Running coverage
 ----------------
 
 ``make coverage`` builds every unit testbench and the top-level testbench with coverage, runs
-their tests in parallel, merges the results and prints the report. It exits non-zero when a run
-fails, a file is below the goal or a cover point is never hit. ``make coverage-report`` prints the
+their tests in parallel, merges the results and prints the report. Every run, every RTL file, every
+unit, the whole design and every cover point is a check, and the report ends with a line of the
+form ``N passed, N failed``. The target exits non-zero when any check fails: a run fails, a file or
+a unit is below the goal in lines or in branches, or a cover point of the test plan is never hit.
+A cover point whose file was never built counts as not hit. ``make coverage-report`` prints the
 report again from the coverage files of the last run.
 
 ============================ =================================================================
@@ -51,6 +54,15 @@ Verilator places a line point on every block of statements and a branch point on
 reached, and a branch point when its arm was taken, in any instance of the module and in any run.
 A module that is instantiated with several parameter sets therefore counts once. Only files under
 ``rtl/`` are reported, and a file that no testbench builds is reported as below the goal.
+
+A unit's figure is the sum over the files of its file list (``rtl/ij2_<unit>.f``) that are not
+primitives. The primitives of ``rtl/ij2_prims.f`` form a unit of their own, and the ``top`` row
+holds the files that only ``rtl/ij2_top.f`` names. The ``design`` row sums every reported file.
+A file shared by two units (``ij2_band_geom.v``) counts in both.
+
+The C++ of each coverage build is compiled file by file at ``-O1`` (``--output-groups 0``). With
+the default grouping and ``-Os`` the compiler needs more than an hour for the two groups of the
+top-level testbench, while the runs themselves are short.
 
 Exclusions
 ----------

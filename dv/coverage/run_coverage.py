@@ -47,7 +47,8 @@ BENCHES = {
     'ram': Bench('tb_ram', PRIMS + ['dv/prims/tb_ram.sv']),
     'mem': Bench('tb_mem', ['-f', 'rtl/ij2_mem.f', 'dv/common/ij2_axi_mem.sv', 'dv/common/ij2_axi_chk.sv',
                             'dv/mem/ij2_mem_chk.sv', 'dv/mem/tb_mem.sv']),
-    'geom': Bench('tb_band_geom', ['rtl/ij2_band_geom.v', 'dv/geom/tb_band_geom.sv']),
+    'geom': Bench('tb_band_geom', ['+incdir+rtl/include', 'rtl/ij2_vote_bit.v', 'rtl/ij2_vote_word.v',
+                                   'rtl/ij2_band_geom.v', 'dv/geom/tb_band_geom.sv']),
     'regs': Bench('tb_regs', ['-f', 'rtl/ij2_regs.f', 'dv/regs/ij2_regs_chk.sv', 'dv/regs/tb_regs.sv']),
     'frames': Bench('tb_frames', ['-f', 'rtl/ij2_regs.f', '-f', 'rtl/ij2_pix.f'] + CLIENT_MEM +
                     ['dv/regs/ij2_regs_chk.sv', 'dv/pix/ij2_pix_chk.sv', 'dv/regs/tb_frames.sv']),
