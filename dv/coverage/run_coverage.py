@@ -437,7 +437,7 @@ def report(merged, info, results, out):
     rtl = sorted(str(p.relative_to(ROOT)) for p in (ROOT / 'rtl').rglob('*.v'))
 
     # Checks as (name, passed, detail)
-    checks = [(f'run {label}', ok, note) for label, ok, note in sorted(results)]
+    checks = [(f'run:{label}', ok, note) for label, ok, note in sorted(results)]
 
     # Per-file figures
     lines = ['Coverage by RTL file (lines and branch points hit, merged over every run)', '',
@@ -456,7 +456,7 @@ def report(merged, info, results, out):
             continue
         if entry is None:
             lines.append(f'{source:34} {"no points":>15} {"":>15}  BELOW GOAL (never built)')
-            checks.append((f'file {source}', False, 'never built'))
+            checks.append((f'file:{source}', False, 'never built'))
             counted[source] = None
             continue
         counted[source] = entry
@@ -468,7 +468,7 @@ def report(merged, info, results, out):
             totals[kind][1] += total
             cells.append(f'{hit}/{total} {percent(hit, total):5.1f}%')
             ok = ok and percent(hit, total) >= GOAL
-        checks.append((f'file {source}', ok, f'lines {cells[0]}, branches {cells[1]}'))
+        checks.append((f'file:{source}', ok, f'lines {cells[0]}, branches {cells[1]}'))
         lines.append(f'{source:34} {cells[0]:>15} {cells[1]:>15}  {"meets goal" if ok else "BELOW GOAL"}')
 
     # Per-unit and whole-design figures
@@ -489,7 +489,7 @@ def report(merged, info, results, out):
         cells = [f'{sums[k][0]}/{sums[k][1]} {percent(*sums[k]):5.1f}%' for k in ('line', 'branch')]
         ok = not unbuilt and all(percent(*sums[k]) >= GOAL for k in ('line', 'branch'))
         detail = f'lines {cells[0]}, branches {cells[1]}' + (f', {len(unbuilt)} files never built' if unbuilt else '')
-        checks.append((f'unit {name}', ok, detail))
+        checks.append((f'unit:{name}', ok, detail))
         lines.append(f'{name:34} {cells[0]:>15} {cells[1]:>15}  {"meets goal" if ok else "BELOW GOAL"}')
 
     lines.append('')
@@ -501,13 +501,21 @@ def report(merged, info, results, out):
         span = '' if first == 0 and last == 10 ** 9 else f':{first}-{last}'
         lines.append(f'{path}{span}: {reason}')
 
+        # Check that a line range still holds whole functions, because edits above it move the lines
+        if span:
+            text = (ROOT / path).read_text().splitlines() if (ROOT / path).exists() else []
+            whole = len(text) >= last and re.match(r'\s*function\b', text[first - 1]) and \
+                re.match(r'\s*endfunction\b', text[last - 1])
+            checks.append((f'exclusion:{path}{span}', bool(whole),
+                           'whole functions' if whole else 'range no longer spans whole functions'))
+
     # Cover points of the plan, a point that was never built counts as missed
     lines += ['', 'Cover points (hits)', '']
     for path, name, first, last in plan_cover_points():
         count = sum(c for comment, source, line, c in covers
                     if source == path and (comment == name or first <= line <= last))
         built = any(source == path and (comment == name or first <= line <= last) for comment, source, line, _ in covers)
-        checks.append((f'cover {name}', count > 0, f'{count} hits' if built else 'never built'))
+        checks.append((f'cover:{name}', count > 0, f'{count} hits' if built else 'never built'))
         lines.append(f'{count:10d}  {path}:{first} {name}' + ('' if built else '  (never built)'))
 
     # Results, known issues still count as failures
