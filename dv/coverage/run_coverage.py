@@ -378,6 +378,22 @@ def unit_files():
     return units
 
 
+def built_files(build_dir):
+    """RTL files of every testbench whose coverage build produced a binary."""
+    files = set()
+    for name, bench in BENCHES.items():
+        if (build_dir / name / 'obj' / bench.top).exists():
+            words = iter(bench.sources)
+            for word in words:
+                if word == '-f':
+                    files.update(read_file_list(next(words)))
+                elif word.endswith('.v'):
+                    files.add(word)
+    if (build_dir / 'top' / 'vlt_top' / 'tb_top.bin').exists():
+        files.update(read_file_list('rtl/ij2_top.f'))
+    return files
+
+
 def plan_cover_points():
     """Cover point labels of the test plan, as (file, name, first line, last line)."""
     points = []
@@ -436,6 +452,8 @@ def report(merged, info, results, out):
                 entry['line'][1] += 1
     rtl = sorted(str(p.relative_to(ROOT)) for p in (ROOT / 'rtl').rglob('*.v'))
 
+    built = built_files(Path(out).parent)
+
     # Checks as (name, passed, detail)
     checks = [(f'run:{label}', ok, note) for label, ok, note in sorted(results)]
 
@@ -452,6 +470,11 @@ def report(merged, info, results, out):
         entry = files.get(source)
         if entry is None and source in seen:
             lines.append(f'{source:34} {"no points left":>15} {"":>15}  every point excluded')
+            counted[source] = {'line': [0, 0], 'branch': [0, 0]}
+            continue
+        if entry is None and source in built:
+            lines.append(f'{source:34} {"no points":>15} {"":>15}  built, nothing to measure')
+            checks.append((f'file:{source}', True, 'built, no line or branch points'))
             counted[source] = {'line': [0, 0], 'branch': [0, 0]}
             continue
         if entry is None:
