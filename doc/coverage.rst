@@ -3,8 +3,8 @@ Coverage
 
 Line and branch coverage is measured by building the testbenches with Verilator's coverage
 instrumentation and running the same tests as the unit test targets and the top-level quick set.
-The coverage files of every run are merged and reported per RTL file against the goal of 90 % of
-lines and 90 % of branches. Cover points from the test plan are bound into the units and counted
+The coverage files of every run are merged and reported per RTL file, per unit and for the whole
+design against the goal of 90 % of lines and 90 % of branches. Cover points from the test plan are bound into the units and counted
 in the same runs.
 
 Running coverage
@@ -32,7 +32,8 @@ Everything goes to ``build/coverage/``:
 ============================ =================================================================
 file                         contents
 ============================ =================================================================
-``report.txt``               per-file figures, exclusions, cover point hits and run results
+``report.txt``               per-file and per-unit figures, exclusions, cover point hits and
+                             every check with its result
 ``merged.dat``               all coverage points, for ``verilator_coverage --annotate``
 ``merged.info``              the same points in lcov form
 ``<bench>/<run>/sim.log``    the log of one unit run
@@ -53,7 +54,8 @@ Verilator places a line point on every block of statements and a branch point on
 ``if``, ``case`` or conditional expression. A source line counts as covered when a point on it was
 reached, and a branch point when its arm was taken, in any instance of the module and in any run.
 A module that is instantiated with several parameter sets therefore counts once. Only files under
-``rtl/`` are reported, and a file that no testbench builds is reported as below the goal.
+``rtl/`` are reported, and a file that no testbench builds is reported as below the goal. A file
+that was built but holds no points at all (``ij2_top.v``) has nothing to measure and passes.
 
 A unit's figure is the sum over the files of its file list (``rtl/ij2_<unit>.f``) that are not
 primitives. The primitives of ``rtl/ij2_prims.f`` form a unit of their own, and the ``top`` row
@@ -61,8 +63,9 @@ holds the files that only ``rtl/ij2_top.f`` names. The ``design`` row sums every
 A file shared by two units (``ij2_band_geom.v``) counts in both.
 
 The C++ of each coverage build is compiled file by file at ``-O1`` (``--output-groups 0``). With
-the default grouping and ``-Os`` the compiler needs more than an hour for the two groups of the
-top-level testbench, while the runs themselves are short.
+the default grouping (one file per build job) and ``-Os``, one of the two groups of the top-level
+testbench was still compiling after an hour on the shared machine, while the runs themselves are
+short.
 
 Exclusions
 ----------
@@ -79,7 +82,7 @@ excluded                        reason
                                 localparams during elaboration and never called at run time
 ``rtl/ij2_secded_dec.v:16-41``  the same function in the decoder
 ``rtl/ij2_ram_sp.v:20-90``      constant functions of the macro tiling choice
-``rtl/ij2_regs_cfg.v:77-145``   constant functions of the register masks, widths and reset
+``rtl/ij2_regs_cfg.v:51-119``   constant functions of the register masks, widths and reset
                                 values
 =============================== ==============================================================
 
@@ -117,80 +120,117 @@ c_interval_upset_mid_pass      ij2_mq      the interval register's voter sees an
 c_decision_held                ij2_mq      the MQ coder holds off a decision
 ============================== =========== ======================================================
 
+Exclusions are checked as well. A line range must begin at a ``function`` line and end at an
+``endfunction`` line, so an edit above the range that moves the functions makes the check fail
+instead of hiding live code.
+
+Known issues
+------------
+
+A check that fails for a known cause is listed in ``dv/coverage/KNOWN_ISSUES`` with its symptom.
+The report prints the note next to the failure, but the check still counts as failed and the
+target still exits non-zero.
+
 Results
 -------
 
-The figures below come from the unit runs of one ``make coverage`` on a shared 8-core machine,
-where the builds took most of the time (5 to 27 minutes per testbench). The top-level testbench was
-still building when they were taken, so they contain no top-level run, and files that only the
-top level or a failing testbench reaches show no points.
+The figures below come from one ``make coverage COVERAGE_JOBS=3`` (quick top-level set) on the
+shared 8-core machine. The band geometry testbench did not build in that run because it lacked the
+include folder. It was built again after that fix and its one run was merged into the same report
+with ``make coverage-report``.
 
-==================== ==============================
+==================== ===============================
 measure              result
-==================== ==============================
-unit runs            50 passed, 17 failed
-lines                5,361 of 5,572 (96.2 %)
-branch points        1,858 of 1,988 (93.5 %)
-cover points         18 of 20 hit
-==================== ==============================
+==================== ===============================
+checks               162 passed, 28 failed
+unit runs            54 passed, 17 failed
+top-level plans      12 passed, 0 failed
+lines                6,023 of 6,313 (95.4 %)
+branch points        2,145 of 2,308 (92.9 %)
+cover points         19 of 20 hit
+==================== ===============================
+
+=========== ============== ============== ============
+unit        lines          branches       status
+=========== ============== ============== ============
+prims       122 of 122     54 of 54       meets goal
+cs          475 of 604     196 of 264     below goal
+            (78.6 %)       (74.2 %)
+cstore      445 of 446     204 of 206     meets goal
+disp        300 of 300     123 of 124     meets goal
+dwt         650 of 656     205 of 212     meets goal
+engine      1,371 of 1,375 428 of 432     meets goal
+mem         75 of 75       26 of 26       meets goal
+pcrd        928 of 1,073   298 of 368     below goal
+            (86.5 %)       (81.0 %)
+pix         312 of 314     127 of 130     meets goal
+regs        285 of 285     101 of 102     meets goal
+t2          1,131 of 1,134 395 of 402     meets goal
+top         no points      no points      meets goal
+=========== ============== ============== ============
+
+``ij2_top.v`` holds only instances and constant assignments, on which Verilator places no points.
+The whole design is therefore measured in the ``design`` row, which includes every top-level run.
+The twelve top-level plans alone reach 82.4 % of lines and 80.9 % of branches of the design.
 
 These files are below the goal:
 
 ===================== ============== ============== ================================================
 file                  lines          branches       cause
 ===================== ============== ============== ================================================
-ij2_pcrd.v            58.3 %         no branches    ``tb_pcrd`` fails in Verilator
-ij2_pcrd_alloc.v      84.1 %         74.7 %         ``tb_pcrd`` and eight rate cases fail in Verilator
-ij2_pcrd_hull.v       85.0 %         84.4 %         as above
+ij2_cs.v              75.2 %         69.5 %         both ``tb_cs`` runs and every ``tb_chain`` run
+                                                    fail in Verilator, so only the top-level plans
+                                                    reach the unit
+ij2_cs_hdr.v          87.9 %         91.7 %         as above
+ij2_cs_wr.v           82.4 %         78.4 %         as above
+ij2_pcrd.v            83.3 %         no branches    both ``tb_pcrd`` runs and eight of the nine
+                                                    rate cases fail in Verilator
+ij2_pcrd_alloc.v      84.5 %         75.8 %         as above
+ij2_pcrd_hull.v       85.7 %         84.4 %         as above
 ij2_pcrd_port.v       100 %          89.5 %         as above
-ij2_pcrd_ret.v        93.9 %         79.3 %         as above
-ij2_cs.v, ij2_cs_hdr. no points                     ``tb_cs`` and ``tb_chain`` time out in
-v, ij2_cs_wr.v                                      Verilator
-ij2_rst_sync.v,       no points                     reached only by the top-level testbench
-ij2_top.v
+ij2_pcrd_ret.v        90.9 %         85.5 %         as above
 ===================== ============== ============== ================================================
 
-The tier-2 files were measured again in a later run of the tier-2 testbench alone
-(``run_coverage.py --units t2 --top-set none``, eight runs, all passed), after the unit was split and
-its fault, record, protection and corner sets were added to the runs. Every tier-2 file meets the
-goal:
+``c_roi_top_plane`` was not hit, because neither a unit testbench nor a quick top-level plan sends
+an ROI block whose top bit-plane is coded. ``c_one_column_block`` is now hit by the top-level edge
+tiles.
 
-===================== ============== ==============
-file                  lines          branches
-===================== ============== ==============
-ij2_t2.v              339 of 339     76 of 80
-ij2_t2_seq.v          254 of 254     131 of 136
-ij2_t2_rec.v          121 of 121     53 of 54
-ij2_t2_hdr.v          111 of 114     39 of 40
-ij2_t2_code.v         52 of 52       20 of 20
-ij2_t2_event.v        51 of 51       8 of 8
-ij2_t2_close.v        42 of 42       18 of 18
-ij2_t2_size.v         35 of 35       10 of 10
-ij2_t2_seg.v          32 of 32       13 of 14
-ij2_t2_locate.v       23 of 23       10 of 10
-all tier-2 files      1,057 of 1,060 378 of 390
-                      (99.7 %)       (96.9 %)
-===================== ============== ==============
-
-The cover points ``c_one_column_block`` and ``c_roi_top_plane`` were not hit, because no unit
-testbench sends such a descriptor to the dispatcher. The top-level edge tiles are expected to hit
-the first one.
-
-These unit runs fail in Verilator although they pass in the simulator, and their coverage is
-lost because the testbench stops at the failure:
+These runs fail in Verilator although they pass in the simulator. Their coverage is lost, because
+the testbench stops at the failure:
 
 =========================== ===================================================================
 run                         failure in Verilator
 =========================== ===================================================================
 cs seed1, seed2             the testbench watchdog expires at cycle 2,000,001
 chain (all four scenes)     the testbench watchdog expires at cycle 4,000,001
-pcrd seed1, seed2           allocation word 0 for a block with 53 passes
+pcrd seed1, seed2           tile 0 block 3 (53 passes) gets allocation word 0
 pcrd_rate starved,          the expected events are missing
 lost_passes
 pcrd_rate tight_markers,    the testbench watchdog expires at cycle 20,000,001
 two_tiles_flat
-pcrd_rate three_layers,     the output check finds far more distortion than the model
-near_full, one_level,
+pcrd_rate three_layers,     the output check finds far more distortion than the model, or a
+near_full, one_level,       layer without passes (``last_unlimited``)
 last_unlimited
-engine slow                 ``ij2_engine_chk.a_ready_in_reset`` fails from a random start state
+engine slow                 ``ij2_engine_chk.a_ready_in_reset`` fails at the first clock edge
+                            from a random start state
 =========================== ===================================================================
+
+The long top-level set (``COVERAGE_TOP_SET=long``) was not run with coverage.
+
+Run time
+--------
+
+The whole target took 41.7 minutes of wall time with ``COVERAGE_JOBS=3`` at low priority, while
+the machine's load average stood between 35 and 53. It used 55 minutes of processor time
+(3,139 s user and 150 s system), and its largest process held 1.55 GB.
+
+===================================== ================ ==========================================
+step                                  wall time        note
+===================================== ================ ==========================================
+top-level testbench build             2,143 s          Verilator itself 127 s of processor time
+                                                       and 1.13 GB, then 87 C++ files
+loopback testbench build              179 s
+unit testbench builds                 45 s to 1,558 s  ``tb_cstore`` longest, then ``tb_dwt``
+                                                       (1,067 s) and ``tb_disp`` (863 s)
+unit runs                             0 s to 128 s     failing runs last until their watchdog
+===================================== ================ ==========================================
