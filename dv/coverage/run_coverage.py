@@ -326,7 +326,7 @@ def read_exclusions():
     for line in (HERE / 'exclusions.txt').read_text().splitlines():
         if not line.strip() or line.startswith('#'):
             continue
-        where, reason = line.split(None, 1)
+        where, _, reason = line.strip().partition(' ')
         path, _, span = where.partition(':')
         first, _, last = span.partition('-')
         rules.append((path, int(first) if first else 0, int(last or first or 10 ** 9), reason.strip()))
@@ -523,6 +523,8 @@ def report(merged, info, results, out):
     for path, first, last, reason in rules:
         span = '' if first == 0 and last == 10 ** 9 else f':{first}-{last}'
         lines.append(f'{path}{span}: {reason}')
+        if not reason.strip():
+            checks.append((f'exclusion:{path}{span}', False, 'no reason given'))
 
         # Check that a line range still holds whole functions, because edits above it move the lines
         if span:
