@@ -47,7 +47,8 @@ BENCHES = {
     'ram': Bench('tb_ram', PRIMS + ['dv/prims/tb_ram.sv']),
     'mem': Bench('tb_mem', ['-f', 'rtl/ij2_mem.f', 'dv/common/ij2_axi_mem.sv', 'dv/common/ij2_axi_chk.sv',
                             'dv/mem/ij2_mem_chk.sv', 'dv/mem/tb_mem.sv']),
-    'geom': Bench('tb_band_geom', ['rtl/ij2_band_geom.v', 'dv/geom/tb_band_geom.sv']),
+    'geom': Bench('tb_band_geom', ['+incdir+rtl/include', 'rtl/ij2_vote_bit.v', 'rtl/ij2_vote_word.v',
+                                   'rtl/ij2_band_geom.v', 'dv/geom/tb_band_geom.sv']),
     'regs': Bench('tb_regs', ['-f', 'rtl/ij2_regs.f', 'dv/regs/ij2_regs_chk.sv', 'dv/regs/tb_regs.sv']),
     'frames': Bench('tb_frames', ['-f', 'rtl/ij2_regs.f', '-f', 'rtl/ij2_pix.f'] + CLIENT_MEM +
                     ['dv/regs/ij2_regs_chk.sv', 'dv/pix/ij2_pix_chk.sv', 'dv/regs/tb_frames.sv']),
@@ -327,7 +328,7 @@ def read_exclusions():
     for line in (HERE / 'exclusions.txt').read_text().splitlines():
         if not line.strip() or line.startswith('#'):
             continue
-        where, reason = line.split(None, 1)
+        where, _, reason = line.strip().partition(' ')
         path, _, span = where.partition(':')
         first, _, last = span.partition('-')
         rules.append((path, int(first) if first else 0, int(last or first or 10 ** 9), reason.strip()))
@@ -341,9 +342,95 @@ def excluded(rules, source, line):
     return False
 
 
+def read_file_list(path, seen=None):
+    """RTL files of a file list, following its nested lists."""
+    seen = seen if seen is not None else set()
+    files = []
+    for word in (ROOT / path).read_text().split():
+        if word.startswith('+'):
+            continue
+        if word == '-f':
+            continue
+        if word.endswith('.f'):
+            if word not in seen:
+                seen.add(word)
+                files += read_file_list(word, seen)
+        elif word.endswith('.v') and word not in files:
+            files.append(word)
+    return files
+
+
+def unit_files():
+    """Each unit's own RTL files, with the primitives as a unit of their own.
+
+    A unit owns the files of its file list that are not primitives. The top
+    level owns what only its own list names.
+    """
+    primitives = set(read_file_list('rtl/ij2_prims.f'))
+    units = {'prims': sorted(primitives)}
+    claimed = set(primitives)
+    for path in sorted((ROOT / 'rtl').glob('ij2_*.f')):
+        name = path.stem[len('ij2_'):]
+        if name in ('prims', 'macros', 'top'):
+            continue
+        own = [f for f in read_file_list(f'rtl/{path.name}') if f not in primitives and not f.startswith('rtl/macros/')]
+        units[name] = sorted(own)
+        claimed.update(own)
+    units['top'] = sorted(f for f in read_file_list('rtl/ij2_top.f') if f not in claimed)
+    return units
+
+
+def built_files(build_dir):
+    """RTL files of every testbench whose coverage build produced a binary."""
+    files = set()
+    for name, bench in BENCHES.items():
+        if (build_dir / name / 'obj' / bench.top).exists():
+            words = iter(bench.sources)
+            for word in words:
+                if word == '-f':
+                    files.update(read_file_list(next(words)))
+                elif word.endswith('.v'):
+                    files.add(word)
+    if (build_dir / 'top' / 'vlt_top' / 'tb_top.bin').exists():
+        files.update(read_file_list('rtl/ij2_top.f'))
+    return files
+
+
+def plan_cover_points():
+    """Cover point labels of the test plan, as (file, name, first line, last line)."""
+    points = []
+    for path in sorted(COVER_FILES):
+        text = (ROOT / path).read_text().splitlines()
+        for number, line in enumerate(text, 1):
+            match = re.match(r'\s*(\w+)\s*:\s*(cover\s+property.*)?$', line)
+            if not match:
+                continue
+            following = ' '.join(text[number - 1:number + 1])
+            if re.search(r':\s*cover\s+property', following):
+                points.append((path, match.group(1), number, number + 1))
+    return points
+
+
+def read_known_issues():
+    """Known coverage failures, as check name -> note."""
+    path = HERE / 'KNOWN_ISSUES'
+    issues = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if line.strip() and not line.startswith('#') and ' ' in line:
+                name, note = line.split(None, 1)
+                issues[name] = note.strip()
+    return issues
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
 def report(merged, info, results, out):
     points = parse_points(merged)
     rules = read_exclusions()
+    issues = read_known_issues()
     files = {}
     covers = []
     seen = set()
@@ -367,9 +454,15 @@ def report(merged, info, results, out):
                 entry['line'][1] += 1
     rtl = sorted(str(p.relative_to(ROOT)) for p in (ROOT / 'rtl').rglob('*.v'))
 
+    built = built_files(Path(out).parent)
+
+    # Checks as (name, passed, detail)
+    checks = [(f'run:{label}', ok, note) for label, ok, note in sorted(results)]
+
+    # Per-file figures
     lines = ['Coverage by RTL file (lines and branch points hit, merged over every run)', '',
              f'{"file":34} {"lines":>15} {"branches":>15}  status']
-    below = []
+    counted = {}
     totals = {'line': [0, 0], 'branch': [0, 0]}
     for source in rtl:
         if any(source == path and first == 0 and last == 10 ** 9 for path, first, last, _ in rules) or \
@@ -379,48 +472,89 @@ def report(merged, info, results, out):
         entry = files.get(source)
         if entry is None and source in seen:
             lines.append(f'{source:34} {"no points left":>15} {"":>15}  every point excluded')
+            counted[source] = {'line': [0, 0], 'branch': [0, 0]}
+            continue
+        if entry is None and source in built:
+            lines.append(f'{source:34} {"no points":>15} {"":>15}  built, nothing to measure')
+            checks.append((f'file:{source}', True, 'built, no line or branch points'))
+            counted[source] = {'line': [0, 0], 'branch': [0, 0]}
             continue
         if entry is None:
             lines.append(f'{source:34} {"no points":>15} {"":>15}  BELOW GOAL (never built)')
-            below.append(source)
+            checks.append((f'file:{source}', False, 'never built'))
+            counted[source] = None
             continue
+        counted[source] = entry
         cells = []
-        status = 'meets goal'
+        ok = True
         for kind in ('line', 'branch'):
             hit, total = entry[kind]
             totals[kind][0] += hit
             totals[kind][1] += total
-            percent = 100.0 * hit / total if total else 100.0
-            cells.append(f'{hit}/{total} {percent:5.1f}%')
-            if percent < GOAL:
-                status = 'BELOW GOAL'
-        if status != 'meets goal':
-            below.append(source)
-        lines.append(f'{source:34} {cells[0]:>15} {cells[1]:>15}  {status}')
+            cells.append(f'{hit}/{total} {percent(hit, total):5.1f}%')
+            ok = ok and percent(hit, total) >= GOAL
+        checks.append((f'file:{source}', ok, f'lines {cells[0]}, branches {cells[1]}'))
+        lines.append(f'{source:34} {cells[0]:>15} {cells[1]:>15}  {"meets goal" if ok else "BELOW GOAL"}')
+
+    # Per-unit and whole-design figures
+    lines += ['', 'Coverage by unit (own RTL files) and of the whole design', '',
+              f'{"unit":34} {"lines":>15} {"branches":>15}  status']
+    groups = list(unit_files().items()) + [('design', [f for f in rtl if f in counted])]
+    for name, members in groups:
+        members = [f for f in members if f in counted]
+        if not members:
+            continue
+        sums = {'line': [0, 0], 'branch': [0, 0]}
+        unbuilt = [f for f in members if counted[f] is None]
+        for source in members:
+            for kind in ('line', 'branch'):
+                if counted[source] is not None:
+                    sums[kind][0] += counted[source][kind][0]
+                    sums[kind][1] += counted[source][kind][1]
+        cells = [f'{sums[k][0]}/{sums[k][1]} {percent(*sums[k]):5.1f}%' for k in ('line', 'branch')]
+        ok = not unbuilt and all(percent(*sums[k]) >= GOAL for k in ('line', 'branch'))
+        detail = f'lines {cells[0]}, branches {cells[1]}' + (f', {len(unbuilt)} files never built' if unbuilt else '')
+        checks.append((f'unit:{name}', ok, detail))
+        lines.append(f'{name:34} {cells[0]:>15} {cells[1]:>15}  {"meets goal" if ok else "BELOW GOAL"}')
+
     lines.append('')
     for kind in ('line', 'branch'):
         hit, total = totals[kind]
-        lines.append(f'total {kind} coverage: {hit}/{total} {100.0 * hit / max(total, 1):.1f}%')
+        lines.append(f'total {kind} coverage: {hit}/{total} {percent(hit, total):.1f}%')
     lines += ['', 'Exclusions', '']
     for path, first, last, reason in rules:
         span = '' if first == 0 and last == 10 ** 9 else f':{first}-{last}'
         lines.append(f'{path}{span}: {reason}')
+        if not reason.strip():
+            checks.append((f'exclusion:{path}{span}', False, 'no reason given'))
+
+        # Check that a line range still holds whole functions, because edits above it move the lines
+        if span:
+            text = (ROOT / path).read_text().splitlines() if (ROOT / path).exists() else []
+            whole = len(text) >= last and re.match(r'\s*function\b', text[first - 1]) and \
+                re.match(r'\s*endfunction\b', text[last - 1])
+            checks.append((f'exclusion:{path}{span}', bool(whole),
+                           'whole functions' if whole else 'range no longer spans whole functions'))
+
+    # Cover points of the plan, a point that was never built counts as missed
     lines += ['', 'Cover points (hits)', '']
-    hits = {}
-    for name, source, line, count in covers:
-        label = f'{source}:{line} {name}'
-        hits[label] = hits.get(label, 0) + count
-    missed = [label for label, count in hits.items() if count == 0]
-    for label, count in sorted(hits.items()):
-        lines.append(f'{count:10d}  {label}')
-    lines += ['', 'Runs', '']
-    lines += [f'{"PASS" if ok else "FAIL"} {label} {note}' for label, ok, note in sorted(results)]
-    failed = [label for label, ok, _ in results if not ok]
-    lines += ['', f'{len(results) - len(failed)} runs passed, {len(failed)} failed; '
-                  f'{len(below)} files below the {GOAL:.0f}% goal; {len(missed)} cover points never hit']
+    for path, name, first, last in plan_cover_points():
+        count = sum(c for comment, source, line, c in covers
+                    if source == path and (comment == name or first <= line <= last))
+        built = any(source == path and (comment == name or first <= line <= last) for comment, source, line, _ in covers)
+        checks.append((f'cover:{name}', count > 0, f'{count} hits' if built else 'never built'))
+        lines.append(f'{count:10d}  {path}:{first} {name}' + ('' if built else '  (never built)'))
+
+    # Results, known issues still count as failures
+    lines += ['', 'Checks', '']
+    for name, ok, detail in checks:
+        note = f'  [known issue: {issues[name]}]' if not ok and name in issues else ''
+        lines.append(f'{"PASS" if ok else "FAIL"} {name} ({detail}){note}')
+    failed = [name for name, ok, _ in checks if not ok]
+    lines += ['', f'{len(checks) - len(failed)} passed, {len(failed)} failed']
     out.write_text('\n'.join(lines) + '\n')
     log('\n'.join(lines))
-    return not failed and not below and not missed
+    return not failed
 
 
 def main():
