@@ -35,7 +35,8 @@ module ij2_band_geom (
   localparam NB_W = 6;
   localparam BASE_W = 11;
   localparam ENTRY_W = 2 * SB_W + 2 * NB_W + BASE_W + 3;
-  localparam SEQ_W = 2 * SB_W + BASE_W + 9;
+  localparam SEQ_W = 2 * SB_W + BASE_W + 10;
+  localparam SIZE_W = 2 * SB_W + 3;
 
   wire [11:0] geom_w_q;
   wire [11:0] geom_h_q;
@@ -51,7 +52,13 @@ module ij2_band_geom (
   reg geom_done_d;
   reg [3:0] geom_idx_d;
   reg [BASE_W-1:0] geom_base_d;
+  wire geom_phase_q;
+  reg geom_phase_d;
   wire seq_err;
+  wire [SB_W-1:0] size_w_q;
+  wire [SB_W-1:0] size_h_q;
+  wire [2:0] size_level_q;
+  wire size_err;
 
   wire [NSB*ENTRY_W-1:0] tab_q;
   wire [NSB-1:0] tab_cor;
@@ -154,14 +161,28 @@ module ij2_band_geom (
     end
   end
 
-  wire [SB_W-1:0] step_w_round = step_w + 12'd63;
-  wire [SB_W-1:0] step_h_round = step_h + 12'd63;
-  wire [NB_W-1:0] step_nbx = step_w_round[SB_W-1:6];
-  wire [NB_W-1:0] step_nby = step_h_round[SB_W-1:6];
-  wire unused_round_low = |{step_w_round[5:0], step_h_round[5:0]};
-  wire [BASE_W-1:0] step_count = step_nbx * step_nby;
+  // Hold the step's subband size for a cycle, because the size arithmetic, the block count
+  // and the running base do not fit in one clock together.
+  ij2_vote_bit #(
+      .WIDTH(SIZE_W),
+      .RESET_VALUE({SIZE_W{1'b0}})
+  ) u_size (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({step_w, step_h, step_level}),
+      .q({size_w_q, size_h_q, size_level_q}),
+      .err(size_err)
+  );
 
-  // sequence one subband per cycle
+  // count the blocks of the held size
+  wire [SB_W-1:0] size_w_round = size_w_q + 12'd63;
+  wire [SB_W-1:0] size_h_round = size_h_q + 12'd63;
+  wire [NB_W-1:0] size_nbx = size_w_round[SB_W-1:6];
+  wire [NB_W-1:0] size_nby = size_h_round[SB_W-1:6];
+  wire unused_round_low = |{size_w_round[5:0], size_h_round[5:0]};
+  wire [BASE_W-1:0] size_count = size_nbx * size_nby;
+
+  // sequence one subband every two cycles: size first, then count and store
   always @(*) begin
     geom_w_d = geom_w_q;
     geom_h_d = geom_h_q;
@@ -170,6 +191,7 @@ module ij2_band_geom (
     geom_done_d = geom_done_q;
     geom_idx_d = geom_idx_q;
     geom_base_d = geom_base_q;
+    geom_phase_d = geom_phase_q;
     if (start) begin
       geom_w_d = tile_w;
       geom_h_d = tile_h;
@@ -178,24 +200,30 @@ module ij2_band_geom (
       geom_done_d = 1'b0;
       geom_idx_d = 4'd0;
       geom_base_d = {BASE_W{1'b0}};
+      geom_phase_d = 1'b0;
     end else if (geom_busy_q) begin
-      geom_base_d = geom_base_q + step_count;
-      geom_idx_d  = geom_idx_q + 4'd1;
-      if (geom_idx_q == 4'd15) begin
-        geom_busy_d = 1'b0;
-        geom_done_d = 1'b1;
+      geom_phase_d = ~geom_phase_q;
+      if (geom_phase_q) begin
+        geom_base_d = geom_base_q + size_count;
+        geom_idx_d  = geom_idx_q + 4'd1;
+        if (geom_idx_q == 4'd15) begin
+          geom_busy_d = 1'b0;
+          geom_done_d = 1'b1;
+        end
       end
     end
   end
 
   ij2_vote_bit #(
       .WIDTH(SEQ_W),
-      .RESET_VALUE({12'd0, 12'd0, 3'd1, 1'b0, 1'b0, 4'd0, {BASE_W{1'b0}}})
+      .RESET_VALUE({12'd0, 12'd0, 3'd1, 1'b0, 1'b0, 4'd0, {BASE_W{1'b0}}, 1'b0})
   ) u_seq (
       .clk(clk),
       .rst_n(rst_n),
-      .d({geom_w_d, geom_h_d, geom_levels_d, geom_busy_d, geom_done_d, geom_idx_d, geom_base_d}),
-      .q({geom_w_q, geom_h_q, geom_levels_q, geom_busy_q, geom_done_q, geom_idx_q, geom_base_q}),
+      .d({geom_w_d, geom_h_d, geom_levels_d, geom_busy_d, geom_done_d, geom_idx_d, geom_base_d,
+          geom_phase_d}),
+      .q({geom_w_q, geom_h_q, geom_levels_q, geom_busy_q, geom_done_q, geom_idx_q, geom_base_q,
+          geom_phase_q}),
       .err(seq_err)
   );
 
@@ -213,14 +241,14 @@ module ij2_band_geom (
       .clk(clk),
       .rst_n(rst_n),
       .d({
-        geom_busy_q && !start,
+        geom_busy_q && geom_phase_q && !start,
         geom_idx_q,
-        step_w,
-        step_h,
-        step_nbx,
-        step_nby,
+        size_w_q,
+        size_h_q,
+        size_nbx,
+        size_nby,
         geom_base_q,
-        step_level
+        size_level_q
       }),
       .q({stage_valid_q, stage_idx_q, stage_entry_q}),
       .err(stage_err)
@@ -258,7 +286,7 @@ module ij2_band_geom (
   assign rd_level = rd_entry[2:0];
   assign rd_orient = orient_of(rd_sb);
   assign nblocks = geom_base_q;
-  assign vote_cor = seq_err | stage_err | (|tab_cor);
+  assign vote_cor = seq_err | size_err | stage_err | (|tab_cor);
   assign vote_unc = |tab_unc;
 
 endmodule

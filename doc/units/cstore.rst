@@ -76,8 +76,9 @@ subband moves to its other half. A coefficient waits while its half is still bei
 or while the job queue is full.
 
 TILE_START waits until the pipeline is empty, takes one of four tile contexts (bank, band, tile,
-slot and, at the end, the block count) and runs ij2_band_geom for 18 cycles and ij2_cstore_roi
-for 7 cycles at the same time. A tile context is
+slot and, at the end, the block count) and runs ij2_band_geom for 34 cycles (two per subband, so
+that the size arithmetic and the block count sit in separate cycles) and ij2_cstore_roi for 7
+cycles at the same time. A tile context is
 freed when its end-of-tile token leaves, so up to four tiles can have writes outstanding.
 
 Region of interest
