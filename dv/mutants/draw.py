@@ -58,6 +58,14 @@ def unit_test(path):
     return None
 
 
+def family_of(path):
+    name = Path(path).stem
+    for prefix, _ in UNIT_TESTS:
+        if name == prefix or name.startswith(prefix + "_"):
+            return prefix
+    return None
+
+
 def candidate_lines(files):
     """Yield (file, line number, text, is_control) for lines an operator applies to."""
     for path in files:
@@ -99,7 +107,7 @@ def shuffled(lines, seed):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--count", type=int, default=15)
     parser.add_argument("--seed", type=int, default=20261220)
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     args = parser.parse_args()
@@ -115,12 +123,25 @@ def main():
     taken = {row.split("\t")[1] for row in existing[2:]}
     rows = existing or [NOTE, "id\tplace\ttest\told\tnew"]
     next_id = len(rows) - 1
-    half = args.count // 2
-    for control, wanted in ((True, half), (False, args.count - half)):
-        drawn = 0
+
+    # Deal the draw across the unit families in turn, alternating control and datapath lines,
+    # so every unit gets a row before any gets a second
+    families = sorted({prefix for prefix, _ in UNIT_TESTS})
+    queues = {}
+    for control in (True, False):
         for place in shuffled(pool[control], args.seed + int(control)):
-            if drawn == wanted:
-                break
+            family = family_of(place.rsplit(":", 1)[0])
+            queues.setdefault((family, control), []).append(place)
+    order = shuffled(families, args.seed + 2)
+    drawn = 0
+    turn = 0
+    while drawn < args.count and any(queues.values()):
+        family = order[turn % len(order)]
+        control = drawn % 2 == 0
+        queue = queues.get((family, control)) or queues.get((family, not control)) or []
+        turn += 1
+        while queue:
+            place = queue.pop(0)
             if place in taken:
                 continue
             path, number = place.rsplit(":", 1)
@@ -132,6 +153,7 @@ def main():
             next_id += 1
             drawn += 1
             taken.add(place)
+            break
     table.write_text("\n".join(rows) + "\n")
     print(f"draw: table has {len(rows) - 2} rows")
     return 0
