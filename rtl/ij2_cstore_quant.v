@@ -39,6 +39,7 @@ module ij2_cstore_quant (
 );
 
   localparam PROD_W = IJ2_COEF_W + 16;
+  localparam HALF_W = IJ2_COEF_W + 8;
   localparam RANGE_W = IJ2_ROI_RANGE_W / 4;
 
   // number the subband
@@ -97,7 +98,8 @@ module ij2_cstore_quant (
   reg [IJ2_DC_XY_W-1:0] p2_x_q;
   reg [IJ2_DC_XY_W-1:0] p2_y_q;
   reg [IJ2_COEF_W-1:0] p2_mag_q;
-  reg [PROD_W-1:0] p2_prod_q;
+  reg [HALF_W-1:0] p2_prod_high_q;
+  reg [HALF_W-1:0] p2_prod_low_q;
   reg p2_neg_q;
   reg [5:0] p2_shift_q;
   reg [IJ2_MAG_W-1:0] p2_limit_q;
@@ -153,8 +155,12 @@ module ij2_cstore_quant (
     end
   end
 
+  // Sum the two half products here, because the whole product and the
+  // shift do not fit in one cycle each after the wires of the full die.
+  wire [PROD_W-1:0] p2_prod = {p2_prod_high_q, 8'd0} + {8'd0, p2_prod_low_q};
+
   // shift the product down and saturate it
-  wire [PROD_W-1:0] p2_scaled = p2_prod_q >> p2_shift_q;
+  wire [PROD_W-1:0] p2_scaled = p2_prod >> p2_shift_q;
   wire p2_saturate = (|p2_scaled[PROD_W-1:IJ2_MAG_W]) ||
       (|(p2_scaled[IJ2_MAG_W-1:0] & ~p2_limit_q));
   wire [IJ2_MAG_W-1:0] p2_q97 = p2_saturate ? p2_limit_q : p2_scaled[IJ2_MAG_W-1:0];
@@ -184,7 +190,8 @@ module ij2_cstore_quant (
       p2_x_q <= p1_x_q;
       p2_y_q <= p1_y_q;
       p2_mag_q <= p1_mag_q;
-      p2_prod_q <= p1_mag_q * p1_recip_q;
+      p2_prod_high_q <= p1_mag_q * p1_recip_q[15:8];
+      p2_prod_low_q <= p1_mag_q * p1_recip_q[7:0];
       p2_neg_q <= p1_neg_q;
       p2_shift_q <= p1_shift_q;
       p2_limit_q <= p1_limit_q;
