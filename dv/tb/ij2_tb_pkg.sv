@@ -28,6 +28,10 @@ package ij2_tb_pkg;
   int map_cw_log2 = 14;
   int unsigned map_layer_rate[8] = '{default: 0};
 
+  // layer rates of each frame a band was given, taken in order as its codestreams start
+  typedef int unsigned rate_list_t[8];
+  rate_list_t frame_rates[4][$];
+
   // small seeded generator, identical in every simulator
   class ij2_tb_rng;
     int unsigned state;

@@ -28,6 +28,7 @@ module ij2_tb_sink (
   int unsigned tile_height[4];
   int unsigned layers[4];
   int budgets_checked = 0;
+  rate_list_t stream_rate[4];
 
   // results for the sequence
   int streams_done[4] = '{0, 0, 0, 0};
@@ -123,7 +124,7 @@ module ij2_tb_sink (
       end
     end
     if (at + 10 > transfer[band].size() || transfer[band][at] != 8'hFF || transfer[band][at+1] != 8'h90) return;
-    if (layers[band] == 0 || tile_width[band] == 0 || map_layer_rate[layers[band]-1] == 0) return;
+    if (layers[band] == 0 || tile_width[band] == 0 || stream_rate[band][layers[band]-1] == 0) return;
     tile = field(band, at + 4, 2);
     psot = field(band, at + 6, 4);
     across = (image_width[band] + tile_width[band] - 1) / tile_width[band];
@@ -132,7 +133,7 @@ module ij2_tb_sink (
     if (width > tile_width[band]) width = tile_width[band];
     if (height > tile_height[band]) height = tile_height[band];
     area = longint'(width) * height;
-    budget = int'(area * map_layer_rate[layers[band]-1] / 2048);
+    budget = int'(area * stream_rate[band][layers[band]-1] / 2048);
     budgets_checked++;
     if (psot > budget)
       fail("budget", $sformatf("band %0d tile %0d: Psot %0d over the budget of %0d bytes", band, tile, psot, budget));
@@ -150,6 +151,11 @@ module ij2_tb_sink (
         return;
       end
       open_stream[band] = 1;
+
+      // Take the rates of the frame this codestream belongs to, since the host may already have
+      // programmed the next frame's
+      if (frame_rates[band].size() > 0) stream_rate[band] = frame_rates[band].pop_front();
+      else stream_rate[band] = '{default: 0};
     end else if (size >= 2 && transfer[band][0] == 8'hFF && transfer[band][1] == 8'h4F) begin
       fail("sink", $sformatf("band %0d: SOC inside an open codestream", band));
     end

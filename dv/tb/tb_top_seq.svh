@@ -41,6 +41,7 @@ endfunction
 
 function void reset_map();
   map_layer_rate = '{default: 0};
+  foreach (frame_rates[band]) frame_rates[band].delete();
   map_slot_base = 0;
   map_slot_log2 = 0;
   map_cw_off = 0;
@@ -210,6 +211,7 @@ task automatic execute(string line);
         3: u_sensor3.add_frame(text, width, height, gap);
         default: fail("cmd", "band out of range");
       endcase
+      if (band >= 0 && band < 4) frame_rates[band].push_back(map_layer_rate);
     end
     "fault": begin
       count = $sscanf(line, "%s %d %s %d %d", word, band, text, width, height);
