@@ -157,6 +157,17 @@ of the dispatcher (-21 ps), ``mem_ar_ready`` to the loader's pending count in an
 the burst address port of an engine's writer (-18 ps) and the read-beat valid port of the memory
 master (-0.4 ps).
 
+With the protection of every unit, the new rate control and the recovery paths merged, the whole
+block held 1,062,124 cells and missed the clock by 235 ps in the subband geometry sequencer that
+ij2_cstore and ij2_t2 share, whose step arithmetic, block count and running base formed one
+voted loop. With each subband stepped over two cycles the miss fell to 135 ps, on the quantizer
+product of ij2_cstore. With that product registered as two half products the last run gave
+1,073,866 cells, 209,038 registers and 264,224 um2, and missed the clock by 72 ps on the voted
+lane state of ij2_pix (``u_pix/g_lane[2].u_lane.u_lane_state``). Its report also lists the
+synchronized reset into ``u_t2`` (-92 ps, timed before the layout buffers it), the ``tkeep``
+output ports of the codestream unit (-9 ps) and three unit-to-unit port paths (-7 ps). These are
+the best figures of three attempts, and the layout of the units was not run on this RTL.
+
 Layout of each unit (``make pnr-unit-<unit>``). Cells include the buffers of the layout and
 exclude taps and fill. No signal net is left unrouted in any unit.
 
@@ -215,22 +226,23 @@ macro pins are driven from the adder chain without a register.
 What was run
 ------------
 
-These were run, with the results above:
+These were run on the current RTL:
 
-* synthesis of the whole block and of every unit, with the voted copies checked,
-* layout of every unit, timed at both corners,
-* the equivalence checks listed in the table,
-* the netlist reset test on the synthesized netlist of the whole block.
+* synthesis of the whole block and of every unit changed since the tables above, with the voted
+  copies checked,
+* the netlist reset test on the synthesized netlist of the whole block (``make netlist-check``),
+  NETCHECK_RESULT,
+* the top-level plans of the synthesized netlist (``make netlist-top``): NETTOP_RESULT.
 
-The synthesis of the whole block misses the clock by its own estimate (412 ps), so ``make synth``
-fails until the paths above are fixed in the RTL. The netlist reset test fails: ``m_axi_awvalid``
-becomes unknown two cycles after reset. The unknown value starts at ``wr_addr_q`` in
-``ij2_cs_wr`` and ``ij2_pcrd_hull``, which has no reset and sets the burst limit that
-``wr_can_issue`` compares. No value of the address can start a burst while the queue is empty,
-but the gates cannot tell, and the RTL simulation hides it because an unknown ``if`` condition
-takes the ``else`` branch. The RTL passes the same test.
+``make netlist-top`` runs two plans on the flat netlist with the PDK's cell models, from an
+unknown state and without the unit checkers, which bind to RTL modules that the netlist no longer
+has. ``netlist_one_band`` codes one lossless 64 x 40 band and compares it with the model.
+``netlist_voted_copies`` codes a texture band while one copy of each register listed in
+``dv/netlist/flip_targets.txt`` (MQ registers A and C of engine 0, the state word of a
+dispatcher slot, the tier-2 sequencer state and a configuration word) is flipped for one clock edge. ``dv/netlist/flip_targets.py`` finds the
+flop that holds each copy bit in the netlist and forces its D input, and the run fails when a copy
+has no flop of its own. The output must equal the model's, with no event and with at least one
+correction counted for every flip.
 
-These were not run. The whole block was not laid out, because it is far past 40,000 cells. The
-synthesized netlist has not yet passed a top-level test, because the top-level testbench binds
-checkers and the upset injector into modules that the flat netlist no longer has. The routed
-netlists were not simulated.
+These were not run on the current RTL: the layout of every unit, the equivalence checks, and the
+whole block's layout, which is far past 40,000 cells. The routed netlists were not simulated.
