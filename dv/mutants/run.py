@@ -35,6 +35,11 @@ def locate(dest, place, old):
         for index, text in enumerate(candidate.read_text().splitlines(), 1):
             if text.strip() == old:
                 found.append((str(candidate.relative_to(dest)), index))
+
+    # A line repeated in the unit is taken from its own file when it stands there once
+    own = [where for where in found if where[0] == path]
+    if len(found) > 1 and len(own) == 1:
+        return own[0]
     return found[0] if len(found) == 1 else None
 
 
