@@ -66,7 +66,8 @@ def run_one(row, timeout):
     moved = f"(line now at {applied}) " if applied != place else ""
     unit = test.split("-", 1)[1]
     top = "ij2_band_geom" if unit == "geom" else f"ij2_{unit}"
-    file_list = "rtl/ij2_band_geom.v" if unit == "geom" else f"-f rtl/ij2_{unit}.f"
+    file_list = ("rtl/ij2_vote_bit.v rtl/ij2_vote_word.v rtl/ij2_band_geom.v" if unit == "geom"
+                 else f"-f rtl/ij2_{unit}.f")
     lint = subprocess.run(["make", "--no-print-directory", "build-check", f"CHECK_TOP={top}",
                            f"CHECK_FILES={file_list}"], cwd=dest, capture_output=True, text=True)
     if lint.returncode != 0:
