@@ -231,8 +231,16 @@ These were run on the current RTL:
 * synthesis of the whole block and of every unit changed since the tables above, with the voted
   copies checked,
 * the netlist reset test on the synthesized netlist of the whole block (``make netlist-check``),
-  NETCHECK_RESULT,
-* the top-level plans of the synthesized netlist (``make netlist-top``): NETTOP_RESULT.
+  which passes (65 passed, 0 failed),
+* the top-level plans of the synthesized netlist (``make netlist-top``), which fail.
+
+Both netlist plans produce the model's codestream (2,031 bytes in ``netlist_one_band``), but
+during the frame ``COR_COUNT[3]`` and ``COR_COUNT[5]`` become unknown, and the interrupt with them,
+so the frame-done interrupt is never seen and the flips of ``netlist_voted_copies`` cannot be
+counted. An unknown value reaches the correction pulses of the tier-2, rate-control and
+codestream memories and of the voted registers, which the RTL simulation, started from random
+two-state values, does not show. The cause is not found yet. The same plan passed on the netlist
+of the design before its protection was added.
 
 ``make netlist-top`` runs two plans on the flat netlist with the PDK's cell models, from an
 unknown state and without the unit checkers, which bind to RTL modules that the netlist no longer

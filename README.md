@@ -87,25 +87,34 @@ Figures measured on the current RTL, except where the row says otherwise.
 | allocation cycles per tile, eight budgeted layers, against the band-tile period | within the period | 256 x 256: 104,255 to 250,293 of 147,456, missed; 2,048 x 32 edge tiles: 282,965 to 407,973 of 147,456, missed (both run before the rate unit's protection, which adds up to about 290 cycles); 2,048 x 2,048 in the unit testbench: 1,076,417 of 9,437,184 | `test-accept-rate`, `test-pcrd-rate-long` |
 | upsets leaving the output bit-identical | at least 99.5 % | 50 of 50 on the merged RTL, slowest tile 1.0 x; the 2,000-upset campaign, run before the last protection changes were merged: 2,000 of 2,000, slowest tile 1.001 x, no hang, two runs raised VOTE_UNC (known issue) | `test-accept`, `test-accept-long` |
 | flips in unprotected FIFO and slice output registers | reported | 14 of 40 changed the output silently, 5 logged, 21 masked, 1 output no longer decodes. Run before the protection changes | `test-accept-long` |
-| top-level plans equal to the model and decoded by ffmpeg | all | TOPQUICK | `test-top`, `test-top-long` |
+| top-level plans equal to the model and decoded by ffmpeg | all | quick set: 33 plans and the loopback self-test in both simulators, 35 of 35 passed; long set: 33 plans, run on the branches that wrote them, `short_row_frames` and `axi_hull_read` failing (known issues) | `test-top`, `test-top-long` |
 | tier-1 decisions per cycle, natural blocks | at least 0.8 | 0.891 | `test-engine` |
 | DWT samples per cycle, 256 x 256, five levels | 0.65 needed | 0.965 (5/3), 0.943 (9/7) | `test-dwt` |
 | dispatcher retirements per cycle | 1 | 200 in 199 cycles | `test-disp` |
 | whole-block synthesis slack estimate at 450 MHz | no negative slack | -72 ps, the best of three attempts; missed | `synth` |
 | synthesized netlist leaves reset from X with every control output known | pass | 65 passed, 0 failed | `netlist-check` |
-| lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | NETTOP | `netlist-top` |
+| lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | fails: the codestream equals the model's, but `COR_COUNT[3]`, `COR_COUNT[5]` and the interrupt become unknown (known issue) | `netlist-top` |
 | unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | all ten units clean and proved, before the protection changes; not run since | `pnr-unit-<unit>` |
 | line and branch coverage | 90 % in every unit | 95.4 % and 92.9 % overall; `cs` and `pcrd` below, because their unit runs failed in that run (since fixed, not rerun) | `coverage` |
 | proofs | every property proved or bounded with its depth | 8 of 8 proof files; reorder buffer by induction at 4 and 8 entries; dispatcher ownership and order bounded at 9 and 6 cycles | `formal` |
-| mutants killed by their tests | all, at most two waived | MUTANTS | `mutants` |
-| `.ci/run` wall time | 30 minutes | CITIME | `.ci/run` |
+| mutants killed by their tests | all, at most two waived | 34 of the 39 rows that still apply (45 drawn: five lines are gone after the RTL changes and one fault does not build); the five survivors are listed | `mutants` |
+| `.ci/run` wall time on the 8-core development machine | 30 minutes | 41 minutes, missed (the mutants and the top-level quick set take most of it) | `.ci/run` |
 
 ## Known issues
 
-- Whole-block synthesis misses 450 MHz in its estimate (72 ps short on the voted lane state of `ij2_pix`, the best figure of three attempts, after 235 ps and 135 ps). Every unit meets the clock in
-  its own synthesis, several with under 10 ps to spare, and the paths that fail cross the units
-  (port paths and the synchronized reset fan-out, which the constraints still time before it is
-  buffered). The whole block was not laid out, and its netlist was not proved equal to the RTL.
+- Whole-block synthesis misses 450 MHz in its estimate: 72 ps short on the voted lane state of
+  `ij2_pix`, the best figure of three attempts (235 ps, then 135 ps, then 72 ps). The same run
+  also lists the synchronized reset into `ij2_t2`, timed before the layout buffers it, which the
+  constraints do not yet leave out, and a few port paths between units. Every unit meets the
+  clock in its own synthesis, several with under 10 ps to spare. The whole block was not laid
+  out, and its netlist was not proved equal to the RTL.
+- On the synthesized netlist started from X (`make netlist-top`), the codestream equals the
+  model's, but `COR_COUNT[3]`, `COR_COUNT[5]` and with them the interrupt become unknown during
+  the frame, so the frame-done interrupt is not seen and the voted-copy flips cannot be counted.
+  An unknown value reaches the correction pulses of the tier-2, rate-control and codestream
+  memories and of voted registers. The cause is not found. The RTL, started from random two-state
+  values, does not show it, and the same plan passed on the netlist before the protection was
+  added.
 - The unit layouts (`make pnr`) were not run after the protection changes, so their figures above
   belong to the earlier RTL.
 - Rate control: with eight budgeted layers at the full input rate, a 256 x 256 tile that needs
@@ -135,12 +144,17 @@ Figures measured on the current RTL, except where the row says otherwise.
   point `c_roi_top_plane` was never hit, and the run took 42 minutes on a loaded machine
   (`dv/coverage/KNOWN_ISSUES`).
 - The dispatcher's ownership and order proofs stay bounded (9 and 6 cycles), and the reorder
-  buffer is proved by induction at 4 and 8 entries, not at its full 64. MUTANTKNOWN
+  buffer is proved by induction at 4 and 8 entries, not at its full 64.
+- Five mutants survive their tests (`dv/mutants/KNOWN_ISSUES`): M02 and M11 still owe a test, M08
+  changes only timing, and M25 and M38 are argued equivalent but not proved with an equivalence
+  tool.
 - Port lists: the units with ANSI port lists read the shared definitions at file scope
   (`ij2_defs_unit.vh`), a SystemVerilog compilation-unit feature that every tool of the flow
   accepts. `ij2_cs` and the rate-control modules keep non-ANSI port lists, and the dispatcher,
   engine and memory master keep literal port widths. `ij2_cs.v`, `ij2_t2.v` and the rate-control allocator, pass and hull modules are
   still past the 600-line guide.
+- `.ci/run` took 41 minutes in a fresh clone on the 8-core development machine, past its
+  30-minute aim.
 - Selective arithmetic-coding bypass is not supported, and COD never signals it.
 - The top-level long set was not run as a whole on the merged design; its plans were run on the
   branches that wrote them, and the recovery plans again on the merged design.
