@@ -67,6 +67,10 @@ pnr-unit-%:
 	@$(call EQUIV_ROUTED,$*)
 	@grep -q '^signoff: ij2_$* PASS' $(BUILD)/pnr/ij2_$*.signoff.log
 
+# A unit of a mutated copy of the tree against the same unit here
+mutant-equiv-%:
+	@tools/mutant_equiv.sh $(MUTANT_TREE) $* $(EQUIV_LIB_FILES)
+
 pnr-units:
 	@failed=""; for unit in $(FLOW_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-unit-$$unit || failed="$$failed $$unit"; \
