@@ -2,13 +2,20 @@
 """Apply each mutant of the table to a copy of the tree and run the test that should catch it."""
 
 import argparse
+import os
+import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+
+# A run that a unit target's loop reports as failed, before the loop goes on to the next run
+FAILED_RUN = re.compile(r"^test-[\w-]+: .*\bFAILED\b")
 
 
 def copy_tree(dest):
@@ -72,14 +79,50 @@ def run_one(row, timeout):
                            f"CHECK_FILES={file_list}"], cwd=dest, capture_output=True, text=True)
     if lint.returncode != 0:
         return ident, "no-build", moved + lint.stdout[-200:] + lint.stderr[-200:]
-    try:
-        result = subprocess.run(["make", "--no-print-directory", test], cwd=dest, capture_output=True,
-                                text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return ident, "timeout", moved + "wall-clock limit, not a kill"
-    if result.returncode != 0:
-        return ident, "killed", moved
-    return ident, "survived", moved
+    verdict, note = run_test(dest, test, timeout)
+    if verdict != "survived":
+        return ident, verdict, moved + note
+    return ident, *prove(dest, unit, moved)
+
+
+def run_test(dest, test, timeout):
+    """Run the test target; the first run it reports as failed ends it, because that kills the mutant."""
+    process = subprocess.Popen(["make", "--no-print-directory", test], cwd=dest, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    timer = threading.Timer(timeout, os.killpg, (process.pid, signal.SIGKILL))
+    timer.start()
+    first_failure = ""
+    with open(dest / "test.log", "w") as log:
+        for line in process.stdout:
+            log.write(line)
+            if FAILED_RUN.search(line):
+                first_failure = line.strip()
+                os.killpg(process.pid, signal.SIGKILL)
+                break
+    process.wait()
+    process.stdout.close()
+    expired = not timer.is_alive() and not first_failure
+    timer.cancel()
+    if first_failure:
+        return "killed", first_failure[:120]
+    if expired and process.returncode < 0:
+        return "timeout", "wall-clock limit, not a kill"
+    if process.returncode != 0:
+        return "killed", ""
+    return "survived", ""
+
+
+def prove(dest, unit, moved):
+    """Check a surviving mutant's whole unit against the original unit for equivalence."""
+    if not (ROOT / "rtl" / f"ij2_{unit}.f").exists():
+        return "survived", moved + "no unit file list to prove it equivalent"
+    print(f"mutants: {dest.name} survived, checking its unit for equivalence", flush=True)
+    result = subprocess.run(["make", "--no-print-directory", f"mutant-equiv-{unit}", f"MUTANT_TREE={dest}"],
+                            cwd=ROOT, capture_output=True, text=True)
+    (dest / "equivalence.log").write_text(result.stdout + result.stderr)
+    if result.returncode == 0:
+        return "equivalent", moved + "proved equal to the original unit"
+    return "survived", moved + f"not proved equivalent, see {dest / 'equivalence.log'}"
 
 
 def known_ids():
@@ -98,6 +141,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--tests", nargs="*", help="run only mutants caught by these targets")
+    parser.add_argument("--ids", nargs="*", help="run only these rows")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
@@ -106,6 +150,8 @@ def main():
     rows = [line.split("\t") for line in lines if line and not line.startswith(("#", "id\t"))]
     if args.tests is not None:
         rows = [row for row in rows if row[2] in args.tests]
+    if args.ids is not None:
+        rows = [row for row in rows if row[0] in args.ids]
     print(f"mutants: running {len(rows)}")
     counts = {}
     verdicts = {}
@@ -116,10 +162,10 @@ def main():
             print(f"mutants: {ident} {verdict} {note}".rstrip(), flush=True)
     print(f"mutants: {counts}")
     listed = known_ids()
-    passed = sum(1 for verdict in verdicts.values() if verdict == "killed")
+    passed = sum(1 for verdict in verdicts.values() if verdict in ("killed", "equivalent"))
     failed = 0
     for ident, verdict in sorted(verdicts.items()):
-        if verdict == "killed":
+        if verdict in ("killed", "equivalent"):
             continue
         if verdict in ("gone", "no-build"):
             print(f"mutants: {ident} {verdict}, the row leaves the table")
