@@ -19,6 +19,8 @@ include $(wildcard dv/*/model.mk)
 .PHONY: test lint elab model synth pnr clean list-tests build-check mutants
 
 MUTANT_JOBS ?= 4
+TOP_JOBS ?= 4
+TOP_SIMULATORS ?= sim,verilator
 
 list-tests:
 	@echo $(TEST_TARGETS)

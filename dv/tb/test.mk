@@ -7,7 +7,7 @@ TOP_RUN = python3 dv/tests/run_top.py --build $(BUILD)/top --sim "$(SIM)" \
 .PHONY: test-top test-top-long test-tb test-checkers
 
 test-top:
-	$(TOP_RUN) --set quick --jobs 4
+	$(TOP_RUN) --set quick --jobs $(TOP_JOBS) --simulators $(TOP_SIMULATORS)
 
 test-top-long:
 	$(TOP_RUN) --set all --verilator-top --jobs 2
