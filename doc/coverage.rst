@@ -18,6 +18,10 @@ a unit is below the goal in lines or in branches, or a cover point of the test p
 A cover point whose file was never built counts as not hit. ``make coverage-report`` prints the
 report again from the coverage files of the last run.
 
+CI runs ``make coverage`` as one of its steps (``doc/ci.rst``), with the quick top-level set. The
+coverage build is the only Verilator build of the top-level and loopback testbenches in a CI run,
+and the loopback plans run there, so CI runs each test once in Verilator.
+
 ============================ =================================================================
 variable                     use
 ============================ =================================================================
@@ -173,47 +177,33 @@ top         no points      no points      meets goal
 The whole design is therefore measured in the ``design`` row, which includes every top-level run.
 The twelve top-level plans alone reach 82.4 % of lines and 80.9 % of branches of the design.
 
-These files are below the goal:
+In that run ``cs`` and ``pcrd`` were below the goal because their unit testbenches failed under
+Verilator (the watchdog expired in ``tb_cs`` and ``tb_chain``, and ``tb_pcrd`` and
+``tb_pcrd_rate`` found wrong allocations), and the random-start run of ``tb_engine`` failed its
+reset assertion. ``c_roi_top_plane`` was not hit, because no quick top-level plan then sent an ROI
+block whose top bit-plane is coded. The quick plan ``roi_single_tile``, added since, shifts its
+largest ROI block up to the top plane, but it has not been run with coverage yet.
 
-===================== ============== ============== ================================================
-file                  lines          branches       cause
-===================== ============== ============== ================================================
-ij2_cs.v              75.2 %         69.5 %         both ``tb_cs`` runs and every ``tb_chain`` run
-                                                    fail in Verilator, so only the top-level plans
-                                                    reach the unit
-ij2_cs_hdr.v          87.9 %         91.7 %         as above
-ij2_cs_wr.v           82.4 %         78.4 %         as above
-ij2_pcrd.v            83.3 %         no branches    both ``tb_pcrd`` runs and eight of the nine
-                                                    rate cases fail in Verilator
-ij2_pcrd_alloc.v      84.5 %         75.8 %         as above
-ij2_pcrd_hull.v       85.7 %         84.4 %         as above
-ij2_pcrd_port.v       100 %          89.5 %         as above
-ij2_pcrd_ret.v        90.9 %         85.5 %         as above
-===================== ============== ============== ================================================
+After the testbench fixes, those five testbenches were built and run again with coverage alone
+(``run_coverage.py --top-set none --units cs --units chain --units pcrd --units pcrd_rate --units
+engine``). Every one of their 27 runs passed, and their units meet the goal on these runs without
+the top-level plans:
 
-``c_roi_top_plane`` was not hit, because neither a unit testbench nor a quick top-level plan sends
-an ROI block whose top bit-plane is coded. ``c_one_column_block`` is now hit by the top-level edge
-tiles.
+=========== ================ ================
+unit        lines            branches
+=========== ================ ================
+cs          747 of 771       346 of 366
+            (96.9 %)         (94.5 %)
+engine      1,380 of 1,385   443 of 448
+            (99.6 %)         (98.9 %)
+pcrd        1,245 of 1,289   403 of 430
+            (96.6 %)         (93.7 %)
+=========== ================ ================
 
-These runs fail in Verilator although they pass in the simulator. Their coverage is lost, because
-the testbench stops at the failure:
-
-=========================== ===================================================================
-run                         failure in Verilator
-=========================== ===================================================================
-cs seed1, seed2             the testbench watchdog expires at cycle 2,000,001
-chain (all four scenes)     the testbench watchdog expires at cycle 4,000,001
-pcrd seed1, seed2           tile 0 block 3 (53 passes) gets allocation word 0
-pcrd_rate starved,          the expected events are missing
-lost_passes
-pcrd_rate tight_markers,    the testbench watchdog expires at cycle 20,000,001
-two_tiles_flat
-pcrd_rate three_layers,     the output check finds far more distortion than the model, or a
-near_full, one_level,       layer without passes (``last_unlimited``)
-last_unlimited
-engine slow                 ``ij2_engine_chk.a_ready_in_reset`` fails at the first clock edge
-                            from a random start state
-=========================== ===================================================================
+Every ``ij2_pcrd*`` file meets the goal on its own in these runs, the lowest being
+``ij2_pcrd_hull.v`` (92.9 % of lines, 90.4 % of branches). The ``t2`` unit was not measured in
+that run, because its own testbench was not part of it, and the whole target with the top-level
+quick set has not been run since the tier-2 unit was split into more files.
 
 The long top-level set (``COVERAGE_TOP_SET=long``) was not run with coverage.
 

@@ -1,0 +1,69 @@
+Continuous integration
+======================
+
+``.ci/run`` checks the whole project on one machine. It installs the Debian and Python packages
+the checks use (rumur, ffmpeg, NumPy), gives the checks an empty home folder, and then runs the
+CI steps side by side. Every step is one make target with a log of its own in ``build/ci/``. As a
+step ends, the script prints its result, its wall time and the processor time it used, and the
+last lines of its log if it failed. The run ends with a line of the form ``N passed, N failed``
+and exits non-zero if any step failed or none ran.
+
+Steps
+-----
+
+The steps start longest first, at most ``CI_SLOTS`` at a time (default 5), and the steps that run
+their own jobs get ``CI_JOBS`` each (default 3).
+
+================== ==================================================================================
+step               what it runs
+================== ==================================================================================
+``coverage``       every unit testbench and the top-level quick set in the coverage build, with the
+                   90 % goals and the cover points of ``doc/coverage.rst``
+``mutants``        the one-line faults of ``dv/mutants/mutants.tsv`` against their unit tests
+``test-top``       the top-level quick set in the simulator
+``test-accept``    the acceptance quick set (``doc/accept.rst``)
+``lint``           both linters on every shipped file list
+``test-<unit>``    each unit test target, the model self-check and the checker tests
+``elab``           the synthesis reader's check for latches, loops and bad nets
+``formal``         the proofs of ``doc/formal.rst`` and their simulation versions
+================== ==================================================================================
+
+Every step writes to a build folder of its own, so no two steps share a file. Each testbench is
+built once per run. The top-level testbench and the loopback testbench are built for the
+coverage build inside the ``coverage`` step only, which also runs the loopback plans, so
+``test-top`` runs the quick set in the simulator alone (``TOP_SIMULATORS=sim``). ``make
+test-top`` on its own still runs the loopback plans in both.
+
+You can run a few steps alone, for example ``CI_STEPS="lint elab" .ci/run``. The long sets
+(``test-top-long``, ``test-accept-long``, ``test-accept-rate``, ``test-pcrd-rate-long``),
+``formal-extra``, ``model`` and the implementation flow stay outside CI.
+
+Mutants
+-------
+
+Each row of ``dv/mutants/mutants.tsv`` changes one line of the RTL. ``dv/mutants/run.py`` applies
+the row to a copy of the tree in ``build/mutants/<id>/``, checks that the copy still builds, and
+runs the row's unit test target there. If a drawn line has moved, the script finds it once
+among the files of its unit. The first run that the target reports as failed ends the test,
+because one failure kills the mutant.
+
+A mutant that survives its test is checked for equivalence. The mutated unit is synthesized in
+its copy (``make mutant-equiv-<unit>``), and the netlist is proved equal first to the mutated RTL
+and then to the original unit's RTL. A mutant proved equal to the original counts as passed. A
+survivor that is not proved equal fails the step unless ``dv/mutants/KNOWN_ISSUES`` waives it
+with its reason. At most two rows may be waived. A row whose line is gone, or whose fault no
+longer builds, is reported and leaves the count.
+
+``dv/mutants/draw.py`` adds rows to the table. It shuffles the candidate lines with a seeded
+pseudo-random byte stream and deals the draw across the unit families in turn, so every unit
+gets a row before any gets a second. Existing rows are never redrawn.
+
+=================================== ===========================================================
+command                             use
+=================================== ===========================================================
+``make mutants``                    every row, ``MUTANT_JOBS`` at a time (default 4)
+``python3 dv/mutants/run.py --ids   the named rows only
+M02 M11``
+``python3 dv/mutants/draw.py        draw fifteen more rows
+--count 15 --seed N``
+=================================== ===========================================================
