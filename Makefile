@@ -16,7 +16,7 @@ LINT_FILELISTS := rtl/ij2_top.f
 include $(wildcard dv/*/test.mk)
 include $(wildcard dv/*/model.mk)
 
-.PHONY: test lint elab model synth pnr clean list-tests build-check mutants
+.PHONY: test lint elab model synth pnr clean list-tests build-check mutants mutants-equiv
 
 MUTANT_JOBS ?= 4
 TOP_JOBS ?= 4
@@ -65,6 +65,10 @@ build-check:
 # Run the mutant table against the unit tests
 mutants:
 	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS)
+
+# Check the listed survivors' units against the original for equivalence, outside CI for time
+mutants-equiv:
+	python3 dv/mutants/run.py --listed --prove --jobs 1
 
 clean:
 	rm -rf $(BUILD)

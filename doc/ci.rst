@@ -47,12 +47,15 @@ runs the row's unit test target there. If a drawn line has moved, the script fin
 among the files of its unit. The first run that the target reports as failed ends the test,
 because one failure kills the mutant.
 
-A mutant that survives its test is checked for equivalence. The mutated unit is synthesized in
-its copy (``make mutant-equiv-<unit>``), and the netlist is proved equal first to the mutated RTL
-and then to the original unit's RTL. A mutant proved equal to the original counts as passed. A
-survivor that is not proved equal fails the step unless ``dv/mutants/KNOWN_ISSUES`` waives it
-with its reason. At most two rows may be waived. A row whose line is gone, or whose fault no
-longer builds, is reported and leaves the count.
+A survivor fails the step unless ``dv/mutants/KNOWN_ISSUES`` lists it with its reason. At most
+two rows may be waived there. A row whose line is gone, or whose fault no longer builds, is
+reported and leaves the count.
+
+``make mutants-equiv`` runs the listed rows again and checks each survivor for equivalence. The
+mutated unit is synthesized in its copy (``make mutant-equiv-<unit>``), and its netlist is proved
+equal to the mutated RTL and to the original unit's RTL. A survivor proved equal to the original
+counts as passed. The check stays outside CI, because each proof of a whole unit takes from
+several minutes to half an hour.
 
 ``dv/mutants/draw.py`` adds rows to the table. It shuffles the candidate lines with a seeded
 pseudo-random byte stream and deals the draw across the unit families in turn, so every unit

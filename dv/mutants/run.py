@@ -63,7 +63,7 @@ def apply(dest, place, old, new):
     return f"{path}:{number}"
 
 
-def run_one(row, timeout):
+def run_one(row, timeout, proving):
     ident, place, test, old, new = row
     dest = ROOT / "build" / "mutants" / ident
     copy_tree(dest)
@@ -80,7 +80,7 @@ def run_one(row, timeout):
     if lint.returncode != 0:
         return ident, "no-build", moved + lint.stdout[-200:] + lint.stderr[-200:]
     verdict, note = run_test(dest, test, timeout)
-    if verdict != "survived":
+    if verdict != "survived" or not proving:
         return ident, verdict, moved + note
     return ident, *prove(dest, unit, moved)
 
@@ -142,6 +142,9 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--tests", nargs="*", help="run only mutants caught by these targets")
     parser.add_argument("--ids", nargs="*", help="run only these rows")
+    parser.add_argument("--listed", action="store_true", help="run only the rows listed in KNOWN_ISSUES")
+    parser.add_argument("--prove", action="store_true",
+                        help="check each survivor's unit against the original for equivalence")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
@@ -152,11 +155,13 @@ def main():
         rows = [row for row in rows if row[2] in args.tests]
     if args.ids is not None:
         rows = [row for row in rows if row[0] in args.ids]
+    if args.listed:
+        rows = [row for row in rows if row[0] in known_ids()]
     print(f"mutants: running {len(rows)}")
     counts = {}
     verdicts = {}
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for ident, verdict, note in pool.map(lambda row: run_one(row, args.timeout), rows):
+        for ident, verdict, note in pool.map(lambda row: run_one(row, args.timeout, args.prove), rows):
             counts[verdict] = counts.get(verdict, 0) + 1
             verdicts[ident] = verdict
             print(f"mutants: {ident} {verdict} {note}".rstrip(), flush=True)
