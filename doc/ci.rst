@@ -4,9 +4,9 @@ Continuous integration
 ``.ci/run`` checks the whole project on one machine. It installs the Debian and Python packages
 the checks use (rumur, ffmpeg, NumPy), gives the checks an empty home folder, and then runs the
 CI steps side by side. Every step is one make target with a log of its own in ``build/ci/``. As a
-step ends, the script prints its result, its wall time and the processor time it used, and the
-last lines of its log if it failed. The run ends with a line of the form ``N passed, N failed``
-and exits non-zero if any step failed or none ran.
+step ends, the script prints its result and wall time, and the last lines of its log if it
+failed. The run ends with a line of the form ``N passed, N failed`` and exits non-zero if any
+step failed or none ran.
 
 Steps
 -----
