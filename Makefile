@@ -20,6 +20,7 @@ include $(wildcard dv/*/model.mk)
 
 MUTANT_JOBS ?= 4
 TOP_JOBS ?= 4
+ACCEPT_JOBS ?= 4
 TOP_SIMULATORS ?= sim,verilator
 
 list-tests:

@@ -11,8 +11,9 @@ step failed or none ran.
 Steps
 -----
 
-The steps start longest first, at most ``CI_SLOTS`` at a time (default 5), and the steps that run
-their own jobs get ``CI_JOBS`` each (default 3).
+The steps start longest first, at most ``CI_SLOTS`` at a time (default 5). The coverage and mutant
+steps run ``CI_JOBS`` jobs each (default 3), and the top-level and acceptance sets run
+``CI_TOP_JOBS`` plans at a time (default 2), because one top-level simulation can hold 2.5 GB.
 
 ================== ==================================================================================
 step               what it runs

@@ -6,7 +6,7 @@ ACCEPT_RUN = python3 dv/accept/run_accept.py --build $(BUILD)/accept --sim "$(SI
 .PHONY: test-accept test-accept-long test-accept-rate
 
 test-accept:
-	$(ACCEPT_RUN) --set quick --jobs 4
+	$(ACCEPT_RUN) --set quick --jobs $(ACCEPT_JOBS)
 
 test-accept-long:
 	$(ACCEPT_RUN) --set long --jobs 6
