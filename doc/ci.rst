@@ -11,9 +11,14 @@ step failed or none ran.
 Steps
 -----
 
-The steps start longest first, at most ``CI_SLOTS`` at a time (default 5). The coverage and mutant
-steps run ``CI_JOBS`` jobs each (default 3), and the top-level and acceptance sets run
-``CI_TOP_JOBS`` plans at a time (default 2), because one top-level simulation can hold 2.5 GB.
+The run is sized by the machine. Its budget is one heavy process per core and per 2 GB of
+available memory, because a top-level simulation or a compile of the coverage build can hold 1 to
+2.5 GB. The steps start longest first, at most ``CI_SLOTS`` at a time (half of the budget
+rounded down, at least one and at most five). The coverage and mutant steps run ``CI_JOBS`` jobs
+each (a quarter of the budget), and the top-level and acceptance sets run ``CI_TOP_JOBS`` plans at
+a time (a sixth of the budget), each at least one. Each of the three variables can be set to
+override its figure. A step that the kernel ended for lack of memory (status 137) says so in its
+``FAILED`` line.
 
 ================== ==================================================================================
 step               what it runs
