@@ -184,26 +184,32 @@ reset assertion. ``c_roi_top_plane`` was not hit, because no quick top-level pla
 block whose top bit-plane is coded. The quick plan ``roi_single_tile``, added since, shifts its
 largest ROI block up to the top plane, but it has not been run with coverage yet.
 
-After the testbench fixes, those five testbenches were built and run again with coverage alone
-(``run_coverage.py --top-set none --units cs --units chain --units pcrd --units pcrd_rate --units
-engine``). Every one of their 27 runs passed, and their units meet the goal on these runs without
-the top-level plans:
+After the testbench fixes, those five testbenches were built and run again with coverage,
+together with the tier-2 and primitive testbenches and without the top-level plans
+(``run_coverage.py --top-set none`` with ``--units`` for each). Every one of their 51 runs passed,
+and each unit they cover meets the goal:
 
 =========== ================ ================
 unit        lines            branches
 =========== ================ ================
+prims       115 of 115       52 of 52
 cs          747 of 771       346 of 366
             (96.9 %)         (94.5 %)
 engine      1,380 of 1,385   443 of 448
             (99.6 %)         (98.9 %)
 pcrd        1,245 of 1,289   403 of 430
             (96.6 %)         (93.7 %)
+t2          1,135 of 1,138   397 of 404
+            (99.7 %)         (98.3 %)
 =========== ================ ================
 
-Every ``ij2_pcrd*`` file meets the goal on its own in these runs, the lowest being
-``ij2_pcrd_hull.v`` (92.9 % of lines, 90.4 % of branches). The ``t2`` unit was not measured in
-that run, because its own testbench was not part of it, and the whole target with the top-level
-quick set has not been run since the tier-2 unit was split into more files.
+Every ``ij2_pcrd*`` and ``ij2_t2*`` file meets the goal on its own in these runs. The lowest are
+``ij2_pcrd_hull.v`` (92.9 % of lines, 90.4 % of branches) and ``ij2_t2_seg.v`` (92.9 % of
+branches). One file stays below: ``ij2_cs_hdr.v`` (84.5 % of lines, 5 of 12 branches), which the
+unit runs reach less than the top-level plans did in the full run above (87.9 % and 91.7 %). The
+whole target with the top-level quick set has not been run since the tier-2 and rate units were
+split into more files, so the top-level figures and the cover points of ``ij2_disp`` and
+``ij2_mem`` are not yet measured on the current RTL.
 
 The long top-level set (``COVERAGE_TOP_SET=long``) was not run with coverage.
 
