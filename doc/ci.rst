@@ -44,6 +44,13 @@ You can run a few steps alone, for example ``CI_STEPS="lint elab" .ci/run``. The
 (``test-top-long``, ``test-accept-long``, ``test-accept-rate``, ``test-pcrd-rate-long``),
 ``formal-extra``, ``model`` and the implementation flow stay outside CI.
 
+Run time
+--------
+
+The run must end within 30 minutes on the 8-core development machine. The last runs with the
+steps one after another took 41 to 46 minutes, most of it in the mutants and the top-level quick
+set. The parallel run has not yet been timed on an idle machine, so its figure is still owed.
+
 Mutants
 -------
 
