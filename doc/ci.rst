@@ -34,9 +34,9 @@ step               what it runs
 ``formal``         the proofs of ``doc/formal.rst`` and their simulation versions
 ================== ==================================================================================
 
-Every step writes to a build folder of its own, so no two steps share a file. Each testbench is
-built once per run. The top-level testbench and the loopback testbench are built for the
-coverage build inside the ``coverage`` step only, which also runs the loopback plans, so
+Every step writes to a build folder of its own, so no two steps share a file. Each Verilator
+testbench is built once per run, while the simulator compiles as it runs. The top-level testbench
+and the loopback testbench are built for Verilator inside the ``coverage`` step only, which also runs the loopback plans, so
 ``test-top`` runs the quick set in the simulator alone (``TOP_SIMULATORS=sim``). ``make
 test-top`` on its own still runs the loopback plans in both.
 
@@ -68,7 +68,9 @@ reported and leaves the count.
 mutated unit is synthesized in its copy (``make mutant-equiv-<unit>``), and its netlist is proved
 equal to the mutated RTL and to the original unit's RTL. A survivor proved equal to the original
 counts as passed. The check stays outside CI, because each proof of a whole unit takes from
-several minutes to half an hour.
+several minutes to half an hour. A proved row stays listed in ``KNOWN_ISSUES`` with its proof, so
+that CI passes it without repeating the proof, and it does not count as a waiver. Run ``make
+mutants-equiv`` again when the unit of a proved row changes.
 
 ``dv/mutants/draw.py`` adds rows to the table. It shuffles the candidate lines with a seeded
 pseudo-random byte stream and deals the draw across the unit families in turn, so every unit
