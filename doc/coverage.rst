@@ -181,8 +181,9 @@ In that run ``cs`` and ``pcrd`` were below the goal because their unit testbench
 Verilator (the watchdog expired in ``tb_cs`` and ``tb_chain``, and ``tb_pcrd`` and
 ``tb_pcrd_rate`` found wrong allocations), and the random-start run of ``tb_engine`` failed its
 reset assertion. ``c_roi_top_plane`` was not hit, because no quick top-level plan then sent an ROI
-block whose top bit-plane is coded. The quick plan ``roi_single_tile``, added since, shifts its
-largest ROI block up to the top plane, but it has not been run with coverage yet.
+block whose top bit-plane is coded. It is still not hit: the quick plans ``roi_single_tile`` and
+``corner_roi_top_plane``, added since, each passed in the top-level coverage build with no hit
+(``dv/coverage/KNOWN_ISSUES``).
 
 After the testbench fixes, those five testbenches were built and run again with coverage,
 together with the tier-2 and primitive testbenches and without the top-level plans

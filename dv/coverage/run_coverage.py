@@ -272,12 +272,16 @@ def launcher_build(command):
     each run would overwrite the last one's coverage file. The launcher gives
     each run its own file in the plan's output folder instead.
     """
-    result = subprocess.run(command)
-    if result.returncode:
-        return result.returncode
     directory = Path(command[command.index('--Mdir') + 1])
     binary = directory / command[command.index('-o') + 1]
     real = binary.with_name(binary.name + '.bin')
+
+    # Drop the launcher of an earlier build, or the build finds it up to date and never relinks
+    if real.exists() and binary.exists():
+        binary.unlink()
+    result = subprocess.run(command)
+    if result.returncode:
+        return result.returncode
     os.replace(binary, real)
     binary.write_text('#!/bin/sh\n'
                       'out=.\n'
