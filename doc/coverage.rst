@@ -208,7 +208,9 @@ Every ``ij2_pcrd*`` and ``ij2_t2*`` file meets the goal on its own in these runs
 ``ij2_pcrd_hull.v`` (92.9 % of lines, 90.4 % of branches) and ``ij2_t2_seg.v`` (92.9 % of
 branches). One file stays below: ``ij2_cs_hdr.v`` (84.5 % of lines, 5 of 12 branches), which the
 unit runs reach less than the top-level plans did in the full run above (87.9 % and 91.7 %). The
-whole target with the top-level quick set has not been run since the tier-2 and rate units were
+top-level coverage build of the current RTL finishes: with two compile jobs it took 16 minutes of
+wall time at a load average near 30, and the two ROI quick plans passed in it. The whole target
+with the top-level quick set has not been run since the tier-2 and rate units were
 split into more files, so the top-level figures and the cover points of ``ij2_disp`` and
 ``ij2_mem`` are not yet measured on the current RTL.
 
