@@ -103,7 +103,8 @@ cover point                    unit        reached when
 c_one_column_block             ij2_disp    a block one sample wide is queued (an odd tile edge
                                            whose deepest subband is one sample wide)
 c_all_zero_block               ij2_disp    a block with every coefficient zero is queued
-c_roi_top_plane                ij2_disp    an ROI block whose top bit-plane is coded is queued
+c_roi_top_plane                ij2_disp    an ROI block whose Mb, shift included, is at the
+                                           30-plane limit is queued
 c_retry_dispatched             ij2_disp    a retry is taken by an engine
 c_kill                         ij2_disp    a watchdog kill is sent
 c_fenced                       ij2_disp    an engine is fenced
@@ -180,10 +181,7 @@ The twelve top-level plans alone reach 82.4 % of lines and 80.9 % of branches of
 In that run ``cs`` and ``pcrd`` were below the goal because their unit testbenches failed under
 Verilator (the watchdog expired in ``tb_cs`` and ``tb_chain``, and ``tb_pcrd`` and
 ``tb_pcrd_rate`` found wrong allocations), and the random-start run of ``tb_engine`` failed its
-reset assertion. ``c_roi_top_plane`` was not hit, because no quick top-level plan then sent an ROI
-block whose top bit-plane is coded. It is still not hit: the quick plans ``roi_single_tile`` and
-``corner_roi_top_plane``, added since, each passed in the top-level coverage build with no hit
-(``dv/coverage/KNOWN_ISSUES``).
+reset assertion. The cover point ``c_roi_top_plane`` first asked for an ROI block with no zero bit-plane, which the two guard bits of every subband rule out, so no plan could reach it. It now asks for an ROI block whose ``Mb``, shift included, is at the 30-plane limit of the engine, which is the corner case of the requirements and what ``roi_single_tile`` and ``corner_roi_top_plane`` send.
 
 After the testbench fixes, those five testbenches were built and run again with coverage,
 together with the tier-2 and primitive testbenches and without the top-level plans

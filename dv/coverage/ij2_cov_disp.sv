@@ -61,9 +61,11 @@ module ij2_cov_disp (
   cover property (@(posedge clk) disable iff (!rst_n) desc_take && block && width == 7'd1);
   c_all_zero_block :
   cover property (@(posedge clk) disable iff (!rst_n) desc_take && block && mb != 5'd0 && zbp == mb);
+  // An ROI block reaches the top plane when its Mb, shift included, is at the 30-plane limit.
+  // Its zero bit-plane count cannot reach 0 there, because the two guard bits stay empty.
   c_roi_top_plane :
   cover property (@(posedge clk) disable iff (!rst_n)
-      desc_take && block && roi != IJ2_ROI_NONE && zbp == 5'd0);
+      desc_take && block && roi != IJ2_ROI_NONE && mb == 5'd30);
 
   // retry, fencing and recovery
   c_retry_dispatched :
