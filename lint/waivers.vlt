@@ -21,6 +21,10 @@ lint_off -rule VARHIDDEN -file "*" -match "*'IJ2_SECDED_CHK'*"
 // The tier-2 modules share one table of sequencer states, and each decodes only its own states.
 lint_off -rule UNUSEDPARAM -file "*ij2_t2_states.vh" -match "Parameter is not used: 'S_*"
 
+// The codestream modules share one table of sequencer states and token fields, and each
+// decodes only its own.
+lint_off -rule UNUSEDPARAM -file "*ij2_cs_states.vh" -match "Parameter is not used: *"
+
 // The register port has no privileged or secure accesses, so the protection bits are not used.
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*'s_axil_awprot'*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*'s_axil_arprot'*"

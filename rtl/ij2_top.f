@@ -73,6 +73,11 @@ rtl/ij2_cs_wr.v
 rtl/ij2_cs_rd.v
 rtl/ij2_cs_out.v
 rtl/ij2_cs_pad.v
+rtl/ij2_cs_body.v
+rtl/ij2_cs_pack.v
+rtl/ij2_cs_reenc.v
+rtl/ij2_cs_rebuild.v
+rtl/ij2_cs_event.v
 rtl/ij2_cs.v
 rtl/ij2_mem_arb.v
 rtl/ij2_mem_rd.v

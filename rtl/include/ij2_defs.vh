@@ -38,6 +38,7 @@ localparam IJ2_CS_BEAT_W = 28;
 localparam IJ2_CS_INDEX_W = 7;
 localparam IJ2_CS_OUT_W = 6;
 localparam IJ2_CS_QUEUE_DEPTH = 32;
+localparam IJ2_CS_STATE_W = 6;
 
 // coefficients
 localparam IJ2_COEF_W = 20;

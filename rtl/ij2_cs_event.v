@@ -1,0 +1,152 @@
+// Codestream event log entries
+
+`include "ij2_defs_unit.vh"
+
+module ij2_cs_event (
+    input wire clk,
+    input wire rst_n,
+    input wire [IJ2_CS_STATE_W-1:0] state_q,
+
+    // where the unit is
+    input wire [IJ2_TMSG_W-1:0] tile_q,
+    input wire [IJ2_DESC_BLK_W-1:0] body_k_q,
+    input wire [2:0] pkt_res_q,
+    input wire [2:0] fail_res,
+    input wire [1:0] fail_sb,
+    input wire spare_q,
+
+    // faults
+    input wire tile_unc,
+    input wire block_unc,
+    input wire replay_unc,
+    input wire crc_lost_q,
+    input wire body_err_q,
+    input wire desc_bad_q,
+    input wire rebuild_log,
+    input wire zero_prefix_q,
+    input wire prefix_match,
+    input wire [1:0] rebuild_cause_q,
+    input wire readback_bad,
+    input wire sent_bad,
+    input wire rb_retried,
+    input wire mem_b_valid,
+    input wire mem_b_err,
+    input wire patch_retry,
+    input wire wr_data_retried,
+
+    // log queue
+    output wire ev_valid,
+    input wire ev_ready,
+    output wire [IJ2_EV_W-1:0] ev_data
+);
+
+  `include "ij2_cs_states.vh"
+
+  localparam K_W = IJ2_DESC_BLK_W;
+  localparam EV_DEPTH = 4;
+
+  reg vote_unc_q;
+  wire vote_unc_log;
+  reg ev_in_valid;
+  reg [IJ2_EV_W-1:0] ev_in_data;
+  wire ev_in_ready;
+  wire [$clog2(EV_DEPTH):0] ev_count;
+  reg [15:0] ev_lost_q;
+
+  // A word without a majority is logged once, and the unit goes on with the first copy.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vote_unc_q <= 1'b0;
+    end else begin
+      vote_unc_q <= tile_unc || block_unc;
+    end
+  end
+  assign vote_unc_log = (tile_unc || block_unc) && !vote_unc_q;
+
+  // log failures and write errors
+  always @(*) begin
+    ev_in_valid = 1'b0;
+    ev_in_data = {IJ2_EV_W{1'b0}};
+    ev_in_data[IJ2_EV_BAND_LSB+:2] = tile_q[IJ2_TMSG_BAND_LSB+:2];
+    ev_in_data[IJ2_EV_TILE_LSB+:IJ2_TILE_IDX_W] = tile_q[IJ2_TMSG_TILE_LSB+:IJ2_TILE_IDX_W];
+    ev_in_data[IJ2_EV_BANK_LSB] = tile_q[IJ2_TMSG_BANK_LSB];
+    ev_in_data[IJ2_EV_ENG_LSB+:4] = IJ2_EV_ENG_NONE;
+    ev_in_data[IJ2_EV_BLK_LSB+:K_W] = body_k_q;
+    if (state_q == S_FAIL_LOG || state_q == S_REENC_FAIL) begin
+      ev_in_data[IJ2_EV_RES_LSB+:3] = fail_res;
+      ev_in_data[IJ2_EV_SB_LSB+:2]  = fail_sb;
+    end
+    if (state_q == S_FAIL_LOG) begin
+      ev_in_data[IJ2_EV_DETAIL_LSB] = spare_q;
+    end
+    if (vote_unc_log) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_CS_VOTE_UNC;
+      ev_in_data[IJ2_EV_DETAIL_LSB+:2] = {block_unc, tile_unc};
+    end else if (replay_unc) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_BLK_LSB+:K_W] = {K_W{1'b0}};
+      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_REPLAY_UNC;
+    end else if (state_q == S_BODY_CHECK && crc_lost_q) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_RES_LSB+:3] = pkt_res_q;
+      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_CS_CRC_UNC;
+    end else if (state_q == S_FAIL_LOG && body_err_q) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_CW_RERR;
+    end else if (state_q == S_FAIL_LOG) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_CRC_MISMATCH;
+    end else if (state_q == S_REENC_FAIL) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_REENCODE_FAIL;
+      ev_in_data[IJ2_EV_DETAIL_LSB] = desc_bad_q;
+    end else if (rebuild_log) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_BLK_LSB+:K_W] = {K_W{1'b0}};
+      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_REBUILD;
+      ev_in_data[IJ2_EV_DETAIL_LSB+:4] = {zero_prefix_q, prefix_match, rebuild_cause_q};
+    end else if (readback_bad || sent_bad) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_BLK_LSB+:K_W] = {K_W{1'b0}};
+      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_READBACK_ERR;
+      ev_in_data[IJ2_EV_DETAIL_LSB] = rb_retried;
+    end else if (mem_b_valid && mem_b_err) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_BLK_LSB+:K_W] = {K_W{1'b0}};
+      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_TP_WERR;
+      ev_in_data[IJ2_EV_DETAIL_LSB+:2] = {
+        (state_q == S_PATCH || state_q == S_PATCH_WAIT) ? patch_retry : wr_data_retried,
+        state_q == S_PATCH || state_q == S_PATCH_WAIT
+      };
+    end
+  end
+
+  ij2_fifo #(
+      .WIDTH(IJ2_EV_W),
+      .DEPTH(EV_DEPTH)
+  ) u_ev_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(ev_in_valid),
+      .in_ready(ev_in_ready),
+      .in_data(ev_in_data),
+      .out_valid(ev_valid),
+      .out_ready(ev_ready),
+      .out_data(ev_data),
+      .count(ev_count)
+  );
+
+  // count events lost to a full queue
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_lost_q <= 16'd0;
+    end else if (ev_in_valid && !ev_in_ready && ev_lost_q != 16'hFFFF) begin
+      ev_lost_q <= ev_lost_q + 1'b1;
+    end
+  end
+
+  // Status this block leaves unused, gathered for the linter.
+  wire unused_status = &{1'b0, ev_count};
+
+endmodule

@@ -1,0 +1,177 @@
+// Spare-area rebuild and tile message path
+
+`include "ij2_defs_unit.vh"
+
+module ij2_cs_rebuild (
+    input wire clk,
+    input wire rst_n,
+    input wire [IJ2_CS_STATE_W-1:0] state_q,
+    input wire tk_take,
+    input wire [IJ2_GLB_W-1:0] cfg_glb,
+    input wire [IJ2_TMSG_W-1:0] tile_q,
+    input wire [IJ2_ADDR_W-1:0] slot_addr_q,
+
+    // write, read-back and output status
+    input wire mem_b_valid,
+    input wire mem_b_err,
+    input wire wr_data_retried,
+    input wire replay_unc,
+    input wire [IJ2_CS_OUT_W-1:0] wr_out,
+    input wire patch_err,
+    input wire patch_retry,
+    input wire readback_start,
+    input wire readback_bad,
+    input wire rb_retried,
+    input wire [IJ2_CS_BEAT_W-1:0] out_beat,
+    input wire rd_drained,
+    input wire rq_out_valid,
+    input wire body_err_q,
+    input wire [IJ2_CS_OFF_W-1:0] piece_off_q,
+
+    // rebuild state
+    output reg spare_q,
+    output reg tp_lost_q,
+    output reg rebuild_go_q,
+    output reg [1:0] rebuild_cause_q,
+    output reg [IJ2_CS_OFF_W-1:0] resume_q,
+    output reg zero_prefix_q,
+    output reg realloc_q,
+    output reg reemit_q,
+    output reg zero_done_q,
+    output wire [IJ2_ADDR_W-1:0] tp_area,
+
+    // zero-pass request
+    input wire [IJ2_DESC_W-1:0] desc_q,
+    input wire [IJ2_DESC_BLK_W-1:0] body_k_q,
+    input wire [2:0] fail_res,
+    input wire [1:0] fail_sb,
+    output wire cs_zero_valid,
+    output wire [IJ2_DESC_W-1:0] cs_zero_data,
+    input wire pcrd_zero_done,
+
+    // tile messages to tier-2, with the replay of a rebuilt tile
+    input wire pcrd_tile_valid,
+    output wire pcrd_tile_ready,
+    input wire [IJ2_TMSG_W-1:0] pcrd_tile_data,
+    output wire t2_tile_valid,
+    input wire t2_tile_ready,
+    output wire [IJ2_TMSG_W-1:0] t2_tile_data,
+    output wire t2_replay_valid,
+    output wire [7:0] t2_replay_slot
+);
+
+  `include "ij2_cs_states.vh"
+
+  localparam K_W = IJ2_DESC_BLK_W;
+
+  reg reemit_go_q;
+  reg [IJ2_DESC_W-1:0] zero_desc;
+  wire replay_emit;
+  wire tile_open;
+
+  // Rebuild in the spare area: a tile-part whose data burst or Psot write failed twice, or whose
+  // read-back failed twice, is staged again from a replay of the tile by tier-2.
+  assign tp_area = slot_addr_q + (spare_q ? cfg_glb[IJ2_GLB_SPARE_OFF_LSB+:32] :
+      cfg_glb[IJ2_GLB_TP_OFF_LSB+:32]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spare_q <= 1'b0;
+      tp_lost_q <= 1'b0;
+      rebuild_go_q <= 1'b0;
+      rebuild_cause_q <= 2'd0;
+      resume_q <= 32'd0;
+      zero_prefix_q <= 1'b0;
+      realloc_q <= 1'b0;
+      reemit_go_q <= 1'b0;
+      reemit_q <= 1'b0;
+      zero_done_q <= 1'b0;
+    end else begin
+      // note a data burst lost twice
+      if (state_q == S_IDLE && tk_take) begin
+        tp_lost_q <= 1'b0;
+      end else if ((mem_b_valid && mem_b_err && wr_data_retried && state_q != S_PATCH &&
+                    state_q != S_PATCH_WAIT) || replay_unc) begin
+        tp_lost_q <= 1'b1;
+      end
+
+      // choose the cause and the resume offset
+      if (state_q == S_DRAIN && !spare_q) begin
+        rebuild_cause_q <= 2'd0;
+        resume_q <= 32'd0;
+      end
+      if (state_q == S_PATCH_WAIT && wr_out == 6'd0 && patch_err && patch_retry && !spare_q) begin
+        rebuild_cause_q <= 2'd1;
+      end
+      if (readback_start) begin
+        rebuild_go_q <= 1'b0;
+      end else if (state_q == S_OUT && readback_bad) begin
+        rebuild_go_q <= rb_retried;
+        if (rb_retried) begin
+          rebuild_cause_q <= 2'd2;
+          resume_q <= {out_beat, 4'd0};
+        end
+      end
+
+      // enter and leave the spare area, or emit a reallocated tile again in place
+      if (state_q == S_DRAIN) begin
+        reemit_go_q <= realloc_q && !(tp_lost_q && !spare_q);
+      end
+      if (state_q == S_REPLAY) begin
+        spare_q <= spare_q || !reemit_go_q;
+        reemit_q <= reemit_q || reemit_go_q;
+        zero_prefix_q <= 1'b0;
+      end else if (state_q == S_DONE && rd_drained && !rq_out_valid) begin
+        spare_q <= 1'b0;
+        reemit_q <= 1'b0;
+      end
+
+      // note a block given zero passes
+      if (state_q == S_REPLAY) begin
+        realloc_q <= 1'b0;
+      end else if (state_q == S_ZERO_WAIT && zero_done_q) begin
+        realloc_q <= 1'b1;
+      end
+      if (state_q == S_ZERO_REQ) begin
+        zero_done_q <= 1'b0;
+      end else if (pcrd_zero_done) begin
+        zero_done_q <= 1'b1;
+      end
+
+      // note a zero-filled block inside the prefix already sent
+      if (state_q == S_BODY_CHECK && spare_q && body_err_q && piece_off_q < resume_q) begin
+        zero_prefix_q <= 1'b1;
+      end
+    end
+  end
+
+  // Emit messages wait while a tile is open, so that tier-2 is free for its replay.
+  assign replay_emit = (state_q == S_REPLAY);
+  assign t2_replay_valid = replay_emit;
+  assign t2_replay_slot = tile_q[IJ2_TMSG_SLOT_LSB+:8];
+
+  // zero-pass request, named by the tile and block in case the record was unreadable
+  assign cs_zero_valid = (state_q == S_ZERO_REQ);
+  always @(*) begin
+    zero_desc = desc_q;
+    zero_desc[IJ2_DESC_BANK_LSB] = tile_q[IJ2_TMSG_BANK_LSB];
+    zero_desc[IJ2_DESC_BAND_LSB+:2] = tile_q[IJ2_TMSG_BAND_LSB+:2];
+    zero_desc[IJ2_DESC_TILE_LSB+:IJ2_TILE_W] = tile_q[IJ2_TMSG_TILE_LSB+:IJ2_TILE_W];
+    zero_desc[IJ2_DESC_SLOT_LSB+:IJ2_DESC_SLOT_W] = tile_q[IJ2_TMSG_SLOT_LSB+:8];
+    zero_desc[IJ2_DESC_BLK_LSB+:K_W] = body_k_q;
+    zero_desc[IJ2_DESC_RES_LSB+:3] = fail_res;
+    zero_desc[IJ2_DESC_SB_LSB+:2] = fail_sb;
+  end
+  assign cs_zero_data = zero_desc;
+  assign tile_open = (state_q != S_IDLE) || spare_q || reemit_q;
+  assign t2_tile_valid = replay_emit ||
+      (pcrd_tile_valid && !(tile_open && pcrd_tile_data[IJ2_TMSG_MODE_LSB] == IJ2_TMSG_EMIT));
+  assign t2_tile_data = replay_emit ?
+      {IJ2_TMSG_EMIT, tile_q[IJ2_TMSG_MODE_LSB-1:0]} : pcrd_tile_data;
+  assign pcrd_tile_ready = t2_tile_ready && !replay_emit &&
+      !(tile_open && pcrd_tile_data[IJ2_TMSG_MODE_LSB] == IJ2_TMSG_EMIT);
+
+  // Configuration fields this block leaves unused, gathered for the linter.
+  wire unused_inputs = &{1'b0, cfg_glb};
+
+endmodule
