@@ -10,4 +10,5 @@ rtl/ij2_cs_pack.v
 rtl/ij2_cs_reenc.v
 rtl/ij2_cs_rebuild.v
 rtl/ij2_cs_event.v
+rtl/ij2_cs_seq.v
 rtl/ij2_cs.v

@@ -84,7 +84,7 @@ module ij2_cs (
   localparam K_W = IJ2_DESC_BLK_W;
 
   wire [IJ2_CS_STATE_W-1:0] state_q;
-  reg [IJ2_CS_STATE_W-1:0] state_d;
+  wire [IJ2_CS_STATE_W-1:0] state_d;
   wire state_cor;
   wire tile_cor;
   wire tile_unc;
@@ -517,182 +517,59 @@ module ij2_cs (
       .err_unc(block_unc)
   );
 
-  // The sequencer state is voted bit by bit, because it feeds back on itself every cycle.
-  ij2_vote_bit #(
-      .WIDTH(IJ2_CS_STATE_W),
-      .RESET_VALUE(S_IDLE)
-  ) u_state_vote (
+  // tile-part sequencer
+  ij2_cs_seq u_seq (
       .clk(clk),
       .rst_n(rst_n),
-      .d(state_d),
-      .q(state_q),
-      .err(state_cor)
+      .state_q(state_q),
+      .state_d(state_d),
+      .state_cor(state_cor),
+      .tk_take(tk_take),
+      .tk_type(tk_type),
+      .tk_payload(tk_payload),
+      .first_tile_q(first_tile_q),
+      .last_tile_q(last_tile_q),
+      .index_q(index_q),
+      .main_len(main_len),
+      .com_more(com_more),
+      .seg_left(seg_left),
+      .pack_push(pack_push),
+      .pack_ready(pack_ready),
+      .pack_fill_q(pack_fill_q),
+      .wq_in_valid(wq_in_valid),
+      .wq_in_ready(wq_in_ready),
+      .wq_count(wq_count),
+      .wr_in_burst(wr_in_burst),
+      .wr_aw_pending(wr_aw_pending),
+      .wr_out(wr_out),
+      .wr_replay_idle(wr_replay_idle),
+      .patch_done(patch_done),
+      .patch_err(patch_err),
+      .patch_retry(patch_retry),
+      .rewind_ready(rewind_ready),
+      .rewind_piece_q(rewind_piece_q),
+      .body_left_q(body_left_q),
+      .piece_valid_q(piece_valid_q),
+      .body_fail(body_fail),
+      .retry_q(retry_q),
+      .desc_bad_q(desc_bad_q),
+      .cs_reenc_ready(cs_reenc_ready),
+      .reenc_done_q(reenc_done_q),
+      .cs_zero_ready(cs_zero_ready),
+      .zero_done_q(zero_done_q),
+      .rd_idle(rd_idle),
+      .rd_drained(rd_drained),
+      .rq_out_valid(rq_out_valid),
+      .readback_bad(readback_bad),
+      .out_step(out_step),
+      .out_last(out_last),
+      .spare_q(spare_q),
+      .tp_lost_q(tp_lost_q),
+      .realloc_q(realloc_q),
+      .reemit_q(reemit_q),
+      .rebuild_go_q(rebuild_go_q),
+      .t2_tile_ready(t2_tile_ready)
   );
-
-  // next sequencer state
-  always @(*) begin
-    state_d = state_q;
-    case (state_q)
-      S_IDLE: begin
-        if (tk_take) begin
-          state_d = S_SETUP0;
-        end
-      end
-      S_SETUP0: state_d = S_SETUP1;
-      S_SETUP1: state_d = S_SETUP2;
-      S_SETUP2: state_d = S_SETUP3;
-      S_SETUP3: state_d = S_SETUP4;
-      S_SETUP4: begin
-        state_d = first_tile_q ? S_MAIN : S_SOT;
-      end
-      S_MAIN: begin
-        if (pack_push && index_q + 7'd1 == main_len) begin
-          state_d = S_SOT;
-        end
-      end
-      S_SOT: begin
-        if (pack_push && index_q == 7'd11) begin
-          state_d = (com_more) ? S_COM : S_SOD;
-        end
-      end
-      S_COM: begin
-        if (pack_push) begin
-          state_d = S_COM_ZERO;
-        end
-      end
-      S_COM_ZERO: begin
-        if (pack_push && seg_left <= 32'd8) begin
-          state_d = (com_more) ? S_COM : S_SOD;
-        end else if (seg_left == 32'd0) begin
-          state_d = (com_more) ? S_COM : S_SOD;
-        end
-      end
-      S_SOD: begin
-        if (pack_push && index_q == 7'd13) begin
-          state_d = S_TOK;
-        end
-      end
-      S_TOK: begin
-        if (tk_take && tk_type == IJ2_TK_PKT_START && tk_payload[PK_REWIND]) begin
-          state_d = S_REWIND;
-        end else if (tk_take && tk_type == IJ2_TK_BODY) begin
-          state_d = S_BODY_SETUP;
-        end else if (tk_take && tk_type == IJ2_TK_TILE_END) begin
-          state_d = last_tile_q ? S_EOC : S_FLUSH;
-        end
-      end
-      S_BODY_SETUP: begin
-        if (pack_ready) begin
-          state_d = S_BODY_ADDR;
-        end
-      end
-      S_BODY_ADDR: begin
-        state_d = S_BODY;
-      end
-      S_BODY: begin
-        if (body_left_q == 20'd0 && !piece_valid_q && rd_idle) begin
-          state_d = S_BODY_CHECK;
-        end
-      end
-      S_BODY_CHECK: begin
-        state_d = body_fail ? S_DESC0 : S_TOK;
-      end
-      S_DESC0: state_d = S_DESC1;
-      S_DESC1: state_d = S_DESC_WAIT;
-      S_DESC_WAIT: begin
-        if (rq_out_valid) begin
-          state_d = S_FAIL_LOG;
-        end
-      end
-      S_FAIL_LOG: begin
-        if (retry_q && !desc_bad_q) begin
-          state_d = S_REENC_REQ;
-        end else begin
-          state_d = spare_q ? S_TOK : S_REENC_FAIL;
-        end
-      end
-      S_REENC_REQ: begin
-        if (cs_reenc_ready) begin
-          state_d = S_REWIND;
-        end
-      end
-      S_REENC_WAIT: begin
-        if (reenc_done_q) begin
-          state_d = S_BODY_SETUP;
-        end
-      end
-      S_REENC_FAIL: state_d = reemit_q ? S_TOK : S_ZERO_REQ;
-      S_ZERO_REQ: begin
-        if (cs_zero_ready) begin
-          state_d = S_ZERO_WAIT;
-        end
-      end
-      S_ZERO_WAIT: begin
-        if (zero_done_q) begin
-          state_d = S_TOK;
-        end
-      end
-      S_EOC: begin
-        if (pack_push && index_q[0]) begin
-          state_d = S_FLUSH;
-        end
-      end
-      S_FLUSH: begin
-        if (pack_fill_q == 5'd0 || (wq_in_valid && wq_in_ready && pack_fill_q < 5'd16)) begin
-          state_d = S_DRAIN;
-        end
-      end
-      S_REWIND: begin
-        if (rewind_ready) begin
-          state_d = rewind_piece_q ? S_REENC_WAIT : S_TOK;
-        end
-      end
-      S_DRAIN: begin
-        if (wq_count == 0 && !wr_in_burst && !wr_aw_pending && wr_out == 6'd0 &&
-            wr_replay_idle) begin
-          state_d = ((tp_lost_q && !spare_q) || realloc_q) ? S_REPLAY : S_PATCH;
-        end
-      end
-      S_PATCH: begin
-        if (patch_done) begin
-          state_d = S_PATCH_WAIT;
-        end
-      end
-      S_PATCH_WAIT: begin
-        if (wr_out == 6'd0 && patch_err && !patch_retry) begin
-          state_d = S_PATCH;
-        end else if (wr_out == 6'd0 && patch_err && !spare_q) begin
-          state_d = S_REPLAY;
-        end else if (wr_out == 6'd0) begin
-          state_d = S_OUT;
-        end
-      end
-      S_OUT: begin
-        if (readback_bad) begin
-          state_d = S_RB_DRAIN;
-        end else if (out_step && out_last) begin
-          state_d = S_DONE;
-        end
-      end
-      S_RB_DRAIN: begin
-        if (rd_drained && !rq_out_valid) begin
-          state_d = rebuild_go_q ? S_REPLAY : S_RB_AGAIN;
-        end
-      end
-      S_REPLAY: begin
-        if (t2_tile_ready) begin
-          state_d = S_IDLE;
-        end
-      end
-      S_RB_AGAIN: state_d = S_OUT;
-      S_DONE: begin
-        if (rd_drained && !rq_out_valid) begin
-          state_d = S_IDLE;
-        end
-      end
-      default: state_d = S_IDLE;
-    endcase
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

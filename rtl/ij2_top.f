@@ -78,6 +78,7 @@ rtl/ij2_cs_pack.v
 rtl/ij2_cs_reenc.v
 rtl/ij2_cs_rebuild.v
 rtl/ij2_cs_event.v
+rtl/ij2_cs_seq.v
 rtl/ij2_cs.v
 rtl/ij2_mem_arb.v
 rtl/ij2_mem_rd.v
