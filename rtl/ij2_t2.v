@@ -62,16 +62,11 @@ module ij2_t2 (
 
   // tag-tree node word, leaves also hold the block state
   localparam N_IV = 0;
-  localparam N_ZV = 9;
   localparam N_LB = 22;
-  localparam N_LAST = 27;
   localparam NODE_W = IJ2_T2_NODE_W;
   localparam NODE_AW = 12;
-  localparam [NODE_AW-1:0] NODE_INNER_BASE = 12'd2048;
-  localparam [2:0] LBLOCK_INIT = 3'd3;
 
   // packet buffer entry: one block of the current packet
-  localparam E_CRC = 0;
   localparam E_CUR_LEN = 32;
   localparam E_PREV_LEN = E_CUR_LEN + LEN_W;
   localparam E_CUR_PASS = E_PREV_LEN + LEN_W;
@@ -79,21 +74,12 @@ module ij2_t2 (
   localparam ENT_W = E_PREV_PASS + PASS_W;
   localparam ENT_AW = 10;
 
-  // token payload fields of this unit
-  localparam PK_NUM_LSB = 0;
-  localparam PK_LAYER_LSB = 16;
-  localparam PK_RES_LSB = 20;
-  localparam PK_REWIND = 23;
-  localparam TE_CLOSED = 16;
-  localparam TS_SIZE_LSB = 48;
-  localparam TS_SIZED = 80;
-
   // sequencer state and position
   wire [IJ2_T2_STATE_W-1:0] state_q;
   wire [IJ2_PKT_W-1:0] pkt_q;
   wire [IJ2_LAYER_W-1:0] layer_q;
   wire [IJ2_LEVEL_W-1:0] res_q;
-  wire [IJ2_SBIDX_W-1:0] sb_q;
+  wire [IJ2_SB_IDX_W-1:0] sb_q;
   wire [K_W-1:0] k_q;
   wire [3:0] bx_q;
   wire [3:0] by_q;
@@ -151,7 +137,7 @@ module ij2_t2 (
   reg empty_q;
 
   // subband of the current block
-  reg [IJ2_SBIDX_W-1:0] sb_last_q;
+  reg [IJ2_SB_IDX_W-1:0] sb_last_q;
   reg [4:0] nbx_q;
   reg [4:0] nby_q;
   reg [K_W-1:0] sb_base_q;
@@ -159,13 +145,11 @@ module ij2_t2 (
   wire [2:0] geom_root;
 
   // tag-tree build
-  reg [2:0] bl_level_q;
-  reg [3:0] bl_px_q;
-  reg [3:0] bl_py_q;
-  reg [2:0] bl_child_q;
-  reg [2:0] bl_pend_q;
-  reg [3:0] bl_min_iv_q;
-  reg [5:0] bl_min_zv_q;
+  wire [2:0] bl_level_q;
+  wire [3:0] bl_px_q;
+  wire [3:0] bl_py_q;
+  wire [2:0] bl_child_q;
+  wire [2:0] bl_pend_q;
 
   // block coding
   reg [NODE_W-1:0] leaf_q;
@@ -238,34 +222,34 @@ module ij2_t2 (
   wire [10:0] geom_nblocks;
 
   // RAM ports
-  reg node_en;
-  reg node_we;
-  reg [NODE_AW-1:0] node_addr;
-  reg [NODE_W-1:0] node_wdata;
+  wire node_en;
+  wire node_we;
+  wire [NODE_AW-1:0] node_addr;
+  wire [NODE_W-1:0] node_wdata;
   wire node_rd_valid;
   wire [NODE_W-1:0] node_rdata;
   wire node_cor;
   wire node_unc;
-  reg ent_en;
-  reg ent_we;
-  reg [ENT_AW-1:0] ent_addr;
-  reg [ENT_W-1:0] ent_wdata;
+  wire ent_en;
+  wire ent_we;
+  wire [ENT_AW-1:0] ent_addr;
+  wire [ENT_W-1:0] ent_wdata;
   wire ent_rd_valid;
   wire [ENT_W-1:0] ent_rdata;
   wire ent_cor;
   wire ent_unc;
 
   // header writer
-  reg item_valid;
+  wire item_valid;
   wire item_ready;
-  reg [IJ2_T2_ITEM_W-1:0] item_value;
-  reg [IJ2_T2_ITEM_BITS_W-1:0] item_bits;
-  reg item_flush;
-  reg raw_valid;
+  wire [IJ2_T2_ITEM_W-1:0] item_value;
+  wire [IJ2_T2_ITEM_BITS_W-1:0] item_bits;
+  wire item_flush;
+  wire raw_valid;
   wire raw_ready;
-  reg [IJ2_BYTE_W-1:0] raw_byte;
-  reg pack_flush;
-  reg hdr_clear;
+  wire [IJ2_BYTE_W-1:0] raw_byte;
+  wire pack_flush;
+  wire hdr_clear;
   wire hdr_byte;
   wire hdr_idle;
   wire hdr_tok_valid;
@@ -275,21 +259,14 @@ module ij2_t2 (
   wire hdr_vote_err;
 
   // token queue
-  reg fsm_tok_valid;
-  reg [IJ2_TK_TYPE_W-1:0] fsm_tok_type;
-  reg [IJ2_TK_PAYLOAD_W-1:0] fsm_tok_payload;
-  wire tk_in_valid;
-  wire tk_in_ready;
-  wire [IJ2_TK_W-1:0] tk_in_data;
-  wire [$clog2(4):0] tk_count;
   wire fsm_tok_ready;
 
   wire tile_accept;
-  wire [IJ2_SBIDX_W-1:0] locate_sel;
+  wire [IJ2_SB_IDX_W-1:0] locate_sel;
   wire found_valid;
   wire found_taken;
   wire [K_W-1:0] found_k;
-  wire [IJ2_SBIDX_W-1:0] found_sb;
+  wire [IJ2_SB_IDX_W-1:0] found_sb;
   wire [IJ2_LEVEL_W-1:0] found_res;
   wire locate_idle;
   wire locate_pre_done;
@@ -304,16 +281,6 @@ module ij2_t2 (
   wire [NODE_W-1:0] walk_node;
   wire [3:0] level_w;
   wire [3:0] level_h;
-  wire [4:0] child_w;
-  wire [4:0] child_h;
-  wire [5:0] level_span_w;
-  wire [5:0] level_span_h;
-  wire [5:0] child_span_w;
-  wire [5:0] child_span_h;
-  wire [4:0] child_x;
-  wire [4:0] child_y;
-  wire child_ok;
-  wire [K_W-1:0] leaf_index;
   wire [4:0] len_bits;
   wire [2:0] np_log2;
   wire [31:0] pass_value;
@@ -448,28 +415,6 @@ module ij2_t2 (
       .tok_bytes(hdr_tok_bytes),
       .tok_count(hdr_tok_count),
       .vote_err(hdr_vote_err)
-  );
-
-  // tokens from the header writer or the sequencer
-  assign tk_in_valid = hdr_tok_valid | fsm_tok_valid;
-  assign hdr_tok_ready = tk_in_ready;
-  assign fsm_tok_ready = (tk_in_ready & ~hdr_tok_valid) | size_mode_q;
-  assign tk_in_data = hdr_tok_valid ?
-      {IJ2_TK_HDR, 28'd0, hdr_tok_count, hdr_tok_bytes} : {fsm_tok_type, fsm_tok_payload};
-
-  ij2_fifo #(
-      .WIDTH(IJ2_TK_W),
-      .DEPTH(4)
-  ) u_tok_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(tk_in_valid & ~size_mode_q),
-      .in_ready(tk_in_ready),
-      .in_data(tk_in_data),
-      .out_valid(t2_tk_valid),
-      .out_ready(t2_tk_ready),
-      .out_data(t2_tk_data),
-      .count(tk_count)
   );
 
   // memory read port: closing record, pass lengths or block records
@@ -692,59 +637,6 @@ module ij2_t2 (
       .seg_max_bits(seg_max_bits)
   );
 
-  // node address of the tree level and position
-  function [NODE_AW-1:0] inner_addr;
-    input [3:0] sb;
-    input [2:0] level;
-    input [3:0] x;
-    input [3:0] y;
-    reg [NODE_AW-1:0] level_off;
-    reg [NODE_AW-1:0] row;
-    begin
-      case (level)
-        3'd1: level_off = 12'd0;
-        3'd2: level_off = 12'd64;
-        3'd3: level_off = 12'd80;
-        default: level_off = 12'd84;
-      endcase
-      row = {8'd0, y} << (3'd4 - level);
-      inner_addr = NODE_INNER_BASE + {1'b0, sb, 7'd0} + level_off + row + {8'd0, x};
-    end
-  endfunction
-
-  // tag-tree build: parent level size and child position
-  assign level_span_w = ({1'b0, nbx_q} + ((6'd1 << bl_level_q) - 6'd1)) >> bl_level_q;
-  assign level_span_h = ({1'b0, nby_q} + ((6'd1 << bl_level_q) - 6'd1)) >> bl_level_q;
-  assign child_span_w = ({1'b0, nbx_q} + ((6'd1 << (bl_level_q - 3'd1)) - 6'd1)) >>
-      (bl_level_q - 3'd1);
-  assign child_span_h = ({1'b0, nby_q} + ((6'd1 << (bl_level_q - 3'd1)) - 6'd1)) >>
-      (bl_level_q - 3'd1);
-  assign level_w = level_span_w[3:0];
-  assign level_h = level_span_h[3:0];
-  assign child_w = child_span_w[4:0];
-  assign child_h = child_span_h[4:0];
-  assign child_x = {bl_px_q, bl_child_q[0]};
-  assign child_y = {bl_py_q, bl_child_q[1]};
-  assign child_ok = (child_x < child_w) && (child_y < child_h) && (bl_child_q < 3'd4);
-  assign leaf_index = sb_base_q + child_y[3:0] * nbx_q + {7'd0, child_x[3:0]};
-
-  // root level of a subband tree
-  function [2:0] root_of;
-    input [4:0] nbx;
-    input [4:0] nby;
-    reg [4:0] span;
-    begin
-      span = (nbx > nby) ? nbx : nby;
-      if (span > 5'd8) root_of = 3'd4;
-      else if (span > 5'd4) root_of = 3'd3;
-      else if (span > 5'd2) root_of = 3'd2;
-      else if (span > 5'd1) root_of = 3'd1;
-      else root_of = 3'd0;
-    end
-  endfunction
-
-  assign geom_root = root_of(geom_nbx[4:0], geom_nby[4:0]);
-
   // datapath registers of the sequencer
   always @(posedge clk) begin
     case (state_q)
@@ -779,31 +671,6 @@ module ij2_t2 (
         nby_q <= geom_nby[4:0];
         sb_base_q <= geom_base;
         root_q <= geom_root;
-        bl_level_q <= 3'd1;
-        bl_px_q <= 4'd0;
-        bl_py_q <= 4'd0;
-        bl_child_q <= 3'd0;
-        bl_pend_q <= 3'd0;
-        bl_min_iv_q <= 4'hF;
-        bl_min_zv_q <= 6'h3F;
-      end
-      S_B_RD: begin
-        bl_child_q <= bl_child_q + 1'b1;
-      end
-      S_B_WR: begin
-        bl_child_q  <= 3'd0;
-        bl_min_iv_q <= 4'hF;
-        bl_min_zv_q <= 6'h3F;
-        if ({1'b0, bl_px_q} + 5'd1 < {1'b0, level_w}) begin
-          bl_px_q <= bl_px_q + 1'b1;
-        end else if ({1'b0, bl_py_q} + 5'd1 < {1'b0, level_h}) begin
-          bl_px_q <= 4'd0;
-          bl_py_q <= bl_py_q + 1'b1;
-        end else begin
-          bl_px_q <= 4'd0;
-          bl_py_q <= 4'd0;
-          bl_level_q <= bl_level_q + 1'b1;
-        end
       end
       S_P_INIT: begin
         any_err_q <= 1'b0;
@@ -900,17 +767,6 @@ module ij2_t2 (
       default: begin
       end
     endcase
-    if (state_q == S_B_SB2) begin
-      bl_pend_q <= 3'd0;
-    end else if ((state_q == S_B_RD && child_ok) && !node_rd_valid) begin
-      bl_pend_q <= bl_pend_q + 1'b1;
-    end else if (!(state_q == S_B_RD && child_ok) && node_rd_valid && bl_pend_q != 3'd0) begin
-      bl_pend_q <= bl_pend_q - 1'b1;
-    end
-    if ((state_q == S_B_RD || state_q == S_B_WAIT) && node_rd_valid) begin
-      if (node_rdata[N_IV+:4] < bl_min_iv_q) bl_min_iv_q <= node_rdata[N_IV+:4];
-      if (node_rdata[N_ZV+:6] < bl_min_zv_q) bl_min_zv_q <= node_rdata[N_ZV+:6];
-    end
   end
 
   // a block adds to the packet only when its leaf lets it in by this layer
@@ -961,192 +817,121 @@ module ij2_t2 (
     end
   end
 
-  // RAM port use by state
-  always @(*) begin
-    node_en = 1'b0;
-    node_we = 1'b0;
-    node_addr = {NODE_AW{1'b0}};
-    node_wdata = {NODE_W{1'b0}};
-    ent_en = 1'b0;
-    ent_we = 1'b0;
-    ent_addr = {ENT_AW{1'b0}};
-    ent_wdata = {ENT_W{1'b0}};
-    case (state_q)
-      S_PRE: begin
-        node_en = rec_valid;
-        node_we = 1'b1;
-        node_addr = {1'b0, rec_k};
-        node_wdata[N_IV+:4] = rec_err ? layers_q : rec_first;
-        node_wdata[N_ZV+:6] = rec_err ? 6'd31 : rec_zbp;
-        node_wdata[N_LB+:5] = {2'b0, LBLOCK_INIT};
-        node_wdata[N_LAST+:3] = rec_last;
-      end
-      S_B_RD: begin
-        node_en = child_ok;
-        node_addr = (bl_level_q == 3'd1) ? {1'b0, leaf_index} :
-            inner_addr(sb_q, bl_level_q - 3'd1, child_x[3:0], child_y[3:0]);
-      end
-      S_B_WR: begin
-        node_en = 1'b1;
-        node_we = 1'b1;
-        node_addr = inner_addr(sb_q, bl_level_q, bl_px_q, bl_py_q);
-        node_wdata[N_IV+:4] = bl_min_iv_q;
-        node_wdata[N_ZV+:6] = bl_min_zv_q;
-      end
-      S_P_FETCH: begin
-        node_en = rec_valid;
-        node_addr = {1'b0, rec_k};
-        ent_en = rec_valid;
-        ent_we = 1'b1;
-        ent_addr = rec_k[ENT_AW-1:0] - kbase_q[ENT_AW-1:0];
-        ent_wdata[E_CRC+:32] = rec_crc;
-        ent_wdata[E_CUR_LEN+:LEN_W] = rec_cur_len;
-        ent_wdata[E_PREV_LEN+:LEN_W] = rec_prev_len;
-        ent_wdata[E_CUR_PASS+:PASS_W] = rec_cur_pass;
-        ent_wdata[E_PREV_PASS+:PASS_W] = rec_prev_pass;
-      end
-      S_K_RD, S_D_RD: begin
-        node_en = (state_q == S_K_RD) || !(empty_q || k_q == kend_q);
-        node_addr = {1'b0, k_q};
-        ent_en = node_en;
-        ent_addr = k_q[ENT_AW-1:0] - kbase_q[ENT_AW-1:0];
-      end
-      S_W_RD: begin
-        node_en = 1'b1;
-        node_addr = (walk_level_q == 3'd0) ? {1'b0, k_q} :
-            inner_addr(sb_q, walk_level_q, bx_q >> walk_level_q, by_q >> walk_level_q);
-      end
-      S_W_UPD: begin
-        node_en = (walk_bits == 6'd0) || item_ready;
-        node_we = 1'b1;
-        node_addr = (walk_level_q == 3'd0) ? {1'b0, k_q} :
-            inner_addr(sb_q, walk_level_q, bx_q >> walk_level_q, by_q >> walk_level_q);
-        node_wdata = walk_node;
-      end
-      S_K_WR: begin
-        node_en = 1'b1;
-        node_we = 1'b1;
-        node_addr = {1'b0, k_q};
-        node_wdata = leaf_q;
-      end
-      default: begin
-      end
-    endcase
-  end
+  // tag-tree build and node RAM ports
+  ij2_t2_tree #(
+      .NODE_AW(NODE_AW),
+      .ENT_AW (ENT_AW),
+      .ENT_W  (ENT_W)
+  ) u_tree (
+      .clk(clk),
+      .state_q(state_q),
+      .sb_q(sb_q),
+      .nbx_q(nbx_q),
+      .nby_q(nby_q),
+      .sb_base_q(sb_base_q),
+      .geom_nbx(geom_nbx),
+      .geom_nby(geom_nby),
+      .geom_root(geom_root),
+      .bl_level_q(bl_level_q),
+      .bl_px_q(bl_px_q),
+      .bl_py_q(bl_py_q),
+      .bl_child_q(bl_child_q),
+      .bl_pend_q(bl_pend_q),
+      .level_w(level_w),
+      .level_h(level_h),
+      .rec_valid(rec_valid),
+      .rec_k(rec_k),
+      .rec_err(rec_err),
+      .rec_zbp(rec_zbp),
+      .rec_first(rec_first),
+      .rec_last(rec_last),
+      .rec_prev_pass(rec_prev_pass),
+      .rec_cur_pass(rec_cur_pass),
+      .rec_prev_len(rec_prev_len),
+      .rec_cur_len(rec_cur_len),
+      .rec_crc(rec_crc),
+      .layers_q(layers_q),
+      .k_q(k_q),
+      .kbase_q(kbase_q),
+      .kend_q(kend_q),
+      .empty_q(empty_q),
+      .bx_q(bx_q),
+      .by_q(by_q),
+      .walk_level_q(walk_level_q),
+      .walk_bits(walk_bits),
+      .item_ready(item_ready),
+      .walk_node(walk_node),
+      .leaf_q(leaf_q),
+      .node_rd_valid(node_rd_valid),
+      .node_rdata(node_rdata),
+      .node_en(node_en),
+      .node_we(node_we),
+      .node_addr(node_addr),
+      .node_wdata(node_wdata),
+      .ent_en(ent_en),
+      .ent_we(ent_we),
+      .ent_addr(ent_addr),
+      .ent_wdata(ent_wdata)
+  );
 
-  // header items, marker bytes and tokens by state
-  always @(*) begin
-    item_valid = 1'b0;
-    item_value = 32'd0;
-    item_bits = 6'd0;
-    item_flush = 1'b0;
-    raw_valid = 1'b0;
-    raw_byte = 8'd0;
-    pack_flush = 1'b0;
-    hdr_clear = 1'b0;
-    fsm_tok_valid = 1'b0;
-    fsm_tok_type = IJ2_TK_PKT_START;
-    fsm_tok_payload = {IJ2_TK_PAYLOAD_W{1'b0}};
-    case (state_q)
-      S_T_START: begin
-        fsm_tok_valid = 1'b1;
-        fsm_tok_type = IJ2_TK_TILE_START;
-        fsm_tok_payload[IJ2_TMSG_W-1:0] = tile_msg;
-        fsm_tok_payload[TS_SIZE_LSB+:IJ2_SIZE_W] = tile_size;
-        fsm_tok_payload[TS_SIZED] = pad;
-      end
-      S_P_START, S_REWIND: begin
-        fsm_tok_valid = hdr_idle;
-        fsm_tok_type = IJ2_TK_PKT_START;
-        fsm_tok_payload[PK_NUM_LSB+:16] = pkt_q;
-        fsm_tok_payload[PK_LAYER_LSB+:4] = {1'b0, layer_q};
-        fsm_tok_payload[PK_RES_LSB+:3] = res_q;
-        fsm_tok_payload[PK_REWIND] = (state_q == S_REWIND);
-      end
-      S_P_SOP: begin
-        raw_valid = 1'b1;
-        case (raw_index_q)
-          3'd0: raw_byte = 8'hFF;
-          3'd1: raw_byte = 8'h91;
-          3'd2: raw_byte = 8'h00;
-          3'd3: raw_byte = 8'h04;
-          3'd4: raw_byte = pkt_q[15:8];
-          default: raw_byte = pkt_q[7:0];
-        endcase
-      end
-      S_P_BIT1: begin
-        item_valid = 1'b1;
-        item_bits  = 6'd1;
-        item_value = {31'd0, ~closed_q & any_np_q};
-      end
-      S_K_DEC: begin
-        item_valid = incl_before;
-        item_bits  = 6'd1;
-        item_value = {31'd0, ent_np != {PASS_W{1'b0}}};
-      end
-      S_W_UPD: begin
-        item_valid = (walk_bits != 6'd0);
-        item_bits  = walk_bits;
-        item_value = {31'd0, walk_one};
-      end
-      S_K_PASS: begin
-        item_valid = 1'b1;
-        item_bits  = pass_bits;
-        item_value = pass_value;
-      end
-      S_K_LBLK: begin
-        item_valid = 1'b1;
-        item_bits  = {1'b0, grow_q} + 6'd1;
-        item_value = ((32'd1 << grow_q) - 32'd1) << 1;
-      end
-      S_K_LEN: begin
-        item_valid = 1'b1;
-        item_bits  = {1'b0, lblock_new_q} + {3'd0, lg_q};
-        item_value = {{(32 - LEN_W) {1'b0}}, seg_len_q};
-      end
-      S_K_SEGP: begin
-        item_valid = 1'b1;
-        item_bits  = {1'b0, lblock_new_q};
-        item_value = {{(32 - LEN_W) {1'b0}}, seg_item};
-      end
-      S_P_FLUSH: begin
-        item_valid = 1'b1;
-        item_flush = 1'b1;
-      end
-      S_P_EPH: begin
-        raw_valid  = 1'b1;
-        raw_byte   = (raw_index_q == 3'd0) ? 8'hFF : 8'h92;
-        pack_flush = raw_ready && (raw_index_q == 3'd1);
-      end
-      S_D_EMIT: begin
-        fsm_tok_valid = body_in;
-        fsm_tok_type = IJ2_TK_BODY;
-        fsm_tok_payload[IJ2_TK_BODY_BLK_LSB+:K_W] = k_q;
-        fsm_tok_payload[IJ2_TK_BODY_OFF_LSB+:IJ2_TK_OFF_W] = ent_q[E_PREV_LEN+:LEN_W];
-        fsm_tok_payload[IJ2_TK_BODY_LEN_LSB+:IJ2_TK_OFF_W] =
-            ent_q[E_CUR_LEN+:LEN_W] - ent_q[E_PREV_LEN+:LEN_W];
-        fsm_tok_payload[IJ2_TK_BODY_CRC_LSB+:32] = ent_q[E_CRC+:32];
-        fsm_tok_payload[IJ2_TK_BODY_LAST_LSB] = (leaf_q[N_LAST+:3] == layer_q);
-      end
-      S_T_END: begin
-        fsm_tok_valid = !presize_q && !close_dirty;
-        fsm_tok_type = IJ2_TK_TILE_END;
-        fsm_tok_payload[15:0] = pkt_q;
-        fsm_tok_payload[TE_CLOSED] = closed_q;
-      end
-      default: begin
-      end
-    endcase
-    if ((state_q == S_K_WAIT || state_q == S_W_WAIT) && node_rd_valid && ram_unc) begin
-      hdr_clear = 1'b1;
-    end
-    if (state_q == S_K_SEGW && seg_rd_valid && seg_unc) begin
-      hdr_clear = 1'b1;
-    end
-    if (state_q == S_K_SEGLB && seg_err) begin
-      hdr_clear = 1'b1;
-    end
-  end
+  // header items, marker bytes and tokens
+  ij2_t2_items #(
+      .ENT_W(ENT_W)
+  ) u_items (
+      .clk(clk),
+      .rst_n(rst_n),
+      .state_q(state_q),
+      .size_mode_q(size_mode_q),
+      .presize_q(presize_q),
+      .closed_q(closed_q),
+      .close_dirty(close_dirty),
+      .tile_msg(tile_msg),
+      .tile_size(tile_size),
+      .pad(pad),
+      .pkt_q(pkt_q),
+      .layer_q(layer_q),
+      .res_q(res_q),
+      .k_q(k_q),
+      .raw_index_q(raw_index_q),
+      .any_np_q(any_np_q),
+      .leaf_q(leaf_q),
+      .ent_q(ent_q),
+      .ent_np(ent_np),
+      .incl_before(incl_before),
+      .body_in(body_in),
+      .walk_bits(walk_bits),
+      .walk_one(walk_one),
+      .pass_bits(pass_bits),
+      .pass_value(pass_value),
+      .grow_q(grow_q),
+      .lblock_new_q(lblock_new_q),
+      .lg_q(lg_q),
+      .seg_len_q(seg_len_q),
+      .seg_item(seg_item),
+      .node_rd_valid(node_rd_valid),
+      .ram_unc(ram_unc),
+      .seg_rd_valid(seg_rd_valid),
+      .seg_unc(seg_unc),
+      .seg_err(seg_err),
+      .item_valid(item_valid),
+      .item_value(item_value),
+      .item_bits(item_bits),
+      .item_flush(item_flush),
+      .raw_valid(raw_valid),
+      .raw_ready(raw_ready),
+      .raw_byte(raw_byte),
+      .pack_flush(pack_flush),
+      .hdr_clear(hdr_clear),
+      .hdr_idle(hdr_idle),
+      .hdr_tok_valid(hdr_tok_valid),
+      .hdr_tok_ready(hdr_tok_ready),
+      .hdr_tok_bytes(hdr_tok_bytes),
+      .hdr_tok_count(hdr_tok_count),
+      .fsm_tok_ready(fsm_tok_ready),
+      .t2_tk_valid(t2_tk_valid),
+      .t2_tk_ready(t2_tk_ready),
+      .t2_tk_data(t2_tk_data)
+  );
 
   // Blocks whose record read failed are logged with their own subband, found from the block
   // order once the read is back.
@@ -1211,12 +996,7 @@ module ij2_t2 (
     geom_w,
     geom_h,
     geom_level,
-    geom_orient,
-    tk_count,
-    level_span_w,
-    level_span_h,
-    child_span_w,
-    child_span_h
+    geom_orient
   };
 
 endmodule
