@@ -66,6 +66,8 @@ rtl/ij2_t2_close.v
 rtl/ij2_t2_size.v
 rtl/ij2_t2_event.v
 rtl/ij2_t2_locate.v
+rtl/ij2_t2_items.v
+rtl/ij2_t2_tree.v
 rtl/ij2_t2_seq.v
 rtl/ij2_t2.v
 rtl/ij2_cs_hdr.v
