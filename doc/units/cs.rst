@@ -13,8 +13,15 @@ The unit is split into these modules:
 =============== ==================================================================================
 module          contents
 =============== ==================================================================================
-ij2_cs          sequencer, byte packer, body copy with its CRC check, re-encode, rebuild and
-                events
+ij2_cs          tile registers, header and marker bytes, packer input, read addresses,
+                tile message and block number votes
+ij2_cs_seq      sequencer: voted state and next-state logic
+ij2_cs_body     body copy with its CRC check and the prefix CRC RAM
+ij2_cs_pack     byte packer, and the rewind to a packet or piece start
+ij2_cs_reenc    descriptor read, re-encode request and the failing block's resolution and
+                subband
+ij2_cs_rebuild  spare-area rebuild, zero-pass request and the tile messages to ij2_t2
+ij2_cs_event    event entries and the event queue
 ij2_cs_hdr      main header bytes, a table computed from the tile's frame bank
 ij2_cs_pad      tile size, tile position in the band and the COM segments of fixed-rate padding
 ij2_cs_wr       write queue, data bursts, replay of a failed burst, ``Psot`` writes
@@ -22,6 +29,10 @@ ij2_cs_rd       codeword, descriptor and read-back bursts and their read queue
 ij2_cs_out      output beats, the skipped prefix of a rebuilt tile-part and the CRC-32 of the
                 bytes sent
 =============== ==================================================================================
+
+The sequencer states and the token fields that the unit reads are listed once in
+``rtl/include/ij2_cs_states.vh``. Every module reads ``ij2_defs.vh`` at file scope through
+``ij2_defs_unit.vh``, so its ANSI port list uses the shared widths.
 
 Ports
 -----

@@ -12,9 +12,10 @@ The unit is split into these modules:
 =============== =====================================================================
 module          contents
 =============== =====================================================================
-ij2_t2          tile settings, tag-tree build and walks, RAM ports, header items,
-                tokens, memory port sharing
+ij2_t2          tile settings, block coding registers, RAMs, memory port sharing
 ij2_t2_seq      sequencer: voted state, packet position, flags and packet bounds
+ij2_t2_tree     tag-tree build, and the node and packet buffer RAM ports by state
+ij2_t2_items    header items, marker bytes, tokens and the token queue
 ij2_t2_rec      record reader: read bursts per block, split at 4 KB pages
 ij2_t2_seg      pass lengths for termination on each pass, and their RAM
 ij2_t2_code     tag-tree step, pass count and length codes of one block
