@@ -9,7 +9,7 @@ module ij2_t2_event (
     // where the unit is
     input wire [IJ2_TMSG_W-1:0] tile_msg,
     input wire [IJ2_LEVEL_W-1:0] res,
-    input wire [IJ2_SBIDX_W-1:0] sb,
+    input wire [IJ2_SB_IDX_W-1:0] sb,
     input wire [IJ2_DESC_BLK_W-1:0] k,
 
     // faults, highest priority first
@@ -25,7 +25,7 @@ module ij2_t2_event (
     input wire rec_in_packet,
     input wire [IJ2_DESC_BLK_W-1:0] rec_k,
     input wire [IJ2_LEVEL_W-1:0] rec_res,
-    input wire [IJ2_SBIDX_W-1:0] rec_sb,
+    input wire [IJ2_SB_IDX_W-1:0] rec_sb,
     output wire rec_taken,
 
     // log queue
@@ -43,7 +43,7 @@ module ij2_t2_event (
   reg [15:0] ev_lost_q;
 
   function [1:0] sb_orient;
-    input [IJ2_SBIDX_W-1:0] index;
+    input [IJ2_SB_IDX_W-1:0] index;
     begin
       case (index)
         4'd1, 4'd4, 4'd7, 4'd10, 4'd13: sb_orient = IJ2_SB_HL;

@@ -17,7 +17,7 @@ module ij2_t2_locate (
     input wire [IJ2_DESC_BLK_W-1:0] fail_k,
 
     // geometry table
-    output wire [IJ2_SBIDX_W-1:0] geom_sel,
+    output wire [IJ2_SB_IDX_W-1:0] geom_sel,
     input wire [IJ2_DESC_BLK_W-1:0] geom_base,
     input wire [IJ2_DESC_BLK_W-1:0] geom_nblocks,
 
@@ -25,7 +25,7 @@ module ij2_t2_locate (
     output wire found_valid,
     input wire found_taken,
     output wire [IJ2_DESC_BLK_W-1:0] found_k,
-    output wire [IJ2_SBIDX_W-1:0] found_sb,
+    output wire [IJ2_SB_IDX_W-1:0] found_sb,
     output reg [IJ2_LEVEL_W-1:0] found_res,
     output wire idle,
     output wire pre_done
@@ -35,9 +35,9 @@ module ij2_t2_locate (
 
   localparam DEPTH = 4;
 
-  reg [IJ2_SBIDX_W-1:0] sb_q;
+  reg [IJ2_SB_IDX_W-1:0] sb_q;
   reg finished_q;
-  wire [IJ2_SBIDX_W-1:0] last_sb;
+  wire [IJ2_SB_IDX_W-1:0] last_sb;
   wire [IJ2_DESC_BLK_W-1:0] next_base;
   wire head_valid;
   wire in_ready;
@@ -73,11 +73,11 @@ module ij2_t2_locate (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sb_q <= {IJ2_SBIDX_W{1'b0}};
+      sb_q <= {IJ2_SB_IDX_W{1'b0}};
       finished_q <= 1'b0;
     end else begin
       if (state == S_GEOM_WAIT) begin
-        sb_q <= {IJ2_SBIDX_W{1'b0}};
+        sb_q <= {IJ2_SB_IDX_W{1'b0}};
         finished_q <= 1'b0;
       end else if (state == S_P_INIT3) begin
         sb_q <= (res == 3'd0) ? 4'd0 : {res, 1'b0} + {1'b0, res} - 4'd2;

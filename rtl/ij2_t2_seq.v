@@ -46,7 +46,7 @@ module ij2_t2_seq (
     input wire node_unc,
     input wire ent_unc,
     input wire any_np,
-    input wire [IJ2_SBIDX_W-1:0] sb_last,
+    input wire [IJ2_SB_IDX_W-1:0] sb_last,
     input wire [4:0] nbx,
     input wire [4:0] nby,
     input wire incl_before,
@@ -87,7 +87,7 @@ module ij2_t2_seq (
     output wire [IJ2_PKT_W-1:0] pkt_q,
     output wire [IJ2_LAYER_W-1:0] layer_q,
     output wire [IJ2_LEVEL_W-1:0] res_q,
-    output wire [IJ2_SBIDX_W-1:0] sb_q,
+    output wire [IJ2_SB_IDX_W-1:0] sb_q,
     output wire [IJ2_DESC_BLK_W-1:0] k_q,
     output wire [3:0] bx_q,
     output wire [3:0] by_q,
@@ -105,13 +105,13 @@ module ij2_t2_seq (
   `include "ij2_t2_states.vh"
 
   localparam K_W = IJ2_DESC_BLK_W;
-  localparam POS_W = IJ2_PKT_W + IJ2_LAYER_W + IJ2_LEVEL_W + IJ2_SBIDX_W + K_W + 4 + 4;
+  localparam POS_W = IJ2_PKT_W + IJ2_LAYER_W + IJ2_LEVEL_W + IJ2_SB_IDX_W + K_W + 4 + 4;
 
   reg [IJ2_T2_STATE_W-1:0] state_d;
   reg [IJ2_PKT_W-1:0] pkt_d;
   reg [IJ2_LAYER_W-1:0] layer_d;
   reg [IJ2_LEVEL_W-1:0] res_d;
-  reg [IJ2_SBIDX_W-1:0] sb_d;
+  reg [IJ2_SB_IDX_W-1:0] sb_d;
   reg [K_W-1:0] k_d;
   reg [3:0] bx_d;
   reg [3:0] by_d;

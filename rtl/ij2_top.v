@@ -1,79 +1,81 @@
 // Iisalmi-J2K top level
 
+`include "ij2_defs_unit.vh"
+
 module ij2_top (
     input wire clk,
     input wire rst_n,
 
     // host registers
-    input wire [11:0] s_axil_awaddr,
-    input wire [2:0] s_axil_awprot,
+    input wire [IJ2_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input wire [IJ2_AXIL_PROT_W-1:0] s_axil_awprot,
     input wire s_axil_awvalid,
     output wire s_axil_awready,
-    input wire [31:0] s_axil_wdata,
-    input wire [3:0] s_axil_wstrb,
+    input wire [IJ2_AXIL_DATA_W-1:0] s_axil_wdata,
+    input wire [IJ2_AXIL_STRB_W-1:0] s_axil_wstrb,
     input wire s_axil_wvalid,
     output wire s_axil_wready,
-    output wire [1:0] s_axil_bresp,
+    output wire [IJ2_AXIL_RESP_W-1:0] s_axil_bresp,
     output wire s_axil_bvalid,
     input wire s_axil_bready,
-    input wire [11:0] s_axil_araddr,
-    input wire [2:0] s_axil_arprot,
+    input wire [IJ2_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input wire [IJ2_AXIL_PROT_W-1:0] s_axil_arprot,
     input wire s_axil_arvalid,
     output wire s_axil_arready,
-    output wire [31:0] s_axil_rdata,
-    output wire [1:0] s_axil_rresp,
+    output wire [IJ2_AXIL_DATA_W-1:0] s_axil_rdata,
+    output wire [IJ2_AXIL_RESP_W-1:0] s_axil_rresp,
     output wire s_axil_rvalid,
     input wire s_axil_rready,
     output wire irq,
 
     // pixel inputs, one lane per band
-    input  wire [ 3:0] s_pix_tvalid,
-    output wire [ 3:0] s_pix_tready,
-    input  wire [63:0] s_pix_tdata,
-    input  wire [ 3:0] s_pix_tuser,
-    input  wire [ 3:0] s_pix_tlast,
+    input  wire [IJ2_NBAND-1:0] s_pix_tvalid,
+    output wire [IJ2_NBAND-1:0] s_pix_tready,
+    input  wire [IJ2_NBAND*IJ2_PIX_W-1:0] s_pix_tdata,
+    input  wire [IJ2_NBAND-1:0] s_pix_tuser,
+    input  wire [IJ2_NBAND-1:0] s_pix_tlast,
 
     // external memory
-    output wire [3:0] m_axi_awid,
-    output wire [31:0] m_axi_awaddr,
-    output wire [7:0] m_axi_awlen,
-    output wire [2:0] m_axi_awsize,
-    output wire [1:0] m_axi_awburst,
-    output wire [3:0] m_axi_awcache,
-    output wire [2:0] m_axi_awprot,
+    output wire [IJ2_AXI_ID_W-1:0] m_axi_awid,
+    output wire [IJ2_ADDR_W-1:0] m_axi_awaddr,
+    output wire [IJ2_AXI_LEN_W-1:0] m_axi_awlen,
+    output wire [IJ2_AXI_SIZE_W-1:0] m_axi_awsize,
+    output wire [IJ2_AXI_BURST_W-1:0] m_axi_awburst,
+    output wire [IJ2_AXI_CACHE_W-1:0] m_axi_awcache,
+    output wire [IJ2_AXI_PROT_W-1:0] m_axi_awprot,
     output wire m_axi_awvalid,
     input wire m_axi_awready,
-    output wire [127:0] m_axi_wdata,
-    output wire [15:0] m_axi_wstrb,
+    output wire [IJ2_DATA_W-1:0] m_axi_wdata,
+    output wire [IJ2_STRB_W-1:0] m_axi_wstrb,
     output wire m_axi_wlast,
     output wire m_axi_wvalid,
     input wire m_axi_wready,
-    input wire [3:0] m_axi_bid,
-    input wire [1:0] m_axi_bresp,
+    input wire [IJ2_AXI_ID_W-1:0] m_axi_bid,
+    input wire [IJ2_AXI_RESP_W-1:0] m_axi_bresp,
     input wire m_axi_bvalid,
     output wire m_axi_bready,
-    output wire [3:0] m_axi_arid,
-    output wire [31:0] m_axi_araddr,
-    output wire [7:0] m_axi_arlen,
-    output wire [2:0] m_axi_arsize,
-    output wire [1:0] m_axi_arburst,
-    output wire [3:0] m_axi_arcache,
-    output wire [2:0] m_axi_arprot,
+    output wire [IJ2_AXI_ID_W-1:0] m_axi_arid,
+    output wire [IJ2_ADDR_W-1:0] m_axi_araddr,
+    output wire [IJ2_AXI_LEN_W-1:0] m_axi_arlen,
+    output wire [IJ2_AXI_SIZE_W-1:0] m_axi_arsize,
+    output wire [IJ2_AXI_BURST_W-1:0] m_axi_arburst,
+    output wire [IJ2_AXI_CACHE_W-1:0] m_axi_arcache,
+    output wire [IJ2_AXI_PROT_W-1:0] m_axi_arprot,
     output wire m_axi_arvalid,
     input wire m_axi_arready,
-    input wire [3:0] m_axi_rid,
-    input wire [127:0] m_axi_rdata,
-    input wire [1:0] m_axi_rresp,
+    input wire [IJ2_AXI_ID_W-1:0] m_axi_rid,
+    input wire [IJ2_DATA_W-1:0] m_axi_rdata,
+    input wire [IJ2_AXI_RESP_W-1:0] m_axi_rresp,
     input wire m_axi_rlast,
-    input wire [0:0] m_axi_ruser,
+    input wire [IJ2_AXI_USER_W-1:0] m_axi_ruser,
     input wire m_axi_rvalid,
     output wire m_axi_rready,
 
     // codestream output
-    output wire [63:0] m_cs_tdata,
-    output wire [7:0] m_cs_tkeep,
+    output wire [IJ2_CS_DATA_W-1:0] m_cs_tdata,
+    output wire [IJ2_CS_KEEP_W-1:0] m_cs_tkeep,
     output wire m_cs_tlast,
-    output wire [1:0] m_cs_tdest,
+    output wire [IJ2_BAND_W-1:0] m_cs_tdest,
     output wire m_cs_tvalid,
     input wire m_cs_tready
 );
@@ -147,13 +149,13 @@ module ij2_top (
   // disp and engines
   wire [IJ2_NENG-1:0] disp_job_valid;
   wire [IJ2_NENG-1:0] eng_job_ready;
-  wire [IJ2_NENG*IJ2_JOB_W-1:0] disp_job_data;
+  wire [IJ2_JOB_BUS_W-1:0] disp_job_data;
   wire [IJ2_NENG-1:0] eng_res_valid;
-  wire [IJ2_NENG*IJ2_RES_W-1:0] eng_res_data;
+  wire [IJ2_RES_BUS_W-1:0] eng_res_data;
   wire [IJ2_NENG-1:0] eng_start_valid;
-  wire [IJ2_NENG*IJ2_JOBID_W-1:0] eng_start_id;
+  wire [IJ2_JOBID_BUS_W-1:0] eng_start_id;
   wire [IJ2_NENG-1:0] disp_kill_valid;
-  wire [IJ2_NENG*IJ2_JOBID_W-1:0] disp_kill_id;
+  wire [IJ2_JOBID_BUS_W-1:0] disp_kill_id;
 
   // retirement, re-encode
   wire disp_ret_valid;
