@@ -276,6 +276,10 @@ output byte, ``tdest``, the events of each tile, the freed slots and the EOC pul
 output backpressure. It resets the unit once while a tile-part is leaving and sends that tile again.
 The second run starts the unit from a random state. In the third run the descriptor of two failing
 blocks cannot be read, which must end with REENCODE_FAIL (detail 1) and the blocks at zero passes.
+In the fourth run the first two tiles of the last band carry one block each, with the same block
+number. The first has an unreadable descriptor and ends at zero passes, and the second fails its
+CRC once and must still be re-encoded, because the unit remembers its re-encoded block only within
+a tile-part.
 Every block event must name the tile, band, resolution and subband of its block record, or the
 packet's resolution and subband 0 when the record is unreadable.
 

@@ -19,6 +19,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--seed', type=int, default=1)
     parser.add_argument('--out', required=True)
+    parser.add_argument('--carry', action='store_true',
+                        help='a lost descriptor ends the first tile of band 2, and the same block '
+                             'fails once in the next tile')
     args = parser.parse_args()
     rng = random.Random(args.seed)
     os.makedirs(args.out, exist_ok=True)
@@ -45,8 +48,13 @@ def main():
                 config.progression // 2, int(config.sop), int(config.eph), int(pad), rate))
             final_out = out
             for index in range(tiles):
+                # Tiles 0 and 1 of band 2 hold one body each, of the same block. The first is
+                # given zero passes after its descriptor is lost, and the second must still get
+                # its own re-encode.
+                carry = args.carry and band == 2 and index < 2
+
                 # the first data burst of the tile-part fails once
-                data_fault = band != 1 and rng.random() < 0.3
+                data_fault = band != 1 and rng.random() < 0.3 and not carry
                 if data_fault:
                     final_out.write('tperr\n')
                 out = io.StringIO()
@@ -59,10 +67,10 @@ def main():
                 corrupt_k = None
                 # a re-encode repairs the flipped byte, or a stuck byte fails it again
                 stuck = False
-                count = rng.randint(1, 6)
+                count = 1 if carry else rng.randint(1, 6)
                 # the testbench resets the unit during the first fault-free tile of band 1
                 clean = band == 1 and index == 0
-                rewind_at = rng.choice((None, None, rng.randrange(count)))
+                rewind_at = None if carry else rng.choice((None, None, rng.randrange(count)))
                 for number in range(count):
                     out.write('pkt %d 0\n' % number)
                     if rewind_at is not None and number > rewind_at:
@@ -74,16 +82,17 @@ def main():
                         chunk = bytes(rng.randrange(256) for _ in range(rng.randint(1, 8)))
                         out.write('hdr %s\n' % chunk.hex())
                         data.append((None, chunk))
-                    for _ in range(rng.randint(0, 3)):
-                        k = rng.randint(0, 40)
+                    for _ in range(1 if carry else rng.randint(0, 3)):
+                        k = 17 if carry else rng.randint(0, 40)
                         if k not in written:
                             written[k] = bytes(rng.randrange(256)
-                                               for _ in range(rng.randint(0, 700)))
+                                               for _ in range(rng.randint(16 if carry else 0, 700)))
                             actual[k] = bytearray(written[k])
                             out.write('cw %d %d %s\n' % (slot, k, written[k].hex() or '-'))
                         codeword = written[k]
                         offset = sent.get(k, 0)
-                        length = rng.randint(0, len(codeword) - offset)
+                        length = (len(codeword) if carry else
+                                  rng.randint(0, len(codeword) - offset))
                         sent[k] = offset + length
 
                         # A flipped byte fails its piece once, which is then re-encoded.
@@ -94,16 +103,18 @@ def main():
                         # It takes the tile's one fault, and a failing data burst would be
                         # cleared with it, so those tiles have none.
                         if (length and corrupt_k is None and not clean and not data_fault and
-                                rng.random() < 0.15):
+                                not carry and rng.random() < 0.15):
                             corrupt_k = -1
                             position = rng.randrange(offset, offset + length)
                             out.write('cwerr %d %d %d\n' % (slot, k, position))
                             events += 1
-                        if length and corrupt_k is None and not clean and rng.random() < 0.15:
+                        if length and corrupt_k is None and not clean and (
+                                carry or rng.random() < 0.15):
                             corrupt_k = k
-                            stuck = rng.random() < 0.5
+                            stuck = not carry and rng.random() < 0.5
                             # an unreadable descriptor ends the attempt like a stuck byte
-                            lost_desc = not stuck and not data_fault and rng.random() < 0.5
+                            lost_desc = (index == 0 if carry else
+                                         not stuck and not data_fault and rng.random() < 0.5)
                             position = rng.randrange(offset, offset + length)
                             actual[k][position] ^= 1 << rng.randrange(8)
                             out.write('corrupt %d %d %d %d %d %d\n' % (
@@ -130,10 +141,10 @@ def main():
                         out.write('hdr 00\n')
                         data = [(None, b'\x00')]
                     packets.append(types.SimpleNamespace(data=data))
-                if not clean and rng.random() < 0.2:
+                if not clean and not carry and rng.random() < 0.2:
                     out.write('psoterr\n')
                     events += 1
-                if not clean and rng.random() < 0.3:
+                if not clean and not carry and rng.random() < 0.3:
                     out.write('rberr\n')
                     events += 1
 

@@ -21,6 +21,9 @@ test-cs:
 	@echo "test-cs: seed 6, unreadable block descriptors"
 	python3 dv/cs/cs_case.py --seed 6 --out $(CS_BUILD)
 	cd $(CS_BUILD) && $(SIM) -f files.f $(CS_SOURCES) --top tb_cs $(call SIM_SEED,6)
+	@echo "test-cs: seed 7, a block given zero passes and the same block failing in the next tile"
+	python3 dv/cs/cs_case.py --seed 7 --carry --out $(CS_BUILD)
+	cd $(CS_BUILD) && $(SIM) -f files.f $(CS_SOURCES) --top tb_cs $(call SIM_SEED,7)
 
 TEST_TARGETS += test-cs
 LINT_FILELISTS += rtl/ij2_cs.f
