@@ -488,7 +488,7 @@ module ij2_cs (
   );
   assign pad_last = cfg_tile[IJ2_CFG_LAYERS_LSB+:4] - 4'd1;
 
-  // sequencer
+  // slot of the tile
   assign slot_addr = cfg_glb[IJ2_GLB_SLOT_BASE_LSB+:32] +
       ({24'd0, tile_q[IJ2_TMSG_SLOT_LSB+:8]} << cfg_glb[IJ2_GLB_SLOT_LOG2_LSB+:5]);
 
