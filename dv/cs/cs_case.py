@@ -12,7 +12,7 @@ import zlib
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', 'model'))
 
-from ij2model import codestream  # noqa: E402
+from ij2model import codestream, quant  # noqa: E402
 
 
 def main():
@@ -22,6 +22,8 @@ def main():
     parser.add_argument('--carry', action='store_true',
                         help='a lost descriptor ends the first tile of band 2, and the same block '
                              'fails once in the next tile')
+    parser.add_argument('--coding', action='store_true',
+                        help='9/7 steps, ROI shifts and block styles in the main headers')
     args = parser.parse_args()
     rng = random.Random(args.seed)
     os.makedirs(args.out, exist_ok=True)
@@ -40,12 +42,31 @@ def main():
             tiles = (-(-width // size)) * (-(-height // size))
             columns = -(-width // size)
 
+            # Give bands 0 and 2 random 9/7 steps and bands 0 and 1 an ROI shift, so that
+            # every QCD and RGN form of the main header is sent.
+            coding_line = ''
+            if args.coding:
+                config.wavelet = '97' if band != 1 else '53'
+                config.roi_enable = band != 2
+                config.roi_shift = rng.randint(1, 31) if config.roi_enable else 0
+                config.style = rng.randrange(64)
+                steps = [(rng.randrange(32), rng.randrange(2048))
+                         for _ in range(3 * config.levels + 1)]
+                config.quant_steps = lambda steps=steps: steps
+                coding_line = 'coding %d %d %d %d\n' % (
+                    int(config.wavelet == '97'), int(config.roi_enable), config.roi_shift,
+                    config.style)
+                for number, (exponent, mantissa) in enumerate(steps):
+                    coding_line += 'qstep %d %08x\n' % (
+                        number, quant.qstep_word(exponent, mantissa))
+
             # the last band is padded to the budget of its last layer
             pad = band == 2
             rate = 5000 if pad else 0
             out.write('config %d %d %d %d %d %d %d %d %d %d %d\n' % (
                 band, width, height, tile_code, config.levels, config.layers,
                 config.progression // 2, int(config.sop), int(config.eph), int(pad), rate))
+            out.write(coding_line)
             final_out = out
             for index in range(tiles):
                 # Tiles 0 and 1 of band 2 hold one body each, of the same block. The first is

@@ -370,8 +370,9 @@ module tb_cs;
     )) begin
       int width, height, tile_code, levels, layers, prog, sop, eph, index, k, offset, length;
       int pad, rate, size, sized, stuck, original;
+      int wave, roi, roi_shift, style;
       int count;
-      logic [31:0] crc;
+      logic [31:0] crc, qstep;
       string text;
       if ($sscanf(
               line,
@@ -402,6 +403,15 @@ module tb_cs;
         cfg_frame[(band%2)*IJ2_CFG_W+:IJ2_CFG_W] = cfg;
         $display("tb_cs: band %0d, %0dx%0d, %0d levels, %0d layers", band, width, height, levels,
                  layers);
+      end else if ($sscanf(line, "coding %d %d %d %d", wave, roi, roi_shift, style) == 4) begin
+        cfg_frame[(band%2)*IJ2_CFG_W+IJ2_CFG_WAVE_LSB] = wave[0];
+        cfg_frame[(band%2)*IJ2_CFG_W+IJ2_CFG_ROIEN_LSB] = roi[0];
+        cfg_frame[(band%2)*IJ2_CFG_W+IJ2_CFG_ROISH_LSB+:5] = 5'(roi_shift);
+        cfg_frame[(band%2)*IJ2_CFG_W+IJ2_CFG_CBS_LSB+:6] = 6'(style);
+        $display("tb_cs: band %0d, %s, ROI %0d shift %0d, block style %02x", band,
+                 wave ? "9/7" : "5/3", roi, roi_shift, style);
+      end else if ($sscanf(line, "qstep %d %h", k, qstep) == 2) begin
+        cfg_frame[(band%2)*IJ2_CFG_W+IJ2_CFG_QSTEP_LSB+IJ2_CFG_QSTEP_W*k+:IJ2_CFG_QSTEP_W] = qstep;
       end else if ($sscanf(line, "tile %d %d %d %d %d", index, slot, band, size, sized) == 5) begin
         automatic logic [IJ2_TK_PAYLOAD_W-1:0] payload = '0;
         tile_pos = line_pos;
