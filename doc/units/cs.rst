@@ -280,6 +280,10 @@ In the fourth run the first two tiles of the last band carry one block each, wit
 number. The first has an unreadable descriptor and ends at zero passes, and the second fails its
 CRC once and must still be re-encoded, because the unit remembers its re-encoded block only within
 a tile-part.
+The fifth run gives the first and last bands the irreversible wavelet with random QCD steps
+(exponent 0 to 31, mantissa 0 to 2047) and the first two bands an RGN segment with a random shift
+of 1 to 31. Every band also gets a random code-block style. The expected main headers come from
+the model's SIZ, COD, QCD and RGN writers for the same settings.
 Every block event must name the tile, band, resolution and subband of its block record, or the
 packet's resolution and subband 0 when the record is unreadable.
 
