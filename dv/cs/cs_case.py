@@ -23,7 +23,8 @@ def main():
                         help='a lost descriptor ends the first tile of band 2, and the same block '
                              'fails once in the next tile')
     parser.add_argument('--coding', action='store_true',
-                        help='9/7 steps, ROI shifts and block styles in the main headers')
+                        help='9/7 steps, ROI shifts and block styles in the main headers, and '
+                             'uncorrectable prefix CRCs')
     args = parser.parse_args()
     rng = random.Random(args.seed)
     os.makedirs(args.out, exist_ok=True)
@@ -89,6 +90,7 @@ def main():
                 # a re-encode repairs the flipped byte, or a stuck byte fails it again
                 stuck = False
                 count = 1 if carry else rng.randint(1, 6)
+                crc_unc = False
                 # the testbench resets the unit during the first fault-free tile of band 1
                 clean = band == 1 and index == 0
                 rewind_at = None if carry else rng.choice((None, None, rng.randrange(count)))
@@ -120,6 +122,15 @@ def main():
                         # When the byte is stuck, the piece fails again and so does every
                         # later piece of that block, each with a REENCODE_FAIL.
                         failing = False
+
+                        # An uncorrectable prefix CRC sends a later piece unchecked. It takes
+                        # the tile's one fault, so nothing in that tile reads the block again.
+                        if (args.coding and offset and length and corrupt_k is None and
+                                not clean and not data_fault and rewind_at is None):
+                            corrupt_k = -2
+                            crc_unc = True
+                            out.write('crcunc %d %d %d %d\n' % (band, index, k, offset))
+                            events += 1
                         # A lost codeword beat fails the piece once; the re-encode clears it.
                         # It takes the tile's one fault, and a failing data burst would be
                         # cleared with it, so those tiles have none.
@@ -162,10 +173,10 @@ def main():
                         out.write('hdr 00\n')
                         data = [(None, b'\x00')]
                     packets.append(types.SimpleNamespace(data=data))
-                if not clean and not carry and rng.random() < 0.2:
+                if not clean and not carry and not crc_unc and rng.random() < 0.2:
                     out.write('psoterr\n')
                     events += 1
-                if not clean and not carry and rng.random() < 0.3:
+                if not clean and not carry and not crc_unc and rng.random() < 0.3:
                     out.write('rberr\n')
                     events += 1
 

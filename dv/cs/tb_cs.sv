@@ -79,6 +79,15 @@ module tb_cs;
   int eocs = 0;
   int events = 0;
   int events_expected = 0;
+  typedef struct {
+    int band;
+    int tile;
+    int k;
+    int offset;
+  } crc_unc_t;
+  crc_unc_t crc_unc_reads[$];
+  int crc_unc_done = 0;
+  int crc_unc_events = 0;
   bit psot_fault = 1'b0;
   bit readback_fault = 1'b0;
   bit data_fault = 1'b0;
@@ -185,6 +194,25 @@ module tb_cs;
       check_block_event(ev_data);
       if (ev_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_REENCODE_FAIL)
         failed_block = ev_data[IJ2_EV_BLK_LSB+:11];
+      if (ev_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_CS_CRC_UNC) crc_unc_events++;
+    end
+  end
+
+  // Make the prefix CRC read of a listed piece uncorrectable. The decoder output is forced
+  // for the one cycle of the read, because the CRC RAM has no upset port in this testbench.
+  always @(negedge clk) begin
+    if (rst_n && crc_unc_reads.size() != 0 && dut.u_body.crc_ram_valid &&
+        dut.tile_q[IJ2_TMSG_BAND_LSB+:2] == 2'(crc_unc_reads[0].band) &&
+        dut.tile_q[IJ2_TMSG_TILE_LSB+:12] == 12'(crc_unc_reads[0].tile) &&
+        dut.u_body.body_k_q == 11'(crc_unc_reads[0].k) &&
+        dut.u_body.body_off_q == 20'(crc_unc_reads[0].offset)) begin
+      $display("tb_cs: prefix CRC of block %0d at byte %0d made uncorrectable",
+               crc_unc_reads[0].k, crc_unc_reads[0].offset);
+      force dut.u_body.crc_ram_unc = 1'b1;
+      @(posedge clk);
+      #100ps release dut.u_body.crc_ram_unc;
+      void'(crc_unc_reads.pop_front());
+      crc_unc_done++;
     end
   end
 
@@ -370,7 +398,7 @@ module tb_cs;
     )) begin
       int width, height, tile_code, levels, layers, prog, sop, eph, index, k, offset, length;
       int pad, rate, size, sized, stuck, original;
-      int wave, roi, roi_shift, style;
+      int wave, roi, roi_shift, style, piece_band;
       int count;
       logic [31:0] crc, qstep;
       string text;
@@ -443,6 +471,8 @@ module tb_cs;
         fix_stuck = stuck[0];
         fix_pending = 1'b1;
         u_mem.backdoor_write_byte(fix_addr, 8'(count));
+      end else if ($sscanf(line, "crcunc %d %d %d %d", piece_band, index, k, offset) == 4) begin
+        crc_unc_reads.push_back('{piece_band, index, k, offset});
       end else if ($sscanf(line, "cwerr %d %d %d", slot, k, offset) == 3) begin
         automatic
         logic [31:0]
@@ -559,6 +589,10 @@ module tb_cs;
           "%0d slots freed for %0d tile-parts", slots_freed, transfers));
     check(eocs == 3, $sformatf("%0d EOC pulses, expected 3", eocs));
     check(reencodes > 0, "no block was re-encoded");
+    check(crc_unc_reads.size() == 0, $sformatf(
+          "%0d listed prefix CRC reads never came", crc_unc_reads.size()));
+    check(crc_unc_events == crc_unc_done, $sformatf(
+          "%0d CS_CRC_UNC events for %0d uncorrectable prefix CRCs", crc_unc_events, crc_unc_done));
     $display("tb_cs: %0d re-encodes, %0d zero-pass requests", reencodes, zero_requests);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_cs failed");

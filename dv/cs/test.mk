@@ -24,9 +24,9 @@ test-cs:
 	@echo "test-cs: seed 7, a block given zero passes and the same block failing in the next tile"
 	python3 dv/cs/cs_case.py --seed 7 --carry --out $(CS_BUILD)
 	cd $(CS_BUILD) && $(SIM) -f files.f $(CS_SOURCES) --top tb_cs $(call SIM_SEED,7)
-	@echo "test-cs: seed 8, 9/7 steps, ROI shifts and block styles in the main headers"
-	python3 dv/cs/cs_case.py --seed 8 --coding --out $(CS_BUILD)
-	cd $(CS_BUILD) && $(SIM) -f files.f $(CS_SOURCES) --top tb_cs $(call SIM_SEED,8)
+	@echo "test-cs: seed 9, 9/7 and ROI main headers, an uncorrectable prefix CRC"
+	python3 dv/cs/cs_case.py --seed 9 --coding --out $(CS_BUILD)
+	cd $(CS_BUILD) && $(SIM) -f files.f $(CS_SOURCES) --top tb_cs $(call SIM_SEED,9)
 
 TEST_TARGETS += test-cs
 LINT_FILELISTS += rtl/ij2_cs.f
