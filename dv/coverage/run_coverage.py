@@ -150,7 +150,7 @@ RUNS = [
     Run('cs', 'seed2_random_start', 2, [], [['python3', 'dv/cs/cs_case.py', '--seed', '2', '--out', '{run}']],
         random_start=True),
     Run('cs', 'seed6', 6, [], [['python3', 'dv/cs/cs_case.py', '--seed', '6', '--out', '{run}']]),
-    Run('cs', 'seed8_coding', 8, [], [['python3', 'dv/cs/cs_case.py', '--seed', '8', '--coding', '--out', '{run}']]),
+    Run('cs', 'seed9_coding', 9, [], [['python3', 'dv/cs/cs_case.py', '--seed', '9', '--coding', '--out', '{run}']]),
     *[chain_run(scene) for scene in ('two_tiles', 'rpcl_markers', 'edge_grid', 'budgeted', 'padded', 'flipped_beat',
                                      'rebuild_readback', 'rebuild_match', 'rebuild_psot', 'reencode_fail')],
 ]
