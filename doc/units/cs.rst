@@ -283,9 +283,10 @@ a tile-part.
 The fifth run gives the first and last bands the irreversible wavelet with random QCD steps
 (exponent 0 to 31, mantissa 0 to 2047) and the first two bands an RGN segment with a random shift
 of 1 to 31. Every band also gets a random code-block style. The expected main headers come from
-the model's SIZ, COD, QCD and RGN writers for the same settings. In the first fault-free tile with a
-second piece of a block, the testbench forces the uncorrectable output of the prefix CRC memory for
-the cycle of that piece's read. The tile-part must be sent unchanged with one CS_CRC_UNC event.
+the model's SIZ, COD, QCD and RGN writers for the same settings. Where a block sends its second
+piece before any other fault of the tile, the testbench forces the uncorrectable output of the
+prefix CRC memory for the cycle of that piece's read (once in this seed). The tile-part must be
+sent unchanged with one CS_CRC_UNC event.
 Because the stored CRC is still right, this run does not show that the check is skipped.
 Every block event must name the tile, band, resolution and subband of its block record, or the
 packet's resolution and subband 0 when the record is unreadable.

@@ -131,6 +131,7 @@ def main():
                             crc_unc = True
                             out.write('crcunc %d %d %d %d\n' % (band, index, k, offset))
                             events += 1
+
                         # A lost codeword beat fails the piece once; the re-encode clears it.
                         # It takes the tile's one fault, and a failing data burst would be
                         # cleared with it, so those tiles have none.
