@@ -66,6 +66,8 @@ rtl/ij2_t2_close.v
 rtl/ij2_t2_size.v
 rtl/ij2_t2_event.v
 rtl/ij2_t2_locate.v
+rtl/ij2_t2_items.v
+rtl/ij2_t2_tree.v
 rtl/ij2_t2_seq.v
 rtl/ij2_t2.v
 rtl/ij2_cs_hdr.v
@@ -73,6 +75,12 @@ rtl/ij2_cs_wr.v
 rtl/ij2_cs_rd.v
 rtl/ij2_cs_out.v
 rtl/ij2_cs_pad.v
+rtl/ij2_cs_body.v
+rtl/ij2_cs_pack.v
+rtl/ij2_cs_reenc.v
+rtl/ij2_cs_rebuild.v
+rtl/ij2_cs_event.v
+rtl/ij2_cs_seq.v
 rtl/ij2_cs.v
 rtl/ij2_mem_arb.v
 rtl/ij2_mem_rd.v

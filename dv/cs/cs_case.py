@@ -12,13 +12,19 @@ import zlib
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', 'model'))
 
-from ij2model import codestream  # noqa: E402
+from ij2model import codestream, quant  # noqa: E402
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--seed', type=int, default=1)
     parser.add_argument('--out', required=True)
+    parser.add_argument('--carry', action='store_true',
+                        help='a lost descriptor ends the first tile of band 2, and the same block '
+                             'fails once in the next tile')
+    parser.add_argument('--coding', action='store_true',
+                        help='9/7 steps, ROI shifts and block styles in the main headers, and '
+                             'uncorrectable prefix CRCs')
     args = parser.parse_args()
     rng = random.Random(args.seed)
     os.makedirs(args.out, exist_ok=True)
@@ -37,16 +43,40 @@ def main():
             tiles = (-(-width // size)) * (-(-height // size))
             columns = -(-width // size)
 
+            # Give bands 0 and 2 random 9/7 steps and bands 0 and 1 an ROI shift, so that
+            # every QCD and RGN form of the main header is sent.
+            coding_line = ''
+            if args.coding:
+                config.wavelet = '97' if band != 1 else '53'
+                config.roi_enable = band != 2
+                config.roi_shift = rng.randint(1, 31) if config.roi_enable else 0
+                config.style = rng.randrange(64)
+                steps = [(rng.randrange(32), rng.randrange(2048))
+                         for _ in range(3 * config.levels + 1)]
+                config.quant_steps = lambda steps=steps: steps
+                coding_line = 'coding %d %d %d %d\n' % (
+                    int(config.wavelet == '97'), int(config.roi_enable), config.roi_shift,
+                    config.style)
+                for number, (exponent, mantissa) in enumerate(steps):
+                    coding_line += 'qstep %d %08x\n' % (
+                        number, quant.qstep_word(exponent, mantissa))
+
             # the last band is padded to the budget of its last layer
             pad = band == 2
             rate = 5000 if pad else 0
             out.write('config %d %d %d %d %d %d %d %d %d %d %d\n' % (
                 band, width, height, tile_code, config.levels, config.layers,
                 config.progression // 2, int(config.sop), int(config.eph), int(pad), rate))
+            out.write(coding_line)
             final_out = out
             for index in range(tiles):
+                # Tiles 0 and 1 of band 2 hold one body each, of the same block. The first is
+                # given zero passes after its descriptor is lost, and the second must still get
+                # its own re-encode.
+                carry = args.carry and band == 2 and index < 2
+
                 # the first data burst of the tile-part fails once
-                data_fault = band != 1 and rng.random() < 0.3
+                data_fault = band != 1 and rng.random() < 0.3 and not carry
                 if data_fault:
                     final_out.write('tperr\n')
                 out = io.StringIO()
@@ -59,10 +89,11 @@ def main():
                 corrupt_k = None
                 # a re-encode repairs the flipped byte, or a stuck byte fails it again
                 stuck = False
-                count = rng.randint(1, 6)
+                count = 1 if carry else rng.randint(1, 6)
+                crc_unc = False
                 # the testbench resets the unit during the first fault-free tile of band 1
                 clean = band == 1 and index == 0
-                rewind_at = rng.choice((None, None, rng.randrange(count)))
+                rewind_at = None if carry else rng.choice((None, None, rng.randrange(count)))
                 for number in range(count):
                     out.write('pkt %d 0\n' % number)
                     if rewind_at is not None and number > rewind_at:
@@ -74,36 +105,49 @@ def main():
                         chunk = bytes(rng.randrange(256) for _ in range(rng.randint(1, 8)))
                         out.write('hdr %s\n' % chunk.hex())
                         data.append((None, chunk))
-                    for _ in range(rng.randint(0, 3)):
-                        k = rng.randint(0, 40)
+                    for _ in range(1 if carry else rng.randint(0, 3)):
+                        k = 17 if carry else rng.randint(0, 40)
                         if k not in written:
                             written[k] = bytes(rng.randrange(256)
-                                               for _ in range(rng.randint(0, 700)))
+                                               for _ in range(rng.randint(16 if carry else 0, 700)))
                             actual[k] = bytearray(written[k])
                             out.write('cw %d %d %s\n' % (slot, k, written[k].hex() or '-'))
                         codeword = written[k]
                         offset = sent.get(k, 0)
-                        length = rng.randint(0, len(codeword) - offset)
+                        length = (len(codeword) if carry else
+                                  rng.randint(0, len(codeword) - offset))
                         sent[k] = offset + length
 
                         # A flipped byte fails its piece once, which is then re-encoded.
                         # When the byte is stuck, the piece fails again and so does every
                         # later piece of that block, each with a REENCODE_FAIL.
                         failing = False
+
+                        # An uncorrectable prefix CRC sends a later piece unchecked. It takes
+                        # the tile's one fault, so nothing in that tile reads the block again.
+                        if (args.coding and offset and length and corrupt_k is None and
+                                not clean and not data_fault and rewind_at is None):
+                            corrupt_k = -2
+                            crc_unc = True
+                            out.write('crcunc %d %d %d %d\n' % (band, index, k, offset))
+                            events += 1
+
                         # A lost codeword beat fails the piece once; the re-encode clears it.
                         # It takes the tile's one fault, and a failing data burst would be
                         # cleared with it, so those tiles have none.
                         if (length and corrupt_k is None and not clean and not data_fault and
-                                rng.random() < 0.15):
+                                not carry and rng.random() < 0.15):
                             corrupt_k = -1
                             position = rng.randrange(offset, offset + length)
                             out.write('cwerr %d %d %d\n' % (slot, k, position))
                             events += 1
-                        if length and corrupt_k is None and not clean and rng.random() < 0.15:
+                        if length and corrupt_k is None and not clean and (
+                                carry or rng.random() < 0.15):
                             corrupt_k = k
-                            stuck = rng.random() < 0.5
+                            stuck = not carry and rng.random() < 0.5
                             # an unreadable descriptor ends the attempt like a stuck byte
-                            lost_desc = not stuck and not data_fault and rng.random() < 0.5
+                            lost_desc = (index == 0 if carry else
+                                         not stuck and not data_fault and rng.random() < 0.5)
                             position = rng.randrange(offset, offset + length)
                             actual[k][position] ^= 1 << rng.randrange(8)
                             out.write('corrupt %d %d %d %d %d %d\n' % (
@@ -130,10 +174,10 @@ def main():
                         out.write('hdr 00\n')
                         data = [(None, b'\x00')]
                     packets.append(types.SimpleNamespace(data=data))
-                if not clean and rng.random() < 0.2:
+                if not clean and not carry and not crc_unc and rng.random() < 0.2:
                     out.write('psoterr\n')
                     events += 1
-                if not clean and rng.random() < 0.3:
+                if not clean and not carry and not crc_unc and rng.random() < 0.3:
                     out.write('rberr\n')
                     events += 1
 
