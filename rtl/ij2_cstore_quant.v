@@ -120,11 +120,13 @@ module ij2_cstore_quant (
     p1_kind_d  = p1_kind_q;
     p2_kind_d  = p2_kind_q;
     p3_kind_d  = p3_kind_q;
+    // An empty queue offers an unknown kind, which would reach the voter's compare and make its
+    // correction pulse unknown, so a stage that takes no coefficient holds a constant kind.
     if (adv) begin
       p1_valid_d = in_take;
       p2_valid_d = p1_valid_q;
       p3_valid_d = p2_valid_q;
-      p1_kind_d  = in_kind;
+      p1_kind_d  = in_take ? in_kind : IJ2_DC_COEF;
       p2_kind_d  = p1_kind_q;
       p3_kind_d  = p2_kind_q;
     end
