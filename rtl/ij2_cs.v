@@ -431,8 +431,9 @@ module ij2_cs (
   assign body_fail  = body_err_q || (~crc_q != body_crc_exp_q && !crc_lost_q);
   assign body_reenc = body_fail && !(reenc_used_q && reenc_k_q == body_k_q);
 
-  // prefix CRC of each block between its pieces
-  assign crc_ram_en = (state_q == S_BODY_SETUP) || crc_ram_we;
+  // Read the prefix CRC only for a piece past the first, because the first piece of a block finds
+  // an unwritten word whose check bits would count an unknown correction.
+  assign crc_ram_en = ((state_q == S_BODY_SETUP) && (body_off_q != 20'd0)) || crc_ram_we;
   assign crc_ram_we = (state_q == S_BODY_CHECK) && !body_reenc;
 
   ij2_ram_secded #(
