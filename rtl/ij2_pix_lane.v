@@ -79,10 +79,14 @@ module ij2_pix_lane (
   // frame geometry
   wire bank_q;
   reg bank_d;
-  wire [14:0] width_q;
-  reg [14:0] width_d;
+  // Hold the last column, line and row index rather than the sizes, so that the end tests behind
+  // the sample handshake are plain compares with no subtraction.
+  wire [14:0] width_last_q;
+  reg [14:0] width_last_d;
   wire [14:0] height_q;
   reg [14:0] height_d;
+  wire [14:0] height_last_q;
+  reg [14:0] height_last_d;
   wire [1:0] tcode_q;
   reg [1:0] tcode_d;
   wire [11:0] bpl_q;
@@ -95,10 +99,10 @@ module ij2_pix_lane (
   reg [14:0] y_d;
   wire [11:0] line_in_row_q;
   reg [11:0] line_in_row_d;
-  wire [11:0] lines_q;
-  reg [11:0] lines_d;
-  wire [14:0] row_first_q;
-  reg [14:0] row_first_d;
+  wire [11:0] lines_last_q;
+  reg [11:0] lines_last_d;
+  wire [14:0] next_first_q;
+  reg [14:0] next_first_d;
   wire row_open_q;
   reg row_open_d;
   wire row_last_q;
@@ -184,7 +188,7 @@ module ij2_pix_lane (
   assign next_busy = (cur_buf_q == 2'd2) ? busy_q[0] : (cur_buf_q == 2'd0) ? busy_q[1] : busy_q[2];
   // Claim the next row's buffer as soon as the current row is open, so
   // that a row boundary costs no input cycle when a buffer is free.
-  assign claim_first = row_open_q ? row_first_q + {3'd0, lines_q} : y_q;
+  assign claim_first = row_open_q ? next_first_q : y_q;
   assign lines_left = height_q - claim_first;
   assign lines_next = (lines_left > {3'd0, tile_size}) ? tile_size : lines_left[11:0];
   assign claim_start = (state_q == ST_FRAME) & ~claim_q & ~ahead_q & ~next_busy &
@@ -209,10 +213,10 @@ module ij2_pix_lane (
   assign do_pad = (state_q == ST_FRAME) & row_open_q & padding & ~held_first_q & beat_room;
   assign slot = x_q[2:0];
   assign x_beat_end = x_q | 15'd7;
-  assign col_end = do_sample ? (x_q == width_q - 15'd1) : (x_beat_end >= width_q - 15'd1);
+  assign col_end = do_sample ? (x_q == width_last_q) : (x_beat_end >= width_last_q);
   assign line_done = (do_sample | do_pad) & col_end;
-  assign row_done = line_done & (line_in_row_q == lines_q - 12'd1);
-  assign frame_done = line_done & (y_q == height_q - 15'd1);
+  assign row_done = line_done & (line_in_row_q == lines_last_q);
+  assign frame_done = line_done & (y_q == height_last_q);
   assign x_after = do_sample ? x_q + 15'd1 : x_beat_end + 15'd1;
   assign beat_end = do_pad | (do_sample & ((slot == 3'd7) | col_end));
 
@@ -254,15 +258,16 @@ module ij2_pix_lane (
     excess_d = excess_q;
     no_sof_logged_d = no_sof_logged_q;
     bank_d = bank_q;
-    width_d = width_q;
+    width_last_d = width_last_q;
     height_d = height_q;
+    height_last_d = height_last_q;
     tcode_d = tcode_q;
     bpl_d = bpl_q;
     x_d = x_q;
     y_d = y_q;
     line_in_row_d = line_in_row_q;
-    lines_d = lines_q;
-    row_first_d = row_first_q;
+    lines_last_d = lines_last_q;
+    next_first_d = next_first_q;
     row_open_d = row_open_q;
     row_last_d = row_last_q;
     claim_d = claim_q;
@@ -296,8 +301,9 @@ module ij2_pix_lane (
       ST_GRANT: begin
         if (sof_grant) begin
           bank_d = sof_bank;
-          width_d = grant_cfg_frame[IJ2_CFG_WIDTH_LSB+:15];
+          width_last_d = grant_cfg_frame[IJ2_CFG_WIDTH_LSB+:15] - 15'd1;
           height_d = grant_cfg_frame[IJ2_CFG_HEIGHT_LSB+:15];
+          height_last_d = grant_cfg_frame[IJ2_CFG_HEIGHT_LSB+:15] - 15'd1;
           tcode_d = grant_cfg_frame[IJ2_CFG_TILE_LSB+:2];
           bpl_d = grant_cfg_frame[IJ2_CFG_WIDTH_LSB+3+:12] + {11'd0, |grant_cfg_frame[IJ2_CFG_WIDTH_LSB+:3]};
           x_d = 15'd0;
@@ -340,9 +346,9 @@ module ij2_pix_lane (
           row_open_d = 1'b1;
           ahead_d = 1'b0;
           line_in_row_d = 12'd0;
-          lines_d = ann_lines_q;
+          lines_last_d = ann_lines_q - 12'd1;
           row_last_d = ann_last_q;
-          row_first_d = ann_first_q;
+          next_first_d = ann_first_q + {3'd0, ann_lines_q};
         end
 
         if (use_held) begin
@@ -397,7 +403,7 @@ module ij2_pix_lane (
     endcase
   end
 
-  localparam LANE_STATE_W = IJ2_SAMPLE_BITS + 170;
+  localparam LANE_STATE_W = IJ2_SAMPLE_BITS + 185;
   wire lane_state_err;
 
   ij2_vote_bit #(
@@ -413,15 +419,16 @@ module ij2_pix_lane (
         1'b0,
         1'b0,
         1'b0,
+        15'd0,
         15'd1,
-        15'd1,
+        15'd0,
         2'd0,
         12'd1,
         15'd0,
         15'd0,
         12'd0,
-        12'd1,
-        15'd0,
+        12'd0,
+        15'd1,
         1'b0,
         1'b0,
         1'b0,
@@ -448,15 +455,16 @@ module ij2_pix_lane (
         excess_d,
         no_sof_logged_d,
         bank_d,
-        width_d,
+        width_last_d,
         height_d,
+        height_last_d,
         tcode_d,
         bpl_d,
         x_d,
         y_d,
         line_in_row_d,
-        lines_d,
-        row_first_d,
+        lines_last_d,
+        next_first_d,
         row_open_d,
         row_last_d,
         claim_d,
@@ -480,15 +488,16 @@ module ij2_pix_lane (
         excess_q,
         no_sof_logged_q,
         bank_q,
-        width_q,
+        width_last_q,
         height_q,
+        height_last_q,
         tcode_q,
         bpl_q,
         x_q,
         y_q,
         line_in_row_q,
-        lines_q,
-        row_first_q,
+        lines_last_q,
+        next_first_q,
         row_open_q,
         row_last_q,
         claim_q,
