@@ -27,10 +27,22 @@ set_input_delay -clock clk_io -min 50 $data_inputs
 set_output_delay -clock clk_io -max 600 [all_outputs]
 set_output_delay -clock clk_io -min 50 [all_outputs]
 
-# The reset enters through the synchronizer; its release is timed inside the block.
+# Reset budgets
 set_input_delay -clock clk_io -max 600 [get_ports rst_n]
 set_input_delay -clock clk_io -min 50 [get_ports rst_n]
-set_false_path -from [get_ports rst_n] -to [get_pins -hierarchical *u_rst_sync*]
+
+# At the top level the port reset reaches only the synchronizer, whose first flop is allowed to
+# go metastable, so it is cut there. A unit taken alone has no synchronizer, and its rst_n port
+# keeps its budgets.
+# The synchronized reset is one unbuffered net to every flop until the layout builds its buffer
+# tree, so its recovery to the asynchronous pins is no logic path to pipeline. It is cut here and
+# timed again by the sign-off script of a routed block. Its uses as data, such as ready outputs
+# held low in reset, stay timed.
+set reset_sync [get_cells -quiet -hierarchical *rst_sync_q*]
+if {[llength $reset_sync] > 0} {
+  set_false_path -from [get_ports rst_n]
+  set_false_path -from $reset_sync -to [all_registers -async_pins]
+}
 
 set_load 2 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
