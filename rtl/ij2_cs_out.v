@@ -45,6 +45,8 @@ module ij2_cs_out #(
 );
 
   reg [OFF_W-1:0] out_left_q;
+  reg [7:0] out_keep_q;
+  reg out_tlast_q;
   reg out_half_q;
   reg [BEAT_W-1:0] out_beat_q;
   reg rb_retried_q;
@@ -73,21 +75,35 @@ module ij2_cs_out #(
   assign readback_bad = active && beat_valid && beat_err && !out_half_q && !(rb_retried_q && spare);
   assign sent_bad = rb_retried_q && beat_valid && beat_err && !out_half_q && out_step;
   assign m_cs_tdata = out_half_q ? beat_data[64+:64] : beat_data[63:0];
-  assign m_cs_tkeep = (out_left_q >= 8) ? 8'hFF : ((8'd1 << out_left_q[2:0]) - 8'd1);
-  assign m_cs_tlast = (out_left_q <= 8);
+  assign m_cs_tkeep = out_keep_q;
+  assign m_cs_tlast = out_tlast_q;
+
+  function [7:0] keep_of;
+    input [OFF_W-1:0] left;
+    begin
+      keep_of = (left >= 8) ? 8'hFF : ((8'd1 << left[2:0]) - 8'd1);
+    end
+  endfunction
   assign m_cs_tdest = band;
 
-  // bytes left and the half beat in use
+  // Load the keep and last flags with the byte count, so that the output ports are driven from
+  // flops and not through the count's compare across the die.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_left_q <= {OFF_W{1'b0}};
+      out_keep_q <= 8'd0;
+      out_tlast_q <= 1'b1;
       out_half_q <= 1'b0;
     end else if (load) begin
       out_left_q <= staged;
+      out_keep_q <= keep_of(staged);
+      out_tlast_q <= (staged <= 8);
       out_half_q <= 1'b0;
     end else if (active && !readback_bad && out_step) begin
       out_half_q <= ~out_half_q;
       out_left_q <= (out_left_q <= 8) ? {OFF_W{1'b0}} : out_left_q - 8;
+      out_keep_q <= (out_left_q <= 8) ? 8'd0 : keep_of(out_left_q - 8);
+      out_tlast_q <= (out_left_q <= 16);
     end
   end
 
