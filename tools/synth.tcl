@@ -40,6 +40,12 @@ if {[info exists ::env(SYNTH_THREADS)]} {
 foreach lib $lib_files {
   read_liberty $lib
 }
+# Keep each module's build, so that a run killed for memory, or one after an edit of one unit,
+# takes the unchanged modules from the cache
+if {[info exists ::env(SYNTH_CACHE)] && $::env(SYNTH_CACHE) ne ""} {
+  file mkdir $::env(SYNTH_CACHE)
+  set_build_cache $::env(SYNTH_CACHE)
+}
 set read_words [list -top $top]
 foreach dir [lsort -unique $includes] {
   lappend read_words -include $dir
