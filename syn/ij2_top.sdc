@@ -34,14 +34,16 @@ set_input_delay -clock clk_io -min 50 [get_ports rst_n]
 # At the top level the port reset reaches only the synchronizer, whose first flop is allowed to
 # go metastable, so it is cut there. A unit taken alone has no synchronizer, and its rst_n port
 # keeps its budgets.
-# The synchronized reset is one unbuffered net to every flop until the layout builds its buffer
-# tree, so its recovery to the asynchronous pins is no logic path to pipeline. It is cut here and
-# timed again by the sign-off script of a routed block. Its uses as data, such as ready outputs
-# held low in reset, stay timed.
-set reset_sync [get_cells -quiet -hierarchical *rst_sync_q*]
-if {[llength $reset_sync] > 0} {
+if {[llength [get_cells -quiet -hierarchical *rst_sync_q*]] > 0} {
   set_false_path -from [get_ports rst_n]
-  set_false_path -from $reset_sync -to [all_registers -async_pins]
+}
+
+# Before placement the reset is one unbuffered net to every flop, so its recovery to the
+# asynchronous pins is no logic path to pipeline. Synthesis sets IJ2_BEFORE_PLACEMENT and leaves
+# these checks out, and the layout times them on the buffered tree. Uses of the reset as data,
+# such as ready outputs held low in reset, stay timed.
+if {[info exists ::env(IJ2_BEFORE_PLACEMENT)]} {
+  set_false_path -to [all_registers -async_pins]
 }
 
 set_load 2 [all_outputs]

@@ -3,12 +3,6 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
-
-# Time the recovery of the buffered reset tree, which the constraints leave out before placement
-set reset_sync [get_cells -quiet -hierarchical *rst_sync_q*]
-if {[llength $reset_sync] > 0} {
-  unset_path_exceptions -from $reset_sync -to [all_registers -async_pins]
-}
 if {[file exists $::env(RESULTS_DIR)/6_final.spef]} {
   read_spef $::env(RESULTS_DIR)/6_final.spef
 } else {
