@@ -13,7 +13,7 @@ SYNTH_MACRO_LIB_FILES = $(foreach model,$(wildcard rtl/macros/*.v),$(ASAP7_LIB_D
 # Synthesis of one block: $(1) is the name after ij2_, and its file list is rtl/ij2_$(1).f
 SYNTH_BLOCK = mkdir -p $(BUILD)/synth; \
   echo "synth: ij2_$(1) from rtl/ij2_$(1).f, log in $(BUILD)/synth/ij2_$(1).log"; \
-  SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_CACHE=$(SYNTH_CACHE) SYNTH_BUILD_ONCE="$(if $(filter top,$(1)),$(SYNTH_BUILD_ONCE))" gatesyn tools/synth.tcl ij2_$(1) rtl/ij2_$(1).f syn/ij2_top.sdc $(BUILD)/synth/ij2_$(1) \
+  IJ2_BEFORE_PLACEMENT=1 SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_CACHE=$(SYNTH_CACHE) SYNTH_BUILD_ONCE="$(if $(filter top,$(1)),$(SYNTH_BUILD_ONCE))" gatesyn tools/synth.tcl ij2_$(1) rtl/ij2_$(1).f syn/ij2_top.sdc $(BUILD)/synth/ij2_$(1) \
     $(SYNTH_CELL_LIB_FILES) $(SYNTH_MACRO_LIB_FILES) > $(BUILD)/synth/ij2_$(1).log 2>&1; \
   status=$$?; tools/synth_report.sh $(BUILD)/synth/ij2_$(1) && [ $$status -eq 0 ]
 
