@@ -33,9 +33,12 @@ def main():
             missing.append(target)
             continue
         print(f'flip targets: {index} {target} held by {flop}', flush=True)
+        # Invert the value the copy is about to load, not the value it holds, because a copy
+        # whose bit changes at that edge would otherwise load the right value and never disagree.
         lines += [f'    {index}: begin',
                   f'      note("netlist", "flip {target}");',
-                  f'      netlist_flip_value = u_dut.{flop} .QN;',
+                  '      @(negedge clk);',
+                  f'      netlist_flip_value = ~u_dut.{flop} .D;',
                   f'      force u_dut.{flop} .D = netlist_flip_value;',
                   '      @(posedge clk);',
                   '      @(negedge clk);',
