@@ -217,6 +217,9 @@ module ij2_cs (
   reg [31:0] tp_size_q;
   wire com_more;
   wire [31:0] seg_left;
+  wire seg_some;
+  wire seg_eight;
+  wire seg_last;
   wire [3:0] pad_last;
   wire [15:0] com_lcom;
 
@@ -489,8 +492,8 @@ module ij2_cs (
         pack_count = 5'd6;
       end
       S_COM_ZERO: begin
-        pack_push  = pack_ready && (seg_left != 32'd0);
-        pack_count = (seg_left >= 32'd8) ? 5'd8 : {1'b0, seg_left[3:0]};
+        pack_push  = pack_ready && seg_some;
+        pack_count = seg_eight ? 5'd8 : {1'b0, seg_left[3:0]};
       end
       S_TOK: begin
         pack_push = t2_tk_valid && tk_type == IJ2_TK_HDR && pack_ready;
@@ -732,6 +735,9 @@ module ij2_cs (
       .last_tile(last_tile_q),
       .com_more(com_more),
       .seg_left(seg_left),
+      .seg_some(seg_some),
+      .seg_eight(seg_eight),
+      .seg_last(seg_last),
       .com_lcom(com_lcom)
   );
   assign pad_last = cfg_tile[IJ2_CFG_LAYERS_LSB+:4] - 4'd1;
@@ -819,9 +825,9 @@ module ij2_cs (
         end
       end
       S_COM_ZERO: begin
-        if (pack_push && seg_left <= 32'd8) begin
+        if (pack_push && seg_last) begin
           state_d = (com_more) ? S_COM : S_SOD;
-        end else if (seg_left == 32'd0) begin
+        end else if (!seg_some) begin
           state_d = (com_more) ? S_COM : S_SOD;
         end
       end
@@ -1352,7 +1358,8 @@ module ij2_cs (
     cfg_glb,
     pad_last,
     body_shift,
-    ev_count
+    ev_count,
+    seg_left[31:4]
   };
 
 endmodule

@@ -31,6 +31,9 @@ module ij2_cs_pad #(
     output reg last_tile,
     output wire com_more,
     output wire [OFF_W-1:0] seg_left,
+    output wire seg_some,
+    output wire seg_eight,
+    output wire seg_last,
     output wire [15:0] com_lcom
 );
 
@@ -48,6 +51,9 @@ module ij2_cs_pad #(
   reg [28:0] pad_budget_q;
   reg [OFF_W-1:0] com_left_q;
   reg [OFF_W-1:0] seg_left_q;
+  reg seg_some_q;
+  reg seg_eight_q;
+  reg seg_last_q;
   wire [15:0] tile_size;
   wire [15:0] tiles_x;
   wire [15:0] tiles_y;
@@ -69,6 +75,9 @@ module ij2_cs_pad #(
   assign com_lcom = seg_size[15:0] - 16'd2;
   assign com_more = (com_left_q != 0);
   assign seg_left = seg_left_q;
+  assign seg_some = seg_some_q;
+  assign seg_eight = seg_eight_q;
+  assign seg_last = seg_last_q;
 
   // size the tile, then its padding, one step a cycle
   always @(posedge clk) begin
@@ -96,12 +105,20 @@ module ij2_cs_pad #(
       com_left_q <= (pad_on && {3'd0, pad_budget_q} > tp_size + 5) ?
           {3'd0, pad_budget_q} - tp_size : 0;
     end
+    // The flags tell whether the new count is above 0, at least 8 and at most 8. They are set
+    // with the count from the old values, so that the zero-fill push needs no wide compare.
     if (com_push) begin
       com_left_q <= com_left_q - seg_size;
       seg_left_q <= seg_size - 6;
+      seg_some_q <= (seg_size != 6);
+      seg_eight_q <= (seg_size >= 14) || (seg_size < 6);
+      seg_last_q <= (seg_size >= 6) && (seg_size <= 14);
     end
     if (zero_push) begin
       seg_left_q <= (seg_left_q >= 8) ? seg_left_q - 8 : 0;
+      seg_some_q <= (seg_left_q > 8);
+      seg_eight_q <= (seg_left_q >= 16);
+      seg_last_q <= (seg_left_q <= 16);
     end
   end
 
