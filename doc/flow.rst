@@ -76,10 +76,18 @@ The clock ``clk`` is 2,222 ps with 50 ps of setup uncertainty and 10 ps of hold 
 Port budgets are given on a virtual clock ``clk_io`` of the same period, which the layout aligns
 with the clock tree, because the peers of every port are flops on the same tree. Every input but
 ``clk`` and ``rst_n`` has a maximum delay of 600 ps and a minimum delay of 50 ps, and every output
-has the same two budgets. ``rst_n`` has the same budgets and is a false path into the reset
-synchronizer. The three copies of every voted register are kept under ``set_dont_touch``. When a
-unit is laid out alone, its ports carry these budgets too, which is stricter than the top level,
-where most of them connect to flops of the neighbouring unit.
+has the same two budgets. The three copies of every voted register are kept under
+``set_dont_touch``. When a unit is laid out alone, its ports carry these budgets too, which is
+stricter than the top level, where most of them connect to flops of the neighbouring unit.
+
+Two exceptions apply to the reset. Where the design holds the reset synchronizer (``ij2_top``),
+the port ``rst_n`` is a false path, because it reaches only the synchronizer. A unit laid out alone
+has no synchronizer, and its ``rst_n`` port keeps the port budgets. In synthesis, the recovery
+checks of every asynchronous set and clear pin are false paths, because before placement the reset
+is one unbuffered net to every flop and its recovery time says nothing about the logic. Synthesis
+sets ``IJ2_BEFORE_PLACEMENT`` in the environment for this, and the layout, which does not, times
+recovery on the buffered tree. Uses of the reset as data (ready outputs held low in reset) stay
+timed in both.
 
 Equivalence
 -----------
@@ -144,6 +152,12 @@ gave 46,343 cells, 11,706 registers, 10,285 um2 and 18 ps, and ``make synth-unit
 zero-pass request 49,462 cells, 13,032 registers, 14,819 um2 and 6 ps. Neither unit was laid out
 again, so their rows below are from the earlier RTL.
 
+On the current RTL, ``make synth-unit-pix`` gave 101,862 cells, 24,744 registers, 14,110 um2 and
+1 ps, ``make synth-unit-cs`` 46,307 cells, 11,718 registers, 10,292 um2 and 11 ps, and
+``make synth-unit-cstore`` 123,741 cells, 24,855 registers, 17,516 um2 and 8 ps. The pixel unit
+meets the clock with the least margin, on the configuration port into the write issue state
+(``cfg_glb`` to ``u_wr.u_issue``).
+
 A later ``make synth`` of the whole block, after the port budgets moved to the virtual clock and
 the last RTL changes, gave 784,397 cells, 182,890 registers and 232,792 um2, and missed the clock
 by 142 ps, still on the dispatcher watchdog timers (``u_disp/u_slots.timer_q``).
@@ -159,14 +173,56 @@ master (-0.4 ps).
 
 With the protection of every unit, the new rate control and the recovery paths merged, the whole
 block held 1,062,124 cells and missed the clock by 235 ps in the subband geometry sequencer that
-ij2_cstore and ij2_t2 share, whose step arithmetic, block count and running base formed one
-voted loop. With each subband stepped over two cycles the miss fell to 135 ps, on the quantizer
-product of ij2_cstore. With that product registered as two half products the last run gave
-1,073,866 cells, 209,038 registers and 264,224 um2, and missed the clock by 72 ps on the voted
-lane state of ij2_pix (``u_pix/g_lane[2].u_lane.u_lane_state``). Its report also lists the
-synchronized reset into ``u_t2`` (-92 ps, timed before the layout buffers it), the ``tkeep``
-output ports of the codestream unit (-9 ps) and three unit-to-unit port paths (-7 ps). These are
-the best figures of three attempts, and the layout of the units was not run on this RTL.
+ij2_cstore and ij2_t2 share. With each subband stepped over two cycles the miss fell to 135 ps,
+on the quantizer product of ij2_cstore, and with that product registered as two half products to
+72 ps, on the voted lane state of ij2_pix (``u_pix/g_lane[2].u_lane.u_lane_state``).
+
+The lane state now holds the last column, line and row index and the first line of the next row,
+so its end tests are compares with no subtraction. With that change, the keep and last outputs of
+the codestream unit driven from flops, and the reset recovery left out as described under
+Constraints, ``make synth`` gave 1,075,337 cells, 210,333 registers and 264,713 um2, and missed the
+clock by 183 ps on the zero-fill count of the padding segments (``u_cs/u_pad.seg_left_q``). The
+lane state of ij2_pix was no longer among the failing paths. The same report lists:
+
+=========================================================== ============================== ==========
+from                                                        to                             slack
+=========================================================== ============================== ==========
+``u_rst_sync.rst_sync_q``                                   ``rst_n`` pin of ``u_t2``      -101
+``mem_ar_ready`` pin of ``u_t2``                            ``u_seg.addr_q`` in ``u_t2``   -85
+output flops of ``u_cs``, ``u_pcrd``, ``u_pix``, ``u_disp`` their output pins              -35 to -14
+``u_cs`` and ``u_regs`` pins                                output ports of the block      -9
+pins of ``u_cs``, ``u_dwt`` and ``u_regs``                  pins of the next unit          -7
+=========================================================== ============================== ==========
+
+The paths from output flops to pins and between pins hold no logic, and their slack is the share
+of the wire across the die that the estimate gives each unit.
+
+A second run, with the padding flags of the codestream unit registered with their count and the
+recovery checks of every asynchronous pin left out, gave 1,075,872 cells, 210,336 registers and
+264,762 um2, and missed the clock by 44 ps in the quantizer of ij2_cstore, from the low half
+product to the shifted magnitude (``u_cstore/u_quant.p2_prod_low_q`` to ``p3_sm``). The padding
+count and the tier-2 burst address (21 ps) no longer fail. This is the best figure of the two
+attempts, and the block does not meet 450 MHz in synthesis. The report of that run still lists:
+
+=========================================================== ============================== ==========
+from                                                        to                             slack
+=========================================================== ============================== ==========
+``u_rst_sync.rst_sync_q``                                   ``rst_n`` pin of ``u_t2``      -92
+output flops of ``u_pix`` and ``u_disp``                    their output pins              -26, -21
+``u_cs`` and ``u_regs`` pins                                output ports of the block      -9
+pins of ``u_cs``, ``u_dwt`` and ``u_regs``                  pins of the next unit          -7
+=========================================================== ============================== ==========
+
+The reset path kept its slack when every recovery check was left out, so it is the use of the
+reset as data inside ``u_t2`` (ready outputs held low in reset), which the constraints keep timed.
+These steps are left to resolve the misses:
+
+* Sum the half products of the quantizer in a stage of their own, ahead of the shift and the
+  saturation.
+* Hold the ready outputs low in reset from a flop of each unit that the reset clears, rather than
+  from the reset net, so that no data path crosses the die from the synchronizer.
+* Time the port and unit-to-unit paths again in a layout of the whole block, because their misses
+  are shares of a wire that the estimate splits between units.
 
 Layout of each unit (``make pnr-unit-<unit>``). Cells include the buffers of the layout and
 exclude taps and fill. No signal net is left unrouted in any unit.
@@ -223,34 +279,55 @@ adds the lifting result and encodes it into the line-buffer write data in one cy
 the worst path with ideal clocks before repair (-2,291 ps in the whole block), because the wide
 macro pins are driven from the adder chain without a register.
 
-What was run
-------------
-
-These were run on the current RTL:
-
-* synthesis of the whole block and of every unit changed since the tables above, with the voted
-  copies checked,
-* the netlist reset test on the synthesized netlist of the whole block (``make netlist-check``),
-  which passes (65 passed, 0 failed),
-* the top-level plans of the synthesized netlist (``make netlist-top``), which fail.
-
-Both netlist plans produce the model's codestream (2,031 bytes in ``netlist_one_band``), but
-during the frame ``COR_COUNT[3]`` and ``COR_COUNT[5]`` become unknown, and the interrupt with them,
-so the frame-done interrupt is never seen and the flips of ``netlist_voted_copies`` cannot be
-counted. An unknown value reaches the correction pulses of the tier-2, rate-control and
-codestream memories and of the voted registers, which the RTL simulation, started from random
-two-state values, does not show. The cause is not found yet. The same plan passed on the netlist
-of the design before its protection was added.
+Netlist tests
+-------------
 
 ``make netlist-top`` runs two plans on the flat netlist with the PDK's cell models, from an
 unknown state and without the unit checkers, which bind to RTL modules that the netlist no longer
-has. ``netlist_one_band`` codes one lossless 64 x 40 band and compares it with the model.
-``netlist_voted_copies`` codes a texture band while one copy of each register listed in
-``dv/netlist/flip_targets.txt`` (MQ registers A and C of engine 0, the state word of a
-dispatcher slot, the tier-2 sequencer state and a configuration word) is flipped for one clock edge. ``dv/netlist/flip_targets.py`` finds the
-flop that holds each copy bit in the netlist and forces its D input, and the run fails when a copy
-has no flop of its own. The output must equal the model's, with no event and with at least one
-correction counted for every flip.
+has. ``netlist_one_band`` codes one lossless 64 x 40 band and compares the codestream with the
+model's. ``netlist_voted_copies`` codes a texture band while one copy of each register listed in
+``dv/netlist/flip_targets.txt`` (MQ registers A and C of engine 0, the state word of a dispatcher
+slot, the tier-2 sequencer state and a configuration word) is flipped for one clock edge.
+``dv/netlist/flip_targets.py`` finds the flop that holds each copy bit in the netlist and, for one
+edge, forces its D input to the inverse of the value that the copy is about to load. The run fails
+when a copy has no flop of its own. Note that inverting the held value instead is no flip when the
+bit changes at that edge. The output must equal the model's, with no event and with at least as
+many corrections counted as there were flips.
 
-These were not run on the current RTL: the layout of every unit, the equivalence checks, and the
-whole block's layout, which is far past 40,000 cells. The routed netlists were not simulated.
+Correction pulses must never be unknown, because the netlist starts from X and the RTL tests start
+from random two-state values, which hide them. Two rules keep them known:
+
+* A voted register never loads a field that may be unknown while its stage is empty. The
+  quantizer stages of ``ij2_cstore`` load a constant kind when they take no coefficient.
+* A SECDED memory is read only where the word has been written. ``ij2_cs`` reads the prefix CRC of
+  a block only for a piece after the first.
+
+Before these two changes the netlist gave the model's codestream, but ``COR_COUNT[3]``,
+``COR_COUNT[5]`` and ``irq`` became unknown during the frame.
+
+``make netlist-xstart`` checks these rules in RTL, in about a minute. It runs
+``one_band_single_tile`` from X with ``dv/netlist/ij2_xcheck.sv`` bound to every ``ij2_vote_bit``,
+``ij2_vote_word`` and ``ij2_ram_secded``, and fails when a correction flag is unknown after reset.
+It passes on the current RTL and fails on a copy whose quantizer loads the queue's kind when it
+takes no coefficient.
+
+Results of the netlist tests on the netlist of the whole block from ``make synth``:
+
+====================================== =========================================================
+target                                 result
+====================================== =========================================================
+``make netlist-check``                 65 passed, 0 failed
+``make netlist-top``, one band         passed, 2,031 bytes equal to the model's
+``make netlist-top``, voted copies     fails, 2,859 bytes equal to the model's and no event, but
+                                       4 corrections counted for 5 flips
+====================================== =========================================================
+
+The voted-copy plan is listed in ``dv/tb/KNOWN_ISSUES``. It counted 4 of 5 flips both when the
+flip inverted the held value and when it inverted the value about to be loaded, and the flip that
+goes uncounted is not yet known.
+
+Not run
+-------
+
+The layout and equivalence figures in the tables above come from earlier RTL. The whole block is
+not laid out, because it is far past 40,000 cells, and the routed netlists were not simulated.
