@@ -323,8 +323,12 @@ target                                 result
 ====================================== =========================================================
 
 The voted-copy plan is listed in ``dv/tb/KNOWN_ISSUES``. It counted 4 of 5 flips both when the
-flip inverted the held value and when it inverted the value about to be loaded, and the flip that
-goes uncounted is not yet known.
+flip inverted the held value and when it inverted the value about to be loaded. A run that reads
+``COR_COUNT[5]`` 400 cycles after each flip shows that the flip of the dispatcher slot control word
+(``u_disp.u_slots.g_slot[0].u_ctl.copy_b_q[0]``) adds no correction, while the MQ, tier-2 and
+configuration flips add one each. Whether the correction is lost in the dispatcher's count or the
+forced pin of that flop is shared with the other copies in the netlist simulation is not yet
+known.
 
 Not run
 -------
