@@ -18,7 +18,8 @@ module ij2_cs_seq (
     input wire [IJ2_CS_INDEX_W-1:0] index_q,
     input wire [IJ2_CS_INDEX_W-1:0] main_len,
     input wire com_more,
-    input wire [IJ2_CS_OFF_W-1:0] seg_left,
+    input wire seg_some,
+    input wire seg_last,
 
     // packer and writer
     input wire pack_push,
@@ -111,9 +112,9 @@ module ij2_cs_seq (
         end
       end
       S_COM_ZERO: begin
-        if (pack_push && seg_left <= 32'd8) begin
+        if (pack_push && seg_last) begin
           state_d = (com_more) ? S_COM : S_SOD;
-        end else if (seg_left == 32'd0) begin
+        end else if (!seg_some) begin
           state_d = (com_more) ? S_COM : S_SOD;
         end
       end
