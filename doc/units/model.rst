@@ -388,6 +388,10 @@ layer boundary on 0xFF               a layer that would end on a 0xFF byte is ba
                                      no marker code appears inside packet data
 zero-pass blocks                     the decoder output equals the model's own inverse with
                                      those blocks cleared
+closed tile                          a tile closed at packet 3 (``Config.closed_tiles``, as a
+                                     tier-2 fault closes it) sends one zero byte for every later
+                                     packet and decodes as the same tile with the blocks of those
+                                     packets at zero passes
 lost staging rows                    rows staged as zero decode as mid-scale, the rest exactly
 horizontal-first order               encoding with the horizontal steps first does not decode
                                      losslessly, which confirms the vertical-first order

@@ -1117,6 +1117,24 @@ def zero_pass_blocks():
 
 
 @test
+def closed_tile():
+    image = smooth(128, 64, 46)
+    config = Config(width=128, height=64, levels=4, closed_tiles={0: 3})
+    result = encode(image, config)
+    tile = result.tiles[0]
+    assert all(packet.data == bytes(1) for packet in tile.packets[3:]), 'packets after the close'
+
+    # Packets of LRCP with one layer are the resolutions, so the close drops resolutions 3 and 4
+    lost = {(0, block.k) for block in tile.blocks if block.res >= 3}
+    expected = encode(image, Config(width=128, height=64, levels=4, zero_blocks=lost))
+    decoded = decode(result.codestream, 128, 64, 'closed')
+    wanted = decode(expected.codestream, 128, 64, 'closed_zero')
+    wrong = int(np.count_nonzero(decoded != wanted))
+    assert wrong == 0, '%d samples differ from the tile with those blocks at zero passes' % wrong
+    return '%d of %d packets empty' % (len(tile.packets) - 3, len(tile.packets))
+
+
+@test
 def lost_staging_rows():
     image = smooth(300, 200, 45)
     config = Config(width=300, height=200, levels=4, zero_rows=[(8, 15), (199, 199)])

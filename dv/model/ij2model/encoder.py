@@ -37,6 +37,7 @@ class Config:
     zero_rows: list = field(default_factory=list)
     pad: bool = False
     allocation_of: object = None
+    closed_tiles: dict = field(default_factory=dict)
 
     def layer_caps(self):
         caps = list(self.layer_passes[:self.layers])
@@ -157,7 +158,8 @@ def encode_tile(samples, config, record_decisions=False, zero_blocks=(), origin=
     tile.packets = t2.tile_packets(tile.blocks, tile.grids, config.levels,
                                    tile.allocation, config.layers,
                                    config.progression, config.style,
-                                   config.sop, config.eph)
+                                   config.sop, config.eph,
+                                   config.closed_tiles.get(index))
     return tile
 
 

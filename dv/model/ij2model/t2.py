@@ -255,8 +255,9 @@ class Packet:
 
 
 def tile_packets(blocks, grids, levels, allocation, num_layers, progression,
-                 style=0, sop=False, eph=False):
-    """Packets of a tile in progression order (0 LRCP, 2 RPCL)."""
+                 style=0, sop=False, eph=False, close=None):
+    """Packets of a tile in progression order (0 LRCP, 2 RPCL). From packet number close on,
+    every packet is sent empty, as a tier-2 fault closes the tile."""
     by_res = [[] for _ in range(levels + 1)]
     for index, grid in enumerate(grids):
         res = 0 if index == 0 else (index - 1) // 3 + 1
@@ -269,7 +270,10 @@ def tile_packets(blocks, grids, levels, allocation, num_layers, progression,
         order = [(l, r) for r in range(levels + 1) for l in range(num_layers)]
     packets = []
     for layer, res in order:
-        header, pieces = packet_header(states[res], layer, allocation, style)
+        if close is not None and len(packets) >= close:
+            header, pieces = bytes(1), []
+        else:
+            header, pieces = packet_header(states[res], layer, allocation, style)
         packet = Packet()
         packet.index = len(packets)
         packet.layer = layer
