@@ -197,6 +197,8 @@ command                                   action
                                           apart
 ``list_targets``                          print every target and the count of each kind per unit
 ``expect_cor N``                          require the COR_COUNT registers to add up to at least N
+``expect_cor_at I N``                     require COR_COUNT[I] to hold at least N, and a flipped RAM word
+                                          to have been read back
 ``expect_event CODE N [K]``               require exactly N log entries with that code (and block K)
 ``expect_log CODE MIN MAX B T R S K``     require MIN to MAX entries with that code, and every one
                                           of them to name band ``B``, tile ``T``, resolution ``R``,

@@ -307,6 +307,18 @@ task automatic execute(string line);
         fail("tb", $sformatf("%0d voted corrections counted for %0d bit-voted flips", vote_total,
                              u_upset.injected[UPSET_VOTE_BIT]));
     end
+    "expect_cor_at": begin
+      // A RAM flip that was overwritten before any read proves nothing, so it fails here
+      logic [31:0] corrections;
+      void'($sscanf(line, "%s %d %d", word, band, value));
+      u_host.read(IJ2_REG_COR_COUNT0 + 12'(4 * band), corrections);
+      note("tb", $sformatf("COR_COUNT[%0d] = %0d; RAM flips: %0d read back, %0d overwritten", band, corrections,
+                           upset_ram_read, upset_ram_overwritten));
+      if (corrections < value)
+        fail("tb", $sformatf("COR_COUNT[%0d] is %0d, at least %0d expected", band, corrections, value));
+      if (u_upset.injected[UPSET_RAM] != 0 && upset_ram_read == 0)
+        fail("tb", "no flipped RAM word was read back");
+    end
 `ifdef IJ2_TB_NETLIST
     "netlist_flip": begin
       void'($sscanf(line, "%s %d", word, value));

@@ -1,0 +1,265 @@
+# Protection plans of the top level
+
+import copy
+import re
+from dataclasses import dataclass
+
+import plans_rate
+
+# COR_COUNT sources
+COR_FRONT = 0
+COR_ENGINE = 1
+COR_BACK = 3
+COR_VOTE = 5
+
+# Event codes
+SEG_UNC = 0x0D
+REC_UNC = 0x19
+ROB_UNC = 0x1A
+PCRD_MERR = 0x1C
+T2_UNC = 0x22
+TP_WERR = 0x26
+REBUILD = 0x29
+CS_CRC_UNC = 0x2A
+REPLAY_UNC = 0x2B
+
+ID_CS = 13
+TP_OFF = 0x10_0000
+WIDTH, HEIGHT = 64, 40
+WIDE_RATE = 0xFFFF
+LAYER_RATES = (256, 768, 0)
+RAM_WAIT = 400_000
+RUN_LIMIT = 3_000_000
+
+EVENT_LINE = re.compile(r'host: event ([0-9a-f]{2}) band (\d+) tile (\d+) res (\d+) sb (\d+) block (\d+) '
+                        r'engine (\d+) bank (\d+) detail (\d+)')
+
+
+@dataclass
+class Store:
+    """A SECDED store, the counter its corrections go to, and what a double flip must give."""
+    name: str
+    target: str
+    source: int
+    code: int
+    outcome: str
+    frame: str = 'plain'
+    detail: int = -1
+    block_fields: bool = True
+    codes: tuple = ()
+    quick: bool = False
+
+
+STORES = [
+    Store('rob', 'u_disp.u_rob.u_ram', COR_ENGINE, ROB_UNC, 'zero'),
+    Store('pass_record', 'g_eng[0].u_engine.u_mq.u_rec.u_rec_ram', COR_ENGINE, REC_UNC, 'same'),
+    Store('segment', 'u_cstore.u_seg_ram', COR_FRONT, SEG_UNC, 'zero', quick=True),
+    Store('hull_stack', 'u_pcrd.u_hull.u_stack', COR_BACK, PCRD_MERR, 'zero', frame='budget', detail=6),
+    Store('block_summary', 'u_pcrd.u_alloc.u_pass.u_block_ram', COR_BACK, PCRD_MERR, 'zero', frame='budget',
+          detail=7),
+    Store('pass_length', 'u_t2.u_seg.u_seg_ram', COR_BACK, T2_UNC, 'closed', detail=2, block_fields=False),
+    Store('prefix_crc', 'u_cs.u_crc_ram', COR_BACK, CS_CRC_UNC, 'same', frame='layers'),
+    Store('replay', 'u_cs.u_writer.u_replay_ram', COR_BACK, REPLAY_UNC, 'same', frame='burst_error',
+          block_fields=False, codes=(TP_WERR, REBUILD)),
+]
+
+
+@dataclass
+class Voter:
+    """A voted FSM state and the cycles after the first sample at which it is flipped."""
+    name: str
+    target: str
+    delay: int
+    frame: str = 'plain'
+    word: bool = False
+    quick: bool = False
+
+
+VOTERS = [
+    Voter('pix_lane', 'u_pix.g_lane[0].u_lane.u_lane_state', 1000),
+    Voter('pix_writer', 'u_pix.u_wr.u_issue', 1500),
+    Voter('dwt_sched', 'u_dwt.u_sched.u_sched_state', 3000),
+    Voter('dwt_stage', 'u_dwt.u_stage.u_reader', 3000),
+    Voter('cstore_geometry', 'u_cstore.u_geom.u_seq', 4000),
+    Voter('cstore_writer', 'u_cstore.u_wr.u_copy', 5000),
+    Voter('mem_writer', 'u_mem.u_wr.u_ctl', 5000),
+    Voter('disp', 'u_disp.u_ctl', 7000),
+    Voter('disp_slot', 'u_disp.u_slots.g_slot[0].u_ctl', 7000),
+    Voter('rob_pointers', 'u_disp.u_rob.u_ctl', 7000),
+    Voter('engine_slot', 'g_eng[0].u_engine.g_slot[0].u_slot_vote', 8000),
+    Voter('t1cm_fetch', 'g_eng[0].u_engine.u_t1cm.u_fetch.u_seq', 8000),
+    Voter('mq_writer', 'g_eng[0].u_engine.u_mq.u_wr.u_ctl', 8000),
+    Voter('mq_record', 'g_eng[0].u_engine.u_mq.u_rec.u_ctl', 8000),
+    Voter('pcrd_ret', 'u_pcrd.u_ret.u_state_vote', 12000),
+    Voter('pcrd_hull', 'u_pcrd.u_hull.u_state_vote', 12000, frame='budget'),
+    Voter('pcrd_alloc', 'u_pcrd.u_alloc.u_state_vote', 12000, frame='budget'),
+    Voter('t2_sequencer', 'u_t2.u_seq.u_state_vote', 14000),
+    Voter('t2_geometry', 'u_t2.u_geom.u_seq', 14000),
+    Voter('cs', 'u_cs.u_state_vote', 16000, quick=True),
+    Voter('cs_writer', 'u_cs.u_writer.u_rp_state_vote', 16000),
+    Voter('regs_frame', 'u_regs.u_frame.u_state', 0, word=True),
+    Voter('regs_log', 'u_regs.u_log.u_state', 0, word=True),
+]
+
+
+def logged(text, code):
+    """Every event of one code printed by the host model, as dictionaries of their fields."""
+    names = ('band', 'tile', 'res', 'sb', 'block', 'engine', 'bank', 'detail')
+    return [dict(zip(names, (int(v) for v in match.groups()[1:])))
+            for match in EVENT_LINE.finditer(text) if int(match.group(1), 16) == code]
+
+
+def plans(top):
+    """Plan table entries; top is the run_top module, passed in to avoid a circular import."""
+    import ij2model
+
+    def settings_for(frame, **options):
+        if frame == 'budget':
+            return plans_rate.rated_settings(WIDTH, HEIGHT, rates=(WIDE_RATE,), **options)
+        if frame == 'layers':
+            return plans_rate.rated_settings(WIDTH, HEIGHT, layers=len(LAYER_RATES), rates=LAYER_RATES,
+                                             **options)
+        return top.Settings(WIDTH, HEIGHT, **options)
+
+    def encode(settings, image, zero=(), close=None):
+        config = settings.model_config()
+        config.zero_blocks = {(0, k) for k in zero}
+        if close is not None:
+            config.closed_tiles = {0: close}
+        return ij2model.encode(image, config)
+
+    def searched(settings, outcome):
+        """Settings whose expected codestream is the model's with one block at zero passes, or the
+        tile closed at one packet, whichever the received codestream shows. The check of the plan
+        then requires the logged event to name that block."""
+        class Searched(type(settings)):
+            def reference(self, image, seen):
+                plain = encode(self, image)
+                if outcome == 'zero':
+                    candidates = [dict(zero=(block.k,)) for block in plain.tiles[0].blocks]
+                else:
+                    candidates = [dict(close=index) for index in range(len(plain.tiles[0].packets))]
+                for candidate in candidates:
+                    stream = encode(self, image, **candidate).codestream
+                    if stream == seen:
+                        print(f'  received equals the model with {candidate}', flush=True)
+                        return stream
+                print(f'  received equals no model output with one {outcome} case', flush=True)
+                return plain.codestream
+
+        result = copy.copy(settings)
+        result.__class__ = Searched
+
+        # Any entry marks the stream as lossy for the decoder check, and -1 names no block
+        result.zero_blocks = ((0, -1),)
+        return result
+
+    def start(name, quick, seed, frame):
+        plan = top.Plan(name, 'top', quick)
+        plan.add(f'seed {seed}')
+        plan.add('sink 30')
+        plan.program_memory()
+        settings = settings_for(frame)
+        plan.program(settings)
+        if frame == 'burst_error':
+            low = top.SLOT_BASE + TP_OFF + 0x40
+            plan.add(f'mem_error write {low:08x} {low + 15:08x} slverr {ID_CS} 0 1')
+        return plan, settings
+
+    def run_out(plan, streams=1):
+        plan.add(f'wait_sensors {RUN_LIMIT}')
+        plan.add(f'wait_streams {streams} {RUN_LIMIT}')
+        plan.add('wait 2000')
+        plan.max_cycles = 2 * RUN_LIMIT
+
+    def field_check(plan, store, image, settings):
+        """Every event of the store's code names band 0 and tile 0, the detail of the table, and
+        for a block the resolution and subband of the model's partition. A zero-pass or closing
+        outcome must also be the model's for the block or packet the event names."""
+        def check(work, text):
+            problems = []
+            events = logged(text, store.code)
+            if len(events) != 1:
+                return [f'{len(events)} events {store.code:02x}, one expected']
+            event = events[0]
+            model = encode(settings, image)
+            blocks = {block.k: block for block in model.tiles[0].blocks}
+            if event['band'] != 0 or event['tile'] != 0:
+                problems.append(f'event {store.code:02x} names band {event["band"]} tile {event["tile"]}')
+            if store.detail >= 0 and event['detail'] != store.detail:
+                problems.append(f'event {store.code:02x} detail {event["detail"]}, {store.detail} expected')
+            if store.block_fields:
+                block = blocks.get(event['block'])
+                if block is None:
+                    problems.append(f'event {store.code:02x} names block {event["block"]}, not in the tile')
+                elif (event['res'], event['sb']) != (block.res, block.orient):
+                    problems.append(f'event {store.code:02x} block {block.k} names res {event["res"]} sb '
+                                    f'{event["sb"]}, the model res {block.res} sb {block.orient}')
+            received = work / 'cs_b0_0.j2c'
+            if store.outcome == 'zero' and received.exists() and event['block'] in blocks:
+                if received.read_bytes() != encode(settings, image, zero=(event['block'],)).codestream:
+                    problems.append(f'output is not the model\'s with block {event["block"]} at zero passes')
+            return problems
+        plan.checks.append(check)
+
+    def plan_ram(work, store, bits):
+        double = bits == 2
+        name = f'protect_{"unc" if double else "ram"}_{store.name}'
+        plan, settings = start(name, store.quick, 131 + 2 * STORES.index(store) + double, store.frame)
+        _, image = top.case_image('texture', WIDTH, HEIGHT, 6)
+        expected = searched(settings, store.outcome) if double and store.outcome != 'same' else settings
+        plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=expected)
+
+        # Flip the first word the store takes in this frame, which the design reads back later
+        plan.add(f'upset_at {store.target} {bits} {RAM_WAIT}')
+        run_out(plan)
+        others = store.codes if store.frame == 'burst_error' else ()
+        if double:
+            plan.add('expect_codes ' + ' '.join(f'{code:02x}' for code in (store.code,) + store.codes))
+            plan.add(f'expect_faults {store.code:02x}')
+            field_check(plan, store, image, settings)
+        else:
+            plan.add(f'expect_cor_at {store.source} 1')
+            if others:
+                plan.add('expect_codes ' + ' '.join(f'{code:02x}' for code in others[:1]))
+            else:
+                plan.add('expect_no_events')
+        if store.frame == 'burst_error':
+            plan.add('expect_mem_errors 1')
+        plan.add('end')
+        return plan
+
+    def plan_vote(work, voter):
+        plan, settings = start(f'protect_vote_{voter.name}', voter.quick, 171 + VOTERS.index(voter),
+                               voter.frame)
+        _, image = top.case_image('texture', WIDTH, HEIGHT, 7)
+        plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=settings)
+        if voter.word:
+            # A word voter is rewritten on every change of state, which can hide the flip from the
+            # scrubber, so flip it between frames, while the state holds still
+            run_out(plan)
+            plan.add(f'upset_at {voter.target}')
+            plan.add('wait 5000')
+            plan.program(settings)
+            _, second = top.case_image('scene', WIDTH, HEIGHT, 8)
+            plan.frame(0, second, top.hex_file(work, second, 'b0s'), settings=settings)
+            run_out(plan, 2)
+        else:
+            plan.add(f'wait {voter.delay}')
+            plan.add(f'upset_at {voter.target}')
+            run_out(plan)
+        plan.add(f'expect_cor_at {COR_VOTE} 1')
+        plan.add('expect_no_events')
+        plan.add('end')
+        return plan
+
+    entries = []
+    for store in STORES:
+        for bits in (1, 2):
+            name = f'protect_{"unc" if bits == 2 else "ram"}_{store.name}'
+            entries.append((name, 'top', store.quick,
+                            lambda work, store=store, bits=bits: plan_ram(work, store, bits)))
+    for voter in VOTERS:
+        entries.append((f'protect_vote_{voter.name}', 'top', voter.quick,
+                        lambda work, voter=voter: plan_vote(work, voter)))
+    return entries
