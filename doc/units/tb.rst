@@ -385,6 +385,51 @@ byte for byte. Every memory-error plan also requires the memory to have returned
 (``expect_mem_errors``) and no log entry of another code. Staging events leave resolution,
 subband and block open for the DWT and require them zero for ij2_pix.
 
+The protection plans (``dv/tests/plans_protect.py``) code one 64 x 40 texture frame of one band
+and flip one SECDED store or one voted FSM state while it runs. A ``protect_ram_<store>`` plan
+flips one bit of the first word the store takes in the frame, and requires that word to be read
+back, the output to equal the model's, no event, and the COR_COUNT source of the table to be at
+least 1. A ``protect_unc_<store>`` plan flips two bits of that word and requires exactly one event
+of the table's code with band 0, tile 0, the table's detail, and for a block event the resolution
+and subband that the model gives the logged block. Its output must equal the model's, with the
+logged block at zero passes where the table says so. A tier-2 pass-length word closes the tile, so
+the output must equal the model's tile closed at some packet (``Config.closed_tiles``), and every
+later packet is one zero byte. Because the injector picks the word, the plan cannot name the block
+or packet beforehand, and it takes the one model output of those candidates that the received
+codestream equals. A ``protect_vote_<unit>`` plan flips one copy of the unit's FSM state voter
+mid-frame and requires COR_COUNT[5] to be at least 1 and the output to equal the model's. The
+two word voters of ij2_regs are flipped between two frames, while the state holds still, because
+a change of state rewrites all three copies before the scrubber can count the flip.
+
+=============== ================================== ====== ==================================================
+store           injector target                    COR    double flip
+=============== ================================== ====== ==================================================
+rob             ``u_disp.u_rob.u_ram``             1      ROB_UNC, block at zero passes
+pass_record     ``u_mq.u_rec.u_rec_ram`` of engine 1      REC_UNC, job retried, output unchanged
+                0
+segment         ``u_cstore.u_seg_ram``             0      SEG_UNC, block at zero passes (quick set)
+hull_stack      ``u_pcrd.u_hull.u_stack``          3      PCRD_MERR detail 6, block at zero passes, layer
+                                                          budget 0xFFFF
+block_summary   ``u_pcrd.u_alloc.u_pass.           3      PCRD_MERR detail 7, block at zero passes, layer
+                u_block_ram``                             budget 0xFFFF
+pass_length     ``u_t2.u_seg.u_seg_ram``           3      T2_UNC detail 2, tile closed at a packet, with
+                                                          termination on each pass, which alone uses the
+                                                          RAM
+prefix_crc      ``u_cs.u_crc_ram``                 3      CS_CRC_UNC, output unchanged, three layers at
+                                                          256, 768 and 0 so that blocks have later pieces
+replay          ``u_cs.u_writer.u_replay_ram``     3      REPLAY_UNC and REBUILD, output unchanged; the
+                                                          first tile-part burst fails once (TP_WERR), so
+                                                          it is replayed from the RAM
+=============== ================================== ====== ==================================================
+
+The voted states flipped are the FSM states of ij2_pix_lane (lane 0), ij2_dwt_sched,
+ij2_dwt_stage, ij2_t1cm_fetch, ij2_mq_wr, ij2_pcrd_alloc, ij2_pcrd_hull, ij2_pcrd_ret, ij2_cs,
+ij2_cs_wr and ij2_regs_frame, and further the staging writer of ij2_pix, the coefficient-store
+writer and geometry sequencer, the memory writer, the dispatcher control, slot 0 of the slot table,
+the reorder-buffer pointers, engine 0's job slot and record stage, the tier-2 sequencer and
+geometry sequencer, and the event log's state. The quick set holds ``protect_ram_segment``,
+``protect_unc_segment`` and ``protect_vote_cs``.
+
 Expected codestreams come from the reference model, configured from the same register writes
 that the plan makes. Every 5/3 codestream must also decode with FFmpeg to exactly the input
 samples, and every 9/7 codestream to at least 30 dB PSNR (the plans use the model's default steps

@@ -310,7 +310,10 @@ task automatic execute(string line);
     "expect_cor_at": begin
       // A RAM flip that was overwritten before any read proves nothing, so it fails here
       logic [31:0] corrections;
+      longint ram_total;
+      longint vote_total;
       void'($sscanf(line, "%s %d %d", word, band, value));
+      read_corrections(ram_total, vote_total);
       u_host.read(IJ2_REG_COR_COUNT0 + 12'(4 * band), corrections);
       note("tb", $sformatf("COR_COUNT[%0d] = %0d; RAM flips: %0d read back, %0d overwritten", band, corrections,
                            upset_ram_read, upset_ram_overwritten));

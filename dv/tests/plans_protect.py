@@ -27,6 +27,7 @@ ID_CS = 13
 TP_OFF = 0x10_0000
 WIDTH, HEIGHT = 64, 40
 WIDE_RATE = 0xFFFF
+STYLE_TERMALL = 0x04
 LAYER_RATES = (256, 768, 0)
 RAM_WAIT = 400_000
 RUN_LIMIT = 3_000_000
@@ -57,7 +58,8 @@ STORES = [
     Store('hull_stack', 'u_pcrd.u_hull.u_stack', COR_BACK, PCRD_MERR, 'zero', frame='budget', detail=6),
     Store('block_summary', 'u_pcrd.u_alloc.u_pass.u_block_ram', COR_BACK, PCRD_MERR, 'zero', frame='budget',
           detail=7),
-    Store('pass_length', 'u_t2.u_seg.u_seg_ram', COR_BACK, T2_UNC, 'closed', detail=2, block_fields=False),
+    Store('pass_length', 'u_t2.u_seg.u_seg_ram', COR_BACK, T2_UNC, 'closed', frame='termall', detail=2,
+          block_fields=False),
     Store('prefix_crc', 'u_cs.u_crc_ram', COR_BACK, CS_CRC_UNC, 'same', frame='layers'),
     Store('replay', 'u_cs.u_writer.u_replay_ram', COR_BACK, REPLAY_UNC, 'same', frame='burst_error',
           block_fields=False, codes=(TP_WERR, REBUILD)),
@@ -119,6 +121,8 @@ def plans(top):
         if frame == 'layers':
             return plans_rate.rated_settings(WIDTH, HEIGHT, layers=len(LAYER_RATES), rates=LAYER_RATES,
                                              **options)
+        if frame == 'termall':
+            return top.Settings(WIDTH, HEIGHT, style=STYLE_TERMALL, **options)
         return top.Settings(WIDTH, HEIGHT, **options)
 
     def encode(settings, image, zero=(), close=None):
