@@ -401,6 +401,10 @@ mid-frame and requires COR_COUNT[5] to be at least 1 and the output to equal the
 two word voters of ij2_regs are flipped between two frames, while the state holds still, because
 a change of state rewrites all three copies before the scrubber can count the flip.
 
+Note that a clean 64 x 40 frame from the random start of seed 1 already counts 5 in COR_COUNT[3],
+so for the stores of source 3 the read-back of the flipped word and the comparison with the model
+carry the check, not the counter.
+
 =============== ================================== ====== ==================================================
 store           injector target                    COR    double flip
 =============== ================================== ====== ==================================================

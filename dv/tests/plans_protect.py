@@ -117,13 +117,23 @@ def plans(top):
 
     def settings_for(frame, **options):
         if frame == 'budget':
-            return plans_rate.rated_settings(WIDTH, HEIGHT, rates=(WIDE_RATE,), **options)
+            return lossy(plans_rate.rated_settings(WIDTH, HEIGHT, rates=(WIDE_RATE,), **options))
         if frame == 'layers':
             return plans_rate.rated_settings(WIDTH, HEIGHT, layers=len(LAYER_RATES), rates=LAYER_RATES,
                                              **options)
         if frame == 'termall':
             return top.Settings(WIDTH, HEIGHT, style=STYLE_TERMALL, **options)
         return top.Settings(WIDTH, HEIGHT, **options)
+
+    def lossy(settings):
+        """A budget ends every block at its last hull point, so passes beyond it are dropped and
+        the frame only has to decode above the PSNR floor."""
+        class Budgeted(type(settings)):
+            lossless = False
+
+        result = copy.copy(settings)
+        result.__class__ = Budgeted
+        return result
 
     def encode(settings, image, zero=(), close=None):
         config = settings.model_config()
