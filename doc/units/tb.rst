@@ -186,6 +186,8 @@ command                                   action
                                           and ``COUNT`` times (0 for every one); reads count per
                                           beat, writes per burst
 ``mem_latency R W``, ``mem_clear``        memory latencies, remove the error ranges
+``flip_mem A BIT``                        flip bit ``BIT`` of the stored byte at address ``A``
+``wait_codewords N LIMIT``                wait until the codeword checker has seen N DONE results
 ``expect_mem_errors N``                   require at least N error responses from the memory, so a
                                           range that never matched fails the plan
 ``upset_at NAME [BITS [WAIT]]``           flip one bit, or two bits of one RAM word, in the first
@@ -401,6 +403,13 @@ mid-frame and requires COR_COUNT[5] to be at least 1 and the output to equal the
 two word voters of ij2_regs are flipped between two frames, while the state holds still, because
 a change of state rewrites all three copies before the scrubber can count the flip.
 
+A ``crc_mismatch_<k>`` plan changes one bit of a codeword byte of block ``k`` in memory once the
+codeword checker has seen every block of the 64 x 40 tile finish, which is after the engine
+computed its CRC and before assembly. It requires exactly one CRC_MISMATCH with band 0, tile 0 and
+the model's resolution and subband of the block, no other event, and the model's codestream, so
+the block must have been coded and copied again. The blocks are 13 (byte 265, the block of the
+acceptance run ``datapath_000``), 0, 5, 10 and 15, and ``crc_mismatch_13`` is in the quick set.
+
 Note that a clean 64 x 40 frame from the random start of seed 1 already counts 5 in COR_COUNT[3],
 so for the stores of source 3 the read-back of the flipped word and the comparison with the model
 carry the check, not the counter.
@@ -419,7 +428,7 @@ block_summary   ``u_pcrd.u_alloc.u_pass.           3      PCRD_MERR detail 7, bl
 pass_length     ``u_t2.u_seg.u_seg_ram``           3      T2_UNC detail 2, tile closed at a packet, with
                                                           termination on each pass, which alone uses the
                                                           RAM
-prefix_crc      ``u_cs.u_crc_ram``                 3      CS_CRC_UNC, output unchanged, three layers at
+prefix_crc      ``u_cs.*u_crc_ram``                3      CS_CRC_UNC, output unchanged, three layers at
                                                           256, 768 and 0 so that blocks have later pieces
 replay          ``u_cs.u_writer.u_replay_ram``     3      REPLAY_UNC and REBUILD, output unchanged; the
                                                           first tile-part burst fails once (TP_WERR), so

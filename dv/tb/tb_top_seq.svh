@@ -510,6 +510,29 @@ task automatic execute(string line);
                              u_mem.r_err_beats + u_mem.b_err_count, value));
     end
     "mem_clear": u_mem.clear_errors();
+    "flip_mem": begin
+      // flip_mem ADDR BIT: change one bit of a stored byte, as an upset between write and read would
+      logic [7:0] stored;
+      void'($sscanf(line, "%s %h %d", word, addr, value));
+      stored = u_mem.backdoor_read_byte(addr);
+      u_mem.backdoor_write_byte(addr, stored ^ 8'(1 << (value % 8)));
+      note("tb", $sformatf("memory byte %08x flipped from %02x to %02x", addr, stored,
+                           u_mem.backdoor_read_byte(addr)));
+    end
+`endif
+`ifndef IJ2_TB_LOOPBACK
+`ifndef IJ2_TB_NETLIST
+    "wait_codewords": begin
+      // wait_codewords N LIMIT: wait until the codeword checker has seen N results of DONE
+      longint limit;
+      longint start;
+      void'($sscanf(line, "%s %d %d", word, value, limit));
+      start = cycle;
+      while (u_dut.u_tb_codeword.codewords < value && cycle - start < limit) settle(1);
+      if (u_dut.u_tb_codeword.codewords < value)
+        fail("tb", $sformatf("%0d of %0d codewords after %0d cycles", u_dut.u_tb_codeword.codewords, value, limit));
+    end
+`endif
 `endif
     "end": finish_run();
     default: fail("cmd", {"unknown command ", word});

@@ -14,6 +14,7 @@ COR_VOTE = 5
 
 # Event codes
 SEG_UNC = 0x0D
+CRC_MISMATCH = 0x24
 REC_UNC = 0x19
 ROB_UNC = 0x1A
 PCRD_MERR = 0x1C
@@ -25,6 +26,8 @@ REPLAY_UNC = 0x2B
 
 ID_CS = 13
 TP_OFF = 0x10_0000
+CW_OFF = 0x4_0000
+CW_LOG2 = 14
 WIDTH, HEIGHT = 64, 40
 WIDE_RATE = 0xFFFF
 STYLE_TERMALL = 0x04
@@ -60,7 +63,8 @@ STORES = [
           detail=7),
     Store('pass_length', 'u_t2.u_seg.u_seg_ram', COR_BACK, T2_UNC, 'closed', frame='termall', detail=2,
           block_fields=False),
-    Store('prefix_crc', 'u_cs.u_crc_ram', COR_BACK, CS_CRC_UNC, 'same', frame='layers'),
+    # The star lets the target hold whether ij2_cs keeps this RAM at its top or in a submodule
+    Store('prefix_crc', 'u_cs.*u_crc_ram', COR_BACK, CS_CRC_UNC, 'same', frame='layers'),
     Store('replay', 'u_cs.u_writer.u_replay_ram', COR_BACK, REPLAY_UNC, 'same', frame='burst_error',
           block_fields=False, codes=(TP_WERR, REBUILD)),
 ]
@@ -97,11 +101,17 @@ VOTERS = [
     Voter('pcrd_alloc', 'u_pcrd.u_alloc.u_state_vote', 12000, frame='budget'),
     Voter('t2_sequencer', 'u_t2.u_seq.u_state_vote', 14000),
     Voter('t2_geometry', 'u_t2.u_geom.u_seq', 14000),
-    Voter('cs', 'u_cs.u_state_vote', 16000, quick=True),
+    # The star lets the target hold whether ij2_cs keeps its sequencer at its top or in a submodule
+    Voter('cs', 'u_cs.*u_state_vote', 16000, quick=True),
     Voter('cs_writer', 'u_cs.u_writer.u_rp_state_vote', 16000),
     Voter('regs_frame', 'u_regs.u_frame.u_state', 0, word=True),
     Voter('regs_log', 'u_regs.u_log.u_state', 0, word=True),
 ]
+
+
+# Codeword bytes changed after the engine's CRC, as block, byte and bit; the first is the case of
+# the acceptance run datapath_000
+CODEWORD_FLIPS = [(13, 265, 1), (0, 3, 6), (5, 8, 3), (10, 100, 0), (15, 500, 7)]
 
 
 def logged(text, code):
@@ -267,7 +277,33 @@ def plans(top):
         plan.add('end')
         return plan
 
+    def plan_codeword(work, block, byte, bit):
+        """A codeword byte of the block is changed in memory once every block of the tile is coded,
+        so the copy fails its CRC and the block is coded again."""
+        plan, settings = start(f'crc_mismatch_{block}', block == CODEWORD_FLIPS[0][0],
+                               211 + block, 'plain')
+        _, image = top.case_image('texture', WIDTH, HEIGHT, 6)
+        plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=settings)
+        model = encode(settings, image)
+        blocks = model.tiles[0].blocks
+        length = len(blocks[block].code.codeword)
+        if byte >= length:
+            raise ValueError(f'block {block} has only {length} codeword bytes')
+
+        # Every DONE follows the acknowledgement of its writes, and assembly waits for the whole tile
+        plan.add(f'wait_codewords {len(blocks)} {RUN_LIMIT}')
+        address = top.SLOT_BASE + CW_OFF + (block << CW_LOG2) + byte
+        plan.add(f'flip_mem {address:08x} {bit}')
+        run_out(plan)
+        plan.add(f'expect_log {CRC_MISMATCH:02x} 1 1 0 0 {blocks[block].res} {blocks[block].orient} {block}')
+        plan.add(f'expect_codes {CRC_MISMATCH:02x}')
+        plan.add('end')
+        return plan
+
     entries = []
+    for block, byte, bit in CODEWORD_FLIPS:
+        entries.append((f'crc_mismatch_{block}', 'top', block == CODEWORD_FLIPS[0][0],
+                        lambda work, block=block, byte=byte, bit=bit: plan_codeword(work, block, byte, bit)))
     for store in STORES:
         for bits in (1, 2):
             name = f'protect_{"unc" if bits == 2 else "ram"}_{store.name}'
