@@ -567,3 +567,33 @@ upsets_each_target          297,610 pass        66 RAM and 152 voted flips; 8 RA
 upsets_engine_uncorrectable 313,649 pass        9 double-flipped words read back, three
                                                 engine faults, output unchanged
 =========================== ======= =========== ===========================================
+
+The protection and CRC-mismatch plans were run with seed 1 in the simulator only
+(``run_top.py --simulators sim``), on a machine loaded well beyond its eight cores, and not yet in
+Verilator. Each takes about 40 s of wall time, most of it compiling. The plans marked as known
+issues are listed in ``dv/tb/KNOWN_ISSUES``.
+
+=========================== ======= =========== ==============================================
+plan                        cycles  result      notes
+=========================== ======= =========== ==============================================
+protect_ram_segment         23,503  pass        COR_COUNT[0] = 1
+protect_unc_segment         23,009  pass        SEG_UNC for block 13 (res 5, HL), output equal
+                                                to the model's with block 13 at zero passes
+protect_ram_pass_length     27,548  pass        COR_COUNT[3] = 6 against 5 without the flip
+protect_unc_pass_length     19,612  pass        T2_UNC detail 2, tile closed at packet 0
+protect_ram_prefix_crc      54,455  pass        COR_COUNT[3] = 6
+protect_unc_prefix_crc      54,391  pass        CS_CRC_UNC for block 0, output unchanged
+protect_ram_replay          23,572  pass        one TP_WERR, COR_COUNT[3] = 6
+protect_unc_replay          27,485  pass        TP_WERR, REPLAY_UNC, then REBUILD with the
+                                                prefix CRC matched (detail 4)
+protect_ram_rob,            23,534  known issue the injector has no such target
+protect_unc_rob, and the
+same for pass_record,
+hull_stack, block_summary
+protect_vote_<unit>         23,521  pass        every one of the 23 voters, COR_COUNT[5] = 1;
+                            to                  the two ij2_regs voters over two frames, the
+                            50,179              two pcrd voters with a budget (82.0 dB)
+crc_mismatch_0, 5, 10, 13,  24,358  pass        one CRC_MISMATCH naming the block with the
+15                          to                  model's resolution and subband (13: res 5, HL),
+                            30,502              output equal to the model's
+=========================== ======= =========== ==============================================
