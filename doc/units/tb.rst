@@ -579,7 +579,7 @@ plan                        cycles  result      notes
 protect_ram_segment         23,503  pass        COR_COUNT[0] = 1
 protect_unc_segment         23,009  pass        SEG_UNC for block 13 (res 5, HL), output equal
                                                 to the model's with block 13 at zero passes
-protect_ram_pass_length     27,548  pass        COR_COUNT[3] = 6 against 5 without the flip
+protect_ram_pass_length     27,548  pass        COR_COUNT[3] = 6
 protect_unc_pass_length     19,612  pass        T2_UNC detail 2, tile closed at packet 0
 protect_ram_prefix_crc      54,455  pass        COR_COUNT[3] = 6
 protect_unc_prefix_crc      54,391  pass        CS_CRC_UNC for block 0, output unchanged
