@@ -568,10 +568,11 @@ upsets_engine_uncorrectable 313,649 pass        9 double-flipped words read back
                                                 engine faults, output unchanged
 =========================== ======= =========== ===========================================
 
-The protection and CRC-mismatch plans were run with seed 1 in the simulator only
-(``run_top.py --simulators sim``), on a machine loaded well beyond its eight cores, and not yet in
-Verilator. Each takes about 40 s of wall time, most of it compiling. The plans marked as known
-issues are listed in ``dv/tb/KNOWN_ISSUES``.
+The protection and CRC-mismatch plans were run with seed 1 in the simulator and in Verilator, on
+a machine loaded well beyond its eight cores. Every plan below that passed in the simulator also
+passed in Verilator, where the four known-issue stores were not run. A run takes about 40 s of
+wall time in the simulator, most of it compiling, and about 17 s in Verilator once its testbench
+is built. The plans marked as known issues are listed in ``dv/tb/KNOWN_ISSUES``.
 
 =========================== ======= =========== ==============================================
 plan                        cycles  result      notes
@@ -597,3 +598,8 @@ crc_mismatch_0, 5, 10, 13,  24,358  pass        one CRC_MISMATCH naming the bloc
 15                          to                  model's resolution and subband (13: res 5, HL),
                             30,502              output equal to the model's
 =========================== ======= =========== ==============================================
+
+The long set was run once more in the simulator with seed 1 after the protection plans were added
+(``run_top.py --set long --simulators sim``, the plans in two groups). Every plan passed except the
+two listed known issues, short_row_frames (inputs held off 6.5 % to 7.4 %) and axi_hull_read.
+settings_mixed, which failed before, now passes.
