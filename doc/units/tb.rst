@@ -602,4 +602,8 @@ crc_mismatch_0, 5, 10, 13,  24,358  pass        one CRC_MISMATCH naming the bloc
 The long set was run once more in the simulator with seed 1 after the protection plans were added
 (``run_top.py --set long --simulators sim``, the plans in two groups). Every plan passed except the
 two listed known issues, short_row_frames (inputs held off 6.5 % to 7.4 %) and axi_hull_read.
-settings_mixed, which failed before, now passes.
+settings_mixed, which failed before, now passes. In Verilator the same run covered the recovery
+plans of the long set, upsets_long, sensor_faults, budget_eight_layers, one_band_texture_long,
+four_bands_settings_long, roi_tiles_long and tiles_1024, and each passed except axi_hull_read.
+eight_layers_long, tiles_2048, wide_16384, the two short-row plans and the two mixed-settings plans
+were not run in Verilator this time.
