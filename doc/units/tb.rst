@@ -186,6 +186,8 @@ command                                   action
                                           and ``COUNT`` times (0 for every one); reads count per
                                           beat, writes per burst
 ``mem_latency R W``, ``mem_clear``        memory latencies, remove the error ranges
+``flip_mem A BIT``                        flip bit ``BIT`` of the stored byte at address ``A``
+``wait_codewords N LIMIT``                wait until the codeword checker has seen N DONE results
 ``expect_mem_errors N``                   require at least N error responses from the memory, so a
                                           range that never matched fails the plan
 ``upset_at NAME [BITS [WAIT]]``           flip one bit, or two bits of one RAM word, in the first
@@ -197,6 +199,8 @@ command                                   action
                                           apart
 ``list_targets``                          print every target and the count of each kind per unit
 ``expect_cor N``                          require the COR_COUNT registers to add up to at least N
+``expect_cor_at I N``                     require COR_COUNT[I] to hold at least N, and a flipped RAM word
+                                          to have been read back
 ``expect_event CODE N [K]``               require exactly N log entries with that code (and block K)
 ``expect_log CODE MIN MAX B T R S K``     require MIN to MAX entries with that code, and every one
                                           of them to name band ``B``, tile ``T``, resolution ``R``,
@@ -383,6 +387,62 @@ byte for byte. Every memory-error plan also requires the memory to have returned
 (``expect_mem_errors``) and no log entry of another code. Staging events leave resolution,
 subband and block open for the DWT and require them zero for ij2_pix.
 
+The protection plans (``dv/tests/plans_protect.py``) code one 64 x 40 texture frame of one band
+and flip one SECDED store or one voted FSM state while it runs. A ``protect_ram_<store>`` plan
+flips one bit of the first word the store takes in the frame, and requires that word to be read
+back, the output to equal the model's, no event, and the COR_COUNT source of the table to be at
+least 1. A ``protect_unc_<store>`` plan flips two bits of that word and requires exactly one event
+of the table's code with band 0, tile 0, the table's detail, and for a block event the resolution
+and subband that the model gives the logged block. Its output must equal the model's, with the
+logged block at zero passes where the table says so. A tier-2 pass-length word closes the tile, so
+the output must equal the model's tile closed at some packet (``Config.closed_tiles``), and every
+later packet is one zero byte. Because the injector picks the word, the plan cannot name the block
+or packet beforehand, and it takes the one model output of those candidates that the received
+codestream equals. A ``protect_vote_<unit>`` plan flips one copy of the unit's FSM state voter
+mid-frame and requires COR_COUNT[5] to be at least 1 and the output to equal the model's. The
+two word voters of ij2_regs are flipped between two frames, while the state holds still, because
+a change of state rewrites all three copies before the scrubber can count the flip.
+
+A ``crc_mismatch_<k>`` plan changes one bit of a codeword byte of block ``k`` in memory once the
+codeword checker has seen every block of the 64 x 40 tile finish, which is after the engine
+computed its CRC and before assembly. It requires exactly one CRC_MISMATCH with band 0, tile 0 and
+the model's resolution and subband of the block, no other event, and the model's codestream, so
+the block must have been coded and copied again. The blocks are 13 (byte 265, the block of the
+acceptance run ``datapath_000``), 0, 5, 10 and 15, and ``crc_mismatch_13`` is in the quick set.
+
+Note that a clean 64 x 40 frame from the random start of seed 1 already counts 5 in COR_COUNT[3],
+so for the stores of source 3 the read-back of the flipped word and the comparison with the model
+carry the check, not the counter.
+
+=============== ================================== ====== ==================================================
+store           injector target                    COR    double flip
+=============== ================================== ====== ==================================================
+rob             ``u_disp.u_rob.u_ram``             1      ROB_UNC, block at zero passes
+pass_record     ``u_mq.u_rec.u_rec_ram`` of engine 1      REC_UNC, job retried, output unchanged
+                0
+segment         ``u_cstore.u_seg_ram``             0      SEG_UNC, block at zero passes (quick set)
+hull_stack      ``u_pcrd.u_hull.u_stack``          3      PCRD_MERR detail 6, block at zero passes, layer
+                                                          budget 0xFFFF
+block_summary   ``u_pcrd.u_alloc.u_pass.           3      PCRD_MERR detail 7, block at zero passes, layer
+                u_block_ram``                             budget 0xFFFF
+pass_length     ``u_t2.u_seg.u_seg_ram``           3      T2_UNC detail 2, tile closed at a packet, with
+                                                          termination on each pass, which alone uses the
+                                                          RAM
+prefix_crc      ``u_cs.*u_crc_ram``                3      CS_CRC_UNC, output unchanged, three layers at
+                                                          256, 768 and 0 so that blocks have later pieces
+replay          ``u_cs.u_writer.u_replay_ram``     3      REPLAY_UNC and REBUILD, output unchanged; the
+                                                          first tile-part burst fails once (TP_WERR), so
+                                                          it is replayed from the RAM
+=============== ================================== ====== ==================================================
+
+The voted states flipped are the FSM states of ij2_pix_lane (lane 0), ij2_dwt_sched,
+ij2_dwt_stage, ij2_t1cm_fetch, ij2_mq_wr, ij2_pcrd_alloc, ij2_pcrd_hull, ij2_pcrd_ret, ij2_cs,
+ij2_cs_wr and ij2_regs_frame, and further the staging writer of ij2_pix, the coefficient-store
+writer and geometry sequencer, the memory writer, the dispatcher control, slot 0 of the slot table,
+the reorder-buffer pointers, engine 0's job slot and record stage, the tier-2 sequencer and
+geometry sequencer, and the event log's state. The quick set holds ``protect_ram_segment``,
+``protect_unc_segment`` and ``protect_vote_cs``.
+
 Expected codestreams come from the reference model, configured from the same register writes
 that the plan makes. Every 5/3 codestream must also decode with FFmpeg to exactly the input
 samples, and every 9/7 codestream to at least 30 dB PSNR (the plans use the model's default steps
@@ -507,3 +567,43 @@ upsets_each_target          297,610 pass        66 RAM and 152 voted flips; 8 RA
 upsets_engine_uncorrectable 313,649 pass        9 double-flipped words read back, three
                                                 engine faults, output unchanged
 =========================== ======= =========== ===========================================
+
+The protection and CRC-mismatch plans were run with seed 1 in the simulator and in Verilator, on
+a machine loaded well beyond its eight cores. Every plan below that passed in the simulator also
+passed in Verilator, where the four known-issue stores were not run. A run takes about 40 s of
+wall time in the simulator, most of it compiling, and about 17 s in Verilator once its testbench
+is built. The plans marked as known issues are listed in ``dv/tb/KNOWN_ISSUES``.
+
+=========================== ======= =========== ==============================================
+plan                        cycles  result      notes
+=========================== ======= =========== ==============================================
+protect_ram_segment         23,503  pass        COR_COUNT[0] = 1
+protect_unc_segment         23,009  pass        SEG_UNC for block 13 (res 5, HL), output equal
+                                                to the model's with block 13 at zero passes
+protect_ram_pass_length     27,548  pass        COR_COUNT[3] = 6
+protect_unc_pass_length     19,612  pass        T2_UNC detail 2, tile closed at packet 0
+protect_ram_prefix_crc      54,455  pass        COR_COUNT[3] = 6
+protect_unc_prefix_crc      54,391  pass        CS_CRC_UNC for block 0, output unchanged
+protect_ram_replay          23,572  pass        one TP_WERR, COR_COUNT[3] = 6
+protect_unc_replay          27,485  pass        TP_WERR, REPLAY_UNC, then REBUILD with the
+                                                prefix CRC matched (detail 4)
+protect_ram_rob,            23,534  known issue the injector has no such target
+protect_unc_rob, and the
+same for pass_record,
+hull_stack, block_summary
+protect_vote_<unit>         23,521  pass        every one of the 23 voters, COR_COUNT[5] = 1;
+                            to                  the two ij2_regs voters over two frames, the
+                            50,179              two pcrd voters with a budget (82.0 dB)
+crc_mismatch_0, 5, 10, 13,  24,358  pass        one CRC_MISMATCH naming the block with the
+15                          to                  model's resolution and subband (13: res 5, HL),
+                            30,502              output equal to the model's
+=========================== ======= =========== ==============================================
+
+The long set was run once more in the simulator with seed 1 after the protection plans were added
+(``run_top.py --set long --simulators sim``, the plans in two groups). Every plan passed except the
+two listed known issues, short_row_frames (inputs held off 6.5 % to 7.4 %) and axi_hull_read.
+settings_mixed, which failed before, now passes. In Verilator the same run covered the recovery
+plans of the long set, upsets_long, sensor_faults, budget_eight_layers, one_band_texture_long,
+four_bands_settings_long, roi_tiles_long and tiles_1024, and each passed except axi_hull_read.
+eight_layers_long, tiles_2048, wide_16384, the two short-row plans and the two mixed-settings plans
+were not run in Verilator this time.

@@ -307,6 +307,21 @@ task automatic execute(string line);
         fail("tb", $sformatf("%0d voted corrections counted for %0d bit-voted flips", vote_total,
                              u_upset.injected[UPSET_VOTE_BIT]));
     end
+    "expect_cor_at": begin
+      // A RAM flip that was overwritten before any read proves nothing, so it fails here
+      logic [31:0] corrections;
+      longint ram_total;
+      longint vote_total;
+      void'($sscanf(line, "%s %d %d", word, band, value));
+      read_corrections(ram_total, vote_total);
+      u_host.read(IJ2_REG_COR_COUNT0 + 12'(4 * band), corrections);
+      note("tb", $sformatf("COR_COUNT[%0d] = %0d; RAM flips: %0d read back, %0d overwritten", band, corrections,
+                           upset_ram_read, upset_ram_overwritten));
+      if (corrections < value)
+        fail("tb", $sformatf("COR_COUNT[%0d] is %0d, at least %0d expected", band, corrections, value));
+      if (u_upset.injected[UPSET_RAM] != 0 && upset_ram_read == 0)
+        fail("tb", "no flipped RAM word was read back");
+    end
 `ifdef IJ2_TB_NETLIST
     "netlist_flip": begin
       void'($sscanf(line, "%s %d", word, value));
@@ -495,6 +510,29 @@ task automatic execute(string line);
                              u_mem.r_err_beats + u_mem.b_err_count, value));
     end
     "mem_clear": u_mem.clear_errors();
+    "flip_mem": begin
+      // flip_mem ADDR BIT: change one bit of a stored byte, as an upset between write and read would
+      logic [7:0] stored;
+      void'($sscanf(line, "%s %h %d", word, addr, value));
+      stored = u_mem.backdoor_read_byte(addr);
+      u_mem.backdoor_write_byte(addr, stored ^ 8'(1 << (value % 8)));
+      note("tb", $sformatf("memory byte %08x flipped from %02x to %02x", addr, stored,
+                           u_mem.backdoor_read_byte(addr)));
+    end
+`endif
+`ifndef IJ2_TB_LOOPBACK
+`ifndef IJ2_TB_NETLIST
+    "wait_codewords": begin
+      // wait_codewords N LIMIT: wait until the codeword checker has seen N results of DONE
+      longint limit;
+      longint start;
+      void'($sscanf(line, "%s %d %d", word, value, limit));
+      start = cycle;
+      while (u_dut.u_tb_codeword.codewords < value && cycle - start < limit) settle(1);
+      if (u_dut.u_tb_codeword.codewords < value)
+        fail("tb", $sformatf("%0d of %0d codewords after %0d cycles", u_dut.u_tb_codeword.codewords, value, limit));
+    end
+`endif
 `endif
     "end": finish_run();
     default: fail("cmd", {"unknown command ", word});
