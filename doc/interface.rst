@@ -146,8 +146,9 @@ offset    name           access  fields
 0x030+4i  COR_COUNT[i]   RW      corrected errors of source i (0 DWT and coefficient-store memories,
                                  1 T1 block memories, pass-record stores and dispatcher memories,
                                  2 T1 state memories, 3 T2, rate-control and codestream-unit
-                                 memories, 4 event log, 5 voted registers); saturating at
-                                 0xFFFFFFFF; a write sets the value
+                                 memories, 4 event log, 5 voted registers; the queues of a
+                                 unit count with its memories, the pixel input's in 0);
+                                 saturating at 0xFFFFFFFF; a write sets the value
 0x060     STAGE_BASE     RW      staging area base, bits 3:0 read 0
 0x064     STAGE_LOG2     RW      [4:0] log2 of one staging buffer in bytes
 0x068     SLOT_BASE      RW      tile slot ring base, bits 3:0 read 0
@@ -261,6 +262,7 @@ code name             meaning
 0x2B REPLAY_UNC       uncorrectable beat of a replayed tile-part burst, tile-part rebuilt
 0x2C CS_VOTE_UNC      codestream unit's tile message or block number without a majority
 0x30 VOTE_UNC         voted register without majority
+0x31 QUEUE_UNC        uncorrectable word taken from a tier-1 engine's queue, job retried
 ==== ================ ===================================================================
 
 External memory

@@ -181,6 +181,14 @@ codestream unit without a majority         block number fails its CRC check and 
                                            mismatch
 uncorrectable rate-control hull stack or   the block gets zero passes (PCRD_MERR, detail 6 or 7)
 block summary word
+uncorrectable word of a tier-1 engine's    engine fault (QUEUE_UNC): the job is retried like a
+coefficient, MQ item or codeword beat      block-memory error
+queue
+uncorrectable word of a DWT staging or     the tile continues and its TILE_END is marked corrupt, as for
+output queue                               a line-buffer error (DWT_UNC)
+uncorrectable word of an event queue       the entry is logged as read, and the codestream does not
+                                           depend on it
+uncorrectable word of any other queue      none yet: the word is passed on as read without an event
 ========================================== =============================================================
 
 A rebuilt tile-part resumes output at the byte offset already reached, once the CRC-32 of its
@@ -189,5 +197,7 @@ sent as zero bytes of its recorded length and lies inside the prefix already sen
 unchanged, so output resumes at the same offset without the CRC match and the event is logged. The
 output therefore never waits on a match that cannot come.
 
-Every action of the table is built. A budgeted tile whose block gets zero passes after a second
+Every action of the table is built except the last row, which covers the queues of the pixel
+input, the coefficient store, rate control, tier-2 and the codestream unit. Their ``err_unc``
+pulses reach the top of each unit and stop there. A budgeted tile whose block gets zero passes after a second
 failure is coded again within its budget, but its layers are not allocated again.

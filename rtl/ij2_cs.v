@@ -559,6 +559,9 @@ module ij2_cs (
       {patch_pos[3:0], 3'd0};
   assign patch_strb = 32'h0000_000F << patch_pos[3:0];
 
+  wire writer_queue_cor;
+  wire writer_queue_unc;
+
   ij2_cs_wr #(
       .ADDR_W  (IJ2_ADDR_W),
       .DATA_W  (IJ2_DATA_W),
@@ -605,7 +608,9 @@ module ij2_cs (
       .mem_w_strb(mem_w_strb),
       .mem_w_last(mem_w_last),
       .mem_b_valid(mem_b_valid),
-      .mem_b_err(mem_b_err)
+      .mem_b_err(mem_b_err),
+      .queue_cor(writer_queue_cor),
+      .queue_unc(writer_queue_unc)
   );
 
   // reads: codeword pieces, the descriptor, then the staged tile-part
@@ -640,6 +645,9 @@ module ij2_cs (
     end
   end
 
+  wire reader_queue_cor;
+  wire reader_queue_unc;
+
   ij2_cs_rd #(
       .ADDR_W(IJ2_ADDR_W),
       .DATA_W(IJ2_DATA_W),
@@ -667,7 +675,9 @@ module ij2_cs (
       .mem_r_valid(mem_r_valid),
       .mem_r_data(mem_r_data),
       .mem_r_last(mem_r_last),
-      .mem_r_err(mem_r_err)
+      .mem_r_err(mem_r_err),
+      .queue_cor(reader_queue_cor),
+      .queue_unc(reader_queue_unc)
   );
 
   ij2_cs_out #(
@@ -1154,6 +1164,10 @@ module ij2_cs (
     end
   end
 
+  // queue error pulses
+  wire [0:0] fifo_cor;
+  wire [0:0] fifo_unc;
+
   ij2_fifo #(
       .WIDTH(IJ2_EV_W),
       .DEPTH(EV_DEPTH)
@@ -1166,7 +1180,9 @@ module ij2_cs (
       .out_valid(ev_valid),
       .out_ready(ev_ready),
       .out_data(ev_data),
-      .count(ev_count)
+      .count(ev_count),
+      .err_cor(fifo_cor[0]),
+      .err_unc(fifo_unc[0])
   );
 
   // count events lost to a full queue
@@ -1178,12 +1194,15 @@ module ij2_cs (
     end
   end
 
+  // gather queue errors
+  wire queue_cor = (|fifo_cor) | writer_queue_cor | reader_queue_cor;
+
   // re-encode request with the descriptor read from the block record
   assign cs_reenc_valid = (state_q == S_REENC_REQ);
   assign cs_reenc_data = desc_q;
   assign cor = {{(IJ2_NCOR - IJ2_COR_VOTE - 1) {1'b0}},
       state_cor | wr_state_cor | tile_cor | block_cor,
-      {(IJ2_COR_VOTE - IJ2_COR_T2 - 1) {1'b0}}, crc_ram_cor | replay_cor, {IJ2_COR_T2{1'b0}}};
+      {(IJ2_COR_VOTE - IJ2_COR_T2 - 1) {1'b0}}, crc_ram_cor | replay_cor | queue_cor, {IJ2_COR_T2{1'b0}}};
 
   // A piece restart rewinds like a packet, to the staged offset where the piece began.
   assign rewind_ready = (state_q == S_REWIND) && (pack_fill_q < 5'd16) && (wq_count == 0) &&
@@ -1353,5 +1372,8 @@ module ij2_cs (
     body_shift,
     ev_count
   };
+
+  // The unit has no action yet for an uncorrectable queue word, which is passed on as read.
+  wire unused_queue_unc = &{1'b0, (|fifo_unc), writer_queue_unc, reader_queue_unc};
 
 endmodule

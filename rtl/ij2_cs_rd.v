@@ -32,7 +32,9 @@ module ij2_cs_rd #(
     input wire mem_r_valid,
     input wire [DATA_W-1:0] mem_r_data,
     input wire mem_r_last,
-    input wire mem_r_err
+    input wire mem_r_err,
+    output wire queue_cor,
+    output wire queue_unc
 );
 
   `include "ij2_defs.vh"
@@ -103,6 +105,10 @@ module ij2_cs_rd #(
   assign idle = !rd_busy_q || (rd_beats_q == 28'd0 && rd_reserved_q == 7'd0);
   assign drained = (rd_reserved_q == 7'd0);
 
+  // queue error pulses
+  wire [1:0] fifo_cor;
+  wire [1:0] fifo_unc;
+
   ij2_fifo #(
       .WIDTH(DATA_W),
       .DEPTH(RQ_DEPTH)
@@ -115,7 +121,9 @@ module ij2_cs_rd #(
       .out_valid(beat_valid),
       .out_ready(beat_ready),
       .out_data(beat_data),
-      .count(rq_count)
+      .count(rq_count),
+      .err_cor(fifo_cor[0]),
+      .err_unc(fifo_unc[0])
   );
 
   ij2_fifo #(
@@ -130,10 +138,16 @@ module ij2_cs_rd #(
       .out_valid(eq_out_valid),
       .out_ready(beat_ready),
       .out_data(beat_err),
-      .count(eq_count)
+      .count(eq_count),
+      .err_cor(fifo_cor[1]),
+      .err_unc(fifo_unc[1])
   );
 
   // Fields and status this module leaves unused, gathered for the linter.
   wire unused_inputs = &{1'b0, mem_r_last, rq_count, rq_in_ready, eq_in_ready, eq_out_valid, eq_count};
+
+  // queue errors to the unit
+  assign queue_cor = |fifo_cor;
+  assign queue_unc = |fifo_unc;
 
 endmodule

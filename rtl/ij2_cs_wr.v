@@ -58,7 +58,9 @@ module ij2_cs_wr #(
     output wire [STRB_W-1:0] mem_w_strb,
     output wire mem_w_last,
     input wire mem_b_valid,
-    input wire mem_b_err
+    input wire mem_b_err,
+    output wire queue_cor,
+    output wire queue_unc
 );
 
   `include "ij2_defs.vh"
@@ -124,6 +126,10 @@ module ij2_cs_wr #(
   reg patch_err_q;
   reg patch_retry_q;
 
+  // queue error pulses
+  wire [3:0] fifo_cor;
+  wire [3:0] fifo_unc;
+
   ij2_fifo #(
       .WIDTH(DATA_W),
       .DEPTH(WQ_DEPTH)
@@ -136,7 +142,9 @@ module ij2_cs_wr #(
       .out_valid(wq_out_valid),
       .out_ready(wq_out_ready),
       .out_data(wq_out_data[DATA_W-1:0]),
-      .count(beat_count)
+      .count(beat_count),
+      .err_cor(fifo_cor[0]),
+      .err_unc(fifo_unc[0])
   );
 
   ij2_fifo #(
@@ -151,7 +159,9 @@ module ij2_cs_wr #(
       .out_valid(sq_out_valid),
       .out_ready(wq_out_ready),
       .out_data(wq_out_data[DATA_W+:STRB_W]),
-      .count(sq_count)
+      .count(sq_count),
+      .err_cor(fifo_cor[1]),
+      .err_unc(fifo_unc[1])
   );
 
   // write bursts of up to 16 beats, never across a page
@@ -279,7 +289,9 @@ module ij2_cs_wr #(
       .out_valid(rpq_out_valid),
       .out_ready(rp_state_q == RP_W && mem_w_ready),
       .out_data(rpq_out_data),
-      .count(rpq_count)
+      .count(rpq_count),
+      .err_cor(fifo_cor[2]),
+      .err_unc(fifo_unc[2])
   );
 
   ij2_vote_bit #(
@@ -316,7 +328,9 @@ module ij2_cs_wr #(
       .out_valid(slotq_out_valid),
       .out_ready(data_b),
       .out_data(slotq_out_data),
-      .count(slotq_count)
+      .count(slotq_count),
+      .err_cor(fifo_cor[3]),
+      .err_unc(fifo_unc[3])
   );
 
   ij2_ram_secded #(
@@ -428,5 +442,9 @@ module ij2_cs_wr #(
   wire unused_inputs = &{
     1'b0, sq_in_ready, sq_out_valid, sq_count, slotq_in_ready, slotq_count, rpq_in_ready
   };
+
+  // queue errors to the unit
+  assign queue_cor = |fifo_cor;
+  assign queue_unc = |fifo_unc;
 
 endmodule

@@ -58,6 +58,10 @@ module ij2_cstore (
   wire in_pop;
   wire [IJ2_DC_W-1:0] in_data;
 
+  // queue error pulses
+  wire [0:0] fifo_cor;
+  wire [0:0] fifo_unc;
+
   ij2_fifo #(
       .WIDTH(IJ2_DC_W),
       .DEPTH(4)
@@ -70,7 +74,9 @@ module ij2_cstore (
       .out_valid(in_valid),
       .out_ready(in_pop),
       .out_data(in_data),
-      .count()
+      .count(),
+      .err_cor(fifo_cor[0]),
+      .err_unc(fifo_unc[0])
   );
 
   wire [IJ2_DC_TYPE_W-1:0] in_kind = in_data[IJ2_DC_PAYLOAD_W+:IJ2_DC_TYPE_W];
@@ -614,6 +620,9 @@ module ij2_cstore (
       .rd_cor(sum_cor)
   );
 
+  wire wr_queue_cor;
+  wire wr_queue_unc;
+
   // write and release blocks
   ij2_cstore_wr #(
       .JOB_W  (JOB_W),
@@ -658,13 +667,20 @@ module ij2_cstore (
       .ev_valid(ev_valid),
       .ev_ready(ev_ready),
       .ev_data(ev_data),
-      .vote_cor(wr_vote_cor)
+      .vote_cor(wr_vote_cor),
+      .queue_cor(wr_queue_cor),
+      .queue_unc(wr_queue_unc)
   );
+
+  wire queue_cor = (|fifo_cor) | wr_queue_cor;
 
   wire vote_cor = quant_vote_err | f1_valid_err | f2_valid_err | halves_err | tile_vote_cor |
       geom_cor | wr_vote_cor;
 
-  assign cor = ({{(IJ2_NCOR - 1) {1'b0}}, seg_rd_cor | sum_cor} << IJ2_COR_DWT) |
+  assign cor = ({{(IJ2_NCOR - 1) {1'b0}}, seg_rd_cor | sum_cor | queue_cor} << IJ2_COR_DWT) |
       ({{(IJ2_NCOR - 1) {1'b0}}, vote_cor} << IJ2_COR_VOTE);
+
+  // The unit has no action yet for an uncorrectable queue word, which is passed on as read.
+  wire unused_queue_unc = &{1'b0, (|fifo_unc), wr_queue_unc};
 
 endmodule

@@ -57,7 +57,9 @@ module ij2_cstore_wr #(
     output wire ev_valid,
     input wire ev_ready,
     output wire [IJ2_EV_W-1:0] ev_data,
-    output wire vote_cor
+    output wire vote_cor,
+    output wire queue_cor,
+    output wire queue_unc
 );
 
   localparam JOB_SEGMENT = 2'd0;
@@ -75,6 +77,10 @@ module ij2_cstore_wr #(
   wire job_pop;
   wire [JOB_W-1:0] job;
 
+  // queue error pulses
+  wire [5:0] fifo_cor;
+  wire [5:0] fifo_unc;
+
   ij2_fifo #(
       .WIDTH(JOB_W),
       .DEPTH(8)
@@ -87,7 +93,9 @@ module ij2_cstore_wr #(
       .out_valid(job_out_valid),
       .out_ready(job_pop),
       .out_data(job),
-      .count()
+      .count(),
+      .err_cor(fifo_cor[0]),
+      .err_unc(fifo_unc[0])
   );
 
   wire [1:0] job_kind = job[1:0];
@@ -113,7 +121,9 @@ module ij2_cstore_wr #(
       .out_valid(),
       .out_ready(job_pop),
       .out_data(roi),
-      .count()
+      .count(),
+      .err_cor(fifo_cor[1]),
+      .err_unc(fifo_unc[1])
   );
 
   wire roi_write = roi[0];
@@ -282,7 +292,9 @@ module ij2_cstore_wr #(
       .out_valid(w_out_valid),
       .out_ready(mem_w_valid && mem_w_ready),
       .out_data({w_out_half, w_out_last, w_out_data}),
-      .count(w_count)
+      .count(w_count),
+      .err_cor(fifo_cor[2]),
+      .err_unc(fifo_unc[2])
   );
 
   // send AW ahead of W
@@ -303,7 +315,9 @@ module ij2_cstore_wr #(
       .out_valid(aw_out_valid),
       .out_ready(mem_aw_ready),
       .out_data(aw_out),
-      .count(aw_count)
+      .count(aw_count),
+      .err_cor(fifo_cor[3]),
+      .err_unc(fifo_unc[3])
   );
 
   wire aw_fire = aw_out_valid && mem_aw_ready;
@@ -353,7 +367,9 @@ module ij2_cstore_wr #(
       .out_valid(done_valid),
       .out_ready(done_pop),
       .out_data(done_entry),
-      .count(done_count)
+      .count(done_count),
+      .err_cor(fifo_cor[4]),
+      .err_unc(fifo_unc[4])
   );
 
   // take every write response
@@ -373,7 +389,9 @@ module ij2_cstore_wr #(
       .out_valid(resp_valid),
       .out_ready(resp_pop),
       .out_data(resp_err),
-      .count()
+      .count(),
+      .err_cor(fifo_cor[5]),
+      .err_unc(fifo_unc[5])
   );
 
   // release blocks and markers
@@ -540,5 +558,9 @@ module ij2_cstore_wr #(
   assign ev_data  = ev_data_q;
 
   assign vote_cor = copy_err | aw_ahead_err | release_err;
+
+  // queue errors to the unit
+  assign queue_cor = |fifo_cor;
+  assign queue_unc = |fifo_unc;
 
 endmodule

@@ -63,6 +63,9 @@ module ij2_dwt (
   wire                    stage_vote_err;
   wire                    sched_vote_err;
 
+  wire stage_queue_cor;
+  wire stage_queue_unc;
+
   ij2_dwt_stage u_stage (
       .clk(clk),
       .rst_n(rst_n),
@@ -94,7 +97,9 @@ module ij2_dwt (
       .ev_valid(stage_ev_valid),
       .ev_ready(stage_ev_ready),
       .ev_data(stage_ev_data),
-      .vote_err(stage_vote_err)
+      .vote_err(stage_vote_err),
+      .queue_cor(stage_queue_cor),
+      .queue_unc(stage_queue_unc)
   );
 
   // schedule passes
@@ -249,6 +254,10 @@ module ij2_dwt (
   wire                       out_in_ready;
   reg  [                6:0] inflight_q;
 
+  // queue error pulses
+  wire [0:0] fifo_cor;
+  wire [0:0] fifo_unc;
+
   ij2_fifo #(
       .WIDTH(IJ2_DC_W),
       .DEPTH(OUT_DEPTH)
@@ -261,7 +270,9 @@ module ij2_dwt (
       .out_valid(dwt_cs_valid),
       .out_ready(dwt_cs_ready),
       .out_data(dwt_cs_data),
-      .count(out_count)
+      .count(out_count),
+      .err_cor(fifo_cor[0]),
+      .err_unc(fifo_unc[0])
   );
 
   // the credit keeps room, and the bound checker asserts it
@@ -278,7 +289,9 @@ module ij2_dwt (
   end
 
   // log uncorrectable words
-  assign unc_seen = lb_unc || rb_unc;
+  wire queue_unc = (|fifo_unc) | stage_queue_unc;
+
+  assign unc_seen = lb_unc || rb_unc || queue_unc;
 
   reg                 unc_ev_valid_q;
   reg  [IJ2_EV_W-1:0] unc_ev_data_q;
@@ -343,7 +356,9 @@ module ij2_dwt (
   // pulse once per correction
   reg  [1:0] cor_pending_q;
   reg        cor_q;
-  wire [2:0] cor_total = {1'b0, cor_pending_q} + {2'b00, lb_cor} + {2'b00, rb_cor};
+  wire       queue_cor = (|fifo_cor) | stage_queue_cor;
+  wire [2:0] cor_total = {1'b0, cor_pending_q} + {2'b00, lb_cor} + {2'b00, rb_cor} +
+      {2'b00, queue_cor};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

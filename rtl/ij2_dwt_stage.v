@@ -45,7 +45,9 @@ module ij2_dwt_stage (
     output wire ev_valid,
     input wire ev_ready,
     output wire [IJ2_EV_W-1:0] ev_data,
-    output wire vote_err
+    output wire vote_err,
+    output wire queue_cor,
+    output wire queue_unc
 );
 
   localparam BEAT_DEPTH = 32;
@@ -83,6 +85,10 @@ module ij2_dwt_stage (
   wire                    row_pop;
   wire [IJ2_ROWMSG_W-1:0] row_data;
 
+  // queue error pulses
+  wire [5:0] fifo_cor;
+  wire [5:0] fifo_unc;
+
   ij2_fifo #(
       .WIDTH(IJ2_ROWMSG_W),
       .DEPTH(16)
@@ -95,7 +101,9 @@ module ij2_dwt_stage (
       .out_valid(row_valid),
       .out_ready(row_pop),
       .out_data(row_data),
-      .count()
+      .count(),
+      .err_cor(fifo_cor[0]),
+      .err_unc(fifo_unc[0])
   );
 
   // reader state
@@ -440,7 +448,9 @@ module ij2_dwt_stage (
       .out_valid(tinfo_out_valid),
       .out_ready(tile_ready),
       .out_data(tinfo_out),
-      .count()
+      .count(),
+      .err_cor(fifo_cor[1]),
+      .err_unc(fifo_unc[1])
   );
 
   assign tile_valid = tinfo_out_valid;
@@ -462,7 +472,9 @@ module ij2_dwt_stage (
       .out_valid(uinfo_valid),
       .out_ready(uinfo_pop),
       .out_data(uinfo_data),
-      .count()
+      .count(),
+      .err_cor(fifo_cor[2]),
+      .err_unc(fifo_unc[2])
   );
 
   // remember each burst
@@ -480,7 +492,9 @@ module ij2_dwt_stage (
       .out_valid(),
       .out_ready(mem_r_valid && mem_r_last),
       .out_data(side_data),
-      .count()
+      .count(),
+      .err_cor(fifo_cor[3]),
+      .err_unc(fifo_unc[3])
   );
 
   // release finished buffers
@@ -501,7 +515,9 @@ module ij2_dwt_stage (
       .out_valid(strel_valid),
       .out_ready(strel_fire),
       .out_data(strel_rec),
-      .count()
+      .count(),
+      .err_cor(fifo_cor[4]),
+      .err_unc(fifo_unc[4])
   );
 
   wire strel_valid_q;
@@ -556,7 +572,9 @@ module ij2_dwt_stage (
       .out_valid(beat_valid),
       .out_ready(beat_pop),
       .out_data(beat_data),
-      .count()
+      .count(),
+      .err_cor(fifo_cor[5]),
+      .err_unc(fifo_unc[5])
   );
 
   // reads are requested only with room reserved, which the bound checker asserts
@@ -659,5 +677,9 @@ module ij2_dwt_stage (
   );
 
   assign vote_err = reader_err | release_err | unpack_err;
+
+  // queue errors to the unit
+  assign queue_cor = |fifo_cor;
+  assign queue_unc = |fifo_unc;
 
 endmodule

@@ -138,6 +138,7 @@ module ij2_engine #(
   wire           blk_cor;
   wire           state_cor;
   wire           fault;
+  wire           job_queue_unc;
   wire    [87:0] cd_job;
   wire    [ 4:0] cd_mb;
   wire    [ 4:0] cd_zbp;
@@ -291,7 +292,9 @@ module ij2_engine #(
 
   // Bit-planes below CODING.DROP are not coded; a block with none above codes nothing.
   assign cd_drop = cfg_frame[cd_job[IJ2_DESC_BANK_LSB]*IJ2_CFG_W+IJ2_CFG_DROP_LSB+:4];
-  assign fault = blk_unc | state_unc | mq_ctx_err | mq_rec_unc;
+  // A lost coefficient or codeword word in a queue faults the job, which is then retried.
+  assign fault = blk_unc | state_unc | mq_ctx_err | mq_rec_unc | job_queue_unc;
+  assign job_queue_unc = mq_queue_unc | t1cm_queue_unc;
   assign cm_abort = (cd_q == CD_DRAIN);
 
   always @(*) begin
@@ -360,7 +363,7 @@ module ij2_engine #(
       if (cd_q == CD_RUN && fault) begin
         cd_status_q <= IJ2_ST_FAULT;
         cd_event_q <= blk_unc ? IJ2_EVC_BLKMEM_UNC : (state_unc ? IJ2_EVC_STATE_UNC :
-            (mq_ctx_err ? IJ2_EVC_MQ_CTX : IJ2_EVC_REC_UNC));
+            (mq_ctx_err ? IJ2_EVC_MQ_CTX : (mq_rec_unc ? IJ2_EVC_REC_UNC : IJ2_EVC_QUEUE_UNC)));
       end
       if (cd_q == CD_RUN && mq_done && !fault && mq_wr_err) begin
         cd_status_q <= IJ2_ST_CWERR;
@@ -408,6 +411,9 @@ module ij2_engine #(
   wire        dec_bit;
   wire [31:0] dec_dist;
 
+  wire t1cm_queue_cor;
+  wire t1cm_queue_unc;
+
   ij2_t1cm u_t1cm (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -453,8 +459,13 @@ module ij2_engine #(
       .state_unc   (state_unc),
       .blk_cor     (blk_cor),
       .state_cor   (state_cor),
-      .vote_err    (cm_vote_err)
+      .vote_err    (cm_vote_err),
+      .queue_cor(t1cm_queue_cor),
+      .queue_unc(t1cm_queue_unc)
   );
+
+  wire mq_queue_cor;
+  wire mq_queue_unc;
 
   // MQ coder and writer
   ij2_mq u_mq (
@@ -494,7 +505,9 @@ module ij2_engine #(
       .vote_cor    (mq_vote_cor),
       .rec_cor     (mq_rec_cor),
       .rec_unc     (mq_rec_unc),
-      .idle        (mq_idle)
+      .idle        (mq_idle),
+      .queue_cor(mq_queue_cor),
+      .queue_unc(mq_queue_unc)
   );
 
   // hold the event of a finished job until the log takes it
@@ -519,6 +532,10 @@ module ij2_engine #(
     cd_job[IJ2_JOB_TRY_LSB+:2]
   };
 
+  // queue error pulses
+  wire [0:0] fifo_cor;
+  wire [0:0] fifo_unc;
+
   ij2_fifo #(
       .WIDTH(64),
       .DEPTH(4)
@@ -531,7 +548,9 @@ module ij2_engine #(
       .out_valid(ev_valid),
       .out_ready(ev_ready),
       .out_data (ev_data),
-      .count    (ev_count)
+      .count    (ev_count),
+      .err_cor(fifo_cor[0]),
+      .err_unc(fifo_unc[0])
   );
 
   // count events lost to a full queue, reported in the next one
@@ -552,7 +571,7 @@ module ij2_engine #(
   assign start_id = start_id_q;
 
   assign cor[IJ2_COR_DWT] = 1'b0;
-  assign cor[IJ2_COR_BLKMEM] = blk_cor | mq_rec_cor;
+  assign cor[IJ2_COR_BLKMEM] = blk_cor | mq_rec_cor | (|fifo_cor) | mq_queue_cor | t1cm_queue_cor;
   assign cor[IJ2_COR_STATE] = state_cor;
   assign cor[IJ2_COR_T2] = 1'b0;
   assign cor[IJ2_COR_LOG] = 1'b0;
@@ -560,5 +579,8 @@ module ij2_engine #(
 
   // Fields and status this unit leaves unused, gathered for the linter.
   wire unused_inputs = &{1'b0, cfg_glb, cm_done, ld_job, ev_count};
+
+  // The event queue feeds only the log, so its uncorrectable word is passed on as read.
+  wire unused_event_queue_unc = &{1'b0, fifo_unc};
 
 endmodule

@@ -1,4 +1,4 @@
-// Synchronous FIFO
+// Synchronous FIFO with SECDED words
 
 module ij2_fifo #(
     parameter WIDTH = 8,
@@ -12,20 +12,61 @@ module ij2_fifo #(
     output wire                   out_valid,
     input  wire                   out_ready,
     output wire [      WIDTH-1:0] out_data,
-    output wire [$clog2(DEPTH):0] count
+    output wire [$clog2(DEPTH):0] count,
+    output wire                   err_cor,
+    output wire                   err_unc
 );
 
   localparam PTR_W = $clog2(DEPTH);
   localparam COUNT_W = PTR_W + 1;
+  localparam STATE_W = 2 * PTR_W + COUNT_W;
   localparam [COUNT_W-1:0] COUNT_FULL = DEPTH[COUNT_W-1:0];
 
-  reg  [  WIDTH-1:0] store_q  [0:DEPTH-1];
-  reg  [  PTR_W-1:0] wr_ptr_q;
-  reg  [  PTR_W-1:0] rd_ptr_q;
-  reg  [COUNT_W-1:0] count_q;
+  // The code needs four data bits at least, so narrower words are coded with zero padding
+  // that is never stored.
+  localparam CODED_W = (WIDTH < 4) ? 4 : WIDTH;
+  localparam CHK_W = $clog2(CODED_W + $clog2(CODED_W) + 1) + 1;
+  localparam STORE_W = WIDTH + CHK_W;
 
-  wire               in_fire;
-  wire               out_fire;
+  // Check bits are kept apart from the data, so a queue that fills the flop array limit with
+  // data still fits.
+  reg  [    WIDTH-1:0] store_q    [0:DEPTH-1];
+  reg  [    CHK_W-1:0] check_q    [0:DEPTH-1];
+
+  wire [  CODED_W-1:0] enc_data;
+  wire [CODED_W+CHK_W-1:0] enc_code;
+  wire [  STORE_W-1:0] head_word;
+  wire [CODED_W+CHK_W-1:0] dec_code;
+  wire [  CODED_W-1:0] dec_data;
+  wire                 dec_err_cor;
+  wire                 dec_err_unc;
+
+  wire [  STATE_W-1:0] state_d;
+  wire [  STATE_W-1:0] state_q;
+  wire                 state_err;
+  reg  [    PTR_W-1:0] wr_ptr_d;
+  reg  [    PTR_W-1:0] rd_ptr_d;
+  reg  [  COUNT_W-1:0] count_d;
+  wire [    PTR_W-1:0] wr_ptr_q;
+  wire [    PTR_W-1:0] rd_ptr_q;
+  wire [  COUNT_W-1:0] count_q;
+
+  reg                  err_cor_q;
+  reg                  err_unc_q;
+
+  wire                 in_fire;
+  wire                 out_fire;
+
+  // pad narrow words
+  generate
+    if (WIDTH < 4) begin : g_pad
+      assign enc_data = {{(4 - WIDTH) {1'b0}}, in_data};
+      assign dec_code = {head_word[STORE_W-1:WIDTH], {(4 - WIDTH) {1'b0}}, head_word[WIDTH-1:0]};
+    end else begin : g_full
+      assign enc_data = in_data;
+      assign dec_code = head_word;
+    end
+  endgenerate
 
   // handshakes, never ready in reset
   assign in_ready  = rst_n & (count_q != COUNT_FULL);
@@ -33,35 +74,86 @@ module ij2_fifo #(
   assign in_fire   = in_valid & in_ready;
   assign out_fire  = out_valid & out_ready;
 
-  // pointers and occupancy
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_ptr_q <= {PTR_W{1'b0}};
-      rd_ptr_q <= {PTR_W{1'b0}};
-      count_q  <= {COUNT_W{1'b0}};
-    end else begin
-      if (in_fire) begin
-        wr_ptr_q <= wr_ptr_q + 1'b1;
-      end
-      if (out_fire) begin
-        rd_ptr_q <= rd_ptr_q + 1'b1;
-      end
-      if (in_fire && !out_fire) begin
-        count_q <= count_q + 1'b1;
-      end else if (out_fire && !in_fire) begin
-        count_q <= count_q - 1'b1;
-      end
+  // step pointers and occupancy
+  always @(*) begin
+    wr_ptr_d = wr_ptr_q;
+    rd_ptr_d = rd_ptr_q;
+    count_d  = count_q;
+    if (in_fire) begin
+      wr_ptr_d = wr_ptr_q + 1'b1;
+    end
+    if (out_fire) begin
+      rd_ptr_d = rd_ptr_q + 1'b1;
+    end
+    if (in_fire && !out_fire) begin
+      count_d = count_q + 1'b1;
+    end else if (out_fire && !in_fire) begin
+      count_d = count_q - 1'b1;
     end
   end
 
-  // storage
+  // vote pointers and occupancy
+  assign state_d = {count_d, rd_ptr_d, wr_ptr_d};
+
+  ij2_vote_bit #(
+      .WIDTH(STATE_W)
+  ) u_state (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (state_d),
+      .q    (state_q),
+      .err  (state_err)
+  );
+
+  assign wr_ptr_q = state_q[PTR_W-1:0];
+  assign rd_ptr_q = state_q[2*PTR_W-1:PTR_W];
+  assign count_q  = state_q[STATE_W-1:2*PTR_W];
+
+  // encode on the way in
+  ij2_secded_enc #(
+      .DATA_W(CODED_W)
+  ) u_enc (
+      .data(enc_data),
+      .code(enc_code)
+  );
+
   always @(posedge clk) begin
     if (in_fire) begin
       store_q[wr_ptr_q] <= in_data;
+      check_q[wr_ptr_q] <= enc_code[CODED_W+:CHK_W];
     end
   end
 
-  assign out_data = store_q[rd_ptr_q];
+  // correct the oldest word
+  assign head_word = {check_q[rd_ptr_q], store_q[rd_ptr_q]};
+
+  ij2_secded_dec #(
+      .DATA_W(CODED_W)
+  ) u_dec (
+      .code   (dec_code),
+      .data   (dec_data),
+      .err_cor(dec_err_cor),
+      .err_unc(dec_err_unc)
+  );
+
+  assign out_data = dec_data[WIDTH-1:0];
   assign count = count_q;
+
+  // Data bits of the code word and the decoded padding, gathered for the linter.
+  wire unused_code = &{1'b0, enc_code[CODED_W-1:0], dec_data};
+
+  // Count a word once, when it is taken, because the oldest word can wait many cycles.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_cor_q <= 1'b0;
+      err_unc_q <= 1'b0;
+    end else begin
+      err_cor_q <= out_fire & dec_err_cor;
+      err_unc_q <= out_fire & dec_err_unc;
+    end
+  end
+
+  assign err_cor = err_cor_q | state_err;
+  assign err_unc = err_unc_q;
 
 endmodule

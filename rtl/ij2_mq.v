@@ -45,7 +45,9 @@ module ij2_mq (
     output wire        vote_cor,
     output wire        rec_cor,
     output wire        rec_unc,
-    output wire        idle
+    output wire        idle,
+    output wire queue_cor,
+    output wire queue_unc
 );
 
   `include "ij2_defs.vh"
@@ -374,6 +376,10 @@ module ij2_mq (
     end
   end
 
+  // queue error pulses
+  wire [0:0] fifo_cor;
+  wire [0:0] fifo_unc;
+
   ij2_fifo #(
       .WIDTH(ITEM_W),
       .DEPTH(16)
@@ -386,7 +392,9 @@ module ij2_mq (
       .out_valid(fifo_out_valid),
       .out_ready(fifo_out_ready),
       .out_data (fifo_out_data),
-      .count    (fifo_count)
+      .count    (fifo_count),
+      .err_cor(fifo_cor[0]),
+      .err_unc(fifo_unc[0])
   );
 
   // run the code register, byte-out and flush
@@ -474,6 +482,9 @@ module ij2_mq (
   wire wr_idle;
   wire wr_vote_err;
 
+  wire wr_queue_cor;
+  wire wr_queue_unc;
+
   ij2_mq_wr u_wr (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -504,7 +515,9 @@ module ij2_mq (
       .done        (done),
       .wr_err      (wr_err),
       .idle        (wr_idle),
-      .vote_err    (wr_vote_err)
+      .vote_err    (wr_vote_err),
+      .queue_cor(wr_queue_cor),
+      .queue_unc(wr_queue_unc)
   );
 
   assign vote_cor = a_err | bout_vote_cor | wr_vote_err | rec_vote_err;
@@ -512,5 +525,9 @@ module ij2_mq (
 
   // Table fields and status this unit leaves unused, gathered for the linter.
   wire unused_inputs = &{1'b0, fifo_count, rd_rows[85:0], cur_rows[128:86], a_sub[16]};
+
+  // queue errors to the unit
+  assign queue_cor = |fifo_cor | wr_queue_cor;
+  assign queue_unc = |fifo_unc | wr_queue_unc;
 
 endmodule

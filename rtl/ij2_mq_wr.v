@@ -36,7 +36,9 @@ module ij2_mq_wr (
     output wire done,
     output wire wr_err,
     output wire idle,
-    output wire vote_err
+    output wire vote_err,
+    output wire queue_cor,
+    output wire queue_unc
 );
 
   localparam ST_IDLE = 3'd0;
@@ -89,6 +91,10 @@ module ij2_mq_wr (
   wire              w_fire;
   wire              aw_fire;
 
+  // queue error pulses
+  wire [0:0] fifo_cor;
+  wire [0:0] fifo_unc;
+
   ij2_fifo #(
       .WIDTH(BEAT_W),
       .DEPTH(16)
@@ -101,7 +107,9 @@ module ij2_mq_wr (
       .out_valid(fifo_out_valid),
       .out_ready(fifo_out_ready),
       .out_data (fifo_out_data),
-      .count    (fifo_count)
+      .count    (fifo_count),
+      .err_cor(fifo_cor[0]),
+      .err_unc(fifo_unc[0])
   );
 
   // size the region
@@ -236,5 +244,9 @@ module ij2_mq_wr (
   assign done = done_q;
   assign wr_err = err_q;
   assign idle = (state_q == ST_IDLE);
+
+  // queue errors to the unit
+  assign queue_cor = |fifo_cor;
+  assign queue_unc = |fifo_unc;
 
 endmodule

@@ -147,6 +147,9 @@ module ij2_pcrd (
   wire alloc_vote_err;
   reg [IJ2_NCOR-1:0] cor_q;
 
+  wire ret_queue_cor;
+  wire ret_queue_unc;
+
   ij2_pcrd_ret u_ret (
       .clk(clk),
       .rst_n(rst_n),
@@ -179,8 +182,13 @@ module ij2_pcrd (
       .ev_ready(part_ev_ready[0]),
       .ev_data(part_ev_data[0*IJ2_EV_W+:IJ2_EV_W]),
       .out_count(ret_out_count),
-      .vote_err(ret_vote_err)
+      .vote_err(ret_vote_err),
+      .queue_cor(ret_queue_cor),
+      .queue_unc(ret_queue_unc)
   );
+
+  wire hull_queue_cor;
+  wire hull_queue_unc;
 
   ij2_pcrd_hull u_hull (
       .clk(clk),
@@ -215,8 +223,13 @@ module ij2_pcrd (
       .ev_ready(part_ev_ready[1]),
       .ev_data(part_ev_data[1*IJ2_EV_W+:IJ2_EV_W]),
       .cor(stack_cor),
-      .vote_err(hull_vote_err)
+      .vote_err(hull_vote_err),
+      .queue_cor(hull_queue_cor),
+      .queue_unc(hull_queue_unc)
   );
+
+  wire alloc_queue_cor;
+  wire alloc_queue_unc;
 
   ij2_pcrd_alloc u_alloc (
       .clk(clk),
@@ -253,8 +266,13 @@ module ij2_pcrd (
       .ev_ready(part_ev_ready[2]),
       .ev_data(part_ev_data[2*IJ2_EV_W+:IJ2_EV_W]),
       .cor(summary_cor),
-      .vote_err(alloc_vote_err)
+      .vote_err(alloc_vote_err),
+      .queue_cor(alloc_queue_cor),
+      .queue_unc(alloc_queue_unc)
   );
+
+  wire port_queue_cor;
+  wire port_queue_unc;
 
   ij2_pcrd_port u_port (
       .clk(clk),
@@ -288,7 +306,9 @@ module ij2_pcrd (
       .mem_w_data(mem_w_data),
       .mem_w_strb(mem_w_strb),
       .mem_w_last(mem_w_last),
-      .mem_b_valid(mem_b_valid)
+      .mem_b_valid(mem_b_valid),
+      .queue_cor(port_queue_cor),
+      .queue_unc(port_queue_unc)
   );
 
   // events in a fixed order, retirement side first
@@ -309,6 +329,10 @@ module ij2_pcrd (
 
   assign part_ev_ready = {3{ev_in_ready}} & (3'b001 << ev_pick);
 
+  // queue error pulses
+  wire [0:0] fifo_cor;
+  wire [0:0] fifo_unc;
+
   ij2_fifo #(
       .WIDTH(IJ2_EV_W),
       .DEPTH(2)
@@ -321,8 +345,12 @@ module ij2_pcrd (
       .out_valid(ev_valid),
       .out_ready(ev_ready),
       .out_data(ev_data),
-      .count(ev_count)
+      .count(ev_count),
+      .err_cor(fifo_cor[0]),
+      .err_unc(fifo_unc[0])
   );
+
+  wire queue_cor = (|fifo_cor) | ret_queue_cor | hull_queue_cor | alloc_queue_cor | port_queue_cor;
 
   // Count corrected hull stack and summary words with the tier-2 memories. The pulses are
   // registered because the stack decode leaves little of the cycle for the path to the counters.
@@ -330,7 +358,7 @@ module ij2_pcrd (
     if (!rst_n) begin
       cor_q <= {IJ2_NCOR{1'b0}};
     end else begin
-      cor_q <= ({{(IJ2_NCOR - 1) {1'b0}}, stack_cor | summary_cor} << IJ2_COR_T2) |
+      cor_q <= ({{(IJ2_NCOR - 1) {1'b0}}, stack_cor | summary_cor | queue_cor} << IJ2_COR_T2) |
           ({{(IJ2_NCOR - 1) {1'b0}}, ret_vote_err | hull_vote_err | alloc_vote_err} <<
           IJ2_COR_VOTE);
     end
@@ -340,5 +368,8 @@ module ij2_pcrd (
 
   // Status this unit leaves unused, gathered for the linter.
   wire unused_inputs = &{1'b0, ret_out_count, ev_count};
+
+  // The unit has no action yet for an uncorrectable queue word, which is passed on as read.
+  wire unused_queue_unc = &{1'b0, (|fifo_unc), ret_queue_unc, hull_queue_unc, alloc_queue_unc, port_queue_unc};
 
 endmodule

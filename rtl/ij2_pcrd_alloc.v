@@ -35,7 +35,9 @@ module ij2_pcrd_alloc (
     ev_ready,
     ev_data,
     cor,
-    vote_err
+    vote_err,
+    output wire queue_cor,
+    output wire queue_unc
 );
 
   `include "ij2_defs.vh"
@@ -835,6 +837,9 @@ module ij2_pcrd_alloc (
     end
   endgenerate
 
+  wire pass_queue_cor;
+  wire pass_queue_unc;
+
   ij2_pcrd_pass u_pass (
       .clk(clk),
       .rst_n(rst_n),
@@ -882,7 +887,9 @@ module ij2_pcrd_alloc (
       .mem_w_data(mem_w_data),
       .mem_w_last(mem_w_last),
       .mem_b_valid(mem_b_valid),
-      .mem_b_err(mem_b_err)
+      .mem_b_err(mem_b_err),
+      .queue_cor(pass_queue_cor),
+      .queue_unc(pass_queue_unc)
   );
 
   assign vote_err = state_vote_err | control_vote_err | pass_vote_err;
@@ -914,6 +921,10 @@ module ij2_pcrd_alloc (
     end
   end
 
+  // queue error pulses
+  wire [0:0] fifo_cor;
+  wire [0:0] fifo_unc;
+
   ij2_fifo #(
       .WIDTH(IJ2_EV_W),
       .DEPTH(4)
@@ -926,7 +937,9 @@ module ij2_pcrd_alloc (
       .out_valid(ev_valid),
       .out_ready(ev_ready),
       .out_data(ev_data),
-      .count(ev_count)
+      .count(ev_count),
+      .err_cor(fifo_cor[0]),
+      .err_unc(fifo_unc[0])
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -982,5 +995,9 @@ module ij2_pcrd_alloc (
   };
 
   assign scan_layer = scan_q[2:0] - 3'd1;
+
+  // queue errors to the unit
+  assign queue_cor = |fifo_cor | pass_queue_cor;
+  assign queue_unc = |fifo_unc | pass_queue_unc;
 
 endmodule

@@ -33,7 +33,9 @@ module ij2_pcrd_hull (
     ev_ready,
     ev_data,
     cor,
-    vote_err
+    vote_err,
+    output wire queue_cor,
+    output wire queue_unc
 );
 
   `include "ij2_defs.vh"
@@ -836,6 +838,10 @@ module ij2_pcrd_hull (
     rq_out_ready = (state_q == S_P_WAIT);
   end
 
+  // queue error pulses
+  wire [4:0] fifo_cor;
+  wire [4:0] fifo_unc;
+
   ij2_fifo #(
       .WIDTH(85),
       .DEPTH(RQ_DEPTH)
@@ -848,7 +854,9 @@ module ij2_pcrd_hull (
       .out_valid(rq_out_valid),
       .out_ready(rq_out_ready),
       .out_data(rq_out_data),
-      .count(rq_count)
+      .count(rq_count),
+      .err_cor(fifo_cor[0]),
+      .err_unc(fifo_unc[0])
   );
 
   // hull writes in bursts of up to 16 beats
@@ -864,7 +872,9 @@ module ij2_pcrd_hull (
       .out_valid(wq_out_valid),
       .out_ready(mem_w_valid & mem_w_ready),
       .out_data(wq_out_data),
-      .count(wq_count)
+      .count(wq_count),
+      .err_cor(fifo_cor[1]),
+      .err_unc(fifo_unc[1])
   );
 
   assign wr_to_page = 9'd256 - {1'b0, wr_addr_q[11:4]};
@@ -943,7 +953,9 @@ module ij2_pcrd_hull (
       .out_valid(burst_tag_valid),
       .out_ready(mem_b_valid),
       .out_data(burst_tag),
-      .count(burst_tag_count)
+      .count(burst_tag_count),
+      .err_cor(fifo_cor[2]),
+      .err_unc(fifo_unc[2])
   );
 
   // reset the address, because it feeds the burst-size logic behind mem_aw_valid
@@ -981,7 +993,9 @@ module ij2_pcrd_hull (
       .out_valid(tile_valid),
       .out_ready(tile_ready),
       .out_data(tile_data),
-      .count(tq_count)
+      .count(tq_count),
+      .err_cor(fifo_cor[3]),
+      .err_unc(fifo_unc[3])
   );
 
   // lost pass records and failed hull writes
@@ -1026,7 +1040,9 @@ module ij2_pcrd_hull (
       .out_valid(ev_valid),
       .out_ready(ev_ready),
       .out_data(ev_data),
-      .count(ev_count)
+      .count(ev_count),
+      .err_cor(fifo_cor[4]),
+      .err_unc(fifo_unc[4])
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -1053,5 +1069,9 @@ module ij2_pcrd_hull (
     burst_tag_valid,
     burst_tag_count
   };
+
+  // queue errors to the unit
+  assign queue_cor = |fifo_cor;
+  assign queue_unc = |fifo_unc;
 
 endmodule

@@ -47,7 +47,9 @@ module ij2_pcrd_pass (
     mem_w_data,
     mem_w_last,
     mem_b_valid,
-    mem_b_err
+    mem_b_err,
+    output wire queue_cor,
+    output wire queue_unc
 );
 
   `include "ij2_defs.vh"
@@ -445,6 +447,10 @@ module ij2_pcrd_pass (
     };
   end
 
+  // queue error pulses
+  wire [1:0] fifo_cor;
+  wire [1:0] fifo_unc;
+
   ij2_fifo #(
       .WIDTH(M_W),
       .DEPTH(16)
@@ -457,7 +463,9 @@ module ij2_pcrd_pass (
       .out_valid(mq_out_valid),
       .out_ready(mq_out_ready),
       .out_data(mq_out_data),
-      .count(mq_count)
+      .count(mq_count),
+      .err_cor(fifo_cor[0]),
+      .err_unc(fifo_unc[0])
   );
 
   // block summaries: written by the count run, read by the issue side
@@ -782,7 +790,9 @@ module ij2_pcrd_pass (
       .out_valid(rq_out_valid),
       .out_ready(mem_w_valid & mem_w_ready),
       .out_data(rq_out_data),
-      .count(rq_count)
+      .count(rq_count),
+      .err_cor(fifo_cor[1]),
+      .err_unc(fifo_unc[1])
   );
 
   // one single-beat burst per record
@@ -823,5 +833,9 @@ module ij2_pcrd_pass (
     r0_data_q[31:20],
     r0_data_q[71]
   };
+
+  // queue errors to the unit
+  assign queue_cor = |fifo_cor;
+  assign queue_unc = |fifo_unc;
 
 endmodule

@@ -32,7 +32,9 @@ module ij2_pcrd_port (
     mem_w_data,
     mem_w_strb,
     mem_w_last,
-    mem_b_valid
+    mem_b_valid,
+    output wire queue_cor,
+    output wire queue_unc
 );
 
   `include "ij2_defs.vh"
@@ -171,6 +173,10 @@ module ij2_pcrd_port (
     end
   end
 
+  // queue error pulses
+  wire [2:0] fifo_cor;
+  wire [2:0] fifo_unc;
+
   // read beats return to the requester in order
   ij2_fifo #(
       .WIDTH(1),
@@ -184,7 +190,9 @@ module ij2_pcrd_port (
       .out_valid(rtag_out_valid),
       .out_ready(mem_r_valid & mem_r_last),
       .out_data(rtag_out),
-      .count(rtag_count)
+      .count(rtag_count),
+      .err_cor(fifo_cor[0]),
+      .err_unc(fifo_unc[0])
   );
 
   assign rd_r_valid = {NRD{mem_r_valid & rtag_out_valid}} &
@@ -203,7 +211,9 @@ module ij2_pcrd_port (
       .out_valid(wtag_out_valid),
       .out_ready(w_fire & mem_w_last),
       .out_data(wtag_out),
-      .count(wtag_count)
+      .count(wtag_count),
+      .err_cor(fifo_cor[1]),
+      .err_unc(fifo_unc[1])
   );
 
   assign mem_w_valid = wtag_out_valid & ((wtag_out == 2'd2) ? wr_w_valid[2] :
@@ -230,7 +240,9 @@ module ij2_pcrd_port (
       .out_valid(btag_out_valid),
       .out_ready(mem_b_valid),
       .out_data(btag_out),
-      .count(btag_count)
+      .count(btag_count),
+      .err_cor(fifo_cor[2]),
+      .err_unc(fifo_unc[2])
   );
 
   assign wr_b_valid = {NWR{mem_b_valid & btag_out_valid}} &
@@ -238,5 +250,9 @@ module ij2_pcrd_port (
 
   // Fields this module leaves unused, gathered for the linter.
   wire unused_inputs = &{1'b0, rtag_count, wtag_count, btag_count};
+
+  // queue errors to the unit
+  assign queue_cor = |fifo_cor;
+  assign queue_unc = |fifo_unc;
 
 endmodule

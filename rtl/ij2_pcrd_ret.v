@@ -32,7 +32,9 @@ module ij2_pcrd_ret (
     ev_ready,
     ev_data,
     out_count,
-    vote_err
+    vote_err,
+    output wire queue_cor,
+    output wire queue_unc
 );
 
   `include "ij2_defs.vh"
@@ -470,6 +472,10 @@ module ij2_pcrd_ret (
   assign tag_in_valid = aw_fire;
   assign tag_in_data = {wr_rewrite_q, (wr_burst_end_q == wr_beats_q), wr_job_q};
 
+  // queue error pulses
+  wire [3:0] fifo_cor;
+  wire [3:0] fifo_unc;
+
   ij2_fifo #(
       .WIDTH(TAG_W),
       .DEPTH(OUTSTANDING_MAX)
@@ -482,7 +488,9 @@ module ij2_pcrd_ret (
       .out_valid(tag_out_valid),
       .out_ready(mem_b_valid),
       .out_data(tag_out_data),
-      .count(tag_count)
+      .count(tag_count),
+      .err_cor(fifo_cor[0]),
+      .err_unc(fifo_unc[0])
   );
 
   assign vote_err = state_vote_err | count_vote_err;
@@ -549,7 +557,9 @@ module ij2_pcrd_ret (
       .out_valid(rw_out_valid),
       .out_ready(rw_out_ready),
       .out_data(rw_out_data),
-      .count(rw_count)
+      .count(rw_count),
+      .err_cor(fifo_cor[1]),
+      .err_unc(fifo_unc[1])
   );
 
   // A lossy block goes to the hull builder once its record is in memory, with zero passes when
@@ -588,7 +598,9 @@ module ij2_pcrd_ret (
       .out_valid(job_valid),
       .out_ready(job_ready),
       .out_data(job_data),
-      .count(jq_count)
+      .count(jq_count),
+      .err_cor(fifo_cor[2]),
+      .err_unc(fifo_unc[2])
   );
 
   // one event per failed record write
@@ -619,7 +631,9 @@ module ij2_pcrd_ret (
       .out_valid(ev_valid),
       .out_ready(ev_ready),
       .out_data(ev_data),
-      .count(ev_count)
+      .count(ev_count),
+      .err_cor(fifo_cor[3]),
+      .err_unc(fifo_unc[3])
   );
 
   // count events lost to a full queue
@@ -647,5 +661,9 @@ module ij2_pcrd_ret (
     ev_count,
     beat_layer
   };
+
+  // queue errors to the unit
+  assign queue_cor = |fifo_cor;
+  assign queue_unc = |fifo_unc;
 
 endmodule

@@ -2,6 +2,8 @@
 rtl/ij2_fifo.v
 rtl/ij2_reg_slice.v
 rtl/ij2_vote_bit.v
+rtl/ij2_secded_enc.v
+rtl/ij2_secded_dec.v
 rtl/ij2_pix_lane.v
 rtl/ij2_pix_wr.v
 rtl/ij2_pix.v

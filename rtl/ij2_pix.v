@@ -120,6 +120,9 @@ module ij2_pix (
     end
   endgenerate
 
+  wire wr_queue_cor;
+  wire wr_queue_unc;
+
   // share the write port
   ij2_pix_wr u_wr (
       .clk(clk),
@@ -156,7 +159,9 @@ module ij2_pix (
       .ev_valid(src_ev_valid[IJ2_NBAND]),
       .ev_ready(src_ev_ready[IJ2_NBAND]),
       .ev_data(src_ev_data[IJ2_NBAND*IJ2_EV_W+:IJ2_EV_W]),
-      .vote_err(wr_vote_err)
+      .vote_err(wr_vote_err),
+      .queue_cor(wr_queue_cor),
+      .queue_unc(wr_queue_unc)
   );
 
   // merge the event sources, round robin
@@ -202,6 +207,10 @@ module ij2_pix (
 
   assign ev_valid = ev_out_valid_q;
   assign ev_data = ev_out_data_q;
-  assign cor = {{(IJ2_NCOR - 1) {1'b0}}, |{lane_vote_err, wr_vote_err}} << IJ2_COR_VOTE;
+  assign cor = ({{(IJ2_NCOR - 1) {1'b0}}, wr_queue_cor} << IJ2_COR_DWT) |
+      ({{(IJ2_NCOR - 1) {1'b0}}, |{lane_vote_err, wr_vote_err}} << IJ2_COR_VOTE);
+
+  // The unit has no action yet for an uncorrectable queue word, which is passed on as read.
+  wire unused_queue_unc = &{1'b0, wr_queue_unc};
 
 endmodule

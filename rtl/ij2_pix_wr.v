@@ -47,7 +47,9 @@ module ij2_pix_wr (
     output wire ev_valid,
     input wire ev_ready,
     output wire [IJ2_EV_W-1:0] ev_data,
-    output wire vote_err
+    output wire vote_err,
+    output wire queue_cor,
+    output wire queue_unc
 );
 
   localparam BEAT_W = IJ2_DATA_W + 6;
@@ -117,6 +119,10 @@ module ij2_pix_wr (
 
   // queue beats and opened rows per band
   genvar band;
+  // queue error pulses
+  wire [IJ2_NBAND*3+2:0] fifo_cor;
+  wire [IJ2_NBAND*3+2:0] fifo_unc;
+
   generate
     for (band = 0; band < IJ2_NBAND; band = band + 1) begin : g_band
       wire [ROWQ_W-1:0] rowq_in_data;
@@ -141,7 +147,9 @@ module ij2_pix_wr (
           .out_valid(beat_out_valid[band]),
           .out_ready(beat_out_ready[band]),
           .out_data(beat_out_data[band*BEAT_W+:BEAT_HALF_W]),
-          .count()
+          .count(),
+          .err_cor(fifo_cor[band * 3 + 0]),
+          .err_unc(fifo_unc[band * 3 + 0])
       );
 
       ij2_fifo #(
@@ -156,7 +164,9 @@ module ij2_pix_wr (
           .out_valid(),
           .out_ready(beat_out_ready[band]),
           .out_data(beat_out_data[band*BEAT_W+BEAT_HALF_W+:BEAT_W-BEAT_HALF_W]),
-          .count()
+          .count(),
+          .err_cor(fifo_cor[band * 3 + 1]),
+          .err_unc(fifo_unc[band * 3 + 1])
       );
 
       assign rowq_in_data = {row_buf[band*2+:2], row_beats[band*23+:23]};
@@ -173,7 +183,9 @@ module ij2_pix_wr (
           .out_valid(rowq_out_valid[band]),
           .out_ready(rowq_out_ready[band]),
           .out_data(rowq_out_data[band*ROWQ_W+:ROWQ_W]),
-          .count()
+          .count(),
+          .err_cor(fifo_cor[band * 3 + 2]),
+          .err_unc(fifo_unc[band * 3 + 2])
       );
 
       assign rowq_out_ready[band] = ~active_q[band] & rowq_out_valid[band];
@@ -349,7 +361,9 @@ module ij2_pix_wr (
       .out_valid(wq_out_valid),
       .out_ready(wq_out_ready),
       .out_data(wq_out_data),
-      .count(wq_count)
+      .count(wq_count),
+      .err_cor(fifo_cor[IJ2_NBAND * 3 + 0]),
+      .err_unc(fifo_unc[IJ2_NBAND * 3 + 0])
   );
 
   // send the W beats of the oldest burst
@@ -464,7 +478,9 @@ module ij2_pix_wr (
       .out_valid(track_out_valid),
       .out_ready(b_fire),
       .out_data(track_out_data),
-      .count()
+      .count(),
+      .err_cor(fifo_cor[IJ2_NBAND * 3 + 1]),
+      .err_unc(fifo_unc[IJ2_NBAND * 3 + 1])
   );
 
   // keep row details and lost line groups per buffer
@@ -549,7 +565,9 @@ module ij2_pix_wr (
       .out_valid(pix_row_valid),
       .out_ready(pix_row_ready),
       .out_data(pix_row_data),
-      .count()
+      .count(),
+      .err_cor(fifo_cor[IJ2_NBAND * 3 + 2]),
+      .err_unc(fifo_unc[IJ2_NBAND * 3 + 2])
   );
 
   // report staging write errors
@@ -596,5 +614,9 @@ module ij2_pix_wr (
   assign ev_data  = ev_data_q;
 
   assign vote_err = issue_err | outstanding_err | issue_buf_err | w_beat_err | info_err;
+
+  // queue errors to the unit
+  assign queue_cor = |fifo_cor;
+  assign queue_unc = |fifo_unc;
 
 endmodule

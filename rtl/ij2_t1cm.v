@@ -55,7 +55,9 @@ module ij2_t1cm (
     output wire state_unc,
     output wire blk_cor,
     output wire state_cor,
-    output wire vote_err
+    output wire vote_err,
+    output wire queue_cor,
+    output wire queue_unc
 );
 
   `include "ij2_defs.vh"
@@ -129,6 +131,9 @@ module ij2_t1cm (
   wire               fetch_vote_err;
   wire               win_vote_err;
 
+  wire fetch_queue_cor;
+  wire fetch_queue_unc;
+
   ij2_t1cm_fetch #(
       .ENTRY_W(ENTRY_W)
   ) u_fetch (
@@ -171,7 +176,9 @@ module ij2_t1cm (
       .blk_cor    (blk_cor),
       .state_cor  (state_cor),
       .idle       (fetch_idle),
-      .vote_err   (fetch_vote_err)
+      .vote_err   (fetch_vote_err),
+      .queue_cor(fetch_queue_cor),
+      .queue_unc(fetch_queue_unc)
   );
 
   // code the quad in the window
@@ -342,5 +349,9 @@ module ij2_t1cm (
       cf_unc = bm_unc[3:0];
     end
   end
+
+  // queue errors to the unit
+  assign queue_cor = fetch_queue_cor;
+  assign queue_unc = fetch_queue_unc;
 
 endmodule

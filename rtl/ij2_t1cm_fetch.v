@@ -53,7 +53,9 @@ module ij2_t1cm_fetch #(
     output wire blk_cor,
     output wire state_cor,
     output wire idle,
-    output wire vote_err
+    output wire vote_err,
+    output wire queue_cor,
+    output wire queue_unc
 );
 
   localparam PASS_CUP = 2'd0;
@@ -288,6 +290,10 @@ module ij2_t1cm_fetch #(
 
   assign entry = {roi_bits, own_cor, t2_tag_q[9:0], coef_rows, below_row, own_word};
 
+  // queue error pulses
+  wire [0:0] fifo_cor;
+  wire [0:0] fifo_unc;
+
   ij2_fifo #(
       .WIDTH(ENTRY_W),
       .DEPTH(FIFO_DEPTH)
@@ -300,7 +306,9 @@ module ij2_t1cm_fetch #(
       .out_valid(head_valid),
       .out_ready(head_pop | abort),
       .out_data (head_data),
-      .count    (fifo_count)
+      .count    (fifo_count),
+      .err_cor(fifo_cor[0]),
+      .err_unc(fifo_unc[0])
   );
 
   // Write one corrected coefficient word back; another row with an error in
@@ -363,5 +371,9 @@ module ij2_t1cm_fetch #(
   wire unused_inputs = &{
     1'b0, st_rd_valid, cf_rd_valid, stripes_m1[4], quads_m1[4], fifo_in_ready, below_word
   };
+
+  // queue errors to the unit
+  assign queue_cor = |fifo_cor;
+  assign queue_unc = |fifo_unc;
 
 endmodule

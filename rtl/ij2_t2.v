@@ -360,6 +360,9 @@ module ij2_t2 (
       .vote_unc(geom_vote_unc)
   );
 
+  wire rec_queue_cor;
+  wire rec_queue_unc;
+
   ij2_t2_rec u_rec (
       .clk(clk),
       .rst_n(rst_n),
@@ -390,7 +393,9 @@ module ij2_t2 (
       .mem_r_data(mem_r_data),
       .mem_r_last(mem_r_last),
       .mem_r_err(mem_r_err),
-      .vote_err(rec_vote_err)
+      .vote_err(rec_vote_err),
+      .queue_cor(rec_queue_cor),
+      .queue_unc(rec_queue_unc)
   );
 
   ij2_ram_secded #(
@@ -427,6 +432,9 @@ module ij2_t2 (
       .err_unc(ent_unc)
   );
 
+  wire hdr_queue_cor;
+  wire hdr_queue_unc;
+
   ij2_t2_hdr u_hdr (
       .clk(clk),
       .rst_n(rst_n),
@@ -447,7 +455,9 @@ module ij2_t2 (
       .tok_ready(hdr_tok_ready),
       .tok_bytes(hdr_tok_bytes),
       .tok_count(hdr_tok_count),
-      .vote_err(hdr_vote_err)
+      .vote_err(hdr_vote_err),
+      .queue_cor(hdr_queue_cor),
+      .queue_unc(hdr_queue_unc)
   );
 
   // tokens from the header writer or the sequencer
@@ -456,6 +466,10 @@ module ij2_t2 (
   assign fsm_tok_ready = (tk_in_ready & ~hdr_tok_valid) | size_mode_q;
   assign tk_in_data = hdr_tok_valid ?
       {IJ2_TK_HDR, 28'd0, hdr_tok_count, hdr_tok_bytes} : {fsm_tok_type, fsm_tok_payload};
+
+  // queue error pulses
+  wire [0:0] fifo_cor;
+  wire [0:0] fifo_unc;
 
   ij2_fifo #(
       .WIDTH(IJ2_TK_W),
@@ -469,7 +483,9 @@ module ij2_t2 (
       .out_valid(t2_tk_valid),
       .out_ready(t2_tk_ready),
       .out_data(t2_tk_data),
-      .count(tk_count)
+      .count(tk_count),
+      .err_cor(fifo_cor[0]),
+      .err_unc(fifo_unc[0])
   );
 
   // memory read port: closing record, pass lengths or block records
@@ -1148,6 +1164,9 @@ module ij2_t2 (
     end
   end
 
+  wire locate_queue_cor;
+  wire locate_queue_unc;
+
   // Blocks whose record read failed are logged with their own subband, found from the block
   // order once the read is back.
   ij2_t2_locate u_locate (
@@ -1168,8 +1187,13 @@ module ij2_t2 (
       .found_sb(found_sb),
       .found_res(found_res),
       .idle(locate_idle),
-      .pre_done(locate_pre_done)
+      .pre_done(locate_pre_done),
+      .queue_cor(locate_queue_cor),
+      .queue_unc(locate_queue_unc)
   );
+
+  wire event_queue_cor;
+  wire event_queue_unc;
 
   ij2_t2_event u_event (
       .clk(clk),
@@ -1194,12 +1218,17 @@ module ij2_t2 (
       .rec_taken(found_taken),
       .ev_valid(ev_valid),
       .ev_ready(ev_ready),
-      .ev_data(ev_data)
+      .ev_data(ev_data),
+      .queue_cor(event_queue_cor),
+      .queue_unc(event_queue_unc)
   );
 
   // correctable errors
+  wire queue_cor = (|fifo_cor) | rec_queue_cor | hdr_queue_cor | locate_queue_cor |
+      event_queue_cor;
+
   assign cor = ({{(IJ2_NCOR - 1) {1'b0}}, (node_rd_valid & node_cor) | (ent_rd_valid & ent_cor) |
-      (seg_rd_valid & seg_cor)} << IJ2_COR_T2) |
+      (seg_rd_valid & seg_cor) | queue_cor} << IJ2_COR_T2) |
       ({{(IJ2_NCOR - 1) {1'b0}}, vote_cor | seq_vote_err | close_vote_cor | hdr_vote_err |
       rec_vote_err | geom_vote_cor} << IJ2_COR_VOTE);
 
@@ -1218,5 +1247,8 @@ module ij2_t2 (
     child_span_w,
     child_span_h
   };
+
+  // The unit has no action yet for an uncorrectable queue word, which is passed on as read.
+  wire unused_queue_unc = &{1'b0, (|fifo_unc), rec_queue_unc, hdr_queue_unc, locate_queue_unc, event_queue_unc};
 
 endmodule

@@ -31,7 +31,9 @@ module ij2_t2_event (
     // log queue
     output wire ev_valid,
     input wire ev_ready,
-    output wire [IJ2_EV_W-1:0] ev_data
+    output wire [IJ2_EV_W-1:0] ev_data,
+    output wire queue_cor,
+    output wire queue_unc
 );
 
   localparam EV_DEPTH = 4;
@@ -100,6 +102,10 @@ module ij2_t2_event (
   assign rec_taken = rec_fault && !(ram_fault || state_fault || vote_fault || seg_fault ||
       close_read_fault || close_write_fault);
 
+  // queue error pulses
+  wire [0:0] fifo_cor;
+  wire [0:0] fifo_unc;
+
   ij2_fifo #(
       .WIDTH(IJ2_EV_W),
       .DEPTH(EV_DEPTH)
@@ -112,7 +118,9 @@ module ij2_t2_event (
       .out_valid(ev_valid),
       .out_ready(ev_ready),
       .out_data(ev_data),
-      .count(ev_count)
+      .count(ev_count),
+      .err_cor(fifo_cor[0]),
+      .err_unc(fifo_unc[0])
   );
 
   // count events lost to a full queue
@@ -126,5 +134,9 @@ module ij2_t2_event (
 
   // Status this block leaves unused, gathered for the linter.
   wire unused_inputs = &{1'b0, ev_count};
+
+  // queue errors to the unit
+  assign queue_cor = |fifo_cor;
+  assign queue_unc = |fifo_unc;
 
 endmodule

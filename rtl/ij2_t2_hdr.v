@@ -28,7 +28,9 @@ module ij2_t2_hdr (
     input wire tok_ready,
     output wire [IJ2_TK_HDR_W-1:0] tok_bytes,
     output wire [IJ2_TK_HDR_COUNT_W-1:0] tok_count,
-    output wire vote_err
+    output wire vote_err,
+    output wire queue_cor,
+    output wire queue_unc
 );
 
   localparam ITEM_W = 39;
@@ -73,6 +75,10 @@ module ij2_t2_hdr (
   wire load_item;
   wire bit_step;
 
+  // queue error pulses
+  wire [0:0] fifo_cor;
+  wire [0:0] fifo_unc;
+
   ij2_fifo #(
       .WIDTH(ITEM_W),
       .DEPTH(ITEM_DEPTH)
@@ -85,7 +91,9 @@ module ij2_t2_hdr (
       .out_valid(fifo_out_valid),
       .out_ready(fifo_out_ready),
       .out_data(fifo_out_data),
-      .count(fifo_count)
+      .count(fifo_count),
+      .err_cor(fifo_cor[0]),
+      .err_unc(fifo_unc[0])
   );
 
   // take a new item when the last one is done
@@ -269,5 +277,9 @@ module ij2_t2_hdr (
 
   // Queue status this unit leaves unused, gathered for the linter.
   wire unused_inputs = &{1'b0, fifo_count};
+
+  // queue errors to the unit
+  assign queue_cor = |fifo_cor;
+  assign queue_unc = |fifo_unc;
 
 endmodule

@@ -28,7 +28,9 @@ module ij2_t2_locate (
     output wire [IJ2_SBIDX_W-1:0] found_sb,
     output reg [IJ2_LEVEL_W-1:0] found_res,
     output wire idle,
-    output wire pre_done
+    output wire pre_done,
+    output wire queue_cor,
+    output wire queue_unc
 );
 
   `include "ij2_t2_states.vh"
@@ -44,6 +46,10 @@ module ij2_t2_locate (
   wire [$clog2(DEPTH):0] count;
   wire advance;
 
+  // queue error pulses
+  wire [0:0] fifo_cor;
+  wire [0:0] fifo_unc;
+
   // failed blocks waiting for their subband
   ij2_fifo #(
       .WIDTH(IJ2_DESC_BLK_W),
@@ -57,7 +63,9 @@ module ij2_t2_locate (
       .out_valid(head_valid),
       .out_ready(found_taken),
       .out_data(found_k),
-      .count(count)
+      .count(count),
+      .err_cor(fifo_cor[0]),
+      .err_unc(fifo_unc[0])
   );
 
   // Walk the subbands forward until the next one starts after the head block. Blocks arrive in
@@ -104,5 +112,9 @@ module ij2_t2_locate (
 
   // Status this block leaves unused, gathered for the linter.
   wire unused_status = &{1'b0, in_ready, count};
+
+  // queue errors to the unit
+  assign queue_cor = |fifo_cor;
+  assign queue_unc = |fifo_unc;
 
 endmodule

@@ -38,7 +38,9 @@ module ij2_t2_rec (
     input wire [IJ2_DATA_W-1:0] mem_r_data,
     input wire mem_r_last,
     input wire mem_r_err,
-    output wire vote_err
+    output wire vote_err,
+    output wire queue_cor,
+    output wire queue_unc
 );
 
   localparam K_W = IJ2_DESC_BLK_W;
@@ -169,6 +171,10 @@ module ij2_t2_rec (
     end
   end
 
+  // queue error pulses
+  wire [0:0] fifo_cor;
+  wire [0:0] fifo_unc;
+
   // one tag per burst: does it end the block
   ij2_fifo #(
       .WIDTH(1),
@@ -182,7 +188,9 @@ module ij2_t2_rec (
       .out_valid(tag_out_valid),
       .out_ready(mem_r_valid & mem_r_last),
       .out_data(tag_out_data),
-      .count(tag_count)
+      .count(tag_count),
+      .err_cor(fifo_cor[0]),
+      .err_unc(fifo_unc[0])
   );
 
   // fields of the arriving beat
@@ -295,5 +303,9 @@ module ij2_t2_rec (
 
   // Fields and status this unit leaves unused, gathered for the linter.
   wire unused_inputs = &{1'b0, mem_r_data, block_off_q, tag_out_valid, tag_count};
+
+  // queue errors to the unit
+  assign queue_cor = |fifo_cor;
+  assign queue_unc = |fifo_unc;
 
 endmodule

@@ -259,6 +259,7 @@
 #define IJ2_EVC_REENCODE_FAIL       0x28u
 #define IJ2_EVC_REBUILD             0x29u
 #define IJ2_EVC_VOTE_UNC            0x30u
+#define IJ2_EVC_QUEUE_UNC           0x31u
 
 /* Reset values */
 #define IJ2_IMG_SIZE_RESET          0x01000100u

@@ -202,8 +202,8 @@ beat registers (16 x 128), segment summaries        none             a coefficie
 (16 x 96), coefficient fields in the pipeline                        mode of a block changes
 ROI ranges (4 x 5 x 4)                              none             the region of one tile
                                                                      changes
-input, job, bitmap, W, AW, completion and           none             a coefficient, a write or
-response queues                                                      a descriptor changes
+input, job, bitmap, W, AW, completion and           SECDED FIFO      passed on as read, no
+response queues                                                      event (not built yet)
 event holding register                              none             one event changes
 =================================================== ================ ===========================
 

@@ -214,8 +214,10 @@ level eligibility flags                             none           recomputed ev
 event holding registers                             none           one event changes
 =================================================== ============== ==============================
 
-The queues and the lifting pipelines hold data in flight and are left unprotected. Flips in the
-staging queues are part of the acceptance runs on unprotected registers (``doc/accept.rst``).
+The staging queues and the output queue are SECDED FIFOs (``doc/units/prims.rst``), counted with
+the line buffers. An uncorrectable queue word marks the tile corrupt and logs DWT_UNC, like an
+uncorrectable line-buffer word. The lifting pipelines hold data in flight and are left
+unprotected.
 
 Output queue
 ------------

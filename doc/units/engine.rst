@@ -232,8 +232,12 @@ anyway, and a word read for its beat is not read again. An uncorrectable record 
 with FAULT, and the retry writes the whole record again. Corrections of the block memory and of
 the record store in the same cycle give one pulse.
 
-Datapath pipeline registers, the byte count and CRC of the record stage, the burst address of the
-writer, the loader's counters and the queues are not protected.
+The coefficient queue of the fetch stage, the MQ item queue, the codeword beat queue and the event
+queue are SECDED FIFOs (``doc/units/prims.rst``). Their corrections count as block-memory
+corrections. An uncorrectable word from any of the first three ends the job with FAULT and event
+QUEUE_UNC, and the job is retried like one with a block-memory error. Datapath pipeline registers,
+the byte count and CRC of the record stage, the burst address of the writer and the loader's
+counters are not protected.
 
 Throughput
 ----------

@@ -105,13 +105,14 @@ beats, burst lengths, beat counts, round robin,
 AW register (``u_issue``)
 outstanding bursts, buffer per band, W beat         bitwise vote   corrected and counted
 counter, row details and bad masks per buffer
-beat queues (4 x 32 beats), row queues, W burst     none           the staged data or a row
-queue, burst tracking queue, row message queue                     message changes silently
+beat queues (4 x 32 beats), row queues, W burst     SECDED FIFO    passed on as read, no
+queue, burst tracking queue, row message queue                     event (not built yet)
 packer register, event holding registers            none           one beat or event changes
 =================================================== ============== ============================
 
-The queues are left unprotected, because they hold data in flight and most of the unit's flops.
-Flips in them are part of the acceptance runs on unprotected registers (``doc/accept.rst``).
+The queues are SECDED FIFOs (``doc/units/prims.rst``), and their corrections count in
+``COR_COUNT[0]``. An uncorrectable queue word is passed on as read, because the unit has no
+action for it yet.
 
 Ports
 -----

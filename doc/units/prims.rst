@@ -165,7 +165,9 @@ FIFO
 ----
 
 ``ij2_fifo`` is a synchronous FIFO of ``DEPTH`` words of ``WIDTH`` bits. ``DEPTH`` must be a power
-of two of at least 2. It is built from flops, so keep ``DEPTH * WIDTH`` small.
+of two of at least 2. It is built from flops, so keep ``DEPTH * WIDTH`` small. Every word is
+stored with SECDED check bits, and the write pointer, read pointer and count are held in one
+``ij2_vote_bit`` (``u_state``), because they step every cycle.
 
 ========== ===== ================ ========================================================
 port       dir   width            meaning
@@ -177,14 +179,28 @@ in_ready   out   1                room for a word, low in reset
 in_data    in    WIDTH            word to write
 out_valid  out   1                a word is available
 out_ready  in    1                the word is taken
-out_data   out   WIDTH            oldest word
+out_data   out   WIDTH            oldest word, corrected
 count      out   $clog2(DEPTH)+1  words held
+err_cor    out   1                pulse, a corrected word was taken or a pointer copy disagreed
+err_unc    out   1                pulse, a word with an uncorrectable error was taken
 ========== ===== ================ ========================================================
 
 A word written in one cycle can be read from the next, and ``out_data`` is driven from the store
-through a read multiplexer with no path from ``in_data``. ``in_ready`` depends only on ``count``,
-so a full FIFO does not take a word in the same cycle that one leaves. A FIFO of depth 2 or more
-moves one word per cycle.
+through a read multiplexer and the SECDED decoder, with no path from ``in_data``. ``in_ready``
+depends only on ``count``, so a full FIFO does not take a word in the same cycle that one leaves. A
+FIFO of depth 2 or more moves one word per cycle.
+
+The data bits are kept in ``store_q`` and the check bits in ``check_q``, so a queue whose data fills
+the flop array limit of synthesis still builds. A word narrower than 4 bits is coded as 4 bits with
+zero padding, and the padding is not stored. The oldest word is decoded in every cycle, but
+``err_cor`` and ``err_unc`` are raised once per word, in the cycle after it is taken. The stored word
+is not repaired, because it leaves the queue when it is taken. ``out_data`` of a word with
+``err_unc`` is the word as read. A flip of one pointer or count copy is outvoted at the next edge
+and raises ``err_cor`` one cycle later.
+
+Every unit counts ``err_cor`` of its queues in the ``COR_COUNT`` source of its own memories
+(``doc/interface.rst``), together with the flips of the queue pointers. The recovery table of
+``doc/units.rst`` gives the action for ``err_unc``.
 
 Register slice
 --------------
@@ -240,6 +256,8 @@ ij2_ram_sp, array              ``<ram>.g_array.mem_q[word]``
 ij2_ram_sp, macros             ``<ram>.g_macro.g_row[r].g_col[c].g_kind.u_macro.mem_q[word]``
 ij2_ram_secded                 ``<ram>.u_ram`` followed by one of the two names above
 ij2_vote_bit, ij2_vote_word    ``<reg>.copy_a_q``, ``<reg>.copy_b_q``, ``<reg>.copy_c_q``
+ij2_fifo                       ``<fifo>.store_q[slot]`` and ``<fifo>.check_q[slot]``, pointers
+                               in ``<fifo>.u_state``
 ============================== ================================================================
 
 Each macro instance has its own array, so every stored bit can be reached. In a macro tiling,
@@ -257,10 +275,11 @@ Verilator, where coverage is measured.
 =================== ===========================================================================
 testbench           checks
 =================== ===========================================================================
-tb_fifo             FIFOs of depth 2, 4, 16 and 32 and the register slice under random valid and
-                    ready against a scoreboard, full-rate streaming, no ready in reset, reset in
-                    mid-traffic and a write in the first cycle after it, run again from a random
-                    start state
+tb_fifo             FIFOs of depth 2, 4, 16 and 32, a 2-bit FIFO and the register slice under random
+                    valid and ready against a scoreboard, full-rate streaming, no ready in reset,
+                    reset in mid-traffic and a write in the first cycle after it, single and double
+                    flips in held words and flips of pointer copies with every ``err_cor`` and
+                    ``err_unc`` pulse counted, run again from a random start state
 tb_secded           widths 4, 8, 16, 26, 39, 64 and 128 over random and constant words: every
                     single-bit error corrected and flagged, every double-bit error flagged as
                     uncorrectable, code width against an independent count

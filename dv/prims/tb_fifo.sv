@@ -2,6 +2,7 @@
 
 module tb_fifo_lane #(
     parameter int  DEPTH = 4,
+    parameter int  WIDTH = 16,
     parameter bit  SLICE = 1'b0,
     parameter int  SEED  = 1
 ) (
@@ -13,8 +14,6 @@ module tb_fifo_lane #(
     output int   errors
 );
 
-  localparam int WIDTH = 16;
-
   logic in_valid;
   logic in_ready;
   logic [WIDTH-1:0] in_data;
@@ -22,7 +21,13 @@ module tb_fifo_lane #(
   logic out_ready;
   logic [WIDTH-1:0] out_data;
   logic [WIDTH-1:0] expect_q[$];
+  bit spoiled_q[$];
+  int pending_flip = -1;
+  int cor_seen = 0;
+  int unc_seen = 0;
   logic [WIDTH-1:0] next_word;
+  logic err_cor;
+  logic err_unc;
   int unsigned rng;
 
   if (SLICE) begin : g_slice
@@ -62,8 +67,56 @@ module tb_fifo_lane #(
         .out_valid(out_valid),
         .out_ready(out_ready),
         .out_data (out_data),
-        .count    (count)
+        .count    (count),
+        .err_cor  (err_cor),
+        .err_unc  (err_unc)
     );
+
+    // count the reported errors
+    always @(posedge clk) begin
+      if (rst_n) begin
+        cor_seen += int'(err_cor);
+        unc_seen += int'(err_unc);
+      end
+    end
+
+    // Flip one stored bit, check bits above the data
+    task automatic flip_stored(int slot, int bit_index);
+      if (bit_index < WIDTH) u_dut.store_q[slot][bit_index] = ~u_dut.store_q[slot][bit_index];
+      else u_dut.check_q[slot][bit_index-WIDTH] = ~u_dut.check_q[slot][bit_index-WIDTH];
+    endtask
+
+    // Flip bits of one held word, or one bit of one copy of the pointers and count
+    task automatic upset(bit in_state, int bits, int unsigned pick, output bit applied);
+      int store_w;
+      int held;
+      int slot;
+      int bit_index;
+      store_w = WIDTH + $bits(u_dut.check_q[0]);
+      held = int'(u_dut.count_q);
+      applied = 0;
+      if (in_state) begin
+        bit_index = pick % $bits(u_dut.u_state.copy_a_q);
+        case ((pick / 7) % 3)
+          0: u_dut.u_state.copy_a_q[bit_index] = ~u_dut.u_state.copy_a_q[bit_index];
+          1: u_dut.u_state.copy_b_q[bit_index] = ~u_dut.u_state.copy_b_q[bit_index];
+          default: u_dut.u_state.copy_c_q[bit_index] = ~u_dut.u_state.copy_c_q[bit_index];
+        endcase
+        applied = 1;
+      end else if (held > bits - 1 && pending_flip < 0 && held == expect_q.size()) begin
+        // Keep a double flip off the oldest word, whose output must not change while it waits.
+        pending_flip = (bits > 1) ? 1 + (pick / 3) % (held - 1) : (pick / 3) % held;
+        slot = (int'(u_dut.rd_ptr_q) + pending_flip) % DEPTH;
+        bit_index = pick % store_w;
+        flip_stored(slot, bit_index);
+        if (bits > 1) begin
+          flip_stored(slot, (bit_index + 1) % store_w);
+          spoiled_q[pending_flip] = 1'b1;
+        end
+        applied = 1;
+      end
+    endtask
+
     ij2_fifo_chk #(
         .WIDTH(WIDTH),
         .DEPTH(DEPTH)
@@ -98,20 +151,25 @@ module tb_fifo_lane #(
       in_data <= '0;
       out_ready <= 1'b0;
       expect_q.delete();
+      spoiled_q.delete();
+      pending_flip = -1;
     end else begin
       if (in_valid && in_ready) begin
         expect_q.push_back(in_data);
+        spoiled_q.push_back(1'b0);
       end
       if (out_valid && out_ready) begin
         if (expect_q.size() == 0) begin
           errors++;
           $error("lane depth %0d: output with nothing written", DEPTH);
         end else begin
-          if (out_data !== expect_q[0]) begin
+          if (out_data !== expect_q[0] && !spoiled_q[0]) begin
             errors++;
             $error("lane depth %0d: got %h, expected %h", DEPTH, out_data, expect_q[0]);
           end
           void'(expect_q.pop_front());
+          void'(spoiled_q.pop_front());
+          if (pending_flip >= 0) pending_flip--;
         end
         moved++;
       end
@@ -134,8 +192,8 @@ module tb_fifo;
 
   int in_pct = 50;
   int out_pct = 50;
-  int moved[5];
-  int errors[5];
+  int moved[6];
+  int errors[6];
   int passed = 0;
   int failed = 0;
 
@@ -194,8 +252,84 @@ module tb_fifo;
       .moved (moved[4]),
       .errors(errors[4])
   );
+  tb_fifo_lane #(
+      .DEPTH(4),
+      .WIDTH(2),
+      .SEED (16)
+  ) u_lane_narrow (
+      .clk,
+      .rst_n,
+      .in_pct,
+      .out_pct,
+      .moved (moved[5]),
+      .errors(errors[5])
+  );
 
-  function automatic int total(ref int values[5]);
+  int unsigned upset_rng = 99;
+
+  // Drain the lanes so that every flipped word is read
+  task automatic drain();
+    in_pct = 0;
+    out_pct = 100;
+    repeat (60) @(posedge clk);
+  endtask
+
+  // Flip stored words and voted copies in three lanes and count what they report
+  task automatic check_upsets(string name, bit in_state, int bits, int rounds);
+    int cor_before[3];
+    int unc_before[3];
+    int flips[3];
+    int errors_before;
+    errors_before = total(errors);
+    cor_before = '{u_lane_d4.cor_seen, u_lane_d16.cor_seen, u_lane_narrow.cor_seen};
+    unc_before = '{u_lane_d4.unc_seen, u_lane_d16.unc_seen, u_lane_narrow.unc_seen};
+    flips = '{0, 0, 0};
+    in_pct = 60;
+    out_pct = 40;
+    for (int round = 0; round < rounds; round++) begin
+      bit applied;
+      repeat (15) @(negedge clk);
+      upset_rng = upset_rng * 1664525 + 1013904223;
+      case (round % 3)
+        0: u_lane_d4.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
+        1: u_lane_d16.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
+        default: u_lane_narrow.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
+      endcase
+      flips[round%3] += int'(applied);
+    end
+    drain();
+    in_pct = 50;
+    out_pct = 50;
+    check_lane_errors(name, "d4", bits, flips[0], u_lane_d4.cor_seen - cor_before[0],
+                      u_lane_d4.unc_seen - unc_before[0]);
+    check_lane_errors(name, "d16", bits, flips[1], u_lane_d16.cor_seen - cor_before[1],
+                      u_lane_d16.unc_seen - unc_before[1]);
+    check_lane_errors(name, "narrow", bits, flips[2], u_lane_narrow.cor_seen - cor_before[2],
+                      u_lane_narrow.unc_seen - unc_before[2]);
+    if (total(errors) == errors_before) passed++;
+    else begin
+      failed++;
+      $display("tb_fifo: %s changed an output word", name);
+    end
+  endtask
+
+  task automatic check_lane_errors(string name, string lane, int bits, int flips, int cor, int unc);
+    int want_cor;
+    int want_unc;
+    want_cor = (bits == 1) ? flips : 0;
+    want_unc = (bits == 1) ? 0 : flips;
+    if (flips > 0 && cor == want_cor && unc == want_unc) begin
+      passed++;
+      $display("tb_fifo: %s, lane %s: %0d flips, %0d corrected, %0d uncorrectable", name, lane,
+               flips, cor, unc);
+    end else begin
+      failed++;
+      $display("tb_fifo: %s, lane %s FAILED: %0d flips, %0d corrected, %0d uncorrectable", name,
+               lane, flips, cor, unc);
+    end
+  endtask
+
+  function automatic int total(ref int values[6]);
     int sum = 0;
     foreach (values[lane]) sum += values[lane];
     return sum;
@@ -218,7 +352,7 @@ module tb_fifo;
 
   // throughput at full rate
   task automatic check_rate();
-    int start_count[5];
+    int start_count[6];
     start_count = moved;
     in_pct = 100;
     out_pct = 100;
@@ -264,13 +398,19 @@ module tb_fifo;
     end
     phase("traffic after reset", 60, 60, 2000);
 
+    // upsets in stored words and voted pointers
+    check_upsets("single flips in held words", 1'b0, 1, 300);
+    check_upsets("double flips in held words", 1'b0, 2, 150);
+    check_upsets("flips in pointer and count copies", 1'b1, 1, 300);
+    phase("traffic after upsets", 50, 50, 2000);
+
     $display("tb_fifo: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_fifo failed");
     $finish;
   end
 
   initial begin
-    #100000;
+    #200000;
     $fatal(1, "tb_fifo: watchdog expired");
   end
 

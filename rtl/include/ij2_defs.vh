@@ -289,6 +289,7 @@ localparam IJ2_EVC_CS_CRC_UNC = 6'h2A;
 localparam IJ2_EVC_REPLAY_UNC = 6'h2B;
 localparam IJ2_EVC_CS_VOTE_UNC = 6'h2C;
 localparam IJ2_EVC_VOTE_UNC = 6'h30;
+localparam IJ2_EVC_QUEUE_UNC = 6'h31;
 
 // event sources at ij2_regs
 localparam IJ2_EVS_PIX = 0;
