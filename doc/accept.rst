@@ -167,16 +167,26 @@ Upsets
 
 Each campaign run codes one band lossless while the testbench's injector flips single bits at
 seeded times, spread over twice the frame's sample count in cycles. The injector draws its targets
-among the SECDED-protected RAMs and the copies of every voted register. A run without upsets and
+among the SECDED-protected RAMs, the stores of the FIFOs and the copies of every voted register,
+the pointers of every FIFO included. Its targets are registered by binds into the primitives, so
+every instance of the elaborated design is a target. A run without upsets and
 with the same seed gives the fault-free time at which every tile-part leaves the output. A run
 counts as identical when its codestream equals the model's. A run whose output differs must have
 logged events and must still decode, and each distinct block named in its events counts as one
 upset with changed output. Every run must reach its end within three times the fault-free cycles
 (the testbench watchdog), every tile-part must leave within 1.5 times its fault-free time, counted
 from the start of the run, no engine may be fenced, and the correction counters must account for
-every flipped RAM word that was read back and every flip of a bit-voted copy.
+every flipped RAM or FIFO word that was read back and every flip of a bit-voted copy. A FIFO counts
+the flips of its pointer copies with its words, in the memory source of its unit.
 
-The campaign summary gives, for each target kind (SECDED RAM, voted word, voted bit) and each
+Two flips into different copies of one voted word within one scrub round leave it without a
+majority, which the design logs as VOTE_UNC (``doc/interface.rst``). In a campaign run the host
+takes the VOTE_UNC interrupt when the log holds the event, and the run is judged by its output
+like any other: identical, or changed with events logged and still decodable. Outside the
+campaign the interrupt fails the run.
+
+The campaign summary gives, for each target kind (SECDED RAM, FIFO store, FIFO pointers, voted
+word, voted bit) and each
 unit, the number of upsets that landed there and their share of the campaign, beside that unit's
 share of the registered targets. A kind and unit without upsets is listed with zero. Because the
 injector aims a RAM flip at a RAM written in the last 2,000 ns, busy RAMs take more than their
@@ -186,8 +196,9 @@ Silent corruption in unprotected registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The unprotected registers are found in the elaborated design by binding a probe into every
-``ij2_fifo`` and ``ij2_reg_slice``, which gives the output registers of 94 pipeline queues and
-slices. Their outputs are nets driven by the register, so a flip is modeled by forcing the output
+``ij2_reg_slice``, which gives the output registers of the pipeline slices. The FIFOs are no
+longer probed, because their words are SECDED-protected and they are targets of the upset
+campaign. Their outputs are nets driven by the register, so a flip is modeled by forcing the output
 to the flipped value until the item is taken and releasing it after that edge. Each run codes a
 64 x 64 band and flips one bit of a queue that holds an item at a seeded time. The outcome is
 masked (output equal to the model), detected (output changed and an event logged), silent (output

@@ -23,7 +23,7 @@ package ij2_acc_pkg;
   endfunction
 endpackage
 
-// Flip one bit of a FIFO or register slice output register that holds a valid item. The output is
+// Flip one bit of a register slice output register that holds a valid item. The output is
 // a net driven by the register, so it is forced until the item is taken, which is what a flipped
 // register would show the consumer.
 `define IJ2_ACC_DP_FLIP(NAME, HOST) \
@@ -67,7 +67,6 @@ module NAME #( \
   end \
 endmodule
 
-`IJ2_ACC_DP_FLIP(ij2_acc_dp_fifo, ij2_fifo)
 `IJ2_ACC_DP_FLIP(ij2_acc_dp_slice, ij2_reg_slice)
 
 // Count coding cycles of every engine from the dispatcher's start and result pulses
@@ -368,14 +367,6 @@ bind fakeram7_128x64 ij2_acc_double_flip #(
     .en(ce_in),
     .we(we_in),
     .addr(addr_in)
-);
-
-bind ij2_fifo ij2_acc_dp_fifo #(
-    .WIDTH(WIDTH)
-) u_acc_dp (
-    .clk(clk),
-    .out_valid(out_valid),
-    .out_ready(out_ready)
 );
 
 bind ij2_reg_slice ij2_acc_dp_slice #(

@@ -106,6 +106,19 @@ bind ij2_vote_word ij2_tb_upset_vote_word #(.WIDTH(WIDTH)) u_tb_upset (.clk(clk)
 
 bind ij2_regs_vote ij2_tb_upset_regs_vote #(.WIDTH(WIDTH)) u_tb_upset (.clk(clk));
 
+bind ij2_fifo ij2_tb_upset_queue #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_tb_upset (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_fire(in_fire),
+    .out_fire(out_fire),
+    .held(count_q),
+    .wr_ptr(wr_ptr_q),
+    .rd_ptr(rd_ptr_q)
+);
+
 bind ij2_vote_bit ij2_tb_upset_vote_bit #(.WIDTH(WIDTH)) u_tb_upset (.clk(clk));
 
 // check dispatch and retirement on the dispatcher ports

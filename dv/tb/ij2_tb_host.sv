@@ -39,6 +39,10 @@ module ij2_tb_host (
   int accesses = 0;
   int irq_seen[IJ2_NIRQ];
 
+  // Random upsets can put two flips into one voted word within a scrub round, which the design
+  // logs as VOTE_UNC; a campaign accepts that, other runs do not.
+  bit vote_unc_logged_ok = 0;
+
   // Take every response at once, as the register port allows
   assign bready = rst_n;
   assign rready = rst_n;
@@ -223,7 +227,12 @@ module ij2_tb_host (
     read(IJ2_REG_IRQ_STATUS, pending);
     for (int bit_index = 0; bit_index < IJ2_NIRQ; bit_index++) if (pending[bit_index]) irq_seen[bit_index]++;
     if (pending[IJ2_IRQ_EVENT] || pending[IJ2_IRQ_LOG_OVF]) drain_log();
-    if (pending[IJ2_IRQ_VOTE_UNC]) fail("host", "voted register without majority");
+    if (pending[IJ2_IRQ_VOTE_UNC]) begin
+      if (!vote_unc_logged_ok) fail("host", "voted register without majority");
+      else if (count_events(IJ2_EVC_VOTE_UNC) == 0 && !pending[IJ2_IRQ_LOG_OVF])
+        fail("host", "VOTE_UNC raised without a logged VOTE_UNC event");
+      else note("host", "voted register without majority, logged");
+    end
     write(IJ2_REG_IRQ_STATUS, pending);
   endtask
 

@@ -178,6 +178,97 @@ module ij2_tb_upset_secded (
   initial upset_register(UPSET_SECDED, ij2_tb_parent_path($sformatf("%m")));
 endmodule
 
+// Register the store of every FIFO as a RAM under SECDED
+module ij2_tb_upset_queue #(
+    parameter int WIDTH = 8,
+    parameter int DEPTH = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic in_fire,
+    input logic out_fire,
+    input logic [$clog2(DEPTH):0] held,
+    input logic [$clog2(DEPTH)-1:0] wr_ptr,
+    input logic [$clog2(DEPTH)-1:0] rd_ptr
+);
+  import ij2_tb_pkg::*;
+
+  localparam int CHECK_W = $bits(ij2_fifo.check_q[0]);
+
+  string path;
+  int index = -1;
+  int watch_slot = -1;
+  bit watch_double = 0;
+  int written_slot = -1;
+  int wait_cycles = -1;
+
+  initial begin
+    path = ij2_tb_parent_path($sformatf("%m"));
+    upset_register(UPSET_SECDED, path);
+    upset_register(UPSET_RAM, {path, ".store_q"});
+    wait (upset_registry_ready);
+    index = upset_index_of(UPSET_RAM, {path, ".store_q"});
+  end
+
+  // Flip one stored bit, check bits above the data
+  function automatic void flip_stored(int slot, int bit_index);
+    if (bit_index < WIDTH) ij2_fifo.store_q[slot][bit_index] = ~ij2_fifo.store_q[slot][bit_index];
+    else ij2_fifo.check_q[slot][bit_index-WIDTH] = ~ij2_fifo.check_q[slot][bit_index-WIDTH];
+  endfunction
+
+  // Follow a flipped word until it is taken, and catch writes while a flip waits
+  always @(posedge clk) begin
+    if (watch_slot >= 0 && !rst_n) begin
+      upset_ram_overwritten++;
+      note("upset", $sformatf("%s.store_q word %0d cleared by reset", path, watch_slot));
+      watch_slot = -1;
+    end
+    if (watch_slot >= 0 && out_fire && int'(rd_ptr) == watch_slot) begin
+      upset_ram_read++;
+      if (watch_double) upset_double_read++;
+      note("upset", $sformatf("%s.store_q word %0d read back", path, watch_slot));
+      watch_slot = -1;
+    end
+    if (in_fire && index >= 0) ram_last_write[index] = $realtime;
+    if (wait_cycles >= 0) begin
+      if (in_fire) written_slot = int'(wr_ptr);
+      else wait_cycles++;
+    end
+  end
+
+  // Flip a bit of the word written last, while it waits to be taken. Without a write in
+  // upset_write_wait cycles, take the oldest word held, if any.
+  always @(negedge clk) begin
+    if (upset_go && !upset_done && upset_target_kind == UPSET_RAM && upset_target_index == index) begin
+      if (wait_cycles < 0) wait_cycles = 0;
+      if (written_slot >= 0 || wait_cycles > upset_write_wait) begin
+        int slot;
+        int bit_index;
+        bit found;
+        found = held != 0;
+        slot = written_slot >= 0 ? written_slot : int'(rd_ptr);
+        if (written_slot >= 0 && held == 0) found = 0;
+        bit_index = upset_bit_pick % (WIDTH + CHECK_W);
+        if (found) begin
+          flip_stored(slot, bit_index);
+          if (upset_flip_bits > 1) flip_stored(slot, (bit_index + 1) % (WIDTH + CHECK_W));
+          watch_slot = slot;
+          watch_double = upset_flip_bits > 1;
+          upset_report = $sformatf("%s.store_q word %0d bit %0d%s%s", path, slot, bit_index,
+                                   upset_flip_bits > 1 ? " and the next" : "",
+                                   written_slot >= 0 ? " after a write" : "");
+        end else begin
+          upset_report = $sformatf("%s.store_q holds no word", path);
+        end
+        upset_applied = found;
+        upset_done = 1;
+        wait_cycles = -1;
+        written_slot = -1;
+      end
+    end
+  end
+endmodule
+
 // Register every voted word
 module ij2_tb_upset_vote_word #(
     parameter int WIDTH = 1
@@ -292,6 +383,7 @@ module ij2_tb_upset_injector (
   ij2_tb_rng rng = new(1);
   int injected[4] = '{0, 0, 0, 0};
   int skipped = 0;
+  int queue_pointer_flips = 0;
   string protected_rams[$];
   int landed[string];
   int targets_of[string];
@@ -303,6 +395,13 @@ module ij2_tb_upset_injector (
       UPSET_VOTE_BIT: return "vote_bit";
       default: return "secded";
     endcase
+  endfunction
+
+  // Name the kind of a target, with FIFO stores and FIFO pointers apart from RAMs and registers
+  function automatic string kind_of(upset_kind_e kind, string path);
+    if (kind == UPSET_RAM && path_contains(path, ".store_q")) return "queue";
+    if (kind == UPSET_VOTE_BIT && ram_is_protected(path)) return "queue_ptr";
+    return kind_name(kind);
   endfunction
 
   function automatic string target_path(upset_kind_e kind, int index);
@@ -323,7 +422,8 @@ module ij2_tb_upset_injector (
   // Count a flip by kind and unit
   function void account(upset_kind_e kind, string path);
     string key;
-    key = {kind_name(kind), " ", upset_unit_of(path)};
+    key = {kind_of(kind, path), " ", upset_unit_of(path)};
+    if (kind == UPSET_VOTE_BIT && ram_is_protected(path)) queue_pointer_flips++;
     if (landed.exists(key)) landed[key]++;
     else landed[key] = 1;
     note("upset", $sformatf("landed %s in %s", key, path));
@@ -338,9 +438,11 @@ module ij2_tb_upset_injector (
     #1;
     upset_registry_close();
     foreach (ram_paths[i]) if (ram_is_protected(ram_paths[i])) protected_rams.push_back(ram_paths[i]);
-    foreach (protected_rams[i]) count_target({"ram ", upset_unit_of(protected_rams[i])});
+    foreach (protected_rams[i])
+      count_target({kind_of(UPSET_RAM, protected_rams[i]), " ", upset_unit_of(protected_rams[i])});
     foreach (vote_word_paths[i]) count_target({"vote_word ", upset_unit_of(vote_word_paths[i])});
-    foreach (vote_bit_paths[i]) count_target({"vote_bit ", upset_unit_of(vote_bit_paths[i])});
+    foreach (vote_bit_paths[i])
+      count_target({kind_of(UPSET_VOTE_BIT, vote_bit_paths[i]), " ", upset_unit_of(vote_bit_paths[i])});
     foreach (targets_of[key]) note("upset", $sformatf("targets %s %0d", key, targets_of[key]));
     note("upset", $sformatf("%0d RAMs (%0d under SECDED), %0d voted words, %0d voted bit groups",
                             ram_paths.size(), protected_rams.size(), vote_word_paths.size(),

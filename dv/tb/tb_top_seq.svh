@@ -91,6 +91,7 @@ task automatic upset_campaign(int count, longint window);
   ij2_tb_rng timing;
   timing = new(seed + 991);
   upsets_running++;
+  u_host.vote_unc_logged_ok = 1;
   for (int index = 0; index < count; index++) begin
     bit applied;
     longint gap;
@@ -300,12 +301,13 @@ task automatic execute(string line);
                            u_upset.injected[UPSET_VOTE_WORD]));
       if (ram_total + vote_total < value)
         fail("tb", $sformatf("%0d corrections counted, at least %0d expected", ram_total + vote_total, value));
-      if (ram_total < upset_ram_read)
-        fail("tb", $sformatf("%0d RAM corrections counted for %0d flipped words read back", ram_total,
-                             upset_ram_read));
-      if (vote_total < u_upset.injected[UPSET_VOTE_BIT])
+      // A FIFO counts the flips of its voted pointers with its words, in its unit's memory source.
+      if (ram_total < upset_ram_read + u_upset.queue_pointer_flips)
+        fail("tb", $sformatf("%0d RAM corrections counted for %0d flipped words read back and %0d queue pointer flips",
+                             ram_total, upset_ram_read, u_upset.queue_pointer_flips));
+      if (vote_total < u_upset.injected[UPSET_VOTE_BIT] - u_upset.queue_pointer_flips)
         fail("tb", $sformatf("%0d voted corrections counted for %0d bit-voted flips", vote_total,
-                             u_upset.injected[UPSET_VOTE_BIT]));
+                             u_upset.injected[UPSET_VOTE_BIT] - u_upset.queue_pointer_flips));
     end
 `ifdef IJ2_TB_NETLIST
     "netlist_flip": begin
