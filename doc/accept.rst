@@ -169,7 +169,11 @@ Each campaign run codes one band lossless while the testbench's injector flips s
 seeded times, spread over twice the frame's sample count in cycles. The injector draws its targets
 among the SECDED-protected RAMs, the stores of the FIFOs and the copies of every voted register,
 the pointers of every FIFO included. Its targets are registered by binds into the primitives, so
-every instance of the elaborated design is a target. A run without upsets and
+every instance of the elaborated design is a target. A RAM counts as SECDED-protected when it lies
+in ``ij2_ram_secded`` or in a module that holds an ``ij2_secded_dec`` of its own, which takes in
+the reorder buffer, the pass-record stores and the rate-control hull stack and block summaries.
+SECDED stores built from flops (event log, outcome store, coefficient-store summaries) are not
+targets. A run without upsets and
 with the same seed gives the fault-free time at which every tile-part leaves the output. A run
 counts as identical when its codestream equals the model's. A run whose output differs must have
 logged events and must still decode, and each distinct block named in its events counts as one

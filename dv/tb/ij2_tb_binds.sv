@@ -102,6 +102,8 @@ bind fakeram7_64x21 ij2_tb_upset_macro #(
 
 bind ij2_ram_secded ij2_tb_upset_secded u_tb_upset (.clk(clk));
 
+bind ij2_secded_dec ij2_tb_upset_decoder u_tb_upset (.clk(1'b0));
+
 bind ij2_vote_word ij2_tb_upset_vote_word #(.WIDTH(WIDTH)) u_tb_upset (.clk(clk));
 
 bind ij2_regs_vote ij2_tb_upset_regs_vote #(.WIDTH(WIDTH)) u_tb_upset (.clk(clk));

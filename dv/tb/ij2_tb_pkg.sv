@@ -204,7 +204,36 @@ package ij2_tb_pkg;
     return 1;
   endfunction
 
-  // a plain RAM inside a SECDED wrapper holds a code word
+  // FIFOs, whose stores and pointers are targets of their own kinds
+  string queue_paths[$];
+
+  function automatic bit in_queue(string path);
+    foreach (queue_paths[i]) begin
+      string prefix;
+      prefix = {queue_paths[i], "."};
+      if (path.len() > prefix.len() && path.substr(0, prefix.len() - 1) == prefix) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Strip generate block names from the end of a path, which leaves the module instance
+  function automatic string module_scope(string path);
+    string scope;
+    scope = path;
+    forever begin
+      int cut;
+      cut = -1;
+      for (int i = scope.len() - 1; i > 0; i--)
+        if (scope[i] == ".") begin
+          cut = i;
+          break;
+        end
+      if (cut < 0 || scope.len() < cut + 3 || scope.substr(cut + 1, cut + 2) != "g_") return scope;
+      scope = scope.substr(0, cut - 1);
+    end
+  endfunction
+
+  // a plain RAM inside a SECDED wrapper, or inside a module that decodes it, holds a code word
   function automatic bit ram_is_protected(string path);
     foreach (secded_paths[i]) begin
       string prefix;

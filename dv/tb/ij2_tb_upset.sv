@@ -178,6 +178,16 @@ module ij2_tb_upset_secded (
   initial upset_register(UPSET_SECDED, ij2_tb_parent_path($sformatf("%m")));
 endmodule
 
+// Register the module around every SECDED decoder, so that a RAM coded by hand in a unit is a
+// protected target like one inside the SECDED wrapper
+module ij2_tb_upset_decoder (
+    input logic clk
+);
+  import ij2_tb_pkg::*;
+
+  initial upset_register(UPSET_SECDED, module_scope(ij2_tb_parent_path(ij2_tb_parent_path($sformatf("%m")))));
+endmodule
+
 // Register the store of every FIFO as a RAM under SECDED
 module ij2_tb_upset_queue #(
     parameter int WIDTH = 8,
@@ -206,6 +216,7 @@ module ij2_tb_upset_queue #(
     path = ij2_tb_parent_path($sformatf("%m"));
     upset_register(UPSET_SECDED, path);
     upset_register(UPSET_RAM, {path, ".store_q"});
+    queue_paths.push_back(path);
     wait (upset_registry_ready);
     index = upset_index_of(UPSET_RAM, {path, ".store_q"});
   end
@@ -400,7 +411,7 @@ module ij2_tb_upset_injector (
   // Name the kind of a target, with FIFO stores and FIFO pointers apart from RAMs and registers
   function automatic string kind_of(upset_kind_e kind, string path);
     if (kind == UPSET_RAM && path_contains(path, ".store_q")) return "queue";
-    if (kind == UPSET_VOTE_BIT && ram_is_protected(path)) return "queue_ptr";
+    if (kind == UPSET_VOTE_BIT && in_queue(path)) return "queue_ptr";
     return kind_name(kind);
   endfunction
 
@@ -423,7 +434,7 @@ module ij2_tb_upset_injector (
   function void account(upset_kind_e kind, string path);
     string key;
     key = {kind_of(kind, path), " ", upset_unit_of(path)};
-    if (kind == UPSET_VOTE_BIT && ram_is_protected(path)) queue_pointer_flips++;
+    if (kind == UPSET_VOTE_BIT && in_queue(path)) queue_pointer_flips++;
     if (landed.exists(key)) landed[key]++;
     else landed[key] = 1;
     note("upset", $sformatf("landed %s in %s", key, path));

@@ -21,6 +21,7 @@ RETRY_LIMIT = 0x16
 FENCE = 0x17
 BLKMEM_UNC = 0x10
 STATE_UNC = 0x11
+REC_UNC = 0x19
 PCRD_MERR = 0x1C
 T2_MERR = 0x20
 CW_RERR = 0x25
@@ -533,8 +534,8 @@ def plans(top):
         run_out(plan, 1, 40000000)
         expect_log(plan, BLKMEM_UNC, 0, 64, 0, 0)
         expect_log(plan, STATE_UNC, 0, 64, 0, 0)
-        plan.add(f'expect_faults {BLKMEM_UNC:02x} {STATE_UNC:02x}')
-        plan.add(f'expect_codes {BLKMEM_UNC:02x} {STATE_UNC:02x} {FENCE:02x}')
+        plan.add(f'expect_faults {BLKMEM_UNC:02x} {STATE_UNC:02x} {REC_UNC:02x}')
+        plan.add(f'expect_codes {BLKMEM_UNC:02x} {STATE_UNC:02x} {REC_UNC:02x} {FENCE:02x}')
         plan.add('end')
         plan.max_cycles = 40_000_000
         return plan
