@@ -186,6 +186,9 @@ coefficient, MQ item or codeword beat      block-memory error
 queue
 uncorrectable word of a DWT staging or     the tile continues and its TILE_END is marked corrupt, as for
 output queue                               a line-buffer error (DWT_UNC)
+uncorrectable word of a coefficient-store  every block of the tile that the next coefficient belongs
+queue                                      to, released from then on, is flagged ``wr_err`` and retires
+                                           with zero passes, each logged (CST_VOTE)
 uncorrectable word of an event queue       the entry is logged as read, and the codestream does not
                                            depend on it
 uncorrectable word of any other queue      none yet: the word is passed on as read without an event
@@ -198,6 +201,6 @@ unchanged, so output resumes at the same offset without the CRC match and the ev
 output therefore never waits on a match that cannot come.
 
 Every action of the table is built except the last row, which covers the queues of the pixel
-input, the coefficient store, rate control, tier-2 and the codestream unit. Their ``err_unc``
+input, rate control, tier-2 and the codestream unit. Their ``err_unc``
 pulses reach the top of each unit and stop there. A budgeted tile whose block gets zero passes after a second
 failure is coded again within its budget, but its layers are not allocated again.

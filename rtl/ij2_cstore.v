@@ -112,6 +112,7 @@ module ij2_cstore (
   wire geom_wait;
   wire geom_unc;
   wire geom_in_use;
+  reg  queue_bad_q;
   wire [IJ2_DESC_BLK_W-1:0] geom_nblocks;
   wire [CTX_W-1:0] wr_ctx;
   wire [IJ2_DESC_W-1:0] wr_ctx_desc;
@@ -145,7 +146,7 @@ module ij2_cstore (
       .start_wait(geom_wait),
       .tile_end(adv && f2_end),
       .nblocks(geom_nblocks),
-      .geom_unc(geom_unc),
+      .geom_unc(geom_unc | queue_bad_q),
       .geom_in_use(geom_in_use),
       .rd_ctx(wr_ctx),
       .rd_desc(wr_ctx_desc),
@@ -680,7 +681,14 @@ module ij2_cstore (
   assign cor = ({{(IJ2_NCOR - 1) {1'b0}}, seg_rd_cor | sum_cor | queue_cor} << IJ2_COR_DWT) |
       ({{(IJ2_NCOR - 1) {1'b0}}, vote_cor} << IJ2_COR_VOTE);
 
-  // The unit has no action yet for an uncorrectable queue word, which is passed on as read.
-  wire unused_queue_unc = &{1'b0, (|fifo_unc), wr_queue_unc};
+  // An uncorrectable queue word spoils the tile like a context without majority. It is held
+  // until a coefficient is in the stage that names the tile, because only then is the tile known.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_bad_q <= 1'b0;
+    end else begin
+      queue_bad_q <= (queue_bad_q & ~geom_in_use) | (|fifo_unc) | wr_queue_unc;
+    end
+  end
 
 endmodule

@@ -294,7 +294,6 @@ module ij2_engine #(
   assign cd_drop = cfg_frame[cd_job[IJ2_DESC_BANK_LSB]*IJ2_CFG_W+IJ2_CFG_DROP_LSB+:4];
   // A lost coefficient or codeword word in a queue faults the job, which is then retried.
   assign fault = blk_unc | state_unc | mq_ctx_err | mq_rec_unc | job_queue_unc;
-  assign job_queue_unc = mq_queue_unc | t1cm_queue_unc;
   assign cm_abort = (cd_q == CD_DRAIN);
 
   always @(*) begin
@@ -579,6 +578,8 @@ module ij2_engine #(
 
   // Fields and status this unit leaves unused, gathered for the linter.
   wire unused_inputs = &{1'b0, cfg_glb, cm_done, ld_job, ev_count};
+
+  assign job_queue_unc = mq_queue_unc | t1cm_queue_unc;
 
   // The event queue feeds only the log, so its uncorrectable word is passed on as read.
   wire unused_event_queue_unc = &{1'b0, fifo_unc};

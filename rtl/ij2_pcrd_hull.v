@@ -34,8 +34,8 @@ module ij2_pcrd_hull (
     ev_data,
     cor,
     vote_err,
-    output wire queue_cor,
-    output wire queue_unc
+    queue_cor,
+    queue_unc
 );
 
   `include "ij2_defs.vh"
@@ -117,6 +117,10 @@ module ij2_pcrd_hull (
 
   input wire clk;
   input wire rst_n;
+
+  // queue errors
+  output wire queue_cor;
+  output wire queue_unc;
   input wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame;
   input wire [IJ2_GLB_W-1:0] cfg_glb;
 

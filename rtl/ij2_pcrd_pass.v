@@ -48,8 +48,8 @@ module ij2_pcrd_pass (
     mem_w_last,
     mem_b_valid,
     mem_b_err,
-    output wire queue_cor,
-    output wire queue_unc
+    queue_cor,
+    queue_unc
 );
 
   `include "ij2_defs.vh"
@@ -78,6 +78,10 @@ module ij2_pcrd_pass (
 
   input wire clk;
   input wire rst_n;
+
+  // queue errors
+  output wire queue_cor;
+  output wire queue_unc;
 
   // pass settings, held for the whole pass
   input wire run_go;

@@ -33,8 +33,8 @@ module ij2_pcrd_port (
     mem_w_strb,
     mem_w_last,
     mem_b_valid,
-    output wire queue_cor,
-    output wire queue_unc
+    queue_cor,
+    queue_unc
 );
 
   `include "ij2_defs.vh"
@@ -81,6 +81,10 @@ module ij2_pcrd_port (
   output wire [IJ2_STRB_W-1:0] mem_w_strb;
   output wire mem_w_last;
   input wire mem_b_valid;
+
+  // queue errors
+  output wire queue_cor;
+  output wire queue_unc;
 
   reg rd_last_q;
   reg [1:0] wr_last_q;

@@ -33,8 +33,8 @@ module ij2_pcrd_ret (
     ev_data,
     out_count,
     vote_err,
-    output wire queue_cor,
-    output wire queue_unc
+    queue_cor,
+    queue_unc
 );
 
   `include "ij2_defs.vh"
@@ -58,6 +58,10 @@ module ij2_pcrd_ret (
 
   input wire clk;
   input wire rst_n;
+
+  // queue errors
+  output wire queue_cor;
+  output wire queue_unc;
 
   // configuration
   input wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame;

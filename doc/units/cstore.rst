@@ -202,14 +202,17 @@ beat registers (16 x 128), segment summaries        none             a coefficie
 (16 x 96), coefficient fields in the pipeline                        mode of a block changes
 ROI ranges (4 x 5 x 4)                              none             the region of one tile
                                                                      changes
-input, job, bitmap, W, AW, completion and           SECDED FIFO      passed on as read, no
-response queues                                                      event (not built yet)
+input, job, bitmap, W, AW, completion and           SECDED FIFO      the tile is spoiled,
+response queues                                                      CST_VOTE
 event holding register                              none             one event changes
 =================================================== ================ ===========================
 
 A word voter with no two copies equal shows copy A. Because the context or the geometry of a tile
 can then be wrong, every block of that tile released from then on gets ``wr_err``, retires with
-zero passes and logs CST_VOTE with its band, tile, resolution, subband and block. The flag of a
+zero passes and logs CST_VOTE with its band, tile, resolution, subband and block. An
+uncorrectable word taken from any queue of the unit spoils the tile of the next coefficient in
+the same way. Note that a word of the write queues can belong to the tile before, whose blocks
+are then not flagged. The flag of a
 context is set while the context is in use and cleared when it is loaded again. A geometry error
 is blamed on the tile whose coefficients are using the table, and not while the table is being
 refilled.
