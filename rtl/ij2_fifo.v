@@ -136,7 +136,19 @@ module ij2_fifo #(
       .err_unc(dec_err_unc)
   );
 
-  assign out_data = dec_data[WIDTH-1:0];
+  // Take the decoded word only when a correction was made. The logic is the same, but a word
+  // with unknown bits, such as a padding beat read from an unwritten RAM word, then keeps its known
+  // bits in simulation instead of turning wholly unknown through the syndrome.
+  reg [WIDTH-1:0] out_word;
+
+  always @(*) begin
+    out_word = head_word[WIDTH-1:0];
+    if (dec_err_cor) begin
+      out_word = dec_data[WIDTH-1:0];
+    end
+  end
+
+  assign out_data = out_word;
   assign count = count_q;
 
   // Data bits of the code word and the decoded padding, gathered for the linter.
