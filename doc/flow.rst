@@ -172,27 +172,29 @@ Cost of the FIFO protection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 SECDED words and voted pointers in every ``ij2_fifo`` were measured with ``make synth-unit-<unit>``
-on the RTL before and after the change, one run each. The slack is the estimate after layout. The
-engine row is for one engine, and the block holds eight.
+on the RTL before and after the change, and the table gives the last run of each. The slack is the
+estimate after layout. The engine row is for one engine, and the block holds eight.
 
 =========== =============== =============== ================ ====================
 unit        registers       added           area (um2)       slack (ps)
             before, after   registers       before, after    before, after
 =========== =============== =============== ================ ====================
-ij2_pix     24,568, 27,896  3,328 (13.5 %)  14,010, 17,197   8, 16
+ij2_pix     24,568, 27,364  2,796 (11.4 %)  14,010, 16,905   8, 6
 ij2_dwt     21,002, 22,270  1,268 (6.0 %)   35,369, 37,237   28, 23
-ij2_cstore  24,855, 25,642  787 (3.2 %)     17,452, 19,873   8, 5
-ij2_engine  8,964, 9,386    422 (4.7 %)     15,839, 17,454   33, 3
-ij2_pcrd    17,355, 19,395  2,040 (11.8 %)  18,974, 21,773   2, 0
-ij2_t2      9,435, 9,672    237 (2.5 %)     19,697, 21,011   3, 7
-ij2_cs      11,706, 12,718  1,012 (8.6 %)   10,285, 11,299   18, 32
+ij2_cstore  24,855, 25,649  794 (3.2 %)     17,452, 19,787   8, 5
+ij2_engine  8,964, 9,386    422 (4.7 %)     15,839, 17,528   33, 8
+ij2_pcrd    17,355, 19,398  2,043 (11.8 %)  18,974, 21,891   2, 7
+ij2_t2      9,435, 9,672    237 (2.5 %)     19,697, 21,048   3, 11
+ij2_cs      11,706, 12,718  1,012 (8.6 %)   10,285, 11,326   18, 30
 =========== =============== =============== ================ ====================
 
-Over the block, with eight engines, the queues add 12,048 registers and 25,520 um2. The decoders
+Over the block, with eight engines, the queues add 11,526 registers and 25,914 um2. The decoders
 of the queue heads now lie on the latest paths of two units: in ``ij2_engine`` from the MQ item
 queue's pointer copies into the MQ code register, and in ``ij2_pcrd`` from the hull write queue's
-pointer copies to ``mem_w_data``. The units without queues (``ij2_regs``, ``ij2_disp``,
-``ij2_mem``) are unchanged. The unit layouts were not run on this RTL.
+pointer copies to ``mem_w_data``. Repeated runs of the same units moved their slack by up to 7 ps,
+and the lowest seen after the change was 0 ps in ``ij2_cstore`` and ``ij2_pcrd``. The units
+without queues (``ij2_regs``, ``ij2_disp``, ``ij2_mem``) are unchanged. The unit layouts were not
+run on this RTL.
 
 Layout of each unit (``make pnr-unit-<unit>``). Cells include the buffers of the layout and
 exclude taps and fill. No signal net is left unrouted in any unit.
