@@ -13,8 +13,15 @@ The unit is split into these modules:
 =============== ==================================================================================
 module          contents
 =============== ==================================================================================
-ij2_cs          sequencer, byte packer, body copy with its CRC check, re-encode, rebuild and
-                events
+ij2_cs          tile registers, header and marker bytes, packer input, read addresses,
+                tile message and block number votes
+ij2_cs_seq      sequencer: voted state and next-state logic
+ij2_cs_body     body copy with its CRC check and the prefix CRC RAM
+ij2_cs_pack     byte packer, and the rewind to a packet or piece start
+ij2_cs_reenc    descriptor read, re-encode request and the failing block's resolution and
+                subband
+ij2_cs_rebuild  spare-area rebuild, zero-pass request and the tile messages to ij2_t2
+ij2_cs_event    event entries and the event queue
 ij2_cs_hdr      main header bytes, a table computed from the tile's frame bank
 ij2_cs_pad      tile size, tile position in the band and the COM segments of fixed-rate padding
 ij2_cs_wr       write queue, data bursts, replay of a failed burst, ``Psot`` writes
@@ -22,6 +29,10 @@ ij2_cs_rd       codeword, descriptor and read-back bursts and their read queue
 ij2_cs_out      output beats, the skipped prefix of a rebuilt tile-part and the CRC-32 of the
                 bytes sent
 =============== ==================================================================================
+
+The sequencer states and the token fields that the unit reads are listed once in
+``rtl/include/ij2_cs_states.vh``. Every module reads ``ij2_defs.vh`` at file scope through
+``ij2_defs_unit.vh``, so its ANSI port list uses the shared widths.
 
 Ports
 -----
@@ -265,6 +276,18 @@ output byte, ``tdest``, the events of each tile, the freed slots and the EOC pul
 output backpressure. It resets the unit once while a tile-part is leaving and sends that tile again.
 The second run starts the unit from a random state. In the third run the descriptor of two failing
 blocks cannot be read, which must end with REENCODE_FAIL (detail 1) and the blocks at zero passes.
+In the fourth run the first two tiles of the last band carry one block each, with the same block
+number. The first has an unreadable descriptor and ends at zero passes, and the second fails its
+CRC once and must still be re-encoded, because the unit remembers its re-encoded block only within
+a tile-part.
+The fifth run gives the first and last bands the irreversible wavelet with random QCD steps
+(exponent 0 to 31, mantissa 0 to 2047) and the first two bands an RGN segment with a random shift
+of 1 to 31. Every band also gets a random code-block style. The expected main headers come from
+the model's SIZ, COD, QCD and RGN writers for the same settings. Where a block sends its second
+piece before any other fault of the tile, the testbench forces the uncorrectable output of the
+prefix CRC memory for the cycle of that piece's read (once in this seed). The tile-part must be
+sent unchanged with one CS_CRC_UNC event.
+Because the stored CRC is still right, this run does not show that the check is skipped.
 Every block event must name the tile, band, resolution and subband of its block record, or the
 packet's resolution and subband 0 when the record is unreadable.
 
