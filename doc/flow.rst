@@ -194,7 +194,9 @@ queue's pointer copies into the MQ code register, and in ``ij2_pcrd`` from the h
 pointer copies to ``mem_w_data``. Repeated runs of the same units moved their slack by up to 7 ps,
 and the lowest seen after the change was 0 ps in ``ij2_cstore`` and ``ij2_pcrd``. The units
 without queues (``ij2_regs``, ``ij2_disp``, ``ij2_mem``) are unchanged. The unit layouts were not
-run on this RTL.
+run on this RTL. After the module splits of the codestream unit and tier-2 were merged, one run
+of each gave 18 ps for ``ij2_cs`` and missed the clock by 18 ps in ``ij2_t2``, on the byte total of
+the sizing stage (``u_size.bytes_q`` to ``u_size.total_bytes_q``), a path without a queue.
 
 Layout of each unit (``make pnr-unit-<unit>``). Cells include the buffers of the layout and
 exclude taps and fill. No signal net is left unrouted in any unit.
