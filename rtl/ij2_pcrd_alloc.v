@@ -227,6 +227,11 @@ module ij2_pcrd_alloc (
   wire state_vote_err;
   wire control_vote_err;
   wire pass_vote_err;
+  wire locate_vote_err;
+  wire locate_busy;
+  wire [K_W-1:0] ev_block;
+  wire [2:0] ev_res;
+  wire [1:0] ev_sb;
   wire [K_W-1:0] sum_unc_block;
   wire rec_err_valid;
   reg [15:0] hdr_q[0:IJ2_MAX_LAYERS-1];
@@ -312,7 +317,7 @@ module ij2_pcrd_alloc (
         end
       end
       A_TARGET: begin
-        if (reach_scan_q == 4'd1 && reach_phase_q) begin
+        if (reach_scan_q == 4'd1 && reach_phase_q && !locate_busy) begin
           state_d = A_COUNTS;
         end
       end
@@ -885,7 +890,24 @@ module ij2_pcrd_alloc (
       .mem_b_err(mem_b_err)
   );
 
-  assign vote_err = state_vote_err | control_vote_err | pass_vote_err;
+  assign vote_err = state_vote_err | control_vote_err | pass_vote_err | locate_vote_err;
+
+  // resolution and subband of a logged block
+  ij2_pcrd_locate u_locate (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(state_q == A_BUDGET && scan_q == 4'd0),
+      .tile_w(tile_w_q),
+      .tile_h(tile_h_q),
+      .levels(cfg_tile[IJ2_CFG_LEVELS_LSB+:3]),
+      .busy(locate_busy),
+      .block(ev_block),
+      .res(ev_res),
+      .orient(ev_sb),
+      .vote_err(locate_vote_err)
+  );
+
+  assign ev_block = hdr_err_valid ? hdr_err_block : sum_unc_block;
 
   // events: lost hull reads, failed record writes, budget below the empty tile-part
   always @(*) begin
@@ -903,6 +925,8 @@ module ij2_pcrd_alloc (
     end else if (hdr_err_valid) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_BLK_LSB+:K_W] = hdr_err_block;
+      ev_in_data[IJ2_EV_RES_LSB+:3] = ev_res;
+      ev_in_data[IJ2_EV_SB_LSB+:2] = ev_sb;
       ev_in_data[IJ2_EV_DETAIL_LSB+:3] = 3'd4;
     end else if (rec_err_valid) begin
       ev_in_valid = 1'b1;
@@ -910,6 +934,8 @@ module ij2_pcrd_alloc (
     end else if (sum_unc_valid) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_BLK_LSB+:K_W] = sum_unc_block;
+      ev_in_data[IJ2_EV_RES_LSB+:3] = ev_res;
+      ev_in_data[IJ2_EV_SB_LSB+:2] = ev_sb;
       ev_in_data[IJ2_EV_DETAIL_LSB+:3] = 3'd7;
     end
   end

@@ -56,6 +56,7 @@ rtl/ij2_pcrd_port.v
 rtl/ij2_pcrd_ret.v
 rtl/ij2_pcrd_hull.v
 rtl/ij2_pcrd_pass.v
+rtl/ij2_pcrd_locate.v
 rtl/ij2_pcrd_alloc.v
 rtl/ij2_pcrd.v
 rtl/ij2_t2_rec.v

@@ -30,6 +30,7 @@ CASES = {
     'slow_growth': (256, 256, 5, (8, 9, 10, 11), 0, True, True),
     'lost_passes': (256, 256, 4, (200, 0), 0, False, False),
     'lost_hull': (256, 256, 4, (200, 0), 0, False, False),
+    'lost_header': (256, 256, 4, (200, 0), 0, False, False),
     'eight_layers': (256, 256, 5, (20, 40, 80, 120, 180, 260, 340, 410), 0, False, False),
     'eight_layers_2048': (2048, 2048, 5, (20, 40, 80, 120, 180, 260, 340, 410), 0, False, False),
 }
@@ -45,7 +46,9 @@ LOST = {'lost_passes': (3, 11)}
 
 # blocks of tile 0 whose hull area cannot be written
 LOST_HULL = {'lost_hull': (5,)}
-LOST_TILES = {'lost_passes': (0,), 'lost_hull': (0,)}
+# blocks of tile 0 whose hull header cannot be read
+LOST_HEADER = {'lost_header': (5,)}
+LOST_TILES = {'lost_passes': (0,), 'lost_hull': (0,), 'lost_header': (0,)}
 
 # Upsets in tile 0: one flipped bit in a hull stack word and in a block summary word, and one
 # flipped copy in every voter, are corrected. Two flipped bits leave the block at zero passes.
@@ -109,7 +112,8 @@ def prepare(name, out):
                           for k in LOST_HULL.get(name, ()))
         upsets = upset_blocks(name, result.tiles[0])
         lost_upsets = len(upsets) if UPSETS.get(name) == 2 else 0
-        text.write('events %d\n' % (low + len(lost) + hull_bursts + lost_upsets))
+        headers = LOST_HEADER.get(name, ())
+        text.write('events %d\n' % (low + len(lost) + hull_bursts + lost_upsets + len(headers)))
         for tile in result.tiles:
             text.write('tile %d %d %d %d\n' % (tile.index, tile.tx, tile.ty, len(tile.blocks)))
             if tile.index == 0:
@@ -117,6 +121,9 @@ def prepare(name, out):
                     text.write('rerr %d %d\n' % (k, len(tile.blocks[k].code.passes)))
                 for k in LOST_HULL.get(name, ()):
                     text.write('herr %d\n' % k)
+                for k in headers:
+                    block = tile.blocks[k]
+                    text.write('hdrerr %d %d %d\n' % (k, block.res, block.orient))
                 if upsets:
                     stack, summary = upsets
                     text.write('upset %d %d %d %d %d\n' % (UPSETS[name], stack.k, stack.res,
@@ -201,7 +208,7 @@ def check(name, out):
             failed += 1
             print('rate_case: FAIL %s' % text)
 
-    lost = LOST.get(name, ()) + LOST_HULL.get(name, ())
+    lost = LOST.get(name, ()) + LOST_HULL.get(name, ()) + LOST_HEADER.get(name, ())
     if UPSETS.get(name) == 2:
         lost += tuple(b.k for b in upset_blocks(name, result.tiles[0]))
     reference = model_allocation(name)

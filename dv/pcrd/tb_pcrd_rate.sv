@@ -51,6 +51,10 @@ module tb_pcrd_rate;
   int nblocks_of[int];
   longint eot_cycle[int];
   int hull_lost = -1;
+  int header_lost = -1;
+  int header_res = 0;
+  int header_orient = 0;
+  int header_events = 0;
 
   // upsets and what they must cause
   int upset_bits = 0;
@@ -58,6 +62,8 @@ module tb_pcrd_rate;
   int upset_stack_res = 0;
   int upset_stack_sb = 0;
   int upset_summary_k = -1;
+  int tile0_res[int];
+  int tile0_orient[int];
   int stack_cor_count = 0;
   int summary_cor_count = 0;
   int vote_cor_count = 0;
@@ -265,10 +271,23 @@ module tb_pcrd_rate;
             ev_data[unit][IJ2_EV_DETAIL_LSB+:3] == 3'd7) begin
           summary_unc_events++;
           check(ev_data[unit][IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W] == 11'(upset_summary_k) &&
+                ev_data[unit][IJ2_EV_RES_LSB+:3] == 3'(tile0_res[upset_summary_k]) &&
+                ev_data[unit][IJ2_EV_SB_LSB+:2] == 2'(tile0_orient[upset_summary_k]) &&
                 ev_data[unit][IJ2_EV_TILE_LSB+:12] == 12'd0 &&
                 ev_data[unit][IJ2_EV_BAND_LSB+:2] == 2'd0, $sformatf(
-                "block summary event %h, expected block %0d of tile 0", ev_data[unit],
-                upset_summary_k));
+                "block summary event %h, expected block %0d res %0d sb %0d of tile 0",
+                ev_data[unit], upset_summary_k, tile0_res[upset_summary_k],
+                tile0_orient[upset_summary_k]));
+        end
+        if (ev_data[unit][IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_PCRD_MERR &&
+            ev_data[unit][IJ2_EV_DETAIL_LSB+:3] == 3'd4) begin
+          header_events++;
+          check(int'(ev_data[unit][IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W]) == header_lost &&
+                ev_data[unit][IJ2_EV_RES_LSB+:3] == 3'(header_res) &&
+                ev_data[unit][IJ2_EV_SB_LSB+:2] == 2'(header_orient) &&
+                ev_data[unit][IJ2_EV_TILE_LSB+:12] == 12'd0, $sformatf(
+                "hull header event %h, expected block %0d res %0d sb %0d of tile 0",
+                ev_data[unit], header_lost, header_res, header_orient));
         end
         if (ev_data[unit][IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_PCRD_MERR &&
             ev_data[unit][IJ2_EV_DETAIL_LSB+:3] == 3'd3) begin
@@ -442,6 +461,13 @@ module tb_pcrd_rate;
         g_mem[0].u_mem.add_write_error(pass_base, pass_base + 32'd2047);
         hull_lost = k;
         $display("tb_pcrd_rate: hull writes of block %0d fail", k);
+      end else if ($sscanf(line, "hdrerr %d %d %d", k, res, orient) == 3) begin
+        pass_base = SLOT_BASE + (32'(index % SLOTS) << SLOT_LOG2) + HULL_OFF + (32'(k) << 11);
+        g_mem[0].u_mem.add_read_error(pass_base, pass_base + 32'd15);
+        header_lost = k;
+        header_res = res;
+        header_orient = orient;
+        $display("tb_pcrd_rate: hull header of block %0d cannot be read", k);
       end else if ($sscanf(line, "rerr %d %d", k, npass) == 2) begin
         pass_base = SLOT_BASE + (32'(index % SLOTS) << SLOT_LOG2) + REC_OFF + (32'(k) << 11) + 16;
         g_mem[0].u_mem.add_read_error(pass_base, pass_base + 32'(16 * npass) - 1);
@@ -468,6 +494,10 @@ module tb_pcrd_rate;
           ) == 8) begin
         pass_index = 0;
         pass_base  = SLOT_BASE + (32'(index % SLOTS) << SLOT_LOG2) + REC_OFF + (32'(k) << 11) + 16;
+        if (index == 0) begin
+          tile0_res[k] = res;
+          tile0_orient[k] = orient;
+        end
         begin
           automatic logic [IJ2_RET_W-1:0] item = tile_item;
           item[IJ2_DESC_KIND_LSB] = IJ2_KIND_BLOCK;
@@ -515,6 +545,8 @@ module tb_pcrd_rate;
           summary_unc_events == (upset_bits == 2 ? 1 : 0), $sformatf(
           "%0d hull stack and %0d summary losses logged after %0d-bit upsets", stack_unc_events,
           summary_unc_events, upset_bits));
+    check(header_events == (header_lost >= 0 ? 1 : 0), $sformatf(
+          "%0d hull header losses logged, block %0d", header_events, header_lost));
     $display("tb_pcrd_rate: %s done in %0d cycles", name, cycle);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_pcrd_rate failed");
