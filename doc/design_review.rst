@@ -140,7 +140,7 @@ does not exist yet, and every such row is also in the README's known issues.
    * - R3-5
      - Four 256 x 256 bands at the full input rate with eight budgeted layers (rates 13 to 819, SOP): two tiles need two and three retries after the refill, each a search of up to eight layers and a sizing run, and take 231,255 and 250,293 allocation cycles against the band-tile period of 147,456.
      - high
-     - Not fixed yet. When the refilled records do not fit, write back the records of the measurement that fitted and send the tile without another sizing run, which bounds a tile to two sizing runs after its first fit.
+     - Not fixed yet. A return to the fitted records was tried in the model: after the refill, one retry is allowed, and a second overfull measurement restores the corrections of the measurement that fitted, searches again from the lowest changed layer (which gives the fitted records exactly when the tile took no key step) and sends the tile without a sizing run. The two tiles then take 3 measurements instead of 4 and 5, but layer 1 of the first drops to 796 of 832 bytes (95.7 %), and at about 52,000 cycles per retry they would still need about 215,000 cycles. The rule was not adopted. Fewer passes per layer are needed as well.
      - ``make test-accept-rate``: rate_throughput_256 (listed in ``dv/accept/KNOWN_ISSUES``)
    * - R3-6
      - Four 2048 x 32 bands (one 2,048-sample tile each, 32 rows tall) at the full input rate with eight budgeted layers: 94 blocks and 1,088 segments for 65,536 samples, so the per-block costs of every pass and of every sizing run grow past the period. The tiles take 282,965 to 407,973 allocation cycles against 147,456.

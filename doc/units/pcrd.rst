@@ -167,6 +167,16 @@ beats are requested ahead of the stream, so a latency of 120 cycles does not sta
 period of one band-tile with four bands at the full input rate is 2.25 cycles per tile sample:
 147,456 cycles for a 256 x 256 tile and 9,437,184 for 2,048 x 2,048.
 
+Most of the time goes into the passes. For a 256 x 256 tile with five levels (``S`` about 380,
+``B`` 25) a pass takes about 575 cycles, so one search of eight layers costs about 30,000 to
+37,000 cycles, and a sizing run about 10,000 more. At the top level, with four bands sharing
+the memory, each further retry (a search and a sizing run) added about 52,000 cycles in the
+eight-layer throughput run. A 2,048 x 32 edge tile (``S`` about 1,088, ``B`` 94) needs about
+1,490 cycles a pass, so the 96 passes of its first search and refill alone take about 143,000
+of its 147,456 cycles. The formula above grows with ``B`` and ``S`` but the period grows with the
+sample count, so a tile that is short or carries many small blocks needs fewer passes per layer,
+not only fewer sizing runs.
+
 ==================================== ======== ========= ======== ============ ==============
 case (``make`` target)               tile     budgeted  sizing   allocation   band-tile
                                               layers    runs     cycles       period
@@ -201,8 +211,10 @@ floor record read error           not logged; that floor is taken as 0 for the p
 budget below the empty tile-part  BUDGET_LOW, detail the failing layer
 ================================= ========================================================
 
-The resolution and subband fields of details 4 and 7 are 0, because the allocator holds only
-the block number.
+Events of details 4 and 7 name the block's resolution and subband. The allocator looks them up
+from the block number in a table of the first block of every subband, which it builds from the
+tile size and level count at the start of each budgeted tile (two cycles a subband, before the
+first pass over the tile).
 
 Events of the three parts pass through one two-entry queue, retirement side first. A part whose
 own four-entry event queue is full counts the dropped event.
@@ -236,6 +248,8 @@ BUDGET_LOW flags (ij2_pcrd_alloc)
 segment issue control: busy flags,     bitwise vote   none
 block counter, blocks pending, beats
 in flight, beats left (ij2_pcrd_pass)
+subband walk: busy, phase, index,      bitwise vote   none
+level, orientation (ij2_pcrd_locate)
 ====================================== ============== ============================================
 
 The unit has no tile or slot counter of its own, because the tile, slot and block travel with
@@ -248,6 +262,8 @@ every retirement and job. The following stores are not protected:
   ``seg_index_q`` in ij2_pcrd_pass). Both are cleared at the start of every pass, but a flip of
   the block counter during the summary load writes the later summaries to the wrong blocks.
   Voting them has not been tried against the clock yet.
+* The subband table of ij2_pcrd_locate. A wrong entry only changes the resolution and subband
+  of a logged event.
 * Datapath values rebuilt for every block or pass: the top two hull vertices, the candidate keys,
   sums and estimates, and the per-layer budgets, keys, corrections and sizes. A wrong value there
   changes which passes are chosen, and the sizing run still measures every layer against its
@@ -306,7 +322,9 @@ script checks the following:
 A case listed in ``dv/pcrd/KNOWN_ISSUES`` for one of these checks is reported without failing the
 run. In ``lost_passes`` the pass records of two blocks cannot be read, and in ``lost_hull`` the
 hull writes of one block fail, so the testbench also checks that every failed hull burst logs
-PCRD_MERR detail 3 with that block. A last run repeats ``three_layers`` from a random start state.
+PCRD_MERR detail 3 with that block. In ``lost_header`` the hull header of block 5 (resolution 2,
+subband LH) cannot be read. Exactly one PCRD_MERR of detail 4 must be logged, naming that block
+with its resolution and subband, and the block must get zero passes. A last run repeats ``three_layers`` from a random start state.
 
 Two cases take upsets in tile 0. In ``three_layers`` one length bit of hull stack word 1 is
 flipped after the last pass of a block is pushed, one segment count bit of another block's
@@ -314,8 +332,8 @@ summary is flipped before the first layer is searched, and one copy of each of t
 flipped while it is in use. The records must equal the model's, both RAMs must report corrected
 words, and every voter must report exactly one disagreement, counted in ``COR_COUNT[5]``. In
 ``lost_passes`` two bits of each of the same words are flipped. Both blocks must get zero passes,
-with one PCRD_MERR of detail 6 that names the block, tile, band, resolution and subband, and one
-of detail 7 that names the block, tile and band. ``make test-pcrd-rate-long``
+with one PCRD_MERR of detail 6 and one of detail 7, each naming the block, tile, band, resolution
+and subband. ``make test-pcrd-rate-long``
 runs ``eight_layers_2048``, a 2,048 x 2,048 tile with 1,024 blocks and the budgets of
 ``eight_layers``, with the same checks. Its layers use 40582/40960, 80908/81920, 162246/163840,
 243827/245760, 366258/368640, 529544/532480, 692631/696320 and 835243/839680 bytes, and its
@@ -340,6 +358,7 @@ starved          256 x 256, SOP, EPH, 1/40             BUDGET_LOW, layer 0 empty
 lost_passes      256 x 256, 4 levels, 200 then 0       6395/6400, all passes; blocks 0, 1, 3 and    1        15,759
                                                        11 empty
 lost_hull        256 x 256, 4 levels, 200 then 0       6374/6400, all passes; block 5 empty         1        16,979
+lost_header      256 x 256, 4 levels, 200 then 0       6372/6400, all passes; block 5 empty         1        17,529
 eight_layers     256 x 256, 5 levels, 20/40/80/120/    630/640, 1266/1280, 2537/2560, 3806/3840,    2        102,350
                  180/260/340/410                       5718/5760, 8253/8320, 10719/10880,
                                                        12923/13120
