@@ -181,13 +181,15 @@ not only fewer sizing runs.
 case (``make`` target)               tile     budgeted  sizing   allocation   band-tile
                                               layers    runs     cycles       period
 ==================================== ======== ========= ======== ============ ==============
-eight_layers (``test-pcrd``)         256      8         2        102,350      147,456
+eight_layers (``test-pcrd``)         256      8         2        102,442      147,456
 eight_layers_2048                    2,048    8         1        1,076,417    9,437,184
 (``test-pcrd-rate-long``)
-three_layers (``test-pcrd``)         256      3         1        29,222       147,456
+three_layers (``test-pcrd``)         256      3         1        29,252       147,456
 ==================================== ======== ========= ======== ============ ==============
 
 The testbench memory answers reads after 120 cycles and writes after 40, with no other client.
+The ``eight_layers_2048`` figure was measured before the subband lookup of logged blocks was
+added, which waits up to about 30 cycles a tile before the first pass.
 The read-back of the hull stack costs one cycle per stored vertex, which adds up to 290 cycles
 to the allocation time of the 256 x 256 cases.
 
@@ -343,23 +345,23 @@ records equal the model's.
 case             settings                              bytes used / budget per layer                sizing   allocation
                                                                                                     runs     cycles
 ================ ===================================== ============================================ ======== ==========
-three_layers     256 x 256, 5 levels, 64/256/640       2029/2048, 8123/8192, 20397/20480             1        29,222
-tight_markers    300 x 200, RPCL, SOP, EPH, 16/96      395/400, 2375/2400; 65/68, 410/412            2; 3     28,948;
-                                                                                                             40,910
-last_unlimited   256 x 128, 128 then 0                 2029/2048, all passes                        1        15,247
-near_full        256 x 256, SOP, 1100/1300             35195/35200, 41581/41600                     2        33,686
-one_level        256 x 256, 1 level, SOP, EPH,         946/960, 1902/1920, 2858/2880                1        21,144
+three_layers     256 x 256, 5 levels, 64/256/640       2029/2048, 8123/8192, 20397/20480             1        29,252
+tight_markers    300 x 200, RPCL, SOP, EPH, 16/96      395/400, 2375/2400; 65/68, 410/412            2; 3     28,986;
+                                                                                                             41,036
+last_unlimited   256 x 128, 128 then 0                 2029/2048, all passes                        1        15,290
+near_full        256 x 256, SOP, 1100/1300             35195/35200, 41581/41600                     2        33,732
+one_level        256 x 256, 1 level, SOP, EPH,         946/960, 1902/1920, 2858/2880                1        21,163
                  30/60/90
-two_tiles_flat   512 x 256, RPCL, EPH, 200/201         6298/6400, 6307/6432; 6372/6400, 6381/6432   2; 1     24,954;
-                                                                                                             23,449
-slow_growth      256 x 256, SOP, EPH, 8/9/10/11        181/256, 235/288, 289/320, 343/352 (of        3        66,904
+two_tiles_flat   512 x 256, RPCL, EPH, 200/201         6298/6400, 6307/6432; 6372/6400, 6381/6432   2; 1     24,976;
+                                                                                                             23,538
+slow_growth      256 x 256, SOP, EPH, 8/9/10/11        181/256, 235/288, 289/320, 343/352 (of        3        66,969
                                                        190, 244, 298 and 352 reachable)
-starved          256 x 256, SOP, EPH, 1/40             BUDGET_LOW, layer 0 empty, 1273/1280         2        22,256
-lost_passes      256 x 256, 4 levels, 200 then 0       6395/6400, all passes; blocks 0, 1, 3 and    1        15,759
+starved          256 x 256, SOP, EPH, 1/40             BUDGET_LOW, layer 0 empty, 1273/1280         2        22,349
+lost_passes      256 x 256, 4 levels, 200 then 0       6395/6400, all passes; blocks 0, 1, 3 and    1        15,788
                                                        11 empty
-lost_hull        256 x 256, 4 levels, 200 then 0       6374/6400, all passes; block 5 empty         1        16,979
+lost_hull        256 x 256, 4 levels, 200 then 0       6374/6400, all passes; block 5 empty         1        17,018
 lost_header      256 x 256, 4 levels, 200 then 0       6372/6400, all passes; block 5 empty         1        17,529
-eight_layers     256 x 256, 5 levels, 20/40/80/120/    630/640, 1266/1280, 2537/2560, 3806/3840,    2        102,350
+eight_layers     256 x 256, 5 levels, 20/40/80/120/    630/640, 1266/1280, 2537/2560, 3806/3840,    2        102,442
                  180/260/340/410                       5718/5760, 8253/8320, 10719/10880,
                                                        12923/13120
 ================ ===================================== ============================================ ======== ==========
