@@ -2,6 +2,9 @@
 -f rtl/ij2_prims.f
 rtl/ij2_pcrd_port.v
 rtl/ij2_pcrd_ret.v
+rtl/ij2_pcrd_hull_rd.v
+rtl/ij2_pcrd_hull_wr.v
+rtl/ij2_pcrd_hull_stack.v
 rtl/ij2_pcrd_hull.v
 rtl/ij2_pcrd_pass.v
 rtl/ij2_pcrd_locate.v

@@ -1,42 +1,52 @@
 // Rate allocation hull builder
 
-module ij2_pcrd_hull (
-    clk,
-    rst_n,
-    cfg_frame,
-    cfg_glb,
-    job_valid,
-    job_ready,
-    job_data,
-    tile_valid,
-    tile_ready,
-    tile_data,
-    mem_ar_valid,
-    mem_ar_ready,
-    mem_ar_addr,
-    mem_ar_len,
-    mem_r_valid,
-    mem_r_data,
-    mem_r_last,
-    mem_r_err,
-    mem_aw_valid,
-    mem_aw_ready,
-    mem_aw_addr,
-    mem_aw_len,
-    mem_w_valid,
-    mem_w_ready,
-    mem_w_data,
-    mem_w_last,
-    mem_b_valid,
-    mem_b_err,
-    ev_valid,
-    ev_ready,
-    ev_data,
-    cor,
-    vote_err
-);
+`include "ij2_defs_unit.vh"
 
-  `include "ij2_defs.vh"
+module ij2_pcrd_hull (
+    input wire clk,
+    input wire rst_n,
+    input wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame,
+    input wire [IJ2_GLB_W-1:0] cfg_glb,
+
+    // jobs from the retirement side
+    input wire job_valid,
+    output wire job_ready,
+    input wire [IJ2_PCRD_JOB_W-1:0] job_data,
+
+    // finished tiles
+    output wire tile_valid,
+    input wire tile_ready,
+    output wire [IJ2_TMSG_W:0] tile_data,
+
+    // pass record reads
+    output wire mem_ar_valid,
+    input wire mem_ar_ready,
+    output wire [IJ2_ADDR_W-1:0] mem_ar_addr,
+    output wire [IJ2_LEN_W-1:0] mem_ar_len,
+    input wire mem_r_valid,
+    input wire [IJ2_DATA_W-1:0] mem_r_data,
+    input wire mem_r_last,
+    input wire mem_r_err,
+
+    // hull writes
+    output wire mem_aw_valid,
+    input wire mem_aw_ready,
+    output wire [IJ2_ADDR_W-1:0] mem_aw_addr,
+    output wire [IJ2_LEN_W-1:0] mem_aw_len,
+    output wire mem_w_valid,
+    input wire mem_w_ready,
+    output wire [IJ2_DATA_W-1:0] mem_w_data,
+    output wire mem_w_last,
+    input wire mem_b_valid,
+    input wire mem_b_err,
+
+    // events
+    output wire ev_valid,
+    input wire ev_ready,
+    output wire [IJ2_EV_W-1:0] ev_data,
+    output wire cor,
+    output wire vote_err
+);
 
   // job word shared with the retirement side and the allocator
   localparam JOB_EOT = 0;
@@ -53,7 +63,7 @@ module ij2_pcrd_hull (
   localparam JOB_NPASS = 63;
   localparam JOB_LEN = 70;
   localparam JOB_CRC = 90;
-  localparam JOB_W = 122;
+  localparam JOB_W = IJ2_PCRD_JOB_W;
 
   // tile to the allocator: the tile message and the lossy flag
   localparam TILE_W = IJ2_TMSG_W + 1;
@@ -65,7 +75,7 @@ module ij2_pcrd_hull (
   localparam TAG_SB = TAG_RES + 3;
   localparam TAG_K = TAG_SB + 2;
   localparam TAG_BANK = TAG_K + IJ2_DESC_BLK_W;
-  localparam TAG_W = TAG_BANK + 1;
+  localparam TAG_W = IJ2_PCRD_HTAG_W;
 
   // hull vertex: cumulative distortion, length, CRC, passes, step from the previous vertex
   localparam V_D = 0;
@@ -74,12 +84,10 @@ module ij2_pcrd_hull (
   localparam V_P = 116;
   localparam V_FD = 123;
   localparam V_DL = 147;
-  localparam V_W = 167;
+  localparam V_W = IJ2_PCRD_VERTEX_W;
 
   localparam LEN_W = IJ2_RES_LEN_W;
   localparam PASS_W = IJ2_RES_NPASS_W;
-  localparam RQ_DEPTH = 16;
-  localparam WQ_DEPTH = 16;
   localparam EV_DEPTH = 4;
 
   // sequencer states
@@ -111,51 +119,6 @@ module ij2_pcrd_hull (
   localparam [4:0] S_P_DIFFCHK = 5'd25;
   localparam [4:0] S_O_CHK = 5'd26;
   localparam [4:0] S_O_CHKEND = 5'd27;
-  localparam STACK_CODE_W = V_W + $clog2(V_W + $clog2(V_W) + 1) + 1;
-
-  input wire clk;
-  input wire rst_n;
-  input wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame;
-  input wire [IJ2_GLB_W-1:0] cfg_glb;
-
-  // jobs from the retirement side
-  input wire job_valid;
-  output wire job_ready;
-  input wire [JOB_W-1:0] job_data;
-
-  // finished tiles
-  output wire tile_valid;
-  input wire tile_ready;
-  output wire [TILE_W-1:0] tile_data;
-
-  // pass record reads
-  output wire mem_ar_valid;
-  input wire mem_ar_ready;
-  output wire [IJ2_ADDR_W-1:0] mem_ar_addr;
-  output wire [IJ2_LEN_W-1:0] mem_ar_len;
-  input wire mem_r_valid;
-  input wire [IJ2_DATA_W-1:0] mem_r_data;
-  input wire mem_r_last;
-  input wire mem_r_err;
-
-  // hull writes
-  output wire mem_aw_valid;
-  input wire mem_aw_ready;
-  output wire [IJ2_ADDR_W-1:0] mem_aw_addr;
-  output wire [IJ2_LEN_W-1:0] mem_aw_len;
-  output wire mem_w_valid;
-  input wire mem_w_ready;
-  output wire [IJ2_DATA_W-1:0] mem_w_data;
-  output wire mem_w_last;
-  input wire mem_b_valid;
-  input wire mem_b_err;
-
-  // events
-  output wire ev_valid;
-  input wire ev_ready;
-  output wire [IJ2_EV_W-1:0] ev_data;
-  output wire cor;
-  output wire vote_err;
 
   wire [4:0] state_q;
   reg [4:0] state_d;
@@ -199,16 +162,11 @@ module ij2_pcrd_hull (
   reg [PASS_W-1:0] stack_addr;
   reg [V_W-1:0] stack_wdata;
   wire [V_W-1:0] stack_rdata;
-  wire [STACK_CODE_W-1:0] stack_wcode;
-  wire [STACK_CODE_W-1:0] stack_rcode;
-  wire stack_dec_cor;
-  wire stack_dec_unc;
-  reg stack_rd_q;
   wire state_vote_err;
   wire depth_vote_err;
   wire read_vote_err;
   wire write_vote_err;
-  reg stack_unc_q;
+  wire stack_unc_q;
   reg [PASS_W:0] check_index_q;
 
   // output
@@ -218,49 +176,19 @@ module ij2_pcrd_hull (
   wire out_done_q;
   reg out_done_d;
 
-  // pass record reads
-  wire [PASS_W:0] rd_left_q;
-  reg [PASS_W:0] rd_left_d;
-  reg [IJ2_ADDR_W-1:0] rd_addr_q;
-  wire [5:0] rd_flight_q;
-  reg [5:0] rd_flight_d;
-  wire [8:0] rd_to_page;
-  wire [4:0] rd_burst;
-  wire rd_room;
-  wire ar_fire;
-  wire rq_in_ready;
+  // pass record reads and hull writes
   wire rq_out_valid;
   reg rq_out_ready;
-  wire [84:0] rq_out_data;
-  wire [$clog2(RQ_DEPTH):0] rq_count;
-
-  // hull writes
+  wire [IJ2_PCRD_PREC_W-1:0] rq_out_data;
+  wire rd_idle;
   reg wq_in_valid;
   reg [IJ2_DATA_W-1:0] wq_in_data;
   wire wq_in_ready;
-  wire wq_out_valid;
-  wire [IJ2_DATA_W-1:0] wq_out_data;
-  wire [$clog2(WQ_DEPTH):0] wq_count;
-  reg [IJ2_ADDR_W-1:0] wr_addr_q;
-  wire wr_aw_pending_q;
-  reg wr_aw_pending_d;
-  wire wr_in_burst_q;
-  reg wr_in_burst_d;
-  wire [4:0] wr_burst_q;
-  reg [4:0] wr_burst_d;
-  wire [4:0] wr_beat_q;
-  reg [4:0] wr_beat_d;
-  wire [5:0] wr_out_q;
-  reg [5:0] wr_out_d;
+  wire wr_idle;
+  wire wr_responses_idle;
+  wire wr_fail_valid;
   wire [TAG_W-1:0] burst_tag_in;
   wire [TAG_W-1:0] burst_tag;
-  wire burst_tag_ready;
-  wire burst_tag_valid;
-  wire [$clog2(16):0] burst_tag_count;
-  wire [8:0] wr_to_page;
-  wire [4:0] wr_burst_max;
-  wire [4:0] wr_burst_len;
-  wire wr_can_issue;
 
   // tiles and events
   wire tq_in_valid;
@@ -288,124 +216,7 @@ module ij2_pcrd_hull (
   assign cfg_job = cfg_frame[job_q[JOB_BANK]*IJ2_CFG_W+:IJ2_CFG_W];
   assign npass   = job_q[JOB_NPASS+:PASS_W];
 
-  // The float helpers keep only the top bits of their aligned values.
-  /* verilator lint_off UNUSEDSIGNAL */
-
-  // value m * 2^(e - 128) of a 64-bit integer, as {e, m}
-  function [23:0] float64;
-    input [63:0] value;
-    integer bit_index;
-    reg [5:0] lead;
-    reg [63:0] aligned;
-    begin
-      lead = 6'd0;
-      for (bit_index = 0; bit_index < 64; bit_index = bit_index + 1) begin
-        if (value[bit_index]) lead = bit_index[5:0];
-      end
-      aligned = value << (6'd63 - lead);
-      if (value == 64'd0) begin
-        float64 = 24'd0;
-      end else begin
-        float64 = {8'd113 + {2'd0, lead}, aligned[63:48]};
-      end
-    end
-  endfunction
-
-  // product of two values in {e, m} form
-  function [23:0] fmul;
-    input [23:0] a;
-    input [23:0] b;
-    reg [31:0] product;
-    reg [ 9:0] exponent;
-    begin
-      product = a[15:0] * b[15:0];
-      if (product == 32'd0) begin
-        fmul = 24'd0;
-      end else begin
-        exponent = {2'd0, a[23:16]} + {2'd0, b[23:16]} - (product[31] ? 10'd112 : 10'd113);
-        if (exponent[9] || exponent == 10'd0) begin
-          fmul = {8'd1, 16'h8000};
-        end else if (exponent[8]) begin
-          fmul = {8'hFF, 16'hFFFF};
-        end else begin
-          fmul = {exponent[7:0], product[31] ? product[31:16] : product[30:15]};
-        end
-      end
-    end
-  endfunction
-
-  // a 36-bit product scaled by 2^(e - 128), as {e, m}
-  function [23:0] float36;
-    input [35:0] value;
-    input [7:0] exponent;
-    integer bit_index;
-    reg [5:0] lead;
-    reg [35:0] aligned;
-    reg [9:0] result;
-    begin
-      lead = 6'd0;
-      for (bit_index = 0; bit_index < 36; bit_index = bit_index + 1) begin
-        if (value[bit_index]) lead = bit_index[5:0];
-      end
-      aligned = value << (6'd35 - lead);
-      result  = {2'd0, exponent} + {4'd0, lead} - 10'd15;
-      if (value == 36'd0) begin
-        float36 = 24'd0;
-      end else if (result[9] || result == 10'd0) begin
-        float36 = {8'd1, aligned[35:20]};
-      end else if (result[8]) begin
-        float36 = {8'hFF, 16'hFFFF};
-      end else begin
-        float36 = {result[7:0], aligned[35:20]};
-      end
-    end
-  endfunction
-
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // squared synthesis norm of a subband, as {e, m}
-  function [23:0] norm_square;
-    input wave;
-    input [2:0] level;
-    input [1:0] orient;
-    begin
-      case ({
-        wave, level, orient
-      })
-        {1'b0, 3'd1, 2'd0} : norm_square = 24'h72_9000;
-        {1'b0, 3'd1, 2'd1}, {1'b0, 3'd1, 2'd2} : norm_square = 24'h71_8A00;
-        {1'b0, 3'd1, 2'd3} : norm_square = 24'h70_8440;
-        {1'b0, 3'd2, 2'd0} : norm_square = 24'h73_F200;
-        {1'b0, 3'd2, 2'd1}, {1'b0, 3'd2, 2'd2} : norm_square = 24'h72_A240;
-        {1'b0, 3'd2, 2'd3} : norm_square = 24'h70_D990;
-        {1'b0, 3'd3, 2'd0} : norm_square = 24'h75_E720;
-        {1'b0, 3'd3, 2'd1}, {1'b0, 3'd3, 2'd2} : norm_square = 24'h74_8864;
-        {1'b0, 3'd3, 2'd3} : norm_square = 24'h72_A0F9;
-        {1'b0, 3'd4, 2'd0} : norm_square = 24'h77_E472;
-        {1'b0, 3'd4, 2'd1}, {1'b0, 3'd4, 2'd2} : norm_square = 24'h76_8216;
-        {1'b0, 3'd4, 2'd3} : norm_square = 24'h74_9428;
-        {1'b0, 3'd5, 2'd0} : norm_square = 24'h79_E3C7;
-        {1'b0, 3'd5, 2'd1}, {1'b0, 3'd5, 2'd2} : norm_square = 24'h78_8085;
-        {1'b0, 3'd5, 2'd3} : norm_square = 24'h76_9108;
-        {1'b1, 3'd1, 2'd0} : norm_square = 24'h72_F759;
-        {1'b1, 3'd1, 2'd1}, {1'b1, 3'd1, 2'd2} : norm_square = 24'h71_82E8;
-        {1'b1, 3'd1, 2'd3} : norm_square = 24'h6F_8A90;
-        {1'b1, 3'd2, 2'd0} : norm_square = 24'h75_87F4;
-        {1'b1, 3'd2, 2'd1}, {1'b1, 3'd2, 2'd2} : norm_square = 24'h72_FF2F;
-        {1'b1, 3'd2, 2'd3} : norm_square = 24'h70_EF7D;
-        {1'b1, 3'd3, 2'd0} : norm_square = 24'h77_8DAF;
-        {1'b1, 3'd3, 2'd1}, {1'b1, 3'd3, 2'd2} : norm_square = 24'h75_8C01;
-        {1'b1, 3'd3, 2'd3} : norm_square = 24'h73_8A59;
-        {1'b1, 3'd4, 2'd0} : norm_square = 24'h79_8F68;
-        {1'b1, 3'd4, 2'd1}, {1'b1, 3'd4, 2'd2} : norm_square = 24'h77_91AA;
-        {1'b1, 3'd4, 2'd3} : norm_square = 24'h75_93F4;
-        {1'b1, 3'd5, 2'd0} : norm_square = 24'h7B_8FDD;
-        {1'b1, 3'd5, 2'd1}, {1'b1, 3'd5, 2'd2} : norm_square = 24'h79_9359;
-        {1'b1, 3'd5, 2'd3} : norm_square = 24'h77_96EB;
-        default: norm_square = 24'h80_8000;
-      endcase
-    end
-  endfunction
+  `include "ij2_pcrd_float.vh"
 
   // subband of the block: level, QCD index, step
   assign job_level = (job_q[JOB_RES+:3] == 3'd0) ? cfg_job[IJ2_CFG_LEVELS_LSB+:3] :
@@ -448,7 +259,7 @@ module ij2_pcrd_hull (
         end
       end
       S_EOT: begin
-        if (wr_out_q == 6'd0 && tq_in_ready) begin
+        if (wr_responses_idle && tq_in_ready) begin
           state_d = S_IDLE;
         end
       end
@@ -520,8 +331,7 @@ module ij2_pcrd_hull (
         state_d = S_DRAIN;
       end
       S_DRAIN: begin
-        if (wq_count == 0 && !wr_in_burst_q && !wr_aw_pending_q && rd_left_q == 0 &&
-            rd_flight_q == 6'd0 && !rq_out_valid) begin
+        if (wr_idle && rd_idle) begin
           state_d = S_IDLE;
         end
       end
@@ -566,8 +376,7 @@ module ij2_pcrd_hull (
         out_done_d = 1'b1;
       end
       S_DRAIN: begin
-        if (wq_count == 0 && !wr_in_burst_q && !wr_aw_pending_q && rd_left_q == 0 &&
-            rd_flight_q == 6'd0 && !rq_out_valid) begin
+        if (wr_idle && rd_idle) begin
           out_done_d = 1'b0;
         end
       end
@@ -576,9 +385,8 @@ module ij2_pcrd_hull (
     endcase
   end
 
-  assign job_ready = ((state_q == S_EOT) && (wr_out_q == 6'd0) && tq_in_ready) ||
-      ((state_q == S_DRAIN) && (wq_count == 0) && !wr_in_burst_q && !wr_aw_pending_q &&
-      (rd_left_q == 0) && (rd_flight_q == 6'd0) && !rq_out_valid);
+  assign job_ready = ((state_q == S_EOT) && wr_responses_idle && tq_in_ready) ||
+      ((state_q == S_DRAIN) && wr_idle && rd_idle);
 
   // datapath of the sequencer
   always @(posedge clk) begin
@@ -714,52 +522,19 @@ module ij2_pcrd_hull (
     endcase
   end
 
-  ij2_secded_enc #(
-      .DATA_W(V_W)
-  ) u_stack_enc (
-      .data(stack_wdata),
-      .code(stack_wcode)
-  );
-
-  ij2_ram_sp #(
-      .WIDTH (STACK_CODE_W),
-      .DEPTH (1 << PASS_W),
-      .ADDR_W(PASS_W)
-  ) u_stack (
+  ij2_pcrd_hull_stack u_stack (
       .clk(clk),
+      .rst_n(rst_n),
+      .clear(state_q == S_SETUP1),
       .en(stack_en),
       .we(stack_we),
       .addr(stack_addr),
-      .wdata(stack_wcode),
-      .rdata(stack_rcode)
+      .wdata(stack_wdata),
+      .rdata(stack_rdata),
+      .cor(cor),
+      .unc(stack_unc_q)
   );
 
-  ij2_secded_dec #(
-      .DATA_W(V_W)
-  ) u_stack_dec (
-      .code   (stack_rcode),
-      .data   (stack_rdata),
-      .err_cor(stack_dec_cor),
-      .err_unc(stack_dec_unc)
-  );
-
-  // Mark a block whose stack word cannot be corrected. Every word is read once before the header
-  // is written, so such a block gets an empty hull rather than a header with a damaged segment.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stack_rd_q  <= 1'b0;
-      stack_unc_q <= 1'b0;
-    end else begin
-      stack_rd_q <= stack_en & ~stack_we;
-      if (state_q == S_SETUP1) begin
-        stack_unc_q <= 1'b0;
-      end else if (stack_rd_q && stack_dec_unc) begin
-        stack_unc_q <= 1'b1;
-      end
-    end
-  end
-
-  assign cor = stack_rd_q & stack_dec_cor;
   assign vote_err = state_vote_err | depth_vote_err | read_vote_err | write_vote_err;
 
   // hull area beats: the header, then one segment per hull vertex
@@ -784,144 +559,33 @@ module ij2_pcrd_hull (
     end
   end
 
-
-  // pass record reads, only with room for every beat
-  assign rd_to_page = 9'd256 - {1'b0, rd_addr_q[11:4]};
-  assign rd_burst = ({1'b0, rd_left_q} < 9'd16 && {1'b0, rd_left_q} <= rd_to_page) ?
-      rd_left_q[4:0] : ((rd_to_page < 9'd16) ? rd_to_page[4:0] : 5'd16);
-  assign rd_room = ({1'b0, rq_count} + rd_flight_q + {1'b0, rd_burst} <= RQ_DEPTH);
-  assign mem_ar_valid = (rd_left_q != 0) && rd_room;
-  assign mem_ar_addr = rd_addr_q;
-  assign mem_ar_len = rd_burst[3:0] - 4'd1;
-  assign ar_fire = mem_ar_valid & mem_ar_ready;
-
-  // vote the read counters
-  ij2_vote_bit #(
-      .WIDTH((PASS_W + 1) + 6)
-  ) u_read_vote (
-      .clk(clk),
-      .rst_n(rst_n),
-      .d({rd_left_d, rd_flight_d}),
-      .q({rd_left_q, rd_flight_q}),
-      .err(read_vote_err)
-  );
-
-  // step the read counters
-  always @(*) begin
-    rd_left_d = rd_left_q;
-    rd_flight_d = rd_flight_q;
-    if (state_q == S_SETUP1) begin
-      rd_left_d = {1'b0, npass};
-    end else if (ar_fire) begin
-      rd_left_d = rd_left_q - {{(PASS_W - 4) {1'b0}}, rd_burst};
-    end
-    if (ar_fire && !mem_r_valid) begin
-      rd_flight_d = rd_flight_q + {1'b0, rd_burst};
-    end else if (ar_fire) begin
-      rd_flight_d = rd_flight_q + {1'b0, rd_burst} - 6'd1;
-    end else if (mem_r_valid) begin
-      rd_flight_d = rd_flight_q - 6'd1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (state_q == S_SETUP1) begin
-      rd_addr_q <= slot_addr_q + pass_off_q;
-    end else if (ar_fire) begin
-      rd_addr_q <= rd_addr_q + {23'd0, rd_burst, 4'd0};
-    end
-  end
-
+  // pass record reads
   always @(*) begin
     rq_out_ready = (state_q == S_P_WAIT);
   end
 
-  ij2_fifo #(
-      .WIDTH(85),
-      .DEPTH(RQ_DEPTH)
-  ) u_pass_fifo (
+  ij2_pcrd_hull_rd u_rd (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(mem_r_valid),
-      .in_ready(rq_in_ready),
-      .in_data({mem_r_err, mem_r_data[95:64], mem_r_data[63:32], mem_r_data[LEN_W-1:0]}),
-      .out_valid(rq_out_valid),
-      .out_ready(rq_out_ready),
-      .out_data(rq_out_data),
-      .count(rq_count)
+      .start(state_q == S_SETUP1),
+      .start_addr(slot_addr_q + pass_off_q),
+      .npass(npass),
+      .idle(rd_idle),
+      .rec_valid(rq_out_valid),
+      .rec_ready(rq_out_ready),
+      .rec_data(rq_out_data),
+      .mem_ar_valid(mem_ar_valid),
+      .mem_ar_ready(mem_ar_ready),
+      .mem_ar_addr(mem_ar_addr),
+      .mem_ar_len(mem_ar_len),
+      .mem_r_valid(mem_r_valid),
+      .mem_r_data(mem_r_data),
+      .mem_r_last(mem_r_last),
+      .mem_r_err(mem_r_err),
+      .vote_err(read_vote_err)
   );
 
-  // hull writes in bursts of up to 16 beats
-  ij2_fifo #(
-      .WIDTH(IJ2_DATA_W),
-      .DEPTH(WQ_DEPTH)
-  ) u_hull_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(wq_in_valid & wq_in_ready),
-      .in_ready(wq_in_ready),
-      .in_data(wq_in_data),
-      .out_valid(wq_out_valid),
-      .out_ready(mem_w_valid & mem_w_ready),
-      .out_data(wq_out_data),
-      .count(wq_count)
-  );
-
-  assign wr_to_page = 9'd256 - {1'b0, wr_addr_q[11:4]};
-  assign wr_burst_max = (wr_to_page < 9'd16) ? wr_to_page[4:0] : 5'd16;
-  assign wr_burst_len = (wq_count < wr_burst_max) ? wq_count : wr_burst_max;
-  assign wr_can_issue = !wr_in_burst_q && !wr_aw_pending_q && (wr_out_q < 6'd16) &&
-      ((wq_count >= wr_burst_max) || ((out_done_q || state_q == S_DRAIN) && wq_count != 0));
-
-  assign mem_aw_valid = wr_aw_pending_q;
-  assign mem_aw_addr = wr_addr_q;
-  assign mem_aw_len = wr_burst_q[3:0] - 4'd1;
-  assign mem_w_valid = wr_in_burst_q & wq_out_valid;
-  assign mem_w_data = wq_out_data;
-  assign mem_w_last = (wr_beat_q + 5'd1 == wr_burst_q);
-
-  // vote the write burst control
-  ij2_vote_bit #(
-      .WIDTH(18)
-  ) u_write_vote (
-      .clk(clk),
-      .rst_n(rst_n),
-      .d({wr_aw_pending_d, wr_in_burst_d, wr_burst_d, wr_beat_d, wr_out_d}),
-      .q({wr_aw_pending_q, wr_in_burst_q, wr_burst_q, wr_beat_q, wr_out_q}),
-      .err(write_vote_err)
-  );
-
-  // step the write burst control
-  always @(*) begin
-    wr_aw_pending_d = wr_aw_pending_q;
-    wr_in_burst_d = wr_in_burst_q;
-    wr_burst_d = wr_burst_q;
-    wr_beat_d = wr_beat_q;
-    wr_out_d = wr_out_q;
-    if (wr_can_issue) begin
-      wr_aw_pending_d = 1'b1;
-      wr_burst_d = wr_burst_len;
-    end
-    if (wr_aw_pending_q && mem_aw_ready) begin
-      wr_aw_pending_d = 1'b0;
-      wr_in_burst_d = 1'b1;
-      wr_beat_d = 5'd0;
-    end
-    if (mem_w_valid && mem_w_ready) begin
-      wr_beat_d = wr_beat_q + 5'd1;
-      if (wr_beat_q + 5'd1 == wr_burst_q) begin
-        wr_in_burst_d = 1'b0;
-      end
-    end
-    if (mem_aw_valid && mem_aw_ready && !mem_b_valid) begin
-      wr_out_d = wr_out_q + 6'd1;
-    end else if (mem_b_valid && !(mem_aw_valid && mem_aw_ready)) begin
-      wr_out_d = wr_out_q - 6'd1;
-    end
-  end
-
-  // A write response can come back after the next block has started, so each burst keeps the
-  // block it belongs to until its response.
+  // hull writes
   assign burst_tag_in = {
     job_q[JOB_BANK],
     job_q[JOB_K+:IJ2_DESC_BLK_W],
@@ -931,34 +595,35 @@ module ij2_pcrd_hull (
     job_q[JOB_BAND+:2]
   };
 
-  ij2_fifo #(
-      .WIDTH(TAG_W),
-      .DEPTH(16)
-  ) u_burst_tag_fifo (
+  ij2_pcrd_hull_wr u_wr (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(mem_aw_valid & mem_aw_ready),
-      .in_ready(burst_tag_ready),
-      .in_data(burst_tag_in),
-      .out_valid(burst_tag_valid),
-      .out_ready(mem_b_valid),
-      .out_data(burst_tag),
-      .count(burst_tag_count)
+      .start(state_q == S_SETUP1),
+      .start_addr(slot_addr_q + hull_off_q),
+      .block_tag(burst_tag_in),
+      .flush(out_done_q || state_q == S_DRAIN),
+      .idle(wr_idle),
+      .responses_idle(wr_responses_idle),
+      .beat_valid(wq_in_valid),
+      .beat_ready(wq_in_ready),
+      .beat_data(wq_in_data),
+      .fail_valid(wr_fail_valid),
+      .fail_tag(burst_tag),
+      .mem_aw_valid(mem_aw_valid),
+      .mem_aw_ready(mem_aw_ready),
+      .mem_aw_addr(mem_aw_addr),
+      .mem_aw_len(mem_aw_len),
+      .mem_w_valid(mem_w_valid),
+      .mem_w_ready(mem_w_ready),
+      .mem_w_data(mem_w_data),
+      .mem_w_last(mem_w_last),
+      .mem_b_valid(mem_b_valid),
+      .mem_b_err(mem_b_err),
+      .vote_err(write_vote_err)
   );
 
-  // reset the address, because it feeds the burst-size logic behind mem_aw_valid
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_addr_q <= {IJ2_ADDR_W{1'b0}};
-    end else if (state_q == S_SETUP1) begin
-      wr_addr_q <= slot_addr_q + hull_off_q;
-    end else if (wr_aw_pending_q && mem_aw_ready) begin
-      wr_addr_q <= wr_addr_q + {23'd0, wr_burst_q, 4'd0};
-    end
-  end
-
   // finished tiles wait here for the allocator
-  assign tq_in_valid = (state_q == S_EOT) && (wr_out_q == 6'd0);
+  assign tq_in_valid = (state_q == S_EOT) && wr_responses_idle;
   assign tq_in_data = {
     job_q[JOB_LOSSY],
     IJ2_TMSG_EMIT,
@@ -1002,7 +667,7 @@ module ij2_pcrd_hull (
     end else if (state_q == S_O_HDR && wq_in_ready && stack_unc_q) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_DETAIL_LSB+:3] = 3'd6;
-    end else if (mem_b_valid && mem_b_err) begin
+    end else if (wr_fail_valid) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_DETAIL_LSB+:2] = 2'd3;
       ev_in_data[IJ2_EV_BAND_LSB+:2] = burst_tag[TAG_BAND+:2];
@@ -1042,16 +707,10 @@ module ij2_pcrd_hull (
     1'b0,
     cfg_glb,
     cfg_job,
-    mem_r_last,
-    mem_r_data,
-    rq_in_ready,
     tq_count,
     ev_count,
     out_vertex_q,
-    step_square,
-    burst_tag_ready,
-    burst_tag_valid,
-    burst_tag_count
+    step_square
   };
 
 endmodule

@@ -54,6 +54,9 @@ rtl/ij2_mq.v
 rtl/ij2_engine.v
 rtl/ij2_pcrd_port.v
 rtl/ij2_pcrd_ret.v
+rtl/ij2_pcrd_hull_rd.v
+rtl/ij2_pcrd_hull_wr.v
+rtl/ij2_pcrd_hull_stack.v
 rtl/ij2_pcrd_hull.v
 rtl/ij2_pcrd_pass.v
 rtl/ij2_pcrd_locate.v

@@ -309,8 +309,8 @@ module tb_pcrd_rate;
       vote_err_count[1] += int'(u_pcrd.u_ret.u_count_vote.err);
       vote_err_count[2] += int'(u_pcrd.u_hull.u_state_vote.err);
       vote_err_count[3] += int'(u_pcrd.u_hull.u_depth_vote.err);
-      vote_err_count[4] += int'(u_pcrd.u_hull.u_read_vote.err);
-      vote_err_count[5] += int'(u_pcrd.u_hull.u_write_vote.err);
+      vote_err_count[4] += int'(u_pcrd.u_hull.u_rd.u_read_vote.err);
+      vote_err_count[5] += int'(u_pcrd.u_hull.u_wr.u_write_vote.err);
       vote_err_count[6] += int'(u_pcrd.u_alloc.u_state_vote.err);
       vote_err_count[7] += int'(u_pcrd.u_alloc.u_control_vote.err);
       vote_err_count[8] += int'(u_pcrd.u_alloc.u_pass.u_issue_vote.err);
@@ -326,7 +326,7 @@ module tb_pcrd_rate;
           u_pcrd.u_hull.pass_q + 7'd1 == u_pcrd.u_hull.npass);
     @(negedge clk);
     for (int b = 0; b < bits; b++) begin
-      u_pcrd.u_hull.u_stack.g_macro.g_row[0].g_col[1].g_kind.u_macro.mem_q[1][b] ^= 1'b1;
+      u_pcrd.u_hull.u_stack.u_stack.g_macro.g_row[0].g_col[1].g_kind.u_macro.mem_q[1][b] ^= 1'b1;
     end
     $display("tb_pcrd_rate: %0d bits of hull stack word 1 of block %0d flipped, cycle %0d", bits,
              k, cycle);
@@ -357,9 +357,9 @@ module tb_pcrd_rate;
     @(negedge clk);
     u_pcrd.u_hull.u_depth_vote.copy_c_q[3] ^= 1'b1;
     @(negedge clk);
-    u_pcrd.u_hull.u_read_vote.copy_a_q[2] ^= 1'b1;
+    u_pcrd.u_hull.u_rd.u_read_vote.copy_a_q[2] ^= 1'b1;
     @(negedge clk);
-    u_pcrd.u_hull.u_write_vote.copy_b_q[4] ^= 1'b1;
+    u_pcrd.u_hull.u_wr.u_write_vote.copy_b_q[4] ^= 1'b1;
     wait (u_pcrd.u_alloc.state_q == u_pcrd.u_alloc.A_SEARCH);
     @(negedge clk);
     u_pcrd.u_alloc.u_state_vote.copy_c_q[2] ^= 1'b1;

@@ -61,6 +61,16 @@ localparam [1:0] IJ2_PCRD_RUN_COUNTS = 2'd0;
 localparam [1:0] IJ2_PCRD_RUN_SEARCH = 2'd1;
 localparam [1:0] IJ2_PCRD_RUN_COMMIT = 2'd2;
 
+// rate allocation words: hull job, pass record entry, hull vertex, hull write tag, block
+// summary, records in flight, search target
+localparam IJ2_PCRD_JOB_W = 122;
+localparam IJ2_PCRD_PREC_W = 85;
+localparam IJ2_PCRD_VERTEX_W = 167;
+localparam IJ2_PCRD_HTAG_W = 31;
+localparam IJ2_PCRD_SUM_W = 66;
+localparam IJ2_PCRD_OUT_W = 4;
+localparam IJ2_PCRD_ADJ_W = 30;
+
 // subbands
 localparam IJ2_SB_LL = 2'd0;
 localparam IJ2_SB_HL = 2'd1;
