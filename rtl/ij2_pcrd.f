@@ -6,6 +6,8 @@ rtl/ij2_pcrd_hull_rd.v
 rtl/ij2_pcrd_hull_wr.v
 rtl/ij2_pcrd_hull_stack.v
 rtl/ij2_pcrd_hull.v
+rtl/ij2_pcrd_pass_sum.v
+rtl/ij2_pcrd_pass_rec.v
 rtl/ij2_pcrd_pass.v
 rtl/ij2_pcrd_locate.v
 rtl/ij2_pcrd_alloc.v

@@ -1,56 +1,64 @@
 // Rate allocation passes over the hull segments
 
-module ij2_pcrd_pass (
-    clk,
-    rst_n,
-    run_go,
-    run_kind,
-    run_all,
-    run_layer,
-    cand_keys,
-    fill_en,
-    floor_self,
-    slack_init,
-    hdr_base,
-    nblocks,
-    hull_base,
-    rec_base,
-    pk_bytes,
-    run_busy,
-    estimates,
-    room,
-    next_cost,
-    round_took,
-    added_blocks,
-    writes_idle,
-    hdr_err_valid,
-    hdr_err_block,
-    rec_err_valid,
-    sum_unc_valid,
-    sum_unc_block,
-    cor,
-    vote_err,
-    mem_ar_valid,
-    mem_ar_ready,
-    mem_ar_addr,
-    mem_ar_len,
-    mem_r_valid,
-    mem_r_data,
-    mem_r_last,
-    mem_r_err,
-    mem_aw_valid,
-    mem_aw_ready,
-    mem_aw_addr,
-    mem_aw_len,
-    mem_w_valid,
-    mem_w_ready,
-    mem_w_data,
-    mem_w_last,
-    mem_b_valid,
-    mem_b_err
-);
+`include "ij2_defs_unit.vh"
 
-  `include "ij2_defs.vh"
+module ij2_pcrd_pass (
+    input wire clk,
+    input wire rst_n,
+
+    // pass settings, held for the whole pass
+    input wire run_go,
+    input wire [1:0] run_kind,
+    input wire run_all,
+    input wire [2:0] run_layer,
+    input wire [IJ2_PCRD_CANDS*IJ2_PCRD_KEY_W-1:0] cand_keys,
+    input wire fill_en,
+    input wire floor_self,
+    input wire [31:0] slack_init,
+    input wire [15:0] hdr_base,
+    input wire [IJ2_DESC_BLK_W-1:0] nblocks,
+    input wire [IJ2_ADDR_W-1:0] hull_base,
+    input wire [IJ2_ADDR_W-1:0] rec_base,
+    input wire [7:0] pk_bytes,
+
+    // results
+    output wire run_busy,
+    output wire [IJ2_PCRD_CANDS*32-1:0] estimates,
+    output wire [31:0] room,
+    output wire [31:0] next_cost,
+    output wire round_took,
+    output wire [IJ2_DESC_BLK_W:0] added_blocks,
+    output wire writes_idle,
+    output wire hdr_err_valid,
+    output wire [IJ2_DESC_BLK_W-1:0] hdr_err_block,
+    output wire rec_err_valid,
+    output wire sum_unc_valid,
+    output wire [IJ2_DESC_BLK_W-1:0] sum_unc_block,
+    output wire cor,
+    output wire vote_err,
+
+    // hull reads
+    output wire mem_ar_valid,
+    input wire mem_ar_ready,
+    output wire [IJ2_ADDR_W-1:0] mem_ar_addr,
+    output wire [IJ2_LEN_W-1:0] mem_ar_len,
+    input wire mem_r_valid,
+    input wire [IJ2_DATA_W-1:0] mem_r_data,
+    input wire mem_r_last,
+    input wire mem_r_err,
+
+    // layer record writes
+    output wire mem_aw_valid,
+    input wire mem_aw_ready,
+    output wire [IJ2_ADDR_W-1:0] mem_aw_addr,
+    output wire [IJ2_LEN_W-1:0] mem_aw_len,
+    output wire mem_w_valid,
+    input wire mem_w_ready,
+    output wire [IJ2_DATA_W-1:0] mem_w_data,
+    output wire mem_w_last,
+    input wire mem_b_valid,
+    input wire mem_b_err
+);
 
   localparam K_W = IJ2_DESC_BLK_W;
   localparam LEN_W = IJ2_RES_LEN_W;
@@ -66,69 +74,12 @@ module ij2_pcrd_pass (
   localparam B_PASS = 7;
   localparam B_LEN = 14;
   localparam B_CRC = 34;
-  localparam BLK_W = 66;
-  localparam BLK_CODE_W = BLK_W + $clog2(BLK_W + $clog2(BLK_W) + 1) + 1;
+  localparam BLK_W = IJ2_PCRD_SUM_W;
 
   // marker of a block whose segments are on the way
   localparam M_K = 0;
   localparam M_COUNT = K_W;
   localparam M_W = K_W + PASS_W;
-
-  input wire clk;
-  input wire rst_n;
-
-  // pass settings, held for the whole pass
-  input wire run_go;
-  input wire [1:0] run_kind;
-  input wire run_all;
-  input wire [2:0] run_layer;
-  input wire [IJ2_PCRD_CANDS*IJ2_PCRD_KEY_W-1:0] cand_keys;
-  input wire fill_en;
-  input wire floor_self;
-  input wire [31:0] slack_init;
-  input wire [15:0] hdr_base;
-  input wire [IJ2_DESC_BLK_W-1:0] nblocks;
-  input wire [IJ2_ADDR_W-1:0] hull_base;
-  input wire [IJ2_ADDR_W-1:0] rec_base;
-  input wire [7:0] pk_bytes;
-
-  // results
-  output wire run_busy;
-  output wire [IJ2_PCRD_CANDS*32-1:0] estimates;
-  output wire [31:0] room;
-  output wire [31:0] next_cost;
-  output wire round_took;
-  output wire [IJ2_DESC_BLK_W:0] added_blocks;
-  output wire writes_idle;
-  output wire hdr_err_valid;
-  output wire [IJ2_DESC_BLK_W-1:0] hdr_err_block;
-  output wire rec_err_valid;
-  output wire sum_unc_valid;
-  output wire [IJ2_DESC_BLK_W-1:0] sum_unc_block;
-  output wire cor;
-  output wire vote_err;
-
-  // hull reads
-  output wire mem_ar_valid;
-  input wire mem_ar_ready;
-  output wire [IJ2_ADDR_W-1:0] mem_ar_addr;
-  output wire [IJ2_LEN_W-1:0] mem_ar_len;
-  input wire mem_r_valid;
-  input wire [IJ2_DATA_W-1:0] mem_r_data;
-  input wire mem_r_last;
-  input wire mem_r_err;
-
-  // layer record writes
-  output wire mem_aw_valid;
-  input wire mem_aw_ready;
-  output wire [IJ2_ADDR_W-1:0] mem_aw_addr;
-  output wire [IJ2_LEN_W-1:0] mem_aw_len;
-  output wire mem_w_valid;
-  input wire mem_w_ready;
-  output wire [IJ2_DATA_W-1:0] mem_w_data;
-  output wire mem_w_last;
-  input wire mem_b_valid;
-  input wire mem_b_err;
 
   // issue side
   wire [K_W:0] iss_k_q;
@@ -165,14 +116,6 @@ module ij2_pcrd_pass (
   reg [K_W-1:0] blk_addr;
   reg [BLK_W-1:0] blk_wdata;
   wire [BLK_W-1:0] blk_rdata;
-  wire [BLK_W-1:0] blk_dec_data;
-  wire [BLK_CODE_W-1:0] blk_wcode;
-  wire [BLK_CODE_W-1:0] blk_rcode;
-  wire blk_dec_cor;
-  wire blk_dec_unc;
-  reg blk_rd_q;
-  reg [K_W-1:0] blk_rd_k_q;
-  reg sum_unc_seen_q;
 
   // markers of blocks with segments in flight
   reg mq_in_valid;
@@ -253,12 +196,8 @@ module ij2_pcrd_pass (
   // layer record writes
   reg rq_in_valid;
   reg [IJ2_ADDR_W+96-1:0] rq_in_data;
-  wire rq_in_ready;
-  wire rq_out_valid;
-  wire [IJ2_ADDR_W+96-1:0] rq_out_data;
   wire [$clog2(16):0] rq_count;
-  reg wr_aw_done_q;
-  reg [5:0] wr_out_q;
+  wire rec_idle;
   wire rec_done_valid;
   wire direct_record;
   integer cand;
@@ -276,49 +215,18 @@ module ij2_pcrd_pass (
   assign next_cost = next_cost_q;
   assign round_took = round_took_q;
   assign added_blocks = sum_blocks_q[0];
-  assign writes_idle = (wr_out_q == 6'd0) && !rq_out_valid;
+  assign writes_idle = rec_idle;
   assign hdr_err_valid = (run_kind == RUN_COUNTS) && mem_r_valid && mem_r_err;
   assign hdr_err_block = count_k_q;
   assign rec_err_valid = mem_b_valid && mem_b_err;
 
-  // The float helper keeps only the top bits of its aligned value.
-  /* verilator lint_off UNUSEDSIGNAL */
-
-  // a 36-bit product scaled by 2^(e - 128), as {e, m}
-  function [23:0] float36;
-    input [35:0] value;
-    input [7:0] exponent;
-    integer bit_index;
-    reg [5:0] lead;
-    reg [35:0] aligned;
-    reg [9:0] result;
-    begin
-      lead = 6'd0;
-      for (bit_index = 0; bit_index < 36; bit_index = bit_index + 1) begin
-        if (value[bit_index]) lead = bit_index[5:0];
-      end
-      aligned = value << (6'd35 - lead);
-      result  = {2'd0, exponent} + {4'd0, lead} - 10'd15;
-      if (value == 36'd0) begin
-        float36 = 24'd0;
-      end else if (result[9] || result == 10'd0) begin
-        float36 = {8'd1, aligned[35:20]};
-      end else if (result[8]) begin
-        float36 = {8'hFF, 16'hFFFF};
-      end else begin
-        float36 = {result[7:0], aligned[35:20]};
-      end
-    end
-  endfunction
-
-  /* verilator lint_on UNUSEDSIGNAL */
+  `include "ij2_pcrd_float.vh"
 
   // a pass is busy while any of its beats or records is on the way
   assign run_busy = iss_busy_q || iss_blk_valid_q || iss_seg_busy_q ||
       (pend_q != {(K_W + 1) {1'b0}}) || (flight_q != 8'd0) || r0_valid_q || s1_valid_q ||
       s2_valid_q ||
-      cons_done_valid ||
-      rq_out_valid || (wr_out_q != 6'd0);
+      cons_done_valid || !rec_idle;
 
   // issue side: one block summary a cycle, then the block's segment reads
   assign iss_to_page = 9'd256 - {1'b0, iss_addr_q[11:4]};
@@ -489,62 +397,19 @@ module ij2_pcrd_pass (
     end
   end
 
-  ij2_secded_enc #(
-      .DATA_W(BLK_W)
-  ) u_block_enc (
-      .data(blk_wdata),
-      .code(blk_wcode)
-  );
-
-  ij2_ram_sp #(
-      .WIDTH (BLK_CODE_W),
-      .DEPTH (1 << K_W),
-      .ADDR_W(K_W)
-  ) u_block_ram (
+  ij2_pcrd_pass_sum u_sum (
       .clk(clk),
+      .rst_n(rst_n),
+      .clear(run_go && run_kind == RUN_COUNTS),
       .en(blk_en),
       .we(blk_we),
       .addr(blk_addr),
-      .wdata(blk_wcode),
-      .rdata(blk_rcode)
+      .wdata(blk_wdata),
+      .rdata(blk_rdata),
+      .cor(cor),
+      .lost_valid(sum_unc_valid),
+      .lost_block(sum_unc_block)
   );
-
-  ij2_secded_dec #(
-      .DATA_W(BLK_W)
-  ) u_block_dec (
-      .code   (blk_rcode),
-      .data   (blk_dec_data),
-      .err_cor(blk_dec_cor),
-      .err_unc(blk_dec_unc)
-  );
-
-  // A summary that cannot be corrected reads as zero, so the block has no segments and no passes.
-  assign blk_rdata = blk_dec_unc ? {BLK_W{1'b0}} : blk_dec_data;
-
-  // track summary reads, log the first lost summary of a tile
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      blk_rd_q <= 1'b0;
-      sum_unc_seen_q <= 1'b0;
-    end else begin
-      blk_rd_q <= blk_en & ~blk_we;
-      if (run_go && run_kind == RUN_COUNTS) begin
-        sum_unc_seen_q <= 1'b0;
-      end else if (blk_rd_q && blk_dec_unc) begin
-        sum_unc_seen_q <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (blk_en && !blk_we) begin
-      blk_rd_k_q <= blk_addr;
-    end
-  end
-
-  assign cor = blk_rd_q & blk_dec_cor;
-  assign sum_unc_valid = blk_rd_q & blk_dec_unc & ~sum_unc_seen_q;
-  assign sum_unc_block = blk_rd_k_q;
 
   // segment test: distortion against threshold times length, one beat a cycle
   assign mq_out_ready = (run_kind != RUN_COUNTS) && mem_r_valid &&
@@ -770,46 +635,23 @@ module ij2_pcrd_pass (
     end
   end
 
-  ij2_fifo #(
-      .WIDTH(IJ2_ADDR_W + 96),
-      .DEPTH(16)
-  ) u_record_fifo (
+  ij2_pcrd_pass_rec u_rec (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(rq_in_valid),
-      .in_ready(rq_in_ready),
-      .in_data(rq_in_data),
-      .out_valid(rq_out_valid),
-      .out_ready(mem_w_valid & mem_w_ready),
-      .out_data(rq_out_data),
-      .count(rq_count)
+      .rec_valid(rq_in_valid),
+      .rec_data(rq_in_data),
+      .count(rq_count),
+      .idle(rec_idle),
+      .mem_aw_valid(mem_aw_valid),
+      .mem_aw_ready(mem_aw_ready),
+      .mem_aw_addr(mem_aw_addr),
+      .mem_aw_len(mem_aw_len),
+      .mem_w_valid(mem_w_valid),
+      .mem_w_ready(mem_w_ready),
+      .mem_w_data(mem_w_data),
+      .mem_w_last(mem_w_last),
+      .mem_b_valid(mem_b_valid)
   );
-
-  // one single-beat burst per record
-  assign mem_aw_valid = rq_out_valid && !wr_aw_done_q && (wr_out_q < 6'd16);
-  assign mem_aw_addr  = rq_out_data[96+:IJ2_ADDR_W];
-  assign mem_aw_len   = 4'd0;
-  assign mem_w_valid  = rq_out_valid && wr_aw_done_q;
-  assign mem_w_data   = {32'd0, rq_out_data[95:0]};
-  assign mem_w_last   = 1'b1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_aw_done_q <= 1'b0;
-      wr_out_q <= 6'd0;
-    end else begin
-      if (mem_aw_valid && mem_aw_ready) begin
-        wr_aw_done_q <= 1'b1;
-      end else if (mem_w_valid && mem_w_ready) begin
-        wr_aw_done_q <= 1'b0;
-      end
-      if (mem_aw_valid && mem_aw_ready && !mem_b_valid) begin
-        wr_out_q <= wr_out_q + 6'd1;
-      end else if (mem_b_valid && !(mem_aw_valid && mem_aw_ready)) begin
-        wr_out_q <= wr_out_q - 6'd1;
-      end
-    end
-  end
 
   // Fields and status this module leaves unused, gathered for the linter.
   wire unused_inputs = &{
@@ -819,7 +661,6 @@ module ij2_pcrd_pass (
     mq_count,
     rq_count,
     mq_out_valid,
-    rq_in_ready,
     r0_data_q[31:20],
     r0_data_q[71]
   };

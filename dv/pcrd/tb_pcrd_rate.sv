@@ -337,7 +337,7 @@ module tb_pcrd_rate;
     wait (u_pcrd.u_alloc.state_q == u_pcrd.u_alloc.A_LAYER);
     @(negedge clk);
     for (int b = 0; b < bits; b++) begin
-      u_pcrd.u_alloc.u_pass.u_block_ram.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[k][b] ^=
+      u_pcrd.u_alloc.u_pass.u_sum.u_block_ram.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[k][b] ^=
           1'b1;
     end
     $display("tb_pcrd_rate: %0d bits of the summary of block %0d flipped, cycle %0d", bits, k,
