@@ -1,41 +1,55 @@
 // Retirement side of rate allocation
 
-module ij2_pcrd_ret (
-    clk,
-    rst_n,
-    cfg_frame,
-    cfg_glb,
-    disp_ret_valid,
-    disp_ret_ready,
-    disp_ret_data,
-    reenc_valid,
-    reenc_ready,
-    reenc_data,
-    zero_valid,
-    zero_ready,
-    zero_data,
-    zero_done,
-    job_valid,
-    job_ready,
-    job_data,
-    mem_aw_valid,
-    mem_aw_ready,
-    mem_aw_addr,
-    mem_aw_len,
-    mem_w_valid,
-    mem_w_ready,
-    mem_w_data,
-    mem_w_last,
-    mem_b_valid,
-    mem_b_err,
-    ev_valid,
-    ev_ready,
-    ev_data,
-    out_count,
-    vote_err
-);
+`include "ij2_defs_unit.vh"
 
-  `include "ij2_defs.vh"
+module ij2_pcrd_ret (
+    input wire clk,
+    input wire rst_n,
+
+    // configuration
+    input wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame,
+    input wire [IJ2_GLB_W-1:0] cfg_glb,
+
+    // retired blocks and end-of-tile tokens
+    input wire disp_ret_valid,
+    output wire disp_ret_ready,
+    input wire [IJ2_RET_W-1:0] disp_ret_data,
+
+    // re-encode requests seen on their way to the dispatcher
+    input wire reenc_valid,
+    input wire reenc_ready,
+    input wire [IJ2_DESC_W-1:0] reenc_data,
+
+    // zero-pass rewrite of a block that failed again after its re-encode
+    input wire zero_valid,
+    output wire zero_ready,
+    input wire [IJ2_DESC_W-1:0] zero_data,
+    output wire zero_done,
+
+    // hull jobs and tile ends, in retirement order
+    output wire job_valid,
+    input wire job_ready,
+    output wire [IJ2_PCRD_JOB_W-1:0] job_data,
+
+    // record writes
+    output wire mem_aw_valid,
+    input wire mem_aw_ready,
+    output wire [IJ2_ADDR_W-1:0] mem_aw_addr,
+    output wire [IJ2_LEN_W-1:0] mem_aw_len,
+    output wire mem_w_valid,
+    input wire mem_w_ready,
+    output wire [IJ2_DATA_W-1:0] mem_w_data,
+    output wire mem_w_last,
+    input wire mem_b_valid,
+    input wire mem_b_err,
+
+    // events
+    output wire ev_valid,
+    input wire ev_ready,
+    output wire [IJ2_EV_W-1:0] ev_data,
+    output wire [IJ2_PCRD_OUT_W-1:0] out_count,
+    output wire vote_err
+);
 
   // job word shared with the hull builder and the allocator
   localparam JOB_EOT = 0;
@@ -52,54 +66,7 @@ module ij2_pcrd_ret (
   localparam JOB_NPASS = 63;
   localparam JOB_LEN = 70;
   localparam JOB_CRC = 90;
-  localparam JOB_W = 122;
-
-  input wire clk;
-  input wire rst_n;
-
-  // configuration
-  input wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame;
-  input wire [IJ2_GLB_W-1:0] cfg_glb;
-
-  // retired blocks and end-of-tile tokens
-  input wire disp_ret_valid;
-  output wire disp_ret_ready;
-  input wire [IJ2_RET_W-1:0] disp_ret_data;
-
-  // re-encode requests seen on their way to the dispatcher
-  input wire reenc_valid;
-  input wire reenc_ready;
-  input wire [IJ2_DESC_W-1:0] reenc_data;
-
-  // zero-pass rewrite of a block that failed again after its re-encode
-  input wire zero_valid;
-  output wire zero_ready;
-  input wire [IJ2_DESC_W-1:0] zero_data;
-  output wire zero_done;
-
-  // hull jobs and tile ends, in retirement order
-  output wire job_valid;
-  input wire job_ready;
-  output wire [JOB_W-1:0] job_data;
-
-  // record writes
-  output wire mem_aw_valid;
-  input wire mem_aw_ready;
-  output wire [IJ2_ADDR_W-1:0] mem_aw_addr;
-  output wire [IJ2_LEN_W-1:0] mem_aw_len;
-  output wire mem_w_valid;
-  input wire mem_w_ready;
-  output wire [IJ2_DATA_W-1:0] mem_w_data;
-  output wire mem_w_last;
-  input wire mem_b_valid;
-  input wire mem_b_err;
-
-  // events
-  output wire ev_valid;
-  input wire ev_ready;
-  output wire [IJ2_EV_W-1:0] ev_data;
-  output wire [3:0] out_count;
-  output wire vote_err;
+  localparam JOB_W = IJ2_PCRD_JOB_W;
 
   // record writer states
   localparam [2:0] ST_IDLE = 3'd0;
@@ -115,7 +82,7 @@ module ij2_pcrd_ret (
   localparam TAG_W = JOB_W + 2;
 
   localparam OUTSTANDING_MAX = 8;
-  localparam OUT_W = 4;
+  localparam OUT_W = IJ2_PCRD_OUT_W;
   localparam JOB_DEPTH = 16;
   localparam EV_QUEUE_DEPTH = 4;
   localparam BEAT_W = 4;
