@@ -77,6 +77,6 @@ bind ij2_pcrd ij2_pcrd_chk u_chk (
     .ret_out_count(u_ret.out_count_q),
     .hull_tile(u_hull.tq_in_valid),
     .hull_out_count(u_hull.u_wr.wr_out_q),
-    .alloc_out_count(u_alloc.u_pass.u_rec.wr_out_q),
+    .alloc_out_count(u_alloc.u_run.u_pass.u_rec.wr_out_q),
     .alloc_size_request(u_alloc.pcrd_tile_valid && u_alloc.size_mode_q)
 );

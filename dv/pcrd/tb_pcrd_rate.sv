@@ -313,7 +313,7 @@ module tb_pcrd_rate;
       vote_err_count[5] += int'(u_pcrd.u_hull.u_wr.u_write_vote.err);
       vote_err_count[6] += int'(u_pcrd.u_alloc.u_state_vote.err);
       vote_err_count[7] += int'(u_pcrd.u_alloc.u_control_vote.err);
-      vote_err_count[8] += int'(u_pcrd.u_alloc.u_pass.u_issue_vote.err);
+      vote_err_count[8] += int'(u_pcrd.u_alloc.u_run.u_pass.u_issue_vote.err);
     end
   end
 
@@ -337,7 +337,7 @@ module tb_pcrd_rate;
     wait (u_pcrd.u_alloc.state_q == u_pcrd.u_alloc.A_LAYER);
     @(negedge clk);
     for (int b = 0; b < bits; b++) begin
-      u_pcrd.u_alloc.u_pass.u_sum.u_block_ram.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[k][b] ^=
+      u_pcrd.u_alloc.u_run.u_pass.u_sum.u_block_ram.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[k][b] ^=
           1'b1;
     end
     $display("tb_pcrd_rate: %0d bits of the summary of block %0d flipped, cycle %0d", bits, k,
@@ -366,7 +366,7 @@ module tb_pcrd_rate;
     @(negedge clk);
     u_pcrd.u_alloc.u_control_vote.copy_a_q[9] ^= 1'b1;
     repeat (20) @(negedge clk);
-    u_pcrd.u_alloc.u_pass.u_issue_vote.copy_a_q[14] ^= 1'b1;
+    u_pcrd.u_alloc.u_run.u_pass.u_issue_vote.copy_a_q[14] ^= 1'b1;
     $display("tb_pcrd_rate: one copy of every voter flipped, cycle %0d", cycle);
   endtask
 

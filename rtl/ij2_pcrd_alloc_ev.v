@@ -1,0 +1,120 @@
+// Allocation events
+
+`include "ij2_defs_unit.vh"
+
+module ij2_pcrd_alloc_ev (
+    input wire clk,
+    input wire rst_n,
+    input wire [IJ2_TMSG_W-1:0] tile_msg,
+
+    // block lookup, started once a tile
+    input wire locate_start,
+    input wire [IJ2_TILE_DIM_W-1:0] tile_w,
+    input wire [IJ2_TILE_DIM_W-1:0] tile_h,
+    input wire [IJ2_LEVEL_W-1:0] levels,
+    output wire locate_busy,
+
+    // budget below the empty tile-part
+    input wire low_valid,
+    input wire [2:0] low_layer,
+    output wire ready,
+
+    // lost hull headers, failed record writes, lost block summaries
+    input wire hdr_err_valid,
+    input wire [IJ2_DESC_BLK_W-1:0] hdr_err_block,
+    input wire rec_err_valid,
+    input wire sum_unc_valid,
+    input wire [IJ2_DESC_BLK_W-1:0] sum_unc_block,
+
+    output wire ev_valid,
+    input wire ev_ready,
+    output wire [IJ2_EV_W-1:0] ev_data,
+    output wire vote_err
+);
+
+  localparam K_W = IJ2_DESC_BLK_W;
+
+  reg ev_in_valid;
+  reg [IJ2_EV_W-1:0] ev_in_data;
+  wire [$clog2(4):0] ev_count;
+  reg [15:0] ev_lost_q;
+  wire [K_W-1:0] ev_block;
+  wire [2:0] ev_res;
+  wire [1:0] ev_sb;
+
+  // resolution and subband of a logged block
+  ij2_pcrd_locate u_locate (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(locate_start),
+      .tile_w(tile_w),
+      .tile_h(tile_h),
+      .levels(levels),
+      .busy(locate_busy),
+      .block(ev_block),
+      .res(ev_res),
+      .orient(ev_sb),
+      .vote_err(vote_err)
+  );
+
+  assign ev_block = hdr_err_valid ? hdr_err_block : sum_unc_block;
+
+  // build the event
+  always @(*) begin
+    ev_in_valid = 1'b0;
+    ev_in_data = {IJ2_EV_W{1'b0}};
+    ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_PCRD_MERR;
+    ev_in_data[IJ2_EV_BAND_LSB+:2] = tile_msg[IJ2_TMSG_BAND_LSB+:2];
+    ev_in_data[IJ2_EV_TILE_LSB+:IJ2_TILE_IDX_W] = tile_msg[IJ2_TMSG_TILE_LSB+:IJ2_TILE_IDX_W];
+    ev_in_data[IJ2_EV_ENG_LSB+:4] = IJ2_EV_ENG_NONE;
+    ev_in_data[IJ2_EV_BANK_LSB] = tile_msg[IJ2_TMSG_BANK_LSB];
+    if (low_valid) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_BUDGET_LOW;
+      ev_in_data[IJ2_EV_DETAIL_LSB+:3] = low_layer;
+    end else if (hdr_err_valid) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_BLK_LSB+:K_W] = hdr_err_block;
+      ev_in_data[IJ2_EV_RES_LSB+:3] = ev_res;
+      ev_in_data[IJ2_EV_SB_LSB+:2] = ev_sb;
+      ev_in_data[IJ2_EV_DETAIL_LSB+:3] = 3'd4;
+    end else if (rec_err_valid) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_DETAIL_LSB+:3] = 3'd5;
+    end else if (sum_unc_valid) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_BLK_LSB+:K_W] = sum_unc_block;
+      ev_in_data[IJ2_EV_RES_LSB+:3] = ev_res;
+      ev_in_data[IJ2_EV_SB_LSB+:2] = ev_sb;
+      ev_in_data[IJ2_EV_DETAIL_LSB+:3] = 3'd7;
+    end
+  end
+
+  ij2_fifo #(
+      .WIDTH(IJ2_EV_W),
+      .DEPTH(4)
+  ) u_ev_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(ev_in_valid),
+      .in_ready(ready),
+      .in_data(ev_in_data),
+      .out_valid(ev_valid),
+      .out_ready(ev_ready),
+      .out_data(ev_data),
+      .count(ev_count)
+  );
+
+  // count events lost to a full queue
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_lost_q <= 16'd0;
+    end else if (ev_in_valid && !ready && ev_lost_q != 16'hFFFF) begin
+      ev_lost_q <= ev_lost_q + 1'b1;
+    end
+  end
+
+  // Fields and status this module leaves unused, gathered for the linter.
+  wire unused_status = &{1'b0, ev_count, ev_lost_q};
+
+endmodule
