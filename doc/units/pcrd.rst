@@ -8,17 +8,35 @@ unit builds each block's rate-distortion hull at retirement and, when the tile i
 one slope threshold per layer that fills the layer's byte budget, writes the layer records and
 checks the exact sizes with ij2_t2 in sizing mode before the tile is emitted.
 
-The unit has five parts, each in its own module:
+The unit has five parts, each in its own module. The larger parts are built from smaller
+modules, named after their part:
 
-================= ===================================================================================
-module            job
-================= ===================================================================================
-ij2_pcrd_ret      takes retirements, writes allocation words (and, for lossless tiles, every layer)
-ij2_pcrd_hull     reads a lossy block's pass records, builds its hull, writes the hull segments
-ij2_pcrd_alloc    per tile: targets, search and fill control, sizing loop, tile messages to ij2_t2
-ij2_pcrd_pass     passes over a tile's hull segments: candidate keys, fill, estimates, layer records
-ij2_pcrd_port     shares the unit's memory client between the three parts
-================= ===================================================================================
+======================= ===========================================================================
+module                  job
+======================= ===========================================================================
+ij2_pcrd_ret            takes retirements, writes allocation words (and, for lossless tiles, every
+                        layer)
+ij2_pcrd_hull           reads a lossy block's pass records, builds its hull, writes the hull
+                        segments
+ij2_pcrd_hull_rd        pass record reads and their queue
+ij2_pcrd_hull_wr        hull area write bursts, each tagged with its block until the response
+ij2_pcrd_hull_stack     SECDED RAM of the hull vertices below the top two
+ij2_pcrd_alloc          per tile: voted sequencer, search and fill control, sizing loop, tile
+                        messages to ij2_t2
+ij2_pcrd_alloc_tile     tile size, layer budgets and reachable targets
+ij2_pcrd_alloc_pick     first layer over its budget, fallback layer and key, lowest fitting
+                        candidate
+ij2_pcrd_alloc_run      stream settings of each pass, header bytes of the layers below
+ij2_pcrd_alloc_ev       event queue and the resolution and subband lookup of logged blocks
+                        (ij2_pcrd_locate)
+ij2_pcrd_pass           passes over a tile's hull segments: candidate keys, fill, estimates
+ij2_pcrd_pass_sum       SECDED RAM of the block summaries
+ij2_pcrd_pass_rec       layer record queue and its single-beat writes
+ij2_pcrd_port           shares the unit's memory client between the three parts
+======================= ===========================================================================
+
+The float helpers of the hull builder and the passes (``{e, m}`` values, products and the
+squared synthesis norms) are functions in ``rtl/include/ij2_pcrd_float.vh``.
 
 Retirement, hull building and allocation are decoupled by queues (a 16-entry job queue and an
 8-entry tile queue), so retirement never waits for tier-2 or for the output of an earlier tile.
