@@ -272,11 +272,12 @@ module tb_pcrd;
           npass,
           zero
           ));
+    // Layers past LAYERS must stay zero, because nothing writes them after retirement.
     full = 1'b0;
-    for (int l = 0; l < layers; l++) begin
+    for (int l = 0; l < IJ2_MAX_LAYERS; l++) begin
       logic [127:0] expect_word = '0;
       full |= (cfg[IJ2_CFG_RATE_LSB+16*l+:16] == 16'd0);
-      if (full && !zero) begin
+      if (l < layers && full && !zero) begin
         expect_word[31:0]  = 32'(npass);
         expect_word[63:32] = 32'(b.len);
         expect_word[95:64] = b.crc;
