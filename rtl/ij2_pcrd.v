@@ -15,6 +15,9 @@ module ij2_pcrd (
     cs_zero_ready,
     cs_zero_data,
     pcrd_zero_done,
+    cs_realloc_valid,
+    cs_realloc_ready,
+    cs_realloc_data,
     pcrd_tile_valid,
     pcrd_tile_ready,
     pcrd_tile_data,
@@ -68,6 +71,11 @@ module ij2_pcrd (
   input wire [IJ2_DESC_W-1:0] cs_zero_data;
   output wire pcrd_zero_done;
 
+  // budgeted tiles to allocate again after a block got zero passes
+  input wire cs_realloc_valid;
+  output wire cs_realloc_ready;
+  input wire [IJ2_DESC_W-1:0] cs_realloc_data;
+
   // allocated tiles to tier-2
   output wire pcrd_tile_valid;
   input wire pcrd_tile_ready;
@@ -105,7 +113,7 @@ module ij2_pcrd (
   output wire [IJ2_NCOR-1:0] cor;
 
   localparam TILE_W = IJ2_TMSG_W + 1;
-  localparam JOB_W = 122;
+  localparam JOB_W = IJ2_PCRD_JOB_W;
 
   // retirement side to hull builder to allocator
   wire job_valid;
@@ -162,6 +170,9 @@ module ij2_pcrd (
       .zero_ready(cs_zero_ready),
       .zero_data(cs_zero_data),
       .zero_done(pcrd_zero_done),
+      .realloc_valid(cs_realloc_valid),
+      .realloc_ready(cs_realloc_ready),
+      .realloc_data(cs_realloc_data),
       .job_valid(job_valid),
       .job_ready(job_ready),
       .job_data(job_data),

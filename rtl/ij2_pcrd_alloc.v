@@ -174,6 +174,7 @@ module ij2_pcrd_alloc (
   wire pass_vote_err;
   wire ev_vote_err;
   wire locate_busy;
+  wire [K_W-1:0] locate_total;
   wire [K_W-1:0] sum_unc_block;
   wire rec_err_valid;
   genvar lane;
@@ -496,6 +497,12 @@ module ij2_pcrd_alloc (
         tile_q <= tile_data[IJ2_TMSG_W-1:0];
         fall_step_q <= {{(KEY_W - 10) {1'b0}}, 10'd512};
       end
+      A_TARGET: begin
+        // A tile allocated again comes without its block count, so the subband walk gives it.
+        if (nblocks == {K_W{1'b0}} && !locate_busy) begin
+          tile_q[IJ2_TMSG_NBLK_LSB+:K_W] <= locate_total;
+        end
+      end
       A_BUDGET: begin
         if (init_valid) begin
           adjust_q[init_layer] <= {ADJ_W{1'b0}};
@@ -703,6 +710,7 @@ module ij2_pcrd_alloc (
       .tile_h(tile_h_q),
       .levels(cfg_tile[IJ2_CFG_LEVELS_LSB+:3]),
       .locate_busy(locate_busy),
+      .locate_total(locate_total),
       .low_valid(state_q == A_LOW && !low_logged_q),
       .low_layer(fail_q),
       .ready(ev_in_ready),

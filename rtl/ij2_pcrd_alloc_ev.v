@@ -13,6 +13,7 @@ module ij2_pcrd_alloc_ev (
     input wire [IJ2_TILE_DIM_W-1:0] tile_h,
     input wire [IJ2_LEVEL_W-1:0] levels,
     output wire locate_busy,
+    output wire [IJ2_DESC_BLK_W-1:0] locate_total,
 
     // budget below the empty tile-part
     input wire low_valid,
@@ -51,6 +52,7 @@ module ij2_pcrd_alloc_ev (
       .tile_h(tile_h),
       .levels(levels),
       .busy(locate_busy),
+      .total(locate_total),
       .block(ev_block),
       .res(ev_res),
       .orient(ev_sb),

@@ -63,6 +63,7 @@ module ij2_pcrd_hull (
   localparam JOB_NPASS = 63;
   localparam JOB_LEN = 70;
   localparam JOB_CRC = 90;
+  localparam JOB_REALLOC = 122;
   localparam JOB_W = IJ2_PCRD_JOB_W;
 
   // tile to the allocator: the tile message and the lossy flag
@@ -332,7 +333,7 @@ module ij2_pcrd_hull (
       end
       S_DRAIN: begin
         if (wr_idle && rd_idle) begin
-          state_d = S_IDLE;
+          state_d = job_q[JOB_REALLOC] ? S_EOT : S_IDLE;
         end
       end
       default: state_d = S_IDLE;
@@ -386,7 +387,7 @@ module ij2_pcrd_hull (
   end
 
   assign job_ready = ((state_q == S_EOT) && wr_responses_idle && tq_in_ready) ||
-      ((state_q == S_DRAIN) && wr_idle && rd_idle);
+      ((state_q == S_DRAIN) && wr_idle && rd_idle && !job_q[JOB_REALLOC]);
 
   // datapath of the sequencer
   always @(posedge clk) begin
@@ -622,12 +623,13 @@ module ij2_pcrd_hull (
       .vote_err(write_vote_err)
   );
 
-  // finished tiles wait here for the allocator
+  // Finished tiles wait here for the allocator. A tile to allocate again follows the empty hull
+  // of its zeroed block, with a block count of 0 that the allocator fills in.
   assign tq_in_valid = (state_q == S_EOT) && wr_responses_idle;
   assign tq_in_data = {
     job_q[JOB_LOSSY],
     IJ2_TMSG_EMIT,
-    job_q[JOB_K+:IJ2_DESC_BLK_W],
+    job_q[JOB_REALLOC] ? {IJ2_DESC_BLK_W{1'b0}} : job_q[JOB_K+:IJ2_DESC_BLK_W],
     job_q[JOB_SLOT+:8],
     job_q[JOB_TILE+:IJ2_TILE_W],
     job_q[JOB_BAND+:2],

@@ -12,6 +12,7 @@ module ij2_pcrd_locate (
     input wire [IJ2_TILE_DIM_W-1:0] tile_h,
     input wire [IJ2_LEVEL_W-1:0] levels,
     output wire busy,
+    output wire [IJ2_DESC_BLK_W-1:0] total,
 
     // lookup
     input wire [IJ2_DESC_BLK_W-1:0] block,
@@ -64,6 +65,7 @@ module ij2_pcrd_locate (
   integer entry;
 
   assign busy = busy_q;
+  assign total = base_q;
 
   // vote the walk control
   ij2_vote_bit #(

@@ -26,6 +26,11 @@ module ij2_pcrd_ret (
     input wire [IJ2_DESC_W-1:0] zero_data,
     output wire zero_done,
 
+    // budgeted tile to allocate again, named by the descriptor of its zeroed block
+    input wire realloc_valid,
+    output wire realloc_ready,
+    input wire [IJ2_DESC_W-1:0] realloc_data,
+
     // hull jobs and tile ends, in retirement order
     output wire job_valid,
     input wire job_ready,
@@ -66,6 +71,7 @@ module ij2_pcrd_ret (
   localparam JOB_NPASS = 63;
   localparam JOB_LEN = 70;
   localparam JOB_CRC = 90;
+  localparam JOB_REALLOC = 122;
   localparam JOB_W = IJ2_PCRD_JOB_W;
 
   // record writer states
@@ -128,6 +134,7 @@ module ij2_pcrd_ret (
   wire [IJ2_CFG_W-1:0] ret_cfg;
   wire [IJ2_CFG_W-1:0] rw_cfg;
   wire [IJ2_CFG_W-1:0] sel_cfg;
+  wire [IJ2_CFG_RATE_W-1:0] realloc_rate0;
   wire [IJ2_MAX_LAYERS-1:0] sel_rate_zero;
   wire sel_lossy;
   wire [31:0] slot_base;
@@ -240,6 +247,13 @@ module ij2_pcrd_ret (
   assign eot_ready = (wr_state_q == ST_IDLE) & ~rw_out_valid & ret_valid_q & ret_is_eot &
       (out_count_q == {OUT_W{1'b0}}) & jq_in_ready & ~burst_done;
   assign ret_take = serve_block | eot_ready | serve_reenc;
+
+  // A reallocation queues one job once no record is open, so the queue room of every record
+  // still holds. A request for a lossless bank is taken and dropped.
+  assign realloc_ready = rst_n & (wr_state_q == ST_IDLE) & ~rw_out_valid & ~serve_block &
+      ~eot_ready & (out_count_q == {OUT_W{1'b0}}) & jq_in_ready;
+  assign realloc_rate0 = cfg_frame[realloc_data[IJ2_DESC_BANK_LSB]*IJ2_CFG_W+IJ2_CFG_RATE_LSB+:
+      IJ2_CFG_RATE_W];
 
   // A re-encoded block belongs to a tile that has already been allocated. Its codeword and
   // records come out identical, so its retirement is taken without a record write or a hull job.
@@ -530,6 +544,18 @@ module ij2_pcrd_ret (
       if (tag_out_data[TAG_REWRITE]) begin
         jq_in_data[JOB_NPASS+:IJ2_RES_NPASS_W] = {IJ2_RES_NPASS_W{1'b0}};
       end
+    end else if (realloc_valid && realloc_ready) begin
+      jq_in_valid = ~lossless(realloc_rate0);
+      jq_in_data = {JOB_W{1'b0}};
+      jq_in_data[JOB_REALLOC] = 1'b1;
+      jq_in_data[JOB_LOSSY] = 1'b1;
+      jq_in_data[JOB_BANK] = realloc_data[IJ2_DESC_BANK_LSB];
+      jq_in_data[JOB_BAND+:2] = realloc_data[IJ2_DESC_BAND_LSB+:2];
+      jq_in_data[JOB_TILE+:IJ2_TILE_W] = realloc_data[IJ2_DESC_TILE_LSB+:IJ2_TILE_W];
+      jq_in_data[JOB_SLOT+:8] = realloc_data[IJ2_DESC_SLOT_LSB+:IJ2_DESC_SLOT_W];
+      jq_in_data[JOB_RES+:3] = realloc_data[IJ2_DESC_RES_LSB+:3];
+      jq_in_data[JOB_SB+:2] = realloc_data[IJ2_DESC_SB_LSB+:2];
+      jq_in_data[JOB_K+:IJ2_DESC_BLK_W] = realloc_data[IJ2_DESC_BLK_LSB+:IJ2_DESC_BLK_W];
     end else if (eot_ready) begin
       jq_in_valid = 1'b1;
       jq_in_data = {JOB_W{1'b0}};

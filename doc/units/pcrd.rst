@@ -55,6 +55,8 @@ disp_ret_*          in    IJ2_RET_W      retired blocks and end-of-tile tokens (
 cs_reenc_*          in    IJ2_DESC_W     re-encode requests from ij2_cs to ij2_disp, observed only
 cs_zero_*           in    IJ2_DESC_W     zero-pass rewrite requests from ij2_cs (valid/ready)
 pcrd_zero_done      out   1              pulse: the requested rewrite is answered
+cs_realloc_*        in    IJ2_DESC_W     tiles to allocate again, named by the descriptor of the
+                                         block that got zero passes (valid/ready)
 pcrd_tile_*         out   IJ2_TMSG_W     tiles to ij2_t2, mode SIZE or EMIT (valid/ready)
 t2_size_valid       in    1              one pulse per layer after a sizing request
 t2_size_bytes       in    32             tile-part length up to and including that layer
@@ -101,6 +103,25 @@ the queue of zero-pass rewrites behind any rewrite of a failed record write, and
 written as for a lossless bank with zero passes, so no hull job follows for a tile that is already
 allocated. ``pcrd_zero_done`` pulses on the response of its last burst, after which ij2_cs has
 ij2_t2 code the tile again.
+
+Allocating a tile again
+-----------------------
+
+A budgeted tile whose block got zero passes can be allocated again, so the bytes that block leaves
+free go to the other blocks. You request it on ``cs_realloc`` with the block's descriptor, after
+``pcrd_zero_done`` of the same block. The request is taken once no record write is open, and it
+queues one job behind the jobs already waiting. The hull builder writes the block's hull header as
+an empty hull (no segment, no pass) and then passes the tile to the allocator with a block count
+of 0. The allocator takes the count from its subband walk and allocates the tile as a new one:
+targets, search, fill, sizing runs and the EMIT message. The block reads as empty in every step,
+so each layer is allocated by the same rules as a tile in which that block has no pass. The other
+blocks' records are written again, and the block's records stay at zero passes. A request for a
+lossless bank is taken and dropped, because the zero-pass rewrite already updates its records.
+
+The EMIT message of the tile allocated again follows the messages of every tile queued before the
+request. ij2_cs must therefore take it as the tile's second emission in place of its own replay
+from the records, and must let the emit messages of later tiles through before that one. At the
+top level ``cs_realloc_valid`` is tied low until ij2_cs drives it.
 
 Hull building
 -------------

@@ -32,6 +32,7 @@ CASES = {
     'lost_hull': (256, 256, 4, (200, 0), 0, False, False),
     'lost_header': (256, 256, 4, (200, 0), 0, False, False),
     'eight_layers': (256, 256, 5, (20, 40, 80, 120, 180, 260, 340, 410), 0, False, False),
+    'realloc': (256, 256, 5, (64, 256, 640), 0, True, False),
     'eight_layers_2048': (2048, 2048, 5, (20, 40, 80, 120, 180, 260, 340, 410), 0, False, False),
 }
 
@@ -49,6 +50,10 @@ LOST_HULL = {'lost_hull': (5,)}
 # blocks of tile 0 whose hull header cannot be read
 LOST_HEADER = {'lost_header': (5,)}
 LOST_TILES = {'lost_passes': (0,), 'lost_hull': (0,), 'lost_header': (0,)}
+
+# Cases whose tile 0 is allocated again after its longest block got zero passes. The model
+# allocates that tile with the block left out.
+REALLOC = ('realloc',)
 
 # Upsets in tile 0: one flipped bit in a hull stack word and in a block summary word, and one
 # flipped copy in every voter, are corrected. Two flipped bits leave the block at zero passes.
@@ -113,6 +118,8 @@ def prepare(name, out):
         upsets = upset_blocks(name, result.tiles[0])
         lost_upsets = len(upsets) if UPSETS.get(name) == 2 else 0
         headers = LOST_HEADER.get(name, ())
+        if name in REALLOC:
+            text.write('realloc %d\n' % realloc_block(result.tiles[0]))
         text.write('events %d\n' % (low + len(lost) + hull_bursts + lost_upsets + len(headers)))
         for tile in result.tiles:
             text.write('tile %d %d %d %d\n' % (tile.index, tile.tx, tile.ty, len(tile.blocks)))
@@ -137,6 +144,11 @@ def prepare(name, out):
                     text.write('pass %d %d %08x\n' % (entry.length, entry.distortion, entry.crc))
     print('rate_case: %s, %dx%d, %d tiles, rates %s' % (name, width, height,
                                                        len(result.tiles), rates))
+
+
+def realloc_block(tile):
+    """The block of a tile with the longest codeword, the one given zero passes."""
+    return max(tile.blocks, key=lambda b: (b.code.length, -b.k)).k
 
 
 def upset_blocks(name, tile):
@@ -164,9 +176,13 @@ def reduction(tile, counts_of, layer):
 def model_allocation(name):
     """The reference model's own allocation of the case at the same budgets."""
     width, height, levels, rates, progression, sop, eph = CASES[name]
+    zero = set()
+    if name in REALLOC:
+        _, result = coded(name)
+        zero = {(0, realloc_block(result.tiles[0]))}
     config = Config(width=width, height=height, tile=TILE.get(name, 256), levels=levels,
                     layers=len(rates), progression=progression, sop=sop, eph=eph,
-                    rates=list(rates))
+                    rates=list(rates), zero_blocks=zero)
     return encode(scene(width, height, len(name)), config)
 
 
@@ -211,6 +227,8 @@ def check(name, out):
     lost = LOST.get(name, ()) + LOST_HULL.get(name, ()) + LOST_HEADER.get(name, ())
     if UPSETS.get(name) == 2:
         lost += tuple(b.k for b in upset_blocks(name, result.tiles[0]))
+    if name in REALLOC:
+        lost += (realloc_block(result.tiles[0]),)
     reference = model_allocation(name)
     known = known_issues('quality')
     known_usage = known_issues('usage')

@@ -70,6 +70,14 @@ module tb_pcrd_rate;
   int vote_err_count[9] = '{9{0}};
   int stack_unc_events = 0;
   int summary_unc_events = 0;
+  int realloc_k = -1;
+  logic cs_zero_valid = 1'b0;
+  logic cs_zero_ready;
+  logic [IJ2_DESC_W-1:0] cs_zero_data = '0;
+  logic pcrd_zero_done;
+  logic cs_realloc_valid = 1'b0;
+  logic cs_realloc_ready;
+  logic [IJ2_DESC_W-1:0] cs_realloc_data = '0;
 
   always #CLK_HALF clk = ~clk;
 
@@ -84,10 +92,13 @@ module tb_pcrd_rate;
       .cs_reenc_valid(1'b0),
       .cs_reenc_ready(1'b0),
       .cs_reenc_data('0),
-      .cs_zero_valid(1'b0),
-      .cs_zero_ready(),
-      .cs_zero_data('0),
-      .pcrd_zero_done(),
+      .cs_zero_valid(cs_zero_valid),
+      .cs_zero_ready(cs_zero_ready),
+      .cs_zero_data(cs_zero_data),
+      .pcrd_zero_done(pcrd_zero_done),
+      .cs_realloc_valid(cs_realloc_valid),
+      .cs_realloc_ready(cs_realloc_ready),
+      .cs_realloc_data(cs_realloc_data),
       .pcrd_tile_valid(pcrd_tile_valid),
       .pcrd_tile_ready(pcrd_tile_ready),
       .pcrd_tile_data(pcrd_tile_data),
@@ -479,6 +490,8 @@ module tb_pcrd_rate;
           upset_summary(upset_summary_k, upset_bits);
           if (upset_bits == 1) upset_votes();
         join_none
+      end else if ($sscanf(line, "realloc %d", realloc_k) == 1) begin
+        $display("tb_pcrd_rate: block %0d of tile 0 gets zero passes after the tile", realloc_k);
       end else if ($sscanf(line, "events %d", events_expected) == 1) begin
         $display("tb_pcrd_rate: %0d budget events expected", events_expected);
       end else if ($sscanf(line, "tile %d %d %d %d", index, tx, ty, nblocks) == 4) begin
@@ -523,6 +536,32 @@ module tb_pcrd_rate;
     send_eot(tile_item);
     $fclose(fd);
 
+    // Zero a block of tile 0 once the tile is out, then have the tile allocated again.
+    if (realloc_k >= 0) begin
+      automatic logic [IJ2_DESC_W-1:0] desc = '0;
+      while (tiles_emitted < 1) @(negedge clk);
+      desc[IJ2_DESC_KIND_LSB] = IJ2_KIND_BLOCK;
+      desc[IJ2_DESC_RES_LSB+:3] = 3'(tile0_res[realloc_k]);
+      desc[IJ2_DESC_SB_LSB+:2] = 2'(tile0_orient[realloc_k]);
+      desc[IJ2_DESC_BLK_LSB+:11] = 11'(realloc_k);
+      cs_zero_data  <= desc;
+      cs_zero_valid <= 1'b1;
+      @(negedge clk);
+      while (!cs_zero_ready) @(negedge clk);
+      @(posedge clk);
+      cs_zero_valid <= 1'b0;
+      while (!pcrd_zero_done) @(negedge clk);
+      $display("tb_pcrd_rate: block %0d rewritten with zero passes, cycle %0d", realloc_k, cycle);
+      cs_realloc_data  <= desc;
+      cs_realloc_valid <= 1'b1;
+      @(negedge clk);
+      while (!cs_realloc_ready) @(negedge clk);
+      @(posedge clk);
+      cs_realloc_valid <= 1'b0;
+      eot_cycle[0] = cycle;
+      tiles_sent++;
+    end
+
     while (tiles_emitted < tiles_sent) @(posedge clk);
     repeat (200) @(posedge clk);
     $fclose(alloc_fd);
@@ -545,6 +584,11 @@ module tb_pcrd_rate;
           summary_unc_events == (upset_bits == 2 ? 1 : 0), $sformatf(
           "%0d hull stack and %0d summary losses logged after %0d-bit upsets", stack_unc_events,
           summary_unc_events, upset_bits));
+    if (realloc_k >= 0) begin
+      automatic logic [127:0] word = g_mem[0].u_mem.backdoor_read_word(record_addr(0, realloc_k, 0));
+      check(word[15:8] == 8'd0 && word[16], $sformatf(
+            "allocation word %h of the zeroed block %0d", word[31:0], realloc_k));
+    end
     check(header_events == (header_lost >= 0 ? 1 : 0), $sformatf(
           "%0d hull header losses logged, block %0d", header_events, header_lost));
     $display("tb_pcrd_rate: %s done in %0d cycles", name, cycle);

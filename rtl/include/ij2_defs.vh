@@ -63,7 +63,7 @@ localparam [1:0] IJ2_PCRD_RUN_COMMIT = 2'd2;
 
 // rate allocation words: hull job, pass record entry, hull vertex, hull write tag, block
 // summary, records in flight, search target
-localparam IJ2_PCRD_JOB_W = 122;
+localparam IJ2_PCRD_JOB_W = 123;
 localparam IJ2_PCRD_PREC_W = 85;
 localparam IJ2_PCRD_VERTEX_W = 167;
 localparam IJ2_PCRD_HTAG_W = 31;
