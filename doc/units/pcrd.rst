@@ -343,7 +343,8 @@ Verification
 layers starting with rate 0) under tile-message backpressure and checks every record against the
 retirement. It covers failed record writes (rewritten with zero passes), records across a 4 KB
 page, a re-encoded block that retires again with other fields after its tile has gone (its record
-must stay as it was and the next tile must not count it) and a reset in the middle of a tile, and runs a second time from a random start state. One copy of each record writer voter is
+must stay as it was and the next tile must not count it) and a reset in the middle of a tile, and
+runs a second time from a random start state. The layer records past ``LAYERS`` must read zero. One copy of each record writer voter is
 flipped during a record write, and exactly two voter corrections and no memory correction must
 be counted.
 
@@ -365,7 +366,12 @@ run. In ``lost_passes`` the pass records of two blocks cannot be read, and in ``
 hull writes of one block fail, so the testbench also checks that every failed hull burst logs
 PCRD_MERR detail 3 with that block. In ``lost_header`` the hull header of block 5 (resolution 2,
 subband LH) cannot be read. Exactly one PCRD_MERR of detail 4 must be logged, naming that block
-with its resolution and subband, and the block must get zero passes. A last run repeats ``three_layers`` from a random start state.
+with its resolution and subband, and the block must get zero passes. In ``realloc`` the block of
+tile 0 with the longest codeword is rewritten with zero passes on ``cs_zero`` once the tile is out,
+and the tile is allocated again on ``cs_realloc``. The records of the second allocation must equal
+the model's allocation with that block left out, and the block's allocation word must show zero
+passes forced. ``key_steps`` reaches the fallback, a key step after three retries. A last run
+repeats ``three_layers`` from a random start state.
 
 Two cases take upsets in tile 0. In ``three_layers`` one length bit of hull stack word 1 is
 flipped after the last pass of a block is pushed, one segment count bit of another block's
@@ -403,12 +409,17 @@ lost_header      256 x 256, 4 levels, 200 then 0       6372/6400, all passes; bl
 eight_layers     256 x 256, 5 levels, 20/40/80/120/    630/640, 1266/1280, 2537/2560, 3806/3840,    2        102,442
                  180/260/340/410                       5718/5760, 8253/8320, 10719/10880,
                                                        12923/13120
+realloc          256 x 256, SOP, 64/256/640            2027/2048, 8129/8192, 20387/20480 after the    1        21,030
+                                                       second allocation; block 23 empty
+key_steps        128 x 128, 1 level,                   191/208, 248/256, 338/472, 419/584, 562/624   8        54,025
+                 26/32/59/73/78
 ================ ===================================== ============================================ ======== ==========
 
 Every case gives the model's records block for block, so the distortion is the model's
-(0.000 dB). Two cases use less than 98 % of a reachable size and are listed in
-``dv/pcrd/KNOWN_ISSUES``: layer 0 of the second ``tight_markers`` tile (95.6 %) and every layer
-of ``slow_growth`` (95.3 % to 97.4 %).
+(0.000 dB). Three cases use less than 98 % of a reachable size and are listed in
+``dv/pcrd/KNOWN_ISSUES``: layer 0 of the second ``tight_markers`` tile (95.6 %), every layer
+of ``slow_growth`` (95.3 % to 97.4 %) and every layer of ``key_steps`` (71.6 % to 96.9 %),
+where the key step after the refill gives up bytes that no later step takes back.
 
 The chain test of the codestream unit (``doc/units/cs.rst``) also runs a budgeted band through
 ij2_pcrd, ij2_t2 and ij2_cs and decodes it with ffmpeg: 49.87 dB against 49.94 dB for the
