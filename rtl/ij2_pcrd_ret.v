@@ -56,23 +56,7 @@ module ij2_pcrd_ret (
     output wire vote_err
 );
 
-  // job word shared with the hull builder and the allocator
-  localparam JOB_EOT = 0;
-  localparam JOB_LOSSY = 1;
-  localparam JOB_BANK = 2;
-  localparam JOB_BAND = 3;
-  localparam JOB_TILE = 5;
-  localparam JOB_SLOT = 29;
-  localparam JOB_RES = 37;
-  localparam JOB_SB = 40;
-  localparam JOB_K = 42;
-  localparam JOB_ZBP = 53;
-  localparam JOB_MB = 58;
-  localparam JOB_NPASS = 63;
-  localparam JOB_LEN = 70;
-  localparam JOB_CRC = 90;
-  localparam JOB_REALLOC = 122;
-  localparam JOB_W = IJ2_PCRD_JOB_W;
+  `include "ij2_pcrd_job.vh"
 
   // record writer states
   localparam [2:0] ST_IDLE = 3'd0;
