@@ -31,6 +31,7 @@ CASES = {
     'lost_passes': (256, 256, 4, (200, 0), 0, False, False),
     'lost_hull': (256, 256, 4, (200, 0), 0, False, False),
     'lost_header': (256, 256, 4, (200, 0), 0, False, False),
+    'lost_record': (256, 256, 4, (200, 0), 0, False, False),
     'eight_layers': (256, 256, 5, (20, 40, 80, 120, 180, 260, 340, 410), 0, False, False),
     'realloc': (256, 256, 5, (64, 256, 640), 0, True, False),
     # Three retries leave layer 3 over its budget, so the key of layer 2 is stepped (the fallback).
@@ -51,7 +52,9 @@ LOST = {'lost_passes': (3, 11)}
 LOST_HULL = {'lost_hull': (5,)}
 # blocks of tile 0 whose hull header cannot be read
 LOST_HEADER = {'lost_header': (5,)}
-LOST_TILES = {'lost_passes': (0,), 'lost_hull': (0,), 'lost_header': (0,)}
+# blocks of tile 0 whose first layer 0 record write of the allocation fails
+LOST_RECORD = {'lost_record': (5,)}
+LOST_TILES = {'lost_passes': (0,), 'lost_hull': (0,), 'lost_header': (0,), 'lost_record': (0,)}
 
 # Cases whose tile 0 is allocated again after its longest block got zero passes. The model
 # allocates that tile with the block left out.
@@ -122,7 +125,11 @@ def prepare(name, out):
         headers = LOST_HEADER.get(name, ())
         if name in REALLOC:
             text.write('realloc %d\n' % realloc_block(result.tiles[0]))
-        text.write('events %d\n' % (low + len(lost) + hull_bursts + lost_upsets + len(headers)))
+        records = LOST_RECORD.get(name, ())
+        text.write('events %d\n' % (low + len(lost) + hull_bursts + lost_upsets + len(headers) +
+                                     len(records)))
+        for k in records:
+            text.write('recerr %d\n' % k)
         for tile in result.tiles:
             text.write('tile %d %d %d %d\n' % (tile.index, tile.tx, tile.ty, len(tile.blocks)))
             if tile.index == 0:

@@ -71,6 +71,8 @@ module tb_pcrd_rate;
   int stack_unc_events = 0;
   int summary_unc_events = 0;
   int realloc_k = -1;
+  int record_lost = -1;
+  int record_events = 0;
   logic cs_zero_valid = 1'b0;
   logic cs_zero_ready;
   logic [IJ2_DESC_W-1:0] cs_zero_data = '0;
@@ -301,6 +303,12 @@ module tb_pcrd_rate;
                 ev_data[unit], header_lost, header_res, header_orient));
         end
         if (ev_data[unit][IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_PCRD_MERR &&
+            ev_data[unit][IJ2_EV_DETAIL_LSB+:3] == 3'd5) begin
+          record_events++;
+          check(unit == 0 && ev_data[unit][IJ2_EV_TILE_LSB+:12] == 12'd0, $sformatf(
+                "layer record event %h from unit %0d, expected tile 0", ev_data[unit], unit));
+        end
+        if (ev_data[unit][IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_PCRD_MERR &&
             ev_data[unit][IJ2_EV_DETAIL_LSB+:3] == 3'd3) begin
           check(int'(ev_data[unit][IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W]) == hull_lost, $sformatf(
                 "hull write event names block %0d, expected %0d",
@@ -379,6 +387,17 @@ module tb_pcrd_rate;
     repeat (20) @(negedge clk);
     u_pcrd.u_alloc.u_run.u_pass.u_issue_vote.copy_a_q[14] ^= 1'b1;
     $display("tb_pcrd_rate: one copy of every voter flipped, cycle %0d", cycle);
+  endtask
+
+  // Fail the first write of the layer 0 record of block k once the first layer is committed.
+  task automatic fail_record_once(int k);
+    automatic logic [31:0] addr = record_addr(0, k, 1);
+    wait (u_pcrd.u_alloc.state_q == u_pcrd.u_alloc.A_COMMIT);
+    g_mem[0].u_mem.add_write_error(addr, addr + 32'd15);
+    $display("tb_pcrd_rate: the layer 0 record write of block %0d fails once, cycle %0d", k, cycle);
+    @(posedge clk);
+    while (!(b_valid[0] && b_err[0])) @(posedge clk);
+    g_mem[0].u_mem.clear_errors();
   endtask
 
   task automatic send_ret(logic [IJ2_RET_W-1:0] item);
@@ -490,6 +509,10 @@ module tb_pcrd_rate;
           upset_summary(upset_summary_k, upset_bits);
           if (upset_bits == 1) upset_votes();
         join_none
+      end else if ($sscanf(line, "recerr %d", record_lost) == 1) begin
+        fork
+          fail_record_once(record_lost);
+        join_none
       end else if ($sscanf(line, "realloc %d", realloc_k) == 1) begin
         $display("tb_pcrd_rate: block %0d of tile 0 gets zero passes after the tile", realloc_k);
       end else if ($sscanf(line, "events %d", events_expected) == 1) begin
@@ -584,6 +607,8 @@ module tb_pcrd_rate;
           summary_unc_events == (upset_bits == 2 ? 1 : 0), $sformatf(
           "%0d hull stack and %0d summary losses logged after %0d-bit upsets", stack_unc_events,
           summary_unc_events, upset_bits));
+    check(record_events == (record_lost >= 0 ? 1 : 0), $sformatf(
+          "%0d layer record write errors logged, block %0d", record_events, record_lost));
     if (realloc_k >= 0) begin
       automatic logic [127:0] word = g_mem[0].u_mem.backdoor_read_word(record_addr(0, realloc_k, 0));
       check(word[15:8] == 8'd0 && word[16], $sformatf(
