@@ -142,7 +142,7 @@ RUNS = [
     Run('pcrd', 'seed1', 1), Run('pcrd', 'seed2_random_start', 2, random_start=True),
     *[rate_run(case) for case in ('three_layers', 'tight_markers', 'last_unlimited', 'near_full', 'one_level',
                                   'two_tiles_flat', 'slow_growth', 'starved', 'lost_passes', 'lost_hull',
-                                  'key_steps', 'realloc', 'lost_header')],
+                                  'key_steps', 'realloc', 'lost_header', 'lost_record')],
     t2_run('seed1', 1, 10), t2_run('faults', 4, 8, '--faults'), t2_run('termall', 5, 8, '--termall'),
     t2_run('upsets', 6, 8, '--upsets'), t2_run('record', 7, 8, '--record'),
     t2_run('protect', 16, 18, '--protect'), t2_run('corners', 21, 12, '--corners'),
