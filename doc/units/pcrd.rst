@@ -366,7 +366,9 @@ run. In ``lost_passes`` the pass records of two blocks cannot be read, and in ``
 hull writes of one block fail, so the testbench also checks that every failed hull burst logs
 PCRD_MERR detail 3 with that block. In ``lost_header`` the hull header of block 5 (resolution 2,
 subband LH) cannot be read. Exactly one PCRD_MERR of detail 4 must be logged, naming that block
-with its resolution and subband, and the block must get zero passes. In ``realloc`` the block of
+with its resolution and subband, and the block must get zero passes. In ``lost_record`` the first
+write of block 5's layer 0 record during allocation fails once. Exactly one PCRD_MERR of detail 5
+must be logged, and the records and budgets are checked as usual. In ``realloc`` the block of
 tile 0 with the longest codeword is rewritten with zero passes on ``cs_zero`` once the tile is out,
 and the tile is allocated again on ``cs_realloc``. The records of the second allocation must equal
 the model's allocation with that block left out, and the block's allocation word must show zero
@@ -406,6 +408,7 @@ lost_passes      256 x 256, 4 levels, 200 then 0       6395/6400, all passes; bl
                                                        11 empty
 lost_hull        256 x 256, 4 levels, 200 then 0       6374/6400, all passes; block 5 empty         1        17,018
 lost_header      256 x 256, 4 levels, 200 then 0       6372/6400, all passes; block 5 empty         1        17,529
+lost_record      256 x 256, 4 levels, 200 then 0       6393/6400, all passes                        4        38,040
 eight_layers     256 x 256, 5 levels, 20/40/80/120/    630/640, 1266/1280, 2537/2560, 3806/3840,    2        102,442
                  180/260/340/410                       5718/5760, 8253/8320, 10719/10880,
                                                        12923/13120
