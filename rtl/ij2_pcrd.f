@@ -14,5 +14,6 @@ rtl/ij2_pcrd_alloc_tile.v
 rtl/ij2_pcrd_alloc_ev.v
 rtl/ij2_pcrd_alloc_run.v
 rtl/ij2_pcrd_alloc_pick.v
+rtl/ij2_pcrd_alloc_gain.v
 rtl/ij2_pcrd_alloc.v
 rtl/ij2_pcrd.v

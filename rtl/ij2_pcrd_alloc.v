@@ -114,7 +114,6 @@ module ij2_pcrd_alloc (
   wire target_done;
 
   // per layer: budget, search target, key, every-pass flag, reruns
-  wire signed [ADJ_W-1:0] reach_tab_q[0:IJ2_MAX_LAYERS-1];
   reg signed [ADJ_W-1:0] adjust_q[0:IJ2_MAX_LAYERS-1];
   reg [KEY_W-1:0] key_q[0:IJ2_MAX_LAYERS-1];
   wire [IJ2_MAX_LAYERS-1:0] unlimited_q;
@@ -161,7 +160,6 @@ module ij2_pcrd_alloc (
   // pass results
   wire [CANDS*KEY_W-1:0] cand_keys;
   wire [CANDS*32-1:0] estimates;
-  wire [31:0] est_q[0:CANDS-1];
   wire [31:0] room_q;
   wire [31:0] next_cost_q;
   wire round_took_q;
@@ -180,20 +178,16 @@ module ij2_pcrd_alloc (
   genvar lane;
 
   wire fill_en_q;
-  wire [KEY_W-1:0] cand_q[0:CANDS-1];
   wire refilled_q;
   reg refilled_d;
   wire [IJ2_MAX_LAYERS-1:0] low_mask_q;
   reg [IJ2_MAX_LAYERS-1:0] low_mask_d;
-  reg refill_any_q;
-  reg [2:0] refill_low_q;
-  reg [3:0] gain_scan_q;
-  reg [1:0] gain_phase_q;
-  reg signed [ADJ_W-1:0] slack_q;
-  reg signed [ADJ_W-1:0] gain_reach_q;
-  reg signed [ADJ_W-1:0] gain_q;
-  reg short_q;
+  wire refill_any_q;
+  wire [2:0] refill_low_q;
+  wire gain_done;
+  wire gain_add_valid;
   wire [2:0] gain_layer;
+  wire signed [ADJ_W-1:0] gain_amount;
   reg [31:0] hi_est_q;
   reg hi_est_valid_q;
   wire [2:0] last_lossy;
@@ -239,12 +233,6 @@ module ij2_pcrd_alloc (
       .reach(reach_tab)
   );
 
-  generate
-    for (lane = 0; lane < IJ2_MAX_LAYERS; lane = lane + 1) begin : g_layer
-      assign reach_tab_q[lane] = reach_tab[lane*ADJ_W+:ADJ_W];
-    end
-  endgenerate
-
   // vote the sequencer state
   ij2_vote_bit #(
       .WIDTH(5),
@@ -257,13 +245,37 @@ module ij2_pcrd_alloc (
       .err(state_vote_err)
   );
 
-  // choose the next state
+  // vote the layer, sizing and fallback control
+  ij2_vote_bit #(
+      .WIDTH(IJ2_MAX_LAYERS + 11)
+  ) u_control_vote (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({size_mode_d, layer_d, size_count_d, low_logged_d, fallback_d, refilled_d, low_mask_d}),
+      .q({size_mode_q, layer_q, size_count_q, low_logged_q, fallback_q, refilled_q, low_mask_q}),
+      .err(control_vote_err)
+  );
+
+  // choose the next state, step the layer, sizing and fallback control
   always @(*) begin
     state_d = state_q;
+    size_mode_d = size_mode_q;
+    layer_d = layer_q;
+    size_count_d = size_count_q;
+    low_logged_d = low_logged_q;
+    fallback_d = fallback_q;
+    refilled_d = refilled_q;
+    low_mask_d = low_mask_q;
     case (state_q)
       A_IDLE: begin
         if (tile_valid) begin
           state_d = tile_data[TILE_W-1] ? A_DIM0 : A_EMIT;
+          size_mode_d = IJ2_TMSG_EMIT;
+          layer_d = 3'd0;
+          low_logged_d = 1'b0;
+          fallback_d = 1'b0;
+          refilled_d = 1'b0;
+          low_mask_d = {IJ2_MAX_LAYERS{1'b0}};
         end
       end
       A_EMIT: begin
@@ -313,13 +325,17 @@ module ij2_pcrd_alloc (
           state_d = A_ROUND;
         end else if (fallback_q || {1'b0, layer_q} + 4'd1 == layers_q) begin
           state_d = A_DRAIN;
+          fallback_d = 1'b0;
         end else begin
           state_d = A_LAYER;
+          layer_d = layer_q + 3'd1;
         end
       end
       A_DRAIN: begin
         if (writes_idle) begin
           state_d = A_SIZE;
+          size_mode_d = IJ2_TMSG_SIZE;
+          size_count_d = 4'd0;
         end
       end
       A_SIZE: begin
@@ -329,6 +345,7 @@ module ij2_pcrd_alloc (
       end
       A_SIZEWAIT: begin
         if (t2_size_valid) begin
+          size_count_d = size_count_q + 4'd1;
           if (size_count_q + 4'd1 == layers_q) begin
             state_d = A_CHECK0;
           end
@@ -339,26 +356,32 @@ module ij2_pcrd_alloc (
       A_CHECK2: state_d = A_CHECK3;
       A_CHECK3: state_d = (fail_found_q || refilled_q) ? A_CHECK : A_GAIN;
       A_GAIN: begin
-        if (gain_scan_q == 4'd0) begin
+        if (gain_done) begin
           state_d = A_CHECK;
         end
       end
       A_CHECK: begin
         if (!fail_found_q && !refilled_q && refill_any_q) begin
           state_d = A_LAYER;
+          layer_d = refill_low_q;
+          refilled_d = 1'b1;
         end else if (fail_found_q) begin
           if (fall_found_q && retry_q[fall_layer_q] != MAX_RETRY[1:0]) begin
             state_d = A_LAYER;
+            layer_d = fall_layer_q;
           end else begin
             state_d = A_FALLBACK;
           end
         end else begin
           state_d = A_EMIT;
+          size_mode_d = IJ2_TMSG_EMIT;
         end
       end
       A_FALLBACK: begin
         if (fall_found_q) begin
           state_d = A_COMMIT;
+          layer_d = fall_layer_q;
+          fallback_d = 1'b1;
         end else begin
           state_d = A_LOW;
         end
@@ -367,88 +390,11 @@ module ij2_pcrd_alloc (
         state_d = A_COMMIT;
       end
       A_LOW: begin
-        if (low_logged_q || ev_in_ready) begin
-          state_d = A_CHECK0;
-        end
-      end
-      default: state_d = A_IDLE;
-    endcase
-  end
-
-  // vote the layer, sizing and fallback control
-  ij2_vote_bit #(
-      .WIDTH(IJ2_MAX_LAYERS + 11)
-  ) u_control_vote (
-      .clk(clk),
-      .rst_n(rst_n),
-      .d({size_mode_d, layer_d, size_count_d, low_logged_d, fallback_d, refilled_d, low_mask_d}),
-      .q({size_mode_q, layer_q, size_count_q, low_logged_q, fallback_q, refilled_q, low_mask_q}),
-      .err(control_vote_err)
-  );
-
-  // step the layer, sizing and fallback control
-  always @(*) begin
-    size_mode_d = size_mode_q;
-    layer_d = layer_q;
-    size_count_d = size_count_q;
-    low_logged_d = low_logged_q;
-    fallback_d = fallback_q;
-    refilled_d = refilled_q;
-    low_mask_d = low_mask_q;
-    case (state_q)
-      A_IDLE: begin
-        if (tile_valid) begin
-          size_mode_d = IJ2_TMSG_EMIT;
-          layer_d = 3'd0;
-          low_logged_d = 1'b0;
-          fallback_d = 1'b0;
-          refilled_d = 1'b0;
-          low_mask_d = {IJ2_MAX_LAYERS{1'b0}};
-        end
-      end
-      A_NEXT: begin
-        if (!(fill_en_q && round_took_q && next_cost_q <= room_q)) begin
-          if (fallback_q || {1'b0, layer_q} + 4'd1 == layers_q) begin
-            fallback_d = 1'b0;
-          end else begin
-            layer_d = layer_q + 3'd1;
-          end
-        end
-      end
-      A_DRAIN: begin
-        if (writes_idle) begin
-          size_mode_d = IJ2_TMSG_SIZE;
-          size_count_d = 4'd0;
-        end
-      end
-      A_SIZEWAIT: begin
-        if (t2_size_valid) begin
-          size_count_d = size_count_q + 4'd1;
-        end
-      end
-      A_CHECK: begin
-        if (!fail_found_q && !refilled_q && refill_any_q) begin
-          layer_d = refill_low_q;
-          refilled_d = 1'b1;
-        end else if (fail_found_q) begin
-          if (fall_found_q && retry_q[fall_layer_q] != MAX_RETRY[1:0]) begin
-            layer_d = fall_layer_q;
-          end
-        end else begin
-          size_mode_d = IJ2_TMSG_EMIT;
-        end
-      end
-      A_FALLBACK: begin
-        if (fall_found_q) begin
-          layer_d = fall_layer_q;
-          fallback_d = 1'b1;
-        end
-      end
-      A_LOW: begin
         // Layers below the empty tile-part count as fitting from now on, so the layers above
         // them still get their refill.
         low_logged_d = 1'b1;
         if (low_logged_q || ev_in_ready) begin
+          state_d = A_CHECK0;
           for (layer = 0; layer < IJ2_MAX_LAYERS; layer = layer + 1) begin
             if (layer <= fail_q) begin
               low_mask_d[layer] = 1'b1;
@@ -456,10 +402,25 @@ module ij2_pcrd_alloc (
           end
         end
       end
-      default: begin
-      end
+      default: state_d = A_IDLE;
     endcase
   end
+
+  // refill gains of the layers that measured short
+  ij2_pcrd_alloc_gain u_gain (
+      .clk(clk),
+      .start(state_q == A_CHECK0),
+      .step(state_q == A_GAIN),
+      .done(gain_done),
+      .last_lossy(last_lossy),
+      .reach(reach_tab),
+      .sizes(sizes),
+      .add_valid(gain_add_valid),
+      .add_layer(gain_layer),
+      .add_amount(gain_amount),
+      .refill_any(refill_any_q),
+      .refill_low(refill_low_q)
+  );
 
   // measured sizes against the budgets, fallback step, search pick
   generate
@@ -515,7 +476,7 @@ module ij2_pcrd_alloc (
         lo_q <= {KEY_W{1'b0}};
         hi_q <= all_q[layer_q] ? {KEY_W{1'b0}} :
             ((layer_q == 3'd0) ? KEY_MAX : key_q[layer_q-3'd1]);
-        eff_reach_q <= reach_tab_q[layer_q];
+        eff_reach_q <= reach_tab[layer_q*ADJ_W+:ADJ_W];
         eff_adjust_q <= adjust_q[layer_q];
       end
       A_LAYER2: begin
@@ -524,16 +485,17 @@ module ij2_pcrd_alloc (
       end
       A_JUDGE: begin
         for (cand = 0; cand < CANDS; cand = cand + 1) begin
-          fits_q[cand] <= ($signed({2'b00, est_q[cand]}) <= eff_q);
+          fits_q[cand] <= ($signed({2'b00, estimates[cand*32+:32]}) <= eff_q);
         end
       end
       A_PICK: begin
         // Every key below lo fails, and hi fits unless it is the upper limit.
         if (pick_found) begin
-          hi_q <= cand_q[pick_index];
-          hi_est_q <= est_q[pick_index];
+          hi_q <= cand_keys[pick_index*KEY_W+:KEY_W];
+          hi_est_q <= estimates[pick_index*32+:32];
           hi_est_valid_q <= 1'b1;
-          lo_q <= (pick_index == {CAND_LOG2{1'b0}}) ? lo_q : cand_q[pick_index-1'b1] + 1'b1;
+          lo_q <= (pick_index == {CAND_LOG2{1'b0}}) ? lo_q :
+              cand_keys[(pick_index-1'b1)*KEY_W+:KEY_W] + 1'b1;
         end else begin
           lo_q <= hi_q;
         end
@@ -542,9 +504,6 @@ module ij2_pcrd_alloc (
         fail_found_q <= fail_found;
         fail_q <= fail_layer;
         overshoot_q <= (overshoot[31:23] != 9'd0) ? STEP_CAP : overshoot[22:0];
-        refill_any_q <= 1'b0;
-        gain_scan_q <= {1'b0, last_lossy} + 4'd1;
-        gain_phase_q <= 2'd0;
       end
       A_CHECK1: begin
         fall_found_q <= fall_found;
@@ -562,32 +521,10 @@ module ij2_pcrd_alloc (
         end
       end
       A_GAIN: begin
-        // From the top budgeted layer down, raise the target of each layer that measured short,
-        // over four cycles a layer.
-        gain_phase_q <= gain_phase_q + 2'd1;
-        case (gain_phase_q)
-          2'd0: begin
-            gain_reach_q <= reach_tab_q[gain_layer];
-            slack_q <= reach_tab_q[gain_layer] -
-                $signed({{(ADJ_W - 28) {1'b0}}, size_q[gain_layer][27:0]});
-          end
-          2'd1: begin
-            short_q <= !gain_reach_q[ADJ_W-1] && (slack_q > (gain_reach_q >>> 6));
-          end
-          2'd2: begin
-            gain_q <= slack_q - (gain_reach_q >>> 7);
-          end
-          default: begin
-            gain_scan_q <= gain_scan_q - 4'd1;
-            if (short_q && gain_q > $signed({ADJ_W{1'b0}})) begin
-              adjust_q[gain_layer] <= adjust_q[gain_layer] +
-                  ((gain_q > $signed({{(ADJ_W - 23) {1'b0}}, STEP_CAP})) ?
-                  $signed({{(ADJ_W - 23) {1'b0}}, STEP_CAP}) : gain_q);
-              refill_any_q <= 1'b1;
-              refill_low_q <= gain_layer;
-            end
-          end
-        endcase
+        // raise the target of a layer that measured short
+        if (gain_add_valid) begin
+          adjust_q[gain_layer] <= adjust_q[gain_layer] + gain_amount;
+        end
       end
       A_NEXT: begin
         key_q[layer_q] <= hi_q;
@@ -629,16 +566,8 @@ module ij2_pcrd_alloc (
   end
 
   assign decrement_sum = {1'b0, overshoot_q} + {1'b0, room_left_q[fall_layer_q]};
-  assign gain_layer = gain_scan_q[2:0] - 3'd1;
 
   // passes over the tile's hull segments
-  generate
-    for (lane = 0; lane < CANDS; lane = lane + 1) begin : g_lane
-      assign cand_q[lane] = cand_keys[lane*KEY_W+:KEY_W];
-      assign est_q[lane] = estimates[lane*32+:32];
-    end
-  endgenerate
-
   ij2_pcrd_alloc_run u_run (
       .clk(clk),
       .rst_n(rst_n),

@@ -27,6 +27,7 @@ ij2_pcrd_alloc_tile     tile size, layer budgets and reachable targets
 ij2_pcrd_alloc_pick     first layer over its budget, fallback layer and key, lowest fitting
                         candidate
 ij2_pcrd_alloc_run      stream settings of each pass, header bytes of the layers below
+ij2_pcrd_alloc_gain     refill gains of the layers that measured short
 ij2_pcrd_alloc_ev       event queue and the resolution and subband lookup of logged blocks
                         (ij2_pcrd_locate)
 ij2_pcrd_pass           passes over a tile's hull segments: candidate keys, fill, estimates
