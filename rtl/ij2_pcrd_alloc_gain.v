@@ -30,6 +30,7 @@ module ij2_pcrd_alloc_gain (
   reg [1:0] gain_phase_q;
   reg signed [ADJ_W-1:0] slack_q;
   reg signed [ADJ_W-1:0] gain_reach_q;
+  reg [27:0] gain_size_q;
   reg signed [ADJ_W-1:0] gain_q;
   reg short_q;
   wire signed [ADJ_W-1:0] layer_reach;
@@ -54,14 +55,17 @@ module ij2_pcrd_alloc_gain (
     if (step) begin
       gain_phase_q <= gain_phase_q + 2'd1;
       case (gain_phase_q)
+        // Pick the layer's values a phase before the subtraction, to keep the layer mux and the
+        // subtractor on separate cycles.
         2'd0: begin
           gain_reach_q <= layer_reach;
-          slack_q <= layer_reach - $signed({{(ADJ_W - 28) {1'b0}}, layer_size[27:0]});
+          gain_size_q <= layer_size[27:0];
         end
         2'd1: begin
-          short_q <= !gain_reach_q[ADJ_W-1] && (slack_q > (gain_reach_q >>> 6));
+          slack_q <= gain_reach_q - $signed({{(ADJ_W - 28) {1'b0}}, gain_size_q});
         end
         2'd2: begin
+          short_q <= !gain_reach_q[ADJ_W-1] && (slack_q > (gain_reach_q >>> 6));
           gain_q <= slack_q - (gain_reach_q >>> 7);
         end
         default: begin
