@@ -54,8 +54,19 @@ rtl/ij2_mq.v
 rtl/ij2_engine.v
 rtl/ij2_pcrd_port.v
 rtl/ij2_pcrd_ret.v
+rtl/ij2_pcrd_hull_rd.v
+rtl/ij2_pcrd_hull_wr.v
+rtl/ij2_pcrd_hull_stack.v
 rtl/ij2_pcrd_hull.v
+rtl/ij2_pcrd_pass_sum.v
+rtl/ij2_pcrd_pass_rec.v
 rtl/ij2_pcrd_pass.v
+rtl/ij2_pcrd_locate.v
+rtl/ij2_pcrd_alloc_tile.v
+rtl/ij2_pcrd_alloc_ev.v
+rtl/ij2_pcrd_alloc_run.v
+rtl/ij2_pcrd_alloc_pick.v
+rtl/ij2_pcrd_alloc_gain.v
 rtl/ij2_pcrd_alloc.v
 rtl/ij2_pcrd.v
 rtl/ij2_t2_rec.v

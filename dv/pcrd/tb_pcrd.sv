@@ -24,6 +24,9 @@ module tb_pcrd;
   logic cs_zero_ready;
   logic [IJ2_DESC_W-1:0] cs_zero_data = '0;
   logic pcrd_zero_done;
+  logic cs_realloc_valid = 1'b0;
+  logic cs_realloc_ready;
+  logic [IJ2_DESC_W-1:0] cs_realloc_data = '0;
   logic pcrd_tile_valid;
   logic pcrd_tile_ready = 1'b0;
   logic [IJ2_TMSG_W-1:0] pcrd_tile_data;
@@ -272,11 +275,12 @@ module tb_pcrd;
           npass,
           zero
           ));
+    // Layers past LAYERS must stay zero, because nothing writes them after retirement.
     full = 1'b0;
-    for (int l = 0; l < layers; l++) begin
+    for (int l = 0; l < IJ2_MAX_LAYERS; l++) begin
       logic [127:0] expect_word = '0;
       full |= (cfg[IJ2_CFG_RATE_LSB+16*l+:16] == 16'd0);
-      if (full && !zero) begin
+      if (l < layers && full && !zero) begin
         expect_word[31:0]  = 32'(npass);
         expect_word[63:32] = 32'(b.len);
         expect_word[95:64] = b.crc;

@@ -51,6 +51,10 @@ module tb_pcrd_rate;
   int nblocks_of[int];
   longint eot_cycle[int];
   int hull_lost = -1;
+  int header_lost = -1;
+  int header_res = 0;
+  int header_orient = 0;
+  int header_events = 0;
 
   // upsets and what they must cause
   int upset_bits = 0;
@@ -58,12 +62,24 @@ module tb_pcrd_rate;
   int upset_stack_res = 0;
   int upset_stack_sb = 0;
   int upset_summary_k = -1;
+  int tile0_res[int];
+  int tile0_orient[int];
   int stack_cor_count = 0;
   int summary_cor_count = 0;
   int vote_cor_count = 0;
   int vote_err_count[9] = '{9{0}};
   int stack_unc_events = 0;
   int summary_unc_events = 0;
+  int realloc_k = -1;
+  int record_lost = -1;
+  int record_events = 0;
+  logic cs_zero_valid = 1'b0;
+  logic cs_zero_ready;
+  logic [IJ2_DESC_W-1:0] cs_zero_data = '0;
+  logic pcrd_zero_done;
+  logic cs_realloc_valid = 1'b0;
+  logic cs_realloc_ready;
+  logic [IJ2_DESC_W-1:0] cs_realloc_data = '0;
 
   always #CLK_HALF clk = ~clk;
 
@@ -78,10 +94,13 @@ module tb_pcrd_rate;
       .cs_reenc_valid(1'b0),
       .cs_reenc_ready(1'b0),
       .cs_reenc_data('0),
-      .cs_zero_valid(1'b0),
-      .cs_zero_ready(),
-      .cs_zero_data('0),
-      .pcrd_zero_done(),
+      .cs_zero_valid(cs_zero_valid),
+      .cs_zero_ready(cs_zero_ready),
+      .cs_zero_data(cs_zero_data),
+      .pcrd_zero_done(pcrd_zero_done),
+      .cs_realloc_valid(cs_realloc_valid),
+      .cs_realloc_ready(cs_realloc_ready),
+      .cs_realloc_data(cs_realloc_data),
       .pcrd_tile_valid(pcrd_tile_valid),
       .pcrd_tile_ready(pcrd_tile_ready),
       .pcrd_tile_data(pcrd_tile_data),
@@ -265,10 +284,29 @@ module tb_pcrd_rate;
             ev_data[unit][IJ2_EV_DETAIL_LSB+:3] == 3'd7) begin
           summary_unc_events++;
           check(ev_data[unit][IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W] == 11'(upset_summary_k) &&
+                ev_data[unit][IJ2_EV_RES_LSB+:3] == 3'(tile0_res[upset_summary_k]) &&
+                ev_data[unit][IJ2_EV_SB_LSB+:2] == 2'(tile0_orient[upset_summary_k]) &&
                 ev_data[unit][IJ2_EV_TILE_LSB+:12] == 12'd0 &&
                 ev_data[unit][IJ2_EV_BAND_LSB+:2] == 2'd0, $sformatf(
-                "block summary event %h, expected block %0d of tile 0", ev_data[unit],
-                upset_summary_k));
+                "block summary event %h, expected block %0d res %0d sb %0d of tile 0",
+                ev_data[unit], upset_summary_k, tile0_res[upset_summary_k],
+                tile0_orient[upset_summary_k]));
+        end
+        if (ev_data[unit][IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_PCRD_MERR &&
+            ev_data[unit][IJ2_EV_DETAIL_LSB+:3] == 3'd4) begin
+          header_events++;
+          check(int'(ev_data[unit][IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W]) == header_lost &&
+                ev_data[unit][IJ2_EV_RES_LSB+:3] == 3'(header_res) &&
+                ev_data[unit][IJ2_EV_SB_LSB+:2] == 2'(header_orient) &&
+                ev_data[unit][IJ2_EV_TILE_LSB+:12] == 12'd0, $sformatf(
+                "hull header event %h, expected block %0d res %0d sb %0d of tile 0",
+                ev_data[unit], header_lost, header_res, header_orient));
+        end
+        if (ev_data[unit][IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_PCRD_MERR &&
+            ev_data[unit][IJ2_EV_DETAIL_LSB+:3] == 3'd5) begin
+          record_events++;
+          check(unit == 0 && ev_data[unit][IJ2_EV_TILE_LSB+:12] == 12'd0, $sformatf(
+                "layer record event %h from unit %0d, expected tile 0", ev_data[unit], unit));
         end
         if (ev_data[unit][IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_PCRD_MERR &&
             ev_data[unit][IJ2_EV_DETAIL_LSB+:3] == 3'd3) begin
@@ -290,11 +328,11 @@ module tb_pcrd_rate;
       vote_err_count[1] += int'(u_pcrd.u_ret.u_count_vote.err);
       vote_err_count[2] += int'(u_pcrd.u_hull.u_state_vote.err);
       vote_err_count[3] += int'(u_pcrd.u_hull.u_depth_vote.err);
-      vote_err_count[4] += int'(u_pcrd.u_hull.u_read_vote.err);
-      vote_err_count[5] += int'(u_pcrd.u_hull.u_write_vote.err);
+      vote_err_count[4] += int'(u_pcrd.u_hull.u_rd.u_read_vote.err);
+      vote_err_count[5] += int'(u_pcrd.u_hull.u_wr.u_write_vote.err);
       vote_err_count[6] += int'(u_pcrd.u_alloc.u_state_vote.err);
       vote_err_count[7] += int'(u_pcrd.u_alloc.u_control_vote.err);
-      vote_err_count[8] += int'(u_pcrd.u_alloc.u_pass.u_issue_vote.err);
+      vote_err_count[8] += int'(u_pcrd.u_alloc.u_run.u_pass.u_issue_vote.err);
     end
   end
 
@@ -307,7 +345,7 @@ module tb_pcrd_rate;
           u_pcrd.u_hull.pass_q + 7'd1 == u_pcrd.u_hull.npass);
     @(negedge clk);
     for (int b = 0; b < bits; b++) begin
-      u_pcrd.u_hull.u_stack.g_macro.g_row[0].g_col[1].g_kind.u_macro.mem_q[1][b] ^= 1'b1;
+      u_pcrd.u_hull.u_stack.u_stack.g_macro.g_row[0].g_col[1].g_kind.u_macro.mem_q[1][b] ^= 1'b1;
     end
     $display("tb_pcrd_rate: %0d bits of hull stack word 1 of block %0d flipped, cycle %0d", bits,
              k, cycle);
@@ -318,7 +356,7 @@ module tb_pcrd_rate;
     wait (u_pcrd.u_alloc.state_q == u_pcrd.u_alloc.A_LAYER);
     @(negedge clk);
     for (int b = 0; b < bits; b++) begin
-      u_pcrd.u_alloc.u_pass.u_block_ram.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[k][b] ^=
+      u_pcrd.u_alloc.u_run.u_pass.u_sum.u_block_ram.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[k][b] ^=
           1'b1;
     end
     $display("tb_pcrd_rate: %0d bits of the summary of block %0d flipped, cycle %0d", bits, k,
@@ -338,17 +376,28 @@ module tb_pcrd_rate;
     @(negedge clk);
     u_pcrd.u_hull.u_depth_vote.copy_c_q[3] ^= 1'b1;
     @(negedge clk);
-    u_pcrd.u_hull.u_read_vote.copy_a_q[2] ^= 1'b1;
+    u_pcrd.u_hull.u_rd.u_read_vote.copy_a_q[2] ^= 1'b1;
     @(negedge clk);
-    u_pcrd.u_hull.u_write_vote.copy_b_q[4] ^= 1'b1;
+    u_pcrd.u_hull.u_wr.u_write_vote.copy_b_q[4] ^= 1'b1;
     wait (u_pcrd.u_alloc.state_q == u_pcrd.u_alloc.A_SEARCH);
     @(negedge clk);
     u_pcrd.u_alloc.u_state_vote.copy_c_q[2] ^= 1'b1;
     @(negedge clk);
     u_pcrd.u_alloc.u_control_vote.copy_a_q[9] ^= 1'b1;
     repeat (20) @(negedge clk);
-    u_pcrd.u_alloc.u_pass.u_issue_vote.copy_a_q[14] ^= 1'b1;
+    u_pcrd.u_alloc.u_run.u_pass.u_issue_vote.copy_a_q[14] ^= 1'b1;
     $display("tb_pcrd_rate: one copy of every voter flipped, cycle %0d", cycle);
+  endtask
+
+  // Fail the first write of the layer 0 record of block k once the first layer is committed.
+  task automatic fail_record_once(int k);
+    automatic logic [31:0] addr = record_addr(0, k, 1);
+    wait (u_pcrd.u_alloc.state_q == u_pcrd.u_alloc.A_COMMIT);
+    g_mem[0].u_mem.add_write_error(addr, addr + 32'd15);
+    $display("tb_pcrd_rate: the layer 0 record write of block %0d fails once, cycle %0d", k, cycle);
+    @(posedge clk);
+    while (!(b_valid[0] && b_err[0])) @(posedge clk);
+    g_mem[0].u_mem.clear_errors();
   endtask
 
   task automatic send_ret(logic [IJ2_RET_W-1:0] item);
@@ -442,6 +491,13 @@ module tb_pcrd_rate;
         g_mem[0].u_mem.add_write_error(pass_base, pass_base + 32'd2047);
         hull_lost = k;
         $display("tb_pcrd_rate: hull writes of block %0d fail", k);
+      end else if ($sscanf(line, "hdrerr %d %d %d", k, res, orient) == 3) begin
+        pass_base = SLOT_BASE + (32'(index % SLOTS) << SLOT_LOG2) + HULL_OFF + (32'(k) << 11);
+        g_mem[0].u_mem.add_read_error(pass_base, pass_base + 32'd15);
+        header_lost = k;
+        header_res = res;
+        header_orient = orient;
+        $display("tb_pcrd_rate: hull header of block %0d cannot be read", k);
       end else if ($sscanf(line, "rerr %d %d", k, npass) == 2) begin
         pass_base = SLOT_BASE + (32'(index % SLOTS) << SLOT_LOG2) + REC_OFF + (32'(k) << 11) + 16;
         g_mem[0].u_mem.add_read_error(pass_base, pass_base + 32'(16 * npass) - 1);
@@ -453,6 +509,12 @@ module tb_pcrd_rate;
           upset_summary(upset_summary_k, upset_bits);
           if (upset_bits == 1) upset_votes();
         join_none
+      end else if ($sscanf(line, "recerr %d", record_lost) == 1) begin
+        fork
+          fail_record_once(record_lost);
+        join_none
+      end else if ($sscanf(line, "realloc %d", realloc_k) == 1) begin
+        $display("tb_pcrd_rate: block %0d of tile 0 gets zero passes after the tile", realloc_k);
       end else if ($sscanf(line, "events %d", events_expected) == 1) begin
         $display("tb_pcrd_rate: %0d budget events expected", events_expected);
       end else if ($sscanf(line, "tile %d %d %d %d", index, tx, ty, nblocks) == 4) begin
@@ -468,6 +530,10 @@ module tb_pcrd_rate;
           ) == 8) begin
         pass_index = 0;
         pass_base  = SLOT_BASE + (32'(index % SLOTS) << SLOT_LOG2) + REC_OFF + (32'(k) << 11) + 16;
+        if (index == 0) begin
+          tile0_res[k] = res;
+          tile0_orient[k] = orient;
+        end
         begin
           automatic logic [IJ2_RET_W-1:0] item = tile_item;
           item[IJ2_DESC_KIND_LSB] = IJ2_KIND_BLOCK;
@@ -493,6 +559,32 @@ module tb_pcrd_rate;
     send_eot(tile_item);
     $fclose(fd);
 
+    // Zero a block of tile 0 once the tile is out, then have the tile allocated again.
+    if (realloc_k >= 0) begin
+      automatic logic [IJ2_DESC_W-1:0] desc = '0;
+      while (tiles_emitted < 1) @(negedge clk);
+      desc[IJ2_DESC_KIND_LSB] = IJ2_KIND_BLOCK;
+      desc[IJ2_DESC_RES_LSB+:3] = 3'(tile0_res[realloc_k]);
+      desc[IJ2_DESC_SB_LSB+:2] = 2'(tile0_orient[realloc_k]);
+      desc[IJ2_DESC_BLK_LSB+:11] = 11'(realloc_k);
+      cs_zero_data  <= desc;
+      cs_zero_valid <= 1'b1;
+      @(negedge clk);
+      while (!cs_zero_ready) @(negedge clk);
+      @(posedge clk);
+      cs_zero_valid <= 1'b0;
+      while (!pcrd_zero_done) @(negedge clk);
+      $display("tb_pcrd_rate: block %0d rewritten with zero passes, cycle %0d", realloc_k, cycle);
+      cs_realloc_data  <= desc;
+      cs_realloc_valid <= 1'b1;
+      @(negedge clk);
+      while (!cs_realloc_ready) @(negedge clk);
+      @(posedge clk);
+      cs_realloc_valid <= 1'b0;
+      eot_cycle[0] = cycle;
+      tiles_sent++;
+    end
+
     while (tiles_emitted < tiles_sent) @(posedge clk);
     repeat (200) @(posedge clk);
     $fclose(alloc_fd);
@@ -515,6 +607,15 @@ module tb_pcrd_rate;
           summary_unc_events == (upset_bits == 2 ? 1 : 0), $sformatf(
           "%0d hull stack and %0d summary losses logged after %0d-bit upsets", stack_unc_events,
           summary_unc_events, upset_bits));
+    check(record_events == (record_lost >= 0 ? 1 : 0), $sformatf(
+          "%0d layer record write errors logged, block %0d", record_events, record_lost));
+    if (realloc_k >= 0) begin
+      automatic logic [127:0] word = g_mem[0].u_mem.backdoor_read_word(record_addr(0, realloc_k, 0));
+      check(word[15:8] == 8'd0 && word[16], $sformatf(
+            "allocation word %h of the zeroed block %0d", word[31:0], realloc_k));
+    end
+    check(header_events == (header_lost >= 0 ? 1 : 0), $sformatf(
+          "%0d hull header losses logged, block %0d", header_events, header_lost));
     $display("tb_pcrd_rate: %s done in %0d cycles", name, cycle);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_pcrd_rate failed");
