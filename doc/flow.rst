@@ -196,7 +196,9 @@ and the lowest seen after the change was 0 ps in ``ij2_cstore`` and ``ij2_pcrd``
 without queues (``ij2_regs``, ``ij2_disp``, ``ij2_mem``) are unchanged. The unit layouts were not
 run on this RTL. After the module splits of the codestream unit and tier-2 were merged, one run
 of each gave 18 ps for ``ij2_cs`` and missed the clock by 18 ps in ``ij2_t2``, on the byte total of
-the sizing stage (``u_size.bytes_q`` to ``u_size.total_bytes_q``), a path without a queue.
+the sizing stage (``u_size.bytes_q`` to ``u_size.total_bytes_q``), a path without a queue. After
+the module splits of rate control were merged, ``ij2_pcrd`` met the clock with 30 ps, its latest
+path running from the pass-record queue's pointer copies to ``mem_aw_addr``.
 
 Layout of each unit (``make pnr-unit-<unit>``). Cells include the buffers of the layout and
 exclude taps and fill. No signal net is left unrouted in any unit.
