@@ -317,6 +317,9 @@ module ij2_cs (
       {patch_pos[3:0], 3'd0};
   assign patch_strb = 32'h0000_000F << patch_pos[3:0];
 
+  wire writer_queue_cor;
+  wire writer_queue_unc;
+
   ij2_cs_wr #(
       .ADDR_W  (IJ2_ADDR_W),
       .DATA_W  (IJ2_DATA_W),
@@ -363,7 +366,9 @@ module ij2_cs (
       .mem_w_strb(mem_w_strb),
       .mem_w_last(mem_w_last),
       .mem_b_valid(mem_b_valid),
-      .mem_b_err(mem_b_err)
+      .mem_b_err(mem_b_err),
+      .queue_cor(writer_queue_cor),
+      .queue_unc(writer_queue_unc)
   );
 
   // reads: codeword pieces, the descriptor, then the staged tile-part
@@ -396,6 +401,9 @@ module ij2_cs (
     end
   end
 
+  wire reader_queue_cor;
+  wire reader_queue_unc;
+
   ij2_cs_rd #(
       .ADDR_W(IJ2_ADDR_W),
       .DATA_W(IJ2_DATA_W),
@@ -423,7 +431,9 @@ module ij2_cs (
       .mem_r_valid(mem_r_valid),
       .mem_r_data(mem_r_data),
       .mem_r_last(mem_r_last),
-      .mem_r_err(mem_r_err)
+      .mem_r_err(mem_r_err),
+      .queue_cor(reader_queue_cor),
+      .queue_unc(reader_queue_unc)
   );
 
   ij2_cs_out #(
@@ -820,6 +830,9 @@ module ij2_cs (
       .t2_replay_slot(t2_replay_slot)
   );
 
+  wire event_queue_cor;
+  wire event_queue_unc;
+
   // event log
   ij2_cs_event u_event (
       .clk(clk),
@@ -850,12 +863,17 @@ module ij2_cs (
       .wr_data_retried(wr_data_retried),
       .ev_valid(ev_valid),
       .ev_ready(ev_ready),
-      .ev_data(ev_data)
+      .ev_data(ev_data),
+      .queue_cor(event_queue_cor),
+      .queue_unc(event_queue_unc)
   );
+
+  // gather queue errors
+  wire queue_cor = event_queue_cor | writer_queue_cor | reader_queue_cor;
 
   assign cor = {{(IJ2_NCOR - IJ2_COR_VOTE - 1) {1'b0}},
       state_cor | wr_state_cor | tile_cor | block_cor,
-      {(IJ2_COR_VOTE - IJ2_COR_T2 - 1) {1'b0}}, crc_ram_cor | replay_cor, {IJ2_COR_T2{1'b0}}};
+      {(IJ2_COR_VOTE - IJ2_COR_T2 - 1) {1'b0}}, crc_ram_cor | replay_cor | queue_cor, {IJ2_COR_T2{1'b0}}};
 
   // Fields and status this unit leaves unused, gathered for the linter.
   wire unused_inputs = &{
@@ -865,5 +883,8 @@ module ij2_cs (
     body_src_q[3:0],
     seg_left[31:4]
   };
+
+  // The unit has no action yet for an uncorrectable queue word, which is passed on as read.
+  wire unused_queue_unc = &{1'b0, event_queue_unc, writer_queue_unc, reader_queue_unc};
 
 endmodule

@@ -37,7 +37,9 @@ module ij2_cs_event (
     // log queue
     output wire ev_valid,
     input wire ev_ready,
-    output wire [IJ2_EV_W-1:0] ev_data
+    output wire [IJ2_EV_W-1:0] ev_data,
+    output wire queue_cor,
+    output wire queue_unc
 );
 
   `include "ij2_cs_states.vh"
@@ -122,6 +124,10 @@ module ij2_cs_event (
     end
   end
 
+  // queue error pulses
+  wire [0:0] fifo_cor;
+  wire [0:0] fifo_unc;
+
   ij2_fifo #(
       .WIDTH(IJ2_EV_W),
       .DEPTH(EV_DEPTH)
@@ -134,7 +140,9 @@ module ij2_cs_event (
       .out_valid(ev_valid),
       .out_ready(ev_ready),
       .out_data(ev_data),
-      .count(ev_count)
+      .count(ev_count),
+      .err_cor(fifo_cor[0]),
+      .err_unc(fifo_unc[0])
   );
 
   // count events lost to a full queue
@@ -148,5 +156,9 @@ module ij2_cs_event (
 
   // Status this block leaves unused, gathered for the linter.
   wire unused_status = &{1'b0, ev_count};
+
+  // queue errors to the unit
+  assign queue_cor = |fifo_cor;
+  assign queue_unc = |fifo_unc;
 
 endmodule

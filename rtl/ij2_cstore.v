@@ -58,6 +58,10 @@ module ij2_cstore (
   wire in_pop;
   wire [IJ2_DC_W-1:0] in_data;
 
+  // queue error pulses
+  wire [0:0] fifo_cor;
+  wire [0:0] fifo_unc;
+
   ij2_fifo #(
       .WIDTH(IJ2_DC_W),
       .DEPTH(4)
@@ -70,7 +74,9 @@ module ij2_cstore (
       .out_valid(in_valid),
       .out_ready(in_pop),
       .out_data(in_data),
-      .count()
+      .count(),
+      .err_cor(fifo_cor[0]),
+      .err_unc(fifo_unc[0])
   );
 
   wire [IJ2_DC_TYPE_W-1:0] in_kind = in_data[IJ2_DC_PAYLOAD_W+:IJ2_DC_TYPE_W];
@@ -106,6 +112,7 @@ module ij2_cstore (
   wire geom_wait;
   wire geom_unc;
   wire geom_in_use;
+  reg  queue_bad_q;
   wire [IJ2_DESC_BLK_W-1:0] geom_nblocks;
   wire [CTX_W-1:0] wr_ctx;
   wire [IJ2_DESC_W-1:0] wr_ctx_desc;
@@ -139,7 +146,7 @@ module ij2_cstore (
       .start_wait(geom_wait),
       .tile_end(adv && f2_end),
       .nblocks(geom_nblocks),
-      .geom_unc(geom_unc),
+      .geom_unc(geom_unc | queue_bad_q),
       .geom_in_use(geom_in_use),
       .rd_ctx(wr_ctx),
       .rd_desc(wr_ctx_desc),
@@ -614,6 +621,9 @@ module ij2_cstore (
       .rd_cor(sum_cor)
   );
 
+  wire wr_queue_cor;
+  wire wr_queue_unc;
+
   // write and release blocks
   ij2_cstore_wr #(
       .JOB_W  (JOB_W),
@@ -658,13 +668,27 @@ module ij2_cstore (
       .ev_valid(ev_valid),
       .ev_ready(ev_ready),
       .ev_data(ev_data),
-      .vote_cor(wr_vote_cor)
+      .vote_cor(wr_vote_cor),
+      .queue_cor(wr_queue_cor),
+      .queue_unc(wr_queue_unc)
   );
+
+  wire queue_cor = (|fifo_cor) | wr_queue_cor;
 
   wire vote_cor = quant_vote_err | f1_valid_err | f2_valid_err | halves_err | tile_vote_cor |
       geom_cor | wr_vote_cor;
 
-  assign cor = ({{(IJ2_NCOR - 1) {1'b0}}, seg_rd_cor | sum_cor} << IJ2_COR_DWT) |
+  assign cor = ({{(IJ2_NCOR - 1) {1'b0}}, seg_rd_cor | sum_cor | queue_cor} << IJ2_COR_DWT) |
       ({{(IJ2_NCOR - 1) {1'b0}}, vote_cor} << IJ2_COR_VOTE);
+
+  // An uncorrectable queue word spoils the tile like a context without majority. It is held
+  // until a coefficient is in the stage that names the tile, because only then is the tile known.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_bad_q <= 1'b0;
+    end else begin
+      queue_bad_q <= (queue_bad_q & ~geom_in_use) | (|fifo_unc) | wr_queue_unc;
+    end
+  end
 
 endmodule

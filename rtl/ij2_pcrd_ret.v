@@ -1,105 +1,64 @@
 // Retirement side of rate allocation
 
+`include "ij2_defs_unit.vh"
+
 module ij2_pcrd_ret (
-    clk,
-    rst_n,
-    cfg_frame,
-    cfg_glb,
-    disp_ret_valid,
-    disp_ret_ready,
-    disp_ret_data,
-    reenc_valid,
-    reenc_ready,
-    reenc_data,
-    zero_valid,
-    zero_ready,
-    zero_data,
-    zero_done,
-    job_valid,
-    job_ready,
-    job_data,
-    mem_aw_valid,
-    mem_aw_ready,
-    mem_aw_addr,
-    mem_aw_len,
-    mem_w_valid,
-    mem_w_ready,
-    mem_w_data,
-    mem_w_last,
-    mem_b_valid,
-    mem_b_err,
-    ev_valid,
-    ev_ready,
-    ev_data,
-    out_count,
-    vote_err
+    input wire clk,
+    input wire rst_n,
+
+    // configuration
+    input wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame,
+    input wire [IJ2_GLB_W-1:0] cfg_glb,
+
+    // retired blocks and end-of-tile tokens
+    input wire disp_ret_valid,
+    output wire disp_ret_ready,
+    input wire [IJ2_RET_W-1:0] disp_ret_data,
+
+    // re-encode requests seen on their way to the dispatcher
+    input wire reenc_valid,
+    input wire reenc_ready,
+    input wire [IJ2_DESC_W-1:0] reenc_data,
+
+    // zero-pass rewrite of a block that failed again after its re-encode
+    input wire zero_valid,
+    output wire zero_ready,
+    input wire [IJ2_DESC_W-1:0] zero_data,
+    output wire zero_done,
+
+    // budgeted tile to allocate again, named by the descriptor of its zeroed block
+    input wire realloc_valid,
+    output wire realloc_ready,
+    input wire [IJ2_DESC_W-1:0] realloc_data,
+
+    // hull jobs and tile ends, in retirement order
+    output wire job_valid,
+    input wire job_ready,
+    output wire [IJ2_PCRD_JOB_W-1:0] job_data,
+
+    // record writes
+    output wire mem_aw_valid,
+    input wire mem_aw_ready,
+    output wire [IJ2_ADDR_W-1:0] mem_aw_addr,
+    output wire [IJ2_LEN_W-1:0] mem_aw_len,
+    output wire mem_w_valid,
+    input wire mem_w_ready,
+    output wire [IJ2_DATA_W-1:0] mem_w_data,
+    output wire mem_w_last,
+    input wire mem_b_valid,
+    input wire mem_b_err,
+
+    // events
+    output wire ev_valid,
+    input wire ev_ready,
+    output wire [IJ2_EV_W-1:0] ev_data,
+    output wire [IJ2_PCRD_OUT_W-1:0] out_count,
+    output wire vote_err,
+    output wire queue_cor,
+    output wire queue_unc
 );
 
-  `include "ij2_defs.vh"
-
-  // job word shared with the hull builder and the allocator
-  localparam JOB_EOT = 0;
-  localparam JOB_LOSSY = 1;
-  localparam JOB_BANK = 2;
-  localparam JOB_BAND = 3;
-  localparam JOB_TILE = 5;
-  localparam JOB_SLOT = 29;
-  localparam JOB_RES = 37;
-  localparam JOB_SB = 40;
-  localparam JOB_K = 42;
-  localparam JOB_ZBP = 53;
-  localparam JOB_MB = 58;
-  localparam JOB_NPASS = 63;
-  localparam JOB_LEN = 70;
-  localparam JOB_CRC = 90;
-  localparam JOB_W = 122;
-
-  input wire clk;
-  input wire rst_n;
-
-  // configuration
-  input wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame;
-  input wire [IJ2_GLB_W-1:0] cfg_glb;
-
-  // retired blocks and end-of-tile tokens
-  input wire disp_ret_valid;
-  output wire disp_ret_ready;
-  input wire [IJ2_RET_W-1:0] disp_ret_data;
-
-  // re-encode requests seen on their way to the dispatcher
-  input wire reenc_valid;
-  input wire reenc_ready;
-  input wire [IJ2_DESC_W-1:0] reenc_data;
-
-  // zero-pass rewrite of a block that failed again after its re-encode
-  input wire zero_valid;
-  output wire zero_ready;
-  input wire [IJ2_DESC_W-1:0] zero_data;
-  output wire zero_done;
-
-  // hull jobs and tile ends, in retirement order
-  output wire job_valid;
-  input wire job_ready;
-  output wire [JOB_W-1:0] job_data;
-
-  // record writes
-  output wire mem_aw_valid;
-  input wire mem_aw_ready;
-  output wire [IJ2_ADDR_W-1:0] mem_aw_addr;
-  output wire [IJ2_LEN_W-1:0] mem_aw_len;
-  output wire mem_w_valid;
-  input wire mem_w_ready;
-  output wire [IJ2_DATA_W-1:0] mem_w_data;
-  output wire mem_w_last;
-  input wire mem_b_valid;
-  input wire mem_b_err;
-
-  // events
-  output wire ev_valid;
-  input wire ev_ready;
-  output wire [IJ2_EV_W-1:0] ev_data;
-  output wire [3:0] out_count;
-  output wire vote_err;
+  `include "ij2_pcrd_job.vh"
 
   // record writer states
   localparam [2:0] ST_IDLE = 3'd0;
@@ -115,7 +74,7 @@ module ij2_pcrd_ret (
   localparam TAG_W = JOB_W + 2;
 
   localparam OUTSTANDING_MAX = 8;
-  localparam OUT_W = 4;
+  localparam OUT_W = IJ2_PCRD_OUT_W;
   localparam JOB_DEPTH = 16;
   localparam EV_QUEUE_DEPTH = 4;
   localparam BEAT_W = 4;
@@ -161,6 +120,7 @@ module ij2_pcrd_ret (
   wire [IJ2_CFG_W-1:0] ret_cfg;
   wire [IJ2_CFG_W-1:0] rw_cfg;
   wire [IJ2_CFG_W-1:0] sel_cfg;
+  wire [IJ2_CFG_RATE_W-1:0] realloc_rate0;
   wire [IJ2_MAX_LAYERS-1:0] sel_rate_zero;
   wire sel_lossy;
   wire [31:0] slot_base;
@@ -273,6 +233,13 @@ module ij2_pcrd_ret (
   assign eot_ready = (wr_state_q == ST_IDLE) & ~rw_out_valid & ret_valid_q & ret_is_eot &
       (out_count_q == {OUT_W{1'b0}}) & jq_in_ready & ~burst_done;
   assign ret_take = serve_block | eot_ready | serve_reenc;
+
+  // A reallocation queues one job once no record is open, so the queue room of every record
+  // still holds. A request for a lossless bank is taken and dropped.
+  assign realloc_ready = rst_n & (wr_state_q == ST_IDLE) & ~rw_out_valid & ~serve_block &
+      ~eot_ready & (out_count_q == {OUT_W{1'b0}}) & jq_in_ready;
+  assign realloc_rate0 = cfg_frame[realloc_data[IJ2_DESC_BANK_LSB]*IJ2_CFG_W+IJ2_CFG_RATE_LSB+:
+      IJ2_CFG_RATE_W];
 
   // A re-encoded block belongs to a tile that has already been allocated. Its codeword and
   // records come out identical, so its retirement is taken without a record write or a hull job.
@@ -470,6 +437,10 @@ module ij2_pcrd_ret (
   assign tag_in_valid = aw_fire;
   assign tag_in_data = {wr_rewrite_q, (wr_burst_end_q == wr_beats_q), wr_job_q};
 
+  // queue error pulses
+  wire [3:0] fifo_cor;
+  wire [3:0] fifo_unc;
+
   ij2_fifo #(
       .WIDTH(TAG_W),
       .DEPTH(OUTSTANDING_MAX)
@@ -482,7 +453,9 @@ module ij2_pcrd_ret (
       .out_valid(tag_out_valid),
       .out_ready(mem_b_valid),
       .out_data(tag_out_data),
-      .count(tag_count)
+      .count(tag_count),
+      .err_cor(fifo_cor[0]),
+      .err_unc(fifo_unc[0])
   );
 
   assign vote_err = state_vote_err | count_vote_err;
@@ -549,7 +522,9 @@ module ij2_pcrd_ret (
       .out_valid(rw_out_valid),
       .out_ready(rw_out_ready),
       .out_data(rw_out_data),
-      .count(rw_count)
+      .count(rw_count),
+      .err_cor(fifo_cor[1]),
+      .err_unc(fifo_unc[1])
   );
 
   // A lossy block goes to the hull builder once its record is in memory, with zero passes when
@@ -563,6 +538,18 @@ module ij2_pcrd_ret (
       if (tag_out_data[TAG_REWRITE]) begin
         jq_in_data[JOB_NPASS+:IJ2_RES_NPASS_W] = {IJ2_RES_NPASS_W{1'b0}};
       end
+    end else if (realloc_valid && realloc_ready) begin
+      jq_in_valid = ~lossless(realloc_rate0);
+      jq_in_data = {JOB_W{1'b0}};
+      jq_in_data[JOB_REALLOC] = 1'b1;
+      jq_in_data[JOB_LOSSY] = 1'b1;
+      jq_in_data[JOB_BANK] = realloc_data[IJ2_DESC_BANK_LSB];
+      jq_in_data[JOB_BAND+:2] = realloc_data[IJ2_DESC_BAND_LSB+:2];
+      jq_in_data[JOB_TILE+:IJ2_TILE_W] = realloc_data[IJ2_DESC_TILE_LSB+:IJ2_TILE_W];
+      jq_in_data[JOB_SLOT+:8] = realloc_data[IJ2_DESC_SLOT_LSB+:IJ2_DESC_SLOT_W];
+      jq_in_data[JOB_RES+:3] = realloc_data[IJ2_DESC_RES_LSB+:3];
+      jq_in_data[JOB_SB+:2] = realloc_data[IJ2_DESC_SB_LSB+:2];
+      jq_in_data[JOB_K+:IJ2_DESC_BLK_W] = realloc_data[IJ2_DESC_BLK_LSB+:IJ2_DESC_BLK_W];
     end else if (eot_ready) begin
       jq_in_valid = 1'b1;
       jq_in_data = {JOB_W{1'b0}};
@@ -588,7 +575,9 @@ module ij2_pcrd_ret (
       .out_valid(job_valid),
       .out_ready(job_ready),
       .out_data(job_data),
-      .count(jq_count)
+      .count(jq_count),
+      .err_cor(fifo_cor[2]),
+      .err_unc(fifo_unc[2])
   );
 
   // one event per failed record write
@@ -619,7 +608,9 @@ module ij2_pcrd_ret (
       .out_valid(ev_valid),
       .out_ready(ev_ready),
       .out_data(ev_data),
-      .count(ev_count)
+      .count(ev_count),
+      .err_cor(fifo_cor[3]),
+      .err_unc(fifo_unc[3])
   );
 
   // count events lost to a full queue
@@ -647,5 +638,9 @@ module ij2_pcrd_ret (
     ev_count,
     beat_layer
   };
+
+  // queue errors to the unit
+  assign queue_cor = |fifo_cor;
+  assign queue_unc = |fifo_unc;
 
 endmodule

@@ -327,6 +327,9 @@ module ij2_t2 (
       .vote_unc(geom_vote_unc)
   );
 
+  wire rec_queue_cor;
+  wire rec_queue_unc;
+
   ij2_t2_rec u_rec (
       .clk(clk),
       .rst_n(rst_n),
@@ -357,7 +360,9 @@ module ij2_t2 (
       .mem_r_data(mem_r_data),
       .mem_r_last(mem_r_last),
       .mem_r_err(mem_r_err),
-      .vote_err(rec_vote_err)
+      .vote_err(rec_vote_err),
+      .queue_cor(rec_queue_cor),
+      .queue_unc(rec_queue_unc)
   );
 
   ij2_ram_secded #(
@@ -394,6 +399,9 @@ module ij2_t2 (
       .err_unc(ent_unc)
   );
 
+  wire hdr_queue_cor;
+  wire hdr_queue_unc;
+
   ij2_t2_hdr u_hdr (
       .clk(clk),
       .rst_n(rst_n),
@@ -414,7 +422,9 @@ module ij2_t2 (
       .tok_ready(hdr_tok_ready),
       .tok_bytes(hdr_tok_bytes),
       .tok_count(hdr_tok_count),
-      .vote_err(hdr_vote_err)
+      .vote_err(hdr_vote_err),
+      .queue_cor(hdr_queue_cor),
+      .queue_unc(hdr_queue_unc)
   );
 
   // memory read port: closing record, pass lengths or block records
@@ -874,6 +884,9 @@ module ij2_t2 (
       .ent_wdata(ent_wdata)
   );
 
+  wire items_queue_cor;
+  wire items_queue_unc;
+
   // header items, marker bytes and tokens
   ij2_t2_items #(
       .ENT_W(ENT_W)
@@ -930,8 +943,13 @@ module ij2_t2 (
       .fsm_tok_ready(fsm_tok_ready),
       .t2_tk_valid(t2_tk_valid),
       .t2_tk_ready(t2_tk_ready),
-      .t2_tk_data(t2_tk_data)
+      .t2_tk_data(t2_tk_data),
+      .queue_cor(items_queue_cor),
+      .queue_unc(items_queue_unc)
   );
+
+  wire locate_queue_cor;
+  wire locate_queue_unc;
 
   // Blocks whose record read failed are logged with their own subband, found from the block
   // order once the read is back.
@@ -953,8 +971,13 @@ module ij2_t2 (
       .found_sb(found_sb),
       .found_res(found_res),
       .idle(locate_idle),
-      .pre_done(locate_pre_done)
+      .pre_done(locate_pre_done),
+      .queue_cor(locate_queue_cor),
+      .queue_unc(locate_queue_unc)
   );
+
+  wire event_queue_cor;
+  wire event_queue_unc;
 
   ij2_t2_event u_event (
       .clk(clk),
@@ -979,12 +1002,17 @@ module ij2_t2 (
       .rec_taken(found_taken),
       .ev_valid(ev_valid),
       .ev_ready(ev_ready),
-      .ev_data(ev_data)
+      .ev_data(ev_data),
+      .queue_cor(event_queue_cor),
+      .queue_unc(event_queue_unc)
   );
 
   // correctable errors
+  wire queue_cor = items_queue_cor | rec_queue_cor | hdr_queue_cor | locate_queue_cor |
+      event_queue_cor;
+
   assign cor = ({{(IJ2_NCOR - 1) {1'b0}}, (node_rd_valid & node_cor) | (ent_rd_valid & ent_cor) |
-      (seg_rd_valid & seg_cor)} << IJ2_COR_T2) |
+      (seg_rd_valid & seg_cor) | queue_cor} << IJ2_COR_T2) |
       ({{(IJ2_NCOR - 1) {1'b0}}, vote_cor | seq_vote_err | close_vote_cor | hdr_vote_err |
       rec_vote_err | geom_vote_cor} << IJ2_COR_VOTE);
 
@@ -998,5 +1026,9 @@ module ij2_t2 (
     geom_level,
     geom_orient
   };
+
+  // The unit has no action yet for an uncorrectable queue word, which is passed on as read.
+  wire unused_queue_unc = &{1'b0, items_queue_unc, rec_queue_unc, hdr_queue_unc, locate_queue_unc,
+      event_queue_unc};
 
 endmodule

@@ -67,7 +67,9 @@ module ij2_t2_items #(
     output wire fsm_tok_ready,
     output wire t2_tk_valid,
     input wire t2_tk_ready,
-    output wire [IJ2_TK_W-1:0] t2_tk_data
+    output wire [IJ2_TK_W-1:0] t2_tk_data,
+    output wire queue_cor,
+    output wire queue_unc
 );
 
   `include "ij2_t2_states.vh"
@@ -220,6 +222,10 @@ module ij2_t2_items #(
   assign tk_in_data = hdr_tok_valid ?
       {IJ2_TK_HDR, 28'd0, hdr_tok_count, hdr_tok_bytes} : {fsm_tok_type, fsm_tok_payload};
 
+  // queue error pulses
+  wire [0:0] fifo_cor;
+  wire [0:0] fifo_unc;
+
   ij2_fifo #(
       .WIDTH(IJ2_TK_W),
       .DEPTH(4)
@@ -232,10 +238,16 @@ module ij2_t2_items #(
       .out_valid(t2_tk_valid),
       .out_ready(t2_tk_ready),
       .out_data(t2_tk_data),
-      .count(tk_count)
+      .count(tk_count),
+      .err_cor(fifo_cor[0]),
+      .err_unc(fifo_unc[0])
   );
 
   // Fields and status this block leaves unused, gathered for the linter.
   wire unused_status = &{1'b0, tk_count, leaf_q[N_LAST-1:0], ent_q[ENT_W-1:E_PREV_LEN+LEN_W]};
+
+  // queue errors to the unit
+  assign queue_cor = |fifo_cor;
+  assign queue_unc = |fifo_unc;
 
 endmodule

@@ -8,17 +8,36 @@ unit builds each block's rate-distortion hull at retirement and, when the tile i
 one slope threshold per layer that fills the layer's byte budget, writes the layer records and
 checks the exact sizes with ij2_t2 in sizing mode before the tile is emitted.
 
-The unit has five parts, each in its own module:
+The unit has five parts, each in its own module. The larger parts are built from smaller
+modules, named after their part:
 
-================= ===================================================================================
-module            job
-================= ===================================================================================
-ij2_pcrd_ret      takes retirements, writes allocation words (and, for lossless tiles, every layer)
-ij2_pcrd_hull     reads a lossy block's pass records, builds its hull, writes the hull segments
-ij2_pcrd_alloc    per tile: targets, search and fill control, sizing loop, tile messages to ij2_t2
-ij2_pcrd_pass     passes over a tile's hull segments: candidate keys, fill, estimates, layer records
-ij2_pcrd_port     shares the unit's memory client between the three parts
-================= ===================================================================================
+======================= ===========================================================================
+module                  job
+======================= ===========================================================================
+ij2_pcrd_ret            takes retirements, writes allocation words (and, for lossless tiles, every
+                        layer)
+ij2_pcrd_hull           reads a lossy block's pass records, builds its hull, writes the hull
+                        segments
+ij2_pcrd_hull_rd        pass record reads and their queue
+ij2_pcrd_hull_wr        hull area write bursts, each tagged with its block until the response
+ij2_pcrd_hull_stack     SECDED RAM of the hull vertices below the top two
+ij2_pcrd_alloc          per tile: voted sequencer, search and fill control, sizing loop, tile
+                        messages to ij2_t2
+ij2_pcrd_alloc_tile     tile size, layer budgets and reachable targets
+ij2_pcrd_alloc_pick     first layer over its budget, fallback layer and key, lowest fitting
+                        candidate
+ij2_pcrd_alloc_run      stream settings of each pass, header bytes of the layers below
+ij2_pcrd_alloc_gain     refill gains of the layers that measured short
+ij2_pcrd_alloc_ev       event queue and the resolution and subband lookup of logged blocks
+                        (ij2_pcrd_locate)
+ij2_pcrd_pass           passes over a tile's hull segments: candidate keys, fill, estimates
+ij2_pcrd_pass_sum       SECDED RAM of the block summaries
+ij2_pcrd_pass_rec       layer record queue and its single-beat writes
+ij2_pcrd_port           shares the unit's memory client between the three parts
+======================= ===========================================================================
+
+The float helpers of the hull builder and the passes (``{e, m}`` values, products and the
+squared synthesis norms) are functions in ``rtl/include/ij2_pcrd_float.vh``.
 
 Retirement, hull building and allocation are decoupled by queues (a 16-entry job queue and an
 8-entry tile queue), so retirement never waits for tier-2 or for the output of an earlier tile.
@@ -37,6 +56,8 @@ disp_ret_*          in    IJ2_RET_W      retired blocks and end-of-tile tokens (
 cs_reenc_*          in    IJ2_DESC_W     re-encode requests from ij2_cs to ij2_disp, observed only
 cs_zero_*           in    IJ2_DESC_W     zero-pass rewrite requests from ij2_cs (valid/ready)
 pcrd_zero_done      out   1              pulse: the requested rewrite is answered
+cs_realloc_*        in    IJ2_DESC_W     tiles to allocate again, named by the descriptor of the
+                                         block that got zero passes (valid/ready)
 pcrd_tile_*         out   IJ2_TMSG_W     tiles to ij2_t2, mode SIZE or EMIT (valid/ready)
 t2_size_valid       in    1              one pulse per layer after a sizing request
 t2_size_bytes       in    32             tile-part length up to and including that layer
@@ -83,6 +104,25 @@ the queue of zero-pass rewrites behind any rewrite of a failed record write, and
 written as for a lossless bank with zero passes, so no hull job follows for a tile that is already
 allocated. ``pcrd_zero_done`` pulses on the response of its last burst, after which ij2_cs has
 ij2_t2 code the tile again.
+
+Allocating a tile again
+-----------------------
+
+A budgeted tile whose block got zero passes can be allocated again, so the bytes that block leaves
+free go to the other blocks. You request it on ``cs_realloc`` with the block's descriptor, after
+``pcrd_zero_done`` of the same block. The request is taken once no record write is open, and it
+queues one job behind the jobs already waiting. The hull builder writes the block's hull header as
+an empty hull (no segment, no pass) and then passes the tile to the allocator with a block count
+of 0. The allocator takes the count from its subband walk and allocates the tile as a new one:
+targets, search, fill, sizing runs and the EMIT message. The block reads as empty in every step,
+so each layer is allocated by the same rules as a tile in which that block has no pass. The other
+blocks' records are written again, and the block's records stay at zero passes. A request for a
+lossless bank is taken and dropped, because the zero-pass rewrite already updates its records.
+
+The EMIT message of the tile allocated again follows the messages of every tile queued before the
+request. ij2_cs must therefore take it as the tile's second emission in place of its own replay
+from the records, and must let the emit messages of later tiles through before that one. At the
+top level ``cs_realloc_valid`` is tied low until ij2_cs drives it.
 
 Hull building
 -------------
@@ -167,17 +207,29 @@ beats are requested ahead of the stream, so a latency of 120 cycles does not sta
 period of one band-tile with four bands at the full input rate is 2.25 cycles per tile sample:
 147,456 cycles for a 256 x 256 tile and 9,437,184 for 2,048 x 2,048.
 
+Most of the time goes into the passes. For a 256 x 256 tile with five levels (``S`` about 380,
+``B`` 25) a pass takes about 575 cycles, so one search of eight layers costs about 30,000 to
+37,000 cycles, and a sizing run about 10,000 more. At the top level, with four bands sharing
+the memory, each further retry (a search and a sizing run) added about 52,000 cycles in the
+eight-layer throughput run. A 2,048 x 32 edge tile (``S`` about 1,088, ``B`` 94) needs about
+1,490 cycles a pass, so the 96 passes of its first search and refill alone take about 143,000
+of its 147,456 cycles. The formula above grows with ``B`` and ``S`` but the period grows with the
+sample count, so a tile that is short or carries many small blocks needs fewer passes per layer,
+not only fewer sizing runs.
+
 ==================================== ======== ========= ======== ============ ==============
 case (``make`` target)               tile     budgeted  sizing   allocation   band-tile
                                               layers    runs     cycles       period
 ==================================== ======== ========= ======== ============ ==============
-eight_layers (``test-pcrd``)         256      8         2        102,350      147,456
+eight_layers (``test-pcrd``)         256      8         2        102,442      147,456
 eight_layers_2048                    2,048    8         1        1,076,417    9,437,184
 (``test-pcrd-rate-long``)
-three_layers (``test-pcrd``)         256      3         1        29,222       147,456
+three_layers (``test-pcrd``)         256      3         1        29,252       147,456
 ==================================== ======== ========= ======== ============ ==============
 
 The testbench memory answers reads after 120 cycles and writes after 40, with no other client.
+The ``eight_layers_2048`` figure was measured before the subband lookup of logged blocks was
+added, which waits up to about 30 cycles a tile before the first pass.
 The read-back of the hull stack costs one cycle per stored vertex, which adds up to 290 cycles
 to the allocation time of the 256 x 256 cases.
 
@@ -201,8 +253,10 @@ floor record read error           not logged; that floor is taken as 0 for the p
 budget below the empty tile-part  BUDGET_LOW, detail the failing layer
 ================================= ========================================================
 
-The resolution and subband fields of details 4 and 7 are 0, because the allocator holds only
-the block number.
+Events of details 4 and 7 name the block's resolution and subband. The allocator looks them up
+from the block number in a table of the first block of every subband, which it builds from the
+tile size and level count at the start of each budgeted tile (two cycles a subband, before the
+first pass over the tile).
 
 Events of the three parts pass through one two-entry queue, retirement side first. A part whose
 own four-entry event queue is full counts the dropped event.
@@ -236,6 +290,8 @@ BUDGET_LOW flags (ij2_pcrd_alloc)
 segment issue control: busy flags,     bitwise vote   none
 block counter, blocks pending, beats
 in flight, beats left (ij2_pcrd_pass)
+subband walk: busy, phase, index,      bitwise vote   none
+level, orientation (ij2_pcrd_locate)
 ====================================== ============== ============================================
 
 The unit has no tile or slot counter of its own, because the tile, slot and block travel with
@@ -248,6 +304,8 @@ every retirement and job. The following stores are not protected:
   ``seg_index_q`` in ij2_pcrd_pass). Both are cleared at the start of every pass, but a flip of
   the block counter during the summary load writes the later summaries to the wrong blocks.
   Voting them has not been tried against the clock yet.
+* The subband table of ij2_pcrd_locate. A wrong entry only changes the resolution and subband
+  of a logged event.
 * Datapath values rebuilt for every block or pass: the top two hull vertices, the candidate keys,
   sums and estimates, and the per-layer budgets, keys, corrections and sizes. A wrong value there
   changes which passes are chosen, and the sizing run still measures every layer against its
@@ -286,7 +344,8 @@ Verification
 layers starting with rate 0) under tile-message backpressure and checks every record against the
 retirement. It covers failed record writes (rewritten with zero passes), records across a 4 KB
 page, a re-encoded block that retires again with other fields after its tile has gone (its record
-must stay as it was and the next tile must not count it) and a reset in the middle of a tile, and runs a second time from a random start state. One copy of each record writer voter is
+must stay as it was and the next tile must not count it) and a reset in the middle of a tile, and
+runs a second time from a random start state. The layer records past ``LAYERS`` must read zero. One copy of each record writer voter is
 flipped during a record write, and exactly two voter corrections and no memory correction must
 be counted.
 
@@ -306,7 +365,16 @@ script checks the following:
 A case listed in ``dv/pcrd/KNOWN_ISSUES`` for one of these checks is reported without failing the
 run. In ``lost_passes`` the pass records of two blocks cannot be read, and in ``lost_hull`` the
 hull writes of one block fail, so the testbench also checks that every failed hull burst logs
-PCRD_MERR detail 3 with that block. A last run repeats ``three_layers`` from a random start state.
+PCRD_MERR detail 3 with that block. In ``lost_header`` the hull header of block 5 (resolution 2,
+subband LH) cannot be read. Exactly one PCRD_MERR of detail 4 must be logged, naming that block
+with its resolution and subband, and the block must get zero passes. In ``lost_record`` the first
+write of block 5's layer 0 record during allocation fails once. Exactly one PCRD_MERR of detail 5
+must be logged, and the records and budgets are checked as usual. In ``realloc`` the block of
+tile 0 with the longest codeword is rewritten with zero passes on ``cs_zero`` once the tile is out,
+and the tile is allocated again on ``cs_realloc``. The records of the second allocation must equal
+the model's allocation with that block left out, and the block's allocation word must show zero
+passes forced. ``key_steps`` reaches the fallback, a key step after three retries. A last run
+repeats ``three_layers`` from a random start state.
 
 Two cases take upsets in tile 0. In ``three_layers`` one length bit of hull stack word 1 is
 flipped after the last pass of a block is pushed, one segment count bit of another block's
@@ -314,8 +382,8 @@ summary is flipped before the first layer is searched, and one copy of each of t
 flipped while it is in use. The records must equal the model's, both RAMs must report corrected
 words, and every voter must report exactly one disagreement, counted in ``COR_COUNT[5]``. In
 ``lost_passes`` two bits of each of the same words are flipped. Both blocks must get zero passes,
-with one PCRD_MERR of detail 6 that names the block, tile, band, resolution and subband, and one
-of detail 7 that names the block, tile and band. ``make test-pcrd-rate-long``
+with one PCRD_MERR of detail 6 and one of detail 7, each naming the block, tile, band, resolution
+and subband. ``make test-pcrd-rate-long``
 runs ``eight_layers_2048``, a 2,048 x 2,048 tile with 1,024 blocks and the budgets of
 ``eight_layers``, with the same checks. Its layers use 40582/40960, 80908/81920, 162246/163840,
 243827/245760, 366258/368640, 529544/532480, 692631/696320 and 835243/839680 bytes, and its
@@ -325,30 +393,37 @@ records equal the model's.
 case             settings                              bytes used / budget per layer                sizing   allocation
                                                                                                     runs     cycles
 ================ ===================================== ============================================ ======== ==========
-three_layers     256 x 256, 5 levels, 64/256/640       2029/2048, 8123/8192, 20397/20480             1        29,222
-tight_markers    300 x 200, RPCL, SOP, EPH, 16/96      395/400, 2375/2400; 65/68, 410/412            2; 3     28,948;
-                                                                                                             40,910
-last_unlimited   256 x 128, 128 then 0                 2029/2048, all passes                        1        15,247
-near_full        256 x 256, SOP, 1100/1300             35195/35200, 41581/41600                     2        33,686
-one_level        256 x 256, 1 level, SOP, EPH,         946/960, 1902/1920, 2858/2880                1        21,144
+three_layers     256 x 256, 5 levels, 64/256/640       2029/2048, 8123/8192, 20397/20480             1        29,252
+tight_markers    300 x 200, RPCL, SOP, EPH, 16/96      395/400, 2375/2400; 65/68, 410/412            2; 3     28,986;
+                                                                                                             41,036
+last_unlimited   256 x 128, 128 then 0                 2029/2048, all passes                        1        15,290
+near_full        256 x 256, SOP, 1100/1300             35195/35200, 41581/41600                     2        33,732
+one_level        256 x 256, 1 level, SOP, EPH,         946/960, 1902/1920, 2858/2880                1        21,163
                  30/60/90
-two_tiles_flat   512 x 256, RPCL, EPH, 200/201         6298/6400, 6307/6432; 6372/6400, 6381/6432   2; 1     24,954;
-                                                                                                             23,449
-slow_growth      256 x 256, SOP, EPH, 8/9/10/11        181/256, 235/288, 289/320, 343/352 (of        3        66,904
+two_tiles_flat   512 x 256, RPCL, EPH, 200/201         6298/6400, 6307/6432; 6372/6400, 6381/6432   2; 1     24,976;
+                                                                                                             23,538
+slow_growth      256 x 256, SOP, EPH, 8/9/10/11        181/256, 235/288, 289/320, 343/352 (of        3        66,969
                                                        190, 244, 298 and 352 reachable)
-starved          256 x 256, SOP, EPH, 1/40             BUDGET_LOW, layer 0 empty, 1273/1280         2        22,256
-lost_passes      256 x 256, 4 levels, 200 then 0       6395/6400, all passes; blocks 0, 1, 3 and    1        15,759
+starved          256 x 256, SOP, EPH, 1/40             BUDGET_LOW, layer 0 empty, 1273/1280         2        22,349
+lost_passes      256 x 256, 4 levels, 200 then 0       6395/6400, all passes; blocks 0, 1, 3 and    1        15,788
                                                        11 empty
-lost_hull        256 x 256, 4 levels, 200 then 0       6374/6400, all passes; block 5 empty         1        16,979
-eight_layers     256 x 256, 5 levels, 20/40/80/120/    630/640, 1266/1280, 2537/2560, 3806/3840,    2        102,350
+lost_hull        256 x 256, 4 levels, 200 then 0       6374/6400, all passes; block 5 empty         1        17,018
+lost_header      256 x 256, 4 levels, 200 then 0       6372/6400, all passes; block 5 empty         1        17,529
+lost_record      256 x 256, 4 levels, 200 then 0       6393/6400, all passes                        4        38,040
+eight_layers     256 x 256, 5 levels, 20/40/80/120/    630/640, 1266/1280, 2537/2560, 3806/3840,    2        102,442
                  180/260/340/410                       5718/5760, 8253/8320, 10719/10880,
                                                        12923/13120
+realloc          256 x 256, SOP, 64/256/640            2027/2048, 8129/8192, 20387/20480 after the    1        21,030
+                                                       second allocation; block 23 empty
+key_steps        128 x 128, 1 level,                   191/208, 248/256, 338/472, 419/584, 562/624   8        54,025
+                 26/32/59/73/78
 ================ ===================================== ============================================ ======== ==========
 
 Every case gives the model's records block for block, so the distortion is the model's
-(0.000 dB). Two cases use less than 98 % of a reachable size and are listed in
-``dv/pcrd/KNOWN_ISSUES``: layer 0 of the second ``tight_markers`` tile (95.6 %) and every layer
-of ``slow_growth`` (95.3 % to 97.4 %).
+(0.000 dB). Three cases use less than 98 % of a reachable size and are listed in
+``dv/pcrd/KNOWN_ISSUES``: layer 0 of the second ``tight_markers`` tile (95.6 %), every layer
+of ``slow_growth`` (95.3 % to 97.4 %) and every layer of ``key_steps`` (71.6 % to 96.9 %),
+where the key step after the refill gives up bytes that no later step takes back.
 
 The chain test of the codestream unit (``doc/units/cs.rst``) also runs a budgeted band through
 ij2_pcrd, ij2_t2 and ij2_cs and decodes it with ffmpeg: 49.87 dB against 49.94 dB for the
