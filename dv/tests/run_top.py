@@ -789,7 +789,11 @@ def main():
     args = parser.parse_args()
 
     if args.test:
-        names = [name for name, _, _, _ in PLANS if name in args.test]
+        wanted = [name for entry in args.test for name in entry.split(',') if name]
+        names = [name for name, _, _, _ in PLANS if name in wanted]
+        unknown = sorted(set(wanted) - set(names))
+        if unknown:
+            parser.error('no such plan: ' + ', '.join(unknown))
     elif args.set == 'quick':
         names = [name for name, kind, quick, _ in PLANS if quick and kind != 'netlist']
     elif args.set == 'long':
@@ -800,6 +804,9 @@ def main():
         names = [name for name, kind, _, _ in PLANS if kind == 'netlist']
     else:
         names = [name for name, kind, _, _ in PLANS if kind != 'netlist']
+    # Fail a selection that runs nothing, so an empty set never passes
+    if not names:
+        parser.error('no plan selected')
     log('making inputs: ' + ', '.join(names))
     plans = [build_plan(name, args.build) for name in names]
     simulators = [s for s in args.simulators.split(',') if s]
