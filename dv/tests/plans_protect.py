@@ -59,7 +59,7 @@ STORES = [
     Store('pass_record', 'g_eng[0].u_engine.u_mq.u_rec.u_rec_ram', COR_ENGINE, REC_UNC, 'same'),
     Store('segment', 'u_cstore.u_seg_ram', COR_FRONT, SEG_UNC, 'zero', quick=True),
     Store('hull_stack', 'u_pcrd.u_hull.u_stack', COR_BACK, PCRD_MERR, 'zero', frame='budget', detail=6),
-    Store('block_summary', 'u_pcrd.u_alloc.u_pass.u_block_ram', COR_BACK, PCRD_MERR, 'zero', frame='budget',
+    Store('block_summary', 'u_pcrd.*u_block_ram', COR_BACK, PCRD_MERR, 'zero', frame='budget',
           detail=7),
     Store('pass_length', 'u_t2.u_seg.u_seg_ram', COR_BACK, T2_UNC, 'closed', frame='termall', detail=2,
           block_fields=False),
