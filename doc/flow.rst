@@ -43,7 +43,8 @@ Running the layout
 synthesizes the unit, runs the OpenROAD flow scripts from that netlist to a routed design,
 reports timing at both corners, and proves the routed netlist equal to the RTL. The target fails
 unless every net is routed, the router leaves no DRC violation, setup and hold slack are zero or
-more at both corners and the equivalence check passes. A layout takes two to six minutes per unit.
+more at both corners and the equivalence check passes. A unit takes about an hour with three
+cores (see the results below).
 
 =============================== ========================================================
 setting (``syn/config.mk``)     value
@@ -168,28 +169,52 @@ synchronized reset into ``u_t2`` (-92 ps, timed before the layout buffers it), t
 output ports of the codestream unit (-9 ps) and three unit-to-unit port paths (-7 ps). These are
 the best figures of three attempts, and the layout of the units was not run on this RTL.
 
-Layout of each unit (``make pnr-unit-<unit>``). Cells include the buffers of the layout and
-exclude taps and fill. No signal net is left unrouted in any unit.
+Layout of each unit (``make pnr-unit-<unit>``) on the RTL with the protection of every unit.
+Cells include the buffers of the layout and exclude taps and fill. The cell area includes the
+macros. Slacks are the worst of the routed design with the extracted parasitics, in ps. The time
+is the wall time of the whole target in minutes, with three cores each on a shared machine that
+ran three layouts at once, and includes both equivalence checks (about 12 minutes together).
 
-=========== ======= ====== ======== ======= ======= ======= ======= ===== ==============
-unit        cells   macros die      WC      WC      BC      BC      DRC   equivalence
-                           (um2)    setup   hold    setup   hold
-=========== ======= ====== ======== ======= ======= ======= ======= ===== ==============
-ij2_regs    102,893 0      25,129   485     45      740     19      0     proved
-ij2_pix     76,587  0      23,167   246     46      667     14      0     proved
-ij2_dwt     76,483  15     77,417   217     43      644     13      0     proved
-ij2_cstore  73,665  4      25,475   374     51      786     17      0     proved
-ij2_disp    55,116  6      15,555   565     53      774     17      0     proved
-ij2_engine  51,656  38     36,863   215     53      904     11      0     proved
-ij2_pcrd    71,160  5      61,770   9       52      651     12      0     proved
-ij2_t2      26,785  14     58,208   246     49      765     15      0     proved
-ij2_cs      51,762  8      38,510   176     63      746     23      0     proved
-ij2_mem     8,796   0      4,223    472     31      730     18      0     proved
-=========== ======= ====== ======== ======= ======= ======= ======= ===== ==============
+=========== ======= ====== ======== ======== ====== ====== ====== ====== ===== =========== =====
+unit        cells   macros cell     die      WC     WC     BC     BC     DRC   equivalence time
+                           area     (um2)    setup  hold   setup  hold
+                           (um2)
+=========== ======= ====== ======== ======== ====== ====== ====== ====== ===== =========== =====
+ij2_regs    105,674 0      11,841   25,414   395    39     693    21     0     proved      62
+ij2_pix     not run
+ij2_dwt     99,065  15     37,838   81,711   148    42     748    4      0     proved      62
+ij2_cstore  not run
+ij2_disp    not run
+ij2_engine  not run
+ij2_pcrd    103,453 5      20,982   78,593   88     39     642    15     0     proved      67
+ij2_t2      not run
+ij2_cs      not run
+ij2_mem     not run
+=========== ======= ====== ======== ======== ====== ====== ====== ====== ===== =========== =====
 
-The voted copies survive both steps. The whole block keeps 12,732 copy bits, each in a flop of its
-own, and after layout ``ij2_engine`` holds 195 copy flops, ``ij2_disp`` 240, ``ij2_t2`` 141 and
-``ij2_regs`` 10,791, as many as synthesis kept.
+
+
+The cost of the protection is measured by synthesis of each unit (``make synth-unit-<unit>``,
+which the layout target also runs first) on this RTL and on the RTL before the SECDED and voting
+changes of the units were merged (commit ``32b5727``). Some protection predates that commit (the
+voted configuration store of ``ij2_regs`` and the voters of the dispatcher, the engine and
+tier-2), so its cost is in both columns.
+
+=========== ========= ========= ======== ======== ========== ========== ========
+unit        registers registers added    added    area (um2) area (um2) added
+            before    after              (%)      before     after      (%)
+=========== ========= ========= ======== ======== ========== ========== ========
+ij2_regs    13,403    13,403    0        0        10,744     10,869     1
+ij2_pix     20,503    not run                     9,884
+ij2_dwt     19,187    21,002    1,815    9        33,464     35,369     6
+ij2_cstore  19,009    not run                     10,831
+ij2_disp    10,617    13,893    3,276    31       6,483      9,446      46
+ij2_engine  8,773     8,964     191      2        15,320     15,839     3
+ij2_pcrd    13,031    17,355    4,324    33       14,824     18,974     28
+ij2_t2      7,031     not run                     15,560
+ij2_cs      10,542    not run                     9,164
+ij2_mem     794       1,099     305      38       558        884        58
+=========== ========= ========= ======== ======== ========== ========== ========
 
 Critical paths
 --------------
