@@ -189,10 +189,16 @@ ij2_engine  not run
 ij2_pcrd    103,453 5      20,982   78,593   88     39     642    15     0     proved      67
 ij2_t2      not run
 ij2_cs      not run
-ij2_mem     not run
+ij2_mem     12,514  0      1,307    6,522    470    45     728    14     0     proved      13
 =========== ======= ====== ======== ======== ====== ====== ====== ====== ===== =========== =====
 
-
+Every unit that was laid out routes every net with no router DRC violation, meets setup and hold
+at both corners, and has its routed netlist proved equal to its RTL, so the settings of
+``syn/config.mk`` are unchanged. ``ij2_pcrd`` has the least setup margin at WC: 88 ps from the
+configuration port ``cfg_glb[124]`` to ``u_hull.pass_off_q[31]``, which carries the 600 ps port
+budget, and 110 ps inside the unit from ``u_hull.step_q`` to ``u_hull.weight_q``. The smallest hold
+slack is 4 ps at BC in ``ij2_dwt``, from ``u_vert.state_even_q`` to the data pins of a line-buffer
+macro. It is below the 10 ps margin that the repair aims at, but not negative.
 
 The cost of the protection is measured by synthesis of each unit (``make synth-unit-<unit>``,
 which the layout target also runs first) on this RTL and on the RTL before the SECDED and voting
@@ -208,7 +214,7 @@ ij2_regs    13,403    13,403    0        0        10,744     10,869     1
 ij2_pix     20,503    not run                     9,884
 ij2_dwt     19,187    21,002    1,815    9        33,464     35,369     6
 ij2_cstore  19,009    not run                     10,831
-ij2_disp    10,617    13,893    3,276    31       6,483      9,446      46
+ij2_disp    10,617    not run                     6,483
 ij2_engine  8,773     8,964     191      2        15,320     15,839     3
 ij2_pcrd    13,031    17,355    4,324    33       14,824     18,974     28
 ij2_t2      7,031     not run                     15,560
@@ -258,6 +264,7 @@ These were run on the current RTL:
 * the netlist reset test on the synthesized netlist of the whole block (``make netlist-check``),
   which passes (65 passed, 0 failed),
 * the top-level plans of the synthesized netlist (``make netlist-top``), which fail.
+* the layout of four units with both equivalence checks (``make pnr-unit-<unit>``).
 
 Both netlist plans produce the model's codestream (2,031 bytes in ``netlist_one_band``), but
 during the frame ``COR_COUNT[3]`` and ``COR_COUNT[5]`` become unknown, and the interrupt with them,
@@ -277,5 +284,12 @@ flop that holds each copy bit in the netlist and forces its D input, and the run
 has no flop of its own. The output must equal the model's, with no event and with at least one
 correction counted for every flip.
 
-These were not run on the current RTL: the layout of every unit, the equivalence checks, and the
-whole block's layout, which is far past 40,000 cells. The routed netlists were not simulated.
+These were not run on the current RTL: the layout of ``ij2_pix``, ``ij2_cstore``, ``ij2_disp``,
+``ij2_engine``, ``ij2_t2`` and ``ij2_cs``, which did not fit in the time of this pass, because each
+unit took about an hour with both equivalence checks on the shared machine and at most two ran at
+once. The whole block's netlist was not proved equal to its RTL (``make equiv``). Its synthesis on
+the shared machine had not finished after 62 minutes, with two whole-block syntheses and the unit
+layouts competing for memory, and it was stopped so that the unit layouts could go on. The proof of
+``ij2_top`` therefore has no result, and neither has the fallback of proving each unit inside the
+whole-block netlist. The whole block's layout, which is far past 40,000 cells, and simulation of the
+routed netlists were not run either.
