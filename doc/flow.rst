@@ -185,7 +185,7 @@ ij2_regs    105,674 0      11,841   25,414   395    39     693    21     0     p
 ij2_pix     not run
 ij2_dwt     99,065  15     37,838   81,711   148    42     748    4      0     proved      62
 ij2_cstore  not run
-ij2_disp    not run
+ij2_disp    81,344  7      10,720   22,362   396    62     699    18     0     proved      14
 ij2_engine  58,740  38     17,381   38,038   209    46     921    15     0     proved      20
 ij2_pcrd    103,453 5      20,982   78,593   88     39     642    15     0     proved      67
 ij2_t2      not run
@@ -214,7 +214,7 @@ unit        registers registers added    added    area (um2) area (um2) added
 ij2_regs    13,403    13,403    0        0        10,744     10,869     1
 ij2_pix     20,503    not run                     9,884
 ij2_dwt     19,187    21,002    1,815    9        33,464     35,369     6
-ij2_cstore  19,009    not run                     10,831
+ij2_cstore  19,009    24,855    5,846    31       10,831     17,452     61
 ij2_disp    10,617    13,893    3,276    31       6,483      9,446      46
 ij2_engine  8,773     8,964     191      2        15,320     15,839     3
 ij2_pcrd    13,031    17,355    4,324    33       14,824     18,974     28
@@ -265,7 +265,7 @@ These were run on the current RTL:
 * the netlist reset test on the synthesized netlist of the whole block (``make netlist-check``),
   which passes (65 passed, 0 failed),
 * the top-level plans of the synthesized netlist (``make netlist-top``), which fail,
-* the layout of five units with both equivalence checks (``make pnr-unit-<unit>``).
+* the layout of six units with both equivalence checks (``make pnr-unit-<unit>``).
 
 Both netlist plans produce the model's codestream (2,031 bytes in ``netlist_one_band``), but
 during the frame ``COR_COUNT[3]`` and ``COR_COUNT[5]`` become unknown, and the interrupt with them,
@@ -285,12 +285,12 @@ flop that holds each copy bit in the netlist and forces its D input, and the run
 has no flop of its own. The output must equal the model's, with no event and with at least one
 correction counted for every flip.
 
-These were not run on the current RTL: the layout of ``ij2_pix``, ``ij2_cstore``, ``ij2_disp``,
-``ij2_t2`` and ``ij2_cs``, which did not fit in the time of this pass, because each unit took about
-an hour with both equivalence checks on the shared machine and at most two ran at once. The whole
-block's netlist was not proved equal to its RTL (``make equiv``). Its synthesis on the shared
-machine had not finished after 62 minutes, with two whole-block syntheses and the unit layouts
-competing for memory, and it was stopped so that the unit layouts could go on. The proof of
-``ij2_top`` therefore has no result, and neither has the fallback of proving each unit inside the
-whole-block netlist. The whole block's layout, which is far past 40,000 cells, and simulation of the
-routed netlists were not run either.
+These were not run on the current RTL: the layout of ``ij2_pix``, ``ij2_cstore``, ``ij2_t2`` and
+``ij2_cs``, which did not fit in the time of this pass, because each unit took about an hour with
+both equivalence checks on the shared machine and at most two ran at once. The whole block's netlist
+was not proved equal to its RTL (``make equiv``). Its synthesis on the shared machine had not
+finished after 62 minutes, with two whole-block syntheses and the unit layouts competing for memory,
+and it was stopped so that the unit layouts could go on. The proof of ``ij2_top`` therefore has no
+result, and neither has the fallback of proving each unit inside the whole-block netlist. The whole
+block's layout, which is far past 40,000 cells, and simulation of the routed netlists were not run
+either.
