@@ -212,7 +212,7 @@ unit        registers registers added    added    area (um2) area (um2) added
             before    after              (%)      before     after      (%)
 =========== ========= ========= ======== ======== ========== ========== ========
 ij2_regs    13,403    13,403    0        0        10,744     10,869     1
-ij2_pix     20,503    not run                     9,884
+ij2_pix     20,503    24,568    4,065    20       9,884      14,010     42
 ij2_dwt     19,187    21,002    1,815    9        33,464     35,369     6
 ij2_cstore  19,009    24,855    5,846    31       10,831     17,452     61
 ij2_disp    10,617    13,893    3,276    31       6,483      9,446      46
@@ -230,30 +230,29 @@ The paths below have the least margin. The first three come from the timing of t
 in synthesis, with the wire lengths of the full die; the others from the unit layouts at the slow
 corner. Paths from or to a unit's ports carry the 600 ps port budgets.
 
-=========== ================================================ ================================= ========
-unit        from                                             to                                slack
-=========== ================================================ ================================= ========
-ij2_disp    ``u_slots.timer_q[6][1]``                        ``u_slots.timer_q[6][31]``        -412
-ij2_top     ``u_rst_sync.rst_sync_q``                        ``rst_n`` pin of ``u_t2``         -123
-ij2_mem     ``cl_aw_ready[13]`` (from the arbiter)           ``mem_aw_ready`` of ``u_cs``      -6
-ij2_pcrd    ``cfg_glb[79]``                                  ``u_hull.slot_addr_q[30]``        9
-ij2_pcrd    ``u_hull.state_q[2]``                            ``u_hull.rd_addr_q[31]``          137
-ij2_cs      ``cfg_glb[88]``                                  ``cw_base_q[30]``                 176
-ij2_cs      ``rd_addr_q[11]``                                ``rd_addr_q[30]``                 191
-ij2_engine  ``g_slot[1].u_slot_vote.copy_c_q[0]``            ``ld_roi_base_q[23]``             215
-ij2_t2      ``u_geom.geom_idx_q[1]`` (``ij2_band_geom``)     ``u_geom.geom_base_q[10]``        246
-ij2_dwt     ``u_vert.u_lift97.meta_q[10][16]``               ``wd_in`` of the line-buffer      see note
+=========== ================================================ ==================================== ========
+unit        from                                             to                                   slack
+=========== ================================================ ==================================== ========
+ij2_disp    ``u_slots.timer_q[6][1]``                        ``u_slots.timer_q[6][31]``           -412
+ij2_top     ``u_rst_sync.rst_sync_q``                        ``rst_n`` pin of ``u_t2``            -123
+ij2_mem     ``cl_aw_ready[13]`` (from the arbiter)           ``mem_aw_ready`` of ``u_cs``         -6
+ij2_dwt     ``u_stage.u_row_fifo.rd_ptr_q[2]``               ``u_stage.u_reader.copy_c_q[204]``   148
+ij2_engine  ``cfg_glb[86]``                                  ``cw_base_q[30]``                    209
+ij2_engine  ``g_slot[0].u_slot_vote.copy_c_q[0]``            ``ld_roi_base_q[27]``                232
+ij2_pcrd    ``cfg_glb[124]``                                 ``u_hull.pass_off_q[31]``            88
+ij2_pcrd    ``u_hull.step_q[3]``                             ``u_hull.weight_q[15]``              110
+ij2_dwt     ``u_vert.u_lift97.meta_q[10][16]``               ``wd_in`` of the line-buffer         see note
                                                              macros in ``u_vert.u_lb``
-=========== ================================================ ================================= ========
+=========== ================================================ ==================================== ========
 
-Slot addresses in ``ij2_pcrd`` and ``ij2_cs`` are computed from the configuration word and the slot
-index in the cycle that loads them, so they are the tightest paths of the unit layouts. The
-watchdog counter of the dispatcher meets the clock in the unit layout (646 ps) but misses it
-in the whole block, where its 32-bit increment and compare are timed with the wires of the full
-die. The synchronized reset reaches ``ij2_t2`` across the whole die in one cycle. The DWT path
-adds the lifting result and encodes it into the line-buffer write data in one cycle, and it is
-the worst path with ideal clocks before repair (-2,291 ps in the whole block), because the wide
-macro pins are driven from the adder chain without a register.
+In the unit layouts the tightest paths run from a configuration port, which carries the 600 ps port
+budget, into a base or offset register that is computed in the cycle that loads it. The segmented
+watchdog counters of the dispatcher are not among the five worst internal paths of its layout, which
+start at the fence voters and have 512 ps or more to spare. The synchronized reset reaches
+``ij2_t2`` across the whole die in one cycle. The DWT path adds the lifting result and encodes it
+into the line-buffer write data in one cycle, and it is the worst path with ideal clocks before
+repair (-2,291 ps in the whole block), because the wide macro pins are driven from the adder chain
+without a register.
 
 What was run
 ------------
