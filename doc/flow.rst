@@ -182,9 +182,9 @@ unit        cells   macros cell     die      WC     WC     BC     BC     DRC   e
                            (um2)
 =========== ======= ====== ======== ======== ====== ====== ====== ====== ===== =========== =====
 ij2_regs    105,674 0      11,841   25,414   395    39     693    21     0     proved      62
-ij2_pix     not run
+ij2_pix     114,997 0      15,349   32,561   162    49     687    16     0     proved      16
 ij2_dwt     99,065  15     37,838   81,711   148    42     748    4      0     proved      62
-ij2_cstore  not run
+ij2_cstore  130,047 5      18,600   40,447   66     53     686    17     0     proved      20
 ij2_disp    81,344  7      10,720   22,362   396    62     699    18     0     proved      14
 ij2_engine  58,740  38     17,381   38,038   209    46     921    15     0     proved      20
 ij2_pcrd    103,453 5      20,982   78,593   88     39     642    15     0     proved      67
@@ -218,8 +218,8 @@ ij2_cstore  19,009    24,855    5,846    31       10,831     17,452     61
 ij2_disp    10,617    13,893    3,276    31       6,483      9,446      46
 ij2_engine  8,773     8,964     191      2        15,320     15,839     3
 ij2_pcrd    13,031    17,355    4,324    33       14,824     18,974     28
-ij2_t2      7,031     not run                     15,560
-ij2_cs      10,542    not run                     9,164
+ij2_t2      7,031     9,435     2,404    34       15,560     19,697     27
+ij2_cs      10,542    11,706    1,164    11       9,164      10,285     12
 ij2_mem     794       1,099     305      38       558        884        58
 =========== ========= ========= ======== ======== ========== ========== ========
 
@@ -236,7 +236,10 @@ unit        from                                             to                 
 ij2_disp    ``u_slots.timer_q[6][1]``                        ``u_slots.timer_q[6][31]``           -412
 ij2_top     ``u_rst_sync.rst_sync_q``                        ``rst_n`` pin of ``u_t2``            -123
 ij2_mem     ``cl_aw_ready[13]`` (from the arbiter)           ``mem_aw_ready`` of ``u_cs``         -6
+ij2_pix     ``cfg_glb[37]``                                  ``u_wr.u_issue.copy_c_q[214]``       162
 ij2_dwt     ``u_stage.u_row_fifo.rd_ptr_q[2]``               ``u_stage.u_reader.copy_c_q[204]``   148
+ij2_cstore  ``cfg_glb[78]``                                  ``u_tile.u_tile.copy_c_q[65]``       66
+ij2_cstore  ``u_in_fifo.rd_ptr_q[0]``                        ``u_tile.u_tile.copy_c_q[65]``       174
 ij2_engine  ``cfg_glb[86]``                                  ``cw_base_q[30]``                    209
 ij2_engine  ``g_slot[0].u_slot_vote.copy_c_q[0]``            ``ld_roi_base_q[27]``                232
 ij2_pcrd    ``cfg_glb[124]``                                 ``u_hull.pass_off_q[31]``            88
@@ -264,7 +267,7 @@ These were run on the current RTL:
 * the netlist reset test on the synthesized netlist of the whole block (``make netlist-check``),
   which passes (65 passed, 0 failed),
 * the top-level plans of the synthesized netlist (``make netlist-top``), which fail,
-* the layout of six units with both equivalence checks (``make pnr-unit-<unit>``).
+* the layout of eight units with both equivalence checks (``make pnr-unit-<unit>``).
 
 Both netlist plans produce the model's codestream (2,031 bytes in ``netlist_one_band``), but
 during the frame ``COR_COUNT[3]`` and ``COR_COUNT[5]`` become unknown, and the interrupt with them,
@@ -284,12 +287,11 @@ flop that holds each copy bit in the netlist and forces its D input, and the run
 has no flop of its own. The output must equal the model's, with no event and with at least one
 correction counted for every flip.
 
-These were not run on the current RTL: the layout of ``ij2_pix``, ``ij2_cstore``, ``ij2_t2`` and
-``ij2_cs``, which did not fit in the time of this pass, because each unit took about an hour with
-both equivalence checks on the shared machine and at most two ran at once. The whole block's netlist
-was not proved equal to its RTL (``make equiv``). Its synthesis on the shared machine had not
-finished after 62 minutes, with two whole-block syntheses and the unit layouts competing for memory,
-and it was stopped so that the unit layouts could go on. The proof of ``ij2_top`` therefore has no
-result, and neither has the fallback of proving each unit inside the whole-block netlist. The whole
-block's layout, which is far past 40,000 cells, and simulation of the routed netlists were not run
-either.
+These were not run on the current RTL: the layout of ``ij2_t2`` and ``ij2_cs``, which did not fit in
+the time of this pass, because each unit took about an hour with both equivalence checks on the
+shared machine and at most two ran at once. The whole block's netlist was not proved equal to its
+RTL (``make equiv``). Its synthesis on the shared machine had not finished after 62 minutes, with
+two whole-block syntheses and the unit layouts competing for memory, and it was stopped so that the
+unit layouts could go on. The proof of ``ij2_top`` therefore has no result, and neither has the
+fallback of proving each unit inside the whole-block netlist. The whole block's layout, which is far
+past 40,000 cells, and simulation of the routed netlists were not run either.
