@@ -174,7 +174,7 @@ Cells include the buffers of the layout and exclude taps and fill. The cell area
 macros. Slacks are the worst of the routed design with the extracted parasitics, in ps. The time
 is the wall time of the whole target in minutes with three cores, including both equivalence
 checks. The machine was shared with other runs whose load changed during the pass, so the times
-differ by up to three times for units of the same size.
+differ by up to four times for units of the same size.
 
 =========== ======= ====== ======== ======== ====== ====== ====== ====== ===== =========== =====
 unit        cells   macros cell     die      WC     WC     BC     BC     DRC   equivalence time
@@ -195,11 +195,12 @@ ij2_mem     12,514  0      1,307    6,522    470    45     728    14     0     p
 
 Every unit that was laid out routes every net with no router DRC violation, meets setup and hold
 at both corners, and has its routed netlist proved equal to its RTL, so the settings of
-``syn/config.mk`` are unchanged. ``ij2_pcrd`` has the least setup margin at WC: 88 ps from the
-configuration port ``cfg_glb[124]`` to ``u_hull.pass_off_q[31]``, which carries the 600 ps port
-budget, and 110 ps inside the unit from ``u_hull.step_q`` to ``u_hull.weight_q``. The smallest hold
-slack is 4 ps at BC in ``ij2_dwt``, from ``u_vert.state_even_q`` to the data pins of a line-buffer
-macro. It is below the 10 ps margin that the repair aims at, but not negative.
+``syn/config.mk`` are unchanged. ``ij2_cstore`` has the least setup margin at WC, 66 ps from the
+configuration port ``cfg_glb[78]`` to a copy of the voted tile state (``u_tile.u_tile``), a path
+that carries the 600 ps port budget. Inside a unit the least margin is 110 ps in ``ij2_pcrd``, from
+``u_hull.step_q`` to ``u_hull.weight_q``. The smallest hold slack is 4 ps at BC in ``ij2_dwt``, from
+``u_vert.state_even_q`` to the data pins of a line-buffer macro. It is below the 10 ps margin that
+the repair aims at, but not negative.
 
 The cost of the protection is measured by synthesis of each unit (``make synth-unit-<unit>``,
 which the layout target also runs first) on this RTL and on the RTL before the SECDED and voting
