@@ -43,8 +43,8 @@ Running the layout
 synthesizes the unit, runs the OpenROAD flow scripts from that netlist to a routed design,
 reports timing at both corners, and proves the routed netlist equal to the RTL. The target fails
 unless every net is routed, the router leaves no DRC violation, setup and hold slack are zero or
-more at both corners and the equivalence check passes. A unit takes about an hour with three
-cores (see the results below).
+more at both corners and the equivalence check passes. A unit takes 8 to 70 minutes with three
+cores, depending on its size and the load of the machine.
 
 =============================== ========================================================
 setting (``syn/config.mk``)     value
@@ -173,8 +173,8 @@ Layout of each unit (``make pnr-unit-<unit>``) on the RTL with the protection of
 Cells include the buffers of the layout and exclude taps and fill. The cell area includes the
 macros. Slacks are the worst of the routed design with the extracted parasitics, in ps. The time
 is the wall time of the whole target in minutes with three cores, including both equivalence
-checks. The machine was shared with other runs whose load changed during the pass, so the times
-differ by up to four times for units of the same size.
+checks. The machine was shared with other runs whose load fell during the pass, so the units
+laid out first took several times longer than the later ones.
 
 =========== ======= ====== ======== ======== ====== ====== ====== ====== ===== =========== =====
 unit        cells   macros cell     die      WC     WC     BC     BC     DRC   equivalence time
@@ -188,19 +188,22 @@ ij2_cstore  130,047 5      18,600   40,447   66     53     686    17     0     p
 ij2_disp    81,344  7      10,720   22,362   396    62     699    18     0     proved      14
 ij2_engine  58,740  38     17,381   38,038   209    46     921    15     0     proved      20
 ij2_pcrd    103,453 5      20,982   78,593   88     39     642    15     0     proved      67
-ij2_t2      not run
-ij2_cs      not run
+ij2_t2      77,962  14     20,222   81,667   334    52     750    18     0     proved      11
+ij2_cs      58,144  7      11,417   43,220   42     60     750    14     0     proved      8
 ij2_mem     12,514  0      1,307    6,522    470    45     728    14     0     proved      13
 =========== ======= ====== ======== ======== ====== ====== ====== ====== ===== =========== =====
 
-Every unit that was laid out routes every net with no router DRC violation, meets setup and hold
-at both corners, and has its routed netlist proved equal to its RTL, so the settings of
-``syn/config.mk`` are unchanged. ``ij2_cstore`` has the least setup margin at WC, 66 ps from the
-configuration port ``cfg_glb[78]`` to a copy of the voted tile state (``u_tile.u_tile``), a path
-that carries the 600 ps port budget. Inside a unit the least margin is 110 ps in ``ij2_pcrd``, from
+Every unit routes every net with no router DRC violation, meets setup and hold at both corners, and
+has its routed netlist proved equal to its RTL, so the settings of ``syn/config.mk`` are unchanged.
+``ij2_cs`` has the least setup margin at WC, 42 ps from the configuration port ``cfg_glb[120]`` to
+``desc_base_q``, and ``ij2_cstore`` the next, 66 ps from ``cfg_glb[78]`` to a copy of the voted tile
+state (``u_tile.u_tile``). Inside a unit the least margin is 110 ps in ``ij2_pcrd``, from
 ``u_hull.step_q`` to ``u_hull.weight_q``. The smallest hold slack is 4 ps at BC in ``ij2_dwt``, from
 ``u_vert.state_even_q`` to the data pins of a line-buffer macro. It is below the 10 ps margin that
 the repair aims at, but not negative.
+
+The voted copies survive the layout. Every unit holds after layout as many copy flops as its
+synthesis kept copy bits, from 201 in ``ij2_cs`` to 10,791 in ``ij2_regs``.
 
 The cost of the protection is measured by synthesis of each unit (``make synth-unit-<unit>``,
 which the layout target also runs first) on this RTL and on the RTL before the SECDED and voting
@@ -245,6 +248,8 @@ ij2_engine  ``cfg_glb[86]``                                  ``cw_base_q[30]``  
 ij2_engine  ``g_slot[0].u_slot_vote.copy_c_q[0]``            ``ld_roi_base_q[27]``                232
 ij2_pcrd    ``cfg_glb[124]``                                 ``u_hull.pass_off_q[31]``            88
 ij2_pcrd    ``u_hull.step_q[3]``                             ``u_hull.weight_q[15]``              110
+ij2_cs      ``cfg_glb[120]``                                 ``desc_base_q[30]``                  42
+ij2_cs      ``u_tile_vote.copy_b_q[6]``                      ``slot_addr_q[31]``                  253
 ij2_dwt     ``u_vert.u_lift97.meta_q[10][16]``               ``wd_in`` of the line-buffer         see note
                                                              macros in ``u_vert.u_lb``
 =========== ================================================ ==================================== ========
@@ -268,7 +273,7 @@ These were run on the current RTL:
 * the netlist reset test on the synthesized netlist of the whole block (``make netlist-check``),
   which passes (65 passed, 0 failed),
 * the top-level plans of the synthesized netlist (``make netlist-top``), which fail,
-* the layout of eight units with both equivalence checks (``make pnr-unit-<unit>``).
+* the layout of every unit with both equivalence checks (``make pnr-unit-<unit>``).
 
 Both netlist plans produce the model's codestream (2,031 bytes in ``netlist_one_band``), but
 during the frame ``COR_COUNT[3]`` and ``COR_COUNT[5]`` become unknown, and the interrupt with them,
@@ -288,11 +293,9 @@ flop that holds each copy bit in the netlist and forces its D input, and the run
 has no flop of its own. The output must equal the model's, with no event and with at least one
 correction counted for every flip.
 
-These were not run on the current RTL: the layout of ``ij2_t2`` and ``ij2_cs``, which did not fit in
-the time of this pass, because each unit took about an hour with both equivalence checks on the
-shared machine and at most two ran at once. The whole block's netlist was not proved equal to its
-RTL (``make equiv``). Its synthesis on the shared machine had not finished after 62 minutes, with
-two whole-block syntheses and the unit layouts competing for memory, and it was stopped so that the
-unit layouts could go on. The proof of ``ij2_top`` therefore has no result, and neither has the
-fallback of proving each unit inside the whole-block netlist. The whole block's layout, which is far
-past 40,000 cells, and simulation of the routed netlists were not run either.
+The whole block's netlist was not proved equal to its RTL (``make equiv``). Its synthesis on the
+shared machine had not finished after 62 minutes, with two whole-block syntheses and the unit
+layouts competing for memory, and it was stopped so that the unit layouts could go on. The proof of
+``ij2_top`` therefore has no result, and neither has the fallback of proving each unit inside the
+whole-block netlist. The whole block's layout, which is far past 40,000 cells, and simulation of the
+routed netlists were not run either.
