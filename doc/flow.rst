@@ -255,13 +255,13 @@ ij2_dwt     ``u_vert.u_lift97.meta_q[10][16]``               ``wd_in`` of the li
 =========== ================================================ ==================================== ========
 
 In the unit layouts the tightest paths run from a configuration port, which carries the 600 ps port
-budget, into a base or offset register that is computed in the cycle that loads it. The segmented
-watchdog counters of the dispatcher are not among the five worst internal paths of its layout, which
-start at the fence voters and have 512 ps or more to spare. The synchronized reset reaches
-``ij2_t2`` across the whole die in one cycle. The DWT path adds the lifting result and encodes it
-into the line-buffer write data in one cycle, and it is the worst path with ideal clocks before
-repair (-2,291 ps in the whole block), because the wide macro pins are driven from the adder chain
-without a register.
+budget, into a register that is computed from it in the cycle that loads it (a base address, or a
+copy of a voted state word). The segmented watchdog counters of the dispatcher are not among the
+five worst internal paths of its layout, which start at the fence voters and have 512 ps or more to
+spare. The synchronized reset reaches ``ij2_t2`` across the whole die in one cycle. The DWT path
+adds the lifting result and encodes it into the line-buffer write data in one cycle, and it is the
+worst path with ideal clocks before repair (-2,291 ps in the whole block), because the wide macro
+pins are driven from the adder chain without a register.
 
 What was run
 ------------
