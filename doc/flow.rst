@@ -43,7 +43,8 @@ Running the layout
 synthesizes the unit, runs the OpenROAD flow scripts from that netlist to a routed design,
 reports timing at both corners, and proves the routed netlist equal to the RTL. The target fails
 unless every net is routed, the router leaves no DRC violation, setup and hold slack are zero or
-more at both corners and the equivalence check passes. A layout takes two to six minutes per unit.
+more at both corners and the equivalence check passes. A unit takes 8 to 70 minutes with three
+cores, depending on its size and the load of the machine.
 
 =============================== ========================================================
 setting (``syn/config.mk``)     value
@@ -256,28 +257,63 @@ the sizing stage (``u_size.bytes_q`` to ``u_size.total_bytes_q``), a path withou
 the module splits of rate control were merged, ``ij2_pcrd`` met the clock with 30 ps, its latest
 path running from the pass-record queue's pointer copies to ``mem_aw_addr``.
 
-Layout of each unit (``make pnr-unit-<unit>``). Cells include the buffers of the layout and
-exclude taps and fill. No signal net is left unrouted in any unit.
+Layout of each unit (``make pnr-unit-<unit>``) on the RTL with the protection of every unit.
+Cells include the buffers of the layout and exclude taps and fill. The cell area includes the
+macros. Slacks are the worst of the routed design with the extracted parasitics, in ps. The time
+is the wall time of the whole target in minutes with three cores, including both equivalence
+checks. The machine was shared with other runs whose load fell during the pass, so the units
+laid out first took several times longer than the later ones.
 
-=========== ======= ====== ======== ======= ======= ======= ======= ===== ==============
-unit        cells   macros die      WC      WC      BC      BC      DRC   equivalence
-                           (um2)    setup   hold    setup   hold
-=========== ======= ====== ======== ======= ======= ======= ======= ===== ==============
-ij2_regs    102,893 0      25,129   485     45      740     19      0     proved
-ij2_pix     76,587  0      23,167   246     46      667     14      0     proved
-ij2_dwt     76,483  15     77,417   217     43      644     13      0     proved
-ij2_cstore  73,665  4      25,475   374     51      786     17      0     proved
-ij2_disp    55,116  6      15,555   565     53      774     17      0     proved
-ij2_engine  51,656  38     36,863   215     53      904     11      0     proved
-ij2_pcrd    71,160  5      61,770   9       52      651     12      0     proved
-ij2_t2      26,785  14     58,208   246     49      765     15      0     proved
-ij2_cs      51,762  8      38,510   176     63      746     23      0     proved
-ij2_mem     8,796   0      4,223    472     31      730     18      0     proved
-=========== ======= ====== ======== ======= ======= ======= ======= ===== ==============
+=========== ======= ====== ======== ======== ====== ====== ====== ====== ===== =========== =====
+unit        cells   macros cell     die      WC     WC     BC     BC     DRC   equivalence time
+                           area     (um2)    setup  hold   setup  hold
+                           (um2)
+=========== ======= ====== ======== ======== ====== ====== ====== ====== ===== =========== =====
+ij2_regs    105,674 0      11,841   25,414   395    39     693    21     0     proved      62
+ij2_pix     114,997 0      15,349   32,561   162    49     687    16     0     proved      16
+ij2_dwt     99,065  15     37,838   81,711   148    42     748    4      0     proved      62
+ij2_cstore  130,047 5      18,600   40,447   66     53     686    17     0     proved      20
+ij2_disp    81,344  7      10,720   22,362   396    62     699    18     0     proved      14
+ij2_engine  58,740  38     17,381   38,038   209    46     921    15     0     proved      20
+ij2_pcrd    103,453 5      20,982   78,593   88     39     642    15     0     proved      67
+ij2_t2      77,962  14     20,222   81,667   334    52     750    18     0     proved      11
+ij2_cs      58,144  7      11,417   43,220   42     60     750    14     0     proved      8
+ij2_mem     12,514  0      1,307    6,522    470    45     728    14     0     proved      13
+=========== ======= ====== ======== ======== ====== ====== ====== ====== ===== =========== =====
 
-The voted copies survive both steps. The whole block keeps 12,732 copy bits, each in a flop of its
-own, and after layout ``ij2_engine`` holds 195 copy flops, ``ij2_disp`` 240, ``ij2_t2`` 141 and
-``ij2_regs`` 10,791, as many as synthesis kept.
+Every unit routes every net with no router DRC violation, meets setup and hold at both corners, and
+has its routed netlist proved equal to its RTL, so the settings of ``syn/config.mk`` are unchanged.
+``ij2_cs`` has the least setup margin at WC, 42 ps from the configuration port ``cfg_glb[120]`` to
+``desc_base_q``, and ``ij2_cstore`` the next, 66 ps from ``cfg_glb[78]`` to a copy of the voted tile
+state (``u_tile.u_tile``). Inside a unit the least margin is 110 ps in ``ij2_pcrd``, from
+``u_hull.step_q`` to ``u_hull.weight_q``. The smallest hold slack is 4 ps at BC in ``ij2_dwt``, from
+``u_vert.state_even_q`` to the data pins of a line-buffer macro. It is below the 10 ps margin that
+the repair aims at, but not negative.
+
+The voted copies survive the layout. Every unit holds after layout as many copy flops as its
+synthesis kept copy bits, from 201 in ``ij2_cs`` to 10,791 in ``ij2_regs``.
+
+The cost of the protection is measured by synthesis of each unit (``make synth-unit-<unit>``,
+which the layout target also runs first) on this RTL and on the RTL before the SECDED and voting
+changes of the units were merged (commit ``32b5727``). Some protection predates that commit (the
+voted configuration store of ``ij2_regs`` and the voters of the dispatcher, the engine and
+tier-2), so its cost is in both columns.
+
+=========== ========= ========= ======== ======== ========== ========== ========
+unit        registers registers added    added    area (um2) area (um2) added
+            before    after              (%)      before     after      (%)
+=========== ========= ========= ======== ======== ========== ========== ========
+ij2_regs    13,403    13,403    0        0        10,744     10,869     1
+ij2_pix     20,503    24,568    4,065    20       9,884      14,010     42
+ij2_dwt     19,187    21,002    1,815    9        33,464     35,369     6
+ij2_cstore  19,009    24,855    5,846    31       10,831     17,452     61
+ij2_disp    10,617    13,893    3,276    31       6,483      9,446      46
+ij2_engine  8,773     8,964     191      2        15,320     15,839     3
+ij2_pcrd    13,031    17,355    4,324    33       14,824     18,974     28
+ij2_t2      7,031     9,435     2,404    34       15,560     19,697     27
+ij2_cs      10,542    11,706    1,164    11       9,164      10,285     12
+ij2_mem     794       1,099     305      38       558        884        58
+=========== ========= ========= ======== ======== ========== ========== ========
 
 Critical paths
 --------------
@@ -286,30 +322,34 @@ The paths below have the least margin. The first three come from the timing of t
 in synthesis, with the wire lengths of the full die; the others from the unit layouts at the slow
 corner. Paths from or to a unit's ports carry the 600 ps port budgets.
 
-=========== ================================================ ================================= ========
-unit        from                                             to                                slack
-=========== ================================================ ================================= ========
-ij2_disp    ``u_slots.timer_q[6][1]``                        ``u_slots.timer_q[6][31]``        -412
-ij2_top     ``u_rst_sync.rst_sync_q``                        ``rst_n`` pin of ``u_t2``         -123
-ij2_mem     ``cl_aw_ready[13]`` (from the arbiter)           ``mem_aw_ready`` of ``u_cs``      -6
-ij2_pcrd    ``cfg_glb[79]``                                  ``u_hull.slot_addr_q[30]``        9
-ij2_pcrd    ``u_hull.state_q[2]``                            ``u_hull.rd_addr_q[31]``          137
-ij2_cs      ``cfg_glb[88]``                                  ``cw_base_q[30]``                 176
-ij2_cs      ``rd_addr_q[11]``                                ``rd_addr_q[30]``                 191
-ij2_engine  ``g_slot[1].u_slot_vote.copy_c_q[0]``            ``ld_roi_base_q[23]``             215
-ij2_t2      ``u_geom.geom_idx_q[1]`` (``ij2_band_geom``)     ``u_geom.geom_base_q[10]``        246
-ij2_dwt     ``u_vert.u_lift97.meta_q[10][16]``               ``wd_in`` of the line-buffer      see note
+=========== ================================================ ==================================== ========
+unit        from                                             to                                   slack
+=========== ================================================ ==================================== ========
+ij2_disp    ``u_slots.timer_q[6][1]``                        ``u_slots.timer_q[6][31]``           -412
+ij2_top     ``u_rst_sync.rst_sync_q``                        ``rst_n`` pin of ``u_t2``            -123
+ij2_mem     ``cl_aw_ready[13]`` (from the arbiter)           ``mem_aw_ready`` of ``u_cs``         -6
+ij2_pix     ``cfg_glb[37]``                                  ``u_wr.u_issue.copy_c_q[214]``       162
+ij2_dwt     ``u_stage.u_row_fifo.rd_ptr_q[2]``               ``u_stage.u_reader.copy_c_q[204]``   148
+ij2_cstore  ``cfg_glb[78]``                                  ``u_tile.u_tile.copy_c_q[65]``       66
+ij2_cstore  ``u_in_fifo.rd_ptr_q[0]``                        ``u_tile.u_tile.copy_c_q[65]``       174
+ij2_engine  ``cfg_glb[86]``                                  ``cw_base_q[30]``                    209
+ij2_engine  ``g_slot[0].u_slot_vote.copy_c_q[0]``            ``ld_roi_base_q[27]``                232
+ij2_pcrd    ``cfg_glb[124]``                                 ``u_hull.pass_off_q[31]``            88
+ij2_pcrd    ``u_hull.step_q[3]``                             ``u_hull.weight_q[15]``              110
+ij2_cs      ``cfg_glb[120]``                                 ``desc_base_q[30]``                  42
+ij2_cs      ``u_tile_vote.copy_b_q[6]``                      ``slot_addr_q[31]``                  253
+ij2_dwt     ``u_vert.u_lift97.meta_q[10][16]``               ``wd_in`` of the line-buffer         see note
                                                              macros in ``u_vert.u_lb``
-=========== ================================================ ================================= ========
+=========== ================================================ ==================================== ========
 
-Slot addresses in ``ij2_pcrd`` and ``ij2_cs`` are computed from the configuration word and the slot
-index in the cycle that loads them, so they are the tightest paths of the unit layouts. The
-watchdog counter of the dispatcher meets the clock in the unit layout (646 ps) but misses it
-in the whole block, where its 32-bit increment and compare are timed with the wires of the full
-die. The synchronized reset reaches ``ij2_t2`` across the whole die in one cycle. The DWT path
-adds the lifting result and encodes it into the line-buffer write data in one cycle, and it is
-the worst path with ideal clocks before repair (-2,291 ps in the whole block), because the wide
-macro pins are driven from the adder chain without a register.
+In the unit layouts the tightest paths run from a configuration port, which carries the 600 ps port
+budget, into a register that is computed from it in the cycle that loads it (a base address, or a
+copy of a voted state word). The segmented watchdog counters of the dispatcher are not among the
+five worst internal paths of its layout, which start at the fence voters and have 512 ps or more to
+spare. The synchronized reset reaches ``ij2_t2`` across the whole die in one cycle. The DWT path
+adds the lifting result and encodes it into the line-buffer write data in one cycle, and it is the
+worst path with ideal clocks before repair (-2,291 ps in the whole block), because the wide macro
+pins are driven from the adder chain without a register.
 
 Netlist tests
 -------------
@@ -365,5 +405,9 @@ known.
 Not run
 -------
 
-The layout and equivalence figures in the tables above come from earlier RTL. The whole block is
-not laid out, because it is far past 40,000 cells, and the routed netlists were not simulated.
+The whole block's netlist was not proved equal to its RTL (``make equiv``). Its synthesis on the
+shared machine had not finished after 62 minutes, with two whole-block syntheses and the unit
+layouts competing for memory, and it was stopped so that the unit layouts could go on. The proof of
+``ij2_top`` therefore has no result, and neither has the fallback of proving each unit inside the
+whole-block netlist. The whole block's layout, which is far past 40,000 cells, and simulation of the
+routed netlists were not run either.
