@@ -82,8 +82,8 @@ module tb_fifo_lane #(
 
     // Flip one stored bit, check bits above the data
     task automatic flip_stored(int slot, int bit_index);
-      if (bit_index < WIDTH) u_dut.store_q[slot][bit_index] = ~u_dut.store_q[slot][bit_index];
-      else u_dut.check_q[slot][bit_index-WIDTH] = ~u_dut.check_q[slot][bit_index-WIDTH];
+      if (bit_index < WIDTH) g_fifo.u_dut.store_q[slot][bit_index] = ~g_fifo.u_dut.store_q[slot][bit_index];
+      else g_fifo.u_dut.check_q[slot][bit_index-WIDTH] = ~g_fifo.u_dut.check_q[slot][bit_index-WIDTH];
     endtask
 
     // Flip bits of one held word, or one bit of one copy of the pointers and count
@@ -92,21 +92,21 @@ module tb_fifo_lane #(
       int held;
       int slot;
       int bit_index;
-      store_w = WIDTH + $bits(u_dut.check_q[0]);
-      held = int'(u_dut.count_q);
+      store_w = WIDTH + $bits(g_fifo.u_dut.check_q[0]);
+      held = int'(g_fifo.u_dut.count_q);
       applied = 0;
       if (in_state) begin
-        bit_index = pick % $bits(u_dut.u_state.copy_a_q);
+        bit_index = pick % $bits(g_fifo.u_dut.u_state.copy_a_q);
         case ((pick / 7) % 3)
-          0: u_dut.u_state.copy_a_q[bit_index] = ~u_dut.u_state.copy_a_q[bit_index];
-          1: u_dut.u_state.copy_b_q[bit_index] = ~u_dut.u_state.copy_b_q[bit_index];
-          default: u_dut.u_state.copy_c_q[bit_index] = ~u_dut.u_state.copy_c_q[bit_index];
+          0: g_fifo.u_dut.u_state.copy_a_q[bit_index] = ~g_fifo.u_dut.u_state.copy_a_q[bit_index];
+          1: g_fifo.u_dut.u_state.copy_b_q[bit_index] = ~g_fifo.u_dut.u_state.copy_b_q[bit_index];
+          default: g_fifo.u_dut.u_state.copy_c_q[bit_index] = ~g_fifo.u_dut.u_state.copy_c_q[bit_index];
         endcase
         applied = 1;
       end else if (held > bits - 1 && pending_flip < 0 && held == expect_q.size()) begin
         // Keep a double flip off the oldest word, whose output must not change while it waits.
         pending_flip = (bits > 1) ? 1 + (pick / 3) % (held - 1) : (pick / 3) % held;
-        slot = (int'(u_dut.rd_ptr_q) + pending_flip) % DEPTH;
+        slot = (int'(g_fifo.u_dut.rd_ptr_q) + pending_flip) % DEPTH;
         bit_index = pick % store_w;
         flip_stored(slot, bit_index);
         if (bits > 1) begin
