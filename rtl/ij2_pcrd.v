@@ -1,116 +1,70 @@
 // Rate allocation and allocation records
 
+`include "ij2_defs_unit.vh"
+
 module ij2_pcrd (
-    clk,
-    rst_n,
-    cfg_frame,
-    cfg_glb,
-    disp_ret_valid,
-    disp_ret_ready,
-    disp_ret_data,
-    cs_reenc_valid,
-    cs_reenc_ready,
-    cs_reenc_data,
-    cs_zero_valid,
-    cs_zero_ready,
-    cs_zero_data,
-    pcrd_zero_done,
-    cs_realloc_valid,
-    cs_realloc_ready,
-    cs_realloc_data,
-    pcrd_tile_valid,
-    pcrd_tile_ready,
-    pcrd_tile_data,
-    t2_size_valid,
-    t2_size_bytes,
-    mem_ar_valid,
-    mem_ar_ready,
-    mem_ar_addr,
-    mem_ar_len,
-    mem_r_valid,
-    mem_r_data,
-    mem_r_last,
-    mem_r_err,
-    mem_aw_valid,
-    mem_aw_ready,
-    mem_aw_addr,
-    mem_aw_len,
-    mem_w_valid,
-    mem_w_ready,
-    mem_w_data,
-    mem_w_strb,
-    mem_w_last,
-    mem_b_valid,
-    mem_b_err,
-    ev_valid,
-    ev_ready,
-    ev_data,
-    cor
+    input wire clk,
+    input wire rst_n,
+
+    // configuration
+    input wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame,
+    input wire [IJ2_GLB_W-1:0] cfg_glb,
+
+    // retired blocks and end-of-tile tokens
+    input wire disp_ret_valid,
+    output wire disp_ret_ready,
+    input wire [IJ2_RET_W-1:0] disp_ret_data,
+
+    // re-encode requests from assembly, observed only
+    input wire cs_reenc_valid,
+    input wire cs_reenc_ready,
+    input wire [IJ2_DESC_W-1:0] cs_reenc_data,
+    input wire cs_zero_valid,
+    output wire cs_zero_ready,
+    input wire [IJ2_DESC_W-1:0] cs_zero_data,
+    output wire pcrd_zero_done,
+
+    // budgeted tiles to allocate again after a block got zero passes
+    input wire cs_realloc_valid,
+    output wire cs_realloc_ready,
+    input wire [IJ2_DESC_W-1:0] cs_realloc_data,
+
+    // allocated tiles to tier-2
+    output wire pcrd_tile_valid,
+    input wire pcrd_tile_ready,
+    output wire [IJ2_TMSG_W-1:0] pcrd_tile_data,
+    input wire t2_size_valid,
+    input wire [31:0] t2_size_bytes,
+
+    // memory read port
+    output wire mem_ar_valid,
+    input wire mem_ar_ready,
+    output wire [IJ2_ADDR_W-1:0] mem_ar_addr,
+    output wire [IJ2_LEN_W-1:0] mem_ar_len,
+    input wire mem_r_valid,
+    input wire [IJ2_DATA_W-1:0] mem_r_data,
+    input wire mem_r_last,
+    input wire mem_r_err,
+
+    // memory write port
+    output wire mem_aw_valid,
+    input wire mem_aw_ready,
+    output wire [IJ2_ADDR_W-1:0] mem_aw_addr,
+    output wire [IJ2_LEN_W-1:0] mem_aw_len,
+    output wire mem_w_valid,
+    input wire mem_w_ready,
+    output wire [IJ2_DATA_W-1:0] mem_w_data,
+    output wire [IJ2_STRB_W-1:0] mem_w_strb,
+    output wire mem_w_last,
+    input wire mem_b_valid,
+    input wire mem_b_err,
+
+    // events
+    output wire ev_valid,
+    input wire ev_ready,
+    output wire [IJ2_EV_W-1:0] ev_data,
+    output wire [IJ2_NCOR-1:0] cor
 );
-
-  `include "ij2_defs.vh"
-
-  input wire clk;
-  input wire rst_n;
-
-  // configuration
-  input wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame;
-  input wire [IJ2_GLB_W-1:0] cfg_glb;
-
-  // retired blocks and end-of-tile tokens
-  input wire disp_ret_valid;
-  output wire disp_ret_ready;
-  input wire [IJ2_RET_W-1:0] disp_ret_data;
-
-  // re-encode requests from assembly, observed only
-  input wire cs_reenc_valid;
-  input wire cs_reenc_ready;
-  input wire [IJ2_DESC_W-1:0] cs_reenc_data;
-  input wire cs_zero_valid;
-  output wire cs_zero_ready;
-  input wire [IJ2_DESC_W-1:0] cs_zero_data;
-  output wire pcrd_zero_done;
-
-  // budgeted tiles to allocate again after a block got zero passes
-  input wire cs_realloc_valid;
-  output wire cs_realloc_ready;
-  input wire [IJ2_DESC_W-1:0] cs_realloc_data;
-
-  // allocated tiles to tier-2
-  output wire pcrd_tile_valid;
-  input wire pcrd_tile_ready;
-  output wire [IJ2_TMSG_W-1:0] pcrd_tile_data;
-  input wire t2_size_valid;
-  input wire [31:0] t2_size_bytes;
-
-  // memory read port
-  output wire mem_ar_valid;
-  input wire mem_ar_ready;
-  output wire [IJ2_ADDR_W-1:0] mem_ar_addr;
-  output wire [IJ2_LEN_W-1:0] mem_ar_len;
-  input wire mem_r_valid;
-  input wire [IJ2_DATA_W-1:0] mem_r_data;
-  input wire mem_r_last;
-  input wire mem_r_err;
-
-  // memory write port
-  output wire mem_aw_valid;
-  input wire mem_aw_ready;
-  output wire [IJ2_ADDR_W-1:0] mem_aw_addr;
-  output wire [IJ2_LEN_W-1:0] mem_aw_len;
-  output wire mem_w_valid;
-  input wire mem_w_ready;
-  output wire [IJ2_DATA_W-1:0] mem_w_data;
-  output wire [IJ2_STRB_W-1:0] mem_w_strb;
-  output wire mem_w_last;
-  input wire mem_b_valid;
-  input wire mem_b_err;
-
-  // events
-  output wire ev_valid;
-  input wire ev_ready;
-  output wire [IJ2_EV_W-1:0] ev_data;
-  output wire [IJ2_NCOR-1:0] cor;
 
   localparam TILE_W = IJ2_TMSG_W + 1;
   localparam JOB_W = IJ2_PCRD_JOB_W;

@@ -1,90 +1,56 @@
 // Rate allocation memory port sharing
 
-module ij2_pcrd_port (
-    clk,
-    rst_n,
-    rd_ar_valid,
-    rd_ar_ready,
-    rd_ar_addr,
-    rd_ar_len,
-    rd_r_valid,
-    wr_aw_valid,
-    wr_aw_ready,
-    wr_aw_addr,
-    wr_aw_len,
-    wr_w_valid,
-    wr_w_ready,
-    wr_w_data,
-    wr_w_last,
-    wr_b_valid,
-    mem_ar_valid,
-    mem_ar_ready,
-    mem_ar_addr,
-    mem_ar_len,
-    mem_r_valid,
-    mem_r_last,
-    mem_aw_valid,
-    mem_aw_ready,
-    mem_aw_addr,
-    mem_aw_len,
-    mem_w_valid,
-    mem_w_ready,
-    mem_w_data,
-    mem_w_strb,
-    mem_w_last,
-    mem_b_valid,
-    queue_cor,
-    queue_unc
+`include "ij2_defs_unit.vh"
+
+module ij2_pcrd_port #(
+    parameter NRD = 2,
+    parameter NWR = 3
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // readers: 0 hull builder, 1 allocator
+    input wire [NRD-1:0] rd_ar_valid,
+    output wire [NRD-1:0] rd_ar_ready,
+    input wire [NRD*IJ2_ADDR_W-1:0] rd_ar_addr,
+    input wire [NRD*IJ2_LEN_W-1:0] rd_ar_len,
+    output wire [NRD-1:0] rd_r_valid,
+
+    // writers: 0 retirement, 1 hull builder, 2 allocator
+    input wire [NWR-1:0] wr_aw_valid,
+    output wire [NWR-1:0] wr_aw_ready,
+    input wire [NWR*IJ2_ADDR_W-1:0] wr_aw_addr,
+    input wire [NWR*IJ2_LEN_W-1:0] wr_aw_len,
+    input wire [NWR-1:0] wr_w_valid,
+    output wire [NWR-1:0] wr_w_ready,
+    input wire [NWR*IJ2_DATA_W-1:0] wr_w_data,
+    input wire [NWR-1:0] wr_w_last,
+    output wire [NWR-1:0] wr_b_valid,
+
+    // shared client port
+    output wire mem_ar_valid,
+    input wire mem_ar_ready,
+    output wire [IJ2_ADDR_W-1:0] mem_ar_addr,
+    output wire [IJ2_LEN_W-1:0] mem_ar_len,
+    input wire mem_r_valid,
+    input wire mem_r_last,
+    output wire mem_aw_valid,
+    input wire mem_aw_ready,
+    output wire [IJ2_ADDR_W-1:0] mem_aw_addr,
+    output wire [IJ2_LEN_W-1:0] mem_aw_len,
+    output wire mem_w_valid,
+    input wire mem_w_ready,
+    output wire [IJ2_DATA_W-1:0] mem_w_data,
+    output wire [IJ2_STRB_W-1:0] mem_w_strb,
+    output wire mem_w_last,
+    input wire mem_b_valid,
+
+    // queue errors
+    output wire queue_cor,
+    output wire queue_unc
 );
 
-  `include "ij2_defs.vh"
-
-  localparam NRD = 2;
-  localparam NWR = 3;
   localparam TAG_DEPTH = 16;
-
-  input wire clk;
-  input wire rst_n;
-
-  // readers: 0 hull builder, 1 allocator
-  input wire [NRD-1:0] rd_ar_valid;
-  output wire [NRD-1:0] rd_ar_ready;
-  input wire [NRD*IJ2_ADDR_W-1:0] rd_ar_addr;
-  input wire [NRD*IJ2_LEN_W-1:0] rd_ar_len;
-  output wire [NRD-1:0] rd_r_valid;
-
-  // writers: 0 retirement, 1 hull builder, 2 allocator
-  input wire [NWR-1:0] wr_aw_valid;
-  output wire [NWR-1:0] wr_aw_ready;
-  input wire [NWR*IJ2_ADDR_W-1:0] wr_aw_addr;
-  input wire [NWR*IJ2_LEN_W-1:0] wr_aw_len;
-  input wire [NWR-1:0] wr_w_valid;
-  output wire [NWR-1:0] wr_w_ready;
-  input wire [NWR*IJ2_DATA_W-1:0] wr_w_data;
-  input wire [NWR-1:0] wr_w_last;
-  output wire [NWR-1:0] wr_b_valid;
-
-  // shared client port
-  output wire mem_ar_valid;
-  input wire mem_ar_ready;
-  output wire [IJ2_ADDR_W-1:0] mem_ar_addr;
-  output wire [IJ2_LEN_W-1:0] mem_ar_len;
-  input wire mem_r_valid;
-  input wire mem_r_last;
-  output wire mem_aw_valid;
-  input wire mem_aw_ready;
-  output wire [IJ2_ADDR_W-1:0] mem_aw_addr;
-  output wire [IJ2_LEN_W-1:0] mem_aw_len;
-  output wire mem_w_valid;
-  input wire mem_w_ready;
-  output wire [IJ2_DATA_W-1:0] mem_w_data;
-  output wire [IJ2_STRB_W-1:0] mem_w_strb;
-  output wire mem_w_last;
-  input wire mem_b_valid;
-
-  // queue errors
-  output wire queue_cor;
-  output wire queue_unc;
 
   reg rd_last_q;
   reg [1:0] wr_last_q;
