@@ -118,6 +118,9 @@ module ij2_pcrd_pass (
   reg [K_W-1:0] blk_addr;
   reg [BLK_W-1:0] blk_wdata;
   wire [BLK_W-1:0] blk_rdata;
+  reg sum_wr_q;
+  reg [K_W-1:0] sum_wr_addr_q;
+  reg [BLK_W-1:0] sum_wr_data_q;
 
   // markers of blocks with segments in flight
   reg mq_in_valid;
@@ -249,7 +252,7 @@ module ij2_pcrd_pass (
       {25'd0, run_layer - {2'd0, floor_lower}, 4'd0};
   assign ar_fire = mem_ar_valid & mem_ar_ready;
   assign iss_lookup = iss_busy_q && !iss_blk_valid_q && !iss_seg_busy_q &&
-      (run_kind != RUN_COUNTS);
+      (run_kind != RUN_COUNTS) && !sum_wr_q;
 
   // vote the issue control
   ij2_vote_bit #(
@@ -376,22 +379,39 @@ module ij2_pcrd_pass (
       .err_unc(fifo_unc[0])
   );
 
+  // The count run's header beat is registered before it is encoded and written, so the memory
+  // read data reaches only a flop. A lookup waits for a pending write.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_wr_q <= 1'b0;
+    end else begin
+      sum_wr_q <= (run_kind == RUN_COUNTS) && mem_r_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (run_kind == RUN_COUNTS && mem_r_valid) begin
+      sum_wr_addr_q <= count_k_q;
+      sum_wr_data_q <= {BLK_W{1'b0}};
+      if (!mem_r_err) begin
+        sum_wr_data_q[B_COUNT+:PASS_W] <= mem_r_data[6:0];
+        sum_wr_data_q[B_PASS+:PASS_W] <= mem_r_data[14:8];
+        sum_wr_data_q[B_LEN+:LEN_W] <= mem_r_data[32+:LEN_W];
+        sum_wr_data_q[B_CRC+:32] <= mem_r_data[95:64];
+      end
+    end
+  end
+
   // block summaries: written by the count run, read by the issue side
   always @(*) begin
     blk_en = 1'b0;
     blk_we = 1'b0;
     blk_addr = iss_k_q[K_W-1:0];
-    blk_wdata = {BLK_W{1'b0}};
-    if (run_kind == RUN_COUNTS && mem_r_valid) begin
+    blk_wdata = sum_wr_data_q;
+    if (sum_wr_q) begin
       blk_en   = 1'b1;
       blk_we   = 1'b1;
-      blk_addr = count_k_q;
-      if (!mem_r_err) begin
-        blk_wdata[B_COUNT+:PASS_W] = mem_r_data[6:0];
-        blk_wdata[B_PASS+:PASS_W] = mem_r_data[14:8];
-        blk_wdata[B_LEN+:LEN_W] = mem_r_data[32+:LEN_W];
-        blk_wdata[B_CRC+:32] = mem_r_data[95:64];
-      end
+      blk_addr = sum_wr_addr_q;
     end else if (iss_lookup) begin
       blk_en = 1'b1;
     end
