@@ -16,7 +16,7 @@ available memory, because a top-level simulation or a compile of the coverage bu
 2.5 GB. The steps start longest first, at most ``CI_SLOTS`` at a time (half of the budget
 rounded down, at least one and at most five). The coverage and mutant steps run ``CI_JOBS`` jobs
 each (a quarter of the budget), and the top-level and acceptance sets run ``CI_TOP_JOBS`` plans at
-a time (a sixth of the budget), each at least one. Each of the three variables can be set to
+a time (also a quarter of the budget), each at least one. Each of the three variables can be set to
 override its figure. A step that the kernel ended for lack of memory (status 137) says so in its
 ``FAILED`` line.
 
