@@ -42,7 +42,8 @@ The tests show the following working. The known issues below name what is not bu
 - SECDED, corrected and counted, on every RAM that holds a value across cycles: line buffers,
   coefficient segment buffer and block summaries, block and state memories, pass-record store,
   reorder buffer and outcome store, hull stack and block summaries of rate control, tier-2 RAMs,
-  the codestream unit's CRC and replay RAMs, and the event log.
+  the codestream unit's CRC and replay RAMs, the event log, and the words of every FIFO queue,
+  whose pointers and counts are voted.
 - Voted state: configuration registers with scrub, and the FSM states, counters and queue
   pointers of every unit, bitwise inside single-cycle loops and by word with scrub elsewhere.
   Synthesis keeps every copy in a flop of its own, and a netlist test flips single copies.
@@ -57,8 +58,9 @@ The tests show the following working. The known issues below name what is not bu
 ## Running
 
 You need the tools of `tools/README.rst`, Python 3 with NumPy, ffmpeg and rumur. `.ci/run`
-installs the Debian packages and runs lint, every test target, elab, the mutants and the proofs,
-and ends with a `N passed, N failed` line.
+installs the Debian packages and runs lint, every test target, elab, coverage, the mutants and
+the proofs side by side, sized by the cores and memory of the machine (`doc/ci.rst`), and ends
+with a `N passed, N failed` line.
 
 | command | what it does |
 | --- | --- |
@@ -67,12 +69,13 @@ and ends with a `N passed, N failed` line.
 | `make test-accept`, `make test-accept-long`, `make test-accept-rate` | acceptance measurements (`doc/accept.rst`) |
 | `make lint` | Verilator `-Wall` and slang on every shipped file list, waivers in `lint/waivers.vlt` |
 | `make elab` | the synthesis reader on the whole design: no latch, loop, undriven or multiply driven net |
-| `make mutants` | the one-line faults of `dv/mutants/mutants.tsv` against their tests |
+| `make mutants`, `make mutants-equiv` | the one-line faults of `dv/mutants/mutants.tsv` against their tests, and the equivalence proofs of listed survivors (outside CI) |
 | `make formal`, `make formal-extra` | the proofs of `doc/formal.rst` and their simulation versions |
-| `make coverage` | line, branch and cover-point coverage (`doc/coverage.rst`), outside CI |
+| `make coverage` | line, branch and cover-point coverage (`doc/coverage.rst`) |
 | `make model` | the dispatcher protocol models, outside CI |
 | `make synth`, `make pnr` | synthesis and layout (`doc/flow.rst`), outside CI |
 | `make netlist-check`, `make netlist-top` | reset from X, and top-level plans, on the synthesized netlist |
+| `make netlist-xstart` | an RTL run from X that fails on any unknown correction flag |
 
 ## Measured results
 
