@@ -19,6 +19,8 @@ module ij2_fifo_prop #(
   wire [      WIDTH-1:0] out_data;
   wire [$clog2(DEPTH):0] count;
   wire [     HELD_W-1:0] held;
+  wire                   err_cor;
+  wire                   err_unc;
   reg                    started_q = 1'b0;
 
   ij2_fifo #(
@@ -33,7 +35,9 @@ module ij2_fifo_prop #(
       .out_valid(out_valid),
       .out_ready(out_ready),
       .out_data (out_data),
-      .count    (count)
+      .count    (count),
+      .err_cor  (err_cor),
+      .err_unc  (err_unc)
   );
 
   ij2_fv_queue #(
@@ -60,13 +64,14 @@ module ij2_fifo_prop #(
     end
   end
 
-  // ready only with room, count exact, full rate
+  // ready only with room, count exact, full rate, no error without an upset
   always @(*) begin
     if (!rst_n) begin
       assert (!in_ready);
     end else begin
       assert (count == held);
       assert (in_ready == (held < DEPTH));
+      assert (!err_cor && !err_unc);
     end
   end
 
