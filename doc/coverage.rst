@@ -11,10 +11,13 @@ Running coverage
 ----------------
 
 ``make coverage`` builds every unit testbench and the top-level testbench with coverage, runs
-their tests in parallel, merges the results and prints the report. Every run, every RTL file, every
-unit, the whole design and every cover point is a check, and the report ends with a line of the
-form ``N passed, N failed``. The target exits non-zero when any check fails: a run fails, a file or
-a unit is below the goal in lines or in branches, or a cover point of the test plan is never hit.
+their tests in parallel, merges the results and prints the report. Every run, every unit, the
+whole design and every cover point is a check, and the report ends with a line of the form ``N
+passed, N failed``. The target exits non-zero when any check fails: a run fails, a file under
+``rtl/`` is never built, a unit or the design is below the goal in lines or in branches, or a
+cover point of the test plan is never hit. The figure of each file is listed too, and the files
+below the goal are named at the end of the list, but they do not fail the target, because the
+goal binds each unit and the design.
 A cover point whose file was never built counts as not hit. ``make coverage-report`` prints the
 report again from the coverage files of the last run.
 

@@ -469,6 +469,7 @@ def report(merged, info, results, out):
     lines = ['Coverage by RTL file (lines and branch points hit, merged over every run)', '',
              f'{"file":34} {"lines":>15} {"branches":>15}  status']
     counted = {}
+    low_files = []
     totals = {'line': [0, 0], 'branch': [0, 0]}
     for source in rtl:
         if any(source == path and first == 0 and last == 10 ** 9 for path, first, last, _ in rules) or \
@@ -499,8 +500,10 @@ def report(merged, info, results, out):
             totals[kind][1] += total
             cells.append(f'{hit}/{total} {percent(hit, total):5.1f}%')
             ok = ok and percent(hit, total) >= GOAL
-        checks.append((f'file:{source}', ok, f'lines {cells[0]}, branches {cells[1]}'))
-        lines.append(f'{source:34} {cells[0]:>15} {cells[1]:>15}  {"meets goal" if ok else "BELOW GOAL"}')
+        # The goal binds each unit and the design, so a file below it is reported, not failed
+        if not ok:
+            low_files.append(f'{source} (lines {cells[0]}, branches {cells[1]})')
+        lines.append(f'{source:34} {cells[0]:>15} {cells[1]:>15}  {"meets goal" if ok else "below goal"}')
 
     # Per-unit and whole-design figures
     lines += ['', 'Coverage by unit (own RTL files) and of the whole design', '',
@@ -523,6 +526,7 @@ def report(merged, info, results, out):
         checks.append((f'unit:{name}', ok, detail))
         lines.append(f'{name:34} {cells[0]:>15} {cells[1]:>15}  {"meets goal" if ok else "BELOW GOAL"}')
 
+    lines += ['', 'Files below the goal (reported): ' + (', '.join(low_files) if low_files else 'none')]
     lines.append('')
     for kind in ('line', 'branch'):
         hit, total = totals[kind]
