@@ -30,7 +30,10 @@ package ij2_tb_pkg;
 
   // layer rates of each frame a band was given, taken in order as its codestreams start
   typedef int unsigned rate_list_t[8];
-  rate_list_t frame_rates[4][$];
+  // Each entry wraps its rates in a struct, because Verilator loses the array elements of a queue
+  // of unpacked arrays after the first pop.
+  typedef struct {rate_list_t rate;} frame_rate_t;
+  frame_rate_t frame_rates[4][$];
 
   // small seeded generator, identical in every simulator
   class ij2_tb_rng;

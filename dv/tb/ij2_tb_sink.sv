@@ -142,6 +142,7 @@ module ij2_tb_sink (
   // Close a transfer: SOC opens a codestream and EOC ends it
   function void end_transfer(int band);
     int size;
+    frame_rate_t next_rates;
     size = transfer[band].size();
     transfers++;
     if (!open_stream[band]) begin
@@ -154,8 +155,12 @@ module ij2_tb_sink (
 
       // Take the rates of the frame this codestream belongs to, since the host may already have
       // programmed the next frame's
-      if (frame_rates[band].size() > 0) stream_rate[band] = frame_rates[band].pop_front();
-      else stream_rate[band] = '{default: 0};
+      if (frame_rates[band].size() > 0) begin
+        next_rates = frame_rates[band].pop_front();
+        stream_rate[band] = next_rates.rate;
+      end else begin
+        stream_rate[band] = '{default: 0};
+      end
     end else if (size >= 2 && transfer[band][0] == 8'hFF && transfer[band][1] == 8'h4F) begin
       fail("sink", $sformatf("band %0d: SOC inside an open codestream", band));
     end

@@ -260,12 +260,12 @@ module tb_checkers;
     // Tile-parts against a budget of 64 * 40 * 16 / 2048 = 20 bytes
     map_layer_rate[0] = 16;
     errors_at_start = errors;
-    frame_rates[0].push_back(map_layer_rate);
+    frame_rates[0].push_back('{rate: map_layer_rate});
     tilepart(stream, 20);
     send(stream);
     expect_errors("budget met", errors_at_start, 0);
     errors_at_start = errors;
-    frame_rates[0].push_back(map_layer_rate);
+    frame_rates[0].push_back('{rate: map_layer_rate});
     tilepart(stream, 21);
     send(stream);
     expect_errors("budget exceeded", errors_at_start, 1);

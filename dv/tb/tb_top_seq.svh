@@ -212,7 +212,7 @@ task automatic execute(string line);
         3: u_sensor3.add_frame(text, width, height, gap);
         default: fail("cmd", "band out of range");
       endcase
-      if (band >= 0 && band < 4) frame_rates[band].push_back(map_layer_rate);
+      if (band >= 0 && band < 4) frame_rates[band].push_back('{rate: map_layer_rate});
     end
     "fault": begin
       count = $sscanf(line, "%s %d %s %d %d", word, band, text, width, height);
