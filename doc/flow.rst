@@ -225,6 +225,15 @@ These steps are left to resolve the misses:
 * Time the port and unit-to-unit paths again in a layout of the whole block, because their misses
   are shares of a wire that the estimate splits between units.
 
+With the FIFO protection, the module splits and the rate-control changes merged, ``make synth``
+gave 1,324,588 cells, 222,348 registers and 291,304 um2, and missed the clock by 341 ps. The worst
+path runs from a voted pointer copy of the coefficient queue in the context modeller of an engine
+(``g_eng[1].u_engine/u_t1cm.u_fetch.u_quad_fifo``) through the SECDED decoder of its 355-bit head
+word into the window logic (``u_t1cm.u_win.done_q``). Each engine unit meets the clock in its own
+synthesis, so the whole-block estimate adds the wires. Registering the decoded head word ahead of
+the window logic, with the queue's abort flushing that register too, is the next step. The reset
+path into ``u_t2`` stays at -97 ps and the port paths under 30 ps.
+
 Cost of the FIFO protection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -289,6 +298,13 @@ state (``u_tile.u_tile``). Inside a unit the least margin is 110 ps in ``ij2_pcr
 ``u_hull.step_q`` to ``u_hull.weight_q``. The smallest hold slack is 4 ps at BC in ``ij2_dwt``, from
 ``u_vert.state_even_q`` to the data pins of a line-buffer macro. It is below the 10 ps margin that
 the repair aims at, but not negative.
+
+This table belongs to the RTL before the FIFO protection, the module splits and the rate-control
+changes. On the current RTL only ``ij2_pcrd`` was laid out again: 131,752 cells, 5 macros, 24,319
+um2 of cells on a die of 91,782 um2, WC setup 24.7 ps and hold 33.4 ps, BC setup 585 ps and hold
+13.3 ps, no DRC violation, every net routed, both equivalence checks proved. Its least internal
+margin is 44 ps, from a pointer copy of the retirement tag queue to the check bits of the rewrite
+queue (``u_ret.u_tag_fifo`` to ``u_ret.u_rewrite_fifo``).
 
 The voted copies survive the layout. Every unit holds after layout as many copy flops as its
 synthesis kept copy bits, from 201 in ``ij2_cs`` to 10,791 in ``ij2_regs``.
