@@ -227,7 +227,7 @@ These steps are left to resolve the misses:
 
 With the FIFO protection, the module splits and the rate-control changes merged, ``make synth``
 gave 1,324,588 cells, 222,348 registers and 291,304 um2, and missed the clock by 341 ps. The worst
-path runs from a voted pointer copy of the coefficient queue in the context modeller of an engine
+path runs from a voted pointer copy of the coefficient queue in the context modeler of an engine
 (``g_eng[1].u_engine/u_t1cm.u_fetch.u_quad_fifo``) through the SECDED decoder of its 355-bit head
 word into the window logic (``u_t1cm.u_win.done_q``). Each engine unit meets the clock in its own
 synthesis, so the whole-block estimate adds the wires. Registering the decoded head word ahead of
