@@ -49,7 +49,10 @@ Run time
 
 The run must end within 30 minutes on the 8-core development machine. The last runs with the
 steps one after another took 41 to 46 minutes, most of it in the mutants and the top-level quick
-set. The parallel run has not yet been timed on an idle machine, so its figure is still owed.
+set. The first parallel run took 3,900 s, on a machine that also ran a whole-block synthesis and a
+layout, with the coverage step (48 minutes), the top-level quick set (41 minutes, one plan at a
+time then) and the mutants (37 minutes) the longest. The aim is missed. The acceptance throughput
+run alone takes about 33 minutes under that load, so it sets the floor of the run.
 
 Mutants
 -------

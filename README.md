@@ -83,84 +83,80 @@ Figures measured on the current RTL, except where the row says otherwise.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| pixel input held off, four bands, lossless, 120-cycle memory, 30 % backpressure | under 1 % | 4 of 1,089,510 cycles (0.0004 %) | `test-accept` |
-| pixel input held off, eight budgeted 9/7 layers, four bands at the full rate | under 1 % | 0 cycles in both runs | `test-accept-rate` |
-| budget use at 3.75:1 and 7.5:1, 9/7, 512 x 512 | 98 % to 100 % | 99.92 % to 99.98 % and 99.86 % to 100.00 %, codestreams equal to the model; run before the rate unit's protection was merged | `test-accept-rate` |
-| PSNR against the floating-point model at the same budget | within 0.2 dB | +0.030 dB and -0.001 dB | `test-accept-rate` |
-| allocation cycles per tile, eight budgeted layers, against the band-tile period | within the period | 256 x 256: 104,255 to 250,293 of 147,456, missed; 2,048 x 32 edge tiles: 282,965 to 407,973 of 147,456, missed (both run before the rate unit's protection, which adds up to about 290 cycles); 2,048 x 2,048 in the unit testbench: 1,076,417 of 9,437,184 | `test-accept-rate`, `test-pcrd-rate-long` |
-| upsets leaving the output bit-identical | at least 99.5 % | 50 of 50 on the merged RTL, slowest tile 1.0 x; the 2,000-upset campaign, run before the last protection changes were merged: 2,000 of 2,000, slowest tile 1.001 x, no hang, two runs raised VOTE_UNC (known issue) | `test-accept`, `test-accept-long` |
-| flips in unprotected FIFO and slice output registers | reported | 14 of 40 changed the output silently, 5 logged, 21 masked, 1 output no longer decodes. Run before the protection changes | `test-accept-long` |
-| top-level plans equal to the model and decoded by ffmpeg | all | quick set: 33 plans and the loopback self-test in both simulators, 35 of 35 passed; long set: 33 plans, run on the branches that wrote them, `short_row_frames` and `axi_hull_read` failing (known issues) | `test-top`, `test-top-long` |
+| pixel input held off, four bands, lossless, 120-cycle memory, 30 % backpressure | under 1 % | 4 and 3 of about 1,090,000 cycles in bands 1 and 3, none in bands 0 and 2 (0.0004 % at most) | `test-accept` |
+| pixel input held off, eight budgeted 9/7 layers, four bands at the full rate | under 1 % | 0 cycles in both runs, measured before the queue protection and the module splits | `test-accept-rate` |
+| budget use, 9/7, 256 x 256, 3.75:1 and 7.5:1 | 98 % to 100 % | 99.92 % and 99.76 %, codestreams equal to the model | `test-accept` |
+| budget use at 3.75:1 and 7.5:1, 9/7, 512 x 512 | 98 % to 100 % | 99.92 % to 99.98 % and 99.86 % to 100.00 %, measured before the rate unit's protection | `test-accept-rate` |
+| PSNR against the floating-point model at the same budget | within 0.2 dB | -0.002 dB and -0.003 dB (256 x 256); +0.030 dB and -0.001 dB (512 x 512, before the rate unit's protection) | `test-accept`, `test-accept-rate` |
+| allocation cycles per tile, eight budgeted layers, against the band-tile period | within the period | 256 x 256: 104,255 to 250,293 of 147,456, missed; 2,048 x 32 edge tiles: 282,965 to 407,973 of 147,456, missed (both measured before the rate unit's protection); unit case eight_layers 256 x 256: 102,442 | `test-accept-rate`, `test-pcrd` |
+| upsets leaving the output bit-identical | at least 99.5 % | 49 of 49 in the two quick runs, which landed in queue words, queue pointers, voted words and voted bits, with no event; the 2,000-upset campaign was last run before the protection of the queues: 2,000 of 2,000, slowest tile 1.001 x | `test-accept`, `test-accept-long` |
+| flips in unprotected datapath register slices | reported | 3 flips applied, all 3 changed the output without an event, and one (`datapath_003`, bit 38 of the memory master's write-address slice) left a codestream that does not decode (known issue) | `test-accept` |
+| top-level plans equal to the model and decoded by ffmpeg | all | quick set: 37 plans in the simulator, all passed; the same plans in Verilator in the coverage step; long set, run in the simulator before the merge of the queue protection: every plan passed except `short_row_frames` (known issue) | `test-top`, `test-top-long` |
+| directed upsets, one per SECDED store and per voted FSM state | output equal to the model, correction counted | protect_unc_rob fails (known issue); the other 34 pass: the single and double flips of the reorder buffer, pass-record, hull stack and block summary stores on the merged RTL, the segment, pass-length, prefix CRC and replay stores and the 23 voted states on the RTL before the queue protection was merged | `test-top-long` |
 | tier-1 decisions per cycle, natural blocks | at least 0.8 | 0.891 | `test-engine` |
 | DWT samples per cycle, 256 x 256, five levels | 0.65 needed | 0.965 (5/3), 0.943 (9/7) | `test-dwt` |
 | dispatcher retirements per cycle | 1 | 200 in 199 cycles | `test-disp` |
-| whole-block synthesis slack estimate at 450 MHz | no negative slack | -72 ps, the best of three attempts; missed | `synth` |
+| whole-block synthesis slack estimate at 450 MHz | no negative slack | -341 ps on the current RTL, missed: the head of the coefficient queue of each engine's context modeler (a 355-bit SECDED word decoded in the read path) into the window logic. Before the queue protection the best of two attempts was -44 ps (first -183 ps) | `synth` |
 | synthesized netlist leaves reset from X with every control output known | pass | 65 passed, 0 failed | `netlist-check` |
-| lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | fails: the codestream equals the model's, but `COR_COUNT[3]`, `COR_COUNT[5]` and the interrupt become unknown (known issue) | `netlist-top` |
-| unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | all ten units clean and proved, before the protection changes; not run since | `pnr-unit-<unit>` |
-| line and branch coverage | 90 % in every unit | 95.4 % and 92.9 % overall; `cs` and `pcrd` below, because their unit runs failed in that run (since fixed, not rerun) | `coverage` |
-| proofs | every property proved or bounded with its depth | 8 of 8 proof files; reorder buffer by induction at 4 and 8 entries; dispatcher ownership and order bounded at 9 and 6 cycles | `formal` |
-| mutants killed by their tests | all, at most two waived | 34 of the 39 rows that still apply (45 drawn: five lines are gone after the RTL changes and one fault does not build); the five survivors are listed | `mutants` |
-| `.ci/run` wall time on the 8-core development machine | 30 minutes | 41 minutes, missed (the mutants and the top-level quick set take most of it) | `.ci/run` |
+| RTL from X, every correction flag known | pass | passes | `netlist-xstart` |
+| lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | one band: passes, 2,031 bytes equal to the model's; voted copies: output equal, but 4 corrections counted for 5 flips (known issue) | `netlist-top` |
+| unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | all ten units routed with no DRC, no negative setup or hold slack at WC and BC, and each routed netlist proved equal to its RTL, on the RTL before the queue protection and the module splits (least WC setup 42 ps in `ij2_cs`, least hold 4 ps at BC in `ij2_dwt`); `ij2_pcrd` laid out again on the current RTL: clean, WC setup 24.7 ps, BC hold 13.3 ps, proved equal; the other nine not run again | `pnr-unit-<unit>` |
+| whole-block netlist proved equal to its RTL | proved | not run (known issue) | `equiv` |
+| line and branch coverage | 90 % in every unit | design 99.4 % of lines and 98.1 % of branches, every unit at 97 % or more of both, every cover point hit; measured in the first CI run of the merged tree, where the FIFO testbench did not build under Verilator and three budget checks failed under Verilator, both fixed since and not yet measured again | `coverage` |
+| proofs | every property proved or bounded with its depth | 8 of 8 proof files (the FIFO proof run by hand after its harness was given the voter and SECDED files, the other seven in CI); reorder buffer by induction at 4 and 8 entries; dispatcher ownership and order bounded at 9 and 6 cycles | `formal` |
+| mutants killed by their tests | all, at most two waived | 36 killed of the 40 rows that still apply (45 drawn, five lines gone after the RTL changes); M25 and M38 proved equivalent, M08 waived, M09 owes a unit case | `mutants`, `mutants-equiv` |
+| `.ci/run` wall time on the 8-core development machine | 30 minutes | 3,900 s (65 minutes) for the first parallel run, on a machine shared with a whole-block synthesis and a layout; missed | `.ci/run` |
 
 ## Known issues
 
-- Whole-block synthesis misses 450 MHz in its estimate: 72 ps short on the voted lane state of
-  `ij2_pix`, the best figure of three attempts (235 ps, then 135 ps, then 72 ps). The same run
-  also lists the synchronized reset into `ij2_t2`, timed before the layout buffers it, which the
-  constraints do not yet leave out, and a few port paths between units. Every unit meets the
-  clock in its own synthesis, several with under 10 ps to spare. The whole block was not laid
-  out, and its netlist was not proved equal to the RTL.
-- On the synthesized netlist started from X (`make netlist-top`), the codestream equals the
-  model's, but `COR_COUNT[3]`, `COR_COUNT[5]` and with them the interrupt become unknown during
-  the frame, so the frame-done interrupt is not seen and the voted-copy flips cannot be counted.
-  An unknown value reaches the correction pulses of the tier-2, rate-control and codestream
-  memories and of voted registers. The cause is not found. The RTL, started from random two-state
-  values, does not show it, and the same plan passed on the netlist before the protection was
-  added.
-- The unit layouts (`make pnr`) were not run after the protection changes, so their figures above
-  belong to the earlier RTL.
+- Whole-block synthesis misses 450 MHz in its estimate: 341 ps short on the current RTL, on the head
+  of the coefficient queue of each engine's context modeler, whose 355-bit word is now
+  SECDED-decoded in the read path before the window logic. Before the queues were protected the
+  block missed by 44 ps, the best of two attempts, on the quantizer of the coefficient store, and
+  that run also lists the synchronized reset used as data in `ij2_t2` (92 ps) and port paths of
+  under 30 ps. Every unit meets the clock in its own synthesis, several with under 10 ps to spare.
+  The whole block was not laid out.
+- The whole block's synthesized netlist was not proved equal to its RTL (`make equiv`): its
+  synthesis for the proof was stopped after an hour on a shared machine.
+- The unit layouts were last run on the RTL before the queue protection and the module splits,
+  except where the measured results say otherwise.
+- On the synthesized netlist, the flip of one copy of a dispatcher slot control word adds no
+  correction to `COR_COUNT[5]` while the MQ, tier-2 and configuration flips add one each
+  (`netlist_voted_copies` in `dv/tb/KNOWN_ISSUES`). The output is unchanged. The cause is not
+  found.
 - Rate control: with eight budgeted layers at the full input rate, a 256 x 256 tile that needs
   retries after its refill, and a 2,048 x 32 edge tile, take longer to allocate than their
-  band-tile period (design review R3-5 and R3-6, `dv/accept/KNOWN_ISSUES`). Budgets of a few
-  dozen bytes with SOP and EPH can stay below 98 % by one segment (`tight_markers`,
-  `slow_growth` in `dv/pcrd/KNOWN_ISSUES`, the same in the model). A budgeted tile whose block
-  gets zero passes after a second failure is coded again within its budget, but its layers are
-  not allocated again.
-- A hull header read error (PCRD_MERR detail 4) and a lost block summary (detail 7) log the
-  block with resolution 0 and subband 0 (`axi_hull_read` in `dv/tb/KNOWN_ISSUES`). The
-  codestream is right.
+  band-tile period (design review R3-5 and R3-6, `dv/accept/KNOWN_ISSUES`). A bounded-retry rule
+  was tried in the model and not adopted, because it left a layer at 95.7 % and still took about
+  215,000 cycles. Budgets of a few dozen bytes with SOP and EPH can stay below 98 % by one
+  segment (`tight_markers`, `slow_growth`), and so do the layers after the fallback step of
+  `key_steps` (71.6 % to 96.9 %), the same in the model (`dv/pcrd/KNOWN_ISSUES`).
+- Rate control can allocate a budgeted tile again after one of its blocks gets zero passes (unit
+  case `realloc`), but the codestream unit does not yet request it, so at the top level such a
+  tile is coded again within its budget with its first allocation.
 - `short_row_frames` (64 x 257 frames at 12 % sensor rate on four bands) holds the inputs off 6 %
   to 7 % of cycles: the third frame's SOF waits for bank 0, as the specification requires, so two
   frame banks are not enough for frames that short. The 256-wide version passes.
-- Upset campaign: two runs of the 2,000-upset campaign put two flips into different copies of one
-  configuration word within one scrub round, which raises VOTE_UNC with the output unchanged, and
-  the host model fails any run with VOTE_UNC (`dv/accept/KNOWN_ISSUES`). The campaign was run before
-  the last protection changes were merged, and the directed uncorrectable case of each newly
-  protected RAM is not written at the top level.
-- Still unprotected: the FIFO queues (`ij2_fifo`) and their pointers in every unit, the pixel and
-  DWT staging queues and the MQ item queue, descriptor copies held in the dispatcher's slots, and
-  datapath registers. Their flips changed the output without an event in 35 % of the cases of the
-  earlier datapath campaign, and one such flip left a codestream that does not decode.
-- Coverage is not in CI. In its last run, before the designers' testbench fixes were merged,
-  `cs` and `pcrd` were below 90 % because their unit testbenches failed under Verilator, the cover
-  point `c_roi_top_plane` was never hit, and the run took 42 minutes on a loaded machine
-  (`dv/coverage/KNOWN_ISSUES`).
+- A double flip inside the descriptor bits of a reorder-buffer entry retires and logs the block
+  that the damaged bits name, as the specification allows, so the event names the wrong tile
+  (`protect_unc_rob` in `dv/tb/KNOWN_ISSUES`). The codestream equals the model's with that block
+  at zero passes and decodes.
+- An uncorrectable FIFO word has a recovery action in the engines (the job is retried), the DWT
+  and the coefficient store. In the pixel input, rate control, tier-2 and the codestream unit the
+  word is passed on as read, without an event (last row of the recovery table).
+- Still unprotected: descriptor copies held in the dispatcher's slots and datapath registers,
+  including the register slices. In the acceptance run all three slice flips changed the output
+  without an event, and one of them left a codestream that does not decode (`datapath_003`,
+  `dv/accept/KNOWN_ISSUES`).
+- The 2,000-upset campaign (`make test-accept-long`) was not run after the queues were protected
+  and added to the injector's targets. Its runs now accept a logged VOTE_UNC, which two double
+  flips into one configuration word raised in the last campaign.
 - The dispatcher's ownership and order proofs stay bounded (9 and 6 cycles), and the reorder
   buffer is proved by induction at 4 and 8 entries, not at its full 64.
-- Five mutants survive their tests (`dv/mutants/KNOWN_ISSUES`): M02 and M11 still owe a test, M08
-  changes only timing, and M25 and M38 are argued equivalent but not proved with an equivalence
-  tool.
-- Port lists: the units with ANSI port lists read the shared definitions at file scope
-  (`ij2_defs_unit.vh`), a SystemVerilog compilation-unit feature that every tool of the flow
-  accepts. `ij2_cs` and the rate-control modules keep non-ANSI port lists, and the dispatcher,
-  engine and memory master keep literal port widths. `ij2_cs.v`, `ij2_t2.v` and the rate-control allocator, pass and hull modules are
-  still past the 600-line guide.
-- `.ci/run` took 41 minutes in a fresh clone on the 8-core development machine, past its
-  30-minute aim.
-- Selective arithmetic-coding bypass is not supported, and COD never signals it.
-- The top-level long set was not run as a whole on the merged design; its plans were run on the
-  branches that wrote them, and the recovery plans again on the merged design.
+- Mutants (`dv/mutants/KNOWN_ISSUES`): M08 is waived because it changes only timing, and M09 owes
+  a unit case that fills the allocator's event queue. M25 and M38 were proved equivalent with the
+  equivalence tool before the rate-control split and are not proved again since.
+- `.ci/run` takes longer than its 30-minute aim (measured results).
 
 ## Documents
 
@@ -168,5 +164,5 @@ Figures measured on the current RTL, except where the row says otherwise.
 `doc/coding.rst` fixes every coding choice, rate control included. `doc/units.rst` and
 `doc/units/` describe the units, their protection and the recovery table,
 `doc/design_review.rst` the review findings and their tests, `doc/accept.rst` the acceptance
-runs, `doc/formal.rst`, `doc/coverage.rst` and `doc/flow.rst` the proofs, coverage and
-implementation flow.
+runs, `doc/formal.rst`, `doc/coverage.rst`, `doc/ci.rst` and `doc/flow.rst` the proofs, coverage,
+continuous integration and implementation flow.
