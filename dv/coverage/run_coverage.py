@@ -181,7 +181,7 @@ def build(bench_name, args):
     directory = Path(args.build).resolve() / bench_name
     directory.mkdir(parents=True, exist_ok=True)
     sources = bench.sources + covers_for(bench.sources)
-    command = shlex.split(args.vlt) + ['-j', str(args.build_jobs), '--top-module', bench.top,
+    command = shlex.split(args.vlt) + ['-j', str(args.build_jobs), '--build-jobs', str(args.build_jobs), '--top-module', bench.top,
                                        '--Mdir', str(directory / 'obj'), '-o', bench.top] + sources
     started = time.time()
     with open(directory / 'build.log', 'w') as handle:
@@ -249,7 +249,7 @@ def unit_runs(args, only):
 def top_runs(args):
     """Top-level plans through their own runner, built with coverage and a launcher."""
     wrapper = f'{shlex.quote(sys.executable)} {shlex.quote(str(Path(__file__).resolve()))} --launcher-build ' \
-              f'-- {args.vlt} -j {max(args.build_jobs, args.jobs // 2)} ' + \
+              f'-- {args.vlt} -j {max(args.build_jobs, args.jobs // 2)} --build-jobs {args.build_jobs} ' + \
               ' '.join(covers_for(['rtl/ij2_top.f']))
     command = [sys.executable, 'dv/tests/run_top.py', '--simulators', 'verilator', '--verilator-top',
                '--set', args.top_set, '--build', str(Path(args.build) / 'top'), '--vlt', wrapper,

@@ -157,6 +157,11 @@ Figures measured on the current RTL, except where the row says otherwise.
   a unit case that fills the allocator's event queue. M25 and M38 were proved equivalent with the
   equivalence tool before the rate-control split and are not proved again since.
 - `.ci/run` takes longer than its 30-minute aim (measured results).
+- In the last `.ci/run` of this tree the coverage step failed: the kernel ended one compile of the
+  top-level coverage testbench for lack of memory, because Verilator compiled it eight files at a
+  time beside the other steps, so no top-level plan ran under Verilator there. That compile is now
+  held to two jobs, and the coverage step has not been run again since. Every other step of that
+  run that finished passed, the top-level quick set among them (37 of 37).
 
 ## Documents
 
