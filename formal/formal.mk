@@ -47,7 +47,7 @@ formal-sim:
 	for run in $(FORMAL_SIM_RUNS); do \
 	  IFS=: read -r name bench set <<< "$$run"; top=$$(basename $$bench .sv); log=$(FORMAL_BUILD)/sim/$$name.log; \
 	  echo "formal-sim: $$name ($$top with the proof properties bound)"; \
-	  if $(SIM) $${!set} $$bench --top $$top $(call SIM_SEED,1) > $$log 2>&1 && \
+	  if $(SIM) $${!set} $$bench --top $$top $(call SIM_SEED,1) +no_upsets > $$log 2>&1 && \
 	      grep -qE "(^|: )[0-9]+ passed, 0 failed" $$log; then \
 	    passed=$$((passed + 1)); grep -E "(^|: )[0-9]+ passed, 0 failed" $$log; \
 	  else \

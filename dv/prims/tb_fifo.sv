@@ -398,11 +398,13 @@ module tb_fifo;
     end
     phase("traffic after reset", 60, 60, 2000);
 
-    // upsets in stored words and voted pointers
-    check_upsets("single flips in held words", 1'b0, 1, 300);
-    check_upsets("double flips in held words", 1'b0, 2, 150);
-    check_upsets("flips in pointer and count copies", 1'b1, 1, 300);
-    phase("traffic after upsets", 50, 50, 2000);
+    // Leave the upsets out under the bound proof properties, which assume no upset
+    if (!$test$plusargs("no_upsets")) begin
+      check_upsets("single flips in held words", 1'b0, 1, 300);
+      check_upsets("double flips in held words", 1'b0, 2, 150);
+      check_upsets("flips in pointer and count copies", 1'b1, 1, 300);
+      phase("traffic after upsets", 50, 50, 2000);
+    end
 
     $display("tb_fifo: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_fifo failed");
