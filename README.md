@@ -103,7 +103,7 @@ Figures measured on the current RTL, except where the row says otherwise.
 | unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | all ten units routed with no DRC, no negative setup or hold slack at WC and BC, and each routed netlist proved equal to its RTL, on the RTL before the queue protection and the module splits (least WC setup 42 ps in `ij2_cs`, least hold 4 ps at BC in `ij2_dwt`); `ij2_pcrd` laid out again on the current RTL: clean, WC setup 24.7 ps, BC hold 13.3 ps, proved equal; the other nine not run again | `pnr-unit-<unit>` |
 | whole-block netlist proved equal to its RTL | proved | not run (known issue) | `equiv` |
 | line and branch coverage | 90 % in every unit | design 99.4 % of lines and 98.1 % of branches, every unit at 97 % or more of both, every cover point hit; measured in the first CI run of the merged tree, where the FIFO testbench did not build under Verilator and three budget checks failed under Verilator, both fixed since and not yet measured again | `coverage` |
-| proofs | every property proved or bounded with its depth | 8 of 8 proof files (the FIFO proof run by hand after its harness was given the voter and SECDED files, the other seven in CI); reorder buffer by induction at 4 and 8 entries; dispatcher ownership and order bounded at 9 and 6 cycles | `formal` |
+| proofs | every property proved or bounded with its depth | 8 of 8 proof files; reorder buffer by induction at 4 and 8 entries; dispatcher ownership and order bounded at 9 and 6 cycles | `formal` |
 | mutants killed by their tests | all, at most two waived | 36 killed of the 40 rows that still apply (45 drawn, five lines gone after the RTL changes); M25 and M38 proved equivalent, M08 waived, M09 owes a unit case | `mutants`, `mutants-equiv` |
 | `.ci/run` wall time on the 8-core development machine | 30 minutes | 3,900 s (65 minutes) for the first parallel run, on a machine shared with a whole-block synthesis and a layout; missed | `.ci/run` |
 
@@ -160,8 +160,11 @@ Figures measured on the current RTL, except where the row says otherwise.
 - In the last `.ci/run` of this tree the coverage step failed: the kernel ended one compile of the
   top-level coverage testbench for lack of memory, because Verilator compiled it eight files at a
   time beside the other steps, so no top-level plan ran under Verilator there. That compile is now
-  held to two jobs, and the coverage step has not been run again since. Every other step of that
-  run that finished passed, the top-level quick set among them (37 of 37).
+  held to two jobs, and the coverage step has not been run again since. The formal step of that
+  run failed in the simulation of the FIFO testbench with the proof properties bound, whose upset
+  phases break the fault-free contract the properties assume; that run now leaves the upsets out
+  (`make formal-sim` passes, 4 of 4). Every other step passed: lint, elab, every unit test, the
+  top-level quick set (37 of 37), the acceptance quick set and the mutants.
 
 ## Documents
 
