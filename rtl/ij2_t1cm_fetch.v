@@ -294,6 +294,12 @@ module ij2_t1cm_fetch #(
   wire [0:0] fifo_cor;
   wire [0:0] fifo_unc;
 
+  wire               fifo_out_valid;
+  wire [ENTRY_W-1:0] fifo_out_data;
+  wire               fifo_pop;
+  reg                head_valid_q;
+  reg  [ENTRY_W-1:0] head_data_q;
+
   ij2_fifo #(
       .WIDTH(ENTRY_W),
       .DEPTH(FIFO_DEPTH)
@@ -303,13 +309,37 @@ module ij2_t1cm_fetch #(
       .in_valid (t2_valid_q & ~abort),
       .in_ready (fifo_in_ready),
       .in_data  (entry),
-      .out_valid(head_valid),
-      .out_ready(head_pop | abort),
-      .out_data (head_data),
+      .out_valid(fifo_out_valid),
+      .out_ready(fifo_pop | abort),
+      .out_data (fifo_out_data),
       .count    (fifo_count),
       .err_cor(fifo_cor[0]),
       .err_unc(fifo_unc[0])
   );
+
+  // The head word is decoded and then registered here, because the decoder
+  // and the window logic behind it do not fit one cycle at the top level.
+  // An abort empties this register along with the queue.
+  assign fifo_pop = fifo_out_valid & (~head_valid_q | head_pop);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+    end else if (abort) begin
+      head_valid_q <= 1'b0;
+    end else if (~head_valid_q | head_pop) begin
+      head_valid_q <= fifo_out_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fifo_pop) begin
+      head_data_q <= fifo_out_data;
+    end
+  end
+
+  assign head_valid = head_valid_q;
+  assign head_data  = head_data_q;
 
   // Write one corrected coefficient word back; another row with an error in
   // the same read is corrected again on its next read.
@@ -364,7 +394,8 @@ module ij2_t1cm_fetch #(
   assign state_unc = state_unc_q;
   assign blk_cor = blk_cor_q;
   assign state_cor = state_cor_q;
-  assign idle = (state_q == ST_IDLE) && !t1_valid_q && !t2_valid_q && !head_valid && !fix_valid_q;
+  assign idle = (state_q == ST_IDLE) && !t1_valid_q && !t2_valid_q && !fifo_out_valid &&
+      !head_valid_q && !fix_valid_q;
 
   // The tags track the read latency, so the read strobes and the queue's
   // ready are not needed; gathered for the linter.

@@ -234,7 +234,10 @@ the record store in the same cycle give one pulse.
 
 The coefficient queue of the fetch stage, the MQ item queue, the codeword beat queue and the event
 queue are SECDED FIFOs (``doc/units/prims.rst``). Their corrections count as block-memory
-corrections. An uncorrectable word from any of the first three ends the job with FAULT and event
+corrections. The corrected head of the coefficient queue and of the MQ item queue is registered
+before the window and the code register stage read it, because the decoder of a wide word and the
+logic behind it do not fit one cycle in the whole block. An abort clears that register together
+with its queue. An uncorrectable word from any of the first three ends the job with FAULT and event
 QUEUE_UNC, and the job is retried like one with a block-memory error. Datapath pipeline registers,
 the byte count and CRC of the record stage, the burst address of the writer and the loader's
 counters are not protected.
@@ -251,9 +254,9 @@ memory channel and random gaps in the read data. Over the first run of the seven
 measure                               value
 ===================================== ===========
 decisions                             233,218
-coding cycles                         261,853
-decisions per cycle                   0.891
-decisions per cycle, start to result  0.878
+coding cycles                         261,369
+decisions per cycle                   0.892
+decisions per cycle, start to result  0.879
 ===================================== ===========
 
 The remaining cycles are quads with nothing to code (one cycle for four columns), a bubble of
