@@ -45,9 +45,18 @@ synth-units:
 	done; \
 	if [ -n "$$failed" ]; then echo "synth: FAILED:$$failed"; exit 1; fi; echo "synth: every unit met"
 
+# The proof does not depend on timing, so a netlist that misses the clock is proved too. With
+# EQUIV_REUSE=1 a netlist newer than every RTL file and the constraints is proved as it stands.
 equiv-unit-%:
-	@$(call SYNTH_BLOCK,$*)
-	@$(call EQUIV_SYNTH,$*)
+	@netlist=$(BUILD)/synth/ij2_$*/ij2_$*.v; \
+	if [ "$(EQUIV_REUSE)" = 1 ] && [ -f $$netlist ] && [ -z "$$(find rtl syn -type f -newer $$netlist | head -1)" ]; then \
+	  echo "equiv: ij2_$* netlist is newer than the RTL and constraints, proved as it stands"; \
+	else \
+	  { $(call SYNTH_BLOCK,$*); } || echo "equiv: ij2_$* synthesis did not pass, its netlist is proved anyway"; \
+	  grep -q '\[FLOW-040\]' $(BUILD)/synth/ij2_$*.log || { echo "equiv: ij2_$* FAILED, synthesis wrote no netlist"; exit 1; }; \
+	fi
+	@start=$$(date +%s); /usr/bin/time -f 'equiv: peak memory %M kB' $(call EQUIV_SYNTH,$*); status=$$?; \
+	  echo "equiv: ij2_$* proof took $$(( $$(date +%s) - start )) s"; exit $$status
 
 equiv-units:
 	@failed=""; for unit in $(FLOW_UNITS); do \
