@@ -376,11 +376,15 @@ has. ``netlist_one_band`` codes one lossless 64 x 40 band and compares the codes
 model's. ``netlist_voted_copies`` codes a texture band while one copy of each register listed in
 ``dv/netlist/flip_targets.txt`` (MQ registers A and C of engine 0, the state word of a dispatcher
 slot, the tier-2 sequencer state and a configuration word) is flipped for one clock edge.
-``dv/netlist/flip_targets.py`` finds the flop that holds each copy bit in the netlist and, for one
-edge, forces its D input to the inverse of the value that the copy is about to load. The run fails
-when a copy has no flop of its own. Note that inverting the held value instead is no flip when the
-bit changes at that edge. The output must equal the model's, with no event and with at least as
-many corrections counted as there were flips.
+``dv/netlist/flip_targets.py`` finds the flop that holds each copy bit in the netlist and forces
+its output to the inverse of its value from one falling clock edge to the next, so the voter sees
+one copy disagree at exactly one rising edge. The run fails when a copy has no flop of its own. The
+output must equal the model's, with no event and with at least as many corrections counted as
+there were flips.
+
+Note that the D input of a copy flop is no place for the flip. Synthesis may drive the D pins of
+all three copies from one net (the dispatcher slot control word is built so), and forcing the pin
+of one flop forces that net, which flips every copy alike and leaves nothing to correct.
 
 Correction pulses must never be unknown, because the netlist starts from X and the RTL tests start
 from random two-state values, which hide them. Two rules keep them known:

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Write the netlist flip task: one copy of a voted register is flipped by forcing its flop's D for one edge."""
+"""Write the netlist flip task: one copy of a voted register is flipped by forcing its flop's output for one cycle."""
 
 import argparse
 import re
@@ -8,10 +8,14 @@ from pathlib import Path
 
 
 def find_flop(netlist_text, copy_bit):
-    """Return the flop instance name that holds one bit of a voted copy, or None."""
-    pattern = re.compile(r'^\s*\w+\s+(\\' + re.escape(copy_bit) + r'\$\S*)\s+\(', re.M)
+    """Return the flop instance that holds one bit of a voted copy and its output pin, or None."""
+    pattern = re.compile(r'^\s*\w+\s+(\\' + re.escape(copy_bit) + r'\$\S*)\s+\((.*?)\);', re.M | re.S)
     found = pattern.findall(netlist_text)
-    return found[0] if len(found) == 1 else None
+    if len(found) != 1:
+        return None
+    instance, pins = found[0]
+    outputs = re.findall(r'\.(QN?)\s*\(', pins)
+    return (instance, outputs[0]) if len(outputs) == 1 else None
 
 
 def main():
@@ -32,17 +36,18 @@ def main():
         if flop is None:
             missing.append(target)
             continue
-        print(f'flip targets: {index} {target} held by {flop}', flush=True)
-        # Invert the value the copy is about to load, not the value it holds, because a copy
-        # whose bit changes at that edge would otherwise load the right value and never disagree.
+        instance, pin = flop
+        print(f'flip targets: {index} {target} held by {instance}, output {pin}', flush=True)
+        # Invert the flop's output for one cycle rather than its D input, because synthesis may
+        # feed all three copies from one net, and forcing that net would flip every copy alike.
         lines += [f'    {index}: begin',
                   f'      note("netlist", "flip {target}");',
                   '      @(negedge clk);',
-                  f'      netlist_flip_value = ~u_dut.{flop} .D;',
-                  f'      force u_dut.{flop} .D = netlist_flip_value;',
+                  f'      netlist_flip_value = ~u_dut.{instance} .{pin};',
+                  f'      force u_dut.{instance} .{pin} = netlist_flip_value;',
                   '      @(posedge clk);',
                   '      @(negedge clk);',
-                  f'      release u_dut.{flop} .D;',
+                  f'      release u_dut.{instance} .{pin};',
                   '    end']
     lines += ['    default: fail("netlist", $sformatf("no flip target %0d", which));', '  endcase',
               'endtask', '']
