@@ -234,6 +234,34 @@ synthesis, so the whole-block estimate adds the wires. Registering the decoded h
 the window logic, with the queue's abort flushing that register too, is the next step. The reset
 path into ``u_t2`` stays at -97 ps and the port paths under 30 ps.
 
+The corrected head word of the coefficient queue and of the MQ item queue in every engine is now
+registered ahead of the window and the code register stage, and the readies of ij2_t2 come from a
+flop that the reset clears. With these changes ``make synth`` gave 1,274,960 cells, 225,640
+registers and 286,719 um2, and missed the clock by 249 ps. The run took 7 minutes with every
+module taken from the build cache, at a peak of 6.4 GB. The worst path now runs in the coefficient
+store's writer, from a pointer copy of its completion queue through the decoder of the head entry
+into the voted release word (``u_cstore/u_wr.u_done_fifo`` to ``u_wr.u_release``). The engine
+queues and the reset into ``u_t2`` are no longer among the failing paths. The report of that run
+lists these other failing paths:
+
+=========================================================== ============================== ==========
+from                                                        to                             slack
+=========================================================== ============================== ==========
+``u_rst_sync.rst_sync_q``                                   ``rst_n`` pin of ``u_pcrd``    -81
+``mem_ar_ready`` pin of ``u_t2``                            ``u_seg.addr_q`` in ``u_t2``   -42
+output flops of ``u_pix``, the engines, ``u_disp``,         their output pins              -28 to -12
+``u_pcrd`` and ``u_cs``
+``cl_aw_addr`` pins of ``u_mem``                            ``u_wr.u_aw_slice`` in         -18
+                                                            ``u_mem``
+``mem_aw_ready`` pin of ``u_cstore``                        ``u_wr.u_aw_ahead`` in         -3
+                                                            ``u_cstore``
+pins of ``u_disp`` and ``u_regs``                           pins of the next unit, ports   -1
+=========================================================== ============================== ==========
+
+The reset path into ``u_pcrd`` is the same use of the reset as data that ``u_t2`` had (its tile
+and retirement readies), and the engines' write address and the arbiter input of ``u_mem`` are the
+two halves of one path between units.
+
 Cost of the FIFO protection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -403,31 +431,45 @@ Before these two changes the netlist gave the model's codestream, but ``COR_COUN
 It passes on the current RTL and fails on a copy whose quantizer loads the queue's kind when it
 takes no coefficient.
 
-Results of the netlist tests on the netlist of the whole block from ``make synth``:
+Results of the netlist tests on the netlist of the whole block from the latest ``make synth``
+(the run that missed by 249 ps):
 
 ====================================== =========================================================
 target                                 result
 ====================================== =========================================================
 ``make netlist-check``                 65 passed, 0 failed
-``make netlist-top``, one band         passed, 2,031 bytes equal to the model's
-``make netlist-top``, voted copies     fails, 2,859 bytes equal to the model's and no event, but
-                                       4 corrections counted for 5 flips
+``make netlist-top``, one band         fails, an AXI4 handshake output of the block turns
+                                       unknown about 7,500 cycles after reset
+``make netlist-top``, voted copies     not finished
 ====================================== =========================================================
 
-The voted-copy plan is listed in ``dv/tb/KNOWN_ISSUES``. It counted 4 of 5 flips both when the
-flip inverted the held value and when it inverted the value about to be loaded. A run that reads
-``COR_COUNT[5]`` 400 cycles after each flip shows that the flip of the dispatcher slot control word
-(``u_disp.u_slots.g_slot[0].u_ctl.copy_b_q[0]``) adds no correction, while the MQ, tier-2 and
-configuration flips add one each. Whether the correction is lost in the dispatcher's count or the
-forced pin of that flop is shared with the other copies in the netlist simulation is not yet
-known.
+The one-band plan gave the unknown handshake (``m_axi: unknown handshake signal``) at 16.87 us on
+this netlist, and at 16.76 us on the netlist of the RTL before the queue-head registers and the
+tier-2 readies were changed, so it comes from RTL merged before those changes. Its source is not yet
+traced, and both netlist plans are listed in ``dv/tb/KNOWN_ISSUES``. The netlist simulation runs at
+about 80 cycles per second. ``make netlist-xstart`` passes on the current RTL, with 2,031 bytes equal
+to the model's.
+
+The earlier count of 4 corrections for 5 flips came from the flip, not from the dispatcher. In the
+netlist the three copies of the dispatcher slot control word share one D net
+(``u_disp._064369_`` for bit 0 of slot 0), while the other four targets have a D net per copy.
+Forcing the D pin of one copy therefore flipped all three, and nothing was left to correct. The
+dispatcher counts a corrected disagreement of every slot control word (``slot_vote_err`` into
+``COR_COUNT[5]``). The plan now forces the flop's output, which belongs to that copy alone, but it
+has not yet run to its end on the new netlist.
+
+Equivalence of the whole block
+------------------------------
+
+``make equiv`` was run on the netlist of the 249 ps run (with ``EQUIV_REUSE=1``, since that netlist
+was newer than the RTL). The proof gave no answer. It used its whole budget of 1,800 s and ended
+``INCONCLUSIVE`` with the budget exhausted, at a peak of 10.0 GB, on a machine shared with five other
+members' runs. Every unit's synthesized and routed netlists are proved against its RTL by its own
+layout target, but the whole block's netlist has no proof. A longer budget (``EQUIV_BUDGET_S``) on a
+quiet machine, or a proof of each unit inside the whole-block netlist, is still to be run.
 
 Not run
 -------
 
-The whole block's netlist was not proved equal to its RTL (``make equiv``). Its synthesis on the
-shared machine had not finished after 62 minutes, with two whole-block syntheses and the unit
-layouts competing for memory, and it was stopped so that the unit layouts could go on. The proof of
-``ij2_top`` therefore has no result, and neither has the fallback of proving each unit inside the
-whole-block netlist. The whole block's layout, which is far past 40,000 cells, and simulation of the
-routed netlists were not run either.
+The whole block's layout, which is far past 40,000 cells, and simulation of the routed netlists
+were not run.
