@@ -98,7 +98,10 @@ Equivalence
 the unit equal to the RTL and then the routed netlist equal to the synthesized one, so the routed
 netlist is proved equal to the RTL in two steps. The check compares registers freely (not one to
 one), compares the memory macros at their pins, and passes only on a proof. A check that runs out
-of its time budget (``EQUIV_BUDGET_S``, 1,800 s by default) gives no answer and fails.
+of its time budget (``EQUIV_BUDGET_S``, 1,800 s by default) gives no answer and fails. The proof
+also runs when the synthesis of the block misses the clock, because equivalence does not depend on
+timing. With ``EQUIV_REUSE=1`` a netlist that is newer than every file in ``rtl/`` and ``syn/`` is
+proved without synthesizing it again. The target prints the wall time and peak memory of the proof.
 
 Netlist reset test
 ------------------
@@ -369,9 +372,9 @@ corner. Paths from or to a unit's ports carry the 600 ps port budgets.
 =========== ================================================ ==================================== ========
 unit        from                                             to                                   slack
 =========== ================================================ ==================================== ========
-ij2_disp    ``u_slots.timer_q[6][1]``                        ``u_slots.timer_q[6][31]``           -412
-ij2_top     ``u_rst_sync.rst_sync_q``                        ``rst_n`` pin of ``u_t2``            -123
-ij2_mem     ``cl_aw_ready[13]`` (from the arbiter)           ``mem_aw_ready`` of ``u_cs``         -6
+ij2_cstore  ``u_wr.u_done_fifo.u_state.copy_b_q[6]``          ``u_wr.u_release.copy_a_q[71]``      -249
+ij2_top     ``u_rst_sync.rst_sync_q``                        ``rst_n`` pin of ``u_pcrd``          -81
+ij2_t2      ``mem_ar_ready``                                 ``u_seg.addr_q[29]``                 -42
 ij2_pix     ``cfg_glb[37]``                                  ``u_wr.u_issue.copy_c_q[214]``       162
 ij2_dwt     ``u_stage.u_row_fifo.rd_ptr_q[2]``               ``u_stage.u_reader.copy_c_q[204]``   148
 ij2_cstore  ``cfg_glb[78]``                                  ``u_tile.u_tile.copy_c_q[65]``       66
@@ -390,10 +393,10 @@ In the unit layouts the tightest paths run from a configuration port, which carr
 budget, into a register that is computed from it in the cycle that loads it (a base address, or a
 copy of a voted state word). The segmented watchdog counters of the dispatcher are not among the
 five worst internal paths of its layout, which start at the fence voters and have 512 ps or more to
-spare. The synchronized reset reaches ``ij2_t2`` across the whole die in one cycle. The DWT path
-adds the lifting result and encodes it into the line-buffer write data in one cycle, and it is the
-worst path with ideal clocks before repair (-2,291 ps in the whole block), because the wide macro
-pins are driven from the adder chain without a register.
+spare. The synchronized reset reaches ``ij2_pcrd`` as data across the whole die in one cycle. The
+DWT path adds the lifting result and encodes it into the line-buffer write data in one cycle, and it
+is the worst path with ideal clocks before repair (-2,287 ps in the whole block), because the wide
+macro pins are driven from the adder chain without a register.
 
 Netlist tests
 -------------
