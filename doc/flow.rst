@@ -265,6 +265,22 @@ The reset path into ``u_pcrd`` is the same use of the reset as data that ``u_t2`
 and retirement readies), and the engines' write address and the arbiter input of ``u_mem`` are the
 two halves of one path between units.
 
+The second attempt registered the corrected head entry of that completion queue ahead of the
+release logic. ``make synth`` then gave 1,273,779 cells, 225,727 registers and 286,711 um2, and
+missed the clock by 145 ps, in 16 minutes at a peak of 7.8 GB with the coefficient store built
+anew. This is the best figure of the two attempts, and the block does not meet 450 MHz in
+synthesis. The worst path runs in the coefficient store from a subband flop of the quantizer output
+(``u_cstore/f2_sb_q``) into the check bits of the writer's job queue
+(``u_wr.u_job_fifo.check_q``), which the SECDED encoder computes in the cycle that writes the
+entry. The other failing paths of the first attempt are unchanged, except that the completion
+queue no longer appears. These steps are left to resolve the misses:
+
+* Register the job entry of the coefficient store writer ahead of its SECDED encoder.
+* Hold the readies of ij2_pcrd (and the other units whose readies are gated by ``rst_n``) low from
+  a flop that the reset clears, as ij2_t2 now does.
+* Shorten the arbiter path of ``u_mem`` from the clients' write addresses into its request slice,
+  and the segment address step of ``u_t2`` behind ``mem_ar_ready``.
+
 Cost of the FIFO protection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -372,7 +388,7 @@ corner. Paths from or to a unit's ports carry the 600 ps port budgets.
 =========== ================================================ ==================================== ========
 unit        from                                             to                                   slack
 =========== ================================================ ==================================== ========
-ij2_cstore  ``u_wr.u_done_fifo.u_state.copy_b_q[6]``          ``u_wr.u_release.copy_a_q[71]``      -249
+ij2_cstore  ``f2_sb_q[0]``                                    ``u_wr.u_job_fifo.check_q[2][0]``    -145
 ij2_top     ``u_rst_sync.rst_sync_q``                        ``rst_n`` pin of ``u_pcrd``          -81
 ij2_t2      ``mem_ar_ready``                                 ``u_seg.addr_q[29]``                 -42
 ij2_pix     ``cfg_glb[37]``                                  ``u_wr.u_issue.copy_c_q[214]``       162
@@ -434,8 +450,9 @@ Before these two changes the netlist gave the model's codestream, but ``COR_COUN
 It passes on the current RTL and fails on a copy whose quantizer loads the queue's kind when it
 takes no coefficient.
 
-Results of the netlist tests on the netlist of the whole block from the latest ``make synth``
-(the run that missed by 249 ps):
+Results of the netlist tests on the netlist of the whole block from the first of the two
+attempts above (the run that missed by 249 ps). The second attempt changed only the coefficient
+store, and its netlist was not simulated:
 
 ====================================== =========================================================
 target                                 result
@@ -465,7 +482,7 @@ Equivalence of the whole block
 ------------------------------
 
 ``make equiv`` was run on the netlist of the 249 ps run (with ``EQUIV_REUSE=1``, since that netlist
-was newer than the RTL). The proof gave no answer. It used its whole budget of 1,800 s and ended
+was newer than the RTL at the time). The proof gave no answer. It used its whole budget of 1,800 s and ended
 ``INCONCLUSIVE`` with the budget exhausted, at a peak of 10.0 GB, on a machine shared with five other
 members' runs. Every unit's synthesized and routed netlists are proved against its RTL by its own
 layout target, but the whole block's netlist has no proof. A longer budget (``EQUIV_BUDGET_S``) on a
