@@ -90,6 +90,7 @@ module ij2_mem #(
   reg              mem_last_to_write_d;
   wire             credit_vote_err;
   wire             wr_vote_err;
+  wire             rd_vote_err;
   wire             mem_rd_credit_ok;
   wire             mem_wr_credit_ok;
   wire             mem_rd_issue;
@@ -138,7 +139,7 @@ module ij2_mem #(
     if (!rst_n) begin
       vote_err_q <= 1'b0;
     end else begin
-      vote_err_q <= credit_vote_err | wr_vote_err;
+      vote_err_q <= credit_vote_err | wr_vote_err | rd_vote_err;
     end
   end
 
@@ -174,7 +175,8 @@ module ij2_mem #(
       .m_axi_rresp  (m_axi_rresp),
       .m_axi_rlast  (m_axi_rlast),
       .m_axi_ruser  (m_axi_ruser[0]),
-      .m_axi_rvalid (m_axi_rvalid)
+      .m_axi_rvalid (m_axi_rvalid),
+      .vote_err     (rd_vote_err)
   );
 
   ij2_mem_wr #(

@@ -30,7 +30,8 @@ module ij2_mem_rd #(
     input  wire [               1:0] m_axi_rresp,
     input  wire                      m_axi_rlast,
     input  wire                      m_axi_ruser,
-    input  wire                      m_axi_rvalid
+    input  wire                      m_axi_rvalid,
+    output wire                      vote_err
 );
 
   localparam REQ_W = ID_W + LEN_W + ADDR_W;
@@ -80,7 +81,7 @@ module ij2_mem_rd #(
   end
 
   // register the AR channel
-  ij2_reg_slice #(
+  ij2_mem_slice #(
       .WIDTH(REQ_W)
   ) u_ar_slice (
       .clk      (clk),
@@ -90,7 +91,8 @@ module ij2_mem_rd #(
       .in_data  ({rd_sel_id, rd_sel_len, rd_sel_addr}),
       .out_valid(m_axi_arvalid),
       .out_ready(m_axi_arready),
-      .out_data (rd_slice_out)
+      .out_data (rd_slice_out),
+      .err      (vote_err)
   );
 
   assign m_axi_arid   = rd_slice_out[REQ_W-1-:ID_W];

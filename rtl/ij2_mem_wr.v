@@ -84,6 +84,7 @@ module ij2_mem_wr #(
   reg     [              PTR_W:0] order_count_d;
   wire                            order_pop;
   reg     [            LEN_W-1:0] wr_beat_d;
+  wire                            order_vote_err;
 
   integer                         client;
 
@@ -116,7 +117,9 @@ module ij2_mem_wr #(
   end
 
   // register the AW channel
-  ij2_reg_slice #(
+  wire aw_slice_err;
+
+  ij2_mem_slice #(
       .WIDTH(REQ_W)
   ) u_aw_slice (
       .clk      (clk),
@@ -126,7 +129,8 @@ module ij2_mem_wr #(
       .in_data  ({wr_sel_id, wr_sel_len, wr_sel_addr}),
       .out_valid(m_axi_awvalid),
       .out_ready(m_axi_awready),
-      .out_data (wr_slice_out)
+      .out_data (wr_slice_out),
+      .err      (aw_slice_err)
   );
 
   assign m_axi_awid   = wr_slice_out[REQ_W-1-:ID_W];
@@ -216,8 +220,10 @@ module ij2_mem_wr #(
       .rst_n(rst_n),
       .d({order_store_d, order_wr_d, order_rd_d, order_count_d, wr_beat_d}),
       .q({order_store_q, order_wr_q, order_rd_q, order_count_q, wr_beat_q}),
-      .err(vote_err)
+      .err(order_vote_err)
   );
+
+  assign vote_err = order_vote_err | aw_slice_err;
 
   // register the W channel
   ij2_reg_slice #(

@@ -70,7 +70,8 @@ vote_err        out   1              one pulse for every corrected voted copy
 Every AXI request is an INCR burst of 1 to 16 beats of 16 bytes (``size`` 4), with
 ``cache = 0b0011``, ``prot = 0`` and the client index as ID. The address and length are the
 client's own, so the 16-byte alignment and the 4 KB rule are the client's to keep. Every AXI
-output except the two ready signals comes from a flop.
+output except the two ready signals comes from a flop, or from the majority gate of three voted
+flops for the AW and AR channels.
 
 Arbitration
 -----------
@@ -122,13 +123,18 @@ request and response state is dropped by reset, which is safe because the memory
 Protection
 ----------
 
-The credit count, the last-credit direction, the write order queue (entries, pointers and count)
-and the beat count of the W channel are held as three copies with a bitwise vote
-(``ij2_vote_bit``). Every one of them is written each cycle from its own voted value, so a flipped
+The credit count, the last-credit direction, the write order queue (entries, pointers and count),
+the beat count of the W channel and the AW and AR request slices are held as three copies with a
+bitwise vote (``ij2_vote_bit``). Every one of them is written each cycle from its own voted value, so a flipped
 copy is outvoted and rewritten in the next cycle, and no vote lacks a majority. A correction
 pulses ``vote_err``, which the top level passes to the dispatcher, where it is counted in
 ``COR_COUNT[5]``. A flip in the write order queue once sent the beats of one client's burst under
-another client's ID, which left a codestream that does not decode.
+another client's ID, which left a codestream that does not decode, and so did a flip of an ID bit
+held in the AW slice.
+
+The request slices (``ij2_mem_slice``) vote both words of the slice with their valid flags, so a
+flipped address, length or ID bit is outvoted in the next cycle, before the burst can be taken with
+it. The AXI address, length, ID and valid outputs come from the majority of three flops.
 
 ========================== ================ ====================================================
 store                      protection       on error
@@ -138,7 +144,11 @@ direction
 write order queue          bitwise vote     corrected, ``vote_err``
 W beat count               bitwise vote     corrected, ``vote_err``
 arbiter priority masks     none             a flip changes only which client is granted next
-request and beat slices    none             datapath registers
+AW and AR request slices   bitwise vote     corrected, ``vote_err``
+W beat slice (data,        none             datapath register. A flipped data or strobe bit
+strobes and last flag)                      is written as flipped, and only codewords and
+                                            SECDED-coded records detect it when read back. A
+                                            flipped last flag breaks the burst
 read and response routing  none             datapath registers, one cycle each
 ========================== ================ ====================================================
 
@@ -157,8 +167,11 @@ all 14 clients, both directions    1.000        1.000
 ================================== ============ =============
 
 Synthesized alone at the slow corner (``make synth-unit-mem``), with 600 ps input and output
-budgets on every port, the unit meets the 2.22 ns clock by +11 ps. It takes about 7,100 cells,
-1,099 of them flops, and 884 um2 (4,300 cells, 794 flops and 558 um2 before the voting).
+budgets on every port, the unit meets the 2.22 ns clock by +3 ps. It takes about 10,800 cells,
+1,429 of them flops, and 1,333 um2. Voting the request slices added 330 flops and 449 um2 to the
+7,100 cells, 1,099 flops and 884 um2 of the earlier voting (4,300 cells, 794 flops and 558 um2
+before any voting). The worst path runs from a client's read request to another client's
+``cl_ar_ready`` through the arbiter.
 
 Memory models for testbenches
 -----------------------------

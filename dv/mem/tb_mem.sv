@@ -623,7 +623,7 @@ module tb_mem;
     run(8000);
     drain("no interleaving");
 
-    $display("tb_mem: upsets in the write order queue and the credit count");
+    $display("tb_mem: upsets in the write order queue, the credit count and the request slices");
     begin
       int errs_before;
       int entry;
@@ -635,10 +635,16 @@ module tb_mem;
       u_dut.u_wr.u_ctl.copy_b_q[17 + 8 * entry + 5] = ~u_dut.u_wr.u_ctl.copy_b_q[17 + 8 * entry + 5];
       repeat (7) @(negedge clk);
       u_dut.u_credit.copy_a_q[2] = ~u_dut.u_credit.copy_a_q[2];
+
+      // flip an ID bit of the held AW word and an address bit of the held AR word
+      repeat (7) @(negedge clk);
+      u_dut.u_wr.u_aw_slice.u_state.copy_c_q[78] = ~u_dut.u_wr.u_aw_slice.u_state.copy_c_q[78];
+      repeat (7) @(negedge clk);
+      u_dut.u_rd.u_ar_slice.u_state.copy_a_q[45] = ~u_dut.u_rd.u_ar_slice.u_state.copy_a_q[45];
       run(3000);
-      drain("order queue and credit upsets");
-      expect_true(vote_errs == errs_before + 2, $sformatf("two voted copies corrected and reported (%0d)",
-                                                     vote_errs - errs_before));
+      drain("order queue, credit and request slice upsets");
+      expect_true(vote_errs == errs_before + 4, $sformatf("four voted copies corrected and reported (%0d)",
+                                                      vote_errs - errs_before));
     end
 
     $display("tb_mem: throughput");
