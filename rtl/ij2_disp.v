@@ -393,6 +393,7 @@ module ij2_disp #(
   reg [IJ2_JOBID_W-1:0] rob_head_d;
   reg [IJ2_ROB_DEPTH-1:0] complete_d;
   wire rob_head_unc;
+  wire rob_head_key_lost;
   wire rob_err_cor;
   wire rob_vote_err;
 
@@ -406,6 +407,7 @@ module ij2_disp #(
       .out_ready(rob_pop),
       .out_data(rob_head_entry),
       .out_unc(rob_head_unc),
+      .out_key_lost(rob_head_key_lost),
       .err_cor(rob_err_cor),
       .vote_err(rob_vote_err)
   );
@@ -539,7 +541,7 @@ module ij2_disp #(
       .omit_free(omit_hold_free),
       .rob_set(rob_pop & head_unc),
       .rob_desc(head_desc),
-      .rob_detail({head_coded & head_result_unc, rob_head_unc}),
+      .rob_detail({rob_head_key_lost, head_coded & head_result_unc, rob_head_unc}),
       .rob_free(rob_hold_free),
       .vote_unc(fence_unc_new),
       .ev_valid(ev_valid),

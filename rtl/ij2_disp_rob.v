@@ -14,6 +14,7 @@ module ij2_disp_rob (
     input  wire        out_ready,
     output wire [80:0] out_data,
     output wire        out_unc,
+    output wire        out_key_lost,
 
     // corrected RAM word and voted copy
     output wire        err_cor,
@@ -27,6 +28,9 @@ module ij2_disp_rob (
   localparam CODE_W = ENTRY_W + 8;
   localparam ADDR_W = IJ2_JOBID_W - 1;
   localparam NWORD = IJ2_ROB_DEPTH / 2;
+  localparam KEY_DESC_W = IJ2_DESC_BLK_LSB + IJ2_DESC_BLK_W;
+  localparam KEY_W = KEY_DESC_W + 1;
+  localparam KEY_CODE_W = KEY_W + $clog2(KEY_W + $clog2(KEY_W) + 1) + 1;
 
   // Two entries share one RAM word, so that allocation and retirement at one entry per cycle
   // each need the single port only every other cycle. Words being filled or waiting for the
@@ -44,6 +48,7 @@ module ij2_disp_rob (
   wire [     ADDR_W-1:0] held_word_q  [0:1];
   reg  [     WORD_W-1:0] held_data_q  [0:1];
   reg  [            1:0] held_unc_q   [0:1];
+  reg  [            1:0] held_lost_q  [0:1];
   reg  [IJ2_JOBID_W-1:0] tail_d;
   reg  [IJ2_JOBID_W-1:0] head_d;
   reg  [  IJ2_JOBID_W:0] count_d;
@@ -76,6 +81,13 @@ module ij2_disp_rob (
   wire [            1:0] dec_cor;
   wire [            1:0] dec_unc;
   wire [     WORD_W-1:0] head_pair;
+  wire [2*KEY_CODE_W-1:0] key_wcode;
+  wire [2*KEY_CODE_W-1:0] key_rcode;
+  wire [    2*KEY_W-1:0] key_rdata;
+  wire [            1:0] key_cor;
+  wire [            1:0] key_unc;
+  wire [     WORD_W-1:0] read_pair;
+  wire [            1:0] both_unc;
 
   assign in_ready = rst_n & (count_q != IJ2_ROB_DEPTH[IJ2_JOBID_W:0]);
   assign push = in_valid & in_ready;
@@ -128,6 +140,32 @@ module ij2_disp_rob (
           .err_cor(dec_cor[half]),
           .err_unc(dec_unc[half])
       );
+
+      // Keep a second, separately coded copy of the fields that name the entry: kind, bank,
+      // band, tile, slot, resolution, subband, block and the re-encode flag. A double flip in
+      // the entry then still retires and logs the block that was allocated.
+      ij2_secded_enc #(
+          .DATA_W(KEY_W)
+      ) u_key_enc (
+          .data({pend_data_q[half*ENTRY_W+ENTRY_W-1], pend_data_q[half*ENTRY_W+:KEY_DESC_W]}),
+          .code(key_wcode[half*KEY_CODE_W+:KEY_CODE_W])
+      );
+
+      ij2_secded_dec #(
+          .DATA_W(KEY_W)
+      ) u_key_dec (
+          .code   (key_rcode[half*KEY_CODE_W+:KEY_CODE_W]),
+          .data   (key_rdata[half*KEY_W+:KEY_W]),
+          .err_cor(key_cor[half]),
+          .err_unc(key_unc[half])
+      );
+
+      // name a damaged entry from its key copy
+      assign read_pair[half*ENTRY_W+:ENTRY_W] = (dec_unc[half] & ~key_unc[half]) ?
+          {key_rdata[half*KEY_W+KEY_W-1], ram_rdata[half*ENTRY_W+KEY_DESC_W+:ENTRY_W-1-KEY_DESC_W],
+           key_rdata[half*KEY_W+:KEY_DESC_W]} :
+          ram_rdata[half*ENTRY_W+:ENTRY_W];
+      assign both_unc[half] = dec_unc[half] & key_unc[half];
     end
   endgenerate
 
@@ -144,12 +182,26 @@ module ij2_disp_rob (
       .rdata(ram_rcode)
   );
 
+  ij2_ram_sp #(
+      .WIDTH (2 * KEY_CODE_W),
+      .DEPTH (NWORD),
+      .ADDR_W(ADDR_W)
+  ) u_key_ram (
+      .clk(clk),
+      .en(ram_en),
+      .we(ram_we),
+      .addr(ram_addr),
+      .wdata(key_wcode),
+      .rdata(key_rcode)
+  );
+
   // select the head entry
   assign head_pair = head_in_pend ? pend_data_q : held_data_q[head_word[0]];
   assign out_valid = head_in_even | head_in_pend | ((count_q != 0) & head_held);
   assign out_data = head_in_even ? even_q :
       (head_odd ? head_pair[WORD_W-1:ENTRY_W] : head_pair[ENTRY_W-1:0]);
   assign out_unc = ~head_in_even & ~head_in_pend & held_unc_q[head_word[0]][head_odd];
+  assign out_key_lost = ~head_in_even & ~head_in_pend & held_lost_q[head_word[0]][head_odd];
 
   // move pointers, the pending word and reads
   always @* begin
@@ -206,7 +258,7 @@ module ij2_disp_rob (
     if (!rst_n) begin
       err_cor_q <= 1'b0;
     end else begin
-      err_cor_q <= read_valid_q & (|dec_cor);
+      err_cor_q <= read_valid_q & (|(dec_cor | key_cor | (key_unc & ~dec_unc)));
     end
   end
 
@@ -219,8 +271,9 @@ module ij2_disp_rob (
       pend_data_q <= {in_data, even_q};
     end
     if (read_valid_q) begin
-      held_data_q[read_word_q[0]] <= ram_rdata;
+      held_data_q[read_word_q[0]] <= read_pair;
       held_unc_q[read_word_q[0]]  <= dec_unc;
+      held_lost_q[read_word_q[0]] <= both_unc;
     end
   end
 

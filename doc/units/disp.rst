@@ -242,6 +242,9 @@ reorder-buffer RAM             SECDED per entry, checked  corrected into the rea
                                as the word is read ahead  counted on ``cor[IJ2_COR_BLKMEM]``, or
                                                           the entry retires with zero passes and
                                                           ROB_UNC (detail bit 0)
+reorder-buffer key RAM         SECDED per key copy, read  a key error under a good entry is counted
+(``u_key_ram``)                with the entry             on ``cor[IJ2_COR_BLKMEM]``. Both
+                                                          uncorrectable sets ROB_UNC detail bit 2
 outcome store (64 entries)     SECDED, checked at         corrected and counted on
                                retirement                 ``cor[IJ2_COR_BLKMEM]``, or the block
                                                           retires with zero passes and ROB_UNC
@@ -269,8 +272,13 @@ fence table words              word vote with scrub       corrected, ``cor[IJ2_C
 memory arbiter copies          bitwise vote in ij2_mem    counted here on ``cor[IJ2_COR_VOTE]``
 ============================== ========================== ==========================================
 
-The ROB_UNC event carries the descriptor as it was read. When both flipped bits lie in the
-descriptor itself, the event and the retirement name the block that those bits give.
+Every entry also has a key copy in a RAM of its own, with separate check bits: kind, bank, band,
+tile, slot, resolution, subband, block and the re-encode flag (53 bits). When the entry cannot be
+corrected, these fields are taken from the key copy, so the retirement and the ROB_UNC event name
+the block that was allocated. The other fields (size, ``Mb``, ``zbp``, ROI mode and the two flags)
+stay as read, which does no harm because the block retires with zero passes. Only when the key
+copy cannot be corrected either does the event carry the descriptor as read, with detail bit 2
+set.
 
 The descriptor copies in the slots, in the queue entries and in the job output register, the
 result payload of a slot, the avoided-engine masks of the slots, the word being filled and the
@@ -370,10 +378,13 @@ voted register upsets                           one copy flipped in a slot contr
                                                 traffic: six correction pulses and every check
                                                 still met
 reorder buffer and outcome store upsets         24 blocks complete behind a held retirement, one
-                                                bit flipped in a RAM entry and in an outcome
-                                                word (two correction pulses, identical
-                                                retirements), and two bits in each of two more
-                                                (zero passes, one ROB_UNC each with its detail)
+                                                bit flipped in a RAM entry, in an outcome word
+                                                and in a key copy, and two in another key copy
+                                                (four correction pulses, identical
+                                                retirements), and two bits in each of three more
+                                                (zero passes, one ROB_UNC each with its detail).
+                                                The entry whose tile bits were hit retires under
+                                                its own tile, named by its key copy
 faults with two engines unfenced                six engines fenced, a job fails on both others
                                                 and reuses one, zero passes after the third
                                                 failure (message model, ``STRICT_AVOID``)

@@ -587,10 +587,14 @@ protect_unc_prefix_crc      54,391  pass        CS_CRC_UNC for block 0, output u
 protect_ram_replay          23,572  pass        one TP_WERR, COR_COUNT[3] = 6
 protect_unc_replay          27,485  pass        TP_WERR, REPLAY_UNC, then REBUILD with the
                                                 prefix CRC matched (detail 4)
-protect_ram_rob,            23,534  known issue the injector has no such target
-protect_unc_rob, and the
-same for pass_record,
-hull_stack, block_summary
+protect_ram_rob             23,584  pass        COR_COUNT[1] = 1
+protect_unc_rob             23,008  pass        ROB_UNC for block 13 of tile 0 (res 5, HL),
+                                                named by the entry's key copy, output equal
+                                                to the model's with block 13 at zero passes
+protect_ram_<store>,        23,534  known issue the injector has no such target
+protect_unc_<store> for
+pass_record, hull_stack,
+block_summary
 protect_vote_<unit>         23,521  pass        every one of the 23 voters, COR_COUNT[5] = 1;
                             to                  the two ij2_regs voters over two frames, the
                             50,179              two pcrd voters with a budget (82.0 dB)

@@ -167,7 +167,7 @@ module tb_disp;
   int seen_rob_unc = 0;
   int mem_cor_seen = 0;
   logic [79:0] rob_unc_mask[int];
-  logic [1:0] rob_unc_detail[int];
+  logic [2:0] rob_unc_detail[int];
   int reenc_done_expect = 0;
   int reenc_done_seen = 0;
   int retired_count = 0;
@@ -696,7 +696,7 @@ module tb_disp;
       'h1A: begin
         seen_rob_unc++;
         if (!rob_unc_mask.exists(serial)) fail($sformatf("reorder-buffer event for serial %0d", serial));
-        else if (ev[0+:2] != rob_unc_detail[serial])
+        else if (ev[0+:3] != rob_unc_detail[serial])
           fail($sformatf("reorder-buffer event detail %0d, expected %0d", ev[0+:2],
                          rob_unc_detail[serial]));
       end

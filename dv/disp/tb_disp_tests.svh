@@ -123,20 +123,31 @@ task automatic test_rob_upsets();
   dut.u_rob.u_ram.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[3][25] ^= 1'b1;
   dut.u_outcome.data_q[14][3] ^= 1'b1;
 
-  // entry 10 (word 5) loses two tile-column bits, and the outcome of entry 18 two payload bits
+  // the key copies of entries 14 and 16 take one and two flips, both corrected from the entry
+  dut.u_rob.u_key_ram.g_array.mem_q[7][3] ^= 1'b1;
+  dut.u_rob.u_key_ram.g_array.mem_q[8][5] ^= 1'b1;
+  dut.u_rob.u_key_ram.g_array.mem_q[8][6] ^= 1'b1;
+
+  // entry 10 (word 5) loses two tile-column bits, which its key copy restores, entry 12 two
+  // height bits in the third 28-bit macro column, which stay as read, and the outcome of entry 18 two
+  // payload bits
   dut.u_rob.u_ram.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[5][20] ^= 1'b1;
   dut.u_rob.u_ram.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[5][21] ^= 1'b1;
-  rob_unc_mask[serials[10]] = 80'h3 << 20;
-  rob_unc_detail[serials[10]] = 2'b01;
+  rob_unc_mask[serials[10]] = '0;
+  rob_unc_detail[serials[10]] = 3'b001;
+  dut.u_rob.u_ram.g_macro.g_row[0].g_col[2].g_kind.u_macro.mem_q[6][4] ^= 1'b1;
+  dut.u_rob.u_ram.g_macro.g_row[0].g_col[2].g_kind.u_macro.mem_q[6][5] ^= 1'b1;
+  rob_unc_mask[serials[12]] = 80'h3 << 60;
+  rob_unc_detail[serials[12]] = 3'b001;
   dut.u_outcome.data_q[18][2] ^= 1'b1;
   dut.u_outcome.data_q[18][5] ^= 1'b1;
   rob_unc_mask[serials[18]] = '0;
-  rob_unc_detail[serials[18]] = 2'b10;
+  rob_unc_detail[serials[18]] = 3'b010;
 
   pct_ret_stall = 20;
   pct_ev_stall = 50;
   end_test();
-  if (mem_cor_seen != 2) fail($sformatf("%0d memory correction pulses, expected 2", mem_cor_seen));
+  if (mem_cor_seen != 4) fail($sformatf("%0d memory correction pulses, expected 4", mem_cor_seen));
   send_random(60, 3);
   end_test();
   report_test();
