@@ -57,7 +57,6 @@ module ij2_pix (
   wire [IJ2_NBAND-1:0] beat_room;
   wire [IJ2_NBAND*IJ2_DATA_W-1:0] beat_data;
   wire [IJ2_NBAND*5-1:0] beat_group;
-  wire [IJ2_NBAND-1:0] beat_row_end;
   wire [IJ2_NBAND-1:0] row_valid;
   wire [IJ2_NBAND*2-1:0] row_buf;
   wire [IJ2_NBAND*23-1:0] row_beats;
@@ -103,7 +102,7 @@ module ij2_pix (
           .beat_room(beat_room[band]),
           .beat_data(beat_data[band*IJ2_DATA_W+:IJ2_DATA_W]),
           .beat_group(beat_group[band*5+:5]),
-          .beat_row_end(beat_row_end[band]),
+          .beat_row_end(),
           .row_valid(row_valid[band]),
           .row_buf(row_buf[band*2+:2]),
           .row_beats(row_beats[band*23+:23]),
@@ -133,7 +132,6 @@ module ij2_pix (
       .beat_room(beat_room),
       .beat_data(beat_data),
       .beat_group(beat_group),
-      .beat_row_end(beat_row_end),
       .row_valid(row_valid),
       .row_buf(row_buf),
       .row_beats(row_beats),
@@ -210,7 +208,7 @@ module ij2_pix (
   assign cor = ({{(IJ2_NCOR - 1) {1'b0}}, wr_queue_cor} << IJ2_COR_DWT) |
       ({{(IJ2_NCOR - 1) {1'b0}}, |{lane_vote_err, wr_vote_err}} << IJ2_COR_VOTE);
 
-  // The unit has no action yet for an uncorrectable queue word, which is passed on as read.
+  // The write port acts on its own uncorrectable queue words and logs them.
   wire unused_queue_unc = &{1'b0, wr_queue_unc};
 
 endmodule

@@ -13,7 +13,6 @@ module ij2_pix_wr (
     output wire [IJ2_NBAND-1:0] beat_room,
     input wire [IJ2_NBAND*IJ2_DATA_W-1:0] beat_data,
     input wire [IJ2_NBAND*IJ2_GROUP_W-1:0] beat_group,
-    input wire [IJ2_NBAND-1:0] beat_row_end,
 
     // tile rows opened by the lanes
     input wire [IJ2_NBAND-1:0] row_valid,
@@ -52,11 +51,11 @@ module ij2_pix_wr (
     output wire queue_unc
 );
 
-  localparam BEAT_W = IJ2_DATA_W + 6;
+  localparam BEAT_W = IJ2_DATA_W + 5;
   localparam BEAT_DEPTH = 32;
   localparam BEAT_HALF_W = BEAT_W / 2;
   localparam ROWQ_W = 25;
-  localparam WQ_W = 9;
+  localparam WQ_W = 10;
   localparam TRACK_W = 15;
   localparam NBUF_POW2 = 16;
   localparam INFO_W = 22;
@@ -98,6 +97,8 @@ module ij2_pix_wr (
   reg [1:0] aw_band_d;
   wire [1:0] aw_buf_q;
   reg [1:0] aw_buf_d;
+  wire aw_end_q;
+  reg aw_end_d;
 
   wire [2:0] wq_count;
   wire wq_out_valid;
@@ -131,9 +132,7 @@ module ij2_pix_wr (
 
       // The 32-beat queue is split into two halves that move together,
       // because one array of it would exceed the flop array limit.
-      assign beat_in = {
-        beat_row_end[band], beat_group[band*5+:5], beat_data[band*IJ2_DATA_W+:IJ2_DATA_W]
-      };
+      assign beat_in = {beat_group[band*5+:5], beat_data[band*IJ2_DATA_W+:IJ2_DATA_W]};
 
       ij2_fifo #(
           .WIDTH(BEAT_HALF_W),
@@ -236,6 +235,7 @@ module ij2_pix_wr (
     aw_len_d = aw_len_q;
     aw_band_d = aw_band_q;
     aw_buf_d = aw_buf_q;
+    aw_end_d = aw_end_q;
     if (mem_aw_ready) begin
       aw_valid_d = 1'b0;
     end
@@ -245,6 +245,7 @@ module ij2_pix_wr (
       aw_len_d = len_q[issue_band*5+:4] - 4'd1;
       aw_band_d = issue_band;
       aw_buf_d = issue_buf_q[issue_band*2+:2];
+      aw_end_d = (rem_q[issue_band*23+:23] == {18'd0, len_q[issue_band*5+:5]});
       rr_d = issue_band + 2'd1;
     end
     for (b = 0; b < IJ2_NBAND; b = b + 1) begin
@@ -272,7 +273,7 @@ module ij2_pix_wr (
     end
   end
 
-  localparam ISSUE_W = IJ2_NBAND * (1 + 32 + 23 + 5 + 1 + 6) + IJ2_ADDR_W + IJ2_LEN_W + 7;
+  localparam ISSUE_W = IJ2_NBAND * (1 + 32 + 23 + 5 + 1 + 6) + IJ2_ADDR_W + IJ2_LEN_W + 8;
   wire issue_err;
 
   ij2_vote_bit #(
@@ -289,7 +290,8 @@ module ij2_pix_wr (
         {IJ2_ADDR_W{1'b0}},
         {IJ2_LEN_W{1'b0}},
         2'd0,
-        2'd0
+        2'd0,
+        1'b0
       })
   ) u_issue (
       .clk(clk),
@@ -306,7 +308,8 @@ module ij2_pix_wr (
         aw_addr_d,
         aw_len_d,
         aw_band_d,
-        aw_buf_d
+        aw_buf_d,
+        aw_end_d
       }),
       .q({
         active_q,
@@ -320,7 +323,8 @@ module ij2_pix_wr (
         aw_addr_q,
         aw_len_q,
         aw_band_q,
-        aw_buf_q
+        aw_buf_q,
+        aw_end_q
       }),
       .err(issue_err)
   );
@@ -357,7 +361,7 @@ module ij2_pix_wr (
       .rst_n(rst_n),
       .in_valid(aw_valid_q & mem_aw_ready),
       .in_ready(),
-      .in_data({aw_band_q, aw_buf_q, {1'b0, aw_len_q} + 5'd1}),
+      .in_data({aw_end_q, aw_band_q, aw_buf_q, {1'b0, aw_len_q} + 5'd1}),
       .out_valid(wq_out_valid),
       .out_ready(wq_out_ready),
       .out_data(wq_out_data),
@@ -463,7 +467,7 @@ module ij2_pix_wr (
     w_buf,
     (w_beat_q == 4'd0) ? w_beat[IJ2_DATA_W+:5] : w_first_group_q,
     w_beat[IJ2_DATA_W+:5],
-    w_beat[IJ2_DATA_W+5]
+    wq_out_data[9]
   };
 
   ij2_fifo #(
@@ -508,6 +512,45 @@ module ij2_pix_wr (
   assign b_bad = bad_q[b_index*32+:32] | (mem_b_err ? b_groups : 32'd0);
   assign b_info = info_q[b_index*INFO_W+:INFO_W];
 
+  // Remember where the last beat taken came from, because its queue word reports an
+  // uncorrectable error one cycle after it leaves.
+  reg [1:0] taken_band_q;
+  reg [1:0] taken_buf_q;
+  reg [4:0] taken_group_q;
+  reg [IJ2_NBAND-1:0] beat_unc_lo;
+  reg [IJ2_NBAND-1:0] beat_unc_hi;
+  reg [IJ2_NBAND-1:0] rowq_unc;
+  wire beat_unc;
+  wire row_lost;
+  wire [3:0] spoil_index;
+  wire [31:0] spoil_groups;
+  wire [INFO_W-1:0] spoil_info;
+
+  always @(posedge clk) begin
+    if (w_fire) begin
+      taken_band_q  <= w_band;
+      taken_buf_q   <= w_buf;
+      taken_group_q <= w_beat[IJ2_DATA_W+:5];
+    end
+  end
+
+  always @* begin : p_unc
+    integer b;
+    for (b = 0; b < IJ2_NBAND; b = b + 1) begin
+      beat_unc_lo[b] = fifo_unc[b*3+0];
+      beat_unc_hi[b] = fifo_unc[b*3+1];
+      rowq_unc[b] = fifo_unc[b*3+2];
+    end
+  end
+
+  // A lost upper half also loses the beat's line group, so the whole tile row reads as zero.
+  assign beat_unc = |{beat_unc_lo, beat_unc_hi};
+  assign row_lost = |beat_unc_hi;
+  assign spoil_index = {2'd0, taken_band_q} * 4'd3 + {2'd0, taken_buf_q};
+  assign spoil_groups = row_lost ? {32{1'b1}} : (32'd1 << taken_group_q);
+  assign spoil_info = info_q[spoil_index*INFO_W+:INFO_W];
+  wire unused_spoil_info = &{1'b0, spoil_info[12:0]};
+
   always @(*) begin : p_info
     integer b;
     integer index;
@@ -516,6 +559,9 @@ module ij2_pix_wr (
     bad_d  = bad_q;
     if (b_fire) begin
       bad_d[b_index*32+:32] = b_bad;
+    end
+    if (beat_unc) begin
+      bad_d[spoil_index*32+:32] = bad_d[spoil_index*32+:32] | spoil_groups;
     end
     for (b = 0; b < IJ2_NBAND; b = b + 1) begin
       if (row_valid[b]) begin
@@ -570,6 +616,69 @@ module ij2_pix_wr (
       .err_unc(fifo_unc[IJ2_NBAND * 3 + 2])
   );
 
+  // report uncorrectable queue words
+  reg unc_ev_valid_q;
+  reg [IJ2_EV_W-1:0] unc_ev_data_q;
+  reg [1:0] unc_kind;
+  reg [1:0] unc_band;
+  reg [14:0] unc_line;
+  wire unc_bank;
+  wire any_unc;
+  wire unc_ev_ready;
+
+  assign any_unc = |fifo_unc;
+  assign unc_bank = beat_unc ? spoil_info[19] : 1'b0;
+
+  always @* begin : p_unc_event
+    integer b;
+    unc_kind = 2'd0;
+    unc_band = 2'd0;
+    unc_line = 15'd0;
+    if (beat_unc) begin
+      unc_band = taken_band_q;
+      unc_line = ({9'd0, spoil_info[18:13]} << ({2'd0, spoil_info[21:20]} + 4'd8)) |
+          (row_lost ? 15'd0 : ({10'd0, taken_group_q} << ({2'd0, spoil_info[21:20]} + 4'd3)));
+    end else if (|rowq_unc) begin
+      unc_kind = 2'd1;
+      for (b = 0; b < IJ2_NBAND; b = b + 1) begin
+        if (rowq_unc[b]) begin
+          unc_band = b[1:0];
+        end
+      end
+    end else if (fifo_unc[IJ2_NBAND*3+0] | fifo_unc[IJ2_NBAND*3+1]) begin
+      unc_kind = 2'd2;
+    end else begin
+      unc_kind = 2'd3;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unc_ev_valid_q <= 1'b0;
+      unc_ev_data_q  <= {IJ2_EV_W{1'b0}};
+    end else begin
+      if (any_unc && (!unc_ev_valid_q || unc_ev_ready)) begin
+        unc_ev_valid_q <= 1'b1;
+        unc_ev_data_q <= {
+          IJ2_EVC_PIX_UNC,
+          unc_band,
+          12'd0,
+          3'd0,
+          2'd0,
+          11'd0,
+          IJ2_EV_ENG_NONE,
+          unc_bank,
+          5'd0,
+          unc_kind,
+          row_lost,
+          unc_line
+        };
+      end else if (unc_ev_ready) begin
+        unc_ev_valid_q <= 1'b0;
+      end
+    end
+  end
+
   // report staging write errors
   reg ev_valid_q;
   reg [IJ2_EV_W-1:0] ev_data_q;
@@ -610,13 +719,15 @@ module ij2_pix_wr (
     end
   end
 
-  assign ev_valid = ev_valid_q;
-  assign ev_data  = ev_data_q;
+  // Staging write errors go first, and the queue event waits behind them.
+  assign unc_ev_ready = ~ev_valid_q & ev_ready;
+  assign ev_valid = ev_valid_q | unc_ev_valid_q;
+  assign ev_data  = ev_valid_q ? ev_data_q : unc_ev_data_q;
 
   assign vote_err = issue_err | outstanding_err | issue_buf_err | w_beat_err | info_err;
 
   // queue errors to the unit
   assign queue_cor = |fifo_cor;
-  assign queue_unc = |fifo_unc;
+  assign queue_unc = any_unc;
 
 endmodule

@@ -232,6 +232,7 @@
 #define IJ2_EVC_NO_SOF              0x04u
 #define IJ2_EVC_STAGE_WERR          0x05u
 #define IJ2_EVC_BAND_ABORT          0x06u
+#define IJ2_EVC_PIX_UNC             0x07u
 #define IJ2_EVC_STAGE_RERR          0x08u
 #define IJ2_EVC_DWT_UNC             0x09u
 #define IJ2_EVC_COEF_WERR           0x0Cu

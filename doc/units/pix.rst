@@ -105,14 +105,43 @@ beats, burst lengths, beat counts, round robin,
 AW register (``u_issue``)
 outstanding bursts, buffer per band, W beat         bitwise vote   corrected and counted
 counter, row details and bad masks per buffer
-beat queues (4 x 32 beats), row queues, W burst     SECDED FIFO    passed on as read, no
-queue, burst tracking queue, row message queue                     event (not built yet)
-packer register, event holding registers            none           one beat or event changes
+beat queues (4 x 32 beats, each in two halves)      SECDED FIFO    line group or tile row read
+                                                                   as zero, PIX_UNC
+row queues, W burst queue, burst tracking queue,    SECDED FIFO    passed on as read, PIX_UNC
+row message queue                                                  logged
+packer register, event holding registers, the       none           one beat or event changes
+band, buffer and group of the last beat taken
 =================================================== ============== ============================
 
 The queues are SECDED FIFOs (``doc/units/prims.rst``), and their corrections count in
-``COR_COUNT[0]``. An uncorrectable queue word is passed on as read, because the unit has no
-action for it yet.
+``COR_COUNT[0]``. A beat whose queue word cannot be corrected is written as read, and its buffer's
+bad mask is set in the next cycle, well before the response of the row's last burst sends the row
+message. A lost lower half marks the beat's line group, whose field lies in the upper half. A lost
+upper half marks every group of the tile row, so the whole row reads as zero. The end of a row is
+taken from the burst issue (the remaining beats of the row equal the burst length), not from the
+beat, so a damaged beat cannot lose or add a row message.
+
+An uncorrectable word of the other queues is passed on as read and only logged. Their words carry
+the buffer, beat count, burst length and line groups of a burst, so a damaged word can send a burst
+to the wrong buffer or stop a row, and no action that keeps the codestream decodable is built for
+them. Their data bits (1,576) are under a tenth of those of the beat queues (17,024), so most
+queue upsets land where the action is built.
+
+PIX_UNC carries the band, the bank of the row and engine 0xF, with zero tile, resolution, subband
+and block fields like every pixel-input event. Its detail field is laid out as follows.
+
+======= ===========================================================================
+bits    meaning
+======= ===========================================================================
+14:0    first frame line that reads as zero (first line of the group or of the row)
+15      1 when the whole tile row reads as zero
+17:16   queue: 0 beat queue, 1 row queue, 2 W burst or burst tracking queue, 3 row
+        message queue (for 1 to 3 the band and line fields are zero except the band
+        of a row queue)
+======= ===========================================================================
+
+A queue event waits behind a STAGE_WERR in the write port. A second queue event that arrives while
+the first still waits is dropped.
 
 Ports
 -----

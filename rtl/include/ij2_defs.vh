@@ -265,6 +265,7 @@ localparam IJ2_EVC_SOF_EARLY = 6'h03;
 localparam IJ2_EVC_NO_SOF = 6'h04;
 localparam IJ2_EVC_STAGE_WERR = 6'h05;
 localparam IJ2_EVC_BAND_ABORT = 6'h06;
+localparam IJ2_EVC_PIX_UNC = 6'h07;
 localparam IJ2_EVC_STAGE_RERR = 6'h08;
 localparam IJ2_EVC_DWT_UNC = 6'h09;
 localparam IJ2_EVC_COEF_WERR = 6'h0C;
