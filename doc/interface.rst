@@ -220,6 +220,8 @@ code name             meaning
 0x04 NO_SOF           samples dropped before a SOF
 0x05 STAGE_WERR       staging write failed, lines read as zero
 0x06 BAND_ABORT       band frame ended by CTRL.ABORT
+0x07 PIX_UNC          uncorrectable pixel-input queue word, lines read as zero (detail in
+                      ``doc/units/pix.rst``)
 0x08 STAGE_RERR       staging read lost, samples read as zero
 0x09 DWT_UNC          uncorrectable line-buffer error, tile marked corrupt
 0x0C COEF_WERR        coefficient write failed, block sent with zero passes
@@ -241,8 +243,9 @@ code name             meaning
 0x19 REC_UNC          uncorrectable pass-record store error, job retried
 0x1A ROB_UNC          uncorrectable reorder-buffer or outcome word, block sent with zero passes
 0x1B STATE_VOTE       dispatcher fence table word without majority, word cleared
-0x1C PCRD_MERR        hull, allocation or record access failed, or a hull stack (detail 6) or
-                      block summary word (detail 7) uncorrectable, block given zero passes
+0x1C PCRD_MERR        hull, allocation or record access failed, or a hull stack (detail 6),
+                      block summary word (detail 7) or pass-record queue word (detail 8)
+                      uncorrectable, block given zero passes
 0x1D BUDGET_LOW       budget below the empty tile-part, tile sent with empty packets
 0x20 T2_MERR          tier-2 record read failed, block given zero passes or tile closed
                       (detail in ``doc/units/t2.rst``)

@@ -334,7 +334,8 @@ module ij2_pcrd (
   // Status this unit leaves unused, gathered for the linter.
   wire unused_inputs = &{1'b0, ret_out_count, ev_count};
 
-  // The unit has no action yet for an uncorrectable queue word, which is passed on as read.
+  // The hull builder acts on its pass-record queue itself. The other queue words are passed on
+  // as read.
   wire unused_queue_unc = &{1'b0, (|fifo_unc), ret_queue_unc, hull_queue_unc, alloc_queue_unc,
       port_queue_unc};
 

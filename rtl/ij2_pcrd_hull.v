@@ -124,6 +124,10 @@ module ij2_pcrd_hull (
   reg [PASS_W-1:0] pass_q;
   wire rd_err_q;
   reg rd_err_d;
+  wire rec_unc_q;
+  reg rec_unc_d;
+  wire rd_queue_unc;
+  wire hull_lost;
 
   // current pass and running sums
   reg [LEN_W-1:0] p_len_q;
@@ -303,7 +307,7 @@ module ij2_pcrd_hull (
       S_O_CHKEND: state_d = S_O_HDR;
       S_O_HDR: begin
         if (wq_in_ready) begin
-          state_d = (rd_err_q || stack_unc_q || depth_q < 2) ? S_O_DONE : S_O_RD;
+          state_d = (hull_lost || depth_q < 2) ? S_O_DONE : S_O_RD;
         end
       end
       S_O_RD: state_d = S_O_SEL;
@@ -328,12 +332,12 @@ module ij2_pcrd_hull (
 
   // vote the stack depth and flags
   ij2_vote_bit #(
-      .WIDTH((PASS_W + 1) + 2)
+      .WIDTH((PASS_W + 1) + 3)
   ) u_depth_vote (
       .clk(clk),
       .rst_n(rst_n),
-      .d({depth_d, rd_err_d, out_done_d}),
-      .q({depth_q, rd_err_q, out_done_q}),
+      .d({depth_d, rd_err_d, rec_unc_d, out_done_d}),
+      .q({depth_q, rd_err_q, rec_unc_q, out_done_q}),
       .err(depth_vote_err)
   );
 
@@ -341,11 +345,19 @@ module ij2_pcrd_hull (
   always @(*) begin
     depth_d = depth_q;
     rd_err_d = rd_err_q;
+    rec_unc_d = rec_unc_q;
     out_done_d = out_done_q;
+
+    // A record's queue word reports its error the cycle after the record is taken, while the
+    // block is still being built, so the block loses its hull as for a read error.
+    if (rd_queue_unc) begin
+      rec_unc_d = 1'b1;
+    end
     case (state_q)
       S_SETUP1: begin
         depth_d = {{PASS_W{1'b0}}, 1'b1};
         rd_err_d = 1'b0;
+        rec_unc_d = 1'b0;
         out_done_d = 1'b0;
       end
       S_P_WAIT: begin
@@ -530,7 +542,7 @@ module ij2_pcrd_hull (
     wq_in_data  = {IJ2_DATA_W{1'b0}};
     if (state_q == S_O_HDR) begin
       wq_in_valid = 1'b1;
-      if (!rd_err_q && !stack_unc_q) begin
+      if (!hull_lost) begin
         wq_in_data[6:0] = depth_q[PASS_W-1:0] - 1'b1;
         wq_in_data[15:8] = {1'b0, npass};
         wq_in_data[32+:LEN_W] = job_q[JOB_LEN+:LEN_W];
@@ -552,7 +564,8 @@ module ij2_pcrd_hull (
   end
 
   wire rd_queue_cor;
-  wire rd_queue_unc;
+
+  assign hull_lost = rd_err_q | stack_unc_q | rec_unc_q;
 
   ij2_pcrd_hull_rd u_rd (
       .clk(clk),
@@ -671,6 +684,9 @@ module ij2_pcrd_hull (
     end else if (state_q == S_O_HDR && wq_in_ready && stack_unc_q) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_DETAIL_LSB+:3] = 3'd6;
+    end else if (state_q == S_O_HDR && wq_in_ready && rec_unc_q) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_DETAIL_LSB+:4] = 4'd8;
     end else if (wr_fail_valid) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_DETAIL_LSB+:2] = 2'd3;

@@ -249,6 +249,8 @@ hull stack word uncorrectable     detail 6, with its block; the block gets an em
                                   (zero passes)
 block summary word uncorrectable  detail 7, with its block; the summary reads as zero, so the
                                   block gets zero passes; only the first in a tile is logged
+pass-record queue word            detail 8, with its block; the block gets an empty hull (zero
+uncorrectable                     passes), as for a record read error
 floor record read error           not logged; that floor is taken as 0 for the pass
 budget below the empty tile-part  BUDGET_LOW, detail the failing layer
 ================================= ========================================================
@@ -297,9 +299,14 @@ level, orientation (ij2_pcrd_locate)
 The unit has no tile or slot counter of its own, because the tile, slot and block travel with
 every retirement and job. The following stores are not protected:
 
-* The queues (``ij2_fifo``: job, tile, rewrite, burst tag, record, marker and event queues) and
-  their pointers. The queue primitive is shared by every unit, and a protected variant is not
-  built yet.
+* The queues (``ij2_fifo``: job, tile, rewrite, burst tag, record, marker and event queues) store
+  SECDED check bits and vote their pointers, and a corrected word is counted in
+  ``COR_COUNT[3]``. Only the hull builder's pass-record queue has an action for an uncorrectable
+  word (detail 8 above). The queue's error arrives the cycle after the record is taken, while the
+  block's hull is still being built, so the block's read-error flag can still be set. The other
+  queues pass such a word on as read without an event. Their words carry block numbers, tiles
+  and addresses that steer record writes and allocation, and an action that keeps the codestream
+  decodable is not built for them. Event queue words are logged as read.
 * The block counter of the summary load and the segment index of the stream (``count_k_q``,
   ``seg_index_q`` in ij2_pcrd_pass). Both are cleared at the start of every pass, but a flip of
   the block counter during the summary load writes the later summaries to the wrong blocks.
