@@ -413,8 +413,11 @@ segment edges, random values and loads in mid-count. The throughput
 test measured 199 cycles between the first and last of 200 streamed retirements, 63 cycles for the
 64 held items and 15 cycles between the first and last of the 16 dispatches.
 
-Synthesis of the unit at the slow corner (``make synth-unit-disp``) gives 69,800 cells, 13,893
-flops and 9,446 um2 besides the RAM macros, with a slack estimate of +2 ps at 450 MHz. Before the
-protection it gave 45,300 cells, 10,617 flops and 6,483 um2. The worst path runs from a fence
-table word through the engine choice into a slot's control word. No watchdog counter is among
+Synthesis of the unit at the slow corner (``make synth-unit-disp``) gives 82,800 cells, 17,858
+flops and 11,378 um2 besides the RAM macros, with a slack estimate of +14 ps at 450 MHz. The key
+copies of the reorder buffer (a 32 x 120-bit array of flops, below the macro threshold) cost
+13,000 cells, 3,965 flops and 1,932 um2 of that, against 69,800 cells, 13,893 flops and 9,446 um2
+without them (+2 ps). Before any protection the unit gave 45,300 cells, 10,617 flops and
+6,483 um2. The worst path runs from the dispatcher's control word into the reorder buffer's
+pointer voter. No watchdog counter is among
 the 20 worst endpoints.

@@ -206,8 +206,11 @@ same figures. Line coverage measured in Verilator on the seed 1 run reaches ever
 unit's RTL except the loss counters of the event registers, which only lines of a few samples with
 line errors can reach.
 
-Synthesis of the unit alone at the slow corner with the block's constraints gives 101,300 cells,
-of which 24,600 are flops, and meets the 2,222 ps clock with 8 ps to spare by the layout estimate.
-The voters added 4,100 flops and 4,100 um2 to the 63,800 cells and 9,900 um2 the unit had
-without them. The beat queues hold most of the flops, and the latest path runs from the staging
-base setting into the voted burst address.
+Synthesis of the unit alone at the slow corner with the block's constraints
+(``make synth-unit-pix``) gives 130,500 cells, of which 28,544 are flops, and 17,661 um2, and meets
+the 2,222 ps clock with 14 ps to spare by the layout estimate. The action on uncorrectable beat
+words added 2,400 cells and 197 um2 to the 128,100 cells, 28,612 flops and 17,464 um2 of the
+unit with SECDED queues (+3 ps), and removed 68 flops, because the beat no longer carries its row
+end. The voters had added 4,100 flops and 4,100 um2 to the 63,800 cells and 9,900 um2 the unit
+had without them. The beat queues hold most of the flops, and the latest path runs from a row
+queue pointer into the voted burst address.

@@ -433,14 +433,23 @@ prefix_crc      ``u_cs.*u_crc_ram``                3      CS_CRC_UNC, output unc
 replay          ``u_cs.u_writer.u_replay_ram``     3      REPLAY_UNC and REBUILD, output unchanged; the
                                                           first tile-part burst fails once (TP_WERR), so
                                                           it is replayed from the RAM
+pcrd_records    ``u_pcrd.u_hull.u_rd.              3      PCRD_MERR detail 8, block at zero passes, layer
+                u_pass_fifo.store_q``                     budget 0xFFFF
 =============== ================================== ====== ==================================================
+
+The plans ``protect_unc_pix_beats_lo`` and ``protect_unc_pix_beats_hi`` double-flip the first
+beat written into the lower and the upper half of band 0's beat queue in the pixel input. They
+require exactly one PIX_UNC with band 0 and the queue field 0 in its detail. A lost lower half
+must zero the eight lines of the group that the event names, and a lost upper half the whole tile
+row (detail bit 15), and the output must equal the model's with those lines at zero
+(``Config.zero_rows``).
 
 The voted states flipped are the FSM states of ij2_pix_lane (lane 0), ij2_dwt_sched,
 ij2_dwt_stage, ij2_t1cm_fetch, ij2_mq_wr, ij2_pcrd_alloc, ij2_pcrd_hull, ij2_pcrd_ret, ij2_cs,
 ij2_cs_wr and ij2_regs_frame, and further the staging writer of ij2_pix, the coefficient-store
 writer and geometry sequencer, the memory writer, the dispatcher control, slot 0 of the slot table,
 the reorder-buffer pointers, engine 0's job slot and record stage, the tier-2 sequencer and
-geometry sequencer, and the event log's state. The quick set holds ``protect_ram_segment``,
+geometry sequencer, the event log's state, and the memory master's AW and AR request slices. The quick set holds ``protect_ram_segment``,
 ``protect_unc_segment`` and ``protect_vote_cs``.
 
 Expected codestreams come from the reference model, configured from the same register writes
@@ -591,6 +600,18 @@ protect_ram_rob             23,584  pass        COR_COUNT[1] = 1
 protect_unc_rob             23,008  pass        ROB_UNC for block 13 of tile 0 (res 5, HL),
                                                 named by the entry's key copy, output equal
                                                 to the model's with block 13 at zero passes
+protect_ram_pcrd_records    39,334  pass        one flipped record word read back and
+                                                corrected, output equal to the model's
+protect_unc_pcrd_records    38,374  pass        PCRD_MERR detail 8 for block 13 of tile 0
+                                                (res 5, HL), output equal to the model's with
+                                                block 13 at zero passes
+protect_unc_pix_beats_lo    23,119  pass        PIX_UNC detail 0, lines 0 to 7 read as zero,
+                                                output equal to the model's
+protect_unc_pix_beats_hi    10,831  pass        PIX_UNC detail 0x8000, lines 0 to 39 read as
+                                                zero, output equal to the model's
+protect_vote_mem_aw_slice,  23,625  pass        COR_COUNT[5] = 1, output equal to the model's
+protect_vote_mem_ar_slice   and
+                            23,561
 protect_ram_<store>,        23,534  known issue the injector has no such target
 protect_unc_<store> for
 pass_record, hull_stack,

@@ -13,6 +13,7 @@ COR_BACK = 3
 COR_VOTE = 5
 
 # Event codes
+PIX_UNC = 0x07
 SEG_UNC = 0x0D
 REC_UNC = 0x19
 ROB_UNC = 0x1A
@@ -61,6 +62,8 @@ STORES = [
     Store('hull_stack', 'u_pcrd.u_hull.u_stack', COR_BACK, PCRD_MERR, 'zero', frame='budget', detail=6),
     Store('block_summary', 'u_pcrd.*u_block_ram', COR_BACK, PCRD_MERR, 'zero', frame='budget',
           detail=7),
+    Store('pcrd_records', 'u_pcrd.u_hull.u_rd.u_pass_fifo.store_q', COR_BACK, PCRD_MERR, 'zero',
+          frame='budget', detail=8),
     Store('pass_length', 'u_t2.u_seg.u_seg_ram', COR_BACK, T2_UNC, 'closed', frame='termall', detail=2,
           block_fields=False),
     # The star lets the target hold whether ij2_cs keeps this RAM at its top or in a submodule
@@ -89,6 +92,8 @@ VOTERS = [
     Voter('cstore_geometry', 'u_cstore.u_geom.u_seq', 4000),
     Voter('cstore_writer', 'u_cstore.u_wr.u_copy', 5000),
     Voter('mem_writer', 'u_mem.u_wr.u_ctl', 5000),
+    Voter('mem_aw_slice', 'u_mem.u_wr.u_aw_slice.u_state', 5000),
+    Voter('mem_ar_slice', 'u_mem.u_rd.u_ar_slice.u_state', 5000),
     Voter('disp', 'u_disp.u_ctl', 7000),
     Voter('disp_slot', 'u_disp.u_slots.g_slot[0].u_ctl', 7000),
     Voter('rob_pointers', 'u_disp.u_rob.u_ctl', 7000),
@@ -108,6 +113,13 @@ VOTERS = [
     Voter('regs_log', 'u_regs.u_log.u_state', 0, word=True),
 ]
 
+
+# Beat queue halves of band 0 in the pixel input. A lost lower half zeroes the beat's line group,
+# a lost upper half the whole tile row, because the group field lies in it.
+PIX_QUEUES = [('pix_beats_lo', 'u_pix.u_wr.g_band[0].u_beats_lo.store_q', False),
+              ('pix_beats_hi', 'u_pix.u_wr.g_band[0].u_beats_hi.store_q', True)]
+GROUP_LINES = 8
+PIX_WAIT = 20_000
 
 # Codeword bytes changed after the engine's CRC, as block, byte and bit; the first is the case of
 # the acceptance run datapath_000
@@ -300,7 +312,73 @@ def plans(top):
         plan.add('end')
         return plan
 
+    def zeroed(settings, image, rows):
+        config = settings.model_config()
+        config.zero_rows = [rows]
+        return ij2model.encode(image, config).codestream
+
+    def row_candidates():
+        groups = [(first, min(first + GROUP_LINES - 1, HEIGHT - 1)) for first in range(0, HEIGHT, GROUP_LINES)]
+        return groups + [(0, HEIGHT - 1)]
+
+    def plan_pix_queue(work, name, target, whole_row):
+        """A double flip in a beat of band 0's staging queue. The expected codestream is the model's
+        with the lost lines at zero, and the event must name those lines."""
+        plan, settings = start(f'protect_unc_{name}', False, 191 + whole_row, 'plain')
+        _, image = top.case_image('texture', WIDTH, HEIGHT, 6)
+
+        class Spoiled(type(settings)):
+            def reference(self, image, seen):
+                for rows in row_candidates():
+                    stream = zeroed(self, image, rows)
+                    if stream == seen:
+                        print(f'  received equals the model with lines {rows[0]} to {rows[1]} at zero', flush=True)
+                        return stream
+                print('  received equals no model output with one line group or the row at zero', flush=True)
+                return encode(self, image).codestream
+
+        expected = copy.copy(settings)
+        expected.__class__ = Spoiled
+
+        # Any entry marks the stream as lossy for the decoder check, and -1 names no block
+        expected.zero_blocks = ((0, -1),)
+        plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=expected)
+        plan.add(f'upset_at {target} 2 {PIX_WAIT}')
+        run_out(plan)
+        plan.add(f'expect_codes {PIX_UNC:02x}')
+        plan.add(f'expect_faults {PIX_UNC:02x}')
+
+        def check(work, text):
+            events = logged(text, PIX_UNC)
+            if len(events) != 1:
+                return [f'{len(events)} events {PIX_UNC:02x}, one expected']
+            event = events[0]
+            problems = []
+            detail = event['detail']
+            line = detail & 0x7FFF
+            if event['band'] != 0 or event['tile'] != 0 or event['block'] != 0:
+                problems.append(f'event {PIX_UNC:02x} names band {event["band"]} tile {event["tile"]} '
+                                f'block {event["block"]}')
+            if (detail >> 16) & 3 != 0:
+                problems.append(f'event {PIX_UNC:02x} detail {detail:#x} names another queue')
+            if bool(detail >> 15 & 1) != whole_row:
+                problems.append(f'event {PIX_UNC:02x} detail {detail:#x}, whole row {whole_row} expected')
+            rows = (0, HEIGHT - 1) if whole_row else (line, min(line + GROUP_LINES - 1, HEIGHT - 1))
+            if line % GROUP_LINES or line >= HEIGHT:
+                problems.append(f'event {PIX_UNC:02x} names line {line}, not the start of a group')
+            received = work / 'cs_b0_0.j2c'
+            if received.exists() and received.read_bytes() != zeroed(settings, image, rows):
+                problems.append(f'output is not the model\'s with lines {rows[0]} to {rows[1]} at zero')
+            return problems
+        plan.checks.append(check)
+        plan.add('end')
+        return plan
+
     entries = []
+    for name, target, whole_row in PIX_QUEUES:
+        entries.append((f'protect_unc_{name}', 'top', False,
+                        lambda work, name=name, target=target, whole_row=whole_row:
+                        plan_pix_queue(work, name, target, whole_row)))
     for block, byte, bit in CODEWORD_FLIPS:
         entries.append((f'crc_mismatch_{block}', 'top', block == CODEWORD_FLIPS[0][0],
                         lambda work, block=block, byte=byte, bit=bit: plan_codeword(work, block, byte, bit)))
