@@ -234,6 +234,13 @@ rob reach (extra)           all 3 covers reached            1 s
 disp reach (extra)          all 5 covers reached            185 s
 =========================== =============================== ========
 
+The memory master's request slices were later voted and the reorder buffer given a key RAM, and
+the mem, rob depth4 and disp proofs were run again on that RTL, on a machine shared with other
+jobs. Every task passed: the four mem tasks in 417 s together, rob depth4 in 179 s and the four
+disp tasks in 224 s. The rob harness gained the lemmas that every written word of the key RAM
+holds the coded key fields of its two entries and that no held word is marked as lost. The
+extra tasks were not run again.
+
 Each proof was also run against a copy of its unit with one planted fault (a FIFO count or read
 pointer, the slice's skid path, the word voter's scrub, the last memory credit, the poison flag of
 a read beat, the reorder buffer's odd-entry select, reading a word before it is complete, freeing a

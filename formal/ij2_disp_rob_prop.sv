@@ -18,11 +18,15 @@ module ij2_disp_rob_prop (
   localparam PTR_W = IJ2_JOBID_W;
   localparam HELD_W = $clog2(DEPTH + 1);
   localparam WAIT_MAX = 2;
+  localparam KEY_DESC_W = IJ2_DESC_BLK_LSB + IJ2_DESC_BLK_W;
+  localparam KEY_W = KEY_DESC_W + 1;
+  localparam KEY_CODE_W = KEY_W + $clog2(KEY_W + $clog2(KEY_W) + 1) + 1;
 
   wire               in_ready;
   wire               out_valid;
   wire [ENTRY_W-1:0] out_data;
   wire               out_unc;
+  wire               out_key_lost;
   wire               err_cor;
   wire               vote_err;
   wire [ HELD_W-1:0] held;
@@ -38,6 +42,7 @@ module ij2_disp_rob_prop (
       .out_ready(out_ready),
       .out_data (out_data),
       .out_unc  (out_unc),
+      .out_key_lost(out_key_lost),
       .err_cor  (err_cor),
       .vote_err (vote_err)
   );
@@ -87,6 +92,7 @@ module ij2_disp_rob_prop (
     end else begin
       assert (in_ready == (held < DEPTH));
       assert (!out_valid || !out_unc);
+      assert (!out_valid || !out_key_lost);
       assert (!err_cor);
       assert (!vote_err);
       assert (wait_q <= WAIT_MAX);
@@ -98,6 +104,7 @@ module ij2_disp_rob_prop (
   reg  [2*ENTRY_W-1:0] ram_shadow_q [0:NWORD-1];
   reg  [    NWORD-1:0] written_q;
   wire [   CODE_W-1:0] ram_code     [0:DEPTH-1];
+  wire [KEY_CODE_W-1:0] key_code    [0:DEPTH-1];
   genvar entry;
 
   always @(posedge clk) begin
@@ -124,6 +131,14 @@ module ij2_disp_rob_prop (
       ) u_enc (
           .data(ram_shadow_q[entry/2][(entry%2)*ENTRY_W+:ENTRY_W]),
           .code(ram_code[entry])
+      );
+
+      ij2_secded_enc #(
+          .DATA_W(KEY_W)
+      ) u_key_enc (
+          .data({ram_shadow_q[entry/2][(entry%2)*ENTRY_W+ENTRY_W-1],
+                 ram_shadow_q[entry/2][(entry%2)*ENTRY_W+:KEY_DESC_W]}),
+          .code(key_code[entry])
       );
     end
   endgenerate
@@ -164,6 +179,8 @@ module ij2_disp_rob_prop (
         assert (written_q[u_dut.read_word_q]);
         assert (!(u_dut.pend_valid_q && u_dut.pend_word_q == u_dut.read_word_q));
         assert (u_dut.u_ram.g_array.rdata_q == u_dut.u_ram.g_array.mem_q[u_dut.read_word_q]);
+        assert (u_dut.u_key_ram.g_array.rdata_q ==
+                u_dut.u_key_ram.g_array.mem_q[u_dut.read_word_q]);
       end
 
       // check the wait against the read of the head word
@@ -185,6 +202,7 @@ module ij2_disp_rob_prop (
       for (slot = 0; slot < NWORD; slot = slot + 1) begin
         if (written_q[slot]) begin
           assert (u_dut.u_ram.g_array.mem_q[slot] == {ram_code[2*slot+1], ram_code[2*slot]});
+          assert (u_dut.u_key_ram.g_array.mem_q[slot] == {key_code[2*slot+1], key_code[2*slot]});
         end
       end
       for (slot = 0; slot < 2; slot = slot + 1) begin
@@ -197,6 +215,7 @@ module ij2_disp_rob_prop (
           assert (!(u_dut.pend_valid_q && u_dut.pend_word_q == word));
           assert (u_dut.held_data_q[slot] == ram_shadow_q[word]);
           assert (u_dut.held_unc_q[slot] == 2'b00);
+          assert (u_dut.held_lost_q[slot] == 2'b00);
         end
       end
 
