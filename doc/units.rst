@@ -138,8 +138,8 @@ codeword or record write error             the job is retried without counting a
                                            passes after the third attempt
 staging write error                        the lines of that group read as zero
 staging read error                         the lost samples read as zero
-uncorrectable word of a pixel-input beat   the beat's line group reads as zero, or the whole tile row
-queue                                      when the half with the group field is lost (PIX_UNC)
+uncorrectable word of a pixel-input beat   the beat's line group reads as zero, or the whole tile
+queue                                      row when the half with the group field is lost (PIX_UNC)
 uncorrectable line-buffer error            the tile continues and its TILE_END is marked corrupt
 hull, allocation or record access error    the block gets zero passes before assembly
 tier-2 voter without majority or           the tile-part rewinds to the start of the current packet, and
@@ -163,9 +163,9 @@ geometry entry without majority            ``wr_err`` and retires with zero pass
                                            (CST_VOTE)
 uncorrectable pass-record store error      engine fault (REC_UNC): the job is retried like a block-memory
                                            error, and the retry rewrites the whole record
-uncorrectable reorder-buffer entry or      the entry retires with zero passes (ROB_UNC), named by the key
-outcome word                               copy of its descriptor, and the event carries that block's
-                                           fields
+uncorrectable reorder-buffer entry or      the entry retires with zero passes (ROB_UNC), named by the
+outcome word                               key copy of its descriptor, and the event carries that
+                                           block's fields
 dispatcher fence table word without        the word is cleared, so the engine is unfenced with no charged
 majority                                   fault, and STATE_VOTE names the engines in its detail
 uncorrectable tier-2 pass-length word      as for the other tier-2 RAMs: the packet restarts and the

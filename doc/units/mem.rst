@@ -125,8 +125,9 @@ Protection
 
 The credit count, the last-credit direction, the write order queue (entries, pointers and count),
 the beat count of the W channel and the AW and AR request slices are held as three copies with a
-bitwise vote (``ij2_vote_bit``). Every one of them is written each cycle from its own voted value, so a flipped
-copy is outvoted and rewritten in the next cycle, and no vote lacks a majority. A correction
+bitwise vote (``ij2_vote_bit``). Every one of them is written each cycle from its own voted
+value, so a flipped copy is outvoted and rewritten in the next cycle, and no vote lacks a
+majority. A correction
 pulses ``vote_err``, which the top level passes to the dispatcher, where it is counted in
 ``COR_COUNT[5]``. A flip in the write order queue once sent the beats of one client's burst under
 another client's ID, which left a codestream that does not decode, and so did a flip of an ID bit

@@ -129,8 +129,8 @@ task automatic test_rob_upsets();
   dut.u_rob.u_key_ram.g_array.mem_q[8][6] ^= 1'b1;
 
   // entry 10 (word 5) loses two tile-column bits, which its key copy restores, entry 12 two
-  // height bits in the third 28-bit macro column, which stay as read, and the outcome of entry 18 two
-  // payload bits
+  // height bits in the third 28-bit macro column, which stay as read, and the outcome of entry
+  // 18 two payload bits
   dut.u_rob.u_ram.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[5][20] ^= 1'b1;
   dut.u_rob.u_ram.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[5][21] ^= 1'b1;
   rob_unc_mask[serials[10]] = '0;

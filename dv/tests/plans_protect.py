@@ -318,7 +318,8 @@ def plans(top):
         return ij2model.encode(image, config).codestream
 
     def row_candidates():
-        groups = [(first, min(first + GROUP_LINES - 1, HEIGHT - 1)) for first in range(0, HEIGHT, GROUP_LINES)]
+        groups = [(first, min(first + GROUP_LINES - 1, HEIGHT - 1))
+                  for first in range(0, HEIGHT, GROUP_LINES)]
         return groups + [(0, HEIGHT - 1)]
 
     def plan_pix_queue(work, name, target, whole_row):
@@ -332,7 +333,8 @@ def plans(top):
                 for rows in row_candidates():
                     stream = zeroed(self, image, rows)
                     if stream == seen:
-                        print(f'  received equals the model with lines {rows[0]} to {rows[1]} at zero', flush=True)
+                        print(f'  received equals the model with lines {rows[0]} to {rows[1]} at zero',
+                              flush=True)
                         return stream
                 print('  received equals no model output with one line group or the row at zero', flush=True)
                 return encode(self, image).codestream
