@@ -66,6 +66,8 @@ bind ij2_disp_rob ij2_disp_rob_sva #(
     .ram_wdata   (pend_data_q),
     .ram_wcode   (ram_wcode),
     .ram_rcode   (ram_rcode),
+    .key_wcode   (key_wcode),
+    .key_rcode   (key_rcode),
     .read_valid_q(read_valid_q),
     .read_word_q (read_word_q),
     .head_q      (head_q)

@@ -20,6 +20,8 @@ module ij2_disp_rob_sva #(
     input logic [     161:0] ram_wdata,
     input logic [     177:0] ram_wcode,
     input logic [     177:0] ram_rcode,
+    input logic [     119:0] key_wcode,
+    input logic [     119:0] key_rcode,
     input logic              read_valid_q,
     input logic [ADDR_W-1:0] read_word_q,
     input logic [  ADDR_W:0] head_q
@@ -32,6 +34,7 @@ module ij2_disp_rob_sva #(
   int           held;
   int           wait_cycles;
   logic [177:0] written    [int];
+  logic [119:0] key_written[int];
   logic [  1:0] damaged_q  [0:1];
   logic         read_clean;
   logic [161:0] round_trip;
@@ -68,6 +71,7 @@ module ij2_disp_rob_sva #(
   // from one upset while stored.
   always @(posedge clk) begin
     if (ram_en && ram_we) written[ram_addr] <= ram_wcode;
+    if (ram_en && ram_we) key_written[ram_addr] <= key_wcode;
     if (read_valid_q) begin
       for (int half = 0; half < 2; half++) begin
         damaged_q[read_word_q[0]][half] <= !written.exists(read_word_q) ||
@@ -76,7 +80,9 @@ module ij2_disp_rob_sva #(
     end
   end
 
-  assign read_clean = read_valid_q && written.exists(read_word_q) && ram_rcode == written[read_word_q];
+  // A word is clean when its entries and their key copies read back as written.
+  assign read_clean = read_valid_q && written.exists(read_word_q) && ram_rcode == written[read_word_q] &&
+      key_written.exists(read_word_q) && key_rcode == key_written[read_word_q];
 
   a_rob_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
