@@ -49,6 +49,11 @@ module ij2_cs (
     output wire t2_replay_valid,
     output wire [IJ2_DESC_SLOT_W-1:0] t2_replay_slot,
 
+    // budgeted tiles to allocate again after a block got zero passes
+    output wire cs_realloc_valid,
+    input wire cs_realloc_ready,
+    output wire [IJ2_DESC_W-1:0] cs_realloc_data,
+
     // memory read port
     output wire mem_ar_valid,
     input wire mem_ar_ready,
@@ -135,6 +140,14 @@ module ij2_cs (
   wire rebuild_log;
   wire realloc_q;
   wire reemit_q;
+  wire budgeted;
+  wire realloc_left;
+  wire realloc_lost;
+  wire realloc_taken;
+  wire park_unc;
+  wire list_unc;
+  wire realloc_cor;
+  wire rebuild_queue_cor;
   wire zero_done_q;
   wire [IJ2_ADDR_W-1:0] tp_area;
 
@@ -219,6 +232,7 @@ module ij2_cs (
   wire tk_take;
 
   assign cfg_tile = cfg_frame[tile_q[IJ2_TMSG_BANK_LSB]*IJ2_CFG_W+:IJ2_CFG_W];
+  assign budgeted = (cfg_tile[IJ2_CFG_RATE_LSB+:IJ2_CFG_RATE_W] != {IJ2_CFG_RATE_W{1'b0}});
   assign tk_type = t2_tk_data[IJ2_TK_PAYLOAD_W+:IJ2_TK_TYPE_W];
   assign tk_payload = t2_tk_data[IJ2_TK_PAYLOAD_W-1:0];
 
@@ -584,6 +598,10 @@ module ij2_cs (
       .tp_lost_q(tp_lost_q),
       .realloc_q(realloc_q),
       .reemit_q(reemit_q),
+      .budget_q(budgeted),
+      .realloc_left(realloc_left),
+      .realloc_lost(realloc_lost),
+      .realloc_taken(realloc_taken),
       .rebuild_go_q(rebuild_go_q),
       .t2_tile_ready(t2_tile_ready)
   );
@@ -791,7 +809,7 @@ module ij2_cs (
       .mem_b_valid(mem_b_valid),
       .mem_b_err(mem_b_err),
       .wr_data_retried(wr_data_retried),
-      .replay_unc(replay_unc),
+      .replay_unc(replay_unc | writer_queue_unc),
       .wr_out(wr_out),
       .patch_err(patch_err),
       .patch_retry(patch_retry),
@@ -827,7 +845,18 @@ module ij2_cs (
       .t2_tile_ready(t2_tile_ready),
       .t2_tile_data(t2_tile_data),
       .t2_replay_valid(t2_replay_valid),
-      .t2_replay_slot(t2_replay_slot)
+      .t2_replay_slot(t2_replay_slot),
+      .budget_q(budgeted),
+      .cs_realloc_valid(cs_realloc_valid),
+      .cs_realloc_ready(cs_realloc_ready),
+      .cs_realloc_data(cs_realloc_data),
+      .realloc_left(realloc_left),
+      .realloc_lost(realloc_lost),
+      .realloc_taken(realloc_taken),
+      .park_unc(park_unc),
+      .list_unc(list_unc),
+      .realloc_cor(realloc_cor),
+      .queue_cor(rebuild_queue_cor)
   );
 
   wire event_queue_cor;
@@ -846,7 +875,10 @@ module ij2_cs (
       .spare_q(spare_q),
       .tile_unc(tile_unc),
       .block_unc(block_unc),
+      .park_unc(park_unc),
+      .list_unc(list_unc),
       .replay_unc(replay_unc),
+      .write_queue_unc(writer_queue_unc),
       .crc_lost_q(crc_lost_q),
       .body_err_q(body_err_q),
       .desc_bad_q(desc_bad_q),
@@ -869,10 +901,10 @@ module ij2_cs (
   );
 
   // gather queue errors
-  wire queue_cor = event_queue_cor | writer_queue_cor | reader_queue_cor;
+  wire queue_cor = event_queue_cor | writer_queue_cor | reader_queue_cor | rebuild_queue_cor;
 
   assign cor = {{(IJ2_NCOR - IJ2_COR_VOTE - 1) {1'b0}},
-      state_cor | wr_state_cor | tile_cor | block_cor,
+      state_cor | wr_state_cor | tile_cor | block_cor | realloc_cor,
       {(IJ2_COR_VOTE - IJ2_COR_T2 - 1) {1'b0}}, crc_ram_cor | replay_cor | queue_cor, {IJ2_COR_T2{1'b0}}};
 
   // Fields and status this unit leaves unused, gathered for the linter.
@@ -884,7 +916,7 @@ module ij2_cs (
     seg_left[31:4]
   };
 
-  // The unit has no action yet for an uncorrectable queue word, which is passed on as read.
-  wire unused_queue_unc = &{1'b0, event_queue_unc, writer_queue_unc, reader_queue_unc};
+  // An uncorrectable event queue word is logged as read.
+  wire unused_queue_unc = &{1'b0, event_queue_unc, reader_queue_unc};
 
 endmodule

@@ -18,7 +18,10 @@ module ij2_cs_event (
     // faults
     input wire tile_unc,
     input wire block_unc,
+    input wire park_unc,
+    input wire list_unc,
     input wire replay_unc,
+    input wire write_queue_unc,
     input wire crc_lost_q,
     input wire body_err_q,
     input wire desc_bad_q,
@@ -60,10 +63,10 @@ module ij2_cs_event (
     if (!rst_n) begin
       vote_unc_q <= 1'b0;
     end else begin
-      vote_unc_q <= tile_unc || block_unc;
+      vote_unc_q <= tile_unc || block_unc || park_unc || list_unc;
     end
   end
-  assign vote_unc_log = (tile_unc || block_unc) && !vote_unc_q;
+  assign vote_unc_log = (tile_unc || block_unc || park_unc || list_unc) && !vote_unc_q;
 
   // log failures and write errors
   always @(*) begin
@@ -84,11 +87,12 @@ module ij2_cs_event (
     if (vote_unc_log) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_CS_VOTE_UNC;
-      ev_in_data[IJ2_EV_DETAIL_LSB+:2] = {block_unc, tile_unc};
-    end else if (replay_unc) begin
+      ev_in_data[IJ2_EV_DETAIL_LSB+:4] = {list_unc, park_unc, block_unc, tile_unc};
+    end else if (replay_unc || write_queue_unc) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_BLK_LSB+:K_W] = {K_W{1'b0}};
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_REPLAY_UNC;
+      ev_in_data[IJ2_EV_DETAIL_LSB] = write_queue_unc;
     end else if (state_q == S_BODY_CHECK && crc_lost_q) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_RES_LSB+:3] = pkt_res_q;

@@ -57,17 +57,62 @@ module ij2_cs_rebuild (
     input wire t2_tile_ready,
     output wire [IJ2_TMSG_W-1:0] t2_tile_data,
     output wire t2_replay_valid,
-    output wire [7:0] t2_replay_slot
+    output wire [7:0] t2_replay_slot,
+
+    // reallocation of a budgeted tile
+    input wire budget_q,
+    output wire cs_realloc_valid,
+    input wire cs_realloc_ready,
+    output wire [IJ2_DESC_W-1:0] cs_realloc_data,
+    output wire realloc_left,
+    output wire realloc_lost,
+    output wire realloc_taken,
+    output wire park_unc,
+    output wire list_unc,
+    output wire realloc_cor,
+    output wire queue_cor
 );
 
   `include "ij2_cs_states.vh"
 
   localparam K_W = IJ2_DESC_BLK_W;
 
+  localparam LIST_DEPTH = 4;
+  localparam LIST_W = 3 + 2 + K_W;
+  localparam PARK_DEPTH = 16;
+  localparam COUNT_W = 3;
+
   reg reemit_go_q;
   reg [IJ2_DESC_W-1:0] zero_desc;
+  reg [IJ2_DESC_W-1:0] realloc_desc;
   wire replay_emit;
   wire tile_open;
+
+  wire list_in_valid;
+  wire list_in_ready;
+  wire list_out_valid;
+  wire list_out_ready;
+  wire [LIST_W-1:0] list_out_data;
+  wire [$clog2(LIST_DEPTH):0] list_count;
+  wire list_cor;
+
+  wire park_mode;
+  wire same_tile;
+  wire park_in_valid;
+  wire park_in_ready;
+  wire park_out_valid;
+  wire park_out_ready;
+  wire [IJ2_TMSG_W-1:0] park_out_data;
+  wire [$clog2(PARK_DEPTH):0] park_count;
+  wire park_cor;
+  wire park_release;
+
+  wire pcrd_emit;
+  wire realloc_emit;
+  wire realloc_drop;
+  wire realloc_sent;
+  reg [COUNT_W:0] realloc_d;
+  wire [COUNT_W:0] realloc_state;
 
   // Rebuild in the spare area: a tile-part whose data burst or Psot write failed twice, or whose
   // read-back failed twice, is staged again from a replay of the tile by tier-2.
@@ -117,7 +162,7 @@ module ij2_cs_rebuild (
       if (state_q == S_DRAIN) begin
         reemit_go_q <= realloc_q && !(tp_lost_q && !spare_q);
       end
-      if (state_q == S_REPLAY) begin
+      if (state_q == S_REPLAY || realloc_taken) begin
         spare_q <= spare_q || !reemit_go_q;
         reemit_q <= reemit_q || reemit_go_q;
         zero_prefix_q <= 1'b0;
@@ -127,7 +172,7 @@ module ij2_cs_rebuild (
       end
 
       // note a block given zero passes
-      if (state_q == S_REPLAY) begin
+      if (state_q == S_REPLAY || realloc_taken) begin
         realloc_q <= 1'b0;
       end else if (state_q == S_ZERO_WAIT && zero_done_q) begin
         realloc_q <= 1'b1;
@@ -147,7 +192,7 @@ module ij2_cs_rebuild (
 
   // Emit messages wait while a tile is open, so that tier-2 is free for its replay.
   assign replay_emit = (state_q == S_REPLAY);
-  assign t2_replay_valid = replay_emit;
+  assign t2_replay_valid = replay_emit || realloc_emit;
   assign t2_replay_slot = tile_q[IJ2_TMSG_SLOT_LSB+:8];
 
   // zero-pass request, named by the tile and block in case the record was unreadable
@@ -163,15 +208,122 @@ module ij2_cs_rebuild (
     zero_desc[IJ2_DESC_SB_LSB+:2] = fail_sb;
   end
   assign cs_zero_data = zero_desc;
+
+  // List the zero-pass blocks of a budgeted tile. The requests wait until the tile-part is
+  // drained, because rate control rewrites the records that tier-2 is still reading.
+  assign list_in_valid = (state_q == S_ZERO_WAIT) && zero_done_q && budget_q;
+
+  ij2_fifo #(
+      .WIDTH(LIST_W),
+      .DEPTH(LIST_DEPTH)
+  ) u_list_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(list_in_valid),
+      .in_ready(list_in_ready),
+      .in_data({fail_res, fail_sb, body_k_q}),
+      .out_valid(list_out_valid),
+      .out_ready(list_out_ready),
+      .out_data(list_out_data),
+      .count(list_count),
+      .err_cor(list_cor),
+      .err_unc(list_unc)
+  );
+
+  // request one reallocation per listed block, or drop the list when it overflowed
+  assign realloc_left = list_out_valid;
+  assign cs_realloc_valid = (state_q == S_REALLOC_REQ) && list_out_valid && !realloc_lost;
+  assign list_out_ready = (state_q == S_REALLOC_REQ) && (realloc_lost || cs_realloc_ready);
+  assign realloc_sent = cs_realloc_valid && cs_realloc_ready;
+
+  always @(*) begin
+    realloc_desc = {IJ2_DESC_W{1'b0}};
+    realloc_desc[IJ2_DESC_BANK_LSB] = tile_q[IJ2_TMSG_BANK_LSB];
+    realloc_desc[IJ2_DESC_BAND_LSB+:2] = tile_q[IJ2_TMSG_BAND_LSB+:2];
+    realloc_desc[IJ2_DESC_TILE_LSB+:IJ2_TILE_W] = tile_q[IJ2_TMSG_TILE_LSB+:IJ2_TILE_W];
+    realloc_desc[IJ2_DESC_SLOT_LSB+:IJ2_DESC_SLOT_W] = tile_q[IJ2_TMSG_SLOT_LSB+:8];
+    realloc_desc[IJ2_DESC_BLK_LSB+:K_W] = list_out_data[K_W-1:0];
+    realloc_desc[IJ2_DESC_SB_LSB+:2] = list_out_data[K_W+:2];
+    realloc_desc[IJ2_DESC_RES_LSB+:3] = list_out_data[K_W+2+:3];
+  end
+  assign cs_realloc_data = realloc_desc;
+
+  // Every request brings one EMIT message of the tile. Only the last one carries the allocation
+  // without every listed block, so the earlier ones are taken and dropped.
+  assign pcrd_emit = pcrd_tile_valid && (pcrd_tile_data[IJ2_TMSG_MODE_LSB] == IJ2_TMSG_EMIT);
+  assign same_tile = (pcrd_tile_data[IJ2_TMSG_NBLK_LSB-1:0] == tile_q[IJ2_TMSG_NBLK_LSB-1:0]);
+  assign realloc_drop = pcrd_emit && same_tile && (
+      ((state_q == S_REALLOC_REQ) && (realloc_state[COUNT_W-1:0] != 3'd0)) ||
+      ((state_q == S_REALLOC_WAIT) && (realloc_state[COUNT_W-1:0] > 3'd1)));
+  assign realloc_emit = (state_q == S_REALLOC_WAIT) && pcrd_emit && same_tile &&
+      (realloc_state[COUNT_W-1:0] == 3'd1);
+  assign realloc_taken = realloc_emit && t2_tile_ready;
+
+  // count requests in flight and note a list that overflowed
+  always @(*) begin
+    realloc_d = realloc_state;
+    if (realloc_sent && !(realloc_drop || realloc_taken)) begin
+      realloc_d[COUNT_W-1:0] = realloc_state[COUNT_W-1:0] + 3'd1;
+    end else if (!realloc_sent && (realloc_drop || realloc_taken)) begin
+      realloc_d[COUNT_W-1:0] = realloc_state[COUNT_W-1:0] - 3'd1;
+    end
+    if (list_in_valid && !list_in_ready) begin
+      realloc_d[COUNT_W] = 1'b1;
+    end else if (state_q == S_REPLAY) begin
+      realloc_d[COUNT_W] = 1'b0;
+    end
+  end
+
+  ij2_vote_bit #(
+      .WIDTH(COUNT_W + 1)
+  ) u_realloc_vote (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d(realloc_d),
+      .q(realloc_state),
+      .err(realloc_cor)
+  );
+  assign realloc_lost = realloc_state[COUNT_W];
+
+  // Park the emit messages of later tiles while rate control allocates this one again, because
+  // they come first and would otherwise hold the reallocation back for good.
+  assign park_mode = (state_q == S_REALLOC_REQ) || (state_q == S_REALLOC_WAIT);
+  assign park_in_valid = park_mode && pcrd_emit && !same_tile;
+
+  ij2_fifo #(
+      .WIDTH(IJ2_TMSG_W),
+      .DEPTH(PARK_DEPTH)
+  ) u_park_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(park_in_valid),
+      .in_ready(park_in_ready),
+      .in_data(pcrd_tile_data),
+      .out_valid(park_out_valid),
+      .out_ready(park_out_ready),
+      .out_data(park_out_data),
+      .count(park_count),
+      .err_cor(park_cor),
+      .err_unc(park_unc)
+  );
+
+  // Parked messages go to tier-2 first once the tile is closed.
   assign tile_open = (state_q != S_IDLE) || spare_q || reemit_q;
-  assign t2_tile_valid = replay_emit ||
-      (pcrd_tile_valid && !(tile_open && pcrd_tile_data[IJ2_TMSG_MODE_LSB] == IJ2_TMSG_EMIT));
-  assign t2_tile_data = replay_emit ?
-      {IJ2_TMSG_EMIT, tile_q[IJ2_TMSG_MODE_LSB-1:0]} : pcrd_tile_data;
-  assign pcrd_tile_ready = t2_tile_ready && !replay_emit &&
-      !(tile_open && pcrd_tile_data[IJ2_TMSG_MODE_LSB] == IJ2_TMSG_EMIT);
+  assign park_release = !tile_open && park_out_valid;
+  assign park_out_ready = park_release && t2_tile_ready;
+
+  assign t2_tile_valid = replay_emit || park_release || realloc_emit ||
+      (pcrd_tile_valid && !(tile_open && pcrd_emit));
+  assign t2_tile_data = replay_emit ? {IJ2_TMSG_EMIT, tile_q[IJ2_TMSG_MODE_LSB-1:0]} :
+      park_release ? park_out_data : pcrd_tile_data;
+  assign pcrd_tile_ready = !replay_emit && !park_release && (
+      (t2_tile_ready && !(tile_open && pcrd_emit)) ||
+      (t2_tile_ready && realloc_emit) || realloc_drop ||
+      (park_in_valid && park_in_ready));
+
+  assign queue_cor = list_cor | park_cor;
 
   // Configuration fields this block leaves unused, gathered for the linter.
-  wire unused_inputs = &{1'b0, cfg_glb};
+  wire unused_inputs = &{1'b0, cfg_glb, list_count, park_count};
 
 endmodule

@@ -62,6 +62,10 @@ module ij2_cs_seq (
     input wire tp_lost_q,
     input wire realloc_q,
     input wire reemit_q,
+    input wire budget_q,
+    input wire realloc_left,
+    input wire realloc_lost,
+    input wire realloc_taken,
     input wire rebuild_go_q,
     input wire t2_tile_ready
 );
@@ -201,7 +205,26 @@ module ij2_cs_seq (
       S_DRAIN: begin
         if (wq_count == 0 && !wr_in_burst && !wr_aw_pending && wr_out == 6'd0 &&
             wr_replay_idle) begin
-          state_d = ((tp_lost_q && !spare_q) || realloc_q) ? S_REPLAY : S_PATCH;
+          if (realloc_q && budget_q) begin
+            state_d = S_REALLOC_REQ;
+          end else if ((tp_lost_q && !spare_q) || realloc_q) begin
+            state_d = S_REPLAY;
+          end else begin
+            state_d = S_PATCH;
+          end
+        end
+      end
+
+      // Without a usable list of zero-pass blocks the tile is replayed from its first allocation,
+      // which only shrinks and so stays within its budgets.
+      S_REALLOC_REQ: begin
+        if (!realloc_left) begin
+          state_d = realloc_lost ? S_REPLAY : S_REALLOC_WAIT;
+        end
+      end
+      S_REALLOC_WAIT: begin
+        if (realloc_taken) begin
+          state_d = S_IDLE;
         end
       end
       S_PATCH: begin

@@ -168,6 +168,9 @@ module ij2_top (
   wire cs_zero_valid;
   wire cs_zero_ready;
   wire [IJ2_DESC_W-1:0] cs_zero_data;
+  wire cs_realloc_valid;
+  wire cs_realloc_ready;
+  wire [IJ2_DESC_W-1:0] cs_realloc_data;
   wire pcrd_zero_done;
   wire t2_replay_valid;
   wire [7:0] t2_replay_slot;
@@ -430,9 +433,9 @@ module ij2_top (
       .cs_zero_ready(cs_zero_ready),
       .cs_zero_data(cs_zero_data),
       .pcrd_zero_done(pcrd_zero_done),
-      .cs_realloc_valid(1'b0),
-      .cs_realloc_ready(),
-      .cs_realloc_data({IJ2_DESC_W{1'b0}}),
+      .cs_realloc_valid(cs_realloc_valid),
+      .cs_realloc_ready(cs_realloc_ready),
+      .cs_realloc_data(cs_realloc_data),
       .pcrd_tile_valid(pcrd_tile_valid),
       .pcrd_tile_ready(pcrd_tile_ready),
       .pcrd_tile_data(pcrd_tile_data),
@@ -537,6 +540,9 @@ module ij2_top (
       .pcrd_zero_done(pcrd_zero_done),
       .t2_replay_valid(t2_replay_valid),
       .t2_replay_slot(t2_replay_slot),
+      .cs_realloc_valid(cs_realloc_valid),
+      .cs_realloc_ready(cs_realloc_ready),
+      .cs_realloc_data(cs_realloc_data),
       .mem_ar_valid(cl_ar_valid[IJ2_CL_CS]),
       .mem_ar_ready(cl_ar_ready[IJ2_CL_CS]),
       .mem_ar_addr(cl_ar_addr[IJ2_CL_CS*IJ2_ADDR_W+:IJ2_ADDR_W]),

@@ -151,10 +151,33 @@ The unit remembers the last block it sent for re-encoding in the tile-part. A se
 that block, or a descriptor that cannot be read, is logged as REENCODE_FAIL, and the block is
 given zero passes. The unit asks ij2_pcrd on ``cs_zero`` to rewrite the block's record with zero
 passes, waits for ``pcrd_zero_done`` and takes the rest of the tile's tokens as usual. Once the
-tile-part is drained, ij2_t2 codes the tile again from the records, as for a rebuild, and the unit
-stages it in the tile-part area again. The tile only shrinks, so every layer stays within its
-budget, and a padded tile is sized again by ij2_t2. No REBUILD is logged for this second emission.
-In it a second failure of any block is sent as read, so a tile is emitted again at most once.
+tile-part is drained, the tile is emitted a second time and staged in the tile-part area again.
+No REBUILD is logged for this second emission. In it a second failure of any block is sent as
+read, so a tile is emitted again at most once.
+
+A lossless tile (``LAYER_RATE[0]`` of its bank is 0) is coded again from its records, because the
+zero-pass rewrite has already updated them. The unit sends the tile's own message to ij2_t2 as a
+replay, as for a rebuild.
+
+A budgeted tile is allocated again, so that the bytes the block leaves free go to the other
+blocks. The unit keeps the resolution, subband and number of every block of the tile that got
+zero passes in a four-entry list. Once the tile-part is drained it sends one request per listed
+block on ``cs_realloc``, named by the tile's bank, band, tile, slot and the block's fields. The
+requests wait for the drain because rate control rewrites the records that ij2_t2 reads while it
+codes the first emission. Every request makes ij2_pcrd allocate the tile once more and send one
+EMIT message for it. Only the last of these allocations leaves every listed block empty, so the
+unit takes and drops the earlier messages and passes the last one to ij2_t2, marked as a replay
+of the tile's slot. A tile with more than four zero-pass blocks overflows the list, so no request
+is sent and the tile is coded again from its first allocation, as a lossless tile is. That
+allocation only shrinks, so every layer still stays within its budget.
+
+Rate control sends the EMIT messages of tiles whose jobs were queued ahead of the request before
+the new one. While the unit sends its requests and waits for the message, it therefore takes
+the EMIT messages of other tiles into a 16-entry park queue, so rate control is never held on
+them. Once the tile's slot is freed, the parked messages go to ij2_t2 first, in the order they
+came, ahead of any new message from ij2_pcrd. Sizing messages pass at all times. The park queue
+covers every tile that rate control can hold ahead of the request (its 16-entry job queue, the
+hull builder and the allocator) only while the slot count is 17 or less.
 
 Rebuild in the spare area
 -------------------------
@@ -211,7 +234,8 @@ copied piece fails its CRC      event CRC_MISMATCH (block ``k``); the block is r
 codeword read error             event CW_RERR (block ``k``); as for a CRC mismatch
 second failure of a block       event REENCODE_FAIL (block ``k``) after the CRC_MISMATCH or CW_RERR,
                                 detail 1 when the descriptor read failed; the block gets zero
-                                passes and the tile is emitted again
+                                passes, a budgeted tile is allocated again, and the tile is
+                                emitted again
 Psot write error                event TP_WERR with detail 1; ``Psot`` is written once more, and a
                                 second failure logs TP_WERR with detail 3 and starts a rebuild
 tile-part data write error      event TP_WERR with detail 0; the burst is written once more from its
@@ -224,11 +248,14 @@ read-back error on a beat       event READBACK_ERR with detail 0; before any byt
 rebuilt tile-part resumes       event REBUILD with the detail of the table above
 uncorrectable prefix CRC        event CS_CRC_UNC (block ``k``); the piece is copied without its CRC
                                 check, and the CRC computed over it is stored for the next piece
+uncorrectable word of the write event REPLAY_UNC with detail 1; the beat is written as read and the
+or strobe queue, the replay     tile-part is rebuilt in the spare area, as for a replay RAM error
+queue or the replay slot queue
+uncorrectable word of the park  event CS_VOTE_UNC with detail bit 2 (park queue) or 3 (zero-pass
+queue or the zero-pass list     list); the word is used as read
 =============================== ====================================================================
 
-A budgeted tile is not allocated again when a block gets zero passes, so the bytes the block
-leaves free are not used by other blocks. Events that meet a full four-entry event queue are
-counted in ``ev_lost_q`` and dropped.
+Events that meet a full four-entry event queue are counted in ``ev_lost_q`` and dropped.
 
 Protection
 ----------
@@ -247,8 +274,17 @@ replay state       3 bits       as the sequencer state, in ij2_cs_wr
 tile message       47 bits      three copies voted by word with scrub (ij2_vote_word). No majority
                                 logs CS_VOTE_UNC (detail bit 0)
 block number       11 bits      as the tile message (detail bit 1)
-read and write     32 beats     none
-queues
+reallocation count 4 bits       requests in flight and the list overflow flag, voted bit by bit
+write, strobe,     SECDED words an uncorrectable word rebuilds the tile-part (REPLAY_UNC, detail 1)
+replay and replay
+slot queues
+park queue and     SECDED words an uncorrectable word is logged (CS_VOTE_UNC, detail bit 2 or 3) and
+zero-pass list                  used as read. A damaged parked message or list entry can make the
+                                wrong tile coded or the wrong block emptied, so this is a remaining
+                                weakness
+read queue         SECDED words an uncorrectable word is passed on as read without an event. A damaged
+                                codeword beat fails the piece's CRC and is re-encoded, but a damaged
+                                read-back beat leaves the unit as read
 ================== ============ ===================================================================
 
 Verification

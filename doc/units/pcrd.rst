@@ -121,8 +121,7 @@ lossless bank is taken and dropped, because the zero-pass rewrite already update
 
 The EMIT message of the tile allocated again follows the messages of every tile queued before the
 request. ij2_cs must therefore take it as the tile's second emission in place of its own replay
-from the records, and must let the emit messages of later tiles through before that one. At the
-top level ``cs_realloc_valid`` is tied low until ij2_cs drives it.
+from the records, and must let the emit messages of later tiles through before that one.
 
 Hull building
 -------------

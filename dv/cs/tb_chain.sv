@@ -50,6 +50,9 @@ module tb_chain;
   logic cs_zero_valid;
   logic cs_zero_ready;
   logic [IJ2_DESC_W-1:0] cs_zero_data;
+  logic cs_realloc_valid;
+  logic cs_realloc_ready;
+  logic [IJ2_DESC_W-1:0] cs_realloc_data;
   logic pcrd_zero_done;
   logic t2_replay_valid;
   logic [7:0] t2_replay_slot;
@@ -115,9 +118,9 @@ module tb_chain;
       .cs_zero_ready(cs_zero_ready),
       .cs_zero_data(cs_zero_data),
       .pcrd_zero_done(pcrd_zero_done),
-      .cs_realloc_valid(1'b0),
-      .cs_realloc_ready(),
-      .cs_realloc_data('0),
+      .cs_realloc_valid(cs_realloc_valid),
+      .cs_realloc_ready(cs_realloc_ready),
+      .cs_realloc_data(cs_realloc_data),
       .pcrd_tile_valid(pcrd_tile_valid),
       .pcrd_tile_ready(pcrd_tile_ready),
       .pcrd_tile_data(pcrd_tile_data),
@@ -222,6 +225,9 @@ module tb_chain;
       .pcrd_zero_done(pcrd_zero_done),
       .t2_replay_valid(t2_replay_valid),
       .t2_replay_slot(t2_replay_slot),
+      .cs_realloc_valid(cs_realloc_valid),
+      .cs_realloc_ready(cs_realloc_ready),
+      .cs_realloc_data(cs_realloc_data),
       .mem_ar_valid(ar_valid[2]),
       .mem_ar_ready(ar_ready[2]),
       .mem_ar_addr(ar_addr[2]),

@@ -36,6 +36,8 @@ localparam [IJ2_CS_STATE_W-1:0] S_FAIL_LOG = 6'd32;
 localparam [IJ2_CS_STATE_W-1:0] S_REPLAY = 6'd33;
 localparam [IJ2_CS_STATE_W-1:0] S_ZERO_REQ = 6'd34;
 localparam [IJ2_CS_STATE_W-1:0] S_ZERO_WAIT = 6'd35;
+localparam [IJ2_CS_STATE_W-1:0] S_REALLOC_REQ = 6'd36;
+localparam [IJ2_CS_STATE_W-1:0] S_REALLOC_WAIT = 6'd37;
 
 // token payload fields read by this unit
 localparam TS_SIZE_LSB = 48;
