@@ -248,7 +248,7 @@ code name             meaning
                       (detail in ``doc/units/t2.rst``)
 0x21 T2_VOTE          tier-2 voter without majority, tile closed with empty packets
 0x22 T2_UNC           uncorrectable tier-2 memory error, tile closed with empty packets; detail
-                      0 node RAM, 1 packet buffer, 2 pass-length RAM
+                      0 node RAM, 1 packet buffer, 2 pass-length RAM, 3 queue word
 0x23 T2_STATE         voted tier-2 packet bounds, subband geometry or closing record without
                       majority, tile closed with empty packets; detail 0 bounds or geometry, 1
                       closing record
@@ -259,8 +259,10 @@ code name             meaning
 0x28 REENCODE_FAIL    second failure of a block, block given zero passes, tile reallocated
 0x29 REBUILD          tile-part rebuilt in the spare area
 0x2A CS_CRC_UNC       uncorrectable prefix CRC in the codestream unit, piece sent unchecked
-0x2B REPLAY_UNC       uncorrectable beat of a replayed tile-part burst, tile-part rebuilt
-0x2C CS_VOTE_UNC      codestream unit's tile message or block number without a majority
+0x2B REPLAY_UNC       uncorrectable beat of a replayed tile-part burst (detail 0) or write queue
+                      word (detail 1), tile-part rebuilt
+0x2C CS_VOTE_UNC      codestream unit's tile message or block number without a majority, or an
+                      uncorrectable parked tile message or zero-pass list entry
 0x30 VOTE_UNC         voted register without majority
 0x31 QUEUE_UNC        uncorrectable word taken from a tier-1 engine's queue, job retried
 ==== ================ ===================================================================

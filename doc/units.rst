@@ -191,7 +191,12 @@ queue                                      to, released from then on, is flagged
                                            with zero passes, each logged (CST_VOTE)
 uncorrectable word of an event queue       the entry is logged as read, and the codestream does not
                                            depend on it
-uncorrectable word of any other queue      none yet: the word is passed on as read without an event
+uncorrectable word of a tier-2 token,      the tile closes from the current packet as for a tier-2 RAM
+header item or record tag queue            error (T2_UNC, detail 3)
+uncorrectable word of a write queue of the the burst is written as read and the tile-part is rebuilt in
+codestream unit                            the spare area (REPLAY_UNC, detail 1)
+uncorrectable word of any other queue      the word is passed on as read. The small queues of the pixel
+                                           input log PIX_UNC, the others log nothing
 ========================================== =============================================================
 
 A rebuilt tile-part resumes output at the byte offset already reached, once the CRC-32 of its
@@ -200,7 +205,9 @@ sent as zero bytes of its recorded length and lies inside the prefix already sen
 unchanged, so output resumes at the same offset without the CRC match and the event is logged. The
 output therefore never waits on a match that cannot come.
 
-Every action of the table is built except the last row, which covers the queues of the pixel
-input, rate control, tier-2 and the codestream unit. Their ``err_unc``
-pulses reach the top of each unit and stop there. A budgeted tile whose block gets zero passes after a second
-failure is coded again within its budget, but its layers are not allocated again.
+The last row of the table is a remaining weakness. It covers the row, W burst, tracking and row
+message queues of the pixel input, the rate-control queues other than the pass-record queue, the
+locate and event queues of tier-2, and the read queue, park queue and zero-pass list of the
+codestream unit. A damaged word of tier-2's locate queue only changes the fields of an event. A
+damaged codeword beat in the codestream unit's read queue fails its piece's CRC and is re-encoded,
+but a damaged read-back beat, parked tile message or zero-pass list entry is used as read.

@@ -329,6 +329,7 @@ module ij2_t2 (
 
   wire rec_queue_cor;
   wire rec_queue_unc;
+  wire items_queue_unc;
 
   ij2_t2_rec u_rec (
       .clk(clk),
@@ -502,15 +503,20 @@ module ij2_t2 (
   // A geometry entry without majority closes the tile like a lost sequencer state
   assign table_unc = state_unc | (geom_vote_unc & vote_live);
 
+  // A damaged queue word closes the tile like a tier-2 RAM error. The token queue's word has
+  // already left when the error is known, and the rewind of the packet voids it.
+  wire queue_fault = (items_queue_unc | rec_queue_unc | hdr_queue_unc) & vote_live;
+
   // faults that close the tile, and the cause of one that starts in this cycle
-  assign fault_close = (vote_unc && vote_live) || table_unc ||
+  assign fault_close = (vote_unc && vote_live) || table_unc || queue_fault ||
       (state_q == S_P_FETCH && rec_done && (any_err_q || (rec_valid && rec_err))) ||
       (state_q == S_K_SEGLB && seg_err) ||
       ((state_q == S_K_WAIT || state_q == S_W_WAIT) && node_rd_valid && ram_unc) ||
       (state_q == S_K_SEGW && seg_rd_valid && seg_unc) ||
       ((state_q == S_B_WAIT || state_q == S_B_RD) && node_rd_valid && node_unc);
   assign close_cause = table_unc ? IJ2_EVC_T2_STATE : ((vote_unc && vote_live) ? IJ2_EVC_T2_VOTE :
-      ((state_q == S_P_FETCH || state_q == S_K_SEGLB) ? IJ2_EVC_T2_MERR : IJ2_EVC_T2_UNC));
+      ((!queue_fault && (state_q == S_P_FETCH || state_q == S_K_SEGLB)) ? IJ2_EVC_T2_MERR :
+      IJ2_EVC_T2_UNC));
 
   ij2_t2_seq u_seq (
       .clk(clk),
@@ -885,7 +891,6 @@ module ij2_t2 (
   );
 
   wire items_queue_cor;
-  wire items_queue_unc;
 
   // header items, marker bytes and tokens
   ij2_t2_items #(
@@ -986,8 +991,9 @@ module ij2_t2 (
       .res(res_q),
       .sb(sb_q),
       .k(k_q),
-      .ram_fault(ram_unc && state_checks_ram && !closed_q),
-      .ram_detail((seg_rd_valid & seg_unc) ? 2'd2 : ((ent_rd_valid & ent_unc) ? 2'd1 : 2'd0)),
+      .ram_fault(((ram_unc && state_checks_ram) || queue_fault) && !closed_q),
+      .ram_detail(queue_fault ? 2'd3 : ((seg_rd_valid & seg_unc) ? 2'd2 :
+          ((ent_rd_valid & ent_unc) ? 2'd1 : 2'd0))),
       .state_fault(table_unc && !closed_q),
       .state_detail(close_vote_unc),
       .vote_fault(vote_unc && vote_live && !vote_logged_q),
@@ -1027,8 +1033,7 @@ module ij2_t2 (
     geom_orient
   };
 
-  // The unit has no action yet for an uncorrectable queue word, which is passed on as read.
-  wire unused_queue_unc = &{1'b0, items_queue_unc, rec_queue_unc, hdr_queue_unc, locate_queue_unc,
-      event_queue_unc};
+  // A damaged word of the locate or event queue only changes an event, which is logged as read.
+  wire unused_queue_unc = &{1'b0, locate_queue_unc, event_queue_unc};
 
 endmodule

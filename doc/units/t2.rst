@@ -219,6 +219,11 @@ store or register                    module           protection    uncorrectabl
 node RAM (tag trees, leaf state)     ij2_t2           SECDED        T2_UNC, detail 0
 packet buffer                        ij2_t2           SECDED        T2_UNC, detail 1
 pass-length RAM                      ij2_t2_seg       SECDED        T2_UNC, detail 2
+token, header item and record tag    ij2_t2_items,    SECDED        T2_UNC, detail 3
+queues                               ij2_t2_hdr,
+                                     ij2_t2_rec
+locate and event queues              ij2_t2_locate,   SECDED        logged as read
+                                     ij2_t2_event
 tile message                         ij2_t2           word vote     T2_VOTE
 first and last block of the packet   ij2_t2_seq       word vote     T2_STATE, detail 0
 subband geometry of the tile         ij2_band_geom    word vote     T2_STATE, detail 0
@@ -263,6 +268,13 @@ closing-packet record write  event T2_MERR with detail 3, the tile goes on
 error
 pass-length word             as an uncorrectable node error, event T2_UNC with detail 2
 uncorrectable
+uncorrectable word of the    as an uncorrectable node error while a tile is being coded, event
+token, header item or record T2_UNC with detail 3. A token word has already gone to ij2_cs when
+tag queue                    its error is known, and the rewind of the packet voids a damaged
+                             PKT_START, HDR or BODY token. A damaged TILE_START or TILE_END token
+                             is not caught
+uncorrectable word of the    the event is logged with the word as read, because only the event
+locate or event queue        depends on it
 voted packet bounds or       the tile is closed from the current packet like a voter failure, and
 closing record without       the word is rewritten from its first copy, event T2_STATE. A broken
 majority                     tile field in the record makes later runs close at packet 0

@@ -67,6 +67,12 @@ STORES = [
     Store('prefix_crc', 'u_cs.*u_crc_ram', COR_BACK, CS_CRC_UNC, 'same', frame='layers'),
     Store('replay', 'u_cs.u_writer.u_replay_ram', COR_BACK, REPLAY_UNC, 'same', frame='burst_error',
           block_fields=False, codes=(TP_WERR, REBUILD)),
+    Store('t2_token_queue', 'u_t2.u_items.u_tok_fifo', COR_BACK, T2_UNC, 'closed', detail=3,
+          block_fields=False),
+    Store('t2_item_queue', 'u_t2.u_hdr.u_item_fifo', COR_BACK, T2_UNC, 'closed', detail=3,
+          block_fields=False),
+    Store('cs_write_queue', 'u_cs.u_writer.u_write_fifo', COR_BACK, REPLAY_UNC, 'same', detail=1,
+          block_fields=False, codes=(REBUILD,)),
 ]
 
 
