@@ -307,7 +307,10 @@ clears the error. The testbench stands in for the dispatcher. It checks that eve
 the descriptor it placed in the block record and names the tile's slot, repairs the byte or clears
 the read error after 20 to 300 cycles unless the byte is stuck, and pulses ``disp_reenc_done``. It
 also stands in for ij2_pcrd, whose zero-pass request must name the block of the last REENCODE_FAIL,
-and for ij2_t2, whose replay request must carry the tile's own message. The testbench compares every
+and for ij2_t2, whose replay request must carry the tile's own message. For a budgeted tile
+(a single padded layer, so ``LAYER_RATE[0]`` is set) the testbench takes one reallocation request
+per zero-pass block, which must name the block, tile and slot, then sends the tile's emit message
+once per request and checks that only the last one reaches ij2_t2 (seed 7). The testbench compares every
 output byte, ``tdest``, the events of each tile, the freed slots and the EOC pulses, under 30 %
 output backpressure. It resets the unit once while a tile-part is leaving and sends that tile again.
 The second run starts the unit from a random state. In the third run the descriptor of two failing

@@ -44,6 +44,9 @@ module tb_cs;
   logic cs_zero_ready = 1'b0;
   logic [IJ2_DESC_W-1:0] cs_zero_data;
   logic pcrd_zero_done = 1'b0;
+  logic cs_realloc_valid;
+  logic cs_realloc_ready = 1'b0;
+  logic [IJ2_DESC_W-1:0] cs_realloc_data;
   logic t2_replay_valid;
   logic [7:0] t2_replay_slot;
   logic mem_ar_valid;
@@ -110,6 +113,7 @@ module tb_cs;
   int packet_res = 0;
   int failed_block = -1;
   int zero_requests = 0;
+  int tile_zero_blocks[$];
   bit replay_allowed = 1'b0;
   logic [IJ2_TMSG_W-1:0] tile_message;
   int body_res[int];
@@ -338,6 +342,7 @@ module tb_cs;
         // let the REENCODE_FAIL event ahead of the request leave its queue
         repeat ($urandom_range(3, 8)) @(negedge clk);
         zero_requests++;
+        tile_zero_blocks.push_back(int'(cs_zero_data[IJ2_DESC_BLK_LSB+:11]));
         check(cs_zero_data[IJ2_DESC_BLK_LSB+:11] == 11'(failed_block) &&
               cs_zero_data[IJ2_DESC_SLOT_LSB+:8] == dut.tile_q[IJ2_TMSG_SLOT_LSB+:8],
               $sformatf("zero passes asked for block %0d in slot %0d, block %0d failed",
@@ -353,6 +358,36 @@ module tb_cs;
       end
     end
   end
+
+  // Stand in for the rate unit on a budgeted tile: take one request per zero-pass block, then
+  // send the tile's emit message once per request. Only the last may reach tier-2.
+  task automatic realloc_tile();
+    foreach (tile_zero_blocks[index]) begin
+      while (!cs_realloc_valid) @(negedge clk);
+      check(cs_realloc_data[IJ2_DESC_BLK_LSB+:11] == 11'(tile_zero_blocks[index]) &&
+            cs_realloc_data[IJ2_DESC_SLOT_LSB+:8] == tile_message[IJ2_TMSG_SLOT_LSB+:8] &&
+            cs_realloc_data[IJ2_DESC_TILE_LSB+:IJ2_TILE_W] ==
+            tile_message[IJ2_TMSG_TILE_LSB+:IJ2_TILE_W],
+            $sformatf("reallocation asked for block %0d, block %0d got zero passes",
+                      cs_realloc_data[IJ2_DESC_BLK_LSB+:11], tile_zero_blocks[index]));
+      cs_realloc_ready = 1'b1;
+      @(negedge clk);
+      cs_realloc_ready = 1'b0;
+      $display("tb_cs: tile allocated again without block %0d", tile_zero_blocks[index]);
+    end
+    repeat ($urandom_range(20, 200)) @(negedge clk);
+    check(!cs_realloc_valid, "one reallocation per zero-pass block");
+    pcrd_tile_data = tile_message;
+    for (int index = 1; index < tile_zero_blocks.size(); index++) begin
+      pcrd_tile_valid = 1'b1;
+      #(CLK_HALF / 2.0);
+      check(pcrd_tile_ready && !t2_tile_valid, "an earlier emit message of the tile is dropped");
+      @(negedge clk);
+      pcrd_tile_valid = 1'b0;
+      repeat ($urandom_range(0, 20)) @(negedge clk);
+    end
+    pcrd_tile_valid = 1'b1;
+  endtask
 
   task automatic send_token(logic [2:0] kind, logic [IJ2_TK_PAYLOAD_W-1:0] payload);
     bit taken;
@@ -486,6 +521,8 @@ module tb_cs;
       end else if (line.substr(0, 5) == "replay") begin
         // stand in for tier-2: take the replay of the tile, whose tokens follow
         replay_allowed = 1'b1;
+        if (cfg_frame[tile_message[IJ2_TMSG_BANK_LSB]*IJ2_CFG_W+IJ2_CFG_RATE_LSB+:16] != 16'd0)
+          realloc_tile();
         while (!t2_tile_valid) @(negedge clk);
         check(t2_tile_data == tile_message && t2_replay_valid &&
               t2_replay_slot == tile_message[IJ2_TMSG_SLOT_LSB+:8],
@@ -493,7 +530,9 @@ module tb_cs;
         t2_tile_ready = 1'b1;
         @(negedge clk);
         t2_tile_ready = 1'b0;
+        pcrd_tile_valid = 1'b0;
         replay_allowed = 1'b0;
+        tile_zero_blocks.delete();
         $display("tb_cs: tile sent again without block %0d", failed_block);
       end else if (line.substr(0, 6) == "psoterr") begin
         psot_fault = 1'b1;

@@ -455,23 +455,27 @@ def plans(top):
         plan.add('end')
         return plan
 
-    def plan_second_failure_budgeted(work):
+    def plan_second_failure_budgeted(work, name, seed, blocks):
         """As reencode_second_failure, on 9/7 with two layers whose budgets bind: the tile is
-        allocated again without block 5, so the model's allocation without that block is expected."""
+        allocated again without the failing blocks, so the model's allocation without them is
+        expected. With two blocks the first new allocation still holds the second block and must
+        be dropped."""
         from plans_rate import rated_settings
-        plan = start('reencode_second_failure_budgeted', True, 106)
+        plan = start(name, True, seed)
         options = dict(wavelet='97', layers=2, rates=(160, 480))
         settings = rated_settings(WIDTH, HEIGHT, **options)
         plan.program(settings)
         _, image = top.case_image('texture', WIDTH, HEIGHT, 15)
-        low, high = Areas(top.SLOT_BASE, 0).codeword(BLOCK)
-        plan.add(f'mem_error read {low:08x} {high:08x} slverr {ID_CS}')
-        lost = rated_settings(WIDTH, HEIGHT, zero_blocks=((0, BLOCK),), **options)
+        for block in blocks:
+            low, high = Areas(top.SLOT_BASE, 0).codeword(block)
+            plan.add(f'mem_error read {low:08x} {high:08x} slverr {ID_CS}')
+        lost = rated_settings(WIDTH, HEIGHT, zero_blocks=tuple((0, block) for block in blocks), **options)
         plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=lost)
-        res, subband, _ = block_fields(settings, image, BLOCK)
         run_out(plan, 1)
-        expect_log(plan, CW_RERR, 2, 2, 0, 0, res, subband, BLOCK)
-        expect_log(plan, REENCODE_FAIL, 1, 1, 0, 0, res, subband, BLOCK)
+        for block in blocks:
+            res, subband, _ = block_fields(settings, image, block)
+            expect_log(plan, CW_RERR, 2, 2, 0, 0, res, subband, block)
+            expect_log(plan, REENCODE_FAIL, 1, 1, 0, 0, res, subband, block)
         plan.add(f'expect_codes {CW_RERR:02x} {REENCODE_FAIL:02x}')
         plan.add('end')
         return plan
@@ -568,7 +572,12 @@ def plans(top):
                ('corner_mq_interval_upset', 'top', False, plan_mq_upset),
                ('corner_axi_error_two_fenced', 'top', False, plan_fenced_last_read),
                ('reencode_second_failure', 'top', True, plan_second_failure),
-               ('reencode_second_failure_budgeted', 'top', True, plan_second_failure_budgeted),
+               ('reencode_second_failure_budgeted', 'top', True,
+                lambda work: plan_second_failure_budgeted(work, 'reencode_second_failure_budgeted',
+                                                          106, (BLOCK,))),
+               ('reencode_second_failure_two_budgeted', 'top', False,
+                lambda work: plan_second_failure_budgeted(work, 'reencode_second_failure_two_budgeted',
+                                                          108, (0, BLOCK))),
                ('rebuild_tilepart_write', 'top', False,
                 lambda work: plan_rebuild(work, 'rebuild_tilepart_write', 'write',
                                           lambda areas: areas.tilepart(0x100, 0x10F), 0, TP_WERR)),
