@@ -142,7 +142,7 @@ module ij2_cs (
   wire reemit_q;
   wire budgeted;
   wire realloc_left;
-  wire realloc_lost;
+  wire realloc_none;
   wire realloc_taken;
   wire park_unc;
   wire list_unc;
@@ -600,7 +600,7 @@ module ij2_cs (
       .reemit_q(reemit_q),
       .budget_q(budgeted),
       .realloc_left(realloc_left),
-      .realloc_lost(realloc_lost),
+      .realloc_none(realloc_none),
       .realloc_taken(realloc_taken),
       .rebuild_go_q(rebuild_go_q),
       .t2_tile_ready(t2_tile_ready)
@@ -851,7 +851,7 @@ module ij2_cs (
       .cs_realloc_ready(cs_realloc_ready),
       .cs_realloc_data(cs_realloc_data),
       .realloc_left(realloc_left),
-      .realloc_lost(realloc_lost),
+      .realloc_none(realloc_none),
       .realloc_taken(realloc_taken),
       .park_unc(park_unc),
       .list_unc(list_unc),

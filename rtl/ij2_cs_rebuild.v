@@ -65,7 +65,7 @@ module ij2_cs_rebuild (
     input wire cs_realloc_ready,
     output wire [IJ2_DESC_W-1:0] cs_realloc_data,
     output wire realloc_left,
-    output wire realloc_lost,
+    output wire realloc_none,
     output wire realloc_taken,
     output wire park_unc,
     output wire list_unc,
@@ -111,6 +111,7 @@ module ij2_cs_rebuild (
   wire realloc_emit;
   wire realloc_drop;
   wire realloc_sent;
+  wire realloc_lost;
   reg [COUNT_W:0] realloc_d;
   wire [COUNT_W:0] realloc_state;
 
@@ -284,6 +285,7 @@ module ij2_cs_rebuild (
       .err(realloc_cor)
   );
   assign realloc_lost = realloc_state[COUNT_W];
+  assign realloc_none = (realloc_state[COUNT_W-1:0] == 3'd0);
 
   // Park the emit messages of later tiles while rate control allocates this one again, because
   // they come first and would otherwise hold the reallocation back for good.

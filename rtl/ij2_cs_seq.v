@@ -64,7 +64,7 @@ module ij2_cs_seq (
     input wire reemit_q,
     input wire budget_q,
     input wire realloc_left,
-    input wire realloc_lost,
+    input wire realloc_none,
     input wire realloc_taken,
     input wire rebuild_go_q,
     input wire t2_tile_ready
@@ -215,11 +215,11 @@ module ij2_cs_seq (
         end
       end
 
-      // Without a usable list of zero-pass blocks the tile is replayed from its first allocation,
-      // which only shrinks and so stays within its budgets.
+      // Without a request sent, after a list overflow, the tile is replayed from its first
+      // allocation, which only shrinks and so stays within its budgets.
       S_REALLOC_REQ: begin
         if (!realloc_left) begin
-          state_d = realloc_lost ? S_REPLAY : S_REALLOC_WAIT;
+          state_d = realloc_none ? S_REPLAY : S_REALLOC_WAIT;
         end
       end
       S_REALLOC_WAIT: begin
