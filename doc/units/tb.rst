@@ -339,6 +339,12 @@ corner_axi_error_two_fenced      long  engines 6 and 7 fenced by two uncorrectab
                                        coefficient row of a 256 x 256 frame's last block is lost
 reencode_second_failure          quick every codeword read of block 5 fails, so its re-encode fails
                                        too: the block gets zero passes and the tile is reallocated
+reencode_second_failure_budgeted quick as reencode_second_failure on 9/7 with two budgeted layers
+                                       (rates 160 and 480): the output must equal the model's
+                                       allocation without block 5, which moves bytes to six other
+                                       blocks
+reencode_two_blocks_budgeted     long  as above with blocks 0 and 5 failing, so the first of the two
+                                       new allocations is dropped
 rebuild_tilepart_write,          long  a tile-part data burst, the Psot beat, or a read-back beat
 rebuild_psot_write,                    fails twice: the tile-part is rebuilt in the spare area,
 rebuild_readback                       equals the model, and the next frame runs

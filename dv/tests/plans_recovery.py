@@ -1,5 +1,6 @@
 # Recovery plans of the top level
 
+import re
 from dataclasses import dataclass
 
 # Memory clients by AXI ID, -1 for any engine
@@ -29,6 +30,8 @@ TP_WERR = 0x26
 READBACK_ERR = 0x27
 REENCODE_FAIL = 0x28
 REBUILD = 0x29
+
+EVENT_FIELDS = re.compile(r'host: event ([0-9a-f]{2}) band \d+ tile \d+ res (\d+) sb (\d+) block (\d+)')
 
 REG_FENCE = 0x028
 REG_FENCE_WIN = 0x090
@@ -472,12 +475,25 @@ def plans(top):
         lost = rated_settings(WIDTH, HEIGHT, zero_blocks=tuple((0, block) for block in blocks), **options)
         plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=lost)
         run_out(plan, 1)
-        for block in blocks:
-            res, subband, _ = block_fields(settings, image, block)
-            expect_log(plan, CW_RERR, 2, 2, 0, 0, res, subband, block)
-            expect_log(plan, REENCODE_FAIL, 1, 1, 0, 0, res, subband, block)
+        expect_log(plan, CW_RERR, 2 * len(blocks), 2 * len(blocks), 0, 0)
+        expect_log(plan, REENCODE_FAIL, len(blocks), len(blocks), 0, 0)
         plan.add(f'expect_codes {CW_RERR:02x} {REENCODE_FAIL:02x}')
         plan.add('end')
+
+        # Each block must be named by two CW_RERR and one REENCODE_FAIL with its own fields
+        wanted = []
+        for block in blocks:
+            res, subband, _ = block_fields(settings, image, block)
+            wanted += [(CW_RERR, res, subband, block)] * 2 + [(REENCODE_FAIL, res, subband, block)]
+
+        def check(work, text):
+            seen = [(int(code, 16), int(res), int(subband), int(block))
+                    for code, res, subband, block in EVENT_FIELDS.findall(text)
+                    if int(code, 16) in (CW_RERR, REENCODE_FAIL)]
+            if sorted(seen) != sorted(wanted):
+                return [f'events (code, res, sb, block) {sorted(seen)}, expected {sorted(wanted)}']
+            return []
+        plan.checks.append(check)
         return plan
 
     def plan_rebuild(work, name, direction, area, skip, code):
@@ -575,8 +591,8 @@ def plans(top):
                ('reencode_second_failure_budgeted', 'top', True,
                 lambda work: plan_second_failure_budgeted(work, 'reencode_second_failure_budgeted',
                                                           106, (BLOCK,))),
-               ('reencode_second_failure_two_budgeted', 'top', False,
-                lambda work: plan_second_failure_budgeted(work, 'reencode_second_failure_two_budgeted',
+               ('reencode_two_blocks_budgeted', 'top', False,
+                lambda work: plan_second_failure_budgeted(work, 'reencode_two_blocks_budgeted',
                                                           108, (0, BLOCK))),
                ('rebuild_tilepart_write', 'top', False,
                 lambda work: plan_rebuild(work, 'rebuild_tilepart_write', 'write',
