@@ -339,11 +339,11 @@ corner_axi_error_two_fenced      long  engines 6 and 7 fenced by two uncorrectab
                                        coefficient row of a 256 x 256 frame's last block is lost
 reencode_second_failure          quick every codeword read of block 5 fails, so its re-encode fails
                                        too: the block gets zero passes and the tile is reallocated
-reencode_second_failure_budgeted quick as reencode_second_failure on 9/7 with two budgeted layers
+reencode_budgeted                quick as reencode_second_failure on 9/7 with two budgeted layers
                                        (rates 160 and 480): the output must equal the model's
                                        allocation without block 5, which moves bytes to six other
                                        blocks
-reencode_two_blocks_budgeted     long  as above with blocks 0 and 5 failing, so the first of the two
+reencode_budgeted_two            long  as above with blocks 0 and 5 failing, so the first of the two
                                        new allocations is dropped
 rebuild_tilepart_write,          long  a tile-part data burst, the Psot beat, or a read-back beat
 rebuild_psot_write,                    fails twice: the tile-part is rebuilt in the spare area,
@@ -562,6 +562,10 @@ axi_tilepart_write          44,960  pass
 axi_psot_write              44,966  pass
 axi_readback                45,292  pass
 reencode_second_failure     24,606  known issue block keeps its passes
+reencode_budgeted           86,548  pass        equal to the model's allocation without
+                                                block 5 (685 bytes)
+reencode_budgeted_two       95,553  pass        equal to the model's allocation without
+                                                blocks 0 and 5 (696 bytes)
 rebuild_tilepart_write      89,435  known issue passes with the rebuild
 rebuild_psot_write          89,435  known issue passes with the rebuild
 rebuild_readback            89,499  known issue passes with the rebuild
@@ -593,6 +597,13 @@ protect_unc_prefix_crc      54,391  pass        CS_CRC_UNC for block 0, output u
 protect_ram_replay          23,572  pass        one TP_WERR, COR_COUNT[3] = 6
 protect_unc_replay          27,485  pass        TP_WERR, REPLAY_UNC, then REBUILD with the
                                                 prefix CRC matched (detail 4)
+protect_ram_t2_token_queue  23,558  pass        COR_COUNT[3] = 1
+protect_unc_t2_token_queue  19,334  pass        T2_UNC detail 3, tile closed at packet 0
+protect_ram_t2_item_queue   23,569  pass        COR_COUNT[3] = 1
+protect_unc_t2_item_queue   19,665  pass        T2_UNC detail 3, tile closed at packet 1
+protect_ram_cs_write_queue  23,517  pass        COR_COUNT[3] = 1
+protect_unc_cs_write_queue  27,503  pass        REPLAY_UNC detail 1, then REBUILD with the
+                                                prefix CRC matched (detail 4), output unchanged
 protect_ram_rob,            23,534  known issue the injector has no such target
 protect_unc_rob, and the
 same for pass_record,
