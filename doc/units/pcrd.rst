@@ -121,7 +121,8 @@ lossless bank is taken and dropped, because the zero-pass rewrite already update
 
 The EMIT message of the tile allocated again follows the messages of every tile queued before the
 request. ij2_cs must therefore take it as the tile's second emission in place of its own replay
-from the records, and must let the emit messages of later tiles through before that one.
+from the records, and must take the emit messages of later tiles before that one. ij2_cs parks
+them until the tile's slot is freed (``doc/units/cs.rst``).
 
 Hull building
 -------------
