@@ -24,6 +24,7 @@ SCENES = {
     'rebuild_psot': (300, 200, 3, 0, False, False, ''),
     'rebuild_match': (300, 200, 3, 0, False, False, ''),
     'reencode_fail': (300, 200, 3, 0, False, False, ''),
+    'realloc_budgeted': (512, 300, 5, 0, False, True, ''),
 }
 
 # Staged faults that end in a rebuild in the spare area, and the events the codestream unit must
@@ -52,14 +53,15 @@ FAULTS = {
 
 # scenes with one codeword bit flipped in memory after its CRC was taken: the tile, and which of
 # its blocks with at least 16 bytes sent
-FLIPPED = {'flipped_beat': (1, 3), 'reencode_fail': (1, 3)}
+FLIPPED = {'flipped_beat': (1, 3), 'reencode_fail': (1, 3), 'realloc_budgeted': (2, 0)}
 
 # scenes whose flipped bit sticks, so the re-encoded block fails again and gets zero passes
-STUCK = ('reencode_fail',)
+STUCK = ('reencode_fail', 'realloc_budgeted')
 
 # layer rates in 1/256 bit per sample of the scenes that have budgets, and how far in dB the
 # decoded band may fall below the reference model's own allocation at the same budgets
-BUDGETS = {'budgeted': ((160, 640), 0.2), 'padded': ((2400,), 0.2)}
+BUDGETS = {'budgeted': ((160, 640), 0.2), 'padded': ((2400,), 0.2),
+           'realloc_budgeted': ((160, 640), 0.2)}
 
 # scenes padded with COM segments up to the budget of their last layer
 PADDED = ('padded',)
@@ -80,12 +82,13 @@ def decode(data, width, height):
     return np.frombuffer(run.stdout, dtype='<u2').reshape(height, width) >> 4, ''
 
 
-def model_quality(name):
+def model_quality(name, zero_blocks=()):
     """PSNR of the reference model's own rate allocation at the scene's budgets."""
     width, height, levels, progression, sop, eph, _ = SCENES[name]
     rates = BUDGETS[name][0]
     config = Config(width=width, height=height, tile=256, levels=levels, layers=len(rates),
-                    progression=progression, sop=sop, eph=eph, rates=list(rates))
+                    progression=progression, sop=sop, eph=eph, rates=list(rates),
+                    zero_blocks=set(zero_blocks))
     words = scene(width, height, len(name))
     decoded, _ = decode(encode(words, config).codestream, width, height)
     return psnr(words & 0xFFF, decoded)
@@ -180,6 +183,8 @@ def prepare(name, out):
                 text.write('event %02x 0 %d %d\n' % (code, flip_tile, stuck_block))
             config.zero_blocks = {(flip_tile, stuck_block)}
             result = encode(words, config)
+            with open(os.path.join(out, name + '.zero'), 'w') as zero:
+                zero.write('%d %d\n' % (flip_tile, stuck_block))
         text.write('expect %d\n' % len(result.codestream))
     with open(os.path.join(out, name + '.j2k.expect'), 'wb') as expect:
         expect.write(result.codestream)
@@ -226,7 +231,14 @@ def check(name, out):
         source = np.fromfile(os.path.join(out, name + '.u16'), dtype='<u2').reshape(
             height, width) & 0xFFF
         quality = psnr(source, decoded)
-        reference_quality = model_quality(name)
+
+        # a block sent empty is left out of the reference allocation too
+        zero_blocks = set()
+        if name in STUCK:
+            with open(os.path.join(out, name + '.zero')) as zero:
+                tile, k = zero.read().split()
+                zero_blocks.add((int(tile), int(k)))
+        reference_quality = model_quality(name, zero_blocks)
         print('chain_case: %s decodes at %.2f dB, the reference model at %.2f dB' % (
             name, quality, reference_quality))
         if quality < reference_quality - budget[1]:

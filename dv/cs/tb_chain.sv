@@ -331,6 +331,16 @@ module tb_chain;
     end
   end
 
+  // report the emit messages of later tiles that wait for a tile allocated again
+  always @(posedge clk) begin
+    if (rst_n && u_cs.u_rebuild.park_in_valid && u_cs.u_rebuild.park_in_ready)
+      $display("tb_chain: emit message of tile %0d parked",
+               pcrd_tile_data[IJ2_TMSG_TILE_LSB+:IJ2_TILE_W]);
+    if (rst_n && cs_realloc_valid && cs_realloc_ready)
+      $display("tb_chain: tile %0d allocated again without block %0d",
+               cs_realloc_data[IJ2_DESC_TILE_LSB+:IJ2_TILE_W], cs_realloc_data[IJ2_DESC_BLK_LSB+:11]);
+  end
+
   // sink with 30 percent backpressure, writing the codestream
   always @(posedge clk) begin
     if (rst_n) m_cs_tready <= ($urandom_range(0, 99) >= 30);
