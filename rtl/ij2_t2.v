@@ -287,10 +287,22 @@ module ij2_t2 (
   wire [5:0] pass_bits;
   wire [4:0] seg_max_bits;
 
+  // The readies below come from this flop, not from the reset net, so that
+  // the reset reaches only asynchronous pins.
+  reg live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
   assign cfg_in = cfg_frame[pcrd_tile_data[IJ2_TMSG_BANK_LSB]*IJ2_CFG_W+:IJ2_CFG_W];
   assign cfg_tile = cfg_frame[tile_msg[IJ2_TMSG_BANK_LSB]*IJ2_CFG_W+:IJ2_CFG_W];
   assign tile_accept = pcrd_tile_valid & pcrd_tile_ready;
-  assign pcrd_tile_ready = rst_n & (state_q == S_IDLE);
+  assign pcrd_tile_ready = live_q & (state_q == S_IDLE);
 
   // the tile message is held voted
   ij2_vote_word #(

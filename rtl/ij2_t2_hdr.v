@@ -75,6 +75,21 @@ module ij2_t2_hdr (
   wire load_item;
   wire bit_step;
 
+  // hold readies low in reset
+  reg live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  wire item_fifo_ready;
+
+  assign item_ready = live_q & (fifo_count != ITEM_DEPTH[$clog2(ITEM_DEPTH):0]);
+
   // queue error pulses
   wire [0:0] fifo_cor;
   wire [0:0] fifo_unc;
@@ -85,8 +100,8 @@ module ij2_t2_hdr (
   ) u_item_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(item_valid),
-      .in_ready(item_ready),
+      .in_valid(item_valid & item_ready),
+      .in_ready(item_fifo_ready),
       .in_data({item_flush, item_bits, item_value}),
       .out_valid(fifo_out_valid),
       .out_ready(fifo_out_ready),
@@ -276,7 +291,7 @@ module ij2_t2_hdr (
   assign tok_count = tok_count_q;
 
   // Queue status this unit leaves unused, gathered for the linter.
-  wire unused_inputs = &{1'b0, fifo_count};
+  wire unused_inputs = &{1'b0, item_fifo_ready};
 
   // queue errors to the unit
   assign queue_cor = |fifo_cor;

@@ -100,6 +100,7 @@ module ij2_t2_items #(
   wire tk_in_ready;
   wire [IJ2_TK_W-1:0] tk_in_data;
   wire [$clog2(4):0] tk_count;
+  wire tk_fifo_ready;
 
   // header items, marker bytes and tokens by state
   always @(*) begin
@@ -215,8 +216,20 @@ module ij2_t2_items #(
     end
   end
 
+  // hold readies low in reset
+  reg live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
   // tokens from the header writer or the sequencer
   assign tk_in_valid = hdr_tok_valid | fsm_tok_valid;
+  assign tk_in_ready = live_q & (tk_count != 3'd4);
   assign hdr_tok_ready = tk_in_ready;
   assign fsm_tok_ready = (tk_in_ready & ~hdr_tok_valid) | size_mode_q;
   assign tk_in_data = hdr_tok_valid ?
@@ -232,8 +245,8 @@ module ij2_t2_items #(
   ) u_tok_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(tk_in_valid & ~size_mode_q),
-      .in_ready(tk_in_ready),
+      .in_valid(tk_in_valid & ~size_mode_q & tk_in_ready),
+      .in_ready(tk_fifo_ready),
       .in_data(tk_in_data),
       .out_valid(t2_tk_valid),
       .out_ready(t2_tk_ready),
@@ -244,7 +257,7 @@ module ij2_t2_items #(
   );
 
   // Fields and status this block leaves unused, gathered for the linter.
-  wire unused_status = &{1'b0, tk_count, leaf_q[N_LAST-1:0], ent_q[ENT_W-1:E_PREV_LEN+LEN_W]};
+  wire unused_status = &{1'b0, tk_fifo_ready, leaf_q[N_LAST-1:0], ent_q[ENT_W-1:E_PREV_LEN+LEN_W]};
 
   // queue errors to the unit
   assign queue_cor = |fifo_cor;

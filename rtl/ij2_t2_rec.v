@@ -87,6 +87,7 @@ module ij2_t2_rec (
   wire [BEAT_W-1:0] burst_beats;
   wire ar_fire;
   wire tag_in_ready;
+  wire tag_fifo_ready;
   wire tag_out_valid;
   wire tag_out_data;
   wire [$clog2(TAG_DEPTH):0] tag_count;
@@ -101,6 +102,18 @@ module ij2_t2_rec (
   assign burst_beats = ({5'd0, issue_beats_q} > beats_to_page) ? beats_to_page[BEAT_W-1:0] :
       issue_beats_q;
 
+  // hold readies low in reset
+  reg live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign tag_in_ready = live_q & (tag_count != TAG_DEPTH[$clog2(TAG_DEPTH):0]);
   assign mem_ar_valid = issue_busy_q & issue_addr_ok_q & tag_in_ready;
   assign mem_ar_addr = issue_addr_q;
   assign mem_ar_len = burst_beats - 1'b1;
@@ -183,7 +196,7 @@ module ij2_t2_rec (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(ar_fire),
-      .in_ready(tag_in_ready),
+      .in_ready(tag_fifo_ready),
       .in_data(burst_beats == issue_beats_q),
       .out_valid(tag_out_valid),
       .out_ready(mem_r_valid & mem_r_last),
@@ -302,7 +315,7 @@ module ij2_t2_rec (
   assign done = done_q;
 
   // Fields and status this unit leaves unused, gathered for the linter.
-  wire unused_inputs = &{1'b0, mem_r_data, block_off_q, tag_out_valid, tag_count};
+  wire unused_inputs = &{1'b0, mem_r_data, block_off_q, tag_out_valid, tag_fifo_ready};
 
   // queue errors to the unit
   assign queue_cor = |fifo_cor;

@@ -53,6 +53,10 @@ ev_*                out   IJ2_EV_W         events (valid/ready)
 cor                 out   IJ2_NCOR         correctable-error pulses (tier-2 RAMs, every voter)
 =================== ===== ================ ==========================================================
 
+The tile ready, the read request valid and the readies between the unit's own stages are held low
+in reset by a flop that the reset clears, not by ``rst_n`` itself, so the reset net reaches only
+asynchronous pins. A tile is therefore accepted from the second cycle after reset.
+
 Operation
 ---------
 
@@ -372,5 +376,5 @@ and up to eight layers. Each tile has one of these corners:
   and ``ev_lost_q`` must count two.
 
 Every third fault-free tile is also reset in the middle of its packets and then sent again, which
-checks that no handshake is active in reset and that a tile is accepted in the first cycle after
+checks that no handshake is active in reset and that a tile is accepted in the second cycle after
 it.

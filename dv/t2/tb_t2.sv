@@ -473,7 +473,9 @@ module tb_t2;
     check(!pcrd_tile_ready && !t2_tk_valid && !mem_ar_valid && !mem_aw_valid && !mem_w_valid,
           $sformatf("case %0d: handshake active in reset", case_index));
     rst_n <= 1'b1;
-    @(posedge clk);
+
+    // The tile ready comes from a flop that the reset clears, so it rises one cycle later.
+    repeat (2) @(posedge clk);
     tokens.delete();
     size_replies.delete();
     events = 0;
