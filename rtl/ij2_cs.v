@@ -230,6 +230,7 @@ module ij2_cs (
   wire [IJ2_TK_TYPE_W-1:0] tk_type;
   wire [IJ2_TK_PAYLOAD_W-1:0] tk_payload;
   wire tk_take;
+  reg live_q;
 
   assign cfg_tile = cfg_frame[tile_q[IJ2_TMSG_BANK_LSB]*IJ2_CFG_W+:IJ2_CFG_W];
   assign budgeted = (cfg_tile[IJ2_CFG_RATE_LSB+:IJ2_CFG_RATE_W] != {IJ2_CFG_RATE_W{1'b0}});
@@ -261,12 +262,22 @@ module ij2_cs (
     endcase
   end
 
+  // Hold the token ready low in reset from a flop, not from the reset net, so the reset
+  // reaches only asynchronous pins.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
   // tokens are taken only in the token state
-  assign tk_take = (state_q == S_IDLE && t2_tk_valid && tk_type == IJ2_TK_TILE_START) ||
+  assign tk_take = live_q && ((state_q == S_IDLE && t2_tk_valid && tk_type == IJ2_TK_TILE_START) ||
       (state_q == S_TOK && t2_tk_valid && (tk_type == IJ2_TK_TILE_END ||
       tk_type == IJ2_TK_BODY || ((tk_type == IJ2_TK_HDR || tk_type == IJ2_TK_PKT_START) &&
-      pack_ready)));
-  assign t2_tk_ready = rst_n & tk_take;
+      pack_ready))));
+  assign t2_tk_ready = tk_take;
 
   // packer input by state
   always @(*) begin

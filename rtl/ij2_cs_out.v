@@ -61,8 +61,19 @@ module ij2_cs_out #(
   wire [31:0] out_crc_next;
   wire skip_active;
 
+  // Hold the output valid low in reset from a flop, not from the reset net.
+  reg live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
   // output beats, eight bytes at a time
-  assign m_cs_tvalid = rst_n && active && beat_valid && (out_left_q != {OFF_W{1'b0}}) &&
+  assign m_cs_tvalid = live_q && active && beat_valid && (out_left_q != {OFF_W{1'b0}}) &&
       !readback_bad && !skip_active && !rebuild_pending_q;
   assign skip_active = (skip_left_q != {OFF_W{1'b0}}) && (out_left_q > 8);
   assign out_step = active && (skip_active ? (beat_valid && !readback_bad) :

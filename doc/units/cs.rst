@@ -62,6 +62,8 @@ cs_zero_*           out   IJ2_DESC_W     zero-pass request to ij2_pcrd, the bloc
 pcrd_zero_done      in    1              pulse: the block's record is rewritten with zero passes
 t2_replay_valid     out   1              the tile message on ``t2_tile_*`` is a replay
 t2_replay_slot      out   8              slot of that replay
+cs_realloc_*        out   IJ2_DESC_W     reallocation request to ij2_pcrd for a budgeted tile, named
+                                         by a block that got zero passes (valid/ready)
 mem_ar_*, mem_r_*   both                 codeword, descriptor and read-back reads (client IJ2_CL_CS)
 mem_aw_*, mem_w_*,  both                 tile-part and Psot writes
 mem_b_*
@@ -69,6 +71,10 @@ ev_*                out   IJ2_EV_W       events (valid/ready)
 cor                 out   IJ2_NCOR       correctable-error pulses: RAMs in ``IJ2_COR_T2``, voters in
                                          ``IJ2_COR_VOTE``
 =================== ===== ============== ============================================================
+
+The token ready and the output valid are held low in reset by a flop that the reset clears, not
+by ``rst_n`` itself, so the reset net reaches only asynchronous pins. A token is therefore taken
+from the second cycle after reset.
 
 Staged layout
 -------------
@@ -336,7 +342,8 @@ the model's pass counts, lengths and CRCs, puts the codewords into the slots and
 output. The codestream must equal the model's byte for byte, and ffmpeg must decode it to the input
 samples. For the budgeted and padded scenes the allocation is the unit's own, so the check is
 instead that every tile-part fits its budget (and, padded, is within 5 bytes of it) and that the
-decoded band is within 0.2 dB of the reference model's own allocation at the same budgets.
+decoded band is within 0.2 dB of the reference model's own allocation at the same budgets, with
+the zero-pass block left out of it in ``realloc_budgeted``.
 
 ================ ============================================================ ====================
 scene            contents                                                     result
@@ -363,6 +370,10 @@ rebuild_psot     two_tiles, every ``Psot`` write of tile 1 fails              lo
 reencode_fail    flipped_beat, but the bit sticks, so the re-encoded block    equal to the model
                  fails again                                                  with that block at
                                                                               zero passes
+realloc_budgeted budgeted, with a stuck bit in block 0 of tile 2, so rate     31.72 dB, the
+                 control allocates tile 2 again while the emit message of     model's allocation
+                 tile 3 is parked                                             without the block
+                                                                              gives 31.72 dB
 ================ ============================================================ ====================
 
 In ``flipped_beat`` the testbench stands in for the dispatcher. On the re-encode request it
@@ -370,7 +381,7 @@ checks the descriptor, restores the codeword, retires the block into ij2_pcrd a 
 pulses ``disp_reenc_done``. The codestream must still equal the model's, and the one event must be
 a CRC_MISMATCH naming the block's tile, resolution and subband.
 
-In the rebuild scenes and ``reencode_fail`` the testbench arms the fault, and the events of the
+In the rebuild scenes, ``reencode_fail`` and ``realloc_budgeted`` the testbench arms the fault, and the events of the
 codestream unit must come in the order the scene lists, with their codes, details, tiles and
 blocks. In ``reencode_fail`` the rewritten record is copied to the tier-2 memory, and the model
 encodes the band with the failing block at zero passes. The rebuilt

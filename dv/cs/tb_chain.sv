@@ -334,11 +334,11 @@ module tb_chain;
   // report the emit messages of later tiles that wait for a tile allocated again
   always @(posedge clk) begin
     if (rst_n && u_cs.u_rebuild.park_in_valid && u_cs.u_rebuild.park_in_ready)
-      $display("tb_chain: emit message of tile %0d parked",
-               pcrd_tile_data[IJ2_TMSG_TILE_LSB+:IJ2_TILE_W]);
+      $display("tb_chain: emit message of slot %0d parked",
+               pcrd_tile_data[IJ2_TMSG_SLOT_LSB+:8]);
     if (rst_n && cs_realloc_valid && cs_realloc_ready)
-      $display("tb_chain: tile %0d allocated again without block %0d",
-               cs_realloc_data[IJ2_DESC_TILE_LSB+:IJ2_TILE_W], cs_realloc_data[IJ2_DESC_BLK_LSB+:11]);
+      $display("tb_chain: tile in slot %0d allocated again without block %0d",
+               cs_realloc_data[IJ2_DESC_SLOT_LSB+:8], cs_realloc_data[IJ2_DESC_BLK_LSB+:11]);
   end
 
   // sink with 30 percent backpressure, writing the codestream
