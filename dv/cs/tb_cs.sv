@@ -14,7 +14,11 @@ module tb_cs;
   localparam logic [31:0] REC_OFF = 32'h0040_0000;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // Assert the reset with an edge before the first clock edge, as the top level does, so that
+  // every flop with an asynchronous clear takes it at once.
+  initial #(CLK_HALF / 4.0) rst_n = 1'b0;
   logic [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame = '0;
   logic [IJ2_GLB_W-1:0] cfg_glb = '0;
   logic t2_tk_valid = 1'b0;
