@@ -17,7 +17,11 @@ module tb_chain;
   localparam int SLOTS = 16;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // Assert the reset with an edge before the first clock edge, as the top level does, so that
+  // every flop with an asynchronous clear takes it at once.
+  initial #(CLK_HALF / 4.0) rst_n = 1'b0;
   logic [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame = '0;
   logic [IJ2_GLB_W-1:0] cfg_glb = '0;
 
@@ -50,6 +54,9 @@ module tb_chain;
   logic cs_zero_valid;
   logic cs_zero_ready;
   logic [IJ2_DESC_W-1:0] cs_zero_data;
+  logic cs_realloc_valid;
+  logic cs_realloc_ready;
+  logic [IJ2_DESC_W-1:0] cs_realloc_data;
   logic pcrd_zero_done;
   logic t2_replay_valid;
   logic [7:0] t2_replay_slot;
@@ -115,9 +122,9 @@ module tb_chain;
       .cs_zero_ready(cs_zero_ready),
       .cs_zero_data(cs_zero_data),
       .pcrd_zero_done(pcrd_zero_done),
-      .cs_realloc_valid(1'b0),
-      .cs_realloc_ready(),
-      .cs_realloc_data('0),
+      .cs_realloc_valid(cs_realloc_valid),
+      .cs_realloc_ready(cs_realloc_ready),
+      .cs_realloc_data(cs_realloc_data),
       .pcrd_tile_valid(pcrd_tile_valid),
       .pcrd_tile_ready(pcrd_tile_ready),
       .pcrd_tile_data(pcrd_tile_data),
@@ -222,6 +229,9 @@ module tb_chain;
       .pcrd_zero_done(pcrd_zero_done),
       .t2_replay_valid(t2_replay_valid),
       .t2_replay_slot(t2_replay_slot),
+      .cs_realloc_valid(cs_realloc_valid),
+      .cs_realloc_ready(cs_realloc_ready),
+      .cs_realloc_data(cs_realloc_data),
       .mem_ar_valid(ar_valid[2]),
       .mem_ar_ready(ar_ready[2]),
       .mem_ar_addr(ar_addr[2]),
@@ -323,6 +333,16 @@ module tb_chain;
         end
       end
     end
+  end
+
+  // report the emit messages of later tiles that wait for a tile allocated again
+  always @(posedge clk) begin
+    if (rst_n && u_cs.u_rebuild.park_in_valid && u_cs.u_rebuild.park_in_ready)
+      $display("tb_chain: emit message of slot %0d parked",
+               pcrd_tile_data[IJ2_TMSG_SLOT_LSB+:8]);
+    if (rst_n && cs_realloc_valid && cs_realloc_ready)
+      $display("tb_chain: tile in slot %0d allocated again without block %0d",
+               cs_realloc_data[IJ2_DESC_SLOT_LSB+:8], cs_realloc_data[IJ2_DESC_BLK_LSB+:11]);
   end
 
   // sink with 30 percent backpressure, writing the codestream

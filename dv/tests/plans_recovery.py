@@ -1,5 +1,6 @@
 # Recovery plans of the top level
 
+import re
 from dataclasses import dataclass
 
 # Memory clients by AXI ID, -1 for any engine
@@ -29,6 +30,8 @@ TP_WERR = 0x26
 READBACK_ERR = 0x27
 REENCODE_FAIL = 0x28
 REBUILD = 0x29
+
+EVENT_FIELDS = re.compile(r'host: event ([0-9a-f]{2}) band \d+ tile \d+ res (\d+) sb (\d+) block (\d+)')
 
 REG_FENCE = 0x028
 REG_FENCE_WIN = 0x090
@@ -455,6 +458,44 @@ def plans(top):
         plan.add('end')
         return plan
 
+    def plan_second_failure_budgeted(work, name, seed, blocks):
+        """As reencode_second_failure, on 9/7 with two layers whose budgets bind: the tile is
+        allocated again without the failing blocks, so the model's allocation without them is
+        expected. With two blocks the first new allocation still holds the second block and must
+        be dropped."""
+        from plans_rate import rated_settings
+        plan = start(name, True, seed)
+        options = dict(wavelet='97', layers=2, rates=(160, 480))
+        settings = rated_settings(WIDTH, HEIGHT, **options)
+        plan.program(settings)
+        _, image = top.case_image('texture', WIDTH, HEIGHT, 15)
+        for block in blocks:
+            low, high = Areas(top.SLOT_BASE, 0).codeword(block)
+            plan.add(f'mem_error read {low:08x} {high:08x} slverr {ID_CS}')
+        lost = rated_settings(WIDTH, HEIGHT, zero_blocks=tuple((0, block) for block in blocks), **options)
+        plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=lost)
+        run_out(plan, 1)
+        expect_log(plan, CW_RERR, 2 * len(blocks), 2 * len(blocks), 0, 0)
+        expect_log(plan, REENCODE_FAIL, len(blocks), len(blocks), 0, 0)
+        plan.add(f'expect_codes {CW_RERR:02x} {REENCODE_FAIL:02x}')
+        plan.add('end')
+
+        # Each block must be named by two CW_RERR and one REENCODE_FAIL with its own fields
+        wanted = []
+        for block in blocks:
+            res, subband, _ = block_fields(settings, image, block)
+            wanted += [(CW_RERR, res, subband, block)] * 2 + [(REENCODE_FAIL, res, subband, block)]
+
+        def check(work, text):
+            seen = [(int(code, 16), int(res), int(subband), int(block))
+                    for code, res, subband, block in EVENT_FIELDS.findall(text)
+                    if int(code, 16) in (CW_RERR, REENCODE_FAIL)]
+            if sorted(seen) != sorted(wanted):
+                return [f'events (code, res, sb, block) {sorted(seen)}, expected {sorted(wanted)}']
+            return []
+        plan.checks.append(check)
+        return plan
+
     def plan_rebuild(work, name, direction, area, skip, code):
         """A tile-part burst fails twice, so the tile-part is rebuilt in the spare area, and the
         next frame still finds a free slot."""
@@ -547,6 +588,12 @@ def plans(top):
                ('corner_mq_interval_upset', 'top', False, plan_mq_upset),
                ('corner_axi_error_two_fenced', 'top', False, plan_fenced_last_read),
                ('reencode_second_failure', 'top', True, plan_second_failure),
+               ('reencode_budgeted', 'top', True,
+                lambda work: plan_second_failure_budgeted(work, 'reencode_budgeted',
+                                                          106, (BLOCK,))),
+               ('reencode_budgeted_two', 'top', False,
+                lambda work: plan_second_failure_budgeted(work, 'reencode_budgeted_two',
+                                                          108, (0, BLOCK))),
                ('rebuild_tilepart_write', 'top', False,
                 lambda work: plan_rebuild(work, 'rebuild_tilepart_write', 'write',
                                           lambda areas: areas.tilepart(0x100, 0x10F), 0, TP_WERR)),
