@@ -373,7 +373,11 @@ must be logged, and the records and budgets are checked as usual. In ``realloc``
 tile 0 with the longest codeword is rewritten with zero passes on ``cs_zero`` once the tile is out,
 and the tile is allocated again on ``cs_realloc``. The records of the second allocation must equal
 the model's allocation with that block left out, and the block's allocation word must show zero
-passes forced. ``key_steps`` reaches the fallback, a key step after three retries. A last run
+passes forced. ``key_steps`` reaches the fallback, a key step after three retries. In
+``events_held`` eight starved tiles are allocated while the unit's event output is held low until
+every tile is out. The allocator's four-entry event queue and the unit's two-entry queue keep the
+BUDGET_LOW events of tiles 0 to 5, which must arrive in tile order once the output is released.
+The events of tiles 6 and 7 are dropped, and those two tiles must still be emitted. A last run
 repeats ``three_layers`` from a random start state.
 
 Two cases take upsets in tile 0. In ``three_layers`` one length bit of hull stack word 1 is
@@ -405,6 +409,8 @@ two_tiles_flat   512 x 256, RPCL, EPH, 200/201         6298/6400, 6307/6432; 637
 slow_growth      256 x 256, SOP, EPH, 8/9/10/11        181/256, 235/288, 289/320, 343/352 (of        3        66,969
                                                        190, 244, 298 and 352 reachable)
 starved          256 x 256, SOP, EPH, 1/40             BUDGET_LOW, layer 0 empty, 1273/1280         2        22,349
+events_held      1024 x 512, SOP, EPH, 1/40, event     BUDGET_LOW for tiles 0 to 5, layer 0 empty,  1 or 2   14,646 to
+                 output held                           1261/1280 to 1275/1280                                17,063
 lost_passes      256 x 256, 4 levels, 200 then 0       6395/6400, all passes; blocks 0, 1, 3 and    1        15,788
                                                        11 empty
 lost_hull        256 x 256, 4 levels, 200 then 0       6374/6400, all passes; block 5 empty         1        17,018

@@ -25,6 +25,7 @@ CASES = {
     'last_unlimited': (256, 128, 4, (128, 0), 0, False, True),
     'near_full': (256, 256, 5, (1100, 1300), 0, True, False),
     'starved': (256, 256, 3, (1, 40), 2, True, True),
+    'events_held': (1024, 512, 3, (1, 40), 2, True, True),
     'one_level': (256, 256, 1, (30, 60, 90), 0, True, True),
     'two_tiles_flat': (512, 256, 2, (200, 201), 2, False, True),
     'slow_growth': (256, 256, 5, (8, 9, 10, 11), 0, True, True),
@@ -59,6 +60,12 @@ LOST_TILES = {'lost_passes': (0,), 'lost_hull': (0,), 'lost_header': (0,), 'lost
 # Cases whose tile 0 is allocated again after its longest block got zero passes. The model
 # allocates that tile with the block left out.
 REALLOC = ('realloc',)
+
+# Cases whose rate control events are held until every tile is out. The allocator's own event
+# queue keeps four and the unit's merged queue two, so only the first six BUDGET_LOW events are
+# logged and the later ones are dropped without holding up their tiles.
+HOLD_EVENTS = ('events_held',)
+EVENTS_KEPT = 4 + 2
 
 # Upsets in tile 0: one flipped bit in a hull stack word and in a block summary word, and one
 # flipped copy in every voter, are corrected. Two flipped bits leave the block at zero passes.
@@ -126,8 +133,11 @@ def prepare(name, out):
         if name in REALLOC:
             text.write('realloc %d\n' % realloc_block(result.tiles[0]))
         records = LOST_RECORD.get(name, ())
-        text.write('events %d\n' % (low + len(lost) + hull_bursts + lost_upsets + len(headers) +
-                                     len(records)))
+        events = low + len(lost) + hull_bursts + lost_upsets + len(headers) + len(records)
+        if name in HOLD_EVENTS:
+            text.write('hold_events\n')
+            events = min(events, EVENTS_KEPT)
+        text.write('events %d\n' % events)
         for k in records:
             text.write('recerr %d\n' % k)
         for tile in result.tiles:

@@ -6,6 +6,7 @@ module tb_pcrd_rate;
 
   localparam int CLK_HALF = 1;
   localparam longint WATCHDOG_CYCLES = 20000000;
+  localparam longint HOLD_STALL_CYCLES = 200000;
   localparam logic [31:0] SLOT_BASE = 32'h2000_0000;
   localparam int SLOT_LOG2 = 24;
   localparam logic [31:0] REC_OFF = 32'h0040_0000;
@@ -36,6 +37,7 @@ module tb_pcrd_rate;
   logic [127:0] r_data[2], w_data[2];
   logic [15:0] w_strb[2];
   logic [1:0] ev_valid;
+  logic [1:0] ev_ready = 2'b11;
   logic [63:0] ev_data[2];
   logic [IJ2_NCOR-1:0] cor[2];
 
@@ -47,6 +49,9 @@ module tb_pcrd_rate;
   int sizings = 0;
   int events = 0;
   int events_expected = 0;
+  int low_events = 0;
+  int tiles_total = 0;
+  longint progress_cycle = 0;
   int alloc_fd;
   int nblocks_of[int];
   longint eot_cycle[int];
@@ -126,7 +131,7 @@ module tb_pcrd_rate;
       .mem_b_valid(b_valid[0]),
       .mem_b_err(b_err[0]),
       .ev_valid(ev_valid[0]),
-      .ev_ready(1'b1),
+      .ev_ready(ev_ready[0]),
       .ev_data(ev_data[0]),
       .cor(cor[0])
   );
@@ -166,7 +171,7 @@ module tb_pcrd_rate;
       .mem_b_valid(b_valid[1]),
       .mem_b_err(b_err[1]),
       .ev_valid(ev_valid[1]),
-      .ev_ready(1'b1),
+      .ev_ready(ev_ready[1]),
       .ev_data(ev_data[1]),
       .cor(cor[1])
   );
@@ -257,6 +262,7 @@ module tb_pcrd_rate;
           end
         end
         tiles_emitted++;
+        progress_cycle = cycle;
         $display("tb_pcrd_rate: tile %0d allocated after %0d sizing runs, cycle %0d", tile,
                  sizings, cycle);
         if (eot_cycle.exists(tile)) begin
@@ -266,9 +272,15 @@ module tb_pcrd_rate;
       end
     end
     for (int unit = 0; unit < 2; unit++) begin
-      if (rst_n && ev_valid[unit]) begin
+      if (rst_n && ev_valid[unit] && ev_ready[unit]) begin
         events++;
         $display("tb_pcrd_rate: event %h from unit %0d", ev_data[unit], unit);
+        if (ev_data[unit][IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_BUDGET_LOW) begin
+          check(int'(ev_data[unit][IJ2_EV_TILE_LSB+:12]) == low_events, $sformatf(
+                "BUDGET_LOW event %h out of tile order, expected tile %0d", ev_data[unit],
+                low_events));
+          low_events++;
+        end
         if (ev_data[unit][IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_PCRD_MERR &&
             ev_data[unit][IJ2_EV_DETAIL_LSB+:3] == 3'd6) begin
           stack_unc_events++;
@@ -400,6 +412,26 @@ module tb_pcrd_rate;
     g_mem[0].u_mem.clear_errors();
   endtask
 
+  // Hold the unit's events until every tile is out, so that the later BUDGET_LOW events find the
+  // event queues full. The hold also ends once no retirement or tile has moved for
+  // HOLD_STALL_CYCLES, several times the allocation of a starved tile, because an allocator
+  // that waits for room would otherwise only end at the watchdog.
+  task automatic hold_events();
+    ev_ready[0] = 1'b0;
+    $display("tb_pcrd_rate: rate control events held, cycle %0d", cycle);
+    @(posedge clk);
+    while (!(tiles_total > 0 && tiles_emitted == tiles_total) &&
+           cycle - progress_cycle < HOLD_STALL_CYCLES) begin
+      @(posedge clk);
+    end
+    check(tiles_total > 0 && tiles_emitted == tiles_total, $sformatf(
+          "%0d tiles out while the events were held, expected every tile", tiles_emitted));
+    check(events == 0, $sformatf("%0d events passed while held", events));
+    @(negedge clk);
+    ev_ready[0] = 1'b1;
+    $display("tb_pcrd_rate: events released after %0d tiles, cycle %0d", tiles_emitted, cycle);
+  endtask
+
   task automatic send_ret(logic [IJ2_RET_W-1:0] item);
     disp_ret_data  <= item;
     disp_ret_valid <= 1'b1;
@@ -408,6 +440,7 @@ module tb_pcrd_rate;
     while (!disp_ret_ready) @(negedge clk);
     @(posedge clk);
     disp_ret_valid <= 1'b0;
+    progress_cycle = cycle;
 
     // Return at the falling edge. When the next retirement set the valid again in the same time
     // step, the second simulator kept the earlier assignment and dropped that retirement.
@@ -515,6 +548,10 @@ module tb_pcrd_rate;
         join_none
       end else if ($sscanf(line, "realloc %d", realloc_k) == 1) begin
         $display("tb_pcrd_rate: block %0d of tile 0 gets zero passes after the tile", realloc_k);
+      end else if (line == "hold_events\n") begin
+        fork
+          hold_events();
+        join_none
       end else if ($sscanf(line, "events %d", events_expected) == 1) begin
         $display("tb_pcrd_rate: %0d budget events expected", events_expected);
       end else if ($sscanf(line, "tile %d %d %d %d", index, tx, ty, nblocks) == 4) begin
@@ -557,6 +594,7 @@ module tb_pcrd_rate;
       end
     end
     send_eot(tile_item);
+    tiles_total = tiles_sent;
     $fclose(fd);
 
     // Zero a block of tile 0 once the tile is out, then have the tile allocated again.

@@ -23,7 +23,8 @@ LINT_FILELISTS += rtl/ij2_pcrd.f
 # rate allocation with tier-2 sizing on model-coded tiles, checked by the model's packet sizes
 RATE_BUILD := $(BUILD)/pcrd_rate
 RATE_CASES := three_layers tight_markers last_unlimited near_full one_level two_tiles_flat \
-	slow_growth starved lost_passes lost_hull lost_header lost_record eight_layers realloc key_steps
+	slow_growth starved events_held lost_passes lost_hull lost_header lost_record eight_layers realloc \
+	key_steps
 RATE_SOURCES := $(CURDIR)/dv/common/ij2_client_mem.sv $(CURDIR)/dv/pcrd/ij2_pcrd_chk.sv \
 	$(CURDIR)/dv/t2/ij2_t2_chk.sv $(CURDIR)/dv/pcrd/tb_pcrd_rate.sv
 
