@@ -4,12 +4,13 @@
 SIM ?= poppy sim --timescale 1ns/1ps
 SIM_RANDOM_START = --two-state=random:$(1) --two-state-module $(2)
 SIM_SEED = --seed $(1)
+# compile only, for the check that a mutated copy still builds
+SIM_BUILD_CHECK ?= poppy sim --lint-only --timescale 1ns/1ps
 
 # Verilator: lint and the coverage build
 VLT ?= verilator
 VLT_LINT ?= verilator --lint-only -Wall -Wno-DECLFILENAME --timing
 VLT_BIN ?= verilator --binary --timing --assert -Wno-fatal -j 0
-VLT_BUILD_CHECK ?= verilator --lint-only --timing -Wno-fatal -Wno-lint -Wno-style
 
 # second lint
 SLANG ?= slang
