@@ -61,7 +61,7 @@ pnr:
 CHECK_TOP ?= ij2_top
 CHECK_FILES ?= -f rtl/ij2_top.f
 build-check:
-	$(VLT_BUILD_CHECK) +incdir+rtl/include $(CHECK_FILES) -f rtl/ij2_macros.f --top-module $(CHECK_TOP)
+	$(SIM_BUILD_CHECK) +incdir+rtl/include $(CHECK_FILES) -f rtl/ij2_macros.f --top $(CHECK_TOP)
 
 # Run the mutant table against the unit tests
 mutants:

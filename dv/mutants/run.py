@@ -2,6 +2,7 @@
 """Apply each mutant of the table to a copy of the tree and run the test that should catch it."""
 
 import argparse
+import hashlib
 import os
 import re
 import shutil
@@ -9,6 +10,7 @@ import signal
 import subprocess
 import sys
 import threading
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -16,6 +18,10 @@ ROOT = Path(__file__).resolve().parents[2]
 
 # A run that a unit target's loop reports as failed, before the loop goes on to the next run
 FAILED_RUN = re.compile(r"^test-[\w-]+: .*\bFAILED\b")
+
+PROOFS = ROOT / "dv" / "mutants" / "proofs.tsv"
+PROOFS_NOTE = ("# Written by dv/mutants/run.py --prove: rows proved equal to their original unit, each with "
+               "a digest of the\n# unit's RTL and the row. CI reuses a proof only while both digests match.\n")
 
 
 def copy_tree(dest):
@@ -63,15 +69,70 @@ def apply(dest, place, old, new):
     return f"{path}:{number}"
 
 
+def unit_sources(list_path, seen=None):
+    """RTL files of a unit's file list, following nested lists."""
+    seen = set() if seen is None else seen
+    files = []
+    for word in (ROOT / list_path).read_text().split():
+        if word.endswith(".f") and word not in seen:
+            seen.add(word)
+            files += unit_sources(word, seen)
+        elif word.endswith(".v"):
+            files.append(word)
+    return files
+
+
+def unit_digest(unit, row):
+    """Digest of the original unit's RTL, its include files and the row itself."""
+    digest = hashlib.sha256("\t".join(row).encode())
+    names = set(unit_sources(f"rtl/ij2_{unit}.f"))
+    names.update(str(path.relative_to(ROOT)) for path in (ROOT / "rtl" / "include").glob("*.vh"))
+    for name in sorted(names):
+        digest.update(name.encode() + b"\0" + (ROOT / name).read_bytes())
+    return digest.hexdigest()[:20]
+
+
+def read_proofs():
+    proofs = {}
+    if PROOFS.exists():
+        for line in PROOFS.read_text().splitlines():
+            if line and not line.startswith(("#", "id\t")):
+                ident, unit, digest = line.split("\t")
+                proofs[ident] = (unit, digest)
+    return proofs
+
+
+def write_proofs(proofs):
+    lines = [f"{ident}\t{unit}\t{digest}" for ident, (unit, digest) in sorted(proofs.items())]
+    PROOFS.write_text(PROOFS_NOTE + "id\tunit\tdigest\n" + "".join(line + "\n" for line in lines))
+
+
+def unit_of(test):
+    return test.split("-", 1)[1]
+
+
 def run_one(row, timeout, proving):
+    started = time.time()
+    ident, verdict, note = run_row(row, timeout, proving)
+    return ident, verdict, f"{note} ({time.time() - started:.0f} s)".strip()
+
+
+def run_row(row, timeout, proving):
     ident, place, test, old, new = row
+    unit = unit_of(test)
+
+    # A row proved equal on this very RTL cannot be killed, so its test is not run again
+    proof = read_proofs().get(ident)
+    if not proving and proof is not None and (ROOT / "rtl" / f"ij2_{unit}.f").exists() and \
+            proof == (unit, unit_digest(unit, row)):
+        return ident, "equivalent", "proved equal to the original unit on this RTL (dv/mutants/proofs.tsv)"
+
     dest = ROOT / "build" / "mutants" / ident
     copy_tree(dest)
     applied = apply(dest, place, old, new)
     if applied is None:
         return ident, "gone", "line no longer found once in its unit"
     moved = f"(line now at {applied}) " if applied != place else ""
-    unit = test.split("-", 1)[1]
     top = "ij2_band_geom" if unit == "geom" else f"ij2_{unit}"
     file_list = ("rtl/ij2_vote_bit.v rtl/ij2_vote_word.v rtl/ij2_band_geom.v" if unit == "geom"
                  else f"-f rtl/ij2_{unit}.f")
@@ -82,7 +143,7 @@ def run_one(row, timeout, proving):
     verdict, note = run_test(dest, test, timeout)
     if verdict != "survived" or not proving:
         return ident, verdict, moved + note
-    return ident, *prove(dest, unit, moved)
+    return ident, *prove(dest, unit, moved, row)
 
 
 def run_test(dest, test, timeout):
@@ -112,7 +173,7 @@ def run_test(dest, test, timeout):
     return "survived", ""
 
 
-def prove(dest, unit, moved):
+def prove(dest, unit, moved, row):
     """Check a surviving mutant's whole unit against the original unit for equivalence."""
     if not (ROOT / "rtl" / f"ij2_{unit}.f").exists():
         return "survived", moved + "no unit file list to prove it equivalent"
@@ -120,9 +181,19 @@ def prove(dest, unit, moved):
     result = subprocess.run(["make", "--no-print-directory", f"mutant-equiv-{unit}", f"MUTANT_TREE={dest}"],
                             cwd=ROOT, capture_output=True, text=True)
     (dest / "equivalence.log").write_text(result.stdout + result.stderr)
+    with PROOF_LOCK:
+        proofs = read_proofs()
+        if result.returncode == 0:
+            proofs[row[0]] = (unit, unit_digest(unit, row))
+        else:
+            proofs.pop(row[0], None)
+        write_proofs(proofs)
     if result.returncode == 0:
         return "equivalent", moved + "proved equal to the original unit"
     return "survived", moved + f"not proved equivalent, see {dest / 'equivalence.log'}"
+
+
+PROOF_LOCK = threading.Lock()
 
 
 def known_ids():
@@ -157,6 +228,10 @@ def main():
         rows = [row for row in rows if row[0] in args.ids]
     if args.listed:
         rows = [row for row in rows if row[0] in known_ids()]
+
+    # Start the listed survivors first, because they run their whole test target
+    listed = known_ids()
+    rows.sort(key=lambda row: row[0] not in listed)
     print(f"mutants: running {len(rows)}")
     counts = {}
     verdicts = {}
