@@ -61,7 +61,10 @@ Each row of ``dv/mutants/mutants.tsv`` changes one line of the RTL. ``dv/mutants
 the row to a copy of the tree in ``build/mutants/<id>/``, checks that the copy still builds, and
 runs the row's unit test target there. If a drawn line has moved, the script finds it once
 among the files of its unit. The first run that the target reports as failed ends the test,
-because one failure kills the mutant.
+because one failure kills the mutant. The build check compiles the mutated unit in the simulator
+without running it (``make build-check``), which takes a few seconds where the Verilator lint of
+the rate-control unit took about a minute. The rows listed in ``KNOWN_ISSUES`` start first,
+because they run their whole test target, and every row prints its wall time.
 
 A survivor fails the step unless ``dv/mutants/KNOWN_ISSUES`` lists it with its reason. At most
 two rows may be waived there. A row whose line is gone, or whose fault no longer builds, is
@@ -71,9 +74,15 @@ reported and leaves the count.
 mutated unit is synthesized in its copy (``make mutant-equiv-<unit>``), and its netlist is proved
 equal to the mutated RTL and to the original unit's RTL. A survivor proved equal to the original
 counts as passed. The check stays outside CI, because each proof of a whole unit takes from
-several minutes to half an hour. A proved row stays listed in ``KNOWN_ISSUES`` with its proof, so
-that CI passes it without repeating the proof, and it does not count as a waiver. Run ``make
-mutants-equiv`` again when the unit of a proved row changes.
+several minutes to half an hour. A proved row stays listed in ``KNOWN_ISSUES`` with its proof, and
+it does not count as a waiver.
+
+Each proof is recorded in ``dv/mutants/proofs.tsv``, which ``run.py`` writes, with a digest of the
+row and of the original unit's RTL files and include files. While the digest matches, CI counts
+the row as equivalent without running its test, because a test cannot kill a mutant that is
+proved equal to its unit. Once the unit changes, the row runs its test again and passes only
+through its ``KNOWN_ISSUES`` entry, so you must run ``make mutants-equiv`` again and commit the new
+``proofs.tsv``.
 
 ``dv/mutants/draw.py`` adds rows to the table. It shuffles the candidate lines with a seeded
 pseudo-random byte stream and deals the draw across the unit families in turn, so every unit
