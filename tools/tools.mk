@@ -1,7 +1,9 @@
 # Tool commands of the flow; every other make file uses these variables only
 
-# simulation (Poppy): compile and run in one step, four-state, assertions on
-SIM ?= poppy sim --timescale 1ns/1ps
+# simulation (Poppy): compile and run in one step, four-state, assertions on. With SIM_CACHE set
+# to an absolute folder, each compiled testbench is kept there and reused by later runs.
+SIM_CACHE ?=
+SIM ?= poppy sim --timescale 1ns/1ps $(if $(SIM_CACHE),--cache $(SIM_CACHE))
 SIM_RANDOM_START = --two-state=random:$(1) --two-state-module $(2)
 SIM_SEED = --seed $(1)
 # compile only, for the check that a mutated copy still builds
