@@ -148,8 +148,11 @@ def run_row(row, timeout, proving):
 
 def run_test(dest, test, timeout):
     """Run the test target; the first run it reports as failed ends it, because that kills the mutant."""
-    process = subprocess.Popen(["make", "--no-print-directory", test], cwd=dest, stdout=subprocess.PIPE,
-                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    # Keep the mutated unit's compiled testbenches in the copy, apart from the run's shared cache
+    cache = dest / "build" / "sim_cache"
+    process = subprocess.Popen(["make", "--no-print-directory", test, f"SIM_CACHE={cache}"], cwd=dest,
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               start_new_session=True)
     timer = threading.Timer(timeout, os.killpg, (process.pid, signal.SIGKILL))
     timer.start()
     first_failure = ""
@@ -162,6 +165,7 @@ def run_test(dest, test, timeout):
                 break
     process.wait()
     process.stdout.close()
+    shutil.rmtree(cache, ignore_errors=True)
     expired = not timer.is_alive() and not first_failure
     timer.cancel()
     if first_failure:
