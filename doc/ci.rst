@@ -34,8 +34,13 @@ step               what it runs
 ``formal``         the proofs of ``doc/formal.rst`` and their simulation versions
 ================== ==================================================================================
 
-Every step writes to a build folder of its own, so no two steps share a file. Each Verilator
-testbench is built once per run, while the simulator compiles as it runs. The top-level testbench
+Every step writes to a build folder of its own, so no two steps share a file, with one
+exception. The run sets ``SIM_CACHE`` to ``build/sim_cache``, where the simulator keeps every
+testbench it compiles, so each testbench is compiled once per run and later runs with the same
+sources and options start from that image. A top-level compile takes about 19 s of CPU, against
+under 2 s from the cache, and the top-level and acceptance sets compile the same testbench for
+each of their fifty or so runs. The folder is emptied when the run starts and removed when it
+ends. Each Verilator testbench is built once per run, in the coverage step. The top-level testbench
 and the loopback testbench are built for Verilator inside the ``coverage`` step only, which also runs the loopback plans, so
 ``test-top`` runs the quick set in the simulator alone (``TOP_SIMULATORS=sim``). ``make
 test-top`` on its own still runs the loopback plans in both.
