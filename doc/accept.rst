@@ -43,8 +43,11 @@ datapath silent corruption reported                     14 of 40 flips (35 %)   
 ========================== ============================ ======================= ==================== ===========================================
 
 The throughput run on 512 x 512 per band held each input off for at most 4 of about 2.18 million
-cycles (0.0002 %), and every codestream equals the model's. The quick run on 256 x 512 per band
-(two tile rows) gave the same 4 cycles of 1,089,510 and 75.1 % engine utilization.
+cycles (0.0002 %), and every codestream equals the model's. The run on 256 x 512 per band (two
+tile rows), now in the long set, gave the same 4 cycles of 1,089,510 and 75.1 % engine
+utilization. The quick run on 128 x 512 per band (two tile rows of 128 x 256 tiles) held band 1
+off for 4 cycles and band 3 for 3 of about 545,000 (0.0007 %), with 73.0 % engine utilization over
+152 jobs.
 
 The long campaign ran its 2,000 upsets in ten runs. One run changed its output. Two of its flips landed in the same word of a DWT line
 buffer before that word was read, because the injector takes a word that already holds a value
@@ -264,21 +267,26 @@ runs by name::
 =============== ========================================================================================
 set             runs
 =============== ========================================================================================
-quick           throughput on 256 x 512 per band (two tile rows), rate control on 256 x 256 at both
+quick           throughput on 128 x 512 per band (two tile rows), rate control on 256 x 256 at both
                 ratios, two upset runs of 25 upsets on 128 x 128, the two corner cases, four datapath
                 flips
-long            throughput on 512 x 512 per band, rate control on 512 x 512 (four tiles) at both
-                ratios, rate control with eight layers at the full input rate on 256- and
-                2,048-sample tiles, ten upset runs of 200 upsets on 256 x 256 (2,000 upsets), the
-                two corner cases, forty datapath flips
+long            throughput on 256 x 512 and 512 x 512 per band, rate control on 512 x 512 (four
+                tiles) at both ratios, rate control with eight layers at the full input rate on
+                256- and 2,048-sample tiles, ten upset runs of 200 upsets on 256 x 256 (2,000
+                upsets), the two corner cases, forty datapath flips
 =============== ========================================================================================
 
 ``make test-accept-rate`` runs only the two rate control runs of the long set and the two runs
 with eight layers.
 
 The quick set took 56 minutes on a shared machine with many other simulations running, most of
-it in the throughput run, which simulates 1.65 million cycles. That is well above the eight
-minutes planned for it in CI.
+it in the throughput run on 256 x 512 per band. That run now belongs to the long set, and the
+quick set codes 128 x 512 per band instead. Each band still offers a sample on 12 % of cycles and
+still has two tile rows, so the engines carry the same load per cycle and the second tile row is
+taken in while the first is coded, which is what holds an input off. The run checks the same
+figures (inputs held off under 1 % of cycles, codestreams equal to the model's and decoded). Its
+inputs span about 545,000 cycles per band, half the span of the wider run, and it ends after
+847,957 cycles. Alone on a machine with a load average near 45, it took 3,196 s.
 
 The work files of a run go to ``build/accept/<set>/<run>/``: the command file, the log and the
 received and expected codestreams.

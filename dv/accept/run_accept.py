@@ -592,11 +592,13 @@ def build_runs(selection, work):
     runs = []
     quick = selection == 'quick'
     if quick:
-        runs.append(plan_throughput(work, 256, 512))
+        # Two tile rows of half-width tiles load the engines as the full width does, in half the cycles
+        runs.append(plan_throughput(work, 128, 512))
         runs.append(plan_rate(work, 3.75, 256, 256))
         runs.append(plan_rate(work, 7.5, 256, 256))
         campaign = (2, 25, 128, 128)
     else:
+        runs.append(plan_throughput(work, 256, 512))
         runs.append(plan_throughput(work, 512, 512))
         runs.append(plan_rate(work, 3.75, 512, 512))
         runs.append(plan_rate(work, 7.5, 512, 512))
