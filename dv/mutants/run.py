@@ -21,7 +21,7 @@ FAILED_RUN = re.compile(r"^test-[\w-]+: .*\bFAILED\b")
 
 PROOFS = ROOT / "dv" / "mutants" / "proofs.tsv"
 PROOFS_NOTE = ("# Written by dv/mutants/run.py --prove: rows proved equal to their original unit, each with "
-               "a digest of the\n# unit's RTL and the row. CI reuses a proof only while both digests match.\n")
+               "one digest of the\n# row and of the unit's RTL. CI reuses a proof only while the digest matches.\n")
 
 
 def copy_tree(dest):
