@@ -54,10 +54,38 @@ Run time
 
 The run must end within 30 minutes on the 8-core development machine. The last runs with the
 steps one after another took 41 to 46 minutes, most of it in the mutants and the top-level quick
-set. The first parallel run took 3,900 s, on a machine that also ran a whole-block synthesis and a
-layout, with the coverage step (48 minutes), the top-level quick set (41 minutes, one plan at a
-time then) and the mutants (37 minutes) the longest. The aim is missed. The acceptance throughput
-run alone takes about 33 minutes under that load, so it sets the floor of the run.
+set. The first parallel run took 3,900 s and the last one 3,538 s, both on a machine shared with
+other work. The longest steps were the coverage step (48 minutes), the top-level quick set and the
+mutants (37 to 40 minutes), and the acceptance quick set (about 33 minutes, most of it in its
+throughput run).
+
+The following changes cut the work of a run without dropping a check:
+
+* The shared simulator cache saves about 18 s of CPU on each of the fifty or so top-level and
+  acceptance runs, and a few seconds on each unit run.
+* The build check of a mutated copy compiles in the simulator (1.7 s of CPU for rate control)
+  instead of the Verilator lint (57 s).
+* M25 is counted from its recorded proof and no longer runs the whole of ``test-regs``.
+* The acceptance quick set codes 128 x 512 per band instead of 256 x 512, which halves the input
+  span of its throughput run. The wider run moved to ``test-accept-long`` (``doc/accept.rst``).
+
+Every test that ran in CI before still runs in CI, except that throughput run, which runs in the
+long set.
+
+The whole run was not timed after these changes, because the machine was shared with other heavy
+work at a load average of 40 to 50. Under that load the following was measured with the steps run
+alone:
+
+======================================== ============ =============================================================
+what                                     wall time    note
+======================================== ============ =============================================================
+acceptance throughput run, 128 x 512     3,196 s      847,957 cycles, alone in its step
+coverage build of the rate-control bench 914 s        the rate and tier-2 bench took 256 s
+coverage step, whole                     not measured stopped after 50 minutes, with 5 of the 17 unit benches built
+mutant rows M31, M32, M41, M44, M45      1 to 6 s     each killed by its first failing run
+======================================== ============ =============================================================
+
+The aim of 30 minutes is not shown to be met.
 
 Mutants
 -------
@@ -93,12 +121,11 @@ through its ``KNOWN_ISSUES`` entry, so you must run ``make mutants-equiv`` again
 pseudo-random byte stream and deals the draw across the unit families in turn, so every unit
 gets a row before any gets a second. Existing rows are never redrawn.
 
-=================================== ===========================================================
-command                             use
-=================================== ===========================================================
-``make mutants``                    every row, ``MUTANT_JOBS`` at a time (default 4)
-``python3 dv/mutants/run.py --ids   the named rows only
-M02 M11``
-``python3 dv/mutants/draw.py        draw fifteen more rows
---count 15 --seed N``
-=================================== ===========================================================
+================================================== ================================================
+command                                            use
+================================================== ================================================
+``make mutants``                                   every row, ``MUTANT_JOBS`` at a time (default 4)
+``make mutants-equiv``                             the listed rows, with the equivalence check
+``python3 dv/mutants/run.py --ids M02 M11``        the named rows only
+``python3 dv/mutants/draw.py --count 15 --seed N`` draw fifteen more rows
+================================================== ================================================
