@@ -72,6 +72,10 @@ pnr-unit-%:
 mutant-equiv-%:
 	@tools/mutant_equiv.sh $(MUTANT_TREE) $* $(EQUIV_LIB_FILES)
 
+# Verdicts of the last two proofs in a mutated copy
+mutant-verdicts-%:
+	@tools/mutant_equiv.sh --verdicts $(MUTANT_TREE) $*
+
 pnr-units:
 	@failed=""; for unit in $(FLOW_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-unit-$$unit || failed="$$failed $$unit"; \

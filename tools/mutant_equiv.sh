@@ -1,14 +1,32 @@
 #!/usr/bin/env bash
 # Mutated unit against the original unit
 
-# Mutated tree, unit name after ij2_, then the Liberty files with the macros last
+# Mutated tree, unit name after ij2_, then the Liberty files with the macros last. With --verdicts
+# first, only report whether both proofs of the last run in that tree ended EQUIVALENT.
 set -u
+verdicts_only=0
+if [ "$1" = --verdicts ]; then
+  verdicts_only=1
+  shift
+fi
 tree=$(realpath "$1")
 unit=$2
 shift 2
 top=ij2_$unit
 synth_dir=$tree/build/synth/$top
 work=$tree/build/mutant_equiv
+
+# Read the verdicts of both reports, for a proof that was run again by hand
+if [ $verdicts_only = 1 ]; then
+  status=0
+  for report in "$synth_dir/equiv_report.json" "$work/golden/equiv_report.json"; do
+    verdict=$(python3 -c 'import json, sys; print(json.load(open(sys.argv[1])).get("verdict", ""))' \
+      "$report" 2>/dev/null)
+    echo "mutant-equiv: $report: ${verdict:-no verdict}"
+    [ "$verdict" = EQUIVALENT ] || status=1
+  done
+  exit $status
+fi
 mkdir -p "$work/golden/eq"
 
 # Synthesize the mutated unit; a missed clock does not matter here
