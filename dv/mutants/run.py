@@ -20,8 +20,9 @@ ROOT = Path(__file__).resolve().parents[2]
 FAILED_RUN = re.compile(r"^test-[\w-]+: .*\bFAILED\b")
 
 PROOFS = ROOT / "dv" / "mutants" / "proofs.tsv"
-PROOFS_NOTE = ("# Written by dv/mutants/run.py --prove: rows proved equal to their original unit, each with "
-               "one digest of the\n# row and of the unit's RTL. CI reuses a proof only while the digest matches.\n")
+PROOFS_NOTE = ("# Written by dv/mutants/run.py (--prove, --record): rows proved equal to their original\n"
+               "# unit, each with one digest of the row and of the unit's RTL. CI reuses a proof only while\n"
+               "# the digest matches.\n")
 
 
 def copy_tree(dest):
@@ -200,6 +201,35 @@ def prove(dest, unit, moved, row):
 PROOF_LOCK = threading.Lock()
 
 
+def record(row):
+    """Record a row whose two proofs were run again by hand in its copy, once both ended equal."""
+    ident, _, test, _, _ = row
+    unit = unit_of(test)
+    dest = ROOT / "build" / "mutants" / ident
+
+    # The copy must hold today's unit with only this row applied
+    fresh = ROOT / "build" / "mutants" / f"{ident}.fresh"
+    copy_tree(fresh)
+    applied = apply(fresh, row[1], row[3], row[4])
+    names = set(unit_sources(f"rtl/ij2_{unit}.f"))
+    names.update(str(path.relative_to(ROOT)) for path in (ROOT / "rtl" / "include").glob("*.vh"))
+    stale = [name for name in sorted(names) if not (dest / name).exists() or
+             (dest / name).read_bytes() != (fresh / name).read_bytes()]
+    shutil.rmtree(fresh)
+    if applied is None or stale:
+        return f"not recorded, the copy differs from the unit with the row applied: {' '.join(stale[:3])}"
+    result = subprocess.run(["make", "--no-print-directory", f"mutant-verdicts-{unit}", f"MUTANT_TREE={dest}"],
+                            cwd=ROOT, capture_output=True, text=True)
+    print(result.stdout, end="")
+    if result.returncode != 0:
+        return "not recorded, a proof in the copy did not end equal"
+    with PROOF_LOCK:
+        proofs = read_proofs()
+        proofs[ident] = (unit, unit_digest(unit, row))
+        write_proofs(proofs)
+    return "recorded in dv/mutants/proofs.tsv"
+
+
 def known_ids():
     """Mutants listed as known survivors or waived equivalents, with their reasons."""
     path = ROOT / "dv" / "mutants" / "KNOWN_ISSUES"
@@ -220,12 +250,20 @@ def main():
     parser.add_argument("--listed", action="store_true", help="run only the rows listed in KNOWN_ISSUES")
     parser.add_argument("--prove", action="store_true",
                         help="check each survivor's unit against the original for equivalence")
+    parser.add_argument("--record", nargs="*",
+                        help="record these rows as proved, after both proofs were run again by hand in their copies")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
 
     lines = (ROOT / args.table).read_text().splitlines()
     rows = [line.split("\t") for line in lines if line and not line.startswith(("#", "id\t"))]
+    if args.record:
+        notes = {row[0]: record(row) for row in rows if row[0] in args.record}
+        for ident in args.record:
+            print(f"mutants: {ident} {notes.get(ident, 'not in the table')}")
+        return 0 if all(note.startswith("recorded") for note in notes.values()) and \
+            len(notes) == len(args.record) else 1
     if args.tests is not None:
         rows = [row for row in rows if row[2] in args.tests]
     if args.ids is not None:
