@@ -65,7 +65,8 @@ The following changes cut the work of a run without dropping a check:
   acceptance runs, and a few seconds on each unit run.
 * The build check of a mutated copy compiles in the simulator (1.7 s of CPU for rate control)
   instead of the Verilator lint (57 s).
-* M25 is counted from its recorded proof and no longer runs the whole of ``test-regs``.
+* M25 and M38 are counted from their recorded proofs and no longer run the whole of
+  ``test-regs`` and ``test-pcrd``.
 * The acceptance quick set codes 128 x 512 per band instead of 256 x 512, which halves the input
   span of its throughput run. The wider run moved to ``test-accept-long`` (``doc/accept.rst``).
 
@@ -115,7 +116,10 @@ row and of the original unit's RTL files and include files. While the digest mat
 the row as equivalent without running its test, because a test cannot kill a mutant that is
 proved equal to its unit. Once the unit changes, the row runs its test again and passes only
 through its ``KNOWN_ISSUES`` entry, so you must run ``make mutants-equiv`` again and commit the new
-``proofs.tsv``.
+``proofs.tsv``. When a proof runs out of its time budget, you can run it again by hand in the
+row's copy with a larger ``EQUIV_BUDGET_S`` and then record the row with ``python3
+dv/mutants/run.py --record <id>``. The script records it only when the copy holds the current
+unit with just that row applied and both proofs in the copy ended equal.
 
 ``dv/mutants/draw.py`` adds rows to the table. It shuffles the candidate lines with a seeded
 pseudo-random byte stream and deals the draw across the unit families in turn, so every unit
