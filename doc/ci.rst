@@ -36,11 +36,12 @@ step               what it runs
 
 Every step writes to a build folder of its own, so no two steps share a file, with one
 exception. The run sets ``SIM_CACHE`` to ``build/sim_cache``, where the simulator keeps every
-testbench it compiles, so each testbench is compiled once per run and later runs with the same
-sources and options start from that image. A top-level compile takes about 19 s of CPU, against
-under 2 s from the cache, and the top-level and acceptance sets compile the same testbench for
-each of their fifty or so runs. The folder is emptied when the run starts and removed when it
-ends. Each Verilator testbench is built once per run, in the coverage step. The top-level testbench
+testbench it compiles, so later runs with the same sources and options start from that image.
+The simulator keeps no image of a run from a random two-state start, and every top-level and
+acceptance run starts that way, so each of them still compiles its testbench (about 20 s of CPU).
+The cache serves the unit runs without a random start, whose compile takes 1 to 2 s of the
+8 to 10 s of a short run. The folder is emptied when the run starts and removed when it ends.
+Each Verilator testbench is built once per run, in the coverage step. The top-level testbench
 and the loopback testbench are built for Verilator inside the ``coverage`` step only, which also runs the loopback plans, so
 ``test-top`` runs the quick set in the simulator alone (``TOP_SIMULATORS=sim``). ``make
 test-top`` on its own still runs the loopback plans in both.
@@ -61,8 +62,7 @@ throughput run).
 
 The following changes cut the work of a run without dropping a check:
 
-* The shared simulator cache saves about 18 s of CPU on each of the fifty or so top-level and
-  acceptance runs, and a few seconds on each unit run.
+* The shared simulator cache saves 1 to 2 s of CPU on each unit run without a random start.
 * The build check of a mutated copy compiles in the simulator (1.7 s of CPU for rate control)
   instead of the Verilator lint (57 s).
 * M25 and M38 are counted from their recorded proofs and no longer run the whole of
