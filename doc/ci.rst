@@ -83,10 +83,12 @@ what                                     wall time    note
 acceptance throughput run, 128 x 512     3,196 s      847,957 cycles, alone in its step
 coverage build of the rate-control bench 914 s        the rate and tier-2 bench took 256 s
 coverage step, whole                     not measured stopped after 50 minutes, with 5 of the 17 unit benches built
-mutant rows M31, M32, M41, M44, M45      1 to 6 s     each killed by its first failing run
+mutants, 44 rows, 2 at a time            1,017 s      M38 left out while its proof ran, since counted in 0 s
+slowest mutant rows                      147 to 345 s M08 (waived) ran the whole of ``test-dwt`` in 147 s
 ======================================== ============ =============================================================
 
-The aim of 30 minutes is not shown to be met.
+The mutant step took 37 to 40 minutes before these changes and 17 minutes after them, at a load
+average of 30 to 50. The aim of 30 minutes for the whole run is not shown to be met.
 
 Mutants
 -------
