@@ -71,7 +71,8 @@ The following changes cut the work of a run without dropping a check:
   span of its throughput run. The wider run moved to ``test-accept-long`` (``doc/accept.rst``).
 
 Every test that ran in CI before still runs in CI, except that throughput run, which runs in the
-long set.
+long set. The unit tests themselves still run in their own steps, and only the mutated copies of
+M25 and M38 are no longer tested while their proofs hold.
 
 The whole run was not timed after these changes, because the machine was shared with other heavy
 work at a load average of 40 to 50. Under that load the following was measured with the steps run
