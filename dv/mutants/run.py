@@ -2,6 +2,7 @@
 """Apply each mutant of the table to a copy of the tree and run the test that should catch it."""
 
 import argparse
+import hashlib
 import os
 import re
 import shutil
@@ -9,6 +10,7 @@ import signal
 import subprocess
 import sys
 import threading
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -16,6 +18,11 @@ ROOT = Path(__file__).resolve().parents[2]
 
 # A run that a unit target's loop reports as failed, before the loop goes on to the next run
 FAILED_RUN = re.compile(r"^test-[\w-]+: .*\bFAILED\b")
+
+PROOFS = ROOT / "dv" / "mutants" / "proofs.tsv"
+PROOFS_NOTE = ("# Written by dv/mutants/run.py (--prove, --record): rows proved equal to their original\n"
+               "# unit, each with one digest of the row and of the unit's RTL. CI reuses a proof only while\n"
+               "# the digest matches.\n")
 
 
 def copy_tree(dest):
@@ -63,15 +70,70 @@ def apply(dest, place, old, new):
     return f"{path}:{number}"
 
 
+def unit_sources(list_path, seen=None):
+    """RTL files of a unit's file list, following nested lists."""
+    seen = set() if seen is None else seen
+    files = []
+    for word in (ROOT / list_path).read_text().split():
+        if word.endswith(".f") and word not in seen:
+            seen.add(word)
+            files += unit_sources(word, seen)
+        elif word.endswith(".v"):
+            files.append(word)
+    return files
+
+
+def unit_digest(unit, row):
+    """Digest of the original unit's RTL, its include files and the row itself."""
+    digest = hashlib.sha256("\t".join(row).encode())
+    names = set(unit_sources(f"rtl/ij2_{unit}.f"))
+    names.update(str(path.relative_to(ROOT)) for path in (ROOT / "rtl" / "include").glob("*.vh"))
+    for name in sorted(names):
+        digest.update(name.encode() + b"\0" + (ROOT / name).read_bytes())
+    return digest.hexdigest()[:20]
+
+
+def read_proofs():
+    proofs = {}
+    if PROOFS.exists():
+        for line in PROOFS.read_text().splitlines():
+            if line and not line.startswith(("#", "id\t")):
+                ident, unit, digest = line.split("\t")
+                proofs[ident] = (unit, digest)
+    return proofs
+
+
+def write_proofs(proofs):
+    lines = [f"{ident}\t{unit}\t{digest}" for ident, (unit, digest) in sorted(proofs.items())]
+    PROOFS.write_text(PROOFS_NOTE + "id\tunit\tdigest\n" + "".join(line + "\n" for line in lines))
+
+
+def unit_of(test):
+    return test.split("-", 1)[1]
+
+
 def run_one(row, timeout, proving):
+    started = time.time()
+    ident, verdict, note = run_row(row, timeout, proving)
+    return ident, verdict, f"{note} ({time.time() - started:.0f} s)".strip()
+
+
+def run_row(row, timeout, proving):
     ident, place, test, old, new = row
+    unit = unit_of(test)
+
+    # A row proved equal on this very RTL cannot be killed, so its test is not run again
+    proof = read_proofs().get(ident)
+    if not proving and proof is not None and (ROOT / "rtl" / f"ij2_{unit}.f").exists() and \
+            proof == (unit, unit_digest(unit, row)):
+        return ident, "equivalent", "proved equal to the original unit on this RTL (dv/mutants/proofs.tsv)"
+
     dest = ROOT / "build" / "mutants" / ident
     copy_tree(dest)
     applied = apply(dest, place, old, new)
     if applied is None:
         return ident, "gone", "line no longer found once in its unit"
     moved = f"(line now at {applied}) " if applied != place else ""
-    unit = test.split("-", 1)[1]
     top = "ij2_band_geom" if unit == "geom" else f"ij2_{unit}"
     file_list = ("rtl/ij2_vote_bit.v rtl/ij2_vote_word.v rtl/ij2_band_geom.v" if unit == "geom"
                  else f"-f rtl/ij2_{unit}.f")
@@ -82,13 +144,16 @@ def run_one(row, timeout, proving):
     verdict, note = run_test(dest, test, timeout)
     if verdict != "survived" or not proving:
         return ident, verdict, moved + note
-    return ident, *prove(dest, unit, moved)
+    return ident, *prove(dest, unit, moved, row)
 
 
 def run_test(dest, test, timeout):
     """Run the test target; the first run it reports as failed ends it, because that kills the mutant."""
-    process = subprocess.Popen(["make", "--no-print-directory", test], cwd=dest, stdout=subprocess.PIPE,
-                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    # Keep the mutated unit's compiled testbenches in the copy, apart from the run's shared cache
+    cache = dest / "build" / "sim_cache"
+    process = subprocess.Popen(["make", "--no-print-directory", test, f"SIM_CACHE={cache}"], cwd=dest,
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               start_new_session=True)
     timer = threading.Timer(timeout, os.killpg, (process.pid, signal.SIGKILL))
     timer.start()
     first_failure = ""
@@ -101,6 +166,7 @@ def run_test(dest, test, timeout):
                 break
     process.wait()
     process.stdout.close()
+    shutil.rmtree(cache, ignore_errors=True)
     expired = not timer.is_alive() and not first_failure
     timer.cancel()
     if first_failure:
@@ -112,7 +178,7 @@ def run_test(dest, test, timeout):
     return "survived", ""
 
 
-def prove(dest, unit, moved):
+def prove(dest, unit, moved, row):
     """Check a surviving mutant's whole unit against the original unit for equivalence."""
     if not (ROOT / "rtl" / f"ij2_{unit}.f").exists():
         return "survived", moved + "no unit file list to prove it equivalent"
@@ -120,9 +186,48 @@ def prove(dest, unit, moved):
     result = subprocess.run(["make", "--no-print-directory", f"mutant-equiv-{unit}", f"MUTANT_TREE={dest}"],
                             cwd=ROOT, capture_output=True, text=True)
     (dest / "equivalence.log").write_text(result.stdout + result.stderr)
+    with PROOF_LOCK:
+        proofs = read_proofs()
+        if result.returncode == 0:
+            proofs[row[0]] = (unit, unit_digest(unit, row))
+        else:
+            proofs.pop(row[0], None)
+        write_proofs(proofs)
     if result.returncode == 0:
         return "equivalent", moved + "proved equal to the original unit"
     return "survived", moved + f"not proved equivalent, see {dest / 'equivalence.log'}"
+
+
+PROOF_LOCK = threading.Lock()
+
+
+def record(row):
+    """Record a row whose two proofs were run again by hand in its copy, once both ended equal."""
+    ident, _, test, _, _ = row
+    unit = unit_of(test)
+    dest = ROOT / "build" / "mutants" / ident
+
+    # The copy must hold today's unit with only this row applied
+    fresh = ROOT / "build" / "mutants" / f"{ident}.fresh"
+    copy_tree(fresh)
+    applied = apply(fresh, row[1], row[3], row[4])
+    names = set(unit_sources(f"rtl/ij2_{unit}.f"))
+    names.update(str(path.relative_to(ROOT)) for path in (ROOT / "rtl" / "include").glob("*.vh"))
+    stale = [name for name in sorted(names) if not (dest / name).exists() or
+             (dest / name).read_bytes() != (fresh / name).read_bytes()]
+    shutil.rmtree(fresh)
+    if applied is None or stale:
+        return f"not recorded, the copy differs from the unit with the row applied: {' '.join(stale[:3])}"
+    result = subprocess.run(["make", "--no-print-directory", f"mutant-verdicts-{unit}", f"MUTANT_TREE={dest}"],
+                            cwd=ROOT, capture_output=True, text=True)
+    print(result.stdout, end="")
+    if result.returncode != 0:
+        return "not recorded, a proof in the copy did not end equal"
+    with PROOF_LOCK:
+        proofs = read_proofs()
+        proofs[ident] = (unit, unit_digest(unit, row))
+        write_proofs(proofs)
+    return "recorded in dv/mutants/proofs.tsv"
 
 
 def known_ids():
@@ -145,18 +250,30 @@ def main():
     parser.add_argument("--listed", action="store_true", help="run only the rows listed in KNOWN_ISSUES")
     parser.add_argument("--prove", action="store_true",
                         help="check each survivor's unit against the original for equivalence")
+    parser.add_argument("--record", nargs="*",
+                        help="record these rows as proved, after both proofs were run again by hand in their copies")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
 
     lines = (ROOT / args.table).read_text().splitlines()
     rows = [line.split("\t") for line in lines if line and not line.startswith(("#", "id\t"))]
+    if args.record:
+        notes = {row[0]: record(row) for row in rows if row[0] in args.record}
+        for ident in args.record:
+            print(f"mutants: {ident} {notes.get(ident, 'not in the table')}")
+        return 0 if all(note.startswith("recorded") for note in notes.values()) and \
+            len(notes) == len(args.record) else 1
     if args.tests is not None:
         rows = [row for row in rows if row[2] in args.tests]
     if args.ids is not None:
         rows = [row for row in rows if row[0] in args.ids]
     if args.listed:
         rows = [row for row in rows if row[0] in known_ids()]
+
+    # Start the listed survivors first, because they run their whole test target
+    listed = known_ids()
+    rows.sort(key=lambda row: row[0] not in listed)
     print(f"mutants: running {len(rows)}")
     counts = {}
     verdicts = {}
