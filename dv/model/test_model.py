@@ -1117,6 +1117,40 @@ def zero_pass_blocks():
 
 
 @test
+def budgeted_tile_reallocated():
+    import copy
+    from ij2model import ratecontrol
+    from ij2model.ratecontrol import layer_budgets
+    image = smooth(128, 128, 47)
+    options = dict(width=128, height=128, levels=4, wavelet='97', base_step=8.0, layers=3,
+                   rates=[40, 100, 250], sop=True)
+    first = encode(image, Config(**options)).tiles[0]
+    lost = max(first.blocks, key=lambda block: len(block.code.codeword)).k
+    result = encode(image, Config(zero_blocks={(0, lost)}, **options))
+    tile = result.tiles[0]
+    assert all(count == 0 for count in tile.allocation[lost]), 'block %d keeps passes' % lost
+
+    # Allocate again from a copy in which the block has no pass at all
+    emptied = copy.copy(tile)
+    emptied.blocks = [copy.copy(block) for block in tile.blocks]
+    emptied.blocks[lost].code = copy.copy(tile.blocks[lost].code)
+    emptied.blocks[lost].code.passes = []
+    again = ratecontrol.allocate(emptied, Config(**options))
+    same = [list(layers) for layers in again] == [list(layers) for layers in tile.allocation]
+    assert same, 'not the allocation of the tile without the block'
+
+    # Check every layer's budget and report the passes the other blocks gained
+    gained = sum(tile.allocation[k][-1] - first.allocation[k][-1]
+                 for k in range(len(tile.blocks)) if k != lost)
+    budgets = layer_budgets(options['rates'], 128 * 128)
+    for layer, budget in enumerate(budgets):
+        size = 14 + sum(len(p.data) for p in tile.packets if p.layer <= layer)
+        assert size <= budget, 'layer %d: %d bytes over %d' % (layer, size, budget)
+    decode(result.codestream, 128, 128, 'reallocated')
+    return 'block %d at zero passes, %+d passes in the other blocks' % (lost, gained)
+
+
+@test
 def closed_tile():
     image = smooth(128, 64, 46)
     config = Config(width=128, height=64, levels=4, closed_tiles={0: 3})
