@@ -190,7 +190,7 @@ def plan_upsets(work, index, count, width, height, reference=False):
     image, path = scene_image(width, height, seed, work)
     run.frame(0, image, path, settings)
     if not reference:
-        run.add(f'upset {count} {width * height * 2}')
+        run.add(f'upset {count} {{window}}')
     run.add('wait_sensors 20000000')
     run.add('wait_streams 1 20000000')
     if not reference:
@@ -289,10 +289,19 @@ class Simulator:
         work = Path(self.args.build).resolve() / run.name
         if self.args.check_only:
             return work, 0, 0.0
+        commands = '\n'.join([f'max_cycles {run.max_cycles}'] + run.commands) + '\n'
+
+        # Take a passed fault-free run of the same commands again when asked to
+        if self.args.reuse_reference and run.check == 'reference' and (work / 'sim.log').exists() \
+                and (work / 'commands.txt').exists() \
+                and (work / 'commands.txt').read_text() == commands \
+                and 'TB RESULT: PASS' in (work / 'sim.log').read_text(errors='replace'):
+            log(f'  {run.name}: taking the passed run in {work} again')
+            return work, 0, 0.0
         work.mkdir(parents=True, exist_ok=True)
         for old in work.glob('cs_b*'):
             old.unlink()
-        (work / 'commands.txt').write_text('\n'.join([f'max_cycles {run.max_cycles}'] + run.commands) + '\n')
+        (work / 'commands.txt').write_text(commands)
         plan = run_top.Plan(run.name, 'top', True)
         command = self.tools.command('sim', plan, work, self.args.seed) + run.plusargs
         started = time.time()
@@ -557,6 +566,16 @@ CHECKS = dict(throughput=check_throughput, rate=check_rate, upsets=check_upsets,
               rate_throughput=lambda *args: accept_rate.check_layered_throughput(sys.modules[__name__], *args))
 
 
+def spread_upsets(run):
+    """Spread the campaign's upsets over the fault-free run up to its last tile-part.
+
+    The gaps are drawn evenly from 1 to window / count, so the window is twice that span."""
+    last = max((cycle for _, _, cycle in run.reference.figures['tileparts']), default=0)
+    window = 2 * last if last else 2 * run.reference.figures['cycles']
+    run.commands = [line.replace('{window}', str(window)) for line in run.commands]
+    run.info['window'] = window
+
+
 def execute(simulator, run):
     """Simulate one run and apply its checks; return (name, passed, problems, results)."""
     if run.reference is not None and not getattr(run.reference, 'figures', None):
@@ -566,6 +585,8 @@ def execute(simulator, run):
             reason = run.reference.figures['errors'][:2] or run.reference.figures['text'].strip().splitlines()[:1]
             return run.name, False, ['fault-free reference run failed: ' + '; '.join(reason)], {}
         run.max_cycles = max(200_000, 3 * run.reference.figures['cycles'])
+        if run.check == 'upsets':
+            spread_upsets(run)
     work, code, seconds = simulator.run(run)
     figures = parse_log(work)
     problems = []
@@ -702,6 +723,8 @@ def main():
     parser.add_argument('--timeout', type=int, default=3600)
     parser.add_argument('--jobs', type=int, default=4)
     parser.add_argument('--check-only', action='store_true', help='check the logs of an earlier run again')
+    parser.add_argument('--reuse-reference', action='store_true',
+                        help='take a passed fault-free run with the same commands again')
     args = parser.parse_args()
 
     work = Path(args.build).resolve() / 'inputs'

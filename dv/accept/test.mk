@@ -9,7 +9,7 @@ test-accept:
 	$(ACCEPT_RUN) --set quick --jobs $(ACCEPT_JOBS)
 
 test-accept-long:
-	$(ACCEPT_RUN) --set long --jobs 6
+	$(ACCEPT_RUN) --set long --jobs $(ACCEPT_JOBS)
 
 TEST_TARGETS += test-accept
 
