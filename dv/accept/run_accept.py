@@ -540,12 +540,15 @@ def check_exact(run, work, figures, problems, results):
 
 
 def check_datapath(run, work, figures, problems, results):
-    """Classify the outcome of one flip; the rate is reported, so only a run that cannot be judged fails."""
+    """Classify the outcome of one flip. Silent corruption is reported, and a hang or a codestream
+    that does not decode fails the run."""
     flips = re.findall(r'ACC datapath flip (.*)', figures['text'])
     results['target'] = flips[0] if flips else 'none'
     quiet = []
     identical = compare_exact(run, work, quiet)
-    hung = 'watchdog' in figures['text'] and not figures['passed']
+    # A block that sends no codestream within its wait has hung as surely as one the watchdog stops
+    stalled = re.search(r'tb: \d+ of \d+ codestreams after', figures['text'])
+    hung = not figures['passed'] and ('watchdog' in figures['text'] or stalled is not None)
     decodes = not any('decoder failed' in p or 'codestreams' in p for p in quiet)
     if not flips or 'skipped' in flips[0]:
         outcome = 'not applied'
@@ -558,6 +561,12 @@ def check_datapath(run, work, figures, problems, results):
     else:
         outcome = 'silent'
     results.update(outcome=outcome, decodes=decodes, tb_errors=len(figures['errors']))
+
+    # Fail a hang or an undecodable codestream, so that it is listed until its register is fixed
+    if outcome == 'hang':
+        problems.append(f'the block hung after the flip of {results["target"]}')
+    elif not decodes:
+        problems.append(f'the codestream does not decode after the flip of {results["target"]}')
     log(f'  {run.name}: {results["target"]}: {outcome}' + ('' if decodes else ', does not decode'))
 
 
