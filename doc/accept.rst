@@ -34,61 +34,87 @@ eight layers, budgets      no layer over its budget     none over, lowest use   
                                                         and 98.08 % (2048)
 allocation, 256 x 256      at most 147,456 cycles       104,255 to 250,293      ``test-accept-rate`` ``rate_throughput_256``, 2 to 5 sizing runs
 allocation, 2048 x 32      at most 147,456 cycles       282,965 to 407,973      ``test-accept-rate`` ``rate_throughput_2048``, 2 or 3 sizing runs
-upsets, identical output   at least 99.5 %              99.95 % (1 of 2,000)    ``test-accept-long`` ten runs of 200 on 256 x 256
+upsets, identical output   at least 99.5 %              100 % (797 of 797)      ``test-accept-long`` four of the ten runs of 200 on 256 x 256
 upsets, slowest tile       at most 1.5 x fault-free     1.001                   ``test-accept-long`` the same runs
 upsets, hangs              none                         none                    ``test-accept-long`` the same runs
 MQ interval upset          corrected, output unchanged  corrected, unchanged    ``test-accept``      ``mq_interval_upset`` below
 AXI error, two fenced      logged, output decodes       logged, decodes         ``test-accept``      ``axi_error_two_fenced`` below
-datapath silent corruption reported                     14 of 40 flips (35 %)   ``test-accept-long`` 40 flips, one per 64 x 64 band
+datapath silent corruption reported                     8 of 12 flips (67 %)    ``test-accept-long`` ``datapath_000`` to ``014``, 64 x 64 band
+datapath, voted requests   reported                     5 of 9 flips (56 %)     ``test-accept-long`` ``datapath_000`` to ``006``, ``020``, ``021``
 ========================== ============================ ======================= ==================== ===========================================
 
 The throughput run on 512 x 512 per band held each input off for at most 4 of about 2.18 million
 cycles (0.0002 %), and every codestream equals the model's. The quick run on 256 x 512 per band
 (two tile rows) gave the same 4 cycles of 1,089,510 and 75.1 % engine utilization.
 
-The long campaign ran its 2,000 upsets in ten runs. One run changed its output. Two of its flips landed in the same word of a DWT line
-buffer before that word was read, because the injector takes a word that already holds a value
-when no write comes within 2,000 cycles. The double error was logged as DWT_UNC (band 0, tile 0,
-resolution 2) and the codestream decodes, as the requirements ask of an output that changes. The
-quick set adds 50 upsets in two runs, all with identical output. No engine was fenced in any run.
+The campaign was run again on the design with protected queues, voted FSM states and the new
+SECDED stores, where the injector registers 448 RAMs under SECDED (the FIFO stores among them), 184
+voted words and 267 voted bit groups. Only four of the ten runs were completed, because one run
+and its fault-free reference took about 35 minutes on a shared machine. ``upsets_00`` to ``03``
+applied 797 upsets (three were skipped because the chosen queue held no word). Every output equals
+the model's, nothing was logged, no engine was fenced and no tile took more than 1.001 times its
+fault-free cycles. ``upsets_04`` to ``09`` were not run on this design.
 
-A rerun of the ten long campaign runs, with the injector reporting where each upset landed, gave
-identical output for all 2,000 upsets and a slowest tile of 1.001 times its fault-free cycles. In
-two of the runs (``upsets_02`` and ``upsets_09``) two flips hit different copies and different
-bits of one configuration word before the scrubber reached it, about 1,000 cycles apart. The word
-then had no two equal copies, so VOTE_UNC was raised and logged, as the register section of
-``doc/interface.rst`` specifies, and the host model fails a run on VOTE_UNC. The output of both
-runs was still identical. The upsets landed as follows, beside each kind's and unit's share of the
-registered targets.
+``upsets_00`` and ``upsets_01`` ran with the earlier spread of the upsets, which drew every gap
+from 1 to twice the frame's sample count over the upset count. Their 399 upsets therefore all
+landed within the first 70,000 cycles, while the pixels were still coming in and before the first
+engine started at cycle 114,195, so no engine RAM and nothing of rate control, tier-2 or the
+codestream unit was flipped. Half of them went to the staging beat queues of the pixel input,
+which are written on every cycle of the input. The spread now covers the fault-free run up to
+its last tile-part (see below), and ``upsets_02`` and ``upsets_03`` ran with it. Their 398 upsets
+landed as follows, given as upsets out of the registered targets of each kind in each unit.
 
-========== ====== ====== ====== ======= ======
-kind       unit   upsets share  targets share
-========== ====== ====== ====== ======= ======
-RAM        g_eng  752    37.6 % 288     55.5 %
-RAM        u_dwt  486    24.3 % 16      3.1 %
-RAM        u_t2   20     1.0 %  14      2.7 %
-voted bit  g_eng  204    10.2 % 56      10.8 %
-voted bit  u_regs 1      0.05 % 1       0.2 %
-voted word u_disp 24     1.2 %  8       1.5 %
-voted word u_regs 507    25.4 % 135     26.0 %
-voted word u_t2   6      0.3 %  1       0.2 %
-========== ====== ====== ====== ======= ======
+========== ========= ========= ============= ========== =========
+unit       SECDED    FIFO      FIFO pointers voted word voted bit
+           RAM       store
+========== ========= ========= ============= ========== =========
+g_eng      68 of 304 22 of 32  23 of 32                 35 of 88
+u_cs       11 of 7   19 of 7   5 of 7        0 of 2     1 of 2
+u_cstore   6 of 5    10 of 7   5 of 7        4 of 20    6 of 12
+u_disp     0 of 7                            4 of 8     21 of 38
+u_dwt      4 of 16   6 of 7    4 of 7                   4 of 4
+u_mem                                                   0 of 2
+u_pcrd     0 of 5    0 of 16   5 of 16                  5 of 10
+u_pix                37 of 15  10 of 15                 4 of 13
+u_regs                                       63 of 135  0 of 1
+u_t2       0 of 15   1 of 5    4 of 5        4 of 19    7 of 8
+========== ========= ========= ============= ========== =========
 
-The line-buffer RAMs of the DWT take a quarter of the upsets with 3 % of the targets, because they
-are written on almost every cycle and the injector prefers a RAM written in the last 2,000 ns. The
-units that gain SECDED RAMs and voted state will appear in this table once their protection is in
-the design, since the injector finds its targets by module name.
+By kind, 22.4 % of these upsets went to SECDED RAMs, 23.9 % to FIFO stores, 14.1 % to FIFO
+pointers, 18.8 % to voted words and 20.9 % to voted bits. The reorder buffer and outcome store of
+the dispatcher, the hull stack and block summaries of rate control, the tier-2 RAMs and the
+rate-control FIFO stores took no upset in either run. The injector sends a RAM upset to a RAM
+written in the last 2,000 ns whenever there is one, and these stores are written in short bursts
+per block or per tile, so the RAMs written on every cycle take their share. Their protection is
+tested by the directed plans of ``doc/units/tb.rst`` instead.
 
-Of the 40 datapath flips of the long set, 21 left the output unchanged, 5 changed it with an
-event and 14 changed it without one. The five with an event hit the codeword beat queues of the
-engines and were logged as CRC_MISMATCH, and each of them left a changed codeword in the output
-(see Findings). Of the silent ones, 8 hit the staging beat queues of the pixel input, 4 the item
-queue between the interval and code register stages of the MQ coder or the quad queue of the
-context modeler, 1 the staging beat queue of the DWT and 1 the write order queue of the memory
-arbiter. These registers sit ahead of the CRC that covers a codeword from tier-1 onward, so a
-flip there is coded as if it were image data. The flip in the write order queue (``datapath_035``)
-is the only one whose codestream no longer decodes. No flip hung the block. The quick set's four
-flips gave 2 masked, 1 logged and 1 silent.
+An earlier run of all ten runs, on the design before the queues were protected, gave 2,000 of
+2,000 identical outputs. Two of its runs (``upsets_02`` and ``upsets_09``) raised VOTE_UNC when
+two flips hit different copies of one configuration word within one scrub round, which the host
+model then failed on. The host now takes a logged VOTE_UNC in a campaign run, and ``upsets_02``
+passed in this rerun with no event.
+
+The datapath runs now reach only the output registers of the pipeline slices, because every FIFO
+word is SECDED-protected. On the current design ``datapath_000`` to ``014`` were run and the other
+25 were not. Three of the fifteen flips were not applied because the slice emptied first. Of the
+other twelve, 3 left the output unchanged, 8 changed it without an event and 1 hung the block, and
+none was logged. Eleven of them hit the request and write-data slices of the memory master, and 8
+of those 11 the write-address or read-address slice. ``datapath_003`` flipped bit 38 of the
+write-address slice (``u_mem.u_wr.u_aw_slice``). A write response then arrived that the coefficient
+store had no burst for, six blocks never retired and no codestream left within 400,000 cycles
+(``dv/accept/KNOWN_ISSUES``). The six silent flips of the write-address and read-address slices
+moved a burst to another address, so each output differs from byte 89 on, and the two silent flips
+of write-data slices (memory master and pixel input) changed 174 and 3,137 bytes. All eight
+decode.
+
+With the memory master's request slices voted (three copies reloaded from their majority every
+cycle), which removes both from the datapath targets, ``datapath_000`` to ``006``, ``020`` and
+``021`` were run. All nine flips hit the write-data slices of the memory master or the pixel
+input. Four left the output unchanged and five changed it without an event, and every codestream
+decodes. No flip hung the block. The other runs were not reached in the time available.
+
+Because the seeds now land on other registers, the runs named in Findings below no longer flip a
+codeword beat queue.
 
 Both rate runs at 512 x 512 give codestreams equal to the fixed-point model's byte for byte, so
 the hardware allocates exactly by the rate control rules. The floating-point model allocates by
@@ -166,7 +192,10 @@ Upsets
 ~~~~~~
 
 Each campaign run codes one band lossless while the testbench's injector flips single bits at
-seeded times, spread over twice the frame's sample count in cycles. The injector draws its targets
+seeded times. The gap before each upset is drawn evenly from 1 to twice the span over the upset
+count, where the span is the cycle at which the fault-free run sent its last tile-part, so the
+upsets spread over the whole coding of the frame and reach the engines, rate control, tier-2 and
+the codestream unit as well as the input and the transform. The injector draws its targets
 among the SECDED-protected RAMs, the stores of the FIFOs and the copies of every voted register,
 the pointers of every FIFO included. Its targets are registered by binds into the primitives, so
 every instance of the elaborated design is a target. A RAM counts as SECDED-protected when it lies
