@@ -57,7 +57,7 @@ fault-free cycles. ``upsets_04`` to ``09`` were not run on this design.
 
 ``upsets_00`` and ``upsets_01`` ran with the earlier spread of the upsets, which drew every gap
 from 1 to twice the frame's sample count over the upset count. Their 399 upsets therefore all
-landed within the first 70,000 cycles, while the pixels were still coming in and before the first
+landed within the first 73,000 cycles, while the pixels were still coming in and before the first
 engine started at cycle 114,195, so no engine RAM and nothing of rate control, tier-2 or the
 codestream unit was flipped. Half of them went to the staging beat queues of the pixel input,
 which are written on every cycle of the input. The spread now covers the fault-free run up to
