@@ -40,6 +40,7 @@ puts [format "signoff: cells %d, macros %d, cell area %.1f um2, die %.1f um2" \
 puts "signoff: voted copy flops $voted_copies"
 
 # Find signal nets with pins left unwired
+set routed 0
 set unrouted 0
 foreach net [$block getNets] {
   if {[$net getSigType] in {POWER GROUND}} {
@@ -50,8 +51,11 @@ foreach net [$block getNets] {
   }
   if {[$net getWire] eq "NULL"} {
     incr unrouted
+  } else {
+    incr routed
   }
 }
+puts "signoff: routed signal nets $routed"
 puts "signoff: unrouted signal nets $unrouted"
 
 # Count the router's remaining violations
