@@ -266,12 +266,49 @@ the sizing stage (``u_size.bytes_q`` to ``u_size.total_bytes_q``), a path withou
 the module splits of rate control were merged, ``ij2_pcrd`` met the clock with 30 ps, its latest
 path running from the pass-record queue's pointer copies to ``mem_aw_addr``.
 
-Layout of each unit (``make pnr-unit-<unit>``) on the RTL with the protection of every unit.
-Cells include the buffers of the layout and exclude taps and fill. The cell area includes the
-macros. Slacks are the worst of the routed design with the extracted parasitics, in ps. The time
-is the wall time of the whole target in minutes with three cores, including both equivalence
-checks. The machine was shared with other runs whose load fell during the pass, so the units
-laid out first took several times longer than the later ones.
+Layout of each unit (``make pnr-unit-<unit>``) on the current RTL. The RTL column names the commit
+whose unit RTL was laid out. Cells include the buffers of the layout and exclude taps and fill.
+Slacks are the worst of the routed design with the extracted parasitics, in ps. Routed nets are
+the signal nets with two or more pins that carry wires. The time is the wall time of the whole
+target in minutes with three cores, including the synthesis of the unit and both equivalence
+checks, while the load average of the eight cores stayed between 35 and 55.
+
+========== =========== ======= ====== ===== ==== ===== ==== ======== === =========== ====
+unit       RTL         cells   die    WC    WC   BC    BC   routed   DRC equivalence time
+                               (um2)  setup hold setup hold nets
+========== =========== ======= ====== ===== ==== ===== ==== ======== === =========== ====
+ij2_dwt    ``79e0e66`` 119,315 86,101 94.1  45.1 575.5 13.4 125,350* 0   proved      18
+ij2_cstore ``79e0e66`` 152,388 45,680 28.5  54.1 748.2 16.0 154,486  0   proved      24
+ij2_cs     ``001a893`` 75,153  50,286 100.1 61.1 595.1 17.4 77,269   0   proved      13
+========== =========== ======= ====== ===== ==== ===== ==== ======== === =========== ====
+
+Every unit in the table routes every net with no router DRC violation, meets setup and hold at
+both corners, and has its routed netlist proved equal to its RTL, so the settings of
+``syn/config.mk`` are unchanged. The net count of ``ij2_dwt`` (marked ``*``) is the number of nets
+that the extraction found, because its run came before the sign-off summary counted routed nets.
+In the other units the extraction finds about 1,000 more nets than the summary counts.
+
+The worst setup and hold path of each unit is listed below, with the worst path between its own
+flops where that is another path. Slacks are in ps. A path to an output port carries the 600 ps
+port budget. Every worst hold path lies between two flops or from a flop to a macro pin, and none
+is a reset removal check.
+
+========== ================ ============================================= ================================== =====
+unit       check            from                                          to                                 slack
+========== ================ ============================================= ================================== =====
+ij2_dwt    WC setup         ``u_stage.u_row_fifo.u_state.copy_b_q[4]``    ``u_stage.u_reader.copy_b_q[187]`` 94.1
+ij2_dwt    BC hold          ``u_horz.u_lift97.value_s14[0]``              ``u_horz.coef_payload_q[0]``       13.4
+ij2_cstore WC setup         ``u_wr.u_w_fifo.u_state.copy_b_q[4]``         ``mem_w_data[86]``                 28.5
+ij2_cstore WC between flops ``u_in_fifo.u_state.copy_c_q[2]``             ``u_tile.u_tile.copy_c_q[56]``     31.3
+ij2_cstore BC hold          ``u_quant.p1_orient_q[1]``                    ``u_quant.p2_orient_q[1]``         16.1
+ij2_cs     WC setup         ``u_writer.u_write_fifo.u_state.copy_b_q[6]`` ``mem_w_data[87]``                 100.0
+ij2_cs     WC between flops ``u_tile_vote.copy_c_q[27]``                  ``u_pad.pad_budget_q[28]``         160.7
+ij2_cs     BC hold          ``u_body.crc_q[26]``                          ``u_body.u_crc_ram.u_ram`` macro   17.4
+========== ================ ============================================= ================================== =====
+
+The units not in the first table were not laid out again on the current RTL. Their last
+layout, on the RTL before the FIFO protection, the module splits and the rate-control
+changes, gave:
 
 =========== ======= ====== ======== ======== ====== ====== ====== ====== ===== =========== =====
 unit        cells   macros cell     die      WC     WC     BC     BC     DRC   equivalence time
@@ -280,31 +317,12 @@ unit        cells   macros cell     die      WC     WC     BC     BC     DRC   e
 =========== ======= ====== ======== ======== ====== ====== ====== ====== ===== =========== =====
 ij2_regs    105,674 0      11,841   25,414   395    39     693    21     0     proved      62
 ij2_pix     114,997 0      15,349   32,561   162    49     687    16     0     proved      16
-ij2_dwt     99,065  15     37,838   81,711   148    42     748    4      0     proved      62
-ij2_cstore  130,047 5      18,600   40,447   66     53     686    17     0     proved      20
 ij2_disp    81,344  7      10,720   22,362   396    62     699    18     0     proved      14
 ij2_engine  58,740  38     17,381   38,038   209    46     921    15     0     proved      20
 ij2_pcrd    103,453 5      20,982   78,593   88     39     642    15     0     proved      67
 ij2_t2      77,962  14     20,222   81,667   334    52     750    18     0     proved      11
-ij2_cs      58,144  7      11,417   43,220   42     60     750    14     0     proved      8
 ij2_mem     12,514  0      1,307    6,522    470    45     728    14     0     proved      13
 =========== ======= ====== ======== ======== ====== ====== ====== ====== ===== =========== =====
-
-Every unit routes every net with no router DRC violation, meets setup and hold at both corners, and
-has its routed netlist proved equal to its RTL, so the settings of ``syn/config.mk`` are unchanged.
-``ij2_cs`` has the least setup margin at WC, 42 ps from the configuration port ``cfg_glb[120]`` to
-``desc_base_q``, and ``ij2_cstore`` the next, 66 ps from ``cfg_glb[78]`` to a copy of the voted tile
-state (``u_tile.u_tile``). Inside a unit the least margin is 110 ps in ``ij2_pcrd``, from
-``u_hull.step_q`` to ``u_hull.weight_q``. The smallest hold slack is 4 ps at BC in ``ij2_dwt``, from
-``u_vert.state_even_q`` to the data pins of a line-buffer macro. It is below the 10 ps margin that
-the repair aims at, but not negative.
-
-This table belongs to the RTL before the FIFO protection, the module splits and the rate-control
-changes. On the current RTL only ``ij2_pcrd`` was laid out again: 131,752 cells, 5 macros, 24,319
-um2 of cells on a die of 91,782 um2, WC setup 24.7 ps and hold 33.4 ps, BC setup 585 ps and hold
-13.3 ps, no DRC violation, every net routed, both equivalence checks proved. Its least internal
-margin is 44 ps, from a pointer copy of the retirement tag queue to the check bits of the rewrite
-queue (``u_ret.u_tag_fifo`` to ``u_ret.u_rewrite_fifo``).
 
 The voted copies survive the layout. Every unit holds after layout as many copy flops as its
 synthesis kept copy bits, from 201 in ``ij2_cs`` to 10,791 in ``ij2_regs``.
