@@ -279,7 +279,9 @@ unit       RTL         cells   die    WC    WC   BC    BC   routed   DRC equival
 ========== =========== ======= ====== ===== ==== ===== ==== ======== === =========== ====
 ij2_dwt    ``79e0e66`` 119,315 86,101 94.1  45.1 575.5 13.4 125,350* 0   proved      18
 ij2_cstore ``79e0e66`` 152,388 45,680 28.5  54.1 748.2 16.0 154,486  0   proved      24
+ij2_disp   ``a7cf701`` 95,745  26,767 406.2 55.3 714.6 17.0 96,920   0   proved      13
 ij2_cs     ``001a893`` 75,153  50,286 100.1 61.1 595.1 17.4 77,269   0   proved      13
+ij2_mem    ``a7cf701`` 17,415  9,655  398.3 52.9 693.7 23.3 20,643   0   proved      3
 ========== =========== ======= ====== ===== ==== ===== ==== ======== === =========== ====
 
 Every unit in the table routes every net with no router DRC violation, meets setup and hold at
@@ -289,22 +291,27 @@ that the extraction found, because its run came before the sign-off summary coun
 In the other units the extraction finds about 1,000 more nets than the summary counts.
 
 The worst setup and hold path of each unit is listed below, with the worst path between its own
-flops where that is another path. Slacks are in ps. A path to an output port carries the 600 ps
-port budget. Every worst hold path lies between two flops or from a flop to a macro pin, and none
-is a reset removal check.
+flops where that is another path. Slacks are in ps. A path from an input port or to an output
+port carries the 600 ps budget of each port. Every worst hold path lies between two flops or from
+a flop to a macro pin, and none is a reset removal check.
 
-========== ================ ============================================= ================================== =====
-unit       check            from                                          to                                 slack
-========== ================ ============================================= ================================== =====
-ij2_dwt    WC setup         ``u_stage.u_row_fifo.u_state.copy_b_q[4]``    ``u_stage.u_reader.copy_b_q[187]`` 94.1
-ij2_dwt    BC hold          ``u_horz.u_lift97.value_s14[0]``              ``u_horz.coef_payload_q[0]``       13.4
-ij2_cstore WC setup         ``u_wr.u_w_fifo.u_state.copy_b_q[4]``         ``mem_w_data[86]``                 28.5
-ij2_cstore WC between flops ``u_in_fifo.u_state.copy_c_q[2]``             ``u_tile.u_tile.copy_c_q[56]``     31.3
-ij2_cstore BC hold          ``u_quant.p1_orient_q[1]``                    ``u_quant.p2_orient_q[1]``         16.1
-ij2_cs     WC setup         ``u_writer.u_write_fifo.u_state.copy_b_q[6]`` ``mem_w_data[87]``                 100.0
-ij2_cs     WC between flops ``u_tile_vote.copy_c_q[27]``                  ``u_pad.pad_budget_q[28]``         160.7
-ij2_cs     BC hold          ``u_body.crc_q[26]``                          ``u_body.u_crc_ram.u_ram`` macro   17.4
-========== ================ ============================================= ================================== =====
+========== ================ ============================================= ========================================== =====
+unit       check            from                                          to                                         slack
+========== ================ ============================================= ========================================== =====
+ij2_dwt    WC setup         ``u_stage.u_row_fifo.u_state.copy_b_q[4]``    ``u_stage.u_reader.copy_b_q[187]``         94.1
+ij2_dwt    BC hold          ``u_horz.u_lift97.value_s14[0]``              ``u_horz.coef_payload_q[0]``               13.4
+ij2_cstore WC setup         ``u_wr.u_w_fifo.u_state.copy_b_q[4]``         ``mem_w_data[86]``                         28.5
+ij2_cstore WC between flops ``u_in_fifo.u_state.copy_c_q[2]``             ``u_tile.u_tile.copy_c_q[56]``             31.3
+ij2_cstore BC hold          ``u_quant.p1_orient_q[1]``                    ``u_quant.p2_orient_q[1]``                 16.1
+ij2_cs     WC setup         ``u_writer.u_write_fifo.u_state.copy_b_q[6]`` ``mem_w_data[87]``                         100.0
+ij2_cs     WC between flops ``u_tile_vote.copy_c_q[27]``                  ``u_pad.pad_budget_q[28]``                 160.7
+ij2_cs     BC hold          ``u_body.crc_q[26]``                          ``u_body.u_crc_ram.u_ram`` macro           17.4
+ij2_disp   WC setup         ``u_retry_q.u_ptr.copy_a_q[8]``               ``u_fence.g_fence[3].u_fence.copy_b_q[9]`` 406.2
+ij2_disp   BC hold          ``u_rob.pend_data_q[159]``                    ``u_rob.u_ram`` macro                      17.1
+ij2_mem    WC setup         ``cl_ar_valid[1]``                            ``cl_ar_ready[13]``                        398.3
+ij2_mem    WC between flops ``u_wr.u_ctl.copy_b_q[9]``                    ``u_wr.u_w_slice.main_data_q[92]``         566.6
+ij2_mem    BC hold          ``u_wr.u_w_slice.skid_data_q[75]``            ``u_wr.u_w_slice.main_data_q[75]``         23.3
+========== ================ ============================================= ========================================== =====
 
 The units not in the first table were not laid out again on the current RTL. Their last
 layout, on the RTL before the FIFO protection, the module splits and the rate-control
@@ -317,11 +324,9 @@ unit        cells   macros cell     die      WC     WC     BC     BC     DRC   e
 =========== ======= ====== ======== ======== ====== ====== ====== ====== ===== =========== =====
 ij2_regs    105,674 0      11,841   25,414   395    39     693    21     0     proved      62
 ij2_pix     114,997 0      15,349   32,561   162    49     687    16     0     proved      16
-ij2_disp    81,344  7      10,720   22,362   396    62     699    18     0     proved      14
 ij2_engine  58,740  38     17,381   38,038   209    46     921    15     0     proved      20
 ij2_pcrd    103,453 5      20,982   78,593   88     39     642    15     0     proved      67
 ij2_t2      77,962  14     20,222   81,667   334    52     750    18     0     proved      11
-ij2_mem     12,514  0      1,307    6,522    470    45     728    14     0     proved      13
 =========== ======= ====== ======== ======== ====== ====== ====== ====== ===== =========== =====
 
 The voted copies survive the layout. Every unit holds after layout as many copy flops as its
