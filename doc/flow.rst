@@ -280,6 +280,7 @@ unit       RTL         cells   die    WC    WC   BC    BC   routed   DRC equival
 ij2_dwt    ``79e0e66`` 119,315 86,101 94.1  45.1 575.5 13.4 125,350* 0   proved      18
 ij2_cstore ``79e0e66`` 152,388 45,680 28.5  54.1 748.2 16.0 154,486  0   proved      24
 ij2_disp   ``a7cf701`` 95,745  26,767 406.2 55.3 714.6 17.0 96,920   0   proved      13
+ij2_t2     ``fd86806`` 93,532  87,118 214.5 48.4 925.6 16.8 95,214   0   proved      16
 ij2_cs     ``001a893`` 75,153  50,286 100.1 61.1 595.1 17.4 77,269   0   proved      13
 ij2_mem    ``a7cf701`` 17,415  9,655  398.3 52.9 693.7 23.3 20,643   0   proved      3
 ========== =========== ======= ====== ===== ==== ===== ==== ======== === =========== ====
@@ -311,6 +312,9 @@ ij2_disp   BC hold          ``u_rob.pend_data_q[159]``                    ``u_ro
 ij2_mem    WC setup         ``cl_ar_valid[1]``                            ``cl_ar_ready[13]``                        398.3
 ij2_mem    WC between flops ``u_wr.u_ctl.copy_b_q[9]``                    ``u_wr.u_w_slice.main_data_q[92]``         566.6
 ij2_mem    BC hold          ``u_wr.u_w_slice.skid_data_q[75]``            ``u_wr.u_w_slice.main_data_q[75]``         23.3
+ij2_t2     WC setup         ``pcrd_tile_data[4]``                         ``u_close.u_close_vote.copy_c_q[0]``       214.5
+ij2_t2     WC between flops ``u_close.u_close_vote.copy_b_q[64]``         ``u_close.u_close_vote.copy_a_q[81]``      261.6
+ij2_t2     BC hold          ``u_rec.recv_prev_pass_q[0]``                 ``u_rec.res_prev_pass[0]``                 16.8
 ========== ================ ============================================= ========================================== =====
 
 The units not in the first table were not laid out again on the current RTL. Their last
@@ -326,7 +330,6 @@ ij2_regs    105,674 0      11,841   25,414   395    39     693    21     0     p
 ij2_pix     114,997 0      15,349   32,561   162    49     687    16     0     proved      16
 ij2_engine  58,740  38     17,381   38,038   209    46     921    15     0     proved      20
 ij2_pcrd    103,453 5      20,982   78,593   88     39     642    15     0     proved      67
-ij2_t2      77,962  14     20,222   81,667   334    52     750    18     0     proved      11
 =========== ======= ====== ======== ======== ====== ====== ====== ====== ===== =========== =====
 
 The voted copies survive the layout. Every unit holds after layout as many copy flops as its
