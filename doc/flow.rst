@@ -277,6 +277,7 @@ checks, while the load average of the eight cores stayed between 35 and 60.
 unit       RTL         cells   die    WC    WC   BC    BC   routed   DRC equivalence time
                                (um2)  setup hold setup hold nets
 ========== =========== ======= ====== ===== ==== ===== ==== ======== === =========== ====
+ij2_pix    ``a7cf701`` 146,158 40,847 209.2 53.4 644.5 18.4 147,311  0   proved      20
 ij2_dwt    ``79e0e66`` 119,315 86,101 94.1  45.1 575.5 13.4 125,350* 0   proved      18
 ij2_cstore ``79e0e66`` 152,388 45,680 28.5  54.1 748.2 16.0 154,486  0   proved      24
 ij2_disp   ``a7cf701`` 95,745  26,767 406.2 55.3 714.6 17.0 96,920   0   proved      13
@@ -291,6 +292,9 @@ both corners, and has its routed netlist proved equal to its RTL, so the setting
 ``syn/config.mk`` are unchanged. The net count of ``ij2_dwt`` (marked ``*``) is the number of nets
 that the extraction found, because its run came before the sign-off summary counted routed nets.
 In the other units the extraction finds about 1,000 more nets than the summary counts.
+
+The ``ij2_cs`` row is from the RTL of ``001a893``. Its final RTL (``fd86806``) drives the token
+ready and the output valid from flops instead of the reset net, and was not laid out.
 
 The worst setup and hold path of each unit is listed below, with the worst path between its own
 flops where that is another path. Slacks are in ps. A path from an input port or to an output
@@ -319,6 +323,9 @@ ij2_t2     BC hold          ``u_rec.recv_prev_pass_q[0]``                 ``u_re
 ij2_engine WC setup         ``cfg_glb[120]``                              ``rec_base_q[23]``                            100.3
 ij2_engine WC between flops ``g_slot[0].u_slot_vote.copy_c_q[0]``         ``ld_roi_base_q[23]``                         146.8
 ij2_engine BC hold          ``u_t1cm.u_win.wb_data_q[54]``                ``u_t1cm.g_state[0].u_state_ram.u_ram`` macro 15.2
+ij2_pix    WC setup         ``cfg_glb[1]``                                ``u_wr.u_issue.copy_a_q[309]``                209.2
+ij2_pix    WC between flops ``u_wr.g_band[3].u_rows.u_state.copy_b_q[2]`` ``u_wr.u_issue.copy_c_q[300]``                228.8
+ij2_pix    BC hold          ``u_wr.u_w_slice.skid_data_q[5]``             ``u_wr.u_w_slice.main_data_q[5]``             18.4
 ========== ================ ============================================= ============================================= =====
 
 The units not in the first table were not laid out again on the current RTL. Their last
@@ -331,7 +338,6 @@ unit        cells   macros cell     die      WC     WC     BC     BC     DRC   e
                            (um2)
 =========== ======= ====== ======== ======== ====== ====== ====== ====== ===== =========== =====
 ij2_regs    105,674 0      11,841   25,414   395    39     693    21     0     proved      62
-ij2_pix     114,997 0      15,349   32,561   162    49     687    16     0     proved      16
 ij2_pcrd    103,453 5      20,982   78,593   88     39     642    15     0     proved      67
 =========== ======= ====== ======== ======== ====== ====== ====== ====== ===== =========== =====
 
@@ -339,8 +345,8 @@ ij2_pcrd    103,453 5      20,982   78,593   88     39     642    15     0     p
 builder, with 131,752 cells on a die of 91,782 um2, WC setup 24.7 ps and BC hold 13.3 ps,
 every net routed, no DRC violation and both equivalence checks proved.
 
-The voted copies survive the layout. Every unit holds after layout as many copy flops as its
-synthesis kept copy bits, from 201 in ``ij2_cs`` to 10,791 in ``ij2_regs``.
+The voted copies survive the layout. Every unit of the first table holds after layout as many copy
+flops as its synthesis kept copy bits, from 519 in ``ij2_cs`` to 6,573 in ``ij2_pix``.
 
 The cost of the protection is measured by synthesis of each unit (``make synth-unit-<unit>``,
 which the layout target also runs first) on this RTL and on the RTL before the SECDED and voting
