@@ -282,6 +282,7 @@ ij2_dwt    ``79e0e66`` 119,315 86,101 94.1  45.1 575.5 13.4 125,350* 0   proved 
 ij2_cstore ``79e0e66`` 152,388 45,680 28.5  54.1 748.2 16.0 154,486  0   proved      24
 ij2_disp   ``a7cf701`` 95,745  26,767 406.2 55.3 714.6 17.0 96,920   0   proved      13
 ij2_engine ``079e067`` 68,888  40,508 100.3 54.2 868.3 15.2 71,293   0   proved      7
+ij2_pcrd   ``a7cf701`` 135,704 91,797 14.0  47.2 580.4 11.0 142,592  0   proved      16
 ij2_t2     ``fd86806`` 93,532  87,118 214.5 48.4 925.6 16.8 95,214   0   proved      16
 ij2_cs     ``001a893`` 75,153  50,286 100.1 61.1 595.1 17.4 77,269   0   proved      13
 ij2_mem    ``a7cf701`` 17,415  9,655  398.3 52.9 693.7 23.3 20,643   0   proved      3
@@ -301,32 +302,35 @@ flops where that is another path. Slacks are in ps. A path from an input port or
 port carries the 600 ps budget of each port. Every worst hold path lies between two flops or from
 a flop to a macro pin, and none is a reset removal check.
 
-========== ================ ============================================= ============================================= =====
-unit       check            from                                          to                                            slack
-========== ================ ============================================= ============================================= =====
-ij2_dwt    WC setup         ``u_stage.u_row_fifo.u_state.copy_b_q[4]``    ``u_stage.u_reader.copy_b_q[187]``            94.1
-ij2_dwt    BC hold          ``u_horz.u_lift97.value_s14[0]``              ``u_horz.coef_payload_q[0]``                  13.4
-ij2_cstore WC setup         ``u_wr.u_w_fifo.u_state.copy_b_q[4]``         ``mem_w_data[86]``                            28.5
-ij2_cstore WC between flops ``u_in_fifo.u_state.copy_c_q[2]``             ``u_tile.u_tile.copy_c_q[56]``                31.3
-ij2_cstore BC hold          ``u_quant.p1_orient_q[1]``                    ``u_quant.p2_orient_q[1]``                    16.1
-ij2_cs     WC setup         ``u_writer.u_write_fifo.u_state.copy_b_q[6]`` ``mem_w_data[87]``                            100.0
-ij2_cs     WC between flops ``u_tile_vote.copy_c_q[27]``                  ``u_pad.pad_budget_q[28]``                    160.7
-ij2_cs     BC hold          ``u_body.crc_q[26]``                          ``u_body.u_crc_ram.u_ram`` macro              17.4
-ij2_disp   WC setup         ``u_retry_q.u_ptr.copy_a_q[8]``               ``u_fence.g_fence[3].u_fence.copy_b_q[9]``    406.2
-ij2_disp   BC hold          ``u_rob.pend_data_q[159]``                    ``u_rob.u_ram`` macro                         17.1
-ij2_mem    WC setup         ``cl_ar_valid[1]``                            ``cl_ar_ready[13]``                           398.3
-ij2_mem    WC between flops ``u_wr.u_ctl.copy_b_q[9]``                    ``u_wr.u_w_slice.main_data_q[92]``            566.6
-ij2_mem    BC hold          ``u_wr.u_w_slice.skid_data_q[75]``            ``u_wr.u_w_slice.main_data_q[75]``            23.3
-ij2_t2     WC setup         ``pcrd_tile_data[4]``                         ``u_close.u_close_vote.copy_c_q[0]``          214.5
-ij2_t2     WC between flops ``u_close.u_close_vote.copy_b_q[64]``         ``u_close.u_close_vote.copy_a_q[81]``         261.6
-ij2_t2     BC hold          ``u_rec.recv_prev_pass_q[0]``                 ``u_rec.res_prev_pass[0]``                    16.8
-ij2_engine WC setup         ``cfg_glb[120]``                              ``rec_base_q[23]``                            100.3
-ij2_engine WC between flops ``g_slot[0].u_slot_vote.copy_c_q[0]``         ``ld_roi_base_q[23]``                         146.8
-ij2_engine BC hold          ``u_t1cm.u_win.wb_data_q[54]``                ``u_t1cm.g_state[0].u_state_ram.u_ram`` macro 15.2
-ij2_pix    WC setup         ``cfg_glb[1]``                                ``u_wr.u_issue.copy_a_q[309]``                209.2
-ij2_pix    WC between flops ``u_wr.g_band[3].u_rows.u_state.copy_b_q[2]`` ``u_wr.u_issue.copy_c_q[300]``                228.8
-ij2_pix    BC hold          ``u_wr.u_w_slice.skid_data_q[5]``             ``u_wr.u_w_slice.main_data_q[5]``             18.4
-========== ================ ============================================= ============================================= =====
+========== ================ ================================================================ ================================================ =====
+unit       check            from                                                             to                                               slack
+========== ================ ================================================================ ================================================ =====
+ij2_dwt    WC setup         ``u_stage.u_row_fifo.u_state.copy_b_q[4]``                       ``u_stage.u_reader.copy_b_q[187]``               94.1
+ij2_dwt    BC hold          ``u_horz.u_lift97.value_s14[0]``                                 ``u_horz.coef_payload_q[0]``                     13.4
+ij2_cstore WC setup         ``u_wr.u_w_fifo.u_state.copy_b_q[4]``                            ``mem_w_data[86]``                               28.5
+ij2_cstore WC between flops ``u_in_fifo.u_state.copy_c_q[2]``                                ``u_tile.u_tile.copy_c_q[56]``                   31.3
+ij2_cstore BC hold          ``u_quant.p1_orient_q[1]``                                       ``u_quant.p2_orient_q[1]``                       16.1
+ij2_cs     WC setup         ``u_writer.u_write_fifo.u_state.copy_b_q[6]``                    ``mem_w_data[87]``                               100.0
+ij2_cs     WC between flops ``u_tile_vote.copy_c_q[27]``                                     ``u_pad.pad_budget_q[28]``                       160.7
+ij2_cs     BC hold          ``u_body.crc_q[26]``                                             ``u_body.u_crc_ram.u_ram`` macro                 17.4
+ij2_disp   WC setup         ``u_retry_q.u_ptr.copy_a_q[8]``                                  ``u_fence.g_fence[3].u_fence.copy_b_q[9]``       406.2
+ij2_disp   BC hold          ``u_rob.pend_data_q[159]``                                       ``u_rob.u_ram`` macro                            17.1
+ij2_mem    WC setup         ``cl_ar_valid[1]``                                               ``cl_ar_ready[13]``                              398.3
+ij2_mem    WC between flops ``u_wr.u_ctl.copy_b_q[9]``                                       ``u_wr.u_w_slice.main_data_q[92]``               566.6
+ij2_mem    BC hold          ``u_wr.u_w_slice.skid_data_q[75]``                               ``u_wr.u_w_slice.main_data_q[75]``               23.3
+ij2_t2     WC setup         ``pcrd_tile_data[4]``                                            ``u_close.u_close_vote.copy_c_q[0]``             214.5
+ij2_t2     WC between flops ``u_close.u_close_vote.copy_b_q[64]``                            ``u_close.u_close_vote.copy_a_q[81]``            261.6
+ij2_t2     BC hold          ``u_rec.recv_prev_pass_q[0]``                                    ``u_rec.res_prev_pass[0]``                       16.8
+ij2_engine WC setup         ``cfg_glb[120]``                                                 ``rec_base_q[23]``                               100.3
+ij2_engine WC between flops ``g_slot[0].u_slot_vote.copy_c_q[0]``                            ``ld_roi_base_q[23]``                            146.8
+ij2_engine BC hold          ``u_t1cm.u_win.wb_data_q[54]``                                   ``u_t1cm.g_state[0].u_state_ram.u_ram`` macro    15.2
+ij2_pix    WC setup         ``cfg_glb[1]``                                                   ``u_wr.u_issue.copy_a_q[309]``                   209.2
+ij2_pix    WC between flops ``u_wr.g_band[3].u_rows.u_state.copy_b_q[2]``                    ``u_wr.u_issue.copy_c_q[300]``                   228.8
+ij2_pix    BC hold          ``u_wr.u_w_slice.skid_data_q[5]``                                ``u_wr.u_w_slice.main_data_q[5]``                18.4
+ij2_pcrd   WC setup         ``u_alloc.u_run.u_pass.u_rec.u_record_fifo.u_state.copy_c_q[7]`` ``mem_w_data[33]``                               14.0
+ij2_pcrd   WC between flops ``u_ret.u_tag_fifo.u_state.copy_c_q[4]``                         ``u_ret.u_job_fifo.check_q[13][5]``              49.0
+ij2_pcrd   BC hold          ``u_alloc.u_run.u_pass.sum_wr_data_q[7]``                        ``u_alloc.u_run.u_pass.u_sum.u_block_ram`` macro 11.0
+========== ================ ================================================================ ================================================ =====
 
 The units not in the first table were not laid out again on the current RTL. Their last
 layout, on the RTL before the FIFO protection, the module splits and the rate-control
@@ -338,12 +342,7 @@ unit        cells   macros cell     die      WC     WC     BC     BC     DRC   e
                            (um2)
 =========== ======= ====== ======== ======== ====== ====== ====== ====== ===== =========== =====
 ij2_regs    105,674 0      11,841   25,414   395    39     693    21     0     proved      62
-ij2_pcrd    103,453 5      20,982   78,593   88     39     642    15     0     proved      67
 =========== ======= ====== ======== ======== ====== ====== ====== ====== ===== =========== =====
-
-``ij2_pcrd`` was also laid out on the RTL of ``79e0e66``, before the last change to its hull
-builder, with 131,752 cells on a die of 91,782 um2, WC setup 24.7 ps and BC hold 13.3 ps,
-every net routed, no DRC violation and both equivalence checks proved.
 
 The voted copies survive the layout. Every unit of the first table holds after layout as many copy
 flops as its synthesis kept copy bits, from 519 in ``ij2_cs`` to 6,573 in ``ij2_pix``.
