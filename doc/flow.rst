@@ -332,9 +332,8 @@ ij2_pcrd   WC between flops ``u_ret.u_tag_fifo.u_state.copy_c_q[4]``            
 ij2_pcrd   BC hold          ``u_alloc.u_run.u_pass.sum_wr_data_q[7]``                        ``u_alloc.u_run.u_pass.u_sum.u_block_ram`` macro 11.0
 ========== ================ ================================================================ ================================================ =====
 
-The units not in the first table were not laid out again on the current RTL. Their last
-layout, on the RTL before the FIFO protection, the module splits and the rate-control
-changes, gave:
+``ij2_regs`` was not laid out again on the current RTL. Its last layout, on the RTL before the
+FIFO protection, the module splits and the rate-control changes, gave:
 
 =========== ======= ====== ======== ======== ====== ====== ====== ====== ===== =========== =====
 unit        cells   macros cell     die      WC     WC     BC     BC     DRC   equivalence time
