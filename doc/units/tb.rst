@@ -606,6 +606,13 @@ protect_unc_prefix_crc      54,391  pass        CS_CRC_UNC for block 0, output u
 protect_ram_replay          23,572  pass        one TP_WERR, COR_COUNT[3] = 6
 protect_unc_replay          27,485  pass        TP_WERR, REPLAY_UNC, then REBUILD with the
                                                 prefix CRC matched (detail 4)
+protect_ram_t2_token_queue  23,558  pass        COR_COUNT[3] = 1
+protect_unc_t2_token_queue  19,334  pass        T2_UNC detail 3, tile closed at packet 0
+protect_ram_t2_item_queue   23,569  pass        COR_COUNT[3] = 1
+protect_unc_t2_item_queue   19,665  pass        T2_UNC detail 3, tile closed at packet 1
+protect_ram_cs_write_queue  23,517  pass        COR_COUNT[3] = 1
+protect_unc_cs_write_queue  27,503  pass        REPLAY_UNC detail 1, then REBUILD with the
+                                                prefix CRC matched (detail 4), output unchanged
 protect_ram_rob             23,584  pass        COR_COUNT[1] = 1
 protect_unc_rob             23,008  pass        ROB_UNC for block 13 of tile 0 (res 5, HL),
                                                 named by the entry's key copy, output equal
@@ -622,17 +629,13 @@ protect_unc_pix_beats_hi    10,831  pass        PIX_UNC detail 0x8000, lines 0 t
 protect_vote_mem_aw_slice,  23,625  pass        COR_COUNT[5] = 1, output equal to the model's
 protect_vote_mem_ar_slice   and
                             23,561
-protect_ram_t2_token_queue  23,558  pass        COR_COUNT[3] = 1
-protect_unc_t2_token_queue  19,334  pass        T2_UNC detail 3, tile closed at packet 0
-protect_ram_t2_item_queue   23,569  pass        COR_COUNT[3] = 1
-protect_unc_t2_item_queue   19,665  pass        T2_UNC detail 3, tile closed at packet 1
-protect_ram_cs_write_queue  23,517  pass        COR_COUNT[3] = 1
-protect_unc_cs_write_queue  27,503  pass        REPLAY_UNC detail 1, then REBUILD with the
-                                                prefix CRC matched (detail 4), output unchanged
-protect_ram_<store>,        23,534  known issue the injector has no such target
-protect_unc_<store> for
-pass_record, hull_stack,
-block_summary
+protect_ram_pass_record     23,670  pass        COR_COUNT[1] = 1
+protect_unc_pass_record     23,478  pass        REC_UNC for block 13 (res 5, HL), job retried,
+                                                output equal to the model's
+protect_ram_hull_stack      39,346  pass        COR_COUNT[3] = 6
+protect_unc_hull_stack      38,386  pass        PCRD_MERR detail 6 for block 13 (res 5, HL)
+protect_ram_block_summary   39,353  pass        COR_COUNT[3] = 17
+protect_unc_block_summary   39,353  pass        PCRD_MERR detail 7
 protect_vote_<unit>         23,521  pass        every one of the 23 voters, COR_COUNT[5] = 1;
                             to                  the two ij2_regs voters over two frames, the
                             50,179              two pcrd voters with a budget (82.0 dB)
