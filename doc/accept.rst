@@ -104,8 +104,8 @@ other twelve, 3 left the output unchanged, 8 changed it without an event and 1 h
 none was logged. Eleven of them hit the request and write-data slices of the memory master, and 8
 of those 11 the write-address or read-address slice. ``datapath_003`` flipped bit 38 of the
 write-address slice (``u_mem.u_wr.u_aw_slice``). A write response then arrived that the coefficient
-store had no burst for, six blocks never retired and no codestream left within 400,000 cycles
-(``dv/accept/KNOWN_ISSUES``). The six silent flips of the write-address and read-address slices
+store had no burst for, six blocks never retired and no codestream left within 400,000 cycles.
+That slice is now voted (next paragraph). The six silent flips of the write-address and read-address slices
 moved a burst to another address, so each output differs from byte 89 on, and the two silent flips
 of write-data slices (memory master and pixel input) changed 174 and 3,137 bytes. All eight
 decode.

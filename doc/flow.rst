@@ -521,7 +521,7 @@ Equivalence of the whole block
 ``make equiv`` was run on the netlist of the 249 ps run (with ``EQUIV_REUSE=1``, since that netlist
 was newer than the RTL at the time). The proof gave no answer. It used its whole budget of 1,800 s and ended
 ``INCONCLUSIVE`` with the budget exhausted, at a peak of 10.0 GB, on a machine shared with five other
-members' runs. Every unit's synthesized and routed netlists are proved against its RTL by its own
+long runs. Every unit's synthesized and routed netlists are proved against its RTL by its own
 layout target, but the whole block's netlist has no proof. A longer budget (``EQUIV_BUDGET_S``) on a
 quiet machine, or a proof of each unit inside the whole-block netlist, is still to be run.
 
