@@ -56,7 +56,16 @@ voted words and 267 voted bit groups. Only four of the ten runs were completed, 
 and its fault-free reference took about 35 minutes on a shared machine. ``upsets_00`` to ``03``
 applied 797 upsets (three were skipped because the chosen queue held no word). Every output equals
 the model's, nothing was logged, no engine was fenced and no tile took more than 1.001 times its
-fault-free cycles. ``upsets_04`` to ``09`` were not run on this design.
+fault-free cycles. ``upsets_04`` to ``09`` were run later, on the design with the new actions
+for uncorrectable queue words, the key copy of the reorder buffer, the voted request slices of the
+memory master and the registered queue heads, each with the new spread. They applied 1,191 upsets
+(nine were skipped because the chosen queue held no word), and every output equals the model's,
+with no event and no tile over 1.002 times its fault-free cycles. By kind, 21.7 % of them went to
+SECDED RAMs, 28.0 % to FIFO stores, 11.3 % to FIFO pointers, 19.8 % to voted words and 19.2 % to
+voted bits. By unit, the engines took 410, the register unit 179, the pixel input 167, the
+codestream unit 136, the coefficient store 105, the dispatcher 59, the DWT 48, tier-2 46, rate
+control 38 and the memory master 3. ``upsets_09``, which raised VOTE_UNC in the campaign before
+the queue protection, passed with no event.
 
 ``upsets_00`` and ``upsets_01`` ran with the earlier spread of the upsets, which drew every gap
 from 1 to twice the frame's sample count over the upset count. Their 399 upsets therefore all
