@@ -34,8 +34,8 @@ eight layers, budgets      no layer over its budget     none over, lowest use   
                                                         and 98.08 % (2048)
 allocation, 256 x 256      at most 147,456 cycles       104,255 to 250,293      ``test-accept-rate`` ``rate_throughput_256``, 2 to 5 sizing runs
 allocation, 2048 x 32      at most 147,456 cycles       282,965 to 407,973      ``test-accept-rate`` ``rate_throughput_2048``, 2 or 3 sizing runs
-upsets, identical output   at least 99.5 %              100 % (797 of 797)      ``test-accept-long`` four of the ten runs of 200 on 256 x 256
-upsets, slowest tile       at most 1.5 x fault-free     1.001                   ``test-accept-long`` the same runs
+upsets, identical output   at least 99.5 %              100 % (1,988 of 1,988)  ``test-accept-long`` the ten runs of 200 on 256 x 256
+upsets, slowest tile       at most 1.5 x fault-free     1.002                   ``test-accept-long`` the same runs
 upsets, hangs              none                         none                    ``test-accept-long`` the same runs
 MQ interval upset          corrected, output unchanged  corrected, unchanged    ``test-accept``      ``mq_interval_upset`` below
 AXI error, two fenced      logged, output decodes       logged, decodes         ``test-accept``      ``axi_error_two_fenced`` below
@@ -52,8 +52,7 @@ off for 4 cycles and band 3 for 3 of about 545,000 (0.0007 %), with 73.0 % engin
 
 The campaign was run again on the design with protected queues, voted FSM states and the new
 SECDED stores, where the injector registers 448 RAMs under SECDED (the FIFO stores among them), 184
-voted words and 267 voted bit groups. Only four of the ten runs were completed, because one run
-and its fault-free reference took about 35 minutes on a shared machine. ``upsets_00`` to ``03``
+voted words and 267 voted bit groups. ``upsets_00`` to ``03``
 applied 797 upsets (three were skipped because the chosen queue held no word). Every output equals
 the model's, nothing was logged, no engine was fenced and no tile took more than 1.001 times its
 fault-free cycles. ``upsets_04`` to ``09`` were run later, on the design with the new actions
