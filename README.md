@@ -41,19 +41,23 @@ The tests show the following working. The known issues below name what is not bu
   band abort, so one silent sensor does not stop the others.
 - SECDED, corrected and counted, on every RAM that holds a value across cycles: line buffers,
   coefficient segment buffer and block summaries, block and state memories, pass-record store,
-  reorder buffer and outcome store, hull stack and block summaries of rate control, tier-2 RAMs,
-  the codestream unit's CRC and replay RAMs, the event log, and the words of every FIFO queue,
-  whose pointers and counts are voted.
-- Voted state: configuration registers with scrub, and the FSM states, counters and queue
-  pointers of every unit, bitwise inside single-cycle loops and by word with scrub elsewhere.
-  Synthesis keeps every copy in a flop of its own, and a netlist test flips single copies.
+  reorder buffer with a separately coded key copy of each entry, outcome store, hull stack and
+  block summaries of rate control, tier-2 RAMs, the codestream unit's CRC and replay RAMs, the
+  event log, and the words of every FIFO queue, whose pointers and counts are voted.
+- Voted state: configuration registers with scrub, the FSM states, counters and queue pointers
+  of every unit, bitwise inside single-cycle loops and by word with scrub elsewhere, and the
+  address and length words of the memory master's request slices. Synthesis keeps every copy in a
+  flop of its own.
 - Recovery: engine watchdog with an attempt number on every result, retry on another engine and
   fencing, re-encode of a block whose copied codeword fails its CRC or cannot be read, zero passes
-  after a second failure with the tile coded again, the spare-area rebuild of a tile-part after a
-  second write, Psot or read-back failure with output resumed at the byte already reached, the
-  closing packet of a tier-2 fault recorded in the slot, and an error on every memory client and
-  channel tested at the top level. Every event is logged with band, tile, resolution, subband and
-  block.
+  after a second failure with the tile coded again (a budgeted tile is allocated again by rate
+  control and emitted within its budget), the spare-area rebuild of a tile-part after a second
+  write, Psot or read-back failure with output resumed at the byte already reached, the closing
+  packet of a tier-2 fault recorded in the slot, and an error on every memory client and channel
+  tested at the top level. An uncorrectable queue word has an action in the engines, the DWT, the
+  coefficient store, the pixel input's beat queues, rate control's pass-record queue, tier-2's
+  token, item and tag queues and the codestream unit's write queues. Every event is logged with
+  band, tile, resolution, subband and block.
 
 ## Running
 
@@ -83,88 +87,87 @@ Figures measured on the current RTL, except where the row says otherwise.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| pixel input held off, four bands, lossless, 120-cycle memory, 30 % backpressure | under 1 % | 4 and 3 of about 1,090,000 cycles in bands 1 and 3, none in bands 0 and 2 (0.0004 % at most) | `test-accept` |
+| pixel input held off, four bands, lossless, 120-cycle memory, 30 % backpressure | under 1 % | 128 x 512 per band: 4 and 3 of about 545,000 cycles in bands 1 and 3, none in bands 0 and 2 (0.0007 % at most); 256 x 512 per band, before the queue-head registers and the voted request slices: 4 of 1,089,510 | `test-accept`, `test-accept-long` |
 | pixel input held off, eight budgeted 9/7 layers, four bands at the full rate | under 1 % | 0 cycles in both runs, measured before the queue protection and the module splits | `test-accept-rate` |
 | budget use, 9/7, 256 x 256, 3.75:1 and 7.5:1 | 98 % to 100 % | 99.92 % and 99.76 %, codestreams equal to the model | `test-accept` |
 | budget use at 3.75:1 and 7.5:1, 9/7, 512 x 512 | 98 % to 100 % | 99.92 % to 99.98 % and 99.86 % to 100.00 %, measured before the rate unit's protection | `test-accept-rate` |
 | PSNR against the floating-point model at the same budget | within 0.2 dB | -0.002 dB and -0.003 dB (256 x 256); +0.030 dB and -0.001 dB (512 x 512, before the rate unit's protection) | `test-accept`, `test-accept-rate` |
 | allocation cycles per tile, eight budgeted layers, against the band-tile period | within the period | 256 x 256: 104,255 to 250,293 of 147,456, missed; 2,048 x 32 edge tiles: 282,965 to 407,973 of 147,456, missed (both measured before the rate unit's protection); unit case eight_layers 256 x 256: 102,442 | `test-accept-rate`, `test-pcrd` |
-| upsets leaving the output bit-identical | at least 99.5 % | 49 of 49 in the two quick runs, which landed in queue words, queue pointers, voted words and voted bits, with no event; the 2,000-upset campaign was last run before the protection of the queues: 2,000 of 2,000, slowest tile 1.001 x | `test-accept`, `test-accept-long` |
-| flips in unprotected datapath register slices | reported | 3 flips applied, all 3 changed the output without an event, and one (`datapath_003`, bit 38 of the memory master's write-address slice) left a codestream that does not decode (known issue) | `test-accept` |
-| top-level plans equal to the model and decoded by ffmpeg | all | quick set: 37 plans in the simulator, all passed; the same plans in Verilator in the coverage step; long set, run in the simulator before the merge of the queue protection: every plan passed except `short_row_frames` (known issue) | `test-top`, `test-top-long` |
-| directed upsets, one per SECDED store and per voted FSM state | output equal to the model, correction counted | protect_unc_rob fails (known issue); the other 34 pass: the single and double flips of the reorder buffer, pass-record, hull stack and block summary stores on the merged RTL, the segment, pass-length, prefix CRC and replay stores and the 23 voted states on the RTL before the queue protection was merged | `test-top-long` |
-| tier-1 decisions per cycle, natural blocks | at least 0.8 | 0.891 | `test-engine` |
+| upsets leaving the output bit-identical | at least 99.5 % | 1,191 of 1,191 in six of the ten long-set runs (`upsets_04` to `09`) on the current RTL, and 797 of 797 in the other four on the RTL before the queue-head registers, the voted request slices and the new queue actions; no event, no hang, slowest tile 1.002 x. Quick set: 49 of 49 | `test-accept-long`, `test-accept` |
+| flips in unprotected datapath register slices | reported | with the request slices voted, 9 flips of the long set applied: 4 unchanged, 5 changed the output without an event (56 %), no hang, every codestream decodes; 31 of the 40 runs not run | `test-accept-long` |
+| top-level plans equal to the model and decoded by ffmpeg | all | quick set: 38 plans in the simulator, all passed (in `.ci/run`), and the same plans in Verilator in the coverage step; long set, last run whole in the simulator on earlier RTL: every plan passed except `short_row_frames` (known issue); the recovery and protection plans added since pass, each run alone | `test-top`, `test-top-long` |
+| directed upsets, one per SECDED store, queue and voted FSM state | output equal to the model, correction counted | every plan of `doc/units/tb.rst` passes, each run once in the simulator: the reorder buffer (its key copy included), pass-record, hull stack, block summary, pass-record queue, pixel-input beat queues, tier-2 and codestream queues and the voted request slices on the current RTL; the segment, pass-length, prefix CRC and replay stores and the 23 voted states on earlier RTL | `test-top-long` |
+| tier-1 decisions per cycle, natural blocks | at least 0.8 | 0.892 | `test-engine` |
 | DWT samples per cycle, 256 x 256, five levels | 0.65 needed | 0.965 (5/3), 0.943 (9/7) | `test-dwt` |
 | dispatcher retirements per cycle | 1 | 200 in 199 cycles | `test-disp` |
-| whole-block synthesis slack estimate at 450 MHz | no negative slack | -341 ps on the current RTL, missed: the head of the coefficient queue of each engine's context modeler (a 355-bit SECDED word decoded in the read path) into the window logic. Before the queue protection the best of two attempts was -44 ps (first -183 ps) | `synth` |
-| synthesized netlist leaves reset from X with every control output known | pass | 65 passed, 0 failed | `netlist-check` |
+| whole-block synthesis slack estimate at 450 MHz | no negative slack | -145 ps, missed (best of two attempts; -249 ps after the first fix, -341 ps before): the coefficient store's `f2_sb_q` into the check bits of its job queue. The reset used as data into `u_pcrd` misses by 81 ps, tier-2's segment address behind `mem_ar_ready` by 42 ps, and port paths by 12 to 28 ps | `synth` |
+| synthesized netlist leaves reset from X with every control output known | pass | 65 passed, 0 failed (netlist of the -249 ps run) | `netlist-check` |
 | RTL from X, every correction flag known | pass | passes | `netlist-xstart` |
-| lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | one band: passes, 2,031 bytes equal to the model's; voted copies: output equal, but 4 corrections counted for 5 flips (known issue) | `netlist-top` |
-| unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | all ten units routed with no DRC, no negative setup or hold slack at WC and BC, and each routed netlist proved equal to its RTL, on the RTL before the queue protection and the module splits (least WC setup 42 ps in `ij2_cs`, least hold 4 ps at BC in `ij2_dwt`); `ij2_pcrd` laid out again on the current RTL: clean, WC setup 24.7 ps, BC hold 13.3 ps, proved equal; the other nine not run again | `pnr-unit-<unit>` |
-| whole-block netlist proved equal to its RTL | proved | not run (known issue) | `equiv` |
-| line and branch coverage | 90 % in every unit | design 99.4 % of lines and 98.1 % of branches, every unit at 97 % or more of both, every cover point hit; measured in the first CI run of the merged tree, where the FIFO testbench did not build under Verilator and three budget checks failed under Verilator, both fixed since and not yet measured again | `coverage` |
-| proofs | every property proved or bounded with its depth | 8 of 8 proof files; reorder buffer by induction at 4 and 8 entries; dispatcher ownership and order bounded at 9 and 6 cycles | `formal` |
-| mutants killed by their tests | all, at most two waived | 36 killed of the 40 rows that still apply (45 drawn, five lines gone after the RTL changes); M25 and M38 proved equivalent, M08 waived, M09 owes a unit case | `mutants`, `mutants-equiv` |
-| `.ci/run` wall time on the 8-core development machine | 30 minutes | 3,900 s (65 minutes) for the first parallel run, on a machine shared with a whole-block synthesis and a layout; missed | `.ci/run` |
+| lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | fail: an AXI4 handshake output turns unknown about 7,500 cycles after reset, on the current netlist and on that of the RTL before this change alike (known issue) | `netlist-top` |
+| unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | nine units routed with no DRC, no negative setup or hold slack at WC and BC, each routed netlist proved equal to its RTL; least WC setup 14.0 ps (`ij2_pcrd`), least BC hold 11.0 ps (`ij2_pcrd`). `ij2_pix`, `ij2_disp`, `ij2_mem`, `ij2_engine`, `ij2_t2`, `ij2_pcrd` and `ij2_dwt` on their current RTL; `ij2_cstore` and `ij2_cs` on the RTL before their last timing change, `ij2_regs` before the queue protection (`doc/flow.rst`) | `pnr-unit-<unit>` |
+| whole-block netlist proved equal to its RTL | proved | no answer: the proof used its 1,800 s budget (peak 10.0 GB) and ended inconclusive | `equiv` |
+| line and branch coverage | 90 % in every unit | design 99.1 % of lines and 98.0 % of branches, every unit at 93.6 % of lines and 95.9 % of branches or more, every cover point hit; one file below the goal is listed (`ij2_pix_wr.v`, 86.4 % of lines) | `coverage` |
+| proofs | every property proved or bounded with its depth | 8 of 8 proof files; reorder buffer (with its key copy) by induction at 4 and 8 entries; dispatcher ownership and order bounded at 9 and 6 cycles | `formal` |
+| mutants killed by their tests | all, at most two waived | of the 40 rows that still apply (45 drawn, five lines gone after RTL changes): 37 killed, M25 and M38 proved equivalent (M38 on the rate-control RTL before its pass-record queue action), M08 waived | `mutants`, `mutants-equiv` |
+| `.ci/run` wall time on the 8-core development machine | 30 minutes | 3,781 s (63 minutes), every step passed, with two upset runs sharing the machine; the longest steps were coverage (3,779 s) and the acceptance quick set (2,699 s); missed | `.ci/run` |
 
 ## Known issues
 
-- Whole-block synthesis misses 450 MHz in its estimate: 341 ps short on the current RTL, on the head
-  of the coefficient queue of each engine's context modeler, whose 355-bit word is now
-  SECDED-decoded in the read path before the window logic. Before the queues were protected the
-  block missed by 44 ps, the best of two attempts, on the quantizer of the coefficient store, and
-  that run also lists the synchronized reset used as data in `ij2_t2` (92 ps) and port paths of
-  under 30 ps. Every unit meets the clock in its own synthesis, several with under 10 ps to spare.
-  The whole block was not laid out.
-- The whole block's synthesized netlist was not proved equal to its RTL (`make equiv`): its
-  synthesis for the proof was stopped after an hour on a shared machine.
-- The unit layouts were last run on the RTL before the queue protection and the module splits,
-  except where the measured results say otherwise.
-- On the synthesized netlist, the flip of one copy of a dispatcher slot control word adds no
-  correction to `COR_COUNT[5]` while the MQ, tier-2 and configuration flips add one each
-  (`netlist_voted_copies` in `dv/tb/KNOWN_ISSUES`). The output is unchanged. The cause is not
-  found.
+- Whole-block synthesis misses 450 MHz in its estimate by 145 ps, the best of two attempts. The
+  worst path runs in the coefficient store from `f2_sb_q` into the SECDED check bits of its job
+  queue. The synchronized reset still gates the ready outputs of several units (queues, register
+  slices, dispatcher queue and reorder buffer, memory master, rate control, pixel lanes, registers)
+  and misses by 81 ps into `u_pcrd`. Moving those gates to a flop that the reset clears changes the
+  first cycle after reset that the specification, the proofs and three unit checks rely on, so it
+  was done only in tier-2 and the codestream unit. Tier-2's segment address behind `mem_ar_ready`
+  misses by 42 ps and port paths by 12 to 28 ps. Every unit meets the clock in its own synthesis
+  and layout. The whole block was not laid out.
+- The whole block's synthesized netlist is not proved equal to its RTL: `make equiv` ended
+  inconclusive after its 1,800 s budget on a shared machine. Each unit's netlists are proved in
+  its layout target.
+- On the synthesized netlist, an AXI4 handshake output turns unknown about 7,500 cycles after
+  reset, so `netlist_one_band` and `netlist_voted_copies` fail (`dv/tb/KNOWN_ISSUES`). The RTL from
+  X (`make netlist-xstart`) and the reset check (`make netlist-check`) pass. The source of the
+  unknown is not traced. The voted-copy plan now forces a copy flop's output rather than its D
+  pin, which synthesis shares between the copies of the dispatcher's slot word, and has not run
+  to its end since.
+- Unit layouts still owed on the current RTL: `ij2_cstore` (laid out before its completion-queue
+  head was registered), `ij2_cs` (before its token ready and output valid came from flops) and
+  `ij2_regs` (before the queue protection), all listed in `syn/KNOWN_ISSUES`.
 - Rate control: with eight budgeted layers at the full input rate, a 256 x 256 tile that needs
   retries after its refill, and a 2,048 x 32 edge tile, take longer to allocate than their
-  band-tile period (design review R3-5 and R3-6, `dv/accept/KNOWN_ISSUES`). A bounded-retry rule
-  was tried in the model and not adopted, because it left a layer at 95.7 % and still took about
-  215,000 cycles. Budgets of a few dozen bytes with SOP and EPH can stay below 98 % by one
-  segment (`tight_markers`, `slow_growth`), and so do the layers after the fallback step of
-  `key_steps` (71.6 % to 96.9 %), the same in the model (`dv/pcrd/KNOWN_ISSUES`).
-- Rate control can allocate a budgeted tile again after one of its blocks gets zero passes (unit
-  case `realloc`), but the codestream unit does not yet request it, so at the top level such a
-  tile is coded again within its budget with its first allocation.
+  band-tile period (design review R3-5 and R3-6, `dv/accept/KNOWN_ISSUES`). Budgets of a few dozen
+  bytes with SOP and EPH can stay below 98 % by one segment (`tight_markers`, `slow_growth`), and
+  so do the layers after the fallback step of `key_steps` (71.6 % to 96.9 %), the same in the model
+  (`dv/pcrd/KNOWN_ISSUES`).
+- The codestream unit lists at most four zero-pass blocks of a budgeted tile for reallocation; a
+  tile with more is coded again from its first allocation, which stays within its budget but is
+  not the model's allocation, and no test reaches that case. The queue that holds the emit
+  messages of later tiles during a reallocation has 16 entries, enough for up to 17 tile slots,
+  while the slot register allows 255.
 - `short_row_frames` (64 x 257 frames at 12 % sensor rate on four bands) holds the inputs off 6 %
   to 7 % of cycles: the third frame's SOF waits for bank 0, as the specification requires, so two
   frame banks are not enough for frames that short. The 256-wide version passes.
-- A double flip inside the descriptor bits of a reorder-buffer entry retires and logs the block
-  that the damaged bits name, as the specification allows, so the event names the wrong tile
-  (`protect_unc_rob` in `dv/tb/KNOWN_ISSUES`). The codestream equals the model's with that block
-  at zero passes and decodes.
-- An uncorrectable FIFO word has a recovery action in the engines (the job is retried), the DWT
-  and the coefficient store. In the pixel input, rate control, tier-2 and the codestream unit the
-  word is passed on as read, without an event (last row of the recovery table).
-- Still unprotected: descriptor copies held in the dispatcher's slots and datapath registers,
-  including the register slices. In the acceptance run all three slice flips changed the output
-  without an event, and one of them left a codestream that does not decode (`datapath_003`,
-  `dv/accept/KNOWN_ISSUES`).
-- The 2,000-upset campaign (`make test-accept-long`) was not run after the queues were protected
-  and added to the injector's targets. Its runs now accept a logged VOTE_UNC, which two double
-  flips into one configuration word raised in the last campaign.
+- An uncorrectable word in these queues is passed on as read with an event or without one (last
+  row of the recovery table): the pixel input's row, W burst, burst tracking and row message
+  queues, rate control's job, tile, rewrite, tag, record and marker queues, tier-2's locate queue,
+  and the codestream unit's read, park and zero-pass queues. A damaged TILE_START or TILE_END token
+  in tier-2's token queue is not caught.
+- Still unprotected: descriptor copies held in the dispatcher's slots, the registered heads of the
+  engine's coefficient and MQ item queues and of the coefficient store's completion queue, and the
+  data of the register slices. With the request slices voted, five of nine datapath flips changed
+  the output without an event, every one in a write-data slice of the memory master or the pixel
+  input, and every codestream decoded.
+- Of the 40 datapath flips of the long set, 9 were run with the request slices voted and 15 on
+  the RTL before. The upset injector prefers RAMs written in the last 2,000 ns, so the reorder
+  buffer, outcome store, rate-control and tier-2 RAMs took few or no upsets in the campaign. Their
+  protection is tested by the directed plans.
 - The dispatcher's ownership and order proofs stay bounded (9 and 6 cycles), and the reorder
   buffer is proved by induction at 4 and 8 entries, not at its full 64.
-- Mutants (`dv/mutants/KNOWN_ISSUES`): M08 is waived because it changes only timing, and M09 owes
-  a unit case that fills the allocator's event queue. M25 and M38 were proved equivalent with the
-  equivalence tool before the rate-control split and are not proved again since.
-- `.ci/run` takes longer than its 30-minute aim (measured results).
-- In the last `.ci/run` of this tree the coverage step failed: the kernel ended one compile of the
-  top-level coverage testbench for lack of memory, because Verilator compiled it eight files at a
-  time beside the other steps, so no top-level plan ran under Verilator there. That compile is now
-  held to two jobs, and the coverage step has not been run again since. The formal step of that
-  run failed in the simulation of the FIFO testbench with the proof properties bound, whose upset
-  phases break the fault-free contract the properties assume; that run now leaves the upsets out
-  (`make formal-sim` passes, 4 of 4). Every other step passed: lint, elab, every unit test, the
-  top-level quick set (37 of 37), the acceptance quick set and the mutants.
+- Mutants (`dv/mutants/KNOWN_ISSUES`): M08 is waived because it changes only timing.
+- `.ci/run` took 63 minutes against its 30-minute aim (measured results). The coverage step,
+  which builds the top-level testbench in Verilator and runs the quick set in it, and the
+  acceptance quick set take most of that time.
 
 ## Documents
 
