@@ -10,16 +10,27 @@ module ij2_reg_slice #(
     input  wire [WIDTH-1:0] in_data,
     output wire             out_valid,
     input  wire             out_ready,
-    output wire [WIDTH-1:0] out_data
+    output wire [WIDTH-1:0] out_data,
+    output wire             err_cor,
+    output wire             err_unc
 );
 
-  reg              main_valid_q;
-  reg  [WIDTH-1:0] main_data_q;
-  reg              skid_valid_q;
-  reg  [WIDTH-1:0] skid_data_q;
+  localparam CODE_W = WIDTH + $clog2(WIDTH + $clog2(WIDTH) + 1) + 1;
 
-  wire             in_fire;
-  wire             out_fire;
+  wire              main_valid_q;
+  wire              skid_valid_q;
+  reg               main_valid_d;
+  reg               skid_valid_d;
+  reg  [CODE_W-1:0] main_code_q;
+  reg  [CODE_W-1:0] skid_code_q;
+  wire [CODE_W-1:0] in_code;
+  wire              in_fire;
+  wire              out_fire;
+  wire              flag_err;
+  wire              word_cor;
+  wire              word_unc;
+  reg               cor_q;
+  reg               unc_q;
 
   // Input ready comes from the skid flag alone, and is held low in reset
   // so that nothing is taken while the slice cannot store it.
@@ -27,36 +38,74 @@ module ij2_reg_slice #(
   assign in_fire  = in_valid & in_ready;
   assign out_fire = main_valid_q & out_ready;
 
-  // control
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      main_valid_q <= 1'b0;
-      skid_valid_q <= 1'b0;
-    end else begin
-      if (out_fire || !main_valid_q) begin
-        main_valid_q <= skid_valid_q | in_fire;
-        skid_valid_q <= 1'b0;
-      end else if (in_fire) begin
-        skid_valid_q <= 1'b1;
-      end
+  // code the word before it is held
+  ij2_secded_enc #(
+      .DATA_W(WIDTH)
+  ) u_enc (
+      .data(in_data),
+      .code(in_code)
+  );
+
+  // next valid flags
+  always @* begin
+    main_valid_d = main_valid_q;
+    skid_valid_d = skid_valid_q;
+    if (out_fire || !main_valid_q) begin
+      main_valid_d = skid_valid_q | in_fire;
+      skid_valid_d = 1'b0;
+    end else if (in_fire) begin
+      skid_valid_d = 1'b1;
     end
   end
 
-  // data
+  // A flipped valid flag would add or drop a beat of a burst, so the flags are voted.
+  ij2_vote_bit #(
+      .WIDTH(2)
+  ) u_flags (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({main_valid_d, skid_valid_d}),
+      .q({main_valid_q, skid_valid_q}),
+      .err(flag_err)
+  );
+
+  // hold the coded words
   always @(posedge clk) begin
     if (out_fire || !main_valid_q) begin
       if (skid_valid_q) begin
-        main_data_q <= skid_data_q;
+        main_code_q <= skid_code_q;
       end else if (in_fire) begin
-        main_data_q <= in_data;
+        main_code_q <= in_code;
       end
     end
     if (in_fire && main_valid_q && !out_fire) begin
-      skid_data_q <= in_data;
+      skid_code_q <= in_code;
+    end
+  end
+
+  // correct the word on its way out
+  ij2_secded_dec #(
+      .DATA_W(WIDTH)
+  ) u_dec (
+      .code(main_code_q),
+      .data(out_data),
+      .err_cor(word_cor),
+      .err_unc(word_unc)
+  );
+
+  // report each word once, when it is taken
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cor_q <= 1'b0;
+      unc_q <= 1'b0;
+    end else begin
+      cor_q <= (out_fire & word_cor) | flag_err;
+      unc_q <= out_fire & word_unc;
     end
   end
 
   assign out_valid = main_valid_q;
-  assign out_data  = main_data_q;
+  assign err_cor   = cor_q;
+  assign err_unc   = unc_q;
 
 endmodule

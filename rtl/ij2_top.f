@@ -3,6 +3,7 @@ rtl/ij2_rst_sync.v
 rtl/ij2_vote_bit.v
 rtl/ij2_vote_word.v
 rtl/ij2_fifo.v
+rtl/ij2_fifo_vote.v
 rtl/ij2_reg_slice.v
 rtl/ij2_crc32.v
 rtl/ij2_secded_enc.v

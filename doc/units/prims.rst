@@ -202,13 +202,29 @@ Every unit counts ``err_cor`` of its queues in the ``COR_COUNT`` source of its o
 (``doc/interface.rst``), together with the flips of the queue pointers. The recovery table of
 ``doc/units.rst`` gives the action for ``err_unc``.
 
+Voted FIFO
+----------
+
+``ij2_fifo_vote`` has the ports of ``ij2_fifo`` without ``err_unc``, and the same timing. It keeps
+every word, both pointers and the count in one ``ij2_vote_bit`` (``u_state``), so flips confined to
+one copy are outvoted at the next edge and raise ``err_cor`` one cycle later. Use it for a small
+queue whose damaged word could lose, duplicate or misroute a burst, a row or a job, where SECDED
+would only detect the damage. It holds three copies of every bit, so keep ``DEPTH * WIDTH`` to a
+few thousand bits. A cleared queue reads as zero words.
+
 Register slice
 --------------
 
-``ij2_reg_slice`` holds one word in a main register and one in a skid register. ``out_valid`` and
-``out_data`` come straight from flops and ``in_ready`` only from the skid flag, so the slice breaks
+``ij2_reg_slice`` holds one word in a main register and one in a skid register. ``out_valid``
+comes from the voted valid flag and ``in_ready`` only from the voted skid flag, so the slice breaks
 every combinational path in both directions. It adds one cycle of latency and moves one word per
 cycle. Its ports are those of the FIFO without ``count``, and ``in_ready`` is low in reset.
+
+Each word is coded with SECDED check bits as it enters the slice and corrected by a decoder
+between the main register and ``out_data``, so ``out_data`` has the decoder's delay after the
+clock. ``err_cor`` pulses in the cycle after a corrected word is taken or a valid flag copy
+disagreed, and ``err_unc`` in the cycle after a word with an uncorrectable error is taken. Such a
+word leaves as read.
 
 CRC-32
 ------
@@ -258,6 +274,9 @@ ij2_ram_secded                 ``<ram>.u_ram`` followed by one of the two names 
 ij2_vote_bit, ij2_vote_word    ``<reg>.copy_a_q``, ``<reg>.copy_b_q``, ``<reg>.copy_c_q``
 ij2_fifo                       ``<fifo>.store_q[slot]`` and ``<fifo>.check_q[slot]``, pointers
                                in ``<fifo>.u_state``
+ij2_fifo_vote                  ``<fifo>.u_state``, words first and entry 0 lowest
+ij2_reg_slice                  ``<slice>.main_code_q`` and ``<slice>.skid_code_q``, valid flags
+                               in ``<slice>.u_flags``
 ============================== ================================================================
 
 Each macro instance has its own array, so every stored bit can be reached. In a macro tiling,
@@ -279,7 +298,8 @@ tb_fifo             FIFOs of depth 2, 4, 16 and 32, a 2-bit FIFO and the registe
                     valid and ready against a scoreboard, full-rate streaming, no ready in reset,
                     reset in mid-traffic and a write in the first cycle after it, single and double
                     flips in held words and flips of pointer copies with every ``err_cor`` and
-                    ``err_unc`` pulse counted, run again from a random start state
+                    ``err_unc`` pulse counted, single flips in the slice's held word and its valid
+                    flag copies with every correction counted, run again from a random start state
 tb_secded           widths 4, 8, 16, 26, 39, 64 and 128 over random and constant words: every
                     single-bit error corrected and flagged, every double-bit error flagged as
                     uncorrectable, code width against an independent count

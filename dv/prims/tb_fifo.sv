@@ -4,6 +4,7 @@ module tb_fifo_lane #(
     parameter int  DEPTH = 4,
     parameter int  WIDTH = 16,
     parameter bit  SLICE = 1'b0,
+    parameter bit  VOTED = 1'b0,
     parameter int  SEED  = 1
 ) (
     input  logic clk,
@@ -41,8 +42,43 @@ module tb_fifo_lane #(
         .in_data  (in_data),
         .out_valid(out_valid),
         .out_ready(out_ready),
-        .out_data (out_data)
+        .out_data (out_data),
+        .err_cor  (err_cor),
+        .err_unc  (err_unc)
     );
+
+    // count the reported errors
+    always @(posedge clk) begin
+      if (rst_n) begin
+        cor_seen += int'(err_cor);
+        unc_seen += int'(err_unc);
+      end
+    end
+
+    // Flip a held word once only, because a second flip would make it uncorrectable
+    bit flip_held = 0;
+    always @(posedge clk) if (out_valid && out_ready) flip_held = 0;
+
+    // Flip one bit of the held main word, or one copy of a valid flag
+    task automatic upset(bit in_flags, int unsigned pick, output bit applied);
+      int bit_index;
+      applied = 0;
+      if (in_flags) begin
+        bit_index = pick % 2;
+        case ((pick / 7) % 3)
+          0: g_slice.u_dut.u_flags.copy_a_q[bit_index] = ~g_slice.u_dut.u_flags.copy_a_q[bit_index];
+          1: g_slice.u_dut.u_flags.copy_b_q[bit_index] = ~g_slice.u_dut.u_flags.copy_b_q[bit_index];
+          default: g_slice.u_dut.u_flags.copy_c_q[bit_index] = ~g_slice.u_dut.u_flags.copy_c_q[bit_index];
+        endcase
+        applied = 1;
+      end else if (g_slice.u_dut.main_valid_q && !flip_held) begin
+        bit_index = pick % $bits(g_slice.u_dut.main_code_q);
+        g_slice.u_dut.main_code_q[bit_index] = ~g_slice.u_dut.main_code_q[bit_index];
+        flip_held = 1;
+        applied = 1;
+      end
+    endtask
+
     ij2_vr_chk #(
         .WIDTH(WIDTH),
         .NAME ("ij2_reg_slice output")
@@ -53,6 +89,46 @@ module tb_fifo_lane #(
         .ready(out_ready),
         .data (out_data)
     );
+  end else if (VOTED) begin : g_vote
+    logic [$clog2(DEPTH):0] count;
+    ij2_fifo_vote #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_dut (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (in_valid),
+        .in_ready (in_ready),
+        .in_data  (in_data),
+        .out_valid(out_valid),
+        .out_ready(out_ready),
+        .out_data (out_data),
+        .count    (count),
+        .err_cor  (err_cor)
+    );
+    assign err_unc = 1'b0;
+
+    // count the reported errors
+    always @(posedge clk) begin
+      if (rst_n) cor_seen += int'(err_cor);
+    end
+
+    // Flip two neighbouring bits of one copy of the voted words and pointers
+    task automatic upset(int unsigned pick, output bit applied);
+      int bit_index;
+      int state_w;
+      state_w = $bits(g_vote.u_dut.u_state.copy_a_q);
+      bit_index = pick % state_w;
+      for (int step = 0; step < 2; step++) begin
+        case ((pick / 7) % 3)
+          0: g_vote.u_dut.u_state.copy_a_q[bit_index] = ~g_vote.u_dut.u_state.copy_a_q[bit_index];
+          1: g_vote.u_dut.u_state.copy_b_q[bit_index] = ~g_vote.u_dut.u_state.copy_b_q[bit_index];
+          default: g_vote.u_dut.u_state.copy_c_q[bit_index] = ~g_vote.u_dut.u_state.copy_c_q[bit_index];
+        endcase
+        bit_index = (bit_index + 1) % state_w;
+      end
+      applied = 1;
+    endtask
   end else begin : g_fifo
     logic [$clog2(DEPTH):0] count;
     ij2_fifo #(
@@ -192,8 +268,8 @@ module tb_fifo;
 
   int in_pct = 50;
   int out_pct = 50;
-  int moved[6];
-  int errors[6];
+  int moved[7];
+  int errors[7];
   int passed = 0;
   int failed = 0;
 
@@ -240,6 +316,18 @@ module tb_fifo;
       .out_pct,
       .moved (moved[3]),
       .errors(errors[3])
+  );
+  tb_fifo_lane #(
+      .DEPTH(16),
+      .VOTED(1'b1),
+      .SEED (17)
+  ) u_lane_vote (
+      .clk,
+      .rst_n,
+      .in_pct,
+      .out_pct,
+      .moved (moved[6]),
+      .errors(errors[6])
   );
   tb_fifo_lane #(
       .SLICE(1'b1),
@@ -313,6 +401,65 @@ module tb_fifo;
     end
   endtask
 
+  // Flip pairs of bits in one copy of the voted FIFO and count the corrections
+  task automatic check_voted_upsets(string name, int rounds);
+    int cor_before;
+    int flips;
+    int errors_before;
+    errors_before = total(errors);
+    cor_before = u_lane_vote.cor_seen;
+    flips = 0;
+    in_pct = 60;
+    out_pct = 40;
+    for (int round = 0; round < rounds; round++) begin
+      bit applied;
+      repeat (15) @(negedge clk);
+      upset_rng = upset_rng * 1664525 + 1013904223;
+      u_lane_vote.g_vote.upset(upset_rng >> 4, applied);
+      flips += int'(applied);
+    end
+    drain();
+    in_pct = 50;
+    out_pct = 50;
+    check_lane_errors(name, "voted", 1, flips, u_lane_vote.cor_seen - cor_before, 0);
+    if (total(errors) == errors_before) passed++;
+    else begin
+      failed++;
+      $display("tb_fifo: %s changed an output word", name);
+    end
+  endtask
+
+  // Flip held slice words and valid flag copies, one at a time, and count the corrections
+  task automatic check_slice_upsets(string name, bit in_flags, int rounds);
+    int cor_before;
+    int unc_before;
+    int flips;
+    int errors_before;
+    errors_before = total(errors);
+    cor_before = u_lane_slice.cor_seen;
+    unc_before = u_lane_slice.unc_seen;
+    flips = 0;
+    in_pct = 60;
+    out_pct = 40;
+    for (int round = 0; round < rounds; round++) begin
+      bit applied;
+      repeat (15) @(negedge clk);
+      upset_rng = upset_rng * 1664525 + 1013904223;
+      u_lane_slice.g_slice.upset(in_flags, upset_rng >> 4, applied);
+      flips += int'(applied);
+    end
+    drain();
+    in_pct = 50;
+    out_pct = 50;
+    check_lane_errors(name, "slice", 1, flips, u_lane_slice.cor_seen - cor_before,
+                      u_lane_slice.unc_seen - unc_before);
+    if (total(errors) == errors_before) passed++;
+    else begin
+      failed++;
+      $display("tb_fifo: %s changed an output word", name);
+    end
+  endtask
+
   task automatic check_lane_errors(string name, string lane, int bits, int flips, int cor, int unc);
     int want_cor;
     int want_unc;
@@ -329,7 +476,7 @@ module tb_fifo;
     end
   endtask
 
-  function automatic int total(ref int values[6]);
+  function automatic int total(ref int values[7]);
     int sum = 0;
     foreach (values[lane]) sum += values[lane];
     return sum;
@@ -352,7 +499,7 @@ module tb_fifo;
 
   // throughput at full rate
   task automatic check_rate();
-    int start_count[6];
+    int start_count[7];
     start_count = moved;
     in_pct = 100;
     out_pct = 100;
@@ -391,7 +538,7 @@ module tb_fifo;
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
     #0.5;
-    if (u_lane_d4.in_ready && u_lane_d16.in_ready && u_lane_slice.in_ready) passed++;
+    if (u_lane_d4.in_ready && u_lane_d16.in_ready && u_lane_slice.in_ready && u_lane_vote.in_ready) passed++;
     else begin
       failed++;
       $display("tb_fifo: not ready in the first cycle after reset");
@@ -403,6 +550,9 @@ module tb_fifo;
       check_upsets("single flips in held words", 1'b0, 1, 300);
       check_upsets("double flips in held words", 1'b0, 2, 150);
       check_upsets("flips in pointer and count copies", 1'b1, 1, 300);
+      check_voted_upsets("double flips in one copy of a voted FIFO", 200);
+      check_slice_upsets("single flips in slice words", 1'b0, 200);
+      check_slice_upsets("flips in slice valid copies", 1'b1, 100);
       phase("traffic after upsets", 50, 50, 2000);
     end
 
