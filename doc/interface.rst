@@ -146,8 +146,9 @@ offset    name           access  fields
 0x030+4i  COR_COUNT[i]   RW      corrected errors of source i (0 DWT and coefficient-store memories,
                                  1 T1 block memories, pass-record stores and dispatcher memories,
                                  2 T1 state memories, 3 T2, rate-control and codestream-unit
-                                 memories, 4 event log, 5 voted registers; the queues of a
-                                 unit count with its memories, the pixel input's in 0);
+                                 memories, 4 event log, 5 voted registers and the memory
+                                 master's W slice; the queues of a unit count with its
+                                 memories, the pixel input's in 0);
                                  saturating at 0xFFFFFFFF; a write sets the value
 0x060     STAGE_BASE     RW      staging area base, bits 3:0 read 0
 0x064     STAGE_LOG2     RW      [4:0] log2 of one staging buffer in bytes

@@ -85,6 +85,7 @@ module ij2_mem_wr #(
   wire                            order_pop;
   reg     [            LEN_W-1:0] wr_beat_d;
   wire                            order_vote_err;
+  wire                            w_slice_cor;
 
   integer                         client;
 
@@ -223,9 +224,10 @@ module ij2_mem_wr #(
       .err(order_vote_err)
   );
 
-  assign vote_err = order_vote_err | aw_slice_err;
+  assign vote_err = order_vote_err | aw_slice_err | w_slice_cor;
 
-  // register the W channel
+  // Register the W channel. The slice corrects a flipped data, strobe or last bit, and a word
+  // with two flips goes out as read.
   ij2_reg_slice #(
       .WIDTH(BEAT_W)
   ) u_w_slice (
@@ -236,7 +238,9 @@ module ij2_mem_wr #(
       .in_data  ({wr_beat_last, wr_beat_strb, wr_beat_data}),
       .out_valid(m_axi_wvalid),
       .out_ready(m_axi_wready),
-      .out_data (wr_w_slice_out)
+      .out_data (wr_w_slice_out),
+      .err_cor  (w_slice_cor),
+      .err_unc  ()
   );
 
   assign m_axi_wlast = wr_w_slice_out[BEAT_W-1];

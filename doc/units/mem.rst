@@ -70,8 +70,9 @@ vote_err        out   1              one pulse for every corrected voted copy
 Every AXI request is an INCR burst of 1 to 16 beats of 16 bytes (``size`` 4), with
 ``cache = 0b0011``, ``prot = 0`` and the client index as ID. The address and length are the
 client's own, so the 16-byte alignment and the 4 KB rule are the client's to keep. Every AXI
-output except the two ready signals comes from a flop, or from the majority gate of three voted
-flops for the AW and AR channels.
+output except the two ready signals comes from a flop, from the majority gate of three voted
+flops for the AW and AR channels and the W valid, or from the SECDED decoder of the W slice for
+the W data, strobes and last flag.
 
 Arbitration
 -----------
@@ -146,12 +147,21 @@ write order queue          bitwise vote     corrected, ``vote_err``
 W beat count               bitwise vote     corrected, ``vote_err``
 arbiter priority masks     none             a flip changes only which client is granted next
 AW and AR request slices   bitwise vote     corrected, ``vote_err``
-W beat slice (data,        none             datapath register. A flipped data or strobe bit
-strobes and last flag)                      is written as flipped, and only codewords and
-                                            SECDED-coded records detect it when read back. A
-                                            flipped last flag breaks the burst
-read and response routing  none             datapath registers, one cycle each
+W beat slice (data,        SECDED           corrected on the way out, ``vote_err``. A word with
+strobes and last flag)                      two flips is written as read
+W beat slice valid flags   bitwise vote     corrected, ``vote_err``
+read and response routing  none             datapath registers, one cycle each. A read beat
+                                            reaches a client that checks it (SECDED records,
+                                            codeword CRC) or a staging buffer whose rows are
+                                            coded again from it
 ========================== ================ ====================================================
+
+The W slice makes its check bits from the selected client's beat as it enters the slice and
+corrects the beat on its way to the port, so a flip of the data, strobes or last flag while the
+beat waits is repaired. A beat stays in the slice for one cycle, or longer only under W
+backpressure, so two flips in one beat are outside the upset model. The routing registers of the
+read data and write responses stay unprotected, because each holds a value for one cycle and
+coding them would add a decoder on every client's read path.
 
 Measured results
 ----------------
@@ -168,8 +178,9 @@ all 14 clients, both directions    1.000        1.000
 ================================== ============ =============
 
 Synthesized alone at the slow corner (``make synth-unit-mem``), with 600 ps input and output
-budgets on every port, the unit meets the 2.22 ns clock by +3 ps. It takes about 10,800 cells,
-1,429 of them flops, and 1,333 um2. Voting the request slices added 330 flops and 449 um2 to the
+budgets on every port, the unit meets the 2.22 ns clock by +9 ps. It takes 12,143 cells, 1,453
+of them flops, and 1,496 um2. The SECDED W slice with its voted valid flags took the unit from
+the 1,429 flops recorded before it, which met the clock by +3 ps. Voting the request slices added 330 flops and 449 um2 to the
 7,100 cells, 1,099 flops and 884 um2 of the earlier voting (4,300 cells, 794 flops and 558 um2
 before any voting). The worst path runs from a client's read request to another client's
 ``cl_ar_ready`` through the arbiter.
