@@ -221,7 +221,7 @@ code name             meaning
 0x04 NO_SOF           samples dropped before a SOF
 0x05 STAGE_WERR       staging write failed, lines read as zero
 0x06 BAND_ABORT       band frame ended by CTRL.ABORT
-0x07 PIX_UNC          uncorrectable pixel-input queue word, lines read as zero (detail in
+0x07 PIX_UNC          uncorrectable pixel-input beat queue word, lines read as zero (detail in
                       ``doc/units/pix.rst``)
 0x08 STAGE_RERR       staging read lost, samples read as zero
 0x09 DWT_UNC          uncorrectable line-buffer error, tile marked corrupt

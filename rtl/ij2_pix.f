@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/ij2_fifo.v
+rtl/ij2_fifo_vote.v
 rtl/ij2_reg_slice.v
 rtl/ij2_vote_bit.v
 rtl/ij2_secded_enc.v

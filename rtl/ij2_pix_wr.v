@@ -122,7 +122,7 @@ module ij2_pix_wr (
   genvar band;
   // queue error pulses
   wire [IJ2_NBAND*3+2:0] fifo_cor;
-  wire [IJ2_NBAND*3+2:0] fifo_unc;
+  wire [IJ2_NBAND*2-1:0] fifo_unc;
 
   generate
     for (band = 0; band < IJ2_NBAND; band = band + 1) begin : g_band
@@ -148,7 +148,7 @@ module ij2_pix_wr (
           .out_data(beat_out_data[band*BEAT_W+:BEAT_HALF_W]),
           .count(),
           .err_cor(fifo_cor[band * 3 + 0]),
-          .err_unc(fifo_unc[band * 3 + 0])
+          .err_unc(fifo_unc[band * 2 + 0])
       );
 
       ij2_fifo #(
@@ -165,12 +165,13 @@ module ij2_pix_wr (
           .out_data(beat_out_data[band*BEAT_W+BEAT_HALF_W+:BEAT_W-BEAT_HALF_W]),
           .count(),
           .err_cor(fifo_cor[band * 3 + 1]),
-          .err_unc(fifo_unc[band * 3 + 1])
+          .err_unc(fifo_unc[band * 2 + 1])
       );
 
       assign rowq_in_data = {row_buf[band*2+:2], row_beats[band*23+:23]};
 
-      ij2_fifo #(
+      // The small queues below steer whole bursts and rows, so their words are voted.
+      ij2_fifo_vote #(
           .WIDTH(ROWQ_W),
           .DEPTH(4)
       ) u_rows (
@@ -183,8 +184,7 @@ module ij2_pix_wr (
           .out_ready(rowq_out_ready[band]),
           .out_data(rowq_out_data[band*ROWQ_W+:ROWQ_W]),
           .count(),
-          .err_cor(fifo_cor[band * 3 + 2]),
-          .err_unc(fifo_unc[band * 3 + 2])
+          .err_cor(fifo_cor[band*3+2])
       );
 
       assign rowq_out_ready[band] = ~active_q[band] & rowq_out_valid[band];
@@ -353,7 +353,7 @@ module ij2_pix_wr (
       .err(outstanding_err)
   );
 
-  ij2_fifo #(
+  ij2_fifo_vote #(
       .WIDTH(WQ_W),
       .DEPTH(4)
   ) u_wq (
@@ -366,8 +366,7 @@ module ij2_pix_wr (
       .out_ready(wq_out_ready),
       .out_data(wq_out_data),
       .count(wq_count),
-      .err_cor(fifo_cor[IJ2_NBAND * 3 + 0]),
-      .err_unc(fifo_unc[IJ2_NBAND * 3 + 0])
+      .err_cor(fifo_cor[IJ2_NBAND*3+0])
   );
 
   // send the W beats of the oldest burst
@@ -383,6 +382,7 @@ module ij2_pix_wr (
   wire w_slice_ready;
   wire w_fire;
   wire w_last;
+  wire w_slice_cor;
 
   // remember the buffer of each band's active row
   always @(*) begin : p_buf
@@ -428,7 +428,9 @@ module ij2_pix_wr (
       .in_data({w_last, w_beat[IJ2_DATA_W-1:0]}),
       .out_valid(mem_w_valid),
       .out_ready(mem_w_ready),
-      .out_data({mem_w_last, mem_w_data})
+      .out_data({mem_w_last, mem_w_data}),
+      .err_cor(w_slice_cor),
+      .err_unc()
   );
   assign mem_w_strb = {IJ2_STRB_W{1'b1}};
   assign wq_out_ready = w_fire & w_last;
@@ -470,7 +472,7 @@ module ij2_pix_wr (
     wq_out_data[9]
   };
 
-  ij2_fifo #(
+  ij2_fifo_vote #(
       .WIDTH(TRACK_W),
       .DEPTH(16)
   ) u_track (
@@ -483,8 +485,7 @@ module ij2_pix_wr (
       .out_ready(b_fire),
       .out_data(track_out_data),
       .count(),
-      .err_cor(fifo_cor[IJ2_NBAND * 3 + 1]),
-      .err_unc(fifo_unc[IJ2_NBAND * 3 + 1])
+      .err_cor(fifo_cor[IJ2_NBAND*3+1])
   );
 
   // keep row details and lost line groups per buffer
@@ -519,7 +520,6 @@ module ij2_pix_wr (
   reg [4:0] taken_group_q;
   reg [IJ2_NBAND-1:0] beat_unc_lo;
   reg [IJ2_NBAND-1:0] beat_unc_hi;
-  reg [IJ2_NBAND-1:0] rowq_unc;
   wire beat_unc;
   wire row_lost;
   wire [3:0] spoil_index;
@@ -537,9 +537,8 @@ module ij2_pix_wr (
   always @* begin : p_unc
     integer b;
     for (b = 0; b < IJ2_NBAND; b = b + 1) begin
-      beat_unc_lo[b] = fifo_unc[b*3+0];
-      beat_unc_hi[b] = fifo_unc[b*3+1];
-      rowq_unc[b] = fifo_unc[b*3+2];
+      beat_unc_lo[b] = fifo_unc[b*2+0];
+      beat_unc_hi[b] = fifo_unc[b*2+1];
     end
   end
 
@@ -599,7 +598,7 @@ module ij2_pix_wr (
   assign row_msg[IJ2_ROWMSG_BAD_LSB+:IJ2_ROWMSG_BAD_W] = b_bad;
   assign row_msg[IJ2_ROWMSG_LAST_LSB] = b_info[0];
 
-  ij2_fifo #(
+  ij2_fifo_vote #(
       .WIDTH(IJ2_ROWMSG_W),
       .DEPTH(16)
   ) u_msg (
@@ -612,64 +611,35 @@ module ij2_pix_wr (
       .out_ready(pix_row_ready),
       .out_data(pix_row_data),
       .count(),
-      .err_cor(fifo_cor[IJ2_NBAND * 3 + 2]),
-      .err_unc(fifo_unc[IJ2_NBAND * 3 + 2])
+      .err_cor(fifo_cor[IJ2_NBAND*3+2])
   );
 
   // report uncorrectable queue words
   reg unc_ev_valid_q;
   reg [IJ2_EV_W-1:0] unc_ev_data_q;
-  reg [1:0] unc_kind;
-  reg [1:0] unc_band;
-  reg [14:0] unc_line;
-  wire unc_bank;
-  wire any_unc;
+  wire [14:0] unc_line;
   wire unc_ev_ready;
 
-  assign any_unc = |fifo_unc;
-  assign unc_bank = beat_unc ? spoil_info[19] : 1'b0;
-
-  always @* begin : p_unc_event
-    integer b;
-    unc_kind = 2'd0;
-    unc_band = 2'd0;
-    unc_line = 15'd0;
-    if (beat_unc) begin
-      unc_band = taken_band_q;
-      unc_line = ({9'd0, spoil_info[18:13]} << ({2'd0, spoil_info[21:20]} + 4'd8)) |
-          (row_lost ? 15'd0 : ({10'd0, taken_group_q} << ({2'd0, spoil_info[21:20]} + 4'd3)));
-    end else if (|rowq_unc) begin
-      unc_kind = 2'd1;
-      for (b = 0; b < IJ2_NBAND; b = b + 1) begin
-        if (rowq_unc[b]) begin
-          unc_band = b[1:0];
-        end
-      end
-    end else if (fifo_unc[IJ2_NBAND*3+0] | fifo_unc[IJ2_NBAND*3+1]) begin
-      unc_kind = 2'd2;
-    end else begin
-      unc_kind = 2'd3;
-    end
-  end
+  assign unc_line = ({9'd0, spoil_info[18:13]} << ({2'd0, spoil_info[21:20]} + 4'd8)) |
+      (row_lost ? 15'd0 : ({10'd0, taken_group_q} << ({2'd0, spoil_info[21:20]} + 4'd3)));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unc_ev_valid_q <= 1'b0;
       unc_ev_data_q  <= {IJ2_EV_W{1'b0}};
     end else begin
-      if (any_unc && (!unc_ev_valid_q || unc_ev_ready)) begin
+      if (beat_unc && (!unc_ev_valid_q || unc_ev_ready)) begin
         unc_ev_valid_q <= 1'b1;
         unc_ev_data_q <= {
           IJ2_EVC_PIX_UNC,
-          unc_band,
+          taken_band_q,
           12'd0,
           3'd0,
           2'd0,
           11'd0,
           IJ2_EV_ENG_NONE,
-          unc_bank,
-          5'd0,
-          unc_kind,
+          spoil_info[19],
+          7'd0,
           row_lost,
           unc_line
         };
@@ -727,7 +697,7 @@ module ij2_pix_wr (
   assign vote_err = issue_err | outstanding_err | issue_buf_err | w_beat_err | info_err;
 
   // queue errors to the unit
-  assign queue_cor = |fifo_cor;
-  assign queue_unc = any_unc;
+  assign queue_cor = |{fifo_cor, w_slice_cor};
+  assign queue_unc = beat_unc;
 
 endmodule

@@ -105,15 +105,17 @@ beats, burst lengths, beat counts, round robin,
 AW register (``u_issue``)
 outstanding bursts, buffer per band, W beat         bitwise vote   corrected and counted
 counter, row details and bad masks per buffer
+row queues, W burst queue, burst tracking queue,    voted FIFO     corrected and counted
+row message queue
 beat queues (4 x 32 beats, each in two halves)      SECDED FIFO    line group or tile row read
                                                                    as zero, PIX_UNC
-row queues, W burst queue, burst tracking queue,    SECDED FIFO    passed on as read, PIX_UNC
-row message queue                                                  logged
+W register slice (data and last flag)               SECDED         corrected and counted
+W register slice valid flags                        bitwise vote   corrected and counted
 packer register, event holding registers, the       none           one beat or event changes
 band, buffer and group of the last beat taken
 =================================================== ============== ============================
 
-The queues are SECDED FIFOs (``doc/units/prims.rst``), and their corrections count in
+The beat queues are SECDED FIFOs (``doc/units/prims.rst``), and their corrections count in
 ``COR_COUNT[0]``. A beat whose queue word cannot be corrected is written as read, and its buffer's
 bad mask is set in the next cycle, well before the response of the row's last burst sends the row
 message. A lost lower half marks the beat's line group, whose field lies in the upper half. A lost
@@ -121,11 +123,16 @@ upper half marks every group of the tile row, so the whole row reads as zero. Th
 taken from the burst issue (the remaining beats of the row equal the burst length), not from the
 beat, so a damaged beat cannot lose or add a row message.
 
-An uncorrectable word of the other queues is passed on as read and only logged. Their words carry
-the buffer, beat count, burst length and line groups of a burst, so a damaged word can send a burst
-to the wrong buffer or stop a row, and no action that keeps the codestream decodable is built for
-them. Their data bits (1,576) are under a tenth of those of the beat queues (17,024), so most
-queue upsets land where the action is built.
+The row, W burst, burst tracking and row message queues hold the buffer, beat count, burst length
+and line groups of every burst and row, so a damaged word could send a burst to the wrong buffer
+or stop a row. Their 1,576 data bits are therefore kept in voted FIFOs (``ij2_fifo_vote``) and not
+under SECDED. Any number of flips in one copy of a word, a pointer or the count is outvoted at the
+next edge and counted in ``COR_COUNT[0]``, so these queues have no uncorrectable case short of the
+same bit flipped in two copies.
+
+The W register slice carries SECDED check bits that are made before the slice and checked after
+it, and its correction counts in ``COR_COUNT[0]``. A beat holds the slice for one or two cycles, so
+two flips in one beat are outside the upset model and such a beat is written as read.
 
 PIX_UNC carries the band, the bank of the row and engine 0xF, with zero tile, resolution, subband
 and block fields like every pixel-input event. Its detail field is laid out as follows.
@@ -135,9 +142,7 @@ bits    meaning
 ======= ===========================================================================
 14:0    first frame line that reads as zero (first line of the group or of the row)
 15      1 when the whole tile row reads as zero
-17:16   queue: 0 beat queue, 1 row queue, 2 W burst or burst tracking queue, 3 row
-        message queue (for 1 to 3 the band and line fields are zero except the band
-        of a row queue)
+17:16   0, the beat queue
 ======= ===========================================================================
 
 A queue event waits behind a STAGE_WERR in the write port. A second queue event that arrives while
@@ -168,7 +173,8 @@ dwt_strel_*        in     1, 4       staging buffer released
 mem_aw_*, mem_w_*  out/in            write bursts, client ID 0
 mem_b_valid, _err  in     1          write response
 ev_*               out/in 64         events of all four lanes and the write port, round robin
-cor                out    6          ``cor[IJ2_COR_VOTE]`` pulses when a voter is corrected
+cor                out    6          ``cor[IJ2_COR_VOTE]`` pulses when a voter is corrected, and
+                                         ``cor[IJ2_COR_DWT]`` for a corrected queue or slice word
 ================== ====== ========== ==========================================================
 
 Verification
@@ -207,10 +213,13 @@ unit's RTL except the loss counters of the event registers, which only lines of 
 line errors can reach.
 
 Synthesis of the unit alone at the slow corner with the block's constraints
-(``make synth-unit-pix``) gives 130,500 cells, of which 28,544 are flops, and 17,661 um2, and meets
-the 2,222 ps clock with 14 ps to spare by the layout estimate. The action on uncorrectable beat
+(``make synth-unit-pix``) gives 149,298 cells, of which 31,378 are flops, and 20,150 um2, and meets
+the 2,222 ps clock with 2 ps to spare by the layout estimate. The latest path runs from
+``regs_sof_bank`` into lane 2's state voter. The voted row, W burst, tracking and row message
+queues added 2,810 flops and 2,306 um2 to the 28,568 flops and 17,830 um2
+that the unit had with the SECDED slice alone (+5 ps), and the slice added 24 flops and 169 um2 to
+the 130,500 cells, 28,544 flops and 17,661 um2 before it (+14 ps). The action on uncorrectable beat
 words added 2,400 cells and 197 um2 to the 128,100 cells, 28,612 flops and 17,464 um2 of the
 unit with SECDED queues (+3 ps), and removed 68 flops, because the beat no longer carries its row
 end. The voters had added 4,100 flops and 4,100 um2 to the 63,800 cells and 9,900 um2 the unit
-had without them. The beat queues hold most of the flops, and the latest path runs from a row
-queue pointer into the voted burst address.
+had without them. The beat queues hold most of the flops.
