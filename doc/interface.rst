@@ -242,7 +242,8 @@ code name             meaning
 0x18 OMITTED          block omitted by the level-1 HH option (logged only in a build with the
                       dispatcher parameter LOG_OMITTED set)
 0x19 REC_UNC          uncorrectable pass-record store error, job retried
-0x1A ROB_UNC          uncorrectable reorder-buffer or outcome word, block sent with zero passes
+0x1A ROB_UNC          uncorrectable reorder-buffer, outcome or slot job word, block sent with
+                      zero passes
 0x1B STATE_VOTE       dispatcher fence table word without majority, word cleared
 0x1C PCRD_MERR        hull, allocation or record access failed, or a hull stack (detail 6),
                       block summary word (detail 7) or pass-record queue word (detail 8)

@@ -43,7 +43,7 @@ bind ij2_disp_slots ij2_disp_slots_sva u_fv_slots (
     .clk      (clk),
     .rst_n    (rst_n),
     .slot_busy(slot_busy),
-    .job_q    (job_q)
+    .slot_id  (slot_id)
 );
 
 bind ij2_disp_rob ij2_disp_rob_sva #(

@@ -59,17 +59,15 @@ module ij2_disp_slots_sva (
     input logic        clk,
     input logic        rst_n,
     input logic [15:0] slot_busy,
-    input logic [87:0] job_q    [0:15]
+    input logic [ 5:0] slot_id  [0:15]
 );
-
-  `include "ij2_defs.vh"
 
   for (genvar first = 0; first < 16; first++) begin : g_first
     for (genvar second = first + 1; second < 16; second++) begin : g_second
       a_one_slot_per_id :
       assert property (@(posedge clk) disable iff (!rst_n)
           slot_busy[first] && slot_busy[second] |->
-          job_q[first][IJ2_JOB_ID_LSB+:IJ2_JOBID_W] != job_q[second][IJ2_JOB_ID_LSB+:IJ2_JOBID_W])
+          slot_id[first] != slot_id[second])
       else $error("ij2_disp: slots %0d and %0d hold one job id", first, second);
     end
   end

@@ -149,7 +149,9 @@ module ij2_disp #(
   wire [1:0] done_status;
   wire done_killed;
   wire [RES_PAY_W-1:0] done_result;
+  wire done_lost;
   wire [NSLOT-1:0] slot_vote_err;
+  wire slot_job_cor;
 
   ij2_disp_slots u_slots (
       .clk(clk),
@@ -175,7 +177,9 @@ module ij2_disp #(
       .done_status(done_status),
       .done_killed(done_killed),
       .done_result(done_result),
-      .vote_err(slot_vote_err)
+      .done_lost(done_lost),
+      .vote_err(slot_vote_err),
+      .job_cor(slot_job_cor)
   );
 
   // keep the fence tables
@@ -357,7 +361,10 @@ module ij2_disp #(
   assign c2_counted = (done_status == IJ2_ST_FAULT);
   assign c2_failed = (done_status == IJ2_ST_FAULT) | (done_status == IJ2_ST_CWERR);
   assign c2_final = c2_failed & (c2_try == 2'd2);
-  assign c2_finish = ~c2_failed | c2_final;
+
+  // A job whose slot word cannot be corrected is finished at once with zero passes, because a
+  // retry would code the damaged descriptor. Its block is logged at retirement as ROB_UNC.
+  assign c2_finish = ~c2_failed | c2_final | done_lost;
   assign c2_new_avoid = done_avoid | ({{(IJ2_NENG - 1) {1'b0}}, c2_counted} << done_eng);
 
   assign c2_apply = done_valid & (~done_killed | hold_wdog_free) & (~c2_final | hold_limit_free) &
@@ -367,7 +374,7 @@ module ij2_disp #(
   // rely on the in-flight limit to keep the retry queue from filling
   wire unused_retry_ready;
   assign unused_retry_ready = retry_in_ready;
-  assign retry_push = c2_apply & c2_failed & ~c2_final;
+  assign retry_push = c2_apply & c2_failed & ~c2_final & ~done_lost;
   assign retry_push_entry = {
     c2_new_avoid, c2_try + 2'd1, done_job[IJ2_JOB_ID_LSB+:IJ2_JOBID_W], done_job[IJ2_DESC_W-1:0]
   };
@@ -437,7 +444,8 @@ module ij2_disp #(
       .clk(clk),
       .wr_valid(c2_apply & c2_finish),
       .wr_id(c2_id),
-      .wr_done(done_status == IJ2_ST_DONE),
+      .wr_done((done_status == IJ2_ST_DONE) & ~done_lost),
+      .wr_lost(done_lost),
       .wr_result(done_result),
       .rd_id(rob_head_q),
       .rd_data(head_result),
@@ -458,6 +466,7 @@ module ij2_disp #(
   wire head_zero;
   wire head_coded;
   wire head_unc;
+  wire head_lost;
   wire rob_hold_free;
 
   assign ret_free = ~ret_valid_q | disp_ret_ready;
@@ -467,7 +476,8 @@ module ij2_disp #(
 
   // An entry that cannot be read retires with zero passes and is logged.
   assign head_coded = head_block & ~head_flagged;
-  assign head_unc = rob_head_unc | (head_coded & head_result_unc);
+  assign head_lost = head_coded & ~head_result_unc & head_result[RES_PAY_W] & head_result[0];
+  assign head_unc = rob_head_unc | (head_coded & head_result_unc) | head_lost;
   assign rob_pop = ret_free & rob_out_valid & complete_q[rob_head_q] & (~head_unc | rob_hold_free);
   assign head_zero = head_block & (head_flagged | head_result[RES_PAY_W] | head_unc);
 
@@ -525,8 +535,8 @@ module ij2_disp #(
   ij2_disp_events u_events (
       .clk(clk),
       .rst_n(rst_n),
-      .wdog_set(c2_apply & done_killed),
-      .limit_set(c2_apply & c2_final),
+      .wdog_set(c2_apply & done_killed & ~done_lost),
+      .limit_set(c2_apply & c2_final & ~done_lost),
       .fence_set(c2_apply & c2_fences & ~regs_fence_clear),
       .job_desc(done_job[IJ2_DESC_W-1:0]),
       .job_eng(done_eng),
@@ -541,7 +551,7 @@ module ij2_disp #(
       .omit_free(omit_hold_free),
       .rob_set(rob_pop & head_unc),
       .rob_desc(head_desc),
-      .rob_detail({rob_head_key_lost, head_coded & head_result_unc, rob_head_unc}),
+      .rob_detail({head_lost, rob_head_key_lost, head_coded & head_result_unc, rob_head_unc}),
       .rob_free(rob_hold_free),
       .vote_unc(fence_unc_new),
       .ev_valid(ev_valid),
@@ -578,21 +588,21 @@ module ij2_disp #(
     end
   end
 
-  // Count corrected reorder-buffer and outcome words, which can come in the same cycle.
-  reg [1:0] mem_pending_q;
+  // Count corrected reorder-buffer, outcome and slot words, which can come in the same cycle.
+  reg [2:0] mem_pending_q;
   reg result_cor_q;
   wire mem_cor;
 
-  assign mem_cor = (mem_pending_q != 2'd0);
+  assign mem_cor = (mem_pending_q != 3'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       result_cor_q  <= 1'b0;
-      mem_pending_q <= 2'd0;
+      mem_pending_q <= 3'd0;
     end else begin
       result_cor_q  <= rob_pop & head_coded & head_result_cor;
-      mem_pending_q <= mem_pending_q + {1'b0, rob_err_cor} + {1'b0, result_cor_q} -
-          {1'b0, mem_cor};
+      mem_pending_q <= mem_pending_q + {2'b0, rob_err_cor} + {2'b0, result_cor_q} +
+          {2'b0, slot_job_cor} - {2'b0, mem_cor};
     end
   end
 

@@ -25,7 +25,7 @@ module ij2_disp_events (
     // an unreadable reorder-buffer entry at retirement
     input  wire        rob_set,
     input  wire [79:0] rob_desc,
-    input  wire [ 2:0] rob_detail,
+    input  wire [ 3:0] rob_detail,
     output wire        rob_free,
 
     // fence words without majority
@@ -165,7 +165,7 @@ module ij2_disp_events (
       ev_omit_q <= event_word(IJ2_EVC_OMITTED, omit_desc, IJ2_EV_ENG_NONE, {IJ2_EV_DETAIL_W{1'b0}});
     end
     if (rob_set) begin
-      ev_rob_q <= event_word(IJ2_EVC_ROB_UNC, rob_desc, IJ2_EV_ENG_NONE, {20'd0, rob_detail});
+      ev_rob_q <= event_word(IJ2_EVC_ROB_UNC, rob_desc, IJ2_EV_ENG_NONE, {19'd0, rob_detail});
     end
     if (ev_grant[0]) begin
       ev_data_q <= ev_wdog_q;

@@ -7,6 +7,7 @@ module ij2_disp_outcome (
     input wire        wr_valid,
     input wire [ 5:0] wr_id,
     input wire        wr_done,
+    input wire        wr_lost,
     input wire [58:0] wr_result,
 
     // the head entry, zero-pass flag on top
@@ -28,8 +29,9 @@ module ij2_disp_outcome (
   wire [ DATA_W-1:0] wr_word;
   wire [DATA_W+CHECK_W-1:0] wr_code;
 
-  // encode the zero flag and the engine result
-  assign wr_word = wr_done ? {1'b0, wr_result} : {1'b1, {(DATA_W - 1) {1'b0}}};
+  // Encode the zero flag and the engine result. Bit 0 under the zero flag marks a job whose slot
+  // word was lost.
+  assign wr_word = wr_done ? {1'b0, wr_result} : {1'b1, {(DATA_W - 2) {1'b0}}, wr_lost};
 
   ij2_secded_enc #(
       .DATA_W(DATA_W)

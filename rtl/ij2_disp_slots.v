@@ -32,9 +32,11 @@ module ij2_disp_slots (
     output reg  [ 1:0] done_status,
     output reg         done_killed,
     output reg  [58:0] done_result,
+    output reg         done_lost,
 
-    // corrected voted copies
-    output wire [15:0] vote_err
+    // corrected voted copies and job words
+    output wire [15:0] vote_err,
+    output wire        job_cor
 );
 
   `include "ij2_defs.vh"
@@ -45,7 +47,11 @@ module ij2_disp_slots (
   localparam [1:0] SLOT_LIVE = 2'd1;
   localparam [1:0] SLOT_PEND = 2'd2;
 
-  localparam CTL_W = 7 + IJ2_DESC_BP_W + IJ2_JOBID_W + 2;
+  localparam CTL_W = 9 + 2 * IJ2_DESC_BP_W + IJ2_JOBID_W;
+  localparam TAG_LSB = 7 + IJ2_DESC_BP_W;
+  localparam TOTAL_LSB = TAG_LSB + IJ2_JOBID_W + 2;
+  localparam WORD_W = IJ2_DESC_W + IJ2_NENG;
+  localparam CODE_W = WORD_W + $clog2(WORD_W + $clog2(WORD_W) + 1) + 1;
 
   wire [              1:0] state_q     [0:NSLOT-1];
   wire                     started_q   [0:NSLOT-1];
@@ -53,12 +59,11 @@ module ij2_disp_slots (
   wire                     expired_q   [0:NSLOT-1];
   wire [IJ2_DESC_BP_W-1:0] planes_q    [0:NSLOT-1];
   wire [              1:0] status_q    [0:NSLOT-1];
-  reg  [    IJ2_JOB_W-1:0] job_q       [0:NSLOT-1];
-  wire [    IJ2_JOB_W-1:0] job_view    [0:NSLOT-1];
+  reg  [       CODE_W-1:0] code_q      [0:NSLOT-1];
+  wire [IJ2_DESC_BP_W-1:0] total_q     [0:NSLOT-1];
   wire [        NSLOT-1:0] ctl_err;
   wire [  IJ2_JOBID_W-1:0] slot_id     [0:NSLOT-1];
   wire [              1:0] slot_try    [0:NSLOT-1];
-  reg  [     IJ2_NENG-1:0] avoid_q     [0:NSLOT-1];
   reg  [        PAY_W-1:0] result_q    [0:NSLOT-1];
 
   wire [        NSLOT-1:0] live;
@@ -80,6 +85,24 @@ module ij2_disp_slots (
   genvar slot;
 
   assign vote_err = timer_err | ctl_err;
+
+  // Code the descriptor and avoided engines of a new job, and count its bit-planes for the
+  // watchdog here, so that the slot keeps the count in its voted word.
+  wire [CODE_W-1:0] wr_code;
+  wire [IJ2_DESC_BP_W-1:0] wr_mb;
+  wire [IJ2_DESC_BP_W-1:0] wr_zbp;
+  wire [IJ2_DESC_BP_W-1:0] wr_total;
+
+  ij2_secded_enc #(
+      .DATA_W(WORD_W)
+  ) u_enc (
+      .data({wr_avoid, wr_job[IJ2_DESC_W-1:0]}),
+      .code(wr_code)
+  );
+
+  assign wr_mb = wr_job[IJ2_DESC_MB_LSB+:IJ2_DESC_BP_W];
+  assign wr_zbp = wr_job[IJ2_DESC_ZBP_LSB+:IJ2_DESC_BP_W];
+  assign wr_total = (wr_mb > wr_zbp) ? wr_mb - wr_zbp : {IJ2_DESC_BP_W{1'b0}};
 
   assign c1_take   = c1_any & (~done_valid | done_ready);
 
@@ -149,17 +172,11 @@ module ij2_disp_slots (
   generate
     for (slot = 0; slot < NSLOT; slot = slot + 1) begin : g_slot
       wire [IJ2_RES_TRY_LSB-IJ2_RES_STATUS_LSB-1:0] res_word;
-      wire [IJ2_DESC_BP_W-1:0] mb;
-      wire [IJ2_DESC_BP_W-1:0] zbp;
-      wire [IJ2_DESC_BP_W-1:0] nbp;
       wire write_here;
       wire timer_load;
       wire timer_tick;
       wire [31:0] timer_value;
       assign res_word = eng_res_data[(slot/2)*IJ2_RES_W+IJ2_RES_STATUS_LSB+:IJ2_RES_TRY_LSB-IJ2_RES_STATUS_LSB];
-      assign mb = job_q[slot][IJ2_DESC_MB_LSB+:IJ2_DESC_BP_W];
-      assign zbp = job_q[slot][IJ2_DESC_ZBP_LSB+:IJ2_DESC_BP_W];
-      assign nbp = (mb > zbp) ? mb - zbp : {IJ2_DESC_BP_W{1'b0}};
       assign write_here = wr_valid & (wr_slot == slot);
 
       // count the watchdog
@@ -191,6 +208,7 @@ module ij2_disp_slots (
       reg [IJ2_DESC_BP_W-1:0] planes_d;
       reg [1:0] status_d;
       reg [IJ2_JOBID_W+1:0] tag_d;
+      reg [IJ2_DESC_BP_W-1:0] total_d;
       wire [CTL_W-1:0] ctl_q;
 
       always @* begin
@@ -201,6 +219,7 @@ module ij2_disp_slots (
         planes_d  = planes_q[slot];
         status_d  = status_q[slot];
         tag_d     = {slot_try[slot], slot_id[slot]};
+        total_d   = total_q[slot];
         case (state_q[slot])
           SLOT_FREE: begin
             if (write_here) begin
@@ -210,6 +229,7 @@ module ij2_disp_slots (
               expired_d = 1'b0;
               planes_d  = {IJ2_DESC_BP_W{1'b0}};
               tag_d     = {wr_job[IJ2_JOB_TRY_LSB+:2], wr_job[IJ2_JOB_ID_LSB+:IJ2_JOBID_W]};
+              total_d   = wr_total;
             end
           end
           SLOT_LIVE: begin
@@ -223,7 +243,7 @@ module ij2_disp_slots (
             end else if (start_hit[slot]) begin
               started_d = 1'b1;
               expired_d = 1'b0;
-              planes_d  = nbp;
+              planes_d  = total_q[slot];
             end else if (ticking[slot] && !expired_q[slot] && timer_zero[slot]) begin
               if (planes_q[slot] != {IJ2_DESC_BP_W{1'b0}}) begin
                 planes_d = planes_q[slot] - 1'b1;
@@ -246,7 +266,7 @@ module ij2_disp_slots (
       ) u_ctl (
           .clk(clk),
           .rst_n(rst_n),
-          .d({tag_d, status_d, planes_d, expired_d, killed_d, started_d, state_d}),
+          .d({total_d, tag_d, status_d, planes_d, expired_d, killed_d, started_d, state_d}),
           .q(ctl_q),
           .err(ctl_err[slot])
       );
@@ -257,15 +277,14 @@ module ij2_disp_slots (
       assign expired_q[slot] = ctl_q[4];
       assign planes_q[slot] = ctl_q[5+:IJ2_DESC_BP_W];
       assign status_q[slot] = ctl_q[5+IJ2_DESC_BP_W+:2];
-      assign slot_id[slot] = ctl_q[7+IJ2_DESC_BP_W+:IJ2_JOBID_W];
-      assign slot_try[slot] = ctl_q[CTL_W-2+:2];
-      assign job_view[slot] = {slot_try[slot], slot_id[slot], job_q[slot][IJ2_DESC_W-1:0]};
+      assign slot_id[slot] = ctl_q[TAG_LSB+:IJ2_JOBID_W];
+      assign slot_try[slot] = ctl_q[TAG_LSB+IJ2_JOBID_W+:2];
+      assign total_q[slot] = ctl_q[TOTAL_LSB+:IJ2_DESC_BP_W];
 
-      // keep the job copy and result payload
+      // keep the coded job word and result payload
       always @(posedge clk) begin
         if (write_here && state_q[slot] == SLOT_FREE) begin
-          job_q[slot]   <= wr_job;
-          avoid_q[slot] <= wr_avoid;
+          code_q[slot] <= wr_code;
         end
         if (live[slot] && res_hit[slot]) begin
           result_q[slot] <= res_word[IJ2_RES_TRY_LSB-IJ2_RES_STATUS_LSB-1:2];
@@ -284,31 +303,53 @@ module ij2_disp_slots (
       for (eng = 0; eng < IJ2_NENG; eng = eng + 1) begin
         disp_kill_valid[eng] <= expire_take[2*eng] | expire_take[2*eng+1];
         disp_kill_id[eng*IJ2_JOBID_W+:IJ2_JOBID_W] <= expire_take[2*eng] ?
-            job_view[2*eng][IJ2_JOB_ID_LSB+:IJ2_JOBID_W] :
-            job_view[2*eng+1][IJ2_JOB_ID_LSB+:IJ2_JOBID_W];
+            slot_id[2*eng] : slot_id[2*eng+1];
       end
     end
   end
 
+  // correct the job word of the finished slot
+  wire [WORD_W-1:0] c1_word;
+  wire c1_cor;
+  wire c1_unc;
+
+  ij2_secded_dec #(
+      .DATA_W(WORD_W)
+  ) u_dec (
+      .code(code_q[c1_index]),
+      .data(c1_word),
+      .err_cor(c1_cor),
+      .err_unc(c1_unc)
+  );
+
   // pass the finished slot to the outcome stage
+  reg job_cor_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_valid <= 1'b0;
-    end else if (c1_take) begin
-      done_valid <= 1'b1;
-    end else if (done_ready) begin
-      done_valid <= 1'b0;
+      job_cor_q  <= 1'b0;
+    end else begin
+      job_cor_q <= c1_take & c1_cor;
+      if (c1_take) begin
+        done_valid <= 1'b1;
+      end else if (done_ready) begin
+        done_valid <= 1'b0;
+      end
     end
   end
+
+  assign job_cor = job_cor_q;
 
   always @(posedge clk) begin
     if (c1_take) begin
       done_eng    <= c1_index[3:1];
-      done_job    <= job_view[c1_index];
-      done_avoid  <= avoid_q[c1_index];
+      done_job    <= {slot_try[c1_index], slot_id[c1_index], c1_word[IJ2_DESC_W-1:0]};
+      done_avoid  <= c1_word[WORD_W-1-:IJ2_NENG];
       done_status <= status_q[c1_index];
       done_killed <= killed_q[c1_index];
       done_result <= result_q[c1_index];
+      done_lost   <= c1_unc;
     end
   end
 

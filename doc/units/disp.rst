@@ -250,8 +250,14 @@ outcome store (64 entries)     SECDED, checked at         corrected and counted 
                                                           retires with zero passes and ROB_UNC
                                                           (detail bit 1)
 slot control words: state,     bitwise vote               corrected, ``cor[IJ2_COR_VOTE]``
-flags, plane count, status,
-job id and attempt
+flags, plane count and the
+block's bit-plane total,
+status, job id and attempt
+slot job words: descriptor     SECDED per slot, checked   corrected and counted on
+and avoided engines            when the slot finishes     ``cor[IJ2_COR_BLKMEM]``, or the job is
+                                                          finished without a retry and its entry
+                                                          retires with zero passes and ROB_UNC
+                                                          (detail bit 3)
 watchdog counters              bitwise vote               corrected, ``cor[IJ2_COR_VOTE]``
 in-flight count, reorder-      bitwise vote               corrected, ``cor[IJ2_COR_VOTE]``
 buffer pointers, count and
@@ -280,11 +286,21 @@ stay as read, which does no harm because the block retires with zero passes. Onl
 copy cannot be corrected either does the event carry the descriptor as read, with detail bit 2
 set.
 
-The descriptor copies in the slots, in the queue entries and in the job output register, the
-result payload of a slot, the avoided-engine masks of the slots, the word being filled and the
-word waiting for the RAM port, the retirement data register, the event holding registers and the
-correction counters are datapath registers and are not protected. A flip in a descriptor copy can
-change the block that a retry codes or the fields of its events, but not the entry it completes.
+Each slot keeps the descriptor and avoided-engine mask of its job as one SECDED word, because a
+retry is dispatched from it. The word is decoded once, when the slot finishes, and the corrected
+word goes to the retry queue and the events. The watchdog needs the block's bit-plane count
+(``Mb - zbp``) while the job runs, so that count is taken from the job as it enters the slot and
+kept in the slot's voted control word. A slot word that cannot be corrected would send a damaged
+descriptor to a retry, so the job is finished at once. The outcome store then holds the zero-pass
+flag with bit 0 of the payload set, and at retirement the entry is given zero passes and ROB_UNC
+is logged with detail bit 3 and the fields of the reorder-buffer entry. A job that ended DONE is
+treated the same way, and no watchdog or retry-limit event is logged for it.
+
+The descriptor copies in the queue entries and in the job output register, the result payload of
+a slot, the word being filled and the word waiting for the RAM port, the retirement data register,
+the event holding registers and the correction counters are datapath registers and are not
+protected. A flip in a queue entry or the job output register can change the block that an
+engine codes or the fields of its events, but not the entry it completes.
 
 Reset
 -----
@@ -413,8 +429,10 @@ segment edges, random values and loads in mid-count. The throughput
 test measured 199 cycles between the first and last of 200 streamed retirements, 63 cycles for the
 64 held items and 15 cycles between the first and last of the 16 dispatches.
 
-Synthesis of the unit at the slow corner (``make synth-unit-disp``) gives 82,800 cells, 17,858
-flops and 11,378 um2 besides the RAM macros, with a slack estimate of +14 ps at 450 MHz. The key
+Synthesis of the unit at the slow corner (``make synth-unit-disp``) gives 84,064 cells, 18,230
+flops and 11,612 um2 besides the RAM macros, with a slack estimate of +2 ps at 450 MHz. The SECDED
+slot words and the bit-plane totals in the voted slot words cost 1,300 cells, 372 flops and 234
+um2 against 82,800 cells, 17,858 flops and 11,378 um2 (+14 ps) without them. The key
 copies of the reorder buffer (a 32 x 120-bit array of flops, below the macro threshold) cost
 13,000 cells, 3,965 flops and 1,932 um2 of that, against 69,800 cells, 13,893 flops and 9,446 um2
 without them (+2 ps). Before any protection the unit gave 45,300 cells, 10,617 flops and
