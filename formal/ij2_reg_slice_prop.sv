@@ -28,7 +28,9 @@ module ij2_reg_slice_prop #(
       .in_data  (in_data),
       .out_valid(out_valid),
       .out_ready(out_ready),
-      .out_data (out_data)
+      .out_data (out_data),
+      .err_cor  (),
+      .err_unc  ()
   );
 
   ij2_fv_queue #(
