@@ -12,33 +12,33 @@ module ij2_secded_dec #(
   localparam CHK_W = $clog2(DATA_W + $clog2(DATA_W) + 1) + 1;
   localparam CODE_W = DATA_W + CHK_W;
 
-  // column of a data bit: odd weights from 3 up, ascending values
-  function [CHK_W-1:0] secded_column;
-    input integer index;
+  // every column, odd weights from 3 up in ascending values
+  function [DATA_W*CHK_W-1:0] secded_columns;
+    input integer count;
     integer weight;
     integer value;
     integer ones;
     integer found;
     integer bit_index;
     begin
-      secded_column = {CHK_W{1'b0}};
+      secded_columns = {DATA_W*CHK_W{1'b0}};
       found = 0;
       for (weight = 3; weight <= CHK_W; weight = weight + 2) begin
-        for (value = 0; (value < (1 << CHK_W)) && (found <= index); value = value + 1) begin
+        for (value = 0; (value < (1 << CHK_W)) && (found < count); value = value + 1) begin
           ones = 0;
           for (bit_index = 0; bit_index < CHK_W; bit_index = bit_index + 1) begin
             ones = ones + ((value >> bit_index) & 1);
           end
           if (ones == weight) begin
-            if (found == index) begin
-              secded_column = value[CHK_W-1:0];
-            end
+            secded_columns[found*CHK_W+:CHK_W] = value[CHK_W-1:0];
             found = found + 1;
           end
         end
       end
     end
   endfunction
+
+  localparam [DATA_W*CHK_W-1:0] COLUMNS = secded_columns(DATA_W);
 
   wire [CODE_W-1:0] dec_recode;
   wire [ CHK_W-1:0] dec_syndrome;
@@ -60,8 +60,7 @@ module ij2_secded_dec #(
   // locate a single data-bit error
   generate
     for (data_index = 0; data_index < DATA_W; data_index = data_index + 1) begin : g_flip
-      localparam [CHK_W-1:0] COLUMN = secded_column(data_index);
-      assign dec_flip[data_index] = (dec_syndrome == COLUMN);
+      assign dec_flip[data_index] = (dec_syndrome == COLUMNS[data_index*CHK_W+:CHK_W]);
     end
   endgenerate
 
