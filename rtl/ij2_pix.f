@@ -6,5 +6,6 @@ rtl/ij2_vote_bit.v
 rtl/ij2_secded_enc.v
 rtl/ij2_secded_dec.v
 rtl/ij2_pix_lane.v
+rtl/ij2_pix_issue.v
 rtl/ij2_pix_wr.v
 rtl/ij2_pix.v

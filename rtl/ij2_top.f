@@ -17,6 +17,7 @@ rtl/ij2_regs_frame.v
 rtl/ij2_regs_log.v
 rtl/ij2_regs.v
 rtl/ij2_pix_lane.v
+rtl/ij2_pix_issue.v
 rtl/ij2_pix_wr.v
 rtl/ij2_pix.v
 rtl/ij2_dwt_kind.v
@@ -58,6 +59,7 @@ rtl/ij2_pcrd_ret.v
 rtl/ij2_pcrd_hull_rd.v
 rtl/ij2_pcrd_hull_wr.v
 rtl/ij2_pcrd_hull_stack.v
+rtl/ij2_pcrd_hull_out.v
 rtl/ij2_pcrd_hull.v
 rtl/ij2_pcrd_pass_sum.v
 rtl/ij2_pcrd_pass_rec.v

@@ -5,7 +5,8 @@ Pixel input
 level shift and writes each band's lines, packed eight samples to a 128-bit beat, into the band's
 staging buffers in external memory. When every write of a tile row has been acknowledged, it tells
 the DWT with a ``pix_row`` message. Each band runs in its own lane (``ij2_pix_lane``) at one sample
-per cycle, and the four lanes share one memory write port (``ij2_pix_wr``).
+per cycle, and the four lanes share one memory write port (``ij2_pix_wr``), whose bursts are
+chosen and addressed by ``ij2_pix_issue``.
 
 Lane operation
 --------------
@@ -213,10 +214,10 @@ unit's RTL except the loss counters of the event registers, which only lines of 
 line errors can reach.
 
 Synthesis of the unit alone at the slow corner with the block's constraints
-(``make synth-unit-pix``) gives 149,298 cells, of which 31,378 are flops, and 20,150 um2, and meets
-the 2,222 ps clock with 2 ps to spare by the layout estimate. The latest path runs from
-``regs_sof_bank`` into lane 2's state voter. The voted row, W burst, tracking and row message
-queues added 2,810 flops and 2,306 um2 to the 28,568 flops and 17,830 um2
+(``make synth-unit-pix``) gives 146,995 cells, of which 31,378 are flops, and 19,949 um2, and meets
+the 2,222 ps clock with 18 ps to spare by the layout estimate. The latest path runs from a beat
+queue pointer into the check bits of the W slice. The voted row, W burst, tracking and row message
+queues added 2,810 flops and 2,119 um2 to the 28,568 flops and 17,830 um2
 that the unit had with the SECDED slice alone (+5 ps), and the slice added 24 flops and 169 um2 to
 the 130,500 cells, 28,544 flops and 17,661 um2 before it (+14 ps). The action on uncorrectable beat
 words added 2,400 cells and 197 um2 to the 128,100 cells, 28,612 flops and 17,464 um2 of the

@@ -81,9 +81,7 @@ module ij2_pix_wr_chk (
     input logic track_out_valid,
     input logic mem_b_valid,
     input logic [3:0] beat_valid,
-    input logic [3:0] beat_room,
-    input logic [23:0] avail_q,
-    input logic [4:0] outstanding_q
+    input logic [3:0] beat_room
 );
 
   // queues never overflow or underflow
@@ -91,6 +89,17 @@ module ij2_pix_wr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) mem_b_valid |-> track_out_valid);
   a_beat_room :
   assert property (@(posedge clk) disable iff (!rst_n) (beat_valid & ~beat_room) == 0);
+
+endmodule
+
+module ij2_pix_issue_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic [23:0] avail_q,
+    input logic [4:0] outstanding_q
+);
+
+  // bursts and buffered beats stay within their bounds
   a_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) outstanding_q <= 16);
   a_avail_bound :
@@ -102,3 +111,4 @@ endmodule
 
 bind ij2_pix ij2_pix_chk u_chk (.*);
 bind ij2_pix_wr ij2_pix_wr_chk u_chk (.*);
+bind ij2_pix_issue ij2_pix_issue_chk u_chk (.*);

@@ -388,6 +388,7 @@ localparam IJ2_STAGE_BUF_W = 2;
 localparam IJ2_STAGE_LOG2_W = 5;
 localparam IJ2_GROUP_W = 5;
 localparam IJ2_ROW_BEATS_W = 23;
+localparam IJ2_STAGE_WQ_COUNT_W = 3;
 localparam IJ2_TCODE_W = 2;
 localparam IJ2_RB_ADDR_W = 10;
 localparam IJ2_STEP_KIND_W = 3;
