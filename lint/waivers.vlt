@@ -25,6 +25,9 @@ lint_off -rule UNUSEDPARAM -file "*ij2_t2_states.vh" -match "Parameter is not us
 // decodes only its own.
 lint_off -rule UNUSEDPARAM -file "*ij2_cs_states.vh" -match "Parameter is not used: *"
 
+// The hull builder's modules share one table of job word fields, and each reads only its own.
+lint_off -rule UNUSEDPARAM -file "*ij2_pcrd_job.vh" -match "Parameter is not used: 'JOB_*"
+
 // The register port has no privileged or secure accesses, so the protection bits are not used.
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*'s_axil_awprot'*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*'s_axil_arprot'*"

@@ -5,6 +5,7 @@ rtl/ij2_pcrd_ret.v
 rtl/ij2_pcrd_hull_rd.v
 rtl/ij2_pcrd_hull_wr.v
 rtl/ij2_pcrd_hull_stack.v
+rtl/ij2_pcrd_hull_out.v
 rtl/ij2_pcrd_hull.v
 rtl/ij2_pcrd_pass_sum.v
 rtl/ij2_pcrd_pass_rec.v

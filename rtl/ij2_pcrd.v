@@ -237,7 +237,6 @@ module ij2_pcrd (
   );
 
   wire port_queue_cor;
-  wire port_queue_unc;
 
   ij2_pcrd_port u_port (
       .clk(clk),
@@ -272,8 +271,7 @@ module ij2_pcrd (
       .mem_w_strb(mem_w_strb),
       .mem_w_last(mem_w_last),
       .mem_b_valid(mem_b_valid),
-      .queue_cor(port_queue_cor),
-      .queue_unc(port_queue_unc)
+      .queue_cor(port_queue_cor)
   );
 
   // events in a fixed order, retirement side first
@@ -336,7 +334,6 @@ module ij2_pcrd (
 
   // The hull builder acts on its pass-record queue itself. The other queue words are passed on
   // as read.
-  wire unused_queue_unc = &{1'b0, (|fifo_unc), ret_queue_unc, hull_queue_unc, alloc_queue_unc,
-      port_queue_unc};
+  wire unused_queue_unc = &{1'b0, (|fifo_unc), ret_queue_unc, hull_queue_unc, alloc_queue_unc};
 
 endmodule

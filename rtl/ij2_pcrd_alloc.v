@@ -570,7 +570,6 @@ module ij2_pcrd_alloc (
   assign decrement_sum = {1'b0, overshoot_q} + {1'b0, room_left_q[fall_layer_q]};
 
   wire run_queue_cor;
-  wire run_queue_unc;
 
   // passes over the tile's hull segments
   ij2_pcrd_alloc_run u_run (
@@ -630,8 +629,7 @@ module ij2_pcrd_alloc (
       .mem_w_last(mem_w_last),
       .mem_b_valid(mem_b_valid),
       .mem_b_err(mem_b_err),
-      .queue_cor(run_queue_cor),
-      .queue_unc(run_queue_unc)
+      .queue_cor(run_queue_cor)
   );
 
   assign vote_err = state_vote_err | control_vote_err | pass_vote_err | ev_vote_err;
@@ -671,6 +669,6 @@ module ij2_pcrd_alloc (
 
   // queue errors to the unit
   assign queue_cor = ev_queue_cor | run_queue_cor;
-  assign queue_unc = ev_queue_unc | run_queue_unc;
+  assign queue_unc = ev_queue_unc;
 
 endmodule

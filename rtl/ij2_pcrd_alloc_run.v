@@ -71,8 +71,7 @@ module ij2_pcrd_alloc_run (
     output wire mem_w_last,
     input wire mem_b_valid,
     input wire mem_b_err,
-    output wire queue_cor,
-    output wire queue_unc
+    output wire queue_cor
 );
 
   localparam K_W = IJ2_DESC_BLK_W;
@@ -203,7 +202,6 @@ module ij2_pcrd_alloc_run (
   endgenerate
 
   wire pass_queue_cor;
-  wire pass_queue_unc;
 
   // passes over the tile's hull segments
   ij2_pcrd_pass u_pass (
@@ -254,12 +252,10 @@ module ij2_pcrd_alloc_run (
       .mem_w_last(mem_w_last),
       .mem_b_valid(mem_b_valid),
       .mem_b_err(mem_b_err),
-      .queue_cor(pass_queue_cor),
-      .queue_unc(pass_queue_unc)
+      .queue_cor(pass_queue_cor)
   );
 
   // queue errors to the unit
   assign queue_cor = pass_queue_cor;
-  assign queue_unc = pass_queue_unc;
 
 endmodule

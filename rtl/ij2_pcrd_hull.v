@@ -55,13 +55,6 @@ module ij2_pcrd_hull (
   // tile to the allocator: the tile message and the lossy flag
   localparam TILE_W = IJ2_TMSG_W + 1;
 
-  // block of an outstanding hull write burst
-  localparam TAG_BAND = 0;
-  localparam TAG_TILE = 2;
-  localparam TAG_RES = TAG_TILE + IJ2_TILE_IDX_W;
-  localparam TAG_SB = TAG_RES + 3;
-  localparam TAG_K = TAG_SB + 2;
-  localparam TAG_BANK = TAG_K + IJ2_DESC_BLK_W;
   localparam TAG_W = IJ2_PCRD_HTAG_W;
 
   // hull vertex: cumulative distortion, length, CRC, passes, step from the previous vertex
@@ -75,7 +68,6 @@ module ij2_pcrd_hull (
 
   localparam LEN_W = IJ2_RES_LEN_W;
   localparam PASS_W = IJ2_RES_NPASS_W;
-  localparam EV_DEPTH = 4;
 
   // sequencer states
   localparam [4:0] S_IDLE = 5'd0;
@@ -181,16 +173,10 @@ module ij2_pcrd_hull (
   wire [TAG_W-1:0] burst_tag_in;
   wire [TAG_W-1:0] burst_tag;
 
-  // tiles and events
+  // finished tiles
   wire tq_in_valid;
   wire tq_in_ready;
   wire [TILE_W-1:0] tq_in_data;
-  wire [$clog2(8):0] tq_count;
-  reg ev_in_valid;
-  reg [IJ2_EV_W-1:0] ev_in_data;
-  wire ev_in_ready;
-  wire [$clog2(EV_DEPTH):0] ev_count;
-  reg [15:0] ev_lost_q;
 
   wire [2:0] job_level;
   wire [3:0] job_sb_index;
@@ -632,8 +618,7 @@ module ij2_pcrd_hull (
       .queue_unc(wr_queue_unc)
   );
 
-  // Finished tiles wait here for the allocator. A tile to allocate again follows the empty hull
-  // of its zeroed block, with a block count of 0 that the allocator fills in.
+  // finished tile word
   assign tq_in_valid = (state_q == S_EOT) && wr_responses_idle;
   assign tq_in_data = {
     job_q[JOB_LOSSY],
@@ -645,98 +630,44 @@ module ij2_pcrd_hull (
     job_q[JOB_BANK]
   };
 
-  // queue error pulses
-  wire [1:0] fifo_cor;
-  wire [1:0] fifo_unc;
+  // queue finished tiles and events
+  wire out_queue_cor;
+  wire out_queue_unc;
 
-  ij2_fifo #(
-      .WIDTH(TILE_W),
-      .DEPTH(8)
-  ) u_tile_fifo (
+  ij2_pcrd_hull_out u_out (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(tq_in_valid),
-      .in_ready(tq_in_ready),
-      .in_data(tq_in_data),
-      .out_valid(tile_valid),
-      .out_ready(tile_ready),
-      .out_data(tile_data),
-      .count(tq_count),
-      .err_cor(fifo_cor[0]),
-      .err_unc(fifo_unc[0])
+      .job_q(job_q),
+      .hdr_ready(state_q == S_O_HDR && wq_in_ready),
+      .rd_err_q(rd_err_q),
+      .stack_unc_q(stack_unc_q),
+      .rec_unc_q(rec_unc_q),
+      .wr_fail_valid(wr_fail_valid),
+      .burst_tag(burst_tag),
+      .tq_in_valid(tq_in_valid),
+      .tq_in_ready(tq_in_ready),
+      .tq_in_data(tq_in_data),
+      .tile_valid(tile_valid),
+      .tile_ready(tile_ready),
+      .tile_data(tile_data),
+      .ev_valid(ev_valid),
+      .ev_ready(ev_ready),
+      .ev_data(ev_data),
+      .queue_cor(out_queue_cor),
+      .queue_unc(out_queue_unc)
   );
-
-  // lost pass records and failed hull writes
-  always @(*) begin
-    ev_in_valid = 1'b0;
-    ev_in_data = {IJ2_EV_W{1'b0}};
-    ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_PCRD_MERR;
-    ev_in_data[IJ2_EV_BAND_LSB+:2] = job_q[JOB_BAND+:2];
-    ev_in_data[IJ2_EV_TILE_LSB+:IJ2_TILE_IDX_W] = job_q[JOB_TILE+:IJ2_TILE_IDX_W];
-    ev_in_data[IJ2_EV_RES_LSB+:3] = job_q[JOB_RES+:3];
-    ev_in_data[IJ2_EV_SB_LSB+:2] = job_q[JOB_SB+:2];
-    ev_in_data[IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W] = job_q[JOB_K+:IJ2_DESC_BLK_W];
-    ev_in_data[IJ2_EV_ENG_LSB+:4] = IJ2_EV_ENG_NONE;
-    ev_in_data[IJ2_EV_BANK_LSB] = job_q[JOB_BANK];
-    if (state_q == S_O_HDR && wq_in_ready && rd_err_q) begin
-      ev_in_valid = 1'b1;
-      ev_in_data[IJ2_EV_DETAIL_LSB+:2] = 2'd2;
-    end else if (state_q == S_O_HDR && wq_in_ready && stack_unc_q) begin
-      ev_in_valid = 1'b1;
-      ev_in_data[IJ2_EV_DETAIL_LSB+:3] = 3'd6;
-    end else if (state_q == S_O_HDR && wq_in_ready && rec_unc_q) begin
-      ev_in_valid = 1'b1;
-      ev_in_data[IJ2_EV_DETAIL_LSB+:4] = 4'd8;
-    end else if (wr_fail_valid) begin
-      ev_in_valid = 1'b1;
-      ev_in_data[IJ2_EV_DETAIL_LSB+:2] = 2'd3;
-      ev_in_data[IJ2_EV_BAND_LSB+:2] = burst_tag[TAG_BAND+:2];
-      ev_in_data[IJ2_EV_TILE_LSB+:IJ2_TILE_IDX_W] = burst_tag[TAG_TILE+:IJ2_TILE_IDX_W];
-      ev_in_data[IJ2_EV_RES_LSB+:3] = burst_tag[TAG_RES+:3];
-      ev_in_data[IJ2_EV_SB_LSB+:2] = burst_tag[TAG_SB+:2];
-      ev_in_data[IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W] = burst_tag[TAG_K+:IJ2_DESC_BLK_W];
-      ev_in_data[IJ2_EV_BANK_LSB] = burst_tag[TAG_BANK];
-    end
-  end
-
-  ij2_fifo #(
-      .WIDTH(IJ2_EV_W),
-      .DEPTH(EV_DEPTH)
-  ) u_ev_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(ev_in_valid),
-      .in_ready(ev_in_ready),
-      .in_data(ev_in_data),
-      .out_valid(ev_valid),
-      .out_ready(ev_ready),
-      .out_data(ev_data),
-      .count(ev_count),
-      .err_cor(fifo_cor[1]),
-      .err_unc(fifo_unc[1])
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ev_lost_q <= 16'd0;
-    end else if (ev_in_valid && !ev_in_ready && ev_lost_q != 16'hFFFF) begin
-      ev_lost_q <= ev_lost_q + 1'b1;
-    end
-  end
 
   // Fields and status this module leaves unused, gathered for the linter.
   wire unused_inputs = &{
     1'b0,
     cfg_glb,
     cfg_job,
-    tq_count,
-    ev_count,
     out_vertex_q,
     step_square
   };
 
   // queue errors to the unit
-  assign queue_cor = |fifo_cor | rd_queue_cor | wr_queue_cor;
-  assign queue_unc = |fifo_unc | rd_queue_unc | wr_queue_unc;
+  assign queue_cor = out_queue_cor | rd_queue_cor | wr_queue_cor;
+  assign queue_unc = out_queue_unc | rd_queue_unc | wr_queue_unc;
 
 endmodule

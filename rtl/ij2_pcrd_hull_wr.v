@@ -65,7 +65,7 @@ module ij2_pcrd_hull_wr (
 
   // queue error pulses
   wire [1:0] fifo_cor;
-  wire [1:0] fifo_unc;
+  wire data_fifo_unc;
 
   // bursts of up to 16 beats
   ij2_fifo #(
@@ -82,7 +82,7 @@ module ij2_pcrd_hull_wr (
       .out_data(mem_w_data),
       .count(wq_count),
       .err_cor(fifo_cor[0]),
-      .err_unc(fifo_unc[0])
+      .err_unc(data_fifo_unc)
   );
 
   assign wr_to_page = 9'd256 - {1'b0, wr_addr_q[11:4]};
@@ -141,7 +141,7 @@ module ij2_pcrd_hull_wr (
 
   // A write response can come back after the next block has started, so each burst keeps the
   // block it belongs to until its response.
-  ij2_fifo #(
+  ij2_fifo_vote #(
       .WIDTH(IJ2_PCRD_HTAG_W),
       .DEPTH(16)
   ) u_burst_tag_fifo (
@@ -154,8 +154,7 @@ module ij2_pcrd_hull_wr (
       .out_ready(mem_b_valid),
       .out_data(fail_tag),
       .count(burst_tag_count),
-      .err_cor(fifo_cor[1]),
-      .err_unc(fifo_unc[1])
+      .err_cor(fifo_cor[1])
   );
 
   assign fail_valid = mem_b_valid & mem_b_err;
@@ -176,6 +175,6 @@ module ij2_pcrd_hull_wr (
 
   // queue errors to the unit
   assign queue_cor = |fifo_cor;
-  assign queue_unc = |fifo_unc;
+  assign queue_unc = data_fifo_unc;
 
 endmodule

@@ -58,8 +58,7 @@ module ij2_pcrd_pass (
     output wire mem_w_last,
     input wire mem_b_valid,
     input wire mem_b_err,
-    output wire queue_cor,
-    output wire queue_unc
+    output wire queue_cor
 );
 
   localparam K_W = IJ2_DESC_BLK_W;
@@ -360,9 +359,8 @@ module ij2_pcrd_pass (
 
   // queue error pulses
   wire [0:0] fifo_cor;
-  wire [0:0] fifo_unc;
 
-  ij2_fifo #(
+  ij2_fifo_vote #(
       .WIDTH(M_W),
       .DEPTH(16)
   ) u_marker_fifo (
@@ -375,8 +373,7 @@ module ij2_pcrd_pass (
       .out_ready(mq_out_ready),
       .out_data(mq_out_data),
       .count(mq_count),
-      .err_cor(fifo_cor[0]),
-      .err_unc(fifo_unc[0])
+      .err_cor(fifo_cor[0])
   );
 
   // The count run's header beat is registered before it is encoded and written, so the memory
@@ -664,7 +661,6 @@ module ij2_pcrd_pass (
   end
 
   wire rec_queue_cor;
-  wire rec_queue_unc;
 
   ij2_pcrd_pass_rec u_rec (
       .clk(clk),
@@ -682,8 +678,7 @@ module ij2_pcrd_pass (
       .mem_w_data(mem_w_data),
       .mem_w_last(mem_w_last),
       .mem_b_valid(mem_b_valid),
-      .queue_cor(rec_queue_cor),
-      .queue_unc(rec_queue_unc)
+      .queue_cor(rec_queue_cor)
   );
 
   // Fields and status this module leaves unused, gathered for the linter.
@@ -700,6 +695,5 @@ module ij2_pcrd_pass (
 
   // queue errors to the unit
   assign queue_cor = |fifo_cor | rec_queue_cor;
-  assign queue_unc = |fifo_unc | rec_queue_unc;
 
 endmodule

@@ -22,8 +22,7 @@ module ij2_pcrd_pass_rec (
     output wire [IJ2_DATA_W-1:0] mem_w_data,
     output wire mem_w_last,
     input wire mem_b_valid,
-    output wire queue_cor,
-    output wire queue_unc
+    output wire queue_cor
 );
 
   wire rq_in_ready;
@@ -34,9 +33,8 @@ module ij2_pcrd_pass_rec (
 
   // queue error pulses
   wire [0:0] fifo_cor;
-  wire [0:0] fifo_unc;
 
-  ij2_fifo #(
+  ij2_fifo_vote #(
       .WIDTH(IJ2_ADDR_W + 96),
       .DEPTH(16)
   ) u_record_fifo (
@@ -49,8 +47,7 @@ module ij2_pcrd_pass_rec (
       .out_ready(mem_w_valid & mem_w_ready),
       .out_data(rq_out_data),
       .count(count),
-      .err_cor(fifo_cor[0]),
-      .err_unc(fifo_unc[0])
+      .err_cor(fifo_cor[0])
   );
 
   // one single-beat burst per record
@@ -85,6 +82,5 @@ module ij2_pcrd_pass_rec (
 
   // queue errors to the unit
   assign queue_cor = |fifo_cor;
-  assign queue_unc = |fifo_unc;
 
 endmodule

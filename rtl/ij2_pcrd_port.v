@@ -46,8 +46,7 @@ module ij2_pcrd_port #(
     input wire mem_b_valid,
 
     // queue errors
-    output wire queue_cor,
-    output wire queue_unc
+    output wire queue_cor
 );
 
   localparam TAG_DEPTH = 16;
@@ -145,10 +144,9 @@ module ij2_pcrd_port #(
 
   // queue error pulses
   wire [2:0] fifo_cor;
-  wire [2:0] fifo_unc;
 
   // read beats return to the requester in order
-  ij2_fifo #(
+  ij2_fifo_vote #(
       .WIDTH(1),
       .DEPTH(TAG_DEPTH)
   ) u_rtag (
@@ -161,15 +159,14 @@ module ij2_pcrd_port #(
       .out_ready(mem_r_valid & mem_r_last),
       .out_data(rtag_out),
       .count(rtag_count),
-      .err_cor(fifo_cor[0]),
-      .err_unc(fifo_unc[0])
+      .err_cor(fifo_cor[0])
   );
 
   assign rd_r_valid = {NRD{mem_r_valid & rtag_out_valid}} &
       ({{(NRD - 1) {1'b0}}, 1'b1} << rtag_out);
 
   // write beats follow their addresses in order
-  ij2_fifo #(
+  ij2_fifo_vote #(
       .WIDTH(2),
       .DEPTH(TAG_DEPTH)
   ) u_wtag (
@@ -182,8 +179,7 @@ module ij2_pcrd_port #(
       .out_ready(w_fire & mem_w_last),
       .out_data(wtag_out),
       .count(wtag_count),
-      .err_cor(fifo_cor[1]),
-      .err_unc(fifo_unc[1])
+      .err_cor(fifo_cor[1])
   );
 
   assign mem_w_valid = wtag_out_valid & ((wtag_out == 2'd2) ? wr_w_valid[2] :
@@ -198,7 +194,7 @@ module ij2_pcrd_port #(
       ({{(NWR - 1) {1'b0}}, 1'b1} << wtag_out);
 
   // write responses to the writer of the burst
-  ij2_fifo #(
+  ij2_fifo_vote #(
       .WIDTH(2),
       .DEPTH(TAG_DEPTH)
   ) u_btag (
@@ -211,8 +207,7 @@ module ij2_pcrd_port #(
       .out_ready(mem_b_valid),
       .out_data(btag_out),
       .count(btag_count),
-      .err_cor(fifo_cor[2]),
-      .err_unc(fifo_unc[2])
+      .err_cor(fifo_cor[2])
   );
 
   assign wr_b_valid = {NWR{mem_b_valid & btag_out_valid}} &
@@ -223,6 +218,5 @@ module ij2_pcrd_port #(
 
   // queue errors to the unit
   assign queue_cor = |fifo_cor;
-  assign queue_unc = |fifo_unc;
 
 endmodule

@@ -439,9 +439,9 @@ module ij2_pcrd_ret (
 
   // queue error pulses
   wire [3:0] fifo_cor;
-  wire [3:0] fifo_unc;
+  wire ev_fifo_unc;
 
-  ij2_fifo #(
+  ij2_fifo_vote #(
       .WIDTH(TAG_W),
       .DEPTH(OUTSTANDING_MAX)
   ) u_tag_fifo (
@@ -454,8 +454,7 @@ module ij2_pcrd_ret (
       .out_ready(mem_b_valid),
       .out_data(tag_out_data),
       .count(tag_count),
-      .err_cor(fifo_cor[0]),
-      .err_unc(fifo_unc[0])
+      .err_cor(fifo_cor[0])
   );
 
   assign vote_err = state_vote_err | count_vote_err;
@@ -510,7 +509,7 @@ module ij2_pcrd_ret (
     zero_tag[JOB_K+:IJ2_DESC_BLK_W] = zero_data[IJ2_DESC_BLK_LSB+:IJ2_DESC_BLK_W];
   end
 
-  ij2_fifo #(
+  ij2_fifo_vote #(
       .WIDTH(TAG_W),
       .DEPTH(OUTSTANDING_MAX)
   ) u_rewrite_fifo (
@@ -523,8 +522,7 @@ module ij2_pcrd_ret (
       .out_ready(rw_out_ready),
       .out_data(rw_out_data),
       .count(rw_count),
-      .err_cor(fifo_cor[1]),
-      .err_unc(fifo_unc[1])
+      .err_cor(fifo_cor[1])
   );
 
   // A lossy block goes to the hull builder once its record is in memory, with zero passes when
@@ -563,7 +561,7 @@ module ij2_pcrd_ret (
     end
   end
 
-  ij2_fifo #(
+  ij2_fifo_vote #(
       .WIDTH(JOB_W),
       .DEPTH(JOB_DEPTH)
   ) u_job_fifo (
@@ -576,8 +574,7 @@ module ij2_pcrd_ret (
       .out_ready(job_ready),
       .out_data(job_data),
       .count(jq_count),
-      .err_cor(fifo_cor[2]),
-      .err_unc(fifo_unc[2])
+      .err_cor(fifo_cor[2])
   );
 
   // one event per failed record write
@@ -610,7 +607,7 @@ module ij2_pcrd_ret (
       .out_data(ev_data),
       .count(ev_count),
       .err_cor(fifo_cor[3]),
-      .err_unc(fifo_unc[3])
+      .err_unc(ev_fifo_unc)
   );
 
   // count events lost to a full queue
@@ -641,6 +638,6 @@ module ij2_pcrd_ret (
 
   // queue errors to the unit
   assign queue_cor = |fifo_cor;
-  assign queue_unc = |fifo_unc;
+  assign queue_unc = ev_fifo_unc;
 
 endmodule

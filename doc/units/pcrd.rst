@@ -21,6 +21,7 @@ ij2_pcrd_hull           reads a lossy block's pass records, builds its hull, wri
 ij2_pcrd_hull_rd        pass record reads and their queue
 ij2_pcrd_hull_wr        hull area write bursts, each tagged with its block until the response
 ij2_pcrd_hull_stack     SECDED RAM of the hull vertices below the top two
+ij2_pcrd_hull_out       queue of finished tiles to the allocator, and the builder's events
 ij2_pcrd_alloc          per tile: voted sequencer, search and fill control, sizing loop, tile
                         messages to ij2_t2
 ij2_pcrd_alloc_tile     tile size, layer budgets and reachable targets
@@ -294,19 +295,22 @@ block counter, blocks pending, beats
 in flight, beats left (ij2_pcrd_pass)
 subband walk: busy, phase, index,      bitwise vote   none
 level, orientation (ij2_pcrd_locate)
+job, tile, rewrite, burst tag, record  voted FIFO     none
+and marker queues, with their pointers
 ====================================== ============== ============================================
 
 The unit has no tile or slot counter of its own, because the tile, slot and block travel with
 every retirement and job. The following stores are not protected:
 
-* The queues (``ij2_fifo``: job, tile, rewrite, burst tag, record, marker and event queues) store
-  SECDED check bits and vote their pointers, and a corrected word is counted in
-  ``COR_COUNT[3]``. Only the hull builder's pass-record queue has an action for an uncorrectable
-  word (detail 8 above). The queue's error arrives the cycle after the record is taken, while the
-  block's hull is still being built, so the block's read-error flag can still be set. The other
-  queues pass such a word on as read without an event. Their words carry block numbers, tiles
-  and addresses that steer record writes and allocation, and an action that keeps the codestream
-  decodable is not built for them. Event queue words are logged as read.
+* The words of the job, tile, rewrite, burst tag, record and marker queues carry block numbers,
+  tiles and addresses that steer record writes and allocation. They are held in voted FIFOs
+  (``ij2_fifo_vote``), so flips in one copy of a word are outvoted at the next edge and counted in
+  ``COR_COUNT[3]``, and no word of these queues is ever passed on damaged by flips in one copy.
+  The pass-record, hull write data and event queues are SECDED FIFOs (``ij2_fifo``) and count
+  their corrections in the same counter. The pass-record queue has an action for an uncorrectable
+  word (detail 8 above). Its error arrives the cycle after the record is taken, while the block's
+  hull is still being built, so the block's read-error flag can still be set. An uncorrectable
+  hull beat is written as read, and an event queue word is logged as read.
 * The block counter of the summary load and the segment index of the stream (``count_k_q``,
   ``seg_index_q`` in ij2_pcrd_pass). Both are cleared at the start of every pass, but a flip of
   the block counter during the summary load writes the later summaries to the wrong blocks.
@@ -317,6 +321,14 @@ every retirement and job. The following stores are not protected:
   sums and estimates, and the per-layer budgets, keys, corrections and sizes. A wrong value there
   changes which passes are chosen, and the sizing run still measures every layer against its
   budget.
+
+Synthesis of the unit alone at the slow corner (``make synth-unit-pcrd``) gives 221,735 cells,
+34,312 flops and 35,273 um2 besides the RAM macros, and meets 450 MHz with 10 ps to spare by the
+layout estimate. The latest path runs from ``mem_b_valid`` to ``cs_zero_ready``. The voted queues
+hold 22,713 voted copy bits and cost 109,300 cells, 14,395 flops and 13,041 um2 against the
+112,467 cells, 19,917 flops and 22,232 um2 (+17 ps) of the unit with SECDED queues. The job,
+burst tag, rewrite and record queues hold most of it, because each of their words is a whole job
+word or record beat of 123 to 128 bits.
 
 Limits
 ------

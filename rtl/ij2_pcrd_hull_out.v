@@ -1,0 +1,140 @@
+// Rate allocation hull builder: finished tiles and events
+
+`include "ij2_defs_unit.vh"
+
+module ij2_pcrd_hull_out (
+    input wire clk,
+    input wire rst_n,
+
+    // the current job and its header step
+    input wire [IJ2_PCRD_JOB_W-1:0] job_q,
+    input wire hdr_ready,
+    input wire rd_err_q,
+    input wire stack_unc_q,
+    input wire rec_unc_q,
+
+    // failed hull write bursts
+    input wire wr_fail_valid,
+    input wire [IJ2_PCRD_HTAG_W-1:0] burst_tag,
+
+    // finished tiles
+    input wire tq_in_valid,
+    output wire tq_in_ready,
+    input wire [IJ2_TMSG_W:0] tq_in_data,
+    output wire tile_valid,
+    input wire tile_ready,
+    output wire [IJ2_TMSG_W:0] tile_data,
+
+    // events
+    output wire ev_valid,
+    input wire ev_ready,
+    output wire [IJ2_EV_W-1:0] ev_data,
+    output wire queue_cor,
+    output wire queue_unc
+);
+
+  `include "ij2_pcrd_job.vh"
+
+  localparam TILE_W = IJ2_TMSG_W + 1;
+  localparam EV_DEPTH = 4;
+
+  // block of an outstanding hull write burst
+  localparam TAG_BAND = 0;
+  localparam TAG_TILE = 2;
+  localparam TAG_RES = TAG_TILE + IJ2_TILE_IDX_W;
+  localparam TAG_SB = TAG_RES + 3;
+  localparam TAG_K = TAG_SB + 2;
+  localparam TAG_BANK = TAG_K + IJ2_DESC_BLK_W;
+
+  wire [$clog2(8):0] tq_count;
+  reg ev_in_valid;
+  reg [IJ2_EV_W-1:0] ev_in_data;
+  wire ev_in_ready;
+  wire [$clog2(EV_DEPTH):0] ev_count;
+  reg [15:0] ev_lost_q;
+  wire [1:0] fifo_cor;
+  wire ev_fifo_unc;
+
+  // Finished tiles wait here for the allocator. A tile to allocate again follows the empty hull
+  // of its zeroed block, with a block count of 0 that the allocator fills in.
+  ij2_fifo_vote #(
+      .WIDTH(TILE_W),
+      .DEPTH(8)
+  ) u_tile_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(tq_in_valid),
+      .in_ready(tq_in_ready),
+      .in_data(tq_in_data),
+      .out_valid(tile_valid),
+      .out_ready(tile_ready),
+      .out_data(tile_data),
+      .count(tq_count),
+      .err_cor(fifo_cor[0])
+  );
+
+  // lost pass records and failed hull writes
+  always @(*) begin
+    ev_in_valid = 1'b0;
+    ev_in_data = {IJ2_EV_W{1'b0}};
+    ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_PCRD_MERR;
+    ev_in_data[IJ2_EV_BAND_LSB+:2] = job_q[JOB_BAND+:2];
+    ev_in_data[IJ2_EV_TILE_LSB+:IJ2_TILE_IDX_W] = job_q[JOB_TILE+:IJ2_TILE_IDX_W];
+    ev_in_data[IJ2_EV_RES_LSB+:3] = job_q[JOB_RES+:3];
+    ev_in_data[IJ2_EV_SB_LSB+:2] = job_q[JOB_SB+:2];
+    ev_in_data[IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W] = job_q[JOB_K+:IJ2_DESC_BLK_W];
+    ev_in_data[IJ2_EV_ENG_LSB+:4] = IJ2_EV_ENG_NONE;
+    ev_in_data[IJ2_EV_BANK_LSB] = job_q[JOB_BANK];
+    if (hdr_ready && rd_err_q) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_DETAIL_LSB+:2] = 2'd2;
+    end else if (hdr_ready && stack_unc_q) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_DETAIL_LSB+:3] = 3'd6;
+    end else if (hdr_ready && rec_unc_q) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_DETAIL_LSB+:4] = 4'd8;
+    end else if (wr_fail_valid) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_DETAIL_LSB+:2] = 2'd3;
+      ev_in_data[IJ2_EV_BAND_LSB+:2] = burst_tag[TAG_BAND+:2];
+      ev_in_data[IJ2_EV_TILE_LSB+:IJ2_TILE_IDX_W] = burst_tag[TAG_TILE+:IJ2_TILE_IDX_W];
+      ev_in_data[IJ2_EV_RES_LSB+:3] = burst_tag[TAG_RES+:3];
+      ev_in_data[IJ2_EV_SB_LSB+:2] = burst_tag[TAG_SB+:2];
+      ev_in_data[IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W] = burst_tag[TAG_K+:IJ2_DESC_BLK_W];
+      ev_in_data[IJ2_EV_BANK_LSB] = burst_tag[TAG_BANK];
+    end
+  end
+
+  ij2_fifo #(
+      .WIDTH(IJ2_EV_W),
+      .DEPTH(EV_DEPTH)
+  ) u_ev_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(ev_in_valid),
+      .in_ready(ev_in_ready),
+      .in_data(ev_in_data),
+      .out_valid(ev_valid),
+      .out_ready(ev_ready),
+      .out_data(ev_data),
+      .count(ev_count),
+      .err_cor(fifo_cor[1]),
+      .err_unc(ev_fifo_unc)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_lost_q <= 16'd0;
+    end else if (ev_in_valid && !ev_in_ready && ev_lost_q != 16'hFFFF) begin
+      ev_lost_q <= ev_lost_q + 1'b1;
+    end
+  end
+
+  // Fields this module leaves unused, gathered for the linter.
+  wire unused_inputs = &{1'b0, tq_count, ev_count};
+
+  assign queue_cor = |fifo_cor;
+  assign queue_unc = ev_fifo_unc;
+
+endmodule
