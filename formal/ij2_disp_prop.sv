@@ -105,7 +105,7 @@ module ij2_disp_prop (
     holders = 5'd0;
     for (first = 0; first < NSLOT; first = first + 1) begin
       if (u_dut.slot_busy[first] &&
-          u_dut.u_slots.job_view[first][IJ2_JOB_ID_LSB+:IJ2_JOBID_W] == probe_id) begin
+          u_dut.u_slots.slot_id[first] == probe_id) begin
         holders = holders + 5'd1;
       end
     end
