@@ -166,6 +166,9 @@ uncorrectable pass-record store error      engine fault (REC_UNC): the job is re
 uncorrectable reorder-buffer entry or      the entry retires with zero passes (ROB_UNC), named by the
 outcome word                               key copy of its descriptor, and the event carries that
                                            block's fields
+uncorrectable job word of a dispatcher     the job is finished without a retry and its entry retires
+slot                                       with zero passes (ROB_UNC, detail bit 3), named by the
+                                           reorder-buffer entry
 dispatcher fence table word without        the word is cleared, so the engine is unfenced with no charged
 majority                                   fault, and STATE_VOTE names the engines in its detail
 uncorrectable tier-2 pass-length word      as for the other tier-2 RAMs: the packet restarts and the
@@ -200,8 +203,7 @@ uncorrectable word of a tier-2 token,      the tile closes from the current pack
 header item or record tag queue            error (T2_UNC, detail 3)
 uncorrectable word of a write queue of the the burst is written as read and the tile-part is rebuilt in
 codestream unit                            the spare area (REPLAY_UNC, detail 1)
-uncorrectable word of any other queue      the word is passed on as read. The small queues of the pixel
-                                           input log PIX_UNC, the others log nothing
+uncorrectable word of any other queue      the word is passed on as read without an event
 ========================================== =============================================================
 
 A rebuilt tile-part resumes output at the byte offset already reached, once the CRC-32 of its
@@ -210,9 +212,16 @@ sent as zero bytes of its recorded length and lies inside the prefix already sen
 unchanged, so output resumes at the same offset without the CRC match and the event is logged. The
 output therefore never waits on a match that cannot come.
 
-The last row of the table is a remaining weakness. It covers the row, W burst, tracking and row
-message queues of the pixel input, the rate-control queues other than the pass-record queue, the
-locate and event queues of tier-2, and the read queue, park queue and zero-pass list of the
-codestream unit. A damaged word of tier-2's locate queue only changes the fields of an event. A
-damaged codeword beat in the codestream unit's read queue fails its piece's CRC and is re-encoded,
-but a damaged read-back beat, parked tile message or zero-pass list entry is used as read.
+The small queues that steer bursts, rows, jobs and records have no entry in the table, because
+their words are voted and not coded (``ij2_fifo_vote``). These are the row, W burst, tracking and
+row message queues of the pixel input and the job, tile, rewrite, burst tag, record and marker
+queues of rate control. Flips in one copy of such a word are outvoted and counted.
+
+The last row of the table is a remaining weakness. It covers the hull write data queue of rate
+control, the locate and event queues of tier-2, and the read queue, park queue and zero-pass list
+of the codestream unit. A damaged word of tier-2's locate queue only changes the fields of an
+event. A damaged hull beat of rate control can change the passes that the allocation picks, which the
+sizing run still measures against the budget, or the prefix CRC of a layer record, which then
+fails the codestream unit's CRC check and is handled as a CRC mismatch. A damaged codeword beat in the codestream unit's read queue fails its piece's CRC and is
+re-encoded, but a damaged read-back beat, parked tile message or zero-pass list entry is used as
+read.

@@ -450,6 +450,21 @@ must zero the eight lines of the group that the event names, and a lost upper ha
 row (detail bit 15), and the output must equal the model's with those lines at zero
 (``Config.zero_rows``).
 
+The ``protect_queue_<queue>`` plans flip two neighbouring bits of one copy of a voted queue
+(``ij2_fifo_vote``) mid-frame. SECDED could not correct such a pair, but the vote does. The
+queues are the row queue of band 0 and the W burst, tracking and row message queues of the pixel
+input, and the job, tile, rewrite, record tag, hull tag, port tag, record and marker queues of
+rate control, the last three with a budget. Each plan requires the unit's COR_COUNT source to be
+at least 1, no event and the model's output.
+
+``protect_ram_disp_slot_word`` and ``protect_unc_disp_slot_word`` flip one and two bits of the job
+word of the first busy slot of the dispatcher. The double flip must give one ROB_UNC of detail 8
+for a block of the tile with the model's resolution and subband, and the model's output with that
+block at zero passes. ``protect_ram_pix_w_slice`` and ``protect_ram_mem_w_slice`` flip one bit of
+the beat held in the W slice of the pixel input and of the memory master, which must be counted
+in COR_COUNT[0] and COR_COUNT[5] with the model's output. Their words stay in the slice for a
+cycle or two, so they have no double-flip plan.
+
 The voted states flipped are the FSM states of ij2_pix_lane (lane 0), ij2_dwt_sched,
 ij2_dwt_stage, ij2_t1cm_fetch, ij2_mq_wr, ij2_pcrd_alloc, ij2_pcrd_hull, ij2_pcrd_ret, ij2_cs,
 ij2_cs_wr and ij2_regs_frame, and further the staging writer of ij2_pix, the coefficient-store
@@ -642,7 +657,22 @@ protect_vote_<unit>         23,521  pass        every one of the 23 voters, COR_
 crc_mismatch_0, 5, 10, 13,  24,358  pass        one CRC_MISMATCH naming the block with the
 15                          to                  model's resolution and subband (13: res 5, HL),
                             30,502              output equal to the model's
+protect_ram_disp_slot_word  23,674  pass        COR_COUNT[1] = 1, output equal to the model's
+protect_unc_disp_slot_word  23,162  pass        ROB_UNC detail 8 for block 13 of tile 0 (res 5,
+                                                HL), output equal to the model's with block
+                                                13 at zero passes
+protect_ram_pix_w_slice     23,690  pass        COR_COUNT[0] = 1, output equal to the model's
+protect_ram_mem_w_slice     23,627  pass        COR_COUNT[5] = 1, output equal to the model's
+protect_queue_pix_<queue>   23,673  pass        each of the four queues, COR_COUNT[0] = 1,
+                            to                  output equal to the model's
+                            23,721
+protect_queue_pcrd_<queue>  23,649  pass        each of the eight queues, COR_COUNT[3] = 1,
+                            to                  output equal to the model's
+                            39,140
 =========================== ======= =========== ==============================================
+
+The sixteen plans of the voted queues, the slot words and the W slices were each run once in the
+simulator with seed 1 on the current RTL.
 
 The long set was run once more in the simulator with seed 1 after the protection plans were added
 (``run_top.py --set long --simulators sim``, the plans in two groups). Every plan passed except the

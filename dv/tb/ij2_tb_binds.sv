@@ -123,6 +123,19 @@ bind ij2_fifo ij2_tb_upset_queue #(
 
 bind ij2_vote_bit ij2_tb_upset_vote_bit #(.WIDTH(WIDTH)) u_tb_upset (.clk(clk));
 
+bind ij2_reg_slice ij2_tb_upset_slice u_tb_upset (
+    .clk(clk),
+    .main_valid(main_valid_q),
+    .in_fire(in_fire),
+    .out_fire(out_fire)
+);
+
+bind ij2_disp_slots ij2_tb_upset_slot_words u_tb_upset (
+    .clk(clk),
+    .slot_busy(slot_busy),
+    .wr_valid(wr_valid)
+);
+
 // check dispatch and retirement on the dispatcher ports
 bind ij2_disp ij2_tb_chk_retire u_tb_retire (.*);
 

@@ -368,19 +368,148 @@ module ij2_tb_upset_vote_bit #(
     index = upset_index_of(UPSET_VOTE_BIT, path);
   end
 
-  // flip one bit of one copy
+  function automatic void flip_copy(int bit_index);
+    case (upset_copy_pick % 3)
+      0: ij2_vote_bit.copy_a_q[bit_index] = ~ij2_vote_bit.copy_a_q[bit_index];
+      1: ij2_vote_bit.copy_b_q[bit_index] = ~ij2_vote_bit.copy_b_q[bit_index];
+      default: ij2_vote_bit.copy_c_q[bit_index] = ~ij2_vote_bit.copy_c_q[bit_index];
+    endcase
+  endfunction
+
+  // flip one bit of one copy, or two neighbouring bits of the same copy
   always @(negedge clk) begin
     if (upset_go && !upset_done && upset_target_kind == UPSET_VOTE_BIT && upset_target_index == index) begin
       int bit_index;
       bit_index = upset_bit_pick % WIDTH;
-      case (upset_copy_pick % 3)
-        0: ij2_vote_bit.copy_a_q[bit_index] = ~ij2_vote_bit.copy_a_q[bit_index];
-        1: ij2_vote_bit.copy_b_q[bit_index] = ~ij2_vote_bit.copy_b_q[bit_index];
-        default: ij2_vote_bit.copy_c_q[bit_index] = ~ij2_vote_bit.copy_c_q[bit_index];
-      endcase
-      upset_report = $sformatf("%s copy %0d bit %0d", path, upset_copy_pick % 3, bit_index);
+      flip_copy(bit_index);
+      if (upset_flip_bits > 1) flip_copy((bit_index + 1) % WIDTH);
+      upset_report = $sformatf("%s copy %0d bit %0d%s", path, upset_copy_pick % 3, bit_index,
+                               upset_flip_bits > 1 ? " and the next" : "");
       upset_applied = 1;
       upset_done = 1;
+    end
+  end
+endmodule
+
+// Register the held words of every register slice, coded by hand
+module ij2_tb_upset_slice (
+    input logic clk,
+    input logic main_valid,
+    input logic in_fire,
+    input logic out_fire
+);
+  import ij2_tb_pkg::*;
+
+  localparam int CODE_W = $bits(ij2_reg_slice.main_code_q);
+
+  string path;
+  int index = -1;
+  int wait_cycles = -1;
+  bit watching = 0;
+  bit watch_double = 0;
+
+  initial begin
+    path = {ij2_tb_parent_path($sformatf("%m")), ".main_code_q"};
+    upset_register(UPSET_RAM, path);
+    wait (upset_registry_ready);
+    index = upset_index_of(UPSET_RAM, path);
+  end
+
+  // Follow a flipped word until it is taken
+  always @(posedge clk) begin
+    if (in_fire && index >= 0) ram_last_write[index] = $realtime;
+    if (watching && out_fire) begin
+      upset_ram_read++;
+      if (watch_double) upset_double_read++;
+      note("upset", $sformatf("%s word taken", path));
+      watching = 0;
+    end
+  end
+
+  // Flip bits of the word the slice presents, which it passes on through its decoder
+  always @(negedge clk) begin
+    if (upset_go && !upset_done && upset_target_kind == UPSET_RAM && upset_target_index == index) begin
+      int bit_index;
+      if (wait_cycles < 0) wait_cycles = 0;
+      bit_index = upset_bit_pick % CODE_W;
+      if (main_valid) begin
+        ij2_reg_slice.main_code_q[bit_index] = ~ij2_reg_slice.main_code_q[bit_index];
+        if (upset_flip_bits > 1)
+          ij2_reg_slice.main_code_q[(bit_index+1)%CODE_W] = ~ij2_reg_slice.main_code_q[(bit_index+1)%CODE_W];
+        upset_report = $sformatf("%s bit %0d%s", path, bit_index, upset_flip_bits > 1 ? " and the next" : "");
+        watching = 1;
+        watch_double = upset_flip_bits > 1;
+        upset_applied = 1;
+        upset_done = 1;
+        wait_cycles = -1;
+      end else if (wait_cycles++ > upset_write_wait) begin
+        upset_report = $sformatf("%s held no word", path);
+        upset_done = 1;
+        wait_cycles = -1;
+      end
+    end
+  end
+endmodule
+
+// Register the coded job words of the dispatcher's slots
+module ij2_tb_upset_slot_words (
+    input logic clk,
+    input logic [15:0] slot_busy,
+    input logic wr_valid
+);
+  import ij2_tb_pkg::*;
+
+  localparam int CODE_W = $bits(ij2_disp_slots.code_q[0]);
+
+  string path;
+  int index = -1;
+  int wait_cycles = -1;
+  int watch_slot = -1;
+  bit watch_double = 0;
+
+  initial begin
+    path = {ij2_tb_parent_path($sformatf("%m")), ".code_q"};
+    upset_register(UPSET_RAM, path);
+    wait (upset_registry_ready);
+    index = upset_index_of(UPSET_RAM, path);
+  end
+
+  // Follow a flipped word until its slot is freed, which follows the read of the word
+  always @(posedge clk) begin
+    if (wr_valid && index >= 0) ram_last_write[index] = $realtime;
+    if (watch_slot >= 0 && !slot_busy[watch_slot]) begin
+      upset_ram_read++;
+      if (watch_double) upset_double_read++;
+      note("upset", $sformatf("%s word %0d read back", path, watch_slot));
+      watch_slot = -1;
+    end
+  end
+
+  // Flip bits of the word of a busy slot, which the dispatcher decodes when the job finishes
+  always @(negedge clk) begin
+    if (upset_go && !upset_done && upset_target_kind == UPSET_RAM && upset_target_index == index) begin
+      int slot;
+      int bit_index;
+      if (wait_cycles < 0) wait_cycles = 0;
+      bit_index = upset_bit_pick % CODE_W;
+      if (slot_busy != 0) begin
+        slot = upset_word_pick % 16;
+        while (!slot_busy[slot]) slot = (slot + 1) % 16;
+        ij2_disp_slots.code_q[slot][bit_index] = ~ij2_disp_slots.code_q[slot][bit_index];
+        if (upset_flip_bits > 1)
+          ij2_disp_slots.code_q[slot][(bit_index+1)%CODE_W] = ~ij2_disp_slots.code_q[slot][(bit_index+1)%CODE_W];
+        upset_report = $sformatf("%s word %0d bit %0d%s", path, slot, bit_index,
+                                 upset_flip_bits > 1 ? " and the next" : "");
+        watch_slot = slot;
+        watch_double = upset_flip_bits > 1;
+        upset_applied = 1;
+        upset_done = 1;
+        wait_cycles = -1;
+      end else if (wait_cycles++ > upset_write_wait) begin
+        upset_report = $sformatf("%s held no job", path);
+        upset_done = 1;
+        wait_cycles = -1;
+      end
     end
   end
 endmodule

@@ -53,6 +53,7 @@ class Store:
     block_fields: bool = True
     codes: tuple = ()
     quick: bool = False
+    double: bool = True
 
 
 STORES = [
@@ -76,6 +77,11 @@ STORES = [
           block_fields=False),
     Store('cs_write_queue', 'u_cs.u_writer.u_write_fifo', COR_BACK, REPLAY_UNC, 'same', detail=1,
           block_fields=False, codes=(REBUILD,)),
+    # A slot word that cannot be corrected finishes its job with zero passes, logged at retirement
+    Store('disp_slot_word', 'u_disp.u_slots.code_q', COR_ENGINE, ROB_UNC, 'zero', detail=8),
+    # The W slices hold a beat for a cycle or two, so only a single flip is in their upset model
+    Store('pix_w_slice', 'u_pix.u_wr.u_w_slice.main_code_q', COR_FRONT, PIX_UNC, 'same', double=False),
+    Store('mem_w_slice', 'u_mem.u_wr.u_w_slice.main_code_q', COR_VOTE, 0, 'same', double=False),
 ]
 
 
@@ -92,7 +98,7 @@ class Voter:
 
 VOTERS = [
     Voter('pix_lane', 'u_pix.g_lane[0].u_lane.u_lane_state', 1000),
-    Voter('pix_writer', 'u_pix.u_wr.u_issue', 1500),
+    Voter('pix_writer', 'u_pix.u_wr.u_issue.u_issue', 1500),
     Voter('dwt_sched', 'u_dwt.u_sched.u_sched_state', 3000),
     Voter('dwt_stage', 'u_dwt.u_stage.u_reader', 3000),
     Voter('cstore_geometry', 'u_cstore.u_geom.u_seq', 4000),
@@ -117,6 +123,35 @@ VOTERS = [
     Voter('cs_writer', 'u_cs.u_writer.u_rp_state_vote', 16000),
     Voter('regs_frame', 'u_regs.u_frame.u_state', 0, word=True),
     Voter('regs_log', 'u_regs.u_log.u_state', 0, word=True),
+]
+
+
+@dataclass
+class VotedQueue:
+    """A queue held in a bitwise voter, the counter of its corrections, and when to flip it."""
+    name: str
+    target: str
+    source: int
+    delay: int
+    frame: str = 'plain'
+
+
+# Two neighbouring bits of one copy are flipped, the case that SECDED could not correct
+VOTED_QUEUES = [
+    VotedQueue('pix_rows', 'u_pix.u_wr.g_band[0].u_rows.u_state', COR_FRONT, 1000),
+    VotedQueue('pix_w_bursts', 'u_pix.u_wr.u_wq.u_state', COR_FRONT, 1500),
+    VotedQueue('pix_tracking', 'u_pix.u_wr.u_track.u_state', COR_FRONT, 1500),
+    VotedQueue('pix_row_messages', 'u_pix.u_wr.u_msg.u_state', COR_FRONT, 3000),
+    VotedQueue('pcrd_jobs', 'u_pcrd.u_ret.u_job_fifo.u_state', COR_BACK, 12000),
+    VotedQueue('pcrd_tiles', 'u_pcrd.u_hull.u_out.u_tile_fifo.u_state', COR_BACK, 12000),
+    VotedQueue('pcrd_rewrites', 'u_pcrd.u_ret.u_rewrite_fifo.u_state', COR_BACK, 12000),
+    VotedQueue('pcrd_record_tags', 'u_pcrd.u_ret.u_tag_fifo.u_state', COR_BACK, 12000),
+    VotedQueue('pcrd_hull_tags', 'u_pcrd.u_hull.u_wr.u_burst_tag_fifo.u_state', COR_BACK, 12000, 'budget'),
+    VotedQueue('pcrd_port_tags', 'u_pcrd.u_port.u_wtag.u_state', COR_BACK, 12000),
+    VotedQueue('pcrd_records', 'u_pcrd.u_alloc.u_run.u_pass.u_rec.u_record_fifo.u_state', COR_BACK, 12000,
+               'budget'),
+    VotedQueue('pcrd_markers', 'u_pcrd.u_alloc.u_run.u_pass.u_marker_fifo.u_state', COR_BACK, 12000,
+               'budget'),
 ]
 
 
@@ -295,6 +330,19 @@ def plans(top):
         plan.add('end')
         return plan
 
+    def plan_voted_queue(work, queue):
+        plan, settings = start(f'protect_queue_{queue.name}', False, 231 + VOTED_QUEUES.index(queue),
+                               queue.frame)
+        _, image = top.case_image('texture', WIDTH, HEIGHT, 7)
+        plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=settings)
+        plan.add(f'wait {queue.delay}')
+        plan.add(f'upset_at {queue.target} 2')
+        run_out(plan)
+        plan.add(f'expect_cor_at {queue.source} 1')
+        plan.add('expect_no_events')
+        plan.add('end')
+        return plan
+
     def plan_codeword(work, block, byte, bit):
         """A codeword byte of the block is changed in memory once every block of the tile is coded,
         so the copy fails its CRC and the block is coded again."""
@@ -391,11 +439,14 @@ def plans(top):
         entries.append((f'crc_mismatch_{block}', 'top', block == CODEWORD_FLIPS[0][0],
                         lambda work, block=block, byte=byte, bit=bit: plan_codeword(work, block, byte, bit)))
     for store in STORES:
-        for bits in (1, 2):
+        for bits in (1, 2) if store.double else (1,):
             name = f'protect_{"unc" if bits == 2 else "ram"}_{store.name}'
             entries.append((name, 'top', store.quick,
                             lambda work, store=store, bits=bits: plan_ram(work, store, bits)))
     for voter in VOTERS:
         entries.append((f'protect_vote_{voter.name}', 'top', voter.quick,
                         lambda work, voter=voter: plan_vote(work, voter)))
+    for queue in VOTED_QUEUES:
+        entries.append((f'protect_queue_{queue.name}', 'top', False,
+                        lambda work, queue=queue: plan_voted_queue(work, queue)))
     return entries
