@@ -157,6 +157,13 @@ that the voted copies of the write path and of the credit count agree and that t
 count equals the harness's. Without them the engine ran for more than 19 minutes without a
 result, against under 2 minutes with them.
 
+Since the W slice holds its beats with SECDED check bits, the beats task also states that the
+slice's valid copies agree, that every held word is a codeword, and that the W outputs equal the
+data bits of the main word. With these lemmas the engine still gave no answer within 900 s in
+two runs, so the beats task is undecided and counts as failed until a stronger invariant is
+found. A bounded run of the same task with ``smtbmc`` and Bitwuzla found no failure in its first
+four steps and had not finished the fifth after five minutes.
+
 The k-induction proofs use the ``smtbmc`` engine. The reorder buffer proof maps its arrays to
 registers (``--nomem``). With the arrays left to the solver, the induction step did not finish in
 four minutes. The progress task passes at depth 1, because its assertion holds in every state of
@@ -224,7 +231,7 @@ rob depth4                  proved                          16 s
 mem routing                 proved                          11 s
 mem requests                proved                          18 s
 mem credits                 proved                          30 s
-mem beats                   proved                          50 s
+mem beats                   undecided, a known issue        900 s
 disp retire                 proved                          32 s
 disp progress               proved                          32 s
 disp ownership              no failure, 9 cycles            46 s

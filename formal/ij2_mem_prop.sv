@@ -417,6 +417,35 @@ module ij2_mem_prop #(
   end
 
 `ifdef CHECK_BEATS
+  // The W slice holds coded words, so its lemmas state that every held word is a codeword.
+  wire skid_cor;
+  wire skid_unc;
+  wire [BEAT_W-1:0] skid_word;
+
+  ij2_secded_dec #(
+      .DATA_W(BEAT_W)
+  ) u_skid_dec (
+      .code(u_dut.u_wr.u_w_slice.skid_code_q),
+      .data(skid_word),
+      .err_cor(skid_cor),
+      .err_unc(skid_unc)
+  );
+
+  always @(*) begin
+    if (rst_n) begin
+      assert (u_dut.u_wr.u_w_slice.u_flags.copy_a_q == u_dut.u_wr.u_w_slice.u_flags.copy_b_q);
+      assert (u_dut.u_wr.u_w_slice.u_flags.copy_a_q == u_dut.u_wr.u_w_slice.u_flags.copy_c_q);
+      if (u_dut.u_wr.u_w_slice.main_valid_q) begin
+        assert (!u_dut.u_wr.u_w_slice.word_cor && !u_dut.u_wr.u_w_slice.word_unc);
+        assert ({m_axi_wlast, m_axi_wstrb, m_axi_wdata} ==
+                u_dut.u_wr.u_w_slice.main_code_q[BEAT_W-1:0]);
+      end
+      if (u_dut.u_wr.u_w_slice.skid_valid_q) begin
+        assert (!skid_cor && !skid_unc);
+      end
+    end
+  end
+
   always @(*) begin
     if (rst_n) begin
       // lemmas: voted copies agree, beat counts match
