@@ -416,9 +416,10 @@ the model's resolution and subband of the block, no other event, and the model's
 the block must have been coded and copied again. The blocks are 13 (byte 265, the block of the
 acceptance run ``datapath_000``), 0, 5, 10 and 15, and ``crc_mismatch_13`` is in the quick set.
 
-Note that a clean 64 x 40 frame from the random start of seed 1 already counts 5 in COR_COUNT[3],
-so for the stores of source 3 the read-back of the flipped word and the comparison with the model
-carry the check, not the counter.
+Note that on the RTL before rate control's queues were voted, a clean 64 x 40 frame from the
+random start of seed 1 already counted 5 in COR_COUNT[3], so for the stores of source 3 the
+read-back of the flipped word and the comparison with the model carry the check, not the counter.
+On the current RTL each ``protect_queue_pcrd_<queue>`` plan counts exactly 1 there.
 
 =============== ================================== ====== ==================================================
 store           injector target                    COR    double flip
