@@ -903,6 +903,8 @@ module ij2_t2 (
   );
 
   wire items_queue_cor;
+  wire token_note;
+  wire [2:0] token_note_detail;
 
   // header items, marker bytes and tokens
   ij2_t2_items #(
@@ -962,7 +964,9 @@ module ij2_t2 (
       .t2_tk_ready(t2_tk_ready),
       .t2_tk_data(t2_tk_data),
       .queue_cor(items_queue_cor),
-      .queue_unc(items_queue_unc)
+      .queue_unc(items_queue_unc),
+      .token_note(token_note),
+      .token_note_detail(token_note_detail)
   );
 
   wire locate_queue_cor;
@@ -1012,6 +1016,8 @@ module ij2_t2 (
       .seg_fault(state_q == S_K_SEGLB && seg_err),
       .close_read_fault(state_q == S_C_WAIT && mem_r_valid && close_bad),
       .close_write_fault(state_q == S_C_RESP && mem_b_valid && mem_b_err),
+      .queue_note(token_note || locate_queue_unc),
+      .queue_note_detail(token_note ? token_note_detail : 3'd4),
       .rec_fault(found_valid),
       .rec_in_packet(state_q != S_PRE),
       .rec_k(found_k),
@@ -1046,6 +1052,6 @@ module ij2_t2 (
   };
 
   // A damaged word of the locate or event queue only changes an event, which is logged as read.
-  wire unused_queue_unc = &{1'b0, locate_queue_unc, event_queue_unc};
+  wire unused_queue_unc = &{1'b0, event_queue_unc};
 
 endmodule

@@ -21,6 +21,8 @@ module ij2_t2_event (
     input wire seg_fault,
     input wire close_read_fault,
     input wire close_write_fault,
+    input wire queue_note,
+    input wire [2:0] queue_note_detail,
     input wire rec_fault,
     input wire rec_in_packet,
     input wire [IJ2_DESC_BLK_W-1:0] rec_k,
@@ -89,6 +91,13 @@ module ij2_t2_event (
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_T2_MERR;
       ev_in_data[IJ2_EV_DETAIL_LSB+:3] = 3'd3;
+    end else if (queue_note) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_T2_UNC;
+      ev_in_data[IJ2_EV_RES_LSB+:IJ2_LEVEL_W] = {IJ2_LEVEL_W{1'b0}};
+      ev_in_data[IJ2_EV_SB_LSB+:2] = 2'd0;
+      ev_in_data[IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W] = {IJ2_DESC_BLK_W{1'b0}};
+      ev_in_data[IJ2_EV_DETAIL_LSB+:3] = queue_note_detail;
     end else if (rec_fault) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_T2_MERR;
@@ -100,7 +109,7 @@ module ij2_t2_event (
   end
 
   assign rec_taken = rec_fault && !(ram_fault || state_fault || vote_fault || seg_fault ||
-      close_read_fault || close_write_fault);
+      close_read_fault || close_write_fault || queue_note);
 
   // queue error pulses
   wire [0:0] fifo_cor;

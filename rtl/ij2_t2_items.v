@@ -69,7 +69,9 @@ module ij2_t2_items #(
     input wire t2_tk_ready,
     output wire [IJ2_TK_W-1:0] t2_tk_data,
     output wire queue_cor,
-    output wire queue_unc
+    output wire queue_unc,
+    output wire token_note,
+    output wire [2:0] token_note_detail
 );
 
   `include "ij2_t2_states.vh"
@@ -236,8 +238,15 @@ module ij2_t2_items #(
       {IJ2_TK_HDR, 28'd0, hdr_tok_count, hdr_tok_bytes} : {fsm_tok_type, fsm_tok_payload};
 
   // queue error pulses
-  wire [0:0] fifo_cor;
-  wire [0:0] fifo_unc;
+  wire [1:0] fifo_cor;
+  wire [1:0] fifo_unc;
+  wire fifo_valid;
+  wire fifo_ready;
+  wire [IJ2_TK_W-1:0] fifo_data;
+  wire [IJ2_TK_TYPE_W-1:0] fifo_type;
+  wire type_in_ready;
+  wire type_out_valid;
+  wire [$clog2(4):0] type_count;
 
   ij2_fifo #(
       .WIDTH(IJ2_TK_W),
@@ -248,19 +257,124 @@ module ij2_t2_items #(
       .in_valid(tk_in_valid & ~size_mode_q & tk_in_ready),
       .in_ready(tk_fifo_ready),
       .in_data(tk_in_data),
-      .out_valid(t2_tk_valid),
-      .out_ready(t2_tk_ready),
-      .out_data(t2_tk_data),
+      .out_valid(fifo_valid),
+      .out_ready(fifo_ready),
+      .out_data(fifo_data),
       .count(tk_count),
       .err_cor(fifo_cor[0]),
       .err_unc(fifo_unc[0])
   );
 
-  // Fields and status this block leaves unused, gathered for the linter.
-  wire unused_status = &{1'b0, tk_fifo_ready, leaf_q[N_LAST-1:0], ent_q[ENT_W-1:E_PREV_LEN+LEN_W]};
+  // Queue each token's type a second time in a word of its own, so that a damaged token can
+  // still be told apart.
+  ij2_fifo #(
+      .WIDTH(IJ2_TK_TYPE_W),
+      .DEPTH(4)
+  ) u_type_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(tk_in_valid & ~size_mode_q & tk_in_ready),
+      .in_ready(type_in_ready),
+      .in_data(tk_in_data[IJ2_TK_PAYLOAD_W+:IJ2_TK_TYPE_W]),
+      .out_valid(type_out_valid),
+      .out_ready(fifo_ready),
+      .out_data(fifo_type),
+      .count(type_count),
+      .err_cor(fifo_cor[1]),
+      .err_unc(fifo_unc[1])
+  );
 
-  // queue errors to the unit
+  // Hold the oldest token in a register. The queue reports a damaged word in the first cycle the
+  // register holds it, before the codestream unit can take it.
+  reg head_valid_q;
+  reg [IJ2_TK_W-1:0] head_data_q;
+  reg [IJ2_TK_TYPE_W-1:0] head_type_q;
+  reg head_unc_q;
+  reg type_unc_q;
+  wire head_load;
+  wire head_bad;
+  wire type_bad;
+  wire [IJ2_TK_TYPE_W-1:0] head_type;
+  wire head_void;
+  reg [IJ2_TK_W-1:0] head_out;
+
+  assign fifo_ready = !head_valid_q || t2_tk_ready || head_void;
+  assign head_load = fifo_valid && fifo_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+      head_unc_q <= 1'b0;
+      type_unc_q <= 1'b0;
+    end else begin
+      if (head_load) begin
+        head_valid_q <= 1'b1;
+      end else if (t2_tk_ready || head_void) begin
+        head_valid_q <= 1'b0;
+      end
+      head_unc_q <= !head_load && head_bad;
+      type_unc_q <= !head_load && type_bad;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (head_load) begin
+      head_data_q <= fifo_data;
+      head_type_q <= fifo_type;
+    end
+  end
+
+  // Test the error pulses in an if, so that a word with unknown padding bits, whose pulse is
+  // unknown in simulation, counts as intact there. The logic is the same.
+  reg head_pulse;
+  reg type_pulse;
+
+  always @(*) begin
+    head_pulse = 1'b0;
+    type_pulse = 1'b0;
+    if (fifo_unc[0]) begin
+      head_pulse = 1'b1;
+    end
+    if (fifo_unc[1]) begin
+      type_pulse = 1'b1;
+    end
+  end
+
+  assign head_bad = head_valid_q && (head_unc_q || head_pulse);
+  assign type_bad = head_valid_q && (type_unc_q || type_pulse);
+  assign head_type = (head_bad && !type_bad) ? head_type_q :
+      head_data_q[IJ2_TK_PAYLOAD_W+:IJ2_TK_TYPE_W];
+
+  // A damaged header or body token is dropped, because the rewind that closes the tile voids it
+  // anyway. A damaged tile start is built again from the tile's voted message and size, which
+  // hold until its tile end. A damaged packet start or tile end keeps its payload as read.
+  assign head_void = head_bad && (head_type == IJ2_TK_HDR || head_type == IJ2_TK_BODY);
+
+  always @(*) begin
+    head_out = head_data_q;
+    head_out[IJ2_TK_PAYLOAD_W+:IJ2_TK_TYPE_W] = head_type;
+    if (head_bad && head_type == IJ2_TK_TILE_START) begin
+      head_out[IJ2_TK_PAYLOAD_W-1:0] = {IJ2_TK_PAYLOAD_W{1'b0}};
+      head_out[IJ2_TMSG_W-1:0] = tile_msg;
+      head_out[TS_SIZE_LSB+:IJ2_SIZE_W] = tile_size;
+      head_out[TS_SIZED] = pad;
+    end
+  end
+
+  assign t2_tk_valid = head_valid_q && !head_void;
+  assign t2_tk_data = head_out;
+
+  // Fields and status this block leaves unused, gathered for the linter.
+  wire unused_status = &{1'b0, tk_fifo_ready, type_in_ready, type_out_valid, type_count, leaf_q[N_LAST-1:0], ent_q[ENT_W-1:E_PREV_LEN+LEN_W]};
+
+  // Report a damaged token once: a packet start, header or body closes the tile, and a tile start
+  // or tile end is only logged.
+  wire head_first = head_valid_q && head_pulse && !head_unc_q;
+  wire head_edge = head_first && (head_type == IJ2_TK_TILE_START || head_type == IJ2_TK_TILE_END);
+
   assign queue_cor = |fifo_cor;
-  assign queue_unc = |fifo_unc;
+  assign queue_unc = head_first && !head_edge;
+  assign token_note = head_edge;
+  assign token_note_detail = (head_type == IJ2_TK_TILE_START) ? 3'd5 : 3'd6;
 
 endmodule
