@@ -8,6 +8,7 @@ rtl/ij2_cs_pad.v
 rtl/ij2_cs_body.v
 rtl/ij2_cs_pack.v
 rtl/ij2_cs_reenc.v
+rtl/ij2_cs_park.v
 rtl/ij2_cs_rebuild.v
 rtl/ij2_cs_event.v
 rtl/ij2_cs_seq.v

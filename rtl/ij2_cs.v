@@ -145,7 +145,10 @@ module ij2_cs (
   wire realloc_none;
   wire realloc_taken;
   wire park_unc;
-  wire list_unc;
+  wire park_both_unc;
+  wire [IJ2_TMSG_W-1:0] park_msg;
+  wire skip_log;
+  wire [1:0] skip_cause;
   wire realloc_cor;
   wire rebuild_queue_cor;
   wire zero_done_q;
@@ -865,7 +868,10 @@ module ij2_cs (
       .realloc_none(realloc_none),
       .realloc_taken(realloc_taken),
       .park_unc(park_unc),
-      .list_unc(list_unc),
+      .park_both_unc(park_both_unc),
+      .park_msg(park_msg),
+      .skip_log(skip_log),
+      .skip_cause(skip_cause),
       .realloc_cor(realloc_cor),
       .queue_cor(rebuild_queue_cor)
   );
@@ -887,7 +893,10 @@ module ij2_cs (
       .tile_unc(tile_unc),
       .block_unc(block_unc),
       .park_unc(park_unc),
-      .list_unc(list_unc),
+      .park_both_unc(park_both_unc),
+      .park_msg(park_msg),
+      .skip_log(skip_log),
+      .skip_cause(skip_cause),
       .replay_unc(replay_unc),
       .write_queue_unc(writer_queue_unc),
       .crc_lost_q(crc_lost_q),

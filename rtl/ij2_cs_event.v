@@ -19,7 +19,10 @@ module ij2_cs_event (
     input wire tile_unc,
     input wire block_unc,
     input wire park_unc,
-    input wire list_unc,
+    input wire park_both_unc,
+    input wire [IJ2_TMSG_W-1:0] park_msg,
+    input wire skip_log,
+    input wire [1:0] skip_cause,
     input wire replay_unc,
     input wire write_queue_unc,
     input wire crc_lost_q,
@@ -63,10 +66,10 @@ module ij2_cs_event (
     if (!rst_n) begin
       vote_unc_q <= 1'b0;
     end else begin
-      vote_unc_q <= tile_unc || block_unc || park_unc || list_unc;
+      vote_unc_q <= tile_unc || block_unc || park_unc;
     end
   end
-  assign vote_unc_log = (tile_unc || block_unc || park_unc || list_unc) && !vote_unc_q;
+  assign vote_unc_log = (tile_unc || block_unc || park_unc) && !vote_unc_q;
 
   // log failures and write errors
   always @(*) begin
@@ -87,12 +90,23 @@ module ij2_cs_event (
     if (vote_unc_log) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_CS_VOTE_UNC;
-      ev_in_data[IJ2_EV_DETAIL_LSB+:4] = {list_unc, park_unc, block_unc, tile_unc};
+      ev_in_data[IJ2_EV_DETAIL_LSB+:4] = {park_both_unc, park_unc, block_unc, tile_unc};
+      if (park_unc) begin
+        ev_in_data[IJ2_EV_BLK_LSB+:K_W] = {K_W{1'b0}};
+        ev_in_data[IJ2_EV_BAND_LSB+:2] = park_msg[IJ2_TMSG_BAND_LSB+:2];
+        ev_in_data[IJ2_EV_TILE_LSB+:IJ2_TILE_IDX_W] = park_msg[IJ2_TMSG_TILE_LSB+:IJ2_TILE_IDX_W];
+        ev_in_data[IJ2_EV_BANK_LSB] = park_msg[IJ2_TMSG_BANK_LSB];
+      end
     end else if (replay_unc || write_queue_unc) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_BLK_LSB+:K_W] = {K_W{1'b0}};
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_REPLAY_UNC;
       ev_in_data[IJ2_EV_DETAIL_LSB] = write_queue_unc;
+    end else if (skip_log) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_BLK_LSB+:K_W] = {K_W{1'b0}};
+      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_REALLOC_SKIP;
+      ev_in_data[IJ2_EV_DETAIL_LSB+:2] = skip_cause;
     end else if (state_q == S_BODY_CHECK && crc_lost_q) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_RES_LSB+:3] = pkt_res_q;

@@ -108,6 +108,10 @@ module ij2_cs_rd #(
   // queue error pulses
   wire [1:0] fifo_cor;
   wire [1:0] fifo_unc;
+  wire fifo_valid;
+  wire fifo_ready;
+  wire [DATA_W-1:0] fifo_data;
+  wire fifo_err;
 
   ij2_fifo #(
       .WIDTH(DATA_W),
@@ -118,9 +122,9 @@ module ij2_cs_rd #(
       .in_valid(mem_r_valid),
       .in_ready(rq_in_ready),
       .in_data(mem_r_data),
-      .out_valid(beat_valid),
-      .out_ready(beat_ready),
-      .out_data(beat_data),
+      .out_valid(fifo_valid),
+      .out_ready(fifo_ready),
+      .out_data(fifo_data),
       .count(rq_count),
       .err_cor(fifo_cor[0]),
       .err_unc(fifo_unc[0])
@@ -136,18 +140,66 @@ module ij2_cs_rd #(
       .in_ready(eq_in_ready),
       .in_data(mem_r_err),
       .out_valid(eq_out_valid),
-      .out_ready(beat_ready),
-      .out_data(beat_err),
+      .out_ready(fifo_ready),
+      .out_data(fifo_err),
       .count(eq_count),
       .err_cor(fifo_cor[1]),
       .err_unc(fifo_unc[1])
   );
+
+  // Hold the oldest beat in a register, so that an uncorrectable queue word is known before any
+  // of it is used. The queue reports it in the cycle after the word was taken, which is the
+  // first cycle the register holds it, and the beat then reads as a memory read error.
+  reg head_valid_q;
+  reg [DATA_W-1:0] head_data_q;
+  reg head_err_q;
+  reg head_unc_q;
+  wire head_load;
+
+  // Test the error pulses in an if, so that a padding beat with unknown bits, whose pulse is
+  // unknown in simulation, counts as intact there. The logic is the same.
+  reg unc_pulse;
+
+  always @(*) begin
+    unc_pulse = 1'b0;
+    if (|fifo_unc) begin
+      unc_pulse = 1'b1;
+    end
+  end
+
+  assign fifo_ready = !head_valid_q || beat_ready;
+  assign head_load = fifo_valid && fifo_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+      head_unc_q <= 1'b0;
+    end else begin
+      if (head_load) begin
+        head_valid_q <= 1'b1;
+      end else if (beat_ready) begin
+        head_valid_q <= 1'b0;
+      end
+      head_unc_q <= !head_load && head_valid_q && (head_unc_q || unc_pulse);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (head_load) begin
+      head_data_q <= fifo_data;
+      head_err_q <= fifo_err;
+    end
+  end
+
+  assign beat_valid = head_valid_q;
+  assign beat_data = head_data_q;
+  assign beat_err = head_err_q || head_unc_q || unc_pulse;
 
   // Fields and status this module leaves unused, gathered for the linter.
   wire unused_inputs = &{1'b0, mem_r_last, rq_count, rq_in_ready, eq_in_ready, eq_out_valid, eq_count};
 
   // queue errors to the unit
   assign queue_cor = |fifo_cor;
-  assign queue_unc = |fifo_unc;
+  assign queue_unc = head_valid_q && unc_pulse && !head_unc_q;
 
 endmodule

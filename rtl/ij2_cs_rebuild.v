@@ -68,7 +68,10 @@ module ij2_cs_rebuild (
     output wire realloc_none,
     output wire realloc_taken,
     output wire park_unc,
-    output wire list_unc,
+    output wire park_both_unc,
+    output wire [IJ2_TMSG_W-1:0] park_msg,
+    output wire skip_log,
+    output wire [1:0] skip_cause,
     output wire realloc_cor,
     output wire queue_cor
 );
@@ -77,9 +80,11 @@ module ij2_cs_rebuild (
 
   localparam K_W = IJ2_DESC_BLK_W;
 
-  localparam LIST_DEPTH = 4;
+  localparam LIST_LIMIT = 4;
+  localparam LIST_DEPTH = 8;
   localparam LIST_W = 3 + 2 + K_W;
-  localparam PARK_DEPTH = 16;
+  localparam LIST_COUNT_W = $clog2(LIST_DEPTH) + 1;
+  localparam PARK_DEPTH = 256;
   localparam COUNT_W = 3;
 
   reg reemit_go_q;
@@ -89,12 +94,22 @@ module ij2_cs_rebuild (
   wire tile_open;
 
   wire list_in_valid;
+  wire list_push;
   wire list_in_ready;
   wire list_out_valid;
   wire list_out_ready;
   wire [LIST_W-1:0] list_out_data;
-  wire [$clog2(LIST_DEPTH):0] list_count;
+  wire [LIST_COUNT_W-1:0] list_count;
   wire list_cor;
+  wire list_unc;
+  wire list_rotate;
+  wire list_skip;
+  wire [LIST_COUNT_W-1:0] check_count;
+  wire checked;
+  wire list_bad;
+  reg [LIST_COUNT_W-1:0] check_count_d;
+  reg checked_d;
+  reg list_bad_d;
 
   wire park_mode;
   wire same_tile;
@@ -103,9 +118,10 @@ module ij2_cs_rebuild (
   wire park_out_valid;
   wire park_out_ready;
   wire [IJ2_TMSG_W-1:0] park_out_data;
-  wire [$clog2(PARK_DEPTH):0] park_count;
+  wire park_held;
   wire park_cor;
   wire park_release;
+  wire park_hold;
 
   wire pcrd_emit;
   wire realloc_emit;
@@ -114,6 +130,7 @@ module ij2_cs_rebuild (
   wire realloc_lost;
   reg [COUNT_W:0] realloc_d;
   wire [COUNT_W:0] realloc_state;
+  wire [LIST_COUNT_W+COUNT_W+2:0] realloc_vote_q;
 
   // Rebuild in the spare area: a tile-part whose data burst or Psot write failed twice, or whose
   // read-back failed twice, is staged again from a replay of the tile by tier-2.
@@ -213,6 +230,7 @@ module ij2_cs_rebuild (
   // List the zero-pass blocks of a budgeted tile. The requests wait until the tile-part is
   // drained, because rate control rewrites the records that tier-2 is still reading.
   assign list_in_valid = (state_q == S_ZERO_WAIT) && zero_done_q && budget_q;
+  assign list_push = (list_in_valid && (list_count < LIST_LIMIT)) || list_rotate;
 
   ij2_fifo #(
       .WIDTH(LIST_W),
@@ -220,9 +238,9 @@ module ij2_cs_rebuild (
   ) u_list_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(list_in_valid),
+      .in_valid(list_push),
       .in_ready(list_in_ready),
-      .in_data({fail_res, fail_sb, body_k_q}),
+      .in_data(list_rotate ? list_out_data : {fail_res, fail_sb, body_k_q}),
       .out_valid(list_out_valid),
       .out_ready(list_out_ready),
       .out_data(list_out_data),
@@ -231,11 +249,20 @@ module ij2_cs_rebuild (
       .err_unc(list_unc)
   );
 
-  // request one reallocation per listed block, or drop the list when it overflowed
-  assign realloc_left = list_out_valid;
-  assign cs_realloc_valid = (state_q == S_REALLOC_REQ) && list_out_valid && !realloc_lost;
-  assign list_out_ready = (state_q == S_REALLOC_REQ) && (realloc_lost || cs_realloc_ready);
+  // Before the first request, pass every entry once through the queue, so that a damaged entry
+  // is known before any request leaves. The queue reports it in the cycle after the entry is
+  // taken, and the check ends one cycle after the last entry.
+  assign list_rotate = (state_q == S_REALLOC_REQ) && !checked && (check_count != list_count);
+
+  // Request one reallocation per listed block. A list that overflowed or holds a damaged entry
+  // sends none and is emptied, and the tile is coded again from its first allocation.
+  assign list_skip = realloc_lost || list_bad;
+  assign realloc_left = !checked || (list_out_valid && !list_skip);
+  assign cs_realloc_valid = (state_q == S_REALLOC_REQ) && checked && list_out_valid && !list_skip;
   assign realloc_sent = cs_realloc_valid && cs_realloc_ready;
+  assign list_out_ready = list_rotate || realloc_sent || (checked && list_skip);
+  assign skip_log = (state_q == S_REALLOC_REQ) && checked && list_skip;
+  assign skip_cause = {list_bad, realloc_lost};
 
   always @(*) begin
     realloc_desc = {IJ2_DESC_W{1'b0}};
@@ -268,22 +295,42 @@ module ij2_cs_rebuild (
     end else if (!realloc_sent && (realloc_drop || realloc_taken)) begin
       realloc_d[COUNT_W-1:0] = realloc_state[COUNT_W-1:0] - 3'd1;
     end
-    if (list_in_valid && !list_in_ready) begin
+    if (list_in_valid && (list_count >= LIST_LIMIT)) begin
       realloc_d[COUNT_W] = 1'b1;
     end else if (state_q == S_REPLAY) begin
       realloc_d[COUNT_W] = 1'b0;
     end
   end
 
+  // check progress of the list, cleared with each new tile
+  always @(*) begin
+    check_count_d = check_count;
+    checked_d = checked;
+    list_bad_d = list_bad || ((state_q == S_REALLOC_REQ) && !checked && list_unc);
+    if (state_q == S_IDLE && tk_take) begin
+      check_count_d = {LIST_COUNT_W{1'b0}};
+      checked_d = 1'b0;
+      list_bad_d = 1'b0;
+    end else if (list_rotate) begin
+      check_count_d = check_count + 1'b1;
+    end else if (state_q == S_REALLOC_REQ) begin
+      checked_d = 1'b1;
+    end
+  end
+
   ij2_vote_bit #(
-      .WIDTH(COUNT_W + 1)
+      .WIDTH(LIST_COUNT_W + COUNT_W + 3)
   ) u_realloc_vote (
       .clk(clk),
       .rst_n(rst_n),
-      .d(realloc_d),
-      .q(realloc_state),
+      .d({list_bad_d, checked_d, check_count_d, realloc_d}),
+      .q(realloc_vote_q),
       .err(realloc_cor)
   );
+  assign realloc_state = realloc_vote_q[COUNT_W:0];
+  assign check_count = realloc_vote_q[COUNT_W+1+:LIST_COUNT_W];
+  assign checked = realloc_vote_q[COUNT_W+1+LIST_COUNT_W];
+  assign list_bad = realloc_vote_q[COUNT_W+2+LIST_COUNT_W];
   assign realloc_lost = realloc_state[COUNT_W];
   assign realloc_none = (realloc_state[COUNT_W-1:0] == 3'd0);
 
@@ -292,33 +339,39 @@ module ij2_cs_rebuild (
   assign park_mode = (state_q == S_REALLOC_REQ) || (state_q == S_REALLOC_WAIT);
   assign park_in_valid = park_mode && pcrd_emit && !same_tile;
 
-  ij2_fifo #(
+  ij2_cs_park #(
       .WIDTH(IJ2_TMSG_W),
-      .DEPTH(PARK_DEPTH)
-  ) u_park_fifo (
+      .DEPTH(PARK_DEPTH),
+      .ADDR_W($clog2(PARK_DEPTH))
+  ) u_park (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(park_in_valid),
       .in_ready(park_in_ready),
       .in_data(pcrd_tile_data),
+      .release_open(!tile_open),
+      .held(park_held),
       .out_valid(park_out_valid),
       .out_ready(park_out_ready),
       .out_data(park_out_data),
-      .count(park_count),
-      .err_cor(park_cor),
-      .err_unc(park_unc)
+      .copy_unc(park_unc),
+      .both_unc(park_both_unc),
+      .err_cor(park_cor)
   );
+  assign park_msg = park_out_data;
 
-  // Parked messages go to tier-2 first once the tile is closed.
+  // Parked messages go to tier-2 first once the tile is closed, and a new message from rate
+  // control waits until the last of them has left.
   assign tile_open = (state_q != S_IDLE) || spare_q || reemit_q;
-  assign park_release = !tile_open && park_out_valid;
+  assign park_hold = !tile_open && park_held;
+  assign park_release = park_hold && park_out_valid;
   assign park_out_ready = park_release && t2_tile_ready;
 
   assign t2_tile_valid = replay_emit || park_release || realloc_emit ||
-      (pcrd_tile_valid && !(tile_open && pcrd_emit));
+      (pcrd_tile_valid && !(tile_open && pcrd_emit) && !park_hold);
   assign t2_tile_data = replay_emit ? {IJ2_TMSG_EMIT, tile_q[IJ2_TMSG_MODE_LSB-1:0]} :
       park_release ? park_out_data : pcrd_tile_data;
-  assign pcrd_tile_ready = !replay_emit && !park_release && (
+  assign pcrd_tile_ready = !replay_emit && !park_hold && (
       (t2_tile_ready && !(tile_open && pcrd_emit)) ||
       (t2_tile_ready && realloc_emit) || realloc_drop ||
       (park_in_valid && park_in_ready));
@@ -326,6 +379,6 @@ module ij2_cs_rebuild (
   assign queue_cor = list_cor | park_cor;
 
   // Configuration fields this block leaves unused, gathered for the linter.
-  wire unused_inputs = &{1'b0, cfg_glb, list_count, park_count};
+  wire unused_inputs = &{1'b0, cfg_glb, list_in_ready};
 
 endmodule

@@ -299,6 +299,7 @@ localparam IJ2_EVC_REBUILD = 6'h29;
 localparam IJ2_EVC_CS_CRC_UNC = 6'h2A;
 localparam IJ2_EVC_REPLAY_UNC = 6'h2B;
 localparam IJ2_EVC_CS_VOTE_UNC = 6'h2C;
+localparam IJ2_EVC_REALLOC_SKIP = 6'h2D;
 localparam IJ2_EVC_VOTE_UNC = 6'h30;
 localparam IJ2_EVC_QUEUE_UNC = 6'h31;
 
