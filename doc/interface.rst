@@ -265,7 +265,10 @@ code name             meaning
 0x2B REPLAY_UNC       uncorrectable beat of a replayed tile-part burst (detail 0) or write queue
                       word (detail 1), tile-part rebuilt
 0x2C CS_VOTE_UNC      codestream unit's tile message or block number without a majority, or an
-                      uncorrectable parked tile message or zero-pass list entry
+                      uncorrectable copy of a parked tile message
+0x2D REALLOC_SKIP     budgeted tile emitted again from its first allocation, because more than
+                      four of its blocks got zero passes (detail bit 0) or a zero-pass list entry
+                      was uncorrectable (detail bit 1)
 0x30 VOTE_UNC         voted register without majority
 0x31 QUEUE_UNC        uncorrectable word taken from a tier-1 engine's queue, job retried
 ==== ================ ===================================================================

@@ -198,8 +198,21 @@ uncorrectable word of an event queue       the entry is logged as read, and the 
                                            depend on it
 uncorrectable word of a tier-2 token,      the tile closes from the current packet as for a tier-2 RAM
 header item or record tag queue            error (T2_UNC, detail 3)
+uncorrectable TILE_START or TILE_END token the TILE_START is built again from the voted tile message,
+word of tier-2                             the TILE_END takes its type from a copy, and the tile goes on
+                                           (T2_UNC, detail 5 or 6)
+uncorrectable word of tier-2's locate      the block's T2_MERR carries its fields as read and is
+queue                                      followed by T2_UNC with detail 4
 uncorrectable word of a write queue of the the burst is written as read and the tile-part is rebuilt in
 codestream unit                            the spare area (REPLAY_UNC, detail 1)
+uncorrectable word of the codestream       the beat counts as a memory read error of its kind (CW_RERR
+unit's read queue                          and a re-encode, an unreadable descriptor, or READBACK_ERR
+                                           and a second read)
+uncorrectable parked tile message          the second copy of the message is used (CS_VOTE_UNC, detail
+                                           bit 2)
+uncorrectable zero-pass list entry, or     no reallocation: the tile is emitted again from its first
+more than four zero-pass blocks in a       allocation with those blocks empty, within every budget
+budgeted tile                              (REALLOC_SKIP)
 uncorrectable word of any other queue      the word is passed on as read. The small queues of the pixel
                                            input log PIX_UNC, the others log nothing
 ========================================== =============================================================
@@ -211,8 +224,5 @@ unchanged, so output resumes at the same offset without the CRC match and the ev
 output therefore never waits on a match that cannot come.
 
 The last row of the table is a remaining weakness. It covers the row, W burst, tracking and row
-message queues of the pixel input, the rate-control queues other than the pass-record queue, the
-locate and event queues of tier-2, and the read queue, park queue and zero-pass list of the
-codestream unit. A damaged word of tier-2's locate queue only changes the fields of an event. A
-damaged codeword beat in the codestream unit's read queue fails its piece's CRC and is re-encoded,
-but a damaged read-back beat, parked tile message or zero-pass list entry is used as read.
+message queues of the pixel input, the rate-control queues other than the pass-record queue, and
+the event queues.

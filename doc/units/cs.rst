@@ -20,7 +20,9 @@ ij2_cs_body     body copy with its CRC check and the prefix CRC RAM
 ij2_cs_pack     byte packer, and the rewind to a packet or piece start
 ij2_cs_reenc    descriptor read, re-encode request and the failing block's resolution and
                 subband
-ij2_cs_rebuild  spare-area rebuild, zero-pass request and the tile messages to ij2_t2
+ij2_cs_rebuild  spare-area rebuild, zero-pass request, reallocation requests and the tile
+                messages to ij2_t2
+ij2_cs_park     park queue of tile messages, two SECDED copies in RAM
 ij2_cs_event    event entries and the event queue
 ij2_cs_hdr      main header bytes, a table computed from the tile's frame bank
 ij2_cs_pad      tile size, tile position in the band and the COM segments of fixed-rate padding
@@ -165,25 +167,50 @@ A lossless tile (``LAYER_RATE[0]`` of its bank is 0) is coded again from its rec
 zero-pass rewrite has already updated them. The unit sends the tile's own message to ij2_t2 as a
 replay, as for a rebuild.
 
-A budgeted tile is allocated again, so that the bytes the block leaves free go to the other
-blocks. The unit keeps the resolution, subband and number of every block of the tile that got
-zero passes in a four-entry list. Once the tile-part is drained it sends one request per listed
-block on ``cs_realloc``, named by the tile's bank, band, tile, slot and the block's fields. The
-requests wait for the drain because rate control rewrites the records that ij2_t2 reads while it
-codes the first emission. Every request makes ij2_pcrd allocate the tile once more and send one
-EMIT message for it. Only the last of these allocations leaves every listed block empty, so the
-unit takes and drops the earlier messages and passes the last one to ij2_t2, marked as a replay
-of the tile's slot. A tile with more than four zero-pass blocks overflows the list, so no request
-is sent and the tile is coded again from its first allocation, as a lossless tile is. That
-allocation only shrinks, so every layer still stays within its budget.
+Reallocation of a budgeted tile
+-------------------------------
 
-Rate control sends the EMIT messages of tiles whose jobs were queued ahead of the request before
-the new one. While the unit sends its requests and waits for the message, it therefore takes
-the EMIT messages of other tiles into a 16-entry park queue, so rate control is never held on
-them. Once the tile's slot is freed, the parked messages go to ij2_t2 first, in the order they
-came, ahead of any new message from ij2_pcrd. Sizing messages pass at all times. The park queue
-covers every tile that rate control can hold ahead of the request (its 16-entry job queue, the
-hull builder and the allocator) only while the slot count is 17 or less.
+A budgeted tile whose block got zero passes is allocated again, so that the bytes the block leaves
+free go to the other blocks. The unit lists the resolution, subband and number of every block of
+the tile that got zero passes, up to four blocks. Once the tile-part is drained it sends one
+request per listed block on ``cs_realloc``, named by the tile's bank, band, tile, slot and the
+block's fields. The requests wait for the drain because rate control rewrites the records that
+ij2_t2 reads while it codes the first emission. Every request makes ij2_pcrd allocate the tile
+once more and send one EMIT message for it. Only the last of these allocations leaves every listed
+block empty, so the unit takes and drops the earlier messages and passes the last one to ij2_t2,
+marked as a replay of the tile's slot.
+
+Before the first request the unit passes every list entry once through the list queue, so that a
+damaged entry is found before any request leaves. The tile is not allocated again when its list
+overflowed (a fifth block got zero passes) or an entry is uncorrectable. No request is sent, the
+unit logs REALLOC_SKIP once for the tile, and the tile is emitted a second time from its first
+allocation, as a lossless tile is. That emission equals the first allocation of the tile with every
+block that got zero passes left empty, because their records were rewritten with zero passes and
+no other record changed. It is never longer than the first emission, so every layer stays within
+its budget.
+
+============ ===============================================================================
+detail bit   meaning of the REALLOC_SKIP event
+============ ===============================================================================
+0            more than four blocks of the tile got zero passes
+1            an entry of the zero-pass list was uncorrectable
+============ ===============================================================================
+
+The event names the tile's band, tile and bank, with resolution, subband and block 0.
+
+Rate control sends the EMIT messages of tiles whose jobs were queued ahead of a request before the
+message the request brings. While the unit sends its requests and waits for that message, it
+therefore takes the EMIT messages of other tiles into a park queue, so rate control is never held
+on them. Once the tile's slot is freed, the parked messages go to ij2_t2 first, in the order they
+came, and a new message from ij2_pcrd waits until the last of them has left. Sizing messages pass
+at all other times. Every parked tile holds a slot of its own, so at most ``SLOT_CFG.COUNT - 1``
+messages can be parked. The queue holds 255, which covers every count the register allows.
+
+The park queue keeps each message in two RAMs of 256 words, each word coded on its own. A message
+is read only once parked messages are released, so it never waits in the unprotected head
+register while the tile is open. A copy with an uncorrectable word is replaced by the other copy
+and logged as CS_VOTE_UNC with detail bit 2, naming the band, tile and bank of the message. Both
+copies uncorrectable set detail bit 3 as well, and the first copy is used as read.
 
 Rebuild in the spare area
 -------------------------
@@ -257,8 +284,15 @@ uncorrectable prefix CRC        event CS_CRC_UNC (block ``k``); the piece is cop
 uncorrectable word of the write event REPLAY_UNC with detail 1; the beat is written as read and the
 or strobe queue, the replay     tile-part is rebuilt in the spare area, as for a replay RAM error
 queue or the replay slot queue
-uncorrectable word of the park  event CS_VOTE_UNC with detail bit 2 (park queue) or 3 (zero-pass
-queue or the zero-pass list     list); the word is used as read
+uncorrectable read queue word   the beat counts as a memory read error of its kind: a codeword beat
+                                logs CW_RERR and the block is re-encoded, a descriptor beat makes the
+                                descriptor unreadable, and a read-back beat logs READBACK_ERR and is
+                                read again
+uncorrectable parked message    event CS_VOTE_UNC with detail bit 2 for the parked tile; the other
+                                copy is used
+uncorrectable zero-pass list    event REALLOC_SKIP with detail bit 1; the tile is emitted again from
+entry, or more than four        its first allocation (detail bit 0 for the overflow)
+zero-pass blocks
 =============================== ====================================================================
 
 Events that meet a full four-entry event queue are counted in ``ev_lost_q`` and dropped.
@@ -280,17 +314,18 @@ replay state       3 bits       as the sequencer state, in ij2_cs_wr
 tile message       47 bits      three copies voted by word with scrub (ij2_vote_word). No majority
                                 logs CS_VOTE_UNC (detail bit 0)
 block number       11 bits      as the tile message (detail bit 1)
-reallocation count 4 bits       requests in flight and the list overflow flag, voted bit by bit
+reallocation state 9 bits       requests in flight, list overflow, list check count, checked and
+                                damaged flags, voted bit by bit
 write, strobe,     SECDED words an uncorrectable word rebuilds the tile-part (REPLAY_UNC, detail 1)
 replay and replay
 slot queues
-park queue and     SECDED words an uncorrectable word is logged (CS_VOTE_UNC, detail bit 2 or 3) and
-zero-pass list                  used as read. A damaged parked message or list entry can make the
-                                wrong tile coded or the wrong block emptied, so this is a remaining
-                                weakness
-read queue         SECDED words an uncorrectable word is passed on as read without an event. A damaged
-                                codeword beat fails the piece's CRC and is re-encoded, but a damaged
-                                read-back beat leaves the unit as read
+park queue         2 x 256 x 47 two SECDED copies of each message. An uncorrectable copy is replaced by
+                                the other (CS_VOTE_UNC, detail bit 2). Pointers, count and read
+                                stage are voted bit by bit
+zero-pass list     SECDED words every entry is checked before the first request. An uncorrectable entry
+                                cancels the reallocation (REALLOC_SKIP, detail bit 1)
+read queue         SECDED words the oldest beat is held in a register, where an uncorrectable word is
+                                known before any of it is used, and the beat counts as a read error
 ================== ============ ===================================================================
 
 Verification

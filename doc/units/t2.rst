@@ -223,11 +223,11 @@ store or register                    module           protection    uncorrectabl
 node RAM (tag trees, leaf state)     ij2_t2           SECDED        T2_UNC, detail 0
 packet buffer                        ij2_t2           SECDED        T2_UNC, detail 1
 pass-length RAM                      ij2_t2_seg       SECDED        T2_UNC, detail 2
-token, header item and record tag    ij2_t2_items,    SECDED        T2_UNC, detail 3
-queues                               ij2_t2_hdr,
+token, header item and record tag    ij2_t2_items,    SECDED        T2_UNC, detail 3, 5 or 6
+queues, token type copy              ij2_t2_hdr,
                                      ij2_t2_rec
-locate and event queues              ij2_t2_locate,   SECDED        logged as read
-                                     ij2_t2_event
+locate queue                         ij2_t2_locate    SECDED        T2_UNC, detail 4
+event queue                          ij2_t2_event     SECDED        logged as read
 tile message                         ij2_t2           word vote     T2_VOTE
 first and last block of the packet   ij2_t2_seq       word vote     T2_STATE, detail 0
 subband geometry of the tile         ij2_band_geom    word vote     T2_STATE, detail 0
@@ -273,12 +273,19 @@ error
 pass-length word             as an uncorrectable node error, event T2_UNC with detail 2
 uncorrectable
 uncorrectable word of the    as an uncorrectable node error while a tile is being coded, event
-token, header item or record T2_UNC with detail 3. A token word has already gone to ij2_cs when
-tag queue                    its error is known, and the rewind of the packet voids a damaged
-                             PKT_START, HDR or BODY token. A damaged TILE_START or TILE_END token
-                             is not caught
+header item or record tag    T2_UNC with detail 3
+queue
+uncorrectable token word,    the tile is closed as for a header item (T2_UNC, detail 3). A
+PKT_START, HDR or BODY       damaged HDR or BODY token is dropped, and the rewind of the packet
+                             voids a damaged PKT_START
+uncorrectable token word,    the token is built again from the tile's voted message, size and pad
+TILE_START                   flag, and the tile goes on, event T2_UNC with detail 5
+uncorrectable token word,    the token is sent with its type from the copy and its payload as read,
+TILE_END                     which ij2_cs does not use, event T2_UNC with detail 6
+uncorrectable word of the    the block's T2_MERR is logged with its fields as read, then T2_UNC with
+locate queue                 detail 4 and the band and tile. The block gets zero passes either way
 uncorrectable word of the    the event is logged with the word as read, because only the event
-locate or event queue        depends on it
+event queue                  depends on it
 voted packet bounds or       the tile is closed from the current packet like a voter failure, and
 closing record without       the word is rewritten from its first copy, event T2_STATE. A broken
 majority                     tile field in the record makes later runs close at packet 0
@@ -288,6 +295,10 @@ corrected RAM or vote error  ``cor[IJ2_COR_T2]`` or ``cor[IJ2_COR_VOTE]`` pulses
 An empty packet is the single header byte 0x00, with SOP and EPH where enabled. A closed tile
 still has every packet, so the codestream stays decodable. A node word is written back on every
 tree walk, which also scrubs a corrected leaf or node.
+
+The oldest token waits in a register in front of ij2_cs, and every token also queues its type in
+a word of its own. The token queue reports an uncorrectable word in the first cycle the register
+holds it, so the unit acts on it before ij2_cs can take the token.
 
 Events that meet a full four-entry event queue are counted in ``ev_lost_q`` and dropped. A block
 whose record read fails is queued (four entries) until its subband is found from the subband
