@@ -1,5 +1,7 @@
 +incdir+rtl/include
 rtl/ij2_rst_sync.v
+rtl/ij2_live.v
+rtl/ij2_event_queue.v
 rtl/ij2_vote_bit.v
 rtl/ij2_vote_word.v
 rtl/ij2_fifo.v

@@ -265,6 +265,16 @@ word ``w`` of the wrapper lives in row ``r = w / D`` at macro word ``w mod D``, 
 macro depth, and bit ``b`` lives in column ``c = b / W`` at macro bit ``b mod W``, where ``W`` is
 the macro width. In a SECDED RAM the stored word is ``{check, data}``.
 
+Live flop and event queue
+-------------------------
+
+``ij2_live`` is a flop that the reset clears and that rises on the first clock edge after it.
+Units hold their readies and valids low with it, so the reset net reaches only asynchronous pins.
+
+``ij2_event_queue`` is the four-entry event queue of tier-2 and the codestream unit. It is an
+``ij2_fifo`` of event words together with ``ev_lost_q``, a 16-bit count of the entries that met a
+full queue and were dropped. The count stops at its largest value.
+
 Tests
 -----
 

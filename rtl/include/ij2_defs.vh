@@ -39,6 +39,12 @@ localparam IJ2_CS_INDEX_W = 7;
 localparam IJ2_CS_OUT_W = 6;
 localparam IJ2_CS_QUEUE_DEPTH = 32;
 localparam IJ2_CS_STATE_W = 6;
+localparam IJ2_CS_PACK_W = 128;
+localparam IJ2_CS_PACK_COUNT_W = 5;
+localparam IJ2_CS_PIECE_COUNT_W = 4;
+localparam IJ2_CS_LCOM_W = 16;
+localparam IJ2_CS_PATCH_W = 256;
+localparam IJ2_CS_PATCH_STRB_W = 32;
 
 // coefficients
 localparam IJ2_COEF_W = 20;
@@ -232,6 +238,7 @@ localparam IJ2_T2_ITEM_BITS_W = 6;
 localparam IJ2_T2_TREE_W = 6;
 localparam IJ2_T2_LBLOCK_W = 5;
 localparam IJ2_T2_LOG2_W = 3;
+localparam IJ2_T2_ENT_W = 86;
 localparam IJ2_PKT_W = 16;
 localparam IJ2_LAYER_W = 3;
 localparam IJ2_NLAYER_W = 4;
