@@ -11,5 +11,6 @@ rtl/ij2_t2_event.v
 rtl/ij2_t2_locate.v
 rtl/ij2_t2_items.v
 rtl/ij2_t2_tree.v
+rtl/ij2_t2_regs.v
 rtl/ij2_t2_seq.v
 rtl/ij2_t2.v

@@ -62,7 +62,6 @@ module ij2_t2 (
 
   // tag-tree node word, leaves also hold the block state
   localparam N_IV = 0;
-  localparam N_LB = 22;
   localparam NODE_W = IJ2_T2_NODE_W;
   localparam NODE_AW = 12;
 
@@ -104,20 +103,15 @@ module ij2_t2 (
   wire vote_unc;
   wire [IJ2_CFG_W-1:0] cfg_in;
   wire [IJ2_CFG_W-1:0] cfg_tile;
-  reg [IJ2_LEVEL_W-1:0] levels_q;
-  reg [IJ2_NLAYER_W-1:0] layers_q;
-  reg prog_q;
-  reg sop_q;
-  reg eph_q;
-  reg termall_q;
-  reg [16:0] rem_w_q;
-  reg [16:0] rem_h_q;
-  reg [11:0] tile_w_q;
-  reg [11:0] tile_h_q;
-  reg [IJ2_ADDR_W-1:0] slot_addr_q;
-  reg [IJ2_ADDR_W-1:0] rec_base_q;
-  reg [IJ2_ADDR_W-1:0] rec_off_q;
-
+  wire [IJ2_LEVEL_W-1:0] levels_q;
+  wire [IJ2_NLAYER_W-1:0] layers_q;
+  wire prog_q;
+  wire sop_q;
+  wire eph_q;
+  wire termall_q;
+  wire [11:0] tile_w_q;
+  wire [11:0] tile_h_q;
+  wire [IJ2_ADDR_W-1:0] rec_base_q;
   // closing-packet record
   wire close_mode;
   wire [IJ2_ADDR_W-1:0] close_addr;
@@ -130,18 +124,16 @@ module ij2_t2 (
   wire close_vote_unc;
 
   // packet fetch
-  reg any_np_q;
-  reg [1:0] fetch_pipe_q;
-  reg [1:0] fetch_np_q;
-  reg any_err_q;
-  reg empty_q;
-
+  wire any_np_q;
+  wire [1:0] fetch_pipe_q;
+  wire any_err_q;
+  wire empty_q;
   // subband of the current block
-  reg [IJ2_SB_IDX_W-1:0] sb_last_q;
-  reg [4:0] nbx_q;
-  reg [4:0] nby_q;
-  reg [K_W-1:0] sb_base_q;
-  reg [2:0] root_q;
+  wire [IJ2_SB_IDX_W-1:0] sb_last_q;
+  wire [4:0] nbx_q;
+  wire [4:0] nby_q;
+  wire [K_W-1:0] sb_base_q;
+  wire [2:0] root_q;
   wire [2:0] geom_root;
 
   // tag-tree build
@@ -152,19 +144,18 @@ module ij2_t2 (
   wire [2:0] bl_pend_q;
 
   // block coding
-  reg [NODE_W-1:0] leaf_q;
-  reg [ENT_W-1:0] ent_q;
-  reg [NODE_W-1:0] node_q;
-  reg walk_tree_q;
-  reg [2:0] walk_level_q;
-  reg [5:0] walk_carry_q;
-  reg [PASS_W-1:0] np_q;
-  reg [LEN_W-1:0] seg_len_q;
-  reg [2:0] lg_q;
-  reg [4:0] grow_q;
-  reg [4:0] lblock_new_q;
-  reg [2:0] raw_index_q;
-
+  wire [NODE_W-1:0] leaf_q;
+  wire [ENT_W-1:0] ent_q;
+  wire [NODE_W-1:0] node_q;
+  wire walk_tree_q;
+  wire [2:0] walk_level_q;
+  wire [5:0] walk_carry_q;
+  wire [PASS_W-1:0] np_q;
+  wire [LEN_W-1:0] seg_len_q;
+  wire [2:0] lg_q;
+  wire [4:0] grow_q;
+  wire [4:0] lblock_new_q;
+  wire [2:0] raw_index_q;
   // size count
   wire [IJ2_SIZE_W-1:0] tile_size;
   wire pad;
@@ -172,10 +163,10 @@ module ij2_t2 (
   wire size_last;
 
   // record reader
-  reg rec_start;
-  reg rec_packet_mode;
-  reg [K_W-1:0] rec_k_first;
-  reg [K_W:0] rec_k_count;
+  wire rec_start;
+  wire rec_packet_mode;
+  wire [K_W-1:0] rec_k_first;
+  wire [K_W:0] rec_k_count;
   wire rec_done;
   wire rec_valid;
   wire [K_W-1:0] rec_k;
@@ -208,10 +199,10 @@ module ij2_t2 (
   wire [IJ2_LEN_W-1:0] seg_ar_len;
 
   // geometry table
-  reg geom_start;
+  wire geom_start;
   wire geom_busy;
   wire geom_done;
-  reg [3:0] geom_sel;
+  wire [3:0] geom_sel;
   wire [11:0] geom_w;
   wire [11:0] geom_h;
   wire [5:0] geom_nbx;
@@ -289,15 +280,13 @@ module ij2_t2 (
 
   // The readies below come from this flop, not from the reset net, so that
   // the reset reaches only asynchronous pins.
-  reg live_q;
+  wire live_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
+  ij2_live u_live (
+      .clk(clk),
+      .rst_n(rst_n),
+      .live(live_q)
+  );
 
   assign cfg_in = cfg_frame[pcrd_tile_data[IJ2_TMSG_BANK_LSB]*IJ2_CFG_W+:IJ2_CFG_W];
   assign cfg_tile = cfg_frame[tile_msg[IJ2_TMSG_BANK_LSB]*IJ2_CFG_W+:IJ2_CFG_W];
@@ -515,8 +504,8 @@ module ij2_t2 (
   // A geometry entry without majority closes the tile like a lost sequencer state
   assign table_unc = state_unc | (geom_vote_unc & vote_live);
 
-  // A damaged queue word closes the tile like a tier-2 RAM error. The token queue's word has
-  // already left when the error is known, and the rewind of the packet voids it.
+  // A damaged queue word closes the tile like a tier-2 RAM error. The token queue reports it
+  // while the token waits in front of the codestream unit, and the rewind of the packet voids it.
   wire queue_fault = (items_queue_unc | rec_queue_unc | hdr_queue_unc) & vote_live;
 
   // faults that close the tile, and the cause of one that starts in this cycle
@@ -665,185 +654,79 @@ module ij2_t2 (
       .seg_max_bits(seg_max_bits)
   );
 
-  // datapath registers of the sequencer
-  always @(posedge clk) begin
-    case (state_q)
-      S_IDLE: begin
-        levels_q <= cfg_in[IJ2_CFG_LEVELS_LSB+:3];
-        layers_q <= cfg_in[IJ2_CFG_LAYERS_LSB+:4];
-        prog_q <= cfg_in[IJ2_CFG_PROG_LSB];
-        sop_q <= cfg_in[IJ2_CFG_SOP_LSB];
-        termall_q <= cfg_in[IJ2_CFG_CBS_LSB+IJ2_CBS_TERMALL];
-        eph_q <= cfg_in[IJ2_CFG_EPH_LSB];
-      end
-      S_DIM0: begin
-        rem_w_q <= {2'b0, cfg_tile[IJ2_CFG_WIDTH_LSB+:15]} -
-            ({11'd0, tile_msg[IJ2_TMSG_TILE_LSB+IJ2_TILE_TX_LSB+:6]} << (5'd8 +
-            {3'd0, cfg_tile[IJ2_CFG_TILE_LSB+:2]}));
-        rem_h_q <= {2'b0, cfg_tile[IJ2_CFG_HEIGHT_LSB+:15]} -
-            ({11'd0, tile_msg[IJ2_TMSG_TILE_LSB+IJ2_TILE_TY_LSB+:6]} << (5'd8 +
-            {3'd0, cfg_tile[IJ2_CFG_TILE_LSB+:2]}));
-        rec_off_q <= cfg_glb[IJ2_GLB_REC_OFF_LSB+:32];
-        slot_addr_q <= cfg_glb[IJ2_GLB_SLOT_BASE_LSB+:32] +
-            ({24'd0, tile_msg[IJ2_TMSG_SLOT_LSB+:8]} << cfg_glb[IJ2_GLB_SLOT_LOG2_LSB+:5]);
-      end
-      S_DIM1: begin
-        tile_w_q <= (rem_w_q > ({5'd0, 12'd256} << cfg_tile[IJ2_CFG_TILE_LSB+:2])) ?
-            (12'd256 << cfg_tile[IJ2_CFG_TILE_LSB+:2]) : rem_w_q[11:0];
-        tile_h_q <= (rem_h_q > ({5'd0, 12'd256} << cfg_tile[IJ2_CFG_TILE_LSB+:2])) ?
-            (12'd256 << cfg_tile[IJ2_CFG_TILE_LSB+:2]) : rem_h_q[11:0];
-        rec_base_q <= slot_addr_q + rec_off_q;
-      end
-      S_B_SB2: begin
-        nbx_q <= geom_nbx[4:0];
-        nby_q <= geom_nby[4:0];
-        sb_base_q <= geom_base;
-        root_q <= geom_root;
-      end
-      S_P_INIT: begin
-        any_err_q <= 1'b0;
-        sb_last_q <= (res_q == 3'd0) ? 4'd0 : {res_q, 1'b0} + {1'b0, res_q};
-      end
-      S_P_BIT1: begin
-        empty_q <= closed_q | ~any_np_q;
-      end
-      S_P_FETCH: begin
-        if (rec_valid) begin
-          any_err_q <= any_err_q | rec_err;
-        end
-      end
-      S_P_START, S_REWIND: begin
-        raw_index_q <= 3'd0;
-      end
-      S_P_SOP: begin
-        if (raw_ready) begin
-          raw_index_q <= raw_index_q + 1'b1;
-        end
-      end
-      S_K_SB2: begin
-        nbx_q  <= geom_nbx[4:0];
-        nby_q  <= geom_nby[4:0];
-        root_q <= geom_root;
-      end
-      S_K_WAIT: begin
-        leaf_q <= node_rdata;
-        ent_q  <= ent_rdata;
-      end
-      S_K_DEC: begin
-        walk_tree_q <= 1'b0;
-        walk_level_q <= root_q;
-        walk_carry_q <= 6'd0;
-        np_q <= ent_np;
-        seg_len_q <= ent_q[E_CUR_LEN+:LEN_W] - ent_q[E_PREV_LEN+:LEN_W];
-      end
-      S_W_WAIT: begin
-        node_q <= node_rdata;
-      end
-      S_W_UPD: begin
-        if (walk_bits == 6'd0 || item_ready) begin
-          walk_carry_q <= walk_new_low;
-          if (walk_level_q == 3'd0) begin
-            leaf_q <= walk_node;
-            walk_tree_q <= 1'b1;
-            walk_level_q <= root_q;
-            walk_carry_q <= 6'd0;
-          end else begin
-            walk_level_q <= walk_level_q - 1'b1;
-          end
-        end
-      end
-      S_K_CODE: begin
-        lg_q <= np_log2;
-        if ({1'b0, len_bits} > {3'd0, np_log2} + {1'b0, leaf_q[N_LB+:5]}) begin
-          grow_q <= len_bits - {2'd0, np_log2} - leaf_q[N_LB+:5];
-          lblock_new_q <= len_bits - {2'd0, np_log2};
-        end else begin
-          grow_q <= 5'd0;
-          lblock_new_q <= leaf_q[N_LB+:5];
-        end
-      end
-      S_K_LEN: begin
-        leaf_q[N_LB+:5] <= lblock_new_q;
-      end
-      S_K_SEGLB: begin
-        lg_q <= 3'd0;
-        if ({1'b0, seg_max_bits} > {1'b0, leaf_q[N_LB+:5]}) begin
-          grow_q <= seg_max_bits - leaf_q[N_LB+:5];
-          lblock_new_q <= seg_max_bits;
-        end else begin
-          grow_q <= 5'd0;
-          lblock_new_q <= leaf_q[N_LB+:5];
-        end
-      end
-      S_K_SEGP: begin
-        if (item_ready) begin
-          leaf_q[N_LB+:5] <= lblock_new_q;
-        end
-      end
-      S_P_FLWAIT: begin
-        raw_index_q <= 3'd0;
-      end
-      S_P_EPH: begin
-        if (raw_ready) begin
-          raw_index_q <= raw_index_q + 1'b1;
-        end
-      end
-      S_D_WAIT: begin
-        leaf_q <= node_rdata;
-        ent_q  <= ent_rdata;
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  // a block adds to the packet only when its leaf lets it in by this layer
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fetch_pipe_q <= 2'b00;
-      fetch_np_q   <= 2'b00;
-    end else begin
-      fetch_pipe_q <= {fetch_pipe_q[0], (state_q == S_P_FETCH) & rec_valid};
-      fetch_np_q   <= {fetch_np_q[0], rec_cur_pass != rec_prev_pass};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (state_q == S_P_INIT) begin
-      any_np_q <= 1'b0;
-    end else if (fetch_pipe_q[1] && fetch_np_q[1] &&
-                 {1'b0, node_rdata[N_IV+:4]} <= {2'b0, layer_q}) begin
-      any_np_q <= 1'b1;
-    end
-  end
-
-  // geometry table select
-  always @(*) begin
-    geom_start = (state_q == S_GEOM);
-    case (state_q)
-      S_P_INIT: geom_sel = (res_q == 3'd0) ? 4'd0 : {res_q, 1'b0} + {1'b0, res_q} - 4'd2;
-      S_P_INIT2: geom_sel = {res_q, 1'b0} + {1'b0, res_q} + 4'd1;
-      S_PRE, S_P_FETCH, S_P_FWAIT: geom_sel = locate_sel;
-      default: geom_sel = sb_q;
-    endcase
-  end
-
-  // record reader jobs
-  always @(*) begin
-    rec_start = 1'b0;
-    rec_packet_mode = 1'b0;
-    rec_k_first = {K_W{1'b0}};
-    rec_k_count = {1'b0, tile_msg[IJ2_TMSG_NBLK_LSB+:K_W]};
-    if (state_q == S_GEOM_WAIT && geom_done && !geom_busy) begin
-      rec_start = 1'b1;
-    end
-    if (state_q == S_P_INIT3 && !closed_q) begin
-      rec_start = 1'b1;
-      rec_packet_mode = 1'b1;
-      rec_k_first = kbase_q;
-      rec_k_count = {1'b0, kend_q} - {1'b0, kbase_q};
-    end
-  end
+  ij2_t2_regs u_regs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_in(cfg_in),
+      .cfg_tile(cfg_tile),
+      .closed_q(closed_q),
+      .ent_np(ent_np),
+      .ent_rdata(ent_rdata),
+      .geom_base(geom_base),
+      .geom_busy(geom_busy),
+      .geom_done(geom_done),
+      .geom_nbx(geom_nbx),
+      .geom_nby(geom_nby),
+      .geom_root(geom_root),
+      .item_ready(item_ready),
+      .kbase_q(kbase_q),
+      .kend_q(kend_q),
+      .layer_q(layer_q),
+      .len_bits(len_bits),
+      .locate_sel(locate_sel),
+      .node_rdata(node_rdata),
+      .np_log2(np_log2),
+      .raw_ready(raw_ready),
+      .rec_cur_pass(rec_cur_pass),
+      .rec_err(rec_err),
+      .rec_prev_pass(rec_prev_pass),
+      .rec_valid(rec_valid),
+      .res_q(res_q),
+      .sb_q(sb_q),
+      .seg_max_bits(seg_max_bits),
+      .state_q(state_q),
+      .tile_msg(tile_msg),
+      .walk_bits(walk_bits),
+      .walk_new_low(walk_new_low),
+      .walk_node(walk_node),
+      .cfg_glb(cfg_glb),
+      .any_err_q(any_err_q),
+      .any_np_q(any_np_q),
+      .empty_q(empty_q),
+      .ent_q(ent_q),
+      .eph_q(eph_q),
+      .fetch_pipe_q(fetch_pipe_q),
+      .geom_sel(geom_sel),
+      .geom_start(geom_start),
+      .grow_q(grow_q),
+      .layers_q(layers_q),
+      .lblock_new_q(lblock_new_q),
+      .leaf_q(leaf_q),
+      .levels_q(levels_q),
+      .lg_q(lg_q),
+      .nbx_q(nbx_q),
+      .nby_q(nby_q),
+      .node_q(node_q),
+      .np_q(np_q),
+      .prog_q(prog_q),
+      .raw_index_q(raw_index_q),
+      .rec_base_q(rec_base_q),
+      .rec_k_count(rec_k_count),
+      .rec_k_first(rec_k_first),
+      .rec_packet_mode(rec_packet_mode),
+      .rec_start(rec_start),
+      .root_q(root_q),
+      .sb_base_q(sb_base_q),
+      .sb_last_q(sb_last_q),
+      .seg_len_q(seg_len_q),
+      .sop_q(sop_q),
+      .termall_q(termall_q),
+      .tile_h_q(tile_h_q),
+      .tile_w_q(tile_w_q),
+      .walk_carry_q(walk_carry_q),
+      .walk_level_q(walk_level_q),
+      .walk_tree_q(walk_tree_q)
+  );
 
   // tag-tree build and node RAM ports
   ij2_t2_tree #(
@@ -1051,7 +934,7 @@ module ij2_t2 (
     geom_orient
   };
 
-  // A damaged word of the locate or event queue only changes an event, which is logged as read.
+  // A damaged word of the event queue only changes an event, which is logged as read.
   wire unused_queue_unc = &{1'b0, event_queue_unc};
 
 endmodule

@@ -76,15 +76,13 @@ module ij2_t2_hdr (
   wire bit_step;
 
   // hold readies low in reset
-  reg live_q;
+  wire live_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
+  ij2_live u_live (
+      .clk(clk),
+      .rst_n(rst_n),
+      .live(live_q)
+  );
 
   wire item_fifo_ready;
 

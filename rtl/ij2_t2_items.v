@@ -219,15 +219,13 @@ module ij2_t2_items #(
   end
 
   // hold readies low in reset
-  reg live_q;
+  wire live_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
+  ij2_live u_live (
+      .clk(clk),
+      .rst_n(rst_n),
+      .live(live_q)
+  );
 
   // tokens from the header writer or the sequencer
   assign tk_in_valid = hdr_tok_valid | fsm_tok_valid;

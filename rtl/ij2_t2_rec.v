@@ -103,15 +103,13 @@ module ij2_t2_rec (
       issue_beats_q;
 
   // hold readies low in reset
-  reg live_q;
+  wire live_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
+  ij2_live u_live (
+      .clk(clk),
+      .rst_n(rst_n),
+      .live(live_q)
+  );
 
   assign tag_in_ready = live_q & (tag_count != TAG_DEPTH[$clog2(TAG_DEPTH):0]);
   assign mem_ar_valid = issue_busy_q & issue_addr_ok_q & tag_in_ready;

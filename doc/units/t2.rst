@@ -12,7 +12,9 @@ The unit is split into these modules:
 =============== =====================================================================
 module          contents
 =============== =====================================================================
-ij2_t2          tile settings, block coding registers, RAMs, memory port sharing
+ij2_t2          RAMs, memory port sharing, tile faults and the connections between the modules
+ij2_t2_regs     tile settings, subband geometry select, record reader jobs and the block coding
+                registers
 ij2_t2_seq      sequencer: voted state, packet position, flags and packet bounds
 ij2_t2_tree     tag-tree build, and the node and packet buffer RAM ports by state
 ij2_t2_items    header items, marker bytes, tokens and the token queue

@@ -697,7 +697,7 @@ module tb_t2;
 
         padded_size = expected_size;
         if (mid_run == "") begin
-          automatic int lost_before = int'(dut.u_event.ev_lost_q);
+          automatic int lost_before = int'(dut.u_event.u_queue.ev_lost_q);
           // emit mode, then sizing mode
           arm_fault(1'b1);
           arm_corner(case_index, 1'b1);
@@ -705,9 +705,9 @@ module tb_t2;
                    1 : 0);
           check_flip(case_index);
           if (evfull_case) begin
-            check(int'(dut.u_event.ev_lost_q) - lost_before == 2, $sformatf(
+            check(int'(dut.u_event.u_queue.ev_lost_q) - lost_before == 2, $sformatf(
                   "case %0d: %0d events lost to the full queue, expected 2", case_index,
-                  int'(dut.u_event.ev_lost_q) - lost_before));
+                  int'(dut.u_event.u_queue.ev_lost_q) - lost_before));
             ev_ready <= 1'b1;
           end
           u_mem.clear_errors();
