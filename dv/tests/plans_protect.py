@@ -5,6 +5,7 @@ import re
 from dataclasses import dataclass
 
 import plans_rate
+import plans_recovery
 
 # COR_COUNT sources
 COR_FRONT = 0
@@ -18,12 +19,17 @@ SEG_UNC = 0x0D
 REC_UNC = 0x19
 ROB_UNC = 0x1A
 PCRD_MERR = 0x1C
+T2_MERR = 0x20
 T2_UNC = 0x22
 CRC_MISMATCH = 0x24
+CW_RERR = 0x25
+REENCODE_FAIL = 0x28
 TP_WERR = 0x26
 REBUILD = 0x29
 CS_CRC_UNC = 0x2A
 REPLAY_UNC = 0x2B
+CS_VOTE_UNC = 0x2C
+REALLOC_SKIP = 0x2D
 
 ID_CS = 13
 TP_OFF = 0x10_0000
@@ -70,12 +76,15 @@ STORES = [
     Store('prefix_crc', 'u_cs.*u_crc_ram', COR_BACK, CS_CRC_UNC, 'same', frame='layers'),
     Store('replay', 'u_cs.u_writer.u_replay_ram', COR_BACK, REPLAY_UNC, 'same', frame='burst_error',
           block_fields=False, codes=(TP_WERR, REBUILD)),
-    Store('t2_token_queue', 'u_t2.u_items.u_tok_fifo', COR_BACK, T2_UNC, 'closed', detail=3,
+    # The first token word written is the tile's TILE_START, which is built again
+    Store('t2_token_queue', 'u_t2.u_items.u_tok_fifo', COR_BACK, T2_UNC, 'same', detail=5,
           block_fields=False),
     Store('t2_item_queue', 'u_t2.u_hdr.u_item_fifo', COR_BACK, T2_UNC, 'closed', detail=3,
           block_fields=False),
     Store('cs_write_queue', 'u_cs.u_writer.u_write_fifo', COR_BACK, REPLAY_UNC, 'same', detail=1,
           block_fields=False, codes=(REBUILD,)),
+    # The first word read is a codeword beat, which then counts as a read error of its block
+    Store('cs_read_queue', 'u_cs.u_reader.u_read_fifo', COR_BACK, CW_RERR, 'same'),
 ]
 
 
@@ -126,6 +135,12 @@ PIX_QUEUES = [('pix_beats_lo', 'u_pix.u_wr.g_band[0].u_beats_lo.store_q', False)
               ('pix_beats_hi', 'u_pix.u_wr.g_band[0].u_beats_hi.store_q', True)]
 GROUP_LINES = 8
 PIX_WAIT = 20_000
+
+# Queue words of tier-2 and the codestream unit that only fill after a fault, flipped while the
+# fault is handled
+QUEUE_WAIT = 3_000_000
+FAILING_BLOCK = plans_recovery.BLOCK
+TWO_TILES = (300, 40)
 
 # Codeword bytes changed after the engine's CRC, as block, byte and bit; the first is the case of
 # the acceptance run datapath_000
@@ -382,7 +397,127 @@ def plans(top):
         plan.add('end')
         return plan
 
+    def fields_of(settings, image, k):
+        res, subband, _ = plans_recovery.block_fields(settings, image, k)
+        return res, subband
+
+    def expect_events(plan, wanted):
+        """The events of the listed codes, as (code, band, tile, res, sb, block, detail) with -1
+        for a field that is not compared, must be exactly the wanted ones."""
+        codes = sorted({entry[0] for entry in wanted})
+
+        def check(work, text):
+            seen = []
+            for code in codes:
+                seen += [(code, e['band'], e['tile'], e['res'], e['sb'], e['block'], e['detail'])
+                         for e in logged(text, code)]
+            problems = []
+            left = list(seen)
+            for entry in wanted:
+                match = next((event for event in left
+                              if all(w < 0 or w == v for w, v in zip(entry, event))), None)
+                if match is None:
+                    problems.append(f'no event matches {entry}')
+                else:
+                    left.remove(match)
+            if left:
+                problems.append(f'events not expected: {left}')
+            return problems
+        plan.checks.append(check)
+
+    def plan_locate_queue(work):
+        """A record read of one block fails in tier-2's pre-pass, and its word in the locate queue
+        is broken. The block gets zero passes as for any lost record read, and its T2_MERR is
+        followed by T2_UNC with detail 4."""
+        plan, settings = start('protect_unc_t2_locate_queue', False, 221, 'plain')
+        _, image = top.case_image('texture', WIDTH, HEIGHT, 6)
+        low, high = plans_recovery.Areas(top.SLOT_BASE, 0).record(
+            FAILING_BLOCK, plans_recovery.RECORD_ALLOCATION, plans_recovery.RECORD_ALLOCATION + 15)
+        plan.add(f'mem_error read {low:08x} {high:08x} slverr {plans_recovery.ID_T2}')
+        lost = top.Settings(WIDTH, HEIGHT, zero_blocks=((0, FAILING_BLOCK),))
+        plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=lost)
+        plan.add(f'upset_at u_t2.u_locate.u_fail_fifo 2 {QUEUE_WAIT}')
+        run_out(plan)
+        plan.add(f'expect_codes {T2_MERR:02x} {T2_UNC:02x}')
+        plan.add(f'expect_faults {T2_UNC:02x}')
+        plan.add('expect_mem_errors 1')
+        expect_events(plan, [(T2_MERR, 0, 0, -1, -1, -1, 0), (T2_UNC, 0, 0, 0, 0, 0, 4)])
+        plan.add('end')
+        return plan
+
+    def start_with(name, seed, settings):
+        plan = top.Plan(name, 'top', False)
+        plan.add(f'seed {seed}')
+        plan.add('sink 30')
+        plan.program_memory()
+        plan.program(settings)
+        return plan
+
+    def budgeted(width, height, **options):
+        return plans_rate.rated_settings(width, height, wavelet='97', layers=2, rates=(160, 480),
+                                         **options)
+
+    def failing_reads(plan):
+        low, high = plans_recovery.Areas(top.SLOT_BASE, 0).codeword(FAILING_BLOCK)
+        plan.add(f'mem_error read {low:08x} {high:08x} slverr {ID_CS}')
+
+    def expect_second_failure(plan, settings, image, event):
+        """Two read errors and the second failure of the block, then the event of the queue."""
+        res, subband = fields_of(settings, image, FAILING_BLOCK)
+        plan.add(f'expect_codes {CW_RERR:02x} {REENCODE_FAIL:02x} {event[0]:02x}')
+        plan.add(f'expect_faults {event[0]:02x}')
+        expect_events(plan, [(CW_RERR, 0, 0, res, subband, FAILING_BLOCK, -1)] * 2 +
+                      [(REENCODE_FAIL, 0, 0, res, subband, FAILING_BLOCK, -1), event])
+
+    def plan_zero_list(work):
+        """A budgeted block fails twice, and its zero-pass list entry is broken. No reallocation is
+        requested, and the tile is emitted again from its first allocation with the block empty."""
+        settings = budgeted(WIDTH, HEIGHT)
+        plan = start_with('protect_unc_cs_zero_list', 223, settings)
+        _, image = top.case_image('texture', WIDTH, HEIGHT, 15)
+        failing_reads(plan)
+
+        class FirstAllocation(type(settings)):
+            def reference(self, image, seen):
+                config = settings.model_config()
+                allocation = [list(layers) for layers in ij2model.encode(image, config).tiles[0].allocation]
+                allocation[FAILING_BLOCK] = [0] * len(allocation[FAILING_BLOCK])
+                config.zero_blocks = {(0, FAILING_BLOCK)}
+                config.allocation_of = lambda index, tile: allocation
+                return ij2model.encode(image, config).codestream
+
+        expected = copy.copy(settings)
+        expected.__class__ = FirstAllocation
+        expected.zero_blocks = ((0, FAILING_BLOCK),)
+        plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=expected)
+        plan.add(f'upset_at u_cs.u_rebuild.u_list_fifo 2 {QUEUE_WAIT}')
+        run_out(plan)
+        expect_second_failure(plan, settings, image, (REALLOC_SKIP, 0, 0, 0, 0, 0, 2))
+        plan.add('end')
+        return plan
+
+    def plan_park_queue(work):
+        """A budgeted block of tile 0 fails twice, so the tile is allocated again while the emit
+        message of tile 1 is parked, and one copy of the parked message is broken. The other copy
+        is used, so the output is the model's with the block at zero passes."""
+        width, height = TWO_TILES
+        settings = budgeted(width, height)
+        plan = start_with('protect_unc_cs_park_queue', 225, settings)
+        _, image = top.case_image('texture', width, height, 15)
+        failing_reads(plan)
+        lost = budgeted(width, height, zero_blocks=((0, FAILING_BLOCK),))
+        plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=lost)
+        plan.add(f'upset_at u_cs.u_rebuild.u_park.g_copy[0] 2 {QUEUE_WAIT}')
+        run_out(plan)
+        expect_second_failure(plan, settings, image, (CS_VOTE_UNC, 0, 1, 0, 0, 0, 4))
+        plan.max_cycles = 4 * RUN_LIMIT
+        plan.add('end')
+        return plan
+
     entries = []
+    entries.append(('protect_unc_t2_locate_queue', 'top', False, plan_locate_queue))
+    entries.append(('protect_unc_cs_zero_list', 'top', False, plan_zero_list))
+    entries.append(('protect_unc_cs_park_queue', 'top', False, plan_park_queue))
     for name, target, whole_row in PIX_QUEUES:
         entries.append((f'protect_unc_{name}', 'top', False,
                         lambda work, name=name, target=target, whole_row=whole_row:
