@@ -11,5 +11,8 @@ rtl/ij2_cs_reenc.v
 rtl/ij2_cs_park.v
 rtl/ij2_cs_rebuild.v
 rtl/ij2_cs_event.v
+rtl/ij2_cs_feed.v
+rtl/ij2_cs_tile.v
+rtl/ij2_cs_back.v
 rtl/ij2_cs_seq.v
 rtl/ij2_cs.v

@@ -32,10 +32,10 @@ module ij2_cs (
     input wire m_cs_tready,
 
     // slots, frames and re-encoding
-    output reg cs_slot_free,
-    output reg cs_eoc_valid,
-    output reg [IJ2_BAND_W-1:0] cs_eoc_band,
-    output reg cs_eoc_bank,
+    output wire cs_slot_free,
+    output wire cs_eoc_valid,
+    output wire [IJ2_BAND_W-1:0] cs_eoc_band,
+    output wire cs_eoc_bank,
     output wire cs_reenc_valid,
     input wire cs_reenc_ready,
     output wire [IJ2_DESC_W-1:0] cs_reenc_data,
@@ -102,26 +102,21 @@ module ij2_cs (
   // tile
   wire [IJ2_TMSG_W-1:0] tile_q;
   wire [IJ2_CFG_W-1:0] cfg_tile;
-  reg [IJ2_ADDR_W-1:0] slot_addr_q;
-  reg [IJ2_ADDR_W-1:0] tp_base_q;
-  reg [IJ2_ADDR_W-1:0] cw_base_q;
+  wire [IJ2_ADDR_W-1:0] slot_addr_q;
+  wire [IJ2_ADDR_W-1:0] tp_base_q;
+  wire [IJ2_ADDR_W-1:0] cw_base_q;
   wire first_tile_q;
   wire last_tile_q;
-  reg [6:0] index_q;
-  reg [31:0] staged_q;
-  reg [31:0] sot_off_q;
-  reg [31:0] psot_q;
+  wire [IJ2_CS_INDEX_W-1:0] index_q;
+  wire [IJ2_CS_OFF_W-1:0] staged_q;
   wire readback_start;
   wire readback_bad;
-  reg tp_sized_q;
-  reg [31:0] tp_size_q;
   wire com_more;
-  wire [31:0] seg_left;
+  wire [IJ2_CS_OFF_W-1:0] seg_left;
   wire seg_some;
   wire seg_eight;
   wire seg_last;
-  wire [3:0] pad_last;
-  wire [15:0] com_lcom;
+  wire [IJ2_CS_LCOM_W-1:0] com_lcom;
 
   // spare-area rebuild
   wire spare_q;
@@ -185,19 +180,19 @@ module ij2_cs (
   wire rewind_ready;
 
   // byte packer
-  wire [4:0] pack_fill_q;
-  reg pack_push;
-  reg [127:0] pack_data;
-  reg [4:0] pack_count;
+  wire [IJ2_CS_PACK_COUNT_W-1:0] pack_fill_q;
+  wire pack_push;
+  wire [IJ2_CS_PACK_W-1:0] pack_data;
+  wire [IJ2_CS_PACK_COUNT_W-1:0] pack_count;
   wire pack_ready;
-  reg pack_flush;
+  wire pack_flush;
   wire wq_in_valid;
   wire wq_in_ready;
   wire [IJ2_DATA_W+IJ2_STRB_W-1:0] wq_in_data;
   wire [$clog2(IJ2_CS_QUEUE_DEPTH):0] wq_count;
 
   // write side
-  reg wr_flush_q;
+  wire wr_flush_q;
   wire wr_in_burst;
   wire wr_aw_pending;
   wire [IJ2_CS_OUT_W-1:0] wr_out;
@@ -208,142 +203,113 @@ module ij2_cs (
   wire patch_retry;
 
   // Psot patch
-  wire [IJ2_ADDR_W-1:0] patch_pos;
-  wire [255:0] patch_data;
-  wire [31:0] patch_strb;
+  wire [IJ2_ADDR_W-1:0] patch_addr;
+  wire [IJ2_CS_PATCH_W-1:0] patch_data;
+  wire [IJ2_CS_PATCH_STRB_W-1:0] patch_strb;
 
   // reads
-  wire rd_start;
-  reg [IJ2_ADDR_W-1:0] rd_start_addr;
-  reg [27:0] rd_start_beats;
-  wire [27:0] rd_body_beats;
-  wire [27:0] rd_staged_beats;
-  reg [IJ2_ADDR_W-1:0] desc_base_q;
+  wire [IJ2_CS_BEAT_W-1:0] rd_body_beats;
+  wire reader_queue_cor;
   wire rd_idle;
   wire rd_drained;
   wire rq_out_valid;
-  reg rq_out_ready;
+  wire rq_out_ready;
   wire [IJ2_DATA_W:0] rq_out_data;
 
   // headers and tokens
-  wire [IJ2_ADDR_W-1:0] slot_addr;
-  wire [6:0] main_len;
-  wire [7:0] main_byte;
-  reg [7:0] sot_byte;
+  wire [IJ2_CS_INDEX_W-1:0] main_len;
   wire [IJ2_TK_TYPE_W-1:0] tk_type;
   wire [IJ2_TK_PAYLOAD_W-1:0] tk_payload;
   wire tk_take;
-  reg live_q;
 
   assign cfg_tile = cfg_frame[tile_q[IJ2_TMSG_BANK_LSB]*IJ2_CFG_W+:IJ2_CFG_W];
   assign budgeted = (cfg_tile[IJ2_CFG_RATE_LSB+:IJ2_CFG_RATE_W] != {IJ2_CFG_RATE_W{1'b0}});
   assign tk_type = t2_tk_data[IJ2_TK_PAYLOAD_W+:IJ2_TK_TYPE_W];
   assign tk_payload = t2_tk_data[IJ2_TK_PAYLOAD_W-1:0];
-
-  ij2_cs_hdr #(
-      .CFG_W  (IJ2_CFG_W),
-      .INDEX_W(IJ2_CS_INDEX_W)
-  ) u_main_hdr (
-      .cfg(cfg_tile),
-      .index(index_q),
-      .length(main_len),
-      .data(main_byte)
-  );
-
-  // SOT and SOD
-  always @(*) begin
-    case (index_q[3:0])
-      4'd0: sot_byte = 8'hFF;
-      4'd1: sot_byte = 8'h90;
-      4'd3: sot_byte = 8'h0A;
-      4'd4: sot_byte = {4'd0, tile_q[IJ2_TMSG_TILE_LSB+8+:4]};
-      4'd5: sot_byte = tile_q[IJ2_TMSG_TILE_LSB+:8];
-      4'd11: sot_byte = 8'h01;
-      4'd12: sot_byte = 8'hFF;
-      4'd13: sot_byte = 8'h93;
-      default: sot_byte = 8'h00;
-    endcase
-  end
-
-  // Hold the token ready low in reset from a flop, not from the reset net, so the reset
-  // reaches only asynchronous pins.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
-
-  // tokens are taken only in the token state
-  assign tk_take = live_q && ((state_q == S_IDLE && t2_tk_valid && tk_type == IJ2_TK_TILE_START) ||
-      (state_q == S_TOK && t2_tk_valid && (tk_type == IJ2_TK_TILE_END ||
-      tk_type == IJ2_TK_BODY || ((tk_type == IJ2_TK_HDR || tk_type == IJ2_TK_PKT_START) &&
-      pack_ready))));
   assign t2_tk_ready = tk_take;
 
-  // packer input by state
-  always @(*) begin
-    pack_push = 1'b0;
-    pack_data = 128'd0;
-    pack_count = 5'd0;
-    pack_flush = 1'b0;
-    rq_out_ready = 1'b0;
-    case (state_q)
-      S_MAIN: begin
-        pack_push = pack_ready;
-        pack_data[7:0] = main_byte;
-        pack_count = 5'd1;
-      end
-      S_SOT, S_SOD: begin
-        pack_push = pack_ready;
-        pack_data[7:0] = sot_byte;
-        pack_count = 5'd1;
-      end
-      S_COM: begin
-        pack_push = pack_ready;
-        pack_data[47:0] = {16'd0, com_lcom[7:0], com_lcom[15:8], 8'h64, 8'hFF};
-        pack_count = 5'd6;
-      end
-      S_COM_ZERO: begin
-        pack_push  = pack_ready && seg_some;
-        pack_count = seg_eight ? 5'd8 : {1'b0, seg_left[3:0]};
-      end
-      S_TOK: begin
-        pack_push = t2_tk_valid && tk_type == IJ2_TK_HDR && pack_ready;
-        pack_data[63:0] = tk_payload[63:0];
-        pack_count = {1'b0, tk_payload[IJ2_TK_HDR_BYTES_LSB+:4]};
-      end
-      S_BODY: begin
-        pack_push = piece_valid_q && pack_ready;
-        pack_data = {64'd0, piece_data_q};
-        pack_count = {1'b0, piece_count_q};
-        rq_out_ready = piece_load && body_pop;
-      end
-      S_EOC: begin
-        pack_push = pack_ready;
-        pack_data[7:0] = index_q[0] ? 8'hD9 : 8'hFF;
-        pack_count = 5'd1;
-      end
-      S_FLUSH: begin
-        pack_flush = 1'b1;
-      end
-      S_OUT: begin
-        rq_out_ready = out_pop;
-      end
-      S_RB_DRAIN, S_DESC_WAIT: begin
-        rq_out_ready = rq_out_valid;
-      end
-      default: begin
-      end
-    endcase
-  end
+  // header, marker, padding, token and body bytes into the packer
+  ij2_cs_feed u_feed (
+      .state_q(state_q),
+      .cfg_tile(cfg_tile),
+      .tile_q(tile_q),
+      .index_q(index_q),
+      .main_len(main_len),
+      .t2_tk_valid(t2_tk_valid),
+      .tk_type(tk_type),
+      .tk_payload(tk_payload),
+      .com_lcom(com_lcom),
+      .seg_some(seg_some),
+      .seg_eight(seg_eight),
+      .seg_left(seg_left),
+      .piece_valid_q(piece_valid_q),
+      .piece_data_q(piece_data_q),
+      .piece_count_q(piece_count_q),
+      .piece_load(piece_load),
+      .body_pop(body_pop),
+      .pack_ready(pack_ready),
+      .pack_push(pack_push),
+      .pack_data(pack_data),
+      .pack_count(pack_count),
+      .pack_flush(pack_flush),
+      .out_pop(out_pop),
+      .rq_out_valid(rq_out_valid),
+      .rq_out_ready(rq_out_ready)
+  );
 
-  // Psot bytes at SOT + 6, big-endian
-  assign patch_pos = sot_off_q + 32'd6;
-  assign patch_data = {224'd0, psot_q[7:0], psot_q[15:8], psot_q[23:16], psot_q[31:24]} <<
-      {patch_pos[3:0], 3'd0};
-  assign patch_strb = 32'h0000_000F << patch_pos[3:0];
+  // tile registers, padding, Psot bytes, slot free and EOC
+  ij2_cs_tile u_tile (
+      .clk(clk),
+      .rst_n(rst_n),
+      .state_q(state_q),
+      .state_d(state_d),
+      .cfg_glb(cfg_glb),
+      .cfg_tile(cfg_tile),
+      .t2_tk_valid(t2_tk_valid),
+      .tk_type(tk_type),
+      .tk_payload(tk_payload),
+      .pack_ready(pack_ready),
+      .tk_take(tk_take),
+      .tile_q(tile_q),
+      .body_k_q(body_k_q),
+      .tile_cor(tile_cor),
+      .tile_unc(tile_unc),
+      .block_cor(block_cor),
+      .block_unc(block_unc),
+      .main_len(main_len),
+      .pack_push(pack_push),
+      .pack_count(pack_count),
+      .pack_fill_q(pack_fill_q),
+      .wq_in_valid(wq_in_valid),
+      .wq_in_ready(wq_in_ready),
+      .rewind_ready(rewind_ready),
+      .rewind_off(rewind_off),
+      .cs_reenc_ready(cs_reenc_ready),
+      .rd_drained(rd_drained),
+      .rq_out_valid(rq_out_valid),
+      .tp_area(tp_area),
+      .index_q(index_q),
+      .staged_q(staged_q),
+      .wr_flush_q(wr_flush_q),
+      .slot_addr_q(slot_addr_q),
+      .tp_base_q(tp_base_q),
+      .cw_base_q(cw_base_q),
+      .patch_addr(patch_addr),
+      .patch_data(patch_data),
+      .patch_strb(patch_strb),
+      .first_tile_q(first_tile_q),
+      .last_tile_q(last_tile_q),
+      .com_more(com_more),
+      .seg_left(seg_left),
+      .seg_some(seg_some),
+      .seg_eight(seg_eight),
+      .seg_last(seg_last),
+      .com_lcom(com_lcom),
+      .cs_slot_free(cs_slot_free),
+      .cs_eoc_valid(cs_eoc_valid),
+      .cs_eoc_band(cs_eoc_band),
+      .cs_eoc_bank(cs_eoc_bank)
+  );
 
   wire writer_queue_cor;
   wire writer_queue_unc;
@@ -370,7 +336,7 @@ module ij2_cs (
       .patch(state_q == S_PATCH),
       .patch_wait(state_q == S_PATCH_WAIT),
       .patch_clear(state_q == S_DRAIN),
-      .patch_addr(tp_base_q + {patch_pos[31:4], 4'd0}),
+      .patch_addr(patch_addr),
       .patch_data(patch_data),
       .patch_strb(patch_strb),
       .patch_done(patch_done),
@@ -399,59 +365,40 @@ module ij2_cs (
       .queue_unc(writer_queue_unc)
   );
 
-  // reads: codeword pieces, the descriptor, then the staged tile-part
-  assign readback_start = (state_q == S_PATCH_WAIT) && (wr_out == 6'd0) &&
-      !(patch_err && !(patch_retry && spare_q));
-  assign rd_staged_beats = staged_q[31:4] + {27'd0, staged_q[3:0] != 4'd0};
-  assign rd_start = (state_q == S_BODY_ADDR) || (state_q == S_RB_AGAIN) || readback_start ||
-      (state_q == S_DESC1);
-
-  always @(*) begin
-    if (state_q == S_BODY_ADDR) begin
-      rd_start_addr  = {body_src_q[31:4], 4'd0};
-      rd_start_beats = rd_body_beats;
-    end else if (state_q == S_RB_AGAIN) begin
-      rd_start_addr  = tp_base_q + {out_beat, 4'd0};
-      rd_start_beats = rd_staged_beats - out_beat;
-    end else if (state_q == S_DESC1) begin
-      rd_start_addr = desc_base_q + {{(IJ2_ADDR_W - K_W - IJ2_REC_BYTES_LOG2) {1'b0}}, body_k_q,
-          IJ2_REC_DESC_OFF[IJ2_REC_BYTES_LOG2-1:0]};
-      rd_start_beats = 28'd1;
-    end else begin
-      rd_start_addr  = tp_base_q;
-      rd_start_beats = rd_staged_beats;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (state_q == S_DESC0) begin
-      desc_base_q <= slot_addr_q + cfg_glb[IJ2_GLB_REC_OFF_LSB+:32];
-    end
-  end
-
-  wire reader_queue_cor;
-  wire reader_queue_unc;
-
-  ij2_cs_rd #(
-      .ADDR_W(IJ2_ADDR_W),
-      .DATA_W(IJ2_DATA_W),
-      .LEN_W (IJ2_LEN_W),
-      .BEAT_W(IJ2_CS_BEAT_W)
-  ) u_reader (
+  // codeword, descriptor and read-back reads, and the output
+  ij2_cs_back u_back (
       .clk(clk),
       .rst_n(rst_n),
-      .start(rd_start),
-      .start_addr(rd_start_addr),
-      .start_beats(rd_start_beats),
-      .stop(state_q == S_RB_DRAIN),
-      .finish(state_q == S_BODY_CHECK || state_q == S_DONE ||
-              (state_q == S_DESC_WAIT && rq_out_valid)),
-      .idle(rd_idle),
-      .drained(rd_drained),
-      .beat_valid(rq_out_valid),
-      .beat_ready(rq_out_ready),
-      .beat_data(rq_out_data[IJ2_DATA_W-1:0]),
-      .beat_err(rq_out_data[IJ2_DATA_W]),
+      .state_q(state_q),
+      .state_d(state_d),
+      .cfg_glb(cfg_glb),
+      .tile_q(tile_q),
+      .slot_addr_q(slot_addr_q),
+      .tp_base_q(tp_base_q),
+      .staged_q(staged_q),
+      .body_src_q(body_src_q),
+      .rd_body_beats(rd_body_beats),
+      .body_k_q(body_k_q),
+      .spare_q(spare_q),
+      .resume_q(resume_q),
+      .wr_out(wr_out),
+      .patch_err(patch_err),
+      .patch_retry(patch_retry),
+      .rd_idle(rd_idle),
+      .rd_drained(rd_drained),
+      .rq_out_valid(rq_out_valid),
+      .rq_out_ready(rq_out_ready),
+      .rq_out_data(rq_out_data),
+      .readback_start(readback_start),
+      .out_pop(out_pop),
+      .out_step(out_step),
+      .out_last(out_last),
+      .readback_bad(readback_bad),
+      .sent_bad(sent_bad),
+      .rb_retried(rb_retried),
+      .out_beat(out_beat),
+      .rebuild_log(rebuild_log),
+      .prefix_match(prefix_match),
       .mem_ar_valid(mem_ar_valid),
       .mem_ar_ready(mem_ar_ready),
       .mem_ar_addr(mem_ar_addr),
@@ -460,105 +407,13 @@ module ij2_cs (
       .mem_r_data(mem_r_data),
       .mem_r_last(mem_r_last),
       .mem_r_err(mem_r_err),
-      .queue_cor(reader_queue_cor),
-      .queue_unc(reader_queue_unc)
-  );
-
-  ij2_cs_out #(
-      .DATA_W(IJ2_DATA_W),
-      .OFF_W (IJ2_CS_OFF_W),
-      .BEAT_W(IJ2_CS_BEAT_W)
-  ) u_out (
-      .clk(clk),
-      .rst_n(rst_n),
-      .fresh(state_q == S_SETUP0 && !spare_q),
-      .start(readback_start),
-      .load(state_q == S_PATCH_WAIT && state_d == S_OUT),
-      .active(state_q == S_OUT),
-      .again(state_q == S_RB_AGAIN),
-      .staged(staged_q),
-      .spare(spare_q),
-      .resume(resume_q),
-      .band(tile_q[IJ2_TMSG_BAND_LSB+:2]),
-      .beat_valid(rq_out_valid),
-      .beat_data(rq_out_data[IJ2_DATA_W-1:0]),
-      .beat_err(rq_out_data[IJ2_DATA_W]),
-      .beat_pop(out_pop),
       .m_cs_tdata(m_cs_tdata),
       .m_cs_tkeep(m_cs_tkeep),
       .m_cs_tlast(m_cs_tlast),
       .m_cs_tdest(m_cs_tdest),
       .m_cs_tvalid(m_cs_tvalid),
       .m_cs_tready(m_cs_tready),
-      .out_step(out_step),
-      .out_last(out_last),
-      .readback_bad(readback_bad),
-      .sent_bad(sent_bad),
-      .rb_retried(rb_retried),
-      .sent_beats(out_beat),
-      .rebuild_log(rebuild_log),
-      .prefix_match(prefix_match)
-  );
-
-  ij2_cs_pad #(
-      .DIM_W (IJ2_CFG_DIM_W),
-      .TILE_W(IJ2_TILE_W),
-      .RATE_W(IJ2_CFG_RATE_W),
-      .OFF_W (IJ2_CS_OFF_W)
-  ) u_pad (
-      .clk(clk),
-      .setup0(state_q == S_SETUP0),
-      .setup1(state_q == S_SETUP1),
-      .setup2(state_q == S_SETUP2),
-      .setup3(state_q == S_SETUP3),
-      .setup4(state_q == S_SETUP4),
-      .com_push(state_q == S_COM && pack_push),
-      .zero_push(state_q == S_COM_ZERO && pack_push),
-      .tile(tile_q[IJ2_TMSG_TILE_LSB+:IJ2_TILE_W]),
-      .image_w(cfg_tile[IJ2_CFG_WIDTH_LSB+:IJ2_CFG_DIM_W]),
-      .image_h(cfg_tile[IJ2_CFG_HEIGHT_LSB+:IJ2_CFG_DIM_W]),
-      .tile_code(cfg_tile[IJ2_CFG_TILE_LSB+:2]),
-      .pad_on(cfg_tile[IJ2_CFG_PAD_LSB] && tp_sized_q),
-      .last_rate(cfg_tile[IJ2_CFG_RATE_LSB+IJ2_CFG_RATE_W*pad_last[2:0]+:IJ2_CFG_RATE_W]),
-      .tp_size(tp_size_q),
-      .first_tile(first_tile_q),
-      .last_tile(last_tile_q),
-      .com_more(com_more),
-      .seg_left(seg_left),
-      .seg_some(seg_some),
-      .seg_eight(seg_eight),
-      .seg_last(seg_last),
-      .com_lcom(com_lcom)
-  );
-  assign pad_last = cfg_tile[IJ2_CFG_LAYERS_LSB+:4] - 4'd1;
-
-  // slot of the tile
-  assign slot_addr = cfg_glb[IJ2_GLB_SLOT_BASE_LSB+:32] +
-      ({24'd0, tile_q[IJ2_TMSG_SLOT_LSB+:8]} << cfg_glb[IJ2_GLB_SLOT_LOG2_LSB+:5]);
-
-  // voted tile message and block number
-  ij2_vote_word #(
-      .WIDTH(IJ2_TMSG_W)
-  ) u_tile_vote (
-      .clk(clk),
-      .rst_n(rst_n),
-      .we(state_q == S_IDLE && tk_take),
-      .d(tk_payload[IJ2_TMSG_W-1:0]),
-      .q(tile_q),
-      .err_cor(tile_cor),
-      .err_unc(tile_unc)
-  );
-
-  ij2_vote_word #(
-      .WIDTH(K_W)
-  ) u_block_vote (
-      .clk(clk),
-      .rst_n(rst_n),
-      .we(state_q == S_TOK && tk_take && tk_type == IJ2_TK_BODY),
-      .d(tk_payload[IJ2_TK_BODY_BLK_LSB+:K_W]),
-      .q(body_k_q),
-      .err_cor(block_cor),
-      .err_unc(block_unc)
+      .queue_cor(reader_queue_cor)
   );
 
   // tile-part sequencer
@@ -619,106 +474,6 @@ module ij2_cs (
       .rebuild_go_q(rebuild_go_q),
       .t2_tile_ready(t2_tile_ready)
   );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_flush_q <= 1'b0;
-      cs_slot_free <= 1'b0;
-      cs_eoc_valid <= 1'b0;
-      cs_eoc_band <= 2'd0;
-      cs_eoc_bank <= 1'b0;
-      index_q <= 7'd0;
-      staged_q <= 32'd0;
-    end else begin
-      cs_slot_free <= 1'b0;
-      cs_eoc_valid <= 1'b0;
-      if (pack_push) begin
-        staged_q <= staged_q + {27'd0, pack_count};
-      end
-      case (state_q)
-        S_IDLE: begin
-          if (tk_take) begin
-            staged_q <= 32'd0;
-            wr_flush_q <= 1'b0;
-          end
-        end
-        S_SETUP4: index_q <= 7'd0;
-        S_MAIN: begin
-          if (pack_push) begin
-            index_q <= (index_q + 7'd1 == main_len) ? 7'd0 : index_q + 7'd1;
-          end
-        end
-        S_SOT, S_SOD, S_EOC: begin
-          if (pack_push) begin
-            index_q <= index_q + 7'd1;
-          end
-        end
-        S_TOK: begin
-          if (tk_take && tk_type == IJ2_TK_PKT_START && tk_payload[PK_REWIND]) begin
-            wr_flush_q <= 1'b1;
-          end else if (tk_take && tk_type == IJ2_TK_TILE_END) begin
-            index_q <= 7'd0;
-          end
-        end
-        S_REENC_REQ: begin
-          if (cs_reenc_ready) begin
-            wr_flush_q <= 1'b1;
-          end
-        end
-        S_FLUSH: begin
-          if (pack_fill_q == 5'd0 || (wq_in_valid && wq_in_ready && pack_fill_q < 5'd16)) begin
-            wr_flush_q <= 1'b1;
-          end
-        end
-        S_REWIND: begin
-          if (rewind_ready) begin
-            wr_flush_q <= 1'b0;
-            staged_q <= rewind_off;
-          end
-        end
-        S_DRAIN: begin
-          if (state_d != S_DRAIN) begin
-            wr_flush_q <= 1'b0;
-          end
-        end
-        S_DONE: begin
-          if (rd_drained && !rq_out_valid) begin
-            cs_slot_free <= 1'b1;
-            cs_eoc_valid <= last_tile_q;
-            cs_eoc_band <= tile_q[IJ2_TMSG_BAND_LSB+:2];
-            cs_eoc_bank <= tile_q[IJ2_TMSG_BANK_LSB];
-          end
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
-
-  // tile registers
-  always @(posedge clk) begin
-    case (state_q)
-      S_IDLE: begin
-        tp_sized_q <= tk_payload[TS_SIZED];
-        tp_size_q <= tk_payload[TS_SIZE_LSB+:32];
-      end
-      S_SETUP0: begin
-        slot_addr_q <= slot_addr;
-      end
-      S_SETUP1: begin
-        tp_base_q <= tp_area;
-        cw_base_q <= slot_addr_q + cfg_glb[IJ2_GLB_CW_OFF_LSB+:32];
-        sot_off_q <= first_tile_q ? {25'd0, main_len} : 32'd0;
-      end
-      S_TOK: begin
-        if (tk_take && tk_type == IJ2_TK_TILE_END) begin
-          psot_q <= staged_q - sot_off_q;
-        end
-      end
-      default: begin
-      end
-    endcase
-  end
 
   // body copy and its CRC check
   ij2_cs_body u_body (
@@ -928,15 +683,9 @@ module ij2_cs (
       {(IJ2_COR_VOTE - IJ2_COR_T2 - 1) {1'b0}}, crc_ram_cor | replay_cor | queue_cor, {IJ2_COR_T2{1'b0}}};
 
   // Fields and status this unit leaves unused, gathered for the linter.
-  wire unused_inputs = &{
-    1'b0,
-    cfg_glb,
-    pad_last,
-    body_src_q[3:0],
-    seg_left[31:4]
-  };
+  wire unused_inputs = &{1'b0, body_src_q[3:0]};
 
   // An uncorrectable event queue word is logged as read.
-  wire unused_queue_unc = &{1'b0, event_queue_unc, reader_queue_unc};
+  wire unused_queue_unc = &{1'b0, event_queue_unc};
 
 endmodule

@@ -57,9 +57,6 @@ module ij2_cs_event (
   wire vote_unc_log;
   reg ev_in_valid;
   reg [IJ2_EV_W-1:0] ev_in_data;
-  wire ev_in_ready;
-  wire [$clog2(EV_DEPTH):0] ev_count;
-  reg [15:0] ev_lost_q;
 
   // A word without a majority is logged once, and the unit goes on with the first copy.
   always @(posedge clk or negedge rst_n) begin
@@ -142,41 +139,20 @@ module ij2_cs_event (
     end
   end
 
-  // queue error pulses
-  wire [0:0] fifo_cor;
-  wire [0:0] fifo_unc;
-
-  ij2_fifo #(
+  // queue of entries, and the count of those lost to a full queue
+  ij2_event_queue #(
       .WIDTH(IJ2_EV_W),
       .DEPTH(EV_DEPTH)
-  ) u_ev_fifo (
+  ) u_queue (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(ev_in_valid),
-      .in_ready(ev_in_ready),
       .in_data(ev_in_data),
-      .out_valid(ev_valid),
-      .out_ready(ev_ready),
-      .out_data(ev_data),
-      .count(ev_count),
-      .err_cor(fifo_cor[0]),
-      .err_unc(fifo_unc[0])
+      .ev_valid(ev_valid),
+      .ev_ready(ev_ready),
+      .ev_data(ev_data),
+      .queue_cor(queue_cor),
+      .queue_unc(queue_unc)
   );
-
-  // count events lost to a full queue
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ev_lost_q <= 16'd0;
-    end else if (ev_in_valid && !ev_in_ready && ev_lost_q != 16'hFFFF) begin
-      ev_lost_q <= ev_lost_q + 1'b1;
-    end
-  end
-
-  // Status this block leaves unused, gathered for the linter.
-  wire unused_status = &{1'b0, ev_count};
-
-  // queue errors to the unit
-  assign queue_cor = |fifo_cor;
-  assign queue_unc = |fifo_unc;
 
 endmodule

@@ -62,15 +62,13 @@ module ij2_cs_out #(
   wire skip_active;
 
   // Hold the output valid low in reset from a flop, not from the reset net.
-  reg live_q;
+  wire live_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
+  ij2_live u_live (
+      .clk(clk),
+      .rst_n(rst_n),
+      .live(live_q)
+  );
 
   // output beats, eight bytes at a time
   assign m_cs_tvalid = live_q && active && beat_valid && (out_left_q != {OFF_W{1'b0}}) &&

@@ -13,8 +13,11 @@ The unit is split into these modules:
 =============== ==================================================================================
 module          contents
 =============== ==================================================================================
-ij2_cs          tile registers, header and marker bytes, packer input, read addresses,
-                tile message and block number votes
+ij2_cs          token handshake and the connections between the modules below
+ij2_cs_tile     tile registers, tile message and block number votes, staged length, ``Psot``
+                bytes, slot free and EOC pulses
+ij2_cs_feed     main header, marker, COM, token and body bytes into the packer
+ij2_cs_back     codeword, descriptor and read-back read requests, and the output
 ij2_cs_seq      sequencer: voted state and next-state logic
 ij2_cs_body     body copy with its CRC check and the prefix CRC RAM
 ij2_cs_pack     byte packer, and the rewind to a packet or piece start
@@ -22,14 +25,16 @@ ij2_cs_reenc    descriptor read, re-encode request and the failing block's resol
                 subband
 ij2_cs_rebuild  spare-area rebuild, zero-pass request, reallocation requests and the tile
                 messages to ij2_t2
-ij2_cs_park     park queue of tile messages, two SECDED copies in RAM
+ij2_cs_park     park queue of tile messages, two SECDED copies in RAM (inside ij2_cs_rebuild)
 ij2_cs_event    event entries and the event queue
 ij2_cs_hdr      main header bytes, a table computed from the tile's frame bank
 ij2_cs_pad      tile size, tile position in the band and the COM segments of fixed-rate padding
+                (inside ij2_cs_tile)
 ij2_cs_wr       write queue, data bursts, replay of a failed burst, ``Psot`` writes
-ij2_cs_rd       codeword, descriptor and read-back bursts and their read queue
+ij2_cs_rd       codeword, descriptor and read-back bursts and their read queue (inside
+                ij2_cs_back)
 ij2_cs_out      output beats, the skipped prefix of a rebuilt tile-part and the CRC-32 of the
-                bytes sent
+                bytes sent (inside ij2_cs_back)
 =============== ==================================================================================
 
 The sequencer states and the token fields that the unit reads are listed once in
