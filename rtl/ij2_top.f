@@ -1,5 +1,7 @@
 +incdir+rtl/include
 rtl/ij2_rst_sync.v
+rtl/ij2_live.v
+rtl/ij2_event_queue.v
 rtl/ij2_vote_bit.v
 rtl/ij2_vote_word.v
 rtl/ij2_fifo.v
@@ -79,6 +81,7 @@ rtl/ij2_t2_event.v
 rtl/ij2_t2_locate.v
 rtl/ij2_t2_items.v
 rtl/ij2_t2_tree.v
+rtl/ij2_t2_regs.v
 rtl/ij2_t2_seq.v
 rtl/ij2_t2.v
 rtl/ij2_cs_hdr.v
@@ -92,6 +95,9 @@ rtl/ij2_cs_reenc.v
 rtl/ij2_cs_park.v
 rtl/ij2_cs_rebuild.v
 rtl/ij2_cs_event.v
+rtl/ij2_cs_feed.v
+rtl/ij2_cs_tile.v
+rtl/ij2_cs_back.v
 rtl/ij2_cs_seq.v
 rtl/ij2_cs.v
 rtl/ij2_mem_arb.v
