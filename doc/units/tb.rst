@@ -443,6 +443,17 @@ pcrd_records    ``u_pcrd.u_hull.u_rd.              3      PCRD_MERR detail 8, bl
                 u_pass_fifo.store_q``                     budget 0xFFFF
 =============== ================================== ====== ==================================================
 
+Four queues of tier-2 and the codestream unit only fill after a fault, so their plans start one.
+``protect_unc_t2_locate_queue`` fails the allocation read of block 5 in tier-2's pre-pass and
+double-flips that block's locate queue word. ``protect_unc_cs_zero_list`` fails every codeword
+read of block 5 of a budgeted 9/7 tile (two layers at rates 160 and 480), so the block gets zero
+passes, and double-flips its zero-pass list entry. The expected output is the model's allocation
+of the tile with block 5 emptied (``Config.allocation_of``). ``protect_unc_cs_park_queue`` does
+the same on a 300 x 40 frame of two tiles, so tile 1's emit message is parked while tile 0 is
+allocated again, and double-flips the first copy of the parked message. These plans require the
+listed events with their fields. The ``cs_read_queue`` store double-flips the first beat of the
+codestream unit's read queue, which is a codeword beat, and requires one CW_RERR.
+
 The plans ``protect_unc_pix_beats_lo`` and ``protect_unc_pix_beats_hi`` double-flip the first
 beat written into the lower and the upper half of band 0's beat queue in the pixel input. They
 require exactly one PIX_UNC with band 0 and the queue field 0 in its detail. A lost lower half
@@ -607,10 +618,25 @@ protect_ram_replay          23,572  pass        one TP_WERR, COR_COUNT[3] = 6
 protect_unc_replay          27,485  pass        TP_WERR, REPLAY_UNC, then REBUILD with the
                                                 prefix CRC matched (detail 4)
 protect_ram_t2_token_queue  23,558  pass        COR_COUNT[3] = 1
-protect_unc_t2_token_queue  19,334  pass        T2_UNC detail 3, tile closed at packet 0
+protect_unc_t2_token_queue  23,605  pass        the flipped word is the TILE_START, which is
+                                                built again: T2_UNC detail 5, output equal
+                                                to the model's
 protect_ram_t2_item_queue   23,569  pass        COR_COUNT[3] = 1
 protect_unc_t2_item_queue   19,665  pass        T2_UNC detail 3, tile closed at packet 1
 protect_ram_cs_write_queue  23,517  pass        COR_COUNT[3] = 1
+protect_ram_cs_read_queue   23,630  pass        COR_COUNT[3] = 1
+protect_unc_cs_read_queue   24,462  pass        CW_RERR for the first block copied, which is
+                                                coded again, output equal to the model's
+protect_unc_t2_locate_queue 23,498  pass        T2_MERR with its fields as read, then T2_UNC
+                                                detail 4, output equal to the model's with
+                                                block 5 at zero passes
+protect_unc_cs_zero_list    61,755  pass        two CW_RERR and REENCODE_FAIL for block 5,
+                                                REALLOC_SKIP detail 2, output equal to the
+                                                model's first allocation with block 5 empty
+protect_unc_cs_park_queue   136,357 pass        as above on 300 x 40, tile 1 parked while tile
+                                                0 is allocated again: CS_VOTE_UNC detail 4 for
+                                                tile 1, output equal to the model's with
+                                                block 5 at zero passes
 protect_unc_cs_write_queue  27,503  pass        REPLAY_UNC detail 1, then REBUILD with the
                                                 prefix CRC matched (detail 4), output unchanged
 protect_ram_rob             23,584  pass        COR_COUNT[1] = 1
