@@ -63,7 +63,6 @@ module ij2_t2 (
   // tag-tree node word, leaves also hold the block state
   localparam N_IV = 0;
   localparam NODE_W = IJ2_T2_NODE_W;
-  localparam NODE_AW = 12;
 
   // packet buffer entry: one block of the current packet
   localparam E_CUR_LEN = 32;
@@ -71,7 +70,6 @@ module ij2_t2 (
   localparam E_CUR_PASS = E_PREV_LEN + LEN_W;
   localparam E_PREV_PASS = E_CUR_PASS + PASS_W;
   localparam ENT_W = E_PREV_PASS + PASS_W;
-  localparam ENT_AW = 10;
 
   // sequencer state and position
   wire [IJ2_T2_STATE_W-1:0] state_q;
@@ -135,14 +133,12 @@ module ij2_t2 (
   wire [K_W-1:0] sb_base_q;
   wire [2:0] root_q;
   wire [2:0] geom_root;
-
   // tag-tree build
   wire [2:0] bl_level_q;
   wire [3:0] bl_px_q;
   wire [3:0] bl_py_q;
   wire [2:0] bl_child_q;
   wire [2:0] bl_pend_q;
-
   // block coding
   wire [NODE_W-1:0] leaf_q;
   wire [ENT_W-1:0] ent_q;
@@ -213,45 +209,22 @@ module ij2_t2 (
   wire [10:0] geom_nblocks;
 
   // RAM ports
-  wire node_en;
-  wire node_we;
-  wire [NODE_AW-1:0] node_addr;
-  wire [NODE_W-1:0] node_wdata;
   wire node_rd_valid;
   wire [NODE_W-1:0] node_rdata;
   wire node_cor;
   wire node_unc;
-  wire ent_en;
-  wire ent_we;
-  wire [ENT_AW-1:0] ent_addr;
-  wire [ENT_W-1:0] ent_wdata;
   wire ent_rd_valid;
   wire [ENT_W-1:0] ent_rdata;
   wire ent_cor;
   wire ent_unc;
-
   // header writer
-  wire item_valid;
   wire item_ready;
-  wire [IJ2_T2_ITEM_W-1:0] item_value;
-  wire [IJ2_T2_ITEM_BITS_W-1:0] item_bits;
-  wire item_flush;
-  wire raw_valid;
   wire raw_ready;
-  wire [IJ2_BYTE_W-1:0] raw_byte;
-  wire pack_flush;
-  wire hdr_clear;
   wire hdr_byte;
   wire hdr_idle;
-  wire hdr_tok_valid;
-  wire hdr_tok_ready;
-  wire [IJ2_TK_HDR_W-1:0] hdr_tok_bytes;
-  wire [IJ2_TK_HDR_COUNT_W-1:0] hdr_tok_count;
   wire hdr_vote_err;
-
   // token queue
   wire fsm_tok_ready;
-
   wire tile_accept;
   wire [IJ2_SB_IDX_W-1:0] locate_sel;
   wire found_valid;
@@ -268,16 +241,12 @@ module ij2_t2 (
   wire body_in;
   wire [5:0] walk_new_low;
   wire [5:0] walk_bits;
-  wire walk_one;
   wire [NODE_W-1:0] walk_node;
   wire [3:0] level_w;
   wire [3:0] level_h;
   wire [4:0] len_bits;
   wire [2:0] np_log2;
-  wire [31:0] pass_value;
-  wire [5:0] pass_bits;
   wire [4:0] seg_max_bits;
-
   // The readies below come from this flop, not from the reset net, so that
   // the reset reaches only asynchronous pins.
   wire live_q;
@@ -330,8 +299,12 @@ module ij2_t2 (
 
   wire rec_queue_cor;
   wire rec_queue_unc;
+  wire items_queue_cor;
   wire items_queue_unc;
-
+  wire token_note;
+  wire [IJ2_T2_NOTE_W-1:0] token_note_detail;
+  wire hdr_queue_cor;
+  wire hdr_queue_unc;
   ij2_t2_rec u_rec (
       .clk(clk),
       .rst_n(rst_n),
@@ -365,68 +338,6 @@ module ij2_t2 (
       .vote_err(rec_vote_err),
       .queue_cor(rec_queue_cor),
       .queue_unc(rec_queue_unc)
-  );
-
-  ij2_ram_secded #(
-      .DATA_W(NODE_W),
-      .DEPTH (1 << NODE_AW),
-      .ADDR_W(NODE_AW)
-  ) u_node_ram (
-      .clk(clk),
-      .rst_n(rst_n),
-      .en(node_en),
-      .we(node_we),
-      .addr(node_addr),
-      .wdata(node_wdata),
-      .rd_valid(node_rd_valid),
-      .rdata(node_rdata),
-      .err_cor(node_cor),
-      .err_unc(node_unc)
-  );
-
-  ij2_ram_secded #(
-      .DATA_W(ENT_W),
-      .DEPTH (1 << ENT_AW),
-      .ADDR_W(ENT_AW)
-  ) u_entry_ram (
-      .clk(clk),
-      .rst_n(rst_n),
-      .en(ent_en),
-      .we(ent_we),
-      .addr(ent_addr),
-      .wdata(ent_wdata),
-      .rd_valid(ent_rd_valid),
-      .rdata(ent_rdata),
-      .err_cor(ent_cor),
-      .err_unc(ent_unc)
-  );
-
-  wire hdr_queue_cor;
-  wire hdr_queue_unc;
-
-  ij2_t2_hdr u_hdr (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clear(hdr_clear),
-      .emit(~size_mode_q),
-      .item_valid(item_valid),
-      .item_ready(item_ready),
-      .item_value(item_value),
-      .item_bits(item_bits),
-      .item_flush(item_flush),
-      .raw_valid(raw_valid),
-      .raw_ready(raw_ready),
-      .raw_byte(raw_byte),
-      .pack_flush(pack_flush),
-      .byte_valid(hdr_byte),
-      .idle(hdr_idle),
-      .tok_valid(hdr_tok_valid),
-      .tok_ready(hdr_tok_ready),
-      .tok_bytes(hdr_tok_bytes),
-      .tok_count(hdr_tok_count),
-      .vote_err(hdr_vote_err),
-      .queue_cor(hdr_queue_cor),
-      .queue_unc(hdr_queue_unc)
   );
 
   // memory read port: closing record, pass lengths or block records
@@ -634,26 +545,6 @@ module ij2_t2 (
   assign body_in = (ent_np != {PASS_W{1'b0}}) && ({1'b0, leaf_q[N_IV+:4]} <= {2'b0, layer_q});
   assign incl_before = {1'b0, leaf_q[N_IV+:4]} < {2'b0, layer_q};
 
-  // tag-tree step and code words of the current block
-  ij2_t2_code u_code (
-      .tree(walk_tree_q),
-      .node(node_q),
-      .carry(walk_carry_q),
-      .layer(layer_q),
-      .np(np_q),
-      .seg_len(seg_len_q),
-      .seg_max(seg_max),
-      .walk_node(walk_node),
-      .walk_bits(walk_bits),
-      .walk_one(walk_one),
-      .walk_new_low(walk_new_low),
-      .pass_value(pass_value),
-      .pass_bits(pass_bits),
-      .np_log2(np_log2),
-      .len_bits(len_bits),
-      .seg_max_bits(seg_max_bits)
-  );
-
   ij2_t2_regs u_regs (
       .clk(clk),
       .rst_n(rst_n),
@@ -728,128 +619,117 @@ module ij2_t2 (
       .walk_tree_q(walk_tree_q)
   );
 
-  // tag-tree build and node RAM ports
-  ij2_t2_tree #(
-      .NODE_AW(NODE_AW),
-      .ENT_AW (ENT_AW),
-      .ENT_W  (ENT_W)
-  ) u_tree (
+  // tag-tree build, node RAM and packet buffer
+  ij2_t2_store u_store (
       .clk(clk),
-      .state_q(state_q),
-      .sb_q(sb_q),
-      .nbx_q(nbx_q),
-      .nby_q(nby_q),
-      .sb_base_q(sb_base_q),
+      .rst_n(rst_n),
+      .bx_q(bx_q),
+      .by_q(by_q),
+      .empty_q(empty_q),
       .geom_nbx(geom_nbx),
       .geom_nby(geom_nby),
-      .geom_root(geom_root),
-      .bl_level_q(bl_level_q),
-      .bl_px_q(bl_px_q),
-      .bl_py_q(bl_py_q),
-      .bl_child_q(bl_child_q),
-      .bl_pend_q(bl_pend_q),
-      .level_w(level_w),
-      .level_h(level_h),
-      .rec_valid(rec_valid),
-      .rec_k(rec_k),
-      .rec_err(rec_err),
-      .rec_zbp(rec_zbp),
-      .rec_first(rec_first),
-      .rec_last(rec_last),
-      .rec_prev_pass(rec_prev_pass),
-      .rec_cur_pass(rec_cur_pass),
-      .rec_prev_len(rec_prev_len),
-      .rec_cur_len(rec_cur_len),
-      .rec_crc(rec_crc),
-      .layers_q(layers_q),
+      .item_ready(item_ready),
       .k_q(k_q),
       .kbase_q(kbase_q),
       .kend_q(kend_q),
-      .empty_q(empty_q),
-      .bx_q(bx_q),
-      .by_q(by_q),
-      .walk_level_q(walk_level_q),
-      .walk_bits(walk_bits),
-      .item_ready(item_ready),
-      .walk_node(walk_node),
+      .layers_q(layers_q),
       .leaf_q(leaf_q),
+      .nbx_q(nbx_q),
+      .nby_q(nby_q),
+      .rec_crc(rec_crc),
+      .rec_cur_len(rec_cur_len),
+      .rec_cur_pass(rec_cur_pass),
+      .rec_err(rec_err),
+      .rec_first(rec_first),
+      .rec_k(rec_k),
+      .rec_last(rec_last),
+      .rec_prev_len(rec_prev_len),
+      .rec_prev_pass(rec_prev_pass),
+      .rec_valid(rec_valid),
+      .rec_zbp(rec_zbp),
+      .sb_base_q(sb_base_q),
+      .sb_q(sb_q),
+      .state_q(state_q),
+      .walk_bits(walk_bits),
+      .walk_level_q(walk_level_q),
+      .walk_node(walk_node),
+      .bl_child_q(bl_child_q),
+      .bl_level_q(bl_level_q),
+      .bl_pend_q(bl_pend_q),
+      .bl_px_q(bl_px_q),
+      .bl_py_q(bl_py_q),
+      .ent_cor(ent_cor),
+      .ent_rd_valid(ent_rd_valid),
+      .ent_rdata(ent_rdata),
+      .ent_unc(ent_unc),
+      .geom_root(geom_root),
+      .level_h(level_h),
+      .level_w(level_w),
+      .node_cor(node_cor),
       .node_rd_valid(node_rd_valid),
       .node_rdata(node_rdata),
-      .node_en(node_en),
-      .node_we(node_we),
-      .node_addr(node_addr),
-      .node_wdata(node_wdata),
-      .ent_en(ent_en),
-      .ent_we(ent_we),
-      .ent_addr(ent_addr),
-      .ent_wdata(ent_wdata)
+      .node_unc(node_unc)
   );
 
-  wire items_queue_cor;
-  wire token_note;
-  wire [2:0] token_note_detail;
-
-  // header items, marker bytes and tokens
-  ij2_t2_items #(
-      .ENT_W(ENT_W)
-  ) u_items (
+  // header coding, bit writer and token queue
+  ij2_t2_header u_header (
       .clk(clk),
       .rst_n(rst_n),
-      .state_q(state_q),
-      .size_mode_q(size_mode_q),
-      .presize_q(presize_q),
-      .closed_q(closed_q),
+      .any_np_q(any_np_q),
+      .body_in(body_in),
       .close_dirty(close_dirty),
-      .tile_msg(tile_msg),
-      .tile_size(tile_size),
+      .closed_q(closed_q),
+      .ent_np(ent_np),
+      .ent_q(ent_q),
+      .grow_q(grow_q),
+      .incl_before(incl_before),
+      .k_q(k_q),
+      .layer_q(layer_q),
+      .lblock_new_q(lblock_new_q),
+      .leaf_q(leaf_q),
+      .lg_q(lg_q),
+      .node_q(node_q),
+      .node_rd_valid(node_rd_valid),
+      .np_q(np_q),
       .pad(pad),
       .pkt_q(pkt_q),
-      .layer_q(layer_q),
-      .res_q(res_q),
-      .k_q(k_q),
-      .raw_index_q(raw_index_q),
-      .any_np_q(any_np_q),
-      .leaf_q(leaf_q),
-      .ent_q(ent_q),
-      .ent_np(ent_np),
-      .incl_before(incl_before),
-      .body_in(body_in),
-      .walk_bits(walk_bits),
-      .walk_one(walk_one),
-      .pass_bits(pass_bits),
-      .pass_value(pass_value),
-      .grow_q(grow_q),
-      .lblock_new_q(lblock_new_q),
-      .lg_q(lg_q),
-      .seg_len_q(seg_len_q),
-      .seg_item(seg_item),
-      .node_rd_valid(node_rd_valid),
+      .presize_q(presize_q),
       .ram_unc(ram_unc),
+      .raw_index_q(raw_index_q),
+      .res_q(res_q),
+      .seg_err(seg_err),
+      .seg_item(seg_item),
+      .seg_len_q(seg_len_q),
+      .seg_max(seg_max),
       .seg_rd_valid(seg_rd_valid),
       .seg_unc(seg_unc),
-      .seg_err(seg_err),
-      .item_valid(item_valid),
-      .item_value(item_value),
-      .item_bits(item_bits),
-      .item_flush(item_flush),
-      .raw_valid(raw_valid),
-      .raw_ready(raw_ready),
-      .raw_byte(raw_byte),
-      .pack_flush(pack_flush),
-      .hdr_clear(hdr_clear),
-      .hdr_idle(hdr_idle),
-      .hdr_tok_valid(hdr_tok_valid),
-      .hdr_tok_ready(hdr_tok_ready),
-      .hdr_tok_bytes(hdr_tok_bytes),
-      .hdr_tok_count(hdr_tok_count),
-      .fsm_tok_ready(fsm_tok_ready),
-      .t2_tk_valid(t2_tk_valid),
+      .size_mode_q(size_mode_q),
+      .state_q(state_q),
       .t2_tk_ready(t2_tk_ready),
+      .tile_msg(tile_msg),
+      .tile_size(tile_size),
+      .walk_carry_q(walk_carry_q),
+      .walk_tree_q(walk_tree_q),
+      .fsm_tok_ready(fsm_tok_ready),
+      .hdr_byte(hdr_byte),
+      .hdr_idle(hdr_idle),
+      .hdr_queue_cor(hdr_queue_cor),
+      .hdr_queue_unc(hdr_queue_unc),
+      .hdr_vote_err(hdr_vote_err),
+      .item_ready(item_ready),
+      .items_queue_cor(items_queue_cor),
+      .items_queue_unc(items_queue_unc),
+      .len_bits(len_bits),
+      .np_log2(np_log2),
+      .raw_ready(raw_ready),
+      .seg_max_bits(seg_max_bits),
       .t2_tk_data(t2_tk_data),
-      .queue_cor(items_queue_cor),
-      .queue_unc(items_queue_unc),
+      .t2_tk_valid(t2_tk_valid),
       .token_note(token_note),
-      .token_note_detail(token_note_detail)
+      .token_note_detail(token_note_detail),
+      .walk_bits(walk_bits),
+      .walk_new_low(walk_new_low),
+      .walk_node(walk_node)
   );
 
   wire locate_queue_cor;

@@ -22,7 +22,7 @@ module ij2_t2_event (
     input wire close_read_fault,
     input wire close_write_fault,
     input wire queue_note,
-    input wire [2:0] queue_note_detail,
+    input wire [IJ2_T2_NOTE_W-1:0] queue_note_detail,
     input wire rec_fault,
     input wire rec_in_packet,
     input wire [IJ2_DESC_BLK_W-1:0] rec_k,

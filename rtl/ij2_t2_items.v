@@ -71,7 +71,7 @@ module ij2_t2_items #(
     output wire queue_cor,
     output wire queue_unc,
     output wire token_note,
-    output wire [2:0] token_note_detail
+    output wire [IJ2_T2_NOTE_W-1:0] token_note_detail
 );
 
   `include "ij2_t2_states.vh"

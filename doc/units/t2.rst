@@ -12,9 +12,12 @@ The unit is split into these modules:
 =============== =====================================================================
 module          contents
 =============== =====================================================================
-ij2_t2          RAMs, memory port sharing, tile faults and the connections between the modules
+ij2_t2          memory port sharing, tile faults and the connections between the modules
 ij2_t2_regs     tile settings, subband geometry select, record reader jobs and the block coding
                 registers
+ij2_t2_store    tag-tree build, node RAM and packet buffer (holds ij2_t2_tree)
+ij2_t2_header   header coding, bit writer and token queue (holds ij2_t2_code, ij2_t2_hdr and
+                ij2_t2_items)
 ij2_t2_seq      sequencer: voted state, packet position, flags and packet bounds
 ij2_t2_tree     tag-tree build, and the node and packet buffer RAM ports by state
 ij2_t2_items    header items, marker bytes, tokens and the token queue
@@ -222,8 +225,8 @@ reports a word without majority.
 ==================================== ================ ============= ===========================
 store or register                    module           protection    uncorrectable case
 ==================================== ================ ============= ===========================
-node RAM (tag trees, leaf state)     ij2_t2           SECDED        T2_UNC, detail 0
-packet buffer                        ij2_t2           SECDED        T2_UNC, detail 1
+node RAM (tag trees, leaf state)     ij2_t2_store     SECDED        T2_UNC, detail 0
+packet buffer                        ij2_t2_store     SECDED        T2_UNC, detail 1
 pass-length RAM                      ij2_t2_seg       SECDED        T2_UNC, detail 2
 token, header item and record tag    ij2_t2_items,    SECDED        T2_UNC, detail 3, 5 or 6
 queues, token type copy              ij2_t2_hdr,

@@ -162,8 +162,8 @@ module tb_t2;
   // Two flipped bits in every tag-tree word make the next read uncorrectable.
   task automatic break_node_ram();
     for (int i = 0; i < 2048; i++) begin
-      dut.u_node_ram.u_ram.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[i] ^= 39'b11;
-      dut.u_node_ram.u_ram.g_macro.g_row[1].g_col[0].g_kind.u_macro.mem_q[i] ^= 39'b11;
+      dut.u_store.u_node_ram.u_ram.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[i] ^= 39'b11;
+      dut.u_store.u_node_ram.u_ram.g_macro.g_row[1].g_col[0].g_kind.u_macro.mem_q[i] ^= 39'b11;
     end
   endtask
 
@@ -203,7 +203,7 @@ module tb_t2;
         0: dut.u_seq.u_state_vote.copy_b_q ^= 6'h1;
         1: dut.u_seq.u_position_vote.copy_c_q ^= 45'h1;
         2: dut.u_seq.u_flag_vote.copy_a_q ^= 4'h2;
-        3: dut.u_hdr.u_control_vote.copy_b_q ^= 5'h1;
+        3: dut.u_header.u_hdr.u_control_vote.copy_b_q ^= 5'h1;
         4: dut.u_rec.u_count_vote.copy_a_q ^= 1 << 30;
         5: dut.u_close.u_close_vote.copy_b_q ^= 1;
         default: dut.u_seq.u_bounds_vote.copy_c_q ^= 22'h1;

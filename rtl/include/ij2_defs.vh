@@ -239,6 +239,7 @@ localparam IJ2_T2_TREE_W = 6;
 localparam IJ2_T2_LBLOCK_W = 5;
 localparam IJ2_T2_LOG2_W = 3;
 localparam IJ2_T2_ENT_W = 86;
+localparam IJ2_T2_NOTE_W = 3;
 localparam IJ2_PKT_W = 16;
 localparam IJ2_LAYER_W = 3;
 localparam IJ2_NLAYER_W = 4;
