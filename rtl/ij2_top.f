@@ -82,6 +82,8 @@ rtl/ij2_t2_locate.v
 rtl/ij2_t2_items.v
 rtl/ij2_t2_tree.v
 rtl/ij2_t2_regs.v
+rtl/ij2_t2_header.v
+rtl/ij2_t2_store.v
 rtl/ij2_t2_seq.v
 rtl/ij2_t2.v
 rtl/ij2_cs_hdr.v

@@ -77,14 +77,14 @@ STORES = [
     Store('replay', 'u_cs.u_writer.u_replay_ram', COR_BACK, REPLAY_UNC, 'same', frame='burst_error',
           block_fields=False, codes=(TP_WERR, REBUILD)),
     # The first token word written is the tile's TILE_START, which is built again
-    Store('t2_token_queue', 'u_t2.u_items.u_tok_fifo', COR_BACK, T2_UNC, 'same', detail=5,
+    Store('t2_token_queue', 'u_t2.u_header.u_items.u_tok_fifo', COR_BACK, T2_UNC, 'same', detail=5,
           block_fields=False),
-    Store('t2_item_queue', 'u_t2.u_hdr.u_item_fifo', COR_BACK, T2_UNC, 'closed', detail=3,
+    Store('t2_item_queue', 'u_t2.u_header.u_hdr.u_item_fifo', COR_BACK, T2_UNC, 'closed', detail=3,
           block_fields=False),
     Store('cs_write_queue', 'u_cs.u_writer.u_write_fifo', COR_BACK, REPLAY_UNC, 'same', detail=1,
           block_fields=False, codes=(REBUILD,)),
     # The first word read is a codeword beat, which then counts as a read error of its block
-    Store('cs_read_queue', 'u_cs.u_reader.u_read_fifo', COR_BACK, CW_RERR, 'same'),
+    Store('cs_read_queue', 'u_cs.u_back.u_reader.u_read_fifo', COR_BACK, CW_RERR, 'same'),
 ]
 
 
