@@ -330,7 +330,8 @@ park queue         2 x 256 x 47 two SECDED copies of each message. An uncorrecta
 zero-pass list     SECDED words every entry is checked before the first request. An uncorrectable entry
                                 cancels the reallocation (REALLOC_SKIP, detail bit 1)
 read queue         SECDED words the oldest beat is held in a register, where an uncorrectable word is
-                                known before any of it is used, and the beat counts as a read error
+                                known before any of it is used, and the beat counts as a read error.
+                                The register itself is not protected
 ================== ============ ===================================================================
 
 Verification

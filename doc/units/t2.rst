@@ -303,7 +303,8 @@ tree walk, which also scrubs a corrected leaf or node.
 
 The oldest token waits in a register in front of ij2_cs, and every token also queues its type in
 a word of its own. The token queue reports an uncorrectable word in the first cycle the register
-holds it, so the unit acts on it before ij2_cs can take the token.
+holds it, so the unit acts on it before ij2_cs can take the token. The register itself is not
+protected, so an upset there while ij2_cs is busy reaches ij2_cs as read.
 
 Events that meet a full four-entry event queue are counted in ``ev_lost_q`` and dropped. A block
 whose record read fails is queued (four entries) until its subband is found from the subband
