@@ -351,6 +351,7 @@ seed 6, broken tag-tree words and votes      8       77 passed
 seed 7, faults in mid-header, record         8       135 passed
 seed 16, protected stores and voted copies   18      220 passed
 seed 21, large and tiny tiles, record faults 12      165 passed
+seed 23, broken TILE_START and TILE_END      6       88 passed
 seed 2, random tables, random start state    6       66 passed
 ============================================ ======= ==========
 
@@ -391,6 +392,11 @@ and up to eight layers. Each tile has one of these corners:
   tile there with T2_MERR detail 2,
 * six lost allocation words while the testbench holds ``ev_ready`` low, so four events are queued
   and ``ev_lost_q`` must count two.
+
+In the seed 23 run the testbench flips two bits of the token queue word of each tile's TILE_START
+(two tile message bits, on tiles that are padded so that the whole word is known from reset) or
+TILE_END (two type bits) just after it is written. Every token must still equal the model's, and
+one T2_UNC with detail 5 or 6 must be logged.
 
 Every third fault-free tile is also reset in the middle of its packets and then sent again, which
 checks that no handshake is active in reset and that a tile is accepted in the second cycle after

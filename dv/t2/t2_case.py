@@ -96,6 +96,7 @@ def main():
     parser.add_argument('--record', action='store_true')
     parser.add_argument('--protect', action='store_true')
     parser.add_argument('--corners', action='store_true')
+    parser.add_argument('--tokens', action='store_true')
     args = parser.parse_args()
     rng = random.Random(args.seed)
     os.makedirs(args.out, exist_ok=True)
@@ -263,6 +264,14 @@ def main():
                     cases.write('piece %d %d %d %08x %d\n' % (
                         k, offset, length,
                         zlib.crc32(blocks[k].code.codeword[:offset + length]), int(last)))
+            # Break the queue word of the tile's TILE_START (type 0) or TILE_END (type 4). A tile
+            # whose TILE_START is broken is padded, so that the size field of its word is known
+            # from reset and the decoder flags the word in simulation.
+            if args.tokens:
+                if case % 2 == 0:
+                    cases.write('pad\ntok 0\n')
+                else:
+                    cases.write('tok 4\n')
             cases.write('end %d\n' % len(packets))
             print('t2_case: tile %d, %dx%d, %d levels, %d layers, %d blocks, %d packets'
                   % (case, width, height, levels, layers, len(blocks), len(packets)))

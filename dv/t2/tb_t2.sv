@@ -94,6 +94,9 @@ module tb_t2;
   int bounds_packet = -1;
   bit bounds_pending = 1'b0;
   int flip_packet = -1;
+  int tok_type = -1;
+  int tok_slot = -1;
+  bit tok_pending = 1'b0;
   int flip_target = 0;
   bit flip_pending = 1'b0;
   int vote_fixes = 0;
@@ -107,7 +110,7 @@ module tb_t2;
   bit evfull_case = 1'b0;
   int fault_res = 0;
   int fault_orient = 0;
-  logic [7:0] code_expected = '0;
+  logic [8:0] code_expected = '0;
 
   always #CLK_HALF clk = ~clk;
 
@@ -237,19 +240,40 @@ module tb_t2;
     end
     if (seg_packet >= 0) begin
       seg_pending = 1'b1;
-      code_expected = {IJ2_EVC_T2_UNC, 2'd2};
+      code_expected = {IJ2_EVC_T2_UNC, 3'd2};
       if (first_run) events_expected++;
     end
     if (bounds_packet >= 0) begin
       bounds_pending = 1'b1;
-      code_expected = {IJ2_EVC_T2_STATE, 2'd0};
+      code_expected = {IJ2_EVC_T2_STATE, 3'd0};
       if (first_run) events_expected++;
     end
     if (flip_packet >= 0) begin
       flip_pending = 1'b1;
       vote_fixes = 0;
     end
+    if (tok_type >= 0 && first_run) begin
+      tok_pending = 1'b1;
+      code_expected = {IJ2_EVC_T2_UNC, (tok_type == 0) ? 3'd5 : 3'd6};
+      events_expected++;
+    end
   endtask
+
+  // Break two bits of the token queue word of the armed type once it is written: tile message
+  // bits of a TILE_START, type bits of a TILE_END. The tokens must still equal the model's.
+  always @(negedge clk) begin
+    if (tok_slot >= 0) begin
+      dut.u_header.u_items.u_tok_fifo.store_q[tok_slot] ^=
+          (tok_type == 0) ? IJ2_TK_W'(3) : (IJ2_TK_W'(3) << IJ2_TK_PAYLOAD_W);
+      tok_slot = -1;
+    end else if (tok_pending && dut.u_header.u_items.u_tok_fifo.in_valid &&
+                 dut.u_header.u_items.u_tok_fifo.in_ready &&
+                 dut.u_header.u_items.u_tok_fifo.in_data[IJ2_TK_PAYLOAD_W+:IJ2_TK_TYPE_W] ==
+                 IJ2_TK_TYPE_W'(tok_type)) begin
+      tok_slot = int'(dut.u_header.u_items.u_tok_fifo.wr_ptr_q);
+      tok_pending = 1'b0;
+    end
+  end
 
   // Faults of the corner set: the closing record fails on its read in the second run or on its
   // write in the first, a pass length is lost, or six allocation words are lost while the event
@@ -259,17 +283,17 @@ module tb_t2;
         32'd1696;
     if (record_fault == "crerr" && !first_run) begin
       u_mem.add_read_error(record, record + 15);
-      code_expected = {IJ2_EVC_T2_MERR, 2'd0};
+      code_expected = {IJ2_EVC_T2_MERR, 3'd4};
       events_expected++;
     end
     if (record_fault == "cwerr") begin
       if (first_run) u_mem.add_write_error(record, record + 15);
-      code_expected = {IJ2_EVC_T2_MERR, 2'd0};
+      code_expected = {IJ2_EVC_T2_MERR, 3'd4};
       events_expected++;
     end
     if (serr_packet >= 0 && first_run) begin
       u_mem.add_read_error(serr_addr, serr_addr + 15);
-      code_expected = {IJ2_EVC_T2_MERR, 2'd2};
+      code_expected = {IJ2_EVC_T2_MERR, 3'd2};
       events_expected++;
     end
     if (evfull_case) begin
@@ -437,15 +461,20 @@ module tb_t2;
 
   task automatic check_events(int case_index);
     repeat (10) @(posedge clk);
+    if (tok_type >= 0) begin
+      check(!tok_pending && tok_slot < 0, $sformatf("case %0d: the token word was broken",
+                                                    case_index));
+      tok_pending = 1'b0;
+    end
     check(events == events_expected, $sformatf(
           "case %0d: %0d events, expected %0d", case_index, events, events_expected));
     if (code_expected != '0) begin
       automatic bit seen = 1'b0;
       foreach (event_log[i]) begin
-        if ({event_log[i][IJ2_EV_CODE_LSB+:6], event_log[i][1:0]} == code_expected) seen = 1'b1;
+        if ({event_log[i][IJ2_EV_CODE_LSB+:6], event_log[i][2:0]} == code_expected) seen = 1'b1;
       end
       check(seen, $sformatf("case %0d: no event %h with detail %0d", case_index,
-                            code_expected[7:2], code_expected[1:0]));
+                            code_expected[8:3], code_expected[2:0]));
     end
 
     // a lost record names its own block, resolution and subband
@@ -672,6 +701,9 @@ module tb_t2;
       end else if ($sscanf(line, "flip %d %d", flip_packet, flip_target) == 2) begin
         $display("tb_t2: case %0d flips one copy of voted register %0d in packet %0d", case_index,
                  flip_target, flip_packet);
+      end else if ($sscanf(line, "tok %d", tok_type) == 1) begin
+        $display("tb_t2: case %0d breaks the token queue word of its %s", case_index,
+                 (tok_type == 0) ? "TILE_START" : "TILE_END");
       end else if ($sscanf(line, "size %d %d", layer, length) == 2) begin
         full_sizes.push_back(length);
       end else if ($sscanf(line, "end %d", count) == 1) begin
@@ -748,6 +780,7 @@ module tb_t2;
         evfull_case = 1'b0;
         bounds_packet = -1;
         flip_packet = -1;
+        tok_type = -1;
         code_expected = '0;
         full_sizes.delete();
       end

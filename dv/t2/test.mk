@@ -37,6 +37,9 @@ test-t2:
 	@echo "test-t2: large and tiny tiles, padding, closing-record and pass-length faults, full event queue, seed 21"
 	python3 dv/t2/t2_case.py --seed 21 --tiles 12 --corners --out $(T2_BUILD)
 	cd $(T2_BUILD) && $(SIM) -f files.f $(T2_SOURCES) --top tb_t2 $(call SIM_SEED,21)
+	@echo "test-t2: broken TILE_START and TILE_END token words, seed 23"
+	python3 dv/t2/t2_case.py --seed 23 --tiles 6 --tokens --out $(T2_BUILD)
+	cd $(T2_BUILD) && $(SIM) -f files.f $(T2_SOURCES) --top tb_t2 $(call SIM_SEED,23)
 	@echo "test-t2: seed 2, random start state"
 	python3 dv/t2/t2_case.py --seed 2 --tiles 6 --out $(T2_BUILD)
 	cd $(T2_BUILD) && $(SIM) -f files.f $(T2_SOURCES) --top tb_t2 $(call SIM_SEED,2) \
