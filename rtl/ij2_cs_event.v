@@ -19,7 +19,10 @@ module ij2_cs_event (
     input wire tile_unc,
     input wire block_unc,
     input wire park_unc,
-    input wire list_unc,
+    input wire park_both_unc,
+    input wire [IJ2_TMSG_W-1:0] park_msg,
+    input wire skip_log,
+    input wire [1:0] skip_cause,
     input wire replay_unc,
     input wire write_queue_unc,
     input wire crc_lost_q,
@@ -54,19 +57,16 @@ module ij2_cs_event (
   wire vote_unc_log;
   reg ev_in_valid;
   reg [IJ2_EV_W-1:0] ev_in_data;
-  wire ev_in_ready;
-  wire [$clog2(EV_DEPTH):0] ev_count;
-  reg [15:0] ev_lost_q;
 
   // A word without a majority is logged once, and the unit goes on with the first copy.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vote_unc_q <= 1'b0;
     end else begin
-      vote_unc_q <= tile_unc || block_unc || park_unc || list_unc;
+      vote_unc_q <= tile_unc || block_unc || park_unc;
     end
   end
-  assign vote_unc_log = (tile_unc || block_unc || park_unc || list_unc) && !vote_unc_q;
+  assign vote_unc_log = (tile_unc || block_unc || park_unc) && !vote_unc_q;
 
   // log failures and write errors
   always @(*) begin
@@ -87,12 +87,23 @@ module ij2_cs_event (
     if (vote_unc_log) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_CS_VOTE_UNC;
-      ev_in_data[IJ2_EV_DETAIL_LSB+:4] = {list_unc, park_unc, block_unc, tile_unc};
+      ev_in_data[IJ2_EV_DETAIL_LSB+:4] = {park_both_unc, park_unc, block_unc, tile_unc};
+      if (park_unc) begin
+        ev_in_data[IJ2_EV_BLK_LSB+:K_W] = {K_W{1'b0}};
+        ev_in_data[IJ2_EV_BAND_LSB+:2] = park_msg[IJ2_TMSG_BAND_LSB+:2];
+        ev_in_data[IJ2_EV_TILE_LSB+:IJ2_TILE_IDX_W] = park_msg[IJ2_TMSG_TILE_LSB+:IJ2_TILE_IDX_W];
+        ev_in_data[IJ2_EV_BANK_LSB] = park_msg[IJ2_TMSG_BANK_LSB];
+      end
     end else if (replay_unc || write_queue_unc) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_BLK_LSB+:K_W] = {K_W{1'b0}};
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_REPLAY_UNC;
       ev_in_data[IJ2_EV_DETAIL_LSB] = write_queue_unc;
+    end else if (skip_log) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_BLK_LSB+:K_W] = {K_W{1'b0}};
+      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_REALLOC_SKIP;
+      ev_in_data[IJ2_EV_DETAIL_LSB+:2] = skip_cause;
     end else if (state_q == S_BODY_CHECK && crc_lost_q) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_RES_LSB+:3] = pkt_res_q;
@@ -128,41 +139,20 @@ module ij2_cs_event (
     end
   end
 
-  // queue error pulses
-  wire [0:0] fifo_cor;
-  wire [0:0] fifo_unc;
-
-  ij2_fifo #(
+  // queue of entries, and the count of those lost to a full queue
+  ij2_event_queue #(
       .WIDTH(IJ2_EV_W),
       .DEPTH(EV_DEPTH)
-  ) u_ev_fifo (
+  ) u_queue (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(ev_in_valid),
-      .in_ready(ev_in_ready),
       .in_data(ev_in_data),
-      .out_valid(ev_valid),
-      .out_ready(ev_ready),
-      .out_data(ev_data),
-      .count(ev_count),
-      .err_cor(fifo_cor[0]),
-      .err_unc(fifo_unc[0])
+      .ev_valid(ev_valid),
+      .ev_ready(ev_ready),
+      .ev_data(ev_data),
+      .queue_cor(queue_cor),
+      .queue_unc(queue_unc)
   );
-
-  // count events lost to a full queue
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ev_lost_q <= 16'd0;
-    end else if (ev_in_valid && !ev_in_ready && ev_lost_q != 16'hFFFF) begin
-      ev_lost_q <= ev_lost_q + 1'b1;
-    end
-  end
-
-  // Status this block leaves unused, gathered for the linter.
-  wire unused_status = &{1'b0, ev_count};
-
-  // queue errors to the unit
-  assign queue_cor = |fifo_cor;
-  assign queue_unc = |fifo_unc;
 
 endmodule

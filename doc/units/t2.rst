@@ -12,7 +12,12 @@ The unit is split into these modules:
 =============== =====================================================================
 module          contents
 =============== =====================================================================
-ij2_t2          tile settings, block coding registers, RAMs, memory port sharing
+ij2_t2          memory port sharing, tile faults and the connections between the modules
+ij2_t2_regs     tile settings, subband geometry select, record reader jobs and the block coding
+                registers
+ij2_t2_store    tag-tree build, node RAM and packet buffer (holds ij2_t2_tree)
+ij2_t2_header   header coding, bit writer and token queue (holds ij2_t2_code, ij2_t2_hdr and
+                ij2_t2_items)
 ij2_t2_seq      sequencer: voted state, packet position, flags and packet bounds
 ij2_t2_tree     tag-tree build, and the node and packet buffer RAM ports by state
 ij2_t2_items    header items, marker bytes, tokens and the token queue
@@ -220,14 +225,14 @@ reports a word without majority.
 ==================================== ================ ============= ===========================
 store or register                    module           protection    uncorrectable case
 ==================================== ================ ============= ===========================
-node RAM (tag trees, leaf state)     ij2_t2           SECDED        T2_UNC, detail 0
-packet buffer                        ij2_t2           SECDED        T2_UNC, detail 1
+node RAM (tag trees, leaf state)     ij2_t2_store     SECDED        T2_UNC, detail 0
+packet buffer                        ij2_t2_store     SECDED        T2_UNC, detail 1
 pass-length RAM                      ij2_t2_seg       SECDED        T2_UNC, detail 2
-token, header item and record tag    ij2_t2_items,    SECDED        T2_UNC, detail 3
-queues                               ij2_t2_hdr,
+token, header item and record tag    ij2_t2_items,    SECDED        T2_UNC, detail 3, 5 or 6
+queues, token type copy              ij2_t2_hdr,
                                      ij2_t2_rec
-locate and event queues              ij2_t2_locate,   SECDED        logged as read
-                                     ij2_t2_event
+locate queue                         ij2_t2_locate    SECDED        T2_UNC, detail 4
+event queue                          ij2_t2_event     SECDED        logged as read
 tile message                         ij2_t2           word vote     T2_VOTE
 first and last block of the packet   ij2_t2_seq       word vote     T2_STATE, detail 0
 subband geometry of the tile         ij2_band_geom    word vote     T2_STATE, detail 0
@@ -273,12 +278,19 @@ error
 pass-length word             as an uncorrectable node error, event T2_UNC with detail 2
 uncorrectable
 uncorrectable word of the    as an uncorrectable node error while a tile is being coded, event
-token, header item or record T2_UNC with detail 3. A token word has already gone to ij2_cs when
-tag queue                    its error is known, and the rewind of the packet voids a damaged
-                             PKT_START, HDR or BODY token. A damaged TILE_START or TILE_END token
-                             is not caught
+header item or record tag    T2_UNC with detail 3
+queue
+uncorrectable token word,    the tile is closed as for a header item (T2_UNC, detail 3). A
+PKT_START, HDR or BODY       damaged HDR or BODY token is dropped, and the rewind of the packet
+                             voids a damaged PKT_START
+uncorrectable token word,    the token is built again from the tile's voted message, size and pad
+TILE_START                   flag, and the tile goes on, event T2_UNC with detail 5
+uncorrectable token word,    the token is sent with its type from the copy and its payload as read,
+TILE_END                     which ij2_cs does not use, event T2_UNC with detail 6
+uncorrectable word of the    the block's T2_MERR is logged with its fields as read, then T2_UNC with
+locate queue                 detail 4 and the band and tile. The block gets zero passes either way
 uncorrectable word of the    the event is logged with the word as read, because only the event
-locate or event queue        depends on it
+event queue                  depends on it
 voted packet bounds or       the tile is closed from the current packet like a voter failure, and
 closing record without       the word is rewritten from its first copy, event T2_STATE. A broken
 majority                     tile field in the record makes later runs close at packet 0
@@ -288,6 +300,11 @@ corrected RAM or vote error  ``cor[IJ2_COR_T2]`` or ``cor[IJ2_COR_VOTE]`` pulses
 An empty packet is the single header byte 0x00, with SOP and EPH where enabled. A closed tile
 still has every packet, so the codestream stays decodable. A node word is written back on every
 tree walk, which also scrubs a corrected leaf or node.
+
+The oldest token waits in a register in front of ij2_cs, and every token also queues its type in
+a word of its own. The token queue reports an uncorrectable word in the first cycle the register
+holds it, so the unit acts on it before ij2_cs can take the token. The register itself is not
+protected, so an upset there while ij2_cs is busy reaches ij2_cs as read.
 
 Events that meet a full four-entry event queue are counted in ``ev_lost_q`` and dropped. A block
 whose record read fails is queued (four entries) until its subband is found from the subband
@@ -334,6 +351,7 @@ seed 6, broken tag-tree words and votes      8       77 passed
 seed 7, faults in mid-header, record         8       135 passed
 seed 16, protected stores and voted copies   18      220 passed
 seed 21, large and tiny tiles, record faults 12      165 passed
+seed 23, broken TILE_START and TILE_END      6       88 passed
 seed 2, random tables, random start state    6       66 passed
 ============================================ ======= ==========
 
@@ -374,6 +392,11 @@ and up to eight layers. Each tile has one of these corners:
   tile there with T2_MERR detail 2,
 * six lost allocation words while the testbench holds ``ev_ready`` low, so four events are queued
   and ``ev_lost_q`` must count two.
+
+In the seed 23 run the testbench flips two bits of the token queue word of each tile's TILE_START
+(two tile message bits, on tiles that are padded so that the whole word is known from reset) or
+TILE_END (two type bits) just after it is written. Every token must still equal the model's, and
+one T2_UNC with detail 5 or 6 must be logged.
 
 Every third fault-free tile is also reset in the middle of its packets and then sent again, which
 checks that no handshake is active in reset and that a tile is accepted in the second cycle after
