@@ -114,6 +114,13 @@ that returns such an allocation, and the model codes the tile with it instead of
 header, codeword and length is then the model's again, and only the choice of passes came from
 the other encoder. The budgets are checked separately from the layer sizes.
 
+Blocks in ``Config.zero_blocks`` are normally left out before the allocation, so a budgeted tile
+gives their bytes to the other blocks, as a reallocation by rate control does. When the codestream
+unit cannot allocate the tile again (more than four zero-pass blocks, or a damaged zero-pass list),
+it codes the tile from its first allocation with those blocks emptied. Put the tile's index in
+``Config.kept_allocation`` for that case. The model then allocates the tile with the blocks still
+in it and sets their pass counts to zero in every layer, so every layer can only shrink.
+
 With ``CODING.PAD`` (``Config.pad``) and a nonzero rate on the last layer, every tile-part shorter
 than the budget of its last layer by 6 bytes or more is filled up to that budget with COM segments
 between SOT and SOD, as ``doc/units/cs.rst`` describes. ``Psot`` counts the padding.

@@ -1151,6 +1151,30 @@ def budgeted_tile_reallocated():
 
 
 @test
+def budgeted_tile_kept_allocation():
+    from ij2model.ratecontrol import layer_budgets
+    image = smooth(128, 128, 47)
+    options = dict(width=128, height=128, levels=4, wavelet='97', base_step=8.0, layers=3,
+                   rates=[40, 100, 250], sop=True)
+    first = encode(image, Config(**options)).tiles[0]
+    lost = sorted(first.blocks, key=lambda block: -len(block.code.codeword))[:5]
+    lost = {block.k for block in lost}
+    result = encode(image, Config(zero_blocks={(0, k) for k in lost}, kept_allocation={0}, **options))
+    tile = result.tiles[0]
+
+    # Check the failed blocks empty and every other block on its first allocation
+    for k, layers in enumerate(tile.allocation):
+        wanted = [0] * len(layers) if k in lost else list(first.allocation[k])
+        assert list(layers) == wanted, 'block %d: %s, expected %s' % (k, list(layers), wanted)
+    budgets = layer_budgets(options['rates'], 128 * 128)
+    for layer, budget in enumerate(budgets):
+        size = 14 + sum(len(p.data) for p in tile.packets if p.layer <= layer)
+        assert size <= budget, 'layer %d: %d bytes over %d' % (layer, size, budget)
+    decode(result.codestream, 128, 128, 'kept_allocation')
+    return 'blocks %s at zero passes, %d bytes' % (sorted(lost), len(tile.data))
+
+
+@test
 def closed_tile():
     image = smooth(128, 64, 46)
     config = Config(width=128, height=64, levels=4, closed_tiles={0: 3})

@@ -38,6 +38,7 @@ class Config:
     pad: bool = False
     allocation_of: object = None
     closed_tiles: dict = field(default_factory=dict)
+    kept_allocation: set = field(default_factory=set)
 
     def layer_caps(self):
         caps = list(self.layer_passes[:self.layers])
@@ -125,6 +126,7 @@ def encode_tile(samples, config, record_decisions=False, zero_blocks=(), origin=
         masks = roi.subband_masks(tile.subbands, config.levels,
                                   origin + (tile.width, tile.height),
                                   config.roi_rects, config.wavelet)
+    failed = set(zero_blocks)
     tile.zero_blocks = set(zero_blocks)
     for block in tile.blocks:
         block.weight = weights[block.subband_index]
@@ -151,6 +153,11 @@ def encode_tile(samples, config, record_decisions=False, zero_blocks=(), origin=
     zero_blocks = tile.zero_blocks
     if config.allocation_of is not None:
         tile.allocation = config.allocation_of(index, tile)
+    elif any(config.layer_rates()) and index in config.kept_allocation:
+        # Code the tile again from the allocation made before its blocks failed
+        first = ratecontrol.allocate(tile, config, zero_blocks - failed)
+        tile.allocation = [[0] * len(layers) if k in failed else list(layers)
+                           for k, layers in enumerate(first)]
     elif any(config.layer_rates()):
         tile.allocation = ratecontrol.allocate(tile, config, zero_blocks)
     else:
