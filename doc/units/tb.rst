@@ -78,6 +78,10 @@ budget (sink)       Every tile-part whose last layer has a rate: ``Psot`` at mos
                     ``floor(A * LAYER_RATE / 2048)`` bytes, with the tile area ``A`` from the stream's
                     own SIZ and the layer count from its COD. Budgets of the layers below the last
                     are not checked at the output.
+reallocation probe  Bound to ``ij2_cs`` by its port names (``dv/tb/ij2_tb_probe_realloc.sv``). From the
+                    first ``cs_realloc`` request of a tile to the replay that ends it, counts the emit
+                    messages taken on ``pcrd_tile`` for other slots and prints them with the request
+                    count. It checks nothing by itself, and the plans read its line
 watchdog            ``tb_top`` ends a run that passes its cycle limit as a failure, and every wait
                     command has its own limit
 =================== ========================================================================================
@@ -318,6 +322,12 @@ far below that.
 The summary gives the cycles that each pixel input was held off between its first SOF and its
 last sample (``pixel band B held off N of M cycles``). The short-row plans require that share to
 stay under 1 % on every input.
+
+The recovery plans are in ``dv/tests/plans_recovery.py``.
+
+================================ ===== ============================================================
+plan                             set   content
+================================ ===== ============================================================
 axi_<channel>                    both  three 64 x 40 frames, each in its own slot or staging buffer
                                        with one error kind (SLVERR, DECERR, and a poisoned beat on
                                        reads) on one memory client and channel, listed below; one
@@ -345,6 +355,16 @@ reencode_budgeted                quick as reencode_second_failure on 9/7 with tw
                                        blocks
 reencode_budgeted_two            long  as above with blocks 0 and 5 failing, so the first of the two
                                        new allocations is dropped
+realloc_five_blocks              quick as above with blocks 0, 1, 4, 5 and 7 failing, one more than the
+                                       codestream unit lists: no reallocation is requested, one
+                                       REALLOC_SKIP (detail 1) follows the REENCODE_FAIL events, and
+                                       the output must equal the model's first allocation with the
+                                       five blocks emptied, every layer within its budget
+realloc_many_slots               long  a 6,144 x 8 frame of 24 budgeted 256 x 8 tiles with 32 slots,
+                                       block 4 of tile 0 failing twice: the emit messages of more than
+                                       16 later tiles must be parked while tile 0 is allocated again,
+                                       and the output must equal the model's allocation of tile 0
+                                       without block 4, every layer within its budget
 rebuild_tilepart_write,          long  a tile-part data burst, the Psot beat, or a read-back beat
 rebuild_psot_write,                    fails twice: the tile-part is rebuilt in the spare area,
 rebuild_readback                       equals the model, and the next frame runs

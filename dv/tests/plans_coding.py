@@ -183,7 +183,7 @@ def budget_problems(seen, image, settings):
 
 # ---------------------------------------------------------------- plan helpers
 
-def memory_writes(tile, width):
+def memory_writes(tile, width, slots=SLOT_COUNT):
     """Staging and slot areas sized for the tile size and image width."""
     stride = 16 * -(-width // 8)
     stage_log2 = max(18, (tile * stride - 1).bit_length())
@@ -197,10 +197,10 @@ def memory_writes(tile, width):
         offsets[name] = position
         position += -(-size // 65536) * 65536
     slot_log2 = (position - 1).bit_length()
-    assert SLOT_BASE + (SLOT_COUNT << slot_log2) <= STAGE_BASE
+    assert SLOT_BASE + (slots << slot_log2) <= STAGE_BASE
     assert STAGE_BASE + ((12 << stage_log2)) <= 1 << 32
     return [(0x060, STAGE_BASE), (0x064, stage_log2), (0x068, SLOT_BASE),
-            (0x06C, SLOT_COUNT | slot_log2 << 8 | 14 << 16), (0x070, offsets['codewords']),
+            (0x06C, slots | slot_log2 << 8 | 14 << 16), (0x070, offsets['codewords']),
             (0x074, offsets['records']), (0x078, offsets['hulls']), (0x07C, offsets['tilepart']),
             (0x080, offsets['spare']), (0x084, offsets['roi']), (0x014, 0x1F)]
 

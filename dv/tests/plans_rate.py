@@ -12,10 +12,16 @@ def rated_settings(*args, rates=(), **options):
     @dataclass
     class Rated(Settings):
         rates: tuple = ()
+        kept_tiles: tuple = ()
 
         def registers(self):
             writes = super().registers()
             return writes + [(REG['LAYER_RATE0'] + 4 * layer, rate) for layer, rate in enumerate(self.rates)]
+
+        def model_config(self):
+            config = super().model_config()
+            config.kept_allocation = set(self.kept_tiles)
+            return config
 
     return Rated(*args, rates=tuple(rates), **options)
 

@@ -30,8 +30,11 @@ TP_WERR = 0x26
 READBACK_ERR = 0x27
 REENCODE_FAIL = 0x28
 REBUILD = 0x29
+REALLOC_SKIP = 0x2D
 
-EVENT_FIELDS = re.compile(r'host: event ([0-9a-f]{2}) band \d+ tile \d+ res (\d+) sb (\d+) block (\d+)')
+EVENT_FIELDS = re.compile(r'host: event ([0-9a-f]{2}) band \d+ tile (\d+) res (\d+) sb (\d+) block (\d+)')
+EVENT_DETAIL = re.compile(r'host: event ([0-9a-f]{2}) band (\d+) tile (\d+) .* detail (\d+)')
+PARKED = re.compile(r'TB realloc slot (\d+): (\d+) requests, (\d+) emit messages of other tiles parked')
 
 REG_FENCE = 0x028
 REG_FENCE_WIN = 0x090
@@ -126,6 +129,15 @@ def expect_log(plan, code, low, high, band=-1, tile=-1, res=-1, subband=-1, bloc
 
 WIDTH, HEIGHT = 64, 40
 BLOCK = 5
+
+# Zero-pass blocks that the codestream unit lists for a reallocation
+REALLOC_LIST = 4
+
+# A frame of 256 x 8 tiles with more slots than the park queue covers (17)
+MANY_TILES = 24
+MANY_SLOTS = 32
+MANY_SLOTS_BLOCK = 4
+PARK_ENTRIES_BEFORE = 16
 
 # Block 13 (level-1 HL) is cut by the left-half ROI rectangle, so it has a bitmap
 ROI_BLOCK = 13
@@ -458,13 +470,48 @@ def plans(top):
         plan.add('end')
         return plan
 
-    def plan_second_failure_budgeted(work, name, seed, blocks):
+    def failed_block_events(settings, image, blocks, tile=0):
+        """Check that every failing block is named by two CW_RERR and one REENCODE_FAIL with its
+        own tile, resolution and subband, and by no other event of those codes."""
+        wanted = []
+        for block in blocks:
+            res, subband, _ = block_fields(settings, image, block, tile)
+            wanted += [(CW_RERR, tile, res, subband, block)] * 2 + [(REENCODE_FAIL, tile, res, subband, block)]
+
+        def check(work, text):
+            seen = [(int(code, 16), int(tile), int(res), int(subband), int(block))
+                    for code, tile, res, subband, block in EVENT_FIELDS.findall(text)
+                    if int(code, 16) in (CW_RERR, REENCODE_FAIL)]
+            if sorted(seen) != sorted(wanted):
+                return [f'events (code, tile, res, sb, block) {sorted(seen)}, expected {sorted(wanted)}']
+            return []
+        return check
+
+    def layer_budget_check(plan):
+        """Every layer of every received tile-part within its budget, read from the packets."""
+        from plans_coding import budget_problems
+
+        def check(work, text):
+            problems = []
+            for index, item in enumerate(plan.expected):
+                path = work / f'cs_b{item.band}_{index}.j2c'
+                if not path.exists():
+                    continue
+                found = budget_problems(path.read_bytes(), item.image, item.settings)
+                problems += [f'band {item.band} frame {index}: {p}' for p in found]
+                if not found:
+                    top.log(f'  band {item.band} frame {index}: every layer within its budget')
+            return problems
+        return check
+
+    def plan_second_failure_budgeted(work, name, seed, blocks, quick=True):
         """As reencode_second_failure, on 9/7 with two layers whose budgets bind: the tile is
         allocated again without the failing blocks, so the model's allocation without them is
         expected. With two blocks the first new allocation still holds the second block and must
-        be dropped."""
+        be dropped. Past the four blocks that the codestream unit lists, the tile is coded again
+        from its first allocation with the failing blocks emptied."""
         from plans_rate import rated_settings
-        plan = start(name, True, seed)
+        plan = start(name, quick, seed)
         options = dict(wavelet='97', layers=2, rates=(160, 480))
         settings = rated_settings(WIDTH, HEIGHT, **options)
         plan.program(settings)
@@ -472,28 +519,82 @@ def plans(top):
         for block in blocks:
             low, high = Areas(top.SLOT_BASE, 0).codeword(block)
             plan.add(f'mem_error read {low:08x} {high:08x} slverr {ID_CS}')
-        lost = rated_settings(WIDTH, HEIGHT, zero_blocks=tuple((0, block) for block in blocks), **options)
+        overflow = len(blocks) > REALLOC_LIST
+        lost = rated_settings(WIDTH, HEIGHT, zero_blocks=tuple((0, block) for block in blocks),
+                              kept_tiles=(0,) if overflow else (), **options)
         plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=lost)
         run_out(plan, 1)
         expect_log(plan, CW_RERR, 2 * len(blocks), 2 * len(blocks), 0, 0)
         expect_log(plan, REENCODE_FAIL, len(blocks), len(blocks), 0, 0)
+        if overflow:
+            expect_log(plan, REALLOC_SKIP, 1, 1, 0, 0, 0, 0, 0)
+            plan.add(f'expect_codes {CW_RERR:02x} {REENCODE_FAIL:02x} {REALLOC_SKIP:02x}')
+        else:
+            plan.add(f'expect_codes {CW_RERR:02x} {REENCODE_FAIL:02x}')
+        plan.add('end')
+        plan.checks.append(failed_block_events(settings, image, blocks))
+        plan.checks.append(layer_budget_check(plan))
+        if overflow:
+            plan.checks.append(skipped_reallocation)
+        return plan
+
+    def skipped_reallocation(work, text):
+        """No reallocation request, and REALLOC_SKIP with detail bit 0 after every REENCODE_FAIL."""
+        problems = []
+        if PARKED.search(text):
+            problems.append('a reallocation was requested for a tile past the four listed blocks')
+        events = EVENT_DETAIL.findall(text)
+        codes = [int(code, 16) for code, _, _, _ in events]
+        skips = [index for index, code in enumerate(codes) if code == REALLOC_SKIP]
+        fails = [index for index, code in enumerate(codes) if code == REENCODE_FAIL]
+        if len(skips) != 1:
+            return problems + [f'{len(skips)} REALLOC_SKIP events, expected 1']
+        if fails and skips[0] < max(fails):
+            problems.append('REALLOC_SKIP came before the last REENCODE_FAIL')
+        if int(events[skips[0]][3]) != 1:
+            problems.append(f'REALLOC_SKIP detail {events[skips[0]][3]}, expected 1 (more than four blocks)')
+        return problems
+
+    def plan_realloc_many_slots(work):
+        """A block of tile 0 fails twice in a frame of 24 budgeted tiles with 32 slots, so the
+        later tiles finish while tile 0 is allocated again and their emit messages wait."""
+        from plans_coding import memory_writes
+        from plans_rate import rated_settings
+        plan = top.Plan('realloc_many_slots', 'top', False)
+        plan.add('seed 115')
+        plan.add('sink 30')
+        width, height = MANY_TILES * 256, 8
+        for addr, value in memory_writes(256, width, slots=MANY_SLOTS):
+            plan.add(f'write {addr:03x} {value:08x}')
+        options = dict(wavelet='97', layers=2, rates=(160, 480))
+        settings = rated_settings(width, height, **options)
+        plan.program(settings)
+        _, image = top.case_image('texture', width, height, 18)
+        low, high = Areas(top.SLOT_BASE, 0).codeword(MANY_SLOTS_BLOCK)
+        plan.add(f'mem_error read {low:08x} {high:08x} slverr {ID_CS}')
+        lost = rated_settings(width, height, zero_blocks=((0, MANY_SLOTS_BLOCK),), **options)
+        plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=lost)
+        run_out(plan, 1)
+        expect_log(plan, CW_RERR, 2, 2, 0, 0)
+        expect_log(plan, REENCODE_FAIL, 1, 1, 0, 0)
         plan.add(f'expect_codes {CW_RERR:02x} {REENCODE_FAIL:02x}')
         plan.add('end')
+        plan.checks.append(failed_block_events(settings, image, (MANY_SLOTS_BLOCK,)))
+        plan.checks.append(layer_budget_check(plan))
 
-        # Each block must be named by two CW_RERR and one REENCODE_FAIL with its own fields
-        wanted = []
-        for block in blocks:
-            res, subband, _ = block_fields(settings, image, block)
-            wanted += [(CW_RERR, res, subband, block)] * 2 + [(REENCODE_FAIL, res, subband, block)]
-
-        def check(work, text):
-            seen = [(int(code, 16), int(res), int(subband), int(block))
-                    for code, res, subband, block in EVENT_FIELDS.findall(text)
-                    if int(code, 16) in (CW_RERR, REENCODE_FAIL)]
-            if sorted(seen) != sorted(wanted):
-                return [f'events (code, res, sb, block) {sorted(seen)}, expected {sorted(wanted)}']
+        def parked(work, text):
+            found = PARKED.findall(text)
+            if len(found) != 1:
+                return [f'{len(found)} reallocations seen by the probe, expected 1']
+            slot, requests, others = (int(value) for value in found[0])
+            top.log(f'  slot {slot}: {requests} requests, {others} emit messages of other tiles parked')
+            if slot != 0 or requests != 1:
+                return [f'reallocation of slot {slot} with {requests} requests, expected slot 0 and 1']
+            if others <= PARK_ENTRIES_BEFORE:
+                return [f'only {others} emit messages parked, so the case of more than '
+                        f'{PARK_ENTRIES_BEFORE} was not reached']
             return []
-        plan.checks.append(check)
+        plan.checks.append(parked)
         return plan
 
     def plan_rebuild(work, name, direction, area, skip, code):
@@ -593,7 +694,11 @@ def plans(top):
                                                           106, (BLOCK,))),
                ('reencode_budgeted_two', 'top', False,
                 lambda work: plan_second_failure_budgeted(work, 'reencode_budgeted_two',
-                                                          108, (0, BLOCK))),
+                                                          108, (0, BLOCK), quick=False)),
+               ('realloc_five_blocks', 'top', True,
+                lambda work: plan_second_failure_budgeted(work, 'realloc_five_blocks',
+                                                          110, (0, 1, 4, BLOCK, 7))),
+               ('realloc_many_slots', 'top', False, plan_realloc_many_slots),
                ('rebuild_tilepart_write', 'top', False,
                 lambda work: plan_rebuild(work, 'rebuild_tilepart_write', 'write',
                                           lambda areas: areas.tilepart(0x100, 0x10F), 0, TP_WERR)),
