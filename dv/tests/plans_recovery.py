@@ -574,7 +574,10 @@ def plans(top):
         plan.add(f'mem_error read {low:08x} {high:08x} slverr {ID_CS}')
         lost = rated_settings(width, height, zero_blocks=((0, MANY_SLOTS_BLOCK),), **options)
         plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=lost)
-        run_out(plan, 1)
+
+        # Bound the wait well below the default, because a stalled park queue hangs the block
+        run_out(plan, 1, 4_000_000)
+        plan.max_cycles = 5_000_000
         expect_log(plan, CW_RERR, 2, 2, 0, 0)
         expect_log(plan, REENCODE_FAIL, 1, 1, 0, 0)
         plan.add(f'expect_codes {CW_RERR:02x} {REENCODE_FAIL:02x}')
