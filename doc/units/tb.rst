@@ -555,55 +555,66 @@ settings_mixed_long       3,675,777 169       passes, but band 2's joining SOF w
                                               the lower bands
 lagging_band              220,000   38        fails: stops at the cycle limit
 ========================= ========= ========= ==============================================
+
 The recovery plans below were run in the simulator only, with seed 1, on a machine loaded far
-beyond its eight cores, so wall times are left out. They ran on this testbench before the
-recovery actions that they test were merged. A plan marked as a known issue is listed in
-``dv/tb/KNOWN_ISSUES`` with its reason. The plans noted as passing with the rebuild also passed
-on the codestream unit's own line of work, which builds the rebuild and fixes the fields of
-CW_RERR, before it was merged with the other units.
+beyond its eight cores, so wall times are left out. A result of *pass* or *fails* comes from a run
+on the current RTL. *Earlier RTL* marks a plan that was not run on the current RTL, and its cycles
+and notes come from its last run, which passed on the RTL before the latest recovery actions and
+queue protection were merged. A failing plan is listed in ``dv/tb/KNOWN_ISSUES`` with its reason.
 
 =========================== ======= =========== ===========================================
 plan                        cycles  result      notes
 =========================== ======= =========== ===========================================
-abort_one_band              119,570 pass        bands 1 to 3 held off for 15 cycles each,
+abort_one_band              119,570 earlier RTL bands 1 to 3 held off for 15 cycles each,
                                                 one BAND_ABORT at line 20
-corner_odd_widths           10,839  pass
-corner_zero_blocks          41,371  pass
-corner_roi_top_plane        38,750  pass
-corner_mq_interval_upset    128,279 pass        24 voted flips, 24 corrections
-axi_stage_write             45,380  pass
-axi_stage_read              45,353  pass        one STAGE_RERR per lost beat, eight a line
-axi_coef_write              44,488  pass
-axi_coef_read               44,884  pass
-axi_bitmap_write            66,239  pass
-axi_bitmap_read             65,697  pass
-axi_codeword_write          44,884  pass
-axi_codeword_write_third    44,663  pass        three CW_WERR and one RETRY_LIMIT a frame
-axi_record_write            44,890  pass
-axi_record_read             95,035  pass
-axi_hull_write              95,035  known issue output right, PCRD_MERR names block 6
-axi_hull_read               95,111  known issue output right, PCRD_MERR names res 0, sb 0
-axi_allocation_write        44,750  pass
-axi_t2_record_read          44,756  known issue output right, T2_MERR names res 0
-axi_codeword_read           48,522  known issue output right, CW_RERR names res 0, sb 0;
-                                                passes with the rebuild
-axi_tilepart_write          44,960  pass
-axi_psot_write              44,966  pass
-axi_readback                45,292  pass
-reencode_second_failure     24,606  known issue block keeps its passes
-reencode_budgeted           86,548  pass        equal to the model's allocation without
+corner_odd_widths           10,839  earlier RTL
+corner_zero_blocks          41,371  earlier RTL
+corner_roi_top_plane        38,750  earlier RTL
+corner_mq_interval_upset    128,279 earlier RTL 24 voted flips, 24 corrections
+axi_stage_write             45,380  earlier RTL
+axi_stage_read              45,353  earlier RTL one STAGE_RERR per lost beat, eight a line
+axi_coef_write              44,488  earlier RTL
+axi_coef_read               44,884  earlier RTL
+axi_bitmap_write            66,239  earlier RTL
+axi_bitmap_read             65,697  earlier RTL
+axi_codeword_write          44,884  earlier RTL
+axi_codeword_write_third    44,663  earlier RTL three CW_WERR and one RETRY_LIMIT a frame
+axi_record_write            44,890  earlier RTL
+axi_record_read             95,035  earlier RTL
+axi_hull_write              76,515  pass        three PCRD_MERR (detail 3), each naming
+                                                block 5 (res 2, LH)
+axi_hull_read               76,311  pass        three PCRD_MERR (detail 4), each naming
+                                                block 5 (res 2, LH)
+axi_allocation_write        44,750  earlier RTL
+axi_t2_record_read          44,826  pass        three T2_MERR, each naming block 5 (res 2,
+                                                LH)
+axi_codeword_read           48,714  pass        three CW_RERR, each naming block 5 (res 2,
+                                                LH), the block re-encoded
+axi_tilepart_write          44,960  earlier RTL
+axi_psot_write              44,966  earlier RTL
+axi_readback                45,292  earlier RTL
+reencode_second_failure     28,574  pass        two CW_RERR and one REENCODE_FAIL naming
+                                                block 5 (res 2, LH), block at zero passes
+reencode_budgeted           86,548  earlier RTL equal to the model's allocation without
                                                 block 5 (685 bytes)
-reencode_budgeted_two       95,553  pass        equal to the model's allocation without
+reencode_budgeted_two       95,553  earlier RTL equal to the model's allocation without
                                                 blocks 0 and 5 (696 bytes)
-rebuild_tilepart_write      89,435  known issue passes with the rebuild
-rebuild_psot_write          89,435  known issue passes with the rebuild
-rebuild_readback            89,499  known issue passes with the rebuild
-rebuild_review_case         89,627  known issue passes with the rebuild
-corner_axi_error_two_fenced 798,619 pass        engines 6 and 7 fenced after two BLKMEM_UNC
+realloc_five_blocks         65,867  fails       two CW_RERR and one REENCODE_FAIL for each
+                                                of the five blocks, output equal to the
+                                                model's first allocation with them emptied
+                                                (604 bytes), every layer within its budget,
+                                                but no REALLOC_SKIP is logged
+realloc_many_slots          not run
+rebuild_tilepart_write      88,877  pass        two TP_WERR, one REBUILD (detail 4)
+rebuild_psot_write          88,877  pass        two TP_WERR, one REBUILD (detail 5)
+rebuild_readback            90,413  pass        two READBACK_ERR, one REBUILD (detail 6)
+rebuild_review_case         91,071  pass        two READBACK_ERR, one CW_RERR for block 3,
+                                                one REBUILD (detail 10)
+corner_axi_error_two_fenced 798,619 earlier RTL engines 6 and 7 fenced after two BLKMEM_UNC
                                                 each, then COEF_RERR for block 24 (res 5, HH)
-upsets_each_target          297,610 pass        66 RAM and 152 voted flips; 8 RAM words read
+upsets_each_target          297,610 earlier RTL 66 RAM and 152 voted flips; 8 RAM words read
                                                 back and corrected, 152 voted corrections
-upsets_engine_uncorrectable 313,649 pass        9 double-flipped words read back, three
+upsets_engine_uncorrectable 313,649 earlier RTL 9 double-flipped words read back, three
                                                 engine faults, output unchanged
 =========================== ======= =========== ===========================================
 
