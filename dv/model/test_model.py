@@ -1116,14 +1116,24 @@ def zero_pass_blocks():
     assert wrong == 0, '%d samples differ from the model with the blocks zeroed' % wrong
 
 
+BUDGETED_TILE = dict(width=128, height=128, levels=4, wavelet='97', base_step=8.0, layers=3,
+                     rates=[40, 100, 250], sop=True)
+
+
+def check_layer_budgets(tile, options):
+    from ij2model.ratecontrol import layer_budgets
+    budgets = layer_budgets(options['rates'], options['width'] * options['height'])
+    for layer, budget in enumerate(budgets):
+        size = 14 + sum(len(p.data) for p in tile.packets if p.layer <= layer)
+        assert size <= budget, 'layer %d: %d bytes over %d' % (layer, size, budget)
+
+
 @test
 def budgeted_tile_reallocated():
     import copy
     from ij2model import ratecontrol
-    from ij2model.ratecontrol import layer_budgets
     image = smooth(128, 128, 47)
-    options = dict(width=128, height=128, levels=4, wavelet='97', base_step=8.0, layers=3,
-                   rates=[40, 100, 250], sop=True)
+    options = BUDGETED_TILE
     first = encode(image, Config(**options)).tiles[0]
     lost = max(first.blocks, key=lambda block: len(block.code.codeword)).k
     result = encode(image, Config(zero_blocks={(0, lost)}, **options))
@@ -1142,20 +1152,15 @@ def budgeted_tile_reallocated():
     # Check every layer's budget and report the passes the other blocks gained
     gained = sum(tile.allocation[k][-1] - first.allocation[k][-1]
                  for k in range(len(tile.blocks)) if k != lost)
-    budgets = layer_budgets(options['rates'], 128 * 128)
-    for layer, budget in enumerate(budgets):
-        size = 14 + sum(len(p.data) for p in tile.packets if p.layer <= layer)
-        assert size <= budget, 'layer %d: %d bytes over %d' % (layer, size, budget)
+    check_layer_budgets(tile, options)
     decode(result.codestream, 128, 128, 'reallocated')
     return 'block %d at zero passes, %+d passes in the other blocks' % (lost, gained)
 
 
 @test
 def budgeted_tile_kept_allocation():
-    from ij2model.ratecontrol import layer_budgets
     image = smooth(128, 128, 47)
-    options = dict(width=128, height=128, levels=4, wavelet='97', base_step=8.0, layers=3,
-                   rates=[40, 100, 250], sop=True)
+    options = BUDGETED_TILE
     first = encode(image, Config(**options)).tiles[0]
     lost = sorted(first.blocks, key=lambda block: -len(block.code.codeword))[:5]
     lost = {block.k for block in lost}
@@ -1166,10 +1171,7 @@ def budgeted_tile_kept_allocation():
     for k, layers in enumerate(tile.allocation):
         wanted = [0] * len(layers) if k in lost else list(first.allocation[k])
         assert list(layers) == wanted, 'block %d: %s, expected %s' % (k, list(layers), wanted)
-    budgets = layer_budgets(options['rates'], 128 * 128)
-    for layer, budget in enumerate(budgets):
-        size = 14 + sum(len(p.data) for p in tile.packets if p.layer <= layer)
-        assert size <= budget, 'layer %d: %d bytes over %d' % (layer, size, budget)
+    check_layer_budgets(tile, options)
     decode(result.codestream, 128, 128, 'kept_allocation')
     return 'blocks %s at zero passes, %d bytes' % (sorted(lost), len(tile.data))
 
