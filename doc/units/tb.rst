@@ -361,8 +361,10 @@ realloc_five_blocks              quick as above with blocks 0, 1, 4, 5 and 7 fai
                                        the output must equal the model's first allocation with the
                                        five blocks emptied, every layer within its budget
 realloc_many_slots               long  a 6,144 x 8 frame of 24 budgeted 256 x 8 tiles with 32 slots,
-                                       block 4 of tile 0 failing twice: the emit messages of more than
-                                       16 later tiles must be parked while tile 0 is allocated again,
+                                       block 4 of tile 0 failing twice, and the output held for
+                                       300,000 cycles after its REENCODE_FAIL so that the later tiles
+                                       queue up: the emit messages of more than 16 of them must be
+                                       parked while tile 0 is allocated again,
                                        and the output must equal the model's allocation of tile 0
                                        without block 4, every layer within its budget
 rebuild_tilepart_write,          long  a tile-part data burst, the Psot beat, or a read-back beat
@@ -604,7 +606,9 @@ realloc_five_blocks         65,867  fails       two CW_RERR and one REENCODE_FAI
                                                 model's first allocation with them emptied
                                                 (604 bytes), every layer within its budget,
                                                 but no REALLOC_SKIP is logged
-realloc_many_slots          not run
+realloc_many_slots          726,868 not reached output right, every layer within its budget,
+                                                but only 10 emit messages were parked,
+                                                before the output hold was added
 rebuild_tilepart_write      88,877  pass        two TP_WERR, one REBUILD (detail 4)
 rebuild_psot_write          88,877  pass        two TP_WERR, one REBUILD (detail 5)
 rebuild_readback            90,413  pass        two READBACK_ERR, one REBUILD (detail 6)

@@ -138,6 +138,7 @@ MANY_TILES = 24
 MANY_SLOTS = 32
 MANY_SLOTS_BLOCK = 4
 PARK_ENTRIES_BEFORE = 16
+OUTPUT_HOLD = 300_000
 
 # Block 13 (level-1 HL) is cut by the left-half ROI rectangle, so it has a bitmap
 ROI_BLOCK = 13
@@ -574,6 +575,13 @@ def plans(top):
         plan.add(f'mem_error read {low:08x} {high:08x} slverr {ID_CS}')
         lost = rated_settings(width, height, zero_blocks=((0, MANY_SLOTS_BLOCK),), **options)
         plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=lost)
+
+        # Hold the output once the block has failed twice, so tile 0 cannot drain and rate control
+        # queues the later tiles ahead of the reallocation request
+        plan.add(f'wait_event {REENCODE_FAIL:02x} 1 2000000')
+        plan.add('sink 100')
+        plan.add(f'wait {OUTPUT_HOLD}')
+        plan.add('sink 30')
 
         # Bound the wait well below the default, because a stalled park queue hangs the block
         run_out(plan, 1, 4_000_000)
