@@ -606,9 +606,7 @@ realloc_five_blocks         65,867  fails       two CW_RERR and one REENCODE_FAI
                                                 model's first allocation with them emptied
                                                 (604 bytes), every layer within its budget,
                                                 but no REALLOC_SKIP is logged
-realloc_many_slots          726,868 not reached output right, every layer within its budget,
-                                                but only 10 emit messages were parked,
-                                                before the output hold was added
+realloc_many_slots          not run
 rebuild_tilepart_write      88,877  pass        two TP_WERR, one REBUILD (detail 4)
 rebuild_psot_write          88,877  pass        two TP_WERR, one REBUILD (detail 5)
 rebuild_readback            90,413  pass        two READBACK_ERR, one REBUILD (detail 6)
