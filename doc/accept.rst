@@ -39,8 +39,10 @@ upsets, slowest tile       at most 1.5 x fault-free     1.002                   
 upsets, hangs              none                         none                    ``test-accept-long`` the same runs
 MQ interval upset          corrected, output unchanged  corrected, unchanged    ``test-accept``      ``mq_interval_upset`` below
 AXI error, two fenced      logged, output decodes       logged, decodes         ``test-accept``      ``axi_error_two_fenced`` below
-datapath silent corruption reported                     8 of 12 flips (67 %)    ``test-accept-long`` ``datapath_000`` to ``014``, 64 x 64 band
-datapath, voted requests   reported                     5 of 9 flips (56 %)     ``test-accept-long`` ``datapath_000`` to ``006``, ``020``, ``021``
+datapath silent corruption reported                     12 of 31 flips (38.7 %) ``test-accept-long`` ``datapath_007`` to ``019`` and ``022`` to
+                                                                                                     ``039``, 64 x 64 band
+datapath, all forty runs   reported                     17 of 40 flips (42.5 %) ``test-accept-long`` the same, and ``000`` to ``006``, ``020``
+                                                                                                     and ``021`` on earlier RTL
 ========================== ============================ ======================= ==================== ===========================================
 
 The throughput run on 512 x 512 per band held each input off for at most 4 of about 2.18 million
@@ -105,27 +107,26 @@ two flips hit different copies of one configuration word within one scrub round,
 model then failed on. The host now takes a logged VOTE_UNC in a campaign run, and ``upsets_02``
 passed in this rerun with no event.
 
-The datapath runs now reach only the output registers of the pipeline slices, because every FIFO
-word is SECDED-protected. On the current design ``datapath_000`` to ``014`` were run and the other
-25 were not. Three of the fifteen flips were not applied because the slice emptied first. Of the
-other twelve, 3 left the output unchanged, 8 changed it without an event and 1 hung the block, and
-none was logged. Eleven of them hit the request and write-data slices of the memory master, and 8
-of those 11 the write-address or read-address slice. ``datapath_003`` flipped bit 38 of the
-write-address slice (``u_mem.u_wr.u_aw_slice``). A write response then arrived that the coefficient
-store had no burst for, six blocks never retired and no codestream left within 400,000 cycles.
-That slice is now voted (next paragraph). The six silent flips of the write-address and read-address slices
-moved a burst to another address, so each output differs from byte 89 on, and the two silent flips
-of write-data slices (memory master and pixel input) changed 174 and 3,137 bytes. All eight
-decode.
+The datapath runs reach only the output registers of the pipeline slices, because every FIFO word
+is SECDED-protected and the memory master's request slices are voted (three copies reloaded from
+their majority every cycle). The remaining targets are the write-data slices of the memory master
+(``u_mem.u_wr.u_w_slice``, 145 bits) and of the pixel input (``u_pix.u_wr.u_w_slice``, 129 bits).
 
-With the memory master's request slices voted (three copies reloaded from their majority every
-cycle), which removes both from the datapath targets, ``datapath_000`` to ``006``, ``020`` and
-``021`` were run. All nine flips hit the write-data slices of the memory master or the pixel
-input. Four left the output unchanged and five changed it without an event, and every codestream
-decodes. No flip hung the block. The other runs were not reached in the time available.
+``datapath_007`` to ``019`` and ``022`` to ``039`` were run on the current RTL with
+``run_accept.py --set long --jobs 2``. Every one of the 31 flips was applied. 26 hit the memory
+master's slice and 5 the pixel input's. 19 left the output unchanged and 12 changed it without an
+event (38.7 %), 7 of them in the memory master and all 5 in the pixel input. None hung the block,
+and every codestream decodes. The silent flips changed between 6 and 5,419 bytes of a codestream of
+about 5,600 bytes. ``datapath_000`` to ``006``, ``020`` and ``021`` were
+not run again. They ran on the RTL before the latest queue-head registers, with the request slices
+already voted, and hit the same two slices: 4 left the output unchanged and 5 changed it without
+an event, with no hang and every codestream decoding. Over all forty runs 17 of 40 flips (42.5 %)
+were silent.
 
-Because the seeds now land on other registers, the runs named in Findings below no longer flip a
-codeword beat queue.
+Ten of the 19 unchanged outputs come from a flipped codeword beat, which the block's CRC caught
+when the codestream unit copied it: one CRC_MISMATCH was logged and the block was coded again.
+The silent share stays high because a write-data beat is written to memory as it leaves the slice,
+and no later check covers a staging line or a coefficient row.
 
 Both rate runs at 512 x 512 give codestreams equal to the fixed-point model's byte for byte, so
 the hardware allocates exactly by the rate control rules. The floating-point model allocates by
@@ -276,19 +277,13 @@ axi_error_two_fenced  Two 512 x 256 lossless frames. In the first, two words loa
 Findings
 --------
 
-The datapath runs found one case in which the design does not do what the specification says. It
-is listed here because no acceptance figure covers it, and the long set's five flips in the
-codeword beat queues (``datapath_000``, ``013``, ``020``, ``027`` and ``037``) all show it, each with resolution 0 and subband 0 in its CRC_MISMATCH event.
-
-================================== =========================================== =========================================
-input                              expected                                    seen
-================================== =========================================== =========================================
-``datapath_000``: 64 x 64 lossless CRC_MISMATCH for block 13 with resolution 5 CRC_MISMATCH logged once with resolution
-band, bit 73 of the output         and subband HL, the block coded again and   0 and subband 0, no REENCODE_FAIL, and the
-register of engine 0's codeword    copied again, and the codestream equal to   output differs from the model in codeword
-beat queue flipped while it held   the model's (re-encoding in the interface   byte 265 (pass 7) of block 13
-a beat of block 13                 and codestream unit specifications)
-================================== =========================================== =========================================
+The earlier datapath runs flipped the codeword beat queue of an engine (``datapath_000``), and the
+CRC_MISMATCH that followed named resolution 0 and subband 0 instead of the block's own, and the
+block was not coded again. That case is now covered at the top level by the ``crc_mismatch_<k>``
+plans of ``doc/units/tb.rst``, which require the block's resolution and subband, a second coding
+and the model's output. Because every queue word is now SECDED-protected, no datapath run reaches
+the codeword beat queue any more. None of the forty datapath runs left a codestream that fails to
+decode or hung the block.
 
 Running
 -------
