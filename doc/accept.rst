@@ -117,13 +117,12 @@ their majority every cycle). The remaining targets are the write-data slices of 
 master's slice and 5 the pixel input's. 19 left the output unchanged and 12 changed it without an
 event (38.7 %), 7 of them in the memory master and all 5 in the pixel input. None hung the block,
 and every codestream decodes. The silent flips changed between 6 and 5,419 bytes of a codestream of
-about 5,600 bytes. ``datapath_000`` to ``006``, ``020`` and ``021`` were
-not run again. They ran on the RTL before the latest queue-head registers, with the request slices
-already voted, and hit the same two slices: 4 left the output unchanged and 5 changed it without
+about 5,600 bytes. ``datapath_000`` to ``006``, ``020`` and ``021`` were not run again. They
+ran earlier, with the request slices already voted, and hit the same two slices: 4 left the output unchanged and 5 changed it without
 an event, with no hang and every codestream decoding. Over all forty runs 17 of 40 flips (42.5 %)
 were silent.
 
-Ten of the 19 unchanged outputs come from a flipped codeword beat, which the block's CRC caught
+Twelve of the 19 unchanged outputs come from a flipped codeword beat, which the block's CRC caught
 when the codestream unit copied it: one CRC_MISMATCH was logged and the block was coded again.
 The silent share stays high because a write-data beat is written to memory as it leaves the slice,
 and no later check covers a staging line or a coefficient row.
