@@ -313,12 +313,13 @@ the sizing stage (``u_size.bytes_q`` to ``u_size.total_bytes_q``), a path withou
 the module splits of rate control were merged, ``ij2_pcrd`` met the clock with 30 ps, its latest
 path running from the pass-record queue's pointer copies to ``mem_aw_addr``.
 
-Layout of each unit (``make pnr-unit-<unit>``) on the current RTL. The RTL column names the commit
-whose unit RTL was laid out. Cells include the buffers of the layout and exclude taps and fill.
+Layout of each unit (``make pnr-unit-<unit>``). The RTL column names the commit of the tree that
+was laid out. Cells include the buffers of the layout and exclude taps and fill.
 Slacks are the worst of the routed design with the extracted parasitics, in ps. Routed nets are
 the signal nets with two or more pins that carry wires. The time is the wall time of the whole
 target in minutes with three cores, including the synthesis of the unit and both equivalence
-checks, while the load average of the eight cores stayed between 35 and 60.
+checks. The rows of ``ij2_cs`` and ``ij2_regs`` were run at a load average of about 30 on the eight
+cores, and the older rows at 35 to 60.
 
 ========== =========== ======= ====== ===== ==== ===== ==== ======== === =========== ====
 unit       RTL         cells   die    WC    WC   BC    BC   routed   DRC equivalence time
@@ -331,8 +332,9 @@ ij2_disp   ``a7cf701`` 95,745  26,767 406.2 55.3 714.6 17.0 96,920   0   proved 
 ij2_engine ``079e067`` 68,888  40,508 100.3 54.2 868.3 15.2 71,293   0   proved      7
 ij2_pcrd   ``a7cf701`` 135,704 91,797 14.0  47.2 580.4 11.0 142,592  0   proved      16
 ij2_t2     ``fd86806`` 93,532  87,118 214.5 48.4 925.6 16.8 95,214   0   proved      16
-ij2_cs     ``001a893`` 75,153  50,286 100.1 61.1 595.1 17.4 77,269   0   proved      13
+ij2_cs     ``90655b2`` 77,842  50,982 100.6 62.7 607.9 19.6 79,975   0   proved      11
 ij2_mem    ``a7cf701`` 17,415  9,655  398.3 52.9 693.7 23.3 20,643   0   proved      3
+ij2_regs   ``90655b2`` 105,674 25,414 395.3 39.1 693.0 21.4 106,960  0   proved      12
 ========== =========== ======= ====== ===== ==== ===== ==== ======== === =========== ====
 
 Every unit in the table routes every net with no router DRC violation, meets setup and hold at
@@ -340,9 +342,6 @@ both corners, and has its routed netlist proved equal to its RTL, so the setting
 ``syn/config.mk`` are unchanged. The net count of ``ij2_dwt`` (marked ``*``) is the number of nets
 that the extraction found, because its run came before the sign-off summary counted routed nets.
 In the other units the extraction finds about 1,000 more nets than the summary counts.
-
-The ``ij2_cs`` row is from the RTL of ``001a893``. Its final RTL (``fd86806``) drives the token
-ready and the output valid from flops instead of the reset net, and was not laid out.
 
 The worst setup and hold path of each unit is listed below, with the worst path between its own
 flops where that is another path. Slacks are in ps. A path from an input port or to an output
@@ -357,9 +356,9 @@ ij2_dwt    BC hold          ``u_horz.u_lift97.value_s14[0]``                    
 ij2_cstore WC setup         ``u_wr.u_w_fifo.u_state.copy_b_q[4]``                            ``mem_w_data[86]``                               28.5
 ij2_cstore WC between flops ``u_in_fifo.u_state.copy_c_q[2]``                                ``u_tile.u_tile.copy_c_q[56]``                   31.3
 ij2_cstore BC hold          ``u_quant.p1_orient_q[1]``                                       ``u_quant.p2_orient_q[1]``                       16.1
-ij2_cs     WC setup         ``u_writer.u_write_fifo.u_state.copy_b_q[6]``                    ``mem_w_data[87]``                               100.0
-ij2_cs     WC between flops ``u_tile_vote.copy_c_q[27]``                                     ``u_pad.pad_budget_q[28]``                       160.7
-ij2_cs     BC hold          ``u_body.crc_q[26]``                                             ``u_body.u_crc_ram.u_ram`` macro                 17.4
+ij2_cs     WC setup         ``u_writer.u_replay_fifo.u_state.copy_c_q[2]``                   ``mem_w_strb[8]``                                100.6
+ij2_cs     WC between flops ``u_out.out_crc_skip_q``                                         ``u_out.sent_crc_q[20]``                         177.5
+ij2_cs     BC hold          ``u_body.crc_q[18]``                                             ``u_body.u_crc_ram.u_ram`` macro                 19.6
 ij2_disp   WC setup         ``u_retry_q.u_ptr.copy_a_q[8]``                                  ``u_fence.g_fence[3].u_fence.copy_b_q[9]``       406.2
 ij2_disp   BC hold          ``u_rob.pend_data_q[159]``                                       ``u_rob.u_ram`` macro                            17.1
 ij2_mem    WC setup         ``cl_ar_valid[1]``                                               ``cl_ar_ready[13]``                              398.3
@@ -377,21 +376,13 @@ ij2_pix    BC hold          ``u_wr.u_w_slice.skid_data_q[5]``                   
 ij2_pcrd   WC setup         ``u_alloc.u_run.u_pass.u_rec.u_record_fifo.u_state.copy_c_q[7]`` ``mem_w_data[33]``                               14.0
 ij2_pcrd   WC between flops ``u_ret.u_tag_fifo.u_state.copy_c_q[4]``                         ``u_ret.u_job_fifo.check_q[13][5]``              49.0
 ij2_pcrd   BC hold          ``u_alloc.u_run.u_pass.sum_wr_data_q[7]``                        ``u_alloc.u_run.u_pass.u_sum.u_block_ram`` macro 11.0
+ij2_regs   WC setup         ``rst_n``                                                        ``u_log.log_mem_q[2][67]``                       395.3
+ij2_regs   WC between flops ``u_frame.u_state.copy_b_q[18]``                                 ``u_frame.u_state.copy_a_q[18]``                 469.0
+ij2_regs   BC hold          ``u_log.head_valid_s1_q``                                        ``u_log.head_cor_q``                             21.4
 ========== ================ ================================================================ ================================================ =====
 
-``ij2_regs`` was not laid out again on the current RTL. Its last layout, on the RTL before the
-FIFO protection, the module splits and the rate-control changes, gave:
-
-=========== ======= ====== ======== ======== ====== ====== ====== ====== ===== =========== =====
-unit        cells   macros cell     die      WC     WC     BC     BC     DRC   equivalence time
-                           area     (um2)    setup  hold   setup  hold
-                           (um2)
-=========== ======= ====== ======== ======== ====== ====== ====== ====== ===== =========== =====
-ij2_regs    105,674 0      11,841   25,414   395    39     693    21     0     proved      62
-=========== ======= ====== ======== ======== ====== ====== ====== ====== ===== =========== =====
-
 The voted copies survive the layout. Every unit of the first table holds after layout as many copy
-flops as its synthesis kept copy bits, from 519 in ``ij2_cs`` to 6,573 in ``ij2_pix``.
+flops as its synthesis kept copy bits, from 519 in ``ij2_cs`` to 10,791 in ``ij2_regs``.
 
 The cost of the protection is measured by synthesis of each unit (``make synth-unit-<unit>``,
 which the layout target also runs first) on this RTL and on the RTL before the SECDED and voting
@@ -436,8 +427,8 @@ ij2_engine  ``cfg_glb[86]``                                  ``cw_base_q[30]``  
 ij2_engine  ``g_slot[0].u_slot_vote.copy_c_q[0]``            ``ld_roi_base_q[27]``                232
 ij2_pcrd    ``cfg_glb[124]``                                 ``u_hull.pass_off_q[31]``            88
 ij2_pcrd    ``u_hull.step_q[3]``                             ``u_hull.weight_q[15]``              110
-ij2_cs      ``cfg_glb[120]``                                 ``desc_base_q[30]``                  42
-ij2_cs      ``u_tile_vote.copy_b_q[6]``                      ``slot_addr_q[31]``                  253
+ij2_cs      ``u_writer.u_replay_fifo.u_state.copy_c_q[2]``  ``mem_w_strb[8]``                    101
+ij2_cs      ``u_out.out_crc_skip_q``                         ``u_out.sent_crc_q[20]``             178
 ij2_dwt     ``u_vert.u_lift97.meta_q[10][16]``               ``wd_in`` of the line-buffer         see note
                                                              macros in ``u_vert.u_lb``
 =========== ================================================ ==================================== ========
