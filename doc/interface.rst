@@ -146,8 +146,9 @@ offset    name           access  fields
 0x030+4i  COR_COUNT[i]   RW      corrected errors of source i (0 DWT and coefficient-store memories,
                                  1 T1 block memories, pass-record stores and dispatcher memories,
                                  2 T1 state memories, 3 T2, rate-control and codestream-unit
-                                 memories, 4 event log, 5 voted registers; the queues of a
-                                 unit count with its memories, the pixel input's in 0);
+                                 memories, 4 event log, 5 voted registers and the memory
+                                 master's W slice; the queues of a unit count with its
+                                 memories, the pixel input's in 0);
                                  saturating at 0xFFFFFFFF; a write sets the value
 0x060     STAGE_BASE     RW      staging area base, bits 3:0 read 0
 0x064     STAGE_LOG2     RW      [4:0] log2 of one staging buffer in bytes
@@ -220,7 +221,7 @@ code name             meaning
 0x04 NO_SOF           samples dropped before a SOF
 0x05 STAGE_WERR       staging write failed, lines read as zero
 0x06 BAND_ABORT       band frame ended by CTRL.ABORT
-0x07 PIX_UNC          uncorrectable pixel-input queue word, lines read as zero (detail in
+0x07 PIX_UNC          uncorrectable pixel-input beat queue word, lines read as zero (detail in
                       ``doc/units/pix.rst``)
 0x08 STAGE_RERR       staging read lost, samples read as zero
 0x09 DWT_UNC          uncorrectable line-buffer error, tile marked corrupt
@@ -241,7 +242,8 @@ code name             meaning
 0x18 OMITTED          block omitted by the level-1 HH option (logged only in a build with the
                       dispatcher parameter LOG_OMITTED set)
 0x19 REC_UNC          uncorrectable pass-record store error, job retried
-0x1A ROB_UNC          uncorrectable reorder-buffer or outcome word, block sent with zero passes
+0x1A ROB_UNC          uncorrectable reorder-buffer, outcome or slot job word, block sent with
+                      zero passes
 0x1B STATE_VOTE       dispatcher fence table word without majority, word cleared
 0x1C PCRD_MERR        hull, allocation or record access failed, or a hull stack (detail 6),
                       block summary word (detail 7) or pass-record queue word (detail 8)

@@ -3,6 +3,7 @@ rtl/ij2_rst_sync.v
 rtl/ij2_vote_bit.v
 rtl/ij2_vote_word.v
 rtl/ij2_fifo.v
+rtl/ij2_fifo_vote.v
 rtl/ij2_reg_slice.v
 rtl/ij2_crc32.v
 rtl/ij2_secded_enc.v
@@ -16,6 +17,7 @@ rtl/ij2_regs_frame.v
 rtl/ij2_regs_log.v
 rtl/ij2_regs.v
 rtl/ij2_pix_lane.v
+rtl/ij2_pix_issue.v
 rtl/ij2_pix_wr.v
 rtl/ij2_pix.v
 rtl/ij2_dwt_kind.v
@@ -57,6 +59,7 @@ rtl/ij2_pcrd_ret.v
 rtl/ij2_pcrd_hull_rd.v
 rtl/ij2_pcrd_hull_wr.v
 rtl/ij2_pcrd_hull_stack.v
+rtl/ij2_pcrd_hull_out.v
 rtl/ij2_pcrd_hull.v
 rtl/ij2_pcrd_pass_sum.v
 rtl/ij2_pcrd_pass_rec.v
