@@ -318,8 +318,8 @@ was laid out. Cells include the buffers of the layout and exclude taps and fill.
 Slacks are the worst of the routed design with the extracted parasitics, in ps. Routed nets are
 the signal nets with two or more pins that carry wires. The time is the wall time of the whole
 target in minutes with three cores, including the synthesis of the unit and both equivalence
-checks. The rows of ``ij2_cs`` and ``ij2_regs`` were run at a load average of about 30 on the eight
-cores, and the older rows at 35 to 60.
+checks. The rows of ``ij2_cs``, ``ij2_regs``, ``ij2_disp`` and ``ij2_mem`` were run at a load
+average of 25 to 40 on the eight cores, and the older rows at 35 to 60.
 
 ========== =========== ======= ====== ===== ==== ===== ==== ======== === =========== ====
 unit       RTL         cells   die    WC    WC   BC    BC   routed   DRC equivalence time
@@ -328,12 +328,12 @@ unit       RTL         cells   die    WC    WC   BC    BC   routed   DRC equival
 ij2_pix    ``a7cf701`` 146,158 40,847 209.2 53.4 644.5 18.4 147,311  0   proved      20
 ij2_dwt    ``79e0e66`` 119,315 86,101 94.1  45.1 575.5 13.4 125,350* 0   proved      18
 ij2_cstore ``79e0e66`` 152,388 45,680 28.5  54.1 748.2 16.0 154,486  0   proved      24
-ij2_disp   ``a7cf701`` 95,745  26,767 406.2 55.3 714.6 17.0 96,920   0   proved      13
+ij2_disp   ``f7e061e`` 97,098  27,303 555.5 62.4 773.6 21.2 98,215   0   proved      14
 ij2_engine ``079e067`` 68,888  40,508 100.3 54.2 868.3 15.2 71,293   0   proved      7
 ij2_pcrd   ``a7cf701`` 135,704 91,797 14.0  47.2 580.4 11.0 142,592  0   proved      16
 ij2_t2     ``fd86806`` 93,532  87,118 214.5 48.4 925.6 16.8 95,214   0   proved      16
 ij2_cs     ``90655b2`` 77,842  50,982 100.6 62.7 607.9 19.6 79,975   0   proved      11
-ij2_mem    ``a7cf701`` 17,415  9,655  398.3 52.9 693.7 23.3 20,643   0   proved      3
+ij2_mem    ``3cb3bd0`` 17,893  10,786 285.2 32.2 670.9 19.5 21,121   0   proved      4
 ij2_regs   ``90655b2`` 105,674 25,414 395.3 39.1 693.0 21.4 106,960  0   proved      12
 ========== =========== ======= ====== ===== ==== ===== ==== ======== === =========== ====
 
@@ -359,11 +359,11 @@ ij2_cstore BC hold          ``u_quant.p1_orient_q[1]``                          
 ij2_cs     WC setup         ``u_writer.u_replay_fifo.u_state.copy_c_q[2]``                   ``mem_w_strb[8]``                                100.6
 ij2_cs     WC between flops ``u_out.out_crc_skip_q``                                         ``u_out.sent_crc_q[20]``                         177.5
 ij2_cs     BC hold          ``u_body.crc_q[18]``                                             ``u_body.u_crc_ram.u_ram`` macro                 19.6
-ij2_disp   WC setup         ``u_retry_q.u_ptr.copy_a_q[8]``                                  ``u_fence.g_fence[3].u_fence.copy_b_q[9]``       406.2
-ij2_disp   BC hold          ``u_rob.pend_data_q[159]``                                       ``u_rob.u_ram`` macro                            17.1
-ij2_mem    WC setup         ``cl_ar_valid[1]``                                               ``cl_ar_ready[13]``                              398.3
-ij2_mem    WC between flops ``u_wr.u_ctl.copy_b_q[9]``                                       ``u_wr.u_w_slice.main_data_q[92]``               566.6
-ij2_mem    BC hold          ``u_wr.u_w_slice.skid_data_q[75]``                               ``u_wr.u_w_slice.main_data_q[75]``               23.3
+ij2_disp   WC setup         ``u_ctl.copy_b_q[71]``                                           ``u_ctl.copy_b_q[72]``                           555.5
+ij2_disp   BC hold          ``u_rob.pend_data_q[25]``                                        ``u_rob.u_ram`` macro                            21.2
+ij2_mem    WC setup         ``u_wr.u_w_slice.main_code_q[103]``                              ``m_axi_wdata[2]``                               285.2
+ij2_mem    WC between flops ``u_wr.u_ctl.copy_b_q[10]``                                      ``u_wr.u_w_slice.main_code_q[146]``              489.4
+ij2_mem    BC hold          ``u_wr.u_w_slice.skid_code_q[95]``                               ``u_wr.u_w_slice.main_code_q[95]``               19.5
 ij2_t2     WC setup         ``pcrd_tile_data[4]``                                            ``u_close.u_close_vote.copy_c_q[0]``             214.5
 ij2_t2     WC between flops ``u_close.u_close_vote.copy_b_q[64]``                            ``u_close.u_close_vote.copy_a_q[81]``            261.6
 ij2_t2     BC hold          ``u_rec.recv_prev_pass_q[0]``                                    ``u_rec.res_prev_pass[0]``                       16.8
