@@ -332,7 +332,7 @@ ij2_disp   ``f7e061e`` 97,098  27,303 555.5 62.4 773.6 21.2 98,215   0   proved 
 ij2_engine ``079e067`` 68,888  40,508 100.3 54.2 868.3 15.2 71,293   0   proved      7
 ij2_pcrd   ``a7cf701`` 135,704 91,797 14.0  47.2 580.4 11.0 142,592  0   proved      16
 ij2_t2     ``fd86806`` 93,532  87,118 214.5 48.4 925.6 16.8 95,214   0   proved      16
-ij2_cs     ``90655b2`` 77,842  50,982 100.6 62.7 607.9 19.6 79,975   0   proved      11
+ij2_cs     ``43433ff`` 83,479  55,701 54.8  61.9 623.4 20.3 85,838   0   proved      15
 ij2_mem    ``3cb3bd0`` 17,893  10,786 285.2 32.2 670.9 19.5 21,121   0   proved      4
 ij2_regs   ``90655b2`` 105,674 25,414 395.3 39.1 693.0 21.4 106,960  0   proved      12
 ========== =========== ======= ====== ===== ==== ===== ==== ======== === =========== ====
@@ -356,9 +356,9 @@ ij2_dwt    BC hold          ``u_horz.u_lift97.value_s14[0]``                    
 ij2_cstore WC setup         ``u_wr.u_w_fifo.u_state.copy_b_q[4]``                            ``mem_w_data[86]``                               28.5
 ij2_cstore WC between flops ``u_in_fifo.u_state.copy_c_q[2]``                                ``u_tile.u_tile.copy_c_q[56]``                   31.3
 ij2_cstore BC hold          ``u_quant.p1_orient_q[1]``                                       ``u_quant.p2_orient_q[1]``                       16.1
-ij2_cs     WC setup         ``u_writer.u_replay_fifo.u_state.copy_c_q[2]``                   ``mem_w_strb[8]``                                100.6
-ij2_cs     WC between flops ``u_out.out_crc_skip_q``                                         ``u_out.sent_crc_q[20]``                         177.5
-ij2_cs     BC hold          ``u_body.crc_q[18]``                                             ``u_body.u_crc_ram.u_ram`` macro                 19.6
+ij2_cs     WC setup         ``u_writer.u_write_fifo.u_state.copy_a_q[7]``                    ``mem_w_data[7]``                                54.8
+ij2_cs     WC between flops ``u_reenc.rewind_piece_q``                                       ``u_writer.wr_addr_q[30]``                       59.3
+ij2_cs     BC hold          ``pcrd_tile_data[44]``                                           ``u_rebuild.u_park.g_copy[0].u_ram`` macro       20.3
 ij2_disp   WC setup         ``u_ctl.copy_b_q[71]``                                           ``u_ctl.copy_b_q[72]``                           555.5
 ij2_disp   BC hold          ``u_rob.pend_data_q[25]``                                        ``u_rob.u_ram`` macro                            21.2
 ij2_mem    WC setup         ``u_wr.u_w_slice.main_code_q[103]``                              ``m_axi_wdata[2]``                               285.2
@@ -382,7 +382,7 @@ ij2_regs   BC hold          ``u_log.head_valid_s1_q``                           
 ========== ================ ================================================================ ================================================ =====
 
 The voted copies survive the layout. Every unit of the first table holds after layout as many copy
-flops as its synthesis kept copy bits, from 519 in ``ij2_cs`` to 10,791 in ``ij2_regs``.
+flops as its synthesis kept copy bits, from 588 in ``ij2_cs`` to 10,791 in ``ij2_regs``.
 
 The cost of the protection is measured by synthesis of each unit (``make synth-unit-<unit>``,
 which the layout target also runs first) on this RTL and on the RTL before the SECDED and voting
@@ -427,8 +427,8 @@ ij2_engine  ``cfg_glb[86]``                                  ``cw_base_q[30]``  
 ij2_engine  ``g_slot[0].u_slot_vote.copy_c_q[0]``            ``ld_roi_base_q[27]``                232
 ij2_pcrd    ``cfg_glb[124]``                                 ``u_hull.pass_off_q[31]``            88
 ij2_pcrd    ``u_hull.step_q[3]``                             ``u_hull.weight_q[15]``              110
-ij2_cs      ``u_writer.u_replay_fifo.u_state.copy_c_q[2]``  ``mem_w_strb[8]``                    101
-ij2_cs      ``u_out.out_crc_skip_q``                         ``u_out.sent_crc_q[20]``             178
+ij2_cs      ``u_writer.u_write_fifo.u_state.copy_a_q[7]``   ``mem_w_data[7]``                    55
+ij2_cs      ``u_reenc.rewind_piece_q``                       ``u_writer.wr_addr_q[30]``           59
 ij2_dwt     ``u_vert.u_lift97.meta_q[10][16]``               ``wd_in`` of the line-buffer         see note
                                                              macros in ``u_vert.u_lb``
 =========== ================================================ ==================================== ========
