@@ -23,3 +23,5 @@ endmodule
 bind ij2_vote_bit ij2_xcheck_flag #(.KIND("bit voter")) u_xcheck (.clk(clk), .rst_n(rst_n), .flag(err));
 bind ij2_vote_word ij2_xcheck_flag #(.KIND("word voter")) u_xcheck (.clk(clk), .rst_n(rst_n), .flag(err_cor));
 bind ij2_ram_secded ij2_xcheck_flag #(.KIND("SECDED memory")) u_xcheck (.clk(clk), .rst_n(rst_n), .flag(err_cor));
+bind ij2_fifo ij2_xcheck_flag #(.KIND("queue")) u_xcheck_cor (.clk(clk), .rst_n(rst_n), .flag(err_cor));
+bind ij2_fifo ij2_xcheck_flag #(.KIND("queue")) u_xcheck_unc (.clk(clk), .rst_n(rst_n), .flag(err_unc));
