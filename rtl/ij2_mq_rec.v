@@ -336,10 +336,17 @@ module ij2_mq_rec (
     end
   end
 
-  always @(posedge clk) begin
-    if (byte_fire) begin
+  // The packer is cleared in reset, because a short codeword sends its unused lanes with the
+  // beat and the queue behind codes them into its check bits, which must not be unknown.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pack_q <= 128'd0;
+    end else if (byte_fire) begin
       pack_q[f_q[3:0]*8+:8] <= byte_data;
     end
+  end
+
+  always @(posedge clk) begin
     if (byte_fire && lane_last) begin
       out_data_q <= {byte_data, pack_q[119:0]};
       out_strb_q <= 16'hFFFF;
