@@ -272,9 +272,18 @@ module ij2_t2_hdr (
     end
   end
 
+  // A short flush sends the unused lanes with the token, and the token queue codes them into
+  // its check bits, so the packer is cleared in reset.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pack_bytes_q <= 64'd0;
+    end else if (put_valid) begin
+      pack_bytes_q[8*pack_count_q+:8] <= put_byte;
+    end
+  end
+
   always @(posedge clk) begin
     if (put_valid) begin
-      pack_bytes_q[8*pack_count_q+:8] <= put_byte;
       if (pack_count_q == 4'd7) begin
         tok_bytes_q <= {put_byte, pack_bytes_q[55:0]};
       end

@@ -74,6 +74,14 @@ module ij2_t2_size (
       pad <= pad_in;
     end else if (state == S_P_NEXT) begin
       total_bytes_q <= total_bytes_q + bytes_q;
+    end
+  end
+
+  // The size goes into every tile-start token, sized or not, and its queue codes it into check
+  // bits, so it is cleared in reset rather than left unknown until the first sizing pass.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tile_size <= {IJ2_SIZE_W{1'b0}};
     end else if (state == S_T_END && presize) begin
       tile_size <= total_bytes_q;
     end
