@@ -345,8 +345,8 @@ In the other units the extraction finds about 1,000 more nets than the summary c
 
 The worst setup and hold path of each unit is listed below, with the worst path between its own
 flops where that is another path. Slacks are in ps. A path from an input port or to an output
-port carries the 600 ps budget of each port. Every worst hold path lies between two flops or from
-a flop to a macro pin, and none is a reset removal check.
+port carries the 600 ps budget of each port. Every worst hold path ends at a flop or a macro pin,
+and none is a reset removal check.
 
 ========== ================ ================================================================ ================================================ =====
 unit       check            from                                                             to                                               slack
