@@ -318,8 +318,8 @@ was laid out. Cells include the buffers of the layout and exclude taps and fill.
 Slacks are the worst of the routed design with the extracted parasitics, in ps. Routed nets are
 the signal nets with two or more pins that carry wires. The time is the wall time of the whole
 target in minutes with three cores, including the synthesis of the unit and both equivalence
-checks. The rows of ``ij2_cs``, ``ij2_regs``, ``ij2_disp`` and ``ij2_mem`` were run at a load
-average of 25 to 40 on the eight cores, and the older rows at 35 to 60.
+checks. The rows of ``ij2_cs``, ``ij2_t2``, ``ij2_regs``, ``ij2_disp`` and ``ij2_mem`` were run at
+a load average of 25 to 45 on the eight cores, and the older rows at 35 to 60.
 
 ========== =========== ======= ====== ===== ==== ===== ==== ======== === =========== ====
 unit       RTL         cells   die    WC    WC   BC    BC   routed   DRC equivalence time
@@ -331,7 +331,7 @@ ij2_cstore ``79e0e66`` 152,388 45,680 28.5  54.1 748.2 16.0 154,486  0   proved 
 ij2_disp   ``f7e061e`` 97,098  27,303 555.5 62.4 773.6 21.2 98,215   0   proved      14
 ij2_engine ``079e067`` 68,888  40,508 100.3 54.2 868.3 15.2 71,293   0   proved      7
 ij2_pcrd   ``a7cf701`` 135,704 91,797 14.0  47.2 580.4 11.0 142,592  0   proved      16
-ij2_t2     ``fd86806`` 93,532  87,118 214.5 48.4 925.6 16.8 95,214   0   proved      16
+ij2_t2     ``43eaff0`` 97,826  88,656 167.0 53.6 888.8 18.8 99,513   0   proved      14
 ij2_cs     ``43433ff`` 83,479  55,701 54.8  61.9 623.4 20.3 85,838   0   proved      15
 ij2_mem    ``3cb3bd0`` 17,893  10,786 285.2 32.2 670.9 19.5 21,121   0   proved      4
 ij2_regs   ``90655b2`` 105,674 25,414 395.3 39.1 693.0 21.4 106,960  0   proved      12
@@ -364,9 +364,9 @@ ij2_disp   BC hold          ``u_rob.pend_data_q[25]``                           
 ij2_mem    WC setup         ``u_wr.u_w_slice.main_code_q[103]``                              ``m_axi_wdata[2]``                               285.2
 ij2_mem    WC between flops ``u_wr.u_ctl.copy_b_q[10]``                                      ``u_wr.u_w_slice.main_code_q[146]``              489.4
 ij2_mem    BC hold          ``u_wr.u_w_slice.skid_code_q[95]``                               ``u_wr.u_w_slice.main_code_q[95]``               19.5
-ij2_t2     WC setup         ``pcrd_tile_data[4]``                                            ``u_close.u_close_vote.copy_c_q[0]``             214.5
-ij2_t2     WC between flops ``u_close.u_close_vote.copy_b_q[64]``                            ``u_close.u_close_vote.copy_a_q[81]``            261.6
-ij2_t2     BC hold          ``u_rec.recv_prev_pass_q[0]``                                    ``u_rec.res_prev_pass[0]``                       16.8
+ij2_t2     WC setup         ``pcrd_tile_data[30]``                                           ``u_close.u_close_vote.copy_c_q[96]``            167.0
+ij2_t2     WC between flops ``u_tile_vote.copy_b_q[3]``                                      ``u_regs.slot_addr_q[30]``                       195.0
+ij2_t2     BC hold          ``u_regs.fetch_np_q[0]``                                         ``u_regs.fetch_np_q[1]``                         18.8
 ij2_engine WC setup         ``cfg_glb[120]``                                                 ``rec_base_q[23]``                               100.3
 ij2_engine WC between flops ``g_slot[0].u_slot_vote.copy_c_q[0]``                            ``ld_roi_base_q[23]``                            146.8
 ij2_engine BC hold          ``u_t1cm.u_win.wb_data_q[54]``                                   ``u_t1cm.g_state[0].u_state_ram.u_ram`` macro    15.2
@@ -410,8 +410,9 @@ Critical paths
 --------------
 
 The paths below have the least margin. The first three come from the timing of the whole block
-in synthesis, with the wire lengths of the full die; the others from the unit layouts at the slow
-corner. Paths from or to a unit's ports carry the 600 ps port budgets.
+in synthesis, with the wire lengths of the full die. The others are the worst setup path of each
+unit layout in the table above with less than 300 ps to spare, at the slow corner, and come from
+the same runs. Paths from or to a unit's ports carry the 600 ps port budgets.
 
 =========== ================================================ ==================================== ========
 unit        from                                             to                                   slack
@@ -419,26 +420,25 @@ unit        from                                             to                 
 ij2_cstore  ``f2_sb_q[0]``                                    ``u_wr.u_job_fifo.check_q[2][0]``    -145
 ij2_top     ``u_rst_sync.rst_sync_q``                        ``rst_n`` pin of ``u_pcrd``          -81
 ij2_t2      ``mem_ar_ready``                                 ``u_seg.addr_q[29]``                 -42
-ij2_pix     ``cfg_glb[37]``                                  ``u_wr.u_issue.copy_c_q[214]``       162
-ij2_dwt     ``u_stage.u_row_fifo.rd_ptr_q[2]``               ``u_stage.u_reader.copy_c_q[204]``   148
-ij2_cstore  ``cfg_glb[78]``                                  ``u_tile.u_tile.copy_c_q[65]``       66
-ij2_cstore  ``u_in_fifo.rd_ptr_q[0]``                        ``u_tile.u_tile.copy_c_q[65]``       174
-ij2_engine  ``cfg_glb[86]``                                  ``cw_base_q[30]``                    209
-ij2_engine  ``g_slot[0].u_slot_vote.copy_c_q[0]``            ``ld_roi_base_q[27]``                232
-ij2_pcrd    ``cfg_glb[124]``                                 ``u_hull.pass_off_q[31]``            88
-ij2_pcrd    ``u_hull.step_q[3]``                             ``u_hull.weight_q[15]``              110
-ij2_cs      ``u_writer.u_write_fifo.u_state.copy_a_q[7]``   ``mem_w_data[7]``                    55
+ij2_pcrd    ``u_pass.u_rec.u_record_fifo`` state             ``mem_w_data[33]``                   14
+ij2_cstore  ``u_wr.u_w_fifo.u_state.copy_b_q[4]``            ``mem_w_data[86]``                   29
+ij2_cs      ``u_writer.u_write_fifo.u_state.copy_a_q[7]``    ``mem_w_data[7]``                    55
 ij2_cs      ``u_reenc.rewind_piece_q``                       ``u_writer.wr_addr_q[30]``           59
+ij2_dwt     ``u_stage.u_row_fifo.u_state.copy_b_q[4]``       ``u_stage.u_reader.copy_b_q[187]``   94
+ij2_engine  ``cfg_glb[120]``                                 ``rec_base_q[23]``                   100
+ij2_t2      ``pcrd_tile_data[30]``                           ``u_close.u_close_vote``             167
+ij2_pix     ``cfg_glb[1]``                                   ``u_wr.u_issue.copy_a_q[309]``       209
+ij2_mem     ``u_wr.u_w_slice.main_code_q[103]``              ``m_axi_wdata[2]``                   285
 ij2_dwt     ``u_vert.u_lift97.meta_q[10][16]``               ``wd_in`` of the line-buffer         see note
                                                              macros in ``u_vert.u_lb``
 =========== ================================================ ==================================== ========
 
-In the unit layouts the tightest paths run from a configuration port, which carries the 600 ps port
-budget, into a register that is computed from it in the cycle that loads it (a base address, or a
-copy of a voted state word). The segmented watchdog counters of the dispatcher are not among the
-five worst internal paths of its layout, which start at the fence voters and have 512 ps or more to
-spare. The synchronized reset reaches ``ij2_pcrd`` as data across the whole die in one cycle. The
-DWT path adds the lifting result and encodes it into the line-buffer write data in one cycle, and it
+In the unit layouts the tightest paths run from the voted pointer copies of a queue through the
+decoder of its head word to a memory write port (``mem_w_data``), which carries the 600 ps output
+budget, or from a configuration port into a register that is computed from it in the cycle that
+loads it. The segmented watchdog counters of the dispatcher are not among the five worst internal
+paths of its layout, which have 555 ps or more to spare. The synchronized reset reaches
+``ij2_pcrd`` as data across the whole die in one cycle. The DWT path adds the lifting result and encodes it into the line-buffer write data in one cycle, and it
 is the worst path with ideal clocks before repair (-2,287 ps in the whole block), because the wide
 macro pins are driven from the adder chain without a register.
 
