@@ -318,8 +318,9 @@ was laid out. Cells include the buffers of the layout and exclude taps and fill.
 Slacks are the worst of the routed design with the extracted parasitics, in ps. Routed nets are
 the signal nets with two or more pins that carry wires. The time is the wall time of the whole
 target in minutes with three cores, including the synthesis of the unit and both equivalence
-checks. The rows of ``ij2_cs``, ``ij2_t2``, ``ij2_regs``, ``ij2_disp`` and ``ij2_mem`` were run at
-a load average of 25 to 45 on the eight cores, and the older rows at 35 to 60.
+checks. The rows of ``ij2_cs``, ``ij2_t2``, ``ij2_engine``, ``ij2_regs``, ``ij2_disp`` and
+``ij2_mem`` were run at a load average of 25 to 45 on the eight cores, and the older rows at 35
+to 60.
 
 ========== =========== ======= ====== ===== ==== ===== ==== ======== === =========== ====
 unit       RTL         cells   die    WC    WC   BC    BC   routed   DRC equivalence time
@@ -329,7 +330,7 @@ ij2_pix    ``a7cf701`` 146,158 40,847 209.2 53.4 644.5 18.4 147,311  0   proved 
 ij2_dwt    ``79e0e66`` 119,315 86,101 94.1  45.1 575.5 13.4 125,350* 0   proved      18
 ij2_cstore ``79e0e66`` 152,388 45,680 28.5  54.1 748.2 16.0 154,486  0   proved      24
 ij2_disp   ``f7e061e`` 97,098  27,303 555.5 62.4 773.6 21.2 98,215   0   proved      14
-ij2_engine ``079e067`` 68,888  40,508 100.3 54.2 868.3 15.2 71,293   0   proved      7
+ij2_engine ``54a5b53`` 68,322  40,533 122.6 53.5 878.2 15.7 70,727   0   proved      11
 ij2_pcrd   ``a7cf701`` 135,704 91,797 14.0  47.2 580.4 11.0 142,592  0   proved      16
 ij2_t2     ``43eaff0`` 97,826  88,656 167.0 53.6 888.8 18.8 99,513   0   proved      14
 ij2_cs     ``43433ff`` 83,479  55,701 54.8  61.9 623.4 20.3 85,838   0   proved      15
@@ -367,9 +368,9 @@ ij2_mem    BC hold          ``u_wr.u_w_slice.skid_code_q[95]``                  
 ij2_t2     WC setup         ``pcrd_tile_data[30]``                                           ``u_close.u_close_vote.copy_c_q[96]``            167.0
 ij2_t2     WC between flops ``u_tile_vote.copy_b_q[3]``                                      ``u_regs.slot_addr_q[30]``                       195.0
 ij2_t2     BC hold          ``u_regs.fetch_np_q[0]``                                         ``u_regs.fetch_np_q[1]``                         18.8
-ij2_engine WC setup         ``cfg_glb[120]``                                                 ``rec_base_q[23]``                               100.3
-ij2_engine WC between flops ``g_slot[0].u_slot_vote.copy_c_q[0]``                            ``ld_roi_base_q[23]``                            146.8
-ij2_engine BC hold          ``u_t1cm.u_win.wb_data_q[54]``                                   ``u_t1cm.g_state[0].u_state_ram.u_ram`` macro    15.2
+ij2_engine WC setup         ``cfg_glb[83]``                                                  ``cw_base_q[31]``                                122.6
+ij2_engine WC between flops ``g_slot[1].u_slot_vote.copy_c_q[2]``                            ``ld_roi_base_q[29]``                            161.6
+ij2_engine BC hold          ``u_t1cm.u_win.wb_addr_q[3]``                                    ``u_t1cm.g_state[0].u_state_ram.u_ram`` macro    15.7
 ij2_pix    WC setup         ``cfg_glb[1]``                                                   ``u_wr.u_issue.copy_a_q[309]``                   209.2
 ij2_pix    WC between flops ``u_wr.g_band[3].u_rows.u_state.copy_b_q[2]``                    ``u_wr.u_issue.copy_c_q[300]``                   228.8
 ij2_pix    BC hold          ``u_wr.u_w_slice.skid_data_q[5]``                                ``u_wr.u_w_slice.main_data_q[5]``                18.4
@@ -425,7 +426,7 @@ ij2_cstore  ``u_wr.u_w_fifo.u_state.copy_b_q[4]``            ``mem_w_data[86]`` 
 ij2_cs      ``u_writer.u_write_fifo.u_state.copy_a_q[7]``    ``mem_w_data[7]``                    55
 ij2_cs      ``u_reenc.rewind_piece_q``                       ``u_writer.wr_addr_q[30]``           59
 ij2_dwt     ``u_stage.u_row_fifo.u_state.copy_b_q[4]``       ``u_stage.u_reader.copy_b_q[187]``   94
-ij2_engine  ``cfg_glb[120]``                                 ``rec_base_q[23]``                   100
+ij2_engine  ``cfg_glb[83]``                                  ``cw_base_q[31]``                    123
 ij2_t2      ``pcrd_tile_data[30]``                           ``u_close.u_close_vote``             167
 ij2_pix     ``cfg_glb[1]``                                   ``u_wr.u_issue.copy_a_q[309]``       209
 ij2_mem     ``u_wr.u_w_slice.main_code_q[103]``              ``m_axi_wdata[2]``                   285
