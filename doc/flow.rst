@@ -344,6 +344,13 @@ both corners, and has its routed netlist proved equal to its RTL, so the setting
 that the extraction found, because its run came before the sign-off summary counted routed nets.
 In the other units the extraction finds about 1,000 more nets than the summary counts.
 
+The RTL of ``ij2_pix``, ``ij2_pcrd``, ``ij2_dwt``, ``ij2_cstore``, ``ij2_regs`` and ``ij2_t2`` has
+changed since the commit in its row, and ``syn/KNOWN_ISSUES`` lists each of them with the change
+that was not laid out. The coefficient store was not laid out on its current RTL because its unit
+synthesis misses the clock by 0.06 ps there, and the layout target stops at a missed unit
+synthesis. In the other rows the only later changes are defines in ``ij2_defs.vh`` and shared
+modules that the unit does not use.
+
 The worst setup and hold path of each unit is listed below, with the worst path between its own
 flops where that is another path. Slacks are in ps. A path from an input port or to an output
 port carries the 600 ps budget of each port. Every worst hold path ends at a flop or a macro pin,
