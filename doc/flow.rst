@@ -313,12 +313,14 @@ the sizing stage (``u_size.bytes_q`` to ``u_size.total_bytes_q``), a path withou
 the module splits of rate control were merged, ``ij2_pcrd`` met the clock with 30 ps, its latest
 path running from the pass-record queue's pointer copies to ``mem_aw_addr``.
 
-Layout of each unit (``make pnr-unit-<unit>``) on the current RTL. The RTL column names the commit
-whose unit RTL was laid out. Cells include the buffers of the layout and exclude taps and fill.
+Layout of each unit (``make pnr-unit-<unit>``). The RTL column names the commit of the tree that
+was laid out. Cells include the buffers of the layout and exclude taps and fill.
 Slacks are the worst of the routed design with the extracted parasitics, in ps. Routed nets are
 the signal nets with two or more pins that carry wires. The time is the wall time of the whole
 target in minutes with three cores, including the synthesis of the unit and both equivalence
-checks, while the load average of the eight cores stayed between 35 and 60.
+checks. The rows of ``ij2_cs``, ``ij2_t2``, ``ij2_engine``, ``ij2_regs``, ``ij2_disp`` and
+``ij2_mem`` were run at a load average of 25 to 45 on the eight cores, and the older rows at 35
+to 60.
 
 ========== =========== ======= ====== ===== ==== ===== ==== ======== === =========== ====
 unit       RTL         cells   die    WC    WC   BC    BC   routed   DRC equivalence time
@@ -327,12 +329,13 @@ unit       RTL         cells   die    WC    WC   BC    BC   routed   DRC equival
 ij2_pix    ``a7cf701`` 146,158 40,847 209.2 53.4 644.5 18.4 147,311  0   proved      20
 ij2_dwt    ``79e0e66`` 119,315 86,101 94.1  45.1 575.5 13.4 125,350* 0   proved      18
 ij2_cstore ``79e0e66`` 152,388 45,680 28.5  54.1 748.2 16.0 154,486  0   proved      24
-ij2_disp   ``a7cf701`` 95,745  26,767 406.2 55.3 714.6 17.0 96,920   0   proved      13
-ij2_engine ``079e067`` 68,888  40,508 100.3 54.2 868.3 15.2 71,293   0   proved      7
+ij2_disp   ``f7e061e`` 97,098  27,303 555.5 62.4 773.6 21.2 98,215   0   proved      14
+ij2_engine ``54a5b53`` 68,322  40,533 122.6 53.5 878.2 15.7 70,727   0   proved      11
 ij2_pcrd   ``a7cf701`` 135,704 91,797 14.0  47.2 580.4 11.0 142,592  0   proved      16
-ij2_t2     ``fd86806`` 93,532  87,118 214.5 48.4 925.6 16.8 95,214   0   proved      16
-ij2_cs     ``001a893`` 75,153  50,286 100.1 61.1 595.1 17.4 77,269   0   proved      13
-ij2_mem    ``a7cf701`` 17,415  9,655  398.3 52.9 693.7 23.3 20,643   0   proved      3
+ij2_t2     ``43eaff0`` 97,826  88,656 167.0 53.6 888.8 18.8 99,513   0   proved      14
+ij2_cs     ``43433ff`` 83,479  55,701 54.8  61.9 623.4 20.3 85,838   0   proved      15
+ij2_mem    ``3cb3bd0`` 17,893  10,786 285.2 32.2 670.9 19.5 21,121   0   proved      4
+ij2_regs   ``90655b2`` 105,674 25,414 395.3 39.1 693.0 21.4 106,960  0   proved      12
 ========== =========== ======= ====== ===== ==== ===== ==== ======== === =========== ====
 
 Every unit in the table routes every net with no router DRC violation, meets setup and hold at
@@ -341,13 +344,17 @@ both corners, and has its routed netlist proved equal to its RTL, so the setting
 that the extraction found, because its run came before the sign-off summary counted routed nets.
 In the other units the extraction finds about 1,000 more nets than the summary counts.
 
-The ``ij2_cs`` row is from the RTL of ``001a893``. Its final RTL (``fd86806``) drives the token
-ready and the output valid from flops instead of the reset net, and was not laid out.
+The RTL of ``ij2_pix``, ``ij2_pcrd``, ``ij2_dwt``, ``ij2_cstore``, ``ij2_regs`` and ``ij2_t2`` has
+changed since the commit in its row, and ``syn/KNOWN_ISSUES`` lists each of them with the change
+that was not laid out. The coefficient store was not laid out on its current RTL because its unit
+synthesis misses the clock by 0.06 ps there, and the layout target stops at a missed unit
+synthesis. In the other rows the only later changes are defines in ``ij2_defs.vh`` and shared
+modules that the unit does not use.
 
 The worst setup and hold path of each unit is listed below, with the worst path between its own
 flops where that is another path. Slacks are in ps. A path from an input port or to an output
-port carries the 600 ps budget of each port. Every worst hold path lies between two flops or from
-a flop to a macro pin, and none is a reset removal check.
+port carries the 600 ps budget of each port. Every worst hold path ends at a flop or a macro pin,
+and none is a reset removal check.
 
 ========== ================ ================================================================ ================================================ =====
 unit       check            from                                                             to                                               slack
@@ -357,41 +364,33 @@ ij2_dwt    BC hold          ``u_horz.u_lift97.value_s14[0]``                    
 ij2_cstore WC setup         ``u_wr.u_w_fifo.u_state.copy_b_q[4]``                            ``mem_w_data[86]``                               28.5
 ij2_cstore WC between flops ``u_in_fifo.u_state.copy_c_q[2]``                                ``u_tile.u_tile.copy_c_q[56]``                   31.3
 ij2_cstore BC hold          ``u_quant.p1_orient_q[1]``                                       ``u_quant.p2_orient_q[1]``                       16.1
-ij2_cs     WC setup         ``u_writer.u_write_fifo.u_state.copy_b_q[6]``                    ``mem_w_data[87]``                               100.0
-ij2_cs     WC between flops ``u_tile_vote.copy_c_q[27]``                                     ``u_pad.pad_budget_q[28]``                       160.7
-ij2_cs     BC hold          ``u_body.crc_q[26]``                                             ``u_body.u_crc_ram.u_ram`` macro                 17.4
-ij2_disp   WC setup         ``u_retry_q.u_ptr.copy_a_q[8]``                                  ``u_fence.g_fence[3].u_fence.copy_b_q[9]``       406.2
-ij2_disp   BC hold          ``u_rob.pend_data_q[159]``                                       ``u_rob.u_ram`` macro                            17.1
-ij2_mem    WC setup         ``cl_ar_valid[1]``                                               ``cl_ar_ready[13]``                              398.3
-ij2_mem    WC between flops ``u_wr.u_ctl.copy_b_q[9]``                                       ``u_wr.u_w_slice.main_data_q[92]``               566.6
-ij2_mem    BC hold          ``u_wr.u_w_slice.skid_data_q[75]``                               ``u_wr.u_w_slice.main_data_q[75]``               23.3
-ij2_t2     WC setup         ``pcrd_tile_data[4]``                                            ``u_close.u_close_vote.copy_c_q[0]``             214.5
-ij2_t2     WC between flops ``u_close.u_close_vote.copy_b_q[64]``                            ``u_close.u_close_vote.copy_a_q[81]``            261.6
-ij2_t2     BC hold          ``u_rec.recv_prev_pass_q[0]``                                    ``u_rec.res_prev_pass[0]``                       16.8
-ij2_engine WC setup         ``cfg_glb[120]``                                                 ``rec_base_q[23]``                               100.3
-ij2_engine WC between flops ``g_slot[0].u_slot_vote.copy_c_q[0]``                            ``ld_roi_base_q[23]``                            146.8
-ij2_engine BC hold          ``u_t1cm.u_win.wb_data_q[54]``                                   ``u_t1cm.g_state[0].u_state_ram.u_ram`` macro    15.2
+ij2_cs     WC setup         ``u_writer.u_write_fifo.u_state.copy_a_q[7]``                    ``mem_w_data[7]``                                54.8
+ij2_cs     WC between flops ``u_reenc.rewind_piece_q``                                       ``u_writer.wr_addr_q[30]``                       59.3
+ij2_cs     BC hold          ``pcrd_tile_data[44]``                                           ``u_rebuild.u_park.g_copy[0].u_ram`` macro       20.3
+ij2_disp   WC setup         ``u_ctl.copy_b_q[71]``                                           ``u_ctl.copy_b_q[72]``                           555.5
+ij2_disp   BC hold          ``u_rob.pend_data_q[25]``                                        ``u_rob.u_ram`` macro                            21.2
+ij2_mem    WC setup         ``u_wr.u_w_slice.main_code_q[103]``                              ``m_axi_wdata[2]``                               285.2
+ij2_mem    WC between flops ``u_wr.u_ctl.copy_b_q[10]``                                      ``u_wr.u_w_slice.main_code_q[146]``              489.4
+ij2_mem    BC hold          ``u_wr.u_w_slice.skid_code_q[95]``                               ``u_wr.u_w_slice.main_code_q[95]``               19.5
+ij2_t2     WC setup         ``pcrd_tile_data[30]``                                           ``u_close.u_close_vote.copy_c_q[96]``            167.0
+ij2_t2     WC between flops ``u_tile_vote.copy_b_q[3]``                                      ``u_regs.slot_addr_q[30]``                       195.0
+ij2_t2     BC hold          ``u_regs.fetch_np_q[0]``                                         ``u_regs.fetch_np_q[1]``                         18.8
+ij2_engine WC setup         ``cfg_glb[83]``                                                  ``cw_base_q[31]``                                122.6
+ij2_engine WC between flops ``g_slot[1].u_slot_vote.copy_c_q[2]``                            ``ld_roi_base_q[29]``                            161.6
+ij2_engine BC hold          ``u_t1cm.u_win.wb_addr_q[3]``                                    ``u_t1cm.g_state[0].u_state_ram.u_ram`` macro    15.7
 ij2_pix    WC setup         ``cfg_glb[1]``                                                   ``u_wr.u_issue.copy_a_q[309]``                   209.2
 ij2_pix    WC between flops ``u_wr.g_band[3].u_rows.u_state.copy_b_q[2]``                    ``u_wr.u_issue.copy_c_q[300]``                   228.8
 ij2_pix    BC hold          ``u_wr.u_w_slice.skid_data_q[5]``                                ``u_wr.u_w_slice.main_data_q[5]``                18.4
 ij2_pcrd   WC setup         ``u_alloc.u_run.u_pass.u_rec.u_record_fifo.u_state.copy_c_q[7]`` ``mem_w_data[33]``                               14.0
 ij2_pcrd   WC between flops ``u_ret.u_tag_fifo.u_state.copy_c_q[4]``                         ``u_ret.u_job_fifo.check_q[13][5]``              49.0
 ij2_pcrd   BC hold          ``u_alloc.u_run.u_pass.sum_wr_data_q[7]``                        ``u_alloc.u_run.u_pass.u_sum.u_block_ram`` macro 11.0
+ij2_regs   WC setup         ``rst_n``                                                        ``u_log.log_mem_q[2][67]``                       395.3
+ij2_regs   WC between flops ``u_frame.u_state.copy_b_q[18]``                                 ``u_frame.u_state.copy_a_q[18]``                 469.0
+ij2_regs   BC hold          ``u_log.head_valid_s1_q``                                        ``u_log.head_cor_q``                             21.4
 ========== ================ ================================================================ ================================================ =====
 
-``ij2_regs`` was not laid out again on the current RTL. Its last layout, on the RTL before the
-FIFO protection, the module splits and the rate-control changes, gave:
-
-=========== ======= ====== ======== ======== ====== ====== ====== ====== ===== =========== =====
-unit        cells   macros cell     die      WC     WC     BC     BC     DRC   equivalence time
-                           area     (um2)    setup  hold   setup  hold
-                           (um2)
-=========== ======= ====== ======== ======== ====== ====== ====== ====== ===== =========== =====
-ij2_regs    105,674 0      11,841   25,414   395    39     693    21     0     proved      62
-=========== ======= ====== ======== ======== ====== ====== ====== ====== ===== =========== =====
-
 The voted copies survive the layout. Every unit of the first table holds after layout as many copy
-flops as its synthesis kept copy bits, from 519 in ``ij2_cs`` to 6,573 in ``ij2_pix``.
+flops as its synthesis kept copy bits, from 588 in ``ij2_cs`` to 10,791 in ``ij2_regs``.
 
 The cost of the protection is measured by synthesis of each unit (``make synth-unit-<unit>``,
 which the layout target also runs first) on this RTL and on the RTL before the SECDED and voting
@@ -419,8 +418,9 @@ Critical paths
 --------------
 
 The paths below have the least margin. The first three come from the timing of the whole block
-in synthesis, with the wire lengths of the full die; the others from the unit layouts at the slow
-corner. Paths from or to a unit's ports carry the 600 ps port budgets.
+in synthesis, with the wire lengths of the full die. The others are the worst setup path of each
+unit layout in the table above with less than 300 ps to spare, at the slow corner, and come from
+the same runs. Paths from or to a unit's ports carry the 600 ps port budgets.
 
 =========== ================================================ ==================================== ========
 unit        from                                             to                                   slack
@@ -428,26 +428,25 @@ unit        from                                             to                 
 ij2_cstore  ``f2_sb_q[0]``                                    ``u_wr.u_job_fifo.check_q[2][0]``    -145
 ij2_top     ``u_rst_sync.rst_sync_q``                        ``rst_n`` pin of ``u_pcrd``          -81
 ij2_t2      ``mem_ar_ready``                                 ``u_seg.addr_q[29]``                 -42
-ij2_pix     ``cfg_glb[37]``                                  ``u_wr.u_issue.copy_c_q[214]``       162
-ij2_dwt     ``u_stage.u_row_fifo.rd_ptr_q[2]``               ``u_stage.u_reader.copy_c_q[204]``   148
-ij2_cstore  ``cfg_glb[78]``                                  ``u_tile.u_tile.copy_c_q[65]``       66
-ij2_cstore  ``u_in_fifo.rd_ptr_q[0]``                        ``u_tile.u_tile.copy_c_q[65]``       174
-ij2_engine  ``cfg_glb[86]``                                  ``cw_base_q[30]``                    209
-ij2_engine  ``g_slot[0].u_slot_vote.copy_c_q[0]``            ``ld_roi_base_q[27]``                232
-ij2_pcrd    ``cfg_glb[124]``                                 ``u_hull.pass_off_q[31]``            88
-ij2_pcrd    ``u_hull.step_q[3]``                             ``u_hull.weight_q[15]``              110
-ij2_cs      ``cfg_glb[120]``                                 ``desc_base_q[30]``                  42
-ij2_cs      ``u_tile_vote.copy_b_q[6]``                      ``slot_addr_q[31]``                  253
+ij2_pcrd    ``u_pass.u_rec.u_record_fifo`` state             ``mem_w_data[33]``                   14
+ij2_cstore  ``u_wr.u_w_fifo.u_state.copy_b_q[4]``            ``mem_w_data[86]``                   29
+ij2_cs      ``u_writer.u_write_fifo.u_state.copy_a_q[7]``    ``mem_w_data[7]``                    55
+ij2_cs      ``u_reenc.rewind_piece_q``                       ``u_writer.wr_addr_q[30]``           59
+ij2_dwt     ``u_stage.u_row_fifo.u_state.copy_b_q[4]``       ``u_stage.u_reader.copy_b_q[187]``   94
+ij2_engine  ``cfg_glb[83]``                                  ``cw_base_q[31]``                    123
+ij2_t2      ``pcrd_tile_data[30]``                           ``u_close.u_close_vote``             167
+ij2_pix     ``cfg_glb[1]``                                   ``u_wr.u_issue.copy_a_q[309]``       209
+ij2_mem     ``u_wr.u_w_slice.main_code_q[103]``              ``m_axi_wdata[2]``                   285
 ij2_dwt     ``u_vert.u_lift97.meta_q[10][16]``               ``wd_in`` of the line-buffer         see note
                                                              macros in ``u_vert.u_lb``
 =========== ================================================ ==================================== ========
 
-In the unit layouts the tightest paths run from a configuration port, which carries the 600 ps port
-budget, into a register that is computed from it in the cycle that loads it (a base address, or a
-copy of a voted state word). The segmented watchdog counters of the dispatcher are not among the
-five worst internal paths of its layout, which start at the fence voters and have 512 ps or more to
-spare. The synchronized reset reaches ``ij2_pcrd`` as data across the whole die in one cycle. The
-DWT path adds the lifting result and encodes it into the line-buffer write data in one cycle, and it
+In the unit layouts the tightest paths run from the voted pointer copies of a queue through the
+decoder of its head word to a memory write port (``mem_w_data``), which carries the 600 ps output
+budget, or from a configuration port into a register that is computed from it in the cycle that
+loads it. The segmented watchdog counters of the dispatcher are not among the five worst internal
+paths of its layout, which have 555 ps or more to spare. The synchronized reset reaches
+``ij2_pcrd`` as data across the whole die in one cycle. The DWT path adds the lifting result and encodes it into the line-buffer write data in one cycle, and it
 is the worst path with ideal clocks before repair (-2,287 ps in the whole block), because the wide
 macro pins are driven from the adder chain without a register.
 
