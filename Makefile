@@ -16,7 +16,7 @@ LINT_FILELISTS := rtl/ij2_top.f
 include $(wildcard dv/*/test.mk)
 include $(wildcard dv/*/model.mk)
 
-.PHONY: test lint elab model synth pnr clean list-tests build-check mutants mutants-equiv
+.PHONY: test lint $(LINT_TARGETS) elab model synth pnr clean list-tests build-check mutants mutants-equiv
 
 MUTANT_JOBS ?= 4
 TOP_JOBS ?= 4
@@ -32,16 +32,22 @@ test: $(TEST_TARGETS)
 model: $(MODEL_TARGETS)
 	@echo "all models finished: $(MODEL_TARGETS)"
 
-# Lint every shipped file list with both linters
+# Lint every shipped file list with both linters, LINT_JOBS lists at a time, the top level first
+LINT_JOBS ?= 1
+LINT_TARGETS := $(addprefix lint-,$(basename $(notdir $(LINT_FILELISTS))))
+
 lint:
-	@set -e; for list in $(LINT_FILELISTS); do \
-	  top=$$(basename $$list .f); \
-	  echo "lint: $$top, first linter"; \
-	  models=""; if [ $$top = ij2_top ]; then models="-f rtl/ij2_macros.f"; fi; \
-	  $(VLT_LINT) lint/waivers.vlt -f $$list $$models --top-module $$top; \
-	  echo "lint: $$top, second linter"; \
-	  $(SLANG) -q -f $$list $$models --top $$top; \
-	done; echo "lint: clean"
+	@$(MAKE) --no-print-directory -j $(LINT_JOBS) -O $(LINT_TARGETS)
+	@echo "lint: clean"
+
+$(LINT_TARGETS): lint-%:
+	@start=$$(date +%s); top=$*; list=rtl/$*.f; \
+	models=""; if [ $$top = ij2_top ]; then models="-f rtl/ij2_macros.f"; fi; \
+	echo "lint: $$top, first linter"; \
+	$(VLT_LINT) lint/waivers.vlt -f $$list $$models --top-module $$top && \
+	echo "lint: $$top, second linter" && \
+	$(SLANG) -q -f $$list $$models --top $$top && \
+	echo "lint: $$top clean in $$(( $$(date +%s) - start )) s"
 
 # Elaborate the whole design with the synthesis reader
 elab:
