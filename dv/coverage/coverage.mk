@@ -8,15 +8,24 @@ VLT_COVERAGE_MERGE ?= verilator_coverage
 COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_JOBS ?= $(shell nproc)
 COVERAGE_TOP_SET ?= quick
+COVERAGE_BUILD_JOBS ?= 2
 
-.PHONY: coverage coverage-report
+COVERAGE_RUN = python3 dv/coverage/run_coverage.py --vlt "$(VLT_COVERAGE)" --merge "$(VLT_COVERAGE_MERGE)" \
+  --build $(COVERAGE_BUILD) --top-set $(COVERAGE_TOP_SET) --build-jobs $(COVERAGE_BUILD_JOBS)
+
+.PHONY: coverage coverage-units coverage-top coverage-report
 
 # Build every testbench with coverage, run its tests, merge and report per RTL file
 coverage:
-	python3 dv/coverage/run_coverage.py --vlt "$(VLT_COVERAGE)" --merge "$(VLT_COVERAGE_MERGE)" \
-	  --build $(COVERAGE_BUILD) --jobs $(COVERAGE_JOBS) --top-set $(COVERAGE_TOP_SET)
+	$(COVERAGE_RUN) --jobs $(COVERAGE_JOBS)
 
-# Report again from the coverage files of the last run
+# The two halves of coverage, which can run side by side before coverage-report
+coverage-units:
+	$(COVERAGE_RUN) --jobs $(COVERAGE_JOBS) --part units
+
+coverage-top:
+	$(COVERAGE_RUN) --jobs $(COVERAGE_JOBS) --part top
+
+# Merge and report from the coverage files of the last runs of both halves
 coverage-report:
-	python3 dv/coverage/run_coverage.py --vlt "$(VLT_COVERAGE)" --merge "$(VLT_COVERAGE_MERGE)" \
-	  --build $(COVERAGE_BUILD) --report-only
+	$(COVERAGE_RUN) --report-only

@@ -228,16 +228,31 @@ def run_one(run, binary, args):
     return label, True, f'{time.time() - started:.0f} s'
 
 
+def source_bytes(bench_name):
+    """Size of a bench's RTL and testbench sources, which orders the builds largest first."""
+    words = iter(BENCHES[bench_name].sources)
+    files = []
+    for word in words:
+        if word == '-f':
+            files += read_file_list(next(words))
+        elif word.endswith(('.v', '.sv')):
+            files.append(word)
+    return sum((ROOT / name).stat().st_size for name in set(files) if (ROOT / name).exists())
+
+
 def unit_runs(args, only):
     runs = [run for run in RUNS if not only or run.bench in only]
-    benches = sorted({run.bench for run in runs})
-    binaries = {}
+    benches = sorted({run.bench for run in runs}, key=source_bytes, reverse=True)
+    results = []
+
+    # Start each bench's runs as soon as its own build ends
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for name, binary in zip(benches, pool.map(lambda b: build(b, args), benches)):
-            binaries[name] = binary
-        results = []
-        futures = [pool.submit(run_one, run, binaries[run.bench], args) for run in runs]
-        for future in concurrent.futures.as_completed(futures):
+        builds = {pool.submit(build, name, args): name for name in benches}
+        pending = []
+        for done in concurrent.futures.as_completed(builds):
+            name = builds[done]
+            pending += [pool.submit(run_one, run, done.result(), args) for run in runs if run.bench == name]
+        for future in concurrent.futures.as_completed(pending):
             label, ok, note = future.result()
             log(f'coverage: {"PASS" if ok else "FAIL"} {label} ({note})')
             results.append((label, ok, note))
@@ -255,13 +270,15 @@ def top_runs(args):
                '--set', args.top_set, '--build', str(Path(args.build) / 'top'), '--vlt', wrapper,
                '--jobs', str(args.jobs), '--timeout', str(args.timeout)]
     log('coverage: top-level plans, ' + args.top_set + ' set')
-    process = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    process = subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     results = []
-    for line in process.stdout.splitlines():
+    for line in process.stdout:
+        line = line.rstrip('\n')
         log('  ' + line)
         match = re.match(r'(PASS|FAIL) (\S+)', line)
         if match:
             results.append(('top/' + match.group(2), match.group(1) == 'PASS', ''))
+    process.wait()
     if not results:
         results.append(('top', False, 'the top-level runner reported nothing'))
     return results
@@ -567,6 +584,16 @@ def report(merged, info, results, out):
     return not failed
 
 
+def write_results(build_dir, part, results):
+    (build_dir / f'results-{part}.txt').write_text(''.join(f'{"PASS" if ok else "FAIL"} {label} {note}\n'
+                                                          for label, ok, note in results))
+
+
+def read_results(build_dir, part):
+    return [(line.split()[1], line.split()[0] == 'PASS', ' '.join(line.split()[2:]))
+            for line in (build_dir / f'results-{part}.txt').read_text().splitlines() if line]
+
+
 def main():
     if len(sys.argv) > 2 and sys.argv[1] == '--launcher-build':
         return launcher_build(sys.argv[3:] if sys.argv[2] == '--' else sys.argv[2:])
@@ -579,25 +606,34 @@ def main():
     parser.add_argument('--timeout', type=int, default=1200)
     parser.add_argument('--units', action='append', help='run only these testbenches')
     parser.add_argument('--top-set', default='quick', help='top-level plan set, or none')
+    parser.add_argument('--part', choices=('all', 'units', 'top'), default='all',
+                        help='run the unit benches, the top-level plans or both, and report only for all')
     parser.add_argument('--report-only', action='store_true')
     args = parser.parse_args()
     build_dir = Path(args.build)
     build_dir.mkdir(parents=True, exist_ok=True)
     started = time.time()
 
-    results_file = build_dir / 'results.txt'
-    if args.report_only:
-        results = [(l.split()[1], l.split()[0] == 'PASS', ' '.join(l.split()[2:]))
-                   for l in results_file.read_text().splitlines() if l]
-    else:
+    parts = ['units'] + (['top'] if args.top_set != 'none' else [])
+    if not args.report_only:
         # The top-level build is the longest step, so it starts beside the unit runs
         with concurrent.futures.ThreadPoolExecutor(max_workers=1) as side:
-            top = side.submit(top_runs, args) if args.top_set != 'none' else None
-            results = unit_runs(args, args.units)
+            top = side.submit(top_runs, args) if args.part in ('all', 'top') and 'top' in parts else None
+            if args.part in ('all', 'units'):
+                write_results(build_dir, 'units', unit_runs(args, args.units))
             if top is not None:
-                results += top.result()
-        results_file.write_text(''.join(f'{"PASS" if ok else "FAIL"} {label} {note}\n'
-                                        for label, ok, note in results))
+                write_results(build_dir, 'top', top.result())
+        if args.part != 'all':
+            log(f'coverage: {args.part} part finished in {(time.time() - started) / 60:.1f} minutes')
+            return 0 if all(ok for _, ok, _ in read_results(build_dir, args.part)) else 1
+
+    # A part whose results are missing did not run, so it fails the report
+    results = []
+    for part in parts:
+        if (build_dir / f'results-{part}.txt').exists():
+            results += read_results(build_dir, part)
+        else:
+            results.append((part, False, 'no results, the part did not run'))
 
     data = sorted(str(p) for p in build_dir.rglob('coverage.dat'))
     log(f'coverage: merging {len(data)} coverage files')
