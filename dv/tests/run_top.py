@@ -675,6 +675,7 @@ class Simulators:
         self.args = args
         self.built = {}
         self.lock = threading.Lock()
+        self.kind_locks = {}
 
     def command(self, simulator, plan, work, seed):
         plusargs = [f'+COMMANDS={work / "commands.txt"}', f'+OUT={work}', f'+SEED={seed}']
@@ -692,6 +693,8 @@ class Simulators:
 
     def build_verilator(self, kind):
         with self.lock:
+            kind_lock = self.kind_locks.setdefault(kind, threading.Lock())
+        with kind_lock:
             return self.build_locked(kind)
 
     def build_locked(self, kind):
@@ -759,6 +762,16 @@ def run_plan(plan, simulator, simulators, args):
     return name, not problems, problems
 
 
+def plan_samples(plan):
+    """Input samples of a plan, which orders the runs longest first."""
+    samples = 0
+    for line in plan.commands:
+        words = line.split()
+        if words and words[0] == 'frame' and len(words) >= 5:
+            samples += int(words[3]) * int(words[4])
+    return samples
+
+
 def known_issues():
     path = TB / 'KNOWN_ISSUES'
     issues = {}
@@ -823,12 +836,14 @@ def main():
     tools = Simulators(args)
     jobs = [(plan, sim) for sim in simulators for plan in plans
             if sim != 'verilator' or plan.kind == 'loopback' or args.verilator_top]
+    jobs.sort(key=lambda job: -plan_samples(job[0]))
 
-    # Build for Verilator in the background while the simulator runs go ahead
-    kinds = sorted({plan.kind for plan, sim in jobs if sim == 'verilator'})
+    # Build each Verilator testbench in its own thread, the top level first, while the simulator runs go ahead
+    kinds = sorted({plan.kind for plan, sim in jobs if sim == 'verilator'}, key=lambda kind: kind != 'top')
     kinds = [kind for kind in kinds if kind == 'loopback' or not missing]
-    builder = threading.Thread(target=lambda: [tools.build_verilator(kind) for kind in kinds])
-    builder.start()
+    builders = [threading.Thread(target=tools.build_verilator, args=(kind,)) for kind in kinds]
+    for builder in builders:
+        builder.start()
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_plan, plan, sim, tools, args): (plan, sim) for plan, sim in jobs}
@@ -838,7 +853,8 @@ def main():
             for problem in problems:
                 log(f'    {problem}')
             results.append((name, passed, problems))
-    builder.join()
+    for builder in builders:
+        builder.join()
 
     issues = known_issues()
     passed = sum(1 for _, ok, _ in results if ok)
