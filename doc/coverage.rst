@@ -18,12 +18,16 @@ passed, N failed``. The target exits non-zero when any check fails: a run fails,
 cover point of the test plan is never hit. The figure of each file is listed too, and the files
 below the goal are named at the end of the list, but they do not fail the target, because the
 goal binds each unit and the design.
-A cover point whose file was never built counts as not hit. ``make coverage-report`` prints the
-report again from the coverage files of the last run.
+A cover point whose file was never built counts as not hit.
 
-CI runs ``make coverage`` as one of its steps (``doc/ci.rst``), with the quick top-level set. The
-coverage build is the only Verilator build of the top-level and loopback testbenches in a CI run,
-and the loopback plans run there, so CI runs each test once in Verilator.
+The work can also be run in two halves, which is how CI runs it (``doc/ci.rst``).
+``make coverage-units`` builds and runs the unit testbenches, and ``make coverage-top`` builds the
+top-level and loopback testbenches and runs the top-level set, each half writing its results to
+a file of its own. The halves share nothing and can run side by side. ``make coverage-report``
+then merges the coverage files of both and prints the report. A half whose results file is
+missing counts as a failed check, so the report never passes on one half alone. The coverage
+build is the only Verilator build of the top-level and loopback testbenches in a CI run, and the
+loopback plans run there, so CI runs each test once in Verilator.
 
 ============================ =================================================================
 variable                     use
@@ -31,6 +35,7 @@ variable                     use
 ``VLT_COVERAGE``             the coverage build command
 ``VLT_COVERAGE_MERGE``       the command that merges coverage files
 ``COVERAGE_JOBS``            builds and runs at a time (default: every core)
+``COVERAGE_BUILD_JOBS``      C++ compile jobs of each Verilator build (default 2)
 ``COVERAGE_TOP_SET``         top-level plan set (``quick``, ``long``, ``all`` or ``none``)
 ============================ =================================================================
 
@@ -41,6 +46,8 @@ file                         contents
 ============================ =================================================================
 ``report.txt``               per-file and per-unit figures, exclusions, cover point hits and
                              every check with its result
+``results-units.txt``        the result of every unit run, written by the unit half
+``results-top.txt``          the result of every top-level plan, written by the top-level half
 ``merged.dat``               all coverage points, for ``verilator_coverage --annotate``
 ``merged.info``              the same points in lcov form
 ``<bench>/<run>/sim.log``    the log of one unit run

@@ -622,12 +622,13 @@ def build_runs(selection, work):
     runs = []
     quick = selection == 'quick'
     if quick:
-        # Two tile rows of half-width tiles load the engines as the full width does, in half the cycles
-        runs.append(plan_throughput(work, 128, 512))
+        # Two tile rows of quarter-width tiles load the engines as the full width does, in a quarter of the cycles
+        runs.append(plan_throughput(work, 64, 512))
         runs.append(plan_rate(work, 3.75, 256, 256))
         runs.append(plan_rate(work, 7.5, 256, 256))
         campaign = (2, 25, 128, 128)
     else:
+        runs.append(plan_throughput(work, 128, 512))
         runs.append(plan_throughput(work, 256, 512))
         runs.append(plan_throughput(work, 512, 512))
         runs.append(plan_rate(work, 3.75, 512, 512))
@@ -747,6 +748,9 @@ def main():
     runs = build_runs(args.set, work)
     if args.test:
         runs = [run for run in runs if run.name in args.test]
+
+    # Start the runs with the most input samples first, a reference run counting twice
+    runs.sort(key=lambda run: -sum(frame.image.size for frame in run.frames) * (2 if run.reference else 1))
     missing = run_top.missing_sources()
     if missing:
         log('cannot run, missing: ' + ', '.join(missing))
