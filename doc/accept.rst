@@ -46,9 +46,11 @@ datapath, voted requests   reported                     5 of 9 flips (56 %)     
 The throughput run on 512 x 512 per band held each input off for at most 4 of about 2.18 million
 cycles (0.0002 %), and every codestream equals the model's. The run on 256 x 512 per band (two
 tile rows), now in the long set, gave the same 4 cycles of 1,089,510 and 75.1 % engine
-utilization. The quick run on 128 x 512 per band (two tile rows of 128 x 256 tiles) held band 1
-off for 4 cycles and band 3 for 3 of about 545,000 (0.0007 %), with 73.0 % engine utilization over
-152 jobs.
+utilization. The run on 128 x 512 per band (two tile rows of 128 x 256 tiles), also in the long
+set now, held band 1 off for 4 cycles and band 3 for 3 of about 545,000 (0.0007 %), with 73.0 %
+engine utilization over 152 jobs. The quick run on 64 x 512 per band (two tile rows of 64 x 256
+tiles) held band 1 off for 4 cycles and band 3 for 3 of about 275,000 (0.0015 %), with 68.6 %
+engine utilization over 152 jobs, and ended after 444,949 cycles.
 
 The campaign was run again on the design with protected queues, voted FSM states and the new
 SECDED stores, where the injector registers 448 RAMs under SECDED (the FIFO stores among them), 184
@@ -304,10 +306,10 @@ runs by name::
 =============== ========================================================================================
 set             runs
 =============== ========================================================================================
-quick           throughput on 128 x 512 per band (two tile rows), rate control on 256 x 256 at both
+quick           throughput on 64 x 512 per band (two tile rows), rate control on 256 x 256 at both
                 ratios, two upset runs of 25 upsets on 128 x 128, the two corner cases, four datapath
                 flips
-long            throughput on 256 x 512 and 512 x 512 per band, rate control on 512 x 512 (four
+long            throughput on 128 x 512, 256 x 512 and 512 x 512 per band, rate control on 512 x 512 (four
                 tiles) at both ratios, rate control with eight layers at the full input rate on
                 256- and 2,048-sample tiles, ten upset runs of 200 upsets on 256 x 256 (2,000
                 upsets), the two corner cases, forty datapath flips
@@ -316,14 +318,15 @@ long            throughput on 256 x 512 and 512 x 512 per band, rate control on 
 ``make test-accept-rate`` runs only the two rate control runs of the long set and the two runs
 with eight layers.
 
-The quick set took 56 minutes on a shared machine with many other simulations running, most of
-it in the throughput run on 256 x 512 per band. That run now belongs to the long set, and the
-quick set codes 128 x 512 per band instead. Each band still offers a sample on 12 % of cycles and
-still has two tile rows, so the engines carry the same load per cycle and the second tile row is
-taken in while the first is coded, which is what holds an input off. The run checks the same
-figures (inputs held off under 1 % of cycles, codestreams equal to the model's and decoded). Its
-inputs span about 545,000 cycles per band, half the span of the wider run, and it ends after
-847,957 cycles. Alone on a machine with a load average near 45, it took 3,196 s.
+The quick set keeps one throughput run, on 64 x 512 per band. Each band offers a sample on 12 % of
+cycles and has two tile rows, as in the wider runs, so the engines carry the same load per cycle
+and the second tile row is taken in while the first is coded, which is what holds an input off.
+The run checks the same figures as the wider runs (inputs held off under 1 % of cycles,
+codestreams equal to the model's and decoded). Its inputs span about 275,000 cycles per band. It
+took 688 s of wall time and 580 s of CPU in the simulator at a load average of 35 to 40, where the
+run on 128 x 512 took 3,196 s at a load average near 45. The wider runs exist for their figures
+and run in the long set only. The runs start with the most input samples first, a run with a
+fault-free reference counting twice.
 
 The work files of a run go to ``build/accept/<set>/<run>/``: the command file, the log and the
 received and expected codestreams.
