@@ -2,94 +2,155 @@ Continuous integration
 ======================
 
 ``.ci/run`` checks the whole project on one machine. It installs the Debian and Python packages
-the checks use (rumur, ffmpeg, NumPy), gives the checks an empty home folder, and then runs the
-CI steps side by side. Every step is one make target with a log of its own in ``build/ci/``. As a
-step ends, the script prints its result and wall time, and the last lines of its log if it
-failed. The run ends with a line of the form ``N passed, N failed`` and exits non-zero if any
-step failed or none ran.
+the checks use (rumur, ffmpeg, GNU time, NumPy), gives the checks an empty home folder, and then
+runs the CI steps side by side. Every step is one make target with a log of its own in
+``build/ci/``. As a step ends, the script prints its result, its wall time and the CPU seconds of
+the step and its children, and the last lines of its log if it failed. At the end it prints a
+timeline of the steps, last end first, so the critical path of the run can be read from the top.
+The run ends with a line of the form ``N passed, N failed`` and exits non-zero if any step failed
+or none ran.
 
 Steps
 -----
 
+==================== ================================================================================
+step                 what it runs
+==================== ================================================================================
+``coverage-top``     the top-level quick set and the loopback plans in the Verilator coverage build
+``coverage-units``   every unit testbench in the Verilator coverage build, with the seeds and options
+                     of the unit test targets
+``test-accept``      the acceptance quick set (``doc/accept.rst``)
+``test-top``         the top-level quick set in the simulator
+``lint``             both linters on every shipped file list
+``mutants``          the one-line faults of ``dv/mutants/mutants.tsv`` against their unit tests
+``test-<unit>``      each unit test target, the model self-check and the checker tests
+``formal``           the proofs of ``doc/formal.rst`` and their simulation versions
+``elab``             the synthesis reader's check for latches, loops and bad nets
+``coverage-report``  the merge of both coverage halves, the 90 % goals, the exclusions and the cover
+                     points of ``doc/coverage.rst``
+==================== ================================================================================
+
+The steps start in the order of the table, at most ``CI_SLOTS`` at a time. A step starts once a
+slot is free and the steps it needs have ended. Only ``coverage-report`` needs others, the two
+coverage halves, and it runs whether they passed or not, so that a failed run is still reported
+with its coverage. A coverage half that wrote no results fails the report. The two coverage
+halves are the longest steps and hold the critical path of the run, so they run at normal
+priority and every other step runs with ``nice -n 10``. Their builds and runs then get the cores
+they can use, and the shorter steps fill the rest.
+
 The run is sized by the machine. Its budget is one heavy process per core and per 2 GB of
 available memory, because a top-level simulation or a compile of the coverage build can hold 1 to
-2.5 GB. The steps start longest first, at most ``CI_SLOTS`` at a time (half of the budget
-rounded down, at least one and at most five). The coverage and mutant steps run ``CI_JOBS`` jobs
-each (a quarter of the budget), and the top-level and acceptance sets run ``CI_TOP_JOBS`` plans at
-a time (also a quarter of the budget), each at least one. Each of the three variables can be set to
-override its figure. A step that the kernel ended for lack of memory (status 137) says so in its
-``FAILED`` line.
+2.5 GB. The variables below set the sizes, and each can be set in the environment to override its
+figure.
 
-================== ==================================================================================
-step               what it runs
-================== ==================================================================================
-``coverage``       every unit testbench and the top-level quick set in the coverage build, with the
-                   90 % goals and the cover points of ``doc/coverage.rst``
-``mutants``        the one-line faults of ``dv/mutants/mutants.tsv`` against their unit tests
-``test-top``       the top-level quick set in the simulator
-``test-accept``    the acceptance quick set (``doc/accept.rst``)
-``lint``           both linters on every shipped file list
-``test-<unit>``    each unit test target, the model self-check and the checker tests
-``elab``           the synthesis reader's check for latches, loops and bad nets
-``formal``         the proofs of ``doc/formal.rst`` and their simulation versions
-================== ==================================================================================
+================= ============================ ===================================================
+variable          default                      use
+================= ============================ ===================================================
+``CI_SLOTS``      the budget, at most 6        steps at a time
+``CI_JOBS``       a quarter of the budget      jobs in each other step (mutants, lint lists,
+                                               top-level and acceptance plans)
+``CI_TOP_JOBS``   three eighths of the budget  builds and runs of each coverage half at a time
+``CI_BUILD_JOBS`` half of the budget           C++ compile jobs of the top-level coverage build
+``CI_STEPS``      every step                   the steps to run, for example ``"lint elab"``
+================= ============================ ===================================================
+
+Each figure is at least one. A step that the kernel ended for lack of memory (status 137) says so
+in its ``FAILED`` line.
+
+Builds and order
+----------------
 
 Every step writes to a build folder of its own, so no two steps share a file, with one
 exception. The run sets ``SIM_CACHE`` to ``build/sim_cache``, where the simulator keeps every
 testbench it compiles, so later runs with the same sources and options start from that image.
 The simulator keeps no image of a run from a random two-state start, and every top-level and
-acceptance run starts that way, so each of them still compiles its testbench (about 20 s of CPU).
-The cache serves the unit runs without a random start, whose compile takes 1 to 2 s of the
-8 to 10 s of a short run. The folder is emptied when the run starts and removed when it ends.
-Each Verilator testbench is built once per run, in the coverage step. The top-level testbench
-and the loopback testbench are built for Verilator inside the ``coverage`` step only, which also runs the loopback plans, so
-``test-top`` runs the quick set in the simulator alone (``TOP_SIMULATORS=sim``). ``make
-test-top`` on its own still runs the loopback plans in both.
+acceptance run starts that way, so each of them still compiles its testbench. The folder is
+emptied when the run starts and removed when it ends.
+
+Each Verilator testbench is built once per run. The top-level and loopback testbenches are built
+in ``coverage-top``, each in a thread of its own with the top level first, and every plan of the
+step runs from that one build. The unit testbenches are built in ``coverage-units``, the largest
+sources first, and the runs of a bench are queued as soon as its build ends. The top-level and
+acceptance runners start their plans with the most input samples first, a run with a fault-free
+reference counting twice.
+
+``lint`` runs each file list as a make target of its own (``lint-ij2_top``, ``lint-ij2_cs`` and so
+on), ``LINT_JOBS`` lists at a time, the top level first. The top-level list takes most of the
+step, because it elaborates the whole design.
+
+Where each check runs
+---------------------
+
+Every test that CI ran before still runs in CI, with one exception that moved to a long set,
+where it still runs and must pass:
+
+================================ ======================== ============================================
+run                              now in                   what checks the same behaviour in CI
+================================ ======================== ============================================
+acceptance throughput run on     ``test-accept-long``     ``throughput_64x512`` of the quick set: four
+128 x 512 per band                                        bands at the sensor rate, two tile rows, the
+                                                          inputs held off under 1 % of cycles and every
+                                                          codestream equal to the model's
+================================ ======================== ============================================
+
+The loopback plans (``tb_selftest_streams`` and ``tb_selftest_reset``) check the testbench, not
+the design. ``coverage-top`` runs them in Verilator and ``test-top`` runs them in the simulator.
+Each top-level plan of the quick set runs once in each simulator. The Verilator run is needed for
+coverage, and the simulator run checks the same plan with the simulator's own assertion checks, a
+four-state testbench and a random start of its own, so neither run checks all that the other
+does. ``make test-top`` on its own runs the loopback plans in both simulators.
 
 You can run a few steps alone, for example ``CI_STEPS="lint elab" .ci/run``. The long sets
 (``test-top-long``, ``test-accept-long``, ``test-accept-rate``, ``test-pcrd-rate-long``),
-``formal-extra``, ``model`` and the implementation flow stay outside CI.
+``formal-extra``, ``mutants-equiv``, ``model`` and the implementation flow stay outside CI.
 
 Run time
 --------
 
-The run must end within 30 minutes on the 8-core development machine. The last runs with the
-steps one after another took 41 to 46 minutes, most of it in the mutants and the top-level quick
-set. The first parallel run took 3,900 s and the last one 3,538 s, both on a machine shared with
-other work. The longest steps were the coverage step (48 minutes), the top-level quick set and the
-mutants (37 to 40 minutes), and the acceptance quick set (about 33 minutes, most of it in its
-throughput run).
+The run must end within 30 minutes on the 8-core development machine. The last whole run before
+the changes below took 3,781 s, with every step passed and two upset simulations sharing the
+machine. Its longest steps were the coverage step (3,779 s, the unit benches and the top-level
+plans in one step), the acceptance quick set (2,699 s), lint (1,632 s), the top-level quick set
+(1,577 s) and the mutants (741 s). The coverage step was its critical path.
 
-The following changes cut the work of a run without dropping a check:
+The following changes cut the work and the critical path without dropping a check:
 
-* The shared simulator cache saves 1 to 2 s of CPU on each unit run without a random start.
-* The build check of a mutated copy compiles in the simulator (1.7 s of CPU for rate control)
-  instead of the Verilator lint (57 s).
-* M25 and M38 are counted from their recorded proofs and no longer run the whole of
-  ``test-regs`` and ``test-pcrd``.
-* The acceptance quick set codes 128 x 512 per band instead of 256 x 512, which halves the input
-  span of its throughput run. The wider run moved to ``test-accept-long`` (``doc/accept.rst``).
-
-Every test that ran in CI before still runs in CI, except that throughput run, which runs in the
-long set. The unit tests themselves still run in their own steps, and only the mutated copies of
-M25 and M38 are no longer tested while their proofs hold.
+* Coverage runs as two steps side by side, and the report waits for both. The top-level build
+  starts first and compiles with half of the budget in jobs.
+* The two coverage halves run at normal priority and every other step runs niced.
+* The top-level and acceptance runners start their longest plans first, and the unit benches
+  build largest first.
+* The lint lists run side by side, and the SECDED coder places its columns in one pass instead
+  of one search per data bit. That search was evaluated for every coded width at elaboration, and
+  it made up most of the lint time and of the elaboration of every Verilator build.
+* The acceptance throughput run in CI codes 64 x 512 per band instead of 128 x 512, and the wider
+  run moved to ``test-accept-long`` (see above and ``doc/accept.rst``).
 
 The whole run was not timed after these changes, because the machine was shared with other heavy
-work at a load average of 40 to 50. Under that load the following was measured with the steps run
-alone:
+work at a load average of 30 to 45 throughout. The steps below were measured alone or in pairs
+under that load, so their wall times are two to three times what a quiet machine gives, and the
+CPU seconds are the better guide.
 
-======================================== ============ =============================================================
-what                                     wall time    note
-======================================== ============ =============================================================
-acceptance throughput run, 128 x 512     3,196 s      847,957 cycles, alone in its step
-coverage build of the rate-control bench 914 s        the rate and tier-2 bench took 256 s
-coverage step, whole                     not measured stopped after 50 minutes, with 5 of the 17 unit benches built
-mutants, 44 rows, 2 at a time            1,017 s      M38 left out while its proof ran, since counted in 0 s
-slowest mutant rows                      147 to 345 s M08 (waived) ran the whole of ``test-dwt`` in 147 s
-======================================== ============ =============================================================
+=============================================== ================= ==================================
+what                                            before            after
+=============================================== ================= ==================================
+``lint``, lists one after another               1,059 s wall,     263 s wall, 108 s CPU
+                                                949 s CPU
+``lint-ij2_top``, first linter                  546 s wall,       146 s wall, 59 s CPU, 426 MB
+                                                492 s CPU, 2 GB
+acceptance throughput run                       3,196 s           688 s wall, 580 s CPU, 2.8 GB
+                                                (128 x 512)       (64 x 512, 444,949 cycles)
+top-level coverage build, 2 compile jobs        more than 12 min  1,242 s wall (27 s elaboration,
+                                                in elaboration    82 s conversion, 1,123 s compile)
+unit coverage build of ``tb_chain``, 1 job      not measured      775 s wall (677 s compile)
+unit coverage build of ``tb_pcrd_rate``, 1 job  914 s             584 s wall (512 s compile)
+``tiles_512`` in the coverage build             not measured      369 s wall
+``edge_and_zero_tiles`` in the coverage build   not measured      560 s wall
+=============================================== ================= ==================================
 
-The mutant step took 37 to 40 minutes before these changes and 17 minutes after them, at a load
-average of 30 to 50. The aim of 30 minutes for the whole run is not shown to be met.
+A top-level plan in the coverage build holds about 70 MB, against 1.5 to 2.5 GB in the
+simulator, so the top-level coverage plans are limited by cores and not by memory. The aim of 30
+minutes for the whole run is not shown to be met.
 
 Mutants
 -------

@@ -245,7 +245,7 @@ def unit_runs(args, only):
     benches = sorted({run.bench for run in runs}, key=source_bytes, reverse=True)
     results = []
 
-    # Start each bench's runs as soon as its own build ends
+    # Queue each bench's runs as soon as its own build ends
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         builds = {pool.submit(build, name, args): name for name in benches}
         pending = []
