@@ -24,7 +24,8 @@ Running the proofs
 default tasks of each ``formal/<proof>.sby`` and prints the result of every task. ``formal-sim``
 runs the unit testbenches again with the simulation checkers bound. Both end with a line
 ``N passed, N failed`` and exit non-zero on any failure. A task that ends undecided (a timeout, an
-unknown result or a failed induction step) is a failure. The work folders are
+unknown result or a failed induction step) is a failure, and so is a proof file whose tasks are
+still running after ``FORMAL_TIMEOUT`` seconds (1,200 by default). The work folders are
 ``build/formal/<proof>_<task>/``, and a failed task leaves its counterexample there as
 ``engine_0/trace.vcd`` (or ``trace_induct.vcd`` for an induction step).
 

@@ -1,6 +1,8 @@
 # Formal proofs and their simulation twins
 
 SBY ?= sby
+# A proof still running after this many seconds fails, so that an undecided proof never holds up CI
+FORMAL_TIMEOUT ?= 1200
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_PROOFS := fifo reg_slice vote_bit vote_word secded rob mem disp
 
@@ -29,7 +31,7 @@ formal-proofs:
 	@mkdir -p $(FORMAL_BUILD); passed=0; failed=0; \
 	for proof in $(FORMAL_PROOFS); do \
 	  echo "formal: proving $$proof"; start=$$(date +%s); \
-	  if $(SBY) -f --prefix $(FORMAL_BUILD)/$$proof formal/$$proof.sby \
+	  if timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(FORMAL_BUILD)/$$proof formal/$$proof.sby \
 	      > $(FORMAL_BUILD)/$$proof.log 2>&1; then \
 	    passed=$$((passed + 1)); \
 	  else \
