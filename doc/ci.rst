@@ -129,7 +129,8 @@ The following changes cut the work and the critical path without dropping a chec
 The whole run was not timed after these changes, because the machine was shared with other heavy
 work at a load average of 30 to 45 throughout. The steps below were measured alone or in pairs
 under that load, so their wall times are two to three times what a quiet machine gives, and the
-CPU seconds are the better guide.
+CPU seconds are the better guide. The figures after the changes were taken on the design with
+the one-pass SECDED columns.
 
 =============================================== ================= ==================================
 what                                            before            after
@@ -144,13 +145,23 @@ top-level coverage build, 2 compile jobs        more than 12 min  1,242 s wall (
                                                 in elaboration    82 s conversion, 1,123 s compile)
 unit coverage build of ``tb_chain``, 1 job      not measured      775 s wall (677 s compile)
 unit coverage build of ``tb_pcrd_rate``, 1 job  914 s             584 s wall (512 s compile)
-``tiles_512`` in the coverage build             not measured      369 s wall
-``edge_and_zero_tiles`` in the coverage build   not measured      560 s wall
+unit coverage build of ``tb_pcrd``, 1 job       not measured      801 s wall (760 s compile)
+unit coverage build of ``tb_t2``, 1 job         not measured      808 s wall (784 s compile)
+longest top-level plans in the coverage build,  not measured      ``budget_layers`` 596 s,
+two at a time                                                     ``edge_and_zero_tiles`` 560 s,
+                                                                  ``one_band_tiles`` 466 s,
+                                                                  ``simple_modes`` 461 s,
+                                                                  ``settings_mixed_near`` 391 s,
+                                                                  ``tiles_512`` 369 s
+``formal-proofs`` up to ``rob``                 not measured      fifo to rob passed, ``rob`` 66 s
 =============================================== ================= ==================================
 
-A top-level plan in the coverage build holds about 70 MB, against 1.5 to 2.5 GB in the
-simulator, so the top-level coverage plans are limited by cores and not by memory. The aim of 30
-minutes for the whole run is not shown to be met.
+The unit coverage builds ran at ``nice -n 15`` beside the top-level half, so they show the cost
+of a build under load rather than its share in a CI run. A top-level plan in the coverage build
+holds about 70 MB, against 1.5 to 2.5 GB in the simulator, so the top-level coverage plans are
+limited by cores and not by memory. The first ten top-level plans of the quick set passed in the
+coverage build in 31 minutes, two at a time, after a build of 21 minutes. Neither coverage half
+was run to its end, and the aim of 30 minutes for the whole run is not shown to be met.
 
 Mutants
 -------
