@@ -144,8 +144,8 @@ acceptance throughput run                       3,196 s           688 s wall, 58
 top-level coverage build, 2 compile jobs        more than 12 min  1,242 s wall (27 s elaboration,
                                                 in elaboration    82 s conversion, 1,123 s compile)
 unit coverage build of ``tb_chain``, 1 job      not measured      775 s wall (677 s compile)
-unit coverage build of ``tb_pcrd_rate``, 1 job  914 s             584 s wall (512 s compile)
-unit coverage build of ``tb_pcrd``, 1 job       not measured      801 s wall (760 s compile)
+unit coverage build of ``tb_pcrd_rate``, 1 job  256 s             584 s wall (512 s compile)
+unit coverage build of ``tb_pcrd``, 1 job       914 s             801 s wall (760 s compile)
 unit coverage build of ``tb_t2``, 1 job         not measured      808 s wall (784 s compile)
 longest top-level plans in the coverage build,  not measured      ``budget_layers`` 596 s,
 two at a time                                                     ``edge_and_zero_tiles`` 560 s,
