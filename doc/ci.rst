@@ -159,9 +159,11 @@ two at a time                                                     ``edge_and_zer
 The unit coverage builds ran at ``nice -n 15`` beside the top-level half, so they show the cost
 of a build under load rather than its share in a CI run. A top-level plan in the coverage build
 holds about 70 MB, against 1.5 to 2.5 GB in the simulator, so the top-level coverage plans are
-limited by cores and not by memory. The first ten top-level plans of the quick set passed in the
-coverage build in 31 minutes, two at a time, after a build of 21 minutes. Neither coverage half
-was run to its end, and the aim of 30 minutes for the whole run is not shown to be met.
+limited by cores and not by memory. The twenty largest top-level plans of the quick set passed in
+the coverage build in 42 minutes, two at a time, after a build of 21 minutes, and their wall
+times add up to 4,625 s. The eighteen left each code a frame of 2,560 samples or fewer. Neither
+coverage half was run to its end, and the aim of 30 minutes for the whole run is not shown to be
+met.
 
 Mutants
 -------
