@@ -161,7 +161,7 @@ of a build under load rather than its share in a CI run. A top-level plan in the
 holds about 70 MB, against 1.5 to 2.5 GB in the simulator, so the top-level coverage plans are
 limited by cores and not by memory. The twenty largest top-level plans of the quick set passed in
 the coverage build in 42 minutes, two at a time, after a build of 21 minutes, and their wall
-times add up to 4,625 s. The eighteen left each code a frame of 2,560 samples or fewer. Neither
+times add up to 4,625 s. The eighteen left each take 7,680 input samples or fewer. Neither
 coverage half was run to its end, and the aim of 30 minutes for the whole run is not shown to be
 met.
 
