@@ -159,11 +159,11 @@ two at a time                                                     ``edge_and_zer
 The unit coverage builds ran at ``nice -n 15`` beside the top-level half, so they show the cost
 of a build under load rather than its share in a CI run. A top-level plan in the coverage build
 holds about 70 MB, against 1.5 to 2.5 GB in the simulator, so the top-level coverage plans are
-limited by cores and not by memory. The twenty largest top-level plans of the quick set passed in
-the coverage build in 42 minutes, two at a time, after a build of 21 minutes, and their wall
-times add up to 4,625 s. The eighteen left each take 7,680 input samples or fewer. Neither
-coverage half was run to its end, and the aim of 30 minutes for the whole run is not shown to be
-met.
+limited by cores and not by memory. ``make coverage-top`` with two plans and two compile jobs at a
+time, niced, took 3,966 s of wall time and 3,504 s of CPU with a peak of 4.4 GB, and all 38 plans
+passed. Its build took 21 minutes of that and its plans 45 minutes. With three plans and four
+compile jobs on an otherwise idle machine, the same CPU time gives about 20 minutes. The unit
+half was not run to its end, and the aim of 30 minutes for the whole run is not shown to be met.
 
 Mutants
 -------
