@@ -162,7 +162,7 @@ holds about 70 MB, against 1.5 to 2.5 GB in the simulator, so the top-level cove
 limited by cores and not by memory. ``make coverage-top`` with two plans and two compile jobs at a
 time, niced, took 3,966 s of wall time and 3,504 s of CPU with a peak of 4.4 GB, and all 38 plans
 passed. Its build took 21 minutes of that and its plans 45 minutes. With three plans and four
-compile jobs on an otherwise idle machine, the same CPU time gives about 20 minutes. The unit
+compile jobs on an otherwise idle machine, the same CPU time would take an estimated 20 minutes. The unit
 half was not run to its end, and the aim of 30 minutes for the whole run is not shown to be met.
 
 Mutants
