@@ -281,6 +281,49 @@ queue no longer appears. These steps are left to resolve the misses:
 * Shorten the arbiter path of ``u_mem`` from the clients' write addresses into its request slice,
   and the segment address step of ``u_t2`` behind ``mem_ar_ready``.
 
+The third attempt started from ``make synth`` of the tree with the protection and rate-control
+changes merged. That run gave 1,302,418 cells, 231,004 registers and 290,285 um2, and missed the
+clock by 89 ps in 26 minutes of CPU at a peak of 9.9 GB. Its worst path, by the timing of the
+whole block, runs in rate control from a pointer copy of the retirement unit's tag queue into the
+check bits of its rewrite queue (``u_pcrd/u_ret.u_tag_fifo.u_state`` to
+``u_ret.u_rewrite_fifo.check_q``). The coefficient store's job queue no longer failed (+5 ps in
+its module), and neither did the tier-2 segment address (+22 ps).
+
+Each job of the coefficient store writer and its bitmap row are now registered for one cycle
+ahead of the writer's queues, which takes the SECDED encoders off the front end's segment logic.
+With that stage and the three registers cleared in reset for the netlist tests, ``make synth`` gave
+1,300,715 cells, 231,232 registers and 290,400 um2, and missed the clock by 213 ps on the same
+rate-control path, in 25 minutes of CPU at a peak of 9.9 GB. Rate control was not changed between
+the two runs, so the two figures show how far the timing of the whole block moves between runs of
+nearly the same RTL. The best figure of the three attempts is -89 ps, and the block does not meet
+450 MHz in synthesis. The per-module estimate of the second run lists:
+
+=========================================================== ============================== ==========
+from                                                        to                             slack
+=========================================================== ============================== ==========
+``u_rst_sync.rst_sync_q``                                   ``rst_n`` pin of ``u_pcrd``    -101
+``mem_ar_ready`` pin of ``u_t2``                            ``u_seg.addr_q`` in ``u_t2``   -29
+output flops of ``u_disp`` and ``u_pix``                    their output pins              -19
+``cl_aw_addr`` pins of ``u_mem``                            ``u_wr.u_aw_slice`` in         -16
+                                                            ``u_mem``
+``u_cs`` pins and ports                                     ports, and flops of ``u_cs``   -16 to -1
+=========================================================== ============================== ==========
+
+The coefficient store meets the clock in both runs (+6 ps in its module of the second run). Alone,
+``make synth-unit-cstore`` gave 145,797 cells, 25,969 registers, 19,934 um2 and -0.06 ps with the
+job stage, on a path from the input queue into the quantizer that the stage does not touch, and
+145,583 cells, 25,741 registers and +5 ps without it. These steps are left:
+
+* Shorten the rate-control path from the tag queue's pointers into the rewrite queue's check bits,
+  for example by registering the rewrite queue's input as the coefficient store now does.
+* Feed the reset gates of the ready outputs from copies of the synchronizer's last stage, so that
+  no data path carries the reset net across the die. Every unit that gates a ready with the reset
+  (``ij2_fifo``, ``ij2_reg_slice``, ``ij2_mem_slice``, ``ij2_mem_wr``, ``ij2_disp_queue``,
+  ``ij2_disp_rob``, ``ij2_pcrd_alloc``, ``ij2_pcrd_ret``, ``ij2_pix_lane``, ``ij2_regs``) then needs
+  a port for the copy, because the gates sit deep inside the units.
+* Take the next tier-2 segment address from a register, so that ``mem_ar_ready`` only selects it,
+  and shorten the arbiter path of ``u_mem`` from the clients' write addresses.
+
 Cost of the FIFO protection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -425,9 +468,9 @@ corner. Paths from or to a unit's ports carry the 600 ps port budgets.
 =========== ================================================ ==================================== ========
 unit        from                                             to                                   slack
 =========== ================================================ ==================================== ========
-ij2_cstore  ``f2_sb_q[0]``                                    ``u_wr.u_job_fifo.check_q[2][0]``    -145
-ij2_top     ``u_rst_sync.rst_sync_q``                        ``rst_n`` pin of ``u_pcrd``          -81
-ij2_t2      ``mem_ar_ready``                                 ``u_seg.addr_q[29]``                 -42
+ij2_pcrd    ``u_ret.u_tag_fifo.u_state.copy_b_q[5]``         ``u_ret.u_rewrite_fifo.check_q[0]``  -213
+ij2_top     ``u_rst_sync.rst_sync_q``                        ``rst_n`` pin of ``u_pcrd``          -101
+ij2_t2      ``mem_ar_ready``                                 ``u_seg.addr_q[25]``                 -29
 ij2_pix     ``cfg_glb[37]``                                  ``u_wr.u_issue.copy_c_q[214]``       162
 ij2_dwt     ``u_stage.u_row_fifo.rd_ptr_q[2]``               ``u_stage.u_reader.copy_c_q[204]``   148
 ij2_cstore  ``cfg_glb[78]``                                  ``u_tile.u_tile.copy_c_q[65]``       66
@@ -471,41 +514,62 @@ all three copies from one net (the dispatcher slot control word is built so), an
 of one flop forces that net, which flips every copy alike and leaves nothing to correct.
 
 Correction pulses must never be unknown, because the netlist starts from X and the RTL tests start
-from random two-state values, which hide them. Two rules keep them known:
+from random two-state values, which hide them. Three rules keep them known:
 
 * A voted register never loads a field that may be unknown while its stage is empty. The
   quantizer stages of ``ij2_cstore`` load a constant kind when they take no coefficient.
 * A SECDED memory is read only where the word has been written. ``ij2_cs`` reads the prefix CRC of
   a block only for a piece after the first.
+* Every bit of a word that enters an ``ij2_fifo`` is known, the unused lanes of a partial word
+  included, because the queue codes the whole word into its check bits. The byte packers of the
+  MQ coder (``u_mq.u_rec.pack_q``) and of the tier-2 header writer (``u_hdr.pack_bytes_q``) and
+  the tile size of tier-2 (``u_size.tile_size``) are cleared in reset for this reason.
 
-Before these two changes the netlist gave the model's codestream, but ``COR_COUNT[3]``,
-``COR_COUNT[5]`` and ``irq`` became unknown during the frame.
+Before the first two changes the netlist gave the model's codestream, but ``COR_COUNT[3]``,
+``COR_COUNT[5]`` and ``irq`` became unknown during the frame. The third rule is explained below.
 
-``make netlist-xstart`` checks these rules in RTL, in about a minute. It runs
+``make netlist-xstart`` checks these rules in RTL, in about two minutes. It runs
 ``one_band_single_tile`` from X with ``dv/netlist/ij2_xcheck.sv`` bound to every ``ij2_vote_bit``,
-``ij2_vote_word`` and ``ij2_ram_secded``, and fails when a correction flag is unknown after reset.
-It passes on the current RTL and fails on a copy whose quantizer loads the queue's kind when it
-takes no coefficient.
+``ij2_vote_word``, ``ij2_ram_secded`` and ``ij2_fifo``, and fails when a correction flag is unknown
+after reset. It passes on the current RTL. It fails on a copy whose quantizer loads the queue's kind
+when it takes no coefficient, and on the RTL before the three packers were cleared, where the beat
+queue of engine 7 reports an unknown flag at 16.75 us and the token queue of tier-2 at 33.9 us.
 
-Results of the netlist tests on the netlist of the whole block from the first of the two
-attempts above (the run that missed by 249 ps). The second attempt changed only the coefficient
-store, and its netlist was not simulated:
+The unknown AXI4 handshake that stopped ``netlist_one_band`` about 7,500 cycles after reset was
+traced in the netlist of the first run of the third attempt below. The fan-in cone of
+``m_axi_awvalid`` was dumped for 350 cycles before the failure and followed back from the first
+unknown value, cycle by cycle, through the voted request slice of ``u_mem``, the retirement state of
+``u_pcrd``, the dispatcher and the voted state of engine 7, to the ``err_unc_q`` flag of the
+engine's beat queue (``g_eng[7].u_engine.u_mq.u_wr.u_beat_fifo``). That flag turned unknown when
+the queue gave out the first beat of the engine's first codeword, which held 11 bytes. The five
+unused lanes of that beat came from the packer ``u_mq.u_rec.pack_q``, which had no reset and had
+never been written, so the check bits of the word were unknown and so was the syndrome. In RTL the
+same flag was unknown, but every use of it sits in an ``if`` that takes an unknown condition as
+false, so the RTL from X passed. In gates the flag reached the engine's voted control and, one
+unit after another, the memory master's handshake. Clearing the packer in reset removes the
+unknown, and the same check in RTL then found two more cases of the kind in tier-2, which are
+cleared in reset too (third rule above).
+
+You can repeat such a trace with two files of ``dv/netlist``. ``x_dump.sv``, added to the simulator
+command of a netlist plan, dumps every net of the flat netlist between the cycles given by
+``+XDUMP_FROM`` and ``+XDUMP_TO`` into ``+XDUMP_FILE``. ``x_trace.py`` then takes the netlist, the
+dump, the unknown net, the time of its first unknown value and the cell models. It follows the
+inputs that turned unknown at the same time, steps back one clock edge at every flop, and prints the
+places where the unknown began, such as a flop that was already unknown when the dump started or a
+gate whose known input let an older unknown through. Both run in a few minutes on the whole block.
+
+Results of the netlist tests on the netlist of the final RTL (the second run of the third attempt):
 
 ====================================== =========================================================
 target                                 result
 ====================================== =========================================================
 ``make netlist-check``                 65 passed, 0 failed
-``make netlist-top``, one band         fails, an AXI4 handshake output of the block turns
-                                       unknown about 7,500 cycles after reset
+``make netlist-top``, one band         not finished
 ``make netlist-top``, voted copies     not finished
 ====================================== =========================================================
 
-The one-band plan gave the unknown handshake (``m_axi: unknown handshake signal``) at 16.87 us on
-this netlist, and at 16.76 us on the netlist of the RTL before the queue-head registers and the
-tier-2 readies were changed, so it comes from RTL merged before those changes. Its source is not yet
-traced, and both netlist plans are listed in ``dv/tb/KNOWN_ISSUES``. The netlist simulation runs at
-about 80 cycles per second. ``make netlist-xstart`` passes on the current RTL, with 2,031 bytes equal
-to the model's.
+The RTL run from X with every queue flag checked passes on the same RTL, with 2,031 bytes equal to
+the model's.
 
 The earlier count of 4 corrections for 5 flips came from the flip, not from the dispatcher. In the
 netlist the three copies of the dispatcher slot control word share one D net
