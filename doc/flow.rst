@@ -564,7 +564,8 @@ Results of the netlist tests on the netlist of the final RTL (the second run of 
 target                                 result
 ====================================== =========================================================
 ``make netlist-check``                 65 passed, 0 failed
-``make netlist-top``, one band         not finished
+``make netlist-top``, one band         passed: 2,031 bytes equal to the model's, 19,934 cycles,
+                                       744 s
 ``make netlist-top``, voted copies     not finished
 ====================================== =========================================================
 
