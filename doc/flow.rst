@@ -590,6 +590,11 @@ long runs. Every unit's synthesized and routed netlists are proved against its R
 layout target, but the whole block's netlist has no proof. A longer budget (``EQUIV_BUDGET_S``) on a
 quiet machine, or a proof of each unit inside the whole-block netlist, is still to be run.
 
+On the netlist of the final RTL, ``make equiv EQUIV_REUSE=1`` was started with the default budget
+while the netlist plans ran, on a machine at a load average of 23 to 30. It was stopped after 794 s
+without an answer, to give the netlist simulations the processor time they needed before the
+deadline, so the whole block's netlist of this RTL is not proved either.
+
 Not run
 -------
 
