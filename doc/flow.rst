@@ -566,7 +566,8 @@ target                                 result
 ``make netlist-check``                 65 passed, 0 failed
 ``make netlist-top``, one band         passed: 2,031 bytes equal to the model's, 19,934 cycles,
                                        744 s
-``make netlist-top``, voted copies     not finished
+``make netlist-top``, voted copies     passed: 2,859 bytes equal to the model's, five flips and
+                                       ``COR_COUNT[5]`` = 5, no event, 25,626 cycles, 274 s
 ====================================== =========================================================
 
 The RTL run from X with every queue flag checked passes on the same RTL, with 2,031 bytes equal to
@@ -577,8 +578,8 @@ netlist the three copies of the dispatcher slot control word share one D net
 (``u_disp._064369_`` for bit 0 of slot 0), while the other four targets have a D net per copy.
 Forcing the D pin of one copy therefore flipped all three, and nothing was left to correct. The
 dispatcher counts a corrected disagreement of every slot control word (``slot_vote_err`` into
-``COR_COUNT[5]``). The plan now forces the flop's output, which belongs to that copy alone, but it
-has not yet run to its end on the new netlist.
+``COR_COUNT[5]``). The plan now forces the flop's output, which belongs to that copy alone, and on
+the netlist of the final RTL it counts one correction for each of the five flips.
 
 Equivalence of the whole block
 ------------------------------
