@@ -39,6 +39,17 @@ module ij2_mem_prop #(
   localparam REQ_W = 4 + 4 + 32;
   localparam BEAT_W = 1 + 16 + 128;
 
+  // Tie all but two data and two strobe bits of each client low in the beats task. The routing and
+  // the slice treat every data bit alike, and the SECDED coder and the coded slice have proofs of
+  // their own, so the order and last checks lose nothing while the check-bit logic shrinks.
+`ifdef CHECK_BEATS
+  wire [NCLIENT*128-1:0] w_data = cl_w_data & {NCLIENT{128'h3}};
+  wire [ NCLIENT*16-1:0] w_strb = cl_w_strb & {NCLIENT{16'h3}};
+`else
+  wire [NCLIENT*128-1:0] w_data = cl_w_data;
+  wire [ NCLIENT*16-1:0] w_strb = cl_w_strb;
+`endif
+
   wire [    NCLIENT-1:0] cl_ar_ready;
   wire [    NCLIENT-1:0] cl_r_valid;
   wire [          127:0] mem_r_data;
@@ -91,8 +102,8 @@ module ij2_mem_prop #(
       .cl_aw_len    (cl_aw_len),
       .cl_w_valid   (cl_w_valid),
       .cl_w_ready   (cl_w_ready),
-      .cl_w_data    (cl_w_data),
-      .cl_w_strb    (cl_w_strb),
+      .cl_w_data    (w_data),
+      .cl_w_strb    (w_strb),
       .cl_w_last    (cl_w_last),
       .cl_b_valid   (cl_b_valid),
       .mem_b_err    (mem_b_err),
@@ -411,7 +422,7 @@ module ij2_mem_prop #(
     for (client = 0; client < NCLIENT; client = client + 1) begin
       if (cl_w_valid[client] && cl_w_ready[client]) begin
         w_fire  = 1'b1;
-        w_taken = {beat_q == head_len, cl_w_strb[client*16+:16], cl_w_data[client*128+:128]};
+        w_taken = {beat_q == head_len, w_strb[client*16+:16], w_data[client*128+:128]};
       end
     end
   end
