@@ -76,38 +76,10 @@ module ij2_cstore_wr #(
   wire job_out_valid;
   wire job_pop;
   wire [JOB_W-1:0] job;
-  wire [3:0] job_count;
 
   // queue error pulses
   wire [5:0] fifo_cor;
   wire [5:0] fifo_unc;
-
-  // Each job and its bitmap row are registered for one cycle ahead of the queues, because the
-  // front end's segment logic and the check-bit encoders do not fit one cycle together. The
-  // stage always empties into the queues, so the room it offers counts the staged entry.
-  wire stage_valid_q;
-  wire stage_err;
-  reg [JOB_W-1:0] stage_job_q;
-  reg [ROI_W-1:0] stage_roi_q;
-
-  assign job_ready = ({1'b0, job_count} + {4'd0, stage_valid_q}) < 5'd8;
-
-  ij2_vote_bit #(
-      .WIDTH(1)
-  ) u_stage (
-      .clk(clk),
-      .rst_n(rst_n),
-      .d(job_valid && job_ready),
-      .q(stage_valid_q),
-      .err(stage_err)
-  );
-
-  always @(posedge clk) begin
-    if (job_valid && job_ready) begin
-      stage_job_q <= job_data;
-      stage_roi_q <= job_roi;
-    end
-  end
 
   ij2_fifo #(
       .WIDTH(JOB_W),
@@ -115,13 +87,13 @@ module ij2_cstore_wr #(
   ) u_job_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(stage_valid_q),
-      .in_ready(),
-      .in_data(stage_job_q),
+      .in_valid(job_valid),
+      .in_ready(job_ready),
+      .in_data(job_data),
       .out_valid(job_out_valid),
       .out_ready(job_pop),
       .out_data(job),
-      .count(job_count),
+      .count(),
       .err_cor(fifo_cor[0]),
       .err_unc(fifo_unc[0])
   );
@@ -143,9 +115,9 @@ module ij2_cstore_wr #(
   ) u_roi_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(stage_valid_q),
+      .in_valid(job_valid),
       .in_ready(unused_roi_in_ready),
-      .in_data(stage_roi_q),
+      .in_data(job_roi),
       .out_valid(),
       .out_ready(job_pop),
       .out_data(roi),
@@ -613,7 +585,7 @@ module ij2_cstore_wr #(
   assign ev_valid = ev_valid_q;
   assign ev_data  = ev_data_q;
 
-  assign vote_cor = copy_err | aw_ahead_err | release_err | stage_err;
+  assign vote_cor = copy_err | aw_ahead_err | release_err;
 
   // queue errors to the unit
   assign queue_cor = |fifo_cor;
