@@ -332,7 +332,7 @@ ij2_cstore ``79e0e66`` 152,388 45,680 28.5  54.1 748.2 16.0 154,486  0   proved 
 ij2_disp   ``f7e061e`` 97,098  27,303 555.5 62.4 773.6 21.2 98,215   0   proved      14
 ij2_engine ``54a5b53`` 68,322  40,533 122.6 53.5 878.2 15.7 70,727   0   proved      11
 ij2_pcrd   ``a7cf701`` 135,704 91,797 14.0  47.2 580.4 11.0 142,592  0   proved      16
-ij2_t2     ``43eaff0`` 97,826  88,656 167.0 53.6 888.8 18.8 99,513   0   proved      14
+ij2_t2     ``54a5b53`` 96,187  88,717 326.4 44.4 979.3 17.4 97,873   0   proved      10
 ij2_cs     ``43433ff`` 83,479  55,701 54.8  61.9 623.4 20.3 85,838   0   proved      15
 ij2_mem    ``3cb3bd0`` 17,893  10,786 285.2 32.2 670.9 19.5 21,121   0   proved      4
 ij2_regs   ``90655b2`` 105,674 25,414 395.3 39.1 693.0 21.4 106,960  0   proved      12
@@ -344,8 +344,8 @@ both corners, and has its routed netlist proved equal to its RTL, so the setting
 that the extraction found, because its run came before the sign-off summary counted routed nets.
 In the other units the extraction finds about 1,000 more nets than the summary counts.
 
-The RTL of ``ij2_pix``, ``ij2_pcrd``, ``ij2_dwt``, ``ij2_cstore``, ``ij2_regs`` and ``ij2_t2`` has
-changed since the commit in its row, and ``syn/KNOWN_ISSUES`` lists each of them with the change
+The RTL of ``ij2_pix``, ``ij2_pcrd``, ``ij2_dwt``, ``ij2_cstore`` and ``ij2_regs`` has changed
+since the commit in its row, and ``syn/KNOWN_ISSUES`` lists each of them with the change
 that was not laid out. The coefficient store was not laid out on its current RTL because its unit
 synthesis misses the clock by 0.06 ps there, and the layout target stops at a missed unit
 synthesis. In the other rows the only later changes are defines in ``ij2_defs.vh`` and shared
@@ -372,9 +372,9 @@ ij2_disp   BC hold          ``u_rob.pend_data_q[25]``                           
 ij2_mem    WC setup         ``u_wr.u_w_slice.main_code_q[103]``                              ``m_axi_wdata[2]``                               285.2
 ij2_mem    WC between flops ``u_wr.u_ctl.copy_b_q[10]``                                      ``u_wr.u_w_slice.main_code_q[146]``              489.4
 ij2_mem    BC hold          ``u_wr.u_w_slice.skid_code_q[95]``                               ``u_wr.u_w_slice.main_code_q[95]``               19.5
-ij2_t2     WC setup         ``pcrd_tile_data[30]``                                           ``u_close.u_close_vote.copy_c_q[96]``            167.0
-ij2_t2     WC between flops ``u_tile_vote.copy_b_q[3]``                                      ``u_regs.slot_addr_q[30]``                       195.0
-ij2_t2     BC hold          ``u_regs.fetch_np_q[0]``                                         ``u_regs.fetch_np_q[1]``                         18.8
+ij2_t2     WC setup         ``mem_ar_ready``                                                 ``u_seg.addr_q[28]``                             326.4
+ij2_t2     WC between flops ``u_tile_vote.copy_b_q[35]``                                     ``u_regs.rem_h_q[14]``                           346.6
+ij2_t2     BC hold          ``u_seg.u_seg_ram.rdata_q[15]``                                  ``u_seg.item[15]``                               17.4
 ij2_engine WC setup         ``cfg_glb[83]``                                                  ``cw_base_q[31]``                                122.6
 ij2_engine WC between flops ``g_slot[1].u_slot_vote.copy_c_q[2]``                            ``ld_roi_base_q[29]``                            161.6
 ij2_engine BC hold          ``u_t1cm.u_win.wb_addr_q[3]``                                    ``u_t1cm.g_state[0].u_state_ram.u_ram`` macro    15.7
@@ -434,7 +434,6 @@ ij2_cs      ``u_writer.u_write_fifo.u_state.copy_a_q[7]``    ``mem_w_data[7]``  
 ij2_cs      ``u_reenc.rewind_piece_q``                       ``u_writer.wr_addr_q[30]``           59
 ij2_dwt     ``u_stage.u_row_fifo.u_state.copy_b_q[4]``       ``u_stage.u_reader.copy_b_q[187]``   94
 ij2_engine  ``cfg_glb[83]``                                  ``cw_base_q[31]``                    123
-ij2_t2      ``pcrd_tile_data[30]``                           ``u_close.u_close_vote``             167
 ij2_pix     ``cfg_glb[1]``                                   ``u_wr.u_issue.copy_a_q[309]``       209
 ij2_mem     ``u_wr.u_w_slice.main_code_q[103]``              ``m_axi_wdata[2]``                   285
 ij2_dwt     ``u_vert.u_lift97.meta_q[10][16]``               ``wd_in`` of the line-buffer         see note
