@@ -133,6 +133,9 @@ package ij2_tb_pkg;
   int upset_ram_overwritten = 0;
   int upset_double_read = 0;
 
+  // slice words read back whose corrections count with the voted registers (COR_COUNT[5])
+  int upset_vote_slice_read = 0;
+
   // Strip the last name from an instance path
   function automatic string ij2_tb_parent_path(string path);
     for (int i = path.len() - 1; i > 0; i--) if (path[i] == ".") return path.substr(0, i - 1);

@@ -407,9 +407,11 @@ module ij2_tb_upset_slice (
   int wait_cycles = -1;
   bit watching = 0;
   bit watch_double = 0;
+  bit counts_as_vote = 0;
 
   initial begin
     path = {ij2_tb_parent_path($sformatf("%m")), ".main_code_q"};
+    counts_as_vote = path_contains(path, "u_mem.");
     upset_register(UPSET_RAM, path);
     wait (upset_registry_ready);
     index = upset_index_of(UPSET_RAM, path);
@@ -419,7 +421,8 @@ module ij2_tb_upset_slice (
   always @(posedge clk) begin
     if (in_fire && index >= 0) ram_last_write[index] = $realtime;
     if (watching && out_fire) begin
-      upset_ram_read++;
+      if (counts_as_vote) upset_vote_slice_read++;
+      else upset_ram_read++;
       if (watch_double) upset_double_read++;
       note("upset", $sformatf("%s word taken", path));
       watching = 0;

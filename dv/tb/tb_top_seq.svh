@@ -305,9 +305,11 @@ task automatic execute(string line);
       if (ram_total < upset_ram_read + u_upset.queue_pointer_flips)
         fail("tb", $sformatf("%0d RAM corrections counted for %0d flipped words read back and %0d queue pointer flips",
                              ram_total, upset_ram_read, u_upset.queue_pointer_flips));
-      if (vote_total < u_upset.injected[UPSET_VOTE_BIT] - u_upset.queue_pointer_flips)
-        fail("tb", $sformatf("%0d voted corrections counted for %0d bit-voted flips", vote_total,
-                             u_upset.injected[UPSET_VOTE_BIT] - u_upset.queue_pointer_flips));
+      // The memory master's W slice counts its corrections with the voted registers
+      if (vote_total < u_upset.injected[UPSET_VOTE_BIT] - u_upset.queue_pointer_flips + upset_vote_slice_read)
+        fail("tb", $sformatf("%0d voted corrections counted for %0d bit-voted flips and %0d W slice words read back",
+                             vote_total, u_upset.injected[UPSET_VOTE_BIT] - u_upset.queue_pointer_flips,
+                             upset_vote_slice_read));
     end
     "expect_cor_at": begin
       // A RAM flip that was overwritten before any read proves nothing, so it fails here
@@ -321,7 +323,7 @@ task automatic execute(string line);
                            upset_ram_read, upset_ram_overwritten));
       if (corrections < value)
         fail("tb", $sformatf("COR_COUNT[%0d] is %0d, at least %0d expected", band, corrections, value));
-      if (u_upset.injected[UPSET_RAM] != 0 && upset_ram_read == 0)
+      if (u_upset.injected[UPSET_RAM] != 0 && upset_ram_read + upset_vote_slice_read == 0)
         fail("tb", "no flipped RAM word was read back");
     end
 `ifdef IJ2_TB_NETLIST
