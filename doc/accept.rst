@@ -40,9 +40,9 @@ upsets, hangs              none                         none                    
 MQ interval upset          corrected, output unchanged  corrected, unchanged    ``test-accept``      ``mq_interval_upset`` below
 AXI error, two fenced      logged, output decodes       logged, decodes         ``test-accept``      ``axi_error_two_fenced`` below
 datapath silent corruption reported                     12 of 31 flips (38.7 %) ``test-accept-long`` ``datapath_007`` to ``019`` and ``022`` to
-                                                                                                     ``039``, 64 x 64 band
+                                                                                                     ``039``, 64 x 64 band, RTL before the W slices were coded
 datapath, all forty runs   reported                     17 of 40 flips (42.5 %) ``test-accept-long`` the same, and ``000`` to ``006``, ``020``
-                                                                                                     and ``021`` on earlier RTL
+                                                                                                     and ``021`` on earlier RTL, all before the W slices were coded
 ========================== ============================ ======================= ==================== ===========================================
 
 The throughput run on 512 x 512 per band held each input off for at most 4 of about 2.18 million
@@ -114,7 +114,8 @@ is SECDED-protected and the memory master's request slices are voted (three copi
 their majority every cycle). The remaining targets are the write-data slices of the memory master
 (``u_mem.u_wr.u_w_slice``, 145 bits) and of the pixel input (``u_pix.u_wr.u_w_slice``, 129 bits).
 
-``datapath_007`` to ``019`` and ``022`` to ``039`` were run on the current RTL with
+``datapath_007`` to ``019`` and ``022`` to ``039`` were run on the RTL before the write-data
+slices were coded, with
 ``run_accept.py --set long --jobs 2``. Every one of the 31 flips was applied. 26 hit the memory
 master's slice and 5 the pixel input's. 19 left the output unchanged and 12 changed it without an
 event (38.7 %), 7 of them in the memory master and all 5 in the pixel input. None hung the block,
@@ -126,8 +127,16 @@ were silent.
 
 Twelve of the 19 unchanged outputs come from a flipped codeword beat, which the block's CRC caught
 when the codestream unit copied it: one CRC_MISMATCH was logged and the block was coded again.
-The silent share stays high because a write-data beat is written to memory as it leaves the slice,
+The silent share was high because a write-data beat is written to memory as it leaves the slice,
 and no later check covers a staging line or a coefficient row.
+
+Both write-data slices now hold their beats with SECDED check bits and correct a single flip,
+counted in COR_COUNT (``protect_ram_mem_w_slice`` and ``protect_ram_pix_w_slice`` in
+``doc/units/tb.rst``). The datapath probe still forces the slice's output, after its decoder, so on
+the current RTL a datapath run no longer models an upset of a register, and its result is not a
+figure of the design. The registers left without protection, the read and response routing
+registers of the memory master, have no module of their own for the probe to bind to, so no
+datapath figure exists for the current RTL.
 
 Both rate runs at 512 x 512 give codestreams equal to the fixed-point model's byte for byte, so
 the hardware allocates exactly by the rate control rules. The floating-point model allocates by

@@ -289,40 +289,44 @@ check bits of its rewrite queue (``u_pcrd/u_ret.u_tag_fifo.u_state`` to
 ``u_ret.u_rewrite_fifo.check_q``). The coefficient store's job queue no longer failed (+5 ps in
 its module), and neither did the tier-2 segment address (+22 ps).
 
-Each job of the coefficient store writer and its bitmap row are now registered for one cycle
-ahead of the writer's queues, which takes the SECDED encoders off the front end's segment logic.
-With that stage and the three registers cleared in reset for the netlist tests, ``make synth`` gave
-1,300,715 cells, 231,232 registers and 290,400 um2, and missed the clock by 213 ps on the same
-rate-control path, in 25 minutes of CPU at a peak of 9.9 GB. Rate control was not changed between
-the two runs, so the two figures show how far the timing of the whole block moves between runs of
-nearly the same RTL. The best figure of the three attempts is -89 ps, and the block does not meet
-450 MHz in synthesis. The per-module estimate of the second run lists:
+A job stage ahead of the coefficient store writer's queues was tried next, to take the SECDED
+encoders off the front end's segment logic. With that stage and the three registers cleared in
+reset for the netlist tests, ``make synth`` gave 1,300,715 cells, 231,232 registers and 290,400 um2,
+and missed the clock by 213 ps on the same rate-control path, in 25 minutes of CPU at a peak of
+9.9 GB. Rate control was not changed between the two runs, so the two figures show how far the
+timing of the whole block moves between runs of nearly the same RTL. Alone, ``make
+synth-unit-cstore`` gave -0.06 ps with the stage, on a path from the input queue into the quantizer
+that the stage does not touch, and +5 ps without it. A unit that misses in its own synthesis
+cannot be laid out, so the stage was taken out again.
+
+The RTL as it stands, with the queues of rate control and the pixel input voted, the slot words of
+the dispatcher and the W slices coded, and tier-2 and the codestream unit split, gave 1,437,696
+cells, 248,361 registers and 307,762 um2 in ``make synth``, and missed the clock by 134 ps. The
+worst path is again the coefficient store's, from a subband flop of the quantizer output into the
+check bits of the writer's job queue (``u_cstore/f2_sb_q`` to ``u_wr.u_job_fifo.check_q``). The
+rate-control path of the two runs above no longer fails, because those queues are now voted and
+carry no check bits. The per-module estimate lists these other failing paths:
 
 =========================================================== ============================== ==========
 from                                                        to                             slack
 =========================================================== ============================== ==========
-``u_rst_sync.rst_sync_q``                                   ``rst_n`` pin of ``u_pcrd``    -101
-``mem_ar_ready`` pin of ``u_t2``                            ``u_seg.addr_q`` in ``u_t2``   -29
-output flops of ``u_disp`` and ``u_pix``                    their output pins              -19
-``cl_aw_addr`` pins of ``u_mem``                            ``u_wr.u_aw_slice`` in         -16
-                                                            ``u_mem``
-``u_cs`` pins and ports                                     ports, and flops of ``u_cs``   -16 to -1
+``u_rst_sync.rst_sync_q``                                   ``rst_n`` pin of ``u_pcrd``    -128
+output flops of ``u_cs`` and ``u_mem``                      their output pins              -14
+``mem_aw_len`` pins of ``u_cstore``                         ``cl_aw_len`` of ``u_mem``     -8
 =========================================================== ============================== ==========
 
-The coefficient store meets the clock in both runs (+6 ps in its module of the second run). Alone,
-``make synth-unit-cstore`` gave 145,797 cells, 25,969 registers, 19,934 um2 and -0.06 ps with the
-job stage, on a path from the input queue into the quantizer that the stage does not touch, and
-145,583 cells, 25,741 registers and +5 ps without it. These steps are left:
+The best figure of the three attempts is -89 ps, and the block does not meet 450 MHz in
+synthesis. Every unit meets the clock in its own synthesis. These steps are left:
 
-* Shorten the rate-control path from the tag queue's pointers into the rewrite queue's check bits,
-  for example by registering the rewrite queue's input as the coefficient store now does.
+* Register the coefficient store writer's job entry ahead of its SECDED encoder in a way that
+  keeps the unit's own synthesis within the clock, or move the check-bit encoding of the job
+  queue into the cycle after the write.
 * Feed the reset gates of the ready outputs from copies of the synchronizer's last stage, so that
   no data path carries the reset net across the die. Every unit that gates a ready with the reset
   (``ij2_fifo``, ``ij2_reg_slice``, ``ij2_mem_slice``, ``ij2_mem_wr``, ``ij2_disp_queue``,
   ``ij2_disp_rob``, ``ij2_pcrd_alloc``, ``ij2_pcrd_ret``, ``ij2_pix_lane``, ``ij2_regs``) then needs
   a port for the copy, because the gates sit deep inside the units.
-* Take the next tier-2 segment address from a register, so that ``mem_ar_ready`` only selects it,
-  and shorten the arbiter path of ``u_mem`` from the clients' write addresses.
+* Shorten the arbiter path of ``u_mem`` from the clients' write addresses and lengths.
 
 Cost of the FIFO protection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -468,9 +472,9 @@ the same runs. Paths from or to a unit's ports carry the 600 ps port budgets.
 =========== ================================================ ==================================== ========
 unit        from                                             to                                   slack
 =========== ================================================ ==================================== ========
-ij2_pcrd    ``u_ret.u_tag_fifo.u_state.copy_b_q[5]``         ``u_ret.u_rewrite_fifo.check_q[0]``  -213
-ij2_top     ``u_rst_sync.rst_sync_q``                        ``rst_n`` pin of ``u_pcrd``          -101
-ij2_t2      ``mem_ar_ready``                                 ``u_seg.addr_q[25]``                 -29
+ij2_cstore  ``f2_sb_q[3]``                                    ``u_wr.u_job_fifo.check_q[2][0]``    -134
+ij2_top     ``u_rst_sync.rst_sync_q``                        ``rst_n`` pin of ``u_pcrd``          -128
+ij2_cs      ``m_cs_tdest`` output flops                      ``m_cs_tdest`` ports                 -14
 ij2_pcrd    ``u_pass.u_rec.u_record_fifo`` state             ``mem_w_data[33]``                   14
 ij2_cstore  ``u_wr.u_w_fifo.u_state.copy_b_q[4]``            ``mem_w_data[86]``                   29
 ij2_cs      ``u_writer.u_write_fifo.u_state.copy_a_q[7]``    ``mem_w_data[7]``                    55
