@@ -92,9 +92,9 @@ is shown as such and does not count against the goal.
 excluded                        reason
 =============================== ==============================================================
 ``rtl/macros/``                 simulation models of the RAM macros, which synthesis never reads
-``rtl/ij2_secded_enc.v:14-39``  constant function of the code columns, evaluated for
+``rtl/ij2_secded_enc.v:14-37``  constant function of the check rows, evaluated for
                                 localparams during elaboration and never called at run time
-``rtl/ij2_secded_dec.v:16-41``  the same function in the decoder
+``rtl/ij2_secded_dec.v:16-39``  the constant function of the code columns in the decoder
 ``rtl/ij2_ram_sp.v:20-90``      constant functions of the macro tiling choice
 ``rtl/ij2_regs_cfg.v:51-119``   constant functions of the register masks, widths and reset
                                 values
