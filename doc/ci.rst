@@ -165,6 +165,16 @@ passed. Its build took 21 minutes of that and its plans 45 minutes. With three p
 compile jobs on an otherwise idle machine, the same CPU time would take an estimated 20 minutes. The unit
 half was not run to its end, and the aim of 30 minutes for the whole run is not shown to be met.
 
+A whole run after these changes took 3,177 s of wall time and 14,035 s of CPU in its steps, with
+every step passed except the coverage report, which failed on two exclusion ranges left stale by
+the SECDED coder's rewrite. The ranges were corrected, and the report passed on the same coverage
+data. Four unit layouts, two netlist simulations and an upset campaign shared the machine during
+the run, at a load average of 14 to 30. Every step except the acceptance quick set ended within
+1,738 s, which puts the acceptance quick set on the critical path: it took 3,176 s, and its run
+``axi_error_two_fenced`` alone took 2,494 s. The coverage halves took 1,475 s (top level) and
+949 s (units), the top-level quick set 1,730 s, the mutants 649 s and lint 745 s. The aim of
+30 minutes was not shown on a quiet machine.
+
 Mutants
 -------
 

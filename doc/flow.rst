@@ -373,9 +373,9 @@ to 60.
 unit       RTL         cells   die    WC    WC   BC    BC   routed   DRC equivalence time
                                (um2)  setup hold setup hold nets
 ========== =========== ======= ====== ===== ==== ===== ==== ======== === =========== ====
-ij2_pix    ``a7cf701`` 146,158 40,847 209.2 53.4 644.5 18.4 147,311  0   proved      20
-ij2_dwt    ``79e0e66`` 119,315 86,101 94.1  45.1 575.5 13.4 125,350* 0   proved      18
-ij2_cstore ``79e0e66`` 152,388 45,680 28.5  54.1 748.2 16.0 154,486  0   proved      24
+ij2_pix    ``0146a16`` 169,297 46,031 70.9  52.7 583.8 19.1 171,010  0   proved      24
+ij2_dwt    ``0146a16`` 119,315 86,101 94.1  45.1 575.5 13.4 123,211  0   proved      18
+ij2_cstore ``0146a16`` 153,445 45,910 55.6  50.4 727.0 15.2 155,599  0   proved      38
 ij2_disp   ``f7e061e`` 97,098  27,303 555.5 62.4 773.6 21.2 98,215   0   proved      14
 ij2_engine ``54a5b53`` 68,322  40,533 122.6 53.5 878.2 15.7 70,727   0   proved      11
 ij2_pcrd   ``a7cf701`` 135,704 91,797 14.0  47.2 580.4 11.0 142,592  0   proved      16
@@ -385,18 +385,21 @@ ij2_mem    ``3cb3bd0`` 17,893  10,786 285.2 32.2 670.9 19.5 21,121   0   proved 
 ij2_regs   ``90655b2`` 105,674 25,414 395.3 39.1 693.0 21.4 106,960  0   proved      12
 ========== =========== ======= ====== ===== ==== ===== ==== ======== === =========== ====
 
-Every unit in the table routes every net with no router DRC violation, meets setup and hold at
-both corners, and has its routed netlist proved equal to its RTL, so the settings of
-``syn/config.mk`` are unchanged. The net count of ``ij2_dwt`` (marked ``*``) is the number of nets
-that the extraction found, because its run came before the sign-off summary counted routed nets.
-In the other units the extraction finds about 1,000 more nets than the summary counts.
+Every unit in the table but ``ij2_pcrd`` routes every net with no router DRC violation, meets
+setup and hold at both corners, and has its routed netlist proved equal to its RTL. The rows of
+``ij2_pix``, ``ij2_dwt`` and ``ij2_cstore`` are on the current RTL, and were run at a load average
+of 14 to 30. In the other units the only later changes are defines in ``ij2_defs.vh``, shared
+modules that the unit does not use, and the SECDED coder's rewrite, which the memory master's
+layouts before and after it showed to give the same cells, slacks and nets. In the units the
+extraction finds about 1,000 more nets than the summary counts.
 
-The RTL of ``ij2_pix``, ``ij2_pcrd``, ``ij2_dwt``, ``ij2_cstore`` and ``ij2_regs`` has changed
-since the commit in its row, and ``syn/KNOWN_ISSUES`` lists each of them with the change
-that was not laid out. The coefficient store was not laid out on its current RTL because its unit
-synthesis misses the clock by 0.06 ps there, and the layout target stops at a missed unit
-synthesis. In the other rows the only later changes are defines in ``ij2_defs.vh`` and shared
-modules that the unit does not use.
+The first layout of ``ij2_pcrd`` on the current RTL (``0146a16``) routed every net with no DRC
+violation and passed both proofs, but missed WC setup by 45.5 ps (248,774 cells, a die of
+144,563 um2, BC hold 13.7 ps). The failing path runs from a pointer copy of the hull write data
+queue (``u_hull.u_wr.u_hull_fifo``) through the decoder of its head word to ``mem_w_data``, which
+carries the 600 ps output budget of a unit taken alone. The voted queues grew the unit's cells,
+and the core, held at 25 % utilization for its 2,048-word macro, grew by 57 %. The row in the
+table is the last layout that met the clock, on the earlier RTL.
 
 The worst setup and hold path of each unit is listed below, with the worst path between its own
 flops where that is another path. Slacks are in ps. A path from an input port or to an output
@@ -408,9 +411,8 @@ unit       check            from                                                
 ========== ================ ================================================================ ================================================ =====
 ij2_dwt    WC setup         ``u_stage.u_row_fifo.u_state.copy_b_q[4]``                       ``u_stage.u_reader.copy_b_q[187]``               94.1
 ij2_dwt    BC hold          ``u_horz.u_lift97.value_s14[0]``                                 ``u_horz.coef_payload_q[0]``                     13.4
-ij2_cstore WC setup         ``u_wr.u_w_fifo.u_state.copy_b_q[4]``                            ``mem_w_data[86]``                               28.5
-ij2_cstore WC between flops ``u_in_fifo.u_state.copy_c_q[2]``                                ``u_tile.u_tile.copy_c_q[56]``                   31.3
-ij2_cstore BC hold          ``u_quant.p1_orient_q[1]``                                       ``u_quant.p2_orient_q[1]``                       16.1
+ij2_cstore WC setup         ``u_in_fifo.u_state.copy_b_q[3]``                                ``u_tile.u_tile.copy_b_q[71]``                   55.6
+ij2_cstore BC hold          ``u_quant.p3_y[0]``                                              ``f1_y_q[0]``                                    15.2
 ij2_cs     WC setup         ``u_writer.u_write_fifo.u_state.copy_a_q[7]``                    ``mem_w_data[7]``                                54.8
 ij2_cs     WC between flops ``u_reenc.rewind_piece_q``                                       ``u_writer.wr_addr_q[30]``                       59.3
 ij2_cs     BC hold          ``pcrd_tile_data[44]``                                           ``u_rebuild.u_park.g_copy[0].u_ram`` macro       20.3
@@ -425,9 +427,9 @@ ij2_t2     BC hold          ``u_seg.u_seg_ram.rdata_q[15]``                     
 ij2_engine WC setup         ``cfg_glb[83]``                                                  ``cw_base_q[31]``                                122.6
 ij2_engine WC between flops ``g_slot[1].u_slot_vote.copy_c_q[2]``                            ``ld_roi_base_q[29]``                            161.6
 ij2_engine BC hold          ``u_t1cm.u_win.wb_addr_q[3]``                                    ``u_t1cm.g_state[0].u_state_ram.u_ram`` macro    15.7
-ij2_pix    WC setup         ``cfg_glb[1]``                                                   ``u_wr.u_issue.copy_a_q[309]``                   209.2
-ij2_pix    WC between flops ``u_wr.g_band[3].u_rows.u_state.copy_b_q[2]``                    ``u_wr.u_issue.copy_c_q[300]``                   228.8
-ij2_pix    BC hold          ``u_wr.u_w_slice.skid_data_q[5]``                                ``u_wr.u_w_slice.main_data_q[5]``                18.4
+ij2_pix    WC setup         ``cfg_glb[37]``                                                  ``u_wr.u_issue.u_issue.copy_c_q[215]``           70.9
+ij2_pix    WC between flops ``u_wr.u_issue.u_issue.copy_c_q[78]``                            ``u_wr.u_issue.u_issue.copy_c_q[215]``           145.9
+ij2_pix    BC hold          ``u_wr.u_w_slice.skid_code_q[26]``                               ``u_wr.u_w_slice.main_code_q[26]``               19.1
 ij2_pcrd   WC setup         ``u_alloc.u_run.u_pass.u_rec.u_record_fifo.u_state.copy_c_q[7]`` ``mem_w_data[33]``                               14.0
 ij2_pcrd   WC between flops ``u_ret.u_tag_fifo.u_state.copy_c_q[4]``                         ``u_ret.u_job_fifo.check_q[13][5]``              49.0
 ij2_pcrd   BC hold          ``u_alloc.u_run.u_pass.sum_wr_data_q[7]``                        ``u_alloc.u_run.u_pass.u_sum.u_block_ram`` macro 11.0

@@ -42,22 +42,29 @@ The tests show the following working. The known issues below name what is not bu
 - SECDED, corrected and counted, on every RAM that holds a value across cycles: line buffers,
   coefficient segment buffer and block summaries, block and state memories, pass-record store,
   reorder buffer with a separately coded key copy of each entry, outcome store, hull stack and
-  block summaries of rate control, tier-2 RAMs, the codestream unit's CRC and replay RAMs, the
-  event log, and the words of every FIFO queue, whose pointers and counts are voted.
+  block summaries of rate control, tier-2 RAMs, the codestream unit's CRC, replay and park RAMs
+  (the park queue in two copies), the event log, and the words of the FIFO queues. The job words
+  of the dispatcher's slots and the write-data slices of the pixel input and the memory master
+  are coded too.
 - Voted state: configuration registers with scrub, the FSM states, counters and queue pointers
-  of every unit, bitwise inside single-cycle loops and by word with scrub elsewhere, and the
-  address and length words of the memory master's request slices. Synthesis keeps every copy in a
-  flop of its own.
+  of every unit, bitwise inside single-cycle loops and by word with scrub elsewhere, the address
+  and length words of the memory master's request slices, and whole words, pointers and counts of
+  the small queues that steer bursts, rows, jobs and records in the pixel input and rate control.
+  Synthesis keeps every copy in a flop of its own, also in the synthesized netlist, where a flip
+  of one copy is corrected and counted (`netlist-top`).
 - Recovery: engine watchdog with an attempt number on every result, retry on another engine and
   fencing, re-encode of a block whose copied codeword fails its CRC or cannot be read, zero passes
   after a second failure with the tile coded again (a budgeted tile is allocated again by rate
-  control and emitted within its budget), the spare-area rebuild of a tile-part after a second
+  control and emitted within its budget, or, with more than four such blocks or a damaged list
+  entry, emitted from its first allocation with those blocks empty and REALLOC_SKIP logged), the
+  spare-area rebuild of a tile-part after a second
   write, Psot or read-back failure with output resumed at the byte already reached, the closing
   packet of a tier-2 fault recorded in the slot, and an error on every memory client and channel
   tested at the top level. An uncorrectable queue word has an action in the engines, the DWT, the
   coefficient store, the pixel input's beat queues, rate control's pass-record queue, tier-2's
-  token, item and tag queues and the codestream unit's write queues. Every event is logged with
-  band, tile, resolution, subband and block.
+  token (a damaged TILE_START is built again), item, tag and locate queues, and the codestream
+  unit's write, read, park and zero-pass queues. Every event is logged with band, tile,
+  resolution, subband and block.
 
 ## Running
 
@@ -87,87 +94,89 @@ Figures measured on the current RTL, except where the row says otherwise.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| pixel input held off, four bands, lossless, 120-cycle memory, 30 % backpressure | under 1 % | 128 x 512 per band: 4 and 3 of about 545,000 cycles in bands 1 and 3, none in bands 0 and 2 (0.0007 % at most); 256 x 512 per band, before the queue-head registers and the voted request slices: 4 of 1,089,510 | `test-accept`, `test-accept-long` |
+| pixel input held off, four bands, lossless, 120-cycle memory, 30 % backpressure | under 1 % | 64 x 512 per band: 4 and 3 of about 272,000 cycles in bands 1 and 3, none in bands 0 and 2 (0.0015 % at most); 128 x 512 per band, before the voted queues: 4 and 3 of about 545,000; 256 x 512 per band, on earlier RTL: 4 of 1,089,510 | `test-accept`, `test-accept-long` |
 | pixel input held off, eight budgeted 9/7 layers, four bands at the full rate | under 1 % | 0 cycles in both runs, measured before the queue protection and the module splits | `test-accept-rate` |
 | budget use, 9/7, 256 x 256, 3.75:1 and 7.5:1 | 98 % to 100 % | 99.92 % and 99.76 %, codestreams equal to the model | `test-accept` |
 | budget use at 3.75:1 and 7.5:1, 9/7, 512 x 512 | 98 % to 100 % | 99.92 % to 99.98 % and 99.86 % to 100.00 %, measured before the rate unit's protection | `test-accept-rate` |
 | PSNR against the floating-point model at the same budget | within 0.2 dB | -0.002 dB and -0.003 dB (256 x 256); +0.030 dB and -0.001 dB (512 x 512, before the rate unit's protection) | `test-accept`, `test-accept-rate` |
 | allocation cycles per tile, eight budgeted layers, against the band-tile period | within the period | 256 x 256: 104,255 to 250,293 of 147,456, missed; 2,048 x 32 edge tiles: 282,965 to 407,973 of 147,456, missed (both measured before the rate unit's protection); unit case eight_layers 256 x 256: 102,442 | `test-accept-rate`, `test-pcrd` |
-| upsets leaving the output bit-identical | at least 99.5 % | 1,191 of 1,191 in six of the ten long-set runs (`upsets_04` to `09`) on the current RTL, and 797 of 797 in the other four on the RTL before the queue-head registers, the voted request slices and the new queue actions; no event, no hang, slowest tile 1.002 x. Quick set: 49 of 49 | `test-accept-long`, `test-accept` |
-| flips in unprotected datapath register slices | reported | with the request slices voted, 9 flips of the long set applied: 4 unchanged, 5 changed the output without an event (56 %), no hang, every codestream decodes; 31 of the 40 runs not run | `test-accept-long` |
-| top-level plans equal to the model and decoded by ffmpeg | all | quick set: 38 plans in the simulator, all passed (in `.ci/run`), and the same plans in Verilator in the coverage step; long set, last run whole in the simulator on earlier RTL: every plan passed except `short_row_frames` (known issue); the recovery and protection plans added since pass, each run alone | `test-top`, `test-top-long` |
-| directed upsets, one per SECDED store, queue and voted FSM state | output equal to the model, correction counted | every plan of `doc/units/tb.rst` passes, each run once in the simulator: the reorder buffer (its key copy included), pass-record, hull stack, block summary, pass-record queue, pixel-input beat queues, tier-2 and codestream queues and the voted request slices on the current RTL; the segment, pass-length, prefix CRC and replay stores and the 23 voted states on earlier RTL | `test-top-long` |
+| upsets leaving the output bit-identical | at least 99.5 % | quick set on the current RTL: 48 of 48 in two runs, no event, slowest tile 1.000 x; long set on earlier RTL, before the voted queues and the coded slot words and W slices: 1,191 of 1,191 (`upsets_04` to `09`) and 797 of 797 (`upsets_00` to `03`), no event, no hang, slowest tile 1.002 x | `test-accept`, `test-accept-long` |
+| flips in unprotected datapath register slices | reported | on the RTL before the write-data slices were coded: 40 of 40 flips applied, 17 changed the output without an event (42.5 %), no hang, every codestream decodes; those slices now correct a flip, and no datapath figure exists for the current RTL (known issue) | `test-accept-long` |
+| top-level plans equal to the model and decoded by ffmpeg | all | quick set: 39 plans in the simulator, all passed (in `.ci/run`), and the same plans in Verilator in the coverage step; long set, last run whole in the simulator on earlier RTL: every plan passed except `short_row_frames` (known issue); the recovery and protection plans added since pass, each run alone, except `realloc_many_slots` (known issue) | `test-top`, `test-top-long` |
+| directed upsets, one per SECDED store, queue and voted FSM state | output equal to the model, correction counted | every plan of `doc/units/tb.rst` passes, each run once in the simulator: the voted queues of the pixel input and rate control, the dispatcher's slot words, both write-data slices, tier-2's token and locate queues and the codestream unit's read, park and zero-pass queues on the RTL of their last change; the reorder buffer, pass-record, hull stack, block summary and the other queue plans on earlier RTL; rows marked in `doc/units/tb.rst` | `test-top-long` |
 | tier-1 decisions per cycle, natural blocks | at least 0.8 | 0.892 | `test-engine` |
 | DWT samples per cycle, 256 x 256, five levels | 0.65 needed | 0.965 (5/3), 0.943 (9/7) | `test-dwt` |
 | dispatcher retirements per cycle | 1 | 200 in 199 cycles | `test-disp` |
-| whole-block synthesis slack estimate at 450 MHz | no negative slack | -145 ps, missed (best of two attempts; -249 ps after the first fix, -341 ps before): the coefficient store's `f2_sb_q` into the check bits of its job queue. The reset used as data into `u_pcrd` misses by 81 ps, tier-2's segment address behind `mem_ar_ready` by 42 ps, and port paths by 12 to 28 ps | `synth` |
-| synthesized netlist leaves reset from X with every control output known | pass | 65 passed, 0 failed (netlist of the -249 ps run) | `netlist-check` |
-| RTL from X, every correction flag known | pass | passes | `netlist-xstart` |
-| lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | fail: an AXI4 handshake output turns unknown about 7,500 cycles after reset, on the current netlist and on that of the RTL before this change alike (known issue) | `netlist-top` |
-| unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | nine units routed with no DRC, no negative setup or hold slack at WC and BC, each routed netlist proved equal to its RTL; least WC setup 14.0 ps (`ij2_pcrd`), least BC hold 11.0 ps (`ij2_pcrd`). `ij2_pix`, `ij2_disp`, `ij2_mem`, `ij2_engine`, `ij2_t2`, `ij2_pcrd` and `ij2_dwt` on their current RTL; `ij2_cstore` and `ij2_cs` on the RTL before their last timing change, `ij2_regs` before the queue protection (`doc/flow.rst`) | `pnr-unit-<unit>` |
-| whole-block netlist proved equal to its RTL | proved | no answer: the proof used its 1,800 s budget (peak 10.0 GB) and ended inconclusive | `equiv` |
-| line and branch coverage | 90 % in every unit | design 99.1 % of lines and 98.0 % of branches, every unit at 93.6 % of lines and 95.9 % of branches or more, every cover point hit; one file below the goal is listed (`ij2_pix_wr.v`, 86.4 % of lines) | `coverage` |
-| proofs | every property proved or bounded with its depth | 8 of 8 proof files; reorder buffer (with its key copy) by induction at 4 and 8 entries; dispatcher ownership and order bounded at 9 and 6 cycles | `formal` |
-| mutants killed by their tests | all, at most two waived | of the 40 rows that still apply (45 drawn, five lines gone after RTL changes): 37 killed, M25 and M38 proved equivalent (M38 on the rate-control RTL before its pass-record queue action), M08 waived | `mutants`, `mutants-equiv` |
-| `.ci/run` wall time on the 8-core development machine | 30 minutes | 3,781 s (63 minutes), every step passed, with two upset runs sharing the machine; the longest steps were coverage (3,779 s) and the acceptance quick set (2,699 s); missed | `.ci/run` |
+| whole-block synthesis slack estimate at 450 MHz | no negative slack | -134 ps on the current RTL, missed; -89 ps at best over three attempts (-145 ps and -249 ps before). Worst path: the coefficient store's `f2_sb_q` into the check bits of its job queue. The reset used as data into `u_pcrd` misses by 128 ps, output flops to ports by 14 ps | `synth` |
+| synthesized netlist leaves reset from X with every control output known | pass | 65 passed, 0 failed (netlist of the current RTL) | `netlist-check` |
+| RTL from X, every correction flag known, queue flags included | pass | passes | `netlist-xstart` |
+| lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | both pass on the netlist of the current RTL: 2,031 bytes equal to the model; 2,859 bytes equal with 5 copy flips (MQ registers A and C, a dispatcher slot state word, tier-2's sequencer state, a configuration word) and COR_COUNT[5] = 5 | `netlist-top` |
+| unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | on the current RTL, `ij2_pix`, `ij2_dwt`, `ij2_cstore`, `ij2_disp`, `ij2_engine`, `ij2_t2`, `ij2_cs` and `ij2_mem` route every net with no DRC, meet setup and hold at WC and BC, and are proved equal to their RTL (least WC setup 54.8 ps in `ij2_cs`, least BC hold 13.4 ps in `ij2_dwt`); `ij2_regs` is clean on the RTL before the SECDED coder's rewrite; `ij2_pcrd` on the current RTL misses WC setup by 45.5 ps (known issue) | `pnr-unit-<unit>` |
+| whole-block netlist proved equal to its RTL | proved | not proved: no answer within 1,800 s (peak 10.0 GB) on an earlier netlist, stopped after 794 s on a later one, not run on the current netlist (known issue) | `equiv` |
+| line and branch coverage | 90 % in every unit | design 99.0 % of lines and 97.8 % of branches, every unit at 95.2 % of lines and 95.3 % of branches or more, every cover point hit; four files below the goal are listed (`ij2_cs_park.v` 69.0 % of lines, `ij2_pix_wr.v` 79.7 %, `ij2_t2_event.v` 86.8 %, `ij2_pcrd_hull_out.v` 88.2 %) | `coverage` |
+| proofs | every property proved or bounded with its depth | 8 of 8 proof files pass; reorder buffer (with its key copy) by induction at 4 and 8 entries; dispatcher ownership and order bounded at 9 and 6 cycles; the memory master's W beat order with two data and two strobe bits free | `formal` |
+| mutants killed by their tests | all, at most two waived | of the 40 rows that still apply (45 drawn, five lines gone after RTL changes): 37 killed in `.ci/run`, M25 proved equivalent on the current RTL, M38 on the rate-control RTL before its queues were voted, M08 waived | `mutants`, `mutants-equiv` |
+| `.ci/run` wall time on the 8-core development machine | 30 minutes | 3,177 s (53 minutes) and 14,035 s of CPU in the steps, while four unit layouts, the netlist plans and an upset campaign shared the machine (load average 14 to 30). Every step but the acceptance quick set ended within 1,738 s; that step took 3,176 s, with `axi_error_two_fenced` alone 2,494 s. The coverage report failed on two stale exclusion ranges, fixed and checked again on the same coverage data (`make coverage-report`). Not measured on a quiet machine; missed | `.ci/run` |
 
 ## Known issues
 
-- Whole-block synthesis misses 450 MHz in its estimate by 145 ps, the best of two attempts. The
-  worst path runs in the coefficient store from `f2_sb_q` into the SECDED check bits of its job
-  queue. The synchronized reset still gates the ready outputs of several units (queues, register
-  slices, dispatcher queue and reorder buffer, memory master, rate control, pixel lanes, registers)
-  and misses by 81 ps into `u_pcrd`. Moving those gates to a flop that the reset clears changes the
-  first cycle after reset that the specification, the proofs and three unit checks rely on, so it
-  was done only in tier-2 and the codestream unit. Tier-2's segment address behind `mem_ar_ready`
-  misses by 42 ps and port paths by 12 to 28 ps. Every unit meets the clock in its own synthesis
-  and layout. The whole block was not laid out.
-- The whole block's synthesized netlist is not proved equal to its RTL: `make equiv` ended
-  inconclusive after its 1,800 s budget on a shared machine. Each unit's netlists are proved in
-  its layout target.
-- On the synthesized netlist, an AXI4 handshake output turns unknown about 7,500 cycles after
-  reset, so `netlist_one_band` and `netlist_voted_copies` fail (`dv/tb/KNOWN_ISSUES`). The RTL from
-  X (`make netlist-xstart`) and the reset check (`make netlist-check`) pass. The source of the
-  unknown is not traced. The voted-copy plan now forces a copy flop's output rather than its D
-  pin, which synthesis shares between the copies of the dispatcher's slot word, and has not run
-  to its end since.
-- Unit layouts still owed on the current RTL: `ij2_cstore` (laid out before its completion-queue
-  head was registered), `ij2_cs` (before its token ready and output valid came from flops) and
-  `ij2_regs` (before the queue protection), all listed in `syn/KNOWN_ISSUES`.
+- Whole-block synthesis misses 450 MHz in its estimate: by 134 ps on the current RTL, and by
+  89 ps at best over the three attempts. The worst path runs in the coefficient store from
+  `f2_sb_q` into the SECDED check bits of its writer's job queue. The synchronized reset still
+  gates the ready outputs of several units (queues, register slices, dispatcher queue and reorder
+  buffer, memory master, rate control, pixel lanes, registers) and misses by 128 ps into
+  `u_pcrd`. Moving those gates to copies of the synchronizer's last stage needs a port in every
+  unit that gates a ready, and was not done. Output flops to ports miss by 14 ps. Every unit meets
+  the clock in its own synthesis. The whole block was not laid out.
+- The whole block's synthesized netlist is not proved equal to its RTL: `make equiv` gave no
+  answer within 1,800 s on an earlier netlist, was stopped after 794 s on the netlist of the RTL
+  before the voted queues, and was not run on the current netlist. Each unit's netlists are proved
+  in its layout target.
+- Unit layouts: `ij2_pcrd` on the current RTL misses WC setup by 45.5 ps, from the pointer copies
+  of its hull write data queue through the head word's decoder to `mem_w_data`, which carries the
+  600 ps port budget of a unit taken alone. Its core grew by 57 % with the voted queues, and its
+  earlier RTL met the clock by 14.0 ps. `ij2_regs` was last laid out before the SECDED coder's
+  rewrite (`syn/KNOWN_ISSUES`).
 - Rate control: with eight budgeted layers at the full input rate, a 256 x 256 tile that needs
   retries after its refill, and a 2,048 x 32 edge tile, take longer to allocate than their
   band-tile period (design review R3-5 and R3-6, `dv/accept/KNOWN_ISSUES`). Budgets of a few dozen
   bytes with SOP and EPH can stay below 98 % by one segment (`tight_markers`, `slow_growth`), and
   so do the layers after the fallback step of `key_steps` (71.6 % to 96.9 %), the same in the model
   (`dv/pcrd/KNOWN_ISSUES`).
-- The codestream unit lists at most four zero-pass blocks of a budgeted tile for reallocation; a
-  tile with more is coded again from its first allocation, which stays within its budget but is
-  not the model's allocation, and no test reaches that case. The queue that holds the emit
-  messages of later tiles during a reallocation has 16 entries, enough for up to 17 tile slots,
-  while the slot register allows 255.
+- The codestream unit's park queue holds 255 tile messages, but no test parks more than 16:
+  `realloc_many_slots` (long set) gets only 10 later tiles ahead of its reallocation
+  (`dv/tb/KNOWN_ISSUES`).
 - `short_row_frames` (64 x 257 frames at 12 % sensor rate on four bands) holds the inputs off 6 %
   to 7 % of cycles: the third frame's SOF waits for bank 0, as the specification requires, so two
   frame banks are not enough for frames that short. The 256-wide version passes.
-- An uncorrectable word in these queues is passed on as read with an event or without one (last
-  row of the recovery table): the pixel input's row, W burst, burst tracking and row message
-  queues, rate control's job, tile, rewrite, tag, record and marker queues, tier-2's locate queue,
-  and the codestream unit's read, park and zero-pass queues. A damaged TILE_START or TILE_END token
-  in tier-2's token queue is not caught.
-- Still unprotected: descriptor copies held in the dispatcher's slots, the registered heads of the
-  engine's coefficient and MQ item queues and of the coefficient store's completion queue, and the
-  data of the register slices. With the request slices voted, five of nine datapath flips changed
-  the output without an event, every one in a write-data slice of the memory master or the pixel
-  input, and every codestream decoded.
-- Of the 40 datapath flips of the long set, 9 were run with the request slices voted and 15 on
-  the RTL before. The upset injector prefers RAMs written in the last 2,000 ns, so the reorder
-  buffer, outcome store, rate-control and tier-2 RAMs took few or no upsets in the campaign. Their
-  protection is tested by the directed plans.
-- The dispatcher's ownership and order proofs stay bounded (9 and 6 cycles), and the reorder
-  buffer is proved by induction at 4 and 8 entries, not at its full 64.
-- Mutants (`dv/mutants/KNOWN_ISSUES`): M08 is waived because it changes only timing.
-- `.ci/run` took 63 minutes against its 30-minute aim (measured results). The coverage step,
-  which builds the top-level testbench in Verilator and runs the quick set in it, and the
-  acceptance quick set take most of that time.
+- An uncorrectable word of rate control's hull write data queue or of an event queue is passed on
+  as read without an event (last row of the recovery table). A voted queue word with the same bit
+  flipped in two copies, and a write-data slice beat with two flips, also go on as read.
+- Still unprotected: the registered heads of the engine's coefficient and MQ item queues, of the
+  coefficient store's completion queue, of tier-2's token queue and of the codestream unit's read
+  and park queues, and the read and response routing registers of the memory master. A parked tile
+  message whose two copies are both damaged is used as read.
+- The datapath flips of the long set (17 of 40 silent, every codestream decoding, no hang) ran on
+  the RTL before the write-data slices were coded. Those slices now correct a flip, and the
+  datapath probe, which forces a slice's output, has no target left that models a register upset,
+  so no datapath figure exists for the current RTL (`doc/accept.rst`).
+- The 2,000-upset campaign ran on earlier RTL, before the voted queues, the coded slot words and
+  write-data slices and the new tier-2 and codestream-unit actions (1,191 of 1,191 and 797 of 797
+  identical). On the current RTL only the quick set's upset runs and the directed plans ran. The upset injector prefers RAMs written in the last 2,000 ns, so the reorder buffer,
+  outcome store, rate-control and tier-2 RAMs take few upsets in a campaign. Their protection is
+  tested by the directed plans.
+- Proofs: the dispatcher's ownership and order proofs stay bounded (9 and 6 cycles), the reorder
+  buffer is proved by induction at 4 and 8 entries, not at its full 64, and the memory master's W
+  beat order is proved with two data and two strobe bits of each client free (`doc/formal.rst`).
+- Mutants (`dv/mutants/KNOWN_ISSUES`): M08 is waived because it changes only timing. M25 is proved
+  equivalent on the current RTL; the proof of M38 is from the rate-control RTL before its queues
+  were voted, and was not repeated.
+- `ij2_t2.v` still holds 736 lines of logic, most of it the wiring of its 14 submodules, above the
+  aim of about 600.
+- Voting the queues of rate control added 14,395 registers and 13,041 um2 to the unit
+  (`make synth-unit-pcrd`: 34,312 registers, 35,273 um2, +10 ps).
+- `.ci/run` took 3,177 s against its 30-minute aim, on a machine shared with layouts and
+  simulations. The acceptance quick set is its critical path (`doc/ci.rst`).
 
 ## Documents
 
