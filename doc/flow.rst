@@ -382,13 +382,13 @@ ij2_pcrd   ``a7cf701`` 135,704 91,797 14.0  47.2 580.4 11.0 142,592  0   proved 
 ij2_t2     ``54a5b53`` 96,187  88,717 326.4 44.4 979.3 17.4 97,873   0   proved      10
 ij2_cs     ``43433ff`` 83,479  55,701 54.8  61.9 623.4 20.3 85,838   0   proved      15
 ij2_mem    ``3cb3bd0`` 17,893  10,786 285.2 32.2 670.9 19.5 21,121   0   proved      4
-ij2_regs   ``90655b2`` 105,674 25,414 395.3 39.1 693.0 21.4 106,960  0   proved      12
+ij2_regs   ``0146a16`` 105,674 25,414 395.3 39.1 693.0 21.4 106,960  0   proved      14
 ========== =========== ======= ====== ===== ==== ===== ==== ======== === =========== ====
 
 Every unit in the table but ``ij2_pcrd`` routes every net with no router DRC violation, meets
 setup and hold at both corners, and has its routed netlist proved equal to its RTL. The rows of
-``ij2_pix``, ``ij2_dwt`` and ``ij2_cstore`` are on the current RTL, and were run at a load average
-of 14 to 30. In the other units the only later changes are defines in ``ij2_defs.vh``, shared
+``ij2_pix``, ``ij2_dwt``, ``ij2_cstore`` and ``ij2_regs`` are on the current RTL, and were run at a
+load average of 14 to 30. In the other units the only later changes are defines in ``ij2_defs.vh``, shared
 modules that the unit does not use, and the SECDED coder's rewrite, which the memory master's
 layouts before and after it showed to give the same cells, slacks and nets. In the units the
 extraction finds about 1,000 more nets than the summary counts.
