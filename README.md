@@ -115,7 +115,7 @@ Figures measured on the current RTL, except where the row says otherwise.
 | whole-block netlist proved equal to its RTL | proved | not proved: no answer within 1,800 s (peak 10.0 GB) on an earlier netlist, stopped after 794 s on a later one, not run on the current netlist (known issue) | `equiv` |
 | line and branch coverage | 90 % in every unit | design 99.0 % of lines and 97.8 % of branches, every unit at 95.2 % of lines and 95.3 % of branches or more, every cover point hit; four files below the goal are listed (`ij2_cs_park.v` 69.0 % of lines, `ij2_pix_wr.v` 79.7 %, `ij2_t2_event.v` 86.8 %, `ij2_pcrd_hull_out.v` 88.2 %) | `coverage` |
 | proofs | every property proved or bounded with its depth | 8 of 8 proof files pass; reorder buffer (with its key copy) by induction at 4 and 8 entries; dispatcher ownership and order bounded at 9 and 6 cycles; the memory master's W beat order with two data and two strobe bits free | `formal` |
-| mutants killed by their tests | all, at most two waived | of the 40 rows that still apply (45 drawn, five lines gone after RTL changes): 37 killed in `.ci/run`, M25 proved equivalent on the current RTL, M38 on the rate-control RTL before its queues were voted, M08 waived | `mutants`, `mutants-equiv` |
+| mutants killed by their tests | all, at most two waived | of the 40 rows that still apply (45 drawn, five lines gone after RTL changes): 37 killed in `.ci/run`, M25 and M38 proved equivalent on the current RTL (471 s and 1,467 s), M08 waived | `mutants`, `mutants-equiv` |
 | `.ci/run` wall time on the 8-core development machine | 30 minutes | 3,177 s (53 minutes) and 14,035 s of CPU in the steps, while four unit layouts, the netlist plans and an upset campaign shared the machine (load average 14 to 30). Every step but the acceptance quick set ended within 1,738 s; that step took 3,176 s, with `axi_error_two_fenced` alone 2,494 s. The coverage report failed on two stale exclusion ranges, fixed and checked again on the same coverage data (`make coverage-report`). Not measured on a quiet machine; missed | `.ci/run` |
 
 ## Known issues
@@ -167,9 +167,7 @@ Figures measured on the current RTL, except where the row says otherwise.
 - Proofs: the dispatcher's ownership and order proofs stay bounded (9 and 6 cycles), the reorder
   buffer is proved by induction at 4 and 8 entries, not at its full 64, and the memory master's W
   beat order is proved with two data and two strobe bits of each client free (`doc/formal.rst`).
-- Mutants (`dv/mutants/KNOWN_ISSUES`): M08 is waived because it changes only timing. M25 is proved
-  equivalent on the current RTL; the proof of M38 is from the rate-control RTL before its queues
-  were voted, and was not repeated.
+- Mutants (`dv/mutants/KNOWN_ISSUES`): M08 is waived because it changes only timing.
 - `ij2_t2.v` still holds 736 lines of logic, most of it the wiring of its 14 submodules, above the
   aim of about 600.
 - Voting the queues of rate control added 14,395 registers and 13,041 um2 to the unit
