@@ -36,9 +36,14 @@ export CORE_UTILIZATION = 15
 export PLACE_DENSITY = 0.4
 endif
 
-# The 2,048-word macro is 167 um tall and must fit the core upright
+# The 2,048-word macro is 167 um tall and must fit the core upright. Rate control has enough
+# cells to hold it at a denser core, which keeps its memory write port paths short.
 ifneq ($(filter fakeram7_2048x39,$(LAYOUT_MACROS)),)
+ifeq ($(DESIGN_NAME),ij2_pcrd)
+export CORE_UTILIZATION = 40
+else
 export CORE_UTILIZATION = 25
+endif
 endif
 
 # Repair every failing end, and leave a small hold margin at the fast corner
