@@ -398,8 +398,14 @@ violation and passed both proofs, but missed WC setup by 45.5 ps (248,774 cells,
 144,563 um2, BC hold 13.7 ps). The failing path runs from a pointer copy of the hull write data
 queue (``u_hull.u_wr.u_hull_fifo``) through the decoder of its head word to ``mem_w_data``, which
 carries the 600 ps output budget of a unit taken alone. The voted queues grew the unit's cells,
-and the core, held at 25 % utilization for its 2,048-word macro, grew by 57 %. The row in the
-table is the last layout that met the clock, on the earlier RTL.
+and the core, held at 25 % utilization for its 2,048-word macro, grew by 57 %. The second layout
+placed rate control at 40 % utilization (``syn/config.mk``), which still holds the macro upright.
+It gave 249,173 cells on a die of 90,856 um2, routed 255,995 nets with no DRC violation, passed
+both proofs and met hold at both corners (BC hold 14.1 ps), but missed WC setup by 13.5 ps on the
+same path, and by 7.4 ps from ``cfg_glb[126]`` into ``u_hull.pass_off_q``. This is the best figure
+of the two attempts, and the unit does not meet 450 MHz in its own layout. Registering the memory
+write data of rate control ahead of its port would remove the path. The row in the table is the
+last layout that met the clock, on the earlier RTL.
 
 The worst setup and hold path of each unit is listed below, with the worst path between its own
 flops where that is another path. Slacks are in ps. A path from an input port or to an output

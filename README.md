@@ -111,7 +111,7 @@ Figures measured on the current RTL, except where the row says otherwise.
 | synthesized netlist leaves reset from X with every control output known | pass | 65 passed, 0 failed (netlist of the current RTL) | `netlist-check` |
 | RTL from X, every correction flag known, queue flags included | pass | passes | `netlist-xstart` |
 | lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | both pass on the netlist of the current RTL: 2,031 bytes equal to the model; 2,859 bytes equal with 5 copy flips (MQ registers A and C, a dispatcher slot state word, tier-2's sequencer state, a configuration word) and COR_COUNT[5] = 5 | `netlist-top` |
-| unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | on the current RTL, `ij2_pix`, `ij2_dwt`, `ij2_cstore`, `ij2_regs`, `ij2_disp`, `ij2_engine`, `ij2_t2`, `ij2_cs` and `ij2_mem` route every net with no DRC, meet setup and hold at WC and BC, and are proved equal to their RTL (least WC setup 54.8 ps in `ij2_cs`, least BC hold 13.4 ps in `ij2_dwt`); `ij2_pcrd` on the current RTL misses WC setup by 45.5 ps (known issue) | `pnr-unit-<unit>` |
+| unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | on the current RTL, `ij2_pix`, `ij2_dwt`, `ij2_cstore`, `ij2_regs`, `ij2_disp`, `ij2_engine`, `ij2_t2`, `ij2_cs` and `ij2_mem` route every net with no DRC, meet setup and hold at WC and BC, and are proved equal to their RTL (least WC setup 54.8 ps in `ij2_cs`, least BC hold 13.4 ps in `ij2_dwt`); `ij2_pcrd` on the current RTL routes, proves and meets hold, but misses WC setup by 13.5 ps, the best of two attempts (known issue) | `pnr-unit-<unit>` |
 | whole-block netlist proved equal to its RTL | proved | not proved: no answer within 1,800 s (peak 10.0 GB) on an earlier netlist, stopped after 794 s on a later one, not run on the current netlist (known issue) | `equiv` |
 | line and branch coverage | 90 % in every unit | design 99.0 % of lines and 97.8 % of branches, every unit at 95.2 % of lines and 95.3 % of branches or more, every cover point hit; four files below the goal are listed (`ij2_cs_park.v` 69.0 % of lines, `ij2_pix_wr.v` 79.7 %, `ij2_t2_event.v` 86.8 %, `ij2_pcrd_hull_out.v` 88.2 %) | `coverage` |
 | proofs | every property proved or bounded with its depth | 8 of 8 proof files pass; reorder buffer (with its key copy) by induction at 4 and 8 entries; dispatcher ownership and order bounded at 9 and 6 cycles; the memory master's W beat order with two data and two strobe bits free | `formal` |
@@ -132,10 +132,10 @@ Figures measured on the current RTL, except where the row says otherwise.
   answer within 1,800 s on an earlier netlist, was stopped after 794 s on the netlist of the RTL
   before the voted queues, and was not run on the current netlist. Each unit's netlists are proved
   in its layout target.
-- Unit layouts: `ij2_pcrd` on the current RTL misses WC setup by 45.5 ps, from the pointer copies
-  of its hull write data queue through the head word's decoder to `mem_w_data`, which carries the
-  600 ps port budget of a unit taken alone. Its core grew by 57 % with the voted queues, and its
-  earlier RTL met the clock by 14.0 ps (`syn/KNOWN_ISSUES`).
+- Unit layouts: `ij2_pcrd` on the current RTL misses WC setup by 13.5 ps at best over two
+  attempts (45.5 ps in the first), from the pointer copies of its hull write data queue through the
+  head word's decoder to `mem_w_data`, which carries the 600 ps port budget of a unit taken alone.
+  The voted queues grew the unit, and its earlier RTL met the clock by 14.0 ps (`syn/KNOWN_ISSUES`).
 - Rate control: with eight budgeted layers at the full input rate, a 256 x 256 tile that needs
   retries after its refill, and a 2,048 x 32 edge tile, take longer to allocate than their
   band-tile period (design review R3-5 and R3-6, `dv/accept/KNOWN_ISSUES`). Budgets of a few dozen
