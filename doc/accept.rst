@@ -34,8 +34,8 @@ eight layers, budgets      no layer over its budget     none over, lowest use   
                                                         and 98.08 % (2048)
 allocation, 256 x 256      at most 147,456 cycles       104,255 to 250,293      ``test-accept-rate`` ``rate_throughput_256``, 2 to 5 sizing runs
 allocation, 2048 x 32      at most 147,456 cycles       282,965 to 407,973      ``test-accept-rate`` ``rate_throughput_2048``, 2 or 3 sizing runs
-upsets, identical output   at least 99.5 %              100 % (1,988 of 1,988)  ``test-accept-long`` the ten runs of 200 on 256 x 256
-upsets, slowest tile       at most 1.5 x fault-free     1.002                   ``test-accept-long`` the same runs
+upsets, identical output   at least 99.5 %              100 % (1,980 of 1,980)  ``test-accept-long`` the ten runs of 200 on 256 x 256
+upsets, slowest tile       at most 1.5 x fault-free     1.001                   ``test-accept-long`` the same runs
 upsets, hangs              none                         none                    ``test-accept-long`` the same runs
 MQ interval upset          corrected, output unchanged  corrected, unchanged    ``test-accept``      ``mq_interval_upset`` below
 AXI error, two fenced      logged, output decodes       logged, decodes         ``test-accept``      ``axi_error_two_fenced`` below
@@ -54,7 +54,18 @@ engine utilization over 152 jobs. The quick run on 64 x 512 per band (two tile r
 tiles) held band 1 off for 4 cycles and band 3 for 3 of about 275,000 (0.0015 %), with 68.6 %
 engine utilization over 152 jobs, and ended after 444,949 cycles.
 
-The campaign was run again on the design with protected queues, voted FSM states and the new
+The ten runs were made again on the current RTL, with the voted queues of the pixel input and
+rate control, the coded slot words and write-data slices, and the new actions of tier-2 and the
+codestream unit (``run_accept.py --set long`` with the ten upset runs, three at a time, at a load
+average of 14 to 30). They applied 1,980 upsets (20 were skipped because the chosen queue held no
+word), and every output equals the model's, with no event, no hang and no tile over 1.001 times
+its fault-free cycles. By kind, 30.1 % of them went to SECDED RAMs, 18.8 % to FIFO words, 8.9 % to
+FIFO pointers, 20.3 % to voted words and 21.9 % to voted bits. By unit, the engines took 686, the
+register unit 306, the pixel input 203, the codestream unit 191, the coefficient store 171, the
+dispatcher 110, the DWT 95, tier-2 86, the memory master 84 and rate control 48. The paragraphs
+below give the earlier runs.
+
+The campaign was run before on the design with protected queues, voted FSM states and the new
 SECDED stores, where the injector registers 448 RAMs under SECDED (the FIFO stores among them), 184
 voted words and 267 voted bit groups. ``upsets_00`` to ``03``
 applied 797 upsets (three were skipped because the chosen queue held no word). Every output equals

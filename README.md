@@ -100,7 +100,7 @@ Figures measured on the current RTL, except where the row says otherwise.
 | budget use at 3.75:1 and 7.5:1, 9/7, 512 x 512 | 98 % to 100 % | 99.92 % to 99.98 % and 99.86 % to 100.00 %, measured before the rate unit's protection | `test-accept-rate` |
 | PSNR against the floating-point model at the same budget | within 0.2 dB | -0.002 dB and -0.003 dB (256 x 256); +0.030 dB and -0.001 dB (512 x 512, before the rate unit's protection) | `test-accept`, `test-accept-rate` |
 | allocation cycles per tile, eight budgeted layers, against the band-tile period | within the period | 256 x 256: 104,255 to 250,293 of 147,456, missed; 2,048 x 32 edge tiles: 282,965 to 407,973 of 147,456, missed (both measured before the rate unit's protection); unit case eight_layers 256 x 256: 102,442 | `test-accept-rate`, `test-pcrd` |
-| upsets leaving the output bit-identical | at least 99.5 % | quick set on the current RTL: 48 of 48 in two runs, no event, slowest tile 1.000 x; long set on earlier RTL, before the voted queues and the coded slot words and W slices: 1,191 of 1,191 (`upsets_04` to `09`) and 797 of 797 (`upsets_00` to `03`), no event, no hang, slowest tile 1.002 x | `test-accept`, `test-accept-long` |
+| upsets leaving the output bit-identical | at least 99.5 % | long set on the current RTL: 1,980 of 1,980 in ten runs (100 %), no event, no hang, slowest tile 1.001 x; by kind 30.1 % SECDED RAMs, 18.8 % FIFO words, 8.9 % FIFO pointers, 20.3 % voted words, 21.9 % voted bits. Quick set in `.ci/run`: 48 of 48 | `test-accept-long`, `test-accept` |
 | flips in unprotected datapath register slices | reported | on the RTL before the write-data slices were coded: 40 of 40 flips applied, 17 changed the output without an event (42.5 %), no hang, every codestream decodes; those slices now correct a flip, and no datapath figure exists for the current RTL (known issue) | `test-accept-long` |
 | top-level plans equal to the model and decoded by ffmpeg | all | quick set: 39 plans in the simulator, all passed (in `.ci/run`), and the same plans in Verilator in the coverage step; long set, last run whole in the simulator on earlier RTL: every plan passed except `short_row_frames` (known issue); the recovery and protection plans added since pass, each run alone, except `realloc_many_slots` (known issue) | `test-top`, `test-top-long` |
 | directed upsets, one per SECDED store, queue and voted FSM state | output equal to the model, correction counted | every plan of `doc/units/tb.rst` passes, each run once in the simulator: the voted queues of the pixel input and rate control, the dispatcher's slot words, both write-data slices, tier-2's token and locate queues and the codestream unit's read, park and zero-pass queues on the RTL of their last change; the reorder buffer, pass-record, hull stack, block summary and the other queue plans on earlier RTL; rows marked in `doc/units/tb.rst` | `test-top-long` |
@@ -159,9 +159,7 @@ Figures measured on the current RTL, except where the row says otherwise.
   the RTL before the write-data slices were coded. Those slices now correct a flip, and the
   datapath probe, which forces a slice's output, has no target left that models a register upset,
   so no datapath figure exists for the current RTL (`doc/accept.rst`).
-- The 2,000-upset campaign ran on earlier RTL, before the voted queues, the coded slot words and
-  write-data slices and the new tier-2 and codestream-unit actions (1,191 of 1,191 and 797 of 797
-  identical). On the current RTL only the quick set's upset runs and the directed plans ran. The upset injector prefers RAMs written in the last 2,000 ns, so the reorder buffer,
+- The upset injector prefers RAMs written in the last 2,000 ns, so the reorder buffer,
   outcome store, rate-control and tier-2 RAMs take few upsets in a campaign. Their protection is
   tested by the directed plans.
 - Proofs: the dispatcher's ownership and order proofs stay bounded (9 and 6 cycles), the reorder
