@@ -61,6 +61,7 @@ module ij2_engine #(
   localparam [2:0] SL_LOAD = 3'd2;
   localparam [2:0] SL_READY = 3'd3;
   localparam [2:0] SL_CODE = 3'd4;
+  localparam [2:0] SL_BASE = 3'd5;
 
   // name the coder states
   localparam [2:0] CD_IDLE = 3'd0;
@@ -178,8 +179,11 @@ module ij2_engine #(
       case (slot_q[slot])
         SL_FREE: begin
           if (job_fire && new_slot == slot[0]) begin
-            slot_d[slot] = SL_WAIT;
+            slot_d[slot] = SL_BASE;
           end
+        end
+        SL_BASE: begin
+          slot_d[slot] = killed_q[slot] ? SL_FREE : SL_WAIT;
         end
         SL_WAIT: begin
           if (killed_q[slot]) begin
@@ -254,11 +258,17 @@ module ij2_engine #(
     end
   end
 
+  // The tile base is added in the cycle after the job is taken, from the slot's own copy, so
+  // the dispatcher's job word reaches only flops across the die.
   always @(posedge clk) begin
     if (job_fire) begin
       job_q[new_slot] <= job_data;
-      tile_base_q[new_slot] <= glb_slot_base +
-          ({24'd0, job_data[IJ2_DESC_SLOT_LSB+:IJ2_DESC_SLOT_W]} << glb_slot_log2);
+    end
+    for (slot = 0; slot < 2; slot = slot + 1) begin
+      if (slot_q[slot] == SL_BASE) begin
+        tile_base_q[slot] <= glb_slot_base +
+            ({24'd0, job_q[slot][IJ2_DESC_SLOT_LSB+:IJ2_DESC_SLOT_W]} << glb_slot_log2);
+      end
     end
   end
 
