@@ -46,8 +46,10 @@ cor                         out    one-cycle pulses on bits ``IJ2_COR_BLKMEM``, 
 Jobs and results
 ----------------
 
-``job_ready`` is high while one of the two job slots is free. A job is loaded as soon as the
-loader is idle, and the older of two loaded jobs is coded first. A job whose ``zbp`` is not
+``job_ready`` is high while one of the two job slots is free. A slot spends the cycle after it
+takes a job adding the job's tile base, so the job word from the dispatcher goes straight into
+flops. The job is then loaded as soon as the loader is idle, and the older of two loaded jobs is
+coded first. A job whose ``zbp`` is not
 below ``Mb`` is not loaded at all. ``start_valid`` pulses with the job id when a job enters the
 coder, and ``res_valid`` pulses when it leaves it. The result carries:
 
