@@ -131,11 +131,20 @@ module ij2_regs (
   wire log_cor;
   wire log_vote_cor;
   wire log_vote_unc;
+  wire live_q;
 
-  // host handshakes, never ready in reset
-  assign s_axil_awready = rst_n & ~hs_q[HS_AW_FULL];
-  assign s_axil_wready = rst_n & ~hs_q[HS_W_FULL];
-  assign s_axil_arready = rst_n & ~hs_q[HS_AR_FULL] & ~hs_q[HS_RVALID];
+  // Drive the host readies from a flop rather than from the reset net, so that the reset
+  // reaches only asynchronous pins.
+  ij2_live u_live (
+      .clk(clk),
+      .rst_n(rst_n),
+      .live(live_q)
+  );
+
+  // host handshakes
+  assign s_axil_awready = live_q & ~hs_q[HS_AW_FULL];
+  assign s_axil_wready = live_q & ~hs_q[HS_W_FULL];
+  assign s_axil_arready = live_q & ~hs_q[HS_AR_FULL] & ~hs_q[HS_RVALID];
   assign aw_fire = s_axil_awvalid & s_axil_awready;
   assign w_fire = s_axil_wvalid & s_axil_wready;
   assign ar_fire = s_axil_arvalid & s_axil_arready;

@@ -32,8 +32,9 @@ settles, and the data is returned from a register in the next cycle. One write a
 be outstanding at a time, so ``awready`` and ``wready`` stay low while their holding register is
 full, and ``arready`` stays low from an accepted read until its data has been taken.
 
-``awready``, ``wready`` and ``arready`` are each the AND of ``rst_n`` and a register, so no access
-is taken in reset and all three are high in the first cycle after reset. ``awprot`` and ``arprot``
+``awready``, ``wready`` and ``arready`` are each the AND of a register and a flop (``ij2_live``)
+that the reset clears and the first edge after reset sets. No access is taken in reset or in the
+first cycle after it, and all three are high from the second cycle after reset. ``awprot`` and ``arprot``
 are ignored. Responses are OKAY except for the refused shadow writes below, which get
 SLVERR. Values outside the ranges of ``doc/interface.rst`` are stored as written, and you must not
 program them.
@@ -223,7 +224,7 @@ scrub                                            flipped copies of a store word 
 event log                                        same-cycle order, overflow and loss count, a
                                                  corrected log entry
 counters                                         sums of random pulses, saturation
-first cycle after reset                          AW, W and AR taken in that cycle
+first cycle after reset                          AW, W and AR held for one cycle, then taken
 reset in mid-traffic                             six resets during random host, event and
                                                  frame traffic, then every reset value
 with ``ij2_pix``: three skewed frames            every band of a frame staged in bank

@@ -869,9 +869,12 @@ module tb_regs;
     check(!early, "no ready while in reset");
     rst_n <= 1'b1;
     @(posedge clk);
+    check(!s_axil_awready && !s_axil_wready && !s_axil_arready,
+          "AW, W and AR held in the first cycle after reset");
+    @(posedge clk);
     aw_seen = s_axil_awready;
     ar_seen = s_axil_arready;
-    check(aw_seen && s_axil_wready && ar_seen, "AW, W and AR accepted in the first cycle");
+    check(aw_seen && s_axil_wready && ar_seen, "AW, W and AR accepted in the second cycle");
     s_axil_awvalid <= 1'b0;
     s_axil_wvalid <= 1'b0;
     s_axil_arvalid <= 1'b0;
