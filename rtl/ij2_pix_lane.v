@@ -176,6 +176,7 @@ module ij2_pix_lane (
   wire early_sof;
   wire new_event;
   reg [5:0] new_code;
+  wire live_q;
 
   // read the granted bank
   assign grant_cfg_frame = cfg_frame[sof_bank*IJ2_CFG_W+:IJ2_CFG_W];
@@ -195,11 +196,18 @@ module ij2_pix_lane (
       (~row_open_q | ~row_last_q);
   assign have_next = ahead_q | claim_q;
 
+  // hold the sensor off until the first edge after reset
+  ij2_live u_live (
+      .clk(clk),
+      .rst_n(rst_n),
+      .live(live_q)
+  );
+
   // take a held SOF sample first, then the stream
   assign padding = pad_line_q | pad_frame_q;
   assign accept_frame = (state_q == ST_FRAME) & row_open_q & ~padding & ~held_q & beat_room;
   assign accept_any = ((state_q == ST_IDLE) | (state_q == ST_DROP)) & ~held_q;
-  assign in_ready = rst_n & (accept_frame | accept_any);
+  assign in_ready = live_q & (accept_frame | accept_any);
   assign in_fire = in_valid & in_ready;
   assign use_held = (state_q == ST_FRAME) & row_open_q & held_first_q & beat_room;
   assign src_valid = use_held | (in_fire & (state_q == ST_FRAME));

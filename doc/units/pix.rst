@@ -161,7 +161,7 @@ port               dir    width      meaning
 cfg_frame          in     2 x 945    frame banks
 cfg_glb            in     336        ENABLE, STAGE_BASE and STAGE_LOG2 are used
 s_pix_tvalid       in     4          one bit per band
-s_pix_tready       out    4          low in reset, high in the first cycle after it
+s_pix_tready       out    4          low in reset and in the first cycle after it
 s_pix_tdata        in     64         band ``b`` in bits ``16*b+15:16*b``
 s_pix_tuser        in     4          start of frame
 s_pix_tlast        in     4          end of line
