@@ -126,8 +126,9 @@ vote_word scrub      ij2_vote_word one disagreeing copy is reported by ``err_cor
                                    in the next cycle unless the register is written
 secded               ij2_secded_*  an 81-bit word decodes to itself with no error flag              pdr
 rob depth4           ij2_disp_rob  every entry retires exactly once and in order with its data,     k-induction
-                                   ready exactly when there is room, the head entry is offered
-                                   within 2 cycles, no error flag without an upset
+                                   ready exactly when there is room from the second cycle after
+                                   reset, the head entry is offered within 2 cycles, no error flag
+                                   without an upset
 mem credits          ij2_mem       granted bursts never exceed ``MAX_OUTSTANDING``, bursts open     pdr
                                    on the AXI port never exceed those granted, the unit's count
                                    equals the granted count, one grant per direction and only to
@@ -250,6 +251,11 @@ jobs. Every task passed: the four mem tasks in 417 s together, rob depth4 in 179
 disp tasks in 224 s. The rob harness gained the lemmas that every written word of the key RAM
 holds the coded key fields of its two entries and that no held word is marked as lost. The
 extra tasks were not run again.
+
+The reorder buffer and the dispatcher's queues now hold their readies low from a flop that the
+reset clears, so the rob harness expects no ready in the first cycle after reset and ties that
+flop to one of its own. rob depth4 and the four disp tasks were run again on that RTL and passed,
+in 12 s and 8 s, without the extra tasks.
 
 Each proof was also run against a copy of its unit with one planted fault (a FIFO count or read
 pointer, the slice's skid path, the word voter's scrub, the last memory credit, the poison flag of

@@ -72,6 +72,17 @@ module ij2_disp_rob_prop (
     end
   end
 
+  // The buffer takes no entry in the first cycle after reset.
+  reg out_of_reset_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
   // count cycles without an entry at the head
   reg [1:0] wait_q;
 
@@ -90,7 +101,7 @@ module ij2_disp_rob_prop (
     if (!rst_n) begin
       assert (!in_ready);
     end else begin
-      assert (in_ready == (held < DEPTH));
+      assert (in_ready == (out_of_reset_q && held < DEPTH));
       assert (!out_valid || !out_unc);
       assert (!out_valid || !out_key_lost);
       assert (!err_cor);
@@ -166,6 +177,7 @@ module ij2_disp_rob_prop (
   always @(*) begin
     if (rst_n) begin
       // check the pointers and voted copies
+      assert (u_dut.live_q == out_of_reset_q);
       assert (u_dut.u_ctl.copy_a_q == u_dut.u_ctl.copy_b_q);
       assert (u_dut.u_ctl.copy_a_q == u_dut.u_ctl.copy_c_q);
       assert (u_dut.count_q == held);

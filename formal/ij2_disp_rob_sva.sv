@@ -53,12 +53,16 @@ module ij2_disp_rob_sva #(
     );
   end
 
+  logic         out_of_reset_q;
+
   // mirror allocation and retirement
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       order_q.delete();
       wait_cycles = 0;
+      out_of_reset_q <= 1'b0;
     end else begin
+      out_of_reset_q <= 1'b1;
       wait_cycles = (order_q.size() > 0 && !out_valid) ? wait_cycles + 1 : 0;
       if (out_valid && out_ready && order_q.size() > 0) void'(order_q.pop_front());
       if (in_valid && in_ready) order_q.push_back(in_data);
@@ -95,7 +99,8 @@ module ij2_disp_rob_sva #(
   else $error("ij2_disp_rob: a written word does not decode to itself");
 
   a_rob_ready_with_room :
-  assert property (@(posedge clk) disable iff (!rst_n) in_ready == (held < DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_ready == (out_of_reset_q && held < DEPTH))
   else $error("ij2_disp_rob: ready %0d with %0d entries", in_ready, held);
 
   a_rob_head_wait :

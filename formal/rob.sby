@@ -14,13 +14,14 @@ prove_task: smtbmc --nomem yices
 reach: smtbmc yices
 
 [script]
-prove_task: read_slang --top ij2_disp_rob_prop -I small ij2_secded_model.sv ij2_vote_bit.v ij2_ram_sp.v ij2_disp_rob.v ij2_fv_queue.sv ij2_disp_rob_prop.sv
-reach: read_slang -DCOVER --top ij2_disp_rob_prop -I small ij2_secded_model.sv ij2_vote_bit.v ij2_ram_sp.v ij2_disp_rob.v ij2_fv_queue.sv ij2_disp_rob_prop.sv
+prove_task: read_slang --top ij2_disp_rob_prop -I small ij2_secded_model.sv ij2_vote_bit.v ij2_live.v ij2_ram_sp.v ij2_disp_rob.v ij2_fv_queue.sv ij2_disp_rob_prop.sv
+reach: read_slang -DCOVER --top ij2_disp_rob_prop -I small ij2_secded_model.sv ij2_vote_bit.v ij2_live.v ij2_ram_sp.v ij2_disp_rob.v ij2_fv_queue.sv ij2_disp_rob_prop.sv
 prep -top ij2_disp_rob_prop
 
 [files]
 formal/ij2_secded_model.sv
 rtl/ij2_vote_bit.v
+rtl/ij2_live.v
 rtl/ij2_ram_sp.v
 rtl/ij2_disp_rob.v
 formal/ij2_fv_queue.sv

@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/ij2_live.v
 rtl/ij2_vote_word.v
 rtl/ij2_ram_sp.v
 rtl/macros/fakeram7_2048x39.v

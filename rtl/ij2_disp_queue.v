@@ -31,9 +31,17 @@ module ij2_disp_queue #(
   wire               in_fire;
   wire               out_fire;
   wire               ptr_err;
+  wire               live_q;
 
-  // handshakes, never ready in reset
-  assign in_ready  = rst_n & (count_q != COUNT_FULL);
+  // hold the ready low until the first edge after reset
+  ij2_live u_live (
+      .clk(clk),
+      .rst_n(rst_n),
+      .live(live_q)
+  );
+
+  // handshakes
+  assign in_ready  = live_q & (count_q != COUNT_FULL);
   assign out_valid = (count_q != {COUNT_W{1'b0}});
   assign in_fire   = in_valid & in_ready;
   assign out_fire  = out_valid & out_ready;

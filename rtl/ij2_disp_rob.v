@@ -88,8 +88,16 @@ module ij2_disp_rob (
   wire [            1:0] key_unc;
   wire [     WORD_W-1:0] read_pair;
   wire [            1:0] both_unc;
+  wire                   live_q;
 
-  assign in_ready = rst_n & (count_q != IJ2_ROB_DEPTH[IJ2_JOBID_W:0]);
+  // hold allocation off until the first edge after reset
+  ij2_live u_live (
+      .clk(clk),
+      .rst_n(rst_n),
+      .live(live_q)
+  );
+
+  assign in_ready = live_q & (count_q != IJ2_ROB_DEPTH[IJ2_JOBID_W:0]);
   assign push = in_valid & in_ready;
   assign pop = out_valid & out_ready;
 

@@ -19,8 +19,12 @@ module tb_disp;
   } outcome_t;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   always #1 clk = ~clk;
+
+  // Give reset a falling edge before the first clock edge, because the flops that hold the
+  // readies low in reset are cleared by that edge.
+  initial #0.5 rst_n = 1'b0;
 
   // set the watchdog and fencing window
   logic [31:0] wdog_base = 32'd60;

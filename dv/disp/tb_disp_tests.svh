@@ -284,7 +284,7 @@ task automatic test_fence_clear();
   report_test();
 endtask
 
-// reset in mid-traffic, then a transfer in the first cycle after it
+// reset in mid-traffic, then a transfer offered from the first cycle after it
 task automatic test_reset_under_traffic();
   start_test("reset under traffic");
   pct_fault = 5;
@@ -325,7 +325,9 @@ task automatic test_reset_under_traffic();
     cst_desc_data = desc;
     cst_desc_valid = 1;
     @(negedge clk);
-    if (!desc_fire) fail("descriptor refused in the first cycle after reset");
+    if (desc_fire) fail("descriptor taken at the first edge after reset");
+    @(negedge clk);
+    if (!desc_fire) fail("descriptor refused at the second edge after reset");
     new_job(desc, 0);
     cst_desc_valid = 0;
   end
