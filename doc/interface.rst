@@ -59,12 +59,34 @@ reset values, both frame banks are freed, every queue is emptied and external me
 referenced. A frame in progress is lost, and the next frame starts from its SOF. Memory contents and
 the RAM arrays are not reset and are never read before they are written.
 
-While ``rst_n`` is low and for the two cycles the synchronizer needs, every ready and valid output
-is low, so no port accepts or offers a transfer. From the first cycle after that, every port can
-accept a transfer: the AXI4-Lite slave takes an access, each pixel input takes a sample, and the
-AXI4 master and the codestream output accept responses and ready. Because ``CTRL.ENABLE`` resets to
-0, a sample taken before software sets it is dropped without an event. Because the AXI4 memory, the stream peers and the host share ``rst_n``, a
-memory response for a burst issued before reset can never arrive after it.
+``rst_n`` is released through a two-flop synchronizer inside the block. Every unit then holds its
+readies low from a flop of its own, which the reset clears and the first clock edge after the
+synchronizer's release sets. The table gives the edge of ``clk`` at which a transfer that you
+offer from the release of ``rst_n`` is taken, counting the first rising edge after ``rst_n``
+rises as edge 1. Every ready and valid output is low while ``rst_n`` is low and up to the edge
+before the one in the table, so a transfer is held until that edge and then taken.
+
+========================== ================================================ ====
+port                       first transfer                                   edge
+========================== ================================================ ====
+AXI4-Lite AW, W and AR     access accepted                                  4
+AXI4-Lite B and R          response to that write and read                  6
+each pixel input           sample accepted                                  4
+AXI4 master R and B        response accepted                                4
+AXI4 master AW, W and AR   request offered, not before this edge            5
+codestream output          beat offered, not before this edge               4
+========================== ================================================ ====
+
+The AXI4 master and the codestream output have nothing to offer until you have enabled the block
+and a frame has come in, so their rows give the first edge at which a transfer is possible. The
+request channels are one edge later than the other ports, because each request passes a register
+slice that takes it only once its own ready flop has set. If ``rst_n`` rises within the recovery
+time of an edge, the synchronizer may not count that edge, and every port then starts one edge
+later.
+
+Because ``CTRL.ENABLE`` resets to 0, a sample taken before software sets it is dropped without an
+event. Because the AXI4 memory, the stream peers and the host share ``rst_n``, a memory response
+for a burst issued before reset can never arrive after it.
 
 Pixel input
 -----------
