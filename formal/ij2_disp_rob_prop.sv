@@ -73,15 +73,13 @@ module ij2_disp_rob_prop (
   end
 
   // The buffer takes no entry in the first cycle after reset.
-  reg out_of_reset_q;
+  wire out_of_reset_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_of_reset_q <= 1'b0;
-    end else begin
-      out_of_reset_q <= 1'b1;
-    end
-  end
+  ij2_live u_out_of_reset (
+      .clk(clk),
+      .rst_n(rst_n),
+      .live(out_of_reset_q)
+  );
 
   // count cycles without an entry at the head
   reg [1:0] wait_q;
