@@ -40,7 +40,8 @@ ij2_axi_mem         The shared AXI4 memory: 120-cycle read latency, reordering a
                     only and for a given number of accesses after some have passed.
 ij2_tb_loopback     A stand-in with the port list of ``ij2_top``, used only by the testbench
                     self-test. It holds a small register file and turns each band's frame into
-                    SOC, the samples as little-endian pairs, and EOC, one transfer per line.
+                    SOC, the samples as little-endian pairs, and EOC, one transfer per line. Its
+                    ports start after reset and answer register accesses as the block does.
 =================== =================================================================================
 
 All models draw from one seeded generator class, so a run repeats exactly for a given seed in both
@@ -61,7 +62,8 @@ ij2_tb_chk_stream   On each pixel input and on the codestream output: ``tvalid``
                     ``tdest`` constant inside a transfer
 ij2_axi_chk         The shared AXI4 checker on the memory port (burst size, 4 KB rule, ordering per ID)
 ij2_tb_chk_reset    Every ready and valid output low while ``rst_n`` is low and at the two rising
-                    edges after its release; ``rready`` and ``bready`` high from the third edge on
+                    edges after its release; ``rready`` and ``bready`` high from the edge that
+                    the reset table of ``doc/interface.rst`` gives for them
 ij2_tb_chk_retire   Bound to ``ij2_disp`` by its port names. Every descriptor taken on ``cst_desc``
                     retires exactly once on ``disp_ret`` and in the order taken; a re-encode request
                     retires once, anywhere after it was taken; a job is on at most one engine at a
@@ -182,7 +184,9 @@ command                                   action
 ``wait_sensors LIMIT``                    wait until every queued frame has been sent
 ``reset N [first]``                       pulse ``rst_n`` for N cycles; with ``first``, offer a register
                                           write, a register read and a sample on every band from the
-                                          release and require each to be taken at the third rising edge
+                                          release, and require each port to move first at the edge of
+                                          the reset table, the read to return ID and the write to
+                                          read back
 ``upset N WINDOW``, ``wait_upsets``       inject N upsets at seeded times across WINDOW cycles
 ``mem_error read|write LO HI KIND``        fail memory accesses in an address range (``slverr``,
 ``[ID [SKIP [COUNT]]]``                   ``decerr``, or ``poison`` on reads), only those of AXI ID
@@ -222,6 +226,13 @@ command                                   action
 ``end``                                   final checks and summary
 ========================================= ==================================================================
 
+The edges after reset come from the reset table of ``doc/interface.rst``. ``run_top.py`` reads
+that table and passes one plusarg per row (``+RESET_EDGE_AXIL``, ``+RESET_EDGE_AXIL_RESP``,
+``+RESET_EDGE_PIX``, ``+RESET_EDGE_MEM_RESP``, ``+RESET_EDGE_MEM_REQ``, ``+RESET_EDGE_CS``). A run
+without them fails, and so does the script when a row is missing. A port with an exact edge must
+move first at that edge. The memory requests and the output, which have nothing to send so soon,
+must only not move earlier.
+
 Test list
 ---------
 
@@ -250,7 +261,8 @@ frame_settings_97                quick the review's case for settings carried wi
 edge_and_zero_tiles              quick 257 x 257 noise (edge tiles one sample wide and one sample tall,
                                        and a 1 x 1 corner tile), then a 300 x 260 all-zero frame
 reset_mid_traffic                quick reset while four bands are encoding, one sample on every band
-                                       and a register access at the first cycle after reset, then
+                                       and a register write and read offered from the first cycle
+                                       after reset and taken at the edges of the reset table, then
                                        a clean frame
 stray_samples                    quick the first-cycle samples after a reset are dropped without an
                                        event while the block is disabled; once it is enabled, a
@@ -534,7 +546,8 @@ four_bands_settings       83,471    41        26         ten codestreams over th
 frame_settings_97         90,893    31        25         9/7 frames decode at 75 to 81 dB
 edge_and_zero_tiles       395,383   78        83
 lost_block                21,287    19        5          event names band 0, tile 0, block 5
-reset_mid_traffic         110,213   38        22         first transfers at the third edge
+reset_mid_traffic         110,213   38        22         first transfers at the third edge, on
+                                                         the RTL before the ready flops
 stray_samples             623       6         0
 upsets                    21,540    26        4          output identical
 one_band_texture_long     495,381   273       107

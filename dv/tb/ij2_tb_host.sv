@@ -250,45 +250,68 @@ module ij2_tb_host (
   end
 
   // Present a write and a read from the release of reset, counting edges to each handshake
-  task automatic offer_first(input int limit, output int aw_edges, output int w_edges, output int ar_edges);
-    awaddr  <= IJ2_REG_IRQ_ENABLE;
+  // Offer a write and a read of ID from the release of reset, and give the edge at which each
+  // channel moved first (0 if it did not within the limit) with the response of each
+  task automatic offer_first(input int limit, input logic [11:0] addr, input logic [31:0] data,
+                             output int aw_edge, output int w_edge, output int ar_edge,
+                             output int b_edge, output int r_edge);
+    awaddr  <= addr;
     awvalid <= 1'b1;
-    wdata   <= 32'd0;
+    wdata   <= data;
     wstrb   <= 4'hF;
     wvalid  <= 1'b1;
     araddr  <= IJ2_REG_ID;
     arvalid <= 1'b1;
-    aw_edges = 0;
-    w_edges = 0;
-    ar_edges = 0;
+    aw_edge = 0;
+    w_edge  = 0;
+    ar_edge = 0;
+    b_edge  = 0;
+    r_edge  = 0;
     #0.1;
     for (int edge_count = 1; edge_count <= limit; edge_count++) begin
       bit aw_now;
       bit w_now;
       bit ar_now;
+      bit b_now;
+      bit r_now;
       aw_now = awvalid && awready;
       w_now  = wvalid && wready;
       ar_now = arvalid && arready;
-      if (rvalid && rdata != IJ2_ID_VALUE) fail("host", $sformatf("ID reads %08x after reset", rdata));
+      b_now  = bvalid && bready;
+      r_now  = rvalid && rready;
+
+      // check the responses as they are taken
+      if (b_now && b_edge == 0 && bresp != RESP_OKAY)
+        fail("host", $sformatf("first write after reset answered %0d", bresp));
+      if (r_now && r_edge == 0 && (rdata !== IJ2_ID_VALUE || rresp != RESP_OKAY))
+        fail("host", $sformatf("first read after reset gave ID %08x, response %0d", rdata, rresp));
       @(posedge clk);
-      if (aw_now && aw_edges == 0) begin
-        aw_edges = edge_count;
+
+      // drop each request once it is taken
+      if (aw_now && aw_edge == 0) begin
+        aw_edge = edge_count;
         awvalid <= 1'b0;
       end
-      if (w_now && w_edges == 0) begin
-        w_edges = edge_count;
+      if (w_now && w_edge == 0) begin
+        w_edge = edge_count;
         wvalid <= 1'b0;
       end
-      if (ar_now && ar_edges == 0) begin
-        ar_edges = edge_count;
+      if (ar_now && ar_edge == 0) begin
+        ar_edge = edge_count;
         arvalid <= 1'b0;
       end
-      if (aw_edges != 0 && w_edges != 0 && ar_edges != 0) break;
+      if (b_now && b_edge == 0) b_edge = edge_count;
+      if (r_now && r_edge == 0) r_edge = edge_count;
+      if (b_edge != 0 && r_edge != 0) break;
       @(negedge clk);
     end
     awvalid <= 1'b0;
     wvalid  <= 1'b0;
     arvalid <= 1'b0;
+    if (b_edge != 0) begin
+      written[addr] = data;
+      accesses++;
+    end
     repeat (20) @(posedge clk);
   endtask
 endmodule

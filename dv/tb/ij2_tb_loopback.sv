@@ -76,16 +76,16 @@ module ij2_tb_loopback
     input  logic        m_cs_tready
 );
 
-  // Model the two-flop reset synchronizer
-  logic [1:0] sync_q;
+  // Model the two-flop reset synchronizer and the ready flop behind it
+  logic [2:0] sync_q;
   logic live;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) sync_q <= 2'b00;
-    else sync_q <= {sync_q[0], 1'b1};
+    if (!rst_n) sync_q <= 3'b000;
+    else sync_q <= {sync_q[1:0], 1'b1};
   end
 
-  assign live = sync_q[1];
+  assign live = sync_q[2];
 
   // Per band: lines become transfers, the frame becomes SOC, samples, EOC
   byte unsigned line_bytes[4][$];
@@ -102,7 +102,9 @@ module ij2_tb_loopback
   int band_height[4];
   logic aw_seen;
   logic w_seen;
+  logic ar_seen;
   logic [11:0] aw_addr_q;
+  logic [11:0] ar_addr_q;
   logic [31:0] w_data_q;
   logic [3:0] w_strb_q;
   logic commit_q;
@@ -111,7 +113,7 @@ module ij2_tb_loopback
   assign irq = 1'b0;
   assign s_axil_awready = live && !aw_seen && !s_axil_bvalid;
   assign s_axil_wready = live && !w_seen && !s_axil_bvalid;
-  assign s_axil_arready = live && !s_axil_rvalid;
+  assign s_axil_arready = live && !ar_seen && !s_axil_rvalid;
 
   function automatic logic [31:0] reg_value(logic [11:0] addr);
     case (addr)
@@ -140,6 +142,7 @@ module ij2_tb_loopback
       end
       aw_seen <= 1'b0;
       w_seen <= 1'b0;
+      ar_seen <= 1'b0;
       commit_q <= 1'b0;
       s_axil_bvalid <= 1'b0;
       s_axil_bresp <= 2'b00;
@@ -150,21 +153,18 @@ module ij2_tb_loopback
       logic [11:0] addr;
       logic [31:0] data;
       logic [3:0] strb;
-      logic aw_now;
-      logic w_now;
-      aw_now = aw_seen || (s_axil_awvalid && s_axil_awready);
-      w_now = w_seen || (s_axil_wvalid && s_axil_wready);
-      addr = aw_seen ? aw_addr_q : s_axil_awaddr;
-      data = w_seen ? w_data_q : s_axil_wdata;
-      strb = w_seen ? w_strb_q : s_axil_wstrb;
+      addr = aw_addr_q;
+      data = w_data_q;
+      strb = w_strb_q;
       if (s_axil_awvalid && s_axil_awready) aw_addr_q <= s_axil_awaddr;
       if (s_axil_wvalid && s_axil_wready) begin
         w_data_q <= s_axil_wdata;
         w_strb_q <= s_axil_wstrb;
       end
 
-      // Complete a write once both halves arrived; the shadow set refuses writes during a commit
-      if (aw_now && w_now && !s_axil_bvalid) begin
+      // Complete a write in the cycle after both halves arrived, as the block does; the shadow
+      // set refuses writes during a commit
+      if (aw_seen && w_seen && !s_axil_bvalid) begin
         logic [31:0] merged;
         aw_seen <= 1'b0;
         w_seen <= 1'b0;
@@ -180,15 +180,19 @@ module ij2_tb_loopback
           if (addr == IJ2_REG_CTRL && data[IJ2_CTRL_WITHDRAW]) commit_q <= 1'b0;
         end
       end else begin
-        aw_seen <= aw_now;
-        w_seen  <= w_now;
+        if (s_axil_awvalid && s_axil_awready) aw_seen <= 1'b1;
+        if (s_axil_wvalid && s_axil_wready) w_seen <= 1'b1;
       end
       if (s_axil_bvalid && s_axil_bready) s_axil_bvalid <= 1'b0;
 
-      // reads
+      // reads, answered in the cycle after the address
       if (s_axil_arvalid && s_axil_arready) begin
+        ar_seen   <= 1'b1;
+        ar_addr_q <= s_axil_araddr;
+      end else if (ar_seen) begin
+        ar_seen       <= 1'b0;
         s_axil_rvalid <= 1'b1;
-        s_axil_rdata  <= reg_value(s_axil_araddr);
+        s_axil_rdata  <= reg_value(ar_addr_q);
         s_axil_rresp  <= 2'b00;
       end else if (s_axil_rvalid && s_axil_rready) begin
         s_axil_rvalid <= 1'b0;

@@ -249,4 +249,15 @@ package ij2_tb_pkg;
     return 0;
   endfunction
 
+  // First edge after the release of rst_n at which a port may move, by port group. The run script
+  // reads them from the reset table of the specification and passes them as plusargs.
+  function automatic int reset_edge(string port);
+    int value;
+    if (!$value$plusargs({"RESET_EDGE_", port, "=%d"}, value)) begin
+      fail("reset", {"no +RESET_EDGE_", port, " given, so the reset timing cannot be checked"});
+      return -1;
+    end
+    return value;
+  endfunction
+
 endpackage

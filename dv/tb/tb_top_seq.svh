@@ -54,6 +54,31 @@ function sensor_busy();
       u_sensor2.frames.size() != 0 || u_sensor3.frames.size() != 0;
 endfunction
 
+// Record the first edge after the release at which the memory readies, a memory request and an
+// output beat are seen
+task automatic watch_release(int limit, output int ready_edge, output int request_edge,
+                             output int output_edge);
+  ready_edge = 0;
+  request_edge = 0;
+  output_edge = 0;
+  #0.1;
+  for (int edge_count = 1; edge_count <= limit; edge_count++) begin
+    if (ready_edge == 0 && m_axi_rready && m_axi_bready) ready_edge = edge_count;
+    if (request_edge == 0 && (m_axi_awvalid || m_axi_wvalid || m_axi_arvalid)) request_edge = edge_count;
+    if (output_edge == 0 && m_cs_tvalid) output_edge = edge_count;
+    @(posedge clk);
+    @(negedge clk);
+  end
+endtask
+
+// Compare the first edge of a port with the reset table; a port that may move later passes with
+// no transfer in the window
+function automatic void expect_edge(string port, int seen, int expected, bit exact);
+  if (exact ? seen != expected : (seen != 0 && seen < expected))
+    fail("reset", $sformatf("%s first moved at edge %0d after reset, the specification gives %s%0d",
+                            port, seen, exact ? "" : "no earlier than ", expected));
+endfunction
+
 // Pulse reset in the middle of traffic; optionally offer a transfer on every input port from release
 task automatic do_reset(int cycles, bit first_cycle);
   @(negedge clk);
@@ -62,25 +87,45 @@ task automatic do_reset(int cycles, bit first_cycle);
   note("tb", $sformatf("reset asserted for %0d cycles", cycles));
   repeat (cycles) @(negedge clk);
   if (first_cycle) begin
+    localparam logic [31:0] FIRST_WRITE = (32'd1 << IJ2_NIRQ) - 1;
     int pixel_edges[4];
-    int aw_edges;
-    int w_edges;
-    int ar_edges;
+    int aw_edge;
+    int w_edge;
+    int ar_edge;
+    int b_edge;
+    int r_edge;
+    int ready_edge;
+    int request_edge;
+    int output_edge;
     rst_n = 1'b1;
     fork
-      u_host.offer_first(12, aw_edges, w_edges, ar_edges);
+      u_host.offer_first(12, IJ2_REG_IRQ_ENABLE, FIRST_WRITE, aw_edge, w_edge, ar_edge, b_edge, r_edge);
       u_sensor0.offer_stray(12, pixel_edges[0]);
       u_sensor1.offer_stray(12, pixel_edges[1]);
       u_sensor2.offer_stray(12, pixel_edges[2]);
       u_sensor3.offer_stray(12, pixel_edges[3]);
+      watch_release(12, ready_edge, request_edge, output_edge);
     join
-    note("tb", $sformatf("first transfers after reset at edges aw %0d w %0d ar %0d pix %0d %0d %0d %0d", aw_edges,
-                         w_edges, ar_edges, pixel_edges[0], pixel_edges[1], pixel_edges[2], pixel_edges[3]));
-    if (aw_edges != 3 || w_edges != 3 || ar_edges != 3)
-      fail("reset", "register port did not take its first access at the third edge after reset");
+    note("tb", $sformatf({"first transfers after reset at edges aw %0d w %0d ar %0d b %0d r %0d ",
+                          "pix %0d %0d %0d %0d, memory readies %0d, requests %0d, output %0d"},
+                         aw_edge, w_edge, ar_edge, b_edge, r_edge, pixel_edges[0], pixel_edges[1],
+                         pixel_edges[2], pixel_edges[3], ready_edge, request_edge, output_edge));
+
+    // compare every port with the reset table
+    expect_edge("AXI4-Lite AW", aw_edge, reset_edge("AXIL"), 1);
+    expect_edge("AXI4-Lite W", w_edge, reset_edge("AXIL"), 1);
+    expect_edge("AXI4-Lite AR", ar_edge, reset_edge("AXIL"), 1);
+    expect_edge("AXI4-Lite B", b_edge, reset_edge("AXIL_RESP"), 1);
+    expect_edge("AXI4-Lite R", r_edge, reset_edge("AXIL_RESP"), 1);
     foreach (pixel_edges[band])
-      if (pixel_edges[band] != 3)
-        fail("reset", $sformatf("pixel input %0d did not take its first sample at the third edge", band));
+      expect_edge($sformatf("pixel input %0d", band), pixel_edges[band], reset_edge("PIX"), 1);
+    expect_edge("AXI4 master rready and bready", ready_edge, reset_edge("MEM_RESP"), 1);
+    expect_edge("AXI4 master request", request_edge, reset_edge("MEM_REQ"), 0);
+    expect_edge("codestream output", output_edge, reset_edge("CS"), 0);
+
+    // read the first write back, then return the register to its reset value
+    u_host.expect_reg(IJ2_REG_IRQ_ENABLE, FIRST_WRITE, 32'hFFFF_FFFF);
+    u_host.write(IJ2_REG_IRQ_ENABLE, 32'd0);
   end else begin
     rst_n = 1'b1;
   end

@@ -679,6 +679,7 @@ class Simulators:
 
     def command(self, simulator, plan, work, seed):
         plusargs = [f'+COMMANDS={work / "commands.txt"}', f'+OUT={work}', f'+SEED={seed}']
+        plusargs += reset_edge_plusargs()
         if simulator == 'sim':
             command = shlex.split(self.args.sim) + ['-f', file_list(plan.kind), '--top', 'tb_top']
             if plan.kind == 'netlist':
@@ -781,6 +782,32 @@ def known_issues():
                 test, reason = line.split(':', 1)
                 issues[test.strip()] = reason.strip()
     return issues
+
+
+# Rows of the reset table in doc/interface.rst, by the plusarg that carries their edge
+RESET_ROWS = {'AXI4-Lite AW, W and AR': 'AXIL', 'AXI4-Lite B and R': 'AXIL_RESP',
+              'each pixel input': 'PIX', 'AXI4 master R and B': 'MEM_RESP',
+              'AXI4 master AW, W and AR': 'MEM_REQ', 'codestream output': 'CS'}
+
+
+def reset_edges(path=ROOT / 'doc' / 'interface.rst'):
+    """First edge of every port after the release of rst_n, read from the reset table."""
+    text = path.read_text()
+    start = text.index('\nReset\n-----')
+    section = text[start:text.index('\n-----', start + 12)]
+    edges = {}
+    for line in section.splitlines():
+        for label, key in RESET_ROWS.items():
+            if line.startswith(label + '  '):
+                edges[key] = int(line.split()[-1])
+    missing = [label for label, key in RESET_ROWS.items() if key not in edges]
+    if missing:
+        raise SystemExit(f'{path}: no reset edge for ' + ', '.join(missing))
+    return edges
+
+
+def reset_edge_plusargs():
+    return [f'+RESET_EDGE_{key}={value}' for key, value in reset_edges().items()]
 
 
 def main():
