@@ -22,6 +22,7 @@ module ij2_fifo_prop #(
   wire                   err_cor;
   wire                   err_unc;
   reg                    started_q = 1'b0;
+  reg                    live_q;
 
   ij2_fifo #(
       .WIDTH(WIDTH),
@@ -55,6 +56,15 @@ module ij2_fifo_prop #(
       .held_q   (held)
   );
 
+  // ready may rise from the first edge after reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
   // start in reset
   always @(posedge clk) started_q <= 1'b1;
 
@@ -70,7 +80,7 @@ module ij2_fifo_prop #(
       assert (!in_ready);
     end else begin
       assert (count == held);
-      assert (in_ready == (held < DEPTH));
+      assert (in_ready == (live_q && held < DEPTH));
       assert (!err_cor && !err_unc);
     end
   end

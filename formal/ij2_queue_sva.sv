@@ -55,7 +55,7 @@ module ij2_queue_sva #(
   else $error("queue: out_data %h, oldest word %h", out_data, head);
 
   a_ready_with_room :
-  assert property (@(posedge clk) disable iff (!rst_n) held < DEPTH |-> in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && held < DEPTH |-> in_ready)
   else $error("queue: not ready with %0d of %0d words held", held, DEPTH);
 
 endmodule

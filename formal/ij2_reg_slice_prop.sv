@@ -16,6 +16,7 @@ module ij2_reg_slice_prop #(
   wire [WIDTH-1:0] out_data;
   wire [      1:0] held;
   reg              started_q = 1'b0;
+  reg              live_q;
   reg              drained_q;
 
   ij2_reg_slice #(
@@ -48,6 +49,15 @@ module ij2_reg_slice_prop #(
       .held_q   (held)
   );
 
+  // ready may rise from the first edge after reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
   // start in reset
   always @(posedge clk) started_q <= 1'b1;
 
@@ -66,7 +76,7 @@ module ij2_reg_slice_prop #(
     if (!rst_n) begin
       assert (!in_ready);
     end else begin
-      assert (in_ready == (held < 2'd2));
+      assert (in_ready == (live_q && held < 2'd2));
       if (started_q && drained_q) begin
         assert (held < 2'd2);
       end

@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/ij2_live.v
 rtl/ij2_vote_bit.v
 rtl/ij2_fifo.v
 rtl/ij2_crc32.v

@@ -54,6 +54,7 @@ module ij2_fifo #(
   reg                  err_cor_q;
   reg                  err_unc_q;
 
+  wire                 live_q;
   wire                 in_fire;
   wire                 out_fire;
 
@@ -68,8 +69,15 @@ module ij2_fifo #(
     end
   endgenerate
 
-  // handshakes, never ready in reset
-  assign in_ready  = rst_n & (count_q != COUNT_FULL);
+  // hold the input ready low in reset
+  ij2_live u_live (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .live (live_q)
+  );
+
+  // handshakes
+  assign in_ready  = live_q & (count_q != COUNT_FULL);
   assign out_valid = (count_q != {COUNT_W{1'b0}});
   assign in_fire   = in_valid & in_ready;
   assign out_fire  = out_valid & out_ready;

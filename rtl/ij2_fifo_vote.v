@@ -30,12 +30,20 @@ module ij2_fifo_vote #(
   wire [      PTR_W-1:0] rd_ptr_q;
   wire [    COUNT_W-1:0] count_q;
   reg  [      WIDTH-1:0] head;
+  wire                   live_q;
   wire                   in_fire;
   wire                   out_fire;
   integer                entry;
 
-  // handshakes, never ready in reset
-  assign in_ready  = rst_n & (count_q != COUNT_FULL);
+  // hold the input ready low in reset
+  ij2_live u_live (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .live (live_q)
+  );
+
+  // handshakes
+  assign in_ready  = live_q & (count_q != COUNT_FULL);
   assign out_valid = (count_q != {COUNT_W{1'b0}});
   assign in_fire   = in_valid & in_ready;
   assign out_fire  = out_valid & out_ready;

@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/ij2_live.v
 rtl/ij2_fifo.v
 rtl/ij2_fifo_vote.v
 rtl/ij2_reg_slice.v

@@ -24,6 +24,7 @@ module ij2_reg_slice #(
   reg  [CODE_W-1:0] main_code_q;
   reg  [CODE_W-1:0] skid_code_q;
   wire [CODE_W-1:0] in_code;
+  wire              live_q;
   wire              in_fire;
   wire              out_fire;
   wire              flag_err;
@@ -32,9 +33,15 @@ module ij2_reg_slice #(
   reg               cor_q;
   reg               unc_q;
 
-  // Input ready comes from the skid flag alone, and is held low in reset
-  // so that nothing is taken while the slice cannot store it.
-  assign in_ready = rst_n & ~skid_valid_q;
+  // hold the input ready low in reset
+  ij2_live u_live (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .live (live_q)
+  );
+
+  // ready from the skid flag only
+  assign in_ready = live_q & ~skid_valid_q;
   assign in_fire  = in_valid & in_ready;
   assign out_fire = main_valid_q & out_ready;
 

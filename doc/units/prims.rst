@@ -175,7 +175,7 @@ port       dir   width            meaning
 clk        in    1                clock
 rst_n      in    1                asynchronous reset, active low
 in_valid   in    1                write request
-in_ready   out   1                room for a word, low in reset
+in_ready   out   1                room for a word, low in reset and in the cycle after it
 in_data    in    WIDTH            word to write
 out_valid  out   1                a word is available
 out_ready  in    1                the word is taken
@@ -187,8 +187,14 @@ err_unc    out   1                pulse, a word with an uncorrectable error was 
 
 A word written in one cycle can be read from the next, and ``out_data`` is driven from the store
 through a read multiplexer and the SECDED decoder, with no path from ``in_data``. ``in_ready``
-depends only on ``count``, so a full FIFO does not take a word in the same cycle that one leaves. A
-FIFO of depth 2 or more moves one word per cycle.
+depends only on ``count`` and on the queue's live flop (``u_live``, an ``ij2_live``), so a full
+FIFO does not take a word in the same cycle that one leaves. A FIFO of depth 2 or more moves one
+word per cycle.
+
+The reset net never reaches ``in_ready``. The live flop is cleared by the reset and sets on the
+first clock edge after reset ends, and ``in_ready`` rises with it. The first word can therefore be
+written in the second cycle after reset. A testbench should wait for ``in_ready`` rather than count
+cycles from the end of reset.
 
 The data bits are kept in ``store_q`` and the check bits in ``check_q``, so a queue whose data fills
 the flop array limit of synthesis still builds. A word narrower than 4 bits is coded as 4 bits with
@@ -205,7 +211,8 @@ Every unit counts ``err_cor`` of its queues in the ``COR_COUNT`` source of its o
 Voted FIFO
 ----------
 
-``ij2_fifo_vote`` has the ports of ``ij2_fifo`` without ``err_unc``, and the same timing. It keeps
+``ij2_fifo_vote`` has the ports of ``ij2_fifo`` without ``err_unc``, and the same timing, the
+first cycle after reset included. It keeps
 every word, both pointers and the count in one ``ij2_vote_bit`` (``u_state``), so flips confined to
 one copy are outvoted at the next edge and raise ``err_cor`` one cycle later. Use it for a small
 queue whose damaged word could lose, duplicate or misroute a burst, a row or a job, where SECDED
@@ -218,7 +225,8 @@ Register slice
 ``ij2_reg_slice`` holds one word in a main register and one in a skid register. ``out_valid``
 comes from the voted valid flag and ``in_ready`` only from the voted skid flag, so the slice breaks
 every combinational path in both directions. It adds one cycle of latency and moves one word per
-cycle. Its ports are those of the FIFO without ``count``, and ``in_ready`` is low in reset.
+cycle. Its ports are those of the FIFO without ``count``. Like the FIFO, it holds ``in_ready`` low
+from its own live flop in reset and in the first cycle after it.
 
 Each word is coded with SECDED check bits as it enters the slice and corrected by a decoder
 between the main register and ``out_data``, so ``out_data`` has the decoder's delay after the
@@ -289,6 +297,7 @@ Live flop and event queue
 
 ``ij2_live`` is a flop that the reset clears and that rises on the first clock edge after it.
 Units hold their readies and valids low with it, so the reset net reaches only asynchronous pins.
+No logic may use the reset net as data. The FIFOs and the register slice each contain one.
 
 ``ij2_event_queue`` is the four-entry event queue of tier-2 and the codestream unit. It is an
 ``ij2_fifo`` of event words together with ``ev_lost_q``, a 16-bit count of the entries that met a
@@ -299,14 +308,16 @@ Tests
 
 ``make test-prims`` runs the primitive tests in the simulator and ends with the count of passed
 and failed testbenches. ``make test-prims-vlt`` builds and runs the same testbenches with
-Verilator, where coverage is measured.
+Verilator, where coverage is measured. ``make lint-ij2_prims`` runs both linters with each of a
+few primitives as the top, which between them contain every module of ``rtl/ij2_prims.f``.
 
 =================== ===========================================================================
 testbench           checks
 =================== ===========================================================================
 tb_fifo             FIFOs of depth 2, 4, 16 and 32, a 2-bit FIFO and the register slice under random
-                    valid and ready against a scoreboard, full-rate streaming, no ready in reset,
-                    reset in mid-traffic and a write in the first cycle after it, single and double
+                    valid and ready against a scoreboard, full-rate streaming, every ``in_ready``
+                    low in reset and up to the first edge after it and high from that edge, at
+                    power-on and after a reset in mid-traffic, single and double
                     flips in held words and flips of pointer copies with every ``err_cor`` and
                     ``err_unc`` pulse counted, single flips in the slice's held word and its valid
                     flag copies with every correction counted, run again from a random start state

@@ -19,12 +19,16 @@ module ij2_fifo_chk #(
   assert property (@(posedge clk) !rst_n |-> !in_ready)
   else $error("ij2_fifo: in_ready high in reset");
 
+  a_no_ready_first_cycle :
+  assert property (@(posedge clk) $rose(rst_n) |-> !in_ready)
+  else $error("ij2_fifo: in_ready high before the first edge after reset");
+
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) count <= DEPTH)
   else $error("ij2_fifo: count %0d above depth", count);
 
   a_ready_when_room :
-  assert property (@(posedge clk) disable iff (!rst_n) in_ready == (count < DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> in_ready == (count < DEPTH))
   else $error("ij2_fifo: in_ready does not follow the count");
 
   a_valid_when_data :

@@ -263,8 +263,12 @@ endmodule
 module tb_fifo;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   always #1 clk = ~clk;
+
+  // Assert reset by an edge before the first clock, so the reset-cleared flops that hold the
+  // readies low are cleared before anything samples them, as a power-on reset does.
+  initial #0.25 rst_n = 1'b0;
 
   int in_pct = 50;
   int out_pct = 50;
@@ -497,6 +501,36 @@ module tb_fifo;
     end
   endtask
 
+  // Count the lanes that show in_ready
+  function automatic int lanes_ready();
+    return int'(u_lane_d2.in_ready) + int'(u_lane_d4.in_ready) + int'(u_lane_d16.in_ready) +
+        int'(u_lane_d32.in_ready) + int'(u_lane_vote.in_ready) + int'(u_lane_slice.in_ready) +
+        int'(u_lane_narrow.in_ready);
+  endfunction
+
+  // Hold reset for some cycles, release it between edges and check that every in_ready stays
+  // low in reset and up to the first edge after it, and is high after that edge.
+  task automatic check_reset_ready(string name, int cycles);
+    int early = 0;
+    rst_n = 1'b0;
+    repeat (cycles) begin
+      @(negedge clk);
+      early += lanes_ready();
+    end
+    rst_n = 1'b1;
+    #0.5;
+    early += lanes_ready();
+    @(negedge clk);
+    if (early == 0 && lanes_ready() == 7) begin
+      passed++;
+      $display("tb_fifo: %s, every lane ready from the first edge after reset", name);
+    end else begin
+      failed++;
+      $display("tb_fifo: %s FAILED: %0d early readies, %0d of 7 lanes ready after the first edge",
+               name, early, lanes_ready());
+    end
+  endtask
+
   // throughput at full rate
   task automatic check_rate();
     int start_count[7];
@@ -517,32 +551,18 @@ module tb_fifo;
   endtask
 
   initial begin
-    repeat (3) @(negedge clk);
-    // no lane may be ready in reset
-    if (u_lane_d4.in_ready || u_lane_slice.in_ready) begin
-      failed++;
-      $display("tb_fifo: ready while in reset");
-    end else passed++;
-    rst_n = 1'b1;
+    check_reset_ready("first reset", 3);
     phase("balanced traffic", 50, 50, 3000);
     phase("slow reader", 90, 20, 3000);
     phase("slow writer", 20, 90, 3000);
     check_rate();
     phase("bursty traffic", 70, 70, 3000);
 
-    // reset in mid-traffic, then accept in the first cycle after it
+    // reset in mid-traffic
     in_pct = 80;
     out_pct = 30;
     repeat (50) @(negedge clk);
-    rst_n = 1'b0;
-    repeat (2) @(negedge clk);
-    rst_n = 1'b1;
-    #0.5;
-    if (u_lane_d4.in_ready && u_lane_d16.in_ready && u_lane_slice.in_ready && u_lane_vote.in_ready) passed++;
-    else begin
-      failed++;
-      $display("tb_fifo: not ready in the first cycle after reset");
-    end
+    check_reset_ready("reset in mid-traffic", 2);
     phase("traffic after reset", 60, 60, 2000);
 
     // Leave the upsets out under the bound proof properties, which assume no upset

@@ -52,3 +52,19 @@ test-prims-vlt:
 	done; \
 	echo "test-prims-vlt: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# The primitives have no top of their own, so each of these tops is linted in turn; together
+# they reach every module of the list.
+PRIMS_LINT_TOPS := ij2_event_queue ij2_fifo_vote ij2_reg_slice ij2_vote_word ij2_ram_secded \
+  ij2_crc32 ij2_rst_sync
+
+.PHONY: lint-ij2_prims
+lint-ij2_prims:
+	@start=$$(date +%s); \
+	for top in $(PRIMS_LINT_TOPS); do \
+	  echo "lint: $$top, first linter"; \
+	  $(VLT_LINT) lint/waivers.vlt -f rtl/ij2_prims.f --top-module $$top || exit 1; \
+	  echo "lint: $$top, second linter"; \
+	  $(SLANG) -q -f rtl/ij2_prims.f --top $$top || exit 1; \
+	done; \
+	echo "lint: ij2_prims clean in $$(( $$(date +%s) - start )) s"
