@@ -73,16 +73,17 @@ AXI4-Lite AW, W and AR     access accepted                                  4
 AXI4-Lite B and R          response to that write and read                  6
 each pixel input           sample accepted                                  4
 AXI4 master R and B        response accepted                                4
-AXI4 master AW, W and AR   request offered, not before this edge            5
+AXI4 master AW and AR      request offered, not before this edge            6
+AXI4 master W              beat offered, not before this edge               7
 codestream output          beat offered, not before this edge               4
 ========================== ================================================ ====
 
 The AXI4 master and the codestream output have nothing to offer until you have enabled the block
-and a frame has come in, so their rows give the first edge at which a transfer is possible. The
-request channels are one edge later than the other ports, because each request passes a register
-slice that takes it only once its own ready flop has set. If ``rst_n`` rises within the recovery
-time of an edge, the synchronizer may not count that edge, and every port then starts one edge
-later.
+and a frame has come in, so their rows give the first edge at which a transfer is possible. A
+request passes two register slices on its way out, the client's own and that of its channel, and
+each takes it only once its ready flop has set. A W beat cannot leave before the AW of its burst
+has been granted. If ``rst_n`` rises within the recovery time of an edge, the synchronizer may not
+count that edge, and every port then starts one edge later.
 
 Because ``CTRL.ENABLE`` resets to 0, a sample taken before software sets it is dropped without an
 event. Because the AXI4 memory, the stream peers and the host share ``rst_n``, a memory response

@@ -228,10 +228,10 @@ command                                   action
 
 The edges after reset come from the reset table of ``doc/interface.rst``. ``run_top.py`` reads
 that table and passes one plusarg per row (``+RESET_EDGE_AXIL``, ``+RESET_EDGE_AXIL_RESP``,
-``+RESET_EDGE_PIX``, ``+RESET_EDGE_MEM_RESP``, ``+RESET_EDGE_MEM_REQ``, ``+RESET_EDGE_CS``). A run
-without them fails, and so does the script when a row is missing. A port with an exact edge must
-move first at that edge. The memory requests and the output, which have nothing to send so soon,
-must only not move earlier.
+``+RESET_EDGE_PIX``, ``+RESET_EDGE_MEM_RESP``, ``+RESET_EDGE_MEM_REQ``, ``+RESET_EDGE_MEM_W``,
+``+RESET_EDGE_CS``). A run without them fails, and so does the script when a row is missing. A
+port with an exact edge must move first at that edge. The memory requests, the write beats and
+the output, which have nothing to send so soon, must only not move earlier.
 
 Test list
 ---------

@@ -22,10 +22,7 @@ module ij2_tb_chk_reset (
 
   // rising edges since rst_n was last seen high, 0 while in reset
   int edges = 0;
-  int memory_ready_edge;
   logic [14:0] outputs;
-
-  initial memory_ready_edge = reset_edge("MEM_RESP");
 
   assign outputs = {
     s_axil_awready,
@@ -48,8 +45,8 @@ module ij2_tb_chk_reset (
     else if (edges < 1000) edges++;
     if (armed && edges <= SYNC_EDGES && outputs !== '0)
       fail("reset", $sformatf("port outputs %b not low at edge %0d of reset release", outputs, edges));
-    if (memory_ready_edge > 0 && edges >= memory_ready_edge &&
-        {m_axi_rready, m_axi_bready} !== 2'b11)
+    // The response readies rise from a flop that the edge after the synchronizer sets
+    if (edges > SYNC_EDGES + 1 && {m_axi_rready, m_axi_bready} !== 2'b11)
       fail("reset", $sformatf("rready or bready low at edge %0d after reset", edges));
   end
 endmodule

@@ -54,17 +54,19 @@ function sensor_busy();
       u_sensor2.frames.size() != 0 || u_sensor3.frames.size() != 0;
 endfunction
 
-// Record the first edge after the release at which the memory readies, a memory request and an
-// output beat are seen
+// Record the first edge after the release at which the memory readies, a memory request, a write
+// beat and an output beat are seen
 task automatic watch_release(int limit, output int ready_edge, output int request_edge,
-                             output int output_edge);
+                             output int beat_edge, output int output_edge);
   ready_edge = 0;
   request_edge = 0;
+  beat_edge = 0;
   output_edge = 0;
   #0.1;
   for (int edge_count = 1; edge_count <= limit; edge_count++) begin
     if (ready_edge == 0 && m_axi_rready && m_axi_bready) ready_edge = edge_count;
-    if (request_edge == 0 && (m_axi_awvalid || m_axi_wvalid || m_axi_arvalid)) request_edge = edge_count;
+    if (request_edge == 0 && (m_axi_awvalid || m_axi_arvalid)) request_edge = edge_count;
+    if (beat_edge == 0 && m_axi_wvalid) beat_edge = edge_count;
     if (output_edge == 0 && m_cs_tvalid) output_edge = edge_count;
     @(posedge clk);
     @(negedge clk);
@@ -96,6 +98,7 @@ task automatic do_reset(int cycles, bit first_cycle);
     int r_edge;
     int ready_edge;
     int request_edge;
+    int beat_edge;
     int output_edge;
     rst_n = 1'b1;
     fork
@@ -104,12 +107,14 @@ task automatic do_reset(int cycles, bit first_cycle);
       u_sensor1.offer_stray(12, pixel_edges[1]);
       u_sensor2.offer_stray(12, pixel_edges[2]);
       u_sensor3.offer_stray(12, pixel_edges[3]);
-      watch_release(12, ready_edge, request_edge, output_edge);
+      watch_release(12, ready_edge, request_edge, beat_edge, output_edge);
     join
     note("tb", $sformatf({"first transfers after reset at edges aw %0d w %0d ar %0d b %0d r %0d ",
-                          "pix %0d %0d %0d %0d, memory readies %0d, requests %0d, output %0d"},
+                          "pix %0d %0d %0d %0d, memory readies %0d, requests %0d, write beats %0d, ",
+                          "output %0d"},
                          aw_edge, w_edge, ar_edge, b_edge, r_edge, pixel_edges[0], pixel_edges[1],
-                         pixel_edges[2], pixel_edges[3], ready_edge, request_edge, output_edge));
+                         pixel_edges[2], pixel_edges[3], ready_edge, request_edge, beat_edge,
+                         output_edge));
 
     // compare every port with the reset table
     expect_edge("AXI4-Lite AW", aw_edge, reset_edge("AXIL"), 1);
@@ -121,6 +126,7 @@ task automatic do_reset(int cycles, bit first_cycle);
       expect_edge($sformatf("pixel input %0d", band), pixel_edges[band], reset_edge("PIX"), 1);
     expect_edge("AXI4 master rready and bready", ready_edge, reset_edge("MEM_RESP"), 1);
     expect_edge("AXI4 master request", request_edge, reset_edge("MEM_REQ"), 0);
+    expect_edge("AXI4 master write beat", beat_edge, reset_edge("MEM_W"), 0);
     expect_edge("codestream output", output_edge, reset_edge("CS"), 0);
 
     // read the first write back, then return the register to its reset value

@@ -787,7 +787,7 @@ def known_issues():
 # Rows of the reset table in doc/interface.rst, by the plusarg that carries their edge
 RESET_ROWS = {'AXI4-Lite AW, W and AR': 'AXIL', 'AXI4-Lite B and R': 'AXIL_RESP',
               'each pixel input': 'PIX', 'AXI4 master R and B': 'MEM_RESP',
-              'AXI4 master AW, W and AR': 'MEM_REQ', 'codestream output': 'CS'}
+              'AXI4 master AW and AR': 'MEM_REQ', 'AXI4 master W': 'MEM_W', 'codestream output': 'CS'}
 
 
 def reset_edges(path=ROOT / 'doc' / 'interface.rst'):
