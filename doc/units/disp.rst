@@ -307,8 +307,8 @@ Reset
 
 Every queue, slot, table, the reorder buffer and the event registers are reset. The input queues
 and the reorder buffer refuse transfers during reset and in the first cycle after it, and accept
-one from the second cycle on. A job presented to an
-engine at reset is lost with the engine's own reset, which the top level applies at the same time.
+one from the second cycle on. A job presented to an engine at reset is lost with the engine's own
+reset, which the top level applies at the same time.
 
 Protocol models
 ---------------

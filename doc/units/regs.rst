@@ -34,8 +34,8 @@ full, and ``arready`` stays low from an accepted read until its data has been ta
 
 ``awready``, ``wready`` and ``arready`` are each the AND of a register and a flop (``ij2_live``)
 that the reset clears and the first edge after reset sets. No access is taken in reset or in the
-first cycle after it, and all three are high from the second cycle after reset. ``awprot`` and ``arprot``
-are ignored. Responses are OKAY except for the refused shadow writes below, which get
+first cycle after it, and all three are high from the second cycle after reset. ``awprot`` and
+``arprot`` are ignored. Responses are OKAY except for the refused shadow writes below, which get
 SLVERR. Values outside the ranges of ``doc/interface.rst`` are stored as written, and you must not
 program them.
 
