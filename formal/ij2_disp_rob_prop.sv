@@ -72,6 +72,15 @@ module ij2_disp_rob_prop (
     end
   end
 
+  // The buffer takes no entry in the first cycle after reset.
+  wire out_of_reset_q;
+
+  ij2_live u_out_of_reset (
+      .clk(clk),
+      .rst_n(rst_n),
+      .live(out_of_reset_q)
+  );
+
   // count cycles without an entry at the head
   reg [1:0] wait_q;
 
@@ -90,7 +99,7 @@ module ij2_disp_rob_prop (
     if (!rst_n) begin
       assert (!in_ready);
     end else begin
-      assert (in_ready == (held < DEPTH));
+      assert (in_ready == (out_of_reset_q && held < DEPTH));
       assert (!out_valid || !out_unc);
       assert (!out_valid || !out_key_lost);
       assert (!err_cor);
@@ -166,6 +175,7 @@ module ij2_disp_rob_prop (
   always @(*) begin
     if (rst_n) begin
       // check the pointers and voted copies
+      assert (u_dut.live_q == out_of_reset_q);
       assert (u_dut.u_ctl.copy_a_q == u_dut.u_ctl.copy_b_q);
       assert (u_dut.u_ctl.copy_a_q == u_dut.u_ctl.copy_c_q);
       assert (u_dut.count_q == held);
