@@ -141,6 +141,7 @@ module ij2_pcrd_alloc (
   reg signed [ADJ_W-1:0] lowered_q[0:IJ2_MAX_LAYERS-1];
   wire pick_found;
   wire [CAND_LOG2-1:0] pick_index;
+  wire [CAND_LOG2-1:0] pick_below;
   wire low_logged_q;
   reg low_logged_d;
   wire fallback_q;
@@ -201,8 +202,17 @@ module ij2_pcrd_alloc (
   assign cfg_tile = cfg_frame[tile_q[IJ2_TMSG_BANK_LSB]*IJ2_CFG_W+:IJ2_CFG_W];
   assign nblocks  = tile_q[IJ2_TMSG_NBLK_LSB+:K_W];
 
+  // hold the tile input low in reset
+  wire live_q;
+
+  ij2_live u_live (
+      .clk(clk),
+      .rst_n(rst_n),
+      .live(live_q)
+  );
+
   // the tile is taken when idle; lossless tiles pass straight on
-  assign tile_ready = rst_n & (state_q == A_IDLE);
+  assign tile_ready = live_q & (state_q == A_IDLE);
   assign pcrd_tile_valid = (state_q == A_EMIT) || (state_q == A_SIZE);
   assign pcrd_tile_data = {size_mode_q, tile_q[IJ2_TMSG_W-2:0]};
 
@@ -453,6 +463,10 @@ module ij2_pcrd_alloc (
       .pick_index(pick_index)
   );
 
+  // The candidate below the pick is read only when the pick is not the first. Its index keeps
+  // the width of the pick, so the read stays inside the candidate keys when it wraps.
+  assign pick_below = pick_index - 1'b1;
+
   // datapath of the sequencer
   always @(posedge clk) begin
     case (state_q)
@@ -497,7 +511,7 @@ module ij2_pcrd_alloc (
           hi_est_q <= estimates[pick_index*32+:32];
           hi_est_valid_q <= 1'b1;
           lo_q <= (pick_index == {CAND_LOG2{1'b0}}) ? lo_q :
-              cand_keys[(pick_index-1'b1)*KEY_W+:KEY_W] + 1'b1;
+              cand_keys[pick_below*KEY_W+:KEY_W] + 1'b1;
         end else begin
           lo_q <= hi_q;
         end

@@ -203,9 +203,18 @@ module ij2_pcrd_ret (
     end
   endfunction
 
+  // hold the readies low in reset
+  wire live_q;
+
+  ij2_live u_live (
+      .clk(clk),
+      .rst_n(rst_n),
+      .live(live_q)
+  );
+
   // accept one retirement at a time
   assign ret_is_eot = ret_q[IJ2_DESC_KIND_LSB] == IJ2_KIND_EOT;
-  assign disp_ret_ready = rst_n & ~ret_valid_q;
+  assign disp_ret_ready = live_q & ~ret_valid_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -236,7 +245,7 @@ module ij2_pcrd_ret (
 
   // A reallocation queues one job once no record is open, so the queue room of every record
   // still holds. A request for a lossless bank is taken and dropped.
-  assign realloc_ready = rst_n & (wr_state_q == ST_IDLE) & ~rw_out_valid & ~serve_block &
+  assign realloc_ready = live_q & (wr_state_q == ST_IDLE) & ~rw_out_valid & ~serve_block &
       ~eot_ready & (out_count_q == {OUT_W{1'b0}}) & jq_in_ready;
   assign realloc_rate0 = cfg_frame[realloc_data[IJ2_DESC_BANK_LSB]*IJ2_CFG_W+IJ2_CFG_RATE_LSB+:
       IJ2_CFG_RATE_W];

@@ -71,6 +71,10 @@ cor                 out   IJ2_NCOR       correctable-error pulses: source 3 for 
                                          disagreed (one cycle after the read or the upset)
 =================== ===== ============== ============================================================
 
+Every ready output is driven from a flop that the reset clears and that sets on the first clock
+edge after reset, never from the reset net. The unit therefore takes its first input on the
+second edge after reset ends.
+
 A bank is lossless when LAYER_RATE[0] is 0. Then every layer takes all passes, because a layer of
 rate 0 takes every pass that the layers before it left. Any other bank is lossy.
 
@@ -364,9 +368,10 @@ layers starting with rate 0) under tile-message backpressure and checks every re
 retirement. It covers failed record writes (rewritten with zero passes), records across a 4 KB
 page, a re-encoded block that retires again with other fields after its tile has gone (its record
 must stay as it was and the next tile must not count it) and a reset in the middle of a tile, and
-runs a second time from a random start state. The layer records past ``LAYERS`` must read zero. One copy of each record writer voter is
-flipped during a record write, and exactly two voter corrections and no memory correction must
-be counted.
+runs a second time from a random start state. After that reset the retirement ready must be low
+in the first cycle and high in the second. The layer records past ``LAYERS`` must read zero. One
+copy of each record writer voter is flipped during a record write, and exactly two voter
+corrections and no memory correction must be counted.
 
 ``dv/pcrd/tb_pcrd_rate.sv`` connects ij2_pcrd to ij2_t2. ``dv/pcrd/rate_case.py`` codes synthetic
 tiles with the reference model and the testbench retires their blocks, with the model's pass

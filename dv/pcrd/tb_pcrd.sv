@@ -11,7 +11,12 @@ module tb_pcrd;
   localparam logic [31:0] REC_OFF = 32'h0010_0000;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // The reset falls before the first clock edge, because a reset that is low from time 0 gives
+  // the asynchronous clears no edge and leaves the flops unknown until the first clock.
+  initial #(CLK_HALF / 4.0) rst_n = 1'b0;
+
   logic [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame = '0;
   logic [IJ2_GLB_W-1:0] cfg_glb = '0;
   logic disp_ret_valid = 1'b0;
@@ -448,9 +453,14 @@ module tb_pcrd;
     rst_n <= 1'b1;
     blocks.delete();
     tiles_expected.delete();
+    // The ready comes from a flop that sets on the first edge after reset, so it is low in the
+    // first cycle and high in the second.
     @(posedge clk);
     #0;
-    check(disp_ret_ready, "retirement not accepted after reset");
+    check(!disp_ret_ready, "retirement accepted in the first cycle after reset");
+    @(posedge clk);
+    #0;
+    check(disp_ret_ready, "retirement not accepted in the second cycle after reset");
     tiles_seen = tile + 1;
     tile++;
     run_tile(1'b0, 1, tile, 11, 12, 1'b0);

@@ -14,7 +14,12 @@ module tb_pcrd_rate;
   localparam int SLOTS = 8;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // The reset falls before the first clock edge, because a reset that is low from time 0 gives
+  // the asynchronous clears no edge and leaves the flops unknown until the first clock.
+  initial #(CLK_HALF / 4.0) rst_n = 1'b0;
+
   logic [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame = '0;
   logic [IJ2_GLB_W-1:0] cfg_glb = '0;
   logic disp_ret_valid = 1'b0;
