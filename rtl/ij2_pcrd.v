@@ -237,6 +237,7 @@ module ij2_pcrd (
   );
 
   wire port_queue_cor;
+  wire port_vote_err;
 
   ij2_pcrd_port u_port (
       .clk(clk),
@@ -271,7 +272,8 @@ module ij2_pcrd (
       .mem_w_strb(mem_w_strb),
       .mem_w_last(mem_w_last),
       .mem_b_valid(mem_b_valid),
-      .queue_cor(port_queue_cor)
+      .queue_cor(port_queue_cor),
+      .vote_err(port_vote_err)
   );
 
   // events in a fixed order, retirement side first
@@ -322,8 +324,8 @@ module ij2_pcrd (
       cor_q <= {IJ2_NCOR{1'b0}};
     end else begin
       cor_q <= ({{(IJ2_NCOR - 1) {1'b0}}, stack_cor | summary_cor | queue_cor} << IJ2_COR_T2) |
-          ({{(IJ2_NCOR - 1) {1'b0}}, ret_vote_err | hull_vote_err | alloc_vote_err} <<
-          IJ2_COR_VOTE);
+          ({{(IJ2_NCOR - 1) {1'b0}}, ret_vote_err | hull_vote_err | alloc_vote_err |
+          port_vote_err} << IJ2_COR_VOTE);
     end
   end
 

@@ -111,6 +111,8 @@ module ij2_pcrd_hull (
   reg [23:0] norm_q;
   reg [23:0] step_q;
   reg [23:0] weight_q;
+  reg [15:0] qstep_q;
+  reg wave_q;
   reg [4:0] plane_q;
   reg [1:0] third_q;
   reg [PASS_W-1:0] pass_q;
@@ -201,7 +203,7 @@ module ij2_pcrd_hull (
   assign job_sb_index = (job_q[JOB_RES+:3] == 3'd0) ? 4'd0 :
       {job_q[JOB_RES+:3], 1'b0} + {1'b0, job_q[JOB_RES+:3]} - 4'd3 + {2'd0, job_q[JOB_SB+:2]};
   assign job_qstep = cfg_job[IJ2_CFG_QSTEP_LSB+IJ2_CFG_QSTEP_W*job_sb_index+:16];
-  assign step_frac = 12'd2048 + {1'b0, job_qstep[10:0]};
+  assign step_frac = 12'd2048 + {1'b0, qstep_q[10:0]};
   assign step_square = step_frac * step_frac;
   assign step_range = 6'd12 + ((job_q[JOB_SB+:2] == IJ2_SB_LL) ? 6'd0 :
       ((job_q[JOB_SB+:2] == IJ2_SB_HH) ? 6'd2 : 6'd1));
@@ -386,18 +388,19 @@ module ij2_pcrd_hull (
         slot_addr_q <= cfg_glb[IJ2_GLB_SLOT_BASE_LSB+:32] +
             ({24'd0, job_q[JOB_SLOT+:8]} << cfg_glb[IJ2_GLB_SLOT_LOG2_LSB+:5]);
         norm_q <= norm_square(cfg_job[IJ2_CFG_WAVE_LSB], job_level, job_q[JOB_SB+:2]);
-        step_q <= {
-          8'd128 + {1'b0, step_range, 1'b0} - {2'd0, job_qstep[15:11], 1'b0} -
-              (step_square[23] ? 8'd14 : 8'd15),
-          step_square[23] ? step_square[23:8] : step_square[22:7]
-        };
+        qstep_q <= job_qstep;
+        wave_q <= cfg_job[IJ2_CFG_WAVE_LSB];
         plane_q <= job_q[JOB_MB+:5] - job_q[JOB_ZBP+:5] - 5'd1;
         third_q <= 2'd0;
         pass_q <= {PASS_W{1'b0}};
         acc_q <= 64'd0;
       end
       S_SETUP1: begin
-        weight_q <= cfg_job[IJ2_CFG_WAVE_LSB] ? fmul(norm_q, step_q) : norm_q;
+        step_q <= {
+          8'd128 + {1'b0, step_range, 1'b0} - {2'd0, qstep_q[15:11], 1'b0} -
+              (step_square[23] ? 8'd14 : 8'd15),
+          step_square[23] ? step_square[23:8] : step_square[22:7]
+        };
         top_q <= {V_W{1'b0}};
         second_q <= {V_W{1'b0}};
       end
@@ -460,6 +463,7 @@ module ij2_pcrd_hull (
       end
       S_O_HDR: begin
         out_index_q <= {{PASS_W{1'b0}}, 1'b1};
+        weight_q <= wave_q ? fmul(norm_q, step_q) : norm_q;
       end
       S_O_SEL: begin
         out_vertex_q <= (out_index_q + 1'b1 == depth_q) ? top_q :

@@ -45,8 +45,9 @@ module ij2_pcrd_port #(
     output wire mem_w_last,
     input wire mem_b_valid,
 
-    // queue errors
-    output wire queue_cor
+    // queue and voter errors
+    output wire queue_cor,
+    output wire vote_err
 );
 
   localparam TAG_DEPTH = 16;
@@ -76,7 +77,14 @@ module ij2_pcrd_port #(
   wire [$clog2(TAG_DEPTH):0] btag_count;
   wire ar_fire;
   wire aw_fire;
-  wire w_fire;
+  wire pick_w_valid;
+  wire pick_w_last;
+  wire [IJ2_DATA_W-1:0] pick_w_data;
+  wire w_stage_ready;
+  wire w_take;
+  reg w_valid_d;
+  reg w_last_d;
+  reg [IJ2_DATA_W-1:0] w_data_d;
 
   // Round-robin pick of the next read request. A request that waits for the memory keeps its
   // place, so the address never changes under a pending valid.
@@ -176,22 +184,52 @@ module ij2_pcrd_port #(
       .in_ready(wtag_in_ready),
       .in_data(wr_pick),
       .out_valid(wtag_out_valid),
-      .out_ready(w_fire & mem_w_last),
+      .out_ready(w_take & pick_w_last),
       .out_data(wtag_out),
       .count(wtag_count),
       .err_cor(fifo_cor[1])
   );
 
-  assign mem_w_valid = wtag_out_valid & ((wtag_out == 2'd2) ? wr_w_valid[2] :
+  // pick the beat of the burst at the head
+  assign pick_w_valid = wtag_out_valid & ((wtag_out == 2'd2) ? wr_w_valid[2] :
       ((wtag_out == 2'd1) ? wr_w_valid[1] : wr_w_valid[0]));
-  assign mem_w_data = (wtag_out == 2'd2) ? wr_w_data[2*IJ2_DATA_W+:IJ2_DATA_W] :
+  assign pick_w_data = (wtag_out == 2'd2) ? wr_w_data[2*IJ2_DATA_W+:IJ2_DATA_W] :
       ((wtag_out == 2'd1) ? wr_w_data[IJ2_DATA_W+:IJ2_DATA_W] : wr_w_data[0+:IJ2_DATA_W]);
-  assign mem_w_strb = {IJ2_STRB_W{1'b1}};
-  assign mem_w_last = (wtag_out == 2'd2) ? wr_w_last[2] :
+  assign pick_w_last = (wtag_out == 2'd2) ? wr_w_last[2] :
       ((wtag_out == 2'd1) ? wr_w_last[1] : wr_w_last[0]);
-  assign w_fire = mem_w_valid & mem_w_ready;
-  assign wr_w_ready = {NWR{mem_w_ready & wtag_out_valid}} &
+  assign w_stage_ready = ~mem_w_valid | mem_w_ready;
+  assign w_take = pick_w_valid & w_stage_ready;
+  assign wr_w_ready = {NWR{w_stage_ready & wtag_out_valid}} &
       ({{(NWR - 1) {1'b0}}, 1'b1} << wtag_out);
+
+  // load the W stage
+  always @(*) begin
+    w_valid_d = mem_w_valid;
+    w_last_d = mem_w_last;
+    w_data_d = mem_w_data;
+    if (w_stage_ready) begin
+      w_valid_d = pick_w_valid;
+    end
+    if (w_take) begin
+      w_last_d = pick_w_last;
+      w_data_d = pick_w_data;
+    end
+  end
+
+  // The W beat leaves from this stage, because the head decode of the hull write queue does not
+  // fit in the port budget. The data is voted with its flags, so an upset of a held beat is not
+  // written to memory.
+  ij2_vote_bit #(
+      .WIDTH(IJ2_DATA_W + 2)
+  ) u_w_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({w_valid_d, w_last_d, w_data_d}),
+      .q({mem_w_valid, mem_w_last, mem_w_data}),
+      .err(vote_err)
+  );
+
+  assign mem_w_strb = {IJ2_STRB_W{1'b1}};
 
   // write responses to the writer of the burst
   ij2_fifo_vote #(

@@ -34,7 +34,8 @@ ij2_pcrd_alloc_ev       event queue and the resolution and subband lookup of log
 ij2_pcrd_pass           passes over a tile's hull segments: candidate keys, fill, estimates
 ij2_pcrd_pass_sum       SECDED RAM of the block summaries
 ij2_pcrd_pass_rec       layer record queue and its single-beat writes
-ij2_pcrd_port           shares the unit's memory client between the three parts
+ij2_pcrd_port           shares the unit's memory client between the three parts, W beats
+                        from a voted register stage
 ======================= ===========================================================================
 
 The float helpers of the hull builder and the passes (``{e, m}`` values, products and the
@@ -74,6 +75,10 @@ cor                 out   IJ2_NCOR       correctable-error pulses: source 3 for 
 Every ready output is driven from a flop that the reset clears and that sets on the first clock
 edge after reset, never from the reset net. The unit therefore takes its first input on the
 second edge after reset ends.
+
+The W beats of the memory port leave from a register stage, one beat deep, which takes the next
+beat in the cycle that the memory takes the held one. Beats keep their order and one beat a
+cycle can pass.
 
 A bank is lossless when LAYER_RATE[0] is 0. Then every layer takes all passes, because a layer of
 rate 0 takes every pass that the layers before it left. Any other bank is lossy.
@@ -299,6 +304,8 @@ block counter, blocks pending, beats
 in flight, beats left (ij2_pcrd_pass)
 subband walk: busy, phase, index,      bitwise vote   none
 level, orientation (ij2_pcrd_locate)
+W stage of the memory port: valid,     bitwise vote   none
+last, data (ij2_pcrd_port)
 job, tile, rewrite, burst tag, record  voted FIFO     none
 and marker queues, with their pointers
 ====================================== ============== ============================================
