@@ -246,8 +246,9 @@ code name             meaning
                       zero passes
 0x1B STATE_VOTE       dispatcher fence table word without majority, word cleared
 0x1C PCRD_MERR        hull, allocation or record access failed, or a hull stack (detail 6),
-                      block summary word (detail 7) or pass-record queue word (detail 8)
-                      uncorrectable, block given zero passes
+                      block summary word (detail 7), pass-record queue word (detail 8) or
+                      hull write data queue word (detail 9) uncorrectable, block given zero
+                      passes
 0x1D BUDGET_LOW       budget below the empty tile-part, tile sent with empty packets
 0x20 T2_MERR          tier-2 record read failed, block given zero passes or tile closed
                       (detail in ``doc/units/t2.rst``)

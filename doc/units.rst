@@ -216,6 +216,8 @@ uncorrectable parked tile message          the second copy of the message is use
 uncorrectable zero-pass list entry, or     no reallocation: the tile is emitted again from its first
 more than four zero-pass blocks in a       allocation with those blocks empty, within every budget
 budgeted tile                              (REALLOC_SKIP)
+uncorrectable word of the rate-control     the block's hull header is written again as an empty hull,
+hull write data queue                      so the block gets zero passes (PCRD_MERR, detail 9)
 uncorrectable word of any other queue      the word is passed on as read without an event
 ========================================== =============================================================
 
@@ -230,7 +232,5 @@ their words are voted and not coded (``ij2_fifo_vote``). These are the row, W bu
 row message queues of the pixel input and the job, tile, rewrite, burst tag, record and marker
 queues of rate control. Flips in one copy of such a word are outvoted and counted.
 
-The last row of the table is a remaining weakness. It covers the hull write data queue of rate
-control and the event queues. A damaged hull beat of rate control can change the passes that the
-allocation picks, which the sizing run still measures against the budget, or the prefix CRC of a
-layer record, which then fails the codestream unit's CRC check and is handled as a CRC mismatch.
+The last row of the table is a remaining weakness. It covers the event queues, whose damaged
+entries are logged as read.

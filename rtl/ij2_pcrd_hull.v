@@ -98,6 +98,8 @@ module ij2_pcrd_hull (
   localparam [4:0] S_P_DIFFCHK = 5'd25;
   localparam [4:0] S_O_CHK = 5'd26;
   localparam [4:0] S_O_CHKEND = 5'd27;
+  localparam [4:0] S_FIX_WAIT = 5'd28;
+  localparam [4:0] S_FIX_HDR = 5'd29;
 
   wire [4:0] state_q;
   reg [4:0] state_d;
@@ -121,7 +123,13 @@ module ij2_pcrd_hull (
   wire rec_unc_q;
   reg rec_unc_d;
   wire rd_queue_unc;
+  wire wr_queue_cor;
+  wire wr_queue_unc;
   wire hull_lost;
+  wire beat_unc_q;
+  reg beat_unc_d;
+  wire beat_lost;
+  wire fix_start;
 
   // current pass and running sums
   reg [LEN_W-1:0] p_len_q;
@@ -311,7 +319,21 @@ module ij2_pcrd_hull (
       end
       S_DRAIN: begin
         if (wr_idle && rd_idle) begin
-          state_d = job_q[JOB_REALLOC] ? S_EOT : S_IDLE;
+          if (beat_lost) begin
+            state_d = S_FIX_WAIT;
+          end else begin
+            state_d = job_q[JOB_REALLOC] ? S_EOT : S_IDLE;
+          end
+        end
+      end
+      S_FIX_WAIT: begin
+        if (wr_responses_idle) begin
+          state_d = S_FIX_HDR;
+        end
+      end
+      S_FIX_HDR: begin
+        if (wq_in_ready) begin
+          state_d = S_O_DONE;
         end
       end
       default: state_d = S_IDLE;
@@ -320,12 +342,12 @@ module ij2_pcrd_hull (
 
   // vote the stack depth and flags
   ij2_vote_bit #(
-      .WIDTH((PASS_W + 1) + 3)
+      .WIDTH((PASS_W + 1) + 4)
   ) u_depth_vote (
       .clk(clk),
       .rst_n(rst_n),
-      .d({depth_d, rd_err_d, rec_unc_d, out_done_d}),
-      .q({depth_q, rd_err_q, rec_unc_q, out_done_q}),
+      .d({depth_d, rd_err_d, rec_unc_d, out_done_d, beat_unc_d}),
+      .q({depth_q, rd_err_q, rec_unc_q, out_done_q, beat_unc_q}),
       .err(depth_vote_err)
   );
 
@@ -335,11 +357,15 @@ module ij2_pcrd_hull (
     rd_err_d = rd_err_q;
     rec_unc_d = rec_unc_q;
     out_done_d = out_done_q;
+    beat_unc_d = beat_unc_q;
 
     // A record's queue word reports its error the cycle after the record is taken, while the
     // block is still being built, so the block loses its hull as for a read error.
     if (rd_queue_unc) begin
       rec_unc_d = 1'b1;
+    end
+    if (wr_queue_unc) begin
+      beat_unc_d = 1'b1;
     end
     case (state_q)
       S_SETUP1: begin
@@ -347,6 +373,7 @@ module ij2_pcrd_hull (
         rd_err_d = 1'b0;
         rec_unc_d = 1'b0;
         out_done_d = 1'b0;
+        beat_unc_d = 1'b0;
       end
       S_P_WAIT: begin
         if (rq_out_valid && rq_out_data[84]) begin
@@ -367,13 +394,18 @@ module ij2_pcrd_hull (
           out_done_d = 1'b0;
         end
       end
+      S_FIX_WAIT: begin
+        if (wr_responses_idle) begin
+          beat_unc_d = 1'b0;
+        end
+      end
       default: begin
       end
     endcase
   end
 
   assign job_ready = ((state_q == S_EOT) && wr_responses_idle && tq_in_ready) ||
-      ((state_q == S_DRAIN) && wr_idle && rd_idle && !job_q[JOB_REALLOC]);
+      ((state_q == S_DRAIN) && wr_idle && rd_idle && !job_q[JOB_REALLOC] && !beat_lost);
 
   // datapath of the sequencer
   always @(posedge clk) begin
@@ -538,6 +570,8 @@ module ij2_pcrd_hull (
         wq_in_data[32+:LEN_W] = job_q[JOB_LEN+:LEN_W];
         wq_in_data[95:64] = job_q[JOB_CRC+:32];
       end
+    end else if (state_q == S_FIX_HDR) begin
+      wq_in_valid = 1'b1;
     end else if (state_q == S_O_PUSH) begin
       wq_in_valid = 1'b1;
       wq_in_data[LEN_W-1:0] = out_vertex_q[V_L+:LEN_W];
@@ -556,6 +590,12 @@ module ij2_pcrd_hull (
   wire rd_queue_cor;
 
   assign hull_lost = rd_err_q | stack_unc_q | rec_unc_q;
+
+  // A hull beat that left its queue damaged is already in memory, and the header can promise
+  // segments that no longer hold. Once every burst of the block is answered, the header is
+  // written again as an empty hull, so the block gets zero passes as for a lost pass record.
+  assign beat_lost = beat_unc_q | wr_queue_unc;
+  assign fix_start = (state_q == S_FIX_WAIT) && wr_responses_idle;
 
   ij2_pcrd_hull_rd u_rd (
       .clk(clk),
@@ -590,13 +630,10 @@ module ij2_pcrd_hull (
     job_q[JOB_BAND+:2]
   };
 
-  wire wr_queue_cor;
-  wire wr_queue_unc;
-
   ij2_pcrd_hull_wr u_wr (
       .clk(clk),
       .rst_n(rst_n),
-      .start(state_q == S_SETUP1),
+      .start(state_q == S_SETUP1 || fix_start),
       .start_addr(slot_addr_q + hull_off_q),
       .block_tag(burst_tag_in),
       .flush(out_done_q || state_q == S_DRAIN),
@@ -646,6 +683,7 @@ module ij2_pcrd_hull (
       .rd_err_q(rd_err_q),
       .stack_unc_q(stack_unc_q),
       .rec_unc_q(rec_unc_q),
+      .beat_lost(fix_start),
       .wr_fail_valid(wr_fail_valid),
       .burst_tag(burst_tag),
       .tq_in_valid(tq_in_valid),

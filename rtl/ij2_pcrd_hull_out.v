@@ -12,6 +12,7 @@ module ij2_pcrd_hull_out (
     input wire rd_err_q,
     input wire stack_unc_q,
     input wire rec_unc_q,
+    input wire beat_lost,
 
     // failed hull write bursts
     input wire wr_fail_valid,
@@ -73,7 +74,7 @@ module ij2_pcrd_hull_out (
       .err_cor(fifo_cor[0])
   );
 
-  // lost pass records and failed hull writes
+  // lost pass records, damaged hull beats and failed hull writes
   always @(*) begin
     ev_in_valid = 1'b0;
     ev_in_data = {IJ2_EV_W{1'b0}};
@@ -94,6 +95,9 @@ module ij2_pcrd_hull_out (
     end else if (hdr_ready && rec_unc_q) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_DETAIL_LSB+:4] = 4'd8;
+    end else if (beat_lost) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_DETAIL_LSB+:4] = 4'd9;
     end else if (wr_fail_valid) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_DETAIL_LSB+:2] = 2'd3;

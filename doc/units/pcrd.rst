@@ -169,7 +169,8 @@ offset       contents
 ============ ===========================================================================
 
 A block with zero passes, or whose pass records could not be read, has a header with zero
-segments and zero totals.
+segments and zero totals. A block with a damaged beat in the hull write queue gets the same
+header, written again after its other bursts (see Errors).
 
 Allocation
 ----------
@@ -231,15 +232,13 @@ not only fewer sizing runs.
 case (``make`` target)               tile     budgeted  sizing   allocation   band-tile
                                               layers    runs     cycles       period
 ==================================== ======== ========= ======== ============ ==============
-eight_layers (``test-pcrd``)         256      8         2        102,442      147,456
-eight_layers_2048                    2,048    8         1        1,076,417    9,437,184
+eight_layers (``test-pcrd``)         256      8         2        102,431      147,456
+eight_layers_2048                    2,048    8         1        1,076,371    9,437,184
 (``test-pcrd-rate-long``)
-three_layers (``test-pcrd``)         256      3         1        29,252       147,456
+three_layers (``test-pcrd``)         256      3         1        29,264       147,456
 ==================================== ======== ========= ======== ============ ==============
 
 The testbench memory answers reads after 120 cycles and writes after 40, with no other client.
-The ``eight_layers_2048`` figure was measured before the subband lookup of logged blocks was
-added, which waits up to about 30 cycles a tile before the first pass.
 The read-back of the hull stack costs one cycle per stored vertex, which adds up to 290 cycles
 to the allocation time of the 256 x 256 cases.
 
@@ -261,9 +260,19 @@ block summary word uncorrectable  detail 7, with its block; the summary reads as
                                   block gets zero passes; only the first in a tile is logged
 pass-record queue word            detail 8, with its block; the block gets an empty hull (zero
 uncorrectable                     passes), as for a record read error
+hull write data queue word        detail 9, with its block; the header is written again as an
+uncorrectable                     empty hull (zero passes)
 floor record read error           not logged; that floor is taken as 0 for the pass
 budget below the empty tile-part  BUDGET_LOW, detail the failing layer
 ================================= ========================================================
+
+A hull beat reports its error after it has left the queue, so the beat is already on its way to
+memory, and the header written ahead of it can promise a damaged segment. The hull builder sets
+a flag for the block, waits until every burst of the block is answered, and writes the header
+again with zero segments and zero totals before it takes the next job. The allocator reads only
+the header of such a block, so the block is allocated as one without passes, as the reference
+model allocates a block listed in ``Config.zero_blocks``. Should the second header write fail,
+detail 3 is logged and the damaged header stays in memory.
 
 Events of details 4 and 7 name the block's resolution and subband. The allocator looks them up
 from the block number in a table of the first block of every subband, which it builds from the
@@ -293,9 +302,9 @@ block summary, 2,048 x 66 bits         SECDED         summary read as zero, PCRD
 record writer state, bursts            bitwise vote   none
 outstanding (ij2_pcrd_ret)
 hull builder state, stack depth, read  bitwise vote   none
-error and done flags, pass reads left
-and in flight, write burst control
-(ij2_pcrd_hull)
+error, beat loss and done flags, pass
+reads left and in flight, write burst
+control (ij2_pcrd_hull)
 allocator state, layer, sizing count,  bitwise vote   none
 size mode, refill, fallback and
 BUDGET_LOW flags (ij2_pcrd_alloc)
@@ -318,10 +327,10 @@ every retirement and job. The following stores are not protected:
   (``ij2_fifo_vote``), so flips in one copy of a word are outvoted at the next edge and counted in
   ``COR_COUNT[3]``, and no word of these queues is ever passed on damaged by flips in one copy.
   The pass-record, hull write data and event queues are SECDED FIFOs (``ij2_fifo``) and count
-  their corrections in the same counter. The pass-record queue has an action for an uncorrectable
-  word (detail 8 above). Its error arrives the cycle after the record is taken, while the block's
-  hull is still being built, so the block's read-error flag can still be set. An uncorrectable
-  hull beat is written as read, and an event queue word is logged as read.
+  their corrections in the same counter. The pass-record and hull write data queues have an
+  action for an uncorrectable word (details 8 and 9 above). The error of a pass record arrives
+  the cycle after the record is taken, while the block's hull is still being built, so the
+  block's read-error flag can still be set. An event queue word is logged as read.
 * The block counter of the summary load and the segment index of the stream (``count_k_q``,
   ``seg_index_q`` in ij2_pcrd_pass). Both are cleared at the start of every pass, but a flip of
   the block counter during the summary load writes the later summaries to the wrong blocks.
@@ -333,13 +342,19 @@ every retirement and job. The following stores are not protected:
   changes which passes are chosen, and the sizing run still measures every layer against its
   budget.
 
-Synthesis of the unit alone at the slow corner (``make synth-unit-pcrd``) gives 221,735 cells,
-34,312 flops and 35,273 um2 besides the RAM macros, and meets 450 MHz with 10 ps to spare by the
-layout estimate. The latest path runs from ``mem_b_valid`` to ``cs_zero_ready``. The voted queues
-hold 22,713 voted copy bits and cost 109,300 cells, 14,395 flops and 13,041 um2 against the
-112,467 cells, 19,917 flops and 22,232 um2 (+17 ps) of the unit with SECDED queues. The job,
-burst tag, rewrite and record queues hold most of it, because each of their words is a whole job
-word or record beat of 123 to 128 bits.
+Synthesis of the unit alone at the slow corner (``make synth-unit-pcrd``) gives 249,254 cells,
+34,724 flops and 37,199 um2 besides the RAM macros, and meets 450 MHz with 11 ps to spare by the
+layout estimate. The latest path runs from a candidate key of the search (``cand_q``) into the
+product register of its slope compare. The voters hold 23,106 copy bits, 390 of them in the W
+stage of the memory port. On the RTL before that stage, the voted queues cost 109,300 cells,
+14,395 flops and 13,041 um2 against the 112,467 cells, 19,917 flops and 22,232 um2 (+17 ps) of
+the unit with SECDED queues. The job, burst tag, rewrite and record queues hold most of it,
+because each of their words is a whole job word or record beat of 123 to 128 bits.
+
+The layout of the unit alone (``make pnr-unit-pcrd``) routes every net with no DRC violation and
+meets the clock at both corners, with 81.5 ps of setup slack and 47.1 ps of hold slack at WC and
+588.4 ps and 10.7 ps at BC. It holds 267,333 cells (39,929 um2) and five macros on a die of
+95,736 um2, and both the synthesized and the routed netlist are proved equal to the RTL.
 
 Limits
 ------
@@ -400,7 +415,11 @@ PCRD_MERR detail 3 with that block. In ``lost_header`` the hull header of block 
 subband LH) cannot be read. Exactly one PCRD_MERR of detail 4 must be logged, naming that block
 with its resolution and subband, and the block must get zero passes. In ``lost_record`` the first
 write of block 5's layer 0 record during allocation fails once. Exactly one PCRD_MERR of detail 5
-must be logged, and the records and budgets are checked as usual. In ``realloc`` the block of
+must be logged, and the records and budgets are checked as usual. In ``lost_beat`` two bits of
+the first segment beat of block 5 are flipped as the beat enters the hull write queue, after the
+header that promises it. Exactly one PCRD_MERR of detail 9 must be logged, naming that block
+with its tile, band, resolution and subband, and the records of the tile must equal the model's
+allocation with block 5 in ``Config.zero_blocks``. In ``realloc`` the block of
 tile 0 with the longest codeword is rewritten with zero passes on ``cs_zero`` once the tile is out,
 and the tile is allocated again on ``cs_realloc``. The records of the second allocation must equal
 the model's allocation with that block left out, and the block's allocation word must show zero
@@ -428,32 +447,33 @@ records equal the model's.
 case             settings                              bytes used / budget per layer                sizing   allocation
                                                                                                     runs     cycles
 ================ ===================================== ============================================ ======== ==========
-three_layers     256 x 256, 5 levels, 64/256/640       2029/2048, 8123/8192, 20397/20480             1        29,252
-tight_markers    300 x 200, RPCL, SOP, EPH, 16/96      395/400, 2375/2400; 65/68, 410/412            2; 3     28,986;
-                                                                                                             41,036
-last_unlimited   256 x 128, 128 then 0                 2029/2048, all passes                        1        15,290
-near_full        256 x 256, SOP, 1100/1300             35195/35200, 41581/41600                     2        33,732
-one_level        256 x 256, 1 level, SOP, EPH,         946/960, 1902/1920, 2858/2880                1        21,163
+three_layers     256 x 256, 5 levels, 64/256/640       2029/2048, 8123/8192, 20397/20480             1        29,264
+tight_markers    300 x 200, RPCL, SOP, EPH, 16/96      395/400, 2375/2400; 65/68, 410/412            2; 3     29,029;
+                                                                                                             41,072
+last_unlimited   256 x 128, 128 then 0                 2029/2048, all passes                        1        15,258
+near_full        256 x 256, SOP, 1100/1300             35195/35200, 41581/41600                     2        33,734
+one_level        256 x 256, 1 level, SOP, EPH,         946/960, 1902/1920, 2858/2880                1        21,164
                  30/60/90
-two_tiles_flat   512 x 256, RPCL, EPH, 200/201         6298/6400, 6307/6432; 6372/6400, 6381/6432   2; 1     24,976;
-                                                                                                             23,538
-slow_growth      256 x 256, SOP, EPH, 8/9/10/11        181/256, 235/288, 289/320, 343/352 (of        3        66,969
+two_tiles_flat   512 x 256, RPCL, EPH, 200/201         6298/6400, 6307/6432; 6372/6400, 6381/6432   2; 1     24,970;
+                                                                                                             23,504
+slow_growth      256 x 256, SOP, EPH, 8/9/10/11        181/256, 235/288, 289/320, 343/352 (of        3        66,933
                                                        190, 244, 298 and 352 reachable)
-starved          256 x 256, SOP, EPH, 1/40             BUDGET_LOW, layer 0 empty, 1273/1280         2        22,349
-events_held      1024 x 512, SOP, EPH, 1/40, event     BUDGET_LOW for tiles 0 to 5, layer 0 empty,  1 or 2   14,646 to
-                 output held                           1261/1280 to 1275/1280                                17,063
-lost_passes      256 x 256, 4 levels, 200 then 0       6395/6400, all passes; blocks 0, 1, 3 and    1        15,788
+starved          256 x 256, SOP, EPH, 1/40             BUDGET_LOW, layer 0 empty, 1273/1280         2        22,345
+events_held      1024 x 512, SOP, EPH, 1/40, event     BUDGET_LOW for tiles 0 to 5, layer 0 empty,  1 or 2   14,704 to
+                 output held                           1261/1280 to 1275/1280                                17,042
+lost_passes      256 x 256, 4 levels, 200 then 0       6395/6400, all passes; blocks 0, 1, 3 and    1        15,784
                                                        11 empty
-lost_hull        256 x 256, 4 levels, 200 then 0       6374/6400, all passes; block 5 empty         1        17,018
-lost_header      256 x 256, 4 levels, 200 then 0       6372/6400, all passes; block 5 empty         1        17,529
-lost_record      256 x 256, 4 levels, 200 then 0       6393/6400, all passes                        4        38,040
-eight_layers     256 x 256, 5 levels, 20/40/80/120/    630/640, 1266/1280, 2537/2560, 3806/3840,    2        102,442
+lost_hull        256 x 256, 4 levels, 200 then 0       6374/6400, all passes; block 5 empty         1        17,005
+lost_header      256 x 256, 4 levels, 200 then 0       6372/6400, all passes; block 5 empty         1        17,539
+lost_record      256 x 256, 4 levels, 200 then 0       6393/6400, all passes                        4        38,102
+eight_layers     256 x 256, 5 levels, 20/40/80/120/    630/640, 1266/1280, 2537/2560, 3806/3840,    2        102,431
                  180/260/340/410                       5718/5760, 8253/8320, 10719/10880,
                                                        12923/13120
-realloc          256 x 256, SOP, 64/256/640            2027/2048, 8129/8192, 20387/20480 after the    1        21,030
+realloc          256 x 256, SOP, 64/256/640            2027/2048, 8129/8192, 20387/20480 after the    1        21,049
                                                        second allocation; block 23 empty
-key_steps        128 x 128, 1 level,                   191/208, 248/256, 338/472, 419/584, 562/624   8        54,025
+key_steps        128 x 128, 1 level,                   191/208, 248/256, 338/472, 419/584, 562/624   8        54,076
                  26/32/59/73/78
+lost_beat        256 x 256, 4 levels, 200 then 0       6374/6400, all passes; block 5 empty         1        17,009
 ================ ===================================== ============================================ ======== ==========
 
 Every case gives the model's records block for block, so the distortion is the model's

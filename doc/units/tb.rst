@@ -464,6 +464,8 @@ replay          ``u_cs.u_writer.u_replay_ram``     3      REPLAY_UNC and REBUILD
                                                           it is replayed from the RAM
 pcrd_records    ``u_pcrd.u_hull.u_rd.              3      PCRD_MERR detail 8, block at zero passes, layer
                 u_pass_fifo.store_q``                     budget 0xFFFF
+pcrd_hull_beats ``u_pcrd.u_hull.u_wr.              3      PCRD_MERR detail 9, block at zero passes, layer
+                u_hull_fifo.store_q``                     budget 0xFFFF
 =============== ================================== ====== ==================================================
 
 Four queues of tier-2 and the codestream unit only fill after a fault, so their plans start one.
@@ -729,10 +731,18 @@ protect_queue_pix_<queue>   23,673  pass        each of the four queues, COR_COU
 protect_queue_pcrd_<queue>  23,649  pass        each of the eight queues, COR_COUNT[3] = 1,
                             to                  output equal to the model's
                             39,140
+protect_ram_pcrd_hull_beats 39,351  pass        COR_COUNT[3] = 6, output equal to the model's
+protect_unc_pcrd_hull_beats 38,711  pass        the flipped word is the header of block 13:
+                                                PCRD_MERR detail 9 for block 13 of tile 0 (res
+                                                5, HL), output equal to the model's with block
+                                                13 at zero passes
 =========================== ======= =========== ==============================================
 
 The sixteen plans of the voted queues, the slot words and the W slices were each run once in the
 simulator with seed 1 on the current RTL.
+
+The two plans of rate control's hull write data queue were run once in the simulator with seed 1
+on the RTL of their last change, and not in Verilator.
 
 The long set was run once more in the simulator with seed 1 after the protection plans were added
 (``run_top.py --set long --simulators sim``, the plans in two groups). Every plan passed except the

@@ -33,6 +33,7 @@ CASES = {
     'lost_hull': (256, 256, 4, (200, 0), 0, False, False),
     'lost_header': (256, 256, 4, (200, 0), 0, False, False),
     'lost_record': (256, 256, 4, (200, 0), 0, False, False),
+    'lost_beat': (256, 256, 4, (200, 0), 0, False, False),
     'eight_layers': (256, 256, 5, (20, 40, 80, 120, 180, 260, 340, 410), 0, False, False),
     'realloc': (256, 256, 5, (64, 256, 640), 0, True, False),
     # Three retries leave layer 3 over its budget, so the key of layer 2 is stepped (the fallback).
@@ -55,6 +56,9 @@ LOST_HULL = {'lost_hull': (5,)}
 LOST_HEADER = {'lost_header': (5,)}
 # blocks of tile 0 whose first layer 0 record write of the allocation fails
 LOST_RECORD = {'lost_record': (5,)}
+# Blocks of tile 0 whose first hull segment beat is damaged in the write queue. The unit writes
+# their headers again as empty hulls, so the model allocates the tile with those blocks left out.
+LOST_BEAT = {'lost_beat': (5,)}
 LOST_TILES = {'lost_passes': (0,), 'lost_hull': (0,), 'lost_header': (0,), 'lost_record': (0,)}
 
 # Cases whose tile 0 is allocated again after its longest block got zero passes. The model
@@ -133,7 +137,9 @@ def prepare(name, out):
         if name in REALLOC:
             text.write('realloc %d\n' % realloc_block(result.tiles[0]))
         records = LOST_RECORD.get(name, ())
-        events = low + len(lost) + hull_bursts + lost_upsets + len(headers) + len(records)
+        beats = LOST_BEAT.get(name, ())
+        events = (low + len(lost) + hull_bursts + lost_upsets + len(headers) + len(records) +
+                  len(beats))
         if name in HOLD_EVENTS:
             text.write('hold_events\n')
             events = min(events, EVENTS_KEPT)
@@ -150,6 +156,9 @@ def prepare(name, out):
                 for k in headers:
                     block = tile.blocks[k]
                     text.write('hdrerr %d %d %d\n' % (k, block.res, block.orient))
+                for k in beats:
+                    block = tile.blocks[k]
+                    text.write('beaterr %d %d %d\n' % (k, block.res, block.orient))
                 if upsets:
                     stack, summary = upsets
                     text.write('upset %d %d %d %d %d\n' % (UPSETS[name], stack.k, stack.res,
@@ -195,7 +204,7 @@ def reduction(tile, counts_of, layer):
 def model_allocation(name):
     """The reference model's own allocation of the case at the same budgets."""
     width, height, levels, rates, progression, sop, eph = CASES[name]
-    zero = set()
+    zero = {(0, k) for k in LOST_BEAT.get(name, ())}
     if name in REALLOC:
         _, result = coded(name)
         zero = {(0, realloc_block(result.tiles[0]))}
@@ -243,7 +252,8 @@ def check(name, out):
             failed += 1
             print('rate_case: FAIL %s' % text)
 
-    lost = LOST.get(name, ()) + LOST_HULL.get(name, ()) + LOST_HEADER.get(name, ())
+    lost = (LOST.get(name, ()) + LOST_HULL.get(name, ()) + LOST_HEADER.get(name, ()) +
+            LOST_BEAT.get(name, ()))
     if UPSETS.get(name) == 2:
         lost += tuple(b.k for b in upset_blocks(name, result.tiles[0]))
     if name in REALLOC:

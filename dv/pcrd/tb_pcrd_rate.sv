@@ -65,6 +65,10 @@ module tb_pcrd_rate;
   int header_res = 0;
   int header_orient = 0;
   int header_events = 0;
+  int beat_lost = -1;
+  int beat_res = 0;
+  int beat_orient = 0;
+  int beat_events = 0;
 
   // upsets and what they must cause
   int upset_bits = 0;
@@ -320,6 +324,17 @@ module tb_pcrd_rate;
                 ev_data[unit], header_lost, header_res, header_orient));
         end
         if (ev_data[unit][IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_PCRD_MERR &&
+            ev_data[unit][IJ2_EV_DETAIL_LSB+:4] == 4'd9) begin
+          beat_events++;
+          check(unit == 0 && int'(ev_data[unit][IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W]) == beat_lost &&
+                ev_data[unit][IJ2_EV_RES_LSB+:3] == 3'(beat_res) &&
+                ev_data[unit][IJ2_EV_SB_LSB+:2] == 2'(beat_orient) &&
+                ev_data[unit][IJ2_EV_TILE_LSB+:12] == 12'd0 &&
+                ev_data[unit][IJ2_EV_BAND_LSB+:2] == 2'd0, $sformatf(
+                "hull beat event %h, expected block %0d res %0d sb %0d of tile 0", ev_data[unit],
+                beat_lost, beat_res, beat_orient));
+        end
+        if (ev_data[unit][IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_PCRD_MERR &&
             ev_data[unit][IJ2_EV_DETAIL_LSB+:3] == 3'd5) begin
           record_events++;
           check(unit == 0 && ev_data[unit][IJ2_EV_TILE_LSB+:12] == 12'd0, $sformatf(
@@ -404,6 +419,24 @@ module tb_pcrd_rate;
     repeat (20) @(negedge clk);
     u_pcrd.u_alloc.u_run.u_pass.u_issue_vote.copy_a_q[14] ^= 1'b1;
     $display("tb_pcrd_rate: one copy of every voter flipped, cycle %0d", cycle);
+  endtask
+
+  // Flip two bits of the first segment beat of block k as it enters the hull write queue, after
+  // its header, which promises that segment, has gone in ahead of it.
+  task automatic upset_beat(int k);
+    automatic int slot;
+    @(negedge clk);
+    while (!(u_pcrd.u_hull.state_q == u_pcrd.u_hull.S_O_PUSH &&
+             u_pcrd.u_hull.job_q[u_pcrd.u_hull.JOB_K+:11] == 11'(k) &&
+             u_pcrd.u_hull.out_index_q == 8'd1 && u_pcrd.u_hull.wq_in_ready)) begin
+      @(negedge clk);
+    end
+    slot = int'(u_pcrd.u_hull.u_wr.u_hull_fifo.wr_ptr_q);
+    @(negedge clk);
+    u_pcrd.u_hull.u_wr.u_hull_fifo.store_q[slot][0] ^= 1'b1;
+    u_pcrd.u_hull.u_wr.u_hull_fifo.store_q[slot][1] ^= 1'b1;
+    $display("tb_pcrd_rate: two bits of the first hull segment beat of block %0d flipped, cycle %0d",
+             k, cycle);
   endtask
 
   // Fail the first write of the layer 0 record of block k once the first layer is committed.
@@ -536,6 +569,10 @@ module tb_pcrd_rate;
         header_res = res;
         header_orient = orient;
         $display("tb_pcrd_rate: hull header of block %0d cannot be read", k);
+      end else if ($sscanf(line, "beaterr %d %d %d", beat_lost, beat_res, beat_orient) == 3) begin
+        fork
+          upset_beat(beat_lost);
+        join_none
       end else if ($sscanf(line, "rerr %d %d", k, npass) == 2) begin
         pass_base = SLOT_BASE + (32'(index % SLOTS) << SLOT_LOG2) + REC_OFF + (32'(k) << 11) + 16;
         g_mem[0].u_mem.add_read_error(pass_base, pass_base + 32'(16 * npass) - 1);
@@ -659,6 +696,8 @@ module tb_pcrd_rate;
     end
     check(header_events == (header_lost >= 0 ? 1 : 0), $sformatf(
           "%0d hull header losses logged, block %0d", header_events, header_lost));
+    check(beat_events == (beat_lost >= 0 ? 1 : 0), $sformatf(
+          "%0d damaged hull beats logged, block %0d", beat_events, beat_lost));
     $display("tb_pcrd_rate: %s done in %0d cycles", name, cycle);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_pcrd_rate failed");

@@ -24,7 +24,7 @@ LINT_FILELISTS += rtl/ij2_pcrd.f
 RATE_BUILD := $(BUILD)/pcrd_rate
 RATE_CASES := three_layers tight_markers last_unlimited near_full one_level two_tiles_flat \
 	slow_growth starved events_held lost_passes lost_hull lost_header lost_record eight_layers realloc \
-	key_steps
+	key_steps lost_beat
 RATE_SOURCES := $(CURDIR)/dv/common/ij2_client_mem.sv $(CURDIR)/dv/pcrd/ij2_pcrd_chk.sv \
 	$(CURDIR)/dv/t2/ij2_t2_chk.sv $(CURDIR)/dv/pcrd/tb_pcrd_rate.sv
 

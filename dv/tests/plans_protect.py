@@ -91,6 +91,9 @@ STORES = [
     Store('mem_w_slice', 'u_mem.u_wr.u_w_slice.main_code_q', COR_VOTE, 0, 'same', double=False),
     # The first word read is a codeword beat, which then counts as a read error of its block
     Store('cs_read_queue', 'u_cs.u_back.u_reader.u_read_fifo', COR_BACK, CW_RERR, 'same'),
+    # The first hull beat of the frame is a block's header, written again as an empty hull
+    Store('pcrd_hull_beats', 'u_pcrd.u_hull.u_wr.u_hull_fifo.store_q', COR_BACK, PCRD_MERR, 'zero',
+          frame='budget', detail=9),
 ]
 
 
