@@ -60,7 +60,9 @@ The memory master harness plays a legal AXI slave. It answers a read or write bu
 ID of a burst it holds and sends a write response only after the last W beat of some burst. The
 clients are free and need not keep the client rules, so the proofs also hold for a faulty client.
 An out-of-range part select (the write order queue and the harness's per-ID counts) is given a
-free value instead of ``x``, which only adds behaviors.
+free value instead of ``x``, which only adds behaviors. The requests task follows each client's
+slice from its port to the arbiter's grant and each grant to the AXI port, and the other tasks
+start from the grants, which the harness reads inside the unit.
 
 The memory master and dispatcher proofs read the units through their file lists
 (``rtl/ij2_mem.f`` and ``rtl/ij2_disp.f``), so a new submodule needs no change under ``formal/``.
@@ -131,12 +133,15 @@ rob depth4           ij2_disp_rob  every entry retires exactly once and in order
 mem credits          ij2_mem       granted bursts never exceed ``MAX_OUTSTANDING``, bursts open     pdr
                                    on the AXI port never exceed those granted, the unit's count
                                    equals the granted count, one grant per direction and only to
-                                   a requester, no ready in reset
+                                   a client slice that holds a request, no ready in reset or in
+                                   the first cycle after it
 mem routing          ij2_mem       every read beat and write response reaches exactly the client    pdr
                                    whose ID it carries, one cycle later, with its data, last flag
                                    and error flag
-mem requests         ij2_mem       AR and AW carry the granted requests in grant order, with the    pdr
-                                   client index as ID, nothing lost or duplicated
+mem requests         ij2_mem       every client slice passes the requests taken at its port to the  pdr
+                                   arbiter in order, and AR and AW carry the granted requests in
+                                   grant order, with the client index as ID, nothing lost or
+                                   duplicated
 mem beats            ij2_mem       W beats are taken only from the client of the oldest granted     pdr
                                    burst, leave in that order with their data and strobes, and
                                    ``wlast`` falls on beat ``len``
@@ -247,7 +252,9 @@ disp reach (extra)          all 5 covers reached            185 s
 The memory master's request slices were later voted and the reorder buffer given a key RAM, and
 the mem, rob depth4 and disp proofs were run again on that RTL, on a machine shared with other
 jobs. Every task passed: the four mem tasks in 417 s together, rob depth4 in 179 s and the four
-disp tasks in 224 s. The rob harness gained the lemmas that every written word of the key RAM
+disp tasks in 224 s. After the memory master gained its client request slices and voted routing,
+the four mem tasks were run again and passed (routing 3 s, credits 8 s, beats 41 s, requests
+58 s). The other proofs were not run again on that RTL. The rob harness gained the lemmas that every written word of the key RAM
 holds the coded key fields of its two entries and that no held word is marked as lost. The
 extra tasks were not run again.
 

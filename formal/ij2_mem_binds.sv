@@ -3,4 +3,8 @@
 bind ij2_mem ij2_mem_sva #(
     .NCLIENT        (NCLIENT),
     .MAX_OUTSTANDING(MAX_OUTSTANDING)
-) u_fv_mem (.*);
+) u_fv_mem (
+    .*,
+    .ar_grant(u_rd.rd_grant),
+    .aw_grant(u_wr.wr_grant)
+);

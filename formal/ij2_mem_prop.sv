@@ -30,13 +30,16 @@ module ij2_mem_prop #(
     input wire                   m_axi_rvalid,
     input wire                   pick_ar,
     input wire                   pick_aw,
-    input wire                   pick_w
+    input wire                   pick_w,
+    input wire [    NCLIENT-1:0] pick_ar_client,
+    input wire [    NCLIENT-1:0] pick_aw_client
 );
 
   localparam CNT_W = $clog2(MAX_OUTSTANDING + 1) + 1;
   localparam CLIENT_W = $clog2(NCLIENT);
   localparam ORDER_W = $clog2(MAX_OUTSTANDING);
   localparam REQ_W = 4 + 4 + 32;
+  localparam CLIENT_REQ_W = 4 + 32;
   localparam BEAT_W = 1 + 16 + 128;
 
   // Tie all but two data and two strobe bits of each client low in the beats task. The routing and
@@ -145,6 +148,9 @@ module ij2_mem_prop #(
   );
 
   reg                    started_q = 1'b0;
+  reg                    live_q;
+  wire [    NCLIENT-1:0] ar_grant;
+  wire [    NCLIENT-1:0] aw_grant;
   reg  [      CNT_W-1:0] granted_q;
   reg  [      CNT_W-1:0] rd_open_q      [0:NCLIENT-1];
   reg  [      CNT_W-1:0] wr_open_q      [0:NCLIENT-1];
@@ -185,8 +191,12 @@ module ij2_mem_prop #(
   wire [            1:0] w_held;
   integer                client;
 
-  assign ar_fire = |cl_ar_ready;
-  assign aw_fire = |cl_aw_ready;
+  // Grants are taken behind the client request slices. The requests task proves those slices
+  // on their own, so the other tasks may start from the grants.
+  assign ar_grant = u_dut.u_rd.rd_grant;
+  assign aw_grant = u_dut.u_wr.wr_grant;
+  assign ar_fire = |ar_grant;
+  assign aw_fire = |aw_grant;
   assign r_fire  = m_axi_rvalid & m_axi_rready;
   assign b_fire  = m_axi_bvalid & m_axi_bready;
   assign r_done  = r_fire & m_axi_rlast;
@@ -195,6 +205,15 @@ module ij2_mem_prop #(
 
   // start in reset
   always @(posedge clk) started_q <= 1'b1;
+
+  // ports open from the first edge after reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
 
   always @(*) begin
     if (!started_q) begin
@@ -209,13 +228,13 @@ module ij2_mem_prop #(
     ar_granted = {REQ_W{1'b0}};
     aw_granted = {REQ_W{1'b0}};
     for (client = 0; client < NCLIENT; client = client + 1) begin
-      if (cl_ar_ready[client]) begin
+      if (ar_grant[client]) begin
         ar_client  = client[CLIENT_W-1:0];
-        ar_granted = {client[3:0], cl_ar_len[client*4+:4], cl_ar_addr[client*32+:32]};
+        ar_granted = {client[3:0], u_dut.u_rd.rd_req_data[client*CLIENT_REQ_W+:CLIENT_REQ_W]};
       end
-      if (cl_aw_ready[client]) begin
+      if (aw_grant[client]) begin
         aw_client  = client[CLIENT_W-1:0];
-        aw_granted = {client[3:0], cl_aw_len[client*4+:4], cl_aw_addr[client*32+:32]};
+        aw_granted = {client[3:0], u_dut.u_wr.wr_req_data[client*CLIENT_REQ_W+:CLIENT_REQ_W]};
       end
     end
   end
@@ -286,18 +305,18 @@ module ij2_mem_prop #(
     end
   end
 
-  // one grant per direction, only to a requester, nothing in reset
+  // one grant per direction, only to a held request, nothing in reset or the cycle after
   always @(*) begin
-    if (!rst_n) begin
+    if (!rst_n || !live_q) begin
       assert (cl_ar_ready == {NCLIENT{1'b0}});
       assert (cl_aw_ready == {NCLIENT{1'b0}});
       assert (cl_w_ready == {NCLIENT{1'b0}});
       assert (!m_axi_rready && !m_axi_bready);
     end else begin
-      assert ((cl_ar_ready & (cl_ar_ready - 1'b1)) == {NCLIENT{1'b0}});
-      assert ((cl_aw_ready & (cl_aw_ready - 1'b1)) == {NCLIENT{1'b0}});
-      assert ((cl_ar_ready & ~cl_ar_valid) == {NCLIENT{1'b0}});
-      assert ((cl_aw_ready & ~cl_aw_valid) == {NCLIENT{1'b0}});
+      assert ((ar_grant & (ar_grant - 1'b1)) == {NCLIENT{1'b0}});
+      assert ((aw_grant & (aw_grant - 1'b1)) == {NCLIENT{1'b0}});
+      assert ((ar_grant & ~u_dut.u_rd.rd_req_valid) == {NCLIENT{1'b0}});
+      assert ((aw_grant & ~u_dut.u_wr.wr_req_valid) == {NCLIENT{1'b0}});
       assert (m_axi_rready && m_axi_bready);
     end
   end
@@ -310,8 +329,8 @@ module ij2_mem_prop #(
       r_seen_q <= 1'b0;
       b_seen_q <= 1'b0;
     end else begin
-      r_seen_q <= m_axi_rvalid;
-      b_seen_q <= m_axi_bvalid;
+      r_seen_q <= r_fire;
+      b_seen_q <= b_fire;
     end
   end
 
@@ -343,6 +362,45 @@ module ij2_mem_prop #(
 `endif
 
 `ifdef CHECK_REQUESTS
+  // every client's slice passes its requests to the arbiter in order
+  genvar slice;
+  generate
+    for (slice = 0; slice < NCLIENT; slice = slice + 1) begin : g_slice
+      wire [1:0] ar_slice_held;
+      wire [1:0] aw_slice_held;
+
+      ij2_fv_queue #(
+          .WIDTH(CLIENT_REQ_W),
+          .DEPTH(2)
+      ) u_ar_client (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_fire  (cl_ar_valid[slice] & cl_ar_ready[slice]),
+          .in_data  ({cl_ar_len[slice*4+:4], cl_ar_addr[slice*32+:32]}),
+          .out_valid(u_dut.u_rd.rd_req_valid[slice]),
+          .out_fire (ar_grant[slice]),
+          .out_data (u_dut.u_rd.rd_req_data[slice*CLIENT_REQ_W+:CLIENT_REQ_W]),
+          .pick     (pick_ar_client[slice]),
+          .held_q   (ar_slice_held)
+      );
+
+      ij2_fv_queue #(
+          .WIDTH(CLIENT_REQ_W),
+          .DEPTH(2)
+      ) u_aw_client (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_fire  (cl_aw_valid[slice] & cl_aw_ready[slice]),
+          .in_data  ({cl_aw_len[slice*4+:4], cl_aw_addr[slice*32+:32]}),
+          .out_valid(u_dut.u_wr.wr_req_valid[slice]),
+          .out_fire (aw_grant[slice]),
+          .out_data (u_dut.u_wr.wr_req_data[slice*CLIENT_REQ_W+:CLIENT_REQ_W]),
+          .pick     (pick_aw_client[slice]),
+          .held_q   (aw_slice_held)
+      );
+    end
+  endgenerate
+
   // AR and AW carry the granted requests in grant order
   ij2_fv_queue #(
       .WIDTH(REQ_W),

@@ -37,7 +37,9 @@ module ij2_mem_sva #(
     input logic                   m_axi_arready,
     input logic                   m_axi_rlast,
     input logic                   m_axi_rvalid,
-    input logic                   m_axi_rready
+    input logic                   m_axi_rready,
+    input logic [    NCLIENT-1:0] ar_grant,
+    input logic [    NCLIENT-1:0] aw_grant
 );
 
   typedef struct packed {
@@ -52,6 +54,8 @@ module ij2_mem_sva #(
     logic [127:0] data;
   } beat_t;
 
+  request_t client_ar[NCLIENT][$];
+  request_t client_aw[NCLIENT][$];
   request_t ar_queue[$];
   request_t aw_queue[$];
   beat_t    w_queue[$];
@@ -74,6 +78,10 @@ module ij2_mem_sva #(
   always @(posedge clk or negedge rst_n) begin
     int client;
     if (!rst_n) begin
+      foreach (client_ar[index]) begin
+        client_ar[index].delete();
+        client_aw[index].delete();
+      end
       ar_queue.delete();
       aw_queue.delete();
       w_queue.delete();
@@ -87,8 +95,17 @@ module ij2_mem_sva #(
       if (m_axi_awvalid && m_axi_awready && aw_queue.size() > 0) void'(aw_queue.pop_front());
       if (m_axi_wvalid && m_axi_wready && w_queue.size() > 0) void'(w_queue.pop_front());
 
-      client = index_of(cl_ar_ready & cl_ar_valid);
-      if (client >= 0) ar_queue.push_back({4'(client), cl_ar_len[client*4+:4], cl_ar_addr[client*32+:32]});
+      // requests wait in their client's slice until granted
+      client = index_of(ar_grant);
+      if (client >= 0 && client_ar[client].size() > 0) ar_queue.push_back(client_ar[client].pop_front());
+      for (int index = 0; index < NCLIENT; index++) begin
+        if (cl_ar_ready[index] && cl_ar_valid[index]) begin
+          client_ar[index].push_back({4'(index), cl_ar_len[index*4+:4], cl_ar_addr[index*32+:32]});
+        end
+        if (cl_aw_ready[index] && cl_aw_valid[index]) begin
+          client_aw[index].push_back({4'(index), cl_aw_len[index*4+:4], cl_aw_addr[index*32+:32]});
+        end
+      end
 
       client = index_of(cl_w_ready & cl_w_valid);
       if (client >= 0 && order_len.size() > 0) begin
@@ -102,14 +119,14 @@ module ij2_mem_sva #(
         end
       end
 
-      client = index_of(cl_aw_ready & cl_aw_valid);
-      if (client >= 0) begin
-        aw_queue.push_back({4'(client), cl_aw_len[client*4+:4], cl_aw_addr[client*32+:32]});
+      client = index_of(aw_grant);
+      if (client >= 0 && client_aw[client].size() > 0) begin
         order_client.push_back(client);
-        order_len.push_back(int'(cl_aw_len[client*4+:4]));
+        order_len.push_back(int'(client_aw[client][0].len));
+        aw_queue.push_back(client_aw[client].pop_front());
       end
 
-      granted += int'(|(cl_ar_ready & cl_ar_valid)) + int'(|(cl_aw_ready & cl_aw_valid))
+      granted += int'(|ar_grant) + int'(|aw_grant)
           - int'(m_axi_rvalid && m_axi_rready && m_axi_rlast) - int'(m_axi_bvalid && m_axi_bready);
       axi_open += int'(m_axi_arvalid && m_axi_arready) + int'(m_axi_awvalid && m_axi_awready)
           - int'(m_axi_rvalid && m_axi_rready && m_axi_rlast) - int'(m_axi_bvalid && m_axi_bready);

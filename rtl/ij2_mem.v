@@ -176,6 +176,7 @@ module ij2_mem #(
       .m_axi_rlast  (m_axi_rlast),
       .m_axi_ruser  (m_axi_ruser[0]),
       .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
       .vote_err     (rd_vote_err)
   );
 
@@ -215,6 +216,7 @@ module ij2_mem #(
       .m_axi_bid    (m_axi_bid),
       .m_axi_bresp  (m_axi_bresp),
       .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
       .vote_err     (wr_vote_err)
   );
 
@@ -227,11 +229,5 @@ module ij2_mem #(
   assign m_axi_awburst = AXI_BURST_INCR;
   assign m_axi_awcache = AXI_CACHE;
   assign m_axi_awprot  = AXI_PROT;
-
-  // Responses are always taken, because every client reserved room before
-  // asking. Ready follows the reset line so it is low in reset and high
-  // from the first cycle after.
-  assign m_axi_rready  = rst_n;
-  assign m_axi_bready  = rst_n;
 
 endmodule

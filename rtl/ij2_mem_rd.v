@@ -31,26 +31,59 @@ module ij2_mem_rd #(
     input  wire                      m_axi_rlast,
     input  wire                      m_axi_ruser,
     input  wire                      m_axi_rvalid,
+    output wire                      m_axi_rready,
     output wire                      vote_err
 );
 
-  localparam REQ_W = ID_W + LEN_W + ADDR_W;
+  localparam REQ_W = LEN_W + ADDR_W;
+  localparam SLICE_W = ID_W + REQ_W;
   localparam [1:0] AXI_RESP_SLVERR = 2'b10;
   localparam [1:0] AXI_RESP_DECERR = 2'b11;
 
-  wire    [NCLIENT-1:0] rd_grant;
-  wire                  rd_slice_ready;
-  reg     [   ID_W-1:0] rd_sel_id;
-  reg     [ ADDR_W-1:0] rd_sel_addr;
-  reg     [  LEN_W-1:0] rd_sel_len;
-  wire    [  REQ_W-1:0] rd_slice_out;
+  wire    [      NCLIENT-1:0] rd_req_valid;
+  wire    [NCLIENT*REQ_W-1:0] rd_req_data;
+  wire    [      NCLIENT-1:0] rd_req_err;
+  wire    [      NCLIENT-1:0] rd_grant;
+  wire                        rd_slice_ready;
+  wire                        rd_slice_err;
+  reg     [         ID_W-1:0] rd_sel_id;
+  reg     [       ADDR_W-1:0] rd_sel_addr;
+  reg     [        LEN_W-1:0] rd_sel_len;
+  wire    [      SLICE_W-1:0] rd_slice_out;
 
-  reg     [NCLIENT-1:0] rd_r_valid_q;
-  reg     [ DATA_W-1:0] rd_r_data_q;
-  reg                   rd_r_last_q;
-  reg                   rd_r_err_q;
+  wire                        rd_live_q;
+  wire                        rd_fire;
+  reg     [      NCLIENT-1:0] rd_route_d;
+  wire                        rd_last_d;
+  wire                        rd_err_d;
+  wire    [      NCLIENT-1:0] rd_r_valid_q;
+  wire                        rd_r_last_q;
+  wire                        rd_r_err_q;
+  wire                        rd_route_err;
+  reg     [       DATA_W-1:0] rd_r_data_q;
 
-  integer               client;
+  integer                     client;
+  genvar                      index;
+
+  // Register every client's request ahead of the arbiter, so that arbitration starts from
+  // flops. The slices are voted because a flipped address or length would misdirect a burst.
+  generate
+    for (index = 0; index < NCLIENT; index = index + 1) begin : g_request
+      ij2_mem_slice #(
+          .WIDTH(REQ_W)
+      ) u_request (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (cl_ar_valid[index]),
+          .in_ready (cl_ar_ready[index]),
+          .in_data  ({cl_ar_len[index*LEN_W+:LEN_W], cl_ar_addr[index*ADDR_W+:ADDR_W]}),
+          .out_valid(rd_req_valid[index]),
+          .out_ready(rd_grant[index]),
+          .out_data (rd_req_data[index*REQ_W+:REQ_W]),
+          .err      (rd_req_err[index])
+      );
+    end
+  endgenerate
 
   // pick a reader
   ij2_mem_arb #(
@@ -58,12 +91,11 @@ module ij2_mem_rd #(
   ) u_arb (
       .clk   (clk),
       .rst_n (rst_n),
-      .req   (cl_ar_valid),
+      .req   (rd_req_valid),
       .enable(rd_slice_ready & rd_credit_ok),
       .grant (rd_grant)
   );
 
-  assign cl_ar_ready = rd_grant;
   assign rd_issue = |rd_grant;
 
   // select the granted request
@@ -74,15 +106,15 @@ module ij2_mem_rd #(
     for (client = 0; client < NCLIENT; client = client + 1) begin
       if (rd_grant[client]) begin
         rd_sel_id   = rd_sel_id | client[ID_W-1:0];
-        rd_sel_addr = rd_sel_addr | cl_ar_addr[client*ADDR_W+:ADDR_W];
-        rd_sel_len  = rd_sel_len | cl_ar_len[client*LEN_W+:LEN_W];
+        rd_sel_addr = rd_sel_addr | rd_req_data[client*REQ_W+:ADDR_W];
+        rd_sel_len  = rd_sel_len | rd_req_data[client*REQ_W+ADDR_W+:LEN_W];
       end
     end
   end
 
   // register the AR channel
   ij2_mem_slice #(
-      .WIDTH(REQ_W)
+      .WIDTH(SLICE_W)
   ) u_ar_slice (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -92,39 +124,58 @@ module ij2_mem_rd #(
       .out_valid(m_axi_arvalid),
       .out_ready(m_axi_arready),
       .out_data (rd_slice_out),
-      .err      (vote_err)
+      .err      (rd_slice_err)
   );
 
-  assign m_axi_arid   = rd_slice_out[REQ_W-1-:ID_W];
+  assign m_axi_arid   = rd_slice_out[SLICE_W-1-:ID_W];
   assign m_axi_arlen  = {{(8 - LEN_W) {1'b0}}, rd_slice_out[ADDR_W+:LEN_W]};
   assign m_axi_araddr = rd_slice_out[ADDR_W-1:0];
 
+  // Take read beats from the first edge after reset. Every client reserved room for its
+  // beats before it asked, so a beat is never refused after that.
+  ij2_live u_live (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .live (rd_live_q)
+  );
+
+  assign m_axi_rready = rd_live_q;
+  assign rd_fire = m_axi_rvalid & rd_live_q;
+
   // route read beats by ID
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_r_valid_q <= {NCLIENT{1'b0}};
-      rd_r_last_q  <= 1'b0;
-      rd_r_err_q   <= 1'b0;
-    end else begin
-      for (client = 0; client < NCLIENT; client = client + 1) begin
-        rd_r_valid_q[client] <= m_axi_rvalid && (m_axi_rid == client[ID_W-1:0]);
-      end
-      rd_r_last_q <= m_axi_rvalid & m_axi_rlast;
-      rd_r_err_q  <= m_axi_rvalid & ((m_axi_rresp == AXI_RESP_SLVERR) |
-            (m_axi_rresp == AXI_RESP_DECERR) | m_axi_ruser);
+  always @(*) begin
+    for (client = 0; client < NCLIENT; client = client + 1) begin
+      rd_route_d[client] = rd_fire && (m_axi_rid == client[ID_W-1:0]);
     end
   end
 
+  assign rd_last_d = rd_fire & m_axi_rlast;
+  assign rd_err_d  = rd_fire & ((m_axi_rresp == AXI_RESP_SLVERR) |
+      (m_axi_rresp == AXI_RESP_DECERR) | m_axi_ruser);
+
+  // Vote the routing flags, because one flipped bit hands a beat to the wrong client. The data
+  // stays single, since every client checks what it reads.
+  ij2_vote_bit #(
+      .WIDTH(NCLIENT + 2)
+  ) u_route (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    ({rd_route_d, rd_last_d, rd_err_d}),
+      .q    ({rd_r_valid_q, rd_r_last_q, rd_r_err_q}),
+      .err  (rd_route_err)
+  );
+
   always @(posedge clk) begin
-    if (m_axi_rvalid) begin
+    if (rd_fire) begin
       rd_r_data_q <= m_axi_rdata;
     end
   end
 
-  assign rd_done = m_axi_rvalid & m_axi_rlast;
+  assign rd_done = rd_fire & m_axi_rlast;
   assign cl_r_valid = rd_r_valid_q;
   assign mem_r_data = rd_r_data_q;
   assign mem_r_last = rd_r_last_q;
   assign mem_r_err = rd_r_err_q;
+  assign vote_err = rd_slice_err | rd_route_err | (|rd_req_err);
 
 endmodule

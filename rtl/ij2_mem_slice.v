@@ -25,8 +25,16 @@ module ij2_mem_slice #(
 
   wire             in_fire;
   wire             out_fire;
+  wire             live_q;
 
-  assign in_ready = rst_n & ~skid_valid_q;
+  // hold the ready low until the first edge after reset
+  ij2_live u_live (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .live (live_q)
+  );
+
+  assign in_ready = live_q & ~skid_valid_q;
   assign in_fire  = in_valid & in_ready;
   assign out_fire = main_valid_q & out_ready;
 

@@ -36,23 +36,28 @@ module ij2_mem_wr #(
     input  wire [            ID_W-1:0] m_axi_bid,
     input  wire [                 1:0] m_axi_bresp,
     input  wire                        m_axi_bvalid,
+    output wire                        m_axi_bready,
     output wire                        vote_err
 );
 
   localparam STRB_W = DATA_W / 8;
-  localparam REQ_W = ID_W + LEN_W + ADDR_W;
+  localparam REQ_W = LEN_W + ADDR_W;
+  localparam SLICE_W = ID_W + REQ_W;
   localparam ORDER_W = ID_W + LEN_W;
   localparam BEAT_W = 1 + STRB_W + DATA_W;
   localparam [1:0] AXI_RESP_SLVERR = 2'b10;
   localparam [1:0] AXI_RESP_DECERR = 2'b11;
 
+  wire    [          NCLIENT-1:0] wr_req_valid;
+  wire    [    NCLIENT*REQ_W-1:0] wr_req_data;
+  wire    [          NCLIENT-1:0] wr_req_err;
   wire    [          NCLIENT-1:0] wr_grant;
   wire                            wr_slice_ready;
   wire                            wr_order_ready;
   reg     [             ID_W-1:0] wr_sel_id;
   reg     [           ADDR_W-1:0] wr_sel_addr;
   reg     [            LEN_W-1:0] wr_sel_len;
-  wire    [            REQ_W-1:0] wr_slice_out;
+  wire    [          SLICE_W-1:0] wr_slice_out;
 
   wire                            wr_order_valid;
   wire    [          ORDER_W-1:0] wr_order_head;
@@ -68,8 +73,13 @@ module ij2_mem_wr #(
   wire    [           BEAT_W-1:0] wr_w_slice_out;
   reg     [          NCLIENT-1:0] wr_w_ready;
 
-  reg     [          NCLIENT-1:0] wr_b_valid_q;
-  reg                             wr_b_err_q;
+  wire                            wr_live_q;
+  wire                            wr_fire;
+  reg     [          NCLIENT-1:0] wr_route_d;
+  wire                            wr_err_d;
+  wire    [          NCLIENT-1:0] wr_b_valid_q;
+  wire                            wr_b_err_q;
+  wire                            wr_route_err;
 
   localparam PTR_W = $clog2(ORDER_DEPTH);
   localparam CTL_W = ORDER_DEPTH * ORDER_W + 3 * PTR_W + 1 + LEN_W;
@@ -88,6 +98,26 @@ module ij2_mem_wr #(
   wire                            w_slice_cor;
 
   integer                         client;
+  genvar                          index;
+
+  // register every client's request ahead of the arbiter
+  generate
+    for (index = 0; index < NCLIENT; index = index + 1) begin : g_request
+      ij2_mem_slice #(
+          .WIDTH(REQ_W)
+      ) u_request (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (cl_aw_valid[index]),
+          .in_ready (cl_aw_ready[index]),
+          .in_data  ({cl_aw_len[index*LEN_W+:LEN_W], cl_aw_addr[index*ADDR_W+:ADDR_W]}),
+          .out_valid(wr_req_valid[index]),
+          .out_ready(wr_grant[index]),
+          .out_data (wr_req_data[index*REQ_W+:REQ_W]),
+          .err      (wr_req_err[index])
+      );
+    end
+  endgenerate
 
   // pick a writer
   ij2_mem_arb #(
@@ -95,12 +125,11 @@ module ij2_mem_wr #(
   ) u_arb (
       .clk   (clk),
       .rst_n (rst_n),
-      .req   (cl_aw_valid),
+      .req   (wr_req_valid),
       .enable(wr_slice_ready & wr_order_ready & wr_credit_ok),
       .grant (wr_grant)
   );
 
-  assign cl_aw_ready = wr_grant;
   assign wr_issue = |wr_grant;
 
   // select the granted request
@@ -111,8 +140,8 @@ module ij2_mem_wr #(
     for (client = 0; client < NCLIENT; client = client + 1) begin
       if (wr_grant[client]) begin
         wr_sel_id   = wr_sel_id | client[ID_W-1:0];
-        wr_sel_addr = wr_sel_addr | cl_aw_addr[client*ADDR_W+:ADDR_W];
-        wr_sel_len  = wr_sel_len | cl_aw_len[client*LEN_W+:LEN_W];
+        wr_sel_addr = wr_sel_addr | wr_req_data[client*REQ_W+:ADDR_W];
+        wr_sel_len  = wr_sel_len | wr_req_data[client*REQ_W+ADDR_W+:LEN_W];
       end
     end
   end
@@ -121,7 +150,7 @@ module ij2_mem_wr #(
   wire aw_slice_err;
 
   ij2_mem_slice #(
-      .WIDTH(REQ_W)
+      .WIDTH(SLICE_W)
   ) u_aw_slice (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -134,12 +163,19 @@ module ij2_mem_wr #(
       .err      (aw_slice_err)
   );
 
-  assign m_axi_awid   = wr_slice_out[REQ_W-1-:ID_W];
+  assign m_axi_awid   = wr_slice_out[SLICE_W-1-:ID_W];
   assign m_axi_awlen  = {{(8 - LEN_W) {1'b0}}, wr_slice_out[ADDR_W+:LEN_W]};
   assign m_axi_awaddr = wr_slice_out[ADDR_W-1:0];
 
+  // hold the order queue and the responses off until the first edge after reset
+  ij2_live u_live (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .live (wr_live_q)
+  );
+
   // keep the AW order for the W channel
-  assign wr_order_ready = rst_n & (order_count_q != ORDER_DEPTH[PTR_W:0]);
+  assign wr_order_ready = wr_live_q & (order_count_q != ORDER_DEPTH[PTR_W:0]);
   assign wr_order_valid = (order_count_q != {(PTR_W + 1) {1'b0}});
 
   // Select entries with a loop and not an indexed part-select, which would read undefined bits
@@ -224,7 +260,7 @@ module ij2_mem_wr #(
       .err(order_vote_err)
   );
 
-  assign vote_err = order_vote_err | aw_slice_err | w_slice_cor;
+  assign vote_err = order_vote_err | aw_slice_err | w_slice_cor | wr_route_err | (|wr_req_err);
 
   // Register the W channel. The slice corrects a flipped data, strobe or last bit, and a word
   // with two flips goes out as read.
@@ -248,20 +284,29 @@ module ij2_mem_wr #(
   assign m_axi_wdata = wr_w_slice_out[DATA_W-1:0];
 
   // route write responses by ID
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_b_valid_q <= {NCLIENT{1'b0}};
-      wr_b_err_q   <= 1'b0;
-    end else begin
-      for (client = 0; client < NCLIENT; client = client + 1) begin
-        wr_b_valid_q[client] <= m_axi_bvalid && (m_axi_bid == client[ID_W-1:0]);
-      end
-      wr_b_err_q <= m_axi_bvalid & ((m_axi_bresp == AXI_RESP_SLVERR) |
-          (m_axi_bresp == AXI_RESP_DECERR));
+  assign m_axi_bready = wr_live_q;
+  assign wr_fire = m_axi_bvalid & wr_live_q;
+
+  always @(*) begin
+    for (client = 0; client < NCLIENT; client = client + 1) begin
+      wr_route_d[client] = wr_fire && (m_axi_bid == client[ID_W-1:0]);
     end
   end
 
-  assign wr_done = m_axi_bvalid;
+  assign wr_err_d = wr_fire & ((m_axi_bresp == AXI_RESP_SLVERR) | (m_axi_bresp == AXI_RESP_DECERR));
+
+  // vote the response routing
+  ij2_vote_bit #(
+      .WIDTH(NCLIENT + 1)
+  ) u_route (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    ({wr_route_d, wr_err_d}),
+      .q    ({wr_b_valid_q, wr_b_err_q}),
+      .err  (wr_route_err)
+  );
+
+  assign wr_done = wr_fire;
   assign cl_b_valid = wr_b_valid_q;
   assign mem_b_err = wr_b_err_q;
 

@@ -11,21 +11,24 @@ in each direction.
 Operation
 ---------
 
-A client raises ``cl_ar_valid`` with an address and a length. When the read arbiter grants it,
-``cl_ar_ready`` is high in that same cycle, and the request enters a register slice that drives
-the AR channel from the next cycle on. Read beats are registered once and then presented to every
-client on the shared ``mem_r_data``, ``mem_r_last`` and ``mem_r_err``, with ``cl_r_valid`` high
-only for the client whose ID the beat carries. A read beat reaches its client one cycle after it
-arrives on the AXI port, and ``m_axi_rready`` is always high outside reset. Clients must therefore
-have room for every beat of a burst before they ask for it.
+A client raises ``cl_ar_valid`` with an address and a length, and the request is taken into the
+client's own request slice when ``cl_ar_ready`` is high. The read arbiter chooses among the
+requests held in these slices, and the granted request enters a register slice that drives the
+AR channel from the next cycle on. A request taken in one cycle is therefore granted in the next
+cycle at the earliest and appears on the AR channel in the cycle after that. Read beats are
+registered once and then presented to every client on the shared ``mem_r_data``, ``mem_r_last``
+and ``mem_r_err``, with ``cl_r_valid`` high only for the client whose ID the beat carries. A read
+beat reaches its client one cycle after it arrives on the AXI port, and ``m_axi_rready`` is always
+high outside reset. Clients must therefore have room for every beat of a burst before they ask for
+it.
 
-Writes are granted in the same way. At the grant, the client index and burst length are also
-queued for the W channel, which takes the beats of the oldest granted burst from its client in
-order and passes them through a second register slice. The first beat of a burst can be taken the
-cycle after its grant, and a new burst can follow the last beat of the previous one without a gap.
-``cl_w_ready`` goes only to the client at the head of that queue. ``m_axi_wlast`` is placed by the
-burst length taken with AW, not by ``cl_w_last``, so that a faulty client cannot break an AXI
-burst. A write response reaches its client one cycle after it arrives, with ``m_axi_bready``
+Writes are taken and granted in the same way. At the grant, the client index and burst length are
+also queued for the W channel, which takes the beats of the oldest granted burst from its client
+in order and passes them through a second register slice. The first beat of a burst can be taken
+the cycle after its grant, and a new burst can follow the last beat of the previous one without a
+gap. ``cl_w_ready`` goes only to the client at the head of that queue. ``m_axi_wlast`` is placed
+by the burst length taken with AW, not by ``cl_w_last``, so that a faulty client cannot break an
+AXI burst. A write response reaches its client one cycle after it arrives, with ``m_axi_bready``
 always high outside reset.
 
 Ports
@@ -41,7 +44,7 @@ port            dir   width          meaning
 clk             in    1              clock
 rst_n           in    1              asynchronous reset, active low, released synchronously
 cl_ar_valid     in    NCLIENT        read request
-cl_ar_ready     out   NCLIENT        read request granted
+cl_ar_ready     out   NCLIENT        read request taken
 cl_ar_addr      in    NCLIENT x 32   byte address, 16-byte aligned
 cl_ar_len       in    NCLIENT x 4    beats minus one
 cl_r_valid      out   NCLIENT        read beat for this client
@@ -49,7 +52,7 @@ mem_r_data      out   128            read beat, shared by every client
 mem_r_last      out   1              last beat of the burst
 mem_r_err       out   1              beat lost (SLVERR, DECERR or poison)
 cl_aw_valid     in    NCLIENT        write request
-cl_aw_ready     out   NCLIENT        write request granted
+cl_aw_ready     out   NCLIENT        write request taken
 cl_aw_addr      in    NCLIENT x 32   byte address, 16-byte aligned
 cl_aw_len       in    NCLIENT x 4    beats minus one
 cl_w_valid      in    NCLIENT        write beat
@@ -70,12 +73,19 @@ vote_err        out   1              one pulse for every corrected voted copy
 Every AXI request is an INCR burst of 1 to 16 beats of 16 bytes (``size`` 4), with
 ``cache = 0b0011``, ``prot = 0`` and the client index as ID. The address and length are the
 client's own, so the 16-byte alignment and the 4 KB rule are the client's to keep. Every AXI
-output except the two ready signals comes from a flop, from the majority gate of three voted
-flops for the AW and AR channels and the W valid, or from the SECDED decoder of the W slice for
-the W data, strobes and last flag.
+output comes from a flop, from the majority gate of three voted flops for the AW and AR channels
+and the W valid, or from the SECDED decoder of the W slice for the W data, strobes and last flag.
 
 Arbitration
 -----------
+
+Every client has a request slice for reads and one for writes (``g_request[i].u_request`` in
+``ij2_mem_rd`` and ``ij2_mem_wr``), each an ``ij2_mem_slice`` of two entries that holds the
+address and length. ``cl_ar_ready`` and ``cl_aw_ready`` are high while the client's slice has a
+free entry, so they come from flops and depend on no input. The arbiters see only the slices'
+valid flags and words, so arbitration and the selection of the granted request start from flops.
+A slice can take a new request in every cycle in which it passes one on, so one client can still
+issue a burst in every cycle.
 
 Each arbiter grants at most one client per cycle. It starts its search just above the client it
 granted last and wraps around, so when two clients request in the same cycle, the one that comes
@@ -84,15 +94,15 @@ that keeps its request up is granted before any other client is granted twice, t
 ``NCLIENT - 1`` grants of others. Reads and writes are arbitrated independently, and one client can
 be granted a read and a write in the same cycle.
 
-A grant needs room in the request slice and a free credit, and a write grant also needs room in
-the W order queue. These conditions come from flops, so ``cl_ar_ready`` and ``cl_aw_ready``
-depend combinationally only on the clients' valid signals and never on an AXI ready input.
+A grant needs a request in the client's slice, room in the AR or AW slice and a free credit, and
+a write grant also needs room in the W order queue. All of these come from flops.
 
 Outstanding bursts
 ------------------
 
 At most ``MAX_OUTSTANDING`` (16) bursts are outstanding in total, reads and writes together. A
 burst takes a credit at its grant and returns it with its last read beat or its write response.
+A request that waits in its client's slice holds no credit.
 While two or more credits are free, both arbiters can grant. When exactly one is left, it belongs
 to one direction, and it passes to the other direction each time it is used, so neither direction
 can be starved of it. Because credits are taken before a request reaches the AXI port, the AXI
@@ -117,26 +127,34 @@ carries. The data of an errored read beat is whatever the memory returned.
 Reset
 -----
 
-While ``rst_n`` is low every client ready is low and ``m_axi_rready`` and ``m_axi_bready`` are low,
-so no port accepts a transfer. In the first cycle after reset every port can accept one. The
-request and response state is dropped by reset, which is safe because the memory shares the reset.
+While ``rst_n`` is low, and in the first cycle after it rises, every client ready is low and
+``m_axi_rready`` and ``m_axi_bready`` are low, so no port accepts a transfer. From the second
+cycle after reset every port can accept one. The readies are held low by flops of the unit's own
+(``ij2_live``) that reset clears and the first clock edge sets, so that the reset net is not used
+as data. The request and response state is dropped by reset, which is safe because the memory
+shares the reset.
 
 Protection
 ----------
 
 The credit count, the last-credit direction, the write order queue (entries, pointers and count),
-the beat count of the W channel and the AW and AR request slices are held as three copies with a
-bitwise vote (``ij2_vote_bit``). Every one of them is written each cycle from its own voted
-value, so a flipped copy is outvoted and rewritten in the next cycle, and no vote lacks a
-majority. A correction
-pulses ``vote_err``, which the top level passes to the dispatcher, where it is counted in
-``COR_COUNT[5]``. A flip in the write order queue once sent the beats of one client's burst under
-another client's ID, which left a codestream that does not decode, and so did a flip of an ID bit
-held in the AW slice.
+the beat count of the W channel, the client request slices, the AW and AR request slices and the
+routing registers of read beats and write responses are held as three copies with a bitwise vote
+(``ij2_vote_bit``). Every one of them is written each cycle from its own voted value or from the
+AXI inputs, so a flipped copy is outvoted and rewritten in the next cycle, and no vote lacks a
+majority. A correction pulses ``vote_err``, which the top level passes to the dispatcher, where it
+is counted in ``COR_COUNT[5]``. A flip in the write order queue once sent the beats of one
+client's burst under another client's ID, which left a codestream that does not decode, and so did
+a flip of an ID bit held in the AW slice.
 
 The request slices (``ij2_mem_slice``) vote both words of the slice with their valid flags, so a
 flipped address, length or ID bit is outvoted in the next cycle, before the burst can be taken with
 it. The AXI address, length, ID and valid outputs come from the majority of three flops.
+
+The routing registers are the flags that name the client of a returning read beat
+(``cl_r_valid``), with the last and error flags of the beat, and the flags that name the client of
+a write response (``cl_b_valid``), with its error flag. Without the vote, one flip there would
+hand a burst to the wrong client, or to none.
 
 ========================== ================ ====================================================
 store                      protection       on error
@@ -145,23 +163,40 @@ credit count, last-credit  bitwise vote     corrected, ``vote_err``
 direction
 write order queue          bitwise vote     corrected, ``vote_err``
 W beat count               bitwise vote     corrected, ``vote_err``
-arbiter priority masks     none             a flip changes only which client is granted next
+client request slices      bitwise vote     corrected, ``vote_err``
 AW and AR request slices   bitwise vote     corrected, ``vote_err``
 W beat slice (data,        SECDED           corrected on the way out, ``vote_err``. A word with
 strobes and last flag)                      two flips is written as read
 W beat slice valid flags   bitwise vote     corrected, ``vote_err``
-read and response routing  none             datapath registers, one cycle each. A read beat
-                                            reaches a client that checks it (SECDED records,
-                                            codeword CRC) or a staging buffer whose rows are
-                                            coded again from it
+read beat routing (client, bitwise vote     corrected, ``vote_err``
+last and error flags)
+write response routing     bitwise vote     corrected, ``vote_err``
+(client and error flag)
 ========================== ================ ====================================================
 
 The W slice makes its check bits from the selected client's beat as it enters the slice and
 corrects the beat on its way to the port, so a flip of the data, strobes or last flag while the
 beat waits is repaired. A beat stays in the slice for one cycle, or longer only under W
-backpressure, so two flips in one beat are outside the upset model. The routing registers of the
-read data and write responses stay unprotected, because each holds a value for one cycle and
-coding them would add a decoder on every client's read path.
+backpressure, so two flips in one beat are outside the upset model.
+
+The following state stays unprotected.
+
+=========================== ==============================================================
+state                       why it is left single
+=========================== ==============================================================
+arbiter priority masks      a flip changes only which client is granted next, and the
+                            round-robin search is back in order after one grant
+read data register          a datapath register that holds a beat for one cycle. Every
+(``rd_r_data_q``)           client checks what it reads (SECDED records, codeword CRC), or
+                            codes the staging rows again from it, and voting it would put
+                            a majority gate on 128 bits of every client's read path
+ready-after-reset flops     a flip can only clear the flop, which holds one ready low for
+(``ij2_live``)              a cycle, and every handshake waits for it. The response
+                            readies are also the handshakes of the routing, so a beat
+                            that is not taken is not routed
+correction flags            a flip gives one extra or one missed count in
+                            ``COR_COUNT[5]``, and changes nothing else
+=========================== ==============================================================
 
 Measured results
 ----------------
@@ -178,12 +213,11 @@ all 14 clients, both directions    1.000        1.000
 ================================== ============ =============
 
 Synthesized alone at the slow corner (``make synth-unit-mem``), with 600 ps input and output
-budgets on every port, the unit meets the 2.22 ns clock by +9 ps. It takes 12,143 cells, 1,453
-of them flops, and 1,496 um2. The SECDED W slice with its voted valid flags took the unit from
-the 1,429 flops recorded before it, which met the clock by +3 ps. Voting the request slices added 330 flops and 449 um2 to the
-7,100 cells, 1,099 flops and 884 um2 of the earlier voting (4,300 cells, 794 flops and 558 um2
-before any voting). The worst path runs from a client's read request to another client's
-``cl_ar_ready`` through the arbiter.
+budgets on every port, the unit meets the 2.22 ns clock by +50 ps. It takes 38,597 cells, 7,793
+of them flops, and 5,178.8 um2. The 28 voted client request slices account for most of the growth
+from the 12,143 cells, 1,453 flops and 1,496 um2 of the unit without them, which met the clock by
++9 ps. The worst path now runs from the W slice through its SECDED decoder to ``m_axi_wstrb``,
+and no path runs from a client input to a client ready.
 
 Memory models for testbenches
 -----------------------------
@@ -240,7 +274,8 @@ Tests
 ``make test-mem-vlt`` builds and runs the first two with Verilator. The
 checker ``ij2_mem_chk`` is bound into ``ij2_mem`` and compares every AXI request and W beat with
 what the clients were granted, the routing of every response, the one-hot grants, the burst shape,
-the round-robin bound and the outstanding count.
+the round-robin bound and the outstanding count. It follows the requests taken at each client port
+through the client's slice to the arbiter's grant, whose signals the bind connects.
 
 ======================== ==================================================================
 run                      contents
@@ -250,9 +285,11 @@ client_mem               self-test of ``ij2_client_mem``: random bursts, strobes
 mem_seed1                ``tb_mem``: 14 clients with random traffic, strobes, backpressure and
                          read and write errors in ranges owned by five clients, checked against
                          a reference memory per client, reset in mid-traffic, a read and a
-                         write in the first cycle after each reset, a phase without read
-                         interleaving, one flipped copy in the write order queue and one in the
-                         credit count (two ``vote_err`` pulses, every beat still checked), and
+                         write waiting at each reset, refused in the first cycle after it and
+                         taken in the second, a phase without read interleaving, one flipped
+                         copy each in the write order queue, the credit count, the AW and AR
+                         slices, a read and a write client slice, and the read and write
+                         routing (eight ``vote_err`` pulses, every beat still checked), and
                          the throughput measurements
 mem_seed2_random_start   the same from a random start state of ``ij2_mem``, seed 2
 mem_seed3_random_start   the same from a random start state of ``ij2_mem``, seed 3

@@ -54,8 +54,17 @@ module ij2_mem_chk #(
     input logic                   m_axi_rlast,
     input logic [            0:0] m_axi_ruser,
     input logic                   m_axi_rvalid,
-    input logic                   m_axi_rready
+    input logic                   m_axi_rready,
+
+    // arbiter requests and grants behind the client request slices
+    input logic [    NCLIENT-1:0] ar_request,
+    input logic [    NCLIENT-1:0] ar_grant,
+    input logic [    NCLIENT-1:0] aw_request,
+    input logic [    NCLIENT-1:0] aw_grant
 );
+
+  // requests a client slice may hold
+  localparam int SLICE_DEPTH = 2;
 
   typedef struct {
     logic [3:0]  id;
@@ -69,6 +78,8 @@ module ij2_mem_chk #(
     logic         last;
   } beat_t;
 
+  req_t client_ar_q[NCLIENT][$];
+  req_t client_aw_q[NCLIENT][$];
   req_t ar_expect_q[$];
   req_t aw_expect_q[$];
   int aw_order_q[$];
@@ -80,6 +91,8 @@ module ij2_mem_chk #(
   int ar_wait[NCLIENT];
   int aw_wait[NCLIENT];
   int checker_errors = 0;
+
+  bit live_q;
 
   task automatic report(string what);
     checker_errors++;
@@ -100,6 +113,8 @@ module ij2_mem_chk #(
       aw_order_q.delete();
       w_expect_q.delete();
       for (int index = 0; index < NCLIENT; index++) begin
+        client_ar_q[index].delete();
+        client_aw_q[index].delete();
         client_aw_len_q[index].delete();
         client_w_beat[index] = 0;
         ar_wait[index] = 0;
@@ -107,16 +122,36 @@ module ij2_mem_chk #(
       end
       outstanding = 0;
     end else begin
-      // grants
-      client = onehot_index(cl_ar_valid & cl_ar_ready);
-      if (client >= 0) begin
-        ar_expect_q.push_back('{4'(client), cl_ar_addr[32*client+:32], cl_ar_len[4*client+:4]});
-      end
-      client = onehot_index(cl_aw_valid & cl_aw_ready);
-      if (client >= 0) begin
-        aw_expect_q.push_back('{4'(client), cl_aw_addr[32*client+:32], cl_aw_len[4*client+:4]});
-        aw_order_q.push_back(client);
-        client_aw_len_q[client].push_back(int'(cl_aw_len[4*client+:4]));
+      // Requests taken at the client ports wait in their slices. A grant takes the oldest one of
+      // its client, and the AXI port must then carry the grants in their order.
+      for (client = 0; client < NCLIENT; client++) begin
+        if (ar_request[client] != (client_ar_q[client].size() > 0) ||
+            aw_request[client] != (client_aw_q[client].size() > 0)) begin
+          report($sformatf("client %0d request flag differs from the requests taken", client));
+        end
+        if (ar_grant[client]) begin
+          if (!ar_request[client]) report($sformatf("read granted to idle client %0d", client));
+          if (client_ar_q[client].size() == 0) report($sformatf("read grant with no request of client %0d", client));
+          else ar_expect_q.push_back(client_ar_q[client].pop_front());
+        end
+        if (aw_grant[client]) begin
+          if (!aw_request[client]) report($sformatf("write granted to idle client %0d", client));
+          if (client_aw_q[client].size() == 0) report($sformatf("write grant with no request of client %0d", client));
+          else begin
+            aw_expect_q.push_back(client_aw_q[client][0]);
+            aw_order_q.push_back(client);
+            client_aw_len_q[client].push_back(int'(client_aw_q[client].pop_front().len));
+          end
+        end
+        if (cl_ar_valid[client] && cl_ar_ready[client]) begin
+          client_ar_q[client].push_back('{4'(client), cl_ar_addr[32*client+:32], cl_ar_len[4*client+:4]});
+        end
+        if (cl_aw_valid[client] && cl_aw_ready[client]) begin
+          client_aw_q[client].push_back('{4'(client), cl_aw_addr[32*client+:32], cl_aw_len[4*client+:4]});
+        end
+        if (client_ar_q[client].size() > SLICE_DEPTH || client_aw_q[client].size() > SLICE_DEPTH) begin
+          report($sformatf("client %0d has more requests waiting than its slice holds", client));
+        end
       end
 
       // client write beats in AW order
@@ -180,18 +215,24 @@ module ij2_mem_chk #(
         report($sformatf("%0d bursts outstanding", outstanding));
       end
 
-      // round-robin bound: a waiting client is served within one round
+      // round-robin bound: a waiting request is granted within one round
       for (int index = 0; index < NCLIENT; index++) begin
-        if (cl_ar_valid[index] && !cl_ar_ready[index]) begin
-          if (|(cl_ar_valid & cl_ar_ready)) ar_wait[index]++;
+        if (ar_request[index] && !ar_grant[index]) begin
+          if (|ar_grant) ar_wait[index]++;
         end else ar_wait[index] = 0;
-        if (cl_aw_valid[index] && !cl_aw_ready[index]) begin
-          if (|(cl_aw_valid & cl_aw_ready)) aw_wait[index]++;
+        if (aw_request[index] && !aw_grant[index]) begin
+          if (|aw_grant) aw_wait[index]++;
         end else aw_wait[index] = 0;
         if (ar_wait[index] >= NCLIENT) report($sformatf("client %0d read starved", index));
         if (aw_wait[index] >= NCLIENT) report($sformatf("client %0d write starved", index));
       end
     end
+  end
+
+  // ports open from the first edge after reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live_q <= 1'b0;
+    else live_q <= 1'b1;
   end
 
   // nothing accepted in reset, responses always taken outside it
@@ -200,16 +241,20 @@ module ij2_mem_chk #(
       !rst_n |-> cl_ar_ready == '0 && cl_aw_ready == '0 && cl_w_ready == '0 &&
                  !m_axi_rready && !m_axi_bready)
   else report("ready in reset");
+  a_first_cycle_not_ready :
+  assert property (@(posedge clk)
+      rst_n && !live_q |-> cl_ar_ready == '0 && cl_aw_ready == '0 && !m_axi_rready && !m_axi_bready)
+  else report("ready in the first cycle after reset");
   a_resp_ready :
-  assert property (@(posedge clk) rst_n |-> m_axi_rready && m_axi_bready)
+  assert property (@(posedge clk) rst_n && live_q |-> m_axi_rready && m_axi_bready)
   else report("response ready low outside reset");
 
   // one grant per direction per cycle
   a_ar_grant_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cl_ar_ready & cl_ar_valid))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ar_grant))
   else report("two read grants in one cycle");
   a_aw_grant_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cl_aw_ready & cl_aw_valid))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(aw_grant))
   else report("two write grants in one cycle");
   a_w_ready_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cl_w_ready))
@@ -255,22 +300,22 @@ module ij2_mem_chk #(
     // routing of responses, one cycle after the AXI beat
     a_r_route :
     assert property (@(posedge clk) disable iff (!rst_n)
-        1'b1 |=> cl_r_valid[client] == $past(m_axi_rvalid && m_axi_rid == client))
+        1'b1 |=> cl_r_valid[client] == $past(m_axi_rvalid && m_axi_rready && m_axi_rid == client))
     else report($sformatf("read beat not routed to client %0d", client));
     a_b_route :
     assert property (@(posedge clk) disable iff (!rst_n)
-        1'b1 |=> cl_b_valid[client] == $past(m_axi_bvalid && m_axi_bid == client))
+        1'b1 |=> cl_b_valid[client] == $past(m_axi_bvalid && m_axi_bready && m_axi_bid == client))
     else report($sformatf("write response not routed to client %0d", client));
   end
 
   a_r_payload :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_rvalid |=> mem_r_data == $past(m_axi_rdata) && mem_r_last == $past(m_axi_rlast) &&
+      m_axi_rvalid && m_axi_rready |=> mem_r_data == $past(m_axi_rdata) && mem_r_last == $past(m_axi_rlast) &&
           mem_r_err == $past(m_axi_rresp[1] || m_axi_ruser[0]))
   else report("read beat payload or error flag wrong");
   a_b_payload :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_bvalid |=> mem_b_err == $past(m_axi_bresp[1]))
+      m_axi_bvalid && m_axi_bready |=> mem_b_err == $past(m_axi_bresp[1]))
   else report("write error flag wrong");
 
 endmodule

@@ -405,7 +405,13 @@ module tb_mem;
 
   ij2_mem u_dut (.*);
 
-  bind ij2_mem ij2_mem_chk u_chk (.*);
+  bind ij2_mem ij2_mem_chk u_chk (
+      .*,
+      .ar_request(u_rd.rd_req_valid),
+      .ar_grant  (u_rd.rd_grant),
+      .aw_request(u_wr.wr_req_valid),
+      .aw_grant  (u_wr.wr_grant)
+  );
 
   ij2_axi_mem u_axi_mem (
       .clk          (clk),
@@ -546,7 +552,8 @@ module tb_mem;
     u_axi_mem.interleave = interleave;
   endtask
 
-  // reset, then a read and a write in the first cycle after it
+  // Reset with a read and a write waiting. The ports stay closed in the first cycle after reset
+  // and take both requests in the second.
   task automatic reset_and_first_access(int cycles);
     @(negedge clk);
     rst_n = 1'b0;
@@ -555,8 +562,12 @@ module tb_mem;
     g_client[4].u_client.arm_write(200, 2);
     @(negedge clk);
     rst_n = 1'b1;
-    @(posedge clk);
-    expect_true(cl_ar_ready[3] && cl_aw_ready[4], "transfer accepted in the first cycle after reset");
+    #0.1;
+    expect_true(!cl_ar_ready[3] && !cl_aw_ready[4] && !m_axi_rready && !m_axi_bready,
+                "nothing accepted in the first cycle after reset");
+    @(negedge clk);
+    expect_true(cl_ar_ready[3] && cl_aw_ready[4] && m_axi_rready && m_axi_bready,
+                "transfer accepted in the second cycle after reset");
   endtask
 
   // measured beats per cycle over a window
@@ -591,13 +602,13 @@ module tb_mem;
     u_axi_mem.add_read_error(32'h1050_0400, 32'h1050_07FF, u_axi_mem.ERR_SLVERR);
     u_axi_mem.add_read_error(32'h1060_0800, 32'h1060_080F, u_axi_mem.ERR_DECERR);
     u_axi_mem.add_read_error(32'h1060_0000, 32'h1060_01FF, u_axi_mem.ERR_DECERR);
-    u_axi_mem.add_read_error(32'h1070_0000, 32'h1070_00FF, u_axi_mem.ERR_POISON);
+    u_axi_mem.add_read_error(32'h1070_0000, 32'h1070_03FF, u_axi_mem.ERR_POISON);
     u_axi_mem.add_write_error(32'h1080_0200, 32'h1080_05FF, u_axi_mem.ERR_SLVERR);
     u_axi_mem.add_write_error(32'h1090_0000, 32'h1090_01FF, u_axi_mem.ERR_DECERR);
     read_err_spans.push_back('{32'h1050_0400, 32'h1050_07FF});
     read_err_spans.push_back('{32'h1060_0800, 32'h1060_080F});
     read_err_spans.push_back('{32'h1060_0000, 32'h1060_01FF});
-    read_err_spans.push_back('{32'h1070_0000, 32'h1070_00FF});
+    read_err_spans.push_back('{32'h1070_0000, 32'h1070_03FF});
     write_err_spans.push_back('{32'h1080_0200, 32'h1080_05FF});
     write_err_spans.push_back('{32'h1090_0000, 32'h1090_01FF});
 
@@ -623,10 +634,11 @@ module tb_mem;
     run(8000);
     drain("no interleaving");
 
-    $display("tb_mem: upsets in the write order queue, the credit count and the request slices");
+    $display("tb_mem: upsets in the write order queue, the credit count, the request slices and the routing");
     begin
       int errs_before;
       int entry;
+      int route_client;
       set_all(1);
       run(2000);
       errs_before = vote_errs;
@@ -641,9 +653,29 @@ module tb_mem;
       u_dut.u_wr.u_aw_slice.u_state.copy_c_q[78] = ~u_dut.u_wr.u_aw_slice.u_state.copy_c_q[78];
       repeat (7) @(negedge clk);
       u_dut.u_rd.u_ar_slice.u_state.copy_a_q[45] = ~u_dut.u_rd.u_ar_slice.u_state.copy_a_q[45];
+
+      // flip an address bit of a request held in a client slice, one copy each way
+      repeat (7) @(negedge clk);
+      while (!u_dut.u_rd.g_request[2].u_request.main_valid_q) @(negedge clk);
+      u_dut.u_rd.g_request[2].u_request.u_state.copy_b_q[46] =
+          ~u_dut.u_rd.g_request[2].u_request.u_state.copy_b_q[46];
+      repeat (7) @(negedge clk);
+      while (!u_dut.u_wr.g_request[9].u_request.main_valid_q) @(negedge clk);
+      u_dut.u_wr.g_request[9].u_request.u_state.copy_c_q[40] =
+          ~u_dut.u_wr.g_request[9].u_request.u_state.copy_c_q[40];
+
+      // clear the routing flag of a read beat and of a write response on their way
+      repeat (7) @(negedge clk);
+      while (cl_r_valid == '0) @(negedge clk);
+      route_client = $clog2(cl_r_valid);
+      u_dut.u_rd.u_route.copy_a_q[route_client + 2] = 1'b0;
+      repeat (7) @(negedge clk);
+      while (cl_b_valid == '0) @(negedge clk);
+      route_client = $clog2(cl_b_valid);
+      u_dut.u_wr.u_route.copy_b_q[route_client + 1] = 1'b0;
       run(3000);
-      drain("order queue, credit and request slice upsets");
-      expect_true(vote_errs == errs_before + 4, $sformatf("four voted copies corrected and reported (%0d)",
+      drain("order queue, credit, request slice and routing upsets");
+      expect_true(vote_errs == errs_before + 8, $sformatf("eight voted copies corrected and reported (%0d)",
                                                       vote_errs - errs_before));
     end
 
@@ -664,7 +696,8 @@ module tb_mem;
       expect_true(mismatches[index] == 0, $sformatf("client %0d data and error routing", index));
     end
     expect_true(read_errs_seen[5] > 0 && read_errs_seen[6] > 0 && read_errs_seen[7] > 0,
-                "read errors seen by clients 5, 6 and 7");
+                $sformatf("read errors seen by clients 5, 6 and 7 (%0d, %0d, %0d)", read_errs_seen[5],
+                          read_errs_seen[6], read_errs_seen[7]));
     expect_true(write_errs_seen[8] > 0 && write_errs_seen[9] > 0, "write errors seen by clients 8 and 9");
     seen_before = total(read_errs_seen) - read_errs_seen[5] - read_errs_seen[6] - read_errs_seen[7];
     expect_true(seen_before == 0, "no read error elsewhere");
