@@ -43,21 +43,39 @@ module ij2_t2_seg (
 
   reg [IJ2_ADDR_W-1:0] addr_q;
   reg [7:0] left_q;
+  reg [IJ2_ADDR_W-1:0] next_addr_q;
+  reg [7:0] next_left_q;
   reg [PASS_W-1:0] count_q;
   reg [PASS_W-1:0] index_q;
   reg [LEN_W-1:0] last_len_q;
 
-  wire [8:0] to_page;
   wire [4:0] burst;
+  wire [4:0] next_burst;
+  wire [IJ2_ADDR_W-1:0] seg_addr;
+  wire [4:0] seg_burst;
   wire ar_fire;
   wire [LEN_W-1:0] length;
   wire [LEN_W-1:0] rdata;
 
-  // read bursts up to a 4 KB page
+  // beats of a burst that stops at the end of the records or of a 4 KB page
+  function [4:0] burst_of;
+    input [7:0] beat;
+    input [7:0] left;
+    reg [8:0] to_page;
+    begin
+      to_page = 9'd256 - {1'b0, beat};
+      burst_of = ({1'b0, left} < 9'd16 && {1'b0, left} <= to_page) ? left[4:0] :
+          ((to_page < 9'd16) ? to_page[4:0] : 5'd16);
+    end
+  endfunction
+
+  // Keep the request after the current one in flops, so that the late read accept only selects
+  // between two registered addresses and never drives the step.
   assign seg_mode = (state == S_K_SEGRD);
-  assign to_page = 9'd256 - {1'b0, addr_q[11:4]};
-  assign burst = ({1'b0, left_q} < 9'd16 && {1'b0, left_q} <= to_page) ? left_q[4:0] :
-      ((to_page < 9'd16) ? to_page[4:0] : 5'd16);
+  assign burst = burst_of(addr_q[11:4], left_q);
+  assign next_burst = burst_of(next_addr_q[11:4], next_left_q);
+  assign seg_addr = addr_q + {21'd0, prev_pass, 4'd0};
+  assign seg_burst = burst_of(seg_addr[11:4], {1'b0, np});
   assign ar_fire = seg_mode && (left_q != 8'd0) && mem_ar_ready;
   assign mem_ar_valid = seg_mode && (left_q != 8'd0);
   assign mem_ar_addr = addr_q;
@@ -89,8 +107,10 @@ module ij2_t2_seg (
         addr_q <= rec_base + {10'd0, k, IJ2_REC_PASS_OFF[10:0]};
       end
       S_K_SEGADR: begin
-        addr_q <= addr_q + {21'd0, prev_pass, 4'd0};
+        addr_q <= seg_addr;
         left_q <= {1'b0, np};
+        next_addr_q <= seg_addr + {23'd0, seg_burst, 4'd0};
+        next_left_q <= {1'b0, np} - {3'd0, seg_burst};
         count_q <= {PASS_W{1'b0}};
         last_len_q <= prev_len;
         max_len <= {LEN_W{1'b0}};
@@ -98,8 +118,10 @@ module ij2_t2_seg (
       end
       S_K_SEGRD: begin
         if (ar_fire) begin
-          addr_q <= addr_q + {23'd0, burst, 4'd0};
-          left_q <= left_q - {3'd0, burst};
+          addr_q <= next_addr_q;
+          left_q <= next_left_q;
+          next_addr_q <= next_addr_q + {23'd0, next_burst, 4'd0};
+          next_left_q <= next_left_q - {3'd0, next_burst};
         end
         if (mem_r_valid) begin
           count_q <= count_q + 1'b1;
@@ -129,6 +151,6 @@ module ij2_t2_seg (
   end
 
   // Fields this block leaves unused, gathered for the linter.
-  wire unused_inputs = &{1'b0, mem_r_data};
+  wire unused_inputs = &{1'b0, mem_r_data, burst[4]};
 
 endmodule
