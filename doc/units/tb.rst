@@ -513,6 +513,13 @@ samples, and every 9/7 codestream to at least 30 dB PSNR (the plans use the mode
 with a base step of 2, which gives about 80 dB on these scenes). The loopback plans compare
 with the stand-in's documented format instead.
 
+Four ``protect_vote_mem_<register>`` plans flip one copy of a voted register of the memory master
+that steers bursts, 5,000 cycles after the first sample, while the frame's bursts are in flight:
+the routing flags of the read beats (``mem_r_route``) and of the write responses
+(``mem_b_route``), and the read and write request slices of the codestream unit, client 13
+(``mem_ar_request``, ``mem_aw_request``). Like the other voter plans, each requires COR_COUNT[5]
+to be at least 1, no event and the model's output.
+
 Results
 -------
 
@@ -729,10 +736,16 @@ protect_queue_pix_<queue>   23,673  pass        each of the four queues, COR_COU
 protect_queue_pcrd_<queue>  23,649  pass        each of the eight queues, COR_COUNT[3] = 1,
                             to                  output equal to the model's
                             39,140
+protect_vote_mem_<register> 23,689  pass        each of the four registers, COR_COUNT[5] = 1,
+                            to                  output equal to the model's
+                            23,753
 =========================== ======= =========== ==============================================
 
 The sixteen plans of the voted queues, the slot words and the W slices were each run once in the
 simulator with seed 1 on the current RTL.
+
+The four ``protect_vote_mem_<register>`` plans were run once in the simulator with seed 1, on the
+RTL with the memory master's client request slices and voted routing.
 
 The long set was run once more in the simulator with seed 1 after the protection plans were added
 (``run_top.py --set long --simulators sim``, the plans in two groups). Every plan passed except the

@@ -132,6 +132,12 @@ VOTERS = [
     Voter('cs_writer', 'u_cs.u_writer.u_rp_state_vote', 16000),
     Voter('regs_frame', 'u_regs.u_frame.u_state', 0, word=True),
     Voter('regs_log', 'u_regs.u_log.u_state', 0, word=True),
+    # Routing flags of the memory master's read beats and write responses, and the request slice
+    # of the codestream unit, the client with the most traffic
+    Voter('mem_r_route', 'u_mem.u_rd.u_route', 5000),
+    Voter('mem_b_route', 'u_mem.u_wr.u_route', 5000),
+    Voter('mem_ar_request', 'u_mem.u_rd.g_request[13].u_request.u_state', 5000),
+    Voter('mem_aw_request', 'u_mem.u_wr.g_request[13].u_request.u_state', 5000),
 ]
 
 
