@@ -253,8 +253,8 @@ The memory master's request slices were later voted and the reorder buffer given
 the mem, rob depth4 and disp proofs were run again on that RTL, on a machine shared with other
 jobs. Every task passed: the four mem tasks in 417 s together, rob depth4 in 179 s and the four
 disp tasks in 224 s. After the memory master gained its client request slices and voted routing,
-the four mem tasks were run again and passed (routing 3 s, credits 8 s, beats 41 s, requests
-58 s). The other proofs were not run again on that RTL. The rob harness gained the lemmas that every written word of the key RAM
+the four mem tasks were run again and passed (routing 3 s, credits 11 s, beats 19 s, requests
+32 s). The other proofs were not run again on that RTL. The rob harness gained the lemmas that every written word of the key RAM
 holds the coded key fields of its two entries and that no held word is marked as lost. The
 extra tasks were not run again.
 

@@ -5,6 +5,6 @@ bind ij2_mem ij2_mem_sva #(
     .MAX_OUTSTANDING(MAX_OUTSTANDING)
 ) u_fv_mem (
     .*,
-    .ar_grant(u_rd.rd_grant),
-    .aw_grant(u_wr.wr_grant)
+    .ar_grant(u_rd.u_req.grant),
+    .aw_grant(u_wr.u_req.grant)
 );

@@ -193,8 +193,8 @@ module ij2_mem_prop #(
 
   // Grants are taken behind the client request slices. The requests task proves those slices
   // on their own, so the other tasks may start from the grants.
-  assign ar_grant = u_dut.u_rd.rd_grant;
-  assign aw_grant = u_dut.u_wr.wr_grant;
+  assign ar_grant = u_dut.u_rd.u_req.grant;
+  assign aw_grant = u_dut.u_wr.u_req.grant;
   assign ar_fire = |ar_grant;
   assign aw_fire = |aw_grant;
   assign r_fire  = m_axi_rvalid & m_axi_rready;
@@ -230,11 +230,11 @@ module ij2_mem_prop #(
     for (client = 0; client < NCLIENT; client = client + 1) begin
       if (ar_grant[client]) begin
         ar_client  = client[CLIENT_W-1:0];
-        ar_granted = {client[3:0], u_dut.u_rd.rd_req_data[client*CLIENT_REQ_W+:CLIENT_REQ_W]};
+        ar_granted = {client[3:0], u_dut.u_rd.u_req.req_data[client*CLIENT_REQ_W+:CLIENT_REQ_W]};
       end
       if (aw_grant[client]) begin
         aw_client  = client[CLIENT_W-1:0];
-        aw_granted = {client[3:0], u_dut.u_wr.wr_req_data[client*CLIENT_REQ_W+:CLIENT_REQ_W]};
+        aw_granted = {client[3:0], u_dut.u_wr.u_req.req_data[client*CLIENT_REQ_W+:CLIENT_REQ_W]};
       end
     end
   end
@@ -315,8 +315,8 @@ module ij2_mem_prop #(
     end else begin
       assert ((ar_grant & (ar_grant - 1'b1)) == {NCLIENT{1'b0}});
       assert ((aw_grant & (aw_grant - 1'b1)) == {NCLIENT{1'b0}});
-      assert ((ar_grant & ~u_dut.u_rd.rd_req_valid) == {NCLIENT{1'b0}});
-      assert ((aw_grant & ~u_dut.u_wr.wr_req_valid) == {NCLIENT{1'b0}});
+      assert ((ar_grant & ~u_dut.u_rd.u_req.req_valid) == {NCLIENT{1'b0}});
+      assert ((aw_grant & ~u_dut.u_wr.u_req.req_valid) == {NCLIENT{1'b0}});
       assert (m_axi_rready && m_axi_bready);
     end
   end
@@ -377,9 +377,9 @@ module ij2_mem_prop #(
           .rst_n    (rst_n),
           .in_fire  (cl_ar_valid[slice] & cl_ar_ready[slice]),
           .in_data  ({cl_ar_len[slice*4+:4], cl_ar_addr[slice*32+:32]}),
-          .out_valid(u_dut.u_rd.rd_req_valid[slice]),
+          .out_valid(u_dut.u_rd.u_req.req_valid[slice]),
           .out_fire (ar_grant[slice]),
-          .out_data (u_dut.u_rd.rd_req_data[slice*CLIENT_REQ_W+:CLIENT_REQ_W]),
+          .out_data (u_dut.u_rd.u_req.req_data[slice*CLIENT_REQ_W+:CLIENT_REQ_W]),
           .pick     (pick_ar_client[slice]),
           .held_q   (ar_slice_held)
       );
@@ -392,9 +392,9 @@ module ij2_mem_prop #(
           .rst_n    (rst_n),
           .in_fire  (cl_aw_valid[slice] & cl_aw_ready[slice]),
           .in_data  ({cl_aw_len[slice*4+:4], cl_aw_addr[slice*32+:32]}),
-          .out_valid(u_dut.u_wr.wr_req_valid[slice]),
+          .out_valid(u_dut.u_wr.u_req.req_valid[slice]),
           .out_fire (aw_grant[slice]),
-          .out_data (u_dut.u_wr.wr_req_data[slice*CLIENT_REQ_W+:CLIENT_REQ_W]),
+          .out_data (u_dut.u_wr.u_req.req_data[slice*CLIENT_REQ_W+:CLIENT_REQ_W]),
           .pick     (pick_aw_client[slice]),
           .held_q   (aw_slice_held)
       );

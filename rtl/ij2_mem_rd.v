@@ -40,15 +40,12 @@ module ij2_mem_rd #(
   localparam [1:0] AXI_RESP_SLVERR = 2'b10;
   localparam [1:0] AXI_RESP_DECERR = 2'b11;
 
-  wire    [      NCLIENT-1:0] rd_req_valid;
-  wire    [NCLIENT*REQ_W-1:0] rd_req_data;
-  wire    [      NCLIENT-1:0] rd_req_err;
-  wire    [      NCLIENT-1:0] rd_grant;
   wire                        rd_slice_ready;
   wire                        rd_slice_err;
-  reg     [         ID_W-1:0] rd_sel_id;
-  reg     [       ADDR_W-1:0] rd_sel_addr;
-  reg     [        LEN_W-1:0] rd_sel_len;
+  wire                        rd_req_err;
+  wire    [         ID_W-1:0] rd_sel_id;
+  wire    [       ADDR_W-1:0] rd_sel_addr;
+  wire    [        LEN_W-1:0] rd_sel_len;
   wire    [      SLICE_W-1:0] rd_slice_out;
 
   wire                        rd_live_q;
@@ -63,54 +60,27 @@ module ij2_mem_rd #(
   reg     [       DATA_W-1:0] rd_r_data_q;
 
   integer                     client;
-  genvar                      index;
 
-  // Register every client's request ahead of the arbiter, so that arbitration starts from
-  // flops. The slices are voted because a flipped address or length would misdirect a burst.
-  generate
-    for (index = 0; index < NCLIENT; index = index + 1) begin : g_request
-      ij2_mem_slice #(
-          .WIDTH(REQ_W)
-      ) u_request (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .in_valid (cl_ar_valid[index]),
-          .in_ready (cl_ar_ready[index]),
-          .in_data  ({cl_ar_len[index*LEN_W+:LEN_W], cl_ar_addr[index*ADDR_W+:ADDR_W]}),
-          .out_valid(rd_req_valid[index]),
-          .out_ready(rd_grant[index]),
-          .out_data (rd_req_data[index*REQ_W+:REQ_W]),
-          .err      (rd_req_err[index])
-      );
-    end
-  endgenerate
-
-  // pick a reader
-  ij2_mem_arb #(
-      .N(NCLIENT)
-  ) u_arb (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .req   (rd_req_valid),
-      .enable(rd_slice_ready & rd_credit_ok),
-      .grant (rd_grant)
+  // take client requests and pick one
+  ij2_mem_req #(
+      .NCLIENT(NCLIENT),
+      .ID_W   (ID_W),
+      .ADDR_W (ADDR_W),
+      .LEN_W  (LEN_W)
+  ) u_req (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cl_valid(cl_ar_valid),
+      .cl_ready(cl_ar_ready),
+      .cl_addr (cl_ar_addr),
+      .cl_len  (cl_ar_len),
+      .enable  (rd_slice_ready & rd_credit_ok),
+      .issue   (rd_issue),
+      .sel_id  (rd_sel_id),
+      .sel_addr(rd_sel_addr),
+      .sel_len (rd_sel_len),
+      .err     (rd_req_err)
   );
-
-  assign rd_issue = |rd_grant;
-
-  // select the granted request
-  always @(*) begin
-    rd_sel_id   = {ID_W{1'b0}};
-    rd_sel_addr = {ADDR_W{1'b0}};
-    rd_sel_len  = {LEN_W{1'b0}};
-    for (client = 0; client < NCLIENT; client = client + 1) begin
-      if (rd_grant[client]) begin
-        rd_sel_id   = rd_sel_id | client[ID_W-1:0];
-        rd_sel_addr = rd_sel_addr | rd_req_data[client*REQ_W+:ADDR_W];
-        rd_sel_len  = rd_sel_len | rd_req_data[client*REQ_W+ADDR_W+:LEN_W];
-      end
-    end
-  end
 
   // register the AR channel
   ij2_mem_slice #(
@@ -176,6 +146,6 @@ module ij2_mem_rd #(
   assign mem_r_data = rd_r_data_q;
   assign mem_r_last = rd_r_last_q;
   assign mem_r_err = rd_r_err_q;
-  assign vote_err = rd_slice_err | rd_route_err | (|rd_req_err);
+  assign vote_err = rd_slice_err | rd_route_err | rd_req_err;
 
 endmodule

@@ -48,15 +48,12 @@ module ij2_mem_wr #(
   localparam [1:0] AXI_RESP_SLVERR = 2'b10;
   localparam [1:0] AXI_RESP_DECERR = 2'b11;
 
-  wire    [          NCLIENT-1:0] wr_req_valid;
-  wire    [    NCLIENT*REQ_W-1:0] wr_req_data;
-  wire    [          NCLIENT-1:0] wr_req_err;
-  wire    [          NCLIENT-1:0] wr_grant;
   wire                            wr_slice_ready;
   wire                            wr_order_ready;
-  reg     [             ID_W-1:0] wr_sel_id;
-  reg     [           ADDR_W-1:0] wr_sel_addr;
-  reg     [            LEN_W-1:0] wr_sel_len;
+  wire                            wr_req_err;
+  wire    [             ID_W-1:0] wr_sel_id;
+  wire    [           ADDR_W-1:0] wr_sel_addr;
+  wire    [            LEN_W-1:0] wr_sel_len;
   wire    [          SLICE_W-1:0] wr_slice_out;
 
   wire                            wr_order_valid;
@@ -98,53 +95,27 @@ module ij2_mem_wr #(
   wire                            w_slice_cor;
 
   integer                         client;
-  genvar                          index;
 
-  // register every client's request ahead of the arbiter
-  generate
-    for (index = 0; index < NCLIENT; index = index + 1) begin : g_request
-      ij2_mem_slice #(
-          .WIDTH(REQ_W)
-      ) u_request (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .in_valid (cl_aw_valid[index]),
-          .in_ready (cl_aw_ready[index]),
-          .in_data  ({cl_aw_len[index*LEN_W+:LEN_W], cl_aw_addr[index*ADDR_W+:ADDR_W]}),
-          .out_valid(wr_req_valid[index]),
-          .out_ready(wr_grant[index]),
-          .out_data (wr_req_data[index*REQ_W+:REQ_W]),
-          .err      (wr_req_err[index])
-      );
-    end
-  endgenerate
-
-  // pick a writer
-  ij2_mem_arb #(
-      .N(NCLIENT)
-  ) u_arb (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .req   (wr_req_valid),
-      .enable(wr_slice_ready & wr_order_ready & wr_credit_ok),
-      .grant (wr_grant)
+  // take client requests and pick one
+  ij2_mem_req #(
+      .NCLIENT(NCLIENT),
+      .ID_W   (ID_W),
+      .ADDR_W (ADDR_W),
+      .LEN_W  (LEN_W)
+  ) u_req (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cl_valid(cl_aw_valid),
+      .cl_ready(cl_aw_ready),
+      .cl_addr (cl_aw_addr),
+      .cl_len  (cl_aw_len),
+      .enable  (wr_slice_ready & wr_order_ready & wr_credit_ok),
+      .issue   (wr_issue),
+      .sel_id  (wr_sel_id),
+      .sel_addr(wr_sel_addr),
+      .sel_len (wr_sel_len),
+      .err     (wr_req_err)
   );
-
-  assign wr_issue = |wr_grant;
-
-  // select the granted request
-  always @(*) begin
-    wr_sel_id   = {ID_W{1'b0}};
-    wr_sel_addr = {ADDR_W{1'b0}};
-    wr_sel_len  = {LEN_W{1'b0}};
-    for (client = 0; client < NCLIENT; client = client + 1) begin
-      if (wr_grant[client]) begin
-        wr_sel_id   = wr_sel_id | client[ID_W-1:0];
-        wr_sel_addr = wr_sel_addr | wr_req_data[client*REQ_W+:ADDR_W];
-        wr_sel_len  = wr_sel_len | wr_req_data[client*REQ_W+ADDR_W+:LEN_W];
-      end
-    end
-  end
 
   // register the AW channel
   wire aw_slice_err;
@@ -260,7 +231,7 @@ module ij2_mem_wr #(
       .err(order_vote_err)
   );
 
-  assign vote_err = order_vote_err | aw_slice_err | w_slice_cor | wr_route_err | (|wr_req_err);
+  assign vote_err = order_vote_err | aw_slice_err | w_slice_cor | wr_route_err | wr_req_err;
 
   // Register the W channel. The slice corrects a flipped data, strobe or last bit, and a word
   // with two flips goes out as read.

@@ -107,6 +107,7 @@ rtl/ij2_cs_seq.v
 rtl/ij2_cs.v
 rtl/ij2_mem_arb.v
 rtl/ij2_mem_slice.v
+rtl/ij2_mem_req.v
 rtl/ij2_mem_rd.v
 rtl/ij2_mem_wr.v
 rtl/ij2_mem.v

@@ -79,9 +79,10 @@ and the W valid, or from the SECDED decoder of the W slice for the W data, strob
 Arbitration
 -----------
 
-Every client has a request slice for reads and one for writes (``g_request[i].u_request`` in
-``ij2_mem_rd`` and ``ij2_mem_wr``), each an ``ij2_mem_slice`` of two entries that holds the
-address and length. ``cl_ar_ready`` and ``cl_aw_ready`` are high while the client's slice has a
+Every client has a request slice for reads and one for writes, each an ``ij2_mem_slice`` of two
+entries that holds the address and length. The slices of one direction and its arbiter form
+``ij2_mem_req`` (``u_req`` in ``ij2_mem_rd`` and ``ij2_mem_wr``, with the slices at
+``g_request[i].u_request``). ``cl_ar_ready`` and ``cl_aw_ready`` are high while the client's slice has a
 free entry, so they come from flops and depend on no input. The arbiters see only the slices'
 valid flags and words, so arbitration and the selection of the granted request start from flops.
 A slice can take a new request in every cycle in which it passes one on, so one client can still
@@ -213,11 +214,11 @@ all 14 clients, both directions    1.000        1.000
 ================================== ============ =============
 
 Synthesized alone at the slow corner (``make synth-unit-mem``), with 600 ps input and output
-budgets on every port, the unit meets the 2.22 ns clock by +50 ps. It takes 38,597 cells, 7,793
-of them flops, and 5,178.8 um2. The 28 voted client request slices account for most of the growth
+budgets on every port, the unit meets the 2.22 ns clock by +86 ps. It takes 39,883 cells, 7,793
+of them flops, and 5,319.3 um2. The 28 voted client request slices account for most of the growth
 from the 12,143 cells, 1,453 flops and 1,496 um2 of the unit without them, which met the clock by
-+9 ps. The worst path now runs from the W slice through its SECDED decoder to ``m_axi_wstrb``,
-and no path runs from a client input to a client ready.
++9 ps. The worst path now runs from the write order queue to a client's ``cl_w_ready``, and no
+path runs from a client input to a client ready.
 
 Memory models for testbenches
 -----------------------------

@@ -407,10 +407,10 @@ module tb_mem;
 
   bind ij2_mem ij2_mem_chk u_chk (
       .*,
-      .ar_request(u_rd.rd_req_valid),
-      .ar_grant  (u_rd.rd_grant),
-      .aw_request(u_wr.wr_req_valid),
-      .aw_grant  (u_wr.wr_grant)
+      .ar_request(u_rd.u_req.req_valid),
+      .ar_grant  (u_rd.u_req.grant),
+      .aw_request(u_wr.u_req.req_valid),
+      .aw_grant  (u_wr.u_req.grant)
   );
 
   ij2_axi_mem u_axi_mem (
@@ -656,13 +656,13 @@ module tb_mem;
 
       // flip an address bit of a request held in a client slice, one copy each way
       repeat (7) @(negedge clk);
-      while (!u_dut.u_rd.g_request[2].u_request.main_valid_q) @(negedge clk);
-      u_dut.u_rd.g_request[2].u_request.u_state.copy_b_q[46] =
-          ~u_dut.u_rd.g_request[2].u_request.u_state.copy_b_q[46];
+      while (!u_dut.u_rd.u_req.g_request[2].u_request.main_valid_q) @(negedge clk);
+      u_dut.u_rd.u_req.g_request[2].u_request.u_state.copy_b_q[46] =
+          ~u_dut.u_rd.u_req.g_request[2].u_request.u_state.copy_b_q[46];
       repeat (7) @(negedge clk);
-      while (!u_dut.u_wr.g_request[9].u_request.main_valid_q) @(negedge clk);
-      u_dut.u_wr.g_request[9].u_request.u_state.copy_c_q[40] =
-          ~u_dut.u_wr.g_request[9].u_request.u_state.copy_c_q[40];
+      while (!u_dut.u_wr.u_req.g_request[9].u_request.main_valid_q) @(negedge clk);
+      u_dut.u_wr.u_req.g_request[9].u_request.u_state.copy_c_q[40] =
+          ~u_dut.u_wr.u_req.g_request[9].u_request.u_state.copy_c_q[40];
 
       // clear the routing flag of a read beat and of a write response on their way
       repeat (7) @(negedge clk);

@@ -136,8 +136,8 @@ VOTERS = [
     # of the codestream unit, the client with the most traffic
     Voter('mem_r_route', 'u_mem.u_rd.u_route', 5000),
     Voter('mem_b_route', 'u_mem.u_wr.u_route', 5000),
-    Voter('mem_ar_request', 'u_mem.u_rd.g_request[13].u_request.u_state', 5000),
-    Voter('mem_aw_request', 'u_mem.u_wr.g_request[13].u_request.u_state', 5000),
+    Voter('mem_ar_request', 'u_mem.u_rd.u_req.g_request[13].u_request.u_state', 5000),
+    Voter('mem_aw_request', 'u_mem.u_wr.u_req.g_request[13].u_request.u_state', 5000),
 ]
 
 
