@@ -82,11 +82,11 @@ Arbitration
 Every client has a request slice for reads and one for writes, each an ``ij2_mem_slice`` of two
 entries that holds the address and length. The slices of one direction and its arbiter form
 ``ij2_mem_req`` (``u_req`` in ``ij2_mem_rd`` and ``ij2_mem_wr``, with the slices at
-``g_request[i].u_request``). ``cl_ar_ready`` and ``cl_aw_ready`` are high while the client's slice has a
-free entry, so they come from flops and depend on no input. The arbiters see only the slices'
-valid flags and words, so arbitration and the selection of the granted request start from flops.
-A slice can take a new request in every cycle in which it passes one on, so one client can still
-issue a burst in every cycle.
+``g_request[i].u_request``). ``cl_ar_ready`` and ``cl_aw_ready`` are high while the client's
+slice has a free entry, so they come from flops and depend on no input. The arbiters see only the
+slices' valid flags and words, so arbitration and the selection of the granted request start from
+flops. A slice can take a new request in every cycle in which it passes one on, so one client can
+still issue a burst in every cycle.
 
 Each arbiter grants at most one client per cycle. It starts its search just above the client it
 granted last and wraps around, so when two clients request in the same cycle, the one that comes
@@ -103,10 +103,9 @@ Outstanding bursts
 
 At most ``MAX_OUTSTANDING`` (16) bursts are outstanding in total, reads and writes together. A
 burst takes a credit at its grant and returns it with its last read beat or its write response.
-A request that waits in its client's slice holds no credit.
-While two or more credits are free, both arbiters can grant. When exactly one is left, it belongs
-to one direction, and it passes to the other direction each time it is used, so neither direction
-can be starved of it. Because credits are taken before a request reaches the AXI port, the AXI
+A request that waits in its client's slice holds no credit. While two or more credits are free,
+both arbiters can grant. When exactly one is left, it belongs to one direction, and it passes to
+the other direction each time it is used, so neither direction can be starved of it. Because credits are taken before a request reaches the AXI port, the AXI
 port never carries more than 16 bursts.
 
 Error routing
@@ -213,12 +212,28 @@ one client writing 16-beat bursts  0            1.000
 all 14 clients, both directions    1.000        1.000
 ================================== ============ =============
 
-Synthesized alone at the slow corner (``make synth-unit-mem``), with 600 ps input and output
-budgets on every port, the unit meets the 2.22 ns clock by +86 ps. It takes 39,883 cells, 7,793
-of them flops, and 5,319.3 um2. The 28 voted client request slices account for most of the growth
-from the 12,143 cells, 1,453 flops and 1,496 um2 of the unit without them, which met the clock by
-+9 ps. The worst path now runs from the write order queue to a client's ``cl_w_ready``, and no
-path runs from a client input to a client ready.
+The unit was synthesized alone at the slow corner (``make synth-unit-mem``), with 600 ps input
+and output budgets on every port, and laid out alone (``make pnr-unit-mem``).
+
+=================================== ==================== =====================================
+figure                              with client slices   before them
+=================================== ==================== =====================================
+cells after synthesis               39,883               12,143
+flops                               7,793                1,453
+area after synthesis                5,319.3 um2          1,496 um2
+synthesis slack estimate            +86 ps               +9 ps
+cells after layout                  58,349               17,893
+die                                 36,981.2 um2         10,786 um2
+WC setup and hold slack             286.9 ps, 57.4 ps    285.2 ps, 32.2 ps
+BC setup and hold slack             695.6 ps, 26.1 ps    670.9 ps, 19.5 ps
+routed nets, router DRC violations  61,577, 0            21,121, 0
+routed netlist against the RTL      proved equivalent    proved equivalent
+=================================== ==================== =====================================
+
+The 28 voted client request slices account for most of the growth. The worst path after
+synthesis runs from the write order queue to a client's ``cl_w_ready``, and no path runs from a
+client input to a client ready. The right-hand column gives the figures recorded for the unit
+before the client slices, whose layout was made on earlier RTL.
 
 Memory models for testbenches
 -----------------------------
