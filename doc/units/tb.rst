@@ -130,7 +130,9 @@ every RAM and voted register that a unit adds, without naming it.
 ``expect_cor`` uses these records. Every flipped RAM word read back must be counted in the
 COR_COUNT registers of the RAMs, and every flip of a bit-voted copy in COR_COUNT[5], because its
 disagreement is seen at the next clock edge. A voted word flip can be overwritten by a write
-before the scrubber reaches it, so it only adds to the total.
+before the scrubber reaches it, so it only adds to the total. The voted pointers of a FIFO and the
+state of a voted FIFO (``ij2_fifo_vote``) are expected with the RAM corrections instead, because
+those queues count their corrections in their unit's own source.
 
 Running the tests
 -----------------

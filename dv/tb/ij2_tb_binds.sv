@@ -123,6 +123,8 @@ bind ij2_fifo ij2_tb_upset_queue #(
 
 bind ij2_vote_bit ij2_tb_upset_vote_bit #(.WIDTH(WIDTH)) u_tb_upset (.clk(clk));
 
+bind ij2_fifo_vote ij2_tb_upset_voted_queue u_tb_voted_queue ();
+
 bind ij2_reg_slice ij2_tb_upset_slice u_tb_upset (
     .clk(clk),
     .main_valid(main_valid_q),

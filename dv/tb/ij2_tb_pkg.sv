@@ -222,6 +222,14 @@ package ij2_tb_pkg;
     return 0;
   endfunction
 
+  // Voted FIFOs, whose bit-voted state counts its corrections in the unit's own source
+  string voted_queue_paths[$];
+
+  function automatic bit in_voted_queue(string path);
+    foreach (voted_queue_paths[i]) if (path == {voted_queue_paths[i], ".u_state"}) return 1;
+    return 0;
+  endfunction
+
   // Strip generate block names from the end of a path, which leaves the module instance
   function automatic string module_scope(string path);
     string scope;

@@ -527,6 +527,7 @@ module ij2_tb_upset_injector (
   int injected[4] = '{0, 0, 0, 0};
   int skipped = 0;
   int queue_pointer_flips = 0;
+  int voted_queue_flips = 0;
   string protected_rams[$];
   int landed[string];
   int targets_of[string];
@@ -567,6 +568,7 @@ module ij2_tb_upset_injector (
     string key;
     key = {kind_of(kind, path), " ", upset_unit_of(path)};
     if (kind == UPSET_VOTE_BIT && in_queue(path)) queue_pointer_flips++;
+    if (kind == UPSET_VOTE_BIT && in_voted_queue(path)) voted_queue_flips++;
     if (landed.exists(key)) landed[key]++;
     else landed[key] = 1;
     note("upset", $sformatf("landed %s in %s", key, path));
@@ -713,4 +715,11 @@ module ij2_tb_upset_injector (
   function int total_injected();
     return injected[UPSET_RAM] + injected[UPSET_VOTE_WORD] + injected[UPSET_VOTE_BIT];
   endfunction
+endmodule
+
+// Name a voted FIFO for the correction counts
+module ij2_tb_upset_voted_queue;
+  import ij2_tb_pkg::*;
+
+  initial voted_queue_paths.push_back(ij2_tb_parent_path($sformatf("%m")));
 endmodule

@@ -302,14 +302,16 @@ task automatic execute(string line);
       if (ram_total + vote_total < value)
         fail("tb", $sformatf("%0d corrections counted, at least %0d expected", ram_total + vote_total, value));
       // A FIFO counts the flips of its voted pointers with its words, in its unit's memory source.
-      if (ram_total < upset_ram_read + u_upset.queue_pointer_flips)
+      // A voted FIFO counts its corrections there too.
+      if (ram_total < upset_ram_read + u_upset.queue_pointer_flips + u_upset.voted_queue_flips)
         fail("tb", $sformatf("%0d RAM corrections counted for %0d flipped words read back and %0d queue pointer flips",
                              ram_total, upset_ram_read, u_upset.queue_pointer_flips));
       // The memory master's W slice counts its corrections with the voted registers
-      if (vote_total < u_upset.injected[UPSET_VOTE_BIT] - u_upset.queue_pointer_flips + upset_vote_slice_read)
+      if (vote_total < u_upset.injected[UPSET_VOTE_BIT] - u_upset.queue_pointer_flips - u_upset.voted_queue_flips +
+                       upset_vote_slice_read)
         fail("tb", $sformatf("%0d voted corrections counted for %0d bit-voted flips and %0d W slice words read back",
-                             vote_total, u_upset.injected[UPSET_VOTE_BIT] - u_upset.queue_pointer_flips,
-                             upset_vote_slice_read));
+                             vote_total, u_upset.injected[UPSET_VOTE_BIT] - u_upset.queue_pointer_flips -
+                             u_upset.voted_queue_flips, upset_vote_slice_read));
     end
     "expect_cor_at": begin
       // A RAM flip that was overwritten before any read proves nothing, so it fails here
