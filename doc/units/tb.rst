@@ -132,7 +132,9 @@ every RAM and voted register that a unit adds, without naming it.
 ``expect_cor`` uses these records. Every flipped RAM word read back must be counted in the
 COR_COUNT registers of the RAMs, and every flip of a bit-voted copy in COR_COUNT[5], because its
 disagreement is seen at the next clock edge. A voted word flip can be overwritten by a write
-before the scrubber reaches it, so it only adds to the total.
+before the scrubber reaches it, so it only adds to the total. The voted pointers of a FIFO and the
+state of a voted FIFO (``ij2_fifo_vote``) are expected with the RAM corrections instead, because
+those queues count their corrections in their unit's own source.
 
 Running the tests
 -----------------
@@ -527,6 +529,13 @@ samples, and every 9/7 codestream to at least 30 dB PSNR (the plans use the mode
 with a base step of 2, which gives about 80 dB on these scenes). The loopback plans compare
 with the stand-in's documented format instead.
 
+Four ``protect_vote_mem_<register>`` plans flip one copy of a voted register of the memory master
+that steers bursts, 5,000 cycles after the first sample, while the frame's bursts are in flight:
+the routing flags of the read beats (``mem_r_route``) and of the write responses
+(``mem_b_route``), and the read and write request slices of the codestream unit, client 13
+(``mem_ar_request``, ``mem_aw_request``). Like the other voter plans, each requires COR_COUNT[5]
+to be at least 1, no event and the model's output.
+
 Results
 -------
 
@@ -749,6 +758,9 @@ protect_unc_pcrd_hull_beats 38,711  pass        the flipped word is the header o
                                                 PCRD_MERR detail 9 for block 13 of tile 0 (res
                                                 5, HL), output equal to the model's with block
                                                 13 at zero passes
+protect_vote_mem_<register> 23,689  pass        each of the four registers, COR_COUNT[5] = 1,
+                            to                  output equal to the model's
+                            23,753
 =========================== ======= =========== ==============================================
 
 The sixteen plans of the voted queues, the slot words and the W slices were each run once in the
@@ -756,6 +768,9 @@ simulator with seed 1 on the current RTL.
 
 The two plans of rate control's hull write data queue were run once in the simulator with seed 1
 on the RTL of their last change, and not in Verilator.
+
+The four ``protect_vote_mem_<register>`` plans were run once in the simulator with seed 1, on the
+RTL with the memory master's client request slices and voted routing.
 
 The long set was run once more in the simulator with seed 1 after the protection plans were added
 (``run_top.py --set long --simulators sim``, the plans in two groups). Every plan passed except the
