@@ -114,7 +114,10 @@ dispatcher has no size parameters, so it is checked at full size.
 proof and task       unit          properties                                                       method
 ==================== ============= ================================================================ ==============
 fifo depth2, depth4  ij2_fifo      nothing lost, duplicated or reordered, ``count`` exact, ready    pdr
-                                   exactly when there is room, never ready in reset
+                                   exactly when there is room, never ready in reset or in the
+                                   cycle after it
+fifo head2, head4    ij2_fifo      the same with ``HEAD_REG``, the head register counted as one     pdr
+                                   more word of room
 reg_slice            ij2_reg_slice nothing lost, duplicated or reordered, ready exactly when a      pdr
                                    register is free, never full after a cycle with ``out_ready``
 vote_bit copy_a/b/c  ij2_vote_bit  ``q`` equals the fault-free value with any one copy free         pdr
@@ -226,6 +229,7 @@ subgoal after a time limit and retries it later, so its run time varies with the
 proof                       result                          time
 =========================== =============================== ========
 fifo depth2, depth4         proved                          7 s
+fifo head2, head4           proved                          5 s, all four fifo tasks
 reg_slice                   proved                          1 s
 vote_bit (4 tasks)          proved                          2 s
 vote_word (5 tasks)         proved                          1 s

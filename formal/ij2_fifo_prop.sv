@@ -2,7 +2,8 @@
 
 module ij2_fifo_prop #(
     parameter WIDTH = 4,
-    parameter DEPTH = 4
+    parameter DEPTH = 4,
+    parameter HEAD_REG = 0
 ) (
     input wire             clk,
     input wire             rst_n,
@@ -12,7 +13,8 @@ module ij2_fifo_prop #(
     input wire             pick
 );
 
-  localparam HELD_W = $clog2(DEPTH + 1);
+  localparam CAPACITY = DEPTH + ((HEAD_REG != 0) ? 1 : 0);
+  localparam HELD_W = $clog2(CAPACITY + 1);
 
   wire                   in_ready;
   wire                   out_valid;
@@ -25,8 +27,9 @@ module ij2_fifo_prop #(
   reg                    live_q;
 
   ij2_fifo #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH   (WIDTH),
+      .DEPTH   (DEPTH),
+      .HEAD_REG(HEAD_REG)
   ) u_dut (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -43,7 +46,7 @@ module ij2_fifo_prop #(
 
   ij2_fv_queue #(
       .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .DEPTH(CAPACITY)
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -80,7 +83,7 @@ module ij2_fifo_prop #(
       assert (!in_ready);
     end else begin
       assert (count == held);
-      assert (in_ready == (live_q && held < DEPTH));
+      assert (in_ready == (live_q && held < CAPACITY));
       assert (!err_cor && !err_unc);
     end
   end

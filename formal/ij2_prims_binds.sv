@@ -2,7 +2,7 @@
 
 bind ij2_fifo ij2_queue_sva #(
     .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
+    .DEPTH(DEPTH + HEAD_W)
 ) u_fv_queue (
     .clk      (clk),
     .rst_n    (rst_n),

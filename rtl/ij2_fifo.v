@@ -2,7 +2,8 @@
 
 module ij2_fifo #(
     parameter WIDTH = 8,
-    parameter DEPTH = 4
+    parameter DEPTH = 4,
+    parameter HEAD_REG = 0
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -19,7 +20,8 @@ module ij2_fifo #(
 
   localparam PTR_W = $clog2(DEPTH);
   localparam COUNT_W = PTR_W + 1;
-  localparam STATE_W = 2 * PTR_W + COUNT_W;
+  localparam HEAD_W = (HEAD_REG != 0) ? 1 : 0;
+  localparam STATE_W = 2 * PTR_W + COUNT_W + HEAD_W;
   localparam [COUNT_W-1:0] COUNT_FULL = DEPTH[COUNT_W-1:0];
 
   // The code needs four data bits at least, so narrower words are coded with zero padding
@@ -57,6 +59,10 @@ module ij2_fifo #(
   wire                 live_q;
   wire                 in_fire;
   wire                 out_fire;
+  wire                 store_push;
+  wire                 store_pop;
+  wire                 head_valid_d;
+  wire                 head_valid_q;
 
   // pad narrow words
   generate
@@ -77,31 +83,38 @@ module ij2_fifo #(
   );
 
   // handshakes
-  assign in_ready  = live_q & (count_q != COUNT_FULL);
-  assign out_valid = (count_q != {COUNT_W{1'b0}});
-  assign in_fire   = in_valid & in_ready;
-  assign out_fire  = out_valid & out_ready;
+  assign in_ready = live_q & (count_q != COUNT_FULL);
+  assign in_fire  = in_valid & in_ready;
+  assign out_fire = out_valid & out_ready;
 
   // step pointers and occupancy
   always @(*) begin
     wr_ptr_d = wr_ptr_q;
     rd_ptr_d = rd_ptr_q;
     count_d  = count_q;
-    if (in_fire) begin
+    if (store_push) begin
       wr_ptr_d = wr_ptr_q + 1'b1;
     end
-    if (out_fire) begin
+    if (store_pop) begin
       rd_ptr_d = rd_ptr_q + 1'b1;
     end
-    if (in_fire && !out_fire) begin
+    if (store_push && !store_pop) begin
       count_d = count_q + 1'b1;
-    end else if (out_fire && !in_fire) begin
+    end else if (store_pop && !store_push) begin
       count_d = count_q - 1'b1;
     end
   end
 
-  // vote pointers and occupancy
-  assign state_d = {count_d, rd_ptr_d, wr_ptr_d};
+  // vote pointers, occupancy and head flag
+  generate
+    if (HEAD_REG != 0) begin : g_state_head
+      assign state_d = {head_valid_d, count_d, rd_ptr_d, wr_ptr_d};
+      assign head_valid_q = state_q[STATE_W-1];
+    end else begin : g_state
+      assign state_d = {count_d, rd_ptr_d, wr_ptr_d};
+      assign head_valid_q = 1'b0;
+    end
+  endgenerate
 
   ij2_vote_bit #(
       .WIDTH(STATE_W)
@@ -115,7 +128,7 @@ module ij2_fifo #(
 
   assign wr_ptr_q = state_q[PTR_W-1:0];
   assign rd_ptr_q = state_q[2*PTR_W-1:PTR_W];
-  assign count_q  = state_q[STATE_W-1:2*PTR_W];
+  assign count_q  = state_q[2*PTR_W+:COUNT_W];
 
   // encode on the way in
   ij2_secded_enc #(
@@ -126,15 +139,53 @@ module ij2_fifo #(
   );
 
   always @(posedge clk) begin
-    if (in_fire) begin
+    if (store_push) begin
       store_q[wr_ptr_q] <= in_data;
       check_q[wr_ptr_q] <= enc_code[CODED_W+:CHK_W];
     end
   end
 
-  // correct the oldest word
-  assign head_word = {check_q[rd_ptr_q], store_q[rd_ptr_q]};
+  // pick the oldest word
+  generate
+    if (HEAD_REG != 0) begin : g_head
+      reg  [STORE_W-1:0] head_code_q;
+      wire               head_load;
+      wire               store_empty;
 
+      // The head register holds the code word as stored and loads whenever it is empty or
+      // taken. A word meets an empty array only when it can go straight to the register.
+      assign head_load   = ~head_valid_q | out_fire;
+      assign store_empty = (count_q == {COUNT_W{1'b0}});
+      assign store_pop   = head_load & ~store_empty;
+      assign store_push  = in_fire & ~(head_load & store_empty);
+
+      assign head_valid_d = head_load ? (~store_empty | in_fire) : head_valid_q;
+
+      // load the raw head word
+      always @(posedge clk) begin
+        if (store_pop) begin
+          head_code_q <= {check_q[rd_ptr_q], store_q[rd_ptr_q]};
+        end else if (head_load && in_fire) begin
+          head_code_q <= {enc_code[CODED_W+:CHK_W], in_data};
+        end
+      end
+
+      assign head_word = head_code_q;
+      assign out_valid = head_valid_q;
+      assign count     = count_q + {{PTR_W{1'b0}}, head_valid_q};
+    end else begin : g_direct
+      assign store_pop  = out_fire;
+      assign store_push = in_fire;
+
+      assign head_valid_d = 1'b0;
+
+      assign head_word = {check_q[rd_ptr_q], store_q[rd_ptr_q]};
+      assign out_valid = (count_q != {COUNT_W{1'b0}});
+      assign count     = count_q;
+    end
+  endgenerate
+
+  // correct the oldest word
   ij2_secded_dec #(
       .DATA_W(CODED_W)
   ) u_dec (
@@ -157,10 +208,10 @@ module ij2_fifo #(
   end
 
   assign out_data = out_word;
-  assign count = count_q;
 
-  // Data bits of the code word and the decoded padding, gathered for the linter.
-  wire unused_code = &{1'b0, enc_code[CODED_W-1:0], dec_data};
+  // Data bits of the code word, the decoded padding and the unused head flag, gathered for the
+  // linter.
+  wire unused_code = &{1'b0, enc_code[CODED_W-1:0], dec_data, head_valid_d, head_valid_q};
 
   // Count a word once, when it is taken, because the oldest word can wait many cycles.
   always @(posedge clk or negedge rst_n) begin

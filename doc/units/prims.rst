@@ -208,6 +208,25 @@ Every unit counts ``err_cor`` of its queues in the ``COR_COUNT`` source of its o
 (``doc/interface.rst``), together with the flips of the queue pointers. The recovery table of
 ``doc/units.rst`` gives the action for ``err_unc``.
 
+Registered head
+~~~~~~~~~~~~~~~
+
+Set ``HEAD_REG`` to 1 (the default is 0) where your unit would otherwise register the head of a
+queue after its decoder. Such a register lies outside any code, so an upset there is silent. With
+the option, the FIFO keeps its oldest word in a head register (``g_head.head_code_q``) in front of
+the array and decodes ``out_data`` from that register. The register holds the code word as
+stored, data and check bits, so a flip in it is corrected or flagged when the word is taken, like
+a flip in the array.
+
+The head register loads from the array whenever it is empty or its word is taken. A word that
+arrives while the array is empty and the register is empty or being emptied goes straight into
+the register through the encoder. The queue therefore holds ``DEPTH + 1`` words, and ``count``
+includes the head word. ``in_ready`` still depends only on the array's own count and the live
+flop. A word written in one cycle can be read from the next, the queue moves one word per cycle,
+and ``out_data`` has the decoder's delay after the clock, as in a queue without the option. The
+head valid flag is voted together with the pointers and the count. Note that a word flipped once
+in the array and once more in the head register is uncorrectable.
+
 Voted FIFO
 ----------
 
@@ -282,6 +301,8 @@ ij2_ram_secded                 ``<ram>.u_ram`` followed by one of the two names 
 ij2_vote_bit, ij2_vote_word    ``<reg>.copy_a_q``, ``<reg>.copy_b_q``, ``<reg>.copy_c_q``
 ij2_fifo                       ``<fifo>.store_q[slot]`` and ``<fifo>.check_q[slot]``, pointers
                                in ``<fifo>.u_state``
+ij2_fifo with ``HEAD_REG``     also ``<fifo>.g_head.head_code_q`` as ``{check, data}``, and the
+                               head valid flag as the top bit of ``<fifo>.u_state``
 ij2_fifo_vote                  ``<fifo>.u_state``, words first and entry 0 lowest
 ij2_reg_slice                  ``<slice>.main_code_q`` and ``<slice>.skid_code_q``, valid flags
                                in ``<slice>.u_flags``
@@ -314,13 +335,15 @@ few primitives as the top, which between them contain every module of ``rtl/ij2_
 =================== ===========================================================================
 testbench           checks
 =================== ===========================================================================
-tb_fifo             FIFOs of depth 2, 4, 16 and 32, a 2-bit FIFO and the register slice under random
-                    valid and ready against a scoreboard, full-rate streaming, every ``in_ready``
-                    low in reset and up to the first edge after it and high from that edge, at
-                    power-on and after a reset in mid-traffic, single and double
-                    flips in held words and flips of pointer copies with every ``err_cor`` and
-                    ``err_unc`` pulse counted, single flips in the slice's held word and its valid
-                    flag copies with every correction counted, run again from a random start state
+tb_fifo             FIFOs of depth 2, 4, 16 and 32, a 2-bit FIFO, two FIFOs with a head register
+                    (depth 2, and depth 8 with 3-bit words) and the register slice under random
+                    valid and ready against a scoreboard, full-rate streaming, every lane filled
+                    to its capacity and drained, every ``in_ready`` low in reset and up to the
+                    first edge after it and high from that edge, at power-on and after a reset in
+                    mid-traffic, single and double flips in held words (head registers and arrays
+                    both hit) and flips of pointer copies with every ``err_cor`` and ``err_unc``
+                    pulse counted, single flips in the slice's held word and its valid flag copies
+                    with every correction counted, run again from a random start state
 tb_secded           widths 4, 8, 16, 26, 39, 64 and 128 over random and constant words: every
                     single-bit error corrected and flagged, every double-bit error flagged as
                     uncorrectable, code width against an independent count

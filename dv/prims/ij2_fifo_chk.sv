@@ -1,8 +1,9 @@
 // FIFO checker
 
 module ij2_fifo_chk #(
-    parameter int WIDTH = 8,
-    parameter int DEPTH = 4
+    parameter int WIDTH    = 8,
+    parameter int DEPTH    = 4,
+    parameter bit HEAD_REG = 1'b0
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -15,6 +16,9 @@ module ij2_fifo_chk #(
     input logic [$clog2(DEPTH):0] count
 );
 
+  // A head register holds one word more than the array.
+  localparam int CAPACITY = DEPTH + int'(HEAD_REG);
+
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !in_ready)
   else $error("ij2_fifo: in_ready high in reset");
@@ -24,11 +28,11 @@ module ij2_fifo_chk #(
   else $error("ij2_fifo: in_ready high before the first edge after reset");
 
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n) count <= CAPACITY)
   else $error("ij2_fifo: count %0d above depth", count);
 
   a_ready_when_room :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> in_ready == (count < DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> in_ready == (count < CAPACITY))
   else $error("ij2_fifo: in_ready does not follow the count");
 
   a_valid_when_data :

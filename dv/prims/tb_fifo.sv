@@ -5,6 +5,7 @@ module tb_fifo_lane #(
     parameter int  WIDTH = 16,
     parameter bit  SLICE = 1'b0,
     parameter bit  VOTED = 1'b0,
+    parameter bit  HEAD  = 1'b0,
     parameter int  SEED  = 1
 ) (
     input  logic clk,
@@ -24,12 +25,18 @@ module tb_fifo_lane #(
   logic [WIDTH-1:0] expect_q[$];
   bit spoiled_q[$];
   int pending_flip = -1;
+  bit head_fresh = 0;
+  int head_hits = 0;
+  int array_hits = 0;
   int cor_seen = 0;
   int unc_seen = 0;
   logic [WIDTH-1:0] next_word;
   logic err_cor;
   logic err_unc;
   int unsigned rng;
+
+  // words the lane can hold, the head register counted
+  localparam int CAPACITY = SLICE ? 2 : DEPTH + int'(HEAD);
 
   if (SLICE) begin : g_slice
     ij2_reg_slice #(
@@ -132,8 +139,9 @@ module tb_fifo_lane #(
   end else begin : g_fifo
     logic [$clog2(DEPTH):0] count;
     ij2_fifo #(
-        .WIDTH(WIDTH),
-        .DEPTH(DEPTH)
+        .WIDTH   (WIDTH),
+        .DEPTH   (DEPTH),
+        .HEAD_REG(HEAD)
     ) u_dut (
         .clk      (clk),
         .rst_n    (rst_n),
@@ -162,6 +170,48 @@ module tb_fifo_lane #(
       else g_fifo.u_dut.check_q[slot][bit_index-WIDTH] = ~g_fifo.u_dut.check_q[slot][bit_index-WIDTH];
     endtask
 
+    // Apply the head register flips that upset_head asks for. Only a queue with a head register
+    // has the register, so the flips go through an event rather than a task that names it.
+    int head_flip_bits[$];
+    event head_flip_go;
+
+    if (HEAD) begin : g_reach
+      always @(head_flip_go) begin
+        foreach (head_flip_bits[index]) begin
+          g_fifo.u_dut.g_head.head_code_q[head_flip_bits[index]] =
+              ~g_fifo.u_dut.g_head.head_code_q[head_flip_bits[index]];
+        end
+        head_flip_bits.delete();
+      end
+    end
+
+    // Flip bits of the head register, or of one word behind it. A double flip changes the
+    // output, so it only hits a head that no transfer was waiting on at the last edge.
+    task automatic upset_head(int bits, int unsigned pick, int held, int store_w, output bit applied);
+      int slot;
+      int bit_index;
+      applied = 0;
+      if (pending_flip >= 0 || !g_fifo.u_dut.head_valid_q || expect_q.size() != held + 1) return;
+      bit_index = pick % store_w;
+      if ((pick / 11) % 2 == 0) begin
+        if (bits > 1 && !head_fresh) return;
+        pending_flip = 0;
+        head_hits++;
+        head_flip_bits.push_back(bit_index);
+        if (bits > 1) head_flip_bits.push_back((bit_index + 1) % store_w);
+        ->head_flip_go;
+      end else begin
+        if (held == 0) return;
+        pending_flip = 1 + (pick / 3) % held;
+        array_hits++;
+        slot = (int'(g_fifo.u_dut.rd_ptr_q) + pending_flip - 1) % DEPTH;
+        flip_stored(slot, bit_index);
+        if (bits > 1) flip_stored(slot, (bit_index + 1) % store_w);
+      end
+      if (bits > 1) spoiled_q[pending_flip] = 1'b1;
+      applied = 1;
+    endtask
+
     // Flip bits of one held word, or one bit of one copy of the pointers and count
     task automatic upset(bit in_state, int bits, int unsigned pick, output bit applied);
       int store_w;
@@ -171,7 +221,9 @@ module tb_fifo_lane #(
       store_w = WIDTH + $bits(g_fifo.u_dut.check_q[0]);
       held = int'(g_fifo.u_dut.count_q);
       applied = 0;
-      if (in_state) begin
+      if (HEAD && !in_state) begin
+        upset_head(bits, pick, held, store_w, applied);
+      end else if (in_state) begin
         bit_index = pick % $bits(g_fifo.u_dut.u_state.copy_a_q);
         case ((pick / 7) % 3)
           0: g_fifo.u_dut.u_state.copy_a_q[bit_index] = ~g_fifo.u_dut.u_state.copy_a_q[bit_index];
@@ -194,8 +246,9 @@ module tb_fifo_lane #(
     endtask
 
     ij2_fifo_chk #(
-        .WIDTH(WIDTH),
-        .DEPTH(DEPTH)
+        .WIDTH   (WIDTH),
+        .DEPTH   (DEPTH),
+        .HEAD_REG(HEAD)
     ) u_chk (.*);
   end
 
@@ -230,6 +283,7 @@ module tb_fifo_lane #(
       spoiled_q.delete();
       pending_flip = -1;
     end else begin
+      head_fresh = !out_valid || out_ready;
       if (in_valid && in_ready) begin
         expect_q.push_back(in_data);
         spoiled_q.push_back(1'b0);
@@ -272,8 +326,10 @@ module tb_fifo;
 
   int in_pct = 50;
   int out_pct = 50;
-  int moved[7];
-  int errors[7];
+  localparam int LANES = 9;
+
+  int moved[LANES];
+  int errors[LANES];
   int passed = 0;
   int failed = 0;
 
@@ -356,6 +412,31 @@ module tb_fifo;
       .moved (moved[5]),
       .errors(errors[5])
   );
+  tb_fifo_lane #(
+      .DEPTH(2),
+      .HEAD (1'b1),
+      .SEED (18)
+  ) u_lane_head2 (
+      .clk,
+      .rst_n,
+      .in_pct,
+      .out_pct,
+      .moved (moved[7]),
+      .errors(errors[7])
+  );
+  tb_fifo_lane #(
+      .DEPTH(8),
+      .WIDTH(3),
+      .HEAD (1'b1),
+      .SEED (19)
+  ) u_lane_head8 (
+      .clk,
+      .rst_n,
+      .in_pct,
+      .out_pct,
+      .moved (moved[8]),
+      .errors(errors[8])
+  );
 
   int unsigned upset_rng = 99;
 
@@ -366,38 +447,60 @@ module tb_fifo;
     repeat (60) @(posedge clk);
   endtask
 
-  // Flip stored words and voted copies in three lanes and count what they report
+  // Counts of the SECDED lanes, in the order of fifo_lane_names
+  function automatic void fifo_lane_counts(output int cor[5], output int unc[5]);
+    cor = '{u_lane_d4.cor_seen, u_lane_d16.cor_seen, u_lane_narrow.cor_seen, u_lane_head2.cor_seen,
+            u_lane_head8.cor_seen};
+    unc = '{u_lane_d4.unc_seen, u_lane_d16.unc_seen, u_lane_narrow.unc_seen, u_lane_head2.unc_seen,
+            u_lane_head8.unc_seen};
+  endfunction
+
+  string fifo_lane_names[5] = '{"d4", "d16", "narrow", "head2", "head8"};
+
+  // Flip stored words and voted copies in five lanes and count what they report
   task automatic check_upsets(string name, bit in_state, int bits, int rounds);
-    int cor_before[3];
-    int unc_before[3];
-    int flips[3];
+    int cor_before[5];
+    int unc_before[5];
+    int cor_after[5];
+    int unc_after[5];
+    int flips[5];
     int errors_before;
+    int head_before[2];
+    int array_before[2];
     errors_before = total(errors);
-    cor_before = '{u_lane_d4.cor_seen, u_lane_d16.cor_seen, u_lane_narrow.cor_seen};
-    unc_before = '{u_lane_d4.unc_seen, u_lane_d16.unc_seen, u_lane_narrow.unc_seen};
-    flips = '{0, 0, 0};
+    fifo_lane_counts(cor_before, unc_before);
+    head_before = '{u_lane_head2.head_hits, u_lane_head8.head_hits};
+    array_before = '{u_lane_head2.array_hits, u_lane_head8.array_hits};
+    flips = '{0, 0, 0, 0, 0};
     in_pct = 60;
     out_pct = 40;
     for (int round = 0; round < rounds; round++) begin
       bit applied;
       repeat (15) @(negedge clk);
       upset_rng = upset_rng * 1664525 + 1013904223;
-      case (round % 3)
+      case (round % 5)
         0: u_lane_d4.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
         1: u_lane_d16.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
-        default: u_lane_narrow.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
+        2: u_lane_narrow.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
+        3: u_lane_head2.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
+        default: u_lane_head8.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
       endcase
-      flips[round%3] += int'(applied);
+      flips[round%5] += int'(applied);
     end
     drain();
     in_pct = 50;
     out_pct = 50;
-    check_lane_errors(name, "d4", bits, flips[0], u_lane_d4.cor_seen - cor_before[0],
-                      u_lane_d4.unc_seen - unc_before[0]);
-    check_lane_errors(name, "d16", bits, flips[1], u_lane_d16.cor_seen - cor_before[1],
-                      u_lane_d16.unc_seen - unc_before[1]);
-    check_lane_errors(name, "narrow", bits, flips[2], u_lane_narrow.cor_seen - cor_before[2],
-                      u_lane_narrow.unc_seen - unc_before[2]);
+    fifo_lane_counts(cor_after, unc_after);
+    foreach (flips[lane]) begin
+      check_lane_errors(name, fifo_lane_names[lane], bits, flips[lane],
+                        cor_after[lane] - cor_before[lane], unc_after[lane] - unc_before[lane]);
+    end
+    if (!in_state) begin
+      check_head_split(name, "head2", u_lane_head2.head_hits - head_before[0],
+                       u_lane_head2.array_hits - array_before[0]);
+      check_head_split(name, "head8", u_lane_head8.head_hits - head_before[1],
+                       u_lane_head8.array_hits - array_before[1]);
+    end
     if (total(errors) == errors_before) passed++;
     else begin
       failed++;
@@ -464,6 +567,19 @@ module tb_fifo;
     end
   endtask
 
+  // A lane with a head register must have been hit both there and in its array
+  task automatic check_head_split(string name, string lane, int head, int array);
+    if (head > 0 && array > 0) begin
+      passed++;
+      $display("tb_fifo: %s, lane %s: %0d in the head register, %0d in the array", name, lane,
+               head, array);
+    end else begin
+      failed++;
+      $display("tb_fifo: %s, lane %s FAILED: %0d in the head register, %0d in the array", name,
+               lane, head, array);
+    end
+  endtask
+
   task automatic check_lane_errors(string name, string lane, int bits, int flips, int cor, int unc);
     int want_cor;
     int want_unc;
@@ -480,7 +596,7 @@ module tb_fifo;
     end
   endtask
 
-  function automatic int total(ref int values[7]);
+  function automatic int total(ref int values[LANES]);
     int sum = 0;
     foreach (values[lane]) sum += values[lane];
     return sum;
@@ -505,8 +621,60 @@ module tb_fifo;
   function automatic int lanes_ready();
     return int'(u_lane_d2.in_ready) + int'(u_lane_d4.in_ready) + int'(u_lane_d16.in_ready) +
         int'(u_lane_d32.in_ready) + int'(u_lane_vote.in_ready) + int'(u_lane_slice.in_ready) +
-        int'(u_lane_narrow.in_ready);
+        int'(u_lane_narrow.in_ready) + int'(u_lane_head2.in_ready) + int'(u_lane_head8.in_ready);
   endfunction
+
+  // Compare one lane's held words, taken from its scoreboard, and its handshakes with a full or
+  // an empty queue
+  task automatic check_fill(string lane, int held, int capacity, bit in_ready, bit out_valid,
+                            bit full);
+    int want;
+    want = full ? capacity : 0;
+    if (held == want && in_ready == !full && out_valid == full) passed++;
+    else begin
+      failed++;
+      $display("tb_fifo: %s lane %s FAILED: %0d words held of %0d, in_ready %0b, out_valid %0b",
+               full ? "full" : "empty", lane, held, capacity, in_ready, out_valid);
+    end
+  endtask
+
+  // Fill every lane with the reader stopped, then drain it, and check that each holds its
+  // capacity exactly
+  task automatic check_capacity();
+    int failed_before = failed;
+    in_pct = 100;
+    out_pct = 0;
+    repeat (80) @(negedge clk);
+    for (int pass = 0; pass < 2; pass++) begin
+      bit full = (pass == 0);
+      check_fill("d2", u_lane_d2.expect_q.size(), u_lane_d2.CAPACITY, u_lane_d2.in_ready,
+                 u_lane_d2.out_valid, full);
+      check_fill("d4", u_lane_d4.expect_q.size(), u_lane_d4.CAPACITY, u_lane_d4.in_ready,
+                 u_lane_d4.out_valid, full);
+      check_fill("d16", u_lane_d16.expect_q.size(), u_lane_d16.CAPACITY, u_lane_d16.in_ready,
+                 u_lane_d16.out_valid, full);
+      check_fill("d32", u_lane_d32.expect_q.size(), u_lane_d32.CAPACITY, u_lane_d32.in_ready,
+                 u_lane_d32.out_valid, full);
+      check_fill("voted", u_lane_vote.expect_q.size(), u_lane_vote.CAPACITY, u_lane_vote.in_ready,
+                 u_lane_vote.out_valid, full);
+      check_fill("slice", u_lane_slice.expect_q.size(), u_lane_slice.CAPACITY,
+                 u_lane_slice.in_ready, u_lane_slice.out_valid, full);
+      check_fill("narrow", u_lane_narrow.expect_q.size(), u_lane_narrow.CAPACITY,
+                 u_lane_narrow.in_ready, u_lane_narrow.out_valid, full);
+      check_fill("head2", u_lane_head2.expect_q.size(), u_lane_head2.CAPACITY,
+                 u_lane_head2.in_ready, u_lane_head2.out_valid, full);
+      check_fill("head8", u_lane_head8.expect_q.size(), u_lane_head8.CAPACITY,
+                 u_lane_head8.in_ready, u_lane_head8.out_valid, full);
+      if (full) begin
+        in_pct = 0;
+        out_pct = 100;
+        repeat (80) @(negedge clk);
+      end
+    end
+    in_pct = 50;
+    out_pct = 50;
+    if (failed == failed_before) $display("tb_fifo: every lane holds its capacity and drains empty");
+  endtask
 
   // Hold reset for some cycles, release it between edges and check that every in_ready stays
   // low in reset and up to the first edge after it, and is high after that edge.
@@ -521,19 +689,19 @@ module tb_fifo;
     #0.5;
     early += lanes_ready();
     @(negedge clk);
-    if (early == 0 && lanes_ready() == 7) begin
+    if (early == 0 && lanes_ready() == LANES) begin
       passed++;
       $display("tb_fifo: %s, every lane ready from the first edge after reset", name);
     end else begin
       failed++;
-      $display("tb_fifo: %s FAILED: %0d early readies, %0d of 7 lanes ready after the first edge",
-               name, early, lanes_ready());
+      $display("tb_fifo: %s FAILED: %0d early readies, %0d of %0d lanes ready after the first edge",
+               name, early, lanes_ready(), LANES);
     end
   endtask
 
   // throughput at full rate
   task automatic check_rate();
-    int start_count[7];
+    int start_count[LANES];
     start_count = moved;
     in_pct = 100;
     out_pct = 100;
@@ -556,6 +724,7 @@ module tb_fifo;
     phase("slow reader", 90, 20, 3000);
     phase("slow writer", 20, 90, 3000);
     check_rate();
+    check_capacity();
     phase("bursty traffic", 70, 70, 3000);
 
     // reset in mid-traffic
