@@ -118,6 +118,8 @@ fifo depth2, depth4  ij2_fifo      nothing lost, duplicated or reordered, ``coun
                                    cycle after it
 fifo head2, head4    ij2_fifo      the same with ``HEAD_REG``, the head register counted as one     pdr
                                    more word of room
+fifo stage4,         ij2_fifo      the same with ``IN_STAGE``, and with both options, a word in     pdr
+stage_head2                        the stage counted but not yet valid
 reg_slice            ij2_reg_slice nothing lost, duplicated or reordered, ready exactly when a      pdr
                                    register is free, never full after a cycle with ``out_ready``
 vote_bit copy_a/b/c  ij2_vote_bit  ``q`` equals the fault-free value with any one copy free         pdr
@@ -229,7 +231,8 @@ subgoal after a time limit and retries it later, so its run time varies with the
 proof                       result                          time
 =========================== =============================== ========
 fifo depth2, depth4         proved                          7 s
-fifo head2, head4           proved                          5 s, all four fifo tasks
+fifo head2, head4, stage4,  proved                          9 s, all six fifo tasks
+stage_head2
 reg_slice                   proved                          1 s
 vote_bit (4 tasks)          proved                          2 s
 vote_word (5 tasks)         proved                          1 s

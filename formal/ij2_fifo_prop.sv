@@ -3,7 +3,8 @@
 module ij2_fifo_prop #(
     parameter WIDTH = 4,
     parameter DEPTH = 4,
-    parameter HEAD_REG = 0
+    parameter HEAD_REG = 0,
+    parameter IN_STAGE = 0
 ) (
     input wire             clk,
     input wire             rst_n,
@@ -29,7 +30,8 @@ module ij2_fifo_prop #(
   ij2_fifo #(
       .WIDTH   (WIDTH),
       .DEPTH   (DEPTH),
-      .HEAD_REG(HEAD_REG)
+      .HEAD_REG(HEAD_REG),
+      .IN_STAGE(IN_STAGE)
   ) u_dut (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -46,7 +48,8 @@ module ij2_fifo_prop #(
 
   ij2_fv_queue #(
       .WIDTH(WIDTH),
-      .DEPTH(CAPACITY)
+      .DEPTH(CAPACITY),
+      .EAGER((IN_STAGE != 0) ? 0 : 1)
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -2,7 +2,8 @@
 
 bind ij2_fifo ij2_queue_sva #(
     .WIDTH(WIDTH),
-    .DEPTH(DEPTH + HEAD_W)
+    .DEPTH(DEPTH + HEAD_W),
+    .LATE (IN_STAGE != 0)
 ) u_fv_queue (
     .clk      (clk),
     .rst_n    (rst_n),

@@ -3,7 +3,8 @@
 module ij2_fifo #(
     parameter WIDTH = 8,
     parameter DEPTH = 4,
-    parameter HEAD_REG = 0
+    parameter HEAD_REG = 0,
+    parameter IN_STAGE = 0
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -63,14 +64,18 @@ module ij2_fifo #(
   wire                 store_pop;
   wire                 head_valid_d;
   wire                 head_valid_q;
+  wire                 wr_valid;
+  wire [    WIDTH-1:0] wr_data;
+  wire                 stage_valid_q;
+  wire                 stage_err;
 
   // pad narrow words
   generate
     if (WIDTH < 4) begin : g_pad
-      assign enc_data = {{(4 - WIDTH) {1'b0}}, in_data};
+      assign enc_data = {{(4 - WIDTH) {1'b0}}, wr_data};
       assign dec_code = {head_word[STORE_W-1:WIDTH], {(4 - WIDTH) {1'b0}}, head_word[WIDTH-1:0]};
     end else begin : g_full
-      assign enc_data = in_data;
+      assign enc_data = wr_data;
       assign dec_code = head_word;
     end
   endgenerate
@@ -83,9 +88,42 @@ module ij2_fifo #(
   );
 
   // handshakes
-  assign in_ready = live_q & (count_q != COUNT_FULL);
   assign in_fire  = in_valid & in_ready;
   assign out_fire = out_valid & out_ready;
+
+  // Register the word ahead of the encoder when asked, so the write cycle holds no encoder. The
+  // stage is voted because the word has no check bits yet, and it always moves on at the next
+  // edge, as in_ready keeps a place for it.
+  generate
+    if (IN_STAGE != 0) begin : g_stage
+      wire [WIDTH:0] stage_q;
+      wire [WIDTH:0] stage_d;
+
+      assign stage_d = {in_fire, in_fire ? in_data : stage_q[WIDTH-1:0]};
+
+      ij2_vote_bit #(
+          .WIDTH(WIDTH + 1)
+      ) u_stage (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .d    (stage_d),
+          .q    (stage_q),
+          .err  (stage_err)
+      );
+
+      assign stage_valid_q = stage_q[WIDTH];
+      assign wr_valid = stage_valid_q;
+      assign wr_data  = stage_q[WIDTH-1:0];
+      assign in_ready = live_q & (({1'b0, count_q} + {{COUNT_W{1'b0}}, stage_valid_q}) <
+          {1'b0, COUNT_FULL});
+    end else begin : g_no_stage
+      assign stage_valid_q = 1'b0;
+      assign stage_err = 1'b0;
+      assign wr_valid = in_fire;
+      assign wr_data  = in_data;
+      assign in_ready = live_q & (count_q != COUNT_FULL);
+    end
+  endgenerate
 
   // step pointers and occupancy
   always @(*) begin
@@ -140,7 +178,7 @@ module ij2_fifo #(
 
   always @(posedge clk) begin
     if (store_push) begin
-      store_q[wr_ptr_q] <= in_data;
+      store_q[wr_ptr_q] <= wr_data;
       check_q[wr_ptr_q] <= enc_code[CODED_W+:CHK_W];
     end
   end
@@ -157,31 +195,31 @@ module ij2_fifo #(
       assign head_load   = ~head_valid_q | out_fire;
       assign store_empty = (count_q == {COUNT_W{1'b0}});
       assign store_pop   = head_load & ~store_empty;
-      assign store_push  = in_fire & ~(head_load & store_empty);
+      assign store_push  = wr_valid & ~(head_load & store_empty);
 
-      assign head_valid_d = head_load ? (~store_empty | in_fire) : head_valid_q;
+      assign head_valid_d = head_load ? (~store_empty | wr_valid) : head_valid_q;
 
       // load the raw head word
       always @(posedge clk) begin
         if (store_pop) begin
           head_code_q <= {check_q[rd_ptr_q], store_q[rd_ptr_q]};
-        end else if (head_load && in_fire) begin
-          head_code_q <= {enc_code[CODED_W+:CHK_W], in_data};
+        end else if (head_load && wr_valid) begin
+          head_code_q <= {enc_code[CODED_W+:CHK_W], wr_data};
         end
       end
 
       assign head_word = head_code_q;
       assign out_valid = head_valid_q;
-      assign count     = count_q + {{PTR_W{1'b0}}, head_valid_q};
+      assign count     = count_q + {{PTR_W{1'b0}}, head_valid_q} + {{PTR_W{1'b0}}, stage_valid_q};
     end else begin : g_direct
       assign store_pop  = out_fire;
-      assign store_push = in_fire;
+      assign store_push = wr_valid;
 
       assign head_valid_d = 1'b0;
 
       assign head_word = {check_q[rd_ptr_q], store_q[rd_ptr_q]};
       assign out_valid = (count_q != {COUNT_W{1'b0}});
-      assign count     = count_q;
+      assign count     = count_q + {{PTR_W{1'b0}}, stage_valid_q};
     end
   endgenerate
 
@@ -224,7 +262,7 @@ module ij2_fifo #(
     end
   end
 
-  assign err_cor = err_cor_q | state_err;
+  assign err_cor = err_cor_q | state_err | stage_err;
   assign err_unc = err_unc_q;
 
 endmodule

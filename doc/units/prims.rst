@@ -227,6 +227,24 @@ and ``out_data`` has the decoder's delay after the clock, as in a queue without 
 head valid flag is voted together with the pointers and the count. Note that a word flipped once
 in the array and once more in the head register is uncorrectable.
 
+Input stage
+~~~~~~~~~~~
+
+Set ``IN_STAGE`` to 1 (the default is 0) where the logic in front of a queue leaves no time for the
+SECDED encoder in the cycle that writes the entry. The word is then registered in an input stage
+(``g_stage.u_stage``), and it is coded and written into the array, or into an empty head register,
+from that stage in the next cycle. ``in_ready`` comes from the voted count and stage flag only. It
+keeps a place for the word in the stage, which therefore always moves on at the next edge.
+
+The stage adds no capacity. The queue holds ``DEPTH`` words with the stage included, and ``count``
+includes the word in the stage. A word can be read two cycles after it was written, one cycle later
+than without the option, and the queue still moves one word per cycle.
+
+In the cycle in which a word waits in the stage it has no check bits. The stage is therefore an
+``ij2_vote_bit`` of the word and its valid flag, so the word is held in three copies. A flip of one
+copy is outvoted before the encoder sees it and raises ``err_cor`` one cycle later, as for the
+pointers. A flip of the same bit in two copies would be coded into the word and pass unseen.
+
 Voted FIFO
 ----------
 
@@ -303,6 +321,7 @@ ij2_fifo                       ``<fifo>.store_q[slot]`` and ``<fifo>.check_q[slo
                                in ``<fifo>.u_state``
 ij2_fifo with ``HEAD_REG``     also ``<fifo>.g_head.head_code_q`` as ``{check, data}``, and the
                                head valid flag as the top bit of ``<fifo>.u_state``
+ij2_fifo with ``IN_STAGE``     also ``<fifo>.g_stage.u_stage``, valid flag above the word
 ij2_fifo_vote                  ``<fifo>.u_state``, words first and entry 0 lowest
 ij2_reg_slice                  ``<slice>.main_code_q`` and ``<slice>.skid_code_q``, valid flags
                                in ``<slice>.u_flags``
@@ -336,14 +355,16 @@ few primitives as the top, which between them contain every module of ``rtl/ij2_
 testbench           checks
 =================== ===========================================================================
 tb_fifo             FIFOs of depth 2, 4, 16 and 32, a 2-bit FIFO, two FIFOs with a head register
-                    (depth 2, and depth 8 with 3-bit words) and the register slice under random
+                    (depth 2, and depth 8 with 3-bit words), one with an input stage (depth 4),
+                    one with both (depth 2, 3-bit words) and the register slice under random
                     valid and ready against a scoreboard, full-rate streaming, every lane filled
                     to its capacity and drained, every ``in_ready`` low in reset and up to the
                     first edge after it and high from that edge, at power-on and after a reset in
-                    mid-traffic, single and double flips in held words (head registers and arrays
-                    both hit) and flips of pointer copies with every ``err_cor`` and ``err_unc``
-                    pulse counted, single flips in the slice's held word and its valid flag copies
-                    with every correction counted, run again from a random start state
+                    mid-traffic, single and double flips in held words (head registers, arrays
+                    and one copy of an input stage all hit) and flips of pointer copies with every
+                    ``err_cor`` and ``err_unc`` pulse counted, single flips in the slice's held word
+                    and its valid flag copies with every correction counted, run again from a
+                    random start state
 tb_secded           widths 4, 8, 16, 26, 39, 64 and 128 over random and constant words: every
                     single-bit error corrected and flagged, every double-bit error flagged as
                     uncorrectable, code width against an independent count

@@ -3,7 +3,8 @@
 module ij2_fifo_chk #(
     parameter int WIDTH    = 8,
     parameter int DEPTH    = 4,
-    parameter bit HEAD_REG = 1'b0
+    parameter bit HEAD_REG = 1'b0,
+    parameter bit IN_STAGE = 1'b0
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -35,9 +36,20 @@ module ij2_fifo_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> in_ready == (count < CAPACITY))
   else $error("ij2_fifo: in_ready does not follow the count");
 
-  a_valid_when_data :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid == (count != 0))
-  else $error("ij2_fifo: out_valid does not follow the count");
+  // A word in the input stage is counted a cycle before it can be read.
+  if (IN_STAGE) begin : g_late
+    a_valid_when_data :
+    assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> count != 0)
+    else $error("ij2_fifo: out_valid with nothing held");
+
+    a_valid_after_stage :
+    assert property (@(posedge clk) disable iff (!rst_n) count > 1 |-> out_valid)
+    else $error("ij2_fifo: %0d words held and none valid", count);
+  end else begin : g_eager
+    a_valid_when_data :
+    assert property (@(posedge clk) disable iff (!rst_n) out_valid == (count != 0))
+    else $error("ij2_fifo: out_valid does not follow the count");
+  end
 
   a_count_step :
   assert property (@(posedge clk) disable iff (!rst_n)

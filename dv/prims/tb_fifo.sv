@@ -6,6 +6,7 @@ module tb_fifo_lane #(
     parameter bit  SLICE = 1'b0,
     parameter bit  VOTED = 1'b0,
     parameter bit  HEAD  = 1'b0,
+    parameter bit  STAGE = 1'b0,
     parameter int  SEED  = 1
 ) (
     input  logic clk,
@@ -28,6 +29,9 @@ module tb_fifo_lane #(
   bit head_fresh = 0;
   int head_hits = 0;
   int array_hits = 0;
+  int stage_hits = 0;
+  int want_cor = 0;
+  int want_unc = 0;
   int cor_seen = 0;
   int unc_seen = 0;
   logic [WIDTH-1:0] next_word;
@@ -35,7 +39,7 @@ module tb_fifo_lane #(
   logic err_unc;
   int unsigned rng;
 
-  // words the lane can hold, the head register counted
+  // words the lane can hold, the head register counted and the input stage not
   localparam int CAPACITY = SLICE ? 2 : DEPTH + int'(HEAD);
 
   if (SLICE) begin : g_slice
@@ -141,7 +145,8 @@ module tb_fifo_lane #(
     ij2_fifo #(
         .WIDTH   (WIDTH),
         .DEPTH   (DEPTH),
-        .HEAD_REG(HEAD)
+        .HEAD_REG(HEAD),
+        .IN_STAGE(STAGE)
     ) u_dut (
         .clk      (clk),
         .rst_n    (rst_n),
@@ -170,12 +175,15 @@ module tb_fifo_lane #(
       else g_fifo.u_dut.check_q[slot][bit_index-WIDTH] = ~g_fifo.u_dut.check_q[slot][bit_index-WIDTH];
     endtask
 
-    // Apply the head register flips that upset_head asks for. Only a queue with a head register
-    // has the register, so the flips go through an event rather than a task that names it.
+    // Apply the head register and input stage flips that the upset tasks ask for. Only some
+    // queues have them, so the flips go through events rather than tasks that name them.
     int head_flip_bits[$];
     event head_flip_go;
+    int stage_flip_bits[$];
+    int stage_flip_copy;
+    event stage_flip_go;
 
-    if (HEAD) begin : g_reach
+    if (HEAD) begin : g_reach_head
       always @(head_flip_go) begin
         foreach (head_flip_bits[index]) begin
           g_fifo.u_dut.g_head.head_code_q[head_flip_bits[index]] =
@@ -185,13 +193,46 @@ module tb_fifo_lane #(
       end
     end
 
+    if (STAGE) begin : g_reach_stage
+      always @(stage_flip_go) begin
+        foreach (stage_flip_bits[index]) begin
+          case (stage_flip_copy)
+            0: g_fifo.u_dut.g_stage.u_stage.copy_a_q[stage_flip_bits[index]] =
+                   ~g_fifo.u_dut.g_stage.u_stage.copy_a_q[stage_flip_bits[index]];
+            1: g_fifo.u_dut.g_stage.u_stage.copy_b_q[stage_flip_bits[index]] =
+                   ~g_fifo.u_dut.g_stage.u_stage.copy_b_q[stage_flip_bits[index]];
+            default: g_fifo.u_dut.g_stage.u_stage.copy_c_q[stage_flip_bits[index]] =
+                   ~g_fifo.u_dut.g_stage.u_stage.copy_c_q[stage_flip_bits[index]];
+          endcase
+        end
+        stage_flip_bits.delete();
+      end
+    end
+
+    // Flip bits of one copy of the input stage while it holds a word, which the vote repairs
+    // before the word is coded
+    task automatic upset_stage(int bits, int unsigned pick, output bit applied);
+      int bit_index;
+      applied = 0;
+      if (!g_fifo.u_dut.stage_valid_q) return;
+      bit_index = pick % (WIDTH + 1);
+      stage_flip_copy = (pick / 7) % 3;
+      stage_flip_bits.push_back(bit_index);
+      if (bits > 1) stage_flip_bits.push_back((bit_index + 1) % (WIDTH + 1));
+      ->stage_flip_go;
+      stage_hits++;
+      want_cor++;
+      applied = 1;
+    endtask
+
     // Flip bits of the head register, or of one word behind it. A double flip changes the
     // output, so it only hits a head that no transfer was waiting on at the last edge.
     task automatic upset_head(int bits, int unsigned pick, int held, int store_w, output bit applied);
       int slot;
       int bit_index;
       applied = 0;
-      if (pending_flip >= 0 || !g_fifo.u_dut.head_valid_q || expect_q.size() != held + 1) return;
+      if (pending_flip >= 0 || !g_fifo.u_dut.head_valid_q ||
+          expect_q.size() != held + 1 + int'(g_fifo.u_dut.stage_valid_q)) return;
       bit_index = pick % store_w;
       if ((pick / 11) % 2 == 0) begin
         if (bits > 1 && !head_fresh) return;
@@ -209,6 +250,8 @@ module tb_fifo_lane #(
         if (bits > 1) flip_stored(slot, (bit_index + 1) % store_w);
       end
       if (bits > 1) spoiled_q[pending_flip] = 1'b1;
+      if (bits > 1) want_unc++;
+      else want_cor++;
       applied = 1;
     endtask
 
@@ -221,7 +264,9 @@ module tb_fifo_lane #(
       store_w = WIDTH + $bits(g_fifo.u_dut.check_q[0]);
       held = int'(g_fifo.u_dut.count_q);
       applied = 0;
-      if (HEAD && !in_state) begin
+      if (STAGE && !in_state && (pick / 13) % 3 == 0) begin
+        upset_stage(bits, pick, applied);
+      end else if (HEAD && !in_state) begin
         upset_head(bits, pick, held, store_w, applied);
       end else if (in_state) begin
         bit_index = pick % $bits(g_fifo.u_dut.u_state.copy_a_q);
@@ -230,8 +275,10 @@ module tb_fifo_lane #(
           1: g_fifo.u_dut.u_state.copy_b_q[bit_index] = ~g_fifo.u_dut.u_state.copy_b_q[bit_index];
           default: g_fifo.u_dut.u_state.copy_c_q[bit_index] = ~g_fifo.u_dut.u_state.copy_c_q[bit_index];
         endcase
+        want_cor++;
         applied = 1;
-      end else if (held > bits - 1 && pending_flip < 0 && held == expect_q.size()) begin
+      end else if (held > bits - 1 && pending_flip < 0 &&
+                   held + int'(g_fifo.u_dut.stage_valid_q) == expect_q.size()) begin
         // Keep a double flip off the oldest word, whose output must not change while it waits.
         pending_flip = (bits > 1) ? 1 + (pick / 3) % (held - 1) : (pick / 3) % held;
         slot = (int'(g_fifo.u_dut.rd_ptr_q) + pending_flip) % DEPTH;
@@ -240,7 +287,11 @@ module tb_fifo_lane #(
         if (bits > 1) begin
           flip_stored(slot, (bit_index + 1) % store_w);
           spoiled_q[pending_flip] = 1'b1;
+          want_unc++;
+        end else begin
+          want_cor++;
         end
+        array_hits++;
         applied = 1;
       end
     endtask
@@ -248,7 +299,8 @@ module tb_fifo_lane #(
     ij2_fifo_chk #(
         .WIDTH   (WIDTH),
         .DEPTH   (DEPTH),
-        .HEAD_REG(HEAD)
+        .HEAD_REG(HEAD),
+        .IN_STAGE(STAGE)
     ) u_chk (.*);
   end
 
@@ -326,7 +378,8 @@ module tb_fifo;
 
   int in_pct = 50;
   int out_pct = 50;
-  localparam int LANES = 9;
+  localparam int LANES = 11;
+  localparam int CODED = 7;
 
   int moved[LANES];
   int errors[LANES];
@@ -437,6 +490,32 @@ module tb_fifo;
       .moved (moved[8]),
       .errors(errors[8])
   );
+  tb_fifo_lane #(
+      .DEPTH(4),
+      .STAGE(1'b1),
+      .SEED (20)
+  ) u_lane_stage4 (
+      .clk,
+      .rst_n,
+      .in_pct,
+      .out_pct,
+      .moved (moved[9]),
+      .errors(errors[9])
+  );
+  tb_fifo_lane #(
+      .DEPTH(2),
+      .WIDTH(3),
+      .HEAD (1'b1),
+      .STAGE(1'b1),
+      .SEED (21)
+  ) u_lane_both2 (
+      .clk,
+      .rst_n,
+      .in_pct,
+      .out_pct,
+      .moved (moved[10]),
+      .errors(errors[10])
+  );
 
   int unsigned upset_rng = 99;
 
@@ -447,59 +526,96 @@ module tb_fifo;
     repeat (60) @(posedge clk);
   endtask
 
-  // Counts of the SECDED lanes, in the order of fifo_lane_names
-  function automatic void fifo_lane_counts(output int cor[5], output int unc[5]);
-    cor = '{u_lane_d4.cor_seen, u_lane_d16.cor_seen, u_lane_narrow.cor_seen, u_lane_head2.cor_seen,
-            u_lane_head8.cor_seen};
-    unc = '{u_lane_d4.unc_seen, u_lane_d16.unc_seen, u_lane_narrow.unc_seen, u_lane_head2.unc_seen,
-            u_lane_head8.unc_seen};
+  string fifo_lane_names[CODED] = '{"d4", "d16", "narrow", "head2", "head8", "stage4", "both2"};
+
+  // Counts of the SECDED lanes, in the order of fifo_lane_names: reported corrections and
+  // uncorrectable words, the counts the lane's flips call for, and where its flips landed
+  typedef struct {
+    int cor;
+    int unc;
+    int want_cor;
+    int want_unc;
+    int head;
+    int array;
+    int stage;
+  } lane_counts_t;
+
+  function automatic lane_counts_t counts_of(int cor, int unc, int want_cor, int want_unc, int head,
+                                             int array, int stage);
+    lane_counts_t counts;
+    counts = '{cor, unc, want_cor, want_unc, head, array, stage};
+    return counts;
   endfunction
 
-  string fifo_lane_names[5] = '{"d4", "d16", "narrow", "head2", "head8"};
+  function automatic void fifo_lane_counts(output lane_counts_t counts[CODED]);
+    counts[0] = counts_of(u_lane_d4.cor_seen, u_lane_d4.unc_seen, u_lane_d4.want_cor,
+                          u_lane_d4.want_unc, u_lane_d4.head_hits, u_lane_d4.array_hits,
+                          u_lane_d4.stage_hits);
+    counts[1] = counts_of(u_lane_d16.cor_seen, u_lane_d16.unc_seen, u_lane_d16.want_cor,
+                          u_lane_d16.want_unc, u_lane_d16.head_hits, u_lane_d16.array_hits,
+                          u_lane_d16.stage_hits);
+    counts[2] = counts_of(u_lane_narrow.cor_seen, u_lane_narrow.unc_seen, u_lane_narrow.want_cor,
+                          u_lane_narrow.want_unc, u_lane_narrow.head_hits,
+                          u_lane_narrow.array_hits, u_lane_narrow.stage_hits);
+    counts[3] = counts_of(u_lane_head2.cor_seen, u_lane_head2.unc_seen, u_lane_head2.want_cor,
+                          u_lane_head2.want_unc, u_lane_head2.head_hits, u_lane_head2.array_hits,
+                          u_lane_head2.stage_hits);
+    counts[4] = counts_of(u_lane_head8.cor_seen, u_lane_head8.unc_seen, u_lane_head8.want_cor,
+                          u_lane_head8.want_unc, u_lane_head8.head_hits, u_lane_head8.array_hits,
+                          u_lane_head8.stage_hits);
+    counts[5] = counts_of(u_lane_stage4.cor_seen, u_lane_stage4.unc_seen, u_lane_stage4.want_cor,
+                          u_lane_stage4.want_unc, u_lane_stage4.head_hits,
+                          u_lane_stage4.array_hits, u_lane_stage4.stage_hits);
+    counts[6] = counts_of(u_lane_both2.cor_seen, u_lane_both2.unc_seen, u_lane_both2.want_cor,
+                          u_lane_both2.want_unc, u_lane_both2.head_hits, u_lane_both2.array_hits,
+                          u_lane_both2.stage_hits);
+  endfunction
 
-  // Flip stored words and voted copies in five lanes and count what they report
+  // Flip stored words and voted copies in the SECDED lanes and count what they report
   task automatic check_upsets(string name, bit in_state, int bits, int rounds);
-    int cor_before[5];
-    int unc_before[5];
-    int cor_after[5];
-    int unc_after[5];
-    int flips[5];
+    lane_counts_t counts_before[CODED];
+    lane_counts_t counts_after[CODED];
+    int flips[CODED];
     int errors_before;
-    int head_before[2];
-    int array_before[2];
     errors_before = total(errors);
-    fifo_lane_counts(cor_before, unc_before);
-    head_before = '{u_lane_head2.head_hits, u_lane_head8.head_hits};
-    array_before = '{u_lane_head2.array_hits, u_lane_head8.array_hits};
-    flips = '{0, 0, 0, 0, 0};
+    fifo_lane_counts(counts_before);
+    foreach (flips[lane]) flips[lane] = 0;
     in_pct = 60;
     out_pct = 40;
     for (int round = 0; round < rounds; round++) begin
       bit applied;
       repeat (15) @(negedge clk);
       upset_rng = upset_rng * 1664525 + 1013904223;
-      case (round % 5)
+      case (round % CODED)
         0: u_lane_d4.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
         1: u_lane_d16.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
         2: u_lane_narrow.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
         3: u_lane_head2.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
-        default: u_lane_head8.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
+        4: u_lane_head8.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
+        5: u_lane_stage4.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
+        default: u_lane_both2.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
       endcase
-      flips[round%5] += int'(applied);
+      flips[round%CODED] += int'(applied);
     end
     drain();
     in_pct = 50;
     out_pct = 50;
-    fifo_lane_counts(cor_after, unc_after);
+    fifo_lane_counts(counts_after);
     foreach (flips[lane]) begin
-      check_lane_errors(name, fifo_lane_names[lane], bits, flips[lane],
-                        cor_after[lane] - cor_before[lane], unc_after[lane] - unc_before[lane]);
+      check_lane_errors(name, fifo_lane_names[lane], flips[lane], counts_after[lane].cor - counts_before[lane].cor,
+                        counts_after[lane].unc - counts_before[lane].unc,
+                        counts_after[lane].want_cor - counts_before[lane].want_cor,
+                        counts_after[lane].want_unc - counts_before[lane].want_unc);
     end
     if (!in_state) begin
-      check_head_split(name, "head2", u_lane_head2.head_hits - head_before[0],
-                       u_lane_head2.array_hits - array_before[0]);
-      check_head_split(name, "head8", u_lane_head8.head_hits - head_before[1],
-                       u_lane_head8.array_hits - array_before[1]);
+      check_split(name, "head2", counts_after[3].head - counts_before[3].head, counts_after[3].array - counts_before[3].array,
+                  -1);
+      check_split(name, "head8", counts_after[4].head - counts_before[4].head, counts_after[4].array - counts_before[4].array,
+                  -1);
+      check_split(name, "stage4", -1, counts_after[5].array - counts_before[5].array,
+                  counts_after[5].stage - counts_before[5].stage);
+      check_split(name, "both2", counts_after[6].head - counts_before[6].head, counts_after[6].array - counts_before[6].array,
+                  counts_after[6].stage - counts_before[6].stage);
     end
     if (total(errors) == errors_before) passed++;
     else begin
@@ -528,7 +644,7 @@ module tb_fifo;
     drain();
     in_pct = 50;
     out_pct = 50;
-    check_lane_errors(name, "voted", 1, flips, u_lane_vote.cor_seen - cor_before, 0);
+    check_lane_errors(name, "voted", flips, u_lane_vote.cor_seen - cor_before, 0, flips, 0);
     if (total(errors) == errors_before) passed++;
     else begin
       failed++;
@@ -558,8 +674,8 @@ module tb_fifo;
     drain();
     in_pct = 50;
     out_pct = 50;
-    check_lane_errors(name, "slice", 1, flips, u_lane_slice.cor_seen - cor_before,
-                      u_lane_slice.unc_seen - unc_before);
+    check_lane_errors(name, "slice", flips, u_lane_slice.cor_seen - cor_before,
+                      u_lane_slice.unc_seen - unc_before, flips, 0);
     if (total(errors) == errors_before) passed++;
     else begin
       failed++;
@@ -567,24 +683,24 @@ module tb_fifo;
     end
   endtask
 
-  // A lane with a head register must have been hit both there and in its array
-  task automatic check_head_split(string name, string lane, int head, int array);
-    if (head > 0 && array > 0) begin
+  // A lane with a head register or an input stage must have been hit there and in its array.
+  // A count of -1 stands for a part the lane does not have.
+  task automatic check_split(string name, string lane, int head, int array, int stage);
+    string where;
+    where = $sformatf("%0d in the array", array);
+    if (head >= 0) where = {where, $sformatf(", %0d in the head register", head)};
+    if (stage >= 0) where = {where, $sformatf(", %0d in the input stage", stage)};
+    if (head != 0 && array > 0 && stage != 0) begin
       passed++;
-      $display("tb_fifo: %s, lane %s: %0d in the head register, %0d in the array", name, lane,
-               head, array);
+      $display("tb_fifo: %s, lane %s: %s", name, lane, where);
     end else begin
       failed++;
-      $display("tb_fifo: %s, lane %s FAILED: %0d in the head register, %0d in the array", name,
-               lane, head, array);
+      $display("tb_fifo: %s, lane %s FAILED: %s", name, lane, where);
     end
   endtask
 
-  task automatic check_lane_errors(string name, string lane, int bits, int flips, int cor, int unc);
-    int want_cor;
-    int want_unc;
-    want_cor = (bits == 1) ? flips : 0;
-    want_unc = (bits == 1) ? 0 : flips;
+  task automatic check_lane_errors(string name, string lane, int flips, int cor, int unc,
+                                   int want_cor, int want_unc);
     if (flips > 0 && cor == want_cor && unc == want_unc) begin
       passed++;
       $display("tb_fifo: %s, lane %s: %0d flips, %0d corrected, %0d uncorrectable", name, lane,
@@ -621,7 +737,8 @@ module tb_fifo;
   function automatic int lanes_ready();
     return int'(u_lane_d2.in_ready) + int'(u_lane_d4.in_ready) + int'(u_lane_d16.in_ready) +
         int'(u_lane_d32.in_ready) + int'(u_lane_vote.in_ready) + int'(u_lane_slice.in_ready) +
-        int'(u_lane_narrow.in_ready) + int'(u_lane_head2.in_ready) + int'(u_lane_head8.in_ready);
+        int'(u_lane_narrow.in_ready) + int'(u_lane_head2.in_ready) + int'(u_lane_head8.in_ready) +
+        int'(u_lane_stage4.in_ready) + int'(u_lane_both2.in_ready);
   endfunction
 
   // Compare one lane's held words, taken from its scoreboard, and its handshakes with a full or
@@ -665,6 +782,10 @@ module tb_fifo;
                  u_lane_head2.in_ready, u_lane_head2.out_valid, full);
       check_fill("head8", u_lane_head8.expect_q.size(), u_lane_head8.CAPACITY,
                  u_lane_head8.in_ready, u_lane_head8.out_valid, full);
+      check_fill("stage4", u_lane_stage4.expect_q.size(), u_lane_stage4.CAPACITY,
+                 u_lane_stage4.in_ready, u_lane_stage4.out_valid, full);
+      check_fill("both2", u_lane_both2.expect_q.size(), u_lane_both2.CAPACITY,
+                 u_lane_both2.in_ready, u_lane_both2.out_valid, full);
       if (full) begin
         in_pct = 0;
         out_pct = 100;
@@ -736,9 +857,9 @@ module tb_fifo;
 
     // Leave the upsets out under the bound proof properties, which assume no upset
     if (!$test$plusargs("no_upsets")) begin
-      check_upsets("single flips in held words", 1'b0, 1, 300);
-      check_upsets("double flips in held words", 1'b0, 2, 150);
-      check_upsets("flips in pointer and count copies", 1'b1, 1, 300);
+      check_upsets("single flips in held words", 1'b0, 1, 420);
+      check_upsets("double flips in held words", 1'b0, 2, 350);
+      check_upsets("flips in pointer and count copies", 1'b1, 1, 420);
       check_voted_upsets("double flips in one copy of a voted FIFO", 200);
       check_slice_upsets("single flips in slice words", 1'b0, 200);
       check_slice_upsets("flips in slice valid copies", 1'b1, 100);
