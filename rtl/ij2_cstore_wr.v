@@ -83,7 +83,8 @@ module ij2_cstore_wr #(
 
   ij2_fifo #(
       .WIDTH(JOB_W),
-      .DEPTH(8)
+      .DEPTH(8),
+      .IN_STAGE(1)
   ) u_job_fifo (
       .clk(clk),
       .rst_n(rst_n),
