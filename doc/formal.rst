@@ -120,6 +120,7 @@ fifo head2, head4    ij2_fifo      the same with ``HEAD_REG``, the head register
                                    more word of room
 fifo stage4,         ij2_fifo      the same with ``IN_STAGE``, and with both options, a word in     pdr
 stage_head2                        the stage counted but not yet valid
+fifo drop4           ij2_fifo      the same with ``DROP_UNC``, a head counted before it is offered  pdr
 reg_slice            ij2_reg_slice nothing lost, duplicated or reordered, ready exactly when a      pdr
                                    register is free, never full after a cycle with ``out_ready``
 vote_bit copy_a/b/c  ij2_vote_bit  ``q`` equals the fault-free value with any one copy free         pdr
@@ -231,8 +232,8 @@ subgoal after a time limit and retries it later, so its run time varies with the
 proof                       result                          time
 =========================== =============================== ========
 fifo depth2, depth4         proved                          7 s
-fifo head2, head4, stage4,  proved                          9 s, all six fifo tasks
-stage_head2
+fifo head2, head4, stage4,  proved                          8 s, all seven fifo tasks
+stage_head2, drop4
 reg_slice                   proved                          1 s
 vote_bit (4 tasks)          proved                          2 s
 vote_word (5 tasks)         proved                          1 s

@@ -5,6 +5,7 @@ head4
 head2
 stage4
 stage_head2
+drop4
 
 [options]
 mode prove
@@ -15,6 +16,7 @@ abc pdr
 [script]
 depth4: read_slang -G DEPTH=4 --top ij2_fifo_prop ij2_live.v ij2_fifo.v ij2_vote_bit.v ij2_secded_enc.v ij2_secded_dec.v ij2_fv_queue.sv ij2_fifo_prop.sv
 depth2: read_slang -G DEPTH=2 --top ij2_fifo_prop ij2_live.v ij2_fifo.v ij2_vote_bit.v ij2_secded_enc.v ij2_secded_dec.v ij2_fv_queue.sv ij2_fifo_prop.sv
+drop4: read_slang -G DEPTH=4 -G DROP_UNC=1 --top ij2_fifo_prop ij2_live.v ij2_fifo.v ij2_vote_bit.v ij2_secded_enc.v ij2_secded_dec.v ij2_fv_queue.sv ij2_fifo_prop.sv
 stage4: read_slang -G DEPTH=4 -G IN_STAGE=1 --top ij2_fifo_prop ij2_live.v ij2_fifo.v ij2_vote_bit.v ij2_secded_enc.v ij2_secded_dec.v ij2_fv_queue.sv ij2_fifo_prop.sv
 stage_head2: read_slang -G DEPTH=2 -G HEAD_REG=1 -G IN_STAGE=1 --top ij2_fifo_prop ij2_live.v ij2_fifo.v ij2_vote_bit.v ij2_secded_enc.v ij2_secded_dec.v ij2_fv_queue.sv ij2_fifo_prop.sv
 head4: read_slang -G DEPTH=4 -G HEAD_REG=1 --top ij2_fifo_prop ij2_live.v ij2_fifo.v ij2_vote_bit.v ij2_secded_enc.v ij2_secded_dec.v ij2_fv_queue.sv ij2_fifo_prop.sv

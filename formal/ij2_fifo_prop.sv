@@ -4,7 +4,8 @@ module ij2_fifo_prop #(
     parameter WIDTH = 4,
     parameter DEPTH = 4,
     parameter HEAD_REG = 0,
-    parameter IN_STAGE = 0
+    parameter IN_STAGE = 0,
+    parameter DROP_UNC = 0
 ) (
     input wire             clk,
     input wire             rst_n,
@@ -25,13 +26,14 @@ module ij2_fifo_prop #(
   wire                   err_cor;
   wire                   err_unc;
   reg                    started_q = 1'b0;
-  reg                    live_q;
+  wire                   live_q;
 
   ij2_fifo #(
       .WIDTH   (WIDTH),
       .DEPTH   (DEPTH),
       .HEAD_REG(HEAD_REG),
-      .IN_STAGE(IN_STAGE)
+      .IN_STAGE(IN_STAGE),
+      .DROP_UNC(DROP_UNC)
   ) u_dut (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -49,7 +51,7 @@ module ij2_fifo_prop #(
   ij2_fv_queue #(
       .WIDTH(WIDTH),
       .DEPTH(CAPACITY),
-      .EAGER((IN_STAGE != 0) ? 0 : 1)
+      .EAGER(((IN_STAGE != 0) || (DROP_UNC != 0)) ? 0 : 1)
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -63,13 +65,11 @@ module ij2_fifo_prop #(
   );
 
   // ready may rise from the first edge after reset
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
+  ij2_live u_live (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .live (live_q)
+  );
 
   // start in reset
   always @(posedge clk) started_q <= 1'b1;

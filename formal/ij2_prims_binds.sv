@@ -2,8 +2,8 @@
 
 bind ij2_fifo ij2_queue_sva #(
     .WIDTH(WIDTH),
-    .DEPTH(DEPTH + HEAD_W),
-    .LATE (IN_STAGE != 0)
+    .DEPTH(DEPTH + ((HEAD_REG != 0) ? 1 : 0)),
+    .LATE ((IN_STAGE != 0) || (DROP_UNC != 0))
 ) u_fv_queue (
     .clk      (clk),
     .rst_n    (rst_n),

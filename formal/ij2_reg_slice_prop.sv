@@ -16,7 +16,7 @@ module ij2_reg_slice_prop #(
   wire [WIDTH-1:0] out_data;
   wire [      1:0] held;
   reg              started_q = 1'b0;
-  reg              live_q;
+  wire             live_q;
   reg              drained_q;
 
   ij2_reg_slice #(
@@ -50,13 +50,11 @@ module ij2_reg_slice_prop #(
   );
 
   // ready may rise from the first edge after reset
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
+  ij2_live u_live (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .live (live_q)
+  );
 
   // start in reset
   always @(posedge clk) started_q <= 1'b1;

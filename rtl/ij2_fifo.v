@@ -4,7 +4,8 @@ module ij2_fifo #(
     parameter WIDTH = 8,
     parameter DEPTH = 4,
     parameter HEAD_REG = 0,
-    parameter IN_STAGE = 0
+    parameter IN_STAGE = 0,
+    parameter DROP_UNC = 0
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -21,8 +22,8 @@ module ij2_fifo #(
 
   localparam PTR_W = $clog2(DEPTH);
   localparam COUNT_W = PTR_W + 1;
-  localparam HEAD_W = (HEAD_REG != 0) ? 1 : 0;
-  localparam STATE_W = 2 * PTR_W + COUNT_W + HEAD_W;
+  localparam FLAG_W = ((HEAD_REG != 0) || (DROP_UNC != 0)) ? 1 : 0;
+  localparam STATE_W = 2 * PTR_W + COUNT_W + FLAG_W;
   localparam [COUNT_W-1:0] COUNT_FULL = DEPTH[COUNT_W-1:0];
 
   // The code needs four data bits at least, so narrower words are coded with zero padding
@@ -62,8 +63,10 @@ module ij2_fifo #(
   wire                 out_fire;
   wire                 store_push;
   wire                 store_pop;
-  wire                 head_valid_d;
+  wire                 head_flag_d;
+  wire                 head_flag_q;
   wire                 head_valid_q;
+  wire                 head_drop;
   wire                 wr_valid;
   wire [    WIDTH-1:0] wr_data;
   wire                 stage_valid_q;
@@ -145,12 +148,12 @@ module ij2_fifo #(
 
   // vote pointers, occupancy and head flag
   generate
-    if (HEAD_REG != 0) begin : g_state_head
-      assign state_d = {head_valid_d, count_d, rd_ptr_d, wr_ptr_d};
-      assign head_valid_q = state_q[STATE_W-1];
+    if (FLAG_W != 0) begin : g_state_flag
+      assign state_d = {head_flag_d, count_d, rd_ptr_d, wr_ptr_d};
+      assign head_flag_q = state_q[STATE_W-1];
     end else begin : g_state
       assign state_d = {count_d, rd_ptr_d, wr_ptr_d};
-      assign head_valid_q = 1'b0;
+      assign head_flag_q = 1'b0;
     end
   endgenerate
 
@@ -197,7 +200,9 @@ module ij2_fifo #(
       assign store_pop   = head_load & ~store_empty;
       assign store_push  = wr_valid & ~(head_load & store_empty);
 
-      assign head_valid_d = head_load ? (~store_empty | wr_valid) : head_valid_q;
+      assign head_valid_q = head_flag_q;
+      assign head_flag_d  = head_load ? (~store_empty | wr_valid) : head_valid_q;
+      assign head_drop    = 1'b0;
 
       // load the raw head word
       always @(posedge clk) begin
@@ -211,11 +216,30 @@ module ij2_fifo #(
       assign head_word = head_code_q;
       assign out_valid = head_valid_q;
       assign count     = count_q + {{PTR_W{1'b0}}, head_valid_q} + {{PTR_W{1'b0}}, stage_valid_q};
+    end else if (DROP_UNC != 0) begin : g_drop
+      wire head_present;
+
+      // A head is offered only after a cycle in which the decoder found it correctable, so
+      // out_valid comes from flops. An uncorrectable head is dropped in that cycle instead. The
+      // check costs every head a cycle, which suits a queue of rare words such as events.
+      assign head_present = (count_q != {COUNT_W{1'b0}});
+      assign head_drop    = head_present & ~head_flag_q & dec_err_unc;
+      assign store_pop    = out_fire | head_drop;
+      assign store_push   = wr_valid;
+
+      assign head_flag_d = ~store_pop & head_present & (head_flag_q | ~dec_err_unc);
+
+      assign head_valid_q = 1'b0;
+      assign head_word = {check_q[rd_ptr_q], store_q[rd_ptr_q]};
+      assign out_valid = head_present & head_flag_q;
+      assign count     = count_q + {{PTR_W{1'b0}}, stage_valid_q};
     end else begin : g_direct
       assign store_pop  = out_fire;
       assign store_push = wr_valid;
 
-      assign head_valid_d = 1'b0;
+      assign head_valid_q = 1'b0;
+      assign head_flag_d  = 1'b0;
+      assign head_drop    = 1'b0;
 
       assign head_word = {check_q[rd_ptr_q], store_q[rd_ptr_q]};
       assign out_valid = (count_q != {COUNT_W{1'b0}});
@@ -249,7 +273,7 @@ module ij2_fifo #(
 
   // Data bits of the code word, the decoded padding and the unused head flag, gathered for the
   // linter.
-  wire unused_code = &{1'b0, enc_code[CODED_W-1:0], dec_data, head_valid_d, head_valid_q};
+  wire unused_code = &{1'b0, enc_code[CODED_W-1:0], dec_data, head_flag_d, head_flag_q, head_valid_q};
 
   // Count a word once, when it is taken, because the oldest word can wait many cycles.
   always @(posedge clk or negedge rst_n) begin
@@ -258,7 +282,7 @@ module ij2_fifo #(
       err_unc_q <= 1'b0;
     end else begin
       err_cor_q <= out_fire & dec_err_cor;
-      err_unc_q <= out_fire & dec_err_unc;
+      err_unc_q <= (out_fire & dec_err_unc) | head_drop;
     end
   end
 

@@ -245,6 +245,21 @@ In the cycle in which a word waits in the stage it has no check bits. The stage 
 copy is outvoted before the encoder sees it and raises ``err_cor`` one cycle later, as for the
 pointers. A flip of the same bit in two copies would be coded into the word and pass unseen.
 
+Dropping uncorrectable words
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Set ``DROP_UNC`` to 1 (the default is 0) in a queue whose consumer cannot act on a damaged word.
+The queue then drops an uncorrectable word instead of passing it on as read, and raises
+``err_unc`` once for it. The option applies to a queue without ``HEAD_REG``.
+
+A new head is offered only after one cycle in which the decoder found it correctable, and the
+result of that check is kept in a voted head flag (``head_ok``, the top bit of ``u_state``).
+``out_valid`` therefore still comes from flops. A head that fails the check is dropped in that
+cycle. Every new head needs that cycle of checking, so the queue moves one word every two cycles.
+This suits a queue of rare words such as events. A word written into an empty queue can be read two
+cycles after it was written, one cycle later than without the option. Once a head has been offered
+it stays offered, as the handshake requires, and a word damaged after its check leaves as read.
+
 Voted FIFO
 ----------
 
@@ -322,6 +337,7 @@ ij2_fifo                       ``<fifo>.store_q[slot]`` and ``<fifo>.check_q[slo
 ij2_fifo with ``HEAD_REG``     also ``<fifo>.g_head.head_code_q`` as ``{check, data}``, and the
                                head valid flag as the top bit of ``<fifo>.u_state``
 ij2_fifo with ``IN_STAGE``     also ``<fifo>.g_stage.u_stage``, valid flag above the word
+ij2_fifo with ``DROP_UNC``     the head flag as the top bit of ``<fifo>.u_state``
 ij2_fifo_vote                  ``<fifo>.u_state``, words first and entry 0 lowest
 ij2_reg_slice                  ``<slice>.main_code_q`` and ``<slice>.skid_code_q``, valid flags
                                in ``<slice>.u_flags``
@@ -340,8 +356,11 @@ Units hold their readies and valids low with it, so the reset net reaches only a
 No logic may use the reset net as data. The FIFOs and the register slice each contain one.
 
 ``ij2_event_queue`` is the four-entry event queue of tier-2 and the codestream unit. It is an
-``ij2_fifo`` of event words together with ``ev_lost_q``, a 16-bit count of the entries that met a
-full queue and were dropped. The count stops at its largest value.
+``ij2_fifo`` of event words with ``DROP_UNC`` set, together with ``ev_lost_q``, a 16-bit count of
+the entries that were lost. An entry is lost when it meets a full queue or when it is
+uncorrectable and dropped by the queue. The count stops at its largest value. The queue tells a
+dropped entry from one taken as read by whether it offered a word in the cycle before
+``queue_unc``.
 
 Tests
 -----
@@ -356,7 +375,9 @@ testbench           checks
 =================== ===========================================================================
 tb_fifo             FIFOs of depth 2, 4, 16 and 32, a 2-bit FIFO, two FIFOs with a head register
                     (depth 2, and depth 8 with 3-bit words), one with an input stage (depth 4),
-                    one with both (depth 2, 3-bit words) and the register slice under random
+                    one with both (depth 2, 3-bit words), one that drops uncorrectable words
+                    (depth 4, every double-flipped word dropped and no other) and the register
+                    slice under random
                     valid and ready against a scoreboard, full-rate streaming, every lane filled
                     to its capacity and drained, every ``in_ready`` low in reset and up to the
                     first edge after it and high from that edge, at power-on and after a reset in

@@ -4,7 +4,8 @@ module ij2_fifo_chk #(
     parameter int WIDTH    = 8,
     parameter int DEPTH    = 4,
     parameter bit HEAD_REG = 1'b0,
-    parameter bit IN_STAGE = 1'b0
+    parameter bit IN_STAGE = 1'b0,
+    parameter bit DROP_UNC = 1'b0
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -36,8 +37,13 @@ module ij2_fifo_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> in_ready == (count < CAPACITY))
   else $error("ij2_fifo: in_ready does not follow the count");
 
-  // A word in the input stage is counted a cycle before it can be read.
-  if (IN_STAGE) begin : g_late
+  // A word in the input stage is counted a cycle before it can be read, and a queue that drops
+  // uncorrectable words offers a head only after a cycle of checking.
+  if (DROP_UNC) begin : g_checked
+    a_valid_when_data :
+    assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> count != 0)
+    else $error("ij2_fifo: out_valid with nothing held");
+  end else if (IN_STAGE) begin : g_late
     a_valid_when_data :
     assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> count != 0)
     else $error("ij2_fifo: out_valid with nothing held");
@@ -51,10 +57,12 @@ module ij2_fifo_chk #(
     else $error("ij2_fifo: out_valid does not follow the count");
   end
 
+  // A dropped word leaves without a transfer.
   a_count_step :
   assert property (@(posedge clk) disable iff (!rst_n)
       1'b1 |=> count == $past(count) + ($past(in_valid && in_ready) ? 1 : 0)
-                                     - ($past(out_valid && out_ready) ? 1 : 0))
+                                     - ($past(out_valid && out_ready) ? 1 : 0)
+               || (DROP_UNC && count == $past(count) + ($past(in_valid && in_ready) ? 1 : 0) - 1))
   else $error("ij2_fifo: count stepped wrongly");
 
   ij2_vr_chk #(

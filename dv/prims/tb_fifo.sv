@@ -7,6 +7,7 @@ module tb_fifo_lane #(
     parameter bit  VOTED = 1'b0,
     parameter bit  HEAD  = 1'b0,
     parameter bit  STAGE = 1'b0,
+    parameter bit  DROP  = 1'b0,
     parameter int  SEED  = 1
 ) (
     input  logic clk,
@@ -30,6 +31,7 @@ module tb_fifo_lane #(
   int head_hits = 0;
   int array_hits = 0;
   int stage_hits = 0;
+  int drop_count = 0;
   int want_cor = 0;
   int want_unc = 0;
   int cor_seen = 0;
@@ -37,12 +39,15 @@ module tb_fifo_lane #(
   logic [WIDTH-1:0] next_word;
   logic err_cor;
   logic err_unc;
+  logic dropped;
   int unsigned rng;
 
   // words the lane can hold, the head register counted and the input stage not
   localparam int CAPACITY = SLICE ? 2 : DEPTH + int'(HEAD);
 
   if (SLICE) begin : g_slice
+    assign dropped = 1'b0;
+
     ij2_reg_slice #(
         .WIDTH(WIDTH)
     ) u_dut (
@@ -102,6 +107,7 @@ module tb_fifo_lane #(
     );
   end else if (VOTED) begin : g_vote
     logic [$clog2(DEPTH):0] count;
+    assign dropped = 1'b0;
     ij2_fifo_vote #(
         .WIDTH(WIDTH),
         .DEPTH(DEPTH)
@@ -146,7 +152,8 @@ module tb_fifo_lane #(
         .WIDTH   (WIDTH),
         .DEPTH   (DEPTH),
         .HEAD_REG(HEAD),
-        .IN_STAGE(STAGE)
+        .IN_STAGE(STAGE),
+        .DROP_UNC(DROP)
     ) u_dut (
         .clk      (clk),
         .rst_n    (rst_n),
@@ -168,6 +175,8 @@ module tb_fifo_lane #(
         unc_seen += int'(err_unc);
       end
     end
+
+    assign dropped = g_fifo.u_dut.head_drop;
 
     // Flip one stored bit, check bits above the data
     task automatic flip_stored(int slot, int bit_index);
@@ -300,7 +309,8 @@ module tb_fifo_lane #(
         .WIDTH   (WIDTH),
         .DEPTH   (DEPTH),
         .HEAD_REG(HEAD),
-        .IN_STAGE(STAGE)
+        .IN_STAGE(STAGE),
+        .DROP_UNC(DROP)
     ) u_chk (.*);
   end
 
@@ -340,12 +350,28 @@ module tb_fifo_lane #(
         expect_q.push_back(in_data);
         spoiled_q.push_back(1'b0);
       end
+      // A lane that drops uncorrectable words must drop exactly the spoiled ones
+      if (dropped) begin
+        if (expect_q.size() == 0 || !spoiled_q[0]) begin
+          errors++;
+          $error("lane depth %0d: dropped a word that was not spoiled", DEPTH);
+        end
+        drop_count++;
+        if (expect_q.size() != 0) begin
+          void'(expect_q.pop_front());
+          void'(spoiled_q.pop_front());
+          if (pending_flip >= 0) pending_flip--;
+        end
+      end
       if (out_valid && out_ready) begin
         if (expect_q.size() == 0) begin
           errors++;
           $error("lane depth %0d: output with nothing written", DEPTH);
         end else begin
-          if (out_data !== expect_q[0] && !spoiled_q[0]) begin
+          if (DROP && spoiled_q[0]) begin
+            errors++;
+            $error("lane depth %0d: passed on a spoiled word", DEPTH);
+          end else if (out_data !== expect_q[0] && !spoiled_q[0]) begin
             errors++;
             $error("lane depth %0d: got %h, expected %h", DEPTH, out_data, expect_q[0]);
           end
@@ -378,8 +404,9 @@ module tb_fifo;
 
   int in_pct = 50;
   int out_pct = 50;
-  localparam int LANES = 11;
-  localparam int CODED = 7;
+  localparam int LANES = 12;
+  localparam int DROP_LANE = 11;
+  localparam int CODED = 8;
 
   int moved[LANES];
   int errors[LANES];
@@ -516,6 +543,18 @@ module tb_fifo;
       .moved (moved[10]),
       .errors(errors[10])
   );
+  tb_fifo_lane #(
+      .DEPTH(4),
+      .DROP (1'b1),
+      .SEED (22)
+  ) u_lane_drop4 (
+      .clk,
+      .rst_n,
+      .in_pct,
+      .out_pct,
+      .moved (moved[11]),
+      .errors(errors[11])
+  );
 
   int unsigned upset_rng = 99;
 
@@ -526,7 +565,7 @@ module tb_fifo;
     repeat (60) @(posedge clk);
   endtask
 
-  string fifo_lane_names[CODED] = '{"d4", "d16", "narrow", "head2", "head8", "stage4", "both2"};
+  string fifo_lane_names[CODED] = '{"d4", "d16", "narrow", "head2", "head8", "stage4", "both2", "drop4"};
 
   // Counts of the SECDED lanes, in the order of fifo_lane_names: reported corrections and
   // uncorrectable words, the counts the lane's flips call for, and where its flips landed
@@ -547,28 +586,20 @@ module tb_fifo;
     return counts;
   endfunction
 
+  // Gather one lane's counts
+`define TB_FIFO_LANE_COUNTS(lane) \
+    counts_of(lane.cor_seen, lane.unc_seen, lane.want_cor, lane.want_unc, lane.head_hits, \
+              lane.array_hits, lane.stage_hits)
+
   function automatic void fifo_lane_counts(output lane_counts_t counts[CODED]);
-    counts[0] = counts_of(u_lane_d4.cor_seen, u_lane_d4.unc_seen, u_lane_d4.want_cor,
-                          u_lane_d4.want_unc, u_lane_d4.head_hits, u_lane_d4.array_hits,
-                          u_lane_d4.stage_hits);
-    counts[1] = counts_of(u_lane_d16.cor_seen, u_lane_d16.unc_seen, u_lane_d16.want_cor,
-                          u_lane_d16.want_unc, u_lane_d16.head_hits, u_lane_d16.array_hits,
-                          u_lane_d16.stage_hits);
-    counts[2] = counts_of(u_lane_narrow.cor_seen, u_lane_narrow.unc_seen, u_lane_narrow.want_cor,
-                          u_lane_narrow.want_unc, u_lane_narrow.head_hits,
-                          u_lane_narrow.array_hits, u_lane_narrow.stage_hits);
-    counts[3] = counts_of(u_lane_head2.cor_seen, u_lane_head2.unc_seen, u_lane_head2.want_cor,
-                          u_lane_head2.want_unc, u_lane_head2.head_hits, u_lane_head2.array_hits,
-                          u_lane_head2.stage_hits);
-    counts[4] = counts_of(u_lane_head8.cor_seen, u_lane_head8.unc_seen, u_lane_head8.want_cor,
-                          u_lane_head8.want_unc, u_lane_head8.head_hits, u_lane_head8.array_hits,
-                          u_lane_head8.stage_hits);
-    counts[5] = counts_of(u_lane_stage4.cor_seen, u_lane_stage4.unc_seen, u_lane_stage4.want_cor,
-                          u_lane_stage4.want_unc, u_lane_stage4.head_hits,
-                          u_lane_stage4.array_hits, u_lane_stage4.stage_hits);
-    counts[6] = counts_of(u_lane_both2.cor_seen, u_lane_both2.unc_seen, u_lane_both2.want_cor,
-                          u_lane_both2.want_unc, u_lane_both2.head_hits, u_lane_both2.array_hits,
-                          u_lane_both2.stage_hits);
+    counts[0] = `TB_FIFO_LANE_COUNTS(u_lane_d4);
+    counts[1] = `TB_FIFO_LANE_COUNTS(u_lane_d16);
+    counts[2] = `TB_FIFO_LANE_COUNTS(u_lane_narrow);
+    counts[3] = `TB_FIFO_LANE_COUNTS(u_lane_head2);
+    counts[4] = `TB_FIFO_LANE_COUNTS(u_lane_head8);
+    counts[5] = `TB_FIFO_LANE_COUNTS(u_lane_stage4);
+    counts[6] = `TB_FIFO_LANE_COUNTS(u_lane_both2);
+    counts[7] = `TB_FIFO_LANE_COUNTS(u_lane_drop4);
   endfunction
 
   // Flip stored words and voted copies in the SECDED lanes and count what they report
@@ -577,7 +608,9 @@ module tb_fifo;
     lane_counts_t counts_after[CODED];
     int flips[CODED];
     int errors_before;
+    int drops_before;
     errors_before = total(errors);
+    drops_before = u_lane_drop4.drop_count;
     fifo_lane_counts(counts_before);
     foreach (flips[lane]) flips[lane] = 0;
     in_pct = 60;
@@ -593,7 +626,8 @@ module tb_fifo;
         3: u_lane_head2.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
         4: u_lane_head8.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
         5: u_lane_stage4.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
-        default: u_lane_both2.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
+        6: u_lane_both2.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
+        default: u_lane_drop4.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
       endcase
       flips[round%CODED] += int'(applied);
     end
@@ -602,20 +636,38 @@ module tb_fifo;
     out_pct = 50;
     fifo_lane_counts(counts_after);
     foreach (flips[lane]) begin
-      check_lane_errors(name, fifo_lane_names[lane], flips[lane], counts_after[lane].cor - counts_before[lane].cor,
+      check_lane_errors(name, fifo_lane_names[lane], flips[lane],
+                        counts_after[lane].cor - counts_before[lane].cor,
                         counts_after[lane].unc - counts_before[lane].unc,
                         counts_after[lane].want_cor - counts_before[lane].want_cor,
                         counts_after[lane].want_unc - counts_before[lane].want_unc);
     end
     if (!in_state) begin
-      check_split(name, "head2", counts_after[3].head - counts_before[3].head, counts_after[3].array - counts_before[3].array,
-                  -1);
-      check_split(name, "head8", counts_after[4].head - counts_before[4].head, counts_after[4].array - counts_before[4].array,
-                  -1);
+      check_split(name, "head2", counts_after[3].head - counts_before[3].head,
+                  counts_after[3].array - counts_before[3].array, -1);
+      check_split(name, "head8", counts_after[4].head - counts_before[4].head,
+                  counts_after[4].array - counts_before[4].array, -1);
       check_split(name, "stage4", -1, counts_after[5].array - counts_before[5].array,
                   counts_after[5].stage - counts_before[5].stage);
-      check_split(name, "both2", counts_after[6].head - counts_before[6].head, counts_after[6].array - counts_before[6].array,
+      check_split(name, "both2", counts_after[6].head - counts_before[6].head,
+                  counts_after[6].array - counts_before[6].array,
                   counts_after[6].stage - counts_before[6].stage);
+    end
+
+    // Every double flip of the dropping lane hits a word that is not yet offered, so each must
+    // be dropped, and no single flip may be
+    begin
+      int drops;
+      int want;
+      drops = u_lane_drop4.drop_count - drops_before;
+      want = (bits > 1 && !in_state) ? flips[7] : 0;
+      if (drops == want) begin
+        passed++;
+        $display("tb_fifo: %s, lane drop4: %0d words dropped", name, drops);
+      end else begin
+        failed++;
+        $display("tb_fifo: %s, lane drop4 FAILED: %0d words dropped, %0d expected", name, drops, want);
+      end
     end
     if (total(errors) == errors_before) passed++;
     else begin
@@ -738,7 +790,7 @@ module tb_fifo;
     return int'(u_lane_d2.in_ready) + int'(u_lane_d4.in_ready) + int'(u_lane_d16.in_ready) +
         int'(u_lane_d32.in_ready) + int'(u_lane_vote.in_ready) + int'(u_lane_slice.in_ready) +
         int'(u_lane_narrow.in_ready) + int'(u_lane_head2.in_ready) + int'(u_lane_head8.in_ready) +
-        int'(u_lane_stage4.in_ready) + int'(u_lane_both2.in_ready);
+        int'(u_lane_stage4.in_ready) + int'(u_lane_both2.in_ready) + int'(u_lane_drop4.in_ready);
   endfunction
 
   // Compare one lane's held words, taken from its scoreboard, and its handshakes with a full or
@@ -755,6 +807,10 @@ module tb_fifo;
     end
   endtask
 
+  // Check one lane against its capacity
+`define TB_FIFO_CHECK_FILL(name, lane) \
+    check_fill(name, lane.expect_q.size(), lane.CAPACITY, lane.in_ready, lane.out_valid, full)
+
   // Fill every lane with the reader stopped, then drain it, and check that each holds its
   // capacity exactly
   task automatic check_capacity();
@@ -764,28 +820,18 @@ module tb_fifo;
     repeat (80) @(negedge clk);
     for (int pass = 0; pass < 2; pass++) begin
       bit full = (pass == 0);
-      check_fill("d2", u_lane_d2.expect_q.size(), u_lane_d2.CAPACITY, u_lane_d2.in_ready,
-                 u_lane_d2.out_valid, full);
-      check_fill("d4", u_lane_d4.expect_q.size(), u_lane_d4.CAPACITY, u_lane_d4.in_ready,
-                 u_lane_d4.out_valid, full);
-      check_fill("d16", u_lane_d16.expect_q.size(), u_lane_d16.CAPACITY, u_lane_d16.in_ready,
-                 u_lane_d16.out_valid, full);
-      check_fill("d32", u_lane_d32.expect_q.size(), u_lane_d32.CAPACITY, u_lane_d32.in_ready,
-                 u_lane_d32.out_valid, full);
-      check_fill("voted", u_lane_vote.expect_q.size(), u_lane_vote.CAPACITY, u_lane_vote.in_ready,
-                 u_lane_vote.out_valid, full);
-      check_fill("slice", u_lane_slice.expect_q.size(), u_lane_slice.CAPACITY,
-                 u_lane_slice.in_ready, u_lane_slice.out_valid, full);
-      check_fill("narrow", u_lane_narrow.expect_q.size(), u_lane_narrow.CAPACITY,
-                 u_lane_narrow.in_ready, u_lane_narrow.out_valid, full);
-      check_fill("head2", u_lane_head2.expect_q.size(), u_lane_head2.CAPACITY,
-                 u_lane_head2.in_ready, u_lane_head2.out_valid, full);
-      check_fill("head8", u_lane_head8.expect_q.size(), u_lane_head8.CAPACITY,
-                 u_lane_head8.in_ready, u_lane_head8.out_valid, full);
-      check_fill("stage4", u_lane_stage4.expect_q.size(), u_lane_stage4.CAPACITY,
-                 u_lane_stage4.in_ready, u_lane_stage4.out_valid, full);
-      check_fill("both2", u_lane_both2.expect_q.size(), u_lane_both2.CAPACITY,
-                 u_lane_both2.in_ready, u_lane_both2.out_valid, full);
+      `TB_FIFO_CHECK_FILL("d2", u_lane_d2);
+      `TB_FIFO_CHECK_FILL("d4", u_lane_d4);
+      `TB_FIFO_CHECK_FILL("d16", u_lane_d16);
+      `TB_FIFO_CHECK_FILL("d32", u_lane_d32);
+      `TB_FIFO_CHECK_FILL("voted", u_lane_vote);
+      `TB_FIFO_CHECK_FILL("slice", u_lane_slice);
+      `TB_FIFO_CHECK_FILL("narrow", u_lane_narrow);
+      `TB_FIFO_CHECK_FILL("head2", u_lane_head2);
+      `TB_FIFO_CHECK_FILL("head8", u_lane_head8);
+      `TB_FIFO_CHECK_FILL("stage4", u_lane_stage4);
+      `TB_FIFO_CHECK_FILL("both2", u_lane_both2);
+      `TB_FIFO_CHECK_FILL("drop4", u_lane_drop4);
       if (full) begin
         in_pct = 0;
         out_pct = 100;
@@ -830,7 +876,9 @@ module tb_fifo;
     start_count = moved;
     repeat (200) @(posedge clk);
     foreach (moved[lane]) begin
-      if (moved[lane] - start_count[lane] >= 198) passed++;
+      // A queue that checks every head before it offers it moves a word every two cycles
+      int want = (lane == DROP_LANE) ? 99 : 198;
+      if (moved[lane] - start_count[lane] >= want) passed++;
       else begin
         failed++;
         $display("tb_fifo: lane %0d moved %0d words in 200 cycles", lane, moved[lane] - start_count[lane]);
