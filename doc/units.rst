@@ -197,8 +197,11 @@ output queue                               a line-buffer error (DWT_UNC)
 uncorrectable word of a coefficient-store  every block of the tile that the next coefficient belongs
 queue                                      to, released from then on, is flagged ``wr_err`` and retires
                                            with zero passes, each logged (CST_VOTE)
-uncorrectable word of an event queue       the entry is logged as read, and the codestream does not
-                                           depend on it
+uncorrectable word of the event queue of   the entry is dropped before it is offered and counted in the
+tier-2 or the codestream unit              queue's ``ev_lost_q`` like an entry that met a full queue, and
+                                           the codestream does not depend on it
+uncorrectable word of the event queue of a the entry is logged as read, and the codestream does not
+tier-1 engine or of rate control           depend on it
 uncorrectable word of a tier-2 token,      the tile closes from the current packet as for a tier-2 RAM
 header item or record tag queue            error (T2_UNC, detail 3)
 uncorrectable TILE_START or TILE_END token the TILE_START is built again from the voted tile message,
@@ -231,6 +234,6 @@ row message queues of the pixel input and the job, tile, rewrite, burst tag, rec
 queues of rate control. Flips in one copy of such a word are outvoted and counted.
 
 The last row of the table is a remaining weakness. It covers the hull write data queue of rate
-control and the event queues. A damaged hull beat of rate control can change the passes that the
+control. A damaged hull beat of rate control can change the passes that the
 allocation picks, which the sizing run still measures against the budget, or the prefix CRC of a
 layer record, which then fails the codestream unit's CRC check and is handled as a CRC mismatch.

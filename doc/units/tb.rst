@@ -513,6 +513,13 @@ samples, and every 9/7 codestream to at least 30 dB PSNR (the plans use the mode
 with a base step of 2, which gives about 80 dB on these scenes). The loopback plans compare
 with the stand-in's documented format instead.
 
+``protect_unc_t2_event_queue`` fails the allocation reads of blocks 5 and 9 in tier-2's pre-pass,
+so tier-2 raises two T2_MERR entries, and double-flips the first entry written into tier-2's event
+queue. The queue must drop that entry and count it as lost. The plan requires exactly one T2_MERR
+in the log, no other event, and the model's output with both blocks at zero passes. On the RTL
+before the event queue dropped such entries, the damaged entry reached the log as read, with a
+wrong tile, and the plan failed.
+
 Results
 -------
 
@@ -729,6 +736,10 @@ protect_queue_pix_<queue>   23,673  pass        each of the four queues, COR_COU
 protect_queue_pcrd_<queue>  23,649  pass        each of the eight queues, COR_COUNT[3] = 1,
                             to                  output equal to the model's
                             39,140
+protect_unc_t2_event_queue  23,184  pass        one T2_MERR, for block 9, the entry of block 5
+                                                dropped in tier-2's event queue, output equal
+                                                to the model's with blocks 5 and 9 at zero
+                                                passes
 =========================== ======= =========== ==============================================
 
 The sixteen plans of the voted queues, the slot words and the W slices were each run once in the

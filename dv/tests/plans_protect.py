@@ -584,4 +584,31 @@ def plans(top):
     for queue in VOTED_QUEUES:
         entries.append((f'protect_queue_{queue.name}', 'top', False,
                         lambda work, queue=queue: plan_voted_queue(work, queue)))
+
+    # Blocks whose record reads fail in tier-2's pre-pass, so that it logs two T2_MERR entries
+    event_blocks = (FAILING_BLOCK, FAILING_BLOCK + 4)
+
+    def plan_event_queue(work):
+        """Two record reads of tier-2's pre-pass fail, and the first T2_MERR entry written to the
+        unit's event queue is broken. The queue drops that entry and counts it as lost, so exactly
+        one T2_MERR reaches the log, and both blocks get zero passes as for any lost record read."""
+        plan, settings = start('protect_unc_t2_event_queue', False, 227, 'plain')
+        _, image = top.case_image('texture', WIDTH, HEIGHT, 6)
+        areas = plans_recovery.Areas(top.SLOT_BASE, 0)
+        for block in event_blocks:
+            low, high = areas.record(block, plans_recovery.RECORD_ALLOCATION,
+                                     plans_recovery.RECORD_ALLOCATION + 15)
+            plan.add(f'mem_error read {low:08x} {high:08x} slverr {plans_recovery.ID_T2}')
+        lost = top.Settings(WIDTH, HEIGHT, zero_blocks=tuple((0, block) for block in event_blocks))
+        plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=lost)
+        plan.add(f'upset_at u_t2.u_event.u_queue.u_ev_fifo 2 {QUEUE_WAIT}')
+        run_out(plan)
+        plan.add(f'expect_codes {T2_MERR:02x}')
+        plan.add(f'expect_event {T2_MERR:02x} 1')
+        plan.add(f'expect_mem_errors {len(event_blocks)}')
+        expect_events(plan, [(T2_MERR, 0, 0, -1, -1, -1, 0)])
+        plan.add('end')
+        return plan
+
+    entries.append(('protect_unc_t2_event_queue', 'top', False, plan_event_queue))
     return entries
