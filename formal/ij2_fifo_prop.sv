@@ -2,7 +2,10 @@
 
 module ij2_fifo_prop #(
     parameter WIDTH = 4,
-    parameter DEPTH = 4
+    parameter DEPTH = 4,
+    parameter HEAD_REG = 0,
+    parameter IN_STAGE = 0,
+    parameter DROP_UNC = 0
 ) (
     input wire             clk,
     input wire             rst_n,
@@ -12,7 +15,8 @@ module ij2_fifo_prop #(
     input wire             pick
 );
 
-  localparam HELD_W = $clog2(DEPTH + 1);
+  localparam CAPACITY = DEPTH + ((HEAD_REG != 0) ? 1 : 0);
+  localparam HELD_W = $clog2(CAPACITY + 1);
 
   wire                   in_ready;
   wire                   out_valid;
@@ -22,11 +26,14 @@ module ij2_fifo_prop #(
   wire                   err_cor;
   wire                   err_unc;
   reg                    started_q = 1'b0;
-  reg                    live_q;
+  wire                   live_q;
 
   ij2_fifo #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH   (WIDTH),
+      .DEPTH   (DEPTH),
+      .HEAD_REG(HEAD_REG),
+      .IN_STAGE(IN_STAGE),
+      .DROP_UNC(DROP_UNC)
   ) u_dut (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -43,7 +50,8 @@ module ij2_fifo_prop #(
 
   ij2_fv_queue #(
       .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .DEPTH(CAPACITY),
+      .EAGER(((IN_STAGE != 0) || (DROP_UNC != 0)) ? 0 : 1)
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -57,13 +65,11 @@ module ij2_fifo_prop #(
   );
 
   // ready may rise from the first edge after reset
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
+  ij2_live u_live (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .live (live_q)
+  );
 
   // start in reset
   always @(posedge clk) started_q <= 1'b1;
@@ -80,7 +86,7 @@ module ij2_fifo_prop #(
       assert (!in_ready);
     end else begin
       assert (count == held);
-      assert (in_ready == (live_q && held < DEPTH));
+      assert (in_ready == (live_q && held < CAPACITY));
       assert (!err_cor && !err_unc);
     end
   end

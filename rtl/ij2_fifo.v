@@ -2,7 +2,10 @@
 
 module ij2_fifo #(
     parameter WIDTH = 8,
-    parameter DEPTH = 4
+    parameter DEPTH = 4,
+    parameter HEAD_REG = 0,
+    parameter IN_STAGE = 0,
+    parameter DROP_UNC = 0
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -19,7 +22,8 @@ module ij2_fifo #(
 
   localparam PTR_W = $clog2(DEPTH);
   localparam COUNT_W = PTR_W + 1;
-  localparam STATE_W = 2 * PTR_W + COUNT_W;
+  localparam FLAG_W = ((HEAD_REG != 0) || (DROP_UNC != 0)) ? 1 : 0;
+  localparam STATE_W = 2 * PTR_W + COUNT_W + FLAG_W;
   localparam [COUNT_W-1:0] COUNT_FULL = DEPTH[COUNT_W-1:0];
 
   // The code needs four data bits at least, so narrower words are coded with zero padding
@@ -57,14 +61,24 @@ module ij2_fifo #(
   wire                 live_q;
   wire                 in_fire;
   wire                 out_fire;
+  wire                 store_push;
+  wire                 store_pop;
+  wire                 head_flag_d;
+  wire                 head_flag_q;
+  wire                 head_valid_q;
+  wire                 head_drop;
+  wire                 wr_valid;
+  wire [    WIDTH-1:0] wr_data;
+  wire                 stage_valid_q;
+  wire                 stage_err;
 
   // pad narrow words
   generate
     if (WIDTH < 4) begin : g_pad
-      assign enc_data = {{(4 - WIDTH) {1'b0}}, in_data};
+      assign enc_data = {{(4 - WIDTH) {1'b0}}, wr_data};
       assign dec_code = {head_word[STORE_W-1:WIDTH], {(4 - WIDTH) {1'b0}}, head_word[WIDTH-1:0]};
     end else begin : g_full
-      assign enc_data = in_data;
+      assign enc_data = wr_data;
       assign dec_code = head_word;
     end
   endgenerate
@@ -77,31 +91,71 @@ module ij2_fifo #(
   );
 
   // handshakes
-  assign in_ready  = live_q & (count_q != COUNT_FULL);
-  assign out_valid = (count_q != {COUNT_W{1'b0}});
-  assign in_fire   = in_valid & in_ready;
-  assign out_fire  = out_valid & out_ready;
+  assign in_fire  = in_valid & in_ready;
+  assign out_fire = out_valid & out_ready;
+
+  // Register the word ahead of the encoder when asked, so the write cycle holds no encoder. The
+  // stage is voted because the word has no check bits yet, and it always moves on at the next
+  // edge, as in_ready keeps a place for it.
+  generate
+    if (IN_STAGE != 0) begin : g_stage
+      wire [WIDTH:0] stage_q;
+      wire [WIDTH:0] stage_d;
+
+      assign stage_d = {in_fire, in_fire ? in_data : stage_q[WIDTH-1:0]};
+
+      ij2_vote_bit #(
+          .WIDTH(WIDTH + 1)
+      ) u_stage (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .d    (stage_d),
+          .q    (stage_q),
+          .err  (stage_err)
+      );
+
+      assign stage_valid_q = stage_q[WIDTH];
+      assign wr_valid = stage_valid_q;
+      assign wr_data  = stage_q[WIDTH-1:0];
+      assign in_ready = live_q & (({1'b0, count_q} + {{COUNT_W{1'b0}}, stage_valid_q}) <
+          {1'b0, COUNT_FULL});
+    end else begin : g_no_stage
+      assign stage_valid_q = 1'b0;
+      assign stage_err = 1'b0;
+      assign wr_valid = in_fire;
+      assign wr_data  = in_data;
+      assign in_ready = live_q & (count_q != COUNT_FULL);
+    end
+  endgenerate
 
   // step pointers and occupancy
   always @(*) begin
     wr_ptr_d = wr_ptr_q;
     rd_ptr_d = rd_ptr_q;
     count_d  = count_q;
-    if (in_fire) begin
+    if (store_push) begin
       wr_ptr_d = wr_ptr_q + 1'b1;
     end
-    if (out_fire) begin
+    if (store_pop) begin
       rd_ptr_d = rd_ptr_q + 1'b1;
     end
-    if (in_fire && !out_fire) begin
+    if (store_push && !store_pop) begin
       count_d = count_q + 1'b1;
-    end else if (out_fire && !in_fire) begin
+    end else if (store_pop && !store_push) begin
       count_d = count_q - 1'b1;
     end
   end
 
-  // vote pointers and occupancy
-  assign state_d = {count_d, rd_ptr_d, wr_ptr_d};
+  // vote pointers, occupancy and head flag
+  generate
+    if (FLAG_W != 0) begin : g_state_flag
+      assign state_d = {head_flag_d, count_d, rd_ptr_d, wr_ptr_d};
+      assign head_flag_q = state_q[STATE_W-1];
+    end else begin : g_state
+      assign state_d = {count_d, rd_ptr_d, wr_ptr_d};
+      assign head_flag_q = 1'b0;
+    end
+  endgenerate
 
   ij2_vote_bit #(
       .WIDTH(STATE_W)
@@ -115,7 +169,7 @@ module ij2_fifo #(
 
   assign wr_ptr_q = state_q[PTR_W-1:0];
   assign rd_ptr_q = state_q[2*PTR_W-1:PTR_W];
-  assign count_q  = state_q[STATE_W-1:2*PTR_W];
+  assign count_q  = state_q[2*PTR_W+:COUNT_W];
 
   // encode on the way in
   ij2_secded_enc #(
@@ -126,15 +180,74 @@ module ij2_fifo #(
   );
 
   always @(posedge clk) begin
-    if (in_fire) begin
-      store_q[wr_ptr_q] <= in_data;
+    if (store_push) begin
+      store_q[wr_ptr_q] <= wr_data;
       check_q[wr_ptr_q] <= enc_code[CODED_W+:CHK_W];
     end
   end
 
-  // correct the oldest word
-  assign head_word = {check_q[rd_ptr_q], store_q[rd_ptr_q]};
+  // pick the oldest word
+  generate
+    if (HEAD_REG != 0) begin : g_head
+      reg  [STORE_W-1:0] head_code_q;
+      wire               head_load;
+      wire               store_empty;
 
+      // The head register holds the code word as stored and loads whenever it is empty or
+      // taken. A word meets an empty array only when it can go straight to the register.
+      assign head_load   = ~head_valid_q | out_fire;
+      assign store_empty = (count_q == {COUNT_W{1'b0}});
+      assign store_pop   = head_load & ~store_empty;
+      assign store_push  = wr_valid & ~(head_load & store_empty);
+
+      assign head_valid_q = head_flag_q;
+      assign head_flag_d  = head_load ? (~store_empty | wr_valid) : head_valid_q;
+      assign head_drop    = 1'b0;
+
+      // load the raw head word
+      always @(posedge clk) begin
+        if (store_pop) begin
+          head_code_q <= {check_q[rd_ptr_q], store_q[rd_ptr_q]};
+        end else if (head_load && wr_valid) begin
+          head_code_q <= {enc_code[CODED_W+:CHK_W], wr_data};
+        end
+      end
+
+      assign head_word = head_code_q;
+      assign out_valid = head_valid_q;
+      assign count     = count_q + {{PTR_W{1'b0}}, head_valid_q} + {{PTR_W{1'b0}}, stage_valid_q};
+    end else if (DROP_UNC != 0) begin : g_drop
+      wire head_present;
+
+      // A head is offered only after a cycle in which the decoder found it correctable, so
+      // out_valid comes from flops. An uncorrectable head is dropped in that cycle instead. The
+      // check costs every head a cycle, which suits a queue of rare words such as events.
+      assign head_present = (count_q != {COUNT_W{1'b0}});
+      assign head_drop    = head_present & ~head_flag_q & dec_err_unc;
+      assign store_pop    = out_fire | head_drop;
+      assign store_push   = wr_valid;
+
+      assign head_flag_d = ~store_pop & head_present & (head_flag_q | ~dec_err_unc);
+
+      assign head_valid_q = 1'b0;
+      assign head_word = {check_q[rd_ptr_q], store_q[rd_ptr_q]};
+      assign out_valid = head_present & head_flag_q;
+      assign count     = count_q + {{PTR_W{1'b0}}, stage_valid_q};
+    end else begin : g_direct
+      assign store_pop  = out_fire;
+      assign store_push = wr_valid;
+
+      assign head_valid_q = 1'b0;
+      assign head_flag_d  = 1'b0;
+      assign head_drop    = 1'b0;
+
+      assign head_word = {check_q[rd_ptr_q], store_q[rd_ptr_q]};
+      assign out_valid = (count_q != {COUNT_W{1'b0}});
+      assign count     = count_q + {{PTR_W{1'b0}}, stage_valid_q};
+    end
+  endgenerate
+
+  // correct the oldest word
   ij2_secded_dec #(
       .DATA_W(CODED_W)
   ) u_dec (
@@ -157,10 +270,10 @@ module ij2_fifo #(
   end
 
   assign out_data = out_word;
-  assign count = count_q;
 
-  // Data bits of the code word and the decoded padding, gathered for the linter.
-  wire unused_code = &{1'b0, enc_code[CODED_W-1:0], dec_data};
+  // Data bits of the code word, the decoded padding and the unused head flag, gathered for the
+  // linter.
+  wire unused_code = &{1'b0, enc_code[CODED_W-1:0], dec_data, head_flag_d, head_flag_q, head_valid_q};
 
   // Count a word once, when it is taken, because the oldest word can wait many cycles.
   always @(posedge clk or negedge rst_n) begin
@@ -169,11 +282,11 @@ module ij2_fifo #(
       err_unc_q <= 1'b0;
     end else begin
       err_cor_q <= out_fire & dec_err_cor;
-      err_unc_q <= out_fire & dec_err_unc;
+      err_unc_q <= (out_fire & dec_err_unc) | head_drop;
     end
   end
 
-  assign err_cor = err_cor_q | state_err;
+  assign err_cor = err_cor_q | state_err | stage_err;
   assign err_unc = err_unc_q;
 
 endmodule

@@ -208,6 +208,58 @@ Every unit counts ``err_cor`` of its queues in the ``COR_COUNT`` source of its o
 (``doc/interface.rst``), together with the flips of the queue pointers. The recovery table of
 ``doc/units.rst`` gives the action for ``err_unc``.
 
+Registered head
+~~~~~~~~~~~~~~~
+
+Set ``HEAD_REG`` to 1 (the default is 0) where your unit would otherwise register the head of a
+queue after its decoder. Such a register lies outside any code, so an upset there is silent. With
+the option, the FIFO keeps its oldest word in a head register (``g_head.head_code_q``) in front of
+the array and decodes ``out_data`` from that register. The register holds the code word as
+stored, data and check bits, so a flip in it is corrected or flagged when the word is taken, like
+a flip in the array.
+
+The head register loads from the array whenever it is empty or its word is taken. A word that
+arrives while the array is empty and the register is empty or being emptied goes straight into
+the register through the encoder. The queue therefore holds ``DEPTH + 1`` words, and ``count``
+includes the head word. ``in_ready`` still depends only on the array's own count and the live
+flop. A word written in one cycle can be read from the next, the queue moves one word per cycle,
+and ``out_data`` has the decoder's delay after the clock, as in a queue without the option. The
+head valid flag is voted together with the pointers and the count. Note that a word flipped once
+in the array and once more in the head register is uncorrectable.
+
+Input stage
+~~~~~~~~~~~
+
+Set ``IN_STAGE`` to 1 (the default is 0) where the logic in front of a queue leaves no time for the
+SECDED encoder in the cycle that writes the entry. The word is then registered in an input stage
+(``g_stage.u_stage``), and it is coded and written into the array, or into an empty head register,
+from that stage in the next cycle. ``in_ready`` comes from the voted count and stage flag only. It
+keeps a place for the word in the stage, which therefore always moves on at the next edge.
+
+The stage adds no capacity. The queue holds ``DEPTH`` words with the stage included, and ``count``
+includes the word in the stage. A word can be read two cycles after it was written, one cycle later
+than without the option, and the queue still moves one word per cycle.
+
+In the cycle in which a word waits in the stage it has no check bits. The stage is therefore an
+``ij2_vote_bit`` of the word and its valid flag, so the word is held in three copies. A flip of one
+copy is outvoted before the encoder sees it and raises ``err_cor`` one cycle later, as for the
+pointers. A flip of the same bit in two copies would be coded into the word and pass unseen.
+
+Dropping uncorrectable words
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Set ``DROP_UNC`` to 1 (the default is 0) in a queue whose consumer cannot act on a damaged word.
+The queue then drops an uncorrectable word instead of passing it on as read, and raises
+``err_unc`` once for it. The option applies to a queue without ``HEAD_REG``.
+
+A new head is offered only after one cycle in which the decoder found it correctable, and the
+result of that check is kept in a voted head flag (``head_ok``, the top bit of ``u_state``).
+``out_valid`` therefore still comes from flops. A head that fails the check is dropped in that
+cycle. Every new head needs that cycle of checking, so the queue moves one word every two cycles.
+This suits a queue of rare words such as events. A word written into an empty queue can be read two
+cycles after it was written, one cycle later than without the option. Once a head has been offered
+it stays offered, as the handshake requires, and a word damaged after its check leaves as read.
+
 Voted FIFO
 ----------
 
@@ -282,6 +334,10 @@ ij2_ram_secded                 ``<ram>.u_ram`` followed by one of the two names 
 ij2_vote_bit, ij2_vote_word    ``<reg>.copy_a_q``, ``<reg>.copy_b_q``, ``<reg>.copy_c_q``
 ij2_fifo                       ``<fifo>.store_q[slot]`` and ``<fifo>.check_q[slot]``, pointers
                                in ``<fifo>.u_state``
+ij2_fifo with ``HEAD_REG``     also ``<fifo>.g_head.head_code_q`` as ``{check, data}``, and the
+                               head valid flag as the top bit of ``<fifo>.u_state``
+ij2_fifo with ``IN_STAGE``     also ``<fifo>.g_stage.u_stage``, valid flag above the word
+ij2_fifo with ``DROP_UNC``     the head flag as the top bit of ``<fifo>.u_state``
 ij2_fifo_vote                  ``<fifo>.u_state``, words first and entry 0 lowest
 ij2_reg_slice                  ``<slice>.main_code_q`` and ``<slice>.skid_code_q``, valid flags
                                in ``<slice>.u_flags``
@@ -300,8 +356,11 @@ Units hold their readies and valids low with it, so the reset net reaches only a
 No logic may use the reset net as data. The FIFOs and the register slice each contain one.
 
 ``ij2_event_queue`` is the four-entry event queue of tier-2 and the codestream unit. It is an
-``ij2_fifo`` of event words together with ``ev_lost_q``, a 16-bit count of the entries that met a
-full queue and were dropped. The count stops at its largest value.
+``ij2_fifo`` of event words with ``DROP_UNC`` set, together with ``ev_lost_q``, a 16-bit count of
+the entries that were lost. An entry is lost when it meets a full queue or when it is
+uncorrectable and dropped by the queue. The count stops at its largest value. The queue tells a
+dropped entry from one taken as read by whether it offered a word in the cycle before
+``queue_unc``.
 
 Tests
 -----
@@ -314,13 +373,19 @@ few primitives as the top, which between them contain every module of ``rtl/ij2_
 =================== ===========================================================================
 testbench           checks
 =================== ===========================================================================
-tb_fifo             FIFOs of depth 2, 4, 16 and 32, a 2-bit FIFO and the register slice under random
-                    valid and ready against a scoreboard, full-rate streaming, every ``in_ready``
-                    low in reset and up to the first edge after it and high from that edge, at
-                    power-on and after a reset in mid-traffic, single and double
-                    flips in held words and flips of pointer copies with every ``err_cor`` and
-                    ``err_unc`` pulse counted, single flips in the slice's held word and its valid
-                    flag copies with every correction counted, run again from a random start state
+tb_fifo             FIFOs of depth 2, 4, 16 and 32, a 2-bit FIFO, two FIFOs with a head register
+                    (depth 2, and depth 8 with 3-bit words), one with an input stage (depth 4),
+                    one with both (depth 2, 3-bit words), one that drops uncorrectable words
+                    (depth 4, every double-flipped word dropped and no other) and the register
+                    slice under random
+                    valid and ready against a scoreboard, full-rate streaming, every lane filled
+                    to its capacity and drained, every ``in_ready`` low in reset and up to the
+                    first edge after it and high from that edge, at power-on and after a reset in
+                    mid-traffic, single and double flips in held words (head registers, arrays
+                    and one copy of an input stage all hit) and flips of pointer copies with every
+                    ``err_cor`` and ``err_unc`` pulse counted, single flips in the slice's held word
+                    and its valid flag copies with every correction counted, run again from a
+                    random start state
 tb_secded           widths 4, 8, 16, 26, 39, 64 and 128 over random and constant words: every
                     single-bit error corrected and flagged, every double-bit error flagged as
                     uncorrectable, code width against an independent count

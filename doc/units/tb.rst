@@ -536,6 +536,13 @@ the routing flags of the read beats (``mem_r_route``) and of the write responses
 (``mem_ar_request``, ``mem_aw_request``). Like the other voter plans, each requires COR_COUNT[5]
 to be at least 1, no event and the model's output.
 
+``protect_unc_t2_event_queue`` fails the allocation reads of blocks 5 and 9 in tier-2's pre-pass,
+so tier-2 raises two T2_MERR entries, and double-flips the first entry written into tier-2's event
+queue. The queue must drop that entry and count it as lost. The plan requires exactly one T2_MERR
+in the log, no other event, and the model's output with both blocks at zero passes. On the RTL
+before the event queue dropped such entries, the damaged entry reached the log as read, with a
+wrong tile, and the plan failed.
+
 Results
 -------
 
@@ -761,6 +768,10 @@ protect_unc_pcrd_hull_beats 38,711  pass        the flipped word is the header o
 protect_vote_mem_<register> 23,689  pass        each of the four registers, COR_COUNT[5] = 1,
                             to                  output equal to the model's
                             23,753
+protect_unc_t2_event_queue  23,184  pass        one T2_MERR, for block 9, the entry of block 5
+                                                dropped in tier-2's event queue, output equal
+                                                to the model's with blocks 5 and 9 at zero
+                                                passes
 =========================== ======= =========== ==============================================
 
 The sixteen plans of the voted queues, the slot words and the W slices were each run once in the

@@ -1,8 +1,11 @@
 // FIFO checker
 
 module ij2_fifo_chk #(
-    parameter int WIDTH = 8,
-    parameter int DEPTH = 4
+    parameter int WIDTH    = 8,
+    parameter int DEPTH    = 4,
+    parameter bit HEAD_REG = 1'b0,
+    parameter bit IN_STAGE = 1'b0,
+    parameter bit DROP_UNC = 1'b0
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -15,6 +18,9 @@ module ij2_fifo_chk #(
     input logic [$clog2(DEPTH):0] count
 );
 
+  // A head register holds one word more than the array.
+  localparam int CAPACITY = DEPTH + int'(HEAD_REG);
+
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !in_ready)
   else $error("ij2_fifo: in_ready high in reset");
@@ -24,21 +30,39 @@ module ij2_fifo_chk #(
   else $error("ij2_fifo: in_ready high before the first edge after reset");
 
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n) count <= CAPACITY)
   else $error("ij2_fifo: count %0d above depth", count);
 
   a_ready_when_room :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> in_ready == (count < DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> in_ready == (count < CAPACITY))
   else $error("ij2_fifo: in_ready does not follow the count");
 
-  a_valid_when_data :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid == (count != 0))
-  else $error("ij2_fifo: out_valid does not follow the count");
+  // A word in the input stage is counted a cycle before it can be read, and a queue that drops
+  // uncorrectable words offers a head only after a cycle of checking.
+  if (DROP_UNC) begin : g_checked
+    a_valid_when_data :
+    assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> count != 0)
+    else $error("ij2_fifo: out_valid with nothing held");
+  end else if (IN_STAGE) begin : g_late
+    a_valid_when_data :
+    assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> count != 0)
+    else $error("ij2_fifo: out_valid with nothing held");
 
+    a_valid_after_stage :
+    assert property (@(posedge clk) disable iff (!rst_n) count > 1 |-> out_valid)
+    else $error("ij2_fifo: %0d words held and none valid", count);
+  end else begin : g_eager
+    a_valid_when_data :
+    assert property (@(posedge clk) disable iff (!rst_n) out_valid == (count != 0))
+    else $error("ij2_fifo: out_valid does not follow the count");
+  end
+
+  // A dropped word leaves without a transfer.
   a_count_step :
   assert property (@(posedge clk) disable iff (!rst_n)
       1'b1 |=> count == $past(count) + ($past(in_valid && in_ready) ? 1 : 0)
-                                     - ($past(out_valid && out_ready) ? 1 : 0))
+                                     - ($past(out_valid && out_ready) ? 1 : 0)
+               || (DROP_UNC && count == $past(count) + ($past(in_valid && in_ready) ? 1 : 0) - 1))
   else $error("ij2_fifo: count stepped wrongly");
 
   ij2_vr_chk #(

@@ -5,6 +5,9 @@ module tb_fifo_lane #(
     parameter int  WIDTH = 16,
     parameter bit  SLICE = 1'b0,
     parameter bit  VOTED = 1'b0,
+    parameter bit  HEAD  = 1'b0,
+    parameter bit  STAGE = 1'b0,
+    parameter bit  DROP  = 1'b0,
     parameter int  SEED  = 1
 ) (
     input  logic clk,
@@ -24,14 +27,27 @@ module tb_fifo_lane #(
   logic [WIDTH-1:0] expect_q[$];
   bit spoiled_q[$];
   int pending_flip = -1;
+  bit head_fresh = 0;
+  int head_hits = 0;
+  int array_hits = 0;
+  int stage_hits = 0;
+  int drop_count = 0;
+  int want_cor = 0;
+  int want_unc = 0;
   int cor_seen = 0;
   int unc_seen = 0;
   logic [WIDTH-1:0] next_word;
   logic err_cor;
   logic err_unc;
+  logic dropped;
   int unsigned rng;
 
+  // words the lane can hold, the head register counted and the input stage not
+  localparam int CAPACITY = SLICE ? 2 : DEPTH + int'(HEAD);
+
   if (SLICE) begin : g_slice
+    assign dropped = 1'b0;
+
     ij2_reg_slice #(
         .WIDTH(WIDTH)
     ) u_dut (
@@ -91,6 +107,7 @@ module tb_fifo_lane #(
     );
   end else if (VOTED) begin : g_vote
     logic [$clog2(DEPTH):0] count;
+    assign dropped = 1'b0;
     ij2_fifo_vote #(
         .WIDTH(WIDTH),
         .DEPTH(DEPTH)
@@ -132,8 +149,11 @@ module tb_fifo_lane #(
   end else begin : g_fifo
     logic [$clog2(DEPTH):0] count;
     ij2_fifo #(
-        .WIDTH(WIDTH),
-        .DEPTH(DEPTH)
+        .WIDTH   (WIDTH),
+        .DEPTH   (DEPTH),
+        .HEAD_REG(HEAD),
+        .IN_STAGE(STAGE),
+        .DROP_UNC(DROP)
     ) u_dut (
         .clk      (clk),
         .rst_n    (rst_n),
@@ -156,10 +176,92 @@ module tb_fifo_lane #(
       end
     end
 
+    assign dropped = g_fifo.u_dut.head_drop;
+
     // Flip one stored bit, check bits above the data
     task automatic flip_stored(int slot, int bit_index);
       if (bit_index < WIDTH) g_fifo.u_dut.store_q[slot][bit_index] = ~g_fifo.u_dut.store_q[slot][bit_index];
       else g_fifo.u_dut.check_q[slot][bit_index-WIDTH] = ~g_fifo.u_dut.check_q[slot][bit_index-WIDTH];
+    endtask
+
+    // Apply the head register and input stage flips that the upset tasks ask for. Only some
+    // queues have them, so the flips go through events rather than tasks that name them.
+    int head_flip_bits[$];
+    event head_flip_go;
+    int stage_flip_bits[$];
+    int stage_flip_copy;
+    event stage_flip_go;
+
+    if (HEAD) begin : g_reach_head
+      always @(head_flip_go) begin
+        foreach (head_flip_bits[index]) begin
+          g_fifo.u_dut.g_head.head_code_q[head_flip_bits[index]] =
+              ~g_fifo.u_dut.g_head.head_code_q[head_flip_bits[index]];
+        end
+        head_flip_bits.delete();
+      end
+    end
+
+    if (STAGE) begin : g_reach_stage
+      always @(stage_flip_go) begin
+        foreach (stage_flip_bits[index]) begin
+          case (stage_flip_copy)
+            0: g_fifo.u_dut.g_stage.u_stage.copy_a_q[stage_flip_bits[index]] =
+                   ~g_fifo.u_dut.g_stage.u_stage.copy_a_q[stage_flip_bits[index]];
+            1: g_fifo.u_dut.g_stage.u_stage.copy_b_q[stage_flip_bits[index]] =
+                   ~g_fifo.u_dut.g_stage.u_stage.copy_b_q[stage_flip_bits[index]];
+            default: g_fifo.u_dut.g_stage.u_stage.copy_c_q[stage_flip_bits[index]] =
+                   ~g_fifo.u_dut.g_stage.u_stage.copy_c_q[stage_flip_bits[index]];
+          endcase
+        end
+        stage_flip_bits.delete();
+      end
+    end
+
+    // Flip bits of one copy of the input stage while it holds a word, which the vote repairs
+    // before the word is coded
+    task automatic upset_stage(int bits, int unsigned pick, output bit applied);
+      int bit_index;
+      applied = 0;
+      if (!g_fifo.u_dut.stage_valid_q) return;
+      bit_index = pick % (WIDTH + 1);
+      stage_flip_copy = (pick / 7) % 3;
+      stage_flip_bits.push_back(bit_index);
+      if (bits > 1) stage_flip_bits.push_back((bit_index + 1) % (WIDTH + 1));
+      ->stage_flip_go;
+      stage_hits++;
+      want_cor++;
+      applied = 1;
+    endtask
+
+    // Flip bits of the head register, or of one word behind it. A double flip changes the
+    // output, so it only hits a head that no transfer was waiting on at the last edge.
+    task automatic upset_head(int bits, int unsigned pick, int held, int store_w, output bit applied);
+      int slot;
+      int bit_index;
+      applied = 0;
+      if (pending_flip >= 0 || !g_fifo.u_dut.head_valid_q ||
+          expect_q.size() != held + 1 + int'(g_fifo.u_dut.stage_valid_q)) return;
+      bit_index = pick % store_w;
+      if ((pick / 11) % 2 == 0) begin
+        if (bits > 1 && !head_fresh) return;
+        pending_flip = 0;
+        head_hits++;
+        head_flip_bits.push_back(bit_index);
+        if (bits > 1) head_flip_bits.push_back((bit_index + 1) % store_w);
+        ->head_flip_go;
+      end else begin
+        if (held == 0) return;
+        pending_flip = 1 + (pick / 3) % held;
+        array_hits++;
+        slot = (int'(g_fifo.u_dut.rd_ptr_q) + pending_flip - 1) % DEPTH;
+        flip_stored(slot, bit_index);
+        if (bits > 1) flip_stored(slot, (bit_index + 1) % store_w);
+      end
+      if (bits > 1) spoiled_q[pending_flip] = 1'b1;
+      if (bits > 1) want_unc++;
+      else want_cor++;
+      applied = 1;
     endtask
 
     // Flip bits of one held word, or one bit of one copy of the pointers and count
@@ -171,15 +273,21 @@ module tb_fifo_lane #(
       store_w = WIDTH + $bits(g_fifo.u_dut.check_q[0]);
       held = int'(g_fifo.u_dut.count_q);
       applied = 0;
-      if (in_state) begin
+      if (STAGE && !in_state && (pick / 13) % 3 == 0) begin
+        upset_stage(bits, pick, applied);
+      end else if (HEAD && !in_state) begin
+        upset_head(bits, pick, held, store_w, applied);
+      end else if (in_state) begin
         bit_index = pick % $bits(g_fifo.u_dut.u_state.copy_a_q);
         case ((pick / 7) % 3)
           0: g_fifo.u_dut.u_state.copy_a_q[bit_index] = ~g_fifo.u_dut.u_state.copy_a_q[bit_index];
           1: g_fifo.u_dut.u_state.copy_b_q[bit_index] = ~g_fifo.u_dut.u_state.copy_b_q[bit_index];
           default: g_fifo.u_dut.u_state.copy_c_q[bit_index] = ~g_fifo.u_dut.u_state.copy_c_q[bit_index];
         endcase
+        want_cor++;
         applied = 1;
-      end else if (held > bits - 1 && pending_flip < 0 && held == expect_q.size()) begin
+      end else if (held > bits - 1 && pending_flip < 0 &&
+                   held + int'(g_fifo.u_dut.stage_valid_q) == expect_q.size()) begin
         // Keep a double flip off the oldest word, whose output must not change while it waits.
         pending_flip = (bits > 1) ? 1 + (pick / 3) % (held - 1) : (pick / 3) % held;
         slot = (int'(g_fifo.u_dut.rd_ptr_q) + pending_flip) % DEPTH;
@@ -188,14 +296,21 @@ module tb_fifo_lane #(
         if (bits > 1) begin
           flip_stored(slot, (bit_index + 1) % store_w);
           spoiled_q[pending_flip] = 1'b1;
+          want_unc++;
+        end else begin
+          want_cor++;
         end
+        array_hits++;
         applied = 1;
       end
     endtask
 
     ij2_fifo_chk #(
-        .WIDTH(WIDTH),
-        .DEPTH(DEPTH)
+        .WIDTH   (WIDTH),
+        .DEPTH   (DEPTH),
+        .HEAD_REG(HEAD),
+        .IN_STAGE(STAGE),
+        .DROP_UNC(DROP)
     ) u_chk (.*);
   end
 
@@ -230,16 +345,33 @@ module tb_fifo_lane #(
       spoiled_q.delete();
       pending_flip = -1;
     end else begin
+      head_fresh = !out_valid || out_ready;
       if (in_valid && in_ready) begin
         expect_q.push_back(in_data);
         spoiled_q.push_back(1'b0);
+      end
+      // A lane that drops uncorrectable words must drop exactly the spoiled ones
+      if (dropped) begin
+        if (expect_q.size() == 0 || !spoiled_q[0]) begin
+          errors++;
+          $error("lane depth %0d: dropped a word that was not spoiled", DEPTH);
+        end
+        drop_count++;
+        if (expect_q.size() != 0) begin
+          void'(expect_q.pop_front());
+          void'(spoiled_q.pop_front());
+          if (pending_flip >= 0) pending_flip--;
+        end
       end
       if (out_valid && out_ready) begin
         if (expect_q.size() == 0) begin
           errors++;
           $error("lane depth %0d: output with nothing written", DEPTH);
         end else begin
-          if (out_data !== expect_q[0] && !spoiled_q[0]) begin
+          if (DROP && spoiled_q[0]) begin
+            errors++;
+            $error("lane depth %0d: passed on a spoiled word", DEPTH);
+          end else if (out_data !== expect_q[0] && !spoiled_q[0]) begin
             errors++;
             $error("lane depth %0d: got %h, expected %h", DEPTH, out_data, expect_q[0]);
           end
@@ -272,8 +404,12 @@ module tb_fifo;
 
   int in_pct = 50;
   int out_pct = 50;
-  int moved[7];
-  int errors[7];
+  localparam int LANES = 12;
+  localparam int DROP_LANE = 11;
+  localparam int CODED = 8;
+
+  int moved[LANES];
+  int errors[LANES];
   int passed = 0;
   int failed = 0;
 
@@ -356,6 +492,69 @@ module tb_fifo;
       .moved (moved[5]),
       .errors(errors[5])
   );
+  tb_fifo_lane #(
+      .DEPTH(2),
+      .HEAD (1'b1),
+      .SEED (18)
+  ) u_lane_head2 (
+      .clk,
+      .rst_n,
+      .in_pct,
+      .out_pct,
+      .moved (moved[7]),
+      .errors(errors[7])
+  );
+  tb_fifo_lane #(
+      .DEPTH(8),
+      .WIDTH(3),
+      .HEAD (1'b1),
+      .SEED (19)
+  ) u_lane_head8 (
+      .clk,
+      .rst_n,
+      .in_pct,
+      .out_pct,
+      .moved (moved[8]),
+      .errors(errors[8])
+  );
+  tb_fifo_lane #(
+      .DEPTH(4),
+      .STAGE(1'b1),
+      .SEED (20)
+  ) u_lane_stage4 (
+      .clk,
+      .rst_n,
+      .in_pct,
+      .out_pct,
+      .moved (moved[9]),
+      .errors(errors[9])
+  );
+  tb_fifo_lane #(
+      .DEPTH(2),
+      .WIDTH(3),
+      .HEAD (1'b1),
+      .STAGE(1'b1),
+      .SEED (21)
+  ) u_lane_both2 (
+      .clk,
+      .rst_n,
+      .in_pct,
+      .out_pct,
+      .moved (moved[10]),
+      .errors(errors[10])
+  );
+  tb_fifo_lane #(
+      .DEPTH(4),
+      .DROP (1'b1),
+      .SEED (22)
+  ) u_lane_drop4 (
+      .clk,
+      .rst_n,
+      .in_pct,
+      .out_pct,
+      .moved (moved[11]),
+      .errors(errors[11])
+  );
 
   int unsigned upset_rng = 99;
 
@@ -366,38 +565,110 @@ module tb_fifo;
     repeat (60) @(posedge clk);
   endtask
 
-  // Flip stored words and voted copies in three lanes and count what they report
+  string fifo_lane_names[CODED] = '{"d4", "d16", "narrow", "head2", "head8", "stage4", "both2", "drop4"};
+
+  // Counts of the SECDED lanes, in the order of fifo_lane_names: reported corrections and
+  // uncorrectable words, the counts the lane's flips call for, and where its flips landed
+  typedef struct {
+    int cor;
+    int unc;
+    int want_cor;
+    int want_unc;
+    int head;
+    int array;
+    int stage;
+  } lane_counts_t;
+
+  function automatic lane_counts_t counts_of(int cor, int unc, int want_cor, int want_unc, int head,
+                                             int array, int stage);
+    lane_counts_t counts;
+    counts = '{cor, unc, want_cor, want_unc, head, array, stage};
+    return counts;
+  endfunction
+
+  // Gather one lane's counts
+`define TB_FIFO_LANE_COUNTS(lane) \
+    counts_of(lane.cor_seen, lane.unc_seen, lane.want_cor, lane.want_unc, lane.head_hits, \
+              lane.array_hits, lane.stage_hits)
+
+  function automatic void fifo_lane_counts(output lane_counts_t counts[CODED]);
+    counts[0] = `TB_FIFO_LANE_COUNTS(u_lane_d4);
+    counts[1] = `TB_FIFO_LANE_COUNTS(u_lane_d16);
+    counts[2] = `TB_FIFO_LANE_COUNTS(u_lane_narrow);
+    counts[3] = `TB_FIFO_LANE_COUNTS(u_lane_head2);
+    counts[4] = `TB_FIFO_LANE_COUNTS(u_lane_head8);
+    counts[5] = `TB_FIFO_LANE_COUNTS(u_lane_stage4);
+    counts[6] = `TB_FIFO_LANE_COUNTS(u_lane_both2);
+    counts[7] = `TB_FIFO_LANE_COUNTS(u_lane_drop4);
+  endfunction
+
+  // Flip stored words and voted copies in the SECDED lanes and count what they report
   task automatic check_upsets(string name, bit in_state, int bits, int rounds);
-    int cor_before[3];
-    int unc_before[3];
-    int flips[3];
+    lane_counts_t counts_before[CODED];
+    lane_counts_t counts_after[CODED];
+    int flips[CODED];
     int errors_before;
+    int drops_before;
     errors_before = total(errors);
-    cor_before = '{u_lane_d4.cor_seen, u_lane_d16.cor_seen, u_lane_narrow.cor_seen};
-    unc_before = '{u_lane_d4.unc_seen, u_lane_d16.unc_seen, u_lane_narrow.unc_seen};
-    flips = '{0, 0, 0};
+    drops_before = u_lane_drop4.drop_count;
+    fifo_lane_counts(counts_before);
+    foreach (flips[lane]) flips[lane] = 0;
     in_pct = 60;
     out_pct = 40;
     for (int round = 0; round < rounds; round++) begin
       bit applied;
       repeat (15) @(negedge clk);
       upset_rng = upset_rng * 1664525 + 1013904223;
-      case (round % 3)
+      case (round % CODED)
         0: u_lane_d4.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
         1: u_lane_d16.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
-        default: u_lane_narrow.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
+        2: u_lane_narrow.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
+        3: u_lane_head2.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
+        4: u_lane_head8.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
+        5: u_lane_stage4.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
+        6: u_lane_both2.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
+        default: u_lane_drop4.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
       endcase
-      flips[round%3] += int'(applied);
+      flips[round%CODED] += int'(applied);
     end
     drain();
     in_pct = 50;
     out_pct = 50;
-    check_lane_errors(name, "d4", bits, flips[0], u_lane_d4.cor_seen - cor_before[0],
-                      u_lane_d4.unc_seen - unc_before[0]);
-    check_lane_errors(name, "d16", bits, flips[1], u_lane_d16.cor_seen - cor_before[1],
-                      u_lane_d16.unc_seen - unc_before[1]);
-    check_lane_errors(name, "narrow", bits, flips[2], u_lane_narrow.cor_seen - cor_before[2],
-                      u_lane_narrow.unc_seen - unc_before[2]);
+    fifo_lane_counts(counts_after);
+    foreach (flips[lane]) begin
+      check_lane_errors(name, fifo_lane_names[lane], flips[lane],
+                        counts_after[lane].cor - counts_before[lane].cor,
+                        counts_after[lane].unc - counts_before[lane].unc,
+                        counts_after[lane].want_cor - counts_before[lane].want_cor,
+                        counts_after[lane].want_unc - counts_before[lane].want_unc);
+    end
+    if (!in_state) begin
+      check_split(name, "head2", counts_after[3].head - counts_before[3].head,
+                  counts_after[3].array - counts_before[3].array, -1);
+      check_split(name, "head8", counts_after[4].head - counts_before[4].head,
+                  counts_after[4].array - counts_before[4].array, -1);
+      check_split(name, "stage4", -1, counts_after[5].array - counts_before[5].array,
+                  counts_after[5].stage - counts_before[5].stage);
+      check_split(name, "both2", counts_after[6].head - counts_before[6].head,
+                  counts_after[6].array - counts_before[6].array,
+                  counts_after[6].stage - counts_before[6].stage);
+    end
+
+    // Every double flip of the dropping lane hits a word that is not yet offered, so each must
+    // be dropped, and no single flip may be
+    begin
+      int drops;
+      int want;
+      drops = u_lane_drop4.drop_count - drops_before;
+      want = (bits > 1 && !in_state) ? flips[7] : 0;
+      if (drops == want) begin
+        passed++;
+        $display("tb_fifo: %s, lane drop4: %0d words dropped", name, drops);
+      end else begin
+        failed++;
+        $display("tb_fifo: %s, lane drop4 FAILED: %0d words dropped, %0d expected", name, drops, want);
+      end
+    end
     if (total(errors) == errors_before) passed++;
     else begin
       failed++;
@@ -425,7 +696,7 @@ module tb_fifo;
     drain();
     in_pct = 50;
     out_pct = 50;
-    check_lane_errors(name, "voted", 1, flips, u_lane_vote.cor_seen - cor_before, 0);
+    check_lane_errors(name, "voted", flips, u_lane_vote.cor_seen - cor_before, 0, flips, 0);
     if (total(errors) == errors_before) passed++;
     else begin
       failed++;
@@ -455,8 +726,8 @@ module tb_fifo;
     drain();
     in_pct = 50;
     out_pct = 50;
-    check_lane_errors(name, "slice", 1, flips, u_lane_slice.cor_seen - cor_before,
-                      u_lane_slice.unc_seen - unc_before);
+    check_lane_errors(name, "slice", flips, u_lane_slice.cor_seen - cor_before,
+                      u_lane_slice.unc_seen - unc_before, flips, 0);
     if (total(errors) == errors_before) passed++;
     else begin
       failed++;
@@ -464,11 +735,24 @@ module tb_fifo;
     end
   endtask
 
-  task automatic check_lane_errors(string name, string lane, int bits, int flips, int cor, int unc);
-    int want_cor;
-    int want_unc;
-    want_cor = (bits == 1) ? flips : 0;
-    want_unc = (bits == 1) ? 0 : flips;
+  // A lane with a head register or an input stage must have been hit there and in its array.
+  // A count of -1 stands for a part the lane does not have.
+  task automatic check_split(string name, string lane, int head, int array, int stage);
+    string where;
+    where = $sformatf("%0d in the array", array);
+    if (head >= 0) where = {where, $sformatf(", %0d in the head register", head)};
+    if (stage >= 0) where = {where, $sformatf(", %0d in the input stage", stage)};
+    if (head != 0 && array > 0 && stage != 0) begin
+      passed++;
+      $display("tb_fifo: %s, lane %s: %s", name, lane, where);
+    end else begin
+      failed++;
+      $display("tb_fifo: %s, lane %s FAILED: %s", name, lane, where);
+    end
+  endtask
+
+  task automatic check_lane_errors(string name, string lane, int flips, int cor, int unc,
+                                   int want_cor, int want_unc);
     if (flips > 0 && cor == want_cor && unc == want_unc) begin
       passed++;
       $display("tb_fifo: %s, lane %s: %0d flips, %0d corrected, %0d uncorrectable", name, lane,
@@ -480,7 +764,7 @@ module tb_fifo;
     end
   endtask
 
-  function automatic int total(ref int values[7]);
+  function automatic int total(ref int values[LANES]);
     int sum = 0;
     foreach (values[lane]) sum += values[lane];
     return sum;
@@ -505,8 +789,59 @@ module tb_fifo;
   function automatic int lanes_ready();
     return int'(u_lane_d2.in_ready) + int'(u_lane_d4.in_ready) + int'(u_lane_d16.in_ready) +
         int'(u_lane_d32.in_ready) + int'(u_lane_vote.in_ready) + int'(u_lane_slice.in_ready) +
-        int'(u_lane_narrow.in_ready);
+        int'(u_lane_narrow.in_ready) + int'(u_lane_head2.in_ready) + int'(u_lane_head8.in_ready) +
+        int'(u_lane_stage4.in_ready) + int'(u_lane_both2.in_ready) + int'(u_lane_drop4.in_ready);
   endfunction
+
+  // Compare one lane's held words, taken from its scoreboard, and its handshakes with a full or
+  // an empty queue
+  task automatic check_fill(string lane, int held, int capacity, bit in_ready, bit out_valid,
+                            bit full);
+    int want;
+    want = full ? capacity : 0;
+    if (held == want && in_ready == !full && out_valid == full) passed++;
+    else begin
+      failed++;
+      $display("tb_fifo: %s lane %s FAILED: %0d words held of %0d, in_ready %0b, out_valid %0b",
+               full ? "full" : "empty", lane, held, capacity, in_ready, out_valid);
+    end
+  endtask
+
+  // Check one lane against its capacity
+`define TB_FIFO_CHECK_FILL(name, lane) \
+    check_fill(name, lane.expect_q.size(), lane.CAPACITY, lane.in_ready, lane.out_valid, full)
+
+  // Fill every lane with the reader stopped, then drain it, and check that each holds its
+  // capacity exactly
+  task automatic check_capacity();
+    int failed_before = failed;
+    in_pct = 100;
+    out_pct = 0;
+    repeat (80) @(negedge clk);
+    for (int pass = 0; pass < 2; pass++) begin
+      bit full = (pass == 0);
+      `TB_FIFO_CHECK_FILL("d2", u_lane_d2);
+      `TB_FIFO_CHECK_FILL("d4", u_lane_d4);
+      `TB_FIFO_CHECK_FILL("d16", u_lane_d16);
+      `TB_FIFO_CHECK_FILL("d32", u_lane_d32);
+      `TB_FIFO_CHECK_FILL("voted", u_lane_vote);
+      `TB_FIFO_CHECK_FILL("slice", u_lane_slice);
+      `TB_FIFO_CHECK_FILL("narrow", u_lane_narrow);
+      `TB_FIFO_CHECK_FILL("head2", u_lane_head2);
+      `TB_FIFO_CHECK_FILL("head8", u_lane_head8);
+      `TB_FIFO_CHECK_FILL("stage4", u_lane_stage4);
+      `TB_FIFO_CHECK_FILL("both2", u_lane_both2);
+      `TB_FIFO_CHECK_FILL("drop4", u_lane_drop4);
+      if (full) begin
+        in_pct = 0;
+        out_pct = 100;
+        repeat (80) @(negedge clk);
+      end
+    end
+    in_pct = 50;
+    out_pct = 50;
+    if (failed == failed_before) $display("tb_fifo: every lane holds its capacity and drains empty");
+  endtask
 
   // Hold reset for some cycles, release it between edges and check that every in_ready stays
   // low in reset and up to the first edge after it, and is high after that edge.
@@ -521,19 +856,19 @@ module tb_fifo;
     #0.5;
     early += lanes_ready();
     @(negedge clk);
-    if (early == 0 && lanes_ready() == 7) begin
+    if (early == 0 && lanes_ready() == LANES) begin
       passed++;
       $display("tb_fifo: %s, every lane ready from the first edge after reset", name);
     end else begin
       failed++;
-      $display("tb_fifo: %s FAILED: %0d early readies, %0d of 7 lanes ready after the first edge",
-               name, early, lanes_ready());
+      $display("tb_fifo: %s FAILED: %0d early readies, %0d of %0d lanes ready after the first edge",
+               name, early, lanes_ready(), LANES);
     end
   endtask
 
   // throughput at full rate
   task automatic check_rate();
-    int start_count[7];
+    int start_count[LANES];
     start_count = moved;
     in_pct = 100;
     out_pct = 100;
@@ -541,7 +876,9 @@ module tb_fifo;
     start_count = moved;
     repeat (200) @(posedge clk);
     foreach (moved[lane]) begin
-      if (moved[lane] - start_count[lane] >= 198) passed++;
+      // A queue that checks every head before it offers it moves a word every two cycles
+      int want = (lane == DROP_LANE) ? 99 : 198;
+      if (moved[lane] - start_count[lane] >= want) passed++;
       else begin
         failed++;
         $display("tb_fifo: lane %0d moved %0d words in 200 cycles", lane, moved[lane] - start_count[lane]);
@@ -556,6 +893,7 @@ module tb_fifo;
     phase("slow reader", 90, 20, 3000);
     phase("slow writer", 20, 90, 3000);
     check_rate();
+    check_capacity();
     phase("bursty traffic", 70, 70, 3000);
 
     // reset in mid-traffic
@@ -567,9 +905,9 @@ module tb_fifo;
 
     // Leave the upsets out under the bound proof properties, which assume no upset
     if (!$test$plusargs("no_upsets")) begin
-      check_upsets("single flips in held words", 1'b0, 1, 300);
-      check_upsets("double flips in held words", 1'b0, 2, 150);
-      check_upsets("flips in pointer and count copies", 1'b1, 1, 300);
+      check_upsets("single flips in held words", 1'b0, 1, 420);
+      check_upsets("double flips in held words", 1'b0, 2, 350);
+      check_upsets("flips in pointer and count copies", 1'b1, 1, 420);
       check_voted_upsets("double flips in one copy of a voted FIFO", 200);
       check_slice_upsets("single flips in slice words", 1'b0, 200);
       check_slice_upsets("flips in slice valid copies", 1'b1, 100);
