@@ -125,9 +125,6 @@ package ij2_tb_pkg;
     return macro_width;
   endfunction
 
-  // time of the latest write of every registered RAM, to aim flips at live memories
-  realtime ram_last_write[int];
-
   // fate of RAM flips: read back before a write, or overwritten first
   int upset_ram_read = 0;
   int upset_ram_overwritten = 0;

@@ -40,7 +40,6 @@ module ij2_tb_upset_ram #(
         note("upset", $sformatf("%s word %0d %s", path, watch_word, we ? "overwritten" : "read back"));
         watch_word = -1;
       end
-      if (en && we && index >= 0) ram_last_write[index] = $realtime;
       if (wait_cycles >= 0) begin
         if (en && we) written_word = addr;
         else wait_cycles++;
@@ -122,7 +121,6 @@ module ij2_tb_upset_macro #(
       note("upset", $sformatf("%s word %0d %s", path, watch_word, we ? "overwritten" : "read back"));
       watch_word = -1;
     end
-    if (en && we && index >= 0) ram_last_write[index] = $realtime;
     if (wait_cycles >= 0) begin
       if (en && we) written_word = addr;
       else wait_cycles++;
@@ -240,7 +238,6 @@ module ij2_tb_upset_queue #(
       note("upset", $sformatf("%s.store_q word %0d read back", path, watch_slot));
       watch_slot = -1;
     end
-    if (in_fire && index >= 0) ram_last_write[index] = $realtime;
     if (wait_cycles >= 0) begin
       if (in_fire) written_slot = int'(wr_ptr);
       else wait_cycles++;
@@ -419,7 +416,6 @@ module ij2_tb_upset_slice (
 
   // Follow a flipped word until it is taken
   always @(posedge clk) begin
-    if (in_fire && index >= 0) ram_last_write[index] = $realtime;
     if (watching && out_fire) begin
       if (counts_as_vote) upset_vote_slice_read++;
       else upset_ram_read++;
@@ -479,7 +475,6 @@ module ij2_tb_upset_slot_words (
 
   // Follow a flipped word until its slot is freed, which follows the read of the word
   always @(posedge clk) begin
-    if (wr_valid && index >= 0) ram_last_write[index] = $realtime;
     if (watch_slot >= 0 && !slot_busy[watch_slot]) begin
       upset_ram_read++;
       if (watch_double) upset_double_read++;
@@ -523,7 +518,13 @@ module ij2_tb_upset_injector (
 );
   import ij2_tb_pkg::*;
 
+  localparam int DECK_SEED = 2000;
+  localparam int MAX_DRAWS = 64;
+
   ij2_tb_rng rng = new(1);
+  int deck[$];
+  int deck_next = 0;
+  int waiting[$];
   int injected[4] = '{0, 0, 0, 0};
   int skipped = 0;
   int queue_pointer_flips = 0;
@@ -574,6 +575,7 @@ module ij2_tb_upset_injector (
 
   function void report_landed();
     foreach (landed[key]) note("upset", $sformatf("share %s %0d", key, landed[key]));
+    report_waiting();
   endfunction
 
   // Close the registry once elaboration has run every registration
@@ -587,6 +589,9 @@ module ij2_tb_upset_injector (
     foreach (vote_bit_paths[i])
       count_target({kind_of(UPSET_VOTE_BIT, vote_bit_paths[i]), " ", upset_unit_of(vote_bit_paths[i])});
     foreach (targets_of[key]) note("upset", $sformatf("targets %s %0d", key, targets_of[key]));
+    foreach (protected_rams[i]) note("upset", {"registered ram ", protected_rams[i]});
+    foreach (vote_word_paths[i]) note("upset", {"registered vote_word ", vote_word_paths[i]});
+    foreach (vote_bit_paths[i]) note("upset", {"registered vote_bit ", vote_bit_paths[i]});
     note("upset", $sformatf("%0d RAMs (%0d under SECDED), %0d voted words, %0d voted bit groups",
                             ram_paths.size(), protected_rams.size(), vote_word_paths.size(),
                             vote_bit_paths.size()));
@@ -633,29 +638,11 @@ module ij2_tb_upset_injector (
     note("upset", upset_report);
   endtask
 
-  // Pick a target among SECDED RAMs and voted registers and flip one bit
-  task automatic inject_one(output bit applied);
-    int pick;
-    int total;
-    applied = 0;
-    total = target_count();
-    if (total == 0) begin
-      fail("upset", "no protected RAM or voted register was registered");
-      return;
-    end
-    pick = rng.below(total);
+  // Aim the next flip at a target of the deck: its RAMs under SECDED, then voted words, then bit groups
+  function void aim(int pick);
     if (pick < protected_rams.size()) begin
-      int live[$];
-
-      // Aim at a RAM written in the last 2,000 ns when there is one
-      foreach (protected_rams[i]) begin
-        int ram;
-        ram = upset_index_of(UPSET_RAM, protected_rams[i]);
-        if (ram_last_write.exists(ram) && $realtime - ram_last_write[ram] < 2000.0) live.push_back(ram);
-      end
       upset_target_kind = UPSET_RAM;
-      if (live.size() != 0) upset_target_index = live[rng.below(live.size())];
-      else upset_target_index = upset_index_of(UPSET_RAM, protected_rams[pick]);
+      upset_target_index = upset_index_of(UPSET_RAM, protected_rams[pick]);
     end else if (pick < protected_rams.size() + vote_word_paths.size()) begin
       upset_target_kind = UPSET_VOTE_WORD;
       upset_target_index = pick - protected_rams.size();
@@ -663,8 +650,52 @@ module ij2_tb_upset_injector (
       upset_target_kind = UPSET_VOTE_BIT;
       upset_target_index = pick - protected_rams.size() - vote_word_paths.size();
     end
-    fire(applied);
+  endfunction
+
+  // Shuffle every target once with a fixed seed, so that the runs of a campaign share one deck
+  function void build_deck();
+    ij2_tb_rng order;
+    order = new(DECK_SEED);
+    deck.delete();
+    for (int pick = 0; pick < target_count(); pick++) deck.push_back(pick);
+    for (int i = deck.size() - 1; i > 0; i--) begin
+      int j;
+      int held;
+      j = order.below(i + 1);
+      held = deck[i];
+      deck[i] = deck[j];
+      deck[j] = held;
+    end
+    if (!$value$plusargs("upset_deck_start=%d", deck_next)) deck_next = 0;
+  endfunction
+
+  // Flip one bit in the next target of the deck. A target with nothing live to flip waits for a
+  // later upset, and the next one is drawn instead, so every upset of the campaign is applied.
+  task automatic inject_one(output bit applied);
+    applied = 0;
+    if (target_count() == 0) begin
+      fail("upset", "no protected RAM or voted register was registered");
+      return;
+    end
+    if (deck.size() == 0) build_deck();
+    for (int draw = 0; draw < MAX_DRAWS && !applied; draw++) begin
+      int pick;
+      if (draw == 0 && waiting.size() != 0) pick = waiting.pop_front();
+      else pick = deck[deck_next++ % deck.size()];
+      aim(pick);
+      fire(applied);
+      if (!applied) waiting.push_back(pick);
+    end
+    if (!applied) fail("upset", $sformatf("no target took an upset in %0d draws", MAX_DRAWS));
   endtask
+
+  // List the targets that waited to the end of the run
+  function void report_waiting();
+    foreach (waiting[i]) begin
+      aim(waiting[i]);
+      note("upset", {"not reached ", target_path(upset_target_kind, upset_target_index)});
+    end
+  endfunction
 
   // Flip every target of a kind whose path contains the name, one after the other. The eight
   // engines are alike, so only engine 0 is taken.
