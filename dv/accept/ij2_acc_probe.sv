@@ -1,74 +1,5 @@
 // Acceptance probes
 
-// Registry of unprotected pipeline registers for datapath upsets
-package ij2_acc_pkg;
-  string dp_paths[$];
-  bit dp_holding[512];
-  bit dp_seek = 0;
-  bit dp_ready = 0;
-  int dp_target = -1;
-  int unsigned dp_bit = 0;
-  bit dp_go = 0;
-  bit dp_done = 0;
-  string dp_report;
-
-  function automatic int dp_index_of(string path);
-    foreach (dp_paths[i]) if (dp_paths[i] == path) return i;
-    return -1;
-  endfunction
-
-  function automatic string parent_of(string path);
-    for (int i = path.len() - 1; i > 0; i--) if (path[i] == ".") return path.substr(0, i - 1);
-    return path;
-  endfunction
-endpackage
-
-// Flip one bit of a register slice output register that holds a valid item. The output is
-// a net driven by the register, so it is forced until the item is taken, which is what a flipped
-// register would show the consumer.
-`define IJ2_ACC_DP_FLIP(NAME, HOST) \
-module NAME #( \
-    parameter int WIDTH = 1 \
-) ( \
-    input logic clk, \
-    input logic out_valid, \
-    input logic out_ready \
-); \
-  import ij2_acc_pkg::*; \
-  string path; \
-  int index = -1; \
-  logic [WIDTH-1:0] value; \
-  initial begin \
-    path = parent_of($sformatf("%m")); \
-    dp_paths.push_back(path); \
-    wait (dp_ready); \
-    index = dp_index_of(path); \
-  end \
-  always @(negedge clk) begin \
-    if (dp_seek && index >= 0) dp_holding[index] = out_valid; \
-    if (dp_go && !dp_done && dp_target == index && out_valid) begin \
-      int bit_index; \
-      int held; \
-      bit_index = dp_bit % WIDTH; \
-      value = HOST.out_data; \
-      value[bit_index] = ~value[bit_index]; \
-      force HOST.out_data = value; \
-      dp_report = $sformatf("%s bit %0d of %0d", path, bit_index, WIDTH); \
-      dp_done = 1; \
-      held = 0; \
-      forever begin \
-        @(posedge clk); \
-        held++; \
-        if ((out_valid && out_ready) || held > 100_000) break; \
-      end \
-      @(negedge clk); \
-      release HOST.out_data; \
-    end \
-  end \
-endmodule
-
-`IJ2_ACC_DP_FLIP(ij2_acc_dp_slice, ij2_reg_slice)
-
 // Count coding cycles of every engine from the dispatcher's start and result pulses
 module ij2_acc_engines (
     input logic       clk,
@@ -286,52 +217,29 @@ module ij2_acc_probe
     end
   end
 
-  // Flip bits of unprotected pipeline registers at seeded times, each in a register that holds an item
-  task automatic datapath_upsets(int count, int window, int unsigned seed);
-    ij2_tb_rng rng;
-    rng = new(seed);
-    for (int flip = 0; flip < count; flip++) begin
-      int holding[$];
-      repeat (rng.below(window / count) + 1) @(posedge clk);
-      ij2_acc_pkg::dp_seek = 1;
-      for (int waited = 0; waited < 20000 && holding.size() == 0; waited++) begin
-        @(posedge clk);
-        for (int i = 0; i < ij2_acc_pkg::dp_paths.size(); i++) if (ij2_acc_pkg::dp_holding[i]) holding.push_back(i);
-      end
-      ij2_acc_pkg::dp_seek = 0;
-      if (holding.size() == 0) begin
-        $display("[%0t] ACC datapath flip skipped, no register held an item", $time);
-        continue;
-      end
-      ij2_acc_pkg::dp_target = holding[rng.below(holding.size())];
-      ij2_acc_pkg::dp_bit = rng.next();
-      ij2_acc_pkg::dp_done = 0;
-      ij2_acc_pkg::dp_go = 1;
-      for (int waited = 0; waited < 1000 && !ij2_acc_pkg::dp_done; waited++) @(posedge clk);
-      ij2_acc_pkg::dp_go = 0;
-      if (ij2_acc_pkg::dp_done) $display("[%0t] ACC datapath flip %s", $time, ij2_acc_pkg::dp_report);
-      else $display("[%0t] ACC datapath flip skipped, the register emptied first", $time);
-    end
-  endtask
-
-  // Close the datapath registry in a fixed order
+  // Flip one bit of a listed register at the chosen cycle. A candidate whose stored value does not
+  // change (a word outside the array's range) is passed over for the next one.
   initial begin
-    #1;
-    ij2_acc_pkg::dp_paths.sort();
-    ij2_acc_pkg::dp_ready = 1;
-    if ($test$plusargs("acc_list_targets"))
-      foreach (ij2_acc_pkg::dp_paths[i]) $display("ACC target datapath %0d %s", i, ij2_acc_pkg::dp_paths[i]);
-  end
-
-  initial begin
-    int count;
-    int window;
-    int unsigned seed;
-    if ($value$plusargs("acc_dp_upsets=%d", count)) begin
-      if (!$value$plusargs("acc_dp_window=%d", window)) window = 20000;
-      if (!$value$plusargs("acc_dp_seed=%d", seed)) seed = 1;
-      wait (ij2_acc_pkg::dp_ready);
-      datapath_upsets(count, window, seed);
+    longint at;
+    string rest;
+    if ($value$plusargs("acc_dp_cycle=%d", at) && $value$plusargs("acc_dp_targets=%s", rest)) begin
+      bit changed;
+      changed = 0;
+      wait (cycle >= at);
+      @(negedge clk);
+      while (!changed && rest.len() != 0) begin
+        int index;
+        int word;
+        int bit_index;
+        string tail;
+        tail = "";
+        if ($sscanf(rest, "%d,%d,%d;%s", index, word, bit_index, tail) < 3) break;
+        rest = tail;
+        tb_top.u_acc_dp_table.flip(index, word, bit_index, changed);
+        $display("[%0t] ACC datapath %s %s word %0d bit %0d at cycle %0d", $time, changed ? "flip" : "unchanged",
+                 tb_top.u_acc_dp_table.name_of(index), word, bit_index, cycle);
+      end
+      if (!changed) $display("[%0t] ACC datapath flip skipped, no candidate changed", $time);
     end
   end
 
@@ -367,12 +275,4 @@ bind fakeram7_128x64 ij2_acc_double_flip #(
     .en(ce_in),
     .we(we_in),
     .addr(addr_in)
-);
-
-bind ij2_reg_slice ij2_acc_dp_slice #(
-    .WIDTH(WIDTH)
-) u_acc_dp (
-    .clk(clk),
-    .out_valid(out_valid),
-    .out_ready(out_ready)
 );

@@ -9,6 +9,7 @@ import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
 from dataclasses import dataclass, field
 from pathlib import Path
@@ -21,6 +22,7 @@ sys.path.insert(0, str(ROOT / 'dv' / 'model'))
 sys.path.insert(0, str(ROOT / 'dv' / 'accept'))
 
 import accept_rate  # noqa: E402
+import dp_targets  # noqa: E402
 import run_top  # noqa: E402
 import scenes  # noqa: E402
 import ij2model  # noqa: E402
@@ -179,13 +181,14 @@ def plan_rate(work, ratio, width, height):
 
 
 def plan_upsets(work, index, count, width, height, reference=False):
-    """One frame with a seeded share of the campaign; the reference run has the same traffic."""
+    """One frame with a seeded share of the campaign; the reference run has the same traffic. Odd
+    runs code the fixed-point 9/7 at 3.75:1, so rate control allocates every tile."""
     seed = 100 + index
     run = Run(f'upsets_{index:02d}' + ('_ref' if reference else ''), 'reference' if reference else 'upsets')
     run.add(f'seed {seed}')
     run.add('sink 30')
     run.program_memory()
-    settings = Band(width, height)
+    settings = Band(width, height, wavelet='97', rate=819) if index % 2 else Band(width, height)
     run.program(settings)
     image, path = scene_image(width, height, seed, work)
     run.frame(0, image, path, settings)
@@ -199,7 +202,10 @@ def plan_upsets(work, index, count, width, height, reference=False):
     run.add('drain_log')
     run.add('read 028 00000000')
     run.add('end')
-    run.info = dict(seed=seed, upsets=0 if reference else count)
+    run.info = dict(seed=seed, upsets=0 if reference else count, wavelet=settings.wavelet)
+
+    # Every run takes the next share of one deck of targets, so the campaign covers them evenly
+    run.plusargs = [f'+upset_deck_start={index * count}']
     return run
 
 
@@ -256,24 +262,59 @@ def plan_axi_fenced(work):
     return run
 
 
-def plan_datapath(work, index):
-    """One flip of an unprotected pipeline register during a small frame."""
-    seed = 500 + index
-    run = Run(f'datapath_{index:03d}', 'datapath')
-    run.add(f'seed {seed}')
+DATAPATH_SCENES = (('53', 0), ('97', 819))
+
+# A stuck engine is retried only when the slot watchdog expires, after WDOG_BASE plus WDOG_BP per
+# bit-plane (about 790,000 cycles at reset), so a datapath run waits that long before it counts as hung
+DATAPATH_ALLOWANCE = 1_000_000
+
+
+def plan_datapath(work, index, references):
+    """One flip of an unprotected register during a small frame, the 5/3 and the 9/7 in turn."""
+    wavelet, rate = DATAPATH_SCENES[index % len(DATAPATH_SCENES)]
+    reference = references.get(wavelet)
+    if reference is None:
+        reference = references[wavelet] = datapath_frame(work, f'datapath_ref_{wavelet}', wavelet, rate)
+        reference.check = 'reference'
+    run = datapath_frame(work, f'datapath_{index:03d}', wavelet, rate)
+    run.reference = reference
+    run.info = dict(seed=500 + index, wavelet=wavelet)
+    return run
+
+
+def datapath_frame(work, name, wavelet, rate):
+    run = Run(name, 'datapath')
+    run.add('seed 5')
     run.add('sink 30')
     run.program_memory()
-    settings = Band(64, 64)
+    settings = Band(64, 64, wavelet=wavelet, rate=rate)
     run.program(settings)
-    image, path = scene_image(64, 64, seed, work)
+    image, path = scene_image(64, 64, 51, work)
     run.frame(0, image, path, settings)
     run.add('wait_sensors 400000')
-    run.add('wait_streams 1 400000')
+    run.add(f'wait_streams 1 {DATAPATH_ALLOWANCE + 400_000}')
     run.add('drain_log')
     run.add('end')
-    run.max_cycles = 500_000
-    run.plusargs = ['+acc_dp_upsets=1', '+acc_dp_window=20000', f'+acc_dp_seed={seed}']
+    run.max_cycles = DATAPATH_ALLOWANCE + 500_000
     return run
+
+
+def aim_datapath(run, targets):
+    """Draw the flip cycle over the fault-free run and eight candidate bits over every listed bit."""
+    last = max((cycle for _, _, cycle in run.reference.figures['tileparts']), default=0)
+    rng = np.random.default_rng(run.info['seed'])
+    reachable = [target for target in targets if target.reachable]
+    weights = np.array([target.bits for target in reachable], dtype=np.int64)
+    ends = np.cumsum(weights)
+    picks = []
+    for draw in rng.integers(0, ends[-1], 8):
+        index = int(np.searchsorted(ends, draw, side='right'))
+        offset = int(draw - (ends[index - 1] if index else 0))
+        word, bit = reachable[index].locate(offset)
+        picks.append(f'{targets.index(reachable[index])},{word},{bit}')
+    cycle = int(rng.integers(1, max(2, last)))
+    run.plusargs = [f'+acc_dp_cycle={cycle}', '+acc_dp_targets=' + ';'.join(picks)]
+    run.info['cycle'] = cycle
 
 
 # ---------------------------------------------------------------- simulation
@@ -281,7 +322,7 @@ def plan_datapath(work, index):
 class Simulator:
     def __init__(self, args):
         self.args = args
-        run_top.file_list = lambda kind: 'dv/accept/accept.f'
+        run_top.file_list = lambda kind: str(args.file_list)
         self.tools = run_top.Simulators(argparse.Namespace(
             sim=args.sim, sim_seed=args.sim_seed, sim_random=args.sim_random, vlt='', build=args.build))
 
@@ -313,6 +354,11 @@ class Simulator:
                 code = None
         seconds = time.time() - started
         return work, code, seconds
+
+
+def store_of(path):
+    """Name a store below the top, with the engines' alike stores counted together."""
+    return re.sub(r'g_eng\[\d+\]', 'g_eng[*]', path.replace('tb_top.u_dut.', ''))
 
 
 def parse_log(work):
@@ -348,6 +394,11 @@ def parse_log(work):
     for match in re.finditer(r'upset: landed (\S+) (\S+) in ', text):
         key = f'{match.group(1)} {match.group(2)}'
         figures['landed'][key] = figures['landed'].get(key, 0) + 1
+    figures['stores'] = {}
+    for match in re.finditer(r'upset: landed \S+ \S+ in (\S+)', text):
+        store = store_of(match.group(1))
+        figures['stores'][store] = figures['stores'].get(store, 0) + 1
+    figures['registered'] = sorted({store_of(path) for path in re.findall(r'upset: registered \S+ (\S+)', text)})
     figures['targets'] = {f'{kind} {unit}': int(count)
                           for kind, unit, count in re.findall(r'upset: targets (\S+) (\S+) (\d+)', text)}
     match = re.search(r'upsets: (\d+) RAM, (\d+) voted word, (\d+) voted bit, (\d+) skipped', text)
@@ -499,8 +550,11 @@ def check_upsets(run, work, figures, problems, results):
     quiet = []
     identical = compare_exact(run, work, quiet)
     applied = sum(figures['upsets'][:3])
-    results.update(applied=applied, skipped=figures['upsets'][3], identical=identical,
-                   events=len(figures['events']), landed=figures['landed'], targets=figures['targets'])
+    results.update(requested=run.info['upsets'], applied=applied, redrawn=figures['upsets'][3], identical=identical,
+                   events=len(figures['events']), landed=figures['landed'], targets=figures['targets'],
+                   stores=figures['stores'], registered=figures['registered'])
+    if applied != run.info['upsets']:
+        problems.append(f'{applied} upsets applied, {run.info["upsets"]} requested')
     if identical:
         results['affected'] = 0
     else:
@@ -540,34 +594,33 @@ def check_exact(run, work, figures, problems, results):
 
 
 def check_datapath(run, work, figures, problems, results):
-    """Classify the outcome of one flip. Silent corruption is reported, and a hang or a codestream
-    that does not decode fails the run."""
-    flips = re.findall(r'ACC datapath flip (.*)', figures['text'])
-    results['target'] = flips[0] if flips else 'none'
+    """Class the outcome of one flip. Silent corruption is reported, and a hang or a codestream
+    that does not decode fails the run, so that it is listed until its register is fixed."""
+    flips = re.findall(r'ACC datapath flip (\S+) word (-?\d+) bit (-?\d+) at cycle (\d+)', figures['text'])
     quiet = []
     identical = compare_exact(run, work, quiet)
-    # A block that sends no codestream within its wait has hung as surely as one the watchdog stops
     stalled = re.search(r'tb: \d+ of \d+ codestreams after', figures['text'])
-    hung = not figures['passed'] and ('watchdog' in figures['text'] or stalled is not None)
+    hung = not figures['passed'] and ('ERROR watchdog: no end' in figures['text'] or stalled is not None)
     decodes = not any('decoder failed' in p or 'codestreams' in p for p in quiet)
-    if not flips or 'skipped' in flips[0]:
+    if not flips:
         outcome = 'not applied'
     elif hung:
-        outcome = 'hang'
+        outcome = 'hung'
+    elif not decodes:
+        outcome = 'undecodable'
     elif identical:
-        outcome = 'masked'
+        outcome = 'unchanged'
     elif figures['events']:
-        outcome = 'detected'
+        outcome = 'event'
     else:
         outcome = 'silent'
-    results.update(outcome=outcome, decodes=decodes, tb_errors=len(figures['errors']))
-
-    # Fail a hang or an undecodable codestream, so that it is listed until its register is fixed
-    if outcome == 'hang':
-        problems.append(f'the block hung after the flip of {results["target"]}')
-    elif not decodes:
-        problems.append(f'the codestream does not decode after the flip of {results["target"]}')
-    log(f'  {run.name}: {results["target"]}: {outcome}' + ('' if decodes else ', does not decode'))
+    target = flips[0][0] if flips else 'none'
+    results.update(target=target, word=int(flips[0][1]) if flips else -1, bit=int(flips[0][2]) if flips else -1,
+                   cycle=int(flips[0][3]) if flips else -1, outcome=outcome, decodes=decodes,
+                   events=len(figures['events']), tb_errors=len(figures['errors']))
+    if outcome in ('hung', 'undecodable', 'not applied'):
+        problems.append(f'{outcome} after the flip of {target}')
+    log(f'  {run.name}: {target} bit {results["bit"]} at cycle {results["cycle"]}: {outcome}')
 
 
 CHECKS = dict(throughput=check_throughput, rate=check_rate, upsets=check_upsets, exact=check_exact,
@@ -585,17 +638,35 @@ def spread_upsets(run):
     run.info['window'] = window
 
 
+REFERENCE_LOCK = threading.Lock()
+REFERENCE_RUNNING = {}
+
+
+def run_reference(simulator, reference):
+    """Simulate a fault-free run once, however many runs share it."""
+    with REFERENCE_LOCK:
+        done = REFERENCE_RUNNING.setdefault(reference.name, threading.Lock())
+    with done:
+        if not getattr(reference, 'figures', None):
+            work, code, seconds = simulator.run(reference)
+            reference.figures = parse_log(work)
+    return reference.figures
+
+
 def execute(simulator, run):
     """Simulate one run and apply its checks; return (name, passed, problems, results)."""
-    if run.reference is not None and not getattr(run.reference, 'figures', None):
-        work, code, seconds = simulator.run(run.reference)
-        run.reference.figures = parse_log(work)
-        if not run.reference.figures['passed']:
-            reason = run.reference.figures['errors'][:2] or run.reference.figures['text'].strip().splitlines()[:1]
+    if run.reference is not None:
+        figures = run_reference(simulator, run.reference)
+        if not figures['passed']:
+            reason = figures['errors'][:2] or figures['text'].strip().splitlines()[:1]
             return run.name, False, ['fault-free reference run failed: ' + '; '.join(reason)], {}
-        run.max_cycles = max(200_000, 3 * run.reference.figures['cycles'])
+        run.max_cycles = max(200_000, 3 * figures['cycles'])
+        if run.check == 'datapath':
+            run.max_cycles += DATAPATH_ALLOWANCE
         if run.check == 'upsets':
             spread_upsets(run)
+        if run.check == 'datapath':
+            aim_datapath(run, simulator.targets)
     work, code, seconds = simulator.run(run)
     figures = parse_log(work)
     problems = []
@@ -627,6 +698,7 @@ def build_runs(selection, work):
         runs.append(plan_rate(work, 3.75, 256, 256))
         runs.append(plan_rate(work, 7.5, 256, 256))
         campaign = (2, 25, 128, 128)
+        datapath = 24
     else:
         runs.append(plan_throughput(work, 128, 512))
         runs.append(plan_throughput(work, 256, 512))
@@ -635,6 +707,7 @@ def build_runs(selection, work):
         runs.append(plan_rate(work, 7.5, 512, 512))
         runs += accept_rate.layered_runs(sys.modules[__name__], work)
         campaign = (10, 200, 256, 256)
+        datapath = 400
     count, per_run, width, height = campaign
     for index in range(count):
         run = plan_upsets(work, index, per_run, width, height)
@@ -642,7 +715,8 @@ def build_runs(selection, work):
         runs.append(run)
     runs.append(plan_mq_interval(work))
     runs.append(plan_axi_fenced(work))
-    runs += [plan_datapath(work, index) for index in range(4 if quick else 40)]
+    references = {}
+    runs += [plan_datapath(work, index, references) for index in range(datapath)]
     return runs
 
 
@@ -663,6 +737,7 @@ def summarize(outcomes, selection):
     if not campaign:
         return {}
     applied = sum(r.get('applied', 0) for _, r in campaign)
+    requested = sum(r.get('requested', 0) for _, r in campaign)
     affected = sum(r.get('affected', 0) for _, r in campaign)
     slowest = max((r.get('slowest_tile_ratio', 0) for _, r in campaign), default=0)
     share = 100.0 * (applied - affected) / applied if applied else 0.0
@@ -693,34 +768,66 @@ def summarize(outcomes, selection):
         log(f'  {kind:10} {"all":10} {count:7d} {100.0 * count / total if total else 0.0:7.2f}%')
     if total != applied:
         log(f'  {applied - total} applied upsets were not reported by kind and unit')
-    return dict(applied=applied, affected=affected, identical_pct=round(share, 2), slowest_tile_ratio=slowest,
+    return dict(requested=requested, applied=applied, affected=affected, identical_pct=round(share, 2), slowest_tile_ratio=slowest,
                 runs=len(campaign), shares=shares)
 
 
-def summarize_datapath(outcomes, selection):
-    runs = [results for name, _, _, results in outcomes if name.startswith('datapath_')]
-    applied = [r for r in runs if r.get('outcome') not in (None, 'not applied')]
-    if not applied:
-        return {}
-    counts = {kind: sum(1 for r in applied if r['outcome'] == kind)
-              for kind in ('masked', 'detected', 'silent', 'hang')}
-    counts['no_decode'] = sum(1 for r in applied if not r['decodes'])
-    figures = dict(applied=len(applied), silent_pct=round(100.0 * counts['silent'] / len(applied), 1), **counts)
-    log(f'datapath upsets ({selection}): {len(applied)} flips, {counts["masked"]} masked, {counts["detected"]} '
-        f'logged, {counts["silent"]} silent ({figures["silent_pct"]} %), {counts["hang"]} hung, '
-        f'{counts["no_decode"]} not decodable')
+DATAPATH_OUTCOMES = ('unchanged', 'event', 'silent', 'undecodable', 'hung')
 
-    # Outcomes by unit, named by the instance below the top in the flipped register's path
-    units = {}
+
+def block_of(path):
+    """Unit and the instance below it, the engines counted as one and named by their parts."""
+    parts = re.sub(r'g_eng\[\d+\]\.u_engine', 'g_eng', path).split('.')
+    return '.'.join(parts[:2]) if len(parts) > 2 else parts[0]
+
+
+def summarize_datapath(outcomes, selection):
+    runs = [results for name, _, _, results in outcomes if re.fullmatch(r'datapath_\d+', name)]
+    applied = [r for r in runs if r.get('outcome') in DATAPATH_OUTCOMES]
+    if not runs:
+        return {}
+    counts = {kind: sum(1 for r in applied if r['outcome'] == kind) for kind in DATAPATH_OUTCOMES}
+    changed = len(applied) - counts['unchanged']
+    silent_pct = round(100.0 * counts['silent'] / len(applied), 2) if applied else 0.0
+    figures = dict(flips=len(applied), not_applied=len(runs) - len(applied), silent_pct=silent_pct,
+                   changed=changed, **counts)
+    log(f'datapath campaign ({selection}): {len(applied)} flips, ' +
+        ', '.join(f'{counts[kind]} {kind}' for kind in DATAPATH_OUTCOMES) +
+        f', silent corruption {silent_pct} %' + (f', {len(runs) - len(applied)} not applied'
+                                                 if len(runs) != len(applied) else ''))
+
+    # Outcomes by unit and by the instance below it
+    for level, key in (('units', lambda path: block_of(path).split('.')[0]), ('blocks', block_of)):
+        table = {}
+        for results in applied:
+            tally = table.setdefault(key(results['target']), dict(flips=0, **{kind: 0 for kind in DATAPATH_OUTCOMES}))
+            tally['flips'] += 1
+            tally[results['outcome']] += 1
+        for tally in table.values():
+            tally['silent_pct'] = round(100.0 * tally['silent'] / tally['flips'], 1)
+        figures[level] = table
+    log(f'  {"unit":34} {"flips":>5} ' + ' '.join(f'{kind:>11}' for kind in DATAPATH_OUTCOMES) + '   silent')
+    for level in ('units', 'blocks'):
+        for name, tally in sorted(figures[level].items()):
+            log(f'  {name:34} {tally["flips"]:5d} ' + ' '.join(f'{tally[kind]:11d}' for kind in DATAPATH_OUTCOMES) +
+                f' {tally["silent_pct"]:7.1f} %')
     for results in applied:
-        match = re.search(r'u_dut\.([A-Za-z_0-9]+)', results.get('target', ''))
-        unit = units.setdefault(match.group(1) if match else 'other', dict(flips=0, silent=0))
-        unit['flips'] += 1
-        unit['silent'] += results['outcome'] == 'silent'
-    for unit, tally in sorted(units.items()):
-        log(f'  {unit:10} {tally["flips"]:4d} flips, {tally["silent"]:4d} silent')
-    figures['units'] = units
+        if results['outcome'] in ('hung', 'undecodable'):
+            log(f'  {results["outcome"]}: {results["target"]} bit {results["bit"]}')
     return figures
+
+
+def summarize_stores(outcomes):
+    """Upsets and outcomes per store, the engines' alike stores counted together."""
+    stores = {}
+    for name, _, _, results in outcomes:
+        if not name.startswith('upsets_') or 'stores' not in results:
+            continue
+        for store, count in results['stores'].items():
+            tally = stores.setdefault(store, dict(upsets=0, identical=0, changed=0))
+            tally['upsets'] += count
+            tally['identical' if results.get('identical') else 'changed'] += count
+    return stores
 
 
 def main():
@@ -749,6 +856,20 @@ def main():
     if args.test:
         runs = [run for run in runs if run.name in args.test]
 
+    # Check the datapath target list against the RTL, and write the simulator's flip table from it
+    outcomes = []
+    listed = subprocess.run([sys.executable, str(ACCEPT / 'dp_targets.py'), '--check'], cwd=ROOT,
+                            capture_output=True, text=True)
+    for line in listed.stdout.splitlines():
+        log(f'  {line}')
+    outcomes.append(('datapath_target_list', listed.returncode == 0,
+                     [] if listed.returncode == 0 else ['dv/accept/dp_targets.txt is out of date with the RTL'], {}))
+    Path(args.build).mkdir(parents=True, exist_ok=True)
+    table = Path(args.build) / 'ij2_acc_dp_table.sv'
+    dp_targets.write_table(table)
+    args.file_list = Path(args.build) / 'accept.f'
+    args.file_list.write_text(f'-f dv/accept/accept.f\n{table}\n')
+
     # Start the runs with the most input samples first, a reference run counting twice
     runs.sort(key=lambda run: -sum(frame.image.size for frame in run.frames) * (2 if run.reference else 1))
     missing = run_top.missing_sources()
@@ -756,12 +877,13 @@ def main():
         log('cannot run, missing: ' + ', '.join(missing))
     log(f'{len(runs)} runs, {args.jobs} at a time')
     simulator = Simulator(args)
-    outcomes = []
+    simulator.targets = dp_targets.targets()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(execute, simulator, run): run for run in runs}
         for future in concurrent.futures.as_completed(futures):
             name, passed, problems, results = future.result()
-            log(f'{"PASS" if passed else "FAIL"} {name} {json.dumps(results)}')
+            brief = {key: value for key, value in results.items() if key not in ('registered', 'stores', 'landed')}
+            log(f'{"PASS" if passed else "FAIL"} {name} {json.dumps(brief)}')
             for problem in problems:
                 log(f'    {problem}')
             outcomes.append((name, passed, problems, results))
@@ -775,15 +897,30 @@ def main():
             problems.append(f'{campaign["identical_pct"]} % bit-identical, at least 99.5 % required')
         if campaign['slowest_tile_ratio'] > 1.5:
             problems.append('a tile took more than 1.5 times its fault-free cycles')
+        if campaign['applied'] != campaign['requested']:
+            problems.append(f'{campaign["applied"]} upsets applied, {campaign["requested"]} requested')
+        campaign['stores'] = summarize_stores(outcomes)
+        log(f'  {"store":70} {"upsets":>6} {"changed":>7}')
+        for store, tally in sorted(campaign['stores'].items()):
+            log(f'  {store:70} {tally["upsets"]:6d} {tally["changed"]:7d}')
+        unreached = sorted(set().union(*(r.get('registered', ()) for n, _, _, r in outcomes
+                                         if n.startswith('upsets_'))) - set(campaign['stores']))
+        campaign['unreached'] = unreached
+        for _, _, _, results in outcomes:
+            results.pop('registered', None)
+        log(f'  {len(campaign["stores"])} stores and voted registers took upsets, {len(unreached)} took none')
+        for store in unreached[:40]:
+            log(f'    no upset: {store}')
         outcomes.append((name, not problems, problems, campaign))
-        log(f'{"PASS" if not problems else "FAIL"} {name} {json.dumps(campaign)}')
+        log(f'{"PASS" if not problems else "FAIL"} {name} applied {campaign["applied"]} of {campaign["requested"]}, '
+            f'{campaign["identical_pct"]} % identical, slowest tile {campaign["slowest_tile_ratio"]}')
         for problem in problems:
             log(f'    {problem}')
         outcome_names.append(name)
 
     datapath = summarize_datapath(outcomes, args.set)
     if datapath:
-        outcomes.append((f'datapath_rate_{args.set}', True, [], datapath))
+        outcomes.append((f'datapath_campaign_{args.set}', True, [], datapath))
 
     summary = Path(args.build) / 'results.json'
     summary.write_text(json.dumps({name: dict(passed=ok, problems=p, results=r)
