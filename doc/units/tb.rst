@@ -111,8 +111,12 @@ Each registration module records its instance path at time zero. The injector so
 that target numbers do not depend on the simulator, and keeps the RAMs below a SECDED wrapper and
 every voted register as targets. To flip a bit, it names a target, a word and a bit. The bound
 module of that target performs the flip at the falling clock edge through an upward hierarchical
-reference into its own instance, so no port is touched. A RAM target is drawn among the RAMs
-written in the last 2,000 ns when there are any. Its bound module waits up to 2,000 cycles for the
+reference into its own instance, so no port is touched. The seeded campaign takes its targets in
+turn from a deck of every target, shuffled with a fixed seed, and a run can start at any place in
+the deck (``+upset_deck_start``). A target with nothing to flip is tried again at the next upset
+and the next target of the deck is drawn instead, so every requested upset is applied. The
+campaign shortens the wait for a write below to 500 cycles, because every redraw delays the
+upsets still to come. A RAM target's bound module waits up to 2,000 cycles for the
 next write and flips a bit of the word just written, which the design is about to use. Without a
 write it takes a word that holds a known value, because a flip in a never-written word proves
 nothing. In a

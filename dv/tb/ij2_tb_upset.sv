@@ -520,11 +520,13 @@ module ij2_tb_upset_injector (
 
   localparam int DECK_SEED = 2000;
   localparam int MAX_DRAWS = 64;
+  localparam int CAMPAIGN_WRITE_WAIT = 500;
 
   ij2_tb_rng rng = new(1);
   int deck[$];
   int deck_next = 0;
   int waiting[$];
+  string flop_stores[$];
   int injected[4] = '{0, 0, 0, 0};
   int skipped = 0;
   int queue_pointer_flips = 0;
@@ -541,8 +543,9 @@ module ij2_tb_upset_injector (
     endcase
   endfunction
 
-  // Name the kind of a target, with FIFO stores and FIFO pointers apart from RAMs and registers
+  // Name the kind of a target, with FIFO stores, FIFO pointers and coded words in flops apart
   function automatic string kind_of(upset_kind_e kind, string path);
+    foreach (flop_stores[i]) if (kind == UPSET_RAM && flop_stores[i] == path) return "flop_store";
     if (kind == UPSET_RAM && path_contains(path, ".store_q")) return "queue";
     if (kind == UPSET_VOTE_BIT && in_queue(path)) return "queue_ptr";
     return kind_name(kind);
@@ -672,12 +675,17 @@ module ij2_tb_upset_injector (
   // Flip one bit in the next target of the deck. A target with nothing live to flip waits for a
   // later upset, and the next one is drawn instead, so every upset of the campaign is applied.
   task automatic inject_one(output bit applied);
+    int held_wait;
     applied = 0;
     if (target_count() == 0) begin
       fail("upset", "no protected RAM or voted register was registered");
       return;
     end
     if (deck.size() == 0) build_deck();
+
+    // Wait a shorter time for a write, because every redraw delays the upsets still to come
+    held_wait = upset_write_wait;
+    upset_write_wait = CAMPAIGN_WRITE_WAIT;
     for (int draw = 0; draw < MAX_DRAWS && !applied; draw++) begin
       int pick;
       if (draw == 0 && waiting.size() != 0) pick = waiting.pop_front();
@@ -686,6 +694,7 @@ module ij2_tb_upset_injector (
       fire(applied);
       if (!applied) waiting.push_back(pick);
     end
+    upset_write_wait = held_wait;
     if (!applied) fail("upset", $sformatf("no target took an upset in %0d draws", MAX_DRAWS));
   endtask
 
