@@ -181,21 +181,24 @@ def plan_rate(work, ratio, width, height):
 
 
 def plan_upsets(work, index, count, width, height, reference=False):
-    """One frame with a seeded share of the campaign; the reference run has the same traffic. Odd
-    runs code the fixed-point 9/7 at 3.75:1, so rate control allocates every tile."""
+    """One frame on each of the four bands with a seeded share of the campaign; the reference run
+    has the same traffic. Odd runs code the fixed-point 9/7 at 3.75:1, so rate control allocates
+    every tile."""
     seed = 100 + index
     run = Run(f'upsets_{index:02d}' + ('_ref' if reference else ''), 'reference' if reference else 'upsets')
     run.add(f'seed {seed}')
     run.add('sink 30')
     run.program_memory()
-    settings = Band(width, height, wavelet='97', rate=819) if index % 2 else Band(width, height)
+    settings = Band(width, height, wavelet='97', rate=819, bands=0xF) if index % 2 else \
+        Band(width, height, bands=0xF)
     run.program(settings)
-    image, path = scene_image(width, height, seed, work)
-    run.frame(0, image, path, settings)
+    for band in range(4):
+        image, path = scene_image(width, height, 4 * seed + band, work)
+        run.frame(band, image, path, settings)
     if not reference:
         run.add(f'upset {count} {{window}}')
     run.add('wait_sensors 20000000')
-    run.add('wait_streams 1 20000000')
+    run.add('wait_streams 4 20000000')
     if not reference:
         run.add('wait_upsets')
         run.add('expect_cor 1')
@@ -697,7 +700,7 @@ def build_runs(selection, work):
         runs.append(plan_throughput(work, 64, 512))
         runs.append(plan_rate(work, 3.75, 256, 256))
         runs.append(plan_rate(work, 7.5, 256, 256))
-        campaign = (2, 25, 128, 128)
+        campaign = (2, 25, 64, 64)
         datapath = 24
     else:
         runs.append(plan_throughput(work, 128, 512))
@@ -706,7 +709,7 @@ def build_runs(selection, work):
         runs.append(plan_rate(work, 3.75, 512, 512))
         runs.append(plan_rate(work, 7.5, 512, 512))
         runs += accept_rate.layered_runs(sys.modules[__name__], work)
-        campaign = (10, 200, 256, 256)
+        campaign = (10, 200, 128, 128)
         datapath = 400
     count, per_run, width, height = campaign
     for index in range(count):
