@@ -34,15 +34,19 @@ eight layers, budgets      no layer over its budget     none over, lowest use   
                                                         and 98.08 % (2048)
 allocation, 256 x 256      at most 147,456 cycles       104,255 to 250,293      ``test-accept-rate`` ``rate_throughput_256``, 2 to 5 sizing runs
 allocation, 2048 x 32      at most 147,456 cycles       282,965 to 407,973      ``test-accept-rate`` ``rate_throughput_2048``, 2 or 3 sizing runs
-upsets, identical output   at least 99.5 %              100 % (1,980 of 1,980)  ``test-accept-long`` the ten runs of 200 on 256 x 256
-upsets, slowest tile       at most 1.5 x fault-free     1.001                   ``test-accept-long`` the same runs
+upsets, identical output   at least 99.5 %              99.8 % (1,996 of 2,000) ``test-accept-long`` ``upsets_00`` to ``09``, 200 upsets each, four
+                                                                                                     bands of 128 x 128, 5/3 and 9/7 in turn
+upsets, rest logged        logged and decodable         not met, 4 runs         ``test-accept-long`` the same runs, ``dv/accept/KNOWN_ISSUES``
+upsets, slowest tile       at most 1.5 x fault-free     1.031                   ``test-accept-long`` the same runs
 upsets, hangs              none                         none                    ``test-accept-long`` the same runs
+upsets, quick set          at least 99.5 %              100 % (50 of 50)        ``test-accept``      ``upsets_00`` and ``01``, 25 upsets each on four
+                                                                                                     bands of 64 x 64
 MQ interval upset          corrected, output unchanged  corrected, unchanged    ``test-accept``      ``mq_interval_upset`` below
 AXI error, two fenced      logged, output decodes       logged, decodes         ``test-accept``      ``axi_error_two_fenced`` below
-datapath silent corruption reported                     12 of 31 flips (38.7 %) ``test-accept-long`` ``datapath_007`` to ``019`` and ``022`` to
-                                                                                                     ``039``, 64 x 64 band, RTL before the W slices were coded
-datapath, all forty runs   reported                     17 of 40 flips (42.5 %) ``test-accept-long`` the same, and ``000`` to ``006``, ``020``
-                                                                                                     and ``021`` on earlier RTL, all before the W slices were coded
+datapath silent corruption reported                     5 of 400 flips (1.25 %) ``test-accept-long`` ``datapath_000`` to ``399``, 64 x 64 band, 5/3
+                                                                                                     and 9/7 in turn
+datapath hangs, no decode  listed as known issues       none                    ``test-accept-long`` the same runs
+datapath, quick set        reported                     1 of 24 flips (4.2 %)   ``test-accept``      ``datapath_000`` to ``023``
 ========================== ============================ ======================= ==================== ===========================================
 
 The throughput run on 512 x 512 per band held each input off for at most 4 of about 2.18 million
@@ -54,100 +58,73 @@ engine utilization over 152 jobs. The quick run on 64 x 512 per band (two tile r
 tiles) held band 1 off for 4 cycles and band 3 for 3 of about 275,000 (0.0015 %), with 68.6 %
 engine utilization over 152 jobs, and ended after 444,949 cycles.
 
-The ten runs were made again on the current RTL, with the voted queues of the pixel input and
-rate control, the coded slot words and write-data slices, and the new actions of tier-2 and the
-codestream unit (``run_accept.py --set long`` with the ten upset runs, three at a time, at a load
-average of 14 to 30). They applied 1,980 upsets (20 were skipped because the chosen queue held no
-word), and every output equals the model's, with no event, no hang and no tile over 1.001 times
-its fault-free cycles. By kind, 30.1 % of them went to SECDED RAMs, 18.8 % to FIFO words, 8.9 % to
-FIFO pointers, 20.3 % to voted words and 21.9 % to voted bits. By unit, the engines took 686, the
-register unit 306, the pixel input 203, the codestream unit 191, the coefficient store 171, the
-dispatcher 110, the DWT 95, tier-2 86, the memory master 84 and rate control 48. The paragraphs
-below give the earlier runs.
+The upset campaign ran ``upsets_00`` to ``upsets_09`` of the long set on the RTL of commit
+001556c (the upset runs of ``make test-accept-long``, run as ``run_accept.py --set long`` with
+those runs only, two at a time) and took six minutes. Every run
+applied its 200 upsets, 2,000 in all, and 1,896 draws of a target that held nothing to flip were
+drawn again. 1,996 upsets left the output equal to the model's, no run hung, and no tile-part left
+later than 1.031 times its fault-free time. The campaign does not meet the requirement, because
+four runs fail (``dv/accept/KNOWN_ISSUES``):
 
-The campaign was run before on the design with protected queues, voted FSM states and the new
-SECDED stores, where the injector registers 448 RAMs under SECDED (the FIFO stores among them), 184
-voted words and 267 voted bit groups. ``upsets_00`` to ``03``
-applied 797 upsets (three were skipped because the chosen queue held no word). Every output equals
-the model's, nothing was logged, no engine was fenced and no tile took more than 1.001 times its
-fault-free cycles. ``upsets_04`` to ``09`` were run later, on the design with the new actions
-for uncorrectable queue words, the key copy of the reorder buffer, the voted request slices of the
-memory master and the registered queue heads, each with the new spread. They applied 1,191 upsets
-(nine were skipped because the chosen queue held no word), and every output equals the model's,
-with no event and no tile over 1.002 times its fault-free cycles. By kind, 21.7 % of them went to
-SECDED RAMs, 28.0 % to FIFO stores, 11.3 % to FIFO pointers, 19.8 % to voted words and 19.2 % to
-voted bits. By unit, the engines took 410, the register unit 179, the pixel input 167, the
-codestream unit 136, the coefficient store 105, the dispatcher 59, the DWT 48, tier-2 46, rate
-control 38 and the memory master 3. ``upsets_09``, which raised VOTE_UNC in the campaign before
-the queue protection, passed with no event.
+* ``upsets_02``, ``04`` and ``07``: a flip of the reorder buffer's entry registers
+  ``u_disp.u_rob.held_data_q`` and ``u_disp.u_rob.even_q`` leaves the dispatcher as the same
+  flipped bit of a retired entry, which the retirement checker reports. Blocks retire out of order,
+  and in ``04`` and ``07`` the output changes with nothing logged. In ``04`` band 0 loses its
+  codestream. These registers reach the code input of an SECDED decoder, so they count as coded
+  stores, but their word also leaves without correction.
+* ``upsets_08``: the codestream of band 3 differs from the model's with nothing logged. The upset
+  behind it is not found yet.
 
-``upsets_00`` and ``upsets_01`` ran with the earlier spread of the upsets, which drew every gap
-from 1 to twice the frame's sample count over the upset count. Their 399 upsets therefore all
-landed within the first 73,000 cycles, while the pixels were still coming in and before the first
-engine started at cycle 114,195, so no engine RAM and nothing of rate control, tier-2 or the
-codestream unit was flipped. Half of them went to the staging beat queues of the pixel input,
-which are written on every cycle of the input. The spread now covers the fault-free run up to
-its last tile-part (see below), and ``upsets_02`` and ``upsets_03`` ran with it. Their 398 upsets
-landed as follows, given as upsets out of the registered targets of each kind in each unit.
+``upsets_03`` changed the output of band 2 and logged T2_UNC for the tile, and its codestream
+decodes, as the requirement allows. By kind, 831 upsets went to SECDED RAMs, 55 to FIFO stores,
+169 to FIFO pointers, 56 to coded words in flops, 432 to voted words and 457 to voted bits. By
+unit, the engines took 995, the register unit 327, the dispatcher 141, tier-2 121, the
+coefficient store 114, rate control 77, the codestream unit 73, the DWT 72, the pixel input 67 and
+the memory master 13. 506 stores and voted registers took upsets, among them the reorder buffer
+(28), the outcome store (4), the hull stack (6), the block summaries of the coefficient store and
+rate control (10), the tier-2 RAMs (37) and the hull write queue of rate control. The 20 that took
+none held no word whenever their turn came: the event queues of the engines, rate control, tier-2
+and the codestream unit, which fill only after a fault, the staging beat queues and the write-data
+slice of the pixel input, and the input queue of the coefficient store, the list and replay
+queues of the codestream unit, the pass queue of the hull reader and tier-2's fail queue.
 
-========== ========= ========= ============= ========== =========
-unit       SECDED    FIFO      FIFO pointers voted word voted bit
-           RAM       store
-========== ========= ========= ============= ========== =========
-g_eng      68 of 304 22 of 32  23 of 32                 35 of 88
-u_cs       11 of 7   19 of 7   5 of 7        0 of 2     1 of 2
-u_cstore   6 of 5    10 of 7   5 of 7        4 of 20    6 of 12
-u_disp     0 of 7                            4 of 8     21 of 38
-u_dwt      4 of 16   6 of 7    4 of 7                   4 of 4
-u_mem                                                   0 of 2
-u_pcrd     0 of 5    0 of 16   5 of 16                  5 of 10
-u_pix                37 of 15  10 of 15                 4 of 13
-u_regs                                       63 of 135  0 of 1
-u_t2       0 of 15   1 of 5    4 of 5        4 of 19    7 of 8
-========== ========= ========= ============= ========== =========
+The datapath campaign ran ``datapath_000`` to ``datapath_399`` of the long set in the same way, on
+the same RTL and its list of 3,088 registers. Every run
+flipped exactly one bit. 395 left the codestream equal to the model's and 5 changed it without an
+event, a silent-corruption rate of 1.25 %. No flip hung the block or left a codestream that does
+not decode. The 400 runs took 3,671 s of simulation, 31 minutes with two processes. The table
+gives the flips and silent outcomes per unit, beside the bits of the unit's listed registers.
 
-By kind, 22.4 % of these upsets went to SECDED RAMs, 23.9 % to FIFO stores, 14.1 % to FIFO
-pointers, 18.8 % to voted words and 20.9 % to voted bits. The reorder buffer and outcome store of
-the dispatcher, the hull stack and block summaries of rate control, the tier-2 RAMs and the
-rate-control FIFO stores took no upset in either run. The injector sends a RAM upset to a RAM
-written in the last 2,000 ns whenever there is one, and these stores are written in short bursts
-per block or per tile, so the RAMs written on every cycle take their share. Their protection is
-tested by the directed plans of ``doc/units/tb.rst`` instead.
+========== ============= ===== ======= ===============================================
+unit       listed bits   flips silent  flips by instance
+========== ============= ===== ======= ===============================================
+g_eng      34,280        213   1       ``u_t1cm`` 141 (1 silent), ``u_mq`` 54, engine 18
+u_pcrd     7,453         59    1       ``u_alloc`` 48, ``u_hull`` 11 (1 silent)
+u_cstore   7,206         27    1       top 23 (1 silent), ``u_quant`` 3, ``u_sum`` 1
+u_dwt      6,984         50    2       ``u_vert`` 31 (2 silent), ``u_horz`` 18, ``u_rowbuf`` 1
+u_disp     2,976         20    0       ``u_slots`` 9, ``u_retry_q`` 9, ``u_events`` 1, top 1
+u_cs       2,229         12    0       ``u_pack`` 5, ``u_back`` 3, ``u_tile`` 3, ``u_body`` 1
+u_t2       1,553         9     0       ``u_size`` 4, ``u_rec`` 3, ``u_header`` 2
+u_pix      892           8     0       the lanes
+u_regs     232           2     0
+u_mem      61            0     0
+u_rst_sync 2             0     0
+========== ============= ===== ======= ===============================================
 
-An earlier run of all ten runs, on the design before the queues were protected, gave 2,000 of
-2,000 identical outputs. Two of its runs (``upsets_02`` and ``upsets_09``) raised VOTE_UNC when
-two flips hit different copies of one configuration word within one scrub round, which the host
-model then failed on. The host now takes a logged VOTE_UNC in a campaign run, and ``upsets_02``
-passed in this rerun with no event.
-
-The datapath runs reach only the output registers of the pipeline slices, because every FIFO word
-is SECDED-protected and the memory master's request slices are voted (three copies reloaded from
-their majority every cycle). The remaining targets are the write-data slices of the memory master
-(``u_mem.u_wr.u_w_slice``, 145 bits) and of the pixel input (``u_pix.u_wr.u_w_slice``, 129 bits).
-
-``datapath_007`` to ``019`` and ``022`` to ``039`` were run on the RTL before the write-data
-slices were coded, with
-``run_accept.py --set long --jobs 2``. Every one of the 31 flips was applied. 26 hit the memory
-master's slice and 5 the pixel input's. 19 left the output unchanged and 12 changed it without an
-event (38.7 %), 7 of them in the memory master and all 5 in the pixel input. None hung the block,
-and every codestream decodes. The silent flips changed between 6 and 5,419 bytes of a codestream of
-about 5,600 bytes. ``datapath_000`` to ``006``, ``020`` and ``021`` were not run again. They
-ran earlier, with the request slices already voted, and hit the same two slices: 4 left the output unchanged and 5 changed it without
-an event, with no hang and every codestream decoding. Over all forty runs 17 of 40 flips (42.5 %)
-were silent.
-
-Twelve of the 19 unchanged outputs come from a flipped codeword beat, which the block's CRC caught
-when the codestream unit copied it: one CRC_MISMATCH was logged and the block was coded again.
-The silent share was high because a write-data beat is written to memory as it leaves the slice,
-and no later check covers a staging line or a coefficient row.
-
-Both write-data slices now hold their beats with SECDED check bits and correct a single flip,
-counted in COR_COUNT (``protect_ram_mem_w_slice`` and ``protect_ram_pix_w_slice`` in
-``doc/units/tb.rst``). The datapath probe still forces the slice's output, after its decoder, so on
-the current RTL a datapath run no longer models an upset of a register, and its result is not a
-figure of the design. The registers left without protection, the read and response routing
-registers of the memory master, have no module of their own for the probe to bind to, so no
-datapath figure exists for the current RTL.
+The silent flips hit the last beat register of the coefficient store's segment buffer
+(``u_cstore.beat_q[13]``), the write address of the hull writer (``u_pcrd.u_hull.u_wr.wr_addr_q``),
+the even-sample pipeline of the vertical 9/7 lifting (``u_dwt.u_vert.u_lift97.even_q``), a stage
+of the vertical 5/3 lifting (``u_dwt.u_vert.u_lift.value_s4``) and the window's done flags of an
+engine's context modeler (``u_t1cm.u_win.done_q``). Four further runs logged events and still
+gave the model's output. A flip of the MQ record unit's ``f_q`` (``datapath_016``) stopped an
+engine until its slot watchdog expired, and the job was coded again (WATCHDOG). A flip of a
+context parity bit (``datapath_291``) raised MQ_CTX and the job was retried. A flip of a lane's
+abort note (``datapath_319``) logged BAND_ABORT for band 2, which carried no frame. A flip of the
+block loader's pending flags of engine 5 at cycle 20, while the registers were being written
+(``datapath_368``), made two of its jobs overrun their watchdog, so the engine was fenced for the
+rest of the run. The flips are drawn evenly over the bits, so small units take few of
+them. The quantizer, tier-2 and the codestream unit are in the list with every register, and the
+memory master's 61 bits took none of the 400 flips.
 
 Both rate runs at 512 x 512 give codestreams equal to the fixed-point model's byte for byte, so
 the hardware allocates exactly by the rate control rules. The floating-point model allocates by
@@ -224,52 +201,93 @@ band 3, 405 of 416 bytes.
 Upsets
 ~~~~~~
 
-Each campaign run codes one band lossless while the testbench's injector flips single bits at
-seeded times. The gap before each upset is drawn evenly from 1 to twice the span over the upset
-count, where the span is the cycle at which the fault-free run sent its last tile-part, so the
-upsets spread over the whole coding of the frame and reach the engines, rate control, tier-2 and
-the codestream unit as well as the input and the transform. The injector draws its targets
-among the SECDED-protected RAMs, the stores of the FIFOs and the copies of every voted register,
-the pointers of every FIFO included. Its targets are registered by binds into the primitives, so
-every instance of the elaborated design is a target. A RAM counts as SECDED-protected when it lies
-in ``ij2_ram_secded`` or in a module that holds an ``ij2_secded_dec`` of its own, which takes in
-the reorder buffer, the pass-record stores and the rate-control hull stack and block summaries.
-SECDED stores built from flops (event log, outcome store, coefficient-store summaries) are not
-targets. A run without upsets and
-with the same seed gives the fault-free time at which every tile-part leaves the output. A run
-counts as identical when its codestream equals the model's. A run whose output differs must have
-logged events and must still decode, and each distinct block named in its events counts as one
-upset with changed output. Every run must reach its end within three times the fault-free cycles
-(the testbench watchdog), every tile-part must leave within 1.5 times its fault-free time, counted
-from the start of the run, no engine may be fenced, and the correction counters must account for
-every flipped RAM or FIFO word that was read back and every flip of a bit-voted copy. A FIFO counts
-the flips of its pointer copies with its words, in the memory source of its unit.
+Each campaign run codes a 128 x 128 frame on each of the four bands (64 x 64 in the quick set)
+while the testbench's injector flips single bits at seeded times, so every pixel lane and staging
+queue carries data. Even runs code the lossless 5/3, and odd runs the fixed-point 9/7 at 3.75:1
+(``LAYER_RATE0`` 819), so the quantizer, the hull stack and the allocation of rate control hold
+live data as well. The gap before each upset is drawn evenly from 1 to twice the span over the
+upset count, where the span is the cycle at which the fault-free run sent its last tile-part, so
+the upsets spread over the whole coding of the frame.
+
+The targets are the SECDED-protected RAMs, the stores and pointers of the FIFOs, the coded words
+held in flops and the copies of every voted register. The binds into the primitives register the
+RAMs, FIFOs and voted registers of the elaborated design (``doc/units/tb.rst``). A RAM counts as
+SECDED-protected when it lies in ``ij2_ram_secded`` or in a module that holds an
+``ij2_secded_dec`` of its own. The coded words held in flops come from the generated list of the
+datapath campaign below, which marks every register and array whose word reaches an SECDED decoder
+through multiplexers and read ports alone (``coded_flop`` and ``coded_array``). They include the
+outcome store and reorder-buffer words of the dispatcher, the block summaries of the coefficient
+store, the event log and the coded queue heads. A module generated from that list registers them
+with the injector and flips their bits.
+
+All targets are shuffled once into a deck with a fixed seed, and run ``k`` of a campaign of runs of
+``n`` upsets takes the deck from position ``k * n``. Each target therefore takes the same number
+of upsets to within one, and each unit and kind takes upsets in proportion to its targets. A
+target with nothing to flip (a FIFO that holds no word within 500 cycles, a slot without a job)
+waits for the next upset, and the next target of the deck is drawn instead. Every requested upset
+is therefore applied, and a run fails when fewer are. A RAM or FIFO target flips a bit of the next
+word written within 500 cycles, or else of a word that holds a value. A coded flop target flips
+a drawn bit of its register or of a drawn word of its array.
+
+A run without upsets and with the same seed gives the fault-free time at which every tile-part
+leaves the output. A run counts as identical when its codestream equals the model's. A run whose
+output differs must have logged events and must still decode, and each distinct block named in
+its events counts as one upset with changed output. Every run must reach its end within three
+times the fault-free cycles (the testbench watchdog), every tile-part must leave within 1.5 times
+its fault-free time, counted from the start of the run, no engine may be fenced, and the
+correction counters must account for every flipped RAM or FIFO word that was read back and every
+flip of a bit-voted copy. A FIFO counts the flips of its pointer copies with its words, in the
+memory source of its unit.
 
 Two flips into different copies of one voted word within one scrub round leave it without a
 majority, which the design logs as VOTE_UNC (``doc/interface.rst``). In a campaign run the host
 takes the VOTE_UNC interrupt when the log holds the event, and the run is judged by its output
-like any other: identical, or changed with events logged and still decodable. Outside the
-campaign the interrupt fails the run.
+like any other. Outside the campaign the interrupt fails the run.
 
-The campaign summary gives, for each target kind (SECDED RAM, FIFO store, FIFO pointers, voted
-word, voted bit) and each
-unit, the number of upsets that landed there and their share of the campaign, beside that unit's
-share of the registered targets. A kind and unit without upsets is listed with zero. Because the
-injector aims a RAM flip at a RAM written in the last 2,000 ns, busy RAMs take more than their
-share of the targets. The same figures are in ``results.json`` under ``shares``.
+The campaign summary gives the upsets and their share for each target kind (``ram``, ``queue``,
+``queue_ptr``, ``flop_store``, ``vote_word``, ``vote_bit``) and unit, beside the share of the
+registered targets. It then lists every store and voted register with its upsets and the upsets
+that fell in runs whose output changed, the eight engines' alike stores counted together, and
+names every registered target that took none. The figures are in ``results.json`` under
+``shares``, ``stores`` and ``unreached``.
 
 Silent corruption in unprotected registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The unprotected registers are found in the elaborated design by binding a probe into every
-``ij2_reg_slice``, which gives the output registers of the pipeline slices. The FIFOs are no
-longer probed, because their words are SECDED-protected and they are targets of the upset
-campaign. Their outputs are nets driven by the register, so a flip is modeled by forcing the output
-to the flipped value until the item is taken and releasing it after that edge. Each run codes a
-64 x 64 band and flips one bit of a queue that holds an item at a seeded time. The outcome is
-masked (output equal to the model), detected (output changed and an event logged), silent (output
-changed, nothing logged) or a hang. The silent share is reported and does not fail the run. The
-summary also counts flips and silent outcomes per unit.
+The targets of the datapath campaign are every register of the RTL that is neither voted nor part
+of an SECDED word. ``dv/accept/dp_targets.py`` elaborates ``rtl/ij2_top.f`` with Yosys and
+``read_slang``, flattens it and lists every flop by its hierarchical name and width, and every
+array of flops by its shape. It drops the flops of ``ij2_vote_bit``, ``ij2_vote_word`` and
+``ij2_regs_vote`` by their source module, and every flop and array whose word reaches the code
+input of an ``ij2_secded_dec`` instance through multiplexers, shifters and read ports alone, which
+takes in the stores of ``ij2_fifo``, ``ij2_ram_secded`` and every word coded by hand. The memories
+of the macro models and the ROMs are not registers and are left out. You can write the list again
+with::
+
+    python3 dv/accept/dp_targets.py
+
+``dv/accept/dp_targets.txt`` starts with a line that names its generator, then a hash of the file
+lists, the sources and the include files. ``datapath_target_list``, the first check of both sets,
+passes when the hash matches. When it does not, the check elaborates the design again and fails
+when the registers differ from the list. The list of the current RTL holds 3,088 registers with
+63,868 bits: 2,816 flops, 200 array elements and 72 arrays. It also holds the 17 coded registers
+and 8 coded arrays of the upset campaign. Seven arrays of the ROI unit of the
+coefficient store (2,552 bits) have more than one unpacked dimension, which the testbench cannot
+index as a flat array, so they are listed but never flipped.
+
+Each run codes a 64 x 64 band, the 5/3 and the 9/7 at 3.75:1 in turn, with the scene and traffic of
+its fault-free reference. The script draws the cycle of the flip evenly over the reference up to
+its last tile-part, and eight candidate bits evenly over all listed bits, from the run's seed
+(500 plus its number). At that cycle a generated table flips the first candidate whose value
+changes, by a hierarchical assignment into the register, so the flip lasts until the design
+writes the register again. Each run flips exactly one bit, so its outcome belongs to that bit. The
+outcome is unchanged (output equal to the model), event (output changed and an event logged),
+silent (output changed, nothing logged), undecodable (the decoder rejects the codestream) or hung
+(no codestream within the wait). A stuck engine is retried only when its slot watchdog expires,
+after about 790,000 cycles at the reset values of WDOG_BASE and WDOG_BP, so a datapath run waits
+1,000,000 cycles beyond three times the fault-free cycles before it counts as hung. The silent
+share is reported per unit, per instance below it and overall, and does not fail the run. A hung
+or undecodable run fails and is listed in ``dv/accept/KNOWN_ISSUES`` with its register.
 
 Corner cases
 ------------
@@ -298,13 +316,18 @@ axi_error_two_fenced  Two 512 x 256 lossless frames. In the first, two words loa
 Findings
 --------
 
-The earlier datapath runs flipped the codeword beat queue of an engine (``datapath_000``), and the
-CRC_MISMATCH that followed named resolution 0 and subband 0 instead of the block's own, and the
-block was not coded again. That case is now covered at the top level by the ``crc_mismatch_<k>``
-plans of ``doc/units/tb.rst``, which require the block's resolution and subband, a second coding
-and the model's output. Because every queue word is now SECDED-protected, no datapath run reaches
-the codeword beat queue any more. None of the forty datapath runs left a codestream that fails to
-decode or hung the block.
+A single flip of an unprotected register can cost an engine for the rest of a frame. In
+``datapath_368`` the flip of a pending flag of engine 5's block loader, written before the first
+job, made two jobs overrun the slot watchdog, and the dispatcher fenced the engine. The output
+stayed equal to the model's, because both jobs were coded again elsewhere.
+
+A stuck engine is noticed only when its slot watchdog expires. At the reset values of WDOG_BASE
+and WDOG_BP ``datapath_016`` took 658,599 cycles for a 64 x 64 band whose fault-free run takes
+35,477, because one block waited that long for its retry.
+
+The earlier datapath runs flipped the codeword beat queue of an engine, and the CRC_MISMATCH that
+followed named resolution 0 and subband 0 instead of the block's own. That case is covered at the
+top level by the ``crc_mismatch_<k>`` plans of ``doc/units/tb.rst``.
 
 Running
 -------
@@ -320,13 +343,14 @@ runs by name::
 =============== ========================================================================================
 set             runs
 =============== ========================================================================================
-quick           throughput on 64 x 512 per band (two tile rows), rate control on 256 x 256 at both
-                ratios, two upset runs of 25 upsets on 128 x 128, the two corner cases, four datapath
-                flips
-long            throughput on 128 x 512, 256 x 512 and 512 x 512 per band, rate control on 512 x 512 (four
-                tiles) at both ratios, rate control with eight layers at the full input rate on
-                256- and 2,048-sample tiles, ten upset runs of 200 upsets on 256 x 256 (2,000
-                upsets), the two corner cases, forty datapath flips
+quick           the target list check, throughput on 64 x 512 per band (two tile rows), rate control
+                on 256 x 256 at both ratios, two upset runs of 25 upsets on four bands of 64 x 64
+                (5/3 and 9/7), the two corner cases, 24 datapath flips on 64 x 64
+long            the target list check, throughput on 128 x 512, 256 x 512 and 512 x 512 per band, rate
+                control on 512 x 512 (four tiles) at both ratios, rate control with eight layers at
+                the full input rate on 256- and 2,048-sample tiles, ten upset runs of 200 upsets on
+                four bands of 128 x 128 (2,000 upsets, 5/3 and 9/7 in turn), the two corner cases,
+                400 datapath flips on 64 x 64
 =============== ========================================================================================
 
 ``make test-accept-rate`` runs only the two rate control runs of the long set and the two runs
