@@ -64,16 +64,19 @@ those runs only, two at a time) and took six minutes. Every run
 applied its 200 upsets, 2,000 in all, and 1,896 draws of a target that held nothing to flip were
 drawn again. 1,996 upsets left the output equal to the model's, no run hung, and no tile-part left
 later than 1.031 times its fault-free time. The campaign does not meet the requirement, because
-four runs fail (``dv/accept/KNOWN_ISSUES``):
+four runs fail (``dv/accept/KNOWN_ISSUES``). Each failure comes from a coded word held in flops,
+whose register reaches the code input of an SECDED decoder but whose word also leaves the unit
+without correction:
 
 * ``upsets_02``, ``04`` and ``07``: a flip of the reorder buffer's entry registers
   ``u_disp.u_rob.held_data_q`` and ``u_disp.u_rob.even_q`` leaves the dispatcher as the same
   flipped bit of a retired entry, which the retirement checker reports. Blocks retire out of order,
   and in ``04`` and ``07`` the output changes with nothing logged. In ``04`` band 0 loses its
-  codestream. These registers reach the code input of an SECDED decoder, so they count as coded
-  stores, but their word also leaves without correction.
-* ``upsets_08``: the codestream of band 3 differs from the model's with nothing logged. The upset
-  behind it is not found yet.
+  codestream.
+* ``upsets_08``: a flip of bit 15 of the memory master's read data register
+  ``u_mem.u_rd.rd_r_data_q`` changes the codestream of band 3 from byte 89 with nothing logged.
+  The run was repeated with only its first 73 and first 74 upsets at the same times, and only the
+  second changes the output, so the 74th upset, this flip, is the cause.
 
 ``upsets_03`` changed the output of band 2 and logged T2_UNC for the tile, and its codestream
 decodes, as the requirement allows. By kind, 831 upsets went to SECDED RAMs, 55 to FIFO stores,
@@ -315,6 +318,12 @@ axi_error_two_fenced  Two 512 x 256 lossless frames. In the first, two words loa
 
 Findings
 --------
+
+Three registers that hold coded words pass a flipped bit on uncorrected: the held entries and the
+even entry register of the dispatcher's reorder buffer (``u_disp.u_rob.held_data_q`` and
+``even_q``) and the read data register of the memory master (``u_mem.u_rd.rd_r_data_q``). Their
+word reaches an SECDED decoder, but the retired entry or the client's data is taken from the
+register itself. These flips cause all four failing runs of the upset campaign.
 
 A single flip of an unprotected register can cost an engine for the rest of a frame. In
 ``datapath_368`` the flip of a pending flag of engine 5's block loader, written before the first
