@@ -64,9 +64,8 @@ those runs only, two at a time) and took six minutes. Every run
 applied its 200 upsets, 2,000 in all, and 1,896 draws of a target that held nothing to flip were
 drawn again. 1,996 upsets left the output equal to the model's, no run hung, and no tile-part left
 later than 1.031 times its fault-free time. The campaign does not meet the requirement, because
-four runs fail (``dv/accept/KNOWN_ISSUES``). Each failure comes from a coded word held in flops,
-whose register reaches the code input of an SECDED decoder but whose word also leaves the unit
-without correction:
+four runs fail (``dv/accept/KNOWN_ISSUES``). Each failure comes from a register that holds a
+coded word and reaches the code input of an SECDED decoder, yet passes a flipped bit on:
 
 * ``upsets_02``, ``04`` and ``07``: a flip of the reorder buffer's entry registers
   ``u_disp.u_rob.held_data_q`` and ``u_disp.u_rob.even_q`` leaves the dispatcher as the same
@@ -322,8 +321,8 @@ Findings
 Three registers that hold coded words pass a flipped bit on uncorrected: the held entries and the
 even entry register of the dispatcher's reorder buffer (``u_disp.u_rob.held_data_q`` and
 ``even_q``) and the read data register of the memory master (``u_mem.u_rd.rd_r_data_q``). Their
-word reaches an SECDED decoder, but the retired entry or the client's data is taken from the
-register itself. These flips cause all four failing runs of the upset campaign.
+word reaches an SECDED decoder, yet a flipped bit shows up unchanged in the retired entry or in the
+data a client receives. These flips cause all four failing runs of the upset campaign.
 
 A single flip of an unprotected register can cost an engine for the rest of a frame. In
 ``datapath_368`` the flip of a pending flag of engine 5's block loader, written before the first
