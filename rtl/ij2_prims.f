@@ -12,6 +12,7 @@ rtl/ij2_secded_enc.v
 rtl/ij2_secded_dec.v
 rtl/ij2_ram_sp.v
 rtl/ij2_ram_secded.v
+rtl/ij2_port_slice.v
 rtl/macros/fakeram7_2048x39.v
 rtl/macros/fakeram7_256x256.v
 rtl/macros/fakeram7_256x34.v
