@@ -105,6 +105,8 @@ module ij2_cs_back (
   end
 
   wire queue_unc;
+  wire reader_queue_cor;
+  wire port_cor;
 
   ij2_cs_rd #(
       .ADDR_W(IJ2_ADDR_W),
@@ -134,7 +136,7 @@ module ij2_cs_back (
       .mem_r_data(mem_r_data),
       .mem_r_last(mem_r_last),
       .mem_r_err(mem_r_err),
-      .queue_cor(queue_cor),
+      .queue_cor(reader_queue_cor),
       .queue_unc(queue_unc)
   );
 
@@ -171,8 +173,12 @@ module ij2_cs_back (
       .rb_retried(rb_retried),
       .sent_beats(out_beat),
       .rebuild_log(rebuild_log),
-      .prefix_match(prefix_match)
+      .prefix_match(prefix_match),
+      .port_cor(port_cor)
   );
+
+  // count the output slice's flag votes with the read queue
+  assign queue_cor = reader_queue_cor | port_cor;
 
   // Bits this block leaves unused, gathered for the linter. An uncorrectable read queue beat
   // reaches the unit as a read error.

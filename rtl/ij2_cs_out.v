@@ -41,7 +41,8 @@ module ij2_cs_out #(
     output wire rb_retried,
     output wire [BEAT_W-1:0] sent_beats,
     output wire rebuild_log,
-    output wire prefix_match
+    output wire prefix_match,
+    output wire port_cor
 );
 
   reg [OFF_W-1:0] out_left_q;
@@ -60,22 +61,16 @@ module ij2_cs_out #(
   reg [3:0] out_crc_count_q;
   wire [31:0] out_crc_next;
   wire skip_active;
-
-  // Hold the output valid low in reset from a flop, not from the reset net.
-  wire live_q;
-
-  ij2_live u_live (
-      .clk(clk),
-      .rst_n(rst_n),
-      .live(live_q)
-  );
+  wire beat_out_valid;
+  wire beat_out_ready;
+  wire [63:0] beat_out_data;
 
   // output beats, eight bytes at a time
-  assign m_cs_tvalid = live_q && active && beat_valid && (out_left_q != {OFF_W{1'b0}}) &&
+  assign beat_out_valid = active && beat_valid && (out_left_q != {OFF_W{1'b0}}) &&
       !readback_bad && !skip_active && !rebuild_pending_q;
   assign skip_active = (skip_left_q != {OFF_W{1'b0}}) && (out_left_q > 8);
   assign out_step = active && (skip_active ? (beat_valid && !readback_bad) :
-      (m_cs_tvalid && m_cs_tready));
+      (beat_out_valid && beat_out_ready));
   assign beat_pop = out_step && (out_half_q || out_left_q <= 8);
   assign out_last = (out_left_q <= 8);
 
@@ -83,9 +78,7 @@ module ij2_cs_out #(
   // a second error starts the rebuild. Only a rebuilt tile-part sends such a beat as read.
   assign readback_bad = active && beat_valid && beat_err && !out_half_q && !(rb_retried_q && spare);
   assign sent_bad = rb_retried_q && beat_valid && beat_err && !out_half_q && out_step;
-  assign m_cs_tdata = out_half_q ? beat_data[64+:64] : beat_data[63:0];
-  assign m_cs_tkeep = out_keep_q;
-  assign m_cs_tlast = out_tlast_q;
+  assign beat_out_data = out_half_q ? beat_data[64+:64] : beat_data[63:0];
 
   function [7:0] keep_of;
     input [OFF_W-1:0] left;
@@ -93,10 +86,24 @@ module ij2_cs_out #(
       keep_of = (left >= 8) ? 8'hFF : ((8'd1 << left[2:0]) - 8'd1);
     end
   endfunction
-  assign m_cs_tdest = band;
 
-  // Load the keep and last flags with the byte count, so that the output ports are driven from
-  // flops and not through the count's compare across the die.
+  // Every output port is driven from a flop of the slice. A beat counts as sent once the slice
+  // takes it, because nothing clears the slice before it leaves.
+  ij2_port_slice #(
+      .WIDTH(64 + 8 + 1 + 2)
+  ) u_port (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(beat_out_valid),
+      .in_ready(beat_out_ready),
+      .in_data({beat_out_data, out_keep_q, out_tlast_q, band}),
+      .out_valid(m_cs_tvalid),
+      .out_ready(m_cs_tready),
+      .out_data({m_cs_tdata, m_cs_tkeep, m_cs_tlast, m_cs_tdest}),
+      .err_cor(port_cor)
+  );
+
+  // keep and last flags with the byte count
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_left_q <= {OFF_W{1'b0}};
@@ -166,7 +173,7 @@ module ij2_cs_out #(
 
   always @(posedge clk) begin
     if (out_step) begin
-      out_crc_data_q  <= m_cs_tdata;
+      out_crc_data_q  <= beat_out_data;
       out_crc_count_q <= (out_left_q >= 8) ? 4'd8 : {1'b0, out_left_q[2:0]};
       out_crc_skip_q  <= skip_active;
     end

@@ -38,10 +38,12 @@ module ij2_cs_chk (
       m_cs_tvalid && m_cs_tkeep != 8'hFF |-> m_cs_tlast)
   else $error("ij2_cs_chk: partial beat before the end of a tile-part");
 
-  // tlast only at the end of the staged tile-part
+  // tlast only at the end of the staged tile-part, checked where the output slice takes the
+  // beat, because the port hands it over a cycle or more later
   a_last_at_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_cs_tvalid && m_cs_tready && m_cs_tlast |=> state_q == 6'd16)
+      u_back.u_out.beat_out_valid && u_back.u_out.beat_out_ready && u_back.u_out.out_tlast_q
+      |=> state_q == 6'd16)
   else $error("ij2_cs_chk: tlast before the end of the tile-part");
 
   // read-back only after every staging write was answered
