@@ -12,6 +12,7 @@ rtl/ij2_secded_enc.v
 rtl/ij2_secded_dec.v
 rtl/ij2_ram_sp.v
 rtl/ij2_ram_secded.v
+rtl/ij2_port_slice.v
 rtl/ij2_band_geom.v
 rtl/ij2_regs_vote.v
 rtl/ij2_regs_cfg.v

@@ -85,6 +85,70 @@ module ij2_top (
   // reset
   wire rst_sync_n;
 
+  // port side of the host, pixel, memory and interrupt ports
+  wire regs_aw_valid;
+  wire regs_aw_ready;
+  wire [IJ2_AXIL_ADDR_W-1:0] regs_aw_addr;
+  wire [IJ2_AXIL_PROT_W-1:0] regs_aw_prot;
+  wire regs_w_valid;
+  wire regs_w_ready;
+  wire [IJ2_AXIL_DATA_W-1:0] regs_w_data;
+  wire [IJ2_AXIL_STRB_W-1:0] regs_w_strb;
+  wire [IJ2_AXIL_RESP_W-1:0] regs_b_resp;
+  wire regs_b_valid;
+  wire regs_b_ready;
+  wire regs_ar_valid;
+  wire regs_ar_ready;
+  wire [IJ2_AXIL_ADDR_W-1:0] regs_ar_addr;
+  wire [IJ2_AXIL_PROT_W-1:0] regs_ar_prot;
+  wire [IJ2_AXIL_DATA_W-1:0] regs_r_data;
+  wire [IJ2_AXIL_RESP_W-1:0] regs_r_resp;
+  wire regs_r_valid;
+  wire regs_r_ready;
+  wire regs_irq;
+  reg irq_q;
+  wire [IJ2_NBAND-1:0] pix_in_valid;
+  wire [IJ2_NBAND-1:0] pix_in_ready;
+  wire [IJ2_NBAND*IJ2_PIX_W-1:0] pix_in_data;
+  wire [IJ2_NBAND-1:0] pix_in_user;
+  wire [IJ2_NBAND-1:0] pix_in_last;
+  wire [IJ2_AXI_ID_W-1:0] axi_aw_id;
+  wire [IJ2_ADDR_W-1:0] axi_aw_addr;
+  wire [IJ2_AXI_LEN_W-1:0] axi_aw_len;
+  wire [IJ2_AXI_SIZE_W-1:0] axi_aw_size;
+  wire [IJ2_AXI_BURST_W-1:0] axi_aw_burst;
+  wire [IJ2_AXI_CACHE_W-1:0] axi_aw_cache;
+  wire [IJ2_AXI_PROT_W-1:0] axi_aw_prot;
+  wire axi_aw_valid;
+  wire axi_aw_ready;
+  wire [IJ2_DATA_W-1:0] axi_w_data;
+  wire [IJ2_STRB_W-1:0] axi_w_strb;
+  wire axi_w_last;
+  wire axi_w_valid;
+  wire axi_w_ready;
+  wire [IJ2_AXI_ID_W-1:0] axi_b_id;
+  wire [IJ2_AXI_RESP_W-1:0] axi_b_resp;
+  wire axi_b_valid;
+  wire axi_b_ready;
+  wire [IJ2_AXI_ID_W-1:0] axi_ar_id;
+  wire [IJ2_ADDR_W-1:0] axi_ar_addr;
+  wire [IJ2_AXI_LEN_W-1:0] axi_ar_len;
+  wire [IJ2_AXI_SIZE_W-1:0] axi_ar_size;
+  wire [IJ2_AXI_BURST_W-1:0] axi_ar_burst;
+  wire [IJ2_AXI_CACHE_W-1:0] axi_ar_cache;
+  wire [IJ2_AXI_PROT_W-1:0] axi_ar_prot;
+  wire axi_ar_valid;
+  wire axi_ar_ready;
+  wire [IJ2_AXI_ID_W-1:0] axi_r_id;
+  wire [IJ2_DATA_W-1:0] axi_r_data;
+  wire [IJ2_AXI_RESP_W-1:0] axi_r_resp;
+  wire axi_r_last;
+  wire [IJ2_AXI_USER_W-1:0] axi_r_user;
+  wire axi_r_valid;
+  wire axi_r_ready;
+  wire [IJ2_NBAND+11-1:0] port_cor;
+  wire vote_err_any;
+
   // configuration
   wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame;
   wire [IJ2_GLB_W-1:0] cfg_glb;
@@ -100,12 +164,18 @@ module ij2_top (
   wire cs_eoc_valid;
   wire [1:0] cs_eoc_band;
   wire cs_eoc_bank;
+  reg eoc_valid_q;
+  reg [1:0] eoc_band_q;
+  reg eoc_bank_q;
 
   // events and correctable-error pulses
   wire [IJ2_NEVSRC-1:0] ev_valid;
   wire [IJ2_NEVSRC-1:0] ev_ready;
   wire [IJ2_NEVSRC*IJ2_EV_W-1:0] ev_data;
   wire [IJ2_NEVSRC*IJ2_NCOR-1:0] cor_pulse;
+  wire pix_ev_valid;
+  wire pix_ev_ready;
+  wire [IJ2_EV_W-1:0] pix_ev_data;
 
   // memory clients
   wire [IJ2_NCLIENT-1:0] cl_ar_valid;
@@ -197,26 +267,26 @@ module ij2_top (
   ij2_regs u_regs (
       .clk(clk),
       .rst_n(rst_sync_n),
-      .s_axil_awaddr(s_axil_awaddr),
-      .s_axil_awprot(s_axil_awprot),
-      .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
-      .s_axil_wdata(s_axil_wdata),
-      .s_axil_wstrb(s_axil_wstrb),
-      .s_axil_wvalid(s_axil_wvalid),
-      .s_axil_wready(s_axil_wready),
-      .s_axil_bresp(s_axil_bresp),
-      .s_axil_bvalid(s_axil_bvalid),
-      .s_axil_bready(s_axil_bready),
-      .s_axil_araddr(s_axil_araddr),
-      .s_axil_arprot(s_axil_arprot),
-      .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
-      .s_axil_rdata(s_axil_rdata),
-      .s_axil_rresp(s_axil_rresp),
-      .s_axil_rvalid(s_axil_rvalid),
-      .s_axil_rready(s_axil_rready),
-      .irq(irq),
+      .s_axil_awaddr(regs_aw_addr),
+      .s_axil_awprot(regs_aw_prot),
+      .s_axil_awvalid(regs_aw_valid),
+      .s_axil_awready(regs_aw_ready),
+      .s_axil_wdata(regs_w_data),
+      .s_axil_wstrb(regs_w_strb),
+      .s_axil_wvalid(regs_w_valid),
+      .s_axil_wready(regs_w_ready),
+      .s_axil_bresp(regs_b_resp),
+      .s_axil_bvalid(regs_b_valid),
+      .s_axil_bready(regs_b_ready),
+      .s_axil_araddr(regs_ar_addr),
+      .s_axil_arprot(regs_ar_prot),
+      .s_axil_arvalid(regs_ar_valid),
+      .s_axil_arready(regs_ar_ready),
+      .s_axil_rdata(regs_r_data),
+      .s_axil_rresp(regs_r_resp),
+      .s_axil_rvalid(regs_r_valid),
+      .s_axil_rready(regs_r_ready),
+      .irq(regs_irq),
       .cfg_frame(cfg_frame),
       .cfg_glb(cfg_glb),
       .pix_sof_req(pix_sof_req),
@@ -225,9 +295,9 @@ module ij2_top (
       .regs_abort(regs_abort),
       .regs_fence_clear(regs_fence_clear),
       .disp_fenced(disp_fenced),
-      .cs_eoc_valid(cs_eoc_valid),
-      .cs_eoc_band(cs_eoc_band),
-      .cs_eoc_bank(cs_eoc_bank),
+      .cs_eoc_valid(eoc_valid_q),
+      .cs_eoc_band(eoc_band_q),
+      .cs_eoc_bank(eoc_bank_q),
       .ev_valid(ev_valid),
       .ev_ready(ev_ready),
       .ev_data(ev_data),
@@ -239,11 +309,11 @@ module ij2_top (
       .rst_n(rst_sync_n),
       .cfg_frame(cfg_frame),
       .cfg_glb(cfg_glb),
-      .s_pix_tvalid(s_pix_tvalid),
-      .s_pix_tready(s_pix_tready),
-      .s_pix_tdata(s_pix_tdata),
-      .s_pix_tuser(s_pix_tuser),
-      .s_pix_tlast(s_pix_tlast),
+      .s_pix_tvalid(pix_in_valid),
+      .s_pix_tready(pix_in_ready),
+      .s_pix_tdata(pix_in_data),
+      .s_pix_tuser(pix_in_user),
+      .s_pix_tlast(pix_in_last),
       .pix_sof_req(pix_sof_req),
       .regs_sof_grant(regs_sof_grant),
       .regs_sof_bank(regs_sof_bank),
@@ -264,9 +334,9 @@ module ij2_top (
       .mem_w_last(cl_w_last[IJ2_CL_PIX]),
       .mem_b_valid(cl_b_valid[IJ2_CL_PIX]),
       .mem_b_err(mem_b_err),
-      .ev_valid(ev_valid[IJ2_EVS_PIX]),
-      .ev_ready(ev_ready[IJ2_EVS_PIX]),
-      .ev_data(ev_data[IJ2_EVS_PIX*IJ2_EV_W+:IJ2_EV_W]),
+      .ev_valid(pix_ev_valid),
+      .ev_ready(pix_ev_ready),
+      .ev_data(pix_ev_data),
       .cor(cor_pulse[IJ2_EVS_PIX*IJ2_NCOR+:IJ2_NCOR])
   );
   assign cl_ar_valid[IJ2_CL_PIX] = 1'b0;
@@ -369,7 +439,7 @@ module ij2_top (
       .ev_ready(ev_ready[IJ2_EVS_DISP]),
       .ev_data(ev_data[IJ2_EVS_DISP*IJ2_EV_W+:IJ2_EV_W]),
       .cor(cor_pulse[IJ2_EVS_DISP*IJ2_NCOR+:IJ2_NCOR]),
-      .mem_vote_err(mem_vote_err)
+      .mem_vote_err(vote_err_any)
   );
 
   genvar eng;
@@ -590,41 +660,256 @@ module ij2_top (
       .cl_w_last(cl_w_last),
       .cl_b_valid(cl_b_valid),
       .mem_b_err(mem_b_err),
-      .m_axi_awid(m_axi_awid),
-      .m_axi_awaddr(m_axi_awaddr),
-      .m_axi_awlen(m_axi_awlen),
-      .m_axi_awsize(m_axi_awsize),
-      .m_axi_awburst(m_axi_awburst),
-      .m_axi_awcache(m_axi_awcache),
-      .m_axi_awprot(m_axi_awprot),
-      .m_axi_awvalid(m_axi_awvalid),
-      .m_axi_awready(m_axi_awready),
-      .m_axi_wdata(m_axi_wdata),
-      .m_axi_wstrb(m_axi_wstrb),
-      .m_axi_wlast(m_axi_wlast),
-      .m_axi_wvalid(m_axi_wvalid),
-      .m_axi_wready(m_axi_wready),
-      .m_axi_bid(m_axi_bid),
-      .m_axi_bresp(m_axi_bresp),
-      .m_axi_bvalid(m_axi_bvalid),
-      .m_axi_bready(m_axi_bready),
-      .m_axi_arid(m_axi_arid),
-      .m_axi_araddr(m_axi_araddr),
-      .m_axi_arlen(m_axi_arlen),
-      .m_axi_arsize(m_axi_arsize),
-      .m_axi_arburst(m_axi_arburst),
-      .m_axi_arcache(m_axi_arcache),
-      .m_axi_arprot(m_axi_arprot),
-      .m_axi_arvalid(m_axi_arvalid),
-      .m_axi_arready(m_axi_arready),
-      .m_axi_rid(m_axi_rid),
-      .m_axi_rdata(m_axi_rdata),
-      .m_axi_rresp(m_axi_rresp),
-      .m_axi_rlast(m_axi_rlast),
-      .m_axi_ruser(m_axi_ruser),
-      .m_axi_rvalid(m_axi_rvalid),
-      .m_axi_rready(m_axi_rready),
+      .m_axi_awid(axi_aw_id),
+      .m_axi_awaddr(axi_aw_addr),
+      .m_axi_awlen(axi_aw_len),
+      .m_axi_awsize(axi_aw_size),
+      .m_axi_awburst(axi_aw_burst),
+      .m_axi_awcache(axi_aw_cache),
+      .m_axi_awprot(axi_aw_prot),
+      .m_axi_awvalid(axi_aw_valid),
+      .m_axi_awready(axi_aw_ready),
+      .m_axi_wdata(axi_w_data),
+      .m_axi_wstrb(axi_w_strb),
+      .m_axi_wlast(axi_w_last),
+      .m_axi_wvalid(axi_w_valid),
+      .m_axi_wready(axi_w_ready),
+      .m_axi_bid(axi_b_id),
+      .m_axi_bresp(axi_b_resp),
+      .m_axi_bvalid(axi_b_valid),
+      .m_axi_bready(axi_b_ready),
+      .m_axi_arid(axi_ar_id),
+      .m_axi_araddr(axi_ar_addr),
+      .m_axi_arlen(axi_ar_len),
+      .m_axi_arsize(axi_ar_size),
+      .m_axi_arburst(axi_ar_burst),
+      .m_axi_arcache(axi_ar_cache),
+      .m_axi_arprot(axi_ar_prot),
+      .m_axi_arvalid(axi_ar_valid),
+      .m_axi_arready(axi_ar_ready),
+      .m_axi_rid(axi_r_id),
+      .m_axi_rdata(axi_r_data),
+      .m_axi_rresp(axi_r_resp),
+      .m_axi_rlast(axi_r_last),
+      .m_axi_ruser(axi_r_user),
+      .m_axi_rvalid(axi_r_valid),
+      .m_axi_rready(axi_r_ready),
       .vote_err(mem_vote_err)
   );
+
+  // Every output port is driven from a flop of a slice, with no logic after it, because the
+  // units drive theirs through voters and decoders that leave too little of the port budget.
+
+  // host write address, data and response
+  ij2_port_slice #(
+      .WIDTH(IJ2_AXIL_ADDR_W + IJ2_AXIL_PROT_W)
+  ) u_host_aw (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .in_valid(s_axil_awvalid),
+      .in_ready(s_axil_awready),
+      .in_data({s_axil_awaddr, s_axil_awprot}),
+      .out_valid(regs_aw_valid),
+      .out_ready(regs_aw_ready),
+      .out_data({regs_aw_addr, regs_aw_prot}),
+      .err_cor(port_cor[0])
+  );
+
+  ij2_port_slice #(
+      .WIDTH(IJ2_AXIL_DATA_W + IJ2_AXIL_STRB_W)
+  ) u_host_w (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .in_valid(s_axil_wvalid),
+      .in_ready(s_axil_wready),
+      .in_data({s_axil_wdata, s_axil_wstrb}),
+      .out_valid(regs_w_valid),
+      .out_ready(regs_w_ready),
+      .out_data({regs_w_data, regs_w_strb}),
+      .err_cor(port_cor[1])
+  );
+
+  ij2_port_slice #(
+      .WIDTH(IJ2_AXIL_RESP_W)
+  ) u_host_b (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .in_valid(regs_b_valid),
+      .in_ready(regs_b_ready),
+      .in_data(regs_b_resp),
+      .out_valid(s_axil_bvalid),
+      .out_ready(s_axil_bready),
+      .out_data(s_axil_bresp),
+      .err_cor(port_cor[2])
+  );
+
+  // host read address and data
+  ij2_port_slice #(
+      .WIDTH(IJ2_AXIL_ADDR_W + IJ2_AXIL_PROT_W)
+  ) u_host_ar (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .in_valid(s_axil_arvalid),
+      .in_ready(s_axil_arready),
+      .in_data({s_axil_araddr, s_axil_arprot}),
+      .out_valid(regs_ar_valid),
+      .out_ready(regs_ar_ready),
+      .out_data({regs_ar_addr, regs_ar_prot}),
+      .err_cor(port_cor[3])
+  );
+
+  ij2_port_slice #(
+      .WIDTH(IJ2_AXIL_DATA_W + IJ2_AXIL_RESP_W)
+  ) u_host_r (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .in_valid(regs_r_valid),
+      .in_ready(regs_r_ready),
+      .in_data({regs_r_data, regs_r_resp}),
+      .out_valid(s_axil_rvalid),
+      .out_ready(s_axil_rready),
+      .out_data({s_axil_rdata, s_axil_rresp}),
+      .err_cor(port_cor[4])
+  );
+
+  // interrupt
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= regs_irq;
+    end
+  end
+
+  assign irq = irq_q;
+
+  // pixel lanes
+  genvar band;
+  generate
+    for (band = 0; band < IJ2_NBAND; band = band + 1) begin : g_pix_port
+      ij2_port_slice #(
+          .WIDTH(IJ2_PIX_W + 2)
+      ) u_lane (
+          .clk(clk),
+          .rst_n(rst_sync_n),
+          .in_valid(s_pix_tvalid[band]),
+          .in_ready(s_pix_tready[band]),
+          .in_data({s_pix_tdata[band*IJ2_PIX_W+:IJ2_PIX_W], s_pix_tuser[band], s_pix_tlast[band]}),
+          .out_valid(pix_in_valid[band]),
+          .out_ready(pix_in_ready[band]),
+          .out_data({pix_in_data[band*IJ2_PIX_W+:IJ2_PIX_W], pix_in_user[band], pix_in_last[band]}),
+          .err_cor(port_cor[5+band])
+      );
+    end
+  endgenerate
+
+  // memory write address, data and response
+  ij2_port_slice #(
+      .WIDTH(IJ2_AXI_ID_W + IJ2_ADDR_W + IJ2_AXI_LEN_W + IJ2_AXI_SIZE_W + IJ2_AXI_BURST_W +
+             IJ2_AXI_CACHE_W + IJ2_AXI_PROT_W)
+  ) u_axi_aw (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .in_valid(axi_aw_valid),
+      .in_ready(axi_aw_ready),
+      .in_data({axi_aw_id, axi_aw_addr, axi_aw_len, axi_aw_size, axi_aw_burst, axi_aw_cache,
+                axi_aw_prot}),
+      .out_valid(m_axi_awvalid),
+      .out_ready(m_axi_awready),
+      .out_data({m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst,
+                 m_axi_awcache, m_axi_awprot}),
+      .err_cor(port_cor[IJ2_NBAND+5])
+  );
+
+  ij2_port_slice #(
+      .WIDTH(IJ2_DATA_W + IJ2_STRB_W + 1)
+  ) u_axi_w (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .in_valid(axi_w_valid),
+      .in_ready(axi_w_ready),
+      .in_data({axi_w_data, axi_w_strb, axi_w_last}),
+      .out_valid(m_axi_wvalid),
+      .out_ready(m_axi_wready),
+      .out_data({m_axi_wdata, m_axi_wstrb, m_axi_wlast}),
+      .err_cor(port_cor[IJ2_NBAND+6])
+  );
+
+  ij2_port_slice #(
+      .WIDTH(IJ2_AXI_ID_W + IJ2_AXI_RESP_W)
+  ) u_axi_b (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .in_valid(m_axi_bvalid),
+      .in_ready(m_axi_bready),
+      .in_data({m_axi_bid, m_axi_bresp}),
+      .out_valid(axi_b_valid),
+      .out_ready(axi_b_ready),
+      .out_data({axi_b_id, axi_b_resp}),
+      .err_cor(port_cor[IJ2_NBAND+7])
+  );
+
+  // memory read address and data
+  ij2_port_slice #(
+      .WIDTH(IJ2_AXI_ID_W + IJ2_ADDR_W + IJ2_AXI_LEN_W + IJ2_AXI_SIZE_W + IJ2_AXI_BURST_W +
+             IJ2_AXI_CACHE_W + IJ2_AXI_PROT_W)
+  ) u_axi_ar (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .in_valid(axi_ar_valid),
+      .in_ready(axi_ar_ready),
+      .in_data({axi_ar_id, axi_ar_addr, axi_ar_len, axi_ar_size, axi_ar_burst, axi_ar_cache,
+                axi_ar_prot}),
+      .out_valid(m_axi_arvalid),
+      .out_ready(m_axi_arready),
+      .out_data({m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst,
+                 m_axi_arcache, m_axi_arprot}),
+      .err_cor(port_cor[IJ2_NBAND+8])
+  );
+
+  ij2_port_slice #(
+      .WIDTH(IJ2_AXI_ID_W + IJ2_DATA_W + IJ2_AXI_RESP_W + 1 + IJ2_AXI_USER_W)
+  ) u_axi_r (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .in_valid(m_axi_rvalid),
+      .in_ready(m_axi_rready),
+      .in_data({m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast, m_axi_ruser}),
+      .out_valid(axi_r_valid),
+      .out_ready(axi_r_ready),
+      .out_data({axi_r_id, axi_r_data, axi_r_resp, axi_r_last, axi_r_user}),
+      .err_cor(port_cor[IJ2_NBAND+9])
+  );
+
+  // The pixel input's events and the end of each codestream cross the die to the register
+  // unit, which has most of the cycle after its pins, so both get a register stage.
+  ij2_port_slice #(
+      .WIDTH(IJ2_EV_W)
+  ) u_pix_ev (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .in_valid(pix_ev_valid),
+      .in_ready(pix_ev_ready),
+      .in_data(pix_ev_data),
+      .out_valid(ev_valid[IJ2_EVS_PIX]),
+      .out_ready(ev_ready[IJ2_EVS_PIX]),
+      .out_data(ev_data[IJ2_EVS_PIX*IJ2_EV_W+:IJ2_EV_W]),
+      .err_cor(port_cor[IJ2_NBAND+10])
+  );
+
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      eoc_valid_q <= 1'b0;
+      eoc_band_q  <= 2'd0;
+      eoc_bank_q  <= 1'b0;
+    end else begin
+      eoc_valid_q <= cs_eoc_valid;
+      eoc_band_q  <= cs_eoc_band;
+      eoc_bank_q  <= cs_eoc_bank;
+    end
+  end
+
+  // count slice flag corrections with the memory master's votes
+  assign vote_err_any = mem_vote_err | (|port_cor);
 
 endmodule

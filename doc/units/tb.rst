@@ -61,7 +61,7 @@ ij2_tb_chk_stream   On each pixel input and on the codestream output: ``tvalid``
                     ``tdest`` constant inside a transfer
 ij2_axi_chk         The shared AXI4 checker on the memory port (burst size, 4 KB rule, ordering per ID)
 ij2_tb_chk_reset    Every ready and valid output low while ``rst_n`` is low and at the two rising
-                    edges after its release; ``rready`` and ``bready`` high from the third edge on
+                    edges after its release; ``rready`` and ``bready`` high from the fourth edge on
 ij2_tb_chk_retire   Bound to ``ij2_disp`` by its port names. Every descriptor taken on ``cst_desc``
                     retires exactly once on ``disp_ret`` and in the order taken; a re-encode request
                     retires once, anywhere after it was taken; a job is on at most one engine at a
@@ -182,7 +182,7 @@ command                                   action
 ``wait_sensors LIMIT``                    wait until every queued frame has been sent
 ``reset N [first]``                       pulse ``rst_n`` for N cycles; with ``first``, offer a register
                                           write, a register read and a sample on every band from the
-                                          release and require each to be taken at the third rising edge
+                                          release and require each to be taken at the fourth rising edge
 ``upset N WINDOW``, ``wait_upsets``       inject N upsets at seeded times across WINDOW cycles
 ``mem_error read|write LO HI KIND``        fail memory accesses in an address range (``slverr``,
 ``[ID [SKIP [COUNT]]]``                   ``decerr``, or ``poison`` on reads), only those of AXI ID

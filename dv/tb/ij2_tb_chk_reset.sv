@@ -45,7 +45,8 @@ module ij2_tb_chk_reset (
     else if (edges < 1000) edges++;
     if (armed && edges <= SYNC_EDGES && outputs !== '0)
       fail("reset", $sformatf("port outputs %b not low at edge %0d of reset release", outputs, edges));
-    if (edges > SYNC_EDGES && {m_axi_rready, m_axi_bready} !== 2'b11)
+    // The port slices' readies rise on the first edge after the synchronizer lets go.
+    if (edges > SYNC_EDGES + 1 && {m_axi_rready, m_axi_bready} !== 2'b11)
       fail("reset", $sformatf("rready or bready low at edge %0d after reset", edges));
   end
 endmodule

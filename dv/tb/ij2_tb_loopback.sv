@@ -76,16 +76,16 @@ module ij2_tb_loopback
     input  logic        m_cs_tready
 );
 
-  // Model the two-flop reset synchronizer
-  logic [1:0] sync_q;
+  // Model the two-flop reset synchronizer and the ready flop of the port slices
+  logic [2:0] sync_q;
   logic live;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) sync_q <= 2'b00;
-    else sync_q <= {sync_q[0], 1'b1};
+    if (!rst_n) sync_q <= 3'b000;
+    else sync_q <= {sync_q[1:0], 1'b1};
   end
 
-  assign live = sync_q[1];
+  assign live = sync_q[2];
 
   // Per band: lines become transfers, the frame becomes SOC, samples, EOC
   byte unsigned line_bytes[4][$];

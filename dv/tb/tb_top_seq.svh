@@ -76,11 +76,11 @@ task automatic do_reset(int cycles, bit first_cycle);
     join
     note("tb", $sformatf("first transfers after reset at edges aw %0d w %0d ar %0d pix %0d %0d %0d %0d", aw_edges,
                          w_edges, ar_edges, pixel_edges[0], pixel_edges[1], pixel_edges[2], pixel_edges[3]));
-    if (aw_edges != 3 || w_edges != 3 || ar_edges != 3)
-      fail("reset", "register port did not take its first access at the third edge after reset");
+    if (aw_edges != 4 || w_edges != 4 || ar_edges != 4)
+      fail("reset", "register port did not take its first access at the fourth edge after reset");
     foreach (pixel_edges[band])
-      if (pixel_edges[band] != 3)
-        fail("reset", $sformatf("pixel input %0d did not take its first sample at the third edge", band));
+      if (pixel_edges[band] != 4)
+        fail("reset", $sformatf("pixel input %0d did not take its first sample at the fourth edge", band));
   end else begin
     rst_n = 1'b1;
   end
