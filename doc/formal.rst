@@ -150,6 +150,10 @@ disp ownership       ij2_disp      a job id is held by one engine slot at most  
 disp order           ij2_disp      every allocated item retires once and in allocation order        bounded, 6
 ==================== ============= ================================================================ ==============
 
+The proof ``port_slice`` checks ``ij2_port_slice`` by pdr with 4-bit words: nothing is lost,
+duplicated or reordered, valid and ready are low in reset, ready is low in the first cycle after
+it and then high exactly when a register is free, and no error flag rises without an upset.
+
 The ``pdr`` engine either finds a counterexample or an inductive invariant of its own, so its
 proofs are unbounded. The credit task adds two lemmas that the engine needs (the open bursts per
 ID add up to the open bursts on the port, and the granted bursts not yet on the port sit in the
@@ -242,6 +246,7 @@ disp order                  no failure, 6 cycles            33 s
 rob depth8 (extra)          proved                          203 s
 rob reach (extra)           all 3 covers reached            1 s
 disp reach (extra)          all 5 covers reached            185 s
+port_slice                  proved                          1 s
 =========================== =============================== ========
 
 The memory master's request slices were later voted and the reorder buffer given a key RAM, and
@@ -258,6 +263,10 @@ read-ahead word on the even entry, and a retirement that overwrites a full retir
 Every one of those runs failed. A fault that puts ``mem_r_last`` high without a read beat is not
 caught, because the routing proof checks the last flag only with a beat. Reading the RAM while a
 word is pending does not change the buffer's behavior, because the pending write takes the port.
+
+The port slice proof was run on its own after the slice was added. It fails on a copy whose main
+register drops the skid word, and on one whose main register takes the input word instead of the
+skid word.
 
 Simulation checkers
 -------------------

@@ -4,7 +4,7 @@ SBY ?= sby
 # A proof still running after this many seconds fails, so that an undecided proof never holds up CI
 FORMAL_TIMEOUT ?= 1200
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_PROOFS := fifo reg_slice vote_bit vote_word secded rob mem disp
+FORMAL_PROOFS := fifo reg_slice vote_bit vote_word secded rob mem disp port_slice
 
 # tasks left out of formal for time: the cover tasks that measure depths, and the larger buffer
 FORMAL_EXTRA := rob:reach disp:reach rob:depth8
