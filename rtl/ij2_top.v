@@ -85,7 +85,7 @@ module ij2_top (
   // reset
   wire rst_sync_n;
 
-  // port side of the host, pixel, memory and interrupt ports
+  // host port side of the register unit
   wire regs_aw_valid;
   wire regs_aw_ready;
   wire [IJ2_AXIL_ADDR_W-1:0] regs_aw_addr;
@@ -107,11 +107,17 @@ module ij2_top (
   wire regs_r_ready;
   wire regs_irq;
   reg irq_q;
+  wire [4:0] host_cor;
+
+  // pixel port side of the pixel input
   wire [IJ2_NBAND-1:0] pix_in_valid;
   wire [IJ2_NBAND-1:0] pix_in_ready;
   wire [IJ2_NBAND*IJ2_PIX_W-1:0] pix_in_data;
   wire [IJ2_NBAND-1:0] pix_in_user;
   wire [IJ2_NBAND-1:0] pix_in_last;
+  wire [IJ2_NBAND-1:0] pix_cor;
+
+  // memory port side of the memory master
   wire [IJ2_AXI_ID_W-1:0] axi_aw_id;
   wire [IJ2_ADDR_W-1:0] axi_aw_addr;
   wire [IJ2_AXI_LEN_W-1:0] axi_aw_len;
@@ -146,7 +152,8 @@ module ij2_top (
   wire [IJ2_AXI_USER_W-1:0] axi_r_user;
   wire axi_r_valid;
   wire axi_r_ready;
-  wire [IJ2_NBAND+11-1:0] port_cor;
+  wire [4:0] axi_cor;
+  wire pix_ev_cor;
   wire vote_err_any;
 
   // configuration
@@ -712,7 +719,7 @@ module ij2_top (
       .out_valid(regs_aw_valid),
       .out_ready(regs_aw_ready),
       .out_data({regs_aw_addr, regs_aw_prot}),
-      .err_cor(port_cor[0])
+      .err_cor(host_cor[0])
   );
 
   ij2_port_slice #(
@@ -726,7 +733,7 @@ module ij2_top (
       .out_valid(regs_w_valid),
       .out_ready(regs_w_ready),
       .out_data({regs_w_data, regs_w_strb}),
-      .err_cor(port_cor[1])
+      .err_cor(host_cor[1])
   );
 
   ij2_port_slice #(
@@ -740,7 +747,7 @@ module ij2_top (
       .out_valid(s_axil_bvalid),
       .out_ready(s_axil_bready),
       .out_data(s_axil_bresp),
-      .err_cor(port_cor[2])
+      .err_cor(host_cor[2])
   );
 
   // host read address and data
@@ -755,7 +762,7 @@ module ij2_top (
       .out_valid(regs_ar_valid),
       .out_ready(regs_ar_ready),
       .out_data({regs_ar_addr, regs_ar_prot}),
-      .err_cor(port_cor[3])
+      .err_cor(host_cor[3])
   );
 
   ij2_port_slice #(
@@ -769,7 +776,7 @@ module ij2_top (
       .out_valid(s_axil_rvalid),
       .out_ready(s_axil_rready),
       .out_data({s_axil_rdata, s_axil_rresp}),
-      .err_cor(port_cor[4])
+      .err_cor(host_cor[4])
   );
 
   // interrupt
@@ -798,7 +805,7 @@ module ij2_top (
           .out_valid(pix_in_valid[band]),
           .out_ready(pix_in_ready[band]),
           .out_data({pix_in_data[band*IJ2_PIX_W+:IJ2_PIX_W], pix_in_user[band], pix_in_last[band]}),
-          .err_cor(port_cor[5+band])
+          .err_cor(pix_cor[band])
       );
     end
   endgenerate
@@ -818,7 +825,7 @@ module ij2_top (
       .out_ready(m_axi_awready),
       .out_data({m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst,
                  m_axi_awcache, m_axi_awprot}),
-      .err_cor(port_cor[IJ2_NBAND+5])
+      .err_cor(axi_cor[0])
   );
 
   ij2_port_slice #(
@@ -832,7 +839,7 @@ module ij2_top (
       .out_valid(m_axi_wvalid),
       .out_ready(m_axi_wready),
       .out_data({m_axi_wdata, m_axi_wstrb, m_axi_wlast}),
-      .err_cor(port_cor[IJ2_NBAND+6])
+      .err_cor(axi_cor[1])
   );
 
   ij2_port_slice #(
@@ -846,7 +853,7 @@ module ij2_top (
       .out_valid(axi_b_valid),
       .out_ready(axi_b_ready),
       .out_data({axi_b_id, axi_b_resp}),
-      .err_cor(port_cor[IJ2_NBAND+7])
+      .err_cor(axi_cor[2])
   );
 
   // memory read address and data
@@ -864,7 +871,7 @@ module ij2_top (
       .out_ready(m_axi_arready),
       .out_data({m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst,
                  m_axi_arcache, m_axi_arprot}),
-      .err_cor(port_cor[IJ2_NBAND+8])
+      .err_cor(axi_cor[3])
   );
 
   ij2_port_slice #(
@@ -878,7 +885,7 @@ module ij2_top (
       .out_valid(axi_r_valid),
       .out_ready(axi_r_ready),
       .out_data({axi_r_id, axi_r_data, axi_r_resp, axi_r_last, axi_r_user}),
-      .err_cor(port_cor[IJ2_NBAND+9])
+      .err_cor(axi_cor[4])
   );
 
   // The pixel input's events and the end of each codestream cross the die to the register
@@ -894,7 +901,7 @@ module ij2_top (
       .out_valid(ev_valid[IJ2_EVS_PIX]),
       .out_ready(ev_ready[IJ2_EVS_PIX]),
       .out_data(ev_data[IJ2_EVS_PIX*IJ2_EV_W+:IJ2_EV_W]),
-      .err_cor(port_cor[IJ2_NBAND+10])
+      .err_cor(pix_ev_cor)
   );
 
   always @(posedge clk or negedge rst_sync_n) begin
@@ -910,6 +917,6 @@ module ij2_top (
   end
 
   // count slice flag corrections with the memory master's votes
-  assign vote_err_any = mem_vote_err | (|port_cor);
+  assign vote_err_any = mem_vote_err | (|host_cor) | (|pix_cor) | (|axi_cor) | pix_ev_cor;
 
 endmodule
