@@ -373,34 +373,42 @@ With the port stages described under `Port stages`_, ``make synth`` gave 1,444,2
 registers and 308,505 um2, and missed the clock by 155 ps. Every unit but ``ij2_cs`` came from the
 build cache, and the run took 4 minutes 9 seconds at a peak of 12.9 GB (``/usr/bin/time -v``). A
 second run of the same RTL took everything from the cache and gave the same figures in 1 minute
-46 seconds at 9.7 GB, because synthesis gives the same netlist for the same inputs. The worst path
-runs in the coefficient store, from a pointer copy of its input queue into its voted tile word
-(``u_cstore/u_in_fifo.u_state`` to ``u_tile.u_tile``). That path meets the clock in the module's
-own estimate (+11.7 ps) and misses only in the timing of the whole. The coefficient store's
-netlist is the one of the 134 ps run, so the 21 ps between the two figures come from the stages
-in ``ij2_top``, which change the timing of the whole die.
+46 seconds at 9.7 GB, because synthesis gives the same netlist for the same inputs. After the
+slices' correction flags were gathered by port group, a third run gave 1,444,219 cells, 249,933
+registers and 308,503 um2 and the same 155 ps miss, in 2 minutes 22 seconds at 9.8 GB.
 
-The output ports no longer fail (the least margin is 79.5 ps, on ``m_cs_tvalid``), and neither
-do the pixel events, the end of codestream or the reset into ``u_pcrd``. The per-module estimate
-lists these other failing paths:
+The worst path of all three runs is in the coefficient store, from a pointer copy of its input
+queue into its voted tile word (``u_cstore/u_in_fifo.u_state`` to ``u_tile.u_tile``). That path
+meets the clock in the module's own estimate (+11.7 ps) and misses only in the timing of the
+whole. The coefficient store's netlist is the one of the 134 ps run, so the 21 ps between the two
+figures come from the stages in ``ij2_top``, which change the timing of the whole die.
+
+The output ports no longer fail (the least margin is 79.5 ps, on ``m_cs_tvalid``), and neither do
+the pixel events' port of ``u_pix`` and the end of codestream. The reset into ``u_pcrd`` was not
+among the failing paths of the first two runs and misses by 44 ps in the third. The per-module
+estimate of the third run lists these failing paths besides the worst one:
 
 =========================================================== ============================== ==========
 from                                                        to                             slack
 =========================================================== ============================== ==========
+``u_rst_sync.rst_sync_q``                                   ``rst_n`` pin of ``u_pcrd``    -44
 ``u_alloc.tile_q`` in ``u_pcrd``                            ``pcrd_tile_data`` pins        -39
 ``regs_sof_bank`` pins of ``u_pix``                         ``u_lane.u_lane_state`` copies -30
+``u_pix_ev`` flops in ``ij2_top``                           ``ev_valid`` and ``ev_data``   -30
+                                                            pins of ``u_regs``
 ``rst_n`` pin of ``u_disp``                                 ``cs_reenc_ready``             -22
 ``out_job_q`` and ``ret_data_q`` in ``u_disp``              ``disp_job_data``,             -20
                                                             ``disp_ret_data`` pins
-port slice flops in ``ij2_top``                             pins of ``u_regs`` and         -16
-                                                            ``u_mem``
 ``rst_n`` pin of ``u_mem``                                  ``m_axi_bready``               -14
 ``cl_w_data`` pins of ``u_mem``                             ``u_wr.u_w_slice``             -11
 =========================================================== ============================== ==========
 
+Paths of 7 ps or less fail in ``u_pcrd`` and ``u_dwt`` too. In the first two runs the flops of
+the host and memory slices showed the same kind of miss into ``u_regs`` and ``u_mem`` (-16 ps).
+
 The paths from a flop to a pin hold only the flop and its output inverter. FLOW-040 does not
 count paths without logic, and their slack is the share of the wire that the estimate gives the
-sending unit. The two paths from ``rst_n`` are uses of the reset as data, and the bank select of
+sending unit. The three reset paths are uses of the reset as data, and the bank select of
 the register unit feeds the configuration multiplexer of every pixel lane. A stage on that bank
 select would need the frame grant to wait for it too, because the register unit would otherwise
 see the request a cycle longer and grant it twice.
