@@ -103,7 +103,7 @@ module ij2_cs_out #(
       .err_cor(port_cor)
   );
 
-  // keep and last flags with the byte count
+  // load the keep and last flags with the byte count
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_left_q <= {OFF_W{1'b0}};

@@ -32,7 +32,7 @@ module ij2_port_slice #(
   assign out_fire  = out_valid_q & main_valid_q & out_ready;
   assign main_load = out_fire | ~main_valid_q;
 
-  // next valid flags
+  // step the valid flags
   always @* begin
     main_valid_d = main_valid_q;
     skid_valid_d = skid_valid_q;

@@ -707,7 +707,7 @@ module ij2_top (
   // Every output port is driven from a flop of a slice, with no logic after it, because the
   // units drive theirs through voters and decoders that leave too little of the port budget.
 
-  // host write address, data and response
+  // slice the host write address, data and response
   ij2_port_slice #(
       .WIDTH(IJ2_AXIL_ADDR_W + IJ2_AXIL_PROT_W)
   ) u_host_aw (
@@ -750,7 +750,7 @@ module ij2_top (
       .err_cor(host_cor[2])
   );
 
-  // host read address and data
+  // slice the host read address and data
   ij2_port_slice #(
       .WIDTH(IJ2_AXIL_ADDR_W + IJ2_AXIL_PROT_W)
   ) u_host_ar (
@@ -779,7 +779,7 @@ module ij2_top (
       .err_cor(host_cor[4])
   );
 
-  // interrupt
+  // register the interrupt
   always @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
       irq_q <= 1'b0;
@@ -790,7 +790,7 @@ module ij2_top (
 
   assign irq = irq_q;
 
-  // pixel lanes
+  // slice the pixel lanes
   genvar band;
   generate
     for (band = 0; band < IJ2_NBAND; band = band + 1) begin : g_pix_port
@@ -810,7 +810,7 @@ module ij2_top (
     end
   endgenerate
 
-  // memory write address, data and response
+  // slice the memory write address, data and response
   ij2_port_slice #(
       .WIDTH(IJ2_AXI_ID_W + IJ2_ADDR_W + IJ2_AXI_LEN_W + IJ2_AXI_SIZE_W + IJ2_AXI_BURST_W +
              IJ2_AXI_CACHE_W + IJ2_AXI_PROT_W)
@@ -856,7 +856,7 @@ module ij2_top (
       .err_cor(axi_cor[2])
   );
 
-  // memory read address and data
+  // slice the memory read address and data
   ij2_port_slice #(
       .WIDTH(IJ2_AXI_ID_W + IJ2_ADDR_W + IJ2_AXI_LEN_W + IJ2_AXI_SIZE_W + IJ2_AXI_BURST_W +
              IJ2_AXI_CACHE_W + IJ2_AXI_PROT_W)
@@ -904,6 +904,7 @@ module ij2_top (
       .err_cor(pix_ev_cor)
   );
 
+  // delay the end of codestream
   always @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
       eoc_valid_q <= 1'b0;
