@@ -107,7 +107,8 @@ flops, and its two valid flags are voted. The port flops are loaded from the vot
 every edge, so an upset in one of them lasts one cycle, and a handshake counts only as the
 neighbour saw it on those flops. A flag correction is counted with the memory master's votes
 (``COR_COUNT``), or with the read queue of the codestream unit for its own slice. The data flops
-hold each word without a code, because a port must see the plain word.
+hold each word without a code, because a port must see the plain word, so an upset in one of them
+changes the word it holds.
 
 Two unit-to-unit interfaces also get a stage in ``ij2_top``, because the estimate splits a wire
 across the die between the two units and leaves the sending unit little more than its clock to
@@ -125,10 +126,10 @@ The dispatcher's job ports into the engines are not staged, because a kill (``di
 only matches a job that has reached an engine slot, and a job held in a stage would miss it.
 
 The readies of the top's ports come from the slices' ready flops, which the synchronized reset
-clears and which rise on the first edge after it. A port therefore first accepts a transfer at the
-fourth rising edge after ``rst_n`` rises, two for the synchronizer and one for the ready flop, and
-``m_axi_rready`` and ``m_axi_bready`` are high from that edge on. The slices add one cycle of
-latency to every channel.
+clears and which rise on the first edge after it. Two edges after ``rst_n`` rises go to the
+synchronizer and the third sets the ready flops, so a port first takes a transfer at the fourth
+rising edge, and ``m_axi_rready`` and ``m_axi_bready`` are high from that edge on. The slices add
+one cycle of latency to every channel.
 
 Equivalence
 -----------
