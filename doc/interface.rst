@@ -70,18 +70,20 @@ before the one in the table, so a transfer is held until that edge and then take
 port                       first transfer                                   edge
 ========================== ================================================ ====
 AXI4-Lite AW, W and AR     access accepted                                  4
-AXI4-Lite B and R          response to that write and read                  6
+AXI4-Lite B and R          response to that write and read                  8
 each pixel input           sample accepted                                  4
 AXI4 master R and B        response accepted                                4
-AXI4 master AW and AR      request offered, not before this edge            6
-AXI4 master W              beat offered, not before this edge               7
+AXI4 master AW and AR      request offered, not before this edge            7
+AXI4 master W              beat offered, not before this edge               8
 codestream output          beat offered, not before this edge               4
 ========================== ================================================ ====
 
 The AXI4 master and the codestream output have nothing to offer until you have enabled the block
 and a frame has come in, so their rows give the first edge at which a transfer is possible. A
-request passes two register slices on its way out, the client's own and that of its channel, and
-each takes it only once its ready flop has set. A W beat cannot leave before the AW of its burst
+request passes three register slices on its way out, the client's own, that of its channel and
+the port slice, and each takes it only once its ready flop has set. Every channel of the
+AXI4-Lite slave, the AXI4 master and the pixel inputs passes a port slice at the block's edge, so
+an AXI4-Lite response leaves two edges after the unit behind it would send it. A W beat cannot leave before the AW of its burst
 has been granted. If ``rst_n`` rises within the recovery time of an edge, the synchronizer may not
 count that edge, and every port then starts one edge later.
 
