@@ -111,9 +111,13 @@ module ij2_tb_loopback
   int rng_state;
 
   assign irq = 1'b0;
-  assign s_axil_awready = live && !aw_seen && !s_axil_bvalid;
-  assign s_axil_wready = live && !w_seen && !s_axil_bvalid;
-  assign s_axil_arready = live && !ar_seen && !s_axil_rvalid;
+  // Delay each response by the two port slices that the block's AXI4-Lite channels pass
+  logic [1:0] b_wait_q;
+  logic [1:0] r_wait_q;
+
+  assign s_axil_awready = live && !aw_seen && !s_axil_bvalid && b_wait_q == 2'b00;
+  assign s_axil_wready = live && !w_seen && !s_axil_bvalid && b_wait_q == 2'b00;
+  assign s_axil_arready = live && !ar_seen && !s_axil_rvalid && r_wait_q == 2'b00;
 
   function automatic logic [31:0] reg_value(logic [11:0] addr);
     case (addr)
@@ -146,6 +150,8 @@ module ij2_tb_loopback
       commit_q <= 1'b0;
       s_axil_bvalid <= 1'b0;
       s_axil_bresp <= 2'b00;
+      b_wait_q <= 2'b00;
+      r_wait_q <= 2'b00;
       s_axil_rvalid <= 1'b0;
       s_axil_rdata <= 32'd0;
       s_axil_rresp <= 2'b00;
@@ -164,11 +170,13 @@ module ij2_tb_loopback
 
       // Complete a write in the cycle after both halves arrived, as the block does; the shadow
       // set refuses writes during a commit
-      if (aw_seen && w_seen && !s_axil_bvalid) begin
+      b_wait_q <= {b_wait_q[0], 1'b0};
+      if (b_wait_q[1]) s_axil_bvalid <= 1'b1;
+      if (aw_seen && w_seen && !s_axil_bvalid && b_wait_q == 2'b00) begin
         logic [31:0] merged;
         aw_seen <= 1'b0;
         w_seen <= 1'b0;
-        s_axil_bvalid <= 1'b1;
+        b_wait_q <= 2'b01;
         if (addr >= IJ2_REG_IMG_SIZE && addr < IJ2_REG_SHADOW_END && commit_q) begin
           s_axil_bresp <= 2'b10;
         end else begin
@@ -190,10 +198,15 @@ module ij2_tb_loopback
         ar_seen   <= 1'b1;
         ar_addr_q <= s_axil_araddr;
       end else if (ar_seen) begin
-        ar_seen       <= 1'b0;
-        s_axil_rvalid <= 1'b1;
-        s_axil_rdata  <= reg_value(ar_addr_q);
-        s_axil_rresp  <= 2'b00;
+        ar_seen  <= 1'b0;
+        r_wait_q <= 2'b01;
+      end else if (r_wait_q != 2'b00) begin
+        r_wait_q <= {r_wait_q[0], 1'b0};
+        if (r_wait_q[1]) begin
+          s_axil_rvalid <= 1'b1;
+          s_axil_rdata  <= reg_value(ar_addr_q);
+          s_axil_rresp  <= 2'b00;
+        end
       end else if (s_axil_rvalid && s_axil_rready) begin
         s_axil_rvalid <= 1'b0;
       end
