@@ -36,6 +36,7 @@ module ij2_cs_park #(
   wire [COUNT_W-1:0] count;
   wire reading;
   wire head_valid;
+  wire live_q;
 
   wire in_fire;
   wire out_fire;
@@ -53,8 +54,15 @@ module ij2_cs_park #(
   reg copy_unc_q;
   reg both_unc_q;
 
+  // hold the ready low until the first edge after reset
+  ij2_live u_live (
+      .clk(clk),
+      .rst_n(rst_n),
+      .live(live_q)
+  );
+
   // One entry stays unused, so the write pointer never reaches the read pointer from behind.
-  assign in_ready = rst_n && (count < COUNT_LIMIT);
+  assign in_ready = live_q && (count < COUNT_LIMIT);
   assign in_fire = in_valid && in_ready;
   assign out_valid = head_valid;
   assign out_fire = head_valid && out_ready;
