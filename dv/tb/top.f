@@ -16,5 +16,6 @@ dv/tb/ij2_tb_chk_codeword.sv
 dv/tb/ij2_tb_chk_retire.sv
 -f dv/tb/unit_checkers.f
 dv/tb/ij2_tb_binds.sv
+dv/tb/ij2_tb_upset_head.sv
 dv/tb/ij2_tb_probe_realloc.sv
 dv/tb/tb_top.sv

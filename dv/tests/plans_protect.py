@@ -584,4 +584,36 @@ def plans(top):
     for queue in VOTED_QUEUES:
         entries.append((f'protect_queue_{queue.name}', 'top', False,
                         lambda work, queue=queue: plan_voted_queue(work, queue)))
+    def head_name(name, bits):
+        return f'protect_unc_{name}_head' if bits == 2 else f'protect_head_{name}'
+
+    def plan_park_head(work, bits):
+        """As the park queue plan, but the flip lands in the first copy of the head while it holds
+        the parked message of tile 1. A single flip is corrected and counted, a double flip makes
+        the other copy be used."""
+        double = bits == 2
+        width, height = TWO_TILES
+        settings = budgeted(width, height)
+        plan = start_with(head_name('cs_park', bits), 227 + double, settings)
+        _, image = top.case_image('texture', width, height, 15)
+        failing_reads(plan)
+        lost = budgeted(width, height, zero_blocks=((0, FAILING_BLOCK),))
+        plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=lost)
+        plan.add(f'upset_at u_cs.u_rebuild.u_park.g_copy[0].head_code_q {bits} {QUEUE_WAIT}')
+        run_out(plan)
+        if double:
+            expect_second_failure(plan, settings, image, (CS_VOTE_UNC, 0, 1, 0, 0, 0, 4))
+        else:
+            res, subband = fields_of(settings, image, FAILING_BLOCK)
+            plan.add(f'expect_cor_at {COR_BACK} 1')
+            plan.add(f'expect_codes {CW_RERR:02x} {REENCODE_FAIL:02x}')
+            expect_events(plan, [(CW_RERR, 0, 0, res, subband, FAILING_BLOCK, -1)] * 2 +
+                          [(REENCODE_FAIL, 0, 0, res, subband, FAILING_BLOCK, -1)])
+        plan.max_cycles = 4 * RUN_LIMIT
+        plan.add('end')
+        return plan
+
+    for bits in (1, 2):
+        entries.append((head_name('cs_park', bits), 'top', False,
+                        lambda work, bits=bits: plan_park_head(work, bits)))
     return entries
