@@ -90,9 +90,7 @@ module ij2_mq (
   wire                 a_err;
 
   wire                 fifo_in_ready;
-  wire                 fifo_out_valid;
   wire                 item_ready;
-  wire    [ITEM_W-1:0] fifo_out_data;
   wire    [       4:0] fifo_count;
   reg     [ITEM_W-1:0] fifo_in_data;
 
@@ -379,48 +377,28 @@ module ij2_mq (
   // queue error pulses
   wire [0:0] fifo_cor;
   wire [0:0] fifo_unc;
+  wire              item_valid;
+  wire [ITEM_W-1:0] item_data;
 
-  wire              fifo_pop;
-  reg               item_valid_q;
-  reg  [ITEM_W-1:0] item_data_q;
-
+  // The queue keeps its head as a code word and decodes it for the code register stage. An abort
+  // drains the queue one word per cycle.
   ij2_fifo #(
       .WIDTH(ITEM_W),
-      .DEPTH(16)
+      .DEPTH(16),
+      .HEAD_REG(1)
   ) u_item_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (m1_valid_q & ~abort),
       .in_ready (fifo_in_ready),
       .in_data  (fifo_in_data),
-      .out_valid(fifo_out_valid),
-      .out_ready(fifo_pop | abort),
-      .out_data (fifo_out_data),
+      .out_valid(item_valid),
+      .out_ready(item_ready | abort),
+      .out_data (item_data),
       .count    (fifo_count),
       .err_cor(fifo_cor[0]),
       .err_unc(fifo_unc[0])
   );
-
-  // The head item is decoded and then registered, because the decoder and
-  // the code register step behind it do not fit one cycle at the top level.
-  // An abort empties this register along with the queue.
-  assign fifo_pop = fifo_out_valid & (~item_valid_q | item_ready);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      item_valid_q <= 1'b0;
-    end else if (abort) begin
-      item_valid_q <= 1'b0;
-    end else if (~item_valid_q | item_ready) begin
-      item_valid_q <= fifo_out_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (fifo_pop) begin
-      item_data_q <= fifo_out_data;
-    end
-  end
 
   // run the code register, byte-out and flush
   wire        bout_valid;
@@ -442,9 +420,9 @@ module ij2_mq (
       .abort      (abort),
       .termall    (style_termall),
       .pterm      (style[IJ2_CBS_PTERM]),
-      .item_valid (item_valid_q),
+      .item_valid (item_valid),
       .item_ready (item_ready),
-      .item_data  (item_data_q),
+      .item_data  (item_data),
       .byte_valid (bout_valid),
       .byte_ready (bout_ready),
       .byte_data  (bout_byte),
@@ -546,7 +524,7 @@ module ij2_mq (
   );
 
   assign vote_cor = a_err | bout_vote_cor | wr_vote_err | rec_vote_err;
-  assign idle = ~m0_valid_q & ~m1_valid_q & ~fifo_out_valid & ~item_valid_q & bout_idle & rec_idle &
+  assign idle = ~m0_valid_q & ~m1_valid_q & ~item_valid & bout_idle & rec_idle &
       wr_idle;
 
   // Table fields and status this unit leaves unused, gathered for the linter.

@@ -126,6 +126,7 @@ module ij2_t1cm (
   wire               head_valid;
   wire               head_pop;
   wire [ENTRY_W-1:0] head_data;
+  wire [        9:0] head_edge;
   wire               fetch_idle;
   wire               win_idle;
   wire               fetch_vote_err;
@@ -171,6 +172,7 @@ module ij2_t1cm (
       .head_valid (head_valid),
       .head_pop   (head_pop),
       .head_data  (head_data),
+      .head_edge  (head_edge),
       .blk_unc    (blk_unc),
       .state_unc  (state_unc),
       .blk_cor    (blk_cor),
@@ -214,6 +216,7 @@ module ij2_t1cm (
       .head_valid(head_valid),
       .head_pop  (head_pop),
       .head_data (head_data),
+      .head_edge (head_edge),
       .wb_valid  (wb_valid),
       .wb_ram    (wb_ram),
       .wb_addr   (wb_addr),

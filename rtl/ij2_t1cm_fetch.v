@@ -47,6 +47,7 @@ module ij2_t1cm_fetch #(
     output wire               head_valid,
     input  wire               head_pop,
     output wire [ENTRY_W-1:0] head_data,
+    output wire [        9:0] head_edge,
 
     output wire blk_unc,
     output wire state_unc,
@@ -149,10 +150,10 @@ module ij2_t1cm_fetch #(
   };
 
   // The window holds one quad and needs the next at the queue head, so the
-  // queue keeps room for every read in flight.
+  // queue keeps room for every read in flight. Its count includes the head word.
   assign credit_used = {1'b0, fifo_count} + {3'd0, t1_valid_q} + {3'd0, t2_valid_q};
   assign issue = (state_q == ST_RUN) && !abort && !wb_busy && !fix_valid_q &&
-      (credit_used < FIFO_DEPTH[3:0]);
+      (credit_used <= FIFO_DEPTH[3:0]);
 
   // step the pass sequencer
   always @* begin
@@ -291,55 +292,53 @@ module ij2_t1cm_fetch #(
   assign entry = {roi_bits, own_cor, t2_tag_q[9:0], coef_rows, below_row, own_word};
 
   // queue error pulses
-  wire [0:0] fifo_cor;
-  wire [0:0] fifo_unc;
+  wire [1:0] fifo_cor;
+  wire [1:0] fifo_unc;
+  wire       edge_valid;
+  wire       edge_in_ready;
+  wire [2:0] edge_count;
 
-  wire               fifo_out_valid;
-  wire [ENTRY_W-1:0] fifo_out_data;
-  wire               fifo_pop;
-  reg                head_valid_q;
-  reg  [ENTRY_W-1:0] head_data_q;
-
+  // The queue keeps its head as a code word and decodes it for the window, so no register between
+  // the queue and the window's quad registers is outside the code. An abort drains the queue one
+  // word per cycle.
   ij2_fifo #(
       .WIDTH(ENTRY_W),
-      .DEPTH(FIFO_DEPTH)
+      .DEPTH(FIFO_DEPTH),
+      .HEAD_REG(1)
   ) u_quad_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (t2_valid_q & ~abort),
       .in_ready (fifo_in_ready),
       .in_data  (entry),
-      .out_valid(fifo_out_valid),
-      .out_ready(fifo_pop | abort),
-      .out_data (fifo_out_data),
+      .out_valid(head_valid),
+      .out_ready(head_pop | abort),
+      .out_data (head_data),
       .count    (fifo_count),
       .err_cor(fifo_cor[0]),
       .err_unc(fifo_unc[0])
   );
 
-  // The head word is decoded and then registered here, because the decoder
-  // and the window logic behind it do not fit one cycle at the top level.
-  // An abort empties this register along with the queue.
-  assign fifo_pop = fifo_out_valid & (~head_valid_q | head_pop);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_valid_q <= 1'b0;
-    end else if (abort) begin
-      head_valid_q <= 1'b0;
-    end else if (~head_valid_q | head_pop) begin
-      head_valid_q <= fifo_out_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (fifo_pop) begin
-      head_data_q <= fifo_out_data;
-    end
-  end
-
-  assign head_valid = head_valid_q;
-  assign head_data  = head_data_q;
+  // The window codes a quad with the first column of the next quad beside it. Those ten bits also
+  // go through a small queue of their own, whose short decoder keeps the wide one out of the
+  // window's decision path. The two queues move in step.
+  ij2_fifo #(
+      .WIDTH(10),
+      .DEPTH(FIFO_DEPTH),
+      .HEAD_REG(1)
+  ) u_edge_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (t2_valid_q & ~abort),
+      .in_ready (edge_in_ready),
+      .in_data  ({below_row[4], below_row[0], own_word[19:16], own_word[3:0]}),
+      .out_valid(edge_valid),
+      .out_ready(head_pop | abort),
+      .out_data (head_edge),
+      .count    (edge_count),
+      .err_cor(fifo_cor[1]),
+      .err_unc(fifo_unc[1])
+  );
 
   // Write one corrected coefficient word back; another row with an error in
   // the same read is corrected again on its next read.
@@ -394,13 +393,14 @@ module ij2_t1cm_fetch #(
   assign state_unc = state_unc_q;
   assign blk_cor = blk_cor_q;
   assign state_cor = state_cor_q;
-  assign idle = (state_q == ST_IDLE) && !t1_valid_q && !t2_valid_q && !fifo_out_valid &&
-      !head_valid_q && !fix_valid_q;
+  assign idle = (state_q == ST_IDLE) && !t1_valid_q && !t2_valid_q && !head_valid &&
+      !fix_valid_q;
 
   // The tags track the read latency, so the read strobes and the queue's
   // ready are not needed; gathered for the linter.
   wire unused_inputs = &{
-    1'b0, st_rd_valid, cf_rd_valid, stripes_m1[4], quads_m1[4], fifo_in_ready, below_word
+    1'b0, st_rd_valid, cf_rd_valid, stripes_m1[4], quads_m1[4], fifo_in_ready, below_word,
+    edge_valid, edge_in_ready, edge_count
   };
 
   // queue errors to the unit

@@ -25,6 +25,7 @@ module ij2_t1cm_win #(
     input  wire               head_valid,
     output wire               head_pop,
     input  wire [ENTRY_W-1:0] head_data,
+    input  wire [        9:0] head_edge,
 
     // write the state back
     output wire        wb_valid,
@@ -252,11 +253,11 @@ module ij2_t1cm_win #(
     if (!cur_lstripe_q) begin
       wsig[5]  = above_on & above_sig[4];
       wsgn[5]  = above_on & above_sgn[4];
-      wsig[35] = head_data[E_BELOW];
-      wsgn[35] = head_data[E_BELOW+4];
+      wsig[35] = head_edge[8];
+      wsgn[35] = head_edge[9];
       for (r = 0; r < 4; r = r + 1) begin
-        wsig[(r+1)*6+5] = head_data[r];
-        wsgn[(r+1)*6+5] = head_data[16+r];
+        wsig[(r+1)*6+5] = head_edge[r];
+        wsgn[(r+1)*6+5] = head_edge[4+r];
       end
     end
   end
