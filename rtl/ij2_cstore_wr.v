@@ -167,9 +167,10 @@ module ij2_cstore_wr #(
 
   // The last beat of a burst is read only while its AW and completion entry
   // have room for it and for two bursts closing in the two read cycles ahead.
+  // The completion count includes the queue's head word.
   wire next_closes = (copy_next_q + 4'd1 == copy_first_q) || (copy_next_q + 4'd1 == job_beats);
   wire close_room = (aw_count < 3'd2) &&
-      (done_count + {5'd0, done_valid} < DONE_DEPTH[5:0] - 6'd2);
+      (done_count < DONE_DEPTH[5:0] - 6'd2);
 
   assign seg_rd_en = copy_active_q && (copy_next_q != job_beats) && !seg_busy &&
       (w_room > 5'd1) && (!next_closes || close_room);
@@ -353,52 +354,27 @@ module ij2_cstore_wr #(
   assign mem_w_strb   = {{(IJ2_STRB_W / 2) {w_out_half[1]}}, {(IJ2_STRB_W / 2) {w_out_half[0]}}};
   assign mem_w_last   = w_out_last;
 
-  // record completions in order
-  wire done_fifo_valid;
-  wire done_fifo_pop;
-  wire [DONE_W-1:0] done_fifo_entry;
   wire done_pop;
 
+  // Record completions in order. The queue keeps its head as a code word and decodes it for the
+  // release logic.
   ij2_fifo #(
       .WIDTH(DONE_W),
-      .DEPTH(DONE_DEPTH)
+      .DEPTH(DONE_DEPTH),
+      .HEAD_REG(1)
   ) u_done_fifo (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(done_push),
       .in_ready(done_ready),
       .in_data({burst_unc, job_tail, done_final, job_kind}),
-      .out_valid(done_fifo_valid),
-      .out_ready(done_fifo_pop),
-      .out_data(done_fifo_entry),
+      .out_valid(done_valid),
+      .out_ready(done_pop),
+      .out_data(done_entry),
       .count(done_count),
       .err_cor(fifo_cor[4]),
       .err_unc(fifo_unc[4])
   );
-
-  // The head entry is decoded and then registered, because the decoder and
-  // the release logic behind it do not fit one cycle at the top level.
-  reg done_valid_q;
-  reg [DONE_W-1:0] done_entry_q;
-
-  assign done_fifo_pop = done_fifo_valid & (~done_valid_q | done_pop);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_valid_q <= 1'b0;
-    end else if (~done_valid_q | done_pop) begin
-      done_valid_q <= done_fifo_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (done_fifo_pop) begin
-      done_entry_q <= done_fifo_entry;
-    end
-  end
-
-  assign done_valid = done_valid_q;
-  assign done_entry = done_entry_q;
 
   // take every write response
   wire resp_valid;
