@@ -282,13 +282,22 @@ module ij2_t2_items #(
       .err_unc(fifo_unc[1])
   );
 
-  // Hold the oldest token in a register. The queue reports a damaged word in the first cycle the
-  // register holds it, before the codestream unit can take it.
+  // Hold the oldest token and its type copy in registers in front of the codestream unit. The
+  // queue reports a damaged word in the first cycle a register holds it, before the codestream
+  // unit can take it. Both registers keep their word coded again, so their own decoders catch an
+  // upset while the codestream unit is busy.
+  localparam TK_CHK_W = $clog2(IJ2_TK_W + $clog2(IJ2_TK_W) + 1) + 1;
+  localparam TYPE_CHK_W = 4;
+
   reg head_valid_q;
-  reg [IJ2_TK_W-1:0] head_data_q;
-  reg [IJ2_TK_TYPE_W-1:0] head_type_q;
+  reg [IJ2_TK_W+TK_CHK_W-1:0] head_code_q;
+  reg [4+TYPE_CHK_W-1:0] type_code_q;
   reg head_unc_q;
   reg type_unc_q;
+  reg head_cor_q;
+  reg head_pulse;
+  reg type_pulse;
+  reg code_pulse;
   wire head_load;
   wire head_bad;
   wire type_bad;
@@ -296,14 +305,41 @@ module ij2_t2_items #(
   wire head_void;
   reg [IJ2_TK_W-1:0] head_out;
 
+  wire [IJ2_TK_W+TK_CHK_W-1:0] head_code_d;
+  wire [4+TYPE_CHK_W-1:0] type_code_d;
+  wire [IJ2_TK_W-1:0] head_dec_data;
+  reg [IJ2_TK_W-1:0] head_data;
+  wire [3:0] head_type_word;
+  wire [IJ2_TK_TYPE_W-1:0] head_type_q;
+  wire head_code_cor;
+  wire head_code_unc;
+  wire type_code_cor;
+  wire type_code_unc;
+
   assign fifo_ready = !head_valid_q || t2_tk_ready || head_void;
   assign head_load = fifo_valid && fifo_ready;
+
+  // code the token and its type again
+  ij2_secded_enc #(
+      .DATA_W(IJ2_TK_W)
+  ) u_head_enc (
+      .data(fifo_data),
+      .code(head_code_d)
+  );
+
+  ij2_secded_enc #(
+      .DATA_W(4)
+  ) u_type_enc (
+      .data({1'b0, fifo_type}),
+      .code(type_code_d)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid_q <= 1'b0;
       head_unc_q <= 1'b0;
       type_unc_q <= 1'b0;
+      head_cor_q <= 1'b0;
     end else begin
       if (head_load) begin
         head_valid_q <= 1'b1;
@@ -312,28 +348,59 @@ module ij2_t2_items #(
       end
       head_unc_q <= !head_load && head_bad;
       type_unc_q <= !head_load && type_bad;
+      head_cor_q <= head_valid_q && (t2_tk_ready || head_void) && code_pulse;
     end
   end
 
   always @(posedge clk) begin
     if (head_load) begin
-      head_data_q <= fifo_data;
-      head_type_q <= fifo_type;
+      head_code_q <= head_code_d;
+      type_code_q <= type_code_d;
     end
   end
 
+  // decode the held token and type
+  ij2_secded_dec #(
+      .DATA_W(IJ2_TK_W)
+  ) u_head_dec (
+      .code(head_code_q),
+      .data(head_dec_data),
+      .err_cor(head_code_cor),
+      .err_unc(head_code_unc)
+  );
+
+  // take the decoded token only when it was corrected, as the queue does
+  always @(*) begin
+    head_data = head_code_q[IJ2_TK_W-1:0];
+    if (head_code_cor) begin
+      head_data = head_dec_data;
+    end
+  end
+
+  ij2_secded_dec #(
+      .DATA_W(4)
+  ) u_type_dec (
+      .code(type_code_q),
+      .data(head_type_word),
+      .err_cor(type_code_cor),
+      .err_unc(type_code_unc)
+  );
+
+  assign head_type_q = head_type_word[IJ2_TK_TYPE_W-1:0];
+
   // Test the error pulses in an if, so that a word with unknown padding bits, whose pulse is
   // unknown in simulation, counts as intact there. The logic is the same.
-  reg head_pulse;
-  reg type_pulse;
-
   always @(*) begin
     head_pulse = 1'b0;
     type_pulse = 1'b0;
-    if (fifo_unc[0]) begin
+    code_pulse = 1'b0;
+    if (head_code_cor || type_code_cor) begin
+      code_pulse = 1'b1;
+    end
+    if (fifo_unc[0] || head_code_unc) begin
       head_pulse = 1'b1;
     end
-    if (fifo_unc[1]) begin
+    if (fifo_unc[1] || type_code_unc) begin
       type_pulse = 1'b1;
     end
   end
@@ -341,7 +408,7 @@ module ij2_t2_items #(
   assign head_bad = head_valid_q && (head_unc_q || head_pulse);
   assign type_bad = head_valid_q && (type_unc_q || type_pulse);
   assign head_type = (head_bad && !type_bad) ? head_type_q :
-      head_data_q[IJ2_TK_PAYLOAD_W+:IJ2_TK_TYPE_W];
+      head_data[IJ2_TK_PAYLOAD_W+:IJ2_TK_TYPE_W];
 
   // A damaged header or body token is dropped, because the rewind that closes the tile voids it
   // anyway. A damaged tile start is built again from the tile's voted message and size, which
@@ -349,7 +416,7 @@ module ij2_t2_items #(
   assign head_void = head_bad && (head_type == IJ2_TK_HDR || head_type == IJ2_TK_BODY);
 
   always @(*) begin
-    head_out = head_data_q;
+    head_out = head_data;
     head_out[IJ2_TK_PAYLOAD_W+:IJ2_TK_TYPE_W] = head_type;
     if (head_bad && head_type == IJ2_TK_TILE_START) begin
       head_out[IJ2_TK_PAYLOAD_W-1:0] = {IJ2_TK_PAYLOAD_W{1'b0}};
@@ -363,14 +430,14 @@ module ij2_t2_items #(
   assign t2_tk_data = head_out;
 
   // Fields and status this block leaves unused, gathered for the linter.
-  wire unused_status = &{1'b0, tk_fifo_ready, type_in_ready, type_out_valid, type_count, leaf_q[N_LAST-1:0], ent_q[ENT_W-1:E_PREV_LEN+LEN_W]};
+  wire unused_status = &{1'b0, tk_fifo_ready, head_type_word[3], type_in_ready, type_out_valid, type_count, leaf_q[N_LAST-1:0], ent_q[ENT_W-1:E_PREV_LEN+LEN_W]};
 
   // Report a damaged token once: a packet start, header or body closes the tile, and a tile start
   // or tile end is only logged.
   wire head_first = head_valid_q && head_pulse && !head_unc_q;
   wire head_edge = head_first && (head_type == IJ2_TK_TILE_START || head_type == IJ2_TK_TILE_END);
 
-  assign queue_cor = |fifo_cor;
+  assign queue_cor = (|fifo_cor) || head_cor_q;
   assign queue_unc = head_first && !head_edge;
   assign token_note = head_edge;
   assign token_note_detail = (head_type == IJ2_TK_TILE_START) ? 3'd5 : 3'd6;
