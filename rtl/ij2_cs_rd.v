@@ -115,7 +115,8 @@ module ij2_cs_rd #(
 
   ij2_fifo #(
       .WIDTH(DATA_W),
-      .DEPTH(RQ_DEPTH)
+      .DEPTH(RQ_DEPTH),
+      .HEAD_REG(1)
   ) u_read_fifo (
       .clk(clk),
       .rst_n(rst_n),
@@ -132,7 +133,8 @@ module ij2_cs_rd #(
 
   ij2_fifo #(
       .WIDTH(1),
-      .DEPTH(RQ_DEPTH)
+      .DEPTH(RQ_DEPTH),
+      .HEAD_REG(1)
   ) u_read_err_fifo (
       .clk(clk),
       .rst_n(rst_n),
@@ -149,31 +151,55 @@ module ij2_cs_rd #(
 
   // Hold the oldest beat in a register, so that an uncorrectable queue word is known before any
   // of it is used. The queue reports it in the cycle after the word was taken, which is the
-  // first cycle the register holds it, and the beat then reads as a memory read error.
+  // first cycle the register holds it, and the beat then reads as a memory read error. The
+  // register keeps the beat and its error flag coded again, so its own decoder reports a later
+  // upset in the same way.
+  localparam HEAD_W = DATA_W + 1;
+  localparam HEAD_CHK_W = $clog2(HEAD_W + $clog2(HEAD_W) + 1) + 1;
+
   reg head_valid_q;
-  reg [DATA_W-1:0] head_data_q;
-  reg head_err_q;
+  reg [HEAD_W+HEAD_CHK_W-1:0] head_code_q;
   reg head_unc_q;
+  reg head_cor_q;
   wire head_load;
+  wire [HEAD_W+HEAD_CHK_W-1:0] head_code_d;
+  wire [HEAD_W-1:0] head_dec_data;
+  reg [HEAD_W-1:0] head_word;
+  wire head_code_cor;
+  wire head_code_unc;
 
   // Test the error pulses in an if, so that a padding beat with unknown bits, whose pulse is
   // unknown in simulation, counts as intact there. The logic is the same.
   reg unc_pulse;
+  reg cor_pulse;
 
   always @(*) begin
     unc_pulse = 1'b0;
-    if (|fifo_unc) begin
+    cor_pulse = 1'b0;
+    if ((|fifo_unc) || head_code_unc) begin
       unc_pulse = 1'b1;
+    end
+    if (head_code_cor) begin
+      cor_pulse = 1'b1;
     end
   end
 
   assign fifo_ready = !head_valid_q || beat_ready;
   assign head_load = fifo_valid && fifo_ready;
 
+  // code the beat again
+  ij2_secded_enc #(
+      .DATA_W(HEAD_W)
+  ) u_head_enc (
+      .data({fifo_err, fifo_data}),
+      .code(head_code_d)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid_q <= 1'b0;
       head_unc_q <= 1'b0;
+      head_cor_q <= 1'b0;
     end else begin
       if (head_load) begin
         head_valid_q <= 1'b1;
@@ -181,25 +207,43 @@ module ij2_cs_rd #(
         head_valid_q <= 1'b0;
       end
       head_unc_q <= !head_load && head_valid_q && (head_unc_q || unc_pulse);
+      head_cor_q <= head_valid_q && beat_ready && cor_pulse;
     end
   end
 
   always @(posedge clk) begin
     if (head_load) begin
-      head_data_q <= fifo_data;
-      head_err_q <= fifo_err;
+      head_code_q <= head_code_d;
+    end
+  end
+
+  // decode the held beat
+  ij2_secded_dec #(
+      .DATA_W(HEAD_W)
+  ) u_head_dec (
+      .code(head_code_q),
+      .data(head_dec_data),
+      .err_cor(head_code_cor),
+      .err_unc(head_code_unc)
+  );
+
+  // take the decoded beat only when it was corrected, as the queue does
+  always @(*) begin
+    head_word = head_code_q[HEAD_W-1:0];
+    if (head_code_cor) begin
+      head_word = head_dec_data;
     end
   end
 
   assign beat_valid = head_valid_q;
-  assign beat_data = head_data_q;
-  assign beat_err = head_err_q || head_unc_q || unc_pulse;
+  assign beat_data = head_word[DATA_W-1:0];
+  assign beat_err = head_word[DATA_W] || head_unc_q || unc_pulse;
 
   // Fields and status this module leaves unused, gathered for the linter.
   wire unused_inputs = &{1'b0, mem_r_last, rq_count, rq_in_ready, eq_in_ready, eq_out_valid, eq_count};
 
   // queue errors to the unit
-  assign queue_cor = |fifo_cor;
+  assign queue_cor = (|fifo_cor) || head_cor_q;
   assign queue_unc = head_valid_q && unc_pulse && !head_unc_q;
 
 endmodule
