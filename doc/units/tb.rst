@@ -507,6 +507,26 @@ the reorder-buffer pointers, engine 0's job slot and record stage, the tier-2 se
 geometry sequencer, the event log's state, and the memory master's AW and AR request slices.
 The quick set holds ``protect_ram_segment``, ``protect_unc_segment`` and ``protect_vote_cs``.
 
+The head plans flip the coded head of a queue while it holds a word. ``protect_ram_<head>`` flips
+one bit and ``protect_unc_<head>`` two neighbouring bits, with the same checks as the store plans
+above, and the injector also requires the holder to report the word in the cycle after it is
+taken: a correction for one flip, the uncorrectable flag for two. The heads are the coefficient
+queue (``engine_coef_head``), its edge queue (``engine_edge_head``) and the MQ item queue
+(``engine_item_head``) of engine 0, whose double flips give QUEUE_UNC and a retried job with the
+output unchanged, the completion queue of the coefficient store (``cstore_done_head``), the
+token register of tier-2 (``t2_token_held``), whose first token is the TILE_START, and the read
+queue's head and the beat register behind it in the codestream unit (``cs_read_head``,
+``cs_read_held``), whose first beat is a codeword beat. The completion queue's double flip has a
+plan of its own, ``protect_unc_cstore_done_head``: the flip hits the frame's first completion, so
+every block of the tile must log CST_VOTE once with the model's resolution and subband, and the
+output must equal the model's with every block at zero passes. ``protect_head_cs_park`` and
+``protect_unc_cs_park_head`` run the park queue plan above with one and two bits flipped in the
+first copy of the head, and require COR_COUNT[3] to be at least 1 or CS_VOTE_UNC with detail 4
+for tile 1. ``protect_unc_engine_coef_head`` is in the quick set. The injector registers every
+coded head as a protected store (``dv/tb/ij2_tb_upset_head.sv``), so the upset campaign also
+draws them, and it follows a flipped FIFO array word until the word leaves the array, which in a
+queue with a head register is when the word moves into that register.
+
 Expected codestreams come from the reference model, configured from the same register writes
 that the plan makes. Every 5/3 codestream must also decode with FFmpeg to exactly the input
 samples, and every 9/7 codestream to at least 30 dB PSNR (the plans use the model's default steps
@@ -729,7 +749,34 @@ protect_queue_pix_<queue>   23,673  pass        each of the four queues, COR_COU
 protect_queue_pcrd_<queue>  23,649  pass        each of the eight queues, COR_COUNT[3] = 1,
                             to                  output equal to the model's
                             39,140
+protect_ram_engine_<head>   23,425  pass        coefficient, edge and MQ item heads,
+                            to                  COR_COUNT[1] = 1, output equal to the model's
+                            23,489
+protect_unc_engine_<head>   23,553  pass        QUEUE_UNC, job retried, output equal to the
+                            to                  model's
+                            23,559
+protect_ram_cstore_<head>   23,384  pass        completion queue head, COR_COUNT[0] = 1
+protect_unc_cstore_<head>   10,819  pass        completion queue head, CST_VOTE for each of
+                                                the 16 blocks, output equal to the model's
+                                                with every block at zero passes
+protect_ram_t2_token_held   23,483  pass        COR_COUNT[3] = 1
+protect_unc_t2_token_held   23,483  pass        T2_UNC detail 5, TILE_START built again,
+                                                output equal to the model's
+protect_ram_cs_read_<head>  23,410  pass        read queue head and beat register,
+                            and                 COR_COUNT[3] = 1
+                            23,475
+protect_unc_cs_read_<head>  24,306  pass        CW_RERR for the first block copied, which is
+                            and                 coded again, output equal to the model's
+                            24,307
+protect_head_cs_park        135,915 pass        two CW_RERR and REENCODE_FAIL for block 5,
+                                                COR_COUNT[3] = 4, of which 3 come without a
+                                                flip, output equal to the model's with block 5
+                                                at zero passes
+protect_unc_cs_park_head    135,864 pass        as above with CS_VOTE_UNC detail 4 for tile 1
 =========================== ======= =========== ==============================================
+
+The head plans were each run once in the simulator with seed 1 on the RTL of the coded heads,
+together with the token, read and park queue plans above, which still pass there.
 
 The sixteen plans of the voted queues, the slot words and the W slices were each run once in the
 simulator with seed 1 on the current RTL.

@@ -114,8 +114,8 @@ bind ij2_fifo ij2_tb_upset_queue #(
 ) u_tb_upset (
     .clk(clk),
     .rst_n(rst_n),
-    .in_fire(in_fire),
-    .out_fire(out_fire),
+    .in_fire(store_push),
+    .out_fire(store_pop),
     .held(count_q),
     .wr_ptr(wr_ptr_q),
     .rd_ptr(rd_ptr_q)

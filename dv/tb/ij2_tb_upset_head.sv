@@ -1,7 +1,57 @@
 // Upset injection into coded queue heads
 
+// Register the head word of every FIFO that keeps one
+module ij2_tb_upset_fifo_head #(
+    parameter int HEAD_WIDTH = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic head_valid,
+    input logic out_fire,
+    input logic err_cor,
+    input logic err_unc
+);
+  // A FIFO without a head register binds this with a head width of zero. One parameter only is
+  // passed, because Verilator 5.052 crashes on this bind with two.
+  localparam int CODED_W = (HEAD_WIDTH < 4) ? 4 : HEAD_WIDTH;
+  localparam int CODE_W = HEAD_WIDTH + $clog2(CODED_W + $clog2(CODED_W) + 1) + 1;
+
+  if (HEAD_WIDTH != 0) begin : g_watch
+    ij2_tb_upset_held #(
+        .CODE_W(CODE_W),
+        .IN_QUEUE(1)
+    ) u_held (
+        .clk(clk),
+        .rst_n(rst_n),
+        .head_valid(head_valid),
+        .taken(out_fire),
+        .cor(err_cor),
+        .unc(err_unc)
+    );
+
+    always @(u_held.flip) begin
+      g_head.head_code_q[u_held.flip_bit] = ~g_head.head_code_q[u_held.flip_bit];
+      if (u_held.flip_two)
+        g_head.head_code_q[(u_held.flip_bit+1)%CODE_W] = ~g_head.head_code_q[(u_held.flip_bit+1)%CODE_W];
+    end
+  end
+endmodule
+
+bind ij2_fifo ij2_tb_upset_fifo_head #(
+    .HEAD_WIDTH((HEAD_REG != 0) ? WIDTH : 0)
+) u_tb_upset_head (
+    .clk(clk),
+    .rst_n(rst_n),
+    .head_valid(out_valid),
+    .out_fire(out_fire),
+    .err_cor(err_cor_q),
+    .err_unc(err_unc_q)
+);
+
 // Register both head copies of the codestream unit's park queue
-module ij2_tb_upset_park_head (
+module ij2_tb_upset_park_head #(
+    parameter int CODE_W = 8
+) (
     input logic clk,
     input logic rst_n,
     input logic head_valid,
@@ -10,8 +60,6 @@ module ij2_tb_upset_park_head (
     input logic copy_unc
 );
   import ij2_tb_pkg::*;
-
-  localparam int CODE_W = $bits(ij2_cs_park.g_copy[0].head_code_q);
 
   string path[2];
   int index[2] = '{-1, -1};
@@ -82,11 +130,160 @@ module ij2_tb_upset_park_head (
   end
 endmodule
 
-bind ij2_cs_park ij2_tb_upset_park_head u_tb_upset_head (
+bind ij2_cs_park ij2_tb_upset_park_head #(
+    .CODE_W(CODE_W)
+) u_tb_upset_head (
     .clk(clk),
     .rst_n(rst_n),
     .head_valid(head_valid),
     .out_fire(out_fire),
     .err_cor(err_cor),
     .copy_unc(copy_unc)
+);
+
+// Register a coded head or holding register, which the module around it flips on request. The
+// head register of a queue flags a double flip when its word is taken, and the holding register
+// of a unit in the cycle after the flip.
+module ij2_tb_upset_held #(
+    parameter int CODE_W = 8,
+    parameter bit IN_QUEUE = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic head_valid,
+    input logic taken,
+    input logic cor,
+    input logic unc
+);
+  import ij2_tb_pkg::*;
+
+  event flip;
+  int flip_bit;
+  bit flip_two;
+
+  string path;
+  int index = -1;
+  int wait_cycles = -1;
+  bit watching = 0;
+  bit watch_double = 0;
+  bit flipped = 0;
+  bit checking = 0;
+
+  initial begin
+    path = {ij2_tb_parent_path(module_scope(ij2_tb_parent_path($sformatf("%m")))),
+            IN_QUEUE ? ".g_head.head_code_q" : ".head_code_q"};
+    upset_register(UPSET_RAM, path);
+    wait (upset_registry_ready);
+    index = upset_index_of(UPSET_RAM, path);
+  end
+
+  // Follow a flipped word until it leaves, and check that it is reported
+  always @(posedge clk) begin
+    if (checking) begin
+      if (watch_double ? !unc : !cor)
+        fail("upset", $sformatf("%s taken without %s", path, watch_double ? "an uncorrectable flag" : "a correction"));
+      checking = 0;
+    end
+    if (flipped) begin
+      if (watch_double && !IN_QUEUE && !unc) fail("upset", $sformatf("%s not flagged after a double flip", path));
+      flipped = 0;
+    end
+    if (watching && !rst_n) begin
+      upset_ram_overwritten++;
+      note("upset", $sformatf("%s cleared by reset", path));
+      watching = 0;
+    end
+    if (watching && taken) begin
+      upset_ram_read++;
+      if (watch_double) upset_double_read++;
+      note("upset", $sformatf("%s word taken", path));
+      watching = 0;
+      checking = IN_QUEUE || !watch_double;
+    end
+  end
+
+  // Ask for a flip of the held word, waiting up to upset_write_wait cycles for one
+  always @(negedge clk) begin
+    if (upset_go && !upset_done && upset_target_kind == UPSET_RAM && upset_target_index == index) begin
+      if (wait_cycles < 0) wait_cycles = 0;
+      if (head_valid) begin
+        flip_bit = upset_bit_pick % CODE_W;
+        flip_two = upset_flip_bits > 1;
+        ->flip;
+        upset_report = $sformatf("%s bit %0d%s", path, flip_bit, flip_two ? " and the next" : "");
+        watching = 1;
+        watch_double = flip_two;
+        flipped = 1;
+        upset_applied = 1;
+        upset_done = 1;
+        wait_cycles = -1;
+      end else if (wait_cycles++ > upset_write_wait) begin
+        upset_report = $sformatf("%s held no word", path);
+        upset_done = 1;
+        wait_cycles = -1;
+      end
+    end
+  end
+endmodule
+
+// Flip tier-2's coded token register
+module ij2_tb_upset_token_held #(
+    parameter int CODE_W = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic head_valid,
+    input logic taken,
+    input logic cor,
+    input logic unc
+);
+  ij2_tb_upset_held #(.CODE_W(CODE_W)) u_held (.*);
+
+  always @(u_held.flip) begin
+    ij2_t2_items.head_code_q[u_held.flip_bit] = ~ij2_t2_items.head_code_q[u_held.flip_bit];
+    if (u_held.flip_two)
+      ij2_t2_items.head_code_q[(u_held.flip_bit+1)%CODE_W] = ~ij2_t2_items.head_code_q[(u_held.flip_bit+1)%CODE_W];
+  end
+endmodule
+
+// Flip the codestream reader's coded beat register
+module ij2_tb_upset_beat_held #(
+    parameter int CODE_W = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic head_valid,
+    input logic taken,
+    input logic cor,
+    input logic unc
+);
+  ij2_tb_upset_held #(.CODE_W(CODE_W)) u_held (.*);
+
+  always @(u_held.flip) begin
+    ij2_cs_rd.head_code_q[u_held.flip_bit] = ~ij2_cs_rd.head_code_q[u_held.flip_bit];
+    if (u_held.flip_two)
+      ij2_cs_rd.head_code_q[(u_held.flip_bit+1)%CODE_W] = ~ij2_cs_rd.head_code_q[(u_held.flip_bit+1)%CODE_W];
+  end
+endmodule
+
+bind ij2_t2_items ij2_tb_upset_token_held #(
+    .CODE_W(IJ2_TK_W + TK_CHK_W)
+) u_tb_upset_held (
+    .clk(clk),
+    .rst_n(rst_n),
+    .head_valid(head_valid_q),
+    .taken(head_valid_q && (t2_tk_ready || head_void)),
+    .cor(head_cor_q),
+    .unc(queue_unc || token_note)
+);
+
+bind ij2_cs_rd ij2_tb_upset_beat_held #(
+    .CODE_W(HEAD_W + HEAD_CHK_W)
+) u_tb_upset_held (
+    .clk(clk),
+    .rst_n(rst_n),
+    .head_valid(head_valid_q),
+    .taken(head_valid_q && beat_ready),
+    .cor(head_cor_q),
+    .unc(queue_unc)
 );

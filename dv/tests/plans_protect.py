@@ -30,6 +30,8 @@ CS_CRC_UNC = 0x2A
 REPLAY_UNC = 0x2B
 CS_VOTE_UNC = 0x2C
 REALLOC_SKIP = 0x2D
+CST_VOTE = 0x0E
+QUEUE_UNC = 0x31
 
 ID_CS = 13
 TP_OFF = 0x10_0000
@@ -90,7 +92,22 @@ STORES = [
     Store('pix_w_slice', 'u_pix.u_wr.u_w_slice.main_code_q', COR_FRONT, PIX_UNC, 'same', double=False),
     Store('mem_w_slice', 'u_mem.u_wr.u_w_slice.main_code_q', COR_VOTE, 0, 'same', double=False),
     # The first word read is a codeword beat, which then counts as a read error of its block
-    Store('cs_read_queue', 'u_cs.u_back.u_reader.u_read_fifo', COR_BACK, CW_RERR, 'same'),
+    Store('cs_read_queue', 'u_cs.u_back.u_reader.u_read_fifo.store_q', COR_BACK, CW_RERR, 'same'),
+    # Coded queue heads, flipped while they hold a word; an engine retries the job of a lost word
+    Store('engine_coef_head', 'g_eng[0].u_engine.u_t1cm.u_fetch.u_quad_fifo.g_head', COR_ENGINE,
+          QUEUE_UNC, 'same', quick=True),
+    Store('engine_edge_head', 'g_eng[0].u_engine.u_t1cm.u_fetch.u_edge_fifo.g_head', COR_ENGINE,
+          QUEUE_UNC, 'same'),
+    Store('engine_item_head', 'g_eng[0].u_engine.u_mq.u_item_fifo.g_head', COR_ENGINE, QUEUE_UNC,
+          'same'),
+    # A lost completion spoils the rest of its tile, so its double flip has a plan of its own
+    Store('cstore_done_head', 'u_cstore.u_wr.u_done_fifo.g_head', COR_FRONT, CST_VOTE, 'zero',
+          double=False),
+    # The first token held is the tile's TILE_START, which is built again
+    Store('t2_token_held', 'u_t2.u_header.u_items.head_code_q', COR_BACK, T2_UNC, 'same', detail=5,
+          block_fields=False),
+    Store('cs_read_head', 'u_cs.u_back.u_reader.u_read_fifo.g_head', COR_BACK, CW_RERR, 'same'),
+    Store('cs_read_held', 'u_cs.u_back.u_reader.head_code_q', COR_BACK, CW_RERR, 'same'),
 ]
 
 
@@ -555,7 +572,7 @@ def plans(top):
         failing_reads(plan)
         lost = budgeted(width, height, zero_blocks=((0, FAILING_BLOCK),))
         plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=lost)
-        plan.add(f'upset_at u_cs.u_rebuild.u_park.g_copy[0] 2 {QUEUE_WAIT}')
+        plan.add(f'upset_at u_cs.u_rebuild.u_park.g_copy[0].u_ram 2 {QUEUE_WAIT}')
         run_out(plan)
         expect_second_failure(plan, settings, image, (CS_VOTE_UNC, 0, 1, 0, 0, 0, 4))
         plan.max_cycles = 4 * RUN_LIMIT
@@ -616,4 +633,22 @@ def plans(top):
     for bits in (1, 2):
         entries.append((head_name('cs_park', bits), 'top', False,
                         lambda work, bits=bits: plan_park_head(work, bits)))
+    def plan_cstore_done_head(work):
+        """Two bits of the coefficient store's completion queue head are flipped while it holds the
+        frame's first completion, so every block of the tile is released afterwards. Each must log
+        CST_VOTE once with the model's resolution and subband and retire with zero passes."""
+        plan, settings = start('protect_unc_cstore_done_head', False, 229, 'plain')
+        _, image = top.case_image('texture', WIDTH, HEIGHT, 6)
+        blocks = encode(settings, image).tiles[0].blocks
+        spoiled = top.Settings(WIDTH, HEIGHT, zero_blocks=tuple((0, block.k) for block in blocks))
+        plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=spoiled)
+        plan.add(f'upset_at u_cstore.u_wr.u_done_fifo.g_head 2 {RAM_WAIT}')
+        run_out(plan)
+        plan.add(f'expect_codes {CST_VOTE:02x}')
+        plan.add(f'expect_faults {CST_VOTE:02x}')
+        expect_events(plan, [(CST_VOTE, 0, 0, block.res, block.orient, block.k, -1) for block in blocks])
+        plan.add('end')
+        return plan
+
+    entries.append(('protect_unc_cstore_done_head', 'top', False, plan_cstore_done_head))
     return entries
