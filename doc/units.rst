@@ -234,3 +234,29 @@ The last row of the table is a remaining weakness. It covers the hull write data
 control and the event queues. A damaged hull beat of rate control can change the passes that the
 allocation picks, which the sizing run still measures against the budget, or the prefix CRC of a
 layer record, which then fails the codestream unit's CRC check and is handled as a CRC mismatch.
+
+Queue heads
+~~~~~~~~~~~
+
+The heads of the coded queues that a consumer holds a word in stay inside a code until the
+consumer takes the word. The engine's coefficient and MQ item queues, the coefficient store's
+completion queue and the codestream unit's read queue keep their head as a code word in the queue
+(``HEAD_REG``). Tier-2's token register and the codestream unit's beat register hold their word
+coded again, because those units must know of an uncorrectable word before the next unit takes
+it, and the queue reports it only when the word is taken. The park queue holds both copies of a
+message as code words up to the decoders behind its head. The following stays unprotected.
+
+=============================================== ==================================================
+case                                            reason
+=============================================== ==================================================
+a parked tile message whose two copies are both a third copy would add another 256-word RAM for a
+damaged                                         case that needs two upsets in one parked message.
+                                                The message is used as read from the first copy
+                                                and CS_VOTE_UNC carries detail bits 2 and 3
+a queue word flipped once in the array and once the word is uncorrectable when it is taken, and
+more in the head register                       the queue's own action applies
+the quad registers that the engine's window     they are datapath registers of the window, like
+loads from the coefficient queue's head         the other pipeline registers of the engine
+the decoded read register inside every SECDED   its word is used only in the cycle after the read
+RAM wrapper (``ij2_ram_secded``)
+=============================================== ==================================================

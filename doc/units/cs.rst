@@ -324,15 +324,23 @@ reallocation state 9 bits       requests in flight, list overflow, list check co
 write, strobe,     SECDED words an uncorrectable word rebuilds the tile-part (REPLAY_UNC, detail 1)
 replay and replay
 slot queues
-park queue         2 x 256 x 47 two SECDED copies of each message. An uncorrectable copy is replaced by
-                                the other (CS_VOTE_UNC, detail bit 2). Pointers, count and read
-                                stage are voted bit by bit
+park queue         2 x 256 x 47 two SECDED copies of each message. The read stage and the head hold
+                                both copies as code words, decoded only behind the head. An
+                                uncorrectable copy is replaced by the other (CS_VOTE_UNC, detail bit
+                                2, and bit 3 when both are damaged). Pointers, count and read
+                                stage flags are voted bit by bit
 zero-pass list     SECDED words every entry is checked before the first request. An uncorrectable entry
                                 cancels the reallocation (REALLOC_SKIP, detail bit 1)
-read queue         SECDED words the oldest beat is held in a register, where an uncorrectable word is
-                                known before any of it is used, and the beat counts as a read error.
-                                The register itself is not protected
+read queue         SECDED words the queue keeps its head coded (``HEAD_REG``). The oldest beat is held
+                                in a register behind it, where an uncorrectable word is known before
+                                any of it is used, and the beat counts as a read error. That
+                                register holds the beat and its error flag coded again, and a double
+                                upset there is handled in the same way
 ================== ============ ===================================================================
+
+The park queue checks both copies of a message when the unit takes it and reports a damaged copy
+in the next cycle, while the head still holds the message, so the event names its tile. A message
+whose two copies are both damaged is used as read from the first copy.
 
 Verification
 ------------

@@ -217,6 +217,13 @@ context is set while the context is in use and cleared when it is loaded again. 
 is blamed on the tile whose coefficients are using the table, and not while the table is being
 refilled.
 
+The completion queue of the writer keeps its head word as a code word inside the queue
+(``HEAD_REG``), and the release logic reads it through the queue's decoder. No register between
+that queue and the release logic is outside the code, and an upset of the held word is corrected
+and counted, or spoils the tile like any other queue word, when the entry is taken. An entry
+taken with an uncorrectable word spoils the tile of the next coefficient, which in a frame of one
+tile is every block released after it.
+
 The geometry table uses word voters and not check bits, although check bits would cost less area.
 An entry read with a double error would place the coefficients of its subband in the wrong blocks,
 so that a block of the tile is never released. A voted entry is rewritten in the cycle after a
@@ -255,10 +262,11 @@ A segment end reads its column-table entry in the block stage, one cycle before 
 decodes it there. When the commit writes the same entry in that cycle, the written value is
 passed on instead of the array's. Only reads that the commit uses are checked and counted.
 
-Synthesis of the unit alone estimates that it meets the 2,222 ps clock with 4 ps of slack, with
-about 121,800 cells of which 24,750 are registers, in 17,344 um2. Without the protection it had
-63,000 cells, 19,009 registers and 10,831 um2. The worst path runs through the voted geometry
-sequencer, whose table input is registered for one cycle to meet the clock.
+Synthesis of the unit alone (``make synth-unit-cstore``) estimates that it meets the 2,222 ps
+clock with 1 ps of slack, with 144,956 cells of which 25,758 are registers, in 19,793 um2. Without
+the protection it had 63,000 cells, 19,009 registers and 10,831 um2. The worst path runs from the
+pointer copies of the input queue into the voted tile contexts. The geometry sequencer's table
+input is registered for one cycle to meet the clock.
 
 Verification
 ------------

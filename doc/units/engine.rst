@@ -234,13 +234,23 @@ the record store in the same cycle give one pulse.
 
 The coefficient queue of the fetch stage, the MQ item queue, the codeword beat queue and the event
 queue are SECDED FIFOs (``doc/units/prims.rst``). Their corrections count as block-memory
-corrections. The corrected head of the coefficient queue and of the MQ item queue is registered
-before the window and the code register stage read it, because the decoder of a wide word and the
-logic behind it do not fit one cycle in the whole block. An abort clears that register together
-with its queue. An uncorrectable word from any of the first three ends the job with FAULT and event
-QUEUE_UNC, and the job is retried like one with a block-memory error. Datapath pipeline registers,
-the byte count and CRC of the record stage, the burst address of the writer and the loader's
-counters are not protected.
+corrections. The coefficient queue and the MQ item queue keep their head word as a code word in
+the queue (``HEAD_REG``), and the window and the code register stage read it through the queue's
+decoder. No register between these queues and their consumers is therefore outside the code. An
+abort drains both queues one word per cycle.
+
+The coefficient queue word is 355 bits wide, and its decoder does not fit in front of the window's
+decision logic in one cycle. The window reads ten bits of the queue head while it codes the quad
+before it: the significance and sign of the next quad's first column and of the sample below that
+column. These ten bits are therefore also written into a 10-bit queue of their own
+(``u_edge_fifo``), which moves in step with the coefficient queue and also keeps its head coded.
+The decision logic reads them through the short decoder of that queue, and the wide decoder feeds
+only the window's quad registers.
+
+An uncorrectable word from the coefficient, edge, MQ item or codeword beat queue ends the job
+with FAULT and event QUEUE_UNC, and the job is retried like one with a block-memory error. The
+window's quad registers and the other datapath pipeline registers, the byte count and CRC of the
+record stage, the burst address of the writer and the loader's counters are not protected.
 
 Throughput
 ----------
@@ -254,22 +264,28 @@ memory channel and random gaps in the read data. Over the first run of the seven
 measure                               value
 ===================================== ===========
 decisions                             233,218
-coding cycles                         261,369
-decisions per cycle                   0.892
-decisions per cycle, start to result  0.879
+coding cycles                         260,308
+decisions per cycle                   0.896
+decisions per cycle, start to result  0.883
 ===================================== ===========
+
+A word written into the coefficient queue reaches the window one cycle sooner since the queue
+keeps its own head, which shortens the bubble at the start of each pass. The RTL before that
+change took 261,369 cycles (0.892 decisions per cycle, 0.879 start to result).
 
 The remaining cycles are quads with nothing to code (one cycle for four columns), a bubble of
 about five cycles per pass while the next pass's first quads are read, and the cycles in which a
 byte-out shift crosses a byte boundary and fills the item queue.
 
 Synthesis of one engine at the slow corner of ASAP7 (``make synth-unit-engine``) meets the
-2,222 ps clock by +33 ps with about 48,200 cells, 8,964 of them flops, and 15,839 um2 beside the
-RAM macros (42,400 cells, 8,773 flops and 15,320 um2 before the record store and the coder state
-machines were protected). Its latest path runs from the window's quad register into the count of
-the quad queue. The loader adds a granted burst to its count of owed beats one cycle after the
-grant, so that ``mem_ar_ready`` reaches only a register. The interval loop, the code register step
-and the window's sample selection all finish earlier.
+2,222 ps clock by +6 ps in its layout estimate with 62,411 cells, 9,924 of them registers, and
+17,451 um2 beside the RAM macros. Its latest path runs from the pointer copies of the codeword beat
+queue to ``mem_w_data``. Before the coded queue heads the same target gave +4 ps with 57,171 cells
+and 9,797 registers, with its latest path from the window to the context stage's sum. With the
+coded heads but without the edge queue it met by 0 ps, from the coefficient queue's head through
+its decoder into the window's decision phase. The loader adds a granted burst to its count of
+owed beats one cycle after the grant, so that ``mem_ar_ready`` reaches only a register. The
+interval loop, the code register step and the window's sample selection all finish earlier.
 
 Verification
 ------------

@@ -302,9 +302,16 @@ still has every packet, so the codestream stays decodable. A node word is writte
 tree walk, which also scrubs a corrected leaf or node.
 
 The oldest token waits in a register in front of ij2_cs, and every token also queues its type in
-a word of its own. The token queue reports an uncorrectable word in the first cycle the register
-holds it, so the unit acts on it before ij2_cs can take the token. The register itself is not
-protected, so an upset there while ij2_cs is busy reaches ij2_cs as read.
+a word of its own, which waits in a register beside it. The token queue reports an uncorrectable
+word in the first cycle the register holds it, so the unit acts on it before ij2_cs can take the
+token. Both registers hold their word coded again with check bits of its own and decode it for
+ij2_cs. A single upset there while ij2_cs is busy is corrected and counted when the token is taken
+or dropped. A double upset is reported at once and handled like an uncorrectable queue word of
+its kind (detail 3, 5 or 6).
+
+The token queue does not keep a coded head of its own (``HEAD_REG`` in ``doc/units/prims.rst``).
+Such a queue reports a damaged word only when it is taken, which is too late for the rebuild of a
+TILE_START or the drop of an HDR or BODY token, so the registers above stay in front of it.
 
 Events that meet a full four-entry event queue are counted in ``ev_lost_q`` and dropped. A block
 whose record read fails is queued (four entries) until its subband is found from the subband
