@@ -330,6 +330,10 @@ Limits
   top level.
 * A fifth failed record read that arrives while four are still waiting for their subband is not
   logged and not counted.
+* An uncorrectable token word in the middle of a tile closes the tile, but the codestream can
+  fail to decode (``protect_unc_t2_token_late``, ``dv/tb/KNOWN_ISSUES``). The likely cause is that
+  the damaged token's packet is no longer the sequencer's current one when the fault is seen, so
+  the rewind restarts a later packet.
 
 Verification
 ------------

@@ -527,6 +527,11 @@ coded head as a protected store (``dv/tb/ij2_tb_upset_head.sv``), so the upset c
 draws them, and it follows a flipped FIFO array word until the word leaves the array, which in a
 queue with a head register is when the word moves into that register.
 
+``protect_unc_t2_token_late`` waits 17,600 cycles after the frame starts and then double-flips the
+next word written into tier-2's token queue, a token in the middle of the tile. It requires one
+T2_UNC of detail 3 and the model's tile closed at some packet. It fails on the current RTL and is
+listed in ``dv/tb/KNOWN_ISSUES``.
+
 Expected codestreams come from the reference model, configured from the same register writes
 that the plan makes. Every 5/3 codestream must also decode with FFmpeg to exactly the input
 samples, and every 9/7 codestream to at least 30 dB PSNR (the plans use the model's default steps

@@ -198,6 +198,9 @@ TWO_TILES = (300, 40)
 # the acceptance run datapath_000
 CODEWORD_FLIPS = [(13, 265, 1), (0, 3, 6), (5, 8, 3), (10, 100, 0), (15, 500, 7)]
 
+# Cycles from the frame start to a token queue write in the middle of tier-2's first tile
+LATE_TOKEN_WAIT = 17_600
+
 
 def logged(text, code):
     """Every event of one code printed by the host model, as dictionaries of their fields."""
@@ -651,4 +654,24 @@ def plans(top):
         return plan
 
     entries.append(('protect_unc_cstore_done_head', 'top', False, plan_cstore_done_head))
+
+    def plan_late_token(work):
+        """Two bits of a token queue word written in the middle of the tile are flipped, after the
+        TILE_START has left. The tile must close at a packet (T2_UNC, detail 3) and the output must
+        equal the model's tile closed there."""
+        store = Store('t2_token_late', 'u_t2.u_header.u_items.u_tok_fifo.store_q', COR_BACK, T2_UNC,
+                      'closed', detail=3, block_fields=False)
+        plan, settings = start('protect_unc_t2_token_late', False, 230, 'plain')
+        _, image = top.case_image('texture', WIDTH, HEIGHT, 6)
+        plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=searched(settings, 'closed'))
+        plan.add(f'wait {LATE_TOKEN_WAIT}')
+        plan.add(f'upset_at {store.target} 2 {RAM_WAIT}')
+        run_out(plan)
+        plan.add(f'expect_codes {T2_UNC:02x}')
+        plan.add(f'expect_faults {T2_UNC:02x}')
+        field_check(plan, store, image, settings)
+        plan.add('end')
+        return plan
+
+    entries.append(('protect_unc_t2_token_late', 'top', False, plan_late_token))
     return entries
