@@ -68,13 +68,16 @@ module ij2_tb_upset_park_head #(
   bit watch_double = 0;
   bit taken = 0;
 
+  // Take the instance path in a block without local variables, because in Verilator such a
+  // variable gives %m a scope of its own.
   initial begin
-    for (int copy = 0; copy < 2; copy++) begin
-      path[copy] = $sformatf("%s.g_copy[%0d].head_code_q", ij2_tb_parent_path($sformatf("%m")), copy);
-      upset_register(UPSET_RAM, path[copy]);
-    end
+    path[0] = {ij2_tb_parent_path($sformatf("%m")), ".g_copy[0].head_code_q"};
+    path[1] = {ij2_tb_parent_path($sformatf("%m")), ".g_copy[1].head_code_q"};
+    upset_register(UPSET_RAM, path[0]);
+    upset_register(UPSET_RAM, path[1]);
     wait (upset_registry_ready);
-    for (int copy = 0; copy < 2; copy++) index[copy] = upset_index_of(UPSET_RAM, path[copy]);
+    index[0] = upset_index_of(UPSET_RAM, path[0]);
+    index[1] = upset_index_of(UPSET_RAM, path[1]);
   end
 
   function automatic void flip_head(int copy, int bit_index);
