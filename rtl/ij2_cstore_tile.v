@@ -53,8 +53,6 @@ module ij2_cstore_tile #(
   wire [IJ2_ADDR_W-1:0] slot_base = cfg_glb[IJ2_GLB_SLOT_BASE_LSB+:IJ2_ADDR_W];
   wire [4:0] slot_log2 = cfg_glb[IJ2_GLB_SLOT_LOG2_LSB+:5];
   wire [IJ2_ADDR_W-1:0] roi_off = cfg_glb[IJ2_GLB_ROI_OFF_LSB+:IJ2_ADDR_W];
-  wire [IJ2_ADDR_W-1:0] ts_slot_addr = slot_base +
-      ({24'd0, ts_payload[IJ2_DC_TS_SLOT_LSB+:IJ2_DESC_SLOT_W]} << slot_log2);
 
   wire [IJ2_LEVEL_W-1:0] levels_q;
   reg [IJ2_LEVEL_W-1:0] levels_d;
@@ -79,6 +77,15 @@ module ij2_cstore_tile #(
   wire start_wait_q;
   wire tile_err;
   wire [CTX_W-1:0] ctx_next = ctx_cur_q + 1'b1;
+  wire [NCTX*CTX_WORD_W-1:0] ctx_word_q;
+
+  // The slot addresses are summed in the cycle after the start, from the slot number in the new
+  // context, to keep the adders off the path from the input queue's decoder. Nothing reads them
+  // in that cycle, because start_wait holds the input queue and the pipeline is empty.
+  wire [IJ2_DESC_SLOT_W-1:0] cur_slot =
+      ctx_word_q[ctx_cur_q*CTX_WORD_W+CTX_FIELD_W-IJ2_DESC_SLOT_W+:IJ2_DESC_SLOT_W];
+  wire [IJ2_ADDR_W-1:0] cur_slot_addr = slot_base +
+      ({{(IJ2_ADDR_W - IJ2_DESC_SLOT_W) {1'b0}}, cur_slot} << slot_log2);
 
   // start a tile
   always @(*) begin
@@ -102,10 +109,12 @@ module ij2_cstore_tile #(
       wave97_d = (ts_cfg[IJ2_CFG_WAVE_LSB] == IJ2_WAVE_97);
       roi_en_d = ts_cfg[IJ2_CFG_ROIEN_LSB];
       roi_shift_d = ts_cfg[IJ2_CFG_ROIEN_LSB] ? ts_cfg[IJ2_CFG_ROISH_LSB+:IJ2_ROI_SHIFT_W] : 5'd0;
-      roi_base_d = ts_slot_addr + roi_off;
-      slot_addr_d = ts_slot_addr;
       ctx_cur_d = ctx_next;
       ctx_used_d[ctx_next] = 1'b1;
+    end
+    if (start_wait_q) begin
+      slot_addr_d = cur_slot_addr;
+      roi_base_d = cur_slot_addr + roi_off;
     end
   end
 
@@ -157,7 +166,6 @@ module ij2_cstore_tile #(
   );
 
   // record the tile fields
-  wire [NCTX*CTX_WORD_W-1:0] ctx_word_q;
   wire [NCTX-1:0] ctx_cor;
   wire [NCTX-1:0] ctx_unc;
   wire [CTX_FIELD_W-1:0] ts_fields = {
