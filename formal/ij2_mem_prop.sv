@@ -523,6 +523,11 @@ module ij2_mem_prop #(
       assert (u_dut.u_credit.copy_a_q == u_dut.u_credit.copy_b_q);
       assert (u_dut.u_credit.copy_a_q == u_dut.u_credit.copy_c_q);
       assert (u_dut.u_wr.wr_beat_q == beat_q);
+      assert (u_dut.u_wr.u_w_stage.copy_a_q == u_dut.u_wr.u_w_stage.copy_b_q);
+      assert (u_dut.u_wr.u_w_stage.copy_a_q == u_dut.u_wr.u_w_stage.copy_c_q);
+      assert ({1'b0, w_held} == {2'b00, u_dut.u_wr.w_stage_valid_q} +
+              {2'b00, u_dut.u_wr.u_w_slice.main_valid_q} +
+              {2'b00, u_dut.u_wr.u_w_slice.skid_valid_q});
       assert (order_count_q <= MAX_OUTSTANDING);
       if (order_count_q == {CNT_W{1'b0}}) begin
         assert (cl_w_ready == {NCLIENT{1'b0}});
@@ -532,9 +537,12 @@ module ij2_mem_prop #(
     end
   end
 
+  // A beat waits in the W stage before the slice, so three can be held and the slice may still
+  // be empty while one is.
   ij2_fv_queue #(
       .WIDTH(BEAT_W),
-      .DEPTH(2)
+      .DEPTH(3),
+      .EAGER(0)
   ) u_w_queue (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -93,6 +93,10 @@ module ij2_mem_wr #(
   reg     [            LEN_W-1:0] wr_beat_d;
   wire                            order_vote_err;
   wire                            w_slice_cor;
+  wire                            w_slice_ready;
+  wire                            w_stage_valid_q;
+  wire    [           BEAT_W-1:0] w_stage_beat_q;
+  wire                            w_stage_err;
 
   integer                         client;
 
@@ -231,7 +235,25 @@ module ij2_mem_wr #(
       .err(order_vote_err)
   );
 
-  assign vote_err = order_vote_err | aw_slice_err | w_slice_cor | wr_route_err | wr_req_err;
+  assign vote_err = order_vote_err | aw_slice_err | w_slice_cor | w_stage_err | wr_route_err |
+      wr_req_err;
+
+  // The beat is taken into a stage ahead of the slice, so the long wires from the clients end in
+  // flops and the slice's encoder starts from a register. The stage has no check bits, so it is
+  // voted, and it holds its beat until the slice takes it. It loads whenever it has room, valid
+  // beat or not, so that the late client valid steers only the stage's valid flag.
+  assign wr_beat_ready = wr_live_q & (~w_stage_valid_q | w_slice_ready);
+
+  ij2_vote_bit #(
+      .WIDTH(1 + BEAT_W)
+  ) u_w_stage (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    ({wr_beat_fire | (w_stage_valid_q & ~w_slice_ready),
+              wr_beat_ready ? {wr_beat_last, wr_beat_strb, wr_beat_data} : w_stage_beat_q}),
+      .q    ({w_stage_valid_q, w_stage_beat_q}),
+      .err  (w_stage_err)
+  );
 
   // Register the W channel. The slice corrects a flipped data, strobe or last bit, and a word
   // with two flips goes out as read.
@@ -240,9 +262,9 @@ module ij2_mem_wr #(
   ) u_w_slice (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (wr_beat_valid),
-      .in_ready (wr_beat_ready),
-      .in_data  ({wr_beat_last, wr_beat_strb, wr_beat_data}),
+      .in_valid (w_stage_valid_q),
+      .in_ready (w_slice_ready),
+      .in_data  (w_stage_beat_q),
       .out_valid(m_axi_wvalid),
       .out_ready(m_axi_wready),
       .out_data (wr_w_slice_out),
