@@ -24,9 +24,9 @@ it.
 
 Writes are taken and granted in the same way. At the grant, the client index and burst length are
 also queued for the W channel, which takes the beats of the oldest granted burst from its client
-in order and passes them through a second register slice. The first beat of a burst can be taken
-the cycle after its grant, and a new burst can follow the last beat of the previous one without a
-gap. ``cl_w_ready`` goes only to the client at the head of that queue. ``m_axi_wlast`` is placed
+in order and passes them through a voted stage and a second register slice. The first beat of a
+burst can be taken the cycle after its grant, and a new burst can follow the last beat of the
+previous one without a gap. ``cl_w_ready`` goes only to the client at the head of that queue. ``m_axi_wlast`` is placed
 by the burst length taken with AW, not by ``cl_w_last``, so that a faulty client cannot break an
 AXI burst. A write response reaches its client one cycle after it arrives, with ``m_axi_bready``
 always high outside reset.
@@ -168,13 +168,16 @@ AW and AR request slices   bitwise vote     corrected, ``vote_err``
 W beat slice (data,        SECDED           corrected on the way out, ``vote_err``. A word with
 strobes and last flag)                      two flips is written as read
 W beat slice valid flags   bitwise vote     corrected, ``vote_err``
+W beat stage (valid,       bitwise vote     corrected, ``vote_err``
+data, strobes, last flag)
 read beat routing (client, bitwise vote     corrected, ``vote_err``
 last and error flags)
 write response routing     bitwise vote     corrected, ``vote_err``
 (client and error flag)
 ========================== ================ ====================================================
 
-The W slice makes its check bits from the selected client's beat as it enters the slice and
+The selected client's beat is first taken into a voted stage, so the wires from the clients end
+in flops. The W slice makes its check bits from that stage as the beat enters the slice and
 corrects the beat on its way to the port, so a flip of the data, strobes or last flag while the
 beat waits is repaired. A beat stays in the slice for one cycle, or longer only under W
 backpressure, so two flips in one beat are outside the upset model.
