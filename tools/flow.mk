@@ -5,6 +5,9 @@ LAYPNR ?= $(shell command -v laypnr)
 EQUIV ?= tools/equiv.sh
 SYNTH_BUILD_ONCE ?= $(addprefix ij2_,$(FLOW_UNITS))
 SYNTH_CACHE ?= $(BUILD)/synth/cache
+# effort and goal of the build, empty for the tool's defaults
+SYNTH_EFFORT ?=
+SYNTH_GOAL ?=
 
 # Liberty files of the slow corner, macros last
 SYNTH_CELL_LIB_FILES = $(foreach lib,$(ASAP7_CELL_LIBS),$(ASAP7_LIB_DIR)/asap7sc7p5t_$(lib))
@@ -13,7 +16,7 @@ SYNTH_MACRO_LIB_FILES = $(foreach model,$(wildcard rtl/macros/*.v),$(ASAP7_LIB_D
 # Synthesis of one block: $(1) is the name after ij2_, and its file list is rtl/ij2_$(1).f
 SYNTH_BLOCK = mkdir -p $(BUILD)/synth; \
   echo "synth: ij2_$(1) from rtl/ij2_$(1).f, log in $(BUILD)/synth/ij2_$(1).log"; \
-  IJ2_BEFORE_PLACEMENT=1 SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_CACHE=$(SYNTH_CACHE) SYNTH_BUILD_ONCE="$(if $(filter top,$(1)),$(SYNTH_BUILD_ONCE))" gatesyn tools/synth.tcl ij2_$(1) rtl/ij2_$(1).f syn/ij2_top.sdc $(BUILD)/synth/ij2_$(1) \
+  IJ2_BEFORE_PLACEMENT=1 SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_CACHE=$(SYNTH_CACHE) SYNTH_EFFORT=$(SYNTH_EFFORT) SYNTH_GOAL=$(SYNTH_GOAL) SYNTH_BUILD_ONCE="$(if $(filter top,$(1)),$(SYNTH_BUILD_ONCE))" gatesyn tools/synth.tcl ij2_$(1) rtl/ij2_$(1).f syn/ij2_top.sdc $(BUILD)/synth/ij2_$(1) \
     $(SYNTH_CELL_LIB_FILES) $(SYNTH_MACRO_LIB_FILES) > $(BUILD)/synth/ij2_$(1).log 2>&1; \
   status=$$?; tools/synth_report.sh $(BUILD)/synth/ij2_$(1) && [ $$status -eq 0 ]
 

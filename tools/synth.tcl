@@ -61,8 +61,17 @@ if {[info exists ::env(SYNTH_BUILD_ONCE)] && $::env(SYNTH_BUILD_ONCE) ne ""} {
 set_design_rules -same_polarity
 read_sdc $sdc_file
 
+# Effort and goal of the build, when given (SYNTH_EFFORT high, SYNTH_GOAL speed)
+set build_words [list -stages $out_dir/stages]
+if {[info exists ::env(SYNTH_EFFORT)] && $::env(SYNTH_EFFORT) ne ""} {
+  lappend build_words -effort $::env(SYNTH_EFFORT)
+}
+if {[info exists ::env(SYNTH_GOAL)] && $::env(SYNTH_GOAL) ne ""} {
+  lappend build_words -goal $::env(SYNTH_GOAL)
+}
+
 puts "synth: building $top"
-synthesize -stages $out_dir/stages
+synthesize {*}$build_words
 
 # Reports
 report_results > $out_dir/results.txt
