@@ -21,6 +21,7 @@ module ij2_disp_rob_prop (
   localparam KEY_DESC_W = IJ2_DESC_BLK_LSB + IJ2_DESC_BLK_W;
   localparam KEY_W = KEY_DESC_W + 1;
   localparam KEY_CODE_W = KEY_W + $clog2(KEY_W + $clog2(KEY_W) + 1) + 1;
+  localparam SLOT_W = CODE_W + KEY_CODE_W;
 
   wire               in_ready;
   wire               out_valid;
@@ -110,10 +111,9 @@ module ij2_disp_rob_prop (
 
   // shadow copies of every entry and every written word
   reg  [  ENTRY_W-1:0] shadow_q     [0:DEPTH-1];
-  reg  [2*ENTRY_W-1:0] ram_shadow_q [0:NWORD-1];
+  reg  [ 2*SLOT_W-1:0] ram_shadow_q [0:NWORD-1];
   reg  [    NWORD-1:0] written_q;
-  wire [   CODE_W-1:0] ram_code     [0:DEPTH-1];
-  wire [KEY_CODE_W-1:0] key_code    [0:DEPTH-1];
+  wire [   SLOT_W-1:0] entry_code   [0:DEPTH-1];
   genvar entry;
 
   always @(posedge clk) begin
@@ -135,19 +135,19 @@ module ij2_disp_rob_prop (
 
   generate
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_code
+      // code word of each entry, as the registers hold it
       ij2_secded_enc #(
           .DATA_W(ENTRY_W)
-      ) u_enc (
-          .data(ram_shadow_q[entry/2][(entry%2)*ENTRY_W+:ENTRY_W]),
-          .code(ram_code[entry])
+      ) u_entry_enc (
+          .data(shadow_q[entry]),
+          .code(entry_code[entry][CODE_W-1:0])
       );
 
       ij2_secded_enc #(
           .DATA_W(KEY_W)
-      ) u_key_enc (
-          .data({ram_shadow_q[entry/2][(entry%2)*ENTRY_W+ENTRY_W-1],
-                 ram_shadow_q[entry/2][(entry%2)*ENTRY_W+:KEY_DESC_W]}),
-          .code(key_code[entry])
+      ) u_entry_key_enc (
+          .data({shadow_q[entry][ENTRY_W-1], shadow_q[entry][KEY_DESC_W-1:0]}),
+          .code(entry_code[entry][SLOT_W-1:CODE_W])
       );
     end
   endgenerate
@@ -211,8 +211,10 @@ module ij2_disp_rob_prop (
       // check every written word and every held read-ahead word
       for (slot = 0; slot < NWORD; slot = slot + 1) begin
         if (written_q[slot]) begin
-          assert (u_dut.u_ram.g_array.mem_q[slot] == {ram_code[2*slot+1], ram_code[2*slot]});
-          assert (u_dut.u_key_ram.g_array.mem_q[slot] == {key_code[2*slot+1], key_code[2*slot]});
+          assert (u_dut.u_ram.g_array.mem_q[slot] ==
+                  {ram_shadow_q[slot][SLOT_W+:CODE_W], ram_shadow_q[slot][0+:CODE_W]});
+          assert (u_dut.u_key_ram.g_array.mem_q[slot] ==
+                  {ram_shadow_q[slot][SLOT_W+CODE_W+:KEY_CODE_W], ram_shadow_q[slot][CODE_W+:KEY_CODE_W]});
         end
       end
       for (slot = 0; slot < 2; slot = slot + 1) begin
@@ -224,8 +226,6 @@ module ij2_disp_rob_prop (
           assert (written_q[word]);
           assert (!(u_dut.pend_valid_q && u_dut.pend_word_q == word));
           assert (u_dut.held_data_q[slot] == ram_shadow_q[word]);
-          assert (u_dut.held_unc_q[slot] == 2'b00);
-          assert (u_dut.held_lost_q[slot] == 2'b00);
         end
       end
 
@@ -237,14 +237,14 @@ module ij2_disp_rob_prop (
         present = {1'b0, offset} < u_dut.count_q;
         complete = !(u_dut.tail_q[0] && index == u_dut.tail_q - 1'b1);
         if (present && !complete) begin
-          assert (u_dut.even_q == shadow_q[slot]);
+          assert (u_dut.even_q == entry_code[slot]);
         end
         if (present && u_dut.pend_valid_q && u_dut.pend_word_q == word) begin
-          assert (u_dut.pend_data_q[index[0]*ENTRY_W+:ENTRY_W] == shadow_q[slot]);
+          assert (u_dut.pend_data_q[index[0]*SLOT_W+:SLOT_W] == entry_code[slot]);
         end
         if (present && complete && !(u_dut.pend_valid_q && u_dut.pend_word_q == word)) begin
           assert (written_q[word]);
-          assert (ram_shadow_q[word][index[0]*ENTRY_W+:ENTRY_W] == shadow_q[slot]);
+          assert (ram_shadow_q[word][index[0]*SLOT_W+:SLOT_W] == entry_code[slot]);
         end
       end
     end

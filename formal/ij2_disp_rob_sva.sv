@@ -9,49 +9,51 @@ module ij2_disp_rob_sva #(
     input logic              in_valid,
     input logic              in_ready,
     input logic [      80:0] in_data,
+    input logic [     148:0] in_code,
     input logic              out_valid,
     input logic              out_ready,
     input logic [      80:0] out_data,
     input logic              out_unc,
     input logic              err_cor,
-    input logic              ram_en,
-    input logic              ram_we,
-    input logic [ADDR_W-1:0] ram_addr,
-    input logic [     161:0] ram_wdata,
-    input logic [     177:0] ram_wcode,
-    input logic [     177:0] ram_rcode,
-    input logic [     119:0] key_wcode,
-    input logic [     119:0] key_rcode,
-    input logic              read_valid_q,
-    input logic [ADDR_W-1:0] read_word_q,
+    input logic [     148:0] head_code,
+    input logic [  ADDR_W:0] tail_q,
     input logic [  ADDR_W:0] head_q
 );
 
   localparam CODE_W = 89;
 
-  logic [80:0]  order_q    [$];
-  logic [80:0]  oldest;
+  logic [ 80:0] order_q    [$];
+  logic [ 80:0] oldest;
   int           held;
   int           wait_cycles;
-  logic [177:0] written    [int];
-  logic [119:0] key_written[int];
-  logic [  1:0] damaged_q  [0:1];
-  logic         read_clean;
-  logic [161:0] round_trip;
-  logic [  1:0] round_cor;
-  logic [  1:0] round_unc;
+  logic [148:0] allocated_q[0:DEPTH-1];
+  logic [ 80:0] round_trip;
+  logic         round_cor;
+  logic         round_unc;
+  logic [ 52:0] key_trip;
+  logic         key_trip_cor;
+  logic         key_trip_unc;
+  logic         head_clean;
+  logic         head_one_flip;
 
-  // decode every word as it is written
-  for (genvar half = 0; half < 2; half++) begin : g_round
-    ij2_secded_dec #(
-        .DATA_W(81)
-    ) u_dec (
-        .code   (ram_wcode[half*CODE_W+:CODE_W]),
-        .data   (round_trip[half*81+:81]),
-        .err_cor(round_cor[half]),
-        .err_unc(round_unc[half])
-    );
-  end
+  // decode every entry as it is allocated
+  ij2_secded_dec #(
+      .DATA_W(81)
+  ) u_dec (
+      .code   (in_code[CODE_W-1:0]),
+      .data   (round_trip),
+      .err_cor(round_cor),
+      .err_unc(round_unc)
+  );
+
+  ij2_secded_dec #(
+      .DATA_W(53)
+  ) u_key_dec (
+      .code   (in_code[148:CODE_W]),
+      .data   (key_trip),
+      .err_cor(key_trip_cor),
+      .err_unc(key_trip_unc)
+  );
 
   logic         out_of_reset_q;
 
@@ -71,22 +73,14 @@ module ij2_disp_rob_sva #(
     oldest = (held > 0) ? order_q[0] : '0;
   end
 
-  // Record every word written through the port, so that a word read back unchanged can be told
-  // from one upset while stored.
+  // Keep the code word of every entry as it was allocated, so that a head entry that reaches the
+  // decoders unchanged can be told from one upset on its way.
   always @(posedge clk) begin
-    if (ram_en && ram_we) written[ram_addr] <= ram_wcode;
-    if (ram_en && ram_we) key_written[ram_addr] <= key_wcode;
-    if (read_valid_q) begin
-      for (int half = 0; half < 2; half++) begin
-        damaged_q[read_word_q[0]][half] <= !written.exists(read_word_q) ||
-            ram_rcode[half*CODE_W+:CODE_W] != written[read_word_q][half*CODE_W+:CODE_W];
-      end
-    end
+    if (in_valid && in_ready) allocated_q[tail_q] <= in_code;
   end
 
-  // A word is clean when its entries and their key copies read back as written.
-  assign read_clean = read_valid_q && written.exists(read_word_q) && ram_rcode == written[read_word_q] &&
-      key_written.exists(read_word_q) && key_rcode == key_written[read_word_q];
+  assign head_clean = (head_code == allocated_q[head_q]);
+  assign head_one_flip = ($countones(head_code ^ allocated_q[head_q]) == 1);
 
   a_rob_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -95,8 +89,9 @@ module ij2_disp_rob_sva #(
 
   a_rob_code_round_trip :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ram_en && ram_we |-> round_trip == ram_wdata && round_cor == 2'b00 && round_unc == 2'b00)
-  else $error("ij2_disp_rob: a written word does not decode to itself");
+      in_valid && in_ready |-> round_trip == in_data && !round_cor && !round_unc &&
+      key_trip == {in_data[80], in_data[51:0]} && !key_trip_cor && !key_trip_unc)
+  else $error("ij2_disp_rob: an allocated entry does not decode to itself");
 
   a_rob_ready_with_room :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -107,13 +102,17 @@ module ij2_disp_rob_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) wait_cycles <= 2)
   else $error("ij2_disp_rob: no head entry for %0d cycles", $sampled(wait_cycles));
 
-  a_rob_clean_read :
-  assert property (@(posedge clk) disable iff (!rst_n) read_clean |=> !err_cor)
-  else $error("ij2_disp_rob: correction reported for a word read as written");
+  a_rob_clean_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_ready && head_clean |=> !err_cor)
+  else $error("ij2_disp_rob: correction reported for an entry retired as allocated");
+
+  a_rob_flip_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && out_ready && head_one_flip |=> err_cor)
+  else $error("ij2_disp_rob: an entry retired with one flipped bit, and no correction was counted");
 
   a_rob_unc_damaged :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && out_unc |-> damaged_q[head_q[1]][head_q[0]])
-  else $error("ij2_disp_rob: uncorrectable head entry from a word read as written");
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_unc |-> !head_clean)
+  else $error("ij2_disp_rob: uncorrectable head entry that was retired as allocated");
 
 endmodule

@@ -281,7 +281,6 @@ module ij2_disp #(
   wire [IJ2_JOB_W-1:0] disp_job;
   wire [IJ2_NENG-1:0] disp_avoid;
   wire [IJ2_DESC_W-1:0] alloc_desc;
-  wire alloc_reenc;
   wire alloc_complete;
   wire rob_in_ready;
 
@@ -309,7 +308,6 @@ module ij2_disp #(
 
   assign disp_eng = take_retry ? pick_retry : pick_new;
   assign alloc_desc = take_reenc ? reenc_desc : new_desc;
-  assign alloc_reenc = take_reenc;
   assign alloc_complete = take_new_direct;
   assign disp_job = take_retry ? retry_entry[IJ2_JOB_W-1:0] : {2'd0, rob_tail_q, alloc_desc};
   assign disp_avoid = take_retry ? retry_avoid : {IJ2_NENG{1'b0}};
@@ -404,12 +402,19 @@ module ij2_disp #(
   wire rob_err_cor;
   wire rob_vote_err;
 
+  // Pick the entry by reenc_valid, which arrives early, instead of take_reenc, because the
+  // reorder buffer encodes it in the allocation cycle. Both pick the same item whenever one is
+  // allocated, since a new item is taken only while no re-encode request waits.
+  wire [ROB_W-1:0] rob_in_entry;
+
+  assign rob_in_entry = reenc_valid ? {1'b1, reenc_desc} : {1'b0, new_desc};
+
   ij2_disp_rob u_rob (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(allocate),
       .in_ready(rob_in_ready),
-      .in_data({alloc_reenc, alloc_desc}),
+      .in_data(rob_in_entry),
       .out_valid(rob_out_valid),
       .out_ready(rob_pop),
       .out_data(rob_head_entry),

@@ -16,7 +16,7 @@ module ij2_disp_rob (
     output wire        out_unc,
     output wire        out_key_lost,
 
-    // corrected RAM word and voted copy
+    // corrected entry at retirement and voted copy
     output wire        err_cor,
     output wire        vote_err
 );
@@ -24,31 +24,31 @@ module ij2_disp_rob (
   `include "ij2_defs.vh"
 
   localparam ENTRY_W = 81;
-  localparam WORD_W = 2 * ENTRY_W;
   localparam CODE_W = ENTRY_W + 8;
   localparam ADDR_W = IJ2_JOBID_W - 1;
   localparam NWORD = IJ2_ROB_DEPTH / 2;
   localparam KEY_DESC_W = IJ2_DESC_BLK_LSB + IJ2_DESC_BLK_W;
   localparam KEY_W = KEY_DESC_W + 1;
   localparam KEY_CODE_W = KEY_W + $clog2(KEY_W + $clog2(KEY_W) + 1) + 1;
+  localparam SLOT_W = CODE_W + KEY_CODE_W;
 
   // Two entries share one RAM word, so that allocation and retirement at one entry per cycle
   // each need the single port only every other cycle. Words being filled or waiting for the
-  // port are read from their own registers.
+  // port are read from their own registers. Every register holds an entry as its code word
+  // ({key copy code, entry code}), so that an upset anywhere between allocation and retirement
+  // is corrected by the decoders at the head.
   wire [IJ2_JOBID_W-1:0] tail_q;
   wire [IJ2_JOBID_W-1:0] head_q;
   wire [  IJ2_JOBID_W:0] count_q;
-  reg  [    ENTRY_W-1:0] even_q;
+  reg  [     SLOT_W-1:0] even_q;
   wire                   pend_valid_q;
   wire [     ADDR_W-1:0] pend_word_q;
-  reg  [     WORD_W-1:0] pend_data_q;
+  reg  [   2*SLOT_W-1:0] pend_data_q;
   wire                   read_valid_q;
   wire [     ADDR_W-1:0] read_word_q;
   wire [            1:0] held_valid_q;
   wire [     ADDR_W-1:0] held_word_q  [0:1];
-  reg  [     WORD_W-1:0] held_data_q  [0:1];
-  reg  [            1:0] held_unc_q   [0:1];
-  reg  [            1:0] held_lost_q  [0:1];
+  reg  [   2*SLOT_W-1:0] held_data_q  [0:1];
   reg  [IJ2_JOBID_W-1:0] tail_d;
   reg  [IJ2_JOBID_W-1:0] head_d;
   reg  [  IJ2_JOBID_W:0] count_d;
@@ -75,19 +75,20 @@ module ij2_disp_rob (
   wire                   ram_en;
   wire                   ram_we;
   wire [     ADDR_W-1:0] ram_addr;
-  wire [     WORD_W-1:0] ram_rdata;
-  wire [ 2*CODE_W-1:0] ram_wcode;
-  wire [ 2*CODE_W-1:0] ram_rcode;
-  wire [            1:0] dec_cor;
-  wire [            1:0] dec_unc;
-  wire [     WORD_W-1:0] head_pair;
+  wire [     SLOT_W-1:0] in_code;
+  wire [   2*CODE_W-1:0] ram_wcode;
+  wire [   2*CODE_W-1:0] ram_rcode;
   wire [2*KEY_CODE_W-1:0] key_wcode;
   wire [2*KEY_CODE_W-1:0] key_rcode;
-  wire [    2*KEY_W-1:0] key_rdata;
-  wire [            1:0] key_cor;
-  wire [            1:0] key_unc;
-  wire [     WORD_W-1:0] read_pair;
-  wire [            1:0] both_unc;
+  wire [   2*SLOT_W-1:0] read_pair;
+  wire [   2*SLOT_W-1:0] head_pair;
+  wire [     SLOT_W-1:0] head_code;
+  wire [    ENTRY_W-1:0] head_data;
+  wire [      KEY_W-1:0] head_key;
+  wire                   dec_cor;
+  wire                   dec_unc;
+  wire                   key_cor;
+  wire                   key_unc;
   wire                   live_q;
 
   // hold allocation off until the first edge after reset
@@ -128,52 +129,33 @@ module ij2_disp_rob (
   assign ram_we = pend_valid_q;
   assign ram_addr = pend_valid_q ? pend_word_q : (read_head ? head_word : next_word);
 
+  // encode the entry and its key copy at allocation
+  ij2_secded_enc #(
+      .DATA_W(ENTRY_W)
+  ) u_enc (
+      .data(in_data),
+      .code(in_code[CODE_W-1:0])
+  );
+
+  // Keep a second, separately coded copy of the fields that name the entry: kind, bank, band,
+  // tile, slot, resolution, subband, block and the re-encode flag. A double flip in the entry
+  // then still retires and logs the block that was allocated.
+  ij2_secded_enc #(
+      .DATA_W(KEY_W)
+  ) u_key_enc (
+      .data({in_data[ENTRY_W-1], in_data[KEY_DESC_W-1:0]}),
+      .code(in_code[SLOT_W-1:CODE_W])
+  );
+
   // Each entry of a word has check bits of its own, so that a word with one bad entry still
-  // retires the other one normally.
+  // retires the other one normally. The entry codes go to u_ram, the key codes to u_key_ram.
   genvar half;
   generate
-    for (half = 0; half < 2; half = half + 1) begin : g_code
-      ij2_secded_enc #(
-          .DATA_W(ENTRY_W)
-      ) u_enc (
-          .data(pend_data_q[half*ENTRY_W+:ENTRY_W]),
-          .code(ram_wcode[half*CODE_W+:CODE_W])
-      );
-
-      ij2_secded_dec #(
-          .DATA_W(ENTRY_W)
-      ) u_dec (
-          .code   (ram_rcode[half*CODE_W+:CODE_W]),
-          .data   (ram_rdata[half*ENTRY_W+:ENTRY_W]),
-          .err_cor(dec_cor[half]),
-          .err_unc(dec_unc[half])
-      );
-
-      // Keep a second, separately coded copy of the fields that name the entry: kind, bank,
-      // band, tile, slot, resolution, subband, block and the re-encode flag. A double flip in
-      // the entry then still retires and logs the block that was allocated.
-      ij2_secded_enc #(
-          .DATA_W(KEY_W)
-      ) u_key_enc (
-          .data({pend_data_q[half*ENTRY_W+ENTRY_W-1], pend_data_q[half*ENTRY_W+:KEY_DESC_W]}),
-          .code(key_wcode[half*KEY_CODE_W+:KEY_CODE_W])
-      );
-
-      ij2_secded_dec #(
-          .DATA_W(KEY_W)
-      ) u_key_dec (
-          .code   (key_rcode[half*KEY_CODE_W+:KEY_CODE_W]),
-          .data   (key_rdata[half*KEY_W+:KEY_W]),
-          .err_cor(key_cor[half]),
-          .err_unc(key_unc[half])
-      );
-
-      // name a damaged entry from its key copy
-      assign read_pair[half*ENTRY_W+:ENTRY_W] = (dec_unc[half] & ~key_unc[half]) ?
-          {key_rdata[half*KEY_W+KEY_W-1], ram_rdata[half*ENTRY_W+KEY_DESC_W+:ENTRY_W-1-KEY_DESC_W],
-           key_rdata[half*KEY_W+:KEY_DESC_W]} :
-          ram_rdata[half*ENTRY_W+:ENTRY_W];
-      assign both_unc[half] = dec_unc[half] & key_unc[half];
+    for (half = 0; half < 2; half = half + 1) begin : g_half
+      assign ram_wcode[half*CODE_W+:CODE_W] = pend_data_q[half*SLOT_W+:CODE_W];
+      assign key_wcode[half*KEY_CODE_W+:KEY_CODE_W] = pend_data_q[half*SLOT_W+CODE_W+:KEY_CODE_W];
+      assign read_pair[half*SLOT_W+:SLOT_W] = {key_rcode[half*KEY_CODE_W+:KEY_CODE_W],
+                                               ram_rcode[half*CODE_W+:CODE_W]};
     end
   endgenerate
 
@@ -205,11 +187,34 @@ module ij2_disp_rob (
 
   // select the head entry
   assign head_pair = head_in_pend ? pend_data_q : held_data_q[head_word[0]];
+  assign head_code = head_in_even ? even_q :
+      (head_odd ? head_pair[2*SLOT_W-1:SLOT_W] : head_pair[SLOT_W-1:0]);
   assign out_valid = head_in_even | head_in_pend | ((count_q != 0) & head_held);
-  assign out_data = head_in_even ? even_q :
-      (head_odd ? head_pair[WORD_W-1:ENTRY_W] : head_pair[ENTRY_W-1:0]);
-  assign out_unc = ~head_in_even & ~head_in_pend & held_unc_q[head_word[0]][head_odd];
-  assign out_key_lost = ~head_in_even & ~head_in_pend & held_lost_q[head_word[0]][head_odd];
+
+  // decode the head entry and its key copy
+  ij2_secded_dec #(
+      .DATA_W(ENTRY_W)
+  ) u_dec (
+      .code   (head_code[CODE_W-1:0]),
+      .data   (head_data),
+      .err_cor(dec_cor),
+      .err_unc(dec_unc)
+  );
+
+  ij2_secded_dec #(
+      .DATA_W(KEY_W)
+  ) u_key_dec (
+      .code   (head_code[SLOT_W-1:CODE_W]),
+      .data   (head_key),
+      .err_cor(key_cor),
+      .err_unc(key_unc)
+  );
+
+  // name a damaged entry from its key copy
+  assign out_data = (dec_unc & ~key_unc) ?
+      {head_key[KEY_W-1], head_data[ENTRY_W-2:KEY_DESC_W], head_key[KEY_DESC_W-1:0]} : head_data;
+  assign out_unc = dec_unc;
+  assign out_key_lost = dec_unc & key_unc;
 
   // move pointers, the pending word and reads
   always @* begin
@@ -262,26 +267,26 @@ module ij2_disp_rob (
   assign {tail_q, head_q, count_q, pend_valid_q, pend_word_q, read_valid_q, read_word_q,
           held_valid_q, held_word_q[1], held_word_q[0]} = ctl_q;
 
+  // Count a correction when its entry retires, because the head can be decoded for many cycles
+  // while it waits.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_cor_q <= 1'b0;
     end else begin
-      err_cor_q <= read_valid_q & (|(dec_cor | key_cor | (key_unc & ~dec_unc)));
+      err_cor_q <= pop & (dec_cor | key_cor | (key_unc & ~dec_unc));
     end
   end
 
-  // capture entry data
+  // capture entry code words
   always @(posedge clk) begin
     if (push && !tail_q[0]) begin
-      even_q <= in_data;
+      even_q <= in_code;
     end
     if (push && tail_q[0]) begin
-      pend_data_q <= {in_data, even_q};
+      pend_data_q <= {in_code, even_q};
     end
     if (read_valid_q) begin
       held_data_q[read_word_q[0]] <= read_pair;
-      held_unc_q[read_word_q[0]]  <= dec_unc;
-      held_lost_q[read_word_q[0]] <= both_unc;
     end
   end
 

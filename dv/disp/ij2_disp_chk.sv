@@ -32,7 +32,7 @@ module ij2_disp_chk (
     input logic [2:0] disp_eng,
     input logic [15:0] slot_busy,
     input logic [79:0] alloc_desc,
-    input logic alloc_reenc
+    input logic take_reenc
 );
 
   // hold every handshake until taken
@@ -103,7 +103,7 @@ module ij2_disp_chk (
         end
       end
       if (allocate) begin
-        shadow.push_back({alloc_reenc, alloc_desc});
+        shadow.push_back({take_reenc, alloc_desc});
       end
     end
   end
