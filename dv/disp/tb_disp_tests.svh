@@ -153,6 +153,65 @@ task automatic test_rob_upsets();
   report_test();
 endtask
 
+// upsets in the registers that hold reorder-buffer entries outside the RAMs
+task automatic test_rob_register_upsets();
+  localparam int CODE_W = 89;
+  localparam int SLOT_W = 149;
+  int serials[22];
+  int waited = 0;
+  start_test("reorder buffer register upsets");
+  pct_ret_stall = 100;
+  for (int n = 0; n < 21; n++) begin
+    logic [79:0] desc = make_desc(0, 0, 0);
+    serials[n] = serial_of(desc);
+    send_desc(desc);
+  end
+  repeat (400) @(negedge clk);
+  if (dut.complete_q[20:1] != 20'hFFFFF) fail("entries not complete before the upsets");
+  if (dut.u_rob.held_valid_q != 2'b11) fail("read-ahead words not held before the upsets");
+  if (!dut.u_rob.tail_q[0]) fail("no even entry waits for its partner");
+
+  // Entry 0 has gone to the retirement register. The held word of entry 1 takes one data flip,
+  // entry 2 loses two tile-column bits, which its key copy restores, and the key copy of
+  // entry 3 takes two flips.
+  dut.u_rob.held_data_q[0][SLOT_W + 30] ^= 1'b1;
+  dut.u_rob.held_data_q[1][20] ^= 1'b1;
+  dut.u_rob.held_data_q[1][21] ^= 1'b1;
+  rob_unc_mask[serials[2]] = '0;
+  rob_unc_detail[serials[2]] = 3'b001;
+  dut.u_rob.held_data_q[1][SLOT_W + CODE_W + 3] ^= 1'b1;
+  dut.u_rob.held_data_q[1][SLOT_W + CODE_W + 4] ^= 1'b1;
+
+  // entry 20 waits in the even register with one flipped block bit
+  dut.u_rob.even_q[45] ^= 1'b1;
+
+  // entry 21 completes the word and loses two height bits while it waits for the RAM port
+  begin
+    logic [79:0] desc = make_desc(0, 0, 0);
+    serials[21] = serial_of(desc);
+    send_desc(desc);
+  end
+  while (!dut.u_rob.pend_valid_q && waited < 100) begin
+    @(negedge clk);
+    waited++;
+  end
+  if (!dut.u_rob.pend_valid_q) fail("the completed word never waited for the RAM port");
+  dut.u_rob.pend_data_q[SLOT_W + 60] ^= 1'b1;
+  dut.u_rob.pend_data_q[SLOT_W + 61] ^= 1'b1;
+  rob_unc_mask[serials[21]] = 80'h3 << 60;
+  rob_unc_detail[serials[21]] = 3'b001;
+
+  // let the entries wait, so that a correction counted per cycle would show
+  repeat (200) @(negedge clk);
+  pct_ret_stall = 20;
+  pct_ev_stall = 50;
+  end_test();
+  if (mem_cor_seen != 3) fail($sformatf("%0d memory correction pulses, expected 3", mem_cor_seen));
+  send_random(60, 3);
+  end_test();
+  report_test();
+endtask
+
 // a job that faulted on every unfenced engine reuses one
 task automatic test_two_unfenced();
   start_test("faults with two engines unfenced");
@@ -390,6 +449,7 @@ task automatic run_tests();
   test_never_started();
   test_vote_upset();
   test_rob_upsets();
+  test_rob_register_upsets();
   test_voted_upsets();
   test_two_unfenced();
   test_one_unfenced();
