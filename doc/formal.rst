@@ -86,18 +86,22 @@ and decoded unchanged comes back with its data, its data bits are stored as they
 error flag is raised. The buffer never looks inside a stored word, so the two proofs together
 cover the buffer with the real codec.
 
-A shadow copy in the harness holds every entry by buffer index and every word as it was written to
-the RAM. The properties are checked by k-induction with a depth of 2. Induction needs the
-following facts about the buffer's own state, which are asserted and proved with the properties:
+A shadow copy in the harness holds every entry by buffer index and the code words of every word as
+they were written to the RAMs. The properties are checked by k-induction with a depth of 2.
+Induction needs the following facts about the buffer's own state, which are asserted and proved
+with the properties:
 
 * the three copies of the voted control word are equal
 * ``count_q`` equals the scoreboard count, and ``tail_q`` is ``head_q`` plus ``count_q``
 * a pending word is the word just completed, below the tail, and its odd entry is inside
 * a read in flight is of a written word, not the pending one, and the RAM output register holds
   that word
-* every written RAM word holds the code of its shadow word
+* every written word of the entry RAM and of the key RAM holds the matching codes of its shadow
+  word
+* the even entry register and each entry inside the pending word hold the code word (entry and
+  key copy) of their shadow entry, and so does every entry inside that was written to the RAMs
 * a held read-ahead word sits in the register of its parity, its odd entry is inside, it is
-  written and not pending, and it equals its shadow word with no error bits
+  written and not pending, and it equals its shadow word
 * every entry inside is found in the even register, the pending word, or the RAM, by where the
   tail and the pending word are, and equals its shadow copy there
 * the tagged word equals the shadow copy at its place in the buffer
@@ -272,6 +276,13 @@ reset clears, so the rob harness expects no ready in the first cycle after reset
 flop to one of its own. rob depth4 and the four disp tasks were run again on that RTL and passed,
 in 12 s and 8 s, without the extra tasks.
 
+The reorder buffer then kept every entry as a code word from allocation to retirement, with the
+decoders after the head selection, so the rob harness checks the code words in the even entry
+register, the pending word and the read-ahead registers against codes of its shadow entries, and
+the held error flags are gone. On that RTL rob depth4 (4 s), rob depth8 (27 s) and rob reach (all
+three covers) passed, and so did the four disp tasks (order 31 s, the others 6 s or less). The
+other proofs were not run again.
+
 Each proof was also run against a copy of its unit with one planted fault (a FIFO count or read
 pointer, the slice's skid path, the word voter's scrub, the last memory credit, the poison flag of
 a read beat, the reorder buffer's odd-entry select, reading a word before it is complete, freeing a
@@ -318,7 +329,8 @@ reorder buffer order         ``ij2_disp_rob_sva``: ``a_rob_in_order``, ``tb_disp
                              ``a_rob_ready_with_room``
 reorder buffer head wait     ``ij2_disp_rob_sva.a_rob_head_wait``      ``tb_disp``
 reorder buffer flags         ``ij2_disp_rob_sva``:                     ``tb_disp``
-                             ``a_rob_clean_read``,
+                             ``a_rob_clean_entry``,
+                             ``a_rob_flip_counted``,
                              ``a_rob_unc_damaged``
 SECDED round trip            ``ij2_disp_rob_sva``:                     ``tb_disp``
                              ``a_rob_code_round_trip``

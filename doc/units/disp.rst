@@ -99,11 +99,15 @@ A retry carries the same job id and descriptor with the attempt number raised by
 
 Each reorder-buffer entry holds the descriptor and a re-encode flag. Entries are kept two to a word
 in a 32-word single-port RAM, so that one allocation and one retirement per cycle need the port
-only every other cycle. The word being filled and a completed word waiting for the port are held in
-registers, and the head is read from them when it lies there. Two read-ahead registers hold the
-head word and the next one, and a completed word is written before any read in the same cycle. A
-complete bit and the outcome (zero-pass flag, pass count, length, CRC) of every entry are kept in
-flops, written by the outcome stage.
+only every other cycle. An entry is encoded once, in the cycle it is allocated, and stays a code
+word until it retires. The even entry that waits for its odd partner (``even_q``) and a completed
+word that waits for the port (``pend_data_q``) are held in registers as code words, and the head is
+read from them when it lies there. Two read-ahead registers (``held_data_q``) hold the head word
+and the next one as they were read from the RAMs, and a completed word is written before any read
+in the same cycle. The head entry is selected first and then decoded, so the retired entry and its
+error flags come from the decoders of the selected code words. A complete bit and the outcome
+(zero-pass flag, pass count, length, CRC) of every entry are kept in flops, written by the outcome
+stage.
 
 The head of the reorder buffer retires when its entry is complete, into a retirement register that
 ``disp_ret_ready`` empties. Blocks retire with the zero-pass flag set after LOST, after their third
@@ -238,13 +242,13 @@ The stores below are protected, and every correction is counted in ``COR_COUNT``
 ============================== ========================== ==========================================
 store                          protection                 on error
 ============================== ========================== ==========================================
-reorder-buffer RAM             SECDED per entry, checked  corrected into the read-ahead register and
-                               as the word is read ahead  counted on ``cor[IJ2_COR_BLKMEM]``, or
-                                                          the entry retires with zero passes and
-                                                          ROB_UNC (detail bit 0)
-reorder-buffer key RAM         SECDED per key copy, read  a key error under a good entry is counted
-(``u_key_ram``)                with the entry             on ``cor[IJ2_COR_BLKMEM]``. Both
-                                                          uncorrectable sets ROB_UNC detail bit 2
+reorder-buffer entries in the  SECDED per entry, encoded  corrected at the head and counted on
+RAM, the even entry register,  at allocation, checked     ``cor[IJ2_COR_BLKMEM]`` when the entry
+the pending word and the       when the entry is the head retires, or the entry retires with zero
+read-ahead registers                                      passes and ROB_UNC (detail bit 0)
+reorder-buffer key copies      SECDED per key copy,       a key error under a good entry is counted
+(``u_key_ram`` and the same    encoded and checked with   on ``cor[IJ2_COR_BLKMEM]``. Both
+registers)                     the entry                  uncorrectable sets ROB_UNC detail bit 2
 outcome store (64 entries)     SECDED, checked at         corrected and counted on
                                retirement                 ``cor[IJ2_COR_BLKMEM]``, or the block
                                                           retires with zero passes and ROB_UNC
@@ -286,6 +290,10 @@ stay as read, which does no harm because the block retires with zero passes. Onl
 copy cannot be corrected either does the event carry the descriptor as read, with detail bit 2
 set.
 
+A correction in an entry or its key copy is counted once, in the cycle after the entry retires.
+The head entry is decoded in every cycle that it waits, so counting it as it is decoded would
+count one upset many times.
+
 Each slot keeps the descriptor and avoided-engine mask of its job as one SECDED word, because a
 retry is dispatched from it. The word is decoded once, when the slot finishes, and the corrected
 word goes to the retry queue and the events. The watchdog needs the block's bit-plane count
@@ -297,10 +305,9 @@ is logged with detail bit 3 and the fields of the reorder-buffer entry. A job th
 treated the same way, and no watchdog or retry-limit event is logged for it.
 
 The descriptor copies in the queue entries and in the job output register, the result payload of
-a slot, the word being filled and the word waiting for the RAM port, the retirement data register,
-the event holding registers and the correction counters are datapath registers and are not
-protected. A flip in a queue entry or the job output register can change the block that an
-engine codes or the fields of its events, but not the entry it completes.
+a slot, the retirement data register, the event holding registers and the correction counters are
+datapath registers and are not protected. A flip in a queue entry or the job output register can
+change the block that an engine codes or the fields of its events, but not the entry it completes.
 
 Reset
 -----
@@ -402,6 +409,14 @@ reorder buffer and outcome store upsets         24 blocks complete behind a held
                                                 (zero passes, one ROB_UNC each with its detail).
                                                 The entry whose tile bits were hit retires under
                                                 its own tile, named by its key copy
+reorder buffer register upsets                  21 blocks complete behind a held retirement, one
+                                                bit flipped in a read-ahead entry and in the even
+                                                entry register and two in the key copy of a
+                                                read-ahead entry (three correction pulses after
+                                                200 more cycles of waiting, identical
+                                                retirements), and two bits in a read-ahead entry
+                                                and in the word waiting for the RAM port (zero
+                                                passes, one ROB_UNC each)
 faults with two engines unfenced                six engines fenced, a job fails on both others
                                                 and reuses one, zero passes after the third
                                                 failure (message model, ``STRICT_AVOID``)
@@ -424,19 +439,22 @@ reset under traffic                             reset in mid-run, then a descrip
                                                 cycle after it
 =============================================== =================================================
 
-All seventeen tests pass with both seeds, and the testbench also runs in Verilator. A third run,
+All eighteen tests pass with both seeds, and the testbench also runs in Verilator. A third run,
 ``dv/disp/tb_disp_timer.sv``, compares the segmented watchdog counter with a plain count over
 segment edges, random values and loads in mid-count. The throughput
 test measured 199 cycles between the first and last of 200 streamed retirements, 63 cycles for the
 64 held items and 15 cycles between the first and last of the 16 dispatches.
 
-Synthesis of the unit at the slow corner (``make synth-unit-disp``) gives 84,064 cells, 18,230
-flops and 11,612 um2 besides the RAM macros, with a slack estimate of +2 ps at 450 MHz. The SECDED
-slot words and the bit-plane totals in the voted slot words cost 1,300 cells, 372 flops and 234
-um2 against 82,800 cells, 17,858 flops and 11,378 um2 (+14 ps) without them. The key
-copies of the reorder buffer (a 32 x 120-bit array of flops, below the macro threshold) cost
-13,000 cells, 3,965 flops and 1,932 um2 of that, against 69,800 cells, 13,893 flops and 9,446 um2
-without them (+2 ps). Before any protection the unit gave 45,300 cells, 10,617 flops and
-6,483 um2. The worst path runs from the dispatcher's control word into the reorder buffer's
-pointer voter. No watchdog counter is among
-the 20 worst endpoints.
+Synthesis of the unit at the slow corner (``make synth-unit-disp``) gives 83,309 cells, 18,543 flops
+and 11,630 um2 besides the RAM macros, with a slack estimate of +22 ps at 450 MHz. Before the
+reorder buffer kept its entries as code words, the same target gave 87,044 cells, 18,234 flops and
+11,767 um2 (+12 ps). An earlier RTL gave 84,064 cells, 18,230 flops and 11,612 um2 (+2 ps), and the
+comparisons below were made on that RTL. The SECDED slot words and the bit-plane totals in the voted
+slot words cost 1,300 cells, 372 flops and 234 um2 against 82,800 cells, 17,858 flops and 11,378 um2
+(+14 ps) without them. The key copies of the reorder buffer (a 32 x 120-bit array of flops, below
+the macro threshold) cost 13,000 cells, 3,965 flops and 1,932 um2 of that, against 69,800 cells,
+13,893 flops and 9,446 um2 without them (+2 ps). Before any protection the unit gave 45,300 cells,
+10,617 flops and 6,483 um2. The worst path runs from the dispatcher's control word through the
+outcome store's decoder into the reorder buffer's pointer voter. The path from the reorder buffer's
+pointers through the head selection and the entry decoders into the dispatcher's control word has
+36 ps to spare. No watchdog counter is among the 20 worst endpoints.
