@@ -71,8 +71,9 @@ Reorder buffer
 ~~~~~~~~~~~~~~
 
 The reorder buffer (``ij2_disp_rob``) takes its size from ``IJ2_JOBID_W`` and ``IJ2_ROB_DEPTH``.
-The proof script writes a copy of ``ij2_defs.vh`` with these two constants set to 2 and 4 (or 3
-and 8), and the buffer reads that copy, so the RTL is proved unchanged at four or eight entries.
+The proof script writes copies of ``ij2_widths.vh`` and ``ij2_defs.vh`` with these two constants
+set to 2 and 4 (or 3 and 8), and the buffer reads those copies, so the RTL is proved unchanged at
+four or eight entries.
 At these sizes the RAM wrapper keeps the words in registers, as it does for every array of 4,096
 bits or less. At 64 entries the words sit in memory macros, whose model the proof does not read.
 

@@ -11,6 +11,13 @@ unit reads its per-frame settings from ``cfg_frame`` through that tag (bank ``b`
 ``b*IJ2_CFG_W +: IJ2_CFG_W``). Global settings are in ``cfg_glb``. Both buses come from voted
 registers in ij2_regs and change only when a bank is filled or software writes a global register.
 
+A port list is read before its module body, so the widths it needs are macros in
+``rtl/include/ij2_widths.vh``. A file includes that header before ``module`` and writes the width
+as ```IJ2_DESC_W``. Inside the body, a module includes ``ij2_defs.vh`` (and ``ij2_regmap.vh`` for
+register offsets), where each of these macros is also a localparam of the same name. You change
+such a value in ``ij2_widths.vh`` only. A new width for a port list goes there as well, and its
+line in ``ij2_defs.vh`` takes the value from the macro.
+
 Channels
 --------
 

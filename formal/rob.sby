@@ -28,24 +28,27 @@ formal/ij2_fv_queue.sv
 formal/ij2_disp_rob_prop.sv
 
 --pycode-begin--
-# Shrink the buffer by rewriting its two size constants in a copy of the shared header, and stop
-# if either constant is not found, so that the proof never runs at full size unnoticed.
+# Shrink the buffer by rewriting its two size constants in copies of the shared headers, and stop
+# if either constant is not found, so that the proof never runs at full size unnoticed. The index
+# width is a port-width macro, and the depth a localparam.
 import os, re
 entries = 8 if task == "depth8" else 4
-header = os.path.join(os.path.dirname(os.path.abspath(sbyfile)), "..", "rtl", "include", "ij2_defs.vh")
+include = os.path.join(os.path.dirname(os.path.abspath(sbyfile)), "..", "rtl", "include")
 sizes = {"IJ2_JOBID_W": entries.bit_length() - 1, "IJ2_ROB_DEPTH": entries}
 found = set()
-lines = []
-for line in open(header):
-    line = line.rstrip("\n")
-    for name, value in sizes.items():
-        line, count = re.subn(r"^(localparam %s = )\d+;" % name, r"\g<1>%d;" % value, line)
-        if count:
-            found.add(name)
-    lines.append(line)
+for header in ("ij2_widths.vh", "ij2_defs.vh"):
+    lines = []
+    for line in open(os.path.join(include, header)):
+        line = line.rstrip("\n")
+        for name, value in sizes.items():
+            line, count = re.subn(r"^(localparam %s = )\d+;" % name, r"\g<1>%d;" % value, line)
+            line, defined = re.subn(r"^(`define %s )\d+$" % name, r"\g<1>%d" % value, line)
+            if count or defined:
+                found.add(name)
+        lines.append(line)
+    output("[file small/%s]" % header)
+    for line in lines:
+        output(line)
 if found != set(sizes):
-    raise SystemExit("rob.sby: size constants not found in ij2_defs.vh: %s" % sorted(set(sizes) - found))
-output("[file small/ij2_defs.vh]")
-for line in lines:
-    output(line)
+    raise SystemExit("rob.sby: size constants not found in the shared headers: %s" % sorted(set(sizes) - found))
 --pycode-end--

@@ -14,10 +14,6 @@ lint_off -rule PINCONNECTEMPTY
 // Signals named unused_* gather bits that are dropped on purpose, such as rounding bits.
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*'unused_*"
 
-// The check-bit function is declared in every module that includes the shared file.
-lint_off -rule VARHIDDEN -file "*" -match "*'IJ2_SECDED_CHK'*"
-
-
 // The tier-2 modules share one table of sequencer states, and each decodes only its own states.
 lint_off -rule UNUSEDPARAM -file "*ij2_t2_states.vh" -match "Parameter is not used: 'S_*"
 
@@ -31,8 +27,3 @@ lint_off -rule UNUSEDPARAM -file "*ij2_pcrd_job.vh" -match "Parameter is not use
 // The register port has no privileged or secure accesses, so the protection bits are not used.
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*'s_axil_awprot'*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*'s_axil_arprot'*"
-
-// Units with ANSI port lists take the shared definitions at compilation-unit scope, and units that
-// include them inside the module body declare the same names again there.
-lint_off -rule VARHIDDEN -file "*" -match "*hides declaration in upper scope: 'IJ2_*"
-lint_off -rule VARHIDDEN -file "*ij2_defs.vh" -match "*'IJ2_*"

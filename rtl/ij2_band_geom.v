@@ -1,6 +1,6 @@
 // Subband and code-block geometry of a tile
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_band_geom (
     input wire clk,
@@ -8,22 +8,22 @@ module ij2_band_geom (
 
     // tile to describe
     input wire start,
-    input wire [IJ2_TILE_DIM_W-1:0] tile_w,
-    input wire [IJ2_TILE_DIM_W-1:0] tile_h,
-    input wire [IJ2_LEVEL_W-1:0] levels,
+    input wire [`IJ2_TILE_DIM_W-1:0] tile_w,
+    input wire [`IJ2_TILE_DIM_W-1:0] tile_h,
+    input wire [`IJ2_LEVEL_W-1:0] levels,
     output wire busy,
     output wire done,
 
     // table lookup, subband in codestream order
-    input wire [IJ2_SB_IDX_W-1:0] rd_sb,
-    output wire [IJ2_TILE_DIM_W-1:0] rd_w,
-    output wire [IJ2_TILE_DIM_W-1:0] rd_h,
-    output wire [IJ2_NBLK_W-1:0] rd_nbx,
-    output wire [IJ2_NBLK_W-1:0] rd_nby,
-    output wire [IJ2_DESC_BLK_W-1:0] rd_base,
-    output wire [IJ2_LEVEL_W-1:0] rd_level,
-    output wire [IJ2_ORIENT_W-1:0] rd_orient,
-    output wire [IJ2_DESC_BLK_W-1:0] nblocks,
+    input wire [`IJ2_SB_IDX_W-1:0] rd_sb,
+    output wire [`IJ2_TILE_DIM_W-1:0] rd_w,
+    output wire [`IJ2_TILE_DIM_W-1:0] rd_h,
+    output wire [`IJ2_NBLK_W-1:0] rd_nbx,
+    output wire [`IJ2_NBLK_W-1:0] rd_nby,
+    output wire [`IJ2_DESC_BLK_W-1:0] rd_base,
+    output wire [`IJ2_LEVEL_W-1:0] rd_level,
+    output wire [`IJ2_ORIENT_W-1:0] rd_orient,
+    output wire [`IJ2_DESC_BLK_W-1:0] nblocks,
 
     // voted table errors
     output wire vote_cor,

@@ -1,78 +1,78 @@
 // Codestream assembly and output
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_cs (
     input wire clk,
     input wire rst_n,
 
     // configuration
-    input wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame,
-    input wire [IJ2_GLB_W-1:0] cfg_glb,
+    input wire [`IJ2_NBANK*`IJ2_CFG_W-1:0] cfg_frame,
+    input wire [`IJ2_GLB_W-1:0] cfg_glb,
 
     // tokens from tier-2
     input wire t2_tk_valid,
     output wire t2_tk_ready,
-    input wire [IJ2_TK_W-1:0] t2_tk_data,
+    input wire [`IJ2_TK_W-1:0] t2_tk_data,
 
     // tile messages to tier-2, with the replay of a rebuilt tile
     input wire pcrd_tile_valid,
     output wire pcrd_tile_ready,
-    input wire [IJ2_TMSG_W-1:0] pcrd_tile_data,
+    input wire [`IJ2_TMSG_W-1:0] pcrd_tile_data,
     output wire t2_tile_valid,
     input wire t2_tile_ready,
-    output wire [IJ2_TMSG_W-1:0] t2_tile_data,
+    output wire [`IJ2_TMSG_W-1:0] t2_tile_data,
 
     // codestream output
-    output wire [IJ2_CS_DATA_W-1:0] m_cs_tdata,
-    output wire [IJ2_CS_KEEP_W-1:0] m_cs_tkeep,
+    output wire [`IJ2_CS_DATA_W-1:0] m_cs_tdata,
+    output wire [`IJ2_CS_KEEP_W-1:0] m_cs_tkeep,
     output wire m_cs_tlast,
-    output wire [IJ2_BAND_W-1:0] m_cs_tdest,
+    output wire [`IJ2_BAND_W-1:0] m_cs_tdest,
     output wire m_cs_tvalid,
     input wire m_cs_tready,
 
     // slots, frames and re-encoding
     output wire cs_slot_free,
     output wire cs_eoc_valid,
-    output wire [IJ2_BAND_W-1:0] cs_eoc_band,
+    output wire [`IJ2_BAND_W-1:0] cs_eoc_band,
     output wire cs_eoc_bank,
     output wire cs_reenc_valid,
     input wire cs_reenc_ready,
-    output wire [IJ2_DESC_W-1:0] cs_reenc_data,
+    output wire [`IJ2_DESC_W-1:0] cs_reenc_data,
     input wire disp_reenc_done,
 
     // zero passes for a block that failed after its re-encode, and the replay mark for tier-2
     output wire cs_zero_valid,
     input wire cs_zero_ready,
-    output wire [IJ2_DESC_W-1:0] cs_zero_data,
+    output wire [`IJ2_DESC_W-1:0] cs_zero_data,
     input wire pcrd_zero_done,
     output wire t2_replay_valid,
-    output wire [IJ2_DESC_SLOT_W-1:0] t2_replay_slot,
+    output wire [`IJ2_DESC_SLOT_W-1:0] t2_replay_slot,
 
     // budgeted tiles to allocate again after a block got zero passes
     output wire cs_realloc_valid,
     input wire cs_realloc_ready,
-    output wire [IJ2_DESC_W-1:0] cs_realloc_data,
+    output wire [`IJ2_DESC_W-1:0] cs_realloc_data,
 
     // memory read port
     output wire mem_ar_valid,
     input wire mem_ar_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_ar_addr,
-    output wire [IJ2_LEN_W-1:0] mem_ar_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_ar_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_ar_len,
     input wire mem_r_valid,
-    input wire [IJ2_DATA_W-1:0] mem_r_data,
+    input wire [`IJ2_DATA_W-1:0] mem_r_data,
     input wire mem_r_last,
     input wire mem_r_err,
 
     // memory write port
     output wire mem_aw_valid,
     input wire mem_aw_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_aw_addr,
-    output wire [IJ2_LEN_W-1:0] mem_aw_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_aw_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_aw_len,
     output wire mem_w_valid,
     input wire mem_w_ready,
-    output wire [IJ2_DATA_W-1:0] mem_w_data,
-    output wire [IJ2_STRB_W-1:0] mem_w_strb,
+    output wire [`IJ2_DATA_W-1:0] mem_w_data,
+    output wire [`IJ2_STRB_W-1:0] mem_w_strb,
     output wire mem_w_last,
     input wire mem_b_valid,
     input wire mem_b_err,
@@ -80,10 +80,11 @@ module ij2_cs (
     // events
     output wire ev_valid,
     input wire ev_ready,
-    output wire [IJ2_EV_W-1:0] ev_data,
-    output wire [IJ2_NCOR-1:0] cor
+    output wire [`IJ2_EV_W-1:0] ev_data,
+    output wire [`IJ2_NCOR-1:0] cor
 );
 
+  `include "ij2_defs.vh"
   `include "ij2_cs_states.vh"
 
   localparam K_W = IJ2_DESC_BLK_W;

@@ -1,27 +1,27 @@
 // Reads and output of the codestream unit
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_cs_back (
     input wire clk,
     input wire rst_n,
-    input wire [IJ2_CS_STATE_W-1:0] state_q,
-    input wire [IJ2_CS_STATE_W-1:0] state_d,
-    input wire [IJ2_GLB_W-1:0] cfg_glb,
-    input wire [IJ2_TMSG_W-1:0] tile_q,
+    input wire [`IJ2_CS_STATE_W-1:0] state_q,
+    input wire [`IJ2_CS_STATE_W-1:0] state_d,
+    input wire [`IJ2_GLB_W-1:0] cfg_glb,
+    input wire [`IJ2_TMSG_W-1:0] tile_q,
 
     // where the tile-part and the current piece are
-    input wire [IJ2_ADDR_W-1:0] slot_addr_q,
-    input wire [IJ2_ADDR_W-1:0] tp_base_q,
-    input wire [IJ2_CS_OFF_W-1:0] staged_q,
-    input wire [IJ2_ADDR_W-1:0] body_src_q,
-    input wire [IJ2_CS_BEAT_W-1:0] rd_body_beats,
-    input wire [IJ2_DESC_BLK_W-1:0] body_k_q,
+    input wire [`IJ2_ADDR_W-1:0] slot_addr_q,
+    input wire [`IJ2_ADDR_W-1:0] tp_base_q,
+    input wire [`IJ2_CS_OFF_W-1:0] staged_q,
+    input wire [`IJ2_ADDR_W-1:0] body_src_q,
+    input wire [`IJ2_CS_BEAT_W-1:0] rd_body_beats,
+    input wire [`IJ2_DESC_BLK_W-1:0] body_k_q,
     input wire spare_q,
-    input wire [IJ2_CS_OFF_W-1:0] resume_q,
+    input wire [`IJ2_CS_OFF_W-1:0] resume_q,
 
     // write side status
-    input wire [IJ2_CS_OUT_W-1:0] wr_out,
+    input wire [`IJ2_CS_OUT_W-1:0] wr_out,
     input wire patch_err,
     input wire patch_retry,
 
@@ -30,7 +30,7 @@ module ij2_cs_back (
     output wire rd_drained,
     output wire rq_out_valid,
     input wire rq_out_ready,
-    output wire [IJ2_DATA_W:0] rq_out_data,
+    output wire [`IJ2_DATA_W:0] rq_out_data,
     output wire readback_start,
 
     // output status
@@ -40,30 +40,31 @@ module ij2_cs_back (
     output wire readback_bad,
     output wire sent_bad,
     output wire rb_retried,
-    output wire [IJ2_CS_BEAT_W-1:0] out_beat,
+    output wire [`IJ2_CS_BEAT_W-1:0] out_beat,
     output wire rebuild_log,
     output wire prefix_match,
 
     // memory read port
     output wire mem_ar_valid,
     input wire mem_ar_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_ar_addr,
-    output wire [IJ2_LEN_W-1:0] mem_ar_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_ar_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_ar_len,
     input wire mem_r_valid,
-    input wire [IJ2_DATA_W-1:0] mem_r_data,
+    input wire [`IJ2_DATA_W-1:0] mem_r_data,
     input wire mem_r_last,
     input wire mem_r_err,
 
     // codestream output
-    output wire [IJ2_CS_DATA_W-1:0] m_cs_tdata,
-    output wire [IJ2_CS_KEEP_W-1:0] m_cs_tkeep,
+    output wire [`IJ2_CS_DATA_W-1:0] m_cs_tdata,
+    output wire [`IJ2_CS_KEEP_W-1:0] m_cs_tkeep,
     output wire m_cs_tlast,
-    output wire [IJ2_BAND_W-1:0] m_cs_tdest,
+    output wire [`IJ2_BAND_W-1:0] m_cs_tdest,
     output wire m_cs_tvalid,
     input wire m_cs_tready,
     output wire queue_cor
 );
 
+  `include "ij2_defs.vh"
   `include "ij2_cs_states.vh"
 
   localparam K_W = IJ2_DESC_BLK_W;

@@ -1,27 +1,27 @@
 // Codeword body copy and CRC check
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_cs_body (
     input wire clk,
     input wire rst_n,
-    input wire [IJ2_CS_STATE_W-1:0] state_q,
-    input wire [IJ2_GLB_W-1:0] cfg_glb,
-    input wire [IJ2_ADDR_W-1:0] cw_base_q,
-    input wire [IJ2_DESC_BLK_W-1:0] body_k_q,
+    input wire [`IJ2_CS_STATE_W-1:0] state_q,
+    input wire [`IJ2_GLB_W-1:0] cfg_glb,
+    input wire [`IJ2_ADDR_W-1:0] cw_base_q,
+    input wire [`IJ2_DESC_BLK_W-1:0] body_k_q,
     input wire spare_q,
 
     // body tokens from tier-2
     input wire tk_take,
-    input wire [IJ2_TK_TYPE_W-1:0] tk_type,
-    input wire [IJ2_TK_PAYLOAD_W-1:0] tk_payload,
+    input wire [`IJ2_TK_TYPE_W-1:0] tk_type,
+    input wire [`IJ2_TK_PAYLOAD_W-1:0] tk_payload,
 
     // codeword beats from the reader
     input wire rq_out_valid,
-    input wire [IJ2_DATA_W:0] rq_out_data,
+    input wire [`IJ2_DATA_W:0] rq_out_data,
     output wire body_pop,
-    output reg [IJ2_ADDR_W-1:0] body_src_q,
-    output wire [IJ2_CS_BEAT_W-1:0] rd_body_beats,
+    output reg [`IJ2_ADDR_W-1:0] body_src_q,
+    output wire [`IJ2_CS_BEAT_W-1:0] rd_body_beats,
 
     // pieces to the packer
     input wire pack_ready,
@@ -34,7 +34,7 @@ module ij2_cs_body (
 
     // check result
     input wire reenc_used_q,
-    input wire [IJ2_DESC_BLK_W-1:0] reenc_k_q,
+    input wire [`IJ2_DESC_BLK_W-1:0] reenc_k_q,
     output reg body_err_q,
     output reg crc_lost_q,
     output wire body_fail,
@@ -42,6 +42,7 @@ module ij2_cs_body (
     output wire crc_ram_cor
 );
 
+  `include "ij2_defs.vh"
   `include "ij2_cs_states.vh"
 
   localparam K_W = IJ2_DESC_BLK_W;

@@ -1,15 +1,15 @@
 // Codestream event log entries
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_cs_event (
     input wire clk,
     input wire rst_n,
-    input wire [IJ2_CS_STATE_W-1:0] state_q,
+    input wire [`IJ2_CS_STATE_W-1:0] state_q,
 
     // where the unit is
-    input wire [IJ2_TMSG_W-1:0] tile_q,
-    input wire [IJ2_DESC_BLK_W-1:0] body_k_q,
+    input wire [`IJ2_TMSG_W-1:0] tile_q,
+    input wire [`IJ2_DESC_BLK_W-1:0] body_k_q,
     input wire [2:0] pkt_res_q,
     input wire [2:0] fail_res,
     input wire [1:0] fail_sb,
@@ -20,7 +20,7 @@ module ij2_cs_event (
     input wire block_unc,
     input wire park_unc,
     input wire park_both_unc,
-    input wire [IJ2_TMSG_W-1:0] park_msg,
+    input wire [`IJ2_TMSG_W-1:0] park_msg,
     input wire skip_log,
     input wire [1:0] skip_cause,
     input wire replay_unc,
@@ -43,11 +43,12 @@ module ij2_cs_event (
     // log queue
     output wire ev_valid,
     input wire ev_ready,
-    output wire [IJ2_EV_W-1:0] ev_data,
+    output wire [`IJ2_EV_W-1:0] ev_data,
     output wire queue_cor,
     output wire queue_unc
 );
 
+  `include "ij2_defs.vh"
   `include "ij2_cs_states.vh"
 
   localparam K_W = IJ2_DESC_BLK_W;

@@ -1,39 +1,40 @@
 // Packer input of the codestream unit
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_cs_feed (
-    input wire [IJ2_CS_STATE_W-1:0] state_q,
-    input wire [IJ2_CFG_W-1:0] cfg_tile,
-    input wire [IJ2_TMSG_W-1:0] tile_q,
-    input wire [IJ2_CS_INDEX_W-1:0] index_q,
-    output wire [IJ2_CS_INDEX_W-1:0] main_len,
+    input wire [`IJ2_CS_STATE_W-1:0] state_q,
+    input wire [`IJ2_CFG_W-1:0] cfg_tile,
+    input wire [`IJ2_TMSG_W-1:0] tile_q,
+    input wire [`IJ2_CS_INDEX_W-1:0] index_q,
+    output wire [`IJ2_CS_INDEX_W-1:0] main_len,
 
     // tokens, padding and body pieces
     input wire t2_tk_valid,
-    input wire [IJ2_TK_TYPE_W-1:0] tk_type,
-    input wire [IJ2_TK_PAYLOAD_W-1:0] tk_payload,
-    input wire [IJ2_CS_LCOM_W-1:0] com_lcom,
+    input wire [`IJ2_TK_TYPE_W-1:0] tk_type,
+    input wire [`IJ2_TK_PAYLOAD_W-1:0] tk_payload,
+    input wire [`IJ2_CS_LCOM_W-1:0] com_lcom,
     input wire seg_some,
     input wire seg_eight,
-    input wire [IJ2_CS_OFF_W-1:0] seg_left,
+    input wire [`IJ2_CS_OFF_W-1:0] seg_left,
     input wire piece_valid_q,
-    input wire [IJ2_CS_DATA_W-1:0] piece_data_q,
-    input wire [IJ2_CS_PIECE_COUNT_W-1:0] piece_count_q,
+    input wire [`IJ2_CS_DATA_W-1:0] piece_data_q,
+    input wire [`IJ2_CS_PIECE_COUNT_W-1:0] piece_count_q,
     input wire piece_load,
     input wire body_pop,
 
     // packer and read queue
     input wire pack_ready,
     output reg pack_push,
-    output reg [IJ2_CS_PACK_W-1:0] pack_data,
-    output reg [IJ2_CS_PACK_COUNT_W-1:0] pack_count,
+    output reg [`IJ2_CS_PACK_W-1:0] pack_data,
+    output reg [`IJ2_CS_PACK_COUNT_W-1:0] pack_count,
     output reg pack_flush,
     input wire out_pop,
     input wire rq_out_valid,
     output reg rq_out_ready
 );
 
+  `include "ij2_defs.vh"
   `include "ij2_cs_states.vh"
 
   wire [7:0] main_byte;

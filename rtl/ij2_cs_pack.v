@@ -1,11 +1,11 @@
 // Byte packer and rewind
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_cs_pack (
     input wire clk,
     input wire rst_n,
-    input wire [IJ2_CS_STATE_W-1:0] state_q,
+    input wire [`IJ2_CS_STATE_W-1:0] state_q,
 
     // bytes in
     input wire pack_push,
@@ -18,22 +18,23 @@ module ij2_cs_pack (
     // beats to the writer
     output wire wq_in_valid,
     input wire wq_in_ready,
-    output wire [IJ2_DATA_W+IJ2_STRB_W-1:0] wq_in_data,
-    input wire [IJ2_CS_OUT_W-1:0] wq_count,
+    output wire [`IJ2_DATA_W+`IJ2_STRB_W-1:0] wq_in_data,
+    input wire [`IJ2_CS_OUT_W-1:0] wq_count,
     input wire wr_in_burst,
     input wire wr_aw_pending,
 
     // rewind to a packet or piece start
     input wire tk_take,
-    input wire [IJ2_TK_TYPE_W-1:0] tk_type,
-    input wire [IJ2_TK_PAYLOAD_W-1:0] tk_payload,
-    input wire [IJ2_CS_OFF_W-1:0] staged_q,
+    input wire [`IJ2_TK_TYPE_W-1:0] tk_type,
+    input wire [`IJ2_TK_PAYLOAD_W-1:0] tk_payload,
+    input wire [`IJ2_CS_OFF_W-1:0] staged_q,
     input wire rewind_piece_q,
     output wire rewind_ready,
-    output wire [IJ2_CS_OFF_W-1:0] rewind_off,
-    output reg [IJ2_CS_OFF_W-1:0] piece_off_q
+    output wire [`IJ2_CS_OFF_W-1:0] rewind_off,
+    output reg [`IJ2_CS_OFF_W-1:0] piece_off_q
 );
 
+  `include "ij2_defs.vh"
   `include "ij2_cs_states.vh"
 
   reg [255:0] pack_acc_q;

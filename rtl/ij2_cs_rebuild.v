@@ -1,61 +1,61 @@
 // Spare-area rebuild and tile message path
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_cs_rebuild (
     input wire clk,
     input wire rst_n,
-    input wire [IJ2_CS_STATE_W-1:0] state_q,
+    input wire [`IJ2_CS_STATE_W-1:0] state_q,
     input wire tk_take,
-    input wire [IJ2_GLB_W-1:0] cfg_glb,
-    input wire [IJ2_TMSG_W-1:0] tile_q,
-    input wire [IJ2_ADDR_W-1:0] slot_addr_q,
+    input wire [`IJ2_GLB_W-1:0] cfg_glb,
+    input wire [`IJ2_TMSG_W-1:0] tile_q,
+    input wire [`IJ2_ADDR_W-1:0] slot_addr_q,
 
     // write, read-back and output status
     input wire mem_b_valid,
     input wire mem_b_err,
     input wire wr_data_retried,
     input wire replay_unc,
-    input wire [IJ2_CS_OUT_W-1:0] wr_out,
+    input wire [`IJ2_CS_OUT_W-1:0] wr_out,
     input wire patch_err,
     input wire patch_retry,
     input wire readback_start,
     input wire readback_bad,
     input wire rb_retried,
-    input wire [IJ2_CS_BEAT_W-1:0] out_beat,
+    input wire [`IJ2_CS_BEAT_W-1:0] out_beat,
     input wire rd_drained,
     input wire rq_out_valid,
     input wire body_err_q,
-    input wire [IJ2_CS_OFF_W-1:0] piece_off_q,
+    input wire [`IJ2_CS_OFF_W-1:0] piece_off_q,
 
     // rebuild state
     output reg spare_q,
     output reg tp_lost_q,
     output reg rebuild_go_q,
     output reg [1:0] rebuild_cause_q,
-    output reg [IJ2_CS_OFF_W-1:0] resume_q,
+    output reg [`IJ2_CS_OFF_W-1:0] resume_q,
     output reg zero_prefix_q,
     output reg realloc_q,
     output reg reemit_q,
     output reg zero_done_q,
-    output wire [IJ2_ADDR_W-1:0] tp_area,
+    output wire [`IJ2_ADDR_W-1:0] tp_area,
 
     // zero-pass request
-    input wire [IJ2_DESC_W-1:0] desc_q,
-    input wire [IJ2_DESC_BLK_W-1:0] body_k_q,
+    input wire [`IJ2_DESC_W-1:0] desc_q,
+    input wire [`IJ2_DESC_BLK_W-1:0] body_k_q,
     input wire [2:0] fail_res,
     input wire [1:0] fail_sb,
     output wire cs_zero_valid,
-    output wire [IJ2_DESC_W-1:0] cs_zero_data,
+    output wire [`IJ2_DESC_W-1:0] cs_zero_data,
     input wire pcrd_zero_done,
 
     // tile messages to tier-2, with the replay of a rebuilt tile
     input wire pcrd_tile_valid,
     output wire pcrd_tile_ready,
-    input wire [IJ2_TMSG_W-1:0] pcrd_tile_data,
+    input wire [`IJ2_TMSG_W-1:0] pcrd_tile_data,
     output wire t2_tile_valid,
     input wire t2_tile_ready,
-    output wire [IJ2_TMSG_W-1:0] t2_tile_data,
+    output wire [`IJ2_TMSG_W-1:0] t2_tile_data,
     output wire t2_replay_valid,
     output wire [7:0] t2_replay_slot,
 
@@ -63,19 +63,20 @@ module ij2_cs_rebuild (
     input wire budget_q,
     output wire cs_realloc_valid,
     input wire cs_realloc_ready,
-    output wire [IJ2_DESC_W-1:0] cs_realloc_data,
+    output wire [`IJ2_DESC_W-1:0] cs_realloc_data,
     output wire realloc_left,
     output wire realloc_none,
     output wire realloc_taken,
     output wire park_unc,
     output wire park_both_unc,
-    output wire [IJ2_TMSG_W-1:0] park_msg,
+    output wire [`IJ2_TMSG_W-1:0] park_msg,
     output wire skip_log,
     output wire [1:0] skip_cause,
     output wire realloc_cor,
     output wire queue_cor
 );
 
+  `include "ij2_defs.vh"
   `include "ij2_cs_states.vh"
 
   localparam K_W = IJ2_DESC_BLK_W;

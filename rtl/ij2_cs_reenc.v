@@ -1,25 +1,25 @@
 // Codeword re-encode bookkeeping
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_cs_reenc (
     input wire clk,
     input wire rst_n,
-    input wire [IJ2_CS_STATE_W-1:0] state_q,
-    input wire [IJ2_TMSG_W-1:0] tile_q,
-    input wire [IJ2_DESC_BLK_W-1:0] body_k_q,
+    input wire [`IJ2_CS_STATE_W-1:0] state_q,
+    input wire [`IJ2_TMSG_W-1:0] tile_q,
+    input wire [`IJ2_DESC_BLK_W-1:0] body_k_q,
     input wire spare_q,
 
     // packet starts from tier-2
     input wire tk_take,
-    input wire [IJ2_TK_TYPE_W-1:0] tk_type,
-    input wire [IJ2_TK_PAYLOAD_W-1:0] tk_payload,
+    input wire [`IJ2_TK_TYPE_W-1:0] tk_type,
+    input wire [`IJ2_TK_PAYLOAD_W-1:0] tk_payload,
 
     // piece check and descriptor read
     input wire body_reenc,
     input wire rewind_ready,
     input wire rq_out_valid,
-    input wire [IJ2_DATA_W:0] rq_out_data,
+    input wire [`IJ2_DATA_W:0] rq_out_data,
 
     // retry state
     output reg rewind_piece_q,
@@ -27,8 +27,8 @@ module ij2_cs_reenc (
     output reg reenc_done_q,
     output reg retry_q,
     output reg desc_bad_q,
-    output reg [IJ2_DESC_W-1:0] desc_q,
-    output reg [IJ2_DESC_BLK_W-1:0] reenc_k_q,
+    output reg [`IJ2_DESC_W-1:0] desc_q,
+    output reg [`IJ2_DESC_BLK_W-1:0] reenc_k_q,
     output reg [2:0] pkt_res_q,
     output wire [2:0] fail_res,
     output wire [1:0] fail_sb,
@@ -36,10 +36,11 @@ module ij2_cs_reenc (
     // re-encode request to the dispatcher
     output wire cs_reenc_valid,
     input wire cs_reenc_ready,
-    output wire [IJ2_DESC_W-1:0] cs_reenc_data,
+    output wire [`IJ2_DESC_W-1:0] cs_reenc_data,
     input wire disp_reenc_done
 );
 
+  `include "ij2_defs.vh"
   `include "ij2_cs_states.vh"
 
   localparam K_W = IJ2_DESC_BLK_W;

@@ -1,22 +1,22 @@
 // Tile-part sequencer
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_cs_seq (
     input wire clk,
     input wire rst_n,
-    output wire [IJ2_CS_STATE_W-1:0] state_q,
-    output reg [IJ2_CS_STATE_W-1:0] state_d,
+    output wire [`IJ2_CS_STATE_W-1:0] state_q,
+    output reg [`IJ2_CS_STATE_W-1:0] state_d,
     output wire state_cor,
 
     // tokens and headers
     input wire tk_take,
-    input wire [IJ2_TK_TYPE_W-1:0] tk_type,
-    input wire [IJ2_TK_PAYLOAD_W-1:0] tk_payload,
+    input wire [`IJ2_TK_TYPE_W-1:0] tk_type,
+    input wire [`IJ2_TK_PAYLOAD_W-1:0] tk_payload,
     input wire first_tile_q,
     input wire last_tile_q,
-    input wire [IJ2_CS_INDEX_W-1:0] index_q,
-    input wire [IJ2_CS_INDEX_W-1:0] main_len,
+    input wire [`IJ2_CS_INDEX_W-1:0] index_q,
+    input wire [`IJ2_CS_INDEX_W-1:0] main_len,
     input wire com_more,
     input wire seg_some,
     input wire seg_last,
@@ -27,10 +27,10 @@ module ij2_cs_seq (
     input wire [4:0] pack_fill_q,
     input wire wq_in_valid,
     input wire wq_in_ready,
-    input wire [$clog2(IJ2_CS_QUEUE_DEPTH):0] wq_count,
+    input wire [$clog2(`IJ2_CS_QUEUE_DEPTH):0] wq_count,
     input wire wr_in_burst,
     input wire wr_aw_pending,
-    input wire [IJ2_CS_OUT_W-1:0] wr_out,
+    input wire [`IJ2_CS_OUT_W-1:0] wr_out,
     input wire wr_replay_idle,
     input wire patch_done,
     input wire patch_err,
@@ -70,6 +70,7 @@ module ij2_cs_seq (
     input wire t2_tile_ready
 );
 
+  `include "ij2_defs.vh"
   `include "ij2_cs_states.vh"
 
   // The sequencer state is voted bit by bit, because it feeds back on itself every cycle.

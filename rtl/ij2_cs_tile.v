@@ -1,70 +1,71 @@
 // Tile registers of the codestream unit
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_cs_tile (
     input wire clk,
     input wire rst_n,
-    input wire [IJ2_CS_STATE_W-1:0] state_q,
-    input wire [IJ2_CS_STATE_W-1:0] state_d,
-    input wire [IJ2_GLB_W-1:0] cfg_glb,
-    input wire [IJ2_CFG_W-1:0] cfg_tile,
+    input wire [`IJ2_CS_STATE_W-1:0] state_q,
+    input wire [`IJ2_CS_STATE_W-1:0] state_d,
+    input wire [`IJ2_GLB_W-1:0] cfg_glb,
+    input wire [`IJ2_CFG_W-1:0] cfg_tile,
 
     // tokens, and the voted tile message and block number they carry
     input wire t2_tk_valid,
-    input wire [IJ2_TK_TYPE_W-1:0] tk_type,
-    input wire [IJ2_TK_PAYLOAD_W-1:0] tk_payload,
+    input wire [`IJ2_TK_TYPE_W-1:0] tk_type,
+    input wire [`IJ2_TK_PAYLOAD_W-1:0] tk_payload,
     input wire pack_ready,
     output wire tk_take,
-    output wire [IJ2_TMSG_W-1:0] tile_q,
-    output wire [IJ2_DESC_BLK_W-1:0] body_k_q,
+    output wire [`IJ2_TMSG_W-1:0] tile_q,
+    output wire [`IJ2_DESC_BLK_W-1:0] body_k_q,
     output wire tile_cor,
     output wire tile_unc,
     output wire block_cor,
     output wire block_unc,
 
     // packer
-    input wire [IJ2_CS_INDEX_W-1:0] main_len,
+    input wire [`IJ2_CS_INDEX_W-1:0] main_len,
     input wire pack_push,
-    input wire [IJ2_CS_PACK_COUNT_W-1:0] pack_count,
-    input wire [IJ2_CS_PACK_COUNT_W-1:0] pack_fill_q,
+    input wire [`IJ2_CS_PACK_COUNT_W-1:0] pack_count,
+    input wire [`IJ2_CS_PACK_COUNT_W-1:0] pack_fill_q,
     input wire wq_in_valid,
     input wire wq_in_ready,
     input wire rewind_ready,
-    input wire [IJ2_CS_OFF_W-1:0] rewind_off,
+    input wire [`IJ2_CS_OFF_W-1:0] rewind_off,
     input wire cs_reenc_ready,
     input wire rd_drained,
     input wire rq_out_valid,
-    input wire [IJ2_ADDR_W-1:0] tp_area,
+    input wire [`IJ2_ADDR_W-1:0] tp_area,
 
     // tile-part position
-    output reg [IJ2_CS_INDEX_W-1:0] index_q,
-    output reg [IJ2_CS_OFF_W-1:0] staged_q,
+    output reg [`IJ2_CS_INDEX_W-1:0] index_q,
+    output reg [`IJ2_CS_OFF_W-1:0] staged_q,
     output reg wr_flush_q,
-    output reg [IJ2_ADDR_W-1:0] slot_addr_q,
-    output reg [IJ2_ADDR_W-1:0] tp_base_q,
-    output reg [IJ2_ADDR_W-1:0] cw_base_q,
-    output wire [IJ2_ADDR_W-1:0] patch_addr,
-    output wire [IJ2_CS_PATCH_W-1:0] patch_data,
-    output wire [IJ2_CS_PATCH_STRB_W-1:0] patch_strb,
+    output reg [`IJ2_ADDR_W-1:0] slot_addr_q,
+    output reg [`IJ2_ADDR_W-1:0] tp_base_q,
+    output reg [`IJ2_ADDR_W-1:0] cw_base_q,
+    output wire [`IJ2_ADDR_W-1:0] patch_addr,
+    output wire [`IJ2_CS_PATCH_W-1:0] patch_data,
+    output wire [`IJ2_CS_PATCH_STRB_W-1:0] patch_strb,
 
     // tile position in the band, and padding
     output wire first_tile_q,
     output wire last_tile_q,
     output wire com_more,
-    output wire [IJ2_CS_OFF_W-1:0] seg_left,
+    output wire [`IJ2_CS_OFF_W-1:0] seg_left,
     output wire seg_some,
     output wire seg_eight,
     output wire seg_last,
-    output wire [IJ2_CS_LCOM_W-1:0] com_lcom,
+    output wire [`IJ2_CS_LCOM_W-1:0] com_lcom,
 
     // slot and frame
     output reg cs_slot_free,
     output reg cs_eoc_valid,
-    output reg [IJ2_BAND_W-1:0] cs_eoc_band,
+    output reg [`IJ2_BAND_W-1:0] cs_eoc_band,
     output reg cs_eoc_bank
 );
 
+  `include "ij2_defs.vh"
   `include "ij2_cs_states.vh"
 
   wire [IJ2_ADDR_W-1:0] slot_addr;

@@ -1,34 +1,34 @@
 // Coefficient store
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_cstore (
     input wire clk,
     input wire rst_n,
 
     // settings
-    input wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame,
-    input wire [IJ2_GLB_W-1:0] cfg_glb,
+    input wire [`IJ2_NBANK*`IJ2_CFG_W-1:0] cfg_frame,
+    input wire [`IJ2_GLB_W-1:0] cfg_glb,
 
     // coefficients from the DWT
     input wire dwt_cs_valid,
     output wire dwt_cs_ready,
-    input wire [IJ2_DC_W-1:0] dwt_cs_data,
+    input wire [`IJ2_DC_W-1:0] dwt_cs_data,
 
     // block descriptors to the dispatcher
     output wire cst_desc_valid,
     input wire cst_desc_ready,
-    output wire [IJ2_DESC_W-1:0] cst_desc_data,
+    output wire [`IJ2_DESC_W-1:0] cst_desc_data,
 
     // coefficient writes
     output wire mem_aw_valid,
     input wire mem_aw_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_aw_addr,
-    output wire [IJ2_LEN_W-1:0] mem_aw_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_aw_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_aw_len,
     output wire mem_w_valid,
     input wire mem_w_ready,
-    output wire [IJ2_DATA_W-1:0] mem_w_data,
-    output wire [IJ2_STRB_W-1:0] mem_w_strb,
+    output wire [`IJ2_DATA_W-1:0] mem_w_data,
+    output wire [`IJ2_STRB_W-1:0] mem_w_strb,
     output wire mem_w_last,
     input wire mem_b_valid,
     input wire mem_b_err,
@@ -36,9 +36,11 @@ module ij2_cstore (
     // events and corrected errors
     output wire ev_valid,
     input wire ev_ready,
-    output wire [IJ2_EV_W-1:0] ev_data,
-    output wire [IJ2_NCOR-1:0] cor
+    output wire [`IJ2_EV_W-1:0] ev_data,
+    output wire [`IJ2_NCOR-1:0] cor
 );
+
+  `include "ij2_defs.vh"
 
   localparam NSB = 16;
   localparam NENTRY = 128;

@@ -1,6 +1,6 @@
 // Coefficient store quantizer
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_cstore_quant (
     input wire clk,
@@ -9,16 +9,16 @@ module ij2_cstore_quant (
 
     // coefficient taken from the input queue
     input wire in_take,
-    input wire [IJ2_DC_TYPE_W-1:0] in_kind,
-    input wire [IJ2_DC_PAYLOAD_W-1:0] in_payload,
+    input wire [`IJ2_DC_TYPE_W-1:0] in_kind,
+    input wire [`IJ2_DC_PAYLOAD_W-1:0] in_payload,
 
     // tile settings
-    input wire [IJ2_CFG_W-1:0] tile_cfg,
-    input wire [IJ2_LEVEL_W-1:0] tile_levels,
+    input wire [`IJ2_CFG_W-1:0] tile_cfg,
+    input wire [`IJ2_LEVEL_W-1:0] tile_levels,
     input wire tile_wave97,
     input wire tile_roi_en,
-    input wire [IJ2_NROI*IJ2_ROI_RANGE_W-1:0] roi_ranges,
-    input wire [IJ2_NROI-1:0] roi_live,
+    input wire [`IJ2_NROI*`IJ2_ROI_RANGE_W-1:0] roi_ranges,
+    input wire [`IJ2_NROI-1:0] roi_live,
 
     // stages in flight
     output wire p1_valid,
@@ -26,17 +26,19 @@ module ij2_cstore_quant (
 
     // quantized coefficient
     output wire p3_valid,
-    output wire [IJ2_DC_TYPE_W-1:0] p3_kind,
-    output reg [IJ2_SB_IDX_W-1:0] p3_sb,
-    output reg [IJ2_ORIENT_W-1:0] p3_orient,
-    output reg [IJ2_LEVEL_W-1:0] p3_level,
-    output reg [IJ2_DC_XY_W-1:0] p3_x,
-    output reg [IJ2_DC_XY_W-1:0] p3_y,
-    output reg [IJ2_SM_W-1:0] p3_sm,
-    output reg [IJ2_DESC_BP_W-1:0] p3_mb,
+    output wire [`IJ2_DC_TYPE_W-1:0] p3_kind,
+    output reg [`IJ2_SB_IDX_W-1:0] p3_sb,
+    output reg [`IJ2_ORIENT_W-1:0] p3_orient,
+    output reg [`IJ2_LEVEL_W-1:0] p3_level,
+    output reg [`IJ2_DC_XY_W-1:0] p3_x,
+    output reg [`IJ2_DC_XY_W-1:0] p3_y,
+    output reg [`IJ2_SM_W-1:0] p3_sm,
+    output reg [`IJ2_DESC_BP_W-1:0] p3_mb,
     output reg p3_roi,
     output wire vote_err
 );
+
+  `include "ij2_defs.vh"
 
   localparam PROD_W = IJ2_COEF_W + 16;
   localparam HALF_W = IJ2_COEF_W + 8;

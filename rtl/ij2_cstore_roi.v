@@ -1,6 +1,6 @@
 // Coefficient store ROI ranges
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_cstore_roi (
     input wire clk,
@@ -8,20 +8,22 @@ module ij2_cstore_roi (
 
     // tile start, with the frame bank of the tile
     input wire start,
-    input wire [IJ2_CFG_W-1:0] cfg,
-    input wire [IJ2_TILE_TXY_W-1:0] tile_tx,
-    input wire [IJ2_TILE_TXY_W-1:0] tile_ty,
-    input wire [IJ2_TILE_DIM_W-1:0] tile_w,
-    input wire [IJ2_TILE_DIM_W-1:0] tile_h,
+    input wire [`IJ2_CFG_W-1:0] cfg,
+    input wire [`IJ2_TILE_TXY_W-1:0] tile_tx,
+    input wire [`IJ2_TILE_TXY_W-1:0] tile_ty,
+    input wire [`IJ2_TILE_DIM_W-1:0] tile_w,
+    input wire [`IJ2_TILE_DIM_W-1:0] tile_h,
     output wire busy,
 
     // ranges of one subband, per rectangle: rows first and last, columns first and last
-    input wire [IJ2_LEVEL_W-1:0] sel_level,
+    input wire [`IJ2_LEVEL_W-1:0] sel_level,
     input wire sel_rows_high,
     input wire sel_cols_high,
-    output reg [IJ2_NROI*IJ2_ROI_RANGE_W-1:0] sel_ranges,
-    output reg [IJ2_NROI-1:0] sel_live
+    output reg [`IJ2_NROI*`IJ2_ROI_RANGE_W-1:0] sel_ranges,
+    output reg [`IJ2_NROI-1:0] sel_live
 );
+
+  `include "ij2_defs.vh"
 
   localparam NRECT = 4;
   localparam NLEV = IJ2_MAX_LEVELS;

@@ -1,6 +1,6 @@
 // Coefficient store block summaries
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_cstore_sum #(
     parameter NENTRY  = 128,
@@ -13,15 +13,17 @@ module ij2_cstore_sum #(
     // summary written at a segment end
     input wire wr,
     input wire [ENTRY_W-1:0] wr_entry,
-    input wire [IJ2_SUM_W-1:0] wr_data,
+    input wire [`IJ2_SUM_W-1:0] wr_data,
 
     // summary the next segment end needs
     input wire rd_need,
     input wire [ENTRY_W-1:0] rd_entry,
-    output reg [IJ2_SUM_W-1:0] rd_data,
+    output reg [`IJ2_SUM_W-1:0] rd_data,
     output reg rd_unc,
     output reg rd_cor
 );
+
+  `include "ij2_defs.vh"
 
   localparam BG_W = IJ2_MAG_W;
   localparam ROI_W = IJ2_SUM_W - IJ2_MAG_W;

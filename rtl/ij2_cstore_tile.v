@@ -1,6 +1,6 @@
 // Coefficient store tile contexts
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_cstore_tile #(
     parameter NCTX  = 4,
@@ -11,27 +11,27 @@ module ij2_cstore_tile #(
 
     // tile start
     input wire start,
-    input wire [IJ2_DC_PAYLOAD_W-1:0] ts_payload,
-    input wire [IJ2_CFG_W-1:0] ts_cfg,
-    input wire [IJ2_LEVEL_W-1:0] ts_levels,
-    input wire [IJ2_GLB_W-1:0] cfg_glb,
+    input wire [`IJ2_DC_PAYLOAD_W-1:0] ts_payload,
+    input wire [`IJ2_CFG_W-1:0] ts_cfg,
+    input wire [`IJ2_LEVEL_W-1:0] ts_levels,
+    input wire [`IJ2_GLB_W-1:0] cfg_glb,
 
     // settings of the tile being filled
-    output wire [IJ2_LEVEL_W-1:0] levels,
+    output wire [`IJ2_LEVEL_W-1:0] levels,
     output wire bank,
     output wire wave97,
     output wire roi_en,
-    output wire [IJ2_ROI_SHIFT_W-1:0] roi_shift,
-    output wire [IJ2_ADDR_W-1:0] roi_base,
+    output wire [`IJ2_ROI_SHIFT_W-1:0] roi_shift,
+    output wire [`IJ2_ADDR_W-1:0] roi_base,
     output wire omit,
-    output wire [IJ2_ADDR_W-1:0] slot_addr,
+    output wire [`IJ2_ADDR_W-1:0] slot_addr,
     output wire [CTX_W-1:0] ctx_cur,
     output wire ctx_next_free,
     output wire start_wait,
 
     // tile end, with the block count
     input wire tile_end,
-    input wire [IJ2_DESC_BLK_W-1:0] nblocks,
+    input wire [`IJ2_DESC_BLK_W-1:0] nblocks,
 
     // geometry voter state
     input wire geom_unc,
@@ -39,13 +39,15 @@ module ij2_cstore_tile #(
 
     // context of the block being released
     input wire [CTX_W-1:0] rd_ctx,
-    output wire [IJ2_DESC_W-1:0] rd_desc,
+    output wire [`IJ2_DESC_W-1:0] rd_desc,
     output wire rd_bad,
     input wire free_valid,
     input wire [CTX_W-1:0] free_id,
 
     output wire vote_cor
 );
+
+  `include "ij2_defs.vh"
 
   localparam CTX_FIELD_W = IJ2_DESC_RES_LSB - IJ2_DESC_BANK_LSB;
   localparam CTX_WORD_W = IJ2_DESC_BLK_W + CTX_FIELD_W;

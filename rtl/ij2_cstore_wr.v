@@ -1,6 +1,6 @@
 // Coefficient store burst writer and block release
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_cstore_wr #(
     parameter JOB_W   = 103,
@@ -21,16 +21,16 @@ module ij2_cstore_wr #(
     // segment buffer read port, when the front end leaves it free
     input wire seg_busy,
     output wire seg_rd_en,
-    output wire [IJ2_SEG_ADDR_W-1:0] seg_rd_addr,
-    input wire [IJ2_DATA_W-1:0] seg_rd_data,
+    output wire [`IJ2_SEG_ADDR_W-1:0] seg_rd_addr,
+    input wire [`IJ2_DATA_W-1:0] seg_rd_data,
     input wire seg_rd_unc,
     output wire seg_rd_done,
-    output wire [IJ2_SB_IDX_W-1:0] seg_rd_sb,
+    output wire [`IJ2_SB_IDX_W-1:0] seg_rd_sb,
     output wire seg_rd_half,
 
     // tile context of the entry being released
     output wire [CTX_W-1:0] ctx_id,
-    input wire [IJ2_DESC_W-1:0] ctx_desc,
+    input wire [`IJ2_DESC_W-1:0] ctx_desc,
     input wire ctx_bad,
     output wire ctx_free_valid,
     output wire [CTX_W-1:0] ctx_free_id,
@@ -38,17 +38,17 @@ module ij2_cstore_wr #(
     // descriptors
     output wire cst_desc_valid,
     input wire cst_desc_ready,
-    output wire [IJ2_DESC_W-1:0] cst_desc_data,
+    output wire [`IJ2_DESC_W-1:0] cst_desc_data,
 
     // memory write port
     output wire mem_aw_valid,
     input wire mem_aw_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_aw_addr,
-    output wire [IJ2_LEN_W-1:0] mem_aw_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_aw_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_aw_len,
     output wire mem_w_valid,
     input wire mem_w_ready,
-    output wire [IJ2_DATA_W-1:0] mem_w_data,
-    output wire [IJ2_STRB_W-1:0] mem_w_strb,
+    output wire [`IJ2_DATA_W-1:0] mem_w_data,
+    output wire [`IJ2_STRB_W-1:0] mem_w_strb,
     output wire mem_w_last,
     input wire mem_b_valid,
     input wire mem_b_err,
@@ -56,11 +56,13 @@ module ij2_cstore_wr #(
     // write-error events
     output wire ev_valid,
     input wire ev_ready,
-    output wire [IJ2_EV_W-1:0] ev_data,
+    output wire [`IJ2_EV_W-1:0] ev_data,
     output wire vote_cor,
     output wire queue_cor,
     output wire queue_unc
 );
+
+  `include "ij2_defs.vh"
 
   localparam JOB_SEGMENT = 2'd0;
   localparam JOB_OMIT = 2'd1;

@@ -1,6 +1,6 @@
 // Block job dispatcher
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_disp #(
     parameter FRAME_W = 1890,
@@ -17,39 +17,39 @@ module ij2_disp #(
     // descriptors and end-of-tile tokens
     input  wire        cst_desc_valid,
     output wire        cst_desc_ready,
-    input  wire [IJ2_DESC_W-1:0] cst_desc_data,
+    input  wire [`IJ2_DESC_W-1:0] cst_desc_data,
 
     // engines
-    output wire [IJ2_NENG-1:0] disp_job_valid,
-    input  wire [IJ2_NENG-1:0] eng_job_ready,
-    output wire [IJ2_JOB_BUS_W-1:0] disp_job_data,
-    input  wire [IJ2_NENG-1:0] eng_res_valid,
-    input  wire [IJ2_RES_BUS_W-1:0] eng_res_data,
-    input  wire [IJ2_NENG-1:0] eng_start_valid,
-    input  wire [IJ2_JOBID_BUS_W-1:0] eng_start_id,
-    output wire [IJ2_NENG-1:0] disp_kill_valid,
-    output wire [IJ2_JOBID_BUS_W-1:0] disp_kill_id,
+    output wire [`IJ2_NENG-1:0] disp_job_valid,
+    input  wire [`IJ2_NENG-1:0] eng_job_ready,
+    output wire [`IJ2_JOB_BUS_W-1:0] disp_job_data,
+    input  wire [`IJ2_NENG-1:0] eng_res_valid,
+    input  wire [`IJ2_RES_BUS_W-1:0] eng_res_data,
+    input  wire [`IJ2_NENG-1:0] eng_start_valid,
+    input  wire [`IJ2_JOBID_BUS_W-1:0] eng_start_id,
+    output wire [`IJ2_NENG-1:0] disp_kill_valid,
+    output wire [`IJ2_JOBID_BUS_W-1:0] disp_kill_id,
 
     // retire the head entry
     output wire         disp_ret_valid,
     input  wire         disp_ret_ready,
-    output wire [IJ2_RET_W-1:0] disp_ret_data,
+    output wire [`IJ2_RET_W-1:0] disp_ret_data,
 
     // re-encode requests
     input  wire        cs_reenc_valid,
     output wire        cs_reenc_ready,
-    input  wire [IJ2_DESC_W-1:0] cs_reenc_data,
+    input  wire [`IJ2_DESC_W-1:0] cs_reenc_data,
     output reg         disp_reenc_done,
 
     // fences
     input  wire       regs_fence_clear,
-    output wire [IJ2_NENG-1:0] disp_fenced,
+    output wire [`IJ2_NENG-1:0] disp_fenced,
 
     // events
     output wire        ev_valid,
     input  wire        ev_ready,
-    output wire [IJ2_EV_W-1:0] ev_data,
-    output wire [IJ2_NCOR-1:0] cor,
+    output wire [`IJ2_EV_W-1:0] ev_data,
+    output wire [`IJ2_NCOR-1:0] cor,
 
     // corrected voted copies of the memory arbiter
     input wire mem_vote_err

@@ -1,21 +1,21 @@
 // Discrete wavelet transform unit
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_dwt (
     input wire clk,
     input wire rst_n,
 
     // settings
-    input wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame,
-    input wire [IJ2_GLB_W-1:0] cfg_glb,
+    input wire [`IJ2_NBANK*`IJ2_CFG_W-1:0] cfg_frame,
+    input wire [`IJ2_GLB_W-1:0] cfg_glb,
 
     // staged rows from ij2_pix
     input wire pix_row_valid,
     output wire pix_row_ready,
-    input wire [IJ2_ROWMSG_W-1:0] pix_row_data,
+    input wire [`IJ2_ROWMSG_W-1:0] pix_row_data,
     output wire dwt_strel_valid,
-    output wire [IJ2_STREL_W-1:0] dwt_strel_data,
+    output wire [`IJ2_STREL_W-1:0] dwt_strel_data,
 
     // slot ring
     input wire cs_slot_free,
@@ -23,24 +23,26 @@ module ij2_dwt (
     // coefficients to ij2_cstore
     output wire dwt_cs_valid,
     input wire dwt_cs_ready,
-    output wire [IJ2_DC_W-1:0] dwt_cs_data,
+    output wire [`IJ2_DC_W-1:0] dwt_cs_data,
 
     // staging reads
     output wire mem_ar_valid,
     input wire mem_ar_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_ar_addr,
-    output wire [IJ2_LEN_W-1:0] mem_ar_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_ar_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_ar_len,
     input wire mem_r_valid,
-    input wire [IJ2_DATA_W-1:0] mem_r_data,
+    input wire [`IJ2_DATA_W-1:0] mem_r_data,
     input wire mem_r_last,
     input wire mem_r_err,
 
     // events and corrected errors
     output wire ev_valid,
     input wire ev_ready,
-    output wire [IJ2_EV_W-1:0] ev_data,
-    output wire [IJ2_NCOR-1:0] cor
+    output wire [`IJ2_EV_W-1:0] ev_data,
+    output wire [`IJ2_NCOR-1:0] cor
 );
+
+  `include "ij2_defs.vh"
 
   localparam OUT_DEPTH = 64;
   localparam CREDIT_MARGIN = 6;

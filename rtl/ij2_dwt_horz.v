@@ -1,6 +1,6 @@
 // DWT horizontal lifting and subband routing
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_dwt_horz (
     input wire clk,
@@ -11,27 +11,29 @@ module ij2_dwt_horz (
 
     // vertical results
     input wire v_valid,
-    input wire [IJ2_LEVEL_W-1:0] v_level,
-    input wire [IJ2_TILE_DIM_W-1:0] v_pass,
-    input wire [IJ2_TILE_DIM_W-1:0] v_col,
-    input wire [IJ2_TILE_DIM_W-1:0] v_w,
+    input wire [`IJ2_LEVEL_W-1:0] v_level,
+    input wire [`IJ2_TILE_DIM_W-1:0] v_pass,
+    input wire [`IJ2_TILE_DIM_W-1:0] v_col,
+    input wire [`IJ2_TILE_DIM_W-1:0] v_w,
     input wire v_deepest,
-    input wire [IJ2_COEF_W-1:0] v_value,
+    input wire [`IJ2_COEF_W-1:0] v_value,
 
     // slot leaving the pipeline
     output wire slot_exit,
 
     // coefficients for the output queue
     output wire coef_valid,
-    output wire [IJ2_DC_PAYLOAD_W-1:0] coef_payload,
+    output wire [`IJ2_DC_PAYLOAD_W-1:0] coef_payload,
 
     // low-low rows for the next level
     output wire rb_wr_en,
-    output wire [IJ2_LEVEL_W-1:0] rb_wr_level,
-    output wire [IJ2_RB_ADDR_W-1:0] rb_wr_addr,
-    output wire [IJ2_COEF_W-1:0] rb_wr_data,
-    output wire [IJ2_MAX_LEVELS-1:0] row_done
+    output wire [`IJ2_LEVEL_W-1:0] rb_wr_level,
+    output wire [`IJ2_RB_ADDR_W-1:0] rb_wr_addr,
+    output wire [`IJ2_COEF_W-1:0] rb_wr_data,
+    output wire [`IJ2_MAX_LEVELS-1:0] row_done
 );
+
+  `include "ij2_defs.vh"
 
   localparam W = IJ2_COEF_W;
   localparam META_W = 3 + 12 + 12 + 12 + 1;

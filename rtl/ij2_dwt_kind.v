@@ -1,11 +1,11 @@
 // DWT lifting step kind of a position
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_dwt_kind (
-    input wire [IJ2_TILE_DIM_W-1:0] pos,
-    input wire [IJ2_TILE_DIM_W-1:0] len,
-    output reg [IJ2_STEP_KIND_W-1:0] kind,
+    input wire [`IJ2_TILE_DIM_W-1:0] pos,
+    input wire [`IJ2_TILE_DIM_W-1:0] len,
+    output reg [`IJ2_STEP_KIND_W-1:0] kind,
     output reg first
 );
 

@@ -1,6 +1,6 @@
 // DWT 5/3 lifting step pipeline
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_dwt_lift #(
     parameter META_W = 8
@@ -10,31 +10,33 @@ module ij2_dwt_lift #(
 
     // step inputs, first stage
     input wire in_valid,
-    input wire [IJ2_LEVEL_W-1:0] in_kind,
+    input wire [`IJ2_LEVEL_W-1:0] in_kind,
     input wire in_first,
-    input wire [IJ2_COEF_W-1:0] in_x,
-    input wire [IJ2_COEF_W-1:0] in_even,
-    input wire [IJ2_COEF_W-1:0] in_odd,
+    input wire [`IJ2_COEF_W-1:0] in_x,
+    input wire [`IJ2_COEF_W-1:0] in_even,
+    input wire [`IJ2_COEF_W-1:0] in_odd,
     input wire [META_W-1:0] in_meta,
 
     // previous high-pass value, third stage
-    input wire [IJ2_COEF_W-1:0] prev_high_s3,
+    input wire [`IJ2_COEF_W-1:0] prev_high_s3,
 
     // high-pass value of the third stage, for the caller's own forwarding
     output wire high_valid_s3,
-    output wire [IJ2_COEF_W-1:0] high_s3,
+    output wire [`IJ2_COEF_W-1:0] high_s3,
 
     // step results
     output wire out_valid,
     output wire out_emit,
-    output wire [IJ2_COEF_W-1:0] out_value,
-    output wire [IJ2_COEF_W-1:0] out_high,
-    output wire [IJ2_COEF_W-1:0] out_prev_high,
-    output wire [IJ2_COEF_W-1:0] out_x,
-    output wire [IJ2_COEF_W-1:0] out_even,
-    output wire [IJ2_COEF_W-1:0] out_odd,
+    output wire [`IJ2_COEF_W-1:0] out_value,
+    output wire [`IJ2_COEF_W-1:0] out_high,
+    output wire [`IJ2_COEF_W-1:0] out_prev_high,
+    output wire [`IJ2_COEF_W-1:0] out_x,
+    output wire [`IJ2_COEF_W-1:0] out_even,
+    output wire [`IJ2_COEF_W-1:0] out_odd,
     output wire [META_W-1:0] out_meta
 );
+
+  `include "ij2_defs.vh"
 
   // name the step kinds
   localparam LIFT_NONE = 3'd0;

@@ -1,6 +1,6 @@
 // DWT fixed-point 9/7 lifting pipeline
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_dwt_lift97 #(
     parameter META_W  = 8,
@@ -12,29 +12,31 @@ module ij2_dwt_lift97 #(
     // position along the signal and its length
     input wire in_valid,
     input wire in_row,
-    input wire [IJ2_TILE_DIM_W-1:0] in_pos,
-    input wire [IJ2_TILE_DIM_W-1:0] in_len,
-    input wire [IJ2_COEF_W-1:0] in_x,
+    input wire [`IJ2_TILE_DIM_W-1:0] in_pos,
+    input wire [`IJ2_TILE_DIM_W-1:0] in_len,
+    input wire [`IJ2_COEF_W-1:0] in_x,
 
     // signal state before this position
-    input wire [IJ2_COEF_W-1:0] in_even,
-    input wire [IJ2_COEF_W-1:0] in_odd,
-    input wire [IJ2_COEF_W-1:0] in_y1,
-    input wire [IJ2_COEF_W-1:0] in_y2,
-    input wire [IJ2_COEF_W-1:0] in_y3,
+    input wire [`IJ2_COEF_W-1:0] in_even,
+    input wire [`IJ2_COEF_W-1:0] in_odd,
+    input wire [`IJ2_COEF_W-1:0] in_y1,
+    input wire [`IJ2_COEF_W-1:0] in_y2,
+    input wire [`IJ2_COEF_W-1:0] in_y3,
     input wire [META_W-1:0] in_meta,
 
     // state after this position, tenth stage
     output wire st_valid,
-    output wire [5*IJ2_COEF_W-1:0] st_state,
+    output wire [5*`IJ2_COEF_W-1:0] st_state,
     output wire [META_W-1:0] st_meta,
 
     // result of position pos - 4, fourteenth stage
     output wire out_valid,
     output wire out_emit,
-    output wire [IJ2_COEF_W-1:0] out_value,
+    output wire [`IJ2_COEF_W-1:0] out_value,
     output wire [META_W-1:0] out_meta
 );
+
+  `include "ij2_defs.vh"
 
   localparam W = IJ2_COEF_W;
   localparam SUM_W = W + 1;

@@ -1,6 +1,6 @@
 // DWT low-band row buffers
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_dwt_rowbuf (
     input wire clk,
@@ -8,18 +8,20 @@ module ij2_dwt_rowbuf (
 
     // reads for input rows of levels 2 and deeper
     input wire rd_en,
-    input wire [IJ2_LEVEL_W-1:0] rd_level,
-    input wire [IJ2_RB_ADDR_W-1:0] rd_addr,
-    output wire [IJ2_COEF_W-1:0] rd_data,
+    input wire [`IJ2_LEVEL_W-1:0] rd_level,
+    input wire [`IJ2_RB_ADDR_W-1:0] rd_addr,
+    output wire [`IJ2_COEF_W-1:0] rd_data,
     output wire rd_cor,
     output wire rd_unc,
 
     // low-low results of the level above
     input wire wr_en,
-    input wire [IJ2_LEVEL_W-1:0] wr_level,
-    input wire [IJ2_RB_ADDR_W-1:0] wr_addr,
-    input wire [IJ2_COEF_W-1:0] wr_data
+    input wire [`IJ2_LEVEL_W-1:0] wr_level,
+    input wire [`IJ2_RB_ADDR_W-1:0] wr_addr,
+    input wire [`IJ2_COEF_W-1:0] wr_data
 );
+
+  `include "ij2_defs.vh"
 
   wire [           3:0] ram_valid;
   wire [           3:0] ram_cor;

@@ -1,23 +1,23 @@
 // DWT band-tile and row scheduler
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_dwt_sched (
     input wire clk,
     input wire rst_n,
 
     // settings
-    input wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame,
-    input wire [IJ2_GLB_W-1:0] cfg_glb,
+    input wire [`IJ2_NBANK*`IJ2_CFG_W-1:0] cfg_frame,
+    input wire [`IJ2_GLB_W-1:0] cfg_glb,
 
     // band-tiles ready in staging
     input wire tile_valid,
     output wire tile_ready,
     input wire tile_bank,
-    input wire [IJ2_BAND_W-1:0] tile_band,
-    input wire [IJ2_TILE_W-1:0] tile_field,
-    input wire [IJ2_TILE_DIM_W-1:0] tile_w,
-    input wire [IJ2_TILE_DIM_W-1:0] tile_h,
+    input wire [`IJ2_BAND_W-1:0] tile_band,
+    input wire [`IJ2_TILE_W-1:0] tile_field,
+    input wire [`IJ2_TILE_DIM_W-1:0] tile_w,
+    input wire [`IJ2_TILE_DIM_W-1:0] tile_h,
 
     // slot ring
     input wire cs_slot_free,
@@ -25,35 +25,37 @@ module ij2_dwt_sched (
     // level-1 sample pairs
     input wire pair_valid,
     output wire pair_ready,
-    input wire [2*IJ2_COEF_W-1:0] pair_data,
+    input wire [2*`IJ2_COEF_W-1:0] pair_data,
 
     // room in the output queue, rows finished in the row buffers
     input wire credit_ok,
-    input wire [IJ2_MAX_LEVELS-1:0] row_done,
+    input wire [`IJ2_MAX_LEVELS-1:0] row_done,
     input wire unc_seen,
 
     // issued slots
     output wire slot_valid,
-    output wire [IJ2_LEVEL_W-1:0] slot_level,
-    output wire [IJ2_TILE_DIM_W-1:0] slot_pass,
-    output wire [IJ2_TILE_DIM_W-1:0] slot_col,
-    output wire [IJ2_TILE_DIM_W-1:0] slot_w,
-    output wire [IJ2_TILE_DIM_W-1:0] slot_h,
+    output wire [`IJ2_LEVEL_W-1:0] slot_level,
+    output wire [`IJ2_TILE_DIM_W-1:0] slot_pass,
+    output wire [`IJ2_TILE_DIM_W-1:0] slot_col,
+    output wire [`IJ2_TILE_DIM_W-1:0] slot_w,
+    output wire [`IJ2_TILE_DIM_W-1:0] slot_h,
     output wire slot_deepest,
-    output wire [IJ2_COEF_W-1:0] slot_x,
+    output wire [`IJ2_COEF_W-1:0] slot_x,
 
     // tile start and end items
     output wire mark_valid,
-    output wire [IJ2_DC_W-1:0] mark_data,
+    output wire [`IJ2_DC_W-1:0] mark_data,
 
     // tile in work
     output wire cur_bank,
-    output wire [IJ2_BAND_W-1:0] cur_band,
-    output wire [IJ2_TILE_DIM_W-1:0] cur_tile_idx,
-    output wire [IJ2_LEVEL_W-1:0] cur_levels,
+    output wire [`IJ2_BAND_W-1:0] cur_band,
+    output wire [`IJ2_TILE_DIM_W-1:0] cur_tile_idx,
+    output wire [`IJ2_LEVEL_W-1:0] cur_levels,
     output wire cur_wave97,
     output wire vote_err
 );
+
+  `include "ij2_defs.vh"
 
   localparam NLEV = IJ2_MAX_LEVELS;
   localparam GAP_53 = 8;

@@ -1,29 +1,29 @@
 // DWT staging reader
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_dwt_stage (
     input wire clk,
     input wire rst_n,
 
     // settings
-    input wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame,
-    input wire [IJ2_GLB_W-1:0] cfg_glb,
+    input wire [`IJ2_NBANK*`IJ2_CFG_W-1:0] cfg_frame,
+    input wire [`IJ2_GLB_W-1:0] cfg_glb,
 
     // staged tile rows
     input wire pix_row_valid,
     output wire pix_row_ready,
-    input wire [IJ2_ROWMSG_W-1:0] pix_row_data,
+    input wire [`IJ2_ROWMSG_W-1:0] pix_row_data,
     output wire dwt_strel_valid,
-    output wire [IJ2_STREL_W-1:0] dwt_strel_data,
+    output wire [`IJ2_STREL_W-1:0] dwt_strel_data,
 
     // staging reads
     output wire mem_ar_valid,
     input wire mem_ar_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_ar_addr,
-    output wire [IJ2_LEN_W-1:0] mem_ar_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_ar_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_ar_len,
     input wire mem_r_valid,
-    input wire [IJ2_DATA_W-1:0] mem_r_data,
+    input wire [`IJ2_DATA_W-1:0] mem_r_data,
     input wire mem_r_last,
     input wire mem_r_err,
 
@@ -31,24 +31,26 @@ module ij2_dwt_stage (
     output wire tile_valid,
     input wire tile_ready,
     output wire tile_bank,
-    output wire [IJ2_BAND_W-1:0] tile_band,
-    output wire [IJ2_TILE_W-1:0] tile_field,
-    output wire [IJ2_TILE_DIM_W-1:0] tile_w,
-    output wire [IJ2_TILE_DIM_W-1:0] tile_h,
+    output wire [`IJ2_BAND_W-1:0] tile_band,
+    output wire [`IJ2_TILE_W-1:0] tile_field,
+    output wire [`IJ2_TILE_DIM_W-1:0] tile_w,
+    output wire [`IJ2_TILE_DIM_W-1:0] tile_h,
 
     // level-1 sample pairs
     output wire pair_valid,
     input wire pair_ready,
-    output wire [2*IJ2_COEF_W-1:0] pair_data,
+    output wire [2*`IJ2_COEF_W-1:0] pair_data,
 
     // lost staging reads
     output wire ev_valid,
     input wire ev_ready,
-    output wire [IJ2_EV_W-1:0] ev_data,
+    output wire [`IJ2_EV_W-1:0] ev_data,
     output wire vote_err,
     output wire queue_cor,
     output wire queue_unc
 );
+
+  `include "ij2_defs.vh"
 
   localparam BEAT_DEPTH = 32;
   localparam MAX_BURSTS = 16;

@@ -1,6 +1,6 @@
 // DWT vertical lifting with line buffers
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_dwt_vert (
     input wire clk,
@@ -11,32 +11,34 @@ module ij2_dwt_vert (
 
     // issued slots
     input wire slot_valid,
-    input wire [IJ2_LEVEL_W-1:0] slot_level,
-    input wire [IJ2_TILE_DIM_W-1:0] slot_pass,
-    input wire [IJ2_TILE_DIM_W-1:0] slot_col,
-    input wire [IJ2_TILE_DIM_W-1:0] slot_w,
-    input wire [IJ2_TILE_DIM_W-1:0] slot_h,
+    input wire [`IJ2_LEVEL_W-1:0] slot_level,
+    input wire [`IJ2_TILE_DIM_W-1:0] slot_pass,
+    input wire [`IJ2_TILE_DIM_W-1:0] slot_col,
+    input wire [`IJ2_TILE_DIM_W-1:0] slot_w,
+    input wire [`IJ2_TILE_DIM_W-1:0] slot_h,
     input wire slot_deepest,
-    input wire [IJ2_COEF_W-1:0] slot_x,
+    input wire [`IJ2_COEF_W-1:0] slot_x,
 
     // row-buffer samples, two cycles after the slot
-    input wire [IJ2_COEF_W-1:0] rb_data,
+    input wire [`IJ2_COEF_W-1:0] rb_data,
 
     // vertical results, six cycles after the slot
     output wire v_valid,
-    output wire [IJ2_LEVEL_W-1:0] v_level,
-    output wire [IJ2_TILE_DIM_W-1:0] v_pass,
-    output wire [IJ2_TILE_DIM_W-1:0] v_col,
-    output wire [IJ2_TILE_DIM_W-1:0] v_w,
+    output wire [`IJ2_LEVEL_W-1:0] v_level,
+    output wire [`IJ2_TILE_DIM_W-1:0] v_pass,
+    output wire [`IJ2_TILE_DIM_W-1:0] v_col,
+    output wire [`IJ2_TILE_DIM_W-1:0] v_w,
     output wire v_deepest,
-    output wire [IJ2_COEF_W-1:0] v_value,
+    output wire [`IJ2_COEF_W-1:0] v_value,
 
     // line-buffer errors
     output wire lb_cor,
     output wire lb_unc,
-    output wire [IJ2_LEVEL_W-1:0] lb_err_level,
-    output wire [IJ2_TILE_DIM_W-1:0] lb_err_pass
+    output wire [`IJ2_LEVEL_W-1:0] lb_err_level,
+    output wire [`IJ2_TILE_DIM_W-1:0] lb_err_pass
 );
+
+  `include "ij2_defs.vh"
 
   localparam W = IJ2_COEF_W;
 

@@ -1,6 +1,6 @@
 // Tier-1 block coder engine
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_engine #(
     parameter ENGINE_ID = 0,
@@ -17,31 +17,31 @@ module ij2_engine #(
     // jobs and results
     input  wire        job_valid,
     output wire        job_ready,
-    input  wire [IJ2_JOB_W-1:0] job_data,
+    input  wire [`IJ2_JOB_W-1:0] job_data,
     output wire        res_valid,
-    output wire [IJ2_RES_W-1:0] res_data,
+    output wire [`IJ2_RES_W-1:0] res_data,
     output wire        start_valid,
-    output wire [IJ2_JOBID_W-1:0] start_id,
+    output wire [`IJ2_JOBID_W-1:0] start_id,
     input  wire        kill_valid,
-    input  wire [IJ2_JOBID_W-1:0] kill_id,
+    input  wire [`IJ2_JOBID_W-1:0] kill_id,
 
     // external memory
     output wire         mem_ar_valid,
     input  wire         mem_ar_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_ar_addr,
-    output wire [IJ2_LEN_W-1:0] mem_ar_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_ar_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_ar_len,
     input  wire         mem_r_valid,
-    input  wire [IJ2_DATA_W-1:0] mem_r_data,
+    input  wire [`IJ2_DATA_W-1:0] mem_r_data,
     input  wire         mem_r_last,
     input  wire         mem_r_err,
     output wire         mem_aw_valid,
     input  wire         mem_aw_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_aw_addr,
-    output wire [IJ2_LEN_W-1:0] mem_aw_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_aw_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_aw_len,
     output wire         mem_w_valid,
     input  wire         mem_w_ready,
-    output wire [IJ2_DATA_W-1:0] mem_w_data,
-    output wire [IJ2_STRB_W-1:0] mem_w_strb,
+    output wire [`IJ2_DATA_W-1:0] mem_w_data,
+    output wire [`IJ2_STRB_W-1:0] mem_w_strb,
     output wire         mem_w_last,
     input  wire         mem_b_valid,
     input  wire         mem_b_err,
@@ -49,8 +49,8 @@ module ij2_engine #(
     // events and corrected errors
     output wire        ev_valid,
     input  wire        ev_ready,
-    output wire [IJ2_EV_W-1:0] ev_data,
-    output wire [IJ2_NCOR-1:0] cor
+    output wire [`IJ2_EV_W-1:0] ev_data,
+    output wire [`IJ2_NCOR-1:0] cor
 );
 
   `include "ij2_defs.vh"

@@ -1,60 +1,60 @@
 // Rate allocation and allocation records
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_pcrd (
     input wire clk,
     input wire rst_n,
 
     // configuration
-    input wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame,
-    input wire [IJ2_GLB_W-1:0] cfg_glb,
+    input wire [`IJ2_NBANK*`IJ2_CFG_W-1:0] cfg_frame,
+    input wire [`IJ2_GLB_W-1:0] cfg_glb,
 
     // retired blocks and end-of-tile tokens
     input wire disp_ret_valid,
     output wire disp_ret_ready,
-    input wire [IJ2_RET_W-1:0] disp_ret_data,
+    input wire [`IJ2_RET_W-1:0] disp_ret_data,
 
     // re-encode requests from assembly, observed only
     input wire cs_reenc_valid,
     input wire cs_reenc_ready,
-    input wire [IJ2_DESC_W-1:0] cs_reenc_data,
+    input wire [`IJ2_DESC_W-1:0] cs_reenc_data,
     input wire cs_zero_valid,
     output wire cs_zero_ready,
-    input wire [IJ2_DESC_W-1:0] cs_zero_data,
+    input wire [`IJ2_DESC_W-1:0] cs_zero_data,
     output wire pcrd_zero_done,
 
     // budgeted tiles to allocate again after a block got zero passes
     input wire cs_realloc_valid,
     output wire cs_realloc_ready,
-    input wire [IJ2_DESC_W-1:0] cs_realloc_data,
+    input wire [`IJ2_DESC_W-1:0] cs_realloc_data,
 
     // allocated tiles to tier-2
     output wire pcrd_tile_valid,
     input wire pcrd_tile_ready,
-    output wire [IJ2_TMSG_W-1:0] pcrd_tile_data,
+    output wire [`IJ2_TMSG_W-1:0] pcrd_tile_data,
     input wire t2_size_valid,
     input wire [31:0] t2_size_bytes,
 
     // memory read port
     output wire mem_ar_valid,
     input wire mem_ar_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_ar_addr,
-    output wire [IJ2_LEN_W-1:0] mem_ar_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_ar_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_ar_len,
     input wire mem_r_valid,
-    input wire [IJ2_DATA_W-1:0] mem_r_data,
+    input wire [`IJ2_DATA_W-1:0] mem_r_data,
     input wire mem_r_last,
     input wire mem_r_err,
 
     // memory write port
     output wire mem_aw_valid,
     input wire mem_aw_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_aw_addr,
-    output wire [IJ2_LEN_W-1:0] mem_aw_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_aw_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_aw_len,
     output wire mem_w_valid,
     input wire mem_w_ready,
-    output wire [IJ2_DATA_W-1:0] mem_w_data,
-    output wire [IJ2_STRB_W-1:0] mem_w_strb,
+    output wire [`IJ2_DATA_W-1:0] mem_w_data,
+    output wire [`IJ2_STRB_W-1:0] mem_w_strb,
     output wire mem_w_last,
     input wire mem_b_valid,
     input wire mem_b_err,
@@ -62,9 +62,11 @@ module ij2_pcrd (
     // events
     output wire ev_valid,
     input wire ev_ready,
-    output wire [IJ2_EV_W-1:0] ev_data,
-    output wire [IJ2_NCOR-1:0] cor
+    output wire [`IJ2_EV_W-1:0] ev_data,
+    output wire [`IJ2_NCOR-1:0] cor
 );
+
+  `include "ij2_defs.vh"
 
   localparam TILE_W = IJ2_TMSG_W + 1;
   localparam JOB_W = IJ2_PCRD_JOB_W;

@@ -1,43 +1,43 @@
 // Rate allocation threshold search and sizing
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_pcrd_alloc (
     input wire clk,
     input wire rst_n,
-    input wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame,
-    input wire [IJ2_GLB_W-1:0] cfg_glb,
+    input wire [`IJ2_NBANK*`IJ2_CFG_W-1:0] cfg_frame,
+    input wire [`IJ2_GLB_W-1:0] cfg_glb,
 
     // finished tiles from the hull builder
     input wire tile_valid,
     output wire tile_ready,
-    input wire [IJ2_TMSG_W:0] tile_data,
+    input wire [`IJ2_TMSG_W:0] tile_data,
 
     // tier-2
     output wire pcrd_tile_valid,
     input wire pcrd_tile_ready,
-    output wire [IJ2_TMSG_W-1:0] pcrd_tile_data,
+    output wire [`IJ2_TMSG_W-1:0] pcrd_tile_data,
     input wire t2_size_valid,
     input wire [31:0] t2_size_bytes,
 
     // hull reads
     output wire mem_ar_valid,
     input wire mem_ar_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_ar_addr,
-    output wire [IJ2_LEN_W-1:0] mem_ar_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_ar_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_ar_len,
     input wire mem_r_valid,
-    input wire [IJ2_DATA_W-1:0] mem_r_data,
+    input wire [`IJ2_DATA_W-1:0] mem_r_data,
     input wire mem_r_last,
     input wire mem_r_err,
 
     // layer record writes
     output wire mem_aw_valid,
     input wire mem_aw_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_aw_addr,
-    output wire [IJ2_LEN_W-1:0] mem_aw_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_aw_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_aw_len,
     output wire mem_w_valid,
     input wire mem_w_ready,
-    output wire [IJ2_DATA_W-1:0] mem_w_data,
+    output wire [`IJ2_DATA_W-1:0] mem_w_data,
     output wire mem_w_last,
     input wire mem_b_valid,
     input wire mem_b_err,
@@ -45,12 +45,14 @@ module ij2_pcrd_alloc (
     // events
     output wire ev_valid,
     input wire ev_ready,
-    output wire [IJ2_EV_W-1:0] ev_data,
+    output wire [`IJ2_EV_W-1:0] ev_data,
     output wire cor,
     output wire vote_err,
     output wire queue_cor,
     output wire queue_unc
 );
+
+  `include "ij2_defs.vh"
 
   localparam TILE_W = IJ2_TMSG_W + 1;
   localparam K_W = IJ2_DESC_BLK_W;

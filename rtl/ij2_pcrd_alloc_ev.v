@@ -1,19 +1,19 @@
 // Allocation events
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_pcrd_alloc_ev (
     input wire clk,
     input wire rst_n,
-    input wire [IJ2_TMSG_W-1:0] tile_msg,
+    input wire [`IJ2_TMSG_W-1:0] tile_msg,
 
     // block lookup, started once a tile
     input wire locate_start,
-    input wire [IJ2_TILE_DIM_W-1:0] tile_w,
-    input wire [IJ2_TILE_DIM_W-1:0] tile_h,
-    input wire [IJ2_LEVEL_W-1:0] levels,
+    input wire [`IJ2_TILE_DIM_W-1:0] tile_w,
+    input wire [`IJ2_TILE_DIM_W-1:0] tile_h,
+    input wire [`IJ2_LEVEL_W-1:0] levels,
     output wire locate_busy,
-    output wire [IJ2_DESC_BLK_W-1:0] locate_total,
+    output wire [`IJ2_DESC_BLK_W-1:0] locate_total,
 
     // budget below the empty tile-part
     input wire low_valid,
@@ -22,18 +22,20 @@ module ij2_pcrd_alloc_ev (
 
     // lost hull headers, failed record writes, lost block summaries
     input wire hdr_err_valid,
-    input wire [IJ2_DESC_BLK_W-1:0] hdr_err_block,
+    input wire [`IJ2_DESC_BLK_W-1:0] hdr_err_block,
     input wire rec_err_valid,
     input wire sum_unc_valid,
-    input wire [IJ2_DESC_BLK_W-1:0] sum_unc_block,
+    input wire [`IJ2_DESC_BLK_W-1:0] sum_unc_block,
 
     output wire ev_valid,
     input wire ev_ready,
-    output wire [IJ2_EV_W-1:0] ev_data,
+    output wire [`IJ2_EV_W-1:0] ev_data,
     output wire vote_err,
     output wire queue_cor,
     output wire queue_unc
 );
+
+  `include "ij2_defs.vh"
 
   localparam K_W = IJ2_DESC_BLK_W;
 

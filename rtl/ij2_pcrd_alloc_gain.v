@@ -1,6 +1,6 @@
 // Refill gains of short layers
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_pcrd_alloc_gain (
     input wire clk,
@@ -12,16 +12,18 @@ module ij2_pcrd_alloc_gain (
 
     // measured tile
     input wire [2:0] last_lossy,
-    input wire [IJ2_MAX_LAYERS*IJ2_PCRD_ADJ_W-1:0] reach,
-    input wire [IJ2_MAX_LAYERS*32-1:0] sizes,
+    input wire [`IJ2_MAX_LAYERS*`IJ2_PCRD_ADJ_W-1:0] reach,
+    input wire [`IJ2_MAX_LAYERS*32-1:0] sizes,
 
     // target raise of one layer
     output wire add_valid,
     output wire [2:0] add_layer,
-    output wire signed [IJ2_PCRD_ADJ_W-1:0] add_amount,
+    output wire signed [`IJ2_PCRD_ADJ_W-1:0] add_amount,
     output reg refill_any,
     output reg [2:0] refill_low
 );
+
+  `include "ij2_defs.vh"
 
   localparam ADJ_W = IJ2_PCRD_ADJ_W;
   localparam [22:0] STEP_CAP = {23{1'b1}};

@@ -1,30 +1,32 @@
 // Allocation search and fallback choices
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_pcrd_alloc_pick (
     // measured tile
     input wire [3:0] layers,
-    input wire [IJ2_MAX_LAYERS-1:0] unlimited,
-    input wire [IJ2_MAX_LAYERS-1:0] low_mask,
-    input wire [IJ2_MAX_LAYERS-1:0] all_layers,
-    input wire [IJ2_MAX_LAYERS*32-1:0] sizes,
-    input wire [IJ2_MAX_LAYERS*32-1:0] budgets,
-    input wire [IJ2_MAX_LAYERS*IJ2_PCRD_KEY_W-1:0] keys,
+    input wire [`IJ2_MAX_LAYERS-1:0] unlimited,
+    input wire [`IJ2_MAX_LAYERS-1:0] low_mask,
+    input wire [`IJ2_MAX_LAYERS-1:0] all_layers,
+    input wire [`IJ2_MAX_LAYERS*32-1:0] sizes,
+    input wire [`IJ2_MAX_LAYERS*32-1:0] budgets,
+    input wire [`IJ2_MAX_LAYERS*`IJ2_PCRD_KEY_W-1:0] keys,
     input wire [2:0] fail_last,
-    input wire [IJ2_PCRD_KEY_W-1:0] fall_step,
+    input wire [`IJ2_PCRD_KEY_W-1:0] fall_step,
     output reg fail_found,
     output reg [2:0] fail_layer,
     output reg [31:0] overshoot,
     output reg fall_found,
     output reg [2:0] fall_layer,
-    output reg [IJ2_PCRD_KEY_W-1:0] fall_key,
+    output reg [`IJ2_PCRD_KEY_W-1:0] fall_key,
 
     // search candidates that meet the target
-    input wire [IJ2_PCRD_CANDS-1:0] fits,
+    input wire [`IJ2_PCRD_CANDS-1:0] fits,
     output reg pick_found,
-    output reg [$clog2(IJ2_PCRD_CANDS)-1:0] pick_index
+    output reg [$clog2(`IJ2_PCRD_CANDS)-1:0] pick_index
 );
+
+  `include "ij2_defs.vh"
 
   localparam KEY_W = IJ2_PCRD_KEY_W;
   localparam [KEY_W-1:0] KEY_MAX = {KEY_W{1'b1}};

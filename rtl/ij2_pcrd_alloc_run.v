@@ -1,6 +1,6 @@
 // Allocation pass streams
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_pcrd_alloc_run (
     input wire clk,
@@ -18,61 +18,63 @@ module ij2_pcrd_alloc_run (
     output wire run_done,
 
     // search range, layer and fill
-    input wire [IJ2_PCRD_KEY_W-1:0] lo,
-    input wire [IJ2_PCRD_KEY_W-1:0] hi,
+    input wire [`IJ2_PCRD_KEY_W-1:0] lo,
+    input wire [`IJ2_PCRD_KEY_W-1:0] hi,
     input wire [2:0] layer,
     input wire layer_all,
     input wire hi_est_valid,
     input wire [31:0] hi_est,
     input wire signed [33:0] eff,
-    input wire [IJ2_PCRD_KEY_W-1:0] fall_key,
+    input wire [`IJ2_PCRD_KEY_W-1:0] fall_key,
     input wire [2:0] fall_layer,
 
     // tile
-    input wire [IJ2_DESC_BLK_W-1:0] nblocks,
-    input wire [IJ2_ADDR_W-1:0] hull_base,
-    input wire [IJ2_ADDR_W-1:0] rec_base,
+    input wire [`IJ2_DESC_BLK_W-1:0] nblocks,
+    input wire [`IJ2_ADDR_W-1:0] hull_base,
+    input wire [`IJ2_ADDR_W-1:0] rec_base,
     input wire [7:0] pk_bytes,
 
     // results
-    output wire [IJ2_PCRD_CANDS*IJ2_PCRD_KEY_W-1:0] cand_keys,
-    output wire [IJ2_PCRD_CANDS*32-1:0] estimates,
+    output wire [`IJ2_PCRD_CANDS*`IJ2_PCRD_KEY_W-1:0] cand_keys,
+    output wire [`IJ2_PCRD_CANDS*32-1:0] estimates,
     output wire [31:0] room,
     output wire [31:0] next_cost,
     output wire round_took,
     output reg fill_en,
     output wire writes_idle,
     output wire hdr_err_valid,
-    output wire [IJ2_DESC_BLK_W-1:0] hdr_err_block,
+    output wire [`IJ2_DESC_BLK_W-1:0] hdr_err_block,
     output wire rec_err_valid,
     output wire sum_unc_valid,
-    output wire [IJ2_DESC_BLK_W-1:0] sum_unc_block,
+    output wire [`IJ2_DESC_BLK_W-1:0] sum_unc_block,
     output wire cor,
     output wire vote_err,
 
     // hull reads
     output wire mem_ar_valid,
     input wire mem_ar_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_ar_addr,
-    output wire [IJ2_LEN_W-1:0] mem_ar_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_ar_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_ar_len,
     input wire mem_r_valid,
-    input wire [IJ2_DATA_W-1:0] mem_r_data,
+    input wire [`IJ2_DATA_W-1:0] mem_r_data,
     input wire mem_r_last,
     input wire mem_r_err,
 
     // layer record writes
     output wire mem_aw_valid,
     input wire mem_aw_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_aw_addr,
-    output wire [IJ2_LEN_W-1:0] mem_aw_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_aw_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_aw_len,
     output wire mem_w_valid,
     input wire mem_w_ready,
-    output wire [IJ2_DATA_W-1:0] mem_w_data,
+    output wire [`IJ2_DATA_W-1:0] mem_w_data,
     output wire mem_w_last,
     input wire mem_b_valid,
     input wire mem_b_err,
     output wire queue_cor
 );
+
+  `include "ij2_defs.vh"
 
   localparam K_W = IJ2_DESC_BLK_W;
   localparam KEY_W = IJ2_PCRD_KEY_W;

@@ -1,12 +1,12 @@
 // Tile budgets and search targets
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_pcrd_alloc_tile (
     input wire clk,
-    input wire [IJ2_CFG_W-1:0] cfg_tile,
-    input wire [IJ2_GLB_W-1:0] cfg_glb,
-    input wire [IJ2_TMSG_W-1:0] tile_msg,
+    input wire [`IJ2_CFG_W-1:0] cfg_tile,
+    input wire [`IJ2_GLB_W-1:0] cfg_glb,
+    input wire [`IJ2_TMSG_W-1:0] tile_msg,
 
     // sequencer steps
     input wire idle,
@@ -21,20 +21,22 @@ module ij2_pcrd_alloc_tile (
     output wire target_done,
 
     // tile
-    output reg [IJ2_TILE_DIM_W-1:0] tile_w,
-    output reg [IJ2_TILE_DIM_W-1:0] tile_h,
-    output reg [IJ2_ADDR_W-1:0] hull_base,
-    output reg [IJ2_ADDR_W-1:0] rec_base,
+    output reg [`IJ2_TILE_DIM_W-1:0] tile_w,
+    output reg [`IJ2_TILE_DIM_W-1:0] tile_h,
+    output reg [`IJ2_ADDR_W-1:0] hull_base,
+    output reg [`IJ2_ADDR_W-1:0] rec_base,
     output reg [3:0] layers,
     output reg [7:0] pk_bytes,
-    output reg [IJ2_MAX_LAYERS-1:0] all_layers,
-    output reg [IJ2_MAX_LAYERS-1:0] unlimited,
+    output reg [`IJ2_MAX_LAYERS-1:0] all_layers,
+    output reg [`IJ2_MAX_LAYERS-1:0] unlimited,
     output reg [2:0] last_lossy,
 
     // per layer: budget in bytes, reachable target
-    output wire [IJ2_MAX_LAYERS*32-1:0] budgets,
-    output wire [IJ2_MAX_LAYERS*IJ2_PCRD_ADJ_W-1:0] reach
+    output wire [`IJ2_MAX_LAYERS*32-1:0] budgets,
+    output wire [`IJ2_MAX_LAYERS*`IJ2_PCRD_ADJ_W-1:0] reach
 );
+
+  `include "ij2_defs.vh"
 
   localparam ADJ_W = IJ2_PCRD_ADJ_W;
 

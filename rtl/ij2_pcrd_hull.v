@@ -1,41 +1,41 @@
 // Rate allocation hull builder
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_pcrd_hull (
     input wire clk,
     input wire rst_n,
-    input wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame,
-    input wire [IJ2_GLB_W-1:0] cfg_glb,
+    input wire [`IJ2_NBANK*`IJ2_CFG_W-1:0] cfg_frame,
+    input wire [`IJ2_GLB_W-1:0] cfg_glb,
 
     // jobs from the retirement side
     input wire job_valid,
     output wire job_ready,
-    input wire [IJ2_PCRD_JOB_W-1:0] job_data,
+    input wire [`IJ2_PCRD_JOB_W-1:0] job_data,
 
     // finished tiles
     output wire tile_valid,
     input wire tile_ready,
-    output wire [IJ2_TMSG_W:0] tile_data,
+    output wire [`IJ2_TMSG_W:0] tile_data,
 
     // pass record reads
     output wire mem_ar_valid,
     input wire mem_ar_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_ar_addr,
-    output wire [IJ2_LEN_W-1:0] mem_ar_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_ar_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_ar_len,
     input wire mem_r_valid,
-    input wire [IJ2_DATA_W-1:0] mem_r_data,
+    input wire [`IJ2_DATA_W-1:0] mem_r_data,
     input wire mem_r_last,
     input wire mem_r_err,
 
     // hull writes
     output wire mem_aw_valid,
     input wire mem_aw_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_aw_addr,
-    output wire [IJ2_LEN_W-1:0] mem_aw_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_aw_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_aw_len,
     output wire mem_w_valid,
     input wire mem_w_ready,
-    output wire [IJ2_DATA_W-1:0] mem_w_data,
+    output wire [`IJ2_DATA_W-1:0] mem_w_data,
     output wire mem_w_last,
     input wire mem_b_valid,
     input wire mem_b_err,
@@ -43,13 +43,14 @@ module ij2_pcrd_hull (
     // events
     output wire ev_valid,
     input wire ev_ready,
-    output wire [IJ2_EV_W-1:0] ev_data,
+    output wire [`IJ2_EV_W-1:0] ev_data,
     output wire cor,
     output wire vote_err,
     output wire queue_cor,
     output wire queue_unc
 );
 
+  `include "ij2_defs.vh"
   `include "ij2_pcrd_job.vh"
 
   // tile to the allocator: the tile message and the lossy flag

@@ -1,13 +1,13 @@
 // Rate allocation hull builder: finished tiles and events
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_pcrd_hull_out (
     input wire clk,
     input wire rst_n,
 
     // the current job and its header step
-    input wire [IJ2_PCRD_JOB_W-1:0] job_q,
+    input wire [`IJ2_PCRD_JOB_W-1:0] job_q,
     input wire hdr_ready,
     input wire rd_err_q,
     input wire stack_unc_q,
@@ -16,24 +16,25 @@ module ij2_pcrd_hull_out (
 
     // failed hull write bursts
     input wire wr_fail_valid,
-    input wire [IJ2_PCRD_HTAG_W-1:0] burst_tag,
+    input wire [`IJ2_PCRD_HTAG_W-1:0] burst_tag,
 
     // finished tiles
     input wire tq_in_valid,
     output wire tq_in_ready,
-    input wire [IJ2_TMSG_W:0] tq_in_data,
+    input wire [`IJ2_TMSG_W:0] tq_in_data,
     output wire tile_valid,
     input wire tile_ready,
-    output wire [IJ2_TMSG_W:0] tile_data,
+    output wire [`IJ2_TMSG_W:0] tile_data,
 
     // events
     output wire ev_valid,
     input wire ev_ready,
-    output wire [IJ2_EV_W-1:0] ev_data,
+    output wire [`IJ2_EV_W-1:0] ev_data,
     output wire queue_cor,
     output wire queue_unc
 );
 
+  `include "ij2_defs.vh"
   `include "ij2_pcrd_job.vh"
 
   localparam TILE_W = IJ2_TMSG_W + 1;

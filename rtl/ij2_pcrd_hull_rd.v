@@ -1,6 +1,6 @@
 // Hull builder pass record reads
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_pcrd_hull_rd (
     input wire clk,
@@ -8,22 +8,22 @@ module ij2_pcrd_hull_rd (
 
     // block
     input wire start,
-    input wire [IJ2_ADDR_W-1:0] start_addr,
-    input wire [IJ2_RES_NPASS_W-1:0] npass,
+    input wire [`IJ2_ADDR_W-1:0] start_addr,
+    input wire [`IJ2_RES_NPASS_W-1:0] npass,
     output wire idle,
 
     // records to the sequencer: error, CRC, distortion, length
     output wire rec_valid,
     input wire rec_ready,
-    output wire [IJ2_PCRD_PREC_W-1:0] rec_data,
+    output wire [`IJ2_PCRD_PREC_W-1:0] rec_data,
 
     // memory reads
     output wire mem_ar_valid,
     input wire mem_ar_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_ar_addr,
-    output wire [IJ2_LEN_W-1:0] mem_ar_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_ar_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_ar_len,
     input wire mem_r_valid,
-    input wire [IJ2_DATA_W-1:0] mem_r_data,
+    input wire [`IJ2_DATA_W-1:0] mem_r_data,
     input wire mem_r_last,
     input wire mem_r_err,
 
@@ -31,6 +31,8 @@ module ij2_pcrd_hull_rd (
     output wire queue_cor,
     output wire queue_unc
 );
+
+  `include "ij2_defs.vh"
 
   localparam LEN_W = IJ2_RES_LEN_W;
   localparam PASS_W = IJ2_RES_NPASS_W;

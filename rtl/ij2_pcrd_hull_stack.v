@@ -1,6 +1,6 @@
 // Hull vertex stack RAM
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_pcrd_hull_stack (
     input wire clk,
@@ -10,14 +10,16 @@ module ij2_pcrd_hull_stack (
     // port
     input wire en,
     input wire we,
-    input wire [IJ2_RES_NPASS_W-1:0] addr,
-    input wire [IJ2_PCRD_VERTEX_W-1:0] wdata,
-    output wire [IJ2_PCRD_VERTEX_W-1:0] rdata,
+    input wire [`IJ2_RES_NPASS_W-1:0] addr,
+    input wire [`IJ2_PCRD_VERTEX_W-1:0] wdata,
+    output wire [`IJ2_PCRD_VERTEX_W-1:0] rdata,
 
     // corrected read, and a word lost since the last clear
     output wire cor,
     output reg unc
 );
+
+  `include "ij2_defs.vh"
 
   localparam CODE_W = IJ2_PCRD_VERTEX_W +
       $clog2(IJ2_PCRD_VERTEX_W + $clog2(IJ2_PCRD_VERTEX_W) + 1) + 1;

@@ -1,6 +1,6 @@
 // Hull area write bursts
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_pcrd_hull_wr (
     input wire clk,
@@ -8,8 +8,8 @@ module ij2_pcrd_hull_wr (
 
     // block
     input wire start,
-    input wire [IJ2_ADDR_W-1:0] start_addr,
-    input wire [IJ2_PCRD_HTAG_W-1:0] block_tag,
+    input wire [`IJ2_ADDR_W-1:0] start_addr,
+    input wire [`IJ2_PCRD_HTAG_W-1:0] block_tag,
     input wire flush,
     output wire idle,
     output wire responses_idle,
@@ -17,20 +17,20 @@ module ij2_pcrd_hull_wr (
     // hull area beats
     input wire beat_valid,
     output wire beat_ready,
-    input wire [IJ2_DATA_W-1:0] beat_data,
+    input wire [`IJ2_DATA_W-1:0] beat_data,
 
     // failed burst and its block
     output wire fail_valid,
-    output wire [IJ2_PCRD_HTAG_W-1:0] fail_tag,
+    output wire [`IJ2_PCRD_HTAG_W-1:0] fail_tag,
 
     // memory writes
     output wire mem_aw_valid,
     input wire mem_aw_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_aw_addr,
-    output wire [IJ2_LEN_W-1:0] mem_aw_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_aw_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_aw_len,
     output wire mem_w_valid,
     input wire mem_w_ready,
-    output wire [IJ2_DATA_W-1:0] mem_w_data,
+    output wire [`IJ2_DATA_W-1:0] mem_w_data,
     output wire mem_w_last,
     input wire mem_b_valid,
     input wire mem_b_err,
@@ -39,6 +39,8 @@ module ij2_pcrd_hull_wr (
     output wire queue_cor,
     output wire queue_unc
 );
+
+  `include "ij2_defs.vh"
 
   localparam WQ_DEPTH = 16;
 

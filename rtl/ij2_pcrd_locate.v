@@ -1,6 +1,6 @@
 // Block resolution and subband lookup
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_pcrd_locate (
     input wire clk,
@@ -8,19 +8,21 @@ module ij2_pcrd_locate (
 
     // tile
     input wire start,
-    input wire [IJ2_TILE_DIM_W-1:0] tile_w,
-    input wire [IJ2_TILE_DIM_W-1:0] tile_h,
-    input wire [IJ2_LEVEL_W-1:0] levels,
+    input wire [`IJ2_TILE_DIM_W-1:0] tile_w,
+    input wire [`IJ2_TILE_DIM_W-1:0] tile_h,
+    input wire [`IJ2_LEVEL_W-1:0] levels,
     output wire busy,
-    output wire [IJ2_DESC_BLK_W-1:0] total,
+    output wire [`IJ2_DESC_BLK_W-1:0] total,
 
     // lookup
-    input wire [IJ2_DESC_BLK_W-1:0] block,
-    output reg [IJ2_LEVEL_W-1:0] res,
-    output reg [IJ2_ORIENT_W-1:0] orient,
+    input wire [`IJ2_DESC_BLK_W-1:0] block,
+    output reg [`IJ2_LEVEL_W-1:0] res,
+    output reg [`IJ2_ORIENT_W-1:0] orient,
 
     output wire vote_err
 );
+
+  `include "ij2_defs.vh"
 
   localparam NSB = 1 << IJ2_SB_IDX_W;
   localparam BLK_SIDE_LOG2 = 6;

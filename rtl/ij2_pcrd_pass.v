@@ -1,6 +1,6 @@
 // Rate allocation passes over the hull segments
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_pcrd_pass (
     input wire clk,
@@ -11,55 +11,57 @@ module ij2_pcrd_pass (
     input wire [1:0] run_kind,
     input wire run_all,
     input wire [2:0] run_layer,
-    input wire [IJ2_PCRD_CANDS*IJ2_PCRD_KEY_W-1:0] cand_keys,
+    input wire [`IJ2_PCRD_CANDS*`IJ2_PCRD_KEY_W-1:0] cand_keys,
     input wire fill_en,
     input wire floor_self,
     input wire [31:0] slack_init,
     input wire [15:0] hdr_base,
-    input wire [IJ2_DESC_BLK_W-1:0] nblocks,
-    input wire [IJ2_ADDR_W-1:0] hull_base,
-    input wire [IJ2_ADDR_W-1:0] rec_base,
+    input wire [`IJ2_DESC_BLK_W-1:0] nblocks,
+    input wire [`IJ2_ADDR_W-1:0] hull_base,
+    input wire [`IJ2_ADDR_W-1:0] rec_base,
     input wire [7:0] pk_bytes,
 
     // results
     output wire run_busy,
-    output wire [IJ2_PCRD_CANDS*32-1:0] estimates,
+    output wire [`IJ2_PCRD_CANDS*32-1:0] estimates,
     output wire [31:0] room,
     output wire [31:0] next_cost,
     output wire round_took,
-    output wire [IJ2_DESC_BLK_W:0] added_blocks,
+    output wire [`IJ2_DESC_BLK_W:0] added_blocks,
     output wire writes_idle,
     output wire hdr_err_valid,
-    output wire [IJ2_DESC_BLK_W-1:0] hdr_err_block,
+    output wire [`IJ2_DESC_BLK_W-1:0] hdr_err_block,
     output wire rec_err_valid,
     output wire sum_unc_valid,
-    output wire [IJ2_DESC_BLK_W-1:0] sum_unc_block,
+    output wire [`IJ2_DESC_BLK_W-1:0] sum_unc_block,
     output wire cor,
     output wire vote_err,
 
     // hull reads
     output wire mem_ar_valid,
     input wire mem_ar_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_ar_addr,
-    output wire [IJ2_LEN_W-1:0] mem_ar_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_ar_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_ar_len,
     input wire mem_r_valid,
-    input wire [IJ2_DATA_W-1:0] mem_r_data,
+    input wire [`IJ2_DATA_W-1:0] mem_r_data,
     input wire mem_r_last,
     input wire mem_r_err,
 
     // layer record writes
     output wire mem_aw_valid,
     input wire mem_aw_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_aw_addr,
-    output wire [IJ2_LEN_W-1:0] mem_aw_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_aw_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_aw_len,
     output wire mem_w_valid,
     input wire mem_w_ready,
-    output wire [IJ2_DATA_W-1:0] mem_w_data,
+    output wire [`IJ2_DATA_W-1:0] mem_w_data,
     output wire mem_w_last,
     input wire mem_b_valid,
     input wire mem_b_err,
     output wire queue_cor
 );
+
+  `include "ij2_defs.vh"
 
   localparam K_W = IJ2_DESC_BLK_W;
   localparam LEN_W = IJ2_RES_LEN_W;

@@ -1,6 +1,6 @@
 // Layer record writes of the allocation passes
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_pcrd_pass_rec (
     input wire clk,
@@ -8,22 +8,24 @@ module ij2_pcrd_pass_rec (
 
     // records: address above the record word
     input wire rec_valid,
-    input wire [IJ2_ADDR_W+96-1:0] rec_data,
+    input wire [`IJ2_ADDR_W+96-1:0] rec_data,
     output wire [$clog2(16):0] count,
     output wire idle,
 
     // memory writes
     output wire mem_aw_valid,
     input wire mem_aw_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_aw_addr,
-    output wire [IJ2_LEN_W-1:0] mem_aw_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_aw_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_aw_len,
     output wire mem_w_valid,
     input wire mem_w_ready,
-    output wire [IJ2_DATA_W-1:0] mem_w_data,
+    output wire [`IJ2_DATA_W-1:0] mem_w_data,
     output wire mem_w_last,
     input wire mem_b_valid,
     output wire queue_cor
 );
+
+  `include "ij2_defs.vh"
 
   wire rq_in_ready;
   wire rq_out_valid;

@@ -1,6 +1,6 @@
 // Block summary RAM of the allocation passes
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_pcrd_pass_sum (
     input wire clk,
@@ -10,15 +10,17 @@ module ij2_pcrd_pass_sum (
     // port
     input wire en,
     input wire we,
-    input wire [IJ2_DESC_BLK_W-1:0] addr,
-    input wire [IJ2_PCRD_SUM_W-1:0] wdata,
-    output wire [IJ2_PCRD_SUM_W-1:0] rdata,
+    input wire [`IJ2_DESC_BLK_W-1:0] addr,
+    input wire [`IJ2_PCRD_SUM_W-1:0] wdata,
+    output wire [`IJ2_PCRD_SUM_W-1:0] rdata,
 
     // corrected read, first lost summary since the last clear
     output wire cor,
     output wire lost_valid,
-    output reg [IJ2_DESC_BLK_W-1:0] lost_block
+    output reg [`IJ2_DESC_BLK_W-1:0] lost_block
 );
+
+  `include "ij2_defs.vh"
 
   localparam CODE_W = IJ2_PCRD_SUM_W + $clog2(IJ2_PCRD_SUM_W + $clog2(IJ2_PCRD_SUM_W) + 1) + 1;
 

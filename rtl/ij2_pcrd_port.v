@@ -1,6 +1,6 @@
 // Rate allocation memory port sharing
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_pcrd_port #(
     parameter NRD = 2,
@@ -12,36 +12,36 @@ module ij2_pcrd_port #(
     // readers: 0 hull builder, 1 allocator
     input wire [NRD-1:0] rd_ar_valid,
     output wire [NRD-1:0] rd_ar_ready,
-    input wire [NRD*IJ2_ADDR_W-1:0] rd_ar_addr,
-    input wire [NRD*IJ2_LEN_W-1:0] rd_ar_len,
+    input wire [NRD*`IJ2_ADDR_W-1:0] rd_ar_addr,
+    input wire [NRD*`IJ2_LEN_W-1:0] rd_ar_len,
     output wire [NRD-1:0] rd_r_valid,
 
     // writers: 0 retirement, 1 hull builder, 2 allocator
     input wire [NWR-1:0] wr_aw_valid,
     output wire [NWR-1:0] wr_aw_ready,
-    input wire [NWR*IJ2_ADDR_W-1:0] wr_aw_addr,
-    input wire [NWR*IJ2_LEN_W-1:0] wr_aw_len,
+    input wire [NWR*`IJ2_ADDR_W-1:0] wr_aw_addr,
+    input wire [NWR*`IJ2_LEN_W-1:0] wr_aw_len,
     input wire [NWR-1:0] wr_w_valid,
     output wire [NWR-1:0] wr_w_ready,
-    input wire [NWR*IJ2_DATA_W-1:0] wr_w_data,
+    input wire [NWR*`IJ2_DATA_W-1:0] wr_w_data,
     input wire [NWR-1:0] wr_w_last,
     output wire [NWR-1:0] wr_b_valid,
 
     // shared client port
     output wire mem_ar_valid,
     input wire mem_ar_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_ar_addr,
-    output wire [IJ2_LEN_W-1:0] mem_ar_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_ar_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_ar_len,
     input wire mem_r_valid,
     input wire mem_r_last,
     output wire mem_aw_valid,
     input wire mem_aw_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_aw_addr,
-    output wire [IJ2_LEN_W-1:0] mem_aw_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_aw_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_aw_len,
     output wire mem_w_valid,
     input wire mem_w_ready,
-    output wire [IJ2_DATA_W-1:0] mem_w_data,
-    output wire [IJ2_STRB_W-1:0] mem_w_strb,
+    output wire [`IJ2_DATA_W-1:0] mem_w_data,
+    output wire [`IJ2_STRB_W-1:0] mem_w_strb,
     output wire mem_w_last,
     input wire mem_b_valid,
 
@@ -49,6 +49,8 @@ module ij2_pcrd_port #(
     output wire queue_cor,
     output wire vote_err
 );
+
+  `include "ij2_defs.vh"
 
   localparam TAG_DEPTH = 16;
 

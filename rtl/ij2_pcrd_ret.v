@@ -1,49 +1,49 @@
 // Retirement side of rate allocation
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_pcrd_ret (
     input wire clk,
     input wire rst_n,
 
     // configuration
-    input wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame,
-    input wire [IJ2_GLB_W-1:0] cfg_glb,
+    input wire [`IJ2_NBANK*`IJ2_CFG_W-1:0] cfg_frame,
+    input wire [`IJ2_GLB_W-1:0] cfg_glb,
 
     // retired blocks and end-of-tile tokens
     input wire disp_ret_valid,
     output wire disp_ret_ready,
-    input wire [IJ2_RET_W-1:0] disp_ret_data,
+    input wire [`IJ2_RET_W-1:0] disp_ret_data,
 
     // re-encode requests seen on their way to the dispatcher
     input wire reenc_valid,
     input wire reenc_ready,
-    input wire [IJ2_DESC_W-1:0] reenc_data,
+    input wire [`IJ2_DESC_W-1:0] reenc_data,
 
     // zero-pass rewrite of a block that failed again after its re-encode
     input wire zero_valid,
     output wire zero_ready,
-    input wire [IJ2_DESC_W-1:0] zero_data,
+    input wire [`IJ2_DESC_W-1:0] zero_data,
     output wire zero_done,
 
     // budgeted tile to allocate again, named by the descriptor of its zeroed block
     input wire realloc_valid,
     output wire realloc_ready,
-    input wire [IJ2_DESC_W-1:0] realloc_data,
+    input wire [`IJ2_DESC_W-1:0] realloc_data,
 
     // hull jobs and tile ends, in retirement order
     output wire job_valid,
     input wire job_ready,
-    output wire [IJ2_PCRD_JOB_W-1:0] job_data,
+    output wire [`IJ2_PCRD_JOB_W-1:0] job_data,
 
     // record writes
     output wire mem_aw_valid,
     input wire mem_aw_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_aw_addr,
-    output wire [IJ2_LEN_W-1:0] mem_aw_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_aw_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_aw_len,
     output wire mem_w_valid,
     input wire mem_w_ready,
-    output wire [IJ2_DATA_W-1:0] mem_w_data,
+    output wire [`IJ2_DATA_W-1:0] mem_w_data,
     output wire mem_w_last,
     input wire mem_b_valid,
     input wire mem_b_err,
@@ -51,13 +51,14 @@ module ij2_pcrd_ret (
     // events
     output wire ev_valid,
     input wire ev_ready,
-    output wire [IJ2_EV_W-1:0] ev_data,
-    output wire [IJ2_PCRD_OUT_W-1:0] out_count,
+    output wire [`IJ2_EV_W-1:0] ev_data,
+    output wire [`IJ2_PCRD_OUT_W-1:0] out_count,
     output wire vote_err,
     output wire queue_cor,
     output wire queue_unc
 );
 
+  `include "ij2_defs.vh"
   `include "ij2_pcrd_job.vh"
 
   // record writer states

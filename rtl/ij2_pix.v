@@ -1,44 +1,44 @@
 // Pixel input and tile row staging
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_pix (
     input wire clk,
     input wire rst_n,
 
     // settings
-    input wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame,
-    input wire [IJ2_GLB_W-1:0] cfg_glb,
+    input wire [`IJ2_NBANK*`IJ2_CFG_W-1:0] cfg_frame,
+    input wire [`IJ2_GLB_W-1:0] cfg_glb,
 
     // sensor streams
-    input wire [IJ2_NBAND-1:0] s_pix_tvalid,
-    output wire [IJ2_NBAND-1:0] s_pix_tready,
-    input wire [IJ2_NBAND*IJ2_PIX_W-1:0] s_pix_tdata,
-    input wire [IJ2_NBAND-1:0] s_pix_tuser,
-    input wire [IJ2_NBAND-1:0] s_pix_tlast,
+    input wire [`IJ2_NBAND-1:0] s_pix_tvalid,
+    output wire [`IJ2_NBAND-1:0] s_pix_tready,
+    input wire [`IJ2_NBAND*`IJ2_PIX_W-1:0] s_pix_tdata,
+    input wire [`IJ2_NBAND-1:0] s_pix_tuser,
+    input wire [`IJ2_NBAND-1:0] s_pix_tlast,
 
     // frame banks
-    output wire [IJ2_NBAND-1:0] pix_sof_req,
-    input  wire [IJ2_NBAND-1:0] regs_sof_grant,
-    input  wire [IJ2_NBAND-1:0] regs_sof_bank,
-    input  wire [IJ2_NBAND-1:0] regs_abort,
+    output wire [`IJ2_NBAND-1:0] pix_sof_req,
+    input  wire [`IJ2_NBAND-1:0] regs_sof_grant,
+    input  wire [`IJ2_NBAND-1:0] regs_sof_bank,
+    input  wire [`IJ2_NBAND-1:0] regs_abort,
 
     // tile rows to the DWT
     output wire pix_row_valid,
     input wire pix_row_ready,
-    output wire [IJ2_ROWMSG_W-1:0] pix_row_data,
+    output wire [`IJ2_ROWMSG_W-1:0] pix_row_data,
     input wire dwt_strel_valid,
-    input wire [IJ2_STREL_W-1:0] dwt_strel_data,
+    input wire [`IJ2_STREL_W-1:0] dwt_strel_data,
 
     // memory write port
     output wire mem_aw_valid,
     input wire mem_aw_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_aw_addr,
-    output wire [IJ2_LEN_W-1:0] mem_aw_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_aw_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_aw_len,
     output wire mem_w_valid,
     input wire mem_w_ready,
-    output wire [IJ2_DATA_W-1:0] mem_w_data,
-    output wire [IJ2_STRB_W-1:0] mem_w_strb,
+    output wire [`IJ2_DATA_W-1:0] mem_w_data,
+    output wire [`IJ2_STRB_W-1:0] mem_w_strb,
     output wire mem_w_last,
     input wire mem_b_valid,
     input wire mem_b_err,
@@ -46,9 +46,11 @@ module ij2_pix (
     // events and corrected errors
     output wire ev_valid,
     input wire ev_ready,
-    output wire [IJ2_EV_W-1:0] ev_data,
-    output wire [IJ2_NCOR-1:0] cor
+    output wire [`IJ2_EV_W-1:0] ev_data,
+    output wire [`IJ2_NCOR-1:0] cor
 );
+
+  `include "ij2_defs.vh"
 
   localparam NEV = IJ2_NBAND + 1;
   localparam NEV_POW2 = 8;

@@ -1,31 +1,33 @@
 // Staging burst issue
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_pix_issue (
     input wire clk,
     input wire rst_n,
-    input wire [IJ2_ADDR_W-1:0] stage_base,
-    input wire [IJ2_STAGE_LOG2_W-1:0] stage_log2,
+    input wire [`IJ2_ADDR_W-1:0] stage_base,
+    input wire [`IJ2_STAGE_LOG2_W-1:0] stage_log2,
 
     // beats queued and rows opened per band
-    input wire [IJ2_NBAND-1:0] beat_push,
-    input wire [IJ2_NBAND-1:0] rowq_out_valid,
-    output wire [IJ2_NBAND-1:0] rowq_out_ready,
-    input wire [IJ2_NBAND*(IJ2_STAGE_BUF_W+IJ2_ROW_BEATS_W)-1:0] rowq_out_data,
+    input wire [`IJ2_NBAND-1:0] beat_push,
+    input wire [`IJ2_NBAND-1:0] rowq_out_valid,
+    output wire [`IJ2_NBAND-1:0] rowq_out_ready,
+    input wire [`IJ2_NBAND*(`IJ2_STAGE_BUF_W+`IJ2_ROW_BEATS_W)-1:0] rowq_out_data,
 
     // bursts to the memory port and the W queue
     output wire mem_aw_valid,
     input wire mem_aw_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_aw_addr,
-    output wire [IJ2_LEN_W-1:0] mem_aw_len,
-    output wire [IJ2_BAND_W-1:0] aw_band,
-    output wire [IJ2_STAGE_BUF_W-1:0] aw_buf,
+    output wire [`IJ2_ADDR_W-1:0] mem_aw_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_aw_len,
+    output wire [`IJ2_BAND_W-1:0] aw_band,
+    output wire [`IJ2_STAGE_BUF_W-1:0] aw_buf,
     output wire aw_end,
-    input wire [IJ2_STAGE_WQ_COUNT_W-1:0] wq_count,
+    input wire [`IJ2_STAGE_WQ_COUNT_W-1:0] wq_count,
     input wire b_fire,
     output wire vote_err
 );
+
+  `include "ij2_defs.vh"
 
   localparam ROWQ_W = IJ2_STAGE_BUF_W + IJ2_ROW_BEATS_W;
   localparam [4:0] MAX_OUTSTANDING = 5'd16;

@@ -1,20 +1,20 @@
 // Pixel input lane of one band
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_pix_lane (
     input wire clk,
     input wire rst_n,
-    input wire [IJ2_BAND_W-1:0] band_id,
+    input wire [`IJ2_BAND_W-1:0] band_id,
 
     // settings
-    input wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame,
+    input wire [`IJ2_NBANK*`IJ2_CFG_W-1:0] cfg_frame,
     input wire glb_enable,
 
     // sensor stream
     input wire in_valid,
     output wire in_ready,
-    input wire [IJ2_PIX_W-1:0] in_data,
+    input wire [`IJ2_PIX_W-1:0] in_data,
     input wire in_sof,
     input wire in_eol,
 
@@ -24,31 +24,33 @@ module ij2_pix_lane (
     input wire sof_bank,
     input wire band_abort,
     input wire strel_valid,
-    input wire [IJ2_STAGE_BUF_W-1:0] strel_buf,
+    input wire [`IJ2_STAGE_BUF_W-1:0] strel_buf,
 
     // packed beats
     output wire beat_valid,
     input wire beat_room,
-    output wire [IJ2_DATA_W-1:0] beat_data,
-    output wire [IJ2_GROUP_W-1:0] beat_group,
+    output wire [`IJ2_DATA_W-1:0] beat_data,
+    output wire [`IJ2_GROUP_W-1:0] beat_group,
     output wire beat_row_end,
 
     // tile row start
     output wire row_valid,
-    output wire [IJ2_STAGE_BUF_W-1:0] row_buf,
-    output wire [IJ2_ROW_BEATS_W-1:0] row_beats,
+    output wire [`IJ2_STAGE_BUF_W-1:0] row_buf,
+    output wire [`IJ2_ROW_BEATS_W-1:0] row_beats,
     output wire row_bank,
-    output wire [IJ2_TILE_TXY_W-1:0] row_ty,
-    output wire [IJ2_ROWMSG_LINES_W-1:0] row_lines,
+    output wire [`IJ2_TILE_TXY_W-1:0] row_ty,
+    output wire [`IJ2_ROWMSG_LINES_W-1:0] row_lines,
     output wire row_last,
-    output wire [IJ2_TCODE_W-1:0] row_tcode,
+    output wire [`IJ2_TCODE_W-1:0] row_tcode,
 
     // events
     output wire ev_valid,
     input wire ev_ready,
-    output wire [IJ2_EV_W-1:0] ev_data,
+    output wire [`IJ2_EV_W-1:0] ev_data,
     output wire vote_err
 );
+
+  `include "ij2_defs.vh"
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_GRANT = 2'd1;

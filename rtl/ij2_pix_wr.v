@@ -1,38 +1,38 @@
 // Staging writes and tile row messages
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_pix_wr (
     input wire clk,
     input wire rst_n,
-    input wire [IJ2_ADDR_W-1:0] stage_base,
-    input wire [IJ2_STAGE_LOG2_W-1:0] stage_log2,
+    input wire [`IJ2_ADDR_W-1:0] stage_base,
+    input wire [`IJ2_STAGE_LOG2_W-1:0] stage_log2,
 
     // beats from the lanes
-    input wire [IJ2_NBAND-1:0] beat_valid,
-    output wire [IJ2_NBAND-1:0] beat_room,
-    input wire [IJ2_NBAND*IJ2_DATA_W-1:0] beat_data,
-    input wire [IJ2_NBAND*IJ2_GROUP_W-1:0] beat_group,
+    input wire [`IJ2_NBAND-1:0] beat_valid,
+    output wire [`IJ2_NBAND-1:0] beat_room,
+    input wire [`IJ2_NBAND*`IJ2_DATA_W-1:0] beat_data,
+    input wire [`IJ2_NBAND*`IJ2_GROUP_W-1:0] beat_group,
 
     // tile rows opened by the lanes
-    input wire [IJ2_NBAND-1:0] row_valid,
-    input wire [IJ2_NBAND*IJ2_STAGE_BUF_W-1:0] row_buf,
-    input wire [IJ2_NBAND*IJ2_ROW_BEATS_W-1:0] row_beats,
-    input wire [IJ2_NBAND-1:0] row_bank,
-    input wire [IJ2_NBAND*IJ2_TILE_TXY_W-1:0] row_ty,
-    input wire [IJ2_NBAND*IJ2_ROWMSG_LINES_W-1:0] row_lines,
-    input wire [IJ2_NBAND-1:0] row_last,
-    input wire [IJ2_NBAND*IJ2_TCODE_W-1:0] row_tcode,
+    input wire [`IJ2_NBAND-1:0] row_valid,
+    input wire [`IJ2_NBAND*`IJ2_STAGE_BUF_W-1:0] row_buf,
+    input wire [`IJ2_NBAND*`IJ2_ROW_BEATS_W-1:0] row_beats,
+    input wire [`IJ2_NBAND-1:0] row_bank,
+    input wire [`IJ2_NBAND*`IJ2_TILE_TXY_W-1:0] row_ty,
+    input wire [`IJ2_NBAND*`IJ2_ROWMSG_LINES_W-1:0] row_lines,
+    input wire [`IJ2_NBAND-1:0] row_last,
+    input wire [`IJ2_NBAND*`IJ2_TCODE_W-1:0] row_tcode,
 
     // memory write port
     output wire mem_aw_valid,
     input wire mem_aw_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_aw_addr,
-    output wire [IJ2_LEN_W-1:0] mem_aw_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_aw_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_aw_len,
     output wire mem_w_valid,
     input wire mem_w_ready,
-    output wire [IJ2_DATA_W-1:0] mem_w_data,
-    output wire [IJ2_STRB_W-1:0] mem_w_strb,
+    output wire [`IJ2_DATA_W-1:0] mem_w_data,
+    output wire [`IJ2_STRB_W-1:0] mem_w_strb,
     output wire mem_w_last,
     input wire mem_b_valid,
     input wire mem_b_err,
@@ -40,16 +40,18 @@ module ij2_pix_wr (
     // rows staged
     output wire pix_row_valid,
     input wire pix_row_ready,
-    output wire [IJ2_ROWMSG_W-1:0] pix_row_data,
+    output wire [`IJ2_ROWMSG_W-1:0] pix_row_data,
 
     // write errors
     output wire ev_valid,
     input wire ev_ready,
-    output wire [IJ2_EV_W-1:0] ev_data,
+    output wire [`IJ2_EV_W-1:0] ev_data,
     output wire vote_err,
     output wire queue_cor,
     output wire queue_unc
 );
+
+  `include "ij2_defs.vh"
 
   localparam BEAT_W = IJ2_DATA_W + 5;
   localparam BEAT_DEPTH = 32;

@@ -1,54 +1,57 @@
 // Host registers, frame banks and event log
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_regs (
     input wire clk,
     input wire rst_n,
 
     // AXI4-Lite slave
-    input wire [IJ2_AXIL_ADDR_W-1:0] s_axil_awaddr,
-    input wire [IJ2_AXIL_PROT_W-1:0] s_axil_awprot,
+    input wire [`IJ2_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input wire [`IJ2_AXIL_PROT_W-1:0] s_axil_awprot,
     input wire s_axil_awvalid,
     output wire s_axil_awready,
-    input wire [IJ2_AXIL_DATA_W-1:0] s_axil_wdata,
-    input wire [IJ2_AXIL_STRB_W-1:0] s_axil_wstrb,
+    input wire [`IJ2_AXIL_DATA_W-1:0] s_axil_wdata,
+    input wire [`IJ2_AXIL_STRB_W-1:0] s_axil_wstrb,
     input wire s_axil_wvalid,
     output wire s_axil_wready,
-    output wire [IJ2_AXIL_RESP_W-1:0] s_axil_bresp,
+    output wire [`IJ2_AXIL_RESP_W-1:0] s_axil_bresp,
     output wire s_axil_bvalid,
     input wire s_axil_bready,
-    input wire [IJ2_AXIL_ADDR_W-1:0] s_axil_araddr,
-    input wire [IJ2_AXIL_PROT_W-1:0] s_axil_arprot,
+    input wire [`IJ2_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input wire [`IJ2_AXIL_PROT_W-1:0] s_axil_arprot,
     input wire s_axil_arvalid,
     output wire s_axil_arready,
-    output wire [IJ2_AXIL_DATA_W-1:0] s_axil_rdata,
-    output wire [IJ2_AXIL_RESP_W-1:0] s_axil_rresp,
+    output wire [`IJ2_AXIL_DATA_W-1:0] s_axil_rdata,
+    output wire [`IJ2_AXIL_RESP_W-1:0] s_axil_rresp,
     output wire s_axil_rvalid,
     input wire s_axil_rready,
     output wire irq,
 
     // settings
-    output wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame,
-    output wire [IJ2_GLB_W-1:0] cfg_glb,
+    output wire [`IJ2_NBANK*`IJ2_CFG_W-1:0] cfg_frame,
+    output wire [`IJ2_GLB_W-1:0] cfg_glb,
 
     // frames, banks and control
-    input wire [IJ2_NBAND-1:0] pix_sof_req,
-    output wire [IJ2_NBAND-1:0] regs_sof_grant,
-    output wire [IJ2_NBAND-1:0] regs_sof_bank,
-    output wire [IJ2_NBAND-1:0] regs_abort,
+    input wire [`IJ2_NBAND-1:0] pix_sof_req,
+    output wire [`IJ2_NBAND-1:0] regs_sof_grant,
+    output wire [`IJ2_NBAND-1:0] regs_sof_bank,
+    output wire [`IJ2_NBAND-1:0] regs_abort,
     output wire regs_fence_clear,
-    input wire [IJ2_NENG-1:0] disp_fenced,
+    input wire [`IJ2_NENG-1:0] disp_fenced,
     input wire cs_eoc_valid,
-    input wire [IJ2_BAND_W-1:0] cs_eoc_band,
+    input wire [`IJ2_BAND_W-1:0] cs_eoc_band,
     input wire cs_eoc_bank,
 
     // events and corrected errors
-    input wire [IJ2_NEVSRC-1:0] ev_valid,
-    output wire [IJ2_NEVSRC-1:0] ev_ready,
-    input wire [IJ2_NEVSRC*IJ2_EV_W-1:0] ev_data,
-    input wire [IJ2_NEVSRC*IJ2_NCOR-1:0] cor_pulse
+    input wire [`IJ2_NEVSRC-1:0] ev_valid,
+    output wire [`IJ2_NEVSRC-1:0] ev_ready,
+    input wire [`IJ2_NEVSRC*`IJ2_EV_W-1:0] ev_data,
+    input wire [`IJ2_NEVSRC*`IJ2_NCOR-1:0] cor_pulse
 );
+
+  `include "ij2_defs.vh"
+  `include "ij2_regmap.vh"
 
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;

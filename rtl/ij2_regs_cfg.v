@@ -1,6 +1,6 @@
 // Configuration store, frame banks and scrubber
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_regs_cfg (
     input wire clk,
@@ -8,13 +8,13 @@ module ij2_regs_cfg (
 
     // host access
     input wire wr_valid,
-    input wire [IJ2_AXIL_ADDR_W-1:0] wr_addr,
-    input wire [IJ2_AXIL_DATA_W-1:0] wr_data,
-    input wire [IJ2_AXIL_STRB_W-1:0] wr_strb,
+    input wire [`IJ2_AXIL_ADDR_W-1:0] wr_addr,
+    input wire [`IJ2_AXIL_DATA_W-1:0] wr_data,
+    input wire [`IJ2_AXIL_STRB_W-1:0] wr_strb,
     output wire wr_shadow,
-    input wire [IJ2_AXIL_ADDR_W-1:0] rd_addr,
+    input wire [`IJ2_AXIL_ADDR_W-1:0] rd_addr,
     output wire rd_hit,
-    output wire [IJ2_AXIL_DATA_W-1:0] rd_data,
+    output wire [`IJ2_AXIL_DATA_W-1:0] rd_data,
 
     // bank fill at a frame opening
     input wire fill_valid,
@@ -22,19 +22,22 @@ module ij2_regs_cfg (
     input wire fill_shadow,
 
     // settings out
-    output wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame,
-    output wire [IJ2_GLB_W-1:0] cfg_glb,
-    output wire [IJ2_NBAND-1:0] shadow_band_mask,
-    output wire [IJ2_NBANK*IJ2_NBAND-1:0] bank_band_mask,
+    output wire [`IJ2_NBANK*`IJ2_CFG_W-1:0] cfg_frame,
+    output wire [`IJ2_GLB_W-1:0] cfg_glb,
+    output wire [`IJ2_NBAND-1:0] shadow_band_mask,
+    output wire [`IJ2_NBANK*`IJ2_NBAND-1:0] bank_band_mask,
     output wire ctrl_enable,
-    output wire [IJ2_NIRQ-1:0] irq_enable,
+    output wire [`IJ2_NIRQ-1:0] irq_enable,
 
     // scrub results
     output reg scrub_cor,
     output reg scrub_unc,
-    output reg [IJ2_SCRUB_WORD_W-1:0] scrub_unc_word,
+    output reg [`IJ2_SCRUB_WORD_W-1:0] scrub_unc_word,
     output wire timer_cor
 );
+
+  `include "ij2_defs.vh"
+  `include "ij2_regmap.vh"
 
   // word map of the store
   localparam NSHADOW = 36;

@@ -1,40 +1,42 @@
 // Frame numbering and bank ownership
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_regs_frame (
     input wire clk,
     input wire rst_n,
 
     // SOF requests and grants
-    input  wire [IJ2_NBAND-1:0] pix_sof_req,
-    output wire [IJ2_NBAND-1:0] regs_sof_grant,
-    output wire [IJ2_NBAND-1:0] regs_sof_bank,
-    input  wire [IJ2_NBAND-1:0] abort,
+    input  wire [`IJ2_NBAND-1:0] pix_sof_req,
+    output wire [`IJ2_NBAND-1:0] regs_sof_grant,
+    output wire [`IJ2_NBAND-1:0] regs_sof_bank,
+    input  wire [`IJ2_NBAND-1:0] abort,
 
     // end of codestream
     input wire cs_eoc_valid,
-    input wire [IJ2_BAND_W-1:0] cs_eoc_band,
+    input wire [`IJ2_BAND_W-1:0] cs_eoc_band,
     input wire cs_eoc_bank,
 
     // commit request from the host
     input wire commit_set,
     input wire commit_withdraw,
-    input wire [IJ2_NBAND-1:0] shadow_band_mask,
-    input wire [IJ2_NBANK*IJ2_NBAND-1:0] bank_band_mask,
+    input wire [`IJ2_NBAND-1:0] shadow_band_mask,
+    input wire [`IJ2_NBANK*`IJ2_NBAND-1:0] bank_band_mask,
     output wire commit_pending,
 
     // bank fill and status
     output reg fill_valid,
     output reg fill_bank,
     output reg fill_shadow,
-    output wire [IJ2_NBANK-1:0] bank_held,
-    output wire [IJ2_NBAND-1:0] bands_in_frame,
-    output reg [IJ2_NBANK-1:0] frame_done,
+    output wire [`IJ2_NBANK-1:0] bank_held,
+    output wire [`IJ2_NBAND-1:0] bands_in_frame,
+    output reg [`IJ2_NBANK-1:0] frame_done,
     output reg sof_held,
     output wire vote_cor,
     output wire vote_unc
 );
+
+  `include "ij2_defs.vh"
 
   // voted state layout
   localparam ST_PENDING = 0;

@@ -1,29 +1,31 @@
 // Event log with SECDED entries
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_regs_log (
     input wire clk,
     input wire rst_n,
 
     // event sources, lowest first after the own event
-    input wire [IJ2_NEVSRC-1:0] ev_valid,
-    output reg [IJ2_NEVSRC-1:0] ev_ready,
-    input wire [IJ2_NEVSRC*IJ2_EV_W-1:0] ev_data,
+    input wire [`IJ2_NEVSRC-1:0] ev_valid,
+    output reg [`IJ2_NEVSRC-1:0] ev_ready,
+    input wire [`IJ2_NEVSRC*`IJ2_EV_W-1:0] ev_data,
     input wire own_valid,
     output reg own_ready,
-    input wire [IJ2_EV_W-1:0] own_data,
+    input wire [`IJ2_EV_W-1:0] own_data,
 
     // host side
     input wire pop,
-    output wire [IJ2_LOG_COUNT_W-1:0] log_count,
-    output wire [IJ2_LOG_LOST_W-1:0] log_lost,
-    output wire [IJ2_EV_W-1:0] head_data,
+    output wire [`IJ2_LOG_COUNT_W-1:0] log_count,
+    output wire [`IJ2_LOG_LOST_W-1:0] log_lost,
+    output wire [`IJ2_EV_W-1:0] head_data,
     output wire overflow,
     output wire log_cor,
     output wire vote_cor,
     output wire vote_unc
 );
+
+  `include "ij2_defs.vh"
 
   localparam DEPTH = 32;
   localparam CODE_W = IJ2_EV_W + 8;

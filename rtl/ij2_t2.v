@@ -1,48 +1,48 @@
 // Tier-2 packet builder
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_t2 (
     input wire clk,
     input wire rst_n,
 
     // configuration
-    input wire [IJ2_NBANK*IJ2_CFG_W-1:0] cfg_frame,
-    input wire [IJ2_GLB_W-1:0] cfg_glb,
+    input wire [`IJ2_NBANK*`IJ2_CFG_W-1:0] cfg_frame,
+    input wire [`IJ2_GLB_W-1:0] cfg_glb,
 
     // allocated tiles, replays and size replies
     input wire pcrd_tile_valid,
     output wire pcrd_tile_ready,
-    input wire [IJ2_TMSG_W-1:0] pcrd_tile_data,
+    input wire [`IJ2_TMSG_W-1:0] pcrd_tile_data,
     input wire replay_valid,
-    input wire [IJ2_DESC_SLOT_W-1:0] replay_slot,
+    input wire [`IJ2_DESC_SLOT_W-1:0] replay_slot,
     output wire t2_size_valid,
-    output wire [IJ2_SIZE_W-1:0] t2_size_bytes,
+    output wire [`IJ2_SIZE_W-1:0] t2_size_bytes,
 
     // tokens to the codestream unit
     output wire t2_tk_valid,
     input wire t2_tk_ready,
-    output wire [IJ2_TK_W-1:0] t2_tk_data,
+    output wire [`IJ2_TK_W-1:0] t2_tk_data,
 
     // memory read port
     output wire mem_ar_valid,
     input wire mem_ar_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_ar_addr,
-    output wire [IJ2_LEN_W-1:0] mem_ar_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_ar_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_ar_len,
     input wire mem_r_valid,
-    input wire [IJ2_DATA_W-1:0] mem_r_data,
+    input wire [`IJ2_DATA_W-1:0] mem_r_data,
     input wire mem_r_last,
     input wire mem_r_err,
 
     // memory write port, closing-packet record only
     output wire mem_aw_valid,
     input wire mem_aw_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_aw_addr,
-    output wire [IJ2_LEN_W-1:0] mem_aw_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_aw_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_aw_len,
     output wire mem_w_valid,
     input wire mem_w_ready,
-    output wire [IJ2_DATA_W-1:0] mem_w_data,
-    output wire [IJ2_STRB_W-1:0] mem_w_strb,
+    output wire [`IJ2_DATA_W-1:0] mem_w_data,
+    output wire [`IJ2_STRB_W-1:0] mem_w_strb,
     output wire mem_w_last,
     input wire mem_b_valid,
     input wire mem_b_err,
@@ -50,10 +50,11 @@ module ij2_t2 (
     // events
     output wire ev_valid,
     input wire ev_ready,
-    output wire [IJ2_EV_W-1:0] ev_data,
-    output wire [IJ2_NCOR-1:0] cor
+    output wire [`IJ2_EV_W-1:0] ev_data,
+    output wire [`IJ2_NCOR-1:0] cor
 );
 
+  `include "ij2_defs.vh"
   `include "ij2_t2_states.vh"
 
   localparam K_W = IJ2_DESC_BLK_W;

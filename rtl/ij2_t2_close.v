@@ -1,54 +1,55 @@
 // Tier-2 closing-packet record
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_t2_close (
     input wire clk,
     input wire rst_n,
 
     // sequencer
-    input wire [IJ2_T2_STATE_W-1:0] state,
+    input wire [`IJ2_T2_STATE_W-1:0] state,
     input wire tile_accept,
-    input wire [IJ2_TMSG_NBLK_LSB-1:0] tile_id,
-    input wire [IJ2_PKT_W-1:0] pkt,
+    input wire [`IJ2_TMSG_NBLK_LSB-1:0] tile_id,
+    input wire [`IJ2_PKT_W-1:0] pkt,
     input wire closed,
     input wire item_ready,
     input wire fault_close,
-    input wire [IJ2_EV_CODE_W-1:0] close_cause,
-    input wire [IJ2_ADDR_W-1:0] rec_base,
+    input wire [`IJ2_EV_CODE_W-1:0] close_cause,
+    input wire [`IJ2_ADDR_W-1:0] rec_base,
 
     // replay of an earlier tile
     input wire replay_valid,
-    input wire [IJ2_DESC_SLOT_W-1:0] replay_slot,
+    input wire [`IJ2_DESC_SLOT_W-1:0] replay_slot,
 
     // record state
     output wire close_mode,
-    output wire [IJ2_ADDR_W-1:0] close_addr,
+    output wire [`IJ2_ADDR_W-1:0] close_addr,
     output wire close_known,
     output wire close_dirty,
-    output wire [IJ2_PKT_W-1:0] close_at,
+    output wire [`IJ2_PKT_W-1:0] close_at,
     output wire close_bad,
     output wire vote_cor,
     output wire vote_unc,
 
     // memory
     input wire mem_r_valid,
-    input wire [IJ2_DATA_W-1:0] mem_r_data,
+    input wire [`IJ2_DATA_W-1:0] mem_r_data,
     input wire mem_r_err,
     output wire mem_aw_valid,
     input wire mem_aw_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_aw_addr,
-    output wire [IJ2_LEN_W-1:0] mem_aw_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_aw_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_aw_len,
     output wire mem_w_valid,
     input wire mem_w_ready,
-    output wire [IJ2_DATA_W-1:0] mem_w_data,
-    output wire [IJ2_STRB_W-1:0] mem_w_strb,
+    output wire [`IJ2_DATA_W-1:0] mem_w_data,
+    output wire [`IJ2_STRB_W-1:0] mem_w_strb,
     output wire mem_w_last,
     input wire mem_b_valid,
     input wire mem_b_err,
     output wire write_done
 );
 
+  `include "ij2_defs.vh"
   `include "ij2_t2_states.vh"
 
   // record word

@@ -1,30 +1,32 @@
 // Tier-2 tag-tree step and code words
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_t2_code (
     // node of the walk and its tree: inclusion or zero bit-planes
     input wire tree,
-    input wire [IJ2_T2_NODE_W-1:0] node,
-    input wire [IJ2_T2_TREE_W-1:0] carry,
-    input wire [IJ2_LAYER_W-1:0] layer,
+    input wire [`IJ2_T2_NODE_W-1:0] node,
+    input wire [`IJ2_T2_TREE_W-1:0] carry,
+    input wire [`IJ2_LAYER_W-1:0] layer,
 
     // passes and lengths of the block in the packet
-    input wire [IJ2_RES_NPASS_W-1:0] np,
-    input wire [  IJ2_RES_LEN_W-1:0] seg_len,
-    input wire [  IJ2_RES_LEN_W-1:0] seg_max,
+    input wire [`IJ2_RES_NPASS_W-1:0] np,
+    input wire [  `IJ2_RES_LEN_W-1:0] seg_len,
+    input wire [  `IJ2_RES_LEN_W-1:0] seg_max,
 
     // tree step and code words
-    output reg [IJ2_T2_NODE_W-1:0] walk_node,
-    output reg [IJ2_T2_TREE_W-1:0] walk_bits,
+    output reg [`IJ2_T2_NODE_W-1:0] walk_node,
+    output reg [`IJ2_T2_TREE_W-1:0] walk_bits,
     output reg walk_one,
-    output reg [IJ2_T2_TREE_W-1:0] walk_new_low,
-    output reg [IJ2_T2_ITEM_W-1:0] pass_value,
-    output reg [IJ2_T2_ITEM_BITS_W-1:0] pass_bits,
-    output reg [IJ2_T2_LOG2_W-1:0] np_log2,
-    output reg [IJ2_T2_LBLOCK_W-1:0] len_bits,
-    output reg [IJ2_T2_LBLOCK_W-1:0] seg_max_bits
+    output reg [`IJ2_T2_TREE_W-1:0] walk_new_low,
+    output reg [`IJ2_T2_ITEM_W-1:0] pass_value,
+    output reg [`IJ2_T2_ITEM_BITS_W-1:0] pass_bits,
+    output reg [`IJ2_T2_LOG2_W-1:0] np_log2,
+    output reg [`IJ2_T2_LBLOCK_W-1:0] len_bits,
+    output reg [`IJ2_T2_LBLOCK_W-1:0] seg_max_bits
 );
+
+  `include "ij2_defs.vh"
 
   localparam LEN_W = IJ2_RES_LEN_W;
   localparam PASS_W = IJ2_RES_NPASS_W;

@@ -1,16 +1,16 @@
 // Tier-2 event log entries
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_t2_event (
     input wire clk,
     input wire rst_n,
 
     // where the unit is
-    input wire [IJ2_TMSG_W-1:0] tile_msg,
-    input wire [IJ2_LEVEL_W-1:0] res,
-    input wire [IJ2_SB_IDX_W-1:0] sb,
-    input wire [IJ2_DESC_BLK_W-1:0] k,
+    input wire [`IJ2_TMSG_W-1:0] tile_msg,
+    input wire [`IJ2_LEVEL_W-1:0] res,
+    input wire [`IJ2_SB_IDX_W-1:0] sb,
+    input wire [`IJ2_DESC_BLK_W-1:0] k,
 
     // faults, highest priority first
     input wire ram_fault,
@@ -22,21 +22,23 @@ module ij2_t2_event (
     input wire close_read_fault,
     input wire close_write_fault,
     input wire queue_note,
-    input wire [IJ2_T2_NOTE_W-1:0] queue_note_detail,
+    input wire [`IJ2_T2_NOTE_W-1:0] queue_note_detail,
     input wire rec_fault,
     input wire rec_in_packet,
-    input wire [IJ2_DESC_BLK_W-1:0] rec_k,
-    input wire [IJ2_LEVEL_W-1:0] rec_res,
-    input wire [IJ2_SB_IDX_W-1:0] rec_sb,
+    input wire [`IJ2_DESC_BLK_W-1:0] rec_k,
+    input wire [`IJ2_LEVEL_W-1:0] rec_res,
+    input wire [`IJ2_SB_IDX_W-1:0] rec_sb,
     output wire rec_taken,
 
     // log queue
     output wire ev_valid,
     input wire ev_ready,
-    output wire [IJ2_EV_W-1:0] ev_data,
+    output wire [`IJ2_EV_W-1:0] ev_data,
     output wire queue_cor,
     output wire queue_unc
 );
+
+  `include "ij2_defs.vh"
 
   localparam EV_DEPTH = 4;
 

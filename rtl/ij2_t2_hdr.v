@@ -1,6 +1,6 @@
 // Tier-2 header bit writer
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_t2_hdr (
     input wire clk,
@@ -11,14 +11,14 @@ module ij2_t2_hdr (
     // bit items, most significant bit first
     input wire item_valid,
     output wire item_ready,
-    input wire [IJ2_T2_ITEM_W-1:0] item_value,
-    input wire [IJ2_T2_ITEM_BITS_W-1:0] item_bits,
+    input wire [`IJ2_T2_ITEM_W-1:0] item_value,
+    input wire [`IJ2_T2_ITEM_BITS_W-1:0] item_bits,
     input wire item_flush,
 
     // marker bytes, never stuffed
     input wire raw_valid,
     output wire raw_ready,
-    input wire [IJ2_BYTE_W-1:0] raw_byte,
+    input wire [`IJ2_BYTE_W-1:0] raw_byte,
     input wire pack_flush,
     output wire byte_valid,
     output wire idle,
@@ -26,8 +26,8 @@ module ij2_t2_hdr (
     // header byte groups
     output wire tok_valid,
     input wire tok_ready,
-    output wire [IJ2_TK_HDR_W-1:0] tok_bytes,
-    output wire [IJ2_TK_HDR_COUNT_W-1:0] tok_count,
+    output wire [`IJ2_TK_HDR_W-1:0] tok_bytes,
+    output wire [`IJ2_TK_HDR_COUNT_W-1:0] tok_count,
     output wire vote_err,
     output wire queue_cor,
     output wire queue_unc

@@ -1,44 +1,44 @@
 // Header items, marker bytes and tokens
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_t2_items #(
     parameter ENT_W = 86
 ) (
     input wire clk,
     input wire rst_n,
-    input wire [IJ2_T2_STATE_W-1:0] state_q,
+    input wire [`IJ2_T2_STATE_W-1:0] state_q,
     input wire size_mode_q,
     input wire presize_q,
     input wire closed_q,
     input wire close_dirty,
 
     // tile and packet position
-    input wire [IJ2_TMSG_W-1:0] tile_msg,
-    input wire [IJ2_SIZE_W-1:0] tile_size,
+    input wire [`IJ2_TMSG_W-1:0] tile_msg,
+    input wire [`IJ2_SIZE_W-1:0] tile_size,
     input wire pad,
-    input wire [IJ2_PKT_W-1:0] pkt_q,
-    input wire [IJ2_LAYER_W-1:0] layer_q,
-    input wire [IJ2_LEVEL_W-1:0] res_q,
-    input wire [IJ2_DESC_BLK_W-1:0] k_q,
+    input wire [`IJ2_PKT_W-1:0] pkt_q,
+    input wire [`IJ2_LAYER_W-1:0] layer_q,
+    input wire [`IJ2_LEVEL_W-1:0] res_q,
+    input wire [`IJ2_DESC_BLK_W-1:0] k_q,
     input wire [2:0] raw_index_q,
     input wire any_np_q,
 
     // current block
-    input wire [IJ2_T2_NODE_W-1:0] leaf_q,
+    input wire [`IJ2_T2_NODE_W-1:0] leaf_q,
     input wire [ENT_W-1:0] ent_q,
-    input wire [IJ2_RES_NPASS_W-1:0] ent_np,
+    input wire [`IJ2_RES_NPASS_W-1:0] ent_np,
     input wire incl_before,
     input wire body_in,
-    input wire [IJ2_T2_ITEM_BITS_W-1:0] walk_bits,
+    input wire [`IJ2_T2_ITEM_BITS_W-1:0] walk_bits,
     input wire walk_one,
-    input wire [IJ2_T2_ITEM_BITS_W-1:0] pass_bits,
-    input wire [IJ2_T2_ITEM_W-1:0] pass_value,
-    input wire [IJ2_T2_LBLOCK_W-1:0] grow_q,
-    input wire [IJ2_T2_LBLOCK_W-1:0] lblock_new_q,
-    input wire [IJ2_T2_LOG2_W-1:0] lg_q,
-    input wire [IJ2_RES_LEN_W-1:0] seg_len_q,
-    input wire [IJ2_RES_LEN_W-1:0] seg_item,
+    input wire [`IJ2_T2_ITEM_BITS_W-1:0] pass_bits,
+    input wire [`IJ2_T2_ITEM_W-1:0] pass_value,
+    input wire [`IJ2_T2_LBLOCK_W-1:0] grow_q,
+    input wire [`IJ2_T2_LBLOCK_W-1:0] lblock_new_q,
+    input wire [`IJ2_T2_LOG2_W-1:0] lg_q,
+    input wire [`IJ2_RES_LEN_W-1:0] seg_len_q,
+    input wire [`IJ2_RES_LEN_W-1:0] seg_item,
 
     // RAM faults that clear the header
     input wire node_rd_valid,
@@ -49,31 +49,32 @@ module ij2_t2_items #(
 
     // header writer
     output reg item_valid,
-    output reg [IJ2_T2_ITEM_W-1:0] item_value,
-    output reg [IJ2_T2_ITEM_BITS_W-1:0] item_bits,
+    output reg [`IJ2_T2_ITEM_W-1:0] item_value,
+    output reg [`IJ2_T2_ITEM_BITS_W-1:0] item_bits,
     output reg item_flush,
     output reg raw_valid,
     input wire raw_ready,
-    output reg [IJ2_BYTE_W-1:0] raw_byte,
+    output reg [`IJ2_BYTE_W-1:0] raw_byte,
     output reg pack_flush,
     output reg hdr_clear,
     input wire hdr_idle,
     input wire hdr_tok_valid,
     output wire hdr_tok_ready,
-    input wire [IJ2_TK_HDR_W-1:0] hdr_tok_bytes,
-    input wire [IJ2_TK_HDR_COUNT_W-1:0] hdr_tok_count,
+    input wire [`IJ2_TK_HDR_W-1:0] hdr_tok_bytes,
+    input wire [`IJ2_TK_HDR_COUNT_W-1:0] hdr_tok_count,
 
     // token queue to the codestream unit
     output wire fsm_tok_ready,
     output wire t2_tk_valid,
     input wire t2_tk_ready,
-    output wire [IJ2_TK_W-1:0] t2_tk_data,
+    output wire [`IJ2_TK_W-1:0] t2_tk_data,
     output wire queue_cor,
     output wire queue_unc,
     output wire token_note,
-    output wire [IJ2_T2_NOTE_W-1:0] token_note_detail
+    output wire [`IJ2_T2_NOTE_W-1:0] token_note_detail
 );
 
+  `include "ij2_defs.vh"
   `include "ij2_t2_states.vh"
 
   localparam K_W = IJ2_DESC_BLK_W;

@@ -1,38 +1,39 @@
 // Tier-2 subband of a failed record
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_t2_locate (
     input wire clk,
     input wire rst_n,
 
     // sequencer
-    input wire [IJ2_T2_STATE_W-1:0] state,
-    input wire [IJ2_LEVEL_W-1:0] levels,
-    input wire [IJ2_LEVEL_W-1:0] res,
+    input wire [`IJ2_T2_STATE_W-1:0] state,
+    input wire [`IJ2_LEVEL_W-1:0] levels,
+    input wire [`IJ2_LEVEL_W-1:0] res,
     input wire rec_done,
 
     // blocks whose record read failed, in block order
     input wire fail_valid,
-    input wire [IJ2_DESC_BLK_W-1:0] fail_k,
+    input wire [`IJ2_DESC_BLK_W-1:0] fail_k,
 
     // geometry table
-    output wire [IJ2_SB_IDX_W-1:0] geom_sel,
-    input wire [IJ2_DESC_BLK_W-1:0] geom_base,
-    input wire [IJ2_DESC_BLK_W-1:0] geom_nblocks,
+    output wire [`IJ2_SB_IDX_W-1:0] geom_sel,
+    input wire [`IJ2_DESC_BLK_W-1:0] geom_base,
+    input wire [`IJ2_DESC_BLK_W-1:0] geom_nblocks,
 
     // located block, held until the event takes it
     output wire found_valid,
     input wire found_taken,
-    output wire [IJ2_DESC_BLK_W-1:0] found_k,
-    output wire [IJ2_SB_IDX_W-1:0] found_sb,
-    output reg [IJ2_LEVEL_W-1:0] found_res,
+    output wire [`IJ2_DESC_BLK_W-1:0] found_k,
+    output wire [`IJ2_SB_IDX_W-1:0] found_sb,
+    output reg [`IJ2_LEVEL_W-1:0] found_res,
     output wire idle,
     output wire pre_done,
     output wire queue_cor,
     output wire queue_unc
 );
 
+  `include "ij2_defs.vh"
   `include "ij2_t2_states.vh"
 
   localparam DEPTH = 4;

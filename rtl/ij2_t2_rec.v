@@ -1,6 +1,6 @@
 // Tier-2 block record reader
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_t2_rec (
     input wire clk,
@@ -9,39 +9,41 @@ module ij2_t2_rec (
     // job: a run of blocks, whole records or one layer pair
     input wire start,
     input wire packet_mode,
-    input wire [IJ2_ADDR_W-1:0] rec_base,
-    input wire [IJ2_DESC_BLK_W-1:0] k_first,
-    input wire [IJ2_DESC_BLK_W:0] k_count,
-    input wire [IJ2_NLAYER_W-1:0] layers,
-    input wire [IJ2_LAYER_W-1:0] layer,
+    input wire [`IJ2_ADDR_W-1:0] rec_base,
+    input wire [`IJ2_DESC_BLK_W-1:0] k_first,
+    input wire [`IJ2_DESC_BLK_W:0] k_count,
+    input wire [`IJ2_NLAYER_W-1:0] layers,
+    input wire [`IJ2_LAYER_W-1:0] layer,
     output wire done,
 
     // one result per block, in block order
     output reg res_valid,
-    output reg [IJ2_DESC_BLK_W-1:0] res_k,
+    output reg [`IJ2_DESC_BLK_W-1:0] res_k,
     output reg res_err,
-    output reg [IJ2_ZBP_W-1:0] res_zbp,
-    output reg [IJ2_NLAYER_W-1:0] res_first,
-    output reg [IJ2_LAYER_W-1:0] res_last,
-    output reg [IJ2_RES_NPASS_W-1:0] res_prev_pass,
-    output reg [IJ2_RES_NPASS_W-1:0] res_cur_pass,
-    output reg [IJ2_RES_LEN_W-1:0] res_prev_len,
-    output reg [IJ2_RES_LEN_W-1:0] res_cur_len,
-    output reg [IJ2_CRC_W-1:0] res_crc,
+    output reg [`IJ2_ZBP_W-1:0] res_zbp,
+    output reg [`IJ2_NLAYER_W-1:0] res_first,
+    output reg [`IJ2_LAYER_W-1:0] res_last,
+    output reg [`IJ2_RES_NPASS_W-1:0] res_prev_pass,
+    output reg [`IJ2_RES_NPASS_W-1:0] res_cur_pass,
+    output reg [`IJ2_RES_LEN_W-1:0] res_prev_len,
+    output reg [`IJ2_RES_LEN_W-1:0] res_cur_len,
+    output reg [`IJ2_CRC_W-1:0] res_crc,
 
     // memory read port
     output wire mem_ar_valid,
     input wire mem_ar_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_ar_addr,
-    output wire [IJ2_LEN_W-1:0] mem_ar_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_ar_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_ar_len,
     input wire mem_r_valid,
-    input wire [IJ2_DATA_W-1:0] mem_r_data,
+    input wire [`IJ2_DATA_W-1:0] mem_r_data,
     input wire mem_r_last,
     input wire mem_r_err,
     output wire vote_err,
     output wire queue_cor,
     output wire queue_unc
 );
+
+  `include "ij2_defs.vh"
 
   localparam K_W = IJ2_DESC_BLK_W;
   localparam PASS_W = IJ2_RES_NPASS_W;

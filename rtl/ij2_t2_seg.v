@@ -1,27 +1,27 @@
 // Tier-2 pass lengths for termination on each pass
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_t2_seg (
     input wire clk,
     input wire rst_n,
 
     // sequencer and the block in hand
-    input wire [IJ2_T2_STATE_W-1:0] state,
+    input wire [`IJ2_T2_STATE_W-1:0] state,
     input wire item_ready,
-    input wire [IJ2_ADDR_W-1:0] rec_base,
-    input wire [IJ2_DESC_BLK_W-1:0] k,
-    input wire [IJ2_RES_NPASS_W-1:0] np,
-    input wire [IJ2_RES_NPASS_W-1:0] prev_pass,
-    input wire [IJ2_RES_LEN_W-1:0] prev_len,
+    input wire [`IJ2_ADDR_W-1:0] rec_base,
+    input wire [`IJ2_DESC_BLK_W-1:0] k,
+    input wire [`IJ2_RES_NPASS_W-1:0] np,
+    input wire [`IJ2_RES_NPASS_W-1:0] prev_pass,
+    input wire [`IJ2_RES_LEN_W-1:0] prev_len,
 
     // lengths read and coded
     output wire seg_mode,
     output wire read_done,
     output reg err,
-    output reg [IJ2_RES_LEN_W-1:0] max_len,
+    output reg [`IJ2_RES_LEN_W-1:0] max_len,
     output wire last,
-    output reg [IJ2_RES_LEN_W-1:0] item,
+    output reg [`IJ2_RES_LEN_W-1:0] item,
     output wire rd_valid,
     output wire rd_cor,
     output wire rd_unc,
@@ -29,13 +29,14 @@ module ij2_t2_seg (
     // memory read port
     output wire mem_ar_valid,
     input wire mem_ar_ready,
-    output wire [IJ2_ADDR_W-1:0] mem_ar_addr,
-    output wire [IJ2_LEN_W-1:0] mem_ar_len,
+    output wire [`IJ2_ADDR_W-1:0] mem_ar_addr,
+    output wire [`IJ2_LEN_W-1:0] mem_ar_len,
     input wire mem_r_valid,
-    input wire [IJ2_DATA_W-1:0] mem_r_data,
+    input wire [`IJ2_DATA_W-1:0] mem_r_data,
     input wire mem_r_err
 );
 
+  `include "ij2_defs.vh"
   `include "ij2_t2_states.vh"
 
   localparam PASS_W = IJ2_RES_NPASS_W;

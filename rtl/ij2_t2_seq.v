@@ -1,6 +1,6 @@
 // Tier-2 sequencer
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_t2_seq (
     input wire clk,
@@ -10,9 +10,9 @@ module ij2_t2_seq (
     input wire tile_accept,
     input wire tile_mode,
     input wire pad_in,
-    input wire [IJ2_DESC_BLK_W-1:0] tile_blocks,
-    input wire [IJ2_LEVEL_W-1:0] levels,
-    input wire [IJ2_NLAYER_W-1:0] layers,
+    input wire [`IJ2_DESC_BLK_W-1:0] tile_blocks,
+    input wire [`IJ2_LEVEL_W-1:0] levels,
+    input wire [`IJ2_NLAYER_W-1:0] layers,
     input wire prog,
     input wire sop,
     input wire eph,
@@ -24,7 +24,7 @@ module ij2_t2_seq (
     input wire geom_busy,
     input wire [5:0] geom_nbx,
     input wire [5:0] geom_nby,
-    input wire [IJ2_DESC_BLK_W-1:0] geom_base,
+    input wire [`IJ2_DESC_BLK_W-1:0] geom_base,
     input wire [2:0] geom_root,
     input wire rec_done,
     input wire pre_done,
@@ -46,7 +46,7 @@ module ij2_t2_seq (
     input wire node_unc,
     input wire ent_unc,
     input wire any_np,
-    input wire [IJ2_SB_IDX_W-1:0] sb_last,
+    input wire [`IJ2_SB_IDX_W-1:0] sb_last,
     input wire [4:0] nbx,
     input wire [4:0] nby,
     input wire incl_before,
@@ -74,7 +74,7 @@ module ij2_t2_seq (
     // closing record and memory
     input wire close_known,
     input wire close_dirty,
-    input wire [IJ2_PKT_W-1:0] close_at,
+    input wire [`IJ2_PKT_W-1:0] close_at,
     input wire close_write_done,
     input wire close_vote_unc,
     input wire fault_close,
@@ -83,16 +83,16 @@ module ij2_t2_seq (
     input wire mem_b_valid,
 
     // state and position
-    output wire [IJ2_T2_STATE_W-1:0] state_q,
-    output wire [IJ2_PKT_W-1:0] pkt_q,
-    output wire [IJ2_LAYER_W-1:0] layer_q,
-    output wire [IJ2_LEVEL_W-1:0] res_q,
-    output wire [IJ2_SB_IDX_W-1:0] sb_q,
-    output wire [IJ2_DESC_BLK_W-1:0] k_q,
+    output wire [`IJ2_T2_STATE_W-1:0] state_q,
+    output wire [`IJ2_PKT_W-1:0] pkt_q,
+    output wire [`IJ2_LAYER_W-1:0] layer_q,
+    output wire [`IJ2_LEVEL_W-1:0] res_q,
+    output wire [`IJ2_SB_IDX_W-1:0] sb_q,
+    output wire [`IJ2_DESC_BLK_W-1:0] k_q,
     output wire [3:0] bx_q,
     output wire [3:0] by_q,
-    output wire [IJ2_DESC_BLK_W-1:0] kbase_q,
-    output wire [IJ2_DESC_BLK_W-1:0] kend_q,
+    output wire [`IJ2_DESC_BLK_W-1:0] kbase_q,
+    output wire [`IJ2_DESC_BLK_W-1:0] kend_q,
     output wire closed_q,
     output wire vote_logged_q,
     output wire size_mode_q,
@@ -102,6 +102,7 @@ module ij2_t2_seq (
     output wire vote_err
 );
 
+  `include "ij2_defs.vh"
   `include "ij2_t2_states.vh"
 
   localparam K_W = IJ2_DESC_BLK_W;

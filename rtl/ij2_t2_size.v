@@ -1,16 +1,16 @@
 // Tier-2 packet bytes and size replies
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_t2_size (
     input wire clk,
     input wire rst_n,
 
     // sequencer
-    input wire [IJ2_T2_STATE_W-1:0] state,
-    input wire [IJ2_CFG_W-1:0] cfg_in,
-    input wire [IJ2_LAYER_W-1:0] layer,
-    input wire [IJ2_NLAYER_W-1:0] layers,
+    input wire [`IJ2_T2_STATE_W-1:0] state,
+    input wire [`IJ2_CFG_W-1:0] cfg_in,
+    input wire [`IJ2_LAYER_W-1:0] layer,
+    input wire [`IJ2_NLAYER_W-1:0] layers,
     input wire presize,
     input wire close_dirty,
     input wire fsm_tok_ready,
@@ -18,17 +18,18 @@ module ij2_t2_size (
     // bytes of the current packet
     input wire hdr_byte,
     input wire body_valid,
-    input wire [IJ2_RES_LEN_W-1:0] body_len,
+    input wire [`IJ2_RES_LEN_W-1:0] body_len,
 
     // padding and replies
     output wire pad_in,
     output reg pad,
-    output reg [IJ2_SIZE_W-1:0] tile_size,
+    output reg [`IJ2_SIZE_W-1:0] tile_size,
     output wire size_last,
     output reg t2_size_valid,
-    output reg [IJ2_SIZE_W-1:0] t2_size_bytes
+    output reg [`IJ2_SIZE_W-1:0] t2_size_bytes
 );
 
+  `include "ij2_defs.vh"
   `include "ij2_t2_states.vh"
 
   // SOT and SOD ahead of the first packet

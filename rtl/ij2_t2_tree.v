@@ -1,6 +1,6 @@
 // Tag-tree build and node RAM ports
 
-`include "ij2_defs_unit.vh"
+`include "ij2_widths.vh"
 
 module ij2_t2_tree #(
     parameter NODE_AW = 12,
@@ -8,13 +8,13 @@ module ij2_t2_tree #(
     parameter ENT_W = 86
 ) (
     input wire clk,
-    input wire [IJ2_T2_STATE_W-1:0] state_q,
+    input wire [`IJ2_T2_STATE_W-1:0] state_q,
 
     // subband of the current block
-    input wire [IJ2_SB_IDX_W-1:0] sb_q,
+    input wire [`IJ2_SB_IDX_W-1:0] sb_q,
     input wire [4:0] nbx_q,
     input wire [4:0] nby_q,
-    input wire [IJ2_DESC_BLK_W-1:0] sb_base_q,
+    input wire [`IJ2_DESC_BLK_W-1:0] sb_base_q,
     input wire [5:0] geom_nbx,
     input wire [5:0] geom_nby,
     output wire [2:0] geom_root,
@@ -30,44 +30,45 @@ module ij2_t2_tree #(
 
     // block records
     input wire rec_valid,
-    input wire [IJ2_DESC_BLK_W-1:0] rec_k,
+    input wire [`IJ2_DESC_BLK_W-1:0] rec_k,
     input wire rec_err,
-    input wire [IJ2_ZBP_W-1:0] rec_zbp,
+    input wire [`IJ2_ZBP_W-1:0] rec_zbp,
     input wire [3:0] rec_first,
     input wire [2:0] rec_last,
-    input wire [IJ2_RES_NPASS_W-1:0] rec_prev_pass,
-    input wire [IJ2_RES_NPASS_W-1:0] rec_cur_pass,
-    input wire [IJ2_RES_LEN_W-1:0] rec_prev_len,
-    input wire [IJ2_RES_LEN_W-1:0] rec_cur_len,
-    input wire [IJ2_CRC_W-1:0] rec_crc,
-    input wire [IJ2_NLAYER_W-1:0] layers_q,
+    input wire [`IJ2_RES_NPASS_W-1:0] rec_prev_pass,
+    input wire [`IJ2_RES_NPASS_W-1:0] rec_cur_pass,
+    input wire [`IJ2_RES_LEN_W-1:0] rec_prev_len,
+    input wire [`IJ2_RES_LEN_W-1:0] rec_cur_len,
+    input wire [`IJ2_CRC_W-1:0] rec_crc,
+    input wire [`IJ2_NLAYER_W-1:0] layers_q,
 
     // packet and tree walk position
-    input wire [IJ2_DESC_BLK_W-1:0] k_q,
-    input wire [IJ2_DESC_BLK_W-1:0] kbase_q,
-    input wire [IJ2_DESC_BLK_W-1:0] kend_q,
+    input wire [`IJ2_DESC_BLK_W-1:0] k_q,
+    input wire [`IJ2_DESC_BLK_W-1:0] kbase_q,
+    input wire [`IJ2_DESC_BLK_W-1:0] kend_q,
     input wire empty_q,
     input wire [3:0] bx_q,
     input wire [3:0] by_q,
     input wire [2:0] walk_level_q,
-    input wire [IJ2_T2_ITEM_BITS_W-1:0] walk_bits,
+    input wire [`IJ2_T2_ITEM_BITS_W-1:0] walk_bits,
     input wire item_ready,
-    input wire [IJ2_T2_NODE_W-1:0] walk_node,
-    input wire [IJ2_T2_NODE_W-1:0] leaf_q,
+    input wire [`IJ2_T2_NODE_W-1:0] walk_node,
+    input wire [`IJ2_T2_NODE_W-1:0] leaf_q,
 
     // node and entry RAM ports
     input wire node_rd_valid,
-    input wire [IJ2_T2_NODE_W-1:0] node_rdata,
+    input wire [`IJ2_T2_NODE_W-1:0] node_rdata,
     output reg node_en,
     output reg node_we,
     output reg [NODE_AW-1:0] node_addr,
-    output reg [IJ2_T2_NODE_W-1:0] node_wdata,
+    output reg [`IJ2_T2_NODE_W-1:0] node_wdata,
     output reg ent_en,
     output reg ent_we,
     output reg [ENT_AW-1:0] ent_addr,
     output reg [ENT_W-1:0] ent_wdata
 );
 
+  `include "ij2_defs.vh"
   `include "ij2_t2_states.vh"
 
   localparam K_W = IJ2_DESC_BLK_W;

@@ -38,8 +38,8 @@ ij2_cs_out      output beats, the skipped prefix of a rebuilt tile-part and the 
 =============== ==================================================================================
 
 The sequencer states and the token fields that the unit reads are listed once in
-``rtl/include/ij2_cs_states.vh``. Every module reads ``ij2_defs.vh`` at file scope through
-``ij2_defs_unit.vh``, so its ANSI port list uses the shared widths.
+``rtl/include/ij2_cs_states.vh``. Every module includes ``ij2_defs.vh`` inside its
+body, and its port list uses the width macros of ``ij2_widths.vh``.
 
 Ports
 -----

@@ -31,9 +31,9 @@ ij2_t2_event    event entries and the event queue
 ij2_t2_locate   subband and resolution of a block whose record read failed
 =============== =====================================================================
 
-The sequencer states are listed once in ``rtl/include/ij2_t2_states.vh``. The modules read
-``ij2_defs.vh`` at file scope through ``ij2_defs_unit.vh``, so their ANSI port lists can use the
-shared widths.
+The sequencer states are listed once in ``rtl/include/ij2_t2_states.vh``. The modules include
+``ij2_defs.vh`` inside the module body, and their port lists use the width macros of
+``ij2_widths.vh``.
 
 ij2_band_geom supplies the subband sizes, block counts and first block number of each subband.
 

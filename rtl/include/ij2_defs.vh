@@ -1,22 +1,24 @@
 // Iisalmi-J2K shared definitions
 
+`include "ij2_widths.vh"
+
 // sizes
-localparam IJ2_NBAND = 4;
-localparam IJ2_NENG = 8;
-localparam IJ2_NBANK = 2;
+localparam IJ2_NBAND = `IJ2_NBAND;
+localparam IJ2_NENG = `IJ2_NENG;
+localparam IJ2_NBANK = `IJ2_NBANK;
 localparam IJ2_NSTAGE = 3;
-localparam IJ2_MAX_LEVELS = 5;
-localparam IJ2_MAX_LAYERS = 8;
+localparam IJ2_MAX_LEVELS = `IJ2_MAX_LEVELS;
+localparam IJ2_MAX_LAYERS = `IJ2_MAX_LAYERS;
 localparam IJ2_MAX_PASSES = 88;
-localparam IJ2_PIX_W = 16;
+localparam IJ2_PIX_W = `IJ2_PIX_W;
 localparam IJ2_SAMPLE_BITS = 12;
 localparam IJ2_DC_OFFSET = 2048;
 
 // external memory bus
-localparam IJ2_ADDR_W = 32;
-localparam IJ2_DATA_W = 128;
-localparam IJ2_STRB_W = 16;
-localparam IJ2_LEN_W = 4;
+localparam IJ2_ADDR_W = `IJ2_ADDR_W;
+localparam IJ2_DATA_W = `IJ2_DATA_W;
+localparam IJ2_STRB_W = `IJ2_STRB_W;
+localparam IJ2_LEN_W = `IJ2_LEN_W;
 localparam IJ2_ID_W = 4;
 localparam IJ2_MAX_OUTSTANDING = 16;
 
@@ -31,25 +33,25 @@ localparam IJ2_CL_T2 = 12;
 localparam IJ2_CL_CS = 13;
 
 // codestream output
-localparam IJ2_CS_DATA_W = 64;
-localparam IJ2_CS_KEEP_W = 8;
-localparam IJ2_CS_OFF_W = 32;
-localparam IJ2_CS_BEAT_W = 28;
-localparam IJ2_CS_INDEX_W = 7;
-localparam IJ2_CS_OUT_W = 6;
-localparam IJ2_CS_QUEUE_DEPTH = 32;
-localparam IJ2_CS_STATE_W = 6;
-localparam IJ2_CS_PACK_W = 128;
-localparam IJ2_CS_PACK_COUNT_W = 5;
-localparam IJ2_CS_PIECE_COUNT_W = 4;
-localparam IJ2_CS_LCOM_W = 16;
-localparam IJ2_CS_PATCH_W = 256;
-localparam IJ2_CS_PATCH_STRB_W = 32;
+localparam IJ2_CS_DATA_W = `IJ2_CS_DATA_W;
+localparam IJ2_CS_KEEP_W = `IJ2_CS_KEEP_W;
+localparam IJ2_CS_OFF_W = `IJ2_CS_OFF_W;
+localparam IJ2_CS_BEAT_W = `IJ2_CS_BEAT_W;
+localparam IJ2_CS_INDEX_W = `IJ2_CS_INDEX_W;
+localparam IJ2_CS_OUT_W = `IJ2_CS_OUT_W;
+localparam IJ2_CS_QUEUE_DEPTH = `IJ2_CS_QUEUE_DEPTH;
+localparam IJ2_CS_STATE_W = `IJ2_CS_STATE_W;
+localparam IJ2_CS_PACK_W = `IJ2_CS_PACK_W;
+localparam IJ2_CS_PACK_COUNT_W = `IJ2_CS_PACK_COUNT_W;
+localparam IJ2_CS_PIECE_COUNT_W = `IJ2_CS_PIECE_COUNT_W;
+localparam IJ2_CS_LCOM_W = `IJ2_CS_LCOM_W;
+localparam IJ2_CS_PATCH_W = `IJ2_CS_PATCH_W;
+localparam IJ2_CS_PATCH_STRB_W = `IJ2_CS_PATCH_STRB_W;
 
 // coefficients
-localparam IJ2_COEF_W = 20;
+localparam IJ2_COEF_W = `IJ2_COEF_W;
 localparam IJ2_97_FRAC = 4;
-localparam IJ2_SM_W = 16;
+localparam IJ2_SM_W = `IJ2_SM_W;
 localparam IJ2_MAG_W = 15;
 localparam IJ2_GUARD_BITS = 2;
 localparam IJ2_BLK_SIZE = 64;
@@ -62,21 +64,21 @@ localparam IJ2_REC_DESC_OFF = 1680;
 localparam IJ2_REC_CLOSE_OFF = 1696;
 
 // rate allocation: threshold keys, candidate keys per pass, pass kinds
-localparam IJ2_PCRD_KEY_W = 19;
-localparam IJ2_PCRD_CANDS = 16;
+localparam IJ2_PCRD_KEY_W = `IJ2_PCRD_KEY_W;
+localparam IJ2_PCRD_CANDS = `IJ2_PCRD_CANDS;
 localparam [1:0] IJ2_PCRD_RUN_COUNTS = 2'd0;
 localparam [1:0] IJ2_PCRD_RUN_SEARCH = 2'd1;
 localparam [1:0] IJ2_PCRD_RUN_COMMIT = 2'd2;
 
 // rate allocation words: hull job, pass record entry, hull vertex, hull write tag, block
 // summary, records in flight, search target
-localparam IJ2_PCRD_JOB_W = 123;
-localparam IJ2_PCRD_PREC_W = 85;
-localparam IJ2_PCRD_VERTEX_W = 167;
-localparam IJ2_PCRD_HTAG_W = 31;
-localparam IJ2_PCRD_SUM_W = 66;
-localparam IJ2_PCRD_OUT_W = 4;
-localparam IJ2_PCRD_ADJ_W = 30;
+localparam IJ2_PCRD_JOB_W = `IJ2_PCRD_JOB_W;
+localparam IJ2_PCRD_PREC_W = `IJ2_PCRD_PREC_W;
+localparam IJ2_PCRD_VERTEX_W = `IJ2_PCRD_VERTEX_W;
+localparam IJ2_PCRD_HTAG_W = `IJ2_PCRD_HTAG_W;
+localparam IJ2_PCRD_SUM_W = `IJ2_PCRD_SUM_W;
+localparam IJ2_PCRD_OUT_W = `IJ2_PCRD_OUT_W;
+localparam IJ2_PCRD_ADJ_W = `IJ2_PCRD_ADJ_W;
 
 // subbands
 localparam IJ2_SB_LL = 2'd0;
@@ -99,12 +101,12 @@ localparam IJ2_CBS_PTERM = 4;
 localparam IJ2_CBS_SEGSYM = 5;
 
 // tile field: index, column, row
-localparam IJ2_TILE_W = 24;
+localparam IJ2_TILE_W = `IJ2_TILE_W;
 localparam IJ2_TILE_IDX_LSB = 0;
 localparam IJ2_TILE_IDX_W = 12;
 localparam IJ2_TILE_TX_LSB = 12;
 localparam IJ2_TILE_TY_LSB = 18;
-localparam IJ2_TILE_TXY_W = 6;
+localparam IJ2_TILE_TXY_W = `IJ2_TILE_TXY_W;
 
 // pix to dwt: tile row staged
 localparam IJ2_ROWMSG_BANK_LSB = 0;
@@ -112,30 +114,30 @@ localparam IJ2_ROWMSG_BAND_LSB = 1;
 localparam IJ2_ROWMSG_BUF_LSB = 3;
 localparam IJ2_ROWMSG_TY_LSB = 5;
 localparam IJ2_ROWMSG_LINES_LSB = 11;
-localparam IJ2_ROWMSG_LINES_W = 12;
+localparam IJ2_ROWMSG_LINES_W = `IJ2_ROWMSG_LINES_W;
 localparam IJ2_ROWMSG_BAD_LSB = 23;
 localparam IJ2_ROWMSG_BAD_W = 32;
 localparam IJ2_ROWMSG_LAST_LSB = 55;
-localparam IJ2_ROWMSG_W = 56;
+localparam IJ2_ROWMSG_W = `IJ2_ROWMSG_W;
 
 // dwt to pix: staging buffer released
 localparam IJ2_STREL_BAND_LSB = 0;
 localparam IJ2_STREL_BUF_LSB = 2;
-localparam IJ2_STREL_W = 4;
+localparam IJ2_STREL_W = `IJ2_STREL_W;
 
 // dwt to cstore stream: type plus payload
-localparam IJ2_DC_TYPE_W = 2;
+localparam IJ2_DC_TYPE_W = `IJ2_DC_TYPE_W;
 localparam IJ2_DC_COEF = 2'd0;
 localparam IJ2_DC_TILE_START = 2'd1;
 localparam IJ2_DC_TILE_END = 2'd2;
-localparam IJ2_DC_PAYLOAD_W = 64;
-localparam IJ2_DC_W = 66;
+localparam IJ2_DC_PAYLOAD_W = `IJ2_DC_PAYLOAD_W;
+localparam IJ2_DC_W = `IJ2_DC_W;
 localparam IJ2_DC_COEF_LSB = 0;
 localparam IJ2_DC_LEVEL_LSB = 20;
 localparam IJ2_DC_SB_LSB = 23;
 localparam IJ2_DC_X_LSB = 25;
 localparam IJ2_DC_Y_LSB = 36;
-localparam IJ2_DC_XY_W = 11;
+localparam IJ2_DC_XY_W = `IJ2_DC_XY_W;
 localparam IJ2_DC_ROWEND_LSB = 47;
 localparam IJ2_DC_TS_BANK_LSB = 0;
 localparam IJ2_DC_TS_BAND_LSB = 1;
@@ -152,21 +154,21 @@ localparam IJ2_DESC_BANK_LSB = 1;
 localparam IJ2_DESC_BAND_LSB = 2;
 localparam IJ2_DESC_TILE_LSB = 4;
 localparam IJ2_DESC_SLOT_LSB = 28;
-localparam IJ2_DESC_SLOT_W = 8;
+localparam IJ2_DESC_SLOT_W = `IJ2_DESC_SLOT_W;
 localparam IJ2_DESC_RES_LSB = 36;
 localparam IJ2_DESC_SB_LSB = 39;
 localparam IJ2_DESC_BLK_LSB = 41;
-localparam IJ2_DESC_BLK_W = 11;
+localparam IJ2_DESC_BLK_W = `IJ2_DESC_BLK_W;
 localparam IJ2_DESC_WIDTH_LSB = 52;
 localparam IJ2_DESC_HEIGHT_LSB = 59;
 localparam IJ2_DESC_DIM_W = 7;
 localparam IJ2_DESC_MB_LSB = 66;
 localparam IJ2_DESC_ZBP_LSB = 71;
-localparam IJ2_DESC_BP_W = 5;
+localparam IJ2_DESC_BP_W = `IJ2_DESC_BP_W;
 localparam IJ2_DESC_ROI_LSB = 76;
 localparam IJ2_DESC_WRERR_LSB = 78;
 localparam IJ2_DESC_OMIT_LSB = 79;
-localparam IJ2_DESC_W = 80;
+localparam IJ2_DESC_W = `IJ2_DESC_W;
 localparam IJ2_KIND_BLOCK = 1'b0;
 localparam IJ2_KIND_EOT = 1'b1;
 localparam IJ2_ROI_NONE = 2'd0;
@@ -174,22 +176,22 @@ localparam IJ2_ROI_ALL = 2'd1;
 localparam IJ2_ROI_MAP = 2'd2;
 
 // job (disp to engine): descriptor, job id, attempt
-localparam IJ2_JOBID_W = 6;
+localparam IJ2_JOBID_W = `IJ2_JOBID_W;
 localparam IJ2_ROB_DEPTH = 64;
 localparam IJ2_JOB_ID_LSB = 80;
 localparam IJ2_JOB_TRY_LSB = 86;
-localparam IJ2_JOB_W = 88;
+localparam IJ2_JOB_W = `IJ2_JOB_W;
 
 // engine result (engine to disp)
 localparam IJ2_RES_ID_LSB = 0;
 localparam IJ2_RES_STATUS_LSB = 6;
 localparam IJ2_RES_NPASS_LSB = 8;
-localparam IJ2_RES_NPASS_W = 7;
+localparam IJ2_RES_NPASS_W = `IJ2_RES_NPASS_W;
 localparam IJ2_RES_LEN_LSB = 15;
-localparam IJ2_RES_LEN_W = 20;
+localparam IJ2_RES_LEN_W = `IJ2_RES_LEN_W;
 localparam IJ2_RES_CRC_LSB = 35;
 localparam IJ2_RES_TRY_LSB = 67;
-localparam IJ2_RES_W = 69;
+localparam IJ2_RES_W = `IJ2_RES_W;
 localparam IJ2_ST_DONE = 2'd0;
 localparam IJ2_ST_FAULT = 2'd1;
 localparam IJ2_ST_LOST = 2'd2;
@@ -200,28 +202,28 @@ localparam IJ2_RET_ZERO_LSB = 80;
 localparam IJ2_RET_NPASS_LSB = 81;
 localparam IJ2_RET_LEN_LSB = 88;
 localparam IJ2_RET_CRC_LSB = 108;
-localparam IJ2_RET_W = 140;
+localparam IJ2_RET_W = `IJ2_RET_W;
 
 // tile allocated (pcrd to t2)
 localparam IJ2_TMSG_BANK_LSB = 0;
 localparam IJ2_TMSG_BAND_LSB = 1;
 localparam IJ2_TMSG_TILE_LSB = 3;
 localparam IJ2_TMSG_SLOT_LSB = 27;
-localparam IJ2_TMSG_NBLK_LSB = 35;
+localparam IJ2_TMSG_NBLK_LSB = `IJ2_TMSG_NBLK_LSB;
 localparam IJ2_TMSG_MODE_LSB = 46;
-localparam IJ2_TMSG_W = 47;
+localparam IJ2_TMSG_W = `IJ2_TMSG_W;
 localparam IJ2_TMSG_EMIT = 1'b0;
 localparam IJ2_TMSG_SIZE = 1'b1;
 
 // tier-2 to codestream tokens
-localparam IJ2_TK_TYPE_W = 3;
+localparam IJ2_TK_TYPE_W = `IJ2_TK_TYPE_W;
 localparam IJ2_TK_TILE_START = 3'd0;
 localparam IJ2_TK_HDR = 3'd1;
 localparam IJ2_TK_BODY = 3'd2;
 localparam IJ2_TK_PKT_START = 3'd3;
 localparam IJ2_TK_TILE_END = 3'd4;
-localparam IJ2_TK_PAYLOAD_W = 96;
-localparam IJ2_TK_W = 99;
+localparam IJ2_TK_PAYLOAD_W = `IJ2_TK_PAYLOAD_W;
+localparam IJ2_TK_W = `IJ2_TK_W;
 localparam IJ2_TK_HDR_BYTES_LSB = 64;
 localparam IJ2_TK_BODY_BLK_LSB = 0;
 localparam IJ2_TK_BODY_OFF_LSB = 11;
@@ -231,28 +233,28 @@ localparam IJ2_TK_BODY_LAST_LSB = 83;
 localparam IJ2_TK_OFF_W = 20;
 
 // tier-2 internal widths
-localparam IJ2_T2_STATE_W = 6;
-localparam IJ2_T2_NODE_W = 30;
-localparam IJ2_T2_ITEM_W = 32;
-localparam IJ2_T2_ITEM_BITS_W = 6;
-localparam IJ2_T2_TREE_W = 6;
-localparam IJ2_T2_LBLOCK_W = 5;
-localparam IJ2_T2_LOG2_W = 3;
-localparam IJ2_T2_ENT_W = 86;
-localparam IJ2_T2_NOTE_W = 3;
-localparam IJ2_PKT_W = 16;
-localparam IJ2_LAYER_W = 3;
-localparam IJ2_NLAYER_W = 4;
-localparam IJ2_LEVEL_W = 3;
-localparam IJ2_ZBP_W = 6;
-localparam IJ2_SIZE_W = 32;
-localparam IJ2_CRC_W = 32;
-localparam IJ2_BYTE_W = 8;
-localparam IJ2_TK_HDR_W = 64;
-localparam IJ2_TK_HDR_COUNT_W = 4;
+localparam IJ2_T2_STATE_W = `IJ2_T2_STATE_W;
+localparam IJ2_T2_NODE_W = `IJ2_T2_NODE_W;
+localparam IJ2_T2_ITEM_W = `IJ2_T2_ITEM_W;
+localparam IJ2_T2_ITEM_BITS_W = `IJ2_T2_ITEM_BITS_W;
+localparam IJ2_T2_TREE_W = `IJ2_T2_TREE_W;
+localparam IJ2_T2_LBLOCK_W = `IJ2_T2_LBLOCK_W;
+localparam IJ2_T2_LOG2_W = `IJ2_T2_LOG2_W;
+localparam IJ2_T2_ENT_W = `IJ2_T2_ENT_W;
+localparam IJ2_T2_NOTE_W = `IJ2_T2_NOTE_W;
+localparam IJ2_PKT_W = `IJ2_PKT_W;
+localparam IJ2_LAYER_W = `IJ2_LAYER_W;
+localparam IJ2_NLAYER_W = `IJ2_NLAYER_W;
+localparam IJ2_LEVEL_W = `IJ2_LEVEL_W;
+localparam IJ2_ZBP_W = `IJ2_ZBP_W;
+localparam IJ2_SIZE_W = `IJ2_SIZE_W;
+localparam IJ2_CRC_W = `IJ2_CRC_W;
+localparam IJ2_BYTE_W = `IJ2_BYTE_W;
+localparam IJ2_TK_HDR_W = `IJ2_TK_HDR_W;
+localparam IJ2_TK_HDR_COUNT_W = `IJ2_TK_HDR_COUNT_W;
 
 // event log entry
-localparam IJ2_EV_W = 64;
+localparam IJ2_EV_W = `IJ2_EV_W;
 localparam IJ2_EV_DETAIL_LSB = 0;
 localparam IJ2_EV_DETAIL_W = 23;
 localparam IJ2_EV_BANK_LSB = 23;
@@ -263,7 +265,7 @@ localparam IJ2_EV_RES_LSB = 41;
 localparam IJ2_EV_TILE_LSB = 44;
 localparam IJ2_EV_BAND_LSB = 56;
 localparam IJ2_EV_CODE_LSB = 58;
-localparam IJ2_EV_CODE_W = 6;
+localparam IJ2_EV_CODE_W = `IJ2_EV_CODE_W;
 localparam IJ2_EV_ENG_NONE = 4'hF;
 
 // event codes
@@ -320,7 +322,7 @@ localparam IJ2_EVS_ENG0 = 4;
 localparam IJ2_EVS_PCRD = 12;
 localparam IJ2_EVS_T2 = 13;
 localparam IJ2_EVS_CS = 14;
-localparam IJ2_NEVSRC = 15;
+localparam IJ2_NEVSRC = `IJ2_NEVSRC;
 
 // correctable-error counter sources
 localparam IJ2_COR_DWT = 0;
@@ -329,7 +331,7 @@ localparam IJ2_COR_STATE = 2;
 localparam IJ2_COR_T2 = 3;
 localparam IJ2_COR_LOG = 4;
 localparam IJ2_COR_VOTE = 5;
-localparam IJ2_NCOR = 6;
+localparam IJ2_NCOR = `IJ2_NCOR;
 
 // per-frame configuration bank fields
 localparam IJ2_CFG_WIDTH_LSB = 0;
@@ -361,7 +363,7 @@ localparam IJ2_CFG_RATE_W = 16;
 localparam IJ2_CFG_QSTEP_LSB = 433;
 localparam IJ2_CFG_QSTEP_W = 32;
 localparam IJ2_CFG_NQSTEP = 16;
-localparam IJ2_CFG_W = 945;
+localparam IJ2_CFG_W = `IJ2_CFG_W;
 
 // global configuration fields
 localparam IJ2_GLB_ENABLE_LSB = 0;
@@ -380,46 +382,46 @@ localparam IJ2_GLB_ROI_OFF_LSB = 248;
 localparam IJ2_GLB_WDOG_BASE_LSB = 280;
 localparam IJ2_GLB_WDOG_BP_LSB = 312;
 localparam IJ2_GLB_FENCE_WIN_LSB = 328;
-localparam IJ2_GLB_W = 336;
+localparam IJ2_GLB_W = `IJ2_GLB_W;
 
 // front-end port widths
-localparam IJ2_BAND_W = 2;
-localparam IJ2_ORIENT_W = 2;
-localparam IJ2_SB_IDX_W = 4;
-localparam IJ2_TILE_DIM_W = 12;
-localparam IJ2_NBLK_W = 6;
-localparam IJ2_ROI_SHIFT_W = 5;
-localparam IJ2_NROI = 4;
-localparam IJ2_ROI_RANGE_W = 48;
-localparam IJ2_SUM_W = 32;
-localparam IJ2_SEG_ADDR_W = 8;
-localparam IJ2_STAGE_BUF_W = 2;
-localparam IJ2_STAGE_LOG2_W = 5;
-localparam IJ2_GROUP_W = 5;
-localparam IJ2_ROW_BEATS_W = 23;
-localparam IJ2_STAGE_WQ_COUNT_W = 3;
-localparam IJ2_TCODE_W = 2;
-localparam IJ2_RB_ADDR_W = 10;
-localparam IJ2_STEP_KIND_W = 3;
-localparam IJ2_AXIL_ADDR_W = 12;
-localparam IJ2_AXIL_DATA_W = 32;
-localparam IJ2_AXIL_STRB_W = 4;
-localparam IJ2_AXIL_PROT_W = 3;
-localparam IJ2_AXIL_RESP_W = 2;
-localparam IJ2_JOB_BUS_W = IJ2_NENG * IJ2_JOB_W;
-localparam IJ2_RES_BUS_W = IJ2_NENG * IJ2_RES_W;
-localparam IJ2_JOBID_BUS_W = IJ2_NENG * IJ2_JOBID_W;
-localparam IJ2_AXI_ID_W = 4;
-localparam IJ2_AXI_LEN_W = 8;
-localparam IJ2_AXI_SIZE_W = 3;
-localparam IJ2_AXI_BURST_W = 2;
-localparam IJ2_AXI_CACHE_W = 4;
-localparam IJ2_AXI_PROT_W = 3;
-localparam IJ2_AXI_RESP_W = 2;
-localparam IJ2_AXI_USER_W = 1;
-localparam IJ2_SCRUB_WORD_W = 7;
-localparam IJ2_LOG_COUNT_W = 6;
-localparam IJ2_LOG_LOST_W = 16;
+localparam IJ2_BAND_W = `IJ2_BAND_W;
+localparam IJ2_ORIENT_W = `IJ2_ORIENT_W;
+localparam IJ2_SB_IDX_W = `IJ2_SB_IDX_W;
+localparam IJ2_TILE_DIM_W = `IJ2_TILE_DIM_W;
+localparam IJ2_NBLK_W = `IJ2_NBLK_W;
+localparam IJ2_ROI_SHIFT_W = `IJ2_ROI_SHIFT_W;
+localparam IJ2_NROI = `IJ2_NROI;
+localparam IJ2_ROI_RANGE_W = `IJ2_ROI_RANGE_W;
+localparam IJ2_SUM_W = `IJ2_SUM_W;
+localparam IJ2_SEG_ADDR_W = `IJ2_SEG_ADDR_W;
+localparam IJ2_STAGE_BUF_W = `IJ2_STAGE_BUF_W;
+localparam IJ2_STAGE_LOG2_W = `IJ2_STAGE_LOG2_W;
+localparam IJ2_GROUP_W = `IJ2_GROUP_W;
+localparam IJ2_ROW_BEATS_W = `IJ2_ROW_BEATS_W;
+localparam IJ2_STAGE_WQ_COUNT_W = `IJ2_STAGE_WQ_COUNT_W;
+localparam IJ2_TCODE_W = `IJ2_TCODE_W;
+localparam IJ2_RB_ADDR_W = `IJ2_RB_ADDR_W;
+localparam IJ2_STEP_KIND_W = `IJ2_STEP_KIND_W;
+localparam IJ2_AXIL_ADDR_W = `IJ2_AXIL_ADDR_W;
+localparam IJ2_AXIL_DATA_W = `IJ2_AXIL_DATA_W;
+localparam IJ2_AXIL_STRB_W = `IJ2_AXIL_STRB_W;
+localparam IJ2_AXIL_PROT_W = `IJ2_AXIL_PROT_W;
+localparam IJ2_AXIL_RESP_W = `IJ2_AXIL_RESP_W;
+localparam IJ2_JOB_BUS_W = `IJ2_JOB_BUS_W;
+localparam IJ2_RES_BUS_W = `IJ2_RES_BUS_W;
+localparam IJ2_JOBID_BUS_W = `IJ2_JOBID_BUS_W;
+localparam IJ2_AXI_ID_W = `IJ2_AXI_ID_W;
+localparam IJ2_AXI_LEN_W = `IJ2_AXI_LEN_W;
+localparam IJ2_AXI_SIZE_W = `IJ2_AXI_SIZE_W;
+localparam IJ2_AXI_BURST_W = `IJ2_AXI_BURST_W;
+localparam IJ2_AXI_CACHE_W = `IJ2_AXI_CACHE_W;
+localparam IJ2_AXI_PROT_W = `IJ2_AXI_PROT_W;
+localparam IJ2_AXI_RESP_W = `IJ2_AXI_RESP_W;
+localparam IJ2_AXI_USER_W = `IJ2_AXI_USER_W;
+localparam IJ2_SCRUB_WORD_W = `IJ2_SCRUB_WORD_W;
+localparam IJ2_LOG_COUNT_W = `IJ2_LOG_COUNT_W;
+localparam IJ2_LOG_LOST_W = `IJ2_LOG_LOST_W;
 
 // SECDED check bits for a data width
 function integer IJ2_SECDED_CHK;

@@ -1,5 +1,7 @@
 // Iisalmi-J2K register offsets
 
+`include "ij2_widths.vh"
+
 localparam IJ2_REG_ADDR_W = 12;
 
 // identity and control
@@ -56,7 +58,7 @@ localparam IJ2_IRQ_LOG_OVF = 1;
 localparam IJ2_IRQ_FRAME_DONE = 2;
 localparam IJ2_IRQ_SOF_HELD = 3;
 localparam IJ2_IRQ_VOTE_UNC = 4;
-localparam IJ2_NIRQ = 5;
+localparam IJ2_NIRQ = `IJ2_NIRQ;
 
 localparam IJ2_ID_VALUE = 32'h494A_3200;
 localparam [15:0] IJ2_VERSION_MAJOR = 16'd1;
