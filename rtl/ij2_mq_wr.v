@@ -95,9 +95,12 @@ module ij2_mq_wr (
   wire [0:0] fifo_cor;
   wire [0:0] fifo_unc;
 
+  // The head is held as a code word, so the beat leaves for the memory port from its decoder
+  // alone and not through the array's read pointer and multiplexer.
   ij2_fifo #(
       .WIDTH(BEAT_W),
-      .DEPTH(16)
+      .DEPTH(16),
+      .HEAD_REG(1)
   ) u_beat_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
