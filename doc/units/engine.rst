@@ -236,9 +236,9 @@ the record store in the same cycle give one pulse.
 
 The coefficient queue of the fetch stage, the MQ item queue, the codeword beat queue and the event
 queue are SECDED FIFOs (``doc/units/prims.rst``). Their corrections count as block-memory
-corrections. The coefficient queue and the MQ item queue keep their head word as a code word in
-the queue (``HEAD_REG``), and the window and the code register stage read it through the queue's
-decoder. No register between these queues and their consumers is therefore outside the code. An
+corrections. The coefficient queue, the MQ item queue and the codeword beat queue keep their head
+word as a code word in the queue (``HEAD_REG``), and the window, the code register stage and the
+memory write port read it through the queue's decoder. No register between these queues and their consumers is therefore outside the code. An
 abort drains both queues one word per cycle.
 
 The coefficient queue word is 355 bits wide, and its decoder does not fit in front of the window's
@@ -280,9 +280,12 @@ about five cycles per pass while the next pass's first quads are read, and the c
 byte-out shift crosses a byte boundary and fills the item queue.
 
 Synthesis of one engine at the slow corner of ASAP7 (``make synth-unit-engine``) meets the
-2,222 ps clock by +6 ps in its layout estimate with 62,411 cells, 9,924 of them registers, and
-17,451 um2 beside the RAM macros. Its latest path runs from the pointer copies of the codeword beat
-queue to ``mem_w_data``. Before the coded queue heads the same target gave +4 ps with 57,171 cells
+2,222 ps clock by +8 ps in its layout estimate with 63,207 cells, 10,095 of them registers, and
+17,532 um2 beside the RAM macros. Its latest path runs from the MQ item queue's head register into
+the voted code register. Before the codeword beat queue kept its head coded, the same target gave
++6 ps with 62,411 cells, and its layout missed WC setup by 7.9 ps from the pointer copies of that
+queue through its read multiplexer and decoder to ``mem_w_data``, which carries the 600 ps port
+budget of a unit taken alone. Before the coded queue heads the same target gave +4 ps with 57,171 cells
 and 9,797 registers, with its latest path from the window to the context stage's sum. With the
 coded heads but without the edge queue it met by 0 ps, from the coefficient queue's head through
 its decoder into the window's decision phase. The loader adds a granted burst to its count of
