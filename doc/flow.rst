@@ -414,6 +414,57 @@ the register unit feeds the configuration multiplexer of every pixel lane. A sta
 select would need the frame grant to wait for it too, because the register unit would otherwise
 see the request a cycle longer and grant it twice.
 
+The current RTL
+~~~~~~~~~~~~~~~
+
+After the runs above, the coefficient store sums its slot and region addresses in the cycle after
+a tile start, the memory master takes every write beat into a voted stage ahead of its W slice, the
+engines add their tile base in the cycle after a job is taken, and the reorder buffer and the
+queue heads hold code words. On that RTL ``make synth`` gave 1,535,038 cells, 259,326 registers
+and 318,631 um2 and missed the clock by 33 ps, in two runs with the same figures (2 minutes 10
+seconds at 13.1 GB, then 1 minute 21 seconds at 9.6 GB from the build cache). Its worst path runs
+in rate control's hull builder, from the top vertex register into a product register of the slope
+compare (``u_pcrd/u_hull.top_q`` to ``prod_new_q``), a 16 x 20 multiply in one cycle that meets in
+the unit's own synthesis. Along the way the worst path moved from the coefficient store's input
+queue (-32 ps, removed by the address change) to the codestream unit's sent-beat count (-30 ps,
+the best figure) and to the hull builder (-38 ps and -33 ps). Every unit meets the clock in its
+own synthesis by 1 to 41 ps, and the timing of the whole die adds 30 to 40 ps of wire to the
+closest of them, so the block misses 450 MHz by 33 ps in this estimate. Higher synthesis effort
+(``SYNTH_EFFORT=high``) gave -102 ps and a speed goal (``SYNTH_GOAL=speed``) -63 ps on the tree of
+the -30 ps run, so the default settings stay.
+
+The estimate's per-module list still shows short budgets at unit borders where a flop drives a pin
+through one inverter (``disp_ret_data``, ``pcrd_tile_data``, ``cfg_frame``), and on the reset net
+into each unit's ``rst_n`` pin. Behind that pin the reset reaches only asynchronous pins, whose
+recovery the layout times on the buffered tree, and the block figure does not count either kind.
+
+Every unit was laid out again on the current RTL (``make pnr-unit-<unit>``). Each routes every net
+with no router DRC violation, meets setup and hold at both corners, and has its synthesized and
+routed netlists proved equal to its RTL. The RTL column names the commit of the tree that was laid
+out. The later commits change only the form of the port widths, which leaves the netlists the
+same, and units other than the row's. The wall times were not recorded.
+
+========== =========== ======= ====== ===== ==== ====== ==== ======== === ===========
+unit       RTL         cells   die    WC    WC   BC     BC   routed   DRC equivalence
+                               (um2)  setup hold setup  hold nets
+========== =========== ======= ====== ===== ==== ====== ==== ======== === ===========
+ij2_pix    ``74a0597`` 159,371 44,969 230.7 56.5 951.0  20.3 161,167  0   proved
+ij2_dwt    ``74a0597`` 116,110 86,299 92.2  32.5 844.3  12.3 120,009  0   proved
+ij2_cstore ``467712f`` 151,032 45,805 17.1  52.8 785.3  18.4 153,253  0   proved
+ij2_disp   ``467712f`` 97,079  27,345 361.3 61.7 1066.0 17.4 98,192   0   proved
+ij2_engine ``309cd6d`` 74,435  41,876 149.1 52.4 894.6  15.2 76,826   0   proved
+ij2_pcrd   ``619c71f`` 264,059 94,859 176.3 46.7 642.9  10.6 270,530  0   proved
+ij2_t2     ``619c71f`` 93,720  87,654 131.4 46.6 874.8  15.5 95,285   0   proved
+ij2_cs     ``619c71f`` 93,476  60,010 27.4  48.8 607.5  15.5 95,830   0   proved
+ij2_mem    ``619c71f`` 58,546  38,607 201.8 47.2 897.0  13.2 61,774   0   proved
+ij2_regs   ``467712f`` 101,361 24,934 487.2 63.1 749.7  23.3 102,647  0   proved
+========== =========== ======= ====== ===== ==== ====== ==== ======== === ===========
+
+The first layout of the engine on this RTL missed WC setup by 7.9 ps, from the pointer copies of
+its codeword beat queue through the queue's read multiplexer and decoder to ``mem_w_data``. That
+queue now keeps its head as a code word (``HEAD_REG``), and the row is the second layout. The
+tables below come from the earlier layouts.
+
 Cost of the FIFO protection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

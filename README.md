@@ -43,13 +43,18 @@ The tests show the following working. The known issues below name what is not bu
   coefficient segment buffer and block summaries, block and state memories, pass-record store,
   reorder buffer with a separately coded key copy of each entry, outcome store, hull stack and
   block summaries of rate control, tier-2 RAMs, the codestream unit's CRC, replay and park RAMs
-  (the park queue in two copies), the event log, and the words of the FIFO queues. The job words
-  of the dispatcher's slots and the write-data slices of the pixel input and the memory master
-  are coded too.
+  (the park queue in two copies), the event log, and the words of the FIFO queues. The heads of
+  the coded queues stay coded up to their consumers (the engine's coefficient, MQ item and
+  codeword beat queues, the coefficient store's completion queue, tier-2's token register, the
+  codestream unit's read and park queues), and the reorder buffer keeps every entry as a code word
+  from allocation to retirement. The job words of the dispatcher's slots and the write-data slices
+  of the pixel input and the memory master are coded too.
 - Voted state: configuration registers with scrub, the FSM states, counters and queue pointers
   of every unit, bitwise inside single-cycle loops and by word with scrub elsewhere, the address
-  and length words of the memory master's request slices, and whole words, pointers and counts of
-  the small queues that steer bursts, rows, jobs and records in the pixel input and rate control.
+  and length words of the memory master's request slices, the two-entry request slice of every
+  client ahead of the arbiters, its write beat stage and the routing flags of read beats and write
+  responses, and whole words, pointers and counts of the small queues that steer bursts, rows, jobs
+  and records in the pixel input and rate control.
   Synthesis keeps every copy in a flop of its own, also in the synthesized netlist, where a flip
   of one copy is corrected and counted (`netlist-top`).
 - Recovery: engine watchdog with an attempt number on every result, retry on another engine and
@@ -61,10 +66,14 @@ The tests show the following working. The known issues below name what is not bu
   write, Psot or read-back failure with output resumed at the byte already reached, the closing
   packet of a tier-2 fault recorded in the slot, and an error on every memory client and channel
   tested at the top level. An uncorrectable queue word has an action in the engines, the DWT, the
-  coefficient store, the pixel input's beat queues, rate control's pass-record queue, tier-2's
-  token (a damaged TILE_START is built again), item, tag and locate queues, and the codestream
-  unit's write, read, park and zero-pass queues. Every event is logged with band, tile,
-  resolution, subband and block.
+  coefficient store, the pixel input's beat queues, rate control's pass-record and hull write data
+  queues, tier-2's token (a damaged TILE_START is built again), item, tag, locate and event
+  queues, and the codestream unit's write, read, park, zero-pass and event queues. Every event is
+  logged with band, tile, resolution, subband and block.
+- Reset: no logic uses the reset net as data. Every ready is held low by a flop of its unit that
+  the reset clears, and `doc/interface.rst` gives the edge at which each port first takes a
+  transfer after reset, which the reset plans check. Every output port of the block is driven
+  from a flop of a port slice.
 
 ## Running
 
@@ -120,58 +129,48 @@ Figures measured on the current RTL, except where the row says otherwise.
 
 ## Known issues
 
-- Whole-block synthesis misses 450 MHz in its estimate: by 134 ps on the current RTL, and by
-  89 ps at best over the three attempts. The worst path runs in the coefficient store from
-  `f2_sb_q` into the SECDED check bits of its writer's job queue. The synchronized reset still
-  gates the ready outputs of several units (queues, register slices, dispatcher queue and reorder
-  buffer, memory master, rate control, pixel lanes, registers) and misses by 128 ps into
-  `u_pcrd`. Moving those gates to copies of the synchronizer's last stage needs a port in every
-  unit that gates a ready, and was not done. Output flops to ports miss by 14 ps. Every unit meets
-  the clock in its own synthesis. The whole block was not laid out.
+- Whole-block synthesis misses 450 MHz in its estimate by 33 ps on the current RTL (two runs,
+  the same figure), and by 30 ps at best over this round of attempts (134 ps before it). The worst
+  path runs in rate control's hull builder, from the top vertex register into a product register
+  of its slope compare. Every unit meets the clock in its own synthesis, by 1 to 41 ps, and the
+  timing of the whole die adds 30 to 40 ps of wire to the closest of them, so the worst path moved
+  between units from run to run (`doc/flow.rst`). The whole block was not laid out, because it is
+  far past 40,000 cells; each unit is laid out and proved alone.
 - The whole block's synthesized netlist is not proved equal to its RTL: `make equiv` gave no
-  answer within 1,800 s on an earlier netlist, was stopped after 794 s on the netlist of the RTL
-  before the voted queues, and was not run on the current netlist. Each unit's netlists are proved
-  in its layout target.
-- Unit layouts: `ij2_pcrd` on the current RTL misses WC setup by 13.5 ps at best over two
-  attempts (45.5 ps in the first), from the pointer copies of its hull write data queue through the
-  head word's decoder to `mem_w_data`, which carries the 600 ps port budget of a unit taken alone.
-  The voted queues grew the unit, and its earlier RTL met the clock by 14.0 ps (`syn/KNOWN_ISSUES`).
+  answer within 1,800 s on an earlier netlist, was stopped after 794 s on a later one, and was not
+  run on the current netlist. It stays outside CI with that result recorded as a failure
+  (`syn/KNOWN_ISSUES`). Each unit's netlists are proved in its layout target.
 - Rate control: with eight budgeted layers at the full input rate, a 256 x 256 tile that needs
   retries after its refill, and a 2,048 x 32 edge tile, take longer to allocate than their
-  band-tile period (design review R3-5 and R3-6, `dv/accept/KNOWN_ISSUES`). Budgets of a few dozen
-  bytes with SOP and EPH can stay below 98 % by one segment (`tight_markers`, `slow_growth`), and
-  so do the layers after the fallback step of `key_steps` (71.6 % to 96.9 %), the same in the model
-  (`dv/pcrd/KNOWN_ISSUES`).
+  band-tile period (design review R3-5 and R3-6, `dv/accept/KNOWN_ISSUES`). The allocation that
+  would search all layers at once is not built. Budgets of a few dozen bytes with SOP and EPH can
+  stay below 98 % by one segment (`tight_markers`, `slow_growth`), and so do the layers after the
+  fallback step of `key_steps` (71.6 % to 96.9 %), the same in the model (`dv/pcrd/KNOWN_ISSUES`).
+- A double flip in a tier-2 token word written in the middle of a tile closes the tile, but the
+  codestream then matches none of the model's closed tiles and ffmpeg cannot decode it
+  (`protect_unc_t2_token_late`, long set, `dv/tb/KNOWN_ISSUES`). The rewind probably restarts a
+  later packet than the damaged token's.
 - The codestream unit's park queue holds 255 tile messages, but no test parks more than 16:
   `realloc_many_slots` (long set) gets only 10 later tiles ahead of its reallocation
   (`dv/tb/KNOWN_ISSUES`).
 - `short_row_frames` (64 x 257 frames at 12 % sensor rate on four bands) holds the inputs off 6 %
   to 7 % of cycles: the third frame's SOF waits for bank 0, as the specification requires, so two
   frame banks are not enough for frames that short. The 256-wide version passes.
-- An uncorrectable word of rate control's hull write data queue or of an event queue is passed on
-  as read without an event (last row of the recovery table). A voted queue word with the same bit
-  flipped in two copies, and a write-data slice beat with two flips, also go on as read.
-- Still unprotected: the registered heads of the engine's coefficient and MQ item queues, of the
-  coefficient store's completion queue, of tier-2's token queue and of the codestream unit's read
-  and park queues, and the read and response routing registers of the memory master. A parked tile
-  message whose two copies are both damaged is used as read.
-- The datapath flips of the long set (17 of 40 silent, every codestream decoding, no hang) ran on
-  the RTL before the write-data slices were coded. Those slices now correct a flip, and the
-  datapath probe, which forces a slice's output, has no target left that models a register upset,
-  so no datapath figure exists for the current RTL (`doc/accept.rst`).
-- The upset injector prefers RAMs written in the last 2,000 ns, so the reorder buffer,
-  outcome store, rate-control and tier-2 RAMs take few upsets in a campaign. Their protection is
-  tested by the directed plans.
+- An uncorrectable word of the event queue of an engine or of rate control is logged as read. A
+  voted queue word with the same bit flipped in two copies, and a write-data slice beat with two
+  flips, also go on as read. A parked tile message whose two copies are both damaged is used as
+  read. The data flops of the port slices at the block's edge hold plain words.
 - Proofs: the dispatcher's ownership and order proofs stay bounded (9 and 6 cycles), the reorder
   buffer is proved by induction at 4 and 8 entries, not at its full 64, and the memory master's W
   beat order is proved with two data and two strobe bits of each client free (`doc/formal.rst`).
-- Mutants (`dv/mutants/KNOWN_ISSUES`): M08 is waived because it changes only timing.
+- Mutants (`dv/mutants/KNOWN_ISSUES`): M08 is waived because it changes only timing. M04, M19 and
+  M40 leave the count because their lines are gone after the reset and rate-control changes.
 - `ij2_t2.v` still holds 736 lines of logic, most of it the wiring of its 14 submodules, above the
   aim of about 600.
-- Voting the queues of rate control added 14,395 registers and 13,041 um2 to the unit
-  (`make synth-unit-pcrd`: 34,312 registers, 35,273 um2, +10 ps).
-- `.ci/run` took 3,177 s against its 30-minute aim, on a machine shared with layouts and
-  simulations. The acceptance quick set is its critical path (`doc/ci.rst`).
+- Voting costs area: the queues of rate control added 14,395 registers to the unit, and the
+  memory master's voted client slices and write beat stage make it 3.7 times its earlier area
+  (5,558 um2 against 1,496 um2, `make synth-unit-mem`).
+CI_TIME_LINE
 
 ## Documents
 
