@@ -50,9 +50,10 @@ def list_files(path):
 
 
 def source_digest():
-    """Hash of both file lists, every source they name and the include files."""
+    """Hash of this script, both file lists, every source they name and the include files."""
     digest = hashlib.sha256()
-    names = [FILE_LIST, MACRO_LIST] + list_files(FILE_LIST) + list_files(MACRO_LIST)
+    names = [str(Path(__file__).resolve().relative_to(ROOT)), FILE_LIST, MACRO_LIST]
+    names += list_files(FILE_LIST) + list_files(MACRO_LIST)
     names += sorted(str(p.relative_to(ROOT)) for p in (ROOT / 'rtl' / 'include').glob('*.vh'))
     for name in names:
         digest.update(name.encode())
@@ -116,48 +117,96 @@ class Netlist:
                 found.append(instance)
         return found
 
+    def selected(self, bit):
+        """Bits that a multiplexer, shifter or buffer passes on unchanged to this bit, None for logic."""
+        name, port, index = self.driver[bit]
+        cell = self.module['cells'][name]
+        kind = cell['type']
+        width = int(cell['parameters']['WIDTH'], 2) if 'WIDTH' in cell['parameters'] else 1
+        links = cell['connections']
+        if kind in ('$mux', '$bwmux'):
+            return [links['A'][index], links['B'][index]]
+        if kind == '$pmux':
+            return [links['A'][index]] + links['B'][index::width]
+        if kind == '$bmux':
+            return links['A'][index::width]
+        if kind in ('$shiftx', '$demux'):
+            return list(links['A'])
+        if kind == '$pos':
+            return [links['A'][index]]
+        return None
+
+    def sources(self, start):
+        """Flop bits, with the code positions they reach, and memories that feed the start bits
+        through selection alone."""
+        flops = {}
+        memories = set()
+        seen = set()
+        stack = list(start)
+        while stack:
+            bit, position = stack.pop()
+            if not isinstance(bit, int) or (bit, position) in seen or bit not in self.driver:
+                continue
+            seen.add((bit, position))
+            cell = self.module['cells'][self.driver[bit][0]]
+            if cell['type'] in FLOP_TYPES:
+                flops.setdefault(bit, set()).add(position)
+            elif cell['type'] == '$memrd_v2':
+                memories.add(cell['parameters']['MEMID'].lstrip('\\'))
+            else:
+                stack += [(source, position) for source in self.selected(bit) or ()]
+        return flops, memories
+
     def coded(self, instances, inputs):
-        """Flop bits and memories whose words reach a decoder input through selection alone."""
+        """Flop bits and memories that hold code words, check bits included.
+
+        The walk from a decoder input stops at the first flop or read port. A register counts only
+        when it reaches both data and check positions of a code, and the walk goes on through its D
+        inputs only then. A queue's write data or an encoder's data input reaches data positions
+        alone, so the raw registers upstream of an encoder stay out. The columns of a macro model
+        split the word of their RAM and count as they are reached."""
         start = []
         for instance in instances:
             for port in inputs:
                 net = self.nets.get(f'{instance}.{port}')
-                if net:
-                    start += [bit for bit in net['bits'] if isinstance(bit, int)]
-        flops = set()
+                if not net:
+                    continue
+                bits = net['bits']
+                data_width = code_data_width(len(bits))
+                start += [(bit, 'check' if index >= data_width else 'data') for index, bit in enumerate(bits)]
+        flops = {}
         memories = set()
-        seen = set()
-        stack = list(start)
-
-        # Walk back through multiplexers, shifters and read ports only, which pass a word on unchanged
         cells = self.module['cells']
-        while stack:
-            bit = stack.pop()
-            if bit in seen or bit not in self.driver:
-                continue
-            seen.add(bit)
-            name, port, index = self.driver[bit]
-            cell = cells[name]
-            kind = cell['type']
-            width = int(cell['parameters'].get('WIDTH', '1'), 2) if 'WIDTH' in cell['parameters'] else 1
-            links = cell['connections']
-            if kind in FLOP_TYPES:
-                flops.add(bit)
-                stack.append(links['D'][index])
-            elif kind == '$memrd_v2':
-                memories.add(cell['parameters']['MEMID'].lstrip('\\'))
-            elif kind in ('$mux', '$bwmux'):
-                stack += [links['A'][index], links['B'][index]]
-            elif kind == '$pmux':
-                stack.append(links['A'][index])
-                stack += links['B'][index::width]
-            elif kind == '$bmux':
-                stack += links['A'][index::width]
-            elif kind in ('$shiftx', '$demux'):
-                stack += links['A']
-            elif kind == '$pos':
-                stack.append(links['A'][index])
-        return flops, memories
+
+        # Take in one flop stage per round until no new register holds a code word
+        while start:
+            reached, read = self.sources(start)
+            memories |= read
+            registers = {}
+            for bit, positions in reached.items():
+                if bit not in flops:
+                    registers.setdefault(self.driver[bit][0], {})[bit] = positions
+            start = []
+            for name, bits in registers.items():
+                positions = set().union(*bits.values())
+                if positions != {'data', 'check'} and 'macros/' not in cells[name]['attributes'].get('src', ''):
+                    continue
+                for bit, kinds in bits.items():
+                    flops[bit] = kinds
+                    data = cells[name]['connections']['D'][self.driver[bit][2]]
+                    start += [(data, kind) for kind in kinds]
+        return set(flops), memories
+
+
+def code_data_width(code_width):
+    """Data bits of an SECDED code word of the given width, check bits on top."""
+    for data_width in range(1, code_width):
+        check_width = 1
+        while 2 ** (check_width - 1) < data_width + check_width:
+            check_width += 1
+        if data_width + check_width == code_width:
+            return data_width
+    raise ValueError(f'no SECDED code is {code_width} bits wide')
 
 
 def nested_array(source, name):
