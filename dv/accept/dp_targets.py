@@ -137,10 +137,10 @@ class Netlist:
         return None
 
     def sources(self, start):
-        """Flop bits, with the code positions they reach, and memories that feed the start bits
-        through selection alone."""
+        """Flop bits and memory word bits, with the code positions they reach, that feed the start
+        bits through selection alone."""
         flops = {}
-        memories = set()
+        memories = {}
         seen = set()
         stack = list(start)
         while stack:
@@ -148,11 +148,14 @@ class Netlist:
             if not isinstance(bit, int) or (bit, position) in seen or bit not in self.driver:
                 continue
             seen.add((bit, position))
-            cell = self.module['cells'][self.driver[bit][0]]
+            name, port, index = self.driver[bit]
+            cell = self.module['cells'][name]
             if cell['type'] in FLOP_TYPES:
                 flops.setdefault(bit, set()).add(position)
             elif cell['type'] == '$memrd_v2':
-                memories.add(cell['parameters']['MEMID'].lstrip('\\'))
+                memory = cell['parameters']['MEMID'].lstrip('\\')
+                width = self.module['memories'][memory]['width']
+                memories.setdefault(memory, {}).setdefault(index % width, set()).add(position)
             else:
                 stack += [(source, position) for source in self.selected(bit) or ()]
         return flops, memories
@@ -161,10 +164,12 @@ class Netlist:
         """Flop bits and memories that hold code words, check bits included.
 
         The walk from a decoder input stops at the first flop or read port. A register counts only
-        when it reaches both data and check positions of a code, and the walk goes on through its D
-        inputs only then. A queue's write data or an encoder's data input reaches data positions
-        alone, so the raw registers upstream of an encoder stay out. The columns of a macro model
-        split the word of their RAM and count as they are reached."""
+        when it reaches both data and check positions of a code, and a memory when the memories of
+        its instance do (a queue keeps its check bits in an array of their own). The walk goes on
+        through the D input of a counted register and the write data of a counted memory only. A
+        queue's write data or an encoder's data input reaches data positions alone, so the raw
+        registers upstream of an encoder stay out. The columns of a macro model split the word of
+        their RAM and count as they are reached."""
         start = []
         for instance in instances:
             for port in inputs:
@@ -174,19 +179,22 @@ class Netlist:
                 bits = net['bits']
                 data_width = code_data_width(len(bits))
                 start += [(bit, 'check' if index >= data_width else 'data') for index, bit in enumerate(bits)]
+        cells = self.module['cells']
+        writes = {}
+        for cell in cells.values():
+            if cell['type'] == '$memwr_v2':
+                writes.setdefault(cell['parameters']['MEMID'].lstrip('\\'), []).append(cell['connections']['DATA'])
         flops = {}
         memories = set()
-        cells = self.module['cells']
 
-        # Take in one flop stage per round until no new register holds a code word
+        # Take in one stage of flops and memories per round until no new one holds a code word
         while start:
             reached, read = self.sources(start)
-            memories |= read
+            start = []
             registers = {}
             for bit, positions in reached.items():
                 if bit not in flops:
                     registers.setdefault(self.driver[bit][0], {})[bit] = positions
-            start = []
             for name, bits in registers.items():
                 positions = set().union(*bits.values())
                 if positions != {'data', 'check'} and 'macros/' not in cells[name]['attributes'].get('src', ''):
@@ -195,6 +203,20 @@ class Netlist:
                     flops[bit] = kinds
                     data = cells[name]['connections']['D'][self.driver[bit][2]]
                     start += [(data, kind) for kind in kinds]
+            owners = {}
+            for memory, words in read.items():
+                if memory not in memories:
+                    owners.setdefault(memory.rsplit('.', 1)[0], {})[memory] = words
+            for group in owners.values():
+                positions = set().union(*(kinds for words in group.values() for kinds in words.values()))
+                for memory, words in group.items():
+                    macro = 'macros/' in self.module['memories'][memory]['attributes'].get('src', '')
+                    if positions != {'data', 'check'} and not macro:
+                        continue
+                    memories.add(memory)
+                    width = self.module['memories'][memory]['width']
+                    for data in writes.get(memory, ()):
+                        start += [(bit, kind) for index, bit in enumerate(data) for kind in words.get(index % width, ())]
         return set(flops), memories
 
 
