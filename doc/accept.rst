@@ -34,10 +34,10 @@ eight layers, budgets      no layer over its budget     none over, lowest use   
                                                         and 98.08 % (2048)
 allocation, 256 x 256      at most 147,456 cycles       104,255 to 250,293      ``test-accept-rate`` ``rate_throughput_256``, 2 to 5 sizing runs
 allocation, 2048 x 32      at most 147,456 cycles       282,965 to 407,973      ``test-accept-rate`` ``rate_throughput_2048``, 2 or 3 sizing runs
-upsets, identical output   at least 99.5 %              99.8 % (1,996 of 2,000) ``test-accept-long`` ``upsets_00`` to ``09``, 200 upsets each, four
+upsets, identical output   at least 99.5 %              100 % (2,000 of 2,000)  ``test-accept-long`` ``upsets_00`` to ``09``, 200 upsets each, four
                                                                                                      bands of 128 x 128, 5/3 and 9/7 in turn
-upsets, rest logged        logged and decodable         not met, 4 runs         ``test-accept-long`` the same runs, ``dv/accept/KNOWN_ISSUES``
-upsets, slowest tile       at most 1.5 x fault-free     1.031                   ``test-accept-long`` the same runs
+upsets, rest logged        logged and decodable         no output changed       ``test-accept-long`` the same runs
+upsets, slowest tile       at most 1.5 x fault-free     1.001                   ``test-accept-long`` the same runs
 upsets, hangs              none                         none                    ``test-accept-long`` the same runs
 upsets, quick set          at least 99.5 %              100 % (50 of 50)        ``test-accept``      ``upsets_00`` and ``01``, 25 upsets each on four
                                                                                                      bands of 64 x 64
@@ -45,8 +45,8 @@ MQ interval upset          corrected, output unchanged  corrected, unchanged    
 AXI error, two fenced      logged, output decodes       logged, decodes         ``test-accept``      ``axi_error_two_fenced`` below
 datapath silent corruption reported                     5 of 400 flips (1.25 %) ``test-accept-long`` ``datapath_000`` to ``399``, 64 x 64 band, 5/3
                                                                                                      and 9/7 in turn
-datapath hangs, no decode  listed as known issues       none                    ``test-accept-long`` the same runs
-datapath, quick set        reported                     1 of 24 flips (4.2 %)   ``test-accept``      ``datapath_000`` to ``023``
+datapath hangs, no decode  listed as known issues       1 hung, listed          ``test-accept-long`` the same runs, ``datapath_152``
+datapath, quick set        reported                     0 of 24 flips (0 %)     ``test-accept``      ``datapath_000`` to ``023``
 ========================== ============================ ======================= ==================== ===========================================
 
 The throughput run on 512 x 512 per band held each input off for at most 4 of about 2.18 million
@@ -56,77 +56,71 @@ utilization. The run on 128 x 512 per band (two tile rows of 128 x 256 tiles), a
 set now, held band 1 off for 4 cycles and band 3 for 3 of about 545,000 (0.0007 %), with 73.0 %
 engine utilization over 152 jobs. The quick run on 64 x 512 per band (two tile rows of 64 x 256
 tiles) held band 1 off for 4 cycles and band 3 for 3 of about 275,000 (0.0015 %), with 68.6 %
-engine utilization over 152 jobs, and ended after 444,949 cycles.
+engine utilization over 152 jobs, and ended after 444,949 cycles. On commit cb88958 it gave the
+same held-off cycles, 66.9 % engine utilization and 452,053 cycles.
 
 The upset campaign ran ``upsets_00`` to ``upsets_09`` of the long set on the RTL of commit
-001556c (the upset runs of ``make test-accept-long``, run as ``run_accept.py --set long`` with
-those runs only, two at a time) and took six minutes. Every run
-applied its 200 upsets, 2,000 in all, and 1,896 draws of a target that held nothing to flip were
-drawn again. 1,996 upsets left the output equal to the model's, no run hung, and no tile-part left
-later than 1.031 times its fault-free time. The campaign does not meet the requirement, because
-four runs fail (``dv/accept/KNOWN_ISSUES``). Each failure comes from a register that holds a
-coded word and reaches the code input of an SECDED decoder, yet passes a flipped bit on:
+cb88958, which includes the reorder buffer that keeps its entries as code words. The runs were
+started as ``run_accept.py --set long`` with the upset and datapath runs only, two at a time, and
+the ten upset runs took 169 s of simulation. Every run applied its 200 upsets, 2,000 in all, and
+1,888 draws of a target that held nothing to flip were drawn again. All 2,000 upsets left the
+output equal to the model's, no run logged an event or hung, and no tile-part left later than 1.001
+times its fault-free time. The campaign meets the requirement.
 
-* ``upsets_02``, ``04`` and ``07``: a flip of the reorder buffer's entry registers
-  ``u_disp.u_rob.held_data_q`` and ``u_disp.u_rob.even_q`` leaves the dispatcher as the same
-  flipped bit of a retired entry, which the retirement checker reports. Blocks retire out of order,
-  and in ``04`` and ``07`` the output changes with nothing logged. In ``04`` band 0 loses its
-  codestream.
-* ``upsets_08``: a flip of bit 15 of the memory master's read data register
-  ``u_mem.u_rd.rd_r_data_q`` changes the codestream of band 3 from byte 89 with nothing logged.
-  The run was repeated with only its first 73 and first 74 upsets at the same times, and only the
-  second changes the output, so the 74th upset, this flip, is the cause.
+By kind, 833 upsets went to SECDED RAMs, 48 to FIFO stores, 171 to FIFO pointers, 25 to coded words
+in flops, 407 to voted words and 516 to voted bits. By unit, the engines took 992, the register
+unit 308, the dispatcher 133, tier-2 113, the coefficient store 109, the memory master 79, rate
+control 71, the DWT 69, the pixel input 67 and the codestream unit 59. 521 stores and voted
+registers took upsets. Every coded word held in flops took two or three of them, among them the
+reorder buffer's even, pending and held entries, the read register of its key RAM, the outcome
+store, the block summaries of the coefficient store and the event log with its head register. The
+24 that took none held no word whenever their turn came: the event queues of the engines, rate
+control, tier-2 and the codestream unit, which fill only after a fault, seven of the eight staging
+beat queues of the pixel input, the address, response and write data queues of the coefficient
+store's writer, three staging queues of the DWT, the list and replay queues of the codestream unit,
+and tier-2's type and fail queues.
 
-``upsets_03`` changed the output of band 2 and logged T2_UNC for the tile, and its codestream
-decodes, as the requirement allows. By kind, 831 upsets went to SECDED RAMs, 55 to FIFO stores,
-169 to FIFO pointers, 56 to coded words in flops, 432 to voted words and 457 to voted bits. By
-unit, the engines took 995, the register unit 327, the dispatcher 141, tier-2 121, the
-coefficient store 114, rate control 77, the codestream unit 73, the DWT 72, the pixel input 67 and
-the memory master 13. 506 stores and voted registers took upsets, among them the reorder buffer
-(28), the outcome store (4), the hull stack (6), the block summaries of the coefficient store and
-rate control (10), the tier-2 RAMs (37) and the hull write queue of rate control. The 20 that took
-none held no word whenever their turn came: the event queues of the engines, rate control, tier-2
-and the codestream unit, which fill only after a fault, the staging beat queues and the write-data
-slice of the pixel input, and the input queue of the coefficient store, the list and replay
-queues of the codestream unit, the pass queue of the hull reader and tier-2's fail queue.
+The datapath campaign ran ``datapath_000`` to ``datapath_399`` of the long set in the same
+invocation, on the same RTL and its list of 3,235 registers. Every run flipped exactly one bit.
+393 left the codestream equal to the model's, 5 changed it without an event (a silent-corruption
+rate of 1.25 %), 1 changed it and logged events, and 1 hung. No codestream failed to decode. The
+400 runs took 2,121 s of simulation, and the upset and datapath runs together took about 20 minutes
+with two processes. The table gives the flips and silent outcomes per unit, beside the bits of the
+unit's listed registers.
 
-The datapath campaign ran ``datapath_000`` to ``datapath_399`` of the long set in the same way, on
-the same RTL and its list of 3,088 registers. Every run
-flipped exactly one bit. 395 left the codestream equal to the model's and 5 changed it without an
-event, a silent-corruption rate of 1.25 %. No flip hung the block or left a codestream that does
-not decode. The 400 runs took 3,671 s of simulation, 31 minutes with two processes. The table
-gives the flips and silent outcomes per unit, beside the bits of the unit's listed registers.
-
-========== ============= ===== ======= ===============================================
+========== ============= ===== ======= ===============================================================
 unit       listed bits   flips silent  flips by instance
-========== ============= ===== ======= ===============================================
-g_eng      34,280        213   1       ``u_t1cm`` 141 (1 silent), ``u_mq`` 54, engine 18
-u_pcrd     7,453         59    1       ``u_alloc`` 48, ``u_hull`` 11 (1 silent)
-u_cstore   7,206         27    1       top 23 (1 silent), ``u_quant`` 3, ``u_sum`` 1
-u_dwt      6,984         50    2       ``u_vert`` 31 (2 silent), ``u_horz`` 18, ``u_rowbuf`` 1
-u_disp     2,976         20    0       ``u_slots`` 9, ``u_retry_q`` 9, ``u_events`` 1, top 1
-u_cs       2,229         12    0       ``u_pack`` 5, ``u_back`` 3, ``u_tile`` 3, ``u_body`` 1
-u_t2       1,553         9     0       ``u_size`` 4, ``u_rec`` 3, ``u_header`` 2
-u_pix      892           8     0       the lanes
-u_regs     232           2     0
-u_mem      61            0     0
+========== ============= ===== ======= ===============================================================
+g_eng      34,312        209   0       ``u_t1cm`` 131, ``u_mq`` 56 (1 with events), engine 22
+u_pcrd     7,880         58    0       ``u_alloc`` 47, ``u_hull`` 10, ``u_ret`` 1
+u_cstore   7,213         25    1       top 20 (1 silent), ``u_quant`` 3, ``u_wr`` 1, ``u_seg_ram`` 1
+u_dwt      6,991         45    2       ``u_vert`` 27 (2 silent), ``u_horz`` 14, ``u_rowbuf`` 2, other 2
+u_disp     3,592         27    0       ``u_slots`` 12, ``u_retry_q`` 7, ``u_new_q`` 3, top 3, other 2
+u_cs       2,378         13    2       ``u_pack`` 3 (2 silent, 1 hung), ``u_tile`` 3, ``u_writer`` 3,
+                                       other 4
+u_t2       1,698         11    0       ``u_size`` 4, ``u_regs`` 3, ``u_rec`` 2, ``u_header`` 2
+u_pix      912           11    0       ``u_wr`` 5, the lanes 3, top 3
+u_regs     233           0     0
+u_mem      191           1     0       ``u_rd`` 1
 u_rst_sync 2             0     0
-========== ============= ===== ======= ===============================================
+========== ============= ===== ======= ===============================================================
 
-The silent flips hit the last beat register of the coefficient store's segment buffer
-(``u_cstore.beat_q[13]``), the write address of the hull writer (``u_pcrd.u_hull.u_wr.wr_addr_q``),
-the even-sample pipeline of the vertical 9/7 lifting (``u_dwt.u_vert.u_lift97.even_q``), a stage
-of the vertical 5/3 lifting (``u_dwt.u_vert.u_lift.value_s4``) and the window's done flags of an
-engine's context modeler (``u_t1cm.u_win.done_q``). Four further runs logged events and still
-gave the model's output. A flip of the MQ record unit's ``f_q`` (``datapath_016``) stopped an
-engine until its slot watchdog expired, and the job was coded again (WATCHDOG). A flip of a
-context parity bit (``datapath_291``) raised MQ_CTX and the job was retried. A flip of a lane's
-abort note (``datapath_319``) logged BAND_ABORT for band 2, which carried no frame. A flip of the
-block loader's pending flags of engine 5 at cycle 20, while the registers were being written
-(``datapath_368``), made two of its jobs overrun their watchdog, so the engine was fenced for the
-rest of the run. The flips are drawn evenly over the bits, so small units take few of
-them. The quantizer, tier-2 and the codestream unit are in the list with every register, and the
-memory master's 61 bits took none of the 400 flips.
+The silent flips hit the byte packer's accumulator of the codestream unit twice
+(``u_cs.u_pack.pack_acc_q``, ``datapath_031`` and ``395``), the side-information stages of the
+vertical 5/3 and 9/7 lifting (``u_dwt.u_vert.u_lift.meta_s2`` and ``u_dwt.u_vert.u_lift97.meta_q``)
+and a state register of the coefficient store's input (``u_cstore.f1_sm_q``). A flip of the MQ
+record unit's CRC register (``g_eng[0].u_engine.u_mq.u_rec.crc_q``, ``datapath_225``) logged
+events for block 13 of band 0 and changed the output. A flip of bit 1 of the byte packer's fill
+count (``u_cs.u_pack.pack_fill_q``, ``datapath_152``) hung the run, which is listed in
+``dv/accept/KNOWN_ISSUES``. Two flips hit registers in front of a coded queue, which the list now
+holds as datapath registers (``u_disp.ret_data_q`` in ``datapath_168`` and ``u_pcrd.u_ret.ret_q``
+in ``datapath_228``), and both left the output unchanged. The flips are drawn evenly over the
+bits, so small units take few of them.
+
+The quick set (``make test-accept`` with ``ACCEPT_JOBS=2``) passed all 34 checks on the same
+commit. Its 50 upsets left the output identical, and none of its 24 datapath flips changed the
+output. The throughput and rate runs of the long set were not run again on this commit, so their
+figures above come from earlier RTL.
 
 Both rate runs at 512 x 512 give codestreams equal to the fixed-point model's byte for byte, so
 the hardware allocates exactly by the rate control rules. The floating-point model allocates by
@@ -216,11 +210,12 @@ held in flops and the copies of every voted register. The binds into the primiti
 RAMs, FIFOs and voted registers of the elaborated design (``doc/units/tb.rst``). A RAM counts as
 SECDED-protected when it lies in ``ij2_ram_secded`` or in a module that holds an
 ``ij2_secded_dec`` of its own. The coded words held in flops come from the generated list of the
-datapath campaign below, which marks every register and array whose word reaches an SECDED decoder
-through multiplexers and read ports alone (``coded_flop`` and ``coded_array``). They include the
-outcome store and reorder-buffer words of the dispatcher, the block summaries of the coefficient
-store, the event log and the coded queue heads. A module generated from that list registers them
-with the injector and flips their bits.
+datapath campaign below, which marks every register and array that holds a code word together with
+its check bits (``coded_flop`` and ``coded_array``). They are the outcome store, the reorder
+buffer's even, pending and held entries and the read register of its key RAM, the block summaries
+of the coefficient store, the event log and its head register, and the read registers of two small
+RAMs in the DWT and tier-2. A module generated from that list registers them with the injector and
+flips their bits.
 
 All targets are shuffled once into a deck with a fixed seed, and run ``k`` of a campaign of runs of
 ``n`` upsets takes the deck from position ``k * n``. Each target therefore takes the same number
@@ -260,20 +255,27 @@ The targets of the datapath campaign are every register of the RTL that is neith
 of an SECDED word. ``dv/accept/dp_targets.py`` elaborates ``rtl/ij2_top.f`` with Yosys and
 ``read_slang``, flattens it and lists every flop by its hierarchical name and width, and every
 array of flops by its shape. It drops the flops of ``ij2_vote_bit``, ``ij2_vote_word`` and
-``ij2_regs_vote`` by their source module, and every flop and array whose word reaches the code
-input of an ``ij2_secded_dec`` instance through multiplexers, shifters and read ports alone, which
-takes in the stores of ``ij2_fifo``, ``ij2_ram_secded`` and every word coded by hand. The memories
-of the macro models and the ROMs are not registers and are left out. You can write the list again
-with::
+``ij2_regs_vote`` by their source module, and every flop and array that holds a code word with its
+check bits. The memories of the macro models and the ROMs are not registers and are left out.
+
+A code word is found by walking back from the code input of every ``ij2_secded_dec`` instance
+through multiplexers, shifters and buffers. The walk stops at the first flop or read port it
+reaches. A register counts as coded when its bits reach both data and check positions of the code
+word (``{check, data}``), and a memory when the memories of its instance do, because a queue keeps
+its check bits in an array of their own. The walk goes on through the D input of a coded register
+and the write data of a coded memory, under the same rule. A queue computes its check bits from the
+data as written, so the registers in front of its encoder reach data positions alone and stay in
+the datapath list. The read registers of the macro models split a RAM word into columns and count
+as soon as they are reached. You can write the list again with::
 
     python3 dv/accept/dp_targets.py
 
-``dv/accept/dp_targets.txt`` starts with a line that names its generator, then a hash of the file
-lists, the sources and the include files. ``datapath_target_list``, the first check of both sets,
+``dv/accept/dp_targets.txt`` starts with a line that names its generator, then a hash of the
+generator, the file lists, the sources and the include files. ``datapath_target_list``, the first check of both sets,
 passes when the hash matches. When it does not, the check elaborates the design again and fails
-when the registers differ from the list. The list of the current RTL holds 3,088 registers with
-63,868 bits: 2,816 flops, 200 array elements and 72 arrays. It also holds the 17 coded registers
-and 8 coded arrays of the upset campaign. Seven arrays of the ROI unit of the
+when the registers differ from the list. The list of the current RTL holds 3,235 registers with
+65,402 bits: 2,963 flops, 200 array elements and 72 arrays. It also holds the 6 coded registers
+(691 bits) and 6 coded arrays (12,884 bits) of the upset campaign. Seven arrays of the ROI unit of the
 coefficient store (2,552 bits) have more than one unpacked dimension, which the testbench cannot
 index as a flat array, so they are listed but never flipped.
 
@@ -318,19 +320,21 @@ axi_error_two_fenced  Two 512 x 256 lossless frames. In the first, two words loa
 Findings
 --------
 
-Three registers that hold coded words pass a flipped bit on uncorrected: the held entries and the
-even entry register of the dispatcher's reorder buffer (``u_disp.u_rob.held_data_q`` and
-``even_q``) and the read data register of the memory master (``u_mem.u_rd.rd_r_data_q``). Their
-word reaches an SECDED decoder, yet a flipped bit shows up unchanged in the retired entry or in the
-data a client receives. These flips cause all four failing runs of the upset campaign.
+The four upset runs that failed on the earlier list (``upsets_02``, ``04``, ``07`` and ``08``) now
+pass. Three of them flipped the reorder buffer's even and held entry registers, which held plain
+words at the time. These registers now hold code words, and the six upsets they took in this
+campaign left the output identical. The fourth
+flipped the memory master's read data register (``u_mem.u_rd.rd_r_data_q``), which carries no code
+and was listed as coded only because the target walk passed through the write data of a coded
+queue. It is a datapath register (``doc/units/mem.rst``) and now a target of the datapath
+campaign.
 
-A single flip of an unprotected register can cost an engine for the rest of a frame. In
-``datapath_368`` the flip of a pending flag of engine 5's block loader, written before the first
-job, made two jobs overrun the slot watchdog, and the dispatcher fenced the engine. The output
-stayed equal to the model's, because both jobs were coded again elsewhere.
+A single flip of the codestream unit's byte packer can leave a band without a codestream. In
+``datapath_152`` a flip of the fill count made the sink take the band's bytes as a transfer outside
+a codestream, nothing was logged, and the run ended on the testbench watchdog.
 
 A stuck engine is noticed only when its slot watchdog expires. At the reset values of WDOG_BASE
-and WDOG_BP ``datapath_016`` took 658,599 cycles for a 64 x 64 band whose fault-free run takes
+and WDOG_BP, ``datapath_016`` of the campaign on the earlier target list took 658,599 cycles for a 64 x 64 band whose fault-free run takes
 35,477, because one block waited that long for its retry.
 
 The earlier datapath runs flipped the codeword beat queue of an engine, and the CRC_MISMATCH that
