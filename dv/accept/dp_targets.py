@@ -50,9 +50,10 @@ def list_files(path):
 
 
 def source_digest():
-    """Hash of both file lists, every source they name and the include files."""
+    """Hash of this script, both file lists, every source they name and the include files."""
     digest = hashlib.sha256()
-    names = [FILE_LIST, MACRO_LIST] + list_files(FILE_LIST) + list_files(MACRO_LIST)
+    names = [str(Path(__file__).resolve().relative_to(ROOT)), FILE_LIST, MACRO_LIST]
+    names += list_files(FILE_LIST) + list_files(MACRO_LIST)
     names += sorted(str(p.relative_to(ROOT)) for p in (ROOT / 'rtl' / 'include').glob('*.vh'))
     for name in names:
         digest.update(name.encode())
@@ -116,48 +117,118 @@ class Netlist:
                 found.append(instance)
         return found
 
+    def selected(self, bit):
+        """Bits that a multiplexer, shifter or buffer passes on unchanged to this bit, None for logic."""
+        name, port, index = self.driver[bit]
+        cell = self.module['cells'][name]
+        kind = cell['type']
+        width = int(cell['parameters']['WIDTH'], 2) if 'WIDTH' in cell['parameters'] else 1
+        links = cell['connections']
+        if kind in ('$mux', '$bwmux'):
+            return [links['A'][index], links['B'][index]]
+        if kind == '$pmux':
+            return [links['A'][index]] + links['B'][index::width]
+        if kind == '$bmux':
+            return links['A'][index::width]
+        if kind in ('$shiftx', '$demux'):
+            return list(links['A'])
+        if kind == '$pos':
+            return [links['A'][index]]
+        return None
+
+    def sources(self, start):
+        """Flop bits and memory word bits, with the code positions they reach, that feed the start
+        bits through selection alone."""
+        flops = {}
+        memories = {}
+        seen = set()
+        stack = list(start)
+        while stack:
+            bit, position = stack.pop()
+            if not isinstance(bit, int) or (bit, position) in seen or bit not in self.driver:
+                continue
+            seen.add((bit, position))
+            name, port, index = self.driver[bit]
+            cell = self.module['cells'][name]
+            if cell['type'] in FLOP_TYPES:
+                flops.setdefault(bit, set()).add(position)
+            elif cell['type'] == '$memrd_v2':
+                memory = cell['parameters']['MEMID'].lstrip('\\')
+                width = self.module['memories'][memory]['width']
+                memories.setdefault(memory, {}).setdefault(index % width, set()).add(position)
+            else:
+                stack += [(source, position) for source in self.selected(bit) or ()]
+        return flops, memories
+
     def coded(self, instances, inputs):
-        """Flop bits and memories whose words reach a decoder input through selection alone."""
+        """Flop bits and memories that hold code words, check bits included.
+
+        The walk from a decoder input stops at the first flop or read port. A register counts only
+        when it reaches both data and check positions of a code, and a memory when the memories of
+        its instance do (a queue keeps its check bits in an array of their own). The walk goes on
+        through the D input of a counted register and the write data of a counted memory only. A
+        queue's write data or an encoder's data input reaches data positions alone, so the raw
+        registers upstream of an encoder stay out. The columns of a macro model split the word of
+        their RAM and count as they are reached."""
         start = []
         for instance in instances:
             for port in inputs:
                 net = self.nets.get(f'{instance}.{port}')
-                if net:
-                    start += [bit for bit in net['bits'] if isinstance(bit, int)]
-        flops = set()
-        memories = set()
-        seen = set()
-        stack = list(start)
-
-        # Walk back through multiplexers, shifters and read ports only, which pass a word on unchanged
+                if not net:
+                    continue
+                bits = net['bits']
+                data_width = code_data_width(len(bits))
+                start += [(bit, 'check' if index >= data_width else 'data') for index, bit in enumerate(bits)]
         cells = self.module['cells']
-        while stack:
-            bit = stack.pop()
-            if bit in seen or bit not in self.driver:
-                continue
-            seen.add(bit)
-            name, port, index = self.driver[bit]
-            cell = cells[name]
-            kind = cell['type']
-            width = int(cell['parameters'].get('WIDTH', '1'), 2) if 'WIDTH' in cell['parameters'] else 1
-            links = cell['connections']
-            if kind in FLOP_TYPES:
-                flops.add(bit)
-                stack.append(links['D'][index])
-            elif kind == '$memrd_v2':
-                memories.add(cell['parameters']['MEMID'].lstrip('\\'))
-            elif kind in ('$mux', '$bwmux'):
-                stack += [links['A'][index], links['B'][index]]
-            elif kind == '$pmux':
-                stack.append(links['A'][index])
-                stack += links['B'][index::width]
-            elif kind == '$bmux':
-                stack += links['A'][index::width]
-            elif kind in ('$shiftx', '$demux'):
-                stack += links['A']
-            elif kind == '$pos':
-                stack.append(links['A'][index])
-        return flops, memories
+        writes = {}
+        for cell in cells.values():
+            if cell['type'] == '$memwr_v2':
+                writes.setdefault(cell['parameters']['MEMID'].lstrip('\\'), []).append(cell['connections']['DATA'])
+        flops = {}
+        memories = set()
+
+        # Take in one stage of flops and memories per round until no new one holds a code word
+        while start:
+            reached, read = self.sources(start)
+            start = []
+            registers = {}
+            for bit, positions in reached.items():
+                if bit not in flops:
+                    registers.setdefault(self.driver[bit][0], {})[bit] = positions
+            for name, bits in registers.items():
+                positions = set().union(*bits.values())
+                if positions != {'data', 'check'} and 'macros/' not in cells[name]['attributes'].get('src', ''):
+                    continue
+                for bit, kinds in bits.items():
+                    flops[bit] = kinds
+                    data = cells[name]['connections']['D'][self.driver[bit][2]]
+                    start += [(data, kind) for kind in kinds]
+            owners = {}
+            for memory, words in read.items():
+                if memory not in memories:
+                    owners.setdefault(memory.rsplit('.', 1)[0], {})[memory] = words
+            for group in owners.values():
+                positions = set().union(*(kinds for words in group.values() for kinds in words.values()))
+                for memory, words in group.items():
+                    macro = 'macros/' in self.module['memories'][memory]['attributes'].get('src', '')
+                    if positions != {'data', 'check'} and not macro:
+                        continue
+                    memories.add(memory)
+                    width = self.module['memories'][memory]['width']
+                    for data in writes.get(memory, ()):
+                        start += [(bit, kind) for index, bit in enumerate(data) for kind in words.get(index % width, ())]
+        return set(flops), memories
+
+
+def code_data_width(code_width):
+    """Data bits of an SECDED code word of the given width, check bits on top."""
+    for data_width in range(1, code_width):
+        check_width = 1
+        while 2 ** (check_width - 1) < data_width + check_width:
+            check_width += 1
+        if data_width + check_width == code_width:
+            return data_width
+    raise ValueError(f'no SECDED code is {code_width} bits wide')
 
 
 def nested_array(source, name):
