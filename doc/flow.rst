@@ -420,18 +420,23 @@ The current RTL
 After the runs above, the coefficient store sums its slot and region addresses in the cycle after
 a tile start, the memory master takes every write beat into a voted stage ahead of its W slice, the
 engines add their tile base in the cycle after a job is taken, and the reorder buffer and the
-queue heads hold code words. On that RTL ``make synth`` gave 1,535,038 cells, 259,326 registers
-and 318,631 um2 and missed the clock by 33 ps, in two runs with the same figures (2 minutes 10
-seconds at 13.1 GB, then 1 minute 21 seconds at 9.6 GB from the build cache). Its worst path runs
-in rate control's hull builder, from the top vertex register into a product register of the slope
-compare (``u_pcrd/u_hull.top_q`` to ``prod_new_q``), a 16 x 20 multiply in one cycle that meets in
-the unit's own synthesis. Along the way the worst path moved from the coefficient store's input
-queue (-32 ps, removed by the address change) to the codestream unit's sent-beat count (-30 ps,
-the best figure) and to the hull builder (-38 ps and -33 ps). Every unit meets the clock in its
-own synthesis by 1 to 41 ps, and the timing of the whole die adds 30 to 40 ps of wire to the
-closest of them, so the block misses 450 MHz by 33 ps in this estimate. Higher synthesis effort
-(``SYNTH_EFFORT=high``) gave -102 ps and a speed goal (``SYNTH_GOAL=speed``) -63 ps on the tree of
-the -30 ps run, so the default settings stay.
+queue heads hold code words. On that RTL, before the engine's codeword beat queue kept its head
+coded, ``make synth`` gave 1,535,038 cells, 259,326 registers and 318,631 um2 and missed the clock
+by 33 ps, in two runs with the same figures (2 minutes 10 seconds at 13.1 GB, then 1 minute 21
+seconds at 9.6 GB from the build cache). Its worst path ran in rate control's hull builder, from
+the top vertex register into a product register of the slope compare (``u_pcrd/u_hull.top_q`` to
+``prod_new_q``), a 16 x 20 multiply in one cycle that meets in the unit's own synthesis. With the
+coded beat queue head in every engine (the current RTL), two runs gave 1,540,188 cells, 260,566
+registers and 319,203 um2 and missed the clock by 92 ps, again with the same figures, on another
+multiply of the hull builder, from the subband step into the weight register
+(``u_pcrd/u_hull.step_q`` to ``weight_q``, a 16 x 16 product and its normalization in one cycle).
+Along the way the worst path moved from the coefficient store's input queue (-32 ps, removed by
+the address change) to the codestream unit's sent-beat count (-30 ps, the best figure) and to the
+hull builder (-38, -33 and -92 ps). Every unit meets the clock in its own synthesis by 1 to 41 ps,
+and the timing of the whole die adds 30 to 100 ps of wire to the closest of them, so the block
+misses 450 MHz in this estimate. Splitting the hull builder's products over two cycles is the
+next step. Higher synthesis effort (``SYNTH_EFFORT=high``) gave -102 ps and a speed goal
+(``SYNTH_GOAL=speed``) -63 ps on the tree of the -30 ps run, so the default settings stay.
 
 The estimate's per-module list still shows short budgets at unit borders where a flop drives a pin
 through one inverter (``disp_ret_data``, ``pcrd_tile_data``, ``cfg_frame``), and on the reset net

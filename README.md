@@ -129,13 +129,14 @@ Figures measured on the current RTL, except where the row says otherwise.
 
 ## Known issues
 
-- Whole-block synthesis misses 450 MHz in its estimate by 33 ps on the current RTL (two runs,
-  the same figure), and by 30 ps at best over this round of attempts (134 ps before it). The worst
-  path runs in rate control's hull builder, from the top vertex register into a product register
-  of its slope compare. Every unit meets the clock in its own synthesis, by 1 to 41 ps, and the
-  timing of the whole die adds 30 to 40 ps of wire to the closest of them, so the worst path moved
-  between units from run to run (`doc/flow.rst`). The whole block was not laid out, because it is
-  far past 40,000 cells; each unit is laid out and proved alone.
+- Whole-block synthesis misses 450 MHz in its estimate by 92 ps on the current RTL (two runs,
+  the same figure), by 33 ps on the RTL just before the engine's codeword beat queue kept its head
+  coded, and by 30 ps at best over this round of attempts (134 ps before it). The worst paths are
+  products of rate control's hull builder that take one cycle each. Every unit meets the clock in
+  its own synthesis, by 1 to 41 ps, and the timing of the whole die adds 30 to 100 ps of wire to
+  the closest of them, so the worst path moved between units from run to run (`doc/flow.rst`).
+  The whole block was not laid out, because it is far past 40,000 cells; each unit is laid out
+  and proved alone.
 - The whole block's synthesized netlist is not proved equal to its RTL: `make equiv` gave no
   answer within 1,800 s on an earlier netlist, was stopped after 794 s on a later one, and was not
   run on the current netlist. It stays outside CI with that result recorded as a failure
