@@ -108,20 +108,20 @@ Figures measured on the current RTL, except where the row says otherwise.
 | budget use, 9/7, 256 x 256, 3.75:1 and 7.5:1 | 98 % to 100 % | 99.92 % and 99.76 %, codestreams equal to the model | `test-accept` |
 | budget use at 3.75:1 and 7.5:1, 9/7, 512 x 512 | 98 % to 100 % | 99.92 % to 99.98 % and 99.86 % to 100.00 %, measured before the rate unit's protection | `test-accept-rate` |
 | PSNR against the floating-point model at the same budget | within 0.2 dB | -0.002 dB and -0.003 dB (256 x 256); +0.030 dB and -0.001 dB (512 x 512, before the rate unit's protection) | `test-accept`, `test-accept-rate` |
-| allocation cycles per tile, eight budgeted layers, against the band-tile period | within the period | 256 x 256: 104,255 to 250,293 of 147,456, missed; 2,048 x 32 edge tiles: 282,965 to 407,973 of 147,456, missed (both measured before the rate unit's protection); unit case eight_layers 256 x 256: 102,442 | `test-accept-rate`, `test-pcrd` |
+| allocation cycles per tile, eight budgeted layers, against the band-tile period | within the period | 256 x 256: 104,255 to 250,293 of 147,456, missed; 2,048 x 32 edge tiles: 282,965 to 407,973 of 147,456, missed (both measured before the rate unit's protection); unit case eight_layers 256 x 256: 102,431 | `test-accept-rate`, `test-pcrd` |
 | upsets leaving the output bit-identical | at least 99.5 % | long set on the current RTL: 1,980 of 1,980 in ten runs (100 %), no event, no hang, slowest tile 1.001 x; by kind 30.1 % SECDED RAMs, 18.8 % FIFO words, 8.9 % FIFO pointers, 20.3 % voted words, 21.9 % voted bits. Quick set in `.ci/run`: 48 of 48 | `test-accept-long`, `test-accept` |
 | flips in unprotected datapath register slices | reported | on the RTL before the write-data slices were coded: 40 of 40 flips applied, 17 changed the output without an event (42.5 %), no hang, every codestream decodes; those slices now correct a flip, and no datapath figure exists for the current RTL (known issue) | `test-accept-long` |
 | top-level plans equal to the model and decoded by ffmpeg | all | quick set: 39 plans in the simulator, all passed (in `.ci/run`), and the same plans in Verilator in the coverage step; long set, last run whole in the simulator on earlier RTL: every plan passed except `short_row_frames` (known issue); the recovery and protection plans added since pass, each run alone, except `realloc_many_slots` (known issue) | `test-top`, `test-top-long` |
 | directed upsets, one per SECDED store, queue and voted FSM state | output equal to the model, correction counted | every plan of `doc/units/tb.rst` passes, each run once in the simulator: the voted queues of the pixel input and rate control, the dispatcher's slot words, both write-data slices, tier-2's token and locate queues and the codestream unit's read, park and zero-pass queues on the RTL of their last change; the reorder buffer, pass-record, hull stack, block summary and the other queue plans on earlier RTL; rows marked in `doc/units/tb.rst` | `test-top-long` |
-| tier-1 decisions per cycle, natural blocks | at least 0.8 | 0.892 | `test-engine` |
+| tier-1 decisions per cycle, natural blocks | at least 0.8 | 0.896 | `test-engine` |
 | DWT samples per cycle, 256 x 256, five levels | 0.65 needed | 0.965 (5/3), 0.943 (9/7) | `test-dwt` |
 | dispatcher retirements per cycle | 1 | 200 in 199 cycles | `test-disp` |
-| whole-block synthesis slack estimate at 450 MHz | no negative slack | -134 ps on the current RTL, missed; -89 ps at best over three attempts (-145 ps and -249 ps before). Worst path: the coefficient store's `f2_sb_q` into the check bits of its job queue. The reset used as data into `u_pcrd` misses by 128 ps, output flops to ports by 14 ps | `synth` |
+| whole-block synthesis slack estimate at 450 MHz | no negative slack | -92 ps on the current RTL in two runs (1,540,188 cells, 260,566 registers, 319,203 um2), missed; -33 ps just before the engine's coded beat queue head, -30 ps at best in this round of attempts, -134 ps before it. Worst path: rate control's hull builder, from `step_q` into `weight_q`. Every unit meets the clock in its own synthesis | `synth` |
 | synthesized netlist leaves reset from X with every control output known | pass | 65 passed, 0 failed (netlist of the current RTL) | `netlist-check` |
 | RTL from X, every correction flag known, queue flags included | pass | passes | `netlist-xstart` |
 | lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | both pass on the netlist of the current RTL: 2,031 bytes equal to the model; 2,859 bytes equal with 5 copy flips (MQ registers A and C, a dispatcher slot state word, tier-2's sequencer state, a configuration word) and COR_COUNT[5] = 5 | `netlist-top` |
-| unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | on the current RTL, `ij2_pix`, `ij2_dwt`, `ij2_cstore`, `ij2_regs`, `ij2_disp`, `ij2_engine`, `ij2_t2`, `ij2_cs` and `ij2_mem` route every net with no DRC, meet setup and hold at WC and BC, and are proved equal to their RTL (least WC setup 54.8 ps in `ij2_cs`, least BC hold 13.4 ps in `ij2_dwt`); `ij2_pcrd` on the current RTL routes, proves and meets hold, but misses WC setup by 13.5 ps, the best of two attempts (known issue) | `pnr-unit-<unit>` |
-| whole-block netlist proved equal to its RTL | proved | not proved: no answer within 1,800 s (peak 10.0 GB) on an earlier netlist, stopped after 794 s on a later one, not run on the current netlist (known issue) | `equiv` |
+| unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | every unit on the current RTL routes every net with no DRC violation, meets setup and hold at WC and BC, and has both netlists proved equal to its RTL; least WC setup 17.1 ps (`ij2_cstore`), least BC hold 10.6 ps (`ij2_pcrd`). The engine met after its codeword beat queue kept its head coded; its first layout on this RTL missed WC setup by 7.9 ps (`doc/flow.rst`) | `pnr-unit-<unit>` |
+| whole-block netlist proved equal to its RTL | proved | not proved: no answer within 1,800 s (peak 10.0 GB) on an earlier netlist, stopped after 794 s on a later one, not run on the current netlist; recorded as a failure (known issue) | `equiv` |
 | line and branch coverage | 90 % in every unit | design 99.0 % of lines and 97.8 % of branches, every unit at 95.2 % of lines and 95.3 % of branches or more, every cover point hit; four files below the goal are listed (`ij2_cs_park.v` 69.0 % of lines, `ij2_pix_wr.v` 79.7 %, `ij2_t2_event.v` 86.8 %, `ij2_pcrd_hull_out.v` 88.2 %) | `coverage` |
 | proofs | every property proved or bounded with its depth | 8 of 8 proof files pass; reorder buffer (with its key copy) by induction at 4 and 8 entries; dispatcher ownership and order bounded at 9 and 6 cycles; the memory master's W beat order with two data and two strobe bits free | `formal` |
 | mutants killed by their tests | all, at most two waived | of the 40 rows that still apply (45 drawn, five lines gone after RTL changes): 37 killed in `.ci/run`, M25 and M38 proved equivalent on the current RTL (471 s and 1,467 s), M08 waived | `mutants`, `mutants-equiv` |
