@@ -43,9 +43,9 @@ upsets, quick set          at least 99.5 %              100 % (50 of 50)        
                                                                                                      bands of 64 x 64
 MQ interval upset          corrected, output unchanged  corrected, unchanged    ``test-accept``      ``mq_interval_upset`` below
 AXI error, two fenced      logged, output decodes       logged, decodes         ``test-accept``      ``axi_error_two_fenced`` below
-datapath silent corruption reported                     5 of 400 flips (1.25 %) ``test-accept-long`` ``datapath_000`` to ``399``, 64 x 64 band, 5/3
+datapath silent corruption reported                     3 of 400 flips (0.75 %) ``test-accept-long`` ``datapath_000`` to ``399``, 64 x 64 band, 5/3
                                                                                                      and 9/7 in turn
-datapath hangs, no decode  listed as known issues       1 hung, listed          ``test-accept-long`` the same runs, ``datapath_152``
+datapath hangs, no decode  listed as known issues       1 undecodable, listed   ``test-accept-long`` the same runs, ``datapath_396``
 datapath, quick set        reported                     0 of 24 flips (0 %)     ``test-accept``      ``datapath_000`` to ``023``
 ========================== ============================ ======================= ==================== ===========================================
 
@@ -56,71 +56,71 @@ utilization. The run on 128 x 512 per band (two tile rows of 128 x 256 tiles), a
 set now, held band 1 off for 4 cycles and band 3 for 3 of about 545,000 (0.0007 %), with 73.0 %
 engine utilization over 152 jobs. The quick run on 64 x 512 per band (two tile rows of 64 x 256
 tiles) held band 1 off for 4 cycles and band 3 for 3 of about 275,000 (0.0015 %), with 68.6 %
-engine utilization over 152 jobs, and ended after 444,949 cycles. On commit cb88958 it gave the
-same held-off cycles, 66.9 % engine utilization and 452,053 cycles.
+engine utilization over 152 jobs, and ended after 444,949 cycles. On commit b71f0b4, the current
+RTL, it held no input off at all, with 70.6 % engine utilization, and ended after 436,293 cycles.
 
 The upset campaign ran ``upsets_00`` to ``upsets_09`` of the long set on the RTL of commit
-cb88958, which includes the reorder buffer that keeps its entries as code words. The runs were
-started as ``run_accept.py --set long`` with the upset and datapath runs only, two at a time, and
-the ten upset runs took 169 s of simulation. Every run applied its 200 upsets, 2,000 in all, and
-1,888 draws of a target that held nothing to flip were drawn again. All 2,000 upsets left the
-output equal to the model's, no run logged an event or hung, and no tile-part left later than 1.001
-times its fault-free time. The campaign meets the requirement.
+b71f0b4, the current RTL, with its list of targets generated from that RTL. The runs were started
+as ``run_accept.py --set long`` with the upset and datapath runs only, three at a time, and the
+whole invocation took about 20 minutes. Every run applied its 200 upsets, 2,000 in all, and a draw
+of a target that held nothing to flip was drawn again. All 2,000 upsets left the output equal to
+the model's, no run logged an event or hung, and no tile-part left later than 1.001 times its
+fault-free time. The campaign meets the requirement.
 
-By kind, 833 upsets went to SECDED RAMs, 48 to FIFO stores, 171 to FIFO pointers, 25 to coded words
-in flops, 407 to voted words and 516 to voted bits. By unit, the engines took 992, the register
-unit 308, the dispatcher 133, tier-2 113, the coefficient store 109, the memory master 79, rate
-control 71, the DWT 69, the pixel input 67 and the codestream unit 59. 521 stores and voted
-registers took upsets. Every coded word held in flops took two or three of them, among them the
-reorder buffer's even, pending and held entries, the read register of its key RAM, the outcome
-store, the block summaries of the coefficient store and the event log with its head register. The
-24 that took none held no word whenever their turn came: the event queues of the engines, rate
-control, tier-2 and the codestream unit, which fill only after a fault, seven of the eight staging
-beat queues of the pixel input, the address, response and write data queues of the coefficient
-store's writer, three staging queues of the DWT, the list and replay queues of the codestream unit,
-and tier-2's type and fail queues.
+By kind, 727 upsets went to SECDED RAMs, 60 to FIFO stores, 161 to FIFO pointers, 184 to coded
+words in flops (the queue heads, the reorder buffer's entries and the RAM read registers), 365 to
+voted words and 503 to voted bits. By unit, the engines took 1,019, the register unit 274, the
+dispatcher 121, tier-2 108, the coefficient store 101, the codestream unit 86, the memory master
+74, rate control 67, the DWT 62, the pixel input 58 and the port slices of the block's edge 30.
+554 stores and voted registers took upsets. The 24 that took none held no word whenever their
+turn came, mostly the event queues of the engines, rate control, tier-2 and the codestream unit,
+which fill only after a fault, and staging queues of the pixel input, the DWT and the coefficient
+store's writer.
 
 The datapath campaign ran ``datapath_000`` to ``datapath_399`` of the long set in the same
-invocation, on the same RTL and its list of 3,235 registers. Every run flipped exactly one bit.
-393 left the codestream equal to the model's, 5 changed it without an event (a silent-corruption
-rate of 1.25 %), 1 changed it and logged events, and 1 hung. No codestream failed to decode. The
-400 runs took 2,121 s of simulation, and the upset and datapath runs together took about 20 minutes
-with two processes. The table gives the flips and silent outcomes per unit, beside the bits of the
-unit's listed registers.
+invocation, on the same RTL and its list of 3,282 registers. Every run flipped exactly one bit.
+393 left the codestream equal to the model's, 3 changed it without an event (a silent-corruption
+rate of 0.75 %), 3 changed it and logged events or were corrected, and 1 left a codestream that
+ffmpeg cannot decode. None hung. The table gives the flips and outcomes per unit.
 
-========== ============= ===== ======= ===============================================================
-unit       listed bits   flips silent  flips by instance
-========== ============= ===== ======= ===============================================================
-g_eng      34,312        209   0       ``u_t1cm`` 131, ``u_mq`` 56 (1 with events), engine 22
-u_pcrd     7,880         58    0       ``u_alloc`` 47, ``u_hull`` 10, ``u_ret`` 1
-u_cstore   7,213         25    1       top 20 (1 silent), ``u_quant`` 3, ``u_wr`` 1, ``u_seg_ram`` 1
-u_dwt      6,991         45    2       ``u_vert`` 27 (2 silent), ``u_horz`` 14, ``u_rowbuf`` 2, other 2
-u_disp     3,592         27    0       ``u_slots`` 12, ``u_retry_q`` 7, ``u_new_q`` 3, top 3, other 2
-u_cs       2,378         13    2       ``u_pack`` 3 (2 silent, 1 hung), ``u_tile`` 3, ``u_writer`` 3,
-                                       other 4
-u_t2       1,698         11    0       ``u_size`` 4, ``u_regs`` 3, ``u_rec`` 2, ``u_header`` 2
-u_pix      912           11    0       ``u_wr`` 5, the lanes 3, top 3
-u_regs     233           0     0
-u_mem      191           1     0       ``u_rd`` 1
-u_rst_sync 2             0     0
-========== ============= ===== ======= ===============================================================
+=========== ===== ========= ====== ====== =========== ================================================
+unit        flips unchanged event  silent undecodable flips by instance
+=========== ===== ========= ====== ====== =========== ================================================
+g_eng       195   191       2      2      0           ``u_t1cm`` 131 (2 silent), ``u_mq`` 48 (2 with
+                                                      events), engine 16
+u_pcrd      64    64        0      0      0           ``u_alloc`` 50, ``u_hull`` 9, ``u_ret`` 4, other 1
+u_dwt       44    43        1      0      0           ``u_vert`` 28 (1 with an event), ``u_horz`` 15,
+                                                      ``u_rowbuf`` 1
+u_disp      29    29        0      0      0           ``u_retry_q`` 10, ``u_slots`` 9, ``u_events`` 5,
+                                                      other 5
+u_cstore    25    25        0      0      0           top 21, ``u_quant`` 3, ``u_wr`` 1
+u_t2        16    16        0      0      0           ``u_size`` 7, ``u_header`` 5, ``u_regs`` 3,
+                                                      ``u_seg`` 1
+u_cs        11    9         0      1      1           ``u_pack`` 3 (1 silent, 1 undecodable),
+                                                      ``u_writer`` 3, other 5
+u_pix       5     5         0      0      0           the lanes 5
+u_regs      2     2         0      0      0
+u_mem       1     1         0      0      0           ``u_rd`` 1
+port slices 8     8         0      0      0           host, memory and pixel port slices and the
+                                                      pixel event stage
+=========== ===== ========= ====== ====== =========== ================================================
 
-The silent flips hit the byte packer's accumulator of the codestream unit twice
-(``u_cs.u_pack.pack_acc_q``, ``datapath_031`` and ``395``), the side-information stages of the
-vertical 5/3 and 9/7 lifting (``u_dwt.u_vert.u_lift.meta_s2`` and ``u_dwt.u_vert.u_lift97.meta_q``)
-and a state register of the coefficient store's input (``u_cstore.f1_sm_q``). A flip of the MQ
-record unit's CRC register (``g_eng[0].u_engine.u_mq.u_rec.crc_q``, ``datapath_225``) logged
-events for block 13 of band 0 and changed the output. A flip of bit 1 of the byte packer's fill
-count (``u_cs.u_pack.pack_fill_q``, ``datapath_152``) hung the run, which is listed in
-``dv/accept/KNOWN_ISSUES``. Two flips hit registers in front of a coded queue, which the list now
-holds as datapath registers (``u_disp.ret_data_q`` in ``datapath_168`` and ``u_pcrd.u_ret.ret_q``
-in ``datapath_228``), and both left the output unchanged. The flips are drawn evenly over the
-bits, so small units take few of them.
+The silent flips hit the window of the context modeler twice (``u_t1cm.u_win.cur_s_q`` in
+``datapath_118`` and ``u_t1cm.u_win.prow_sig_q`` in ``datapath_348``) and the byte packer's
+accumulator of the codestream unit (``u_cs.u_pack.pack_acc_q``, ``datapath_250``). Another flip of
+that accumulator (``datapath_396``) left a codestream that ffmpeg cannot decode, with nothing
+logged, which is listed in ``dv/accept/KNOWN_ISSUES``. Two flips of the MQ record unit's CRC
+register (``u_mq.u_rec.crc_q``, ``datapath_225`` and ``291``) logged events for their blocks, and a
+flip of a valid flag of the vertical lifting (``u_dwt.u_vert.valid_b_q``, ``datapath_363``) logged
+an event. The flips are drawn evenly over the bits, so small units take few of them. An earlier run
+of the same campaign on commit cb88958, before the queue heads and port slices were merged, gave
+5 silent flips of 400 (1.25 %) and one hang (a flip of the packer's fill count), whose run
+passes on the current RTL because the draw follows the list.
 
-The quick set (``make test-accept`` with ``ACCEPT_JOBS=2``) passed all 34 checks on the same
-commit. Its 50 upsets left the output identical, and none of its 24 datapath flips changed the
-output. The throughput and rate runs of the long set were not run again on this commit, so their
-figures above come from earlier RTL.
+The quick set (``make test-accept``) passed all 34 checks in ``.ci/run`` on commit b71f0b4. Its 50
+upsets left the output identical, and none of its 24 datapath flips changed the output. The
+throughput and rate runs of the long set were not run again on this RTL, so their figures above
+come from earlier RTL.
 
 Both rate runs at 512 x 512 give codestreams equal to the fixed-point model's byte for byte, so
 the hardware allocates exactly by the rate control rules. The floating-point model allocates by
