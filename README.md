@@ -103,16 +103,16 @@ Figures measured on the current RTL, except where the row says otherwise.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| pixel input held off, four bands, lossless, 120-cycle memory, 30 % backpressure | under 1 % | 64 x 512 per band: 4 and 3 of about 272,000 cycles in bands 1 and 3, none in bands 0 and 2 (0.0015 % at most); 128 x 512 per band, before the voted queues: 4 and 3 of about 545,000; 256 x 512 per band, on earlier RTL: 4 of 1,089,510 | `test-accept`, `test-accept-long` |
+| pixel input held off, four bands, lossless, 120-cycle memory, 30 % backpressure | under 1 % | 64 x 512 per band on the current RTL: 0 cycles in every band of about 271,000 to 276,000 (70.6 % engine use); 128 x 512 per band, on earlier RTL: 4 and 3 of about 545,000; 256 x 512 per band, on earlier RTL: 4 of 1,089,510 | `test-accept`, `test-accept-long` |
 | pixel input held off, eight budgeted 9/7 layers, four bands at the full rate | under 1 % | 0 cycles in both runs, measured before the queue protection and the module splits | `test-accept-rate` |
 | budget use, 9/7, 256 x 256, 3.75:1 and 7.5:1 | 98 % to 100 % | 99.92 % and 99.76 %, codestreams equal to the model | `test-accept` |
 | budget use at 3.75:1 and 7.5:1, 9/7, 512 x 512 | 98 % to 100 % | 99.92 % to 99.98 % and 99.86 % to 100.00 %, measured before the rate unit's protection | `test-accept-rate` |
 | PSNR against the floating-point model at the same budget | within 0.2 dB | -0.002 dB and -0.003 dB (256 x 256); +0.030 dB and -0.001 dB (512 x 512, before the rate unit's protection) | `test-accept`, `test-accept-rate` |
 | allocation cycles per tile, eight budgeted layers, against the band-tile period | within the period | 256 x 256: 104,255 to 250,293 of 147,456, missed; 2,048 x 32 edge tiles: 282,965 to 407,973 of 147,456, missed (both measured before the rate unit's protection); unit case eight_layers 256 x 256: 102,431 | `test-accept-rate`, `test-pcrd` |
-| upsets leaving the output bit-identical | at least 99.5 % | long set on the current RTL: 1,980 of 1,980 in ten runs (100 %), no event, no hang, slowest tile 1.001 x; by kind 30.1 % SECDED RAMs, 18.8 % FIFO words, 8.9 % FIFO pointers, 20.3 % voted words, 21.9 % voted bits. Quick set in `.ci/run`: 48 of 48 | `test-accept-long`, `test-accept` |
-| flips in unprotected datapath register slices | reported | on the RTL before the write-data slices were coded: 40 of 40 flips applied, 17 changed the output without an event (42.5 %), no hang, every codestream decodes; those slices now correct a flip, and no datapath figure exists for the current RTL (known issue) | `test-accept-long` |
-| top-level plans equal to the model and decoded by ffmpeg | all | quick set: 39 plans in the simulator, all passed (in `.ci/run`), and the same plans in Verilator in the coverage step; long set, last run whole in the simulator on earlier RTL: every plan passed except `short_row_frames` (known issue); the recovery and protection plans added since pass, each run alone, except `realloc_many_slots` (known issue) | `test-top`, `test-top-long` |
-| directed upsets, one per SECDED store, queue and voted FSM state | output equal to the model, correction counted | every plan of `doc/units/tb.rst` passes, each run once in the simulator: the voted queues of the pixel input and rate control, the dispatcher's slot words, both write-data slices, tier-2's token and locate queues and the codestream unit's read, park and zero-pass queues on the RTL of their last change; the reorder buffer, pass-record, hull stack, block summary and the other queue plans on earlier RTL; rows marked in `doc/units/tb.rst` | `test-top-long` |
+| upsets leaving the output bit-identical | at least 99.5 % | long set on the current RTL: 2,000 of 2,000 in ten runs (100 %), no event, no hang, slowest tile 1.001 x, targets drawn again when they held nothing; 554 stores and voted registers hit, 24 event and staging queues held no word when drawn; by kind 36.4 % SECDED RAMs, 3.0 % FIFO words, 8.1 % FIFO pointers, 9.2 % coded words in flops, 18.3 % voted words, 25.2 % voted bits. Quick set in `.ci/run`: 50 of 50 | `test-accept-long`, `test-accept` |
+| flips in unprotected datapath register slices | reported | 400 flips over the 3,282 registers that are neither voted nor coded, listed from the RTL by `dv/accept/dp_targets.py`: 393 unchanged, 3 logged or corrected, 3 silent (0.75 %), 1 undecodable (`u_cs.u_pack.pack_acc_q`, known issue), none hung. Quick set: 24 flips, none changed the output | `test-accept-long` |
+| top-level plans equal to the model and decoded by ffmpeg | all | quick set: 41 plans in the simulator, all passed in `.ci/run`, and the same plans in Verilator in the coverage step; long set, last run whole on earlier RTL: every plan passed except `short_row_frames`; the recovery and protection plans added since pass, each run alone, except `realloc_many_slots` and `protect_unc_t2_token_late` (known issues) | `test-top`, `test-top-long` |
+| directed upsets, one per SECDED store, queue and voted FSM state | output equal to the model, correction counted | every plan of `doc/units/tb.rst` passes, each run once in the simulator on the RTL of its last change, except `protect_unc_t2_token_late` (known issue): among the plans added now, the coded heads of the engine, coefficient store, tier-2 and codestream unit, the reorder buffer registers (unit test), the memory master's voted request slices and routing flags, the hull write data queue and tier-2's event queue | `test-top-long` |
 | tier-1 decisions per cycle, natural blocks | at least 0.8 | 0.896 | `test-engine` |
 | DWT samples per cycle, 256 x 256, five levels | 0.65 needed | 0.965 (5/3), 0.943 (9/7) | `test-dwt` |
 | dispatcher retirements per cycle | 1 | 200 in 199 cycles | `test-disp` |
@@ -122,10 +122,10 @@ Figures measured on the current RTL, except where the row says otherwise.
 | lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | both pass on the netlist of the current RTL: 2,031 bytes equal to the model; 2,859 bytes equal with 5 copy flips (MQ registers A and C, a dispatcher slot state word, tier-2's sequencer state, a configuration word) and COR_COUNT[5] = 5 | `netlist-top` |
 | unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | every unit on the current RTL routes every net with no DRC violation, meets setup and hold at WC and BC, and has both netlists proved equal to its RTL; least WC setup 17.1 ps (`ij2_cstore`), least BC hold 10.6 ps (`ij2_pcrd`). The engine met after its codeword beat queue kept its head coded; its first layout on this RTL missed WC setup by 7.9 ps (`doc/flow.rst`) | `pnr-unit-<unit>` |
 | whole-block netlist proved equal to its RTL | proved | not proved: no answer within 1,800 s (peak 10.0 GB) on an earlier netlist, stopped after 794 s on a later one, not run on the current netlist; recorded as a failure (known issue) | `equiv` |
-| line and branch coverage | 90 % in every unit | design 99.0 % of lines and 97.8 % of branches, every unit at 95.2 % of lines and 95.3 % of branches or more, every cover point hit; four files below the goal are listed (`ij2_cs_park.v` 69.0 % of lines, `ij2_pix_wr.v` 79.7 %, `ij2_t2_event.v` 86.8 %, `ij2_pcrd_hull_out.v` 88.2 %) | `coverage` |
-| proofs | every property proved or bounded with its depth | 8 of 8 proof files pass; reorder buffer (with its key copy) by induction at 4 and 8 entries; dispatcher ownership and order bounded at 9 and 6 cycles; the memory master's W beat order with two data and two strobe bits free | `formal` |
-| mutants killed by their tests | all, at most two waived | of the 40 rows that still apply (45 drawn, five lines gone after RTL changes): 37 killed in `.ci/run`, M25 and M38 proved equivalent on the current RTL (471 s and 1,467 s), M08 waived | `mutants`, `mutants-equiv` |
-| `.ci/run` wall time on the 8-core development machine | 30 minutes | 3,177 s (53 minutes) and 14,035 s of CPU in the steps, while four unit layouts, the netlist plans and an upset campaign shared the machine (load average 14 to 30). Every step but the acceptance quick set ended within 1,738 s; that step took 3,176 s, with `axi_error_two_fenced` alone 2,494 s. The coverage report failed on two stale exclusion ranges, fixed and checked again on the same coverage data (`make coverage-report`). Not measured on a quiet machine; missed | `.ci/run` |
+| line and branch coverage | 90 % in every unit | design 98.7 % of lines and 97.4 % of branches, every unit at 95.2 % of lines and 95.2 % of branches or more, every cover point hit; five files below the goal are listed (`ij2_cs_park.v` 63.9 % of lines, `ij2_pix_wr.v` 79.7 %, `ij2_pcrd_hull_out.v` 81.1 %, `ij2_t2_event.v` 86.8 %, `ij2_pcrd_hull.v` 87.9 % of branches) | `coverage` |
+| proofs | every property proved or bounded with its depth | 9 of 9 proof files pass, the port slice added; reorder buffer (with its key copy, now held as code words) by induction at 4 and 8 entries; dispatcher ownership and order bounded at 9 and 6 cycles; the memory master's W beat order with two data and two strobe bits free and three beats in flight | `formal` |
+| mutants killed by their tests | all, at most two waived | of the 40 rows that still apply (45 drawn, five lines gone after RTL changes): 37 killed, M25 and M38 proved equivalent on the current RTL (197 s and 816 s), M08 waived | `mutants`, `mutants-equiv` |
+| `.ci/run` wall time on the 8-core development machine | 30 minutes | 953 s (16 minutes), every step passed, on commit b71f0b4 (the current RTL; later commits change documents, known-issue lists and the places of two mutant rows), while an upset campaign and netlist simulations shared the machine; the top-level quick set (751 s) and the coverage halves (810 s and 516 s) are its longest steps | `.ci/run` |
 
 ## Known issues
 
@@ -164,14 +164,13 @@ Figures measured on the current RTL, except where the row says otherwise.
 - Proofs: the dispatcher's ownership and order proofs stay bounded (9 and 6 cycles), the reorder
   buffer is proved by induction at 4 and 8 entries, not at its full 64, and the memory master's W
   beat order is proved with two data and two strobe bits of each client free (`doc/formal.rst`).
-- Mutants (`dv/mutants/KNOWN_ISSUES`): M08 is waived because it changes only timing. M04, M19 and
-  M40 leave the count because their lines are gone after the reset and rate-control changes.
+- Mutants (`dv/mutants/KNOWN_ISSUES`): M08 is waived because it changes only timing. M04, M18,
+  M19, M29 and M40 leave the count because their lines are gone after RTL changes.
 - `ij2_t2.v` still holds 736 lines of logic, most of it the wiring of its 14 submodules, above the
   aim of about 600.
 - Voting costs area: the queues of rate control added 14,395 registers to the unit, and the
   memory master's voted client slices and write beat stage make it 3.7 times its earlier area
   (5,558 um2 against 1,496 um2, `make synth-unit-mem`).
-CI_TIME_LINE
 
 ## Documents
 
