@@ -175,7 +175,10 @@ the run, at a load average of 14 to 30. Every step except the acceptance quick s
 949 s (units), the top-level quick set 1,730 s, the mutants 649 s and lint 745 s. The aim of
 30 minutes was not shown on a quiet machine.
 
-The run of commit b71f0b4 took 953 s of wall time and ended with every one of its 23 steps passed,
+On a quiet machine the run of commit c62dd0f took 430 s of wall time, with every one of its 23
+steps passed, its longest steps being the acceptance quick set (374 s), the top-level quick set
+(365 s) and the top-level coverage half (360 s). The run of commit b71f0b4 took 953 s of wall time
+and ended with every one of its 23 steps passed,
 while a campaign of the long acceptance set, niced, and two netlist simulations shared the machine.
 The top-level quick set (751 s), the top-level coverage half (810 s), the unit coverage half
 (516 s) and the acceptance quick set (801 s) ran side by side from the start and set the length

@@ -125,7 +125,7 @@ Figures measured on the current RTL, except where the row says otherwise.
 | line and branch coverage | 90 % in every unit | design 98.7 % of lines and 97.4 % of branches, every unit at 95.2 % of lines and 95.2 % of branches or more, every cover point hit; five files below the goal are listed (`ij2_cs_park.v` 63.9 % of lines, `ij2_pix_wr.v` 79.7 %, `ij2_pcrd_hull_out.v` 81.1 %, `ij2_t2_event.v` 86.8 %, `ij2_pcrd_hull.v` 87.9 % of branches) | `coverage` |
 | proofs | every property proved or bounded with its depth | 9 of 9 proof files pass, the port slice added; reorder buffer (with its key copy, now held as code words) by induction at 4 and 8 entries; dispatcher ownership and order bounded at 9 and 6 cycles; the memory master's W beat order with two data and two strobe bits free and three beats in flight | `formal` |
 | mutants killed by their tests | all, at most two waived | of the 40 rows that still apply (45 drawn, five lines gone after RTL changes): 37 killed, M25 and M38 proved equivalent on the current RTL (197 s and 816 s), M08 waived | `mutants`, `mutants-equiv` |
-| `.ci/run` wall time on the 8-core development machine | 30 minutes | 953 s (16 minutes), every step passed, on commit b71f0b4 (the current RTL; later commits change documents, known-issue lists and the places of two mutant rows), while an upset campaign and netlist simulations shared the machine; the top-level quick set (751 s) and the coverage halves (810 s and 516 s) are its longest steps | `.ci/run` |
+| `.ci/run` wall time on the 8-core development machine | 30 minutes | 430 s (7 minutes) on a quiet machine, every one of the 23 steps passed, on commit c62dd0f (the code of this release; later commits change only documents); 953 s on commit b71f0b4 while an upset campaign and netlist simulations shared the machine | `.ci/run` |
 
 ## Known issues
 
