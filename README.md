@@ -151,6 +151,9 @@ Figures measured on the current RTL, except where the row says otherwise.
   codestream then matches none of the model's closed tiles and ffmpeg cannot decode it
   (`protect_unc_t2_token_late`, long set, `dv/tb/KNOWN_ISSUES`). The rewind probably restarts a
   later packet than the damaged token's.
+- One of the 400 datapath flips, of the codestream packer's accumulator (`u_cs.u_pack.pack_acc_q`,
+  `datapath_396`), left a codestream that ffmpeg cannot decode, with nothing logged
+  (`dv/accept/KNOWN_ISSUES`). The packer's registers are datapath registers without a code.
 - The codestream unit's park queue holds 255 tile messages, but no test parks more than 16:
   `realloc_many_slots` (long set) gets only 10 later tiles ahead of its reallocation
   (`dv/tb/KNOWN_ISSUES`).
