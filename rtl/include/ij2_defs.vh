@@ -70,6 +70,13 @@ localparam [1:0] IJ2_PCRD_RUN_COUNTS = 2'd0;
 localparam [1:0] IJ2_PCRD_RUN_SEARCH = 2'd1;
 localparam [1:0] IJ2_PCRD_RUN_COMMIT = 2'd2;
 
+// rate allocation histogram
+localparam IJ2_PCRD_BIN_W = `IJ2_PCRD_BIN_W;
+localparam IJ2_PCRD_BINS = `IJ2_PCRD_BINS;
+localparam IJ2_PCRD_HLEN_W = `IJ2_PCRD_HLEN_W;
+localparam IJ2_PCRD_HCNT_W = `IJ2_PCRD_HCNT_W;
+localparam IJ2_PCRD_TGT_W = `IJ2_PCRD_TGT_W;
+
 // rate allocation words: hull job, pass record entry, hull vertex, hull write tag, block
 // summary, records in flight, search target
 localparam IJ2_PCRD_JOB_W = `IJ2_PCRD_JOB_W;

@@ -45,6 +45,14 @@
 `define IJ2_PCRD_KEY_W 19
 `define IJ2_PCRD_CANDS 16
 
+// rate allocation histogram: prefix bin (signed, -1 for none), bins, bin word of length sum and
+// block count, signed targets, estimates and rooms
+`define IJ2_PCRD_BIN_W 11
+`define IJ2_PCRD_BINS 1024
+`define IJ2_PCRD_HLEN_W 32
+`define IJ2_PCRD_HCNT_W 12
+`define IJ2_PCRD_TGT_W 36
+
 // rate allocation words: hull job, pass record entry, hull vertex, hull write tag, block
 // summary, records in flight, search target
 `define IJ2_PCRD_JOB_W 123
