@@ -70,6 +70,10 @@ module ij2_pcrd_hull (
   localparam LEN_W = IJ2_RES_LEN_W;
   localparam PASS_W = IJ2_RES_NPASS_W;
 
+  // slope products in two halves of the length step
+  localparam LOW_W = LEN_W / 2;
+  localparam HIGH_W = LEN_W - LOW_W;
+
   // sequencer states
   localparam [4:0] S_IDLE = 5'd0;
   localparam [4:0] S_EOT = 5'd1;
@@ -101,6 +105,7 @@ module ij2_pcrd_hull (
   localparam [4:0] S_O_CHKEND = 5'd27;
   localparam [4:0] S_FIX_WAIT = 5'd28;
   localparam [4:0] S_FIX_HDR = 5'd29;
+  localparam [4:0] S_O_NORM = 5'd30;
 
   wire [4:0] state_q;
   reg [4:0] state_d;
@@ -113,6 +118,7 @@ module ij2_pcrd_hull (
   reg [IJ2_ADDR_W-1:0] pass_off_q;
   reg [23:0] norm_q;
   reg [23:0] step_q;
+  reg [31:0] weight_prod_q;
   reg [23:0] weight_q;
   reg [15:0] qstep_q;
   reg wave_q;
@@ -143,6 +149,10 @@ module ij2_pcrd_hull (
   reg diff_borrow_q;
   reg [23:0] fbc_q;
   reg [LEN_W-1:0] dlbc_q;
+  reg [16+LOW_W-1:0] prod_top_low_q;
+  reg [16+HIGH_W-1:0] prod_top_high_q;
+  reg [16+LOW_W-1:0] prod_new_low_q;
+  reg [16+HIGH_W-1:0] prod_new_high_q;
   reg [35:0] prod_top_q;
   reg [35:0] prod_new_q;
 
@@ -166,6 +176,7 @@ module ij2_pcrd_hull (
   // output
   reg [PASS_W:0] out_index_q;
   reg [V_W-1:0] out_vertex_q;
+  reg [31:0] out_prod_q;
   reg [23:0] out_fw_q;
   wire out_done_q;
   reg out_done_d;
@@ -205,6 +216,26 @@ module ij2_pcrd_hull (
   assign npass   = job_q[JOB_NPASS+:PASS_W];
 
   `include "ij2_pcrd_float.vh"
+
+  // normalize a registered product as fmul does
+  function [23:0] fmul_normalize;
+    input [31:0] product;
+    input [7:0] exponent_a;
+    input [7:0] exponent_b;
+    reg [9:0] exponent;
+    begin
+      exponent = {2'd0, exponent_a} + {2'd0, exponent_b} - (product[31] ? 10'd112 : 10'd113);
+      if (product == 32'd0) begin
+        fmul_normalize = 24'd0;
+      end else if (exponent[9] || exponent == 10'd0) begin
+        fmul_normalize = {8'd1, 16'h8000};
+      end else if (exponent[8]) begin
+        fmul_normalize = {8'hFF, 16'hFFFF};
+      end else begin
+        fmul_normalize = {exponent[7:0], product[31] ? product[31:16] : product[30:15]};
+      end
+    end
+  endfunction
 
   // subband of the block: level, QCD index, step
   assign job_level = (job_q[JOB_RES+:3] == 3'd0) ? cfg_job[IJ2_CFG_LEVELS_LSB+:3] :
@@ -309,7 +340,8 @@ module ij2_pcrd_hull (
       end
       S_O_RD: state_d = S_O_SEL;
       S_O_SEL: state_d = S_O_MUL;
-      S_O_MUL: state_d = S_O_PUSH;
+      S_O_MUL: state_d = S_O_NORM;
+      S_O_NORM: state_d = S_O_PUSH;
       S_O_PUSH: begin
         if (wq_in_ready) begin
           state_d = (out_index_q + 1'b1 == depth_q) ? S_O_DONE : S_O_RD;
@@ -468,9 +500,18 @@ module ij2_pcrd_hull (
       S_P_CONV: begin
         fbc_q <= float64(diff_q);
       end
+
+      // Multiply each half of the length steps ahead of S_P_MUL, which sums the halves. The
+      // operands are final here, and a pass that skips S_P_MUL leaves the halves unread.
+      S_P_TEST: begin
+        prod_top_low_q <= top_q[V_FD+:16] * dlbc_q[LOW_W-1:0];
+        prod_top_high_q <= top_q[V_FD+:16] * dlbc_q[LEN_W-1:LOW_W];
+        prod_new_low_q <= fbc_q[15:0] * top_q[V_DL+:LOW_W];
+        prod_new_high_q <= fbc_q[15:0] * top_q[V_DL+LOW_W+:HIGH_W];
+      end
       S_P_MUL: begin
-        prod_top_q <= top_q[V_FD+:16] * dlbc_q;
-        prod_new_q <= fbc_q[15:0] * top_q[V_DL+:LEN_W];
+        prod_top_q <= {prod_top_high_q, {LOW_W{1'b0}}} + {{HIGH_W{1'b0}}, prod_top_low_q};
+        prod_new_q <= {prod_new_high_q, {LOW_W{1'b0}}} + {{HIGH_W{1'b0}}, prod_new_low_q};
       end
       S_POP: begin
         top_q <= second_q;
@@ -496,14 +537,20 @@ module ij2_pcrd_hull (
       end
       S_O_HDR: begin
         out_index_q <= {{PASS_W{1'b0}}, 1'b1};
-        weight_q <= wave_q ? fmul(norm_q, step_q) : norm_q;
+        weight_prod_q <= norm_q[15:0] * step_q[15:0];
+      end
+      S_O_RD: begin
+        weight_q <= wave_q ? fmul_normalize(weight_prod_q, norm_q[23:16], step_q[23:16]) : norm_q;
       end
       S_O_SEL: begin
         out_vertex_q <= (out_index_q + 1'b1 == depth_q) ? top_q :
             ((out_index_q + {{(PASS_W - 1) {1'b0}}, 2'd2} == depth_q) ? second_q : stack_rdata);
       end
       S_O_MUL: begin
-        out_fw_q <= fmul(out_vertex_q[V_FD+:24], weight_q);
+        out_prod_q <= out_vertex_q[V_FD+:16] * weight_q[15:0];
+      end
+      S_O_NORM: begin
+        out_fw_q <= fmul_normalize(out_prod_q, out_vertex_q[V_FD+16+:8], weight_q[23:16]);
       end
       S_O_PUSH: begin
         if (wq_in_ready) begin
