@@ -426,17 +426,28 @@ by 33 ps, in two runs with the same figures (2 minutes 10 seconds at 13.1 GB, th
 seconds at 9.6 GB from the build cache). Its worst path ran in rate control's hull builder, from
 the top vertex register into a product register of the slope compare (``u_pcrd/u_hull.top_q`` to
 ``prod_new_q``), a 16 x 20 multiply in one cycle that meets in the unit's own synthesis. With the
-coded beat queue head in every engine (the current RTL), two runs gave 1,540,188 cells, 260,566
-registers and 319,203 um2 and missed the clock by 92 ps, again with the same figures, on another
-multiply of the hull builder, from the subband step into the weight register
-(``u_pcrd/u_hull.step_q`` to ``weight_q``, a 16 x 16 product and its normalization in one cycle).
+coded beat queue head in every engine, two runs gave 1,540,188 cells, 260,566 registers and
+319,203 um2 and missed the clock by 92 ps, again with the same figures, on another multiply of the
+hull builder, from the subband step into the weight register (``u_pcrd/u_hull.step_q`` to
+``weight_q``, a 16 x 16 product and its normalization in one cycle).
+
+The hull builder now registers each of its products before the logic that reads it (the current
+RTL). The subband weight and the weighted step of each segment are normalized in the cycle after
+their product, and the two slope products are formed in halves of the length step one cycle before
+they are summed. Two runs of ``make synth`` gave 1,531,469 cells, 260,734 registers and 318,808
+um2 and missed the clock by 45 ps, with the same figures (1 minute 50 seconds at 13.5 GB, then 1
+minute 13 seconds at 9.7 GB from the build cache). The latest path no longer lies in the hull
+builder. It runs in the first engine's context modeller, from the head of the fetch stage's edge
+queue into the window's done flags (``g_eng[0].u_engine/u_t1cm.u_fetch.u_edge_fifo.g_head.head_code_q``
+to ``u_t1cm.u_win.done_q``).
+
 Along the way the worst path moved from the coefficient store's input queue (-32 ps, removed by
-the address change) to the codestream unit's sent-beat count (-30 ps, the best figure) and to the
-hull builder (-38, -33 and -92 ps). Every unit meets the clock in its own synthesis by 1 to 41 ps,
-and the timing of the whole die adds 30 to 100 ps of wire to the closest of them, so the block
-misses 450 MHz in this estimate. Splitting the hull builder's products over two cycles is the
-next step. Higher synthesis effort (``SYNTH_EFFORT=high``) gave -102 ps and a speed goal
-(``SYNTH_GOAL=speed``) -63 ps on the tree of the -30 ps run, so the default settings stay.
+the address change) to the codestream unit's sent-beat count (-30 ps, the best figure), to the
+hull builder (-38, -33 and -92 ps) and to the engine's context modeller (-45 ps). Every unit meets
+the clock in its own synthesis by 1 to 41 ps, and the timing of the whole die adds 30 to 100 ps of
+wire to the closest of them, so the block misses 450 MHz in this estimate. Higher synthesis effort
+(``SYNTH_EFFORT=high``) gave -102 ps and a speed goal (``SYNTH_GOAL=speed``) -63 ps on the tree of
+the -30 ps run, so the default settings stay.
 
 The estimate's per-module list still shows short budgets at unit borders where a flop drives a pin
 through one inverter (``disp_ret_data``, ``pcrd_tile_data``, ``cfg_frame``), and on the reset net
@@ -447,7 +458,8 @@ Every unit was laid out again on the current RTL (``make pnr-unit-<unit>``). Eac
 with no router DRC violation, meets setup and hold at both corners, and has its synthesized and
 routed netlists proved equal to its RTL. The RTL column names the commit of the tree that was laid
 out. The later commits change only the form of the port widths, which leaves the netlists the
-same, and units other than the row's. The wall times were not recorded.
+same, and units other than the row's. The wall times were not recorded, but for ``ij2_pcrd``, whose
+layout and two proofs took 4 minutes 36 seconds.
 
 ========== =========== ======= ====== ===== ==== ====== ==== ======== === ===========
 unit       RTL         cells   die    WC    WC   BC     BC   routed   DRC equivalence
@@ -458,7 +470,7 @@ ij2_dwt    ``74a0597`` 116,110 86,299 92.2  32.5 844.3  12.3 120,009  0   proved
 ij2_cstore ``467712f`` 151,032 45,805 17.1  52.8 785.3  18.4 153,253  0   proved
 ij2_disp   ``467712f`` 97,079  27,345 361.3 61.7 1066.0 17.4 98,192   0   proved
 ij2_engine ``309cd6d`` 74,435  41,876 149.1 52.4 894.6  15.2 76,826   0   proved
-ij2_pcrd   ``619c71f`` 264,059 94,859 176.3 46.7 642.9  10.6 270,530  0   proved
+ij2_pcrd   ``05ddcf0`` 261,655 95,705 140.1 46.5 583.0  14.7 268,595  0   proved
 ij2_t2     ``619c71f`` 93,720  87,654 131.4 46.6 874.8  15.5 95,285   0   proved
 ij2_cs     ``619c71f`` 93,476  60,010 27.4  48.8 607.5  15.5 95,830   0   proved
 ij2_mem    ``619c71f`` 58,546  38,607 201.8 47.2 897.0  13.2 61,774   0   proved
