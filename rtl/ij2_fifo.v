@@ -4,6 +4,7 @@ module ij2_fifo #(
     parameter WIDTH = 8,
     parameter DEPTH = 4,
     parameter HEAD_REG = 0,
+    parameter HEAD_COPY = 0,
     parameter IN_STAGE = 0,
     parameter DROP_UNC = 0
 ) (
@@ -71,6 +72,9 @@ module ij2_fifo #(
   wire [    WIDTH-1:0] wr_data;
   wire                 stage_valid_q;
   wire                 stage_err;
+  wire [    WIDTH-1:0] head_data;
+  wire                 copy_err;
+  reg  [    WIDTH-1:0] out_word;
 
   // pad narrow words
   generate
@@ -216,6 +220,55 @@ module ij2_fifo #(
       assign head_word = head_code_q;
       assign out_valid = head_valid_q;
       assign count     = count_q + {{PTR_W{1'b0}}, head_valid_q} + {{PTR_W{1'b0}}, stage_valid_q};
+
+      // The copy option keeps the head's data a second time, corrected as it is loaded, and
+      // drives the output from it, so no decoder lies between the head and the consumer. A copy
+      // that differs from the corrected code word when its word is taken counts as uncorrectable,
+      // because the consumer may already have used it.
+      if (HEAD_COPY != 0) begin : g_copy
+        reg  [      WIDTH-1:0] head_copy_q;
+        wire [CODED_W+CHK_W-1:0] fill_code;
+        wire [      CODED_W-1:0] fill_data;
+        wire                     fill_err_cor;
+        wire                     fill_err_unc;
+        wire [      WIDTH-1:0] fill_word;
+
+        // correct the oldest stored word
+        if (WIDTH < 4) begin : g_fill_pad
+          assign fill_code = {check_q[rd_ptr_q], {(4 - WIDTH) {1'b0}}, store_q[rd_ptr_q]};
+        end else begin : g_fill_full
+          assign fill_code = {check_q[rd_ptr_q], store_q[rd_ptr_q]};
+        end
+
+        ij2_secded_dec #(
+            .DATA_W(CODED_W)
+        ) u_fill_dec (
+            .code   (fill_code),
+            .data   (fill_data),
+            .err_cor(fill_err_cor),
+            .err_unc(fill_err_unc)
+        );
+
+        assign fill_word = fill_err_cor ? fill_data[WIDTH-1:0] : store_q[rd_ptr_q];
+
+        // load the copy with the head
+        always @(posedge clk) begin
+          if (store_pop) begin
+            head_copy_q <= fill_word;
+          end else if (head_load && wr_valid) begin
+            head_copy_q <= wr_data;
+          end
+        end
+
+        assign head_data = head_copy_q;
+        assign copy_err  = (head_copy_q != out_word);
+
+        // The head's own decoder counts a flip of the stored word when it is taken.
+        wire unused_fill = &{1'b0, fill_err_unc};
+      end else begin : g_no_copy
+        assign head_data = out_word;
+        assign copy_err  = 1'b0;
+      end
     end else if (DROP_UNC != 0) begin : g_drop
       wire head_present;
 
@@ -233,6 +286,8 @@ module ij2_fifo #(
       assign head_word = {check_q[rd_ptr_q], store_q[rd_ptr_q]};
       assign out_valid = head_present & head_flag_q;
       assign count     = count_q + {{PTR_W{1'b0}}, stage_valid_q};
+      assign head_data = out_word;
+      assign copy_err  = 1'b0;
     end else begin : g_direct
       assign store_pop  = out_fire;
       assign store_push = wr_valid;
@@ -244,6 +299,8 @@ module ij2_fifo #(
       assign head_word = {check_q[rd_ptr_q], store_q[rd_ptr_q]};
       assign out_valid = (count_q != {COUNT_W{1'b0}});
       assign count     = count_q + {{PTR_W{1'b0}}, stage_valid_q};
+      assign head_data = out_word;
+      assign copy_err  = 1'b0;
     end
   endgenerate
 
@@ -260,8 +317,6 @@ module ij2_fifo #(
   // Take the decoded word only when a correction was made. The logic is the same, but a word
   // with unknown bits, such as a padding beat read from an unwritten RAM word, then keeps its known
   // bits in simulation instead of turning wholly unknown through the syndrome.
-  reg [WIDTH-1:0] out_word;
-
   always @(*) begin
     out_word = head_word[WIDTH-1:0];
     if (dec_err_cor) begin
@@ -269,7 +324,7 @@ module ij2_fifo #(
     end
   end
 
-  assign out_data = out_word;
+  assign out_data = head_data;
 
   // Data bits of the code word, the decoded padding and the unused head flag, gathered for the
   // linter.
@@ -282,7 +337,7 @@ module ij2_fifo #(
       err_unc_q <= 1'b0;
     end else begin
       err_cor_q <= out_fire & dec_err_cor;
-      err_unc_q <= (out_fire & dec_err_unc) | head_drop;
+      err_unc_q <= (out_fire & (dec_err_unc | copy_err)) | head_drop;
     end
   end
 

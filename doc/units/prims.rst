@@ -227,6 +227,22 @@ and ``out_data`` has the decoder's delay after the clock, as in a queue without 
 head valid flag is voted together with the pointers and the count. Note that a word flipped once
 in the array and once more in the head register is uncorrectable.
 
+Corrected head copy
+~~~~~~~~~~~~~~~~~~~
+
+Set ``HEAD_COPY`` to 1 as well (the default is 0) where the logic behind the queue leaves no time
+for the decoder. The head then keeps its data twice: the code word in ``head_code_q`` and a
+corrected copy in ``g_head.g_copy.head_copy_q``, which loads in the same cycle. A word taken from
+the array is corrected on its way into the copy by a second decoder, and a word that goes straight
+to the head is copied as written. ``out_data`` comes from the copy, so it is valid shortly after
+the clock edge. The option changes neither the capacity nor the timing of the handshakes.
+
+The head's own decoder keeps checking the code word, and it reports and counts a flip in the code
+word or in the array exactly as without the option. The copy is compared with the corrected code
+word, and a copy that differs when its word is taken raises ``err_unc``, because the consumer may
+already have acted on the wrong value. A flip in the copy is therefore detected but not corrected,
+and the unit must treat it like any uncorrectable word.
+
 Input stage
 ~~~~~~~~~~~
 
@@ -336,6 +352,7 @@ ij2_fifo                       ``<fifo>.store_q[slot]`` and ``<fifo>.check_q[slo
                                in ``<fifo>.u_state``
 ij2_fifo with ``HEAD_REG``     also ``<fifo>.g_head.head_code_q`` as ``{check, data}``, and the
                                head valid flag as the top bit of ``<fifo>.u_state``
+ij2_fifo with ``HEAD_COPY``    also ``<fifo>.g_head.g_copy.head_copy_q``, data bits only
 ij2_fifo with ``IN_STAGE``     also ``<fifo>.g_stage.u_stage``, valid flag above the word
 ij2_fifo with ``DROP_UNC``     the head flag as the top bit of ``<fifo>.u_state``
 ij2_fifo_vote                  ``<fifo>.u_state``, words first and entry 0 lowest
