@@ -320,12 +320,13 @@ module ij2_t1cm_fetch #(
   );
 
   // The window codes a quad with the first column of the next quad beside it. Those ten bits also
-  // go through a small queue of their own, whose short decoder keeps the wide one out of the
-  // window's decision path. The two queues move in step.
+  // go through a small queue of their own, which moves in step with the wide one. Its head keeps
+  // a corrected copy beside the code word, so the window's decision path starts at a flop.
   ij2_fifo #(
       .WIDTH(10),
       .DEPTH(FIFO_DEPTH),
-      .HEAD_REG(1)
+      .HEAD_REG(1),
+      .HEAD_COPY(1)
   ) u_edge_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
