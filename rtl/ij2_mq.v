@@ -380,12 +380,13 @@ module ij2_mq (
   wire              item_valid;
   wire [ITEM_W-1:0] item_data;
 
-  // The queue keeps its head as a code word and decodes it for the code register stage. An abort
-  // drains the queue one word per cycle.
+  // The queue keeps its head as a code word with a corrected copy beside it, and the code register
+  // stage reads the copy. An abort drains the queue one word per cycle.
   ij2_fifo #(
       .WIDTH(ITEM_W),
       .DEPTH(16),
-      .HEAD_REG(1)
+      .HEAD_REG(1),
+      .HEAD_COPY(1)
   ) u_item_fifo (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -70,7 +70,7 @@ module ij2_mq_bout (
   reg  [31:0] final_dist_q;
 
   wire        step_ok;
-  wire [15:0] add_now;
+  wire [27:0] c_added;
   wire [ 3:0] shift_now;
   wire [27:0] c_sum;
   wire        reach;
@@ -109,9 +109,9 @@ module ij2_mq_bout (
   assign step_ok = item_valid & (~out_valid_q | byte_ready);
 
   // add, then shift up to the next byte boundary
-  assign add_now = busy_q ? 16'd0 : item_add;
+  assign c_added = c_q + {12'd0, item_add};
   assign shift_now = busy_q ? rem_q : item_shift;
-  assign c_sum = c_q + {12'd0, add_now};
+  assign c_sum = busy_q ? c_q : c_added;
   assign reach = (shift_now >= ct_q);
   assign shift_used = reach ? ct_q : shift_now;
   assign c_shifted = c_sum << shift_used;
