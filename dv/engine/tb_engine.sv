@@ -781,6 +781,27 @@ module tb_engine;
     dut.u_mq.ctx_par_q[9] = ~dut.u_mq.ctx_par_q[9];
     wait_results();
 
+    // flipped head copies of the edge and MQ item queues, found when the word is taken
+    $display("tb_engine: edge queue head copy upset");
+    id = next_id;
+    run_case(find_case("natural", 5), 0, IJ2_ST_FAULT, IJ2_EVC_QUEUE_UNC);
+    wait_coding(id, 2000);
+    @(negedge clk);
+    while (!dut.u_t1cm.u_fetch.u_edge_fifo.out_valid) @(negedge clk);
+    dut.u_t1cm.u_fetch.u_edge_fifo.g_head.g_copy.head_copy_q[2] =
+        ~dut.u_t1cm.u_fetch.u_edge_fifo.g_head.g_copy.head_copy_q[2];
+    wait_results();
+
+    $display("tb_engine: MQ item queue head copy upset");
+    id = next_id;
+    run_case(find_case("natural", 6), 0, IJ2_ST_FAULT, IJ2_EVC_QUEUE_UNC);
+    wait_coding(id, 2000);
+    @(negedge clk);
+    while (!dut.u_mq.u_item_fifo.out_valid) @(negedge clk);
+    dut.u_mq.u_item_fifo.g_head.g_copy.head_copy_q[10] =
+        ~dut.u_mq.u_item_fifo.g_head.g_copy.head_copy_q[10];
+    wait_results();
+
     // the engine codes correctly after the faults
     run_case(find_case("edge", 6), 0);
     wait_results();
