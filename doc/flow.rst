@@ -431,8 +431,8 @@ coded beat queue head in every engine, two runs gave 1,540,188 cells, 260,566 re
 hull builder, from the subband step into the weight register (``u_pcrd/u_hull.step_q`` to
 ``weight_q``, a 16 x 16 product and its normalization in one cycle).
 
-The hull builder now registers each of its products before the logic that reads it (the current
-RTL). The subband weight and the weighted step of each segment are normalized in the cycle after
+The hull builder then registered each of its products before the logic that reads it. The
+subband weight and the weighted step of each segment are normalized in the cycle after
 their product, and the two slope products are formed in halves of the length step one cycle before
 they are summed. Two runs of ``make synth`` gave 1,531,469 cells, 260,734 registers and 318,808
 um2 and missed the clock by 45 ps, with the same figures (1 minute 50 seconds at 13.5 GB, then 1
@@ -441,13 +441,37 @@ builder. It runs in the first engine's context modeller, from the head of the fe
 queue into the window's done flags (``g_eng[0].u_engine/u_t1cm.u_fetch.u_edge_fifo.g_head.head_code_q``
 to ``u_t1cm.u_win.done_q``).
 
-Along the way the worst path moved from the coefficient store's input queue (-32 ps, removed by
-the address change) to the codestream unit's sent-beat count (-30 ps, the best figure), to the
-hull builder (-38, -33 and -92 ps) and to the engine's context modeller (-45 ps). Every unit meets
-the clock in its own synthesis by 1 to 41 ps, and the timing of the whole die adds 30 to 100 ps of
-wire to the closest of them, so the block misses 450 MHz in this estimate. Higher synthesis effort
-(``SYNTH_EFFORT=high``) gave -102 ps and a speed goal (``SYNTH_GOAL=speed``) -63 ps on the tree of
-the -30 ps run, so the default settings stay.
+The engines now read the window's edge bits and the MQ items from corrected copies of their queue
+heads (``HEAD_COPY``), and the code register stage adds an item to C before it selects on its busy
+flag (the current RTL). Each step was synthesized once with ``make synth``:
+
+========================== ========= ========== ========== ===== ==========================================
+RTL                        cells     registers  area (um2) slack worst path
+                                                           (ps)
+========================== ========= ========== ========== ===== ==========================================
+edge queue copy            1,527,365 260,814    318,586    -37   ``g_eng[3].u_engine/u_mq.u_item_fifo``
+                                                                 head through its decoder into
+                                                                 ``u_mq.u_bout.u_c_vote``
+and MQ item queue copy     1,515,966 261,214    317,624    -111  ``g_eng[2].u_engine/u_mq.u_bout.busy_q``
+                                                                 through the C adder into ``u_c_vote``
+and the add before the     1,517,257 261,214    317,661    -46   ``u_dwt/u_stage.u_uinfo_fifo.u_state``
+busy select (current)                                            into ``u_stage.u_reader``
+========================== ========= ========== ========== ===== ==========================================
+
+The three runs took 2 minutes 26 seconds at 13.2 GB, 1 minute 37 seconds at 10.9 GB and 1
+minute 28 seconds at 11.0 GB, the later two with the build cache. The busy flag path had 10 ps to
+spare in the engine's share of the estimate, and the whole-die timing made it 111 ps short. On the
+current RTL the latest path has left the engines and lies in the DWT's stage reader, whose RTL has
+not changed and which has 19 ps to spare in the DWT's share of the estimate.
+
+Along the way the worst path moved from the coefficient store's input queue (-32 ps, removed by the
+address change) to the codestream unit's sent-beat count (-30 ps, the best figure), to the hull
+builder (-38, -33 and -92 ps), to the engine's context modeller (-45 ps), to its MQ coder (-37 and
+-111 ps) and to the DWT's stage reader (-46 ps). Every unit meets the clock in its own synthesis by
+1 to 41 ps, and the timing of the whole die adds 30 to 120 ps of wire to the closest of them, so the
+block misses 450 MHz in this estimate. Higher synthesis effort (``SYNTH_EFFORT=high``) gave -102 ps
+and a speed goal (``SYNTH_GOAL=speed``) -63 ps on the tree of the -30 ps run, so the default
+settings stay.
 
 The estimate's per-module list still shows short budgets at unit borders where a flop drives a pin
 through one inverter (``disp_ret_data``, ``pcrd_tile_data``, ``cfg_frame``), and on the reset net
@@ -459,7 +483,9 @@ with no router DRC violation, meets setup and hold at both corners, and has its 
 routed netlists proved equal to its RTL. The RTL column names the commit of the tree that was laid
 out. The later commits change only the form of the port widths, which leaves the netlists the
 same, and units other than the row's. The wall times were not recorded, but for ``ij2_pcrd``, whose
-layout and two proofs took 4 minutes 36 seconds.
+layout and two proofs took 4 minutes 36 seconds, and ``ij2_engine``, 1 minute 15 seconds. Only the
+engine uses the FIFO's head copy option, and the other units were not laid out again after the
+option was added.
 
 ========== =========== ======= ====== ===== ==== ====== ==== ======== === ===========
 unit       RTL         cells   die    WC    WC   BC     BC   routed   DRC equivalence
@@ -469,7 +495,7 @@ ij2_pix    ``74a0597`` 159,371 44,969 230.7 56.5 951.0  20.3 161,167  0   proved
 ij2_dwt    ``74a0597`` 116,110 86,299 92.2  32.5 844.3  12.3 120,009  0   proved
 ij2_cstore ``467712f`` 151,032 45,805 17.1  52.8 785.3  18.4 153,253  0   proved
 ij2_disp   ``467712f`` 97,079  27,345 361.3 61.7 1066.0 17.4 98,192   0   proved
-ij2_engine ``309cd6d`` 74,435  41,876 149.1 52.4 894.6  15.2 76,826   0   proved
+ij2_engine ``4eacfe3`` 72,042  41,590 85.3  52.5 852.0  14.7 74,473   0   proved
 ij2_pcrd   ``05ddcf0`` 261,655 95,705 140.1 46.5 583.0  14.7 268,595  0   proved
 ij2_t2     ``619c71f`` 93,720  87,654 131.4 46.6 874.8  15.5 95,285   0   proved
 ij2_cs     ``619c71f`` 93,476  60,010 27.4  48.8 607.5  15.5 95,830   0   proved
@@ -477,10 +503,9 @@ ij2_mem    ``619c71f`` 58,546  38,607 201.8 47.2 897.0  13.2 61,774   0   proved
 ij2_regs   ``467712f`` 101,361 24,934 487.2 63.1 749.7  23.3 102,647  0   proved
 ========== =========== ======= ====== ===== ==== ====== ==== ======== === ===========
 
-The first layout of the engine on this RTL missed WC setup by 7.9 ps, from the pointer copies of
-its codeword beat queue through the queue's read multiplexer and decoder to ``mem_w_data``. That
-queue now keeps its head as a code word (``HEAD_REG``), and the row is the second layout. The
-tables below come from the earlier layouts.
+An earlier layout of the engine missed WC setup by 7.9 ps, from the pointer copies of its
+codeword beat queue through the queue's read multiplexer and decoder to ``mem_w_data``. That queue
+now keeps its head as a code word (``HEAD_REG``). The tables below come from the earlier layouts.
 
 Cost of the FIFO protection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -238,7 +238,8 @@ The coefficient queue of the fetch stage, the MQ item queue, the codeword beat q
 queue are SECDED FIFOs (``doc/units/prims.rst``). Their corrections count as block-memory
 corrections. The coefficient queue, the MQ item queue and the codeword beat queue keep their head
 word as a code word in the queue (``HEAD_REG``), and the window, the code register stage and the
-memory write port read it through the queue's decoder. No register between these queues and their consumers is therefore outside the code. An
+memory write port read it through the queue's decoder or from its checked copy. No register
+between these queues and their consumers is therefore outside the code. An
 abort drains both queues one word per cycle.
 
 The coefficient queue word is 355 bits wide, and its decoder does not fit in front of the window's
@@ -246,8 +247,14 @@ decision logic in one cycle. The window reads ten bits of the queue head while i
 before it: the significance and sign of the next quad's first column and of the sample below that
 column. These ten bits are therefore also written into a 10-bit queue of their own
 (``u_edge_fifo``), which moves in step with the coefficient queue and also keeps its head coded.
-The decision logic reads them through the short decoder of that queue, and the wide decoder feeds
-only the window's quad registers.
+The wide decoder feeds only the window's quad registers.
+
+Even the short decoder of the edge queue left the whole block 45 ps short in the synthesis
+estimate, and the MQ item queue's decoder in front of the code register was the next latest path.
+Both queues therefore also keep a corrected copy of their head (``HEAD_COPY``), which the window
+and the code register stage read directly. A flip of the code word is corrected and counted as
+before. A flip of the copy is found when its word is taken and ends the job with QUEUE_UNC, because
+the window or the coder may already have used it.
 
 An uncorrectable word from the coefficient, edge, MQ item or codeword beat queue ends the job
 with FAULT and event QUEUE_UNC, and the job is retried like one with a block-memory error. The
@@ -280,8 +287,15 @@ about five cycles per pass while the next pass's first quads are read, and the c
 byte-out shift crosses a byte boundary and fills the item queue.
 
 Synthesis of one engine at the slow corner of ASAP7 (``make synth-unit-engine``) meets the
-2,222 ps clock by +8 ps in its layout estimate with 63,207 cells, 10,095 of them registers, and
-17,532 um2 beside the RAM macros. Its latest path runs from the MQ item queue's head register into
+2,222 ps clock by +3 ps in its layout estimate with 61,756 cells, 10,155 of them registers, and
+17,406 um2 beside the RAM macros. Its latest path runs from the configuration input into the
+record base register (``rec_base_q``). The layout of that netlist (``make pnr-unit-engine``)
+meets setup by 85.3 ps at WC and hold by 14.7 ps at BC, and both its netlists are proved equal
+to the RTL. The code register stage adds an item to C in parallel with the busy flag and selects
+the sum afterwards, so the flag no longer leads into the adder.
+
+Before the edge and item queues kept corrected head copies, the same target gave +8 ps with 63,207
+cells and 10,095 registers, and its latest path ran from the MQ item queue's head register into
 the voted code register. Before the codeword beat queue kept its head coded, the same target gave
 +6 ps with 62,411 cells, and its layout missed WC setup by 7.9 ps from the pointer copies of that
 queue through its read multiplexer and decoder to ``mem_w_data``, which carries the 600 ps port
@@ -308,7 +322,8 @@ error, a codeword write error, a codeword larger than its area, a kill while cod
 loading and one of a loaded job, upsets in A, C and B, in one copy of the pass sequencer, the
 window phase, the record stage and the writer state, and in a block memory word and a state
 memory word, one and two flipped bits in a stored pass record (corrected and counted, or FAULT
-with REC_UNC), uncorrectable block and state memory words, a context parity error, a slot ring
+with REC_UNC), uncorrectable block and state memory words, a context parity error, a flipped
+head copy of the edge queue and of the MQ item queue (FAULT with QUEUE_UNC), a slot ring
 base that is only 16-byte aligned, a full event queue, and a reset while coding and loading.
 Every result is also checked to carry the attempt number of its job. The whole run is repeated
 with slow memory (30 % ready, 120-cycle read latency) and another seed. It also runs in
