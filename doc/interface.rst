@@ -290,8 +290,8 @@ code name             meaning
 0x28 REENCODE_FAIL    second failure of a block, block given zero passes, tile reallocated
 0x29 REBUILD          tile-part rebuilt in the spare area
 0x2A CS_CRC_UNC       uncorrectable prefix CRC in the codestream unit, piece sent unchecked
-0x2B REPLAY_UNC       uncorrectable beat of a replayed tile-part burst (detail 0) or write queue
-                      word (detail 1), tile-part rebuilt
+0x2B REPLAY_UNC       uncorrectable beat of a replayed tile-part burst (detail 0), write queue
+                      word (detail 1) or packer byte (detail 2), tile-part rebuilt
 0x2C CS_VOTE_UNC      codestream unit's tile message or block number without a majority, or an
                       uncorrectable copy of a parked tile message
 0x2D REALLOC_SKIP     budgeted tile emitted again from its first allocation, because more than

@@ -228,6 +228,8 @@ more than four zero-pass blocks in a       allocation with those blocks empty, w
 budgeted tile                              (REALLOC_SKIP)
 uncorrectable word of the rate-control     the block's hull header is written again as an empty hull,
 hull write data queue                      so the block gets zero passes (PCRD_MERR, detail 9)
+uncorrectable byte of a beat leaving the   the beat is written as read and the tile-part is rebuilt in
+codestream unit's packer                   the spare area (REPLAY_UNC, detail 2)
 uncorrectable word of any other queue      the word is passed on as read without an event
 ========================================== =============================================================
 

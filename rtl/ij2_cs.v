@@ -191,6 +191,9 @@ module ij2_cs (
   wire wq_in_ready;
   wire [IJ2_DATA_W+IJ2_STRB_W-1:0] wq_in_data;
   wire [$clog2(IJ2_CS_QUEUE_DEPTH):0] wq_count;
+  wire pack_code_cor;
+  wire pack_code_unc;
+  wire pack_vote_cor;
 
   // write side
   wire wr_flush_q;
@@ -533,7 +536,10 @@ module ij2_cs (
       .rewind_piece_q(rewind_piece_q),
       .rewind_ready(rewind_ready),
       .rewind_off(rewind_off),
-      .piece_off_q(piece_off_q)
+      .piece_off_q(piece_off_q),
+      .code_cor(pack_code_cor),
+      .code_unc(pack_code_unc),
+      .vote_cor(pack_vote_cor)
   );
 
   // re-encode of a failed piece
@@ -579,7 +585,7 @@ module ij2_cs (
       .mem_b_valid(mem_b_valid),
       .mem_b_err(mem_b_err),
       .wr_data_retried(wr_data_retried),
-      .replay_unc(replay_unc | writer_queue_unc),
+      .replay_unc(replay_unc | writer_queue_unc | pack_code_unc),
       .wr_out(wr_out),
       .patch_err(patch_err),
       .patch_retry(patch_retry),
@@ -655,6 +661,7 @@ module ij2_cs (
       .skip_cause(skip_cause),
       .replay_unc(replay_unc),
       .write_queue_unc(writer_queue_unc),
+      .pack_unc(pack_code_unc),
       .crc_lost_q(crc_lost_q),
       .body_err_q(body_err_q),
       .desc_bad_q(desc_bad_q),
@@ -680,8 +687,9 @@ module ij2_cs (
   wire queue_cor = event_queue_cor | writer_queue_cor | reader_queue_cor | rebuild_queue_cor;
 
   assign cor = {{(IJ2_NCOR - IJ2_COR_VOTE - 1) {1'b0}},
-      state_cor | wr_state_cor | tile_cor | block_cor | realloc_cor,
-      {(IJ2_COR_VOTE - IJ2_COR_T2 - 1) {1'b0}}, crc_ram_cor | replay_cor | queue_cor, {IJ2_COR_T2{1'b0}}};
+      state_cor | wr_state_cor | tile_cor | block_cor | realloc_cor | pack_vote_cor,
+      {(IJ2_COR_VOTE - IJ2_COR_T2 - 1) {1'b0}}, crc_ram_cor | replay_cor | queue_cor | pack_code_cor,
+      {IJ2_COR_T2{1'b0}}};
 
   // Fields and status this unit leaves unused, gathered for the linter.
   wire unused_inputs = &{1'b0, body_src_q[3:0]};

@@ -25,6 +25,7 @@ module ij2_cs_event (
     input wire [1:0] skip_cause,
     input wire replay_unc,
     input wire write_queue_unc,
+    input wire pack_unc,
     input wire crc_lost_q,
     input wire body_err_q,
     input wire desc_bad_q,
@@ -95,11 +96,11 @@ module ij2_cs_event (
         ev_in_data[IJ2_EV_TILE_LSB+:IJ2_TILE_IDX_W] = park_msg[IJ2_TMSG_TILE_LSB+:IJ2_TILE_IDX_W];
         ev_in_data[IJ2_EV_BANK_LSB] = park_msg[IJ2_TMSG_BANK_LSB];
       end
-    end else if (replay_unc || write_queue_unc) begin
+    end else if (replay_unc || write_queue_unc || pack_unc) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_BLK_LSB+:K_W] = {K_W{1'b0}};
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_REPLAY_UNC;
-      ev_in_data[IJ2_EV_DETAIL_LSB] = write_queue_unc;
+      ev_in_data[IJ2_EV_DETAIL_LSB+:2] = {pack_unc, write_queue_unc};
     end else if (skip_log) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_BLK_LSB+:K_W] = {K_W{1'b0}};

@@ -298,6 +298,8 @@ uncorrectable parked message    event CS_VOTE_UNC with detail bit 2 for the park
 uncorrectable zero-pass list    event REALLOC_SKIP with detail bit 1; the tile is emitted again from
 entry, or more than four        its first allocation (detail bit 0 for the overflow)
 zero-pass blocks
+uncorrectable byte of a beat    event REPLAY_UNC with detail 2; the beat is written as read and the
+leaving the packer              tile-part is rebuilt in the spare area
 =============================== ====================================================================
 
 Events that meet a full four-entry event queue are counted in ``ev_lost_q`` and dropped.
@@ -331,6 +333,13 @@ park queue         2 x 256 x 47 two SECDED copies of each message. The read stag
                                 stage flags are voted bit by bit
 zero-pass list     SECDED words every entry is checked before the first request. An uncorrectable entry
                                 cancels the reallocation (REALLOC_SKIP, detail bit 1)
+packer             32 x 13      SECDED on each byte lane, corrected as the beat leaves and counted
+accumulator                     with the tier-2 memories. An uncorrectable byte rebuilds the
+                                tile-part (REPLAY_UNC, detail 2)
+saved partial      2 x 16 x 13  the code words of the accumulator's low half, copied at each
+beats                           packet and piece start and put back by a rewind
+packer fill count  69 bits      voted bit by bit, counted with the voted registers
+and saved offsets
 read queue         SECDED words the queue keeps its head coded (``HEAD_REG``). The oldest beat is held
                                 in a register behind it, where an uncorrectable word is known before
                                 any of it is used, and the beat counts as a read error. That
@@ -341,6 +350,18 @@ read queue         SECDED words the queue keeps its head coded (``HEAD_REG``). T
 The park queue checks both copies of a message when the unit takes it and reports a damaged copy
 in the next cycle, while the head still holds the message, so the event names its tile. A message
 whose two copies are both damaged is used as read from the first copy.
+
+The packer codes each byte on its way in, before it is placed above the filled lanes, so a byte
+is never held without its check bits. Empty lanes hold the zero code word, and a byte is merged
+into its lane with an OR. A flip in an empty lane is therefore either covered by the byte that
+arrives there or becomes a single error in that byte's code word. Lanes are checked only when
+their beat is taken by the write queue, and only the lanes that the beat's strobes write, so a
+flip past the end of a partial beat is neither corrected nor counted. A flip in a saved partial
+beat is corrected when a rewind puts it back and its beat leaves, and it is never seen when no
+rewind comes. The bytes that the feed logic presents to the packer come from registers of the
+body copy and the token port that carry no code, so a flip there is written as if it were data.
+In the spare area an uncorrectable byte is logged and written as read, as every other fault
+there is.
 
 Verification
 ------------
