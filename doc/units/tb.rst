@@ -825,6 +825,11 @@ protect_head_cs_park        135,915 pass        two CW_RERR and REENCODE_FAIL fo
                                                 flip, output equal to the model's with block 5
                                                 at zero passes
 protect_unc_cs_park_head    135,864 pass        as above with CS_VOTE_UNC detail 4 for tile 1
+protect_ram_cs_pack         23,732  pass        COR_COUNT[3] = 1, no event, output equal to
+                                                the model's
+protect_unc_cs_pack         27,730  pass        REPLAY_UNC detail 2, then REBUILD with the
+                                                prefix CRC matched (detail 4), output equal
+                                                to the model's
 =========================== ======= =========== ==============================================
 
 The head plans were each run once in the simulator with seed 1 on the RTL of the coded heads,
@@ -847,3 +852,13 @@ plans of the long set, upsets_long, sensor_faults, budget_eight_layers, one_band
 four_bands_settings_long, roi_tiles_long and tiles_1024, and each passed except axi_hull_read.
 eight_layers_long, tiles_2048, wide_16384, the two short-row plans and the two mixed-settings plans
 were not run in Verilator this time.
+
+The plans ``protect_ram_cs_pack`` and ``protect_unc_cs_pack`` flip one and two bits of a byte lane
+of the codestream unit's packer (``u_cs.u_pack.pack_acc_q``). The injector waits until the packer
+holds a byte while body bytes are packed, picks a filled lane and flips bits of its 13-bit code
+word, then follows the lane until its beat leaves. That beat must be reported in the next cycle as
+corrected, or as uncorrectable after a double flip. The single flip must leave COR_COUNT[3] at 1 or
+more and no event, and the double flip must log exactly REPLAY_UNC with detail 2 and REBUILD with
+detail 4. Both outputs must equal the model's. Each plan was run once in the simulator with seed 1
+on the RTL of the coded packer, with the other 18 plans of the codestream unit's stores, queues
+and voters, which all passed.

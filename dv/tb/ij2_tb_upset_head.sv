@@ -290,3 +290,106 @@ bind ij2_cs_rd ij2_tb_upset_beat_held #(
     .cor(head_cor_q),
     .unc(queue_unc)
 );
+
+// Register the codestream packer's accumulator, whose byte lanes are code words of their own
+module ij2_tb_upset_pack (
+    input logic clk,
+    input logic rst_n,
+    input logic [4:0] fill,
+    input logic packet,
+    input logic taken,
+    input logic rewind,
+    input logic cor,
+    input logic unc
+);
+  import ij2_tb_pkg::*;
+
+  // The widths are repeated here, because a bind with parameters crashes Verilator 5.052.
+  localparam int LANE_W = 8;
+  localparam int LANE_CHK_W = 5;
+  localparam int BEAT_LANES = 16;
+  localparam int ACC_DATA_W = 2 * BEAT_LANES * LANE_W;
+
+  string path;
+  int index = -1;
+  int wait_cycles = -1;
+  int lane = -1;
+  bit watch_double = 0;
+  bit checking = 0;
+
+  initial begin
+    path = {ij2_tb_parent_path($sformatf("%m")), ".pack_acc_q"};
+    upset_register(UPSET_RAM, path);
+    wait (upset_registry_ready);
+    index = upset_index_of(UPSET_RAM, path);
+  end
+
+  // Flip one bit of a lane's code word: data bits in the low half, check bits above all data
+  function automatic void flip_lane(int lane_index, int code_bit);
+    int position;
+    position = (code_bit < LANE_W) ? LANE_W * lane_index + code_bit :
+        ACC_DATA_W + LANE_CHK_W * lane_index + code_bit - LANE_W;
+    ij2_cs_pack.pack_acc_q[position] = ~ij2_cs_pack.pack_acc_q[position];
+  endfunction
+
+  // Follow the flipped lane until its beat leaves, and check the report of that beat
+  always @(posedge clk) begin
+    if (checking) begin
+      if (watch_double ? !unc : !cor)
+        fail("upset", $sformatf("%s beat taken without %s", path,
+                                watch_double ? "an uncorrectable flag" : "a correction"));
+      checking = 0;
+    end
+    if (lane >= 0 && (!rst_n || rewind)) begin
+      upset_ram_overwritten++;
+      note("upset", $sformatf("%s lane %0d %s", path, lane, rst_n ? "dropped by a rewind" : "cleared by reset"));
+      lane = -1;
+    end else if (lane >= 0 && taken) begin
+      if (lane < BEAT_LANES) begin
+        upset_ram_read++;
+        if (watch_double) upset_double_read++;
+        note("upset", $sformatf("%s lane %0d taken", path, lane));
+        checking = 1;
+        lane = -1;
+      end else begin
+        lane -= BEAT_LANES;
+      end
+    end
+  end
+
+  // Flip a lane that holds a byte while body bytes are packed, waiting up to upset_write_wait
+  // cycles for one
+  always @(negedge clk) begin
+    if (upset_go && !upset_done && upset_target_kind == UPSET_RAM && upset_target_index == index) begin
+      if (wait_cycles < 0) wait_cycles = 0;
+      if (rst_n && packet && fill != 0) begin
+        int code_bit;
+        lane = upset_bit_pick % fill;
+        code_bit = (upset_bit_pick / fill) % (LANE_W + LANE_CHK_W);
+        flip_lane(lane, code_bit);
+        if (upset_flip_bits > 1) flip_lane(lane, (code_bit + 1) % (LANE_W + LANE_CHK_W));
+        upset_report = $sformatf("%s lane %0d bit %0d%s", path, lane, code_bit,
+                                 upset_flip_bits > 1 ? " and the next" : "");
+        watch_double = upset_flip_bits > 1;
+        upset_applied = 1;
+        upset_done = 1;
+        wait_cycles = -1;
+      end else if (wait_cycles++ > upset_write_wait) begin
+        upset_report = $sformatf("%s held no body byte", path);
+        upset_done = 1;
+        wait_cycles = -1;
+      end
+    end
+  end
+endmodule
+
+bind ij2_cs_pack ij2_tb_upset_pack u_tb_upset_pack (
+    .clk(clk),
+    .rst_n(rst_n),
+    .fill(pack_fill_q),
+    .packet(state_q == S_BODY),
+    .taken(beat_take),
+    .rewind(rewind_ready),
+    .cor(code_cor_q),
+    .unc(code_unc_q)
+);

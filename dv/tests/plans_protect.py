@@ -711,4 +711,34 @@ def plans(top):
         return plan
 
     entries.append(('protect_unc_t2_token_late', 'top', False, plan_late_token))
+
+    # The codestream packer's accumulator, flipped in a filled byte lane while body bytes are packed
+    pack_store = Store('cs_pack', 'u_cs.u_pack.pack_acc_q', COR_BACK, REPLAY_UNC, 'same', detail=2,
+                       block_fields=False, codes=(REBUILD,))
+
+    def plan_pack(work, bits):
+        """One flipped bit of a lane is corrected as its beat leaves, with no event. Two make the
+        beat uncorrectable, so the tile-part is rebuilt in the spare area and the output is still
+        the model's."""
+        double = bits == 2
+        plan, settings = start(f'protect_{"unc" if double else "ram"}_{pack_store.name}', False,
+                               251 + double, 'plain')
+        _, image = top.case_image('texture', WIDTH, HEIGHT, 6)
+        plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=settings)
+        plan.add(f'upset_at {pack_store.target} {bits} {RAM_WAIT}')
+        run_out(plan)
+        if double:
+            plan.add(f'expect_codes {REPLAY_UNC:02x} {REBUILD:02x}')
+            plan.add(f'expect_faults {REPLAY_UNC:02x}')
+            field_check(plan, pack_store, image, settings)
+            expect_events(plan, [(REPLAY_UNC, 0, 0, 0, 0, 0, 2), (REBUILD, 0, 0, 0, 0, 0, 4)])
+        else:
+            plan.add(f'expect_cor_at {COR_BACK} 1')
+            plan.add('expect_no_events')
+        plan.add('end')
+        return plan
+
+    for bits in (1, 2):
+        entries.append((f'protect_{"unc" if bits == 2 else "ram"}_{pack_store.name}', 'top', False,
+                        lambda work, bits=bits: plan_pack(work, bits)))
     return entries
