@@ -109,7 +109,7 @@ The silent flips hit the window of the context modeler twice (``u_t1cm.u_win.cur
 ``datapath_118`` and ``u_t1cm.u_win.prow_sig_q`` in ``datapath_348``) and the byte packer's
 accumulator of the codestream unit (``u_cs.u_pack.pack_acc_q``, ``datapath_250``). Another flip of
 that accumulator (``datapath_396``) left a codestream that ffmpeg cannot decode, with nothing
-logged, which is listed in ``dv/accept/KNOWN_ISSUES``. Two flips of the MQ record unit's CRC
+logged. Two flips of the MQ record unit's CRC
 register (``u_mq.u_rec.crc_q``, ``datapath_225`` and ``291``) logged events for their blocks, and a
 flip of a valid flag of the vertical lifting (``u_dwt.u_vert.valid_b_q``, ``datapath_363``) logged
 an event. The flips are drawn evenly over the bits, so small units take few of them. An earlier run
@@ -329,9 +329,14 @@ and was listed as coded only because the target walk passed through the write da
 queue. It is a datapath register (``doc/units/mem.rst``) and now a target of the datapath
 campaign.
 
-A single flip of the codestream unit's byte packer can leave a band without a codestream. In
-``datapath_152`` a flip of the fill count made the sink take the band's bytes as a transfer outside
-a codestream, nothing was logged, and the run ended on the testbench watchdog.
+Before the codestream unit's byte packer was protected, a single flip there could leave a band
+without a codestream. In ``datapath_152`` a flip of the fill count made the sink take the band's
+bytes as a transfer outside a codestream, nothing was logged, and the run ended on the testbench
+watchdog. The packer now holds every byte lane as an SECDED code word and votes its fill count and
+saved offsets (``doc/units/cs.rst``). ``datapath_396`` was run alone on that RTL with the target
+list of the campaign, in which the lines of the fill count and the two saved offsets were pointed
+at copies of their voter of the same widths so that the draw stayed the same. The same bit 83 of
+the accumulator was flipped at cycle 14,536, and the codestream equalled the model's.
 
 A stuck engine is noticed only when its slot watchdog expires. At the reset values of WDOG_BASE
 and WDOG_BP, ``datapath_016`` of the campaign on the earlier target list took 658,599 cycles for a 64 x 64 band whose fault-free run takes
