@@ -205,10 +205,10 @@ uncorrectable word of a coefficient-store  every block of the tile that the next
 queue                                      to, released from then on, is flagged ``wr_err`` and retires
                                            with zero passes, each logged (CST_VOTE)
 uncorrectable word of the event queue of   the entry is dropped before it is offered and counted in the
-tier-2 or the codestream unit              queue's ``ev_lost_q`` like an entry that met a full queue, and
-                                           the codestream does not depend on it
-uncorrectable word of the event queue of a the entry is logged as read, and the codestream does not
-tier-1 engine or of rate control           depend on it
+tier-2, the codestream unit or a tier-1    queue's ``ev_lost_q`` like an entry that met a full queue, and
+engine                                     the codestream does not depend on it
+uncorrectable word of the event queue of   the entry is logged as read, and the codestream does not
+rate control                               depend on it
 uncorrectable word of a tier-2 token,      the tile closes from the current packet as for a tier-2 RAM
 header item or record tag queue            error (T2_UNC, detail 3)
 uncorrectable TILE_START or TILE_END token the TILE_START is built again from the voted tile message,
@@ -244,8 +244,8 @@ their words are voted and not coded (``ij2_fifo_vote``). These are the row, W bu
 row message queues of the pixel input and the job, tile, rewrite, burst tag, record and marker
 queues of rate control. Flips in one copy of such a word are outvoted and counted.
 
-The rows for the event queues of the engines and of rate control, and the last row, are remaining
-weaknesses. A damaged entry of those event queues is logged as read.
+The rows for the event queue of rate control and the last row are remaining weaknesses. A damaged
+entry of that event queue is logged as read.
 
 Queue heads
 ~~~~~~~~~~~

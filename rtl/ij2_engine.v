@@ -549,7 +549,8 @@ module ij2_engine #(
 
   ij2_fifo #(
       .WIDTH(64),
-      .DEPTH(4)
+      .DEPTH(4),
+      .DROP_UNC(1)
   ) u_ev_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -564,14 +565,33 @@ module ij2_engine #(
       .err_unc(fifo_unc[0])
   );
 
-  // count events lost to a full queue, reported in the next one
+  // Tell an entry dropped as uncorrectable from one taken as read, which raises the same flag a
+  // cycle later.
+  reg         ev_taken_q;
+  wire        ev_dropped;
+  wire [ 7:0] ev_lost_sum;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_taken_q <= 1'b0;
+    end else begin
+      ev_taken_q <= ev_valid & ev_ready;
+    end
+  end
+
+  assign ev_dropped = fifo_unc[0] & ~ev_taken_q;
+  assign ev_lost_sum = {1'b0, ev_lost_q} + {7'd0, ev_push & ~ev_in_ready} + {7'd0, ev_dropped};
+
+  // count events lost to a full queue or dropped, reported in the next one
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ev_lost_q <= 7'd0;
     end else if (ev_push && ev_in_ready) begin
-      ev_lost_q <= 7'd0;
-    end else if (ev_push && ev_lost_q != 7'h7F) begin
-      ev_lost_q <= ev_lost_q + 7'd1;
+      ev_lost_q <= {6'd0, ev_dropped};
+    end else if (ev_lost_sum[7]) begin
+      ev_lost_q <= 7'h7F;
+    end else begin
+      ev_lost_q <= ev_lost_sum[6:0];
     end
   end
 
@@ -592,8 +612,5 @@ module ij2_engine #(
   wire unused_inputs = &{1'b0, cfg_glb, cm_done, ld_job, ev_count};
 
   assign job_queue_unc = mq_queue_unc | t1cm_queue_unc;
-
-  // The event queue feeds only the log, so its uncorrectable word is passed on as read.
-  wire unused_event_queue_unc = &{1'b0, fifo_unc};
 
 endmodule

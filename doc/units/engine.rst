@@ -78,7 +78,8 @@ Events
 A LOST, FAULT or CWERR result logs one event with the code below. Band, tile index, resolution,
 subband, block and bank come from the descriptor, and the engine field is ``ENGINE_ID``. Events
 wait in a four-entry queue for ``ev_ready``. If the queue is full, the event is dropped and
-counted, and the count goes out in the next event.
+counted, and the count goes out in the next event. An entry that the queue finds uncorrectable is
+dropped before it is offered and counted in the same way.
 
 =========== ============= ==========================================================
 code        status        detail bits
@@ -254,6 +255,12 @@ with FAULT and event QUEUE_UNC, and the job is retried like one with a block-mem
 window's quad registers and the other datapath pipeline registers, the byte count and CRC of the
 record stage, the burst address of the writer and the loader's counters are not protected.
 
+The event queue is built with ``DROP_UNC``, so its head is offered only after the decoder found it
+correctable. An uncorrectable entry is dropped there and added to ``ev_lost_q``, which the next
+event carries. The engine tells a dropped entry from one taken as read by whether the log took an
+entry in the cycle before the queue's error flag. An entry that turns uncorrectable after its
+head was offered is taken as read.
+
 Throughput
 ----------
 
@@ -309,7 +316,9 @@ loading and one of a loaded job, upsets in A, C and B, in one copy of the pass s
 window phase, the record stage and the writer state, and in a block memory word and a state
 memory word, one and two flipped bits in a stored pass record (corrected and counted, or FAULT
 with REC_UNC), uncorrectable block and state memory words, a context parity error, a slot ring
-base that is only 16-byte aligned, a full event queue, and a reset while coding and loading.
+base that is only 16-byte aligned, a full event queue, an event entry with two flipped bits
+behind the queue's head, which must be dropped and counted in the next event, and a reset while
+coding and loading.
 Every result is also checked to carry the attempt number of its job. The whole run is repeated
 with slow memory (30 % ready, 120-cycle read latency) and another seed. It also runs in
 Verilator, where both runs pass in the coverage build. Reset falls just after time 0, so that

@@ -534,6 +534,13 @@ module tb_engine;
     end
   endtask
 
+  // one job whose first coefficient beat is lost, so it ends LOST with an event
+  task automatic run_lost_job();
+    u_mem.add_read_error(coef_addr(next_k), coef_addr(next_k) + 32'd15);
+    run_case(find_case("edge", 3), 0, IJ2_ST_LOST, IJ2_EVC_COEF_RERR);
+    wait_results();
+  endtask
+
   // wait until the engine has coded for a while in the given job
   task automatic wait_coding(int id, int cycles);
     @(negedge clk);
@@ -820,19 +827,37 @@ module tb_engine;
     ev_hold = 1'b1;
     for (int j = 0; j < 6; j++) begin
       ev_skip = (j >= 4);
-      u_mem.add_read_error(coef_addr(next_k), coef_addr(next_k) + 32'd15);
-      run_case(find_case("edge", 3), 0, IJ2_ST_LOST, IJ2_EVC_COEF_RERR);
-      wait_results();
+      run_lost_job();
     end
     ev_skip = 1'b0;
     ev_hold = 1'b0;
     repeat (100) @(posedge clk);
     check(ev_lost_seen == 0, "events before the overflow carry no drop count");
-    u_mem.add_read_error(coef_addr(next_k), coef_addr(next_k) + 32'd15);
-    run_case(find_case("edge", 3), 0, IJ2_ST_LOST, IJ2_EVC_COEF_RERR);
-    wait_results();
+    run_lost_job();
     repeat (100) @(posedge clk);
     check(ev_lost_seen == 2, $sformatf("next event counts the two dropped (%0d)", ev_lost_seen));
+    u_mem.clear_errors();
+
+    // an uncorrectable entry behind the head is dropped when it reaches the head and counted in
+    // the next event
+    $display("tb_engine: uncorrectable event queue entry");
+    ev_hold = 1'b1;
+    for (int j = 0; j < 2; j++) begin
+      ev_skip = (j == 1);
+      run_lost_job();
+    end
+    @(negedge clk);
+    check(dut.u_ev_fifo.count == 2, $sformatf("two events wait (%0d)", dut.u_ev_fifo.count));
+    dut.u_ev_fifo.store_q[dut.u_ev_fifo.rd_ptr_q+2'd1][3] ^= 1'b1;
+    dut.u_ev_fifo.store_q[dut.u_ev_fifo.rd_ptr_q+2'd1][4] ^= 1'b1;
+    ev_skip = 1'b0;
+    ev_hold = 1'b0;
+    repeat (100) @(posedge clk);
+    check(dut.u_ev_fifo.count == 0, "the damaged entry is not left in the queue");
+    check(ev_lost_seen == 0, "the entry ahead of the damaged one carries no drop count");
+    run_lost_job();
+    repeat (100) @(posedge clk);
+    check(ev_lost_seen == 1, $sformatf("next event counts the dropped entry (%0d)", ev_lost_seen));
     u_mem.clear_errors();
 
     // every expected event, in order
