@@ -252,8 +252,8 @@ Queue heads
 
 The heads of the coded queues that a consumer holds a word in stay inside a code until the
 consumer takes the word. The engine's coefficient and MQ item queues, the coefficient store's
-completion queue and the codestream unit's read queue keep their head as a code word in the queue
-(``HEAD_REG``). Tier-2's token register and the codestream unit's beat register hold their word
+completion queue and the codestream unit's read and write queues keep their head as a code word in
+the queue (``HEAD_REG``). Tier-2's token register and the codestream unit's beat register hold their word
 coded again, because those units must know of an uncorrectable word before the next unit takes
 it, and the queue reports it only when the word is taken. The park queue holds both copies of a
 message as code words up to the decoders behind its head. The following stays unprotected.

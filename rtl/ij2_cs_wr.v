@@ -130,9 +130,11 @@ module ij2_cs_wr #(
   wire [3:0] fifo_cor;
   wire [3:0] fifo_unc;
 
+  // Keep the head coded, so mem_w_data starts from a register and not from the read multiplexer.
   ij2_fifo #(
       .WIDTH(DATA_W),
-      .DEPTH(WQ_DEPTH)
+      .DEPTH(WQ_DEPTH),
+      .HEAD_REG(1)
   ) u_write_fifo (
       .clk(clk),
       .rst_n(rst_n),

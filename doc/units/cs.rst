@@ -323,9 +323,9 @@ tile message       47 bits      three copies voted by word with scrub (ij2_vote_
 block number       11 bits      as the tile message (detail bit 1)
 reallocation state 9 bits       requests in flight, list overflow, list check count, checked and
                                 damaged flags, voted bit by bit
-write, strobe,     SECDED words an uncorrectable word rebuilds the tile-part (REPLAY_UNC, detail 1)
-replay and replay
-slot queues
+write, strobe,     SECDED words an uncorrectable word rebuilds the tile-part (REPLAY_UNC, detail 1).
+replay and replay               The write queue keeps its head coded (``HEAD_REG``), so the data
+slot queues                     output starts from that register and not from the read multiplexer
 park queue         2 x 256 x 47 two SECDED copies of each message. The read stage and the head hold
                                 both copies as code words, decoded only behind the head. An
                                 uncorrectable copy is replaced by the other (CS_VOTE_UNC, detail bit

@@ -861,4 +861,6 @@ corrected, or as uncorrectable after a double flip. The single flip must leave C
 more and no event, and the double flip must log exactly REPLAY_UNC with detail 2 and REBUILD with
 detail 4. Both outputs must equal the model's. Each plan was run once in the simulator with seed 1
 on the RTL of the coded packer, with the other 18 plans of the codestream unit's stores, queues
-and voters, which all passed.
+and voters, which all passed. The write queue keeps its head coded on that RTL, and the head's
+target sorts ahead of the queue's array, so ``protect_ram_cs_write_queue`` and
+``protect_unc_cs_write_queue`` flip the head register. Their checks are unchanged.
