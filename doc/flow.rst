@@ -460,7 +460,7 @@ ij2_disp   ``467712f`` 97,079  27,345 361.3 61.7 1066.0 17.4 98,192   0   proved
 ij2_engine ``309cd6d`` 74,435  41,876 149.1 52.4 894.6  15.2 76,826   0   proved
 ij2_pcrd   ``619c71f`` 264,059 94,859 176.3 46.7 642.9  10.6 270,530  0   proved
 ij2_t2     ``619c71f`` 93,720  87,654 131.4 46.6 874.8  15.5 95,285   0   proved
-ij2_cs     ``619c71f`` 93,476  60,010 27.4  48.8 607.5  15.5 95,830   0   proved
+ij2_cs     ``8b023cb`` 95,962  61,299 35.0  50.7 617.8  14.8 98,334   0   proved
 ij2_mem    ``619c71f`` 58,546  38,607 201.8 47.2 897.0  13.2 61,774   0   proved
 ij2_regs   ``467712f`` 101,361 24,934 487.2 63.1 749.7  23.3 102,647  0   proved
 ========== =========== ======= ====== ===== ==== ====== ==== ======== === ===========
@@ -468,6 +468,10 @@ ij2_regs   ``467712f`` 101,361 24,934 487.2 63.1 749.7  23.3 102,647  0   proved
 The first layout of the engine on this RTL missed WC setup by 7.9 ps, from the pointer copies of
 its codeword beat queue through the queue's read multiplexer and decoder to ``mem_w_data``. That
 queue now keeps its head as a code word (``HEAD_REG``), and the row is the second layout. The
+codestream unit was laid out again after its packer was coded. That layout missed WC setup by
+5.8 ps on the same kind of path, from the pointer copies of the write queue to ``mem_w_data``. The
+write queue now keeps its head coded, and the row is the layout after that change, whose worst WC
+setup path runs from the pointer copies of the replay queue to ``mem_w_data`` (35.0 ps). The
 tables below come from the earlier layouts.
 
 Cost of the FIFO protection
