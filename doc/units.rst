@@ -205,10 +205,10 @@ uncorrectable word of a coefficient-store  every block of the tile that the next
 queue                                      to, released from then on, is flagged ``wr_err`` and retires
                                            with zero passes, each logged (CST_VOTE)
 uncorrectable word of the event queue of   the entry is dropped before it is offered and counted in the
-tier-2 or the codestream unit              queue's ``ev_lost_q`` like an entry that met a full queue, and
-                                           the codestream does not depend on it
-uncorrectable word of the event queue of a the entry is logged as read, and the codestream does not
-tier-1 engine or of rate control           depend on it
+tier-2, the codestream unit or a tier-1    queue's ``ev_lost_q`` like an entry that met a full queue, and
+engine                                     the codestream does not depend on it
+uncorrectable word of the event queue of   the entry is logged as read, and the codestream does not
+rate control                               depend on it
 uncorrectable word of a tier-2 token,      the tile closes from the current packet as for a tier-2 RAM
 header item or record tag queue            error (T2_UNC, detail 3)
 uncorrectable TILE_START or TILE_END token the TILE_START is built again from the voted tile message,
@@ -228,6 +228,8 @@ more than four zero-pass blocks in a       allocation with those blocks empty, w
 budgeted tile                              (REALLOC_SKIP)
 uncorrectable word of the rate-control     the block's hull header is written again as an empty hull,
 hull write data queue                      so the block gets zero passes (PCRD_MERR, detail 9)
+uncorrectable byte of a beat leaving the   the beat is written as read and the tile-part is rebuilt in
+codestream unit's packer                   the spare area (REPLAY_UNC, detail 2)
 uncorrectable word of any other queue      the word is passed on as read without an event
 ========================================== =============================================================
 
@@ -242,16 +244,16 @@ their words are voted and not coded (``ij2_fifo_vote``). These are the row, W bu
 row message queues of the pixel input and the job, tile, rewrite, burst tag, record and marker
 queues of rate control. Flips in one copy of such a word are outvoted and counted.
 
-The rows for the event queues of the engines and of rate control, and the last row, are remaining
-weaknesses. A damaged entry of those event queues is logged as read.
+The rows for the event queue of rate control and the last row are remaining weaknesses. A damaged
+entry of that event queue is logged as read.
 
 Queue heads
 ~~~~~~~~~~~
 
 The heads of the coded queues that a consumer holds a word in stay inside a code until the
 consumer takes the word. The engine's coefficient and MQ item queues, the coefficient store's
-completion queue and the codestream unit's read queue keep their head as a code word in the queue
-(``HEAD_REG``). Tier-2's token register and the codestream unit's beat register hold their word
+completion queue and the codestream unit's read and write queues keep their head as a code word in
+the queue (``HEAD_REG``). Tier-2's token register and the codestream unit's beat register hold their word
 coded again, because those units must know of an uncorrectable word before the next unit takes
 it, and the queue reports it only when the word is taken. The park queue holds both copies of a
 message as code words up to the decoders behind its head. The following stays unprotected.
