@@ -83,6 +83,9 @@ module ij2_t2 (
   wire [3:0] by_q;
   wire [K_W-1:0] kbase_q;
   wire [K_W-1:0] kend_q;
+  wire [IJ2_PKT_W-1:0] tok_pkt;
+  wire [IJ2_LAYER_W-1:0] tok_layer;
+  wire [IJ2_LEVEL_W-1:0] tok_res;
   wire closed_q;
   wire vote_logged_q;
   wire size_mode_q;
@@ -226,6 +229,7 @@ module ij2_t2 (
   wire hdr_vote_err;
   // token queue
   wire fsm_tok_ready;
+  wire tok_idle;
   wire tile_accept;
   wire [IJ2_SB_IDX_W-1:0] locate_sel;
   wire found_valid;
@@ -420,6 +424,9 @@ module ij2_t2 (
   // while the token waits in front of the codestream unit, and the rewind of the packet voids it.
   wire queue_fault = (items_queue_unc | rec_queue_unc | hdr_queue_unc) & vote_live;
 
+  // A damaged token or header item spoils a packet that has started, so that packet restarts.
+  wire queue_rewind = (items_queue_unc | hdr_queue_unc) & vote_live;
+
   // faults that close the tile, and the cause of one that starts in this cycle
   assign fault_close = (vote_unc && vote_live) || table_unc || queue_fault ||
       (state_q == S_P_FETCH && rec_done && (any_err_q || (rec_valid && rec_err))) ||
@@ -488,6 +495,7 @@ module ij2_t2 (
       .raw_ready(raw_ready),
       .raw_index(raw_index_q),
       .fsm_tok_ready(fsm_tok_ready),
+      .tok_idle(tok_idle),
       .size_last(size_last),
       .close_known(close_known),
       .close_dirty(close_dirty),
@@ -495,6 +503,7 @@ module ij2_t2 (
       .close_write_done(close_write_done),
       .close_vote_unc(close_vote_unc),
       .fault_close(fault_close),
+      .queue_rewind(queue_rewind),
       .mem_ar_ready(mem_ar_ready),
       .mem_r_valid(mem_r_valid),
       .mem_b_valid(mem_b_valid),
@@ -508,6 +517,9 @@ module ij2_t2 (
       .by_q(by_q),
       .kbase_q(kbase_q),
       .kend_q(kend_q),
+      .tok_pkt(tok_pkt),
+      .tok_layer(tok_layer),
+      .tok_res(tok_res),
       .closed_q(closed_q),
       .vote_logged_q(vote_logged_q),
       .size_mode_q(size_mode_q),
@@ -697,7 +709,6 @@ module ij2_t2 (
       .presize_q(presize_q),
       .ram_unc(ram_unc),
       .raw_index_q(raw_index_q),
-      .res_q(res_q),
       .seg_err(seg_err),
       .seg_item(seg_item),
       .seg_len_q(seg_len_q),
@@ -709,9 +720,13 @@ module ij2_t2 (
       .t2_tk_ready(t2_tk_ready),
       .tile_msg(tile_msg),
       .tile_size(tile_size),
+      .tok_pkt(tok_pkt),
+      .tok_layer(tok_layer),
+      .tok_res(tok_res),
       .walk_carry_q(walk_carry_q),
       .walk_tree_q(walk_tree_q),
       .fsm_tok_ready(fsm_tok_ready),
+      .tok_idle(tok_idle),
       .hdr_byte(hdr_byte),
       .hdr_idle(hdr_idle),
       .hdr_queue_cor(hdr_queue_cor),

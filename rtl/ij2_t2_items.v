@@ -18,8 +18,10 @@ module ij2_t2_items #(
     input wire [`IJ2_SIZE_W-1:0] tile_size,
     input wire pad,
     input wire [`IJ2_PKT_W-1:0] pkt_q,
+    input wire [`IJ2_PKT_W-1:0] tok_pkt,
+    input wire [`IJ2_LAYER_W-1:0] tok_layer,
+    input wire [`IJ2_LEVEL_W-1:0] tok_res,
     input wire [`IJ2_LAYER_W-1:0] layer_q,
-    input wire [`IJ2_LEVEL_W-1:0] res_q,
     input wire [`IJ2_DESC_BLK_W-1:0] k_q,
     input wire [2:0] raw_index_q,
     input wire any_np_q,
@@ -65,6 +67,7 @@ module ij2_t2_items #(
 
     // token queue to the codestream unit
     output wire fsm_tok_ready,
+    output wire tok_idle,
     output wire t2_tk_valid,
     input wire t2_tk_ready,
     output wire [`IJ2_TK_W-1:0] t2_tk_data,
@@ -96,6 +99,9 @@ module ij2_t2_items #(
   localparam TS_SIZE_LSB = 48;
   localparam TS_SIZED = 80;
 
+  // type copy with the rewind flag of a packet start
+  localparam TYPE_W = IJ2_TK_TYPE_W + 1;
+
   reg fsm_tok_valid;
   reg [IJ2_TK_TYPE_W-1:0] fsm_tok_type;
   reg [IJ2_TK_PAYLOAD_W-1:0] fsm_tok_payload;
@@ -104,6 +110,15 @@ module ij2_t2_items #(
   wire [IJ2_TK_W-1:0] tk_in_data;
   wire [$clog2(4):0] tk_count;
   wire tk_fifo_ready;
+  reg [IJ2_TK_PAYLOAD_W-1:0] pkt_payload;
+
+  // fill packet start fields of the queued packet
+  always @(*) begin
+    pkt_payload = {IJ2_TK_PAYLOAD_W{1'b0}};
+    pkt_payload[PK_NUM_LSB+:16] = tok_pkt;
+    pkt_payload[PK_LAYER_LSB+:4] = {1'b0, tok_layer};
+    pkt_payload[PK_RES_LSB+:3] = tok_res;
+  end
 
   // header items, marker bytes and tokens by state
   always @(*) begin
@@ -129,9 +144,7 @@ module ij2_t2_items #(
       S_P_START, S_REWIND: begin
         fsm_tok_valid = hdr_idle;
         fsm_tok_type = IJ2_TK_PKT_START;
-        fsm_tok_payload[PK_NUM_LSB+:16] = pkt_q;
-        fsm_tok_payload[PK_LAYER_LSB+:4] = {1'b0, layer_q};
-        fsm_tok_payload[PK_RES_LSB+:3] = res_q;
+        fsm_tok_payload = pkt_payload;
         fsm_tok_payload[PK_REWIND] = (state_q == S_REWIND);
       end
       S_P_SOP: begin
@@ -242,7 +255,7 @@ module ij2_t2_items #(
   wire fifo_valid;
   wire fifo_ready;
   wire [IJ2_TK_W-1:0] fifo_data;
-  wire [IJ2_TK_TYPE_W-1:0] fifo_type;
+  wire [TYPE_W-1:0] fifo_type;
   wire type_in_ready;
   wire type_out_valid;
   wire [$clog2(4):0] type_count;
@@ -265,16 +278,19 @@ module ij2_t2_items #(
   );
 
   // Queue each token's type a second time in a word of its own, so that a damaged token can
-  // still be told apart.
+  // still be told apart. A packet start also keeps its rewind flag there, so it can be rebuilt.
   ij2_fifo #(
-      .WIDTH(IJ2_TK_TYPE_W),
+      .WIDTH(TYPE_W),
       .DEPTH(4)
   ) u_type_fifo (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(tk_in_valid & ~size_mode_q & tk_in_ready),
       .in_ready(type_in_ready),
-      .in_data(tk_in_data[IJ2_TK_PAYLOAD_W+:IJ2_TK_TYPE_W]),
+      .in_data({
+        !hdr_tok_valid && fsm_tok_type == IJ2_TK_PKT_START && fsm_tok_payload[PK_REWIND],
+        tk_in_data[IJ2_TK_PAYLOAD_W+:IJ2_TK_TYPE_W]
+      }),
       .out_valid(type_out_valid),
       .out_ready(fifo_ready),
       .out_data(fifo_type),
@@ -292,7 +308,7 @@ module ij2_t2_items #(
 
   reg head_valid_q;
   reg [IJ2_TK_W+TK_CHK_W-1:0] head_code_q;
-  reg [4+TYPE_CHK_W-1:0] type_code_q;
+  reg [TYPE_W+TYPE_CHK_W-1:0] type_code_q;
   reg head_unc_q;
   reg type_unc_q;
   reg head_cor_q;
@@ -307,11 +323,12 @@ module ij2_t2_items #(
   reg [IJ2_TK_W-1:0] head_out;
 
   wire [IJ2_TK_W+TK_CHK_W-1:0] head_code_d;
-  wire [4+TYPE_CHK_W-1:0] type_code_d;
+  wire [TYPE_W+TYPE_CHK_W-1:0] type_code_d;
   wire [IJ2_TK_W-1:0] head_dec_data;
   reg [IJ2_TK_W-1:0] head_data;
-  wire [3:0] head_type_word;
+  wire [TYPE_W-1:0] head_type_word;
   wire [IJ2_TK_TYPE_W-1:0] head_type_q;
+  wire head_rewind_q;
   wire head_code_cor;
   wire head_code_unc;
   wire type_code_cor;
@@ -329,9 +346,9 @@ module ij2_t2_items #(
   );
 
   ij2_secded_enc #(
-      .DATA_W(4)
+      .DATA_W(TYPE_W)
   ) u_type_enc (
-      .data({1'b0, fifo_type}),
+      .data(fifo_type),
       .code(type_code_d)
   );
 
@@ -379,7 +396,7 @@ module ij2_t2_items #(
   end
 
   ij2_secded_dec #(
-      .DATA_W(4)
+      .DATA_W(TYPE_W)
   ) u_type_dec (
       .code(type_code_q),
       .data(head_type_word),
@@ -388,6 +405,7 @@ module ij2_t2_items #(
   );
 
   assign head_type_q = head_type_word[IJ2_TK_TYPE_W-1:0];
+  assign head_rewind_q = head_type_word[IJ2_TK_TYPE_W];
 
   // Test the error pulses in an if, so that a word with unknown padding bits, whose pulse is
   // unknown in simulation, counts as intact there. The logic is the same.
@@ -413,7 +431,9 @@ module ij2_t2_items #(
 
   // A damaged header or body token is dropped, because the rewind that closes the tile voids it
   // anyway. A damaged tile start is built again from the tile's voted message and size, which
-  // hold until its tile end. A damaged packet start or tile end keeps its payload as read.
+  // hold until its tile end. A damaged packet start is built again from the sequencer's position
+  // of the queued packet, because the codestream unit must still record where the packet starts.
+  // A damaged tile end keeps its payload as read.
   assign head_void = head_bad && (head_type == IJ2_TK_HDR || head_type == IJ2_TK_BODY);
 
   always @(*) begin
@@ -425,13 +445,18 @@ module ij2_t2_items #(
       head_out[TS_SIZE_LSB+:IJ2_SIZE_W] = tile_size;
       head_out[TS_SIZED] = pad;
     end
+    if (head_bad && head_type == IJ2_TK_PKT_START) begin
+      head_out[IJ2_TK_PAYLOAD_W-1:0] = pkt_payload;
+      head_out[PK_REWIND] = !type_bad && head_rewind_q;
+    end
   end
 
   assign t2_tk_valid = head_valid_q && !head_void;
   assign t2_tk_data = head_out;
+  assign tok_idle = (tk_count == 3'd0) && !head_valid_q;
 
   // Fields and status this block leaves unused, gathered for the linter.
-  wire unused_status = &{1'b0, tk_fifo_ready, head_type_word[3], type_in_ready, type_out_valid, type_count, leaf_q[N_LAST-1:0], ent_q[ENT_W-1:E_PREV_LEN+LEN_W]};
+  wire unused_status = &{1'b0, tk_fifo_ready, type_in_ready, type_out_valid, type_count, leaf_q[N_LAST-1:0], ent_q[ENT_W-1:E_PREV_LEN+LEN_W]};
 
   // Report a damaged token once: a packet start, header or body closes the tile, and a tile start
   // or tile end is only logged.

@@ -69,6 +69,7 @@ module ij2_t2_seq (
     input wire raw_ready,
     input wire [2:0] raw_index,
     input wire fsm_tok_ready,
+    input wire tok_idle,
     input wire size_last,
 
     // closing record and memory
@@ -78,6 +79,7 @@ module ij2_t2_seq (
     input wire close_write_done,
     input wire close_vote_unc,
     input wire fault_close,
+    input wire queue_rewind,
     input wire mem_ar_ready,
     input wire mem_r_valid,
     input wire mem_b_valid,
@@ -93,6 +95,9 @@ module ij2_t2_seq (
     output wire [3:0] by_q,
     output wire [`IJ2_DESC_BLK_W-1:0] kbase_q,
     output wire [`IJ2_DESC_BLK_W-1:0] kend_q,
+    output wire [`IJ2_PKT_W-1:0] tok_pkt,
+    output wire [`IJ2_LAYER_W-1:0] tok_layer,
+    output wire [`IJ2_LEVEL_W-1:0] tok_res,
     output wire closed_q,
     output wire vote_logged_q,
     output wire size_mode_q,
@@ -120,6 +125,11 @@ module ij2_t2_seq (
   reg vote_logged_d;
   reg size_mode_d;
   reg presize_d;
+  reg rewind_d;
+  wire rewind_q;
+  reg [IJ2_LAYER_W-1:0] back_layer;
+  reg [IJ2_LEVEL_W-1:0] back_res;
+  wire pos_ahead;
   wire [2*K_W-1:0] bounds_d;
   wire state_vote_err;
   wire position_vote_err;
@@ -152,6 +162,35 @@ module ij2_t2_seq (
       .q({pkt_q, layer_q, res_q, sb_q, k_q, bx_q, by_q}),
       .err(position_vote_err)
   );
+
+  // step back one packet
+  always @(*) begin
+    back_layer = layer_q;
+    back_res   = res_q;
+    if (prog == IJ2_PROG_LRCP) begin
+      if (res_q == 3'd0) begin
+        back_layer = layer_q - 1'b1;
+        back_res   = levels;
+      end else begin
+        back_res = res_q - 1'b1;
+      end
+    end else begin
+      if (layer_q == 3'd0) begin
+        back_layer = layers[IJ2_LAYER_W-1:0] - 1'b1;
+        back_res   = res_q - 1'b1;
+      end else begin
+        back_layer = layer_q - 1'b1;
+      end
+    end
+  end
+
+  // Between the step to the next packet and its start, tokens still queued are the last packet's.
+  assign pos_ahead = (state_q == S_P_INIT) || (state_q == S_P_INIT2) || (state_q == S_P_INIT3) ||
+      (state_q == S_P_FETCH) || (state_q == S_P_FWAIT) || (state_q == S_P_DRAIN) ||
+      (state_q == S_T_DRAIN);
+  assign tok_pkt = pos_ahead ? pkt_q - 1'b1 : pkt_q;
+  assign tok_layer = pos_ahead ? back_layer : layer_q;
+  assign tok_res = pos_ahead ? back_res : res_q;
 
   // next state and packet position
   always @(*) begin
@@ -251,10 +290,26 @@ module ij2_t2_seq (
       // packet setup and record fetch
       S_P_INIT:  state_d = S_P_INIT2;
       S_P_INIT2: state_d = S_P_INIT3;
-      S_P_INIT3: state_d = closed_q ? S_P_START : S_P_FETCH;
+      S_P_INIT3: state_d = closed_q ? S_P_DRAIN : S_P_FETCH;
       S_P_FWAIT: begin
         if (fetch_pipe == 2'b00 && locate_idle) begin
-          state_d = S_P_START;
+          state_d = S_P_DRAIN;
+        end
+      end
+
+      // The next packet starts once the codestream unit has taken every token of the last one,
+      // so the queue never holds two packets. A damaged token seen after the bodies restarts the
+      // last packet from here.
+      S_P_DRAIN, S_T_DRAIN: begin
+        if (tok_idle) begin
+          if (rewind_q) begin
+            state_d = S_REWIND;
+            pkt_d   = tok_pkt;
+            layer_d = tok_layer;
+            res_d   = tok_res;
+          end else begin
+            state_d = (state_q == S_T_DRAIN) ? S_T_END : S_P_START;
+          end
         end
       end
       S_P_FETCH: begin
@@ -409,7 +464,7 @@ module ij2_t2_seq (
       end
       S_D_RD: begin
         if (empty || k_q == kend_q) begin
-          state_d = S_P_NEXT;
+          state_d = rewind_q ? S_REWIND : S_P_NEXT;
         end else begin
           state_d = S_D_WAIT;
         end
@@ -432,7 +487,7 @@ module ij2_t2_seq (
             res_d   = 3'd0;
             layer_d = layer_q + 1'b1;
             if ({1'b0, layer_q} + 4'd1 == layers) begin
-              state_d = S_T_END;
+              state_d = S_T_DRAIN;
             end
           end else begin
             res_d = res_q + 1'b1;
@@ -442,7 +497,7 @@ module ij2_t2_seq (
             layer_d = 3'd0;
             res_d   = res_q + 1'b1;
             if (res_q == levels) begin
-              state_d = S_T_END;
+              state_d = S_T_DRAIN;
             end
           end else begin
             layer_d = layer_q + 1'b1;
@@ -512,11 +567,22 @@ module ij2_t2_seq (
     end
     size_mode_d = size_mode_q;
     presize_d   = presize_q;
+    rewind_d    = rewind_q;
     if (state_q == S_IDLE && tile_accept) begin
       size_mode_d = tile_mode | pad_in;
       presize_d = (tile_mode == IJ2_TMSG_EMIT) && pad_in;
       closed_d = 1'b0;
       vote_logged_d = 1'b0;
+      rewind_d = 1'b0;
+    end
+    if ((state_q == S_P_DRAIN || state_q == S_T_DRAIN) && tok_idle) begin
+      rewind_d = 1'b0;
+    end
+    if (state_q == S_D_RD && (empty || k_q == kend_q)) begin
+      rewind_d = 1'b0;
+    end
+    if (queue_rewind) begin
+      rewind_d = 1'b1;
     end
     if (state_q == S_P_INIT && pkt_q >= close_at) begin
       closed_d = 1'b1;
@@ -532,12 +598,12 @@ module ij2_t2_seq (
   end
 
   ij2_vote_bit #(
-      .WIDTH(4)
+      .WIDTH(5)
   ) u_flag_vote (
       .clk(clk),
       .rst_n(rst_n),
-      .d({closed_d, vote_logged_d, size_mode_d, presize_d}),
-      .q({closed_q, vote_logged_q, size_mode_q, presize_q}),
+      .d({rewind_d, closed_d, vote_logged_d, size_mode_d, presize_d}),
+      .q({rewind_q, closed_q, vote_logged_q, size_mode_q, presize_q}),
       .err(flag_vote_err)
   );
 

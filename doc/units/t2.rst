@@ -18,7 +18,7 @@ ij2_t2_regs     tile settings, subband geometry select, record reader jobs and t
 ij2_t2_store    tag-tree build, node RAM and packet buffer (holds ij2_t2_tree)
 ij2_t2_header   header coding, bit writer and token queue (holds ij2_t2_code, ij2_t2_hdr and
                 ij2_t2_items)
-ij2_t2_seq      sequencer: voted state, packet position, flags and packet bounds
+ij2_t2_seq      sequencer: voted state, packet position, flags, packet bounds and restarts
 ij2_t2_tree     tag-tree build, and the node and packet buffer RAM ports by state
 ij2_t2_items    header items, marker bytes, tokens and the token queue
 ij2_t2_rec      record reader: read bursts per block, split at 4 KB pages
@@ -78,6 +78,10 @@ A tile goes through these steps:
 #. For every packet the record words of layers ``l - 1`` and ``l`` of every block of the
    resolution are read into the packet buffer. Then the header is coded, block by block in
    codestream order, and finally one BODY token is sent per block with new passes.
+
+A packet starts only when ij2_cs has taken every token of the packet before it, so the token queue
+never holds tokens of two packets. The record fetch of the next packet still runs while ij2_cs
+copies the last bodies.
 
 Memory and storage
 ------------------
@@ -187,8 +191,9 @@ bits        contents
 
 The closing packet of a run is the first packet whose header is coded while the tile is closed.
 A fault before or during the header of packet ``p`` closes the tile at ``p``, and a voter failure
-after the header of ``p`` has started closes it at ``p + 1``. A fault after the last header
-closes nothing.
+after the header of ``p`` has started closes it at ``p + 1``. A damaged token of packet ``p``
+closes it at ``p``, wherever the sequencer is when the token reaches the head of the queue. Any
+other fault after the last header closes nothing.
 
 A run is the first run of its band-tile when its tile message differs in bits 34:0 from the
 previous tile message that the unit accepted, or when it is the first since reset, and it is not a
@@ -277,12 +282,15 @@ closing-packet record write  event T2_MERR with detail 3, the tile goes on
 error
 pass-length word             as an uncorrectable node error, event T2_UNC with detail 2
 uncorrectable
-uncorrectable word of the    as an uncorrectable node error while a tile is being coded, event
-header item or record tag    T2_UNC with detail 3
-queue
-uncorrectable token word,    the tile is closed as for a header item (T2_UNC, detail 3). A
-PKT_START, HDR or BODY       damaged HDR or BODY token is dropped, and the rewind of the packet
-                             voids a damaged PKT_START
+uncorrectable word of the    the tile is closed, and after its bodies the packet restarts with the
+header item queue            rewind flag and is sent empty, event T2_UNC with detail 3
+uncorrectable word of the    the tile is closed from the packet whose records are read, event
+record tag queue             T2_UNC with detail 3
+uncorrectable token word,    the tile is closed at the packet of the token, event T2_UNC with
+PKT_START, HDR or BODY       detail 3. A damaged HDR or BODY token is dropped, and a damaged
+                             PKT_START is built again from the sequencer's position and the
+                             rewind flag of its type copy. Once ij2_cs has taken the packet's last
+                             token, a PKT_START with the rewind flag restarts that packet
 uncorrectable token word,    the token is built again from the tile's voted message, size and pad
 TILE_START                   flag, and the tile goes on, event T2_UNC with detail 5
 uncorrectable token word,    the token is sent with its type from the copy and its payload as read,
@@ -301,13 +309,13 @@ An empty packet is the single header byte 0x00, with SOP and EPH where enabled. 
 still has every packet, so the codestream stays decodable. A node word is written back on every
 tree walk, which also scrubs a corrected leaf or node.
 
-The oldest token waits in a register in front of ij2_cs, and every token also queues its type in
-a word of its own, which waits in a register beside it. The token queue reports an uncorrectable
-word in the first cycle the register holds it, so the unit acts on it before ij2_cs can take the
-token. Both registers hold their word coded again with check bits of its own and decode it for
-ij2_cs. A single upset there while ij2_cs is busy is corrected and counted when the token is taken
-or dropped. A double upset is reported at once and handled like an uncorrectable queue word of
-its kind (detail 3, 5 or 6).
+The oldest token waits in a register in front of ij2_cs, and every token also queues its type, with
+the rewind flag of a PKT_START, in a word of its own, which waits in a register beside it. The token
+queue reports an uncorrectable word in the first cycle the register holds it, so the unit acts on it
+before ij2_cs can take the token. Both registers hold their word coded again with check bits of its
+own and decode it for ij2_cs. A single upset there while ij2_cs is busy is corrected and counted
+when the token is taken or dropped. A double upset is reported at once and handled like an
+uncorrectable queue word of its kind (detail 3, 5 or 6).
 
 The token queue does not keep a coded head of its own (``HEAD_REG`` in ``doc/units/prims.rst``).
 Such a queue reports a damaged word only when it is taken, which is too late for the rebuild of a
@@ -330,10 +338,8 @@ Limits
   top level.
 * A fifth failed record read that arrives while four are still waiting for their subband is not
   logged and not counted.
-* An uncorrectable token word in the middle of a tile closes the tile, but the codestream can
-  fail to decode (``protect_unc_t2_token_late``, ``dv/tb/KNOWN_ISSUES``). The likely cause is that
-  the damaged token's packet is no longer the sequencer's current one when the fault is seen, so
-  the rewind restarts a later packet.
+* A packet waits for ij2_cs to take the previous packet's tokens, so its header never overlaps
+  the copy of the previous packet's bodies.
 
 Verification
 ------------

@@ -55,3 +55,5 @@ localparam [IJ2_T2_STATE_W-1:0] S_C_RD = 6'd51;
 localparam [IJ2_T2_STATE_W-1:0] S_C_WAIT = 6'd52;
 localparam [IJ2_T2_STATE_W-1:0] S_C_WR = 6'd53;
 localparam [IJ2_T2_STATE_W-1:0] S_C_RESP = 6'd54;
+localparam [IJ2_T2_STATE_W-1:0] S_P_DRAIN = 6'd55;
+localparam [IJ2_T2_STATE_W-1:0] S_T_DRAIN = 6'd56;
