@@ -369,6 +369,7 @@ seed 7, faults in mid-header, record         8       135 passed
 seed 16, protected stores and voted copies   18      220 passed
 seed 21, large and tiny tiles, record faults 12      165 passed
 seed 23, broken TILE_START and TILE_END      6       88 passed
+seed 24, broken tokens in mid-tile           12      142 passed
 seed 2, random tables, random start state    6       66 passed
 ============================================ ======= ==========
 
@@ -414,6 +415,14 @@ In the seed 23 run the testbench flips two bits of the token queue word of each 
 (two tile message bits, on tiles that are padded so that the whole word is known from reset) or
 TILE_END (two type bits) just after it is written. Every token must still equal the model's, and
 one T2_UNC with detail 5 or 6 must be logged.
+
+In the seed 24 run the testbench flips two bits of one token queue word of a coded packet, taking
+in turn the packet's last BODY, its PKT_START (the rewind flag and a packet number bit) and its
+first HDR. The readiness of the token port varies from 30 % to 90 %, so a damaged last BODY can
+reach the head of the queue after the sequencer has moved on to the next packet's records, as in
+two of the four BODY cases. The testbench voids the tokens as ij2_cs does at each rewind, and the
+rest must equal the model's tile closed at that packet, with one restart and one T2_UNC with
+detail 3. The sizing run that follows must close at the recorded packet without an event.
 
 Every third fault-free tile is also reset in the middle of its packets and then sent again, which
 checks that no handshake is active in reset and that a tile is accepted in the second cycle after

@@ -97,6 +97,7 @@ def main():
     parser.add_argument('--protect', action='store_true')
     parser.add_argument('--corners', action='store_true')
     parser.add_argument('--tokens', action='store_true')
+    parser.add_argument('--late', action='store_true')
     args = parser.parse_args()
     rng = random.Random(args.seed)
     os.makedirs(args.out, exist_ok=True)
@@ -229,6 +230,17 @@ def main():
                     first_empty = packet.index
                     cases.write('serr %d %d %d\n' % (k, 16 + 16 * first_pass, first_empty))
 
+            # a broken token word of a coded packet: its PKT_START (type 3), its first HDR (type 1)
+            # or its last BODY (type 2), which closes the tile at that packet
+            late = None
+            if args.late and coded:
+                chosen = rng.choice(coded)
+                target = next(p for p in packets if p.index == chosen)
+                kind = (2, 3, 1)[case % 3] if target.pieces else (3, 1)[case % 2]
+                nth = len(target.pieces) - 1 if kind == 2 else 0
+                late = 'tok %d %d %d\n' % (kind, target.index, nth)
+                first_empty = target.index
+
             # the same break once a long header is partly out, in sizing or in emit mode only
             long_headers = [p for p in packets if len(p.header) >= 20]
             if args.record and long_headers:
@@ -272,6 +284,8 @@ def main():
                     cases.write('pad\ntok 0\n')
                 else:
                     cases.write('tok 4\n')
+            if late:
+                cases.write(late)
             cases.write('end %d\n' % len(packets))
             print('t2_case: tile %d, %dx%d, %d levels, %d layers, %d blocks, %d packets'
                   % (case, width, height, levels, layers, len(blocks), len(packets)))

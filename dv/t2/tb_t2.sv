@@ -97,6 +97,9 @@ module tb_t2;
   int tok_type = -1;
   int tok_slot = -1;
   bit tok_pending = 1'b0;
+  int tok_packet = -1;
+  int tok_nth = 0;
+  int tok_seen = 0;
   int flip_target = 0;
   bit flip_pending = 1'b0;
   int vote_fixes = 0;
@@ -254,26 +257,51 @@ module tb_t2;
     end
     if (tok_type >= 0 && first_run) begin
       tok_pending = 1'b1;
-      code_expected = {IJ2_EVC_T2_UNC, (tok_type == 0) ? 3'd5 : 3'd6};
+      tok_seen = 0;
+      code_expected = {IJ2_EVC_T2_UNC, (tok_type == 0) ? 3'd5 : ((tok_type == 4) ? 3'd6 : 3'd3)};
       events_expected++;
     end
   endtask
 
   // Break two bits of the token queue word of the armed type once it is written: tile message
-  // bits of a TILE_START, type bits of a TILE_END. The tokens must still equal the model's.
+  // bits of a TILE_START, type bits of a TILE_END, the rewind flag and packet number of a
+  // PKT_START, payload bits of an HDR or BODY. A packet's token is the nth of its type there.
   always @(negedge clk) begin
     if (tok_slot >= 0) begin
-      dut.u_header.u_items.u_tok_fifo.store_q[tok_slot] ^=
-          (tok_type == 0) ? IJ2_TK_W'(3) : (IJ2_TK_W'(3) << IJ2_TK_PAYLOAD_W);
+      case (tok_type)
+        0, 1, 2: dut.u_header.u_items.u_tok_fifo.store_q[tok_slot] ^= IJ2_TK_W'(3);
+        3: dut.u_header.u_items.u_tok_fifo.store_q[tok_slot] ^= (IJ2_TK_W'(1) << 23) | IJ2_TK_W'(1);
+        default: dut.u_header.u_items.u_tok_fifo.store_q[tok_slot] ^= IJ2_TK_W'(3) << IJ2_TK_PAYLOAD_W;
+      endcase
       tok_slot = -1;
     end else if (tok_pending && dut.u_header.u_items.u_tok_fifo.in_valid &&
                  dut.u_header.u_items.u_tok_fifo.in_ready &&
                  dut.u_header.u_items.u_tok_fifo.in_data[IJ2_TK_PAYLOAD_W+:IJ2_TK_TYPE_W] ==
-                 IJ2_TK_TYPE_W'(tok_type)) begin
-      tok_slot = int'(dut.u_header.u_items.u_tok_fifo.wr_ptr_q);
-      tok_pending = 1'b0;
+                 IJ2_TK_TYPE_W'(tok_type) && (tok_packet < 0 || dut.pkt_q == 16'(tok_packet))) begin
+      if (tok_seen == tok_nth) begin
+        tok_slot = int'(dut.u_header.u_items.u_tok_fifo.wr_ptr_q);
+        tok_pending = 1'b0;
+      end
+      tok_seen++;
     end
   end
+
+  // Take out what the codestream unit voids: a PKT_START with the rewind flag drops every token
+  // since the last PKT_START without it.
+  task automatic apply_rewinds();
+    logic [IJ2_TK_W-1:0] kept[$];
+    int start = -1;
+    foreach (tokens[i]) begin
+      if (tk_type(tokens[i]) == IJ2_TK_PKT_START && tokens[i][23]) begin
+        while (start >= 0 && kept.size() > start + 1) void'(kept.pop_back());
+        rewinds++;
+      end else begin
+        if (tk_type(tokens[i]) == IJ2_TK_PKT_START) start = kept.size();
+        kept.push_back(tokens[i]);
+      end
+    end
+    tokens = kept;
+  endtask
 
   // Faults of the corner set: the closing record fails on its read in the second run or on its
   // write in the first, a pass length is lost, or six allocation words are lost while the event
@@ -432,6 +460,7 @@ module tb_t2;
     truncated = 0;
     send_tile(msg);
     while (tokens.size() == 0 || tk_type(tokens[$]) != IJ2_TK_TILE_END) @(posedge clk);
+    if (tok_packet >= 0) apply_rewinds();
     check_tile(case_index, msg);
     check(tokens.size() == 0, $sformatf("case %0d: %0d extra tokens", case_index, tokens.size()));
     tokens.delete();
@@ -701,6 +730,9 @@ module tb_t2;
       end else if ($sscanf(line, "flip %d %d", flip_packet, flip_target) == 2) begin
         $display("tb_t2: case %0d flips one copy of voted register %0d in packet %0d", case_index,
                  flip_target, flip_packet);
+      end else if ($sscanf(line, "tok %d %d %d", tok_type, tok_packet, tok_nth) == 3) begin
+        $display("tb_t2: case %0d breaks the token queue word of token %0d of type %0d in packet %0d",
+                 case_index, tok_nth, tok_type, tok_packet);
       end else if ($sscanf(line, "tok %d", tok_type) == 1) begin
         $display("tb_t2: case %0d breaks the token queue word of its %s", case_index,
                  (tok_type == 0) ? "TILE_START" : "TILE_END");
@@ -733,8 +765,8 @@ module tb_t2;
           // emit mode, then sizing mode
           arm_fault(1'b1);
           arm_corner(case_index, 1'b1);
-          run_emit(case_index, msg, (unc_packet >= 0 || seg_packet >= 0 || serr_packet >= 0) ?
-                   1 : 0);
+          run_emit(case_index, msg, (unc_packet >= 0 || seg_packet >= 0 || serr_packet >= 0 ||
+                                     tok_packet >= 0) ? 1 : 0);
           check_flip(case_index);
           if (evfull_case) begin
             check(int'(dut.u_event.u_queue.ev_lost_q) - lost_before == 2, $sformatf(
@@ -756,7 +788,7 @@ module tb_t2;
         // reset in the middle of the tile, then the whole tile again
         if (case_index % 3 == 1 && fault_mode == "" && unc_packet < 0 && vote_packet < 0 &&
             mid_run == "" && seg_packet < 0 && bounds_packet < 0 && flip_packet < 0 &&
-            record_fault == "" && serr_packet < 0 && !evfull_case) begin
+            record_fault == "" && serr_packet < 0 && !evfull_case && tok_packet < 0) begin
           msg[IJ2_TMSG_MODE_LSB] = IJ2_TMSG_EMIT;
           send_tile(msg);
           repeat ($urandom_range(10, 800)) @(posedge clk);
@@ -781,6 +813,8 @@ module tb_t2;
         bounds_packet = -1;
         flip_packet = -1;
         tok_type = -1;
+        tok_packet = -1;
+        tok_nth = 0;
         code_expected = '0;
         full_sizes.delete();
       end
