@@ -15,4 +15,5 @@ rtl/ij2_t2_regs.v
 rtl/ij2_t2_header.v
 rtl/ij2_t2_store.v
 rtl/ij2_t2_seq.v
+rtl/ij2_t2_packet.v
 rtl/ij2_t2.v

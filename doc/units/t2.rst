@@ -12,7 +12,9 @@ The unit is split into these modules:
 =============== =====================================================================
 module          contents
 =============== =====================================================================
-ij2_t2          memory port sharing, tile faults and the connections between the modules
+ij2_t2          tile message, memory port sharing, tile faults and events
+ij2_t2_packet   packet coding (holds ij2_t2_seq, ij2_t2_regs, ij2_t2_store, ij2_t2_header and
+                ij2_t2_size)
 ij2_t2_regs     tile settings, subband geometry select, record reader jobs and the block coding
                 registers
 ij2_t2_store    tag-tree build, node RAM and packet buffer (holds ij2_t2_tree)

@@ -68,4 +68,7 @@ module ij2_t2_chk (
 
 endmodule
 
-bind ij2_t2 ij2_t2_chk u_chk (.*);
+bind ij2_t2 ij2_t2_chk u_chk (
+    .*,
+    .size_mode_q(u_packet.size_mode_q)
+);

@@ -168,8 +168,8 @@ module tb_t2;
   // Two flipped bits in every tag-tree word make the next read uncorrectable.
   task automatic break_node_ram();
     for (int i = 0; i < 2048; i++) begin
-      dut.u_store.u_node_ram.u_ram.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[i] ^= 39'b11;
-      dut.u_store.u_node_ram.u_ram.g_macro.g_row[1].g_col[0].g_kind.u_macro.mem_q[i] ^= 39'b11;
+      dut.u_packet.u_store.u_node_ram.u_ram.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[i] ^= 39'b11;
+      dut.u_packet.u_store.u_node_ram.u_ram.g_macro.g_row[1].g_col[0].g_kind.u_macro.mem_q[i] ^= 39'b11;
     end
   endtask
 
@@ -180,7 +180,7 @@ module tb_t2;
       unc_pending = 1'b0;
     end
     if (mid_pending && dut.pkt_q == 16'(mid_packet) && dut.state_q == 6'd20 &&
-        dut.u_size.bytes_q >= 32'(mid_bytes)) begin
+        dut.u_packet.u_size.bytes_q >= 32'(mid_bytes)) begin
       break_node_ram();
       mid_pending = 1'b0;
       mid_fired   = 1'b1;
@@ -200,19 +200,19 @@ module tb_t2;
       seg_pending = 1'b0;
     end
     if (bounds_pending && dut.pkt_q == 16'(bounds_packet) && dut.state_q == 6'd13) begin
-      dut.u_seq.u_bounds_vote.copy_a_q ^= 22'h1;
-      dut.u_seq.u_bounds_vote.copy_b_q ^= 22'h2;
+      dut.u_packet.u_seq.u_bounds_vote.copy_a_q ^= 22'h1;
+      dut.u_packet.u_seq.u_bounds_vote.copy_b_q ^= 22'h2;
       bounds_pending = 1'b0;
     end
     if (flip_pending && dut.pkt_q == 16'(flip_packet) && dut.state_q == 6'd13) begin
       case (flip_target)
-        0: dut.u_seq.u_state_vote.copy_b_q ^= 6'h1;
-        1: dut.u_seq.u_position_vote.copy_c_q ^= 45'h1;
-        2: dut.u_seq.u_flag_vote.copy_a_q ^= 4'h2;
-        3: dut.u_header.u_hdr.u_control_vote.copy_b_q ^= 5'h1;
+        0: dut.u_packet.u_seq.u_state_vote.copy_b_q ^= 6'h1;
+        1: dut.u_packet.u_seq.u_position_vote.copy_c_q ^= 45'h1;
+        2: dut.u_packet.u_seq.u_flag_vote.copy_a_q ^= 4'h2;
+        3: dut.u_packet.u_header.u_hdr.u_control_vote.copy_b_q ^= 5'h1;
         4: dut.u_rec.u_count_vote.copy_a_q ^= 1 << 30;
         5: dut.u_close.u_close_vote.copy_b_q ^= 1;
-        default: dut.u_seq.u_bounds_vote.copy_c_q ^= 22'h1;
+        default: dut.u_packet.u_seq.u_bounds_vote.copy_c_q ^= 22'h1;
       endcase
       flip_pending = 1'b0;
     end
@@ -268,18 +268,17 @@ module tb_t2;
   // PKT_START, payload bits of an HDR or BODY. A packet's token is the nth of its type there.
   always @(negedge clk) begin
     if (tok_slot >= 0) begin
-      case (tok_type)
-        0, 1, 2: dut.u_header.u_items.u_tok_fifo.store_q[tok_slot] ^= IJ2_TK_W'(3);
-        3: dut.u_header.u_items.u_tok_fifo.store_q[tok_slot] ^= (IJ2_TK_W'(1) << 23) | IJ2_TK_W'(1);
-        default: dut.u_header.u_items.u_tok_fifo.store_q[tok_slot] ^= IJ2_TK_W'(3) << IJ2_TK_PAYLOAD_W;
-      endcase
+      automatic logic [IJ2_TK_W-1:0] flip = IJ2_TK_W'(3);
+      if (tok_type == 3) flip = (IJ2_TK_W'(1) << 23) | IJ2_TK_W'(1);
+      if (tok_type == 4) flip = IJ2_TK_W'(3) << IJ2_TK_PAYLOAD_W;
+      dut.u_packet.u_header.u_items.u_tok_fifo.store_q[tok_slot] ^= flip;
       tok_slot = -1;
-    end else if (tok_pending && dut.u_header.u_items.u_tok_fifo.in_valid &&
-                 dut.u_header.u_items.u_tok_fifo.in_ready &&
-                 dut.u_header.u_items.u_tok_fifo.in_data[IJ2_TK_PAYLOAD_W+:IJ2_TK_TYPE_W] ==
+    end else if (tok_pending && dut.u_packet.u_header.u_items.u_tok_fifo.in_valid &&
+                 dut.u_packet.u_header.u_items.u_tok_fifo.in_ready &&
+                 dut.u_packet.u_header.u_items.u_tok_fifo.in_data[IJ2_TK_PAYLOAD_W+:IJ2_TK_TYPE_W] ==
                  IJ2_TK_TYPE_W'(tok_type) && (tok_packet < 0 || dut.pkt_q == 16'(tok_packet))) begin
       if (tok_seen == tok_nth) begin
-        tok_slot = int'(dut.u_header.u_items.u_tok_fifo.wr_ptr_q);
+        tok_slot = int'(dut.u_packet.u_header.u_items.u_tok_fifo.wr_ptr_q);
         tok_pending = 1'b0;
       end
       tok_seen++;

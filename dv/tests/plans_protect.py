@@ -80,9 +80,9 @@ STORES = [
     Store('replay', 'u_cs.u_writer.u_replay_ram', COR_BACK, REPLAY_UNC, 'same', frame='burst_error',
           block_fields=False, codes=(TP_WERR, REBUILD)),
     # The first token word written is the tile's TILE_START, which is built again
-    Store('t2_token_queue', 'u_t2.u_header.u_items.u_tok_fifo', COR_BACK, T2_UNC, 'same', detail=5,
+    Store('t2_token_queue', 'u_t2.u_packet.u_header.u_items.u_tok_fifo', COR_BACK, T2_UNC, 'same', detail=5,
           block_fields=False),
-    Store('t2_item_queue', 'u_t2.u_header.u_hdr.u_item_fifo', COR_BACK, T2_UNC, 'closed', detail=3,
+    Store('t2_item_queue', 'u_t2.u_packet.u_header.u_hdr.u_item_fifo', COR_BACK, T2_UNC, 'closed', detail=3,
           block_fields=False),
     Store('cs_write_queue', 'u_cs.u_writer.u_write_fifo', COR_BACK, REPLAY_UNC, 'same', detail=1,
           block_fields=False, codes=(REBUILD,)),
@@ -104,7 +104,7 @@ STORES = [
     Store('cstore_done_head', 'u_cstore.u_wr.u_done_fifo.g_head', COR_FRONT, CST_VOTE, 'zero',
           double=False),
     # The first token held is the tile's TILE_START, which is built again
-    Store('t2_token_held', 'u_t2.u_header.u_items.head_code_q', COR_BACK, T2_UNC, 'same', detail=5,
+    Store('t2_token_held', 'u_t2.u_packet.u_header.u_items.head_code_q', COR_BACK, T2_UNC, 'same', detail=5,
           block_fields=False),
     Store('cs_read_head', 'u_cs.u_back.u_reader.u_read_fifo.g_head', COR_BACK, CW_RERR, 'same'),
     Store('cs_read_held', 'u_cs.u_back.u_reader.head_code_q', COR_BACK, CW_RERR, 'same'),
@@ -145,7 +145,7 @@ VOTERS = [
     Voter('pcrd_ret', 'u_pcrd.u_ret.u_state_vote', 12000),
     Voter('pcrd_hull', 'u_pcrd.u_hull.u_state_vote', 12000, frame='budget'),
     Voter('pcrd_alloc', 'u_pcrd.u_alloc.u_state_vote', 12000, frame='budget'),
-    Voter('t2_sequencer', 'u_t2.u_seq.u_state_vote', 14000),
+    Voter('t2_sequencer', 'u_t2.u_packet.u_seq.u_state_vote', 14000),
     Voter('t2_geometry', 'u_t2.u_geom.u_seq', 14000),
     # The star lets the target hold whether ij2_cs keeps its sequencer at its top or in a submodule
     Voter('cs', 'u_cs.*u_state_vote', 16000, quick=True),
@@ -696,7 +696,7 @@ def plans(top):
         """Two bits of a token queue word written in the middle of the tile are flipped, after the
         TILE_START has left. The tile must close at a packet (T2_UNC, detail 3) and the output must
         equal the model's tile closed there."""
-        store = Store('t2_token_late', 'u_t2.u_header.u_items.u_tok_fifo.store_q', COR_BACK, T2_UNC,
+        store = Store('t2_token_late', 'u_t2.u_packet.u_header.u_items.u_tok_fifo.store_q', COR_BACK, T2_UNC,
                       'closed', detail=3, block_fields=False)
         plan, settings = start('protect_unc_t2_token_late', False, 230, 'plain')
         _, image = top.case_image('texture', WIDTH, HEIGHT, 6)
