@@ -549,8 +549,8 @@ queue with a head register is when the word moves into that register.
 
 ``protect_unc_t2_token_late`` waits 17,600 cycles after the frame starts and then double-flips the
 next word written into tier-2's token queue, a token in the middle of the tile. It requires one
-T2_UNC of detail 3 and the model's tile closed at some packet. It fails on the current RTL and is
-listed in ``dv/tb/KNOWN_ISSUES``.
+T2_UNC of detail 3 and the model's tile closed at some packet. With seed 1 the tile closes at
+packet 2.
 
 Expected codestreams come from the reference model, configured from the same register writes
 that the plan makes. Every 5/3 codestream must also decode with FFmpeg to exactly the input
@@ -731,7 +731,7 @@ protect_unc_t2_token_queue  23,605  pass        the flipped word is the TILE_STA
                                                 built again: T2_UNC detail 5, output equal
                                                 to the model's
 protect_ram_t2_item_queue   23,569  pass        COR_COUNT[3] = 1
-protect_unc_t2_item_queue   19,665  pass        T2_UNC detail 3, tile closed at packet 1
+protect_unc_t2_item_queue   19,775  pass        T2_UNC detail 3, tile closed at packet 0
 protect_ram_cs_write_queue  23,517  pass        COR_COUNT[3] = 1
 protect_ram_cs_read_queue   23,630  pass        COR_COUNT[3] = 1
 protect_unc_cs_read_queue   24,462  pass        CW_RERR for the first block copied, which is
