@@ -208,7 +208,7 @@ def random_targets(rng, lengths, blocks, packets, style):
     targets = []
     for layer in range(LAYERS):
         low, high = estimate_bounds(lengths, blocks, packets, layer)
-        pick = rng.randrange(10) if style == 'random' else 0
+        pick = rng.randrange(10) if style == 'random' else -1
         if style == 'below' or pick == 0:
             value = low - rng.randint(1, 50)
         elif style == 'above' or pick == 1:
@@ -256,7 +256,7 @@ def write_pass(out, adds, last, packets, targets, flags, upset_bin=-1):
         if layer <= last:
             out.write(f' {keys[layer]:03x} {rooms[layer]:09x} {estimates[layer]:09x}')
         else:
-            out.write(f' {BINS:03x} {0:09x} x')
+            out.write(f' {BINS:03x} {0:09x} {0:09x}')
     out.write('\n')
     return keys
 
@@ -268,7 +268,8 @@ def write_hist_case(path, rng, passes_count):
         styles.append(('random', last, ()))
     styles += [('empty', 7, ()), ('one_bin', 7, ()), ('one_bin', 3, ()), ('below', 7, ()),
                ('above', 7, ()), ('same', 7, ()), ('same', 4, ()), ('wide', 7, ('cor',)),
-               ('wide', 7, ('unc',)), ('wide', 7, ('reset',)), ('wide', 7, ('gap',)),
+               ('wide', 7, ('unc',)), ('wide', 7, ('unc_add',)), ('wide', 7, ('reset',)),
+               ('wide', 7, ('gap',)),
                ('small', 0, ())]
     while len(styles) < passes_count:
         styles.append((rng.choice(['random', 'wide', 'small', 'one_bin']), rng.randrange(LAYERS),
@@ -287,7 +288,7 @@ def write_hist_case(path, rng, passes_count):
                 targets = random_targets(rng, lengths, blocks, packets,
                                          style if style in ('below', 'above') else 'random')
             upset_bin = -1
-            if 'cor' in flags or 'unc' in flags:
+            if {'cor', 'unc', 'unc_add'} & set(flags):
                 used = sorted({bin_index for bin_index, _, _ in adds if bin_index >= 0})
                 upset_bin = rng.choice(used) if used else 5
             keys = write_pass(out, adds, last, packets, targets, list(flags), upset_bin)

@@ -77,6 +77,9 @@ localparam IJ2_PCRD_HLEN_W = `IJ2_PCRD_HLEN_W;
 localparam IJ2_PCRD_HCNT_W = `IJ2_PCRD_HCNT_W;
 localparam IJ2_PCRD_TGT_W = `IJ2_PCRD_TGT_W;
 
+// cycles from the last histogram add to the earliest walk start
+localparam IJ2_PCRD_HIST_DRAIN = 4;
+
 // rate allocation words: hull job, pass record entry, hull vertex, hull write tag, block
 // summary, records in flight, search target
 localparam IJ2_PCRD_JOB_W = `IJ2_PCRD_JOB_W;
