@@ -32,20 +32,27 @@ def passes_direct(weighted, dlen, key):
     return weighted >= floating((1 << 13) * (4 + key % 4) * dlen, key // 4)
 
 
-def own_bin(weighted, dlen, bad=False):
-    """Largest key below 1024 that the segment passes, -1 for none (binary search, keys monotone)."""
-    if bad:
+def exponent_limit(weighted, dlen, residue):
+    """Largest exponent e with key 4e + f passed, -1 for none (passing is monotone in e)."""
+    if not passes(weighted, dlen, residue):
         return -1
-    if not passes(weighted, dlen, 0):
-        return -1
-    low, high = 0, BINS - 1
+    low, high = 0, BINS // 4 - 1
     while low < high:
         middle = (low + high + 1) // 2
-        if passes(weighted, dlen, middle):
+        if passes(weighted, dlen, 4 * middle + residue):
             low = middle
         else:
             high = middle - 1
     return low
+
+
+def own_bin(weighted, dlen, bad=False):
+    """Largest key below 1024 that the segment passes, -1 for none, as the max over f of 4 e_f + f."""
+    if bad:
+        return -1
+    keys = [4 * limit + residue for residue in range(4)
+            for limit in [exponent_limit(weighted, dlen, residue)] if limit >= 0]
+    return max(keys, default=-1)
 
 
 def own_bin_scan(weighted, dlen):
@@ -102,9 +109,20 @@ def random_weighted(dlen, rng):
     return rng.getrandbits(24)
 
 
+def clip_corners():
+    """Small lengths against weighted steps at exponents 0 to 2, where F clips to {1, m}."""
+    segments = []
+    for dlen in (1, 2, 3, 5, 6, 7, 9, 11, 13):
+        for exponent in (0, 1, 2):
+            for mantissa in range(0, 0x10000, 0x1000):
+                for offset in (0, 0x800, 0xFFF):
+                    segments.append((True, False, exponent << 16 | (mantissa + offset), dlen))
+    return segments
+
+
 def bin_stream(rng, count):
     """Blocks of random length, some long runs, bad beats and every corner of F."""
-    segments = []
+    segments = clip_corners()
     while len(segments) < count:
         length = rng.choice([1, 1, 2, 3, 5, 8, 20, rng.randint(1, 64)])
         for index in range(length):
@@ -119,7 +137,8 @@ def write_bin_case(path, rng, count, scan_every):
     segments = bin_stream(rng, count)
     bins = prefix_bins(segments)
     checked = 0
-    for position in range(0, count, scan_every):
+    corners = len(clip_corners())
+    for position in [*range(corners), *range(corners, count, scan_every)]:
         first, bad, weighted, dlen = segments[position]
         if not bad and own_bin_scan(weighted, dlen) != bins[position][0]:
             raise SystemExit(f'hist_case: key scan and search disagree at segment {position}')
