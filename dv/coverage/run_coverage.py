@@ -68,6 +68,10 @@ BENCHES = {
     'cs': Bench('tb_cs', ['-f', 'rtl/ij2_cs.f'] + CLIENT_MEM + ['dv/cs/ij2_cs_chk.sv', 'dv/cs/tb_cs.sv']),
     'chain': Bench('tb_chain', ['-f', 'rtl/ij2_pcrd.f', '-f', 'rtl/ij2_t2.f', '-f', 'rtl/ij2_cs.f'] + CLIENT_MEM +
                    ['dv/pcrd/ij2_pcrd_chk.sv', 'dv/t2/ij2_t2_chk.sv', 'dv/cs/ij2_cs_chk.sv', 'dv/cs/tb_chain.sv']),
+    'pcrd_bin': Bench('tb_pcrd_bin', PRIMS + ['rtl/ij2_pcrd_bin.v', 'dv/pcrd_hist/ij2_pcrd_hist_chk.sv',
+                                              'dv/pcrd_hist/tb_pcrd_bin.sv']),
+    'pcrd_hist': Bench('tb_pcrd_hist', PRIMS + ['rtl/ij2_pcrd_hist.v', 'dv/pcrd_hist/ij2_pcrd_hist_chk.sv',
+                                                'dv/pcrd_hist/tb_pcrd_hist.sv']),
 }
 
 
@@ -154,6 +158,14 @@ RUNS = [
     Run('cs', 'seed9_coding', 9, [], [['python3', 'dv/cs/cs_case.py', '--seed', '9', '--coding', '--out', '{run}']]),
     *[chain_run(scene) for scene in ('two_tiles', 'rpcl_markers', 'edge_grid', 'budgeted', 'padded', 'flipped_beat',
                                      'rebuild_readback', 'rebuild_match', 'rebuild_psot', 'reencode_fail')],
+    *[Run('pcrd_bin', f'seed{seed}', seed, ['+cases={run}/bins.txt'],
+          [['python3', 'dv/pcrd_hist/hist_case.py', 'bins', '--seed', str(seed), '--count', '10000',
+            '--out', '{run}']]) for seed in (1, 2, 3)],
+    Run('pcrd_hist', 'seed1', 1, ['+cases={run}/hist.txt'],
+        [['python3', 'dv/pcrd_hist/hist_case.py', 'hist', '--seed', '1', '--count', '150', '--out', '{run}']]),
+    Run('pcrd_hist', 'seed2_random_start', 2, ['+cases={run}/hist.txt'],
+        [['python3', 'dv/pcrd_hist/hist_case.py', 'hist', '--seed', '2', '--count', '150', '--out', '{run}']],
+        random_start=True),
 ]
 
 
