@@ -47,10 +47,10 @@ module ij2_pcrd_bin_chk #(
       out_valid && out_first |-> out_bin == out_raw)
   else $error("ij2_pcrd_bin_chk: first prefix bin differs from the own bin");
 
-  // valid never appears without input
+  // nothing moves while advance is low
   assert property (@(posedge clk) disable iff (!rst_n)
-      !advance |=> $stable(out_valid))
-  else $error("ij2_pcrd_bin_chk: valid moved without advance");
+      !advance |=> $stable({out_valid, out_first, out_bin, out_raw}))
+  else $error("ij2_pcrd_bin_chk: output moved without advance");
 
 endmodule
 
