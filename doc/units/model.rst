@@ -23,8 +23,8 @@ mq.py          MQ coder with its four tables, FLUSH and predictable termination
 t1.py          tier-1 passes, contexts, distortion tables, pass records
 t2.py          tag trees, packet headers, bit stuffing, SOP and EPH
 codestream.py  SOC, SIZ, COD, QCD, RGN, SOT and SOD, EOC
-ratecontrol.py integer hulls, key search, fill and sizing loop of the rate control rules, and the
-               floating-point reference allocation
+ratecontrol.py integer hulls, prefix bins, tile histogram, key walk, fill and sizing runs of the
+               rate control rules, and the floating-point reference allocation
 encoder.py     ``Config`` and the band encoder
 frame.py       frame settings from register writes and the expected output of every band
 quality.py     decoding and PSNR
@@ -92,12 +92,35 @@ to a layer, never fewer than in the layer before, and a limit of 0 takes all of 
 the hardware for every layer of rate 0.
 
 With ``--rates`` the 5/3 and fixed-point 9/7 paths allocate passes by the rate control rules of
-the coding specification: integer hulls, the smallest key whose size estimate meets each layer's
-effective target, the fill of every budgeted layer, and the sizing loop with retries, key steps and
-the refill, in which the model's own tier-2 gives the exact sizes. The records therefore equal the
-hardware's, and so does the codestream. ``tile.rate`` of a tile result holds the keys, the
-measured sizes and counts of the sizing runs, retries, key steps and refills, and the failing layer
-when the budget is below the empty tile-part.
+the coding specification: integer hulls, the prefix bins of their segments, the tile histogram,
+one walk that chooses the key of every budgeted layer, one fill for all layers, and up to three
+sizing runs in which the model's own tier-2 gives the exact sizes. The records therefore equal
+the hardware's, and so does the codestream. ``tile.rate`` of a tile result holds the keys, the
+sizes of every sizing run and of the tile as sent, the numbers of sizing runs and searches, the
+corrections, how the tile was sent (``sent``, ``refit`` for the records of an earlier run that
+fitted, or ``fallback`` with the first layer that repeats the one below it) and the highest
+starved layer when BUDGET_LOW is logged.
+
+A testbench can call the steps of a search on its own. They are in ``ratecontrol.py``:
+
+=================================================== ===================================================
+function                                            result
+=================================================== ===================================================
+``segment_bin(segment)``                            largest key below 1024 that the segment passes, -1
+                                                    for none
+``prefix_bins(hull, lost=())``                      prefix bin of every segment of a block, -1 from the
+                                                    first segment in ``lost`` on
+``tile_histogram(hulls, bins)``                     length sums and first-segment counts of the 1,024
+                                                    bins
+``key_walk(histogram, targets, last, empty_layer)`` keys, rooms and estimates of layers 0 to ``last``
+                                                    for the targets ``T_l`` and ``P * M`` bytes of
+                                                    empty packets a layer (key 1024 and room 0 above
+                                                    ``last``)
+``fill(hulls, bins, keys, rooms, last)``            segment counts of every layer and block, and the
+                                                    rooms left
+``reachable_sizes(budgets, empty_layer)``           ``R_l`` of the budgeted layers
+``starved_layers(budgets, empty_layer)``            budgeted layers below their empty tile-part
+=================================================== ===================================================
 
 The floating-point 9/7 path (``--wavelet 97f``) allocates by exact trials instead, as the accuracy
 reference. Its hulls use floating-point slopes of ``D_p`` scaled by ``4^p``, the squared step and
@@ -377,11 +400,19 @@ fixed against floating point         PSNR after decoding at equal steps and at 3
 fixed-point 9/7 edges and styles     one-sample edge tiles, two layers, omitted level-1 HH and
                                      four code-block styles decode within their budgets
 fill with coarse hulls               the same settings on noise use 98 % of each budget
+rate control rules                   segment bins equal a scan of all 1,024 keys, and passing
+                                     is monotone; a small tile worked by hand gives its
+                                     histogram, keys, rooms and counts; the key walk equals a
+                                     search that estimates every key from the blocks' own
+                                     counts; scripted sizing runs end sent, refit and in the
+                                     fallback with the corrections worked by hand; a starved
+                                     layer is sent empty
 eight budgeted layers                every layer of an eight-layer 9/7 tile with SOP uses 98 % of
                                      its budget
 9/7 and rate control                 every tile and layer within its budget, at least 98 % of
                                      each budget of 1,000 bytes or more used where hull points
-                                     remain (smaller layers reported), PSNR above a floor
+                                     remain (smaller layers reported), PSNR above a floor, at
+                                     most three sizing runs and four searches a tile
 ROI                                  masks equal the support of synthesis impulses for 5/3 and
                                      9/7, ROI codestreams decode losslessly, the region keeps
                                      its quality under a tight budget with 5/3 and with the
@@ -425,7 +456,7 @@ smooth 300 x 260, base step 64  48.59 dB     48.59 dB         0.00 dB
 noise 200 x 160, base step 8    64.77 dB     64.80 dB         -0.03 dB
 noise 200 x 160, base step 64   46.42 dB     46.42 dB         0.00 dB
 smooth 384 x 320 at 3.75:1      61.56 dB     61.56 dB         0.00 dB
-smooth 384 x 320 at 7.5:1       54.89 dB     54.90 dB         -0.01 dB
+smooth 384 x 320 at 7.5:1       54.84 dB     54.90 dB         -0.06 dB
 =============================== ============ ================ ==========
 
 The fixed-point transform stays within 0.76 of the floating-point coefficients on full-range

@@ -591,6 +591,7 @@ def rate_case(name, image, minimum_psnr, region_psnr=None, **options):
     parse_codestream(result.codestream, config)
     used = []
     small = []
+    runs = []
     for tile in result.tiles:
         for block in tile.blocks:
             if config.omit_hh and block.level == 1 and block.orient == t1.SB_HH:
@@ -598,6 +599,11 @@ def rate_case(name, image, minimum_psnr, region_psnr=None, **options):
                 continue
             check_codeword(block, config.roi_shift, config.drop_planes)
         budgets = layer_budgets(config.layer_rates(), tile.width * tile.height)
+        if config.wavelet != '97f' and any(config.layer_rates()):
+            runs.append(tile.rate.measurements)
+            assert tile.rate.measurements <= 3 and tile.rate.searches <= 4, (
+                'tile %d: %d sizing runs, %d searches' % (
+                    tile.index, tile.rate.measurements, tile.rate.searches))
         for layer, budget in enumerate(budgets):
             size = 14 + sum(len(p.data) for p in tile.packets if p.layer <= layer)
             if budget is None:
@@ -626,6 +632,8 @@ def rate_case(name, image, minimum_psnr, region_psnr=None, **options):
     if small:
         detail += ', layers under 1,000 bytes %.1f to %.1f %%' % (100 * min(small),
                                                                   100 * max(small))
+    if runs:
+        detail += ', up to %d sizing runs' % max(runs)
     return detail
 
 
@@ -944,6 +952,210 @@ def fill_with_coarse_hulls():
     style = t1.CBS_TERMALL | t1.CBS_PTERM | t1.CBS_SEGSYM | t1.CBS_VCAUSAL
     return rate_case('coarse_hulls', noise(257, 129, 36), 15.0, levels=5, wavelet='97',
                      base_step=8.0, rates=[400, 800], layers=2, style=style, omit_hh=True)
+
+
+# Rate control rules
+
+def designed_segment(key, length_step):
+    """A hull segment whose weighted step sits exactly on a key's threshold."""
+    from ij2model import ratecontrol
+    segment = ratecontrol.Segment(1, length_step, 0, 0, length_step)
+    segment.weighted = ratecontrol.threshold(key << 9, length_step)
+    return segment
+
+
+@test
+def segment_bins_match_a_scan():
+    from ij2model import ratecontrol
+    rng = np.random.default_rng(80)
+    image = smooth(128, 128, 80)
+    config = Config(width=128, height=128, levels=4, wavelet='97', base_step=8.0, rates=[200])
+    tile = encode(image, config).tiles[0]
+    segments = [s for b in tile.blocks if b.code.passes for s in ratecontrol.block_hull(b, config)]
+    for _ in range(200):
+        weighted = int(rng.integers(1, 256)) << 16 | int(rng.integers(0x8000, 0x10000))
+        segments.append(ratecontrol.Segment(1, 0, 0, 0, int(rng.integers(0, 1 << 20)), weighted))
+    segments += [ratecontrol.Segment(1, 0, 0, 0, 0, 1 << 16 | 0x8000),
+                 ratecontrol.Segment(1, 0, 0, 0, 0xFFFFF, 1 << 16 | 0x8000)]
+
+    # Scan every key with the rule written out, and check that passing is monotone
+    found_bins = []
+    for segment in segments:
+        passed = [segment.weighted >= ratecontrol.floating(
+            (1 << 13) * (4 + key % 4) * segment.length_step, key // 4) for key in range(1024)]
+        expected = max((key for key in range(1024) if passed[key]), default=-1)
+        assert passed == [key <= expected for key in range(1024)], 'passing is not monotone'
+        found = ratecontrol.segment_bin(segment)
+        assert found == expected, 'bin %d, scan %d for %s' % (found, expected, segment)
+        if segment.length_step == 0:
+            assert found == 1023, 'a segment without length has bin %d' % found
+        found_bins.append(found)
+    assert -1 in found_bins and 1023 in found_bins, 'no segment at either end of the bins'
+    return '%d segments, %d of them from hulls, %d passing no key' % (
+        len(segments), len(segments) - 202, found_bins.count(-1))
+
+
+@test
+def key_walk_by_hand():
+    from ij2model import ratecontrol
+    plan = [[(700, 100), (500, 50), (600, 40)], [(650, 80), (300, 30)], [(200, 20)], [(500, 1)]]
+    hulls = [[designed_segment(key, length) for key, length in block] for block in plan]
+    bins = [ratecontrol.prefix_bins(hull) for hull in hulls]
+    assert bins == [[700, 500, 500], [650, 300], [200], [500]], 'prefix bins %s' % bins
+    assert ratecontrol.prefix_bins(hulls[0], lost={1}) == [700, -1, -1], 'lost segment'
+    lengths, firsts = ratecontrol.tile_histogram(hulls, bins)
+    assert {b: n for b, n in enumerate(lengths) if n} == {200: 20, 300: 30, 500: 91, 650: 80,
+                                                           700: 100}, 'length sums'
+    assert {b: n for b, n in enumerate(firsts) if n} == {200: 1, 500: 1, 650: 1, 700: 1}, 'firsts'
+
+    # With 6 bytes of empty packets a layer, E_0 is 206 from key 501 to 650 and 300 at key 500,
+    # so a target of 260 stops at 501 with 54 bytes of room. Two blocks are in at 501, so layer 1
+    # adds 12 + 4 bytes: 216 at 501, 310 at 500, and key 501 again. Layer 2 reaches key 0, where
+    # 40 + 321 bytes and 4 blocks give 373.
+    keys, rooms, estimates = ratecontrol.key_walk((lengths, firsts), [260, 240, 400, 9999], 2, 6)
+    assert keys == [501, 501, 0, 1024], 'keys %s' % keys
+    assert rooms == [54, 24, 27, 0], 'rooms %s' % rooms
+    assert estimates[:3] == [206, 216, 373], 'estimates %s' % estimates
+
+    # Block 0 takes its 50-byte segment of bin 500, which layer 1 is charged for, and block 3
+    # takes its first segment (4 bytes with the header) in the 4 bytes left.
+    counts, left = ratecontrol.fill(hulls, bins, keys, rooms, 2)
+    assert counts == [[2, 1, 0, 1], [2, 1, 0, 1], [3, 2, 1, 1]], 'counts %s' % counts
+    assert left == [0, 0, 27], 'rooms left %s' % left
+
+    # Layer 0 below its empty size of 20 bytes adds nothing, and layer 1 starts over from key
+    # 1024 without blocks in layer 0: 212 bytes at 501, 306 at 500
+    keys, rooms, _ = ratecontrol.key_walk((lengths, firsts), [19, 240], 1, 6)
+    assert keys == [1024, 501] and rooms == [0, 28], 'keys %s, rooms %s' % (keys, rooms)
+    counts, left = ratecontrol.fill(hulls, bins, keys, rooms, 1)
+    assert counts == [[0] * 4, [1, 1, 0, 1]] and left == [0, 24], 'counts %s' % counts
+
+
+@test
+def key_walk_matches_direct_search():
+    from ij2model import ratecontrol
+    config = Config(width=256, height=256, levels=5, wavelet='97', base_step=8.0, layers=8,
+                    rates=[13, 26, 51, 102, 205, 307, 409, 819], sop=True)
+    tile = encode(smooth(256, 256, 81), config).tiles[0]
+    allocator = ratecontrol.Allocator(tile, config, set())
+    hulls, bins = allocator.hulls, allocator.bins
+    empty_layer = allocator.empty_layer
+    rng = np.random.default_rng(81)
+    cases = 0
+    for _ in range(12):
+        targets = [reach + int(rng.integers(-300, 300)) for reach in allocator.reachable]
+        keys, rooms, estimates = ratecontrol.key_walk(allocator.histogram, targets, 7, empty_layer)
+
+        # Estimate each key from the blocks' own segment counts
+        upper = 1024
+        included = 0
+        for layer, target in enumerate(targets):
+            def estimate(key):
+                taken = [ratecontrol.taken_at(b, key) for b in bins]
+                lengths = sum(sum(s.length_step for s in hull[:n]) for hull, n in zip(hulls, taken))
+                blocks = sum(1 for n in taken if n)
+                return (14 + (layer + 1) * empty_layer + lengths + 3 * blocks + 2 * included,
+                        blocks)
+
+            fitting = [key for key in range(upper + 1) if estimate(key)[0] <= target]
+            key = fitting[0] if fitting else upper
+            assert keys[layer] == key, 'layer %d key %d, direct %d' % (layer, keys[layer], key)
+            size, blocks = estimate(key)
+            assert estimates[layer] == size and rooms[layer] == max(0, target - size), 'room'
+            included += blocks
+            upper = key
+            cases += 1
+    return '%d layer searches' % cases
+
+
+def scripted_allocator(tile, config, runs):
+    """An allocator whose sizing runs return the given sizes."""
+    from ij2model import ratecontrol
+
+    class Scripted(ratecontrol.Allocator):
+        def measure(self):
+            sizes = runs[self.trace.measurements]
+            self.trace.measurements += 1
+            self.trace.runs.append(sizes)
+            return sizes
+
+    return Scripted(tile, config, set())
+
+
+@test
+def sizing_loop_steps():
+    from ij2model import ratecontrol
+    options = dict(BUDGETED_TILE)
+    config = Config(**options)
+    tile = encode(smooth(128, 128, 82), config).tiles[0]
+
+    # Budgets 320, 800 and 2,000 bytes, 35 bytes of empty packets a layer, all reachable
+    first = ratecontrol.Allocator(tile, config, set())
+    assert first.budgets == [320, 800, 2000] and first.reachable == [320, 800, 2000]
+    first.search()
+    records = first.counts
+
+    # Layer 0 short by 20 bytes gains 20 - 2, then loses 1 + 2 when one byte over. The third
+    # run is over again, so the records of the first run are searched again and sent.
+    allocator = scripted_allocator(tile, config, [[300, 790, 1990], [321, 790, 1990],
+                                                  [322, 790, 1990]])
+    allocator.run()
+    trace = allocator.trace
+    assert (trace.step, trace.measurements, trace.searches) == ('refit', 3, 4), trace
+    assert trace.corrections == [0, 0, 0] and trace.sizes == [300, 790, 1990], trace
+    assert allocator.counts == records, 'refit records differ from the first search'
+
+    # Corrections of every over layer: -12, -106, -115, then -7 and -16. The third run has
+    # layer 1 over first, and layer 0 is within its reachable size, so layers 1 and 2 repeat it.
+    allocator = scripted_allocator(tile, config, [[330, 900, 2100], [325, 810, 1990],
+                                                  [310, 820, 2010]])
+    rows = allocator.run()
+    trace = allocator.trace
+    assert (trace.step, trace.fallback_layer, trace.searches) == ('fallback', 1, 3), trace
+    assert trace.corrections == [-19, -122, -115], 'corrections %s' % trace.corrections
+    assert all(row[1] == row[2] == row[0] for row in rows), 'layers 1 and 2 add passes'
+    sizes = trace.sizes
+    assert sizes[1] == sizes[0] + 35 and sizes[2] == sizes[0] + 70, 'fallback sizes %s' % sizes
+
+    # Layer 0 over its reachable size in the third run empties the tile
+    allocator = scripted_allocator(tile, config, [[330, 900, 2100], [330, 900, 2100],
+                                                  [325, 790, 1990]])
+    rows = allocator.run()
+    assert (allocator.trace.step, allocator.trace.fallback_layer) == ('fallback', 0)
+    assert all(row == [0, 0, 0] for row in rows) and allocator.trace.sizes == [49, 84, 119]
+
+    # Short in every run is accepted at the third, and a gain is clipped to 2^23 - 1
+    allocator = scripted_allocator(tile, config, [[300, 790, 1990]] * 3)
+    allocator.run()
+    assert (allocator.trace.step, allocator.trace.corrections) == ('sent', [36, 0, 0])
+    huge = Config(**dict(options, layers=1, rates=[1200000]))
+    allocator = scripted_allocator(tile, huge, [[100], [200], [300]])
+    allocator.run()
+    assert allocator.trace.corrections == [2 * ((1 << 23) - 1)], allocator.trace.corrections
+
+    # Fitting at once sends the first search
+    allocator = scripted_allocator(tile, config, [[318, 795, 1999]])
+    allocator.run()
+    assert (allocator.trace.step, allocator.trace.measurements) == ('sent', 1)
+    return 'refit, fallback to layers 1 and 0, short accepted, clipped gain, sent at once'
+
+
+@test
+def starved_layer_sent_empty():
+    from ij2model import ratecontrol
+    config = Config(width=256, height=256, levels=3, layers=2, rates=[1, 40], sop=True,
+                    eph=True, progression=2)
+    result = encode(smooth(256, 256, 83), config)
+    tile = result.tiles[0]
+
+    # Layer 0 has 32 bytes against 14 + 4 * 9 = 50 for its empty packets
+    trace = tile.rate
+    assert trace.budgets == [32, 1280] and trace.budget_low == 0, trace
+    assert all(layers[0] == 0 for layers in tile.allocation), 'the starved layer has passes'
+    size = 14 + sum(len(p.data) for p in tile.packets)
+    assert size <= 1280, '%d bytes over 1,280' % size
+    decode(result.codestream, 256, 256, 'starved')
+    return 'layer 1 at %d of 1,280 bytes after %d sizing runs' % (size, trace.measurements)
 
 
 # Region of interest and simple lossy modes

@@ -8,11 +8,11 @@ from .t1 import SB_LL, SB_HH
 
 SOT_SOD_BYTES = 14
 MASK64 = (1 << 64) - 1
-KEY_LIMIT = (1 << 19) - 1
 LARGEST = 255 << 16 | 0xFFFF
-RETRIES = 3
-FIRST_KEY_STEP = 512
-STEP_LIMIT = (1 << 23) - 1
+KEYS = 1024
+NO_BIN = -1
+SIZING_RUNS = 3
+CORRECTION_LIMIT = (1 << 23) - 1
 
 # Squared synthesis norms as {e, m} words: level 1 to 5, columns LL, HL/LH, HH
 WEIGHTS = {
@@ -135,14 +135,132 @@ def threshold(key, length_step):
     return floating(16 * (2048 + (key & 0x7FF)) * length_step, key >> 11)
 
 
-def passing(hull, key):
-    """Segments before the first one that fails the key."""
+# ---------------------------------------------------------------- bins and histogram
+
+def segment_bin(segment):
+    """Largest key below 1024 that a segment passes, -1 when it passes none."""
+    def passes(key):
+        return segment.weighted >= threshold(key << 9, segment.length_step)
+
+    if not passes(0):
+        return NO_BIN
+    low, high = 0, KEYS - 1
+    while low < high:
+        middle = (low + high + 1) // 2
+        if passes(middle):
+            low = middle
+        else:
+            high = middle - 1
+    return low
+
+
+def prefix_bins(hull, lost=()):
+    """Running minimum of the segment bins of one block; lost holds unreadable segments."""
+    bins = []
+    lowest = KEYS - 1
+    for index, segment in enumerate(hull):
+        lowest = min(lowest, NO_BIN if index in lost else segment_bin(segment))
+        bins.append(lowest)
+    return bins
+
+
+def taken_at(bins, key):
+    """Segments r(K) that a block takes at a key."""
     count = 0
-    for segment in hull:
-        if segment.weighted < threshold(key, segment.length_step):
-            break
+    while count < len(bins) and bins[count] >= key:
         count += 1
     return count
+
+
+def segment_cost(hull, index):
+    return hull[index].length_step + (3 if index == 0 else 0)
+
+
+def tile_histogram(hulls, bins):
+    """Length sums Lh and first-segment counts Nh of bins 0 to 1023."""
+    lengths = [0] * KEYS
+    firsts = [0] * KEYS
+    for hull, block_bins in zip(hulls, bins):
+        for index, (segment, prefix) in enumerate(zip(hull, block_bins)):
+            if prefix == NO_BIN:
+                break
+            lengths[prefix] += segment.length_step
+            if index == 0:
+                firsts[prefix] += 1
+    return lengths, firsts
+
+
+# ---------------------------------------------------------------- search
+
+def reachable_sizes(budgets, empty_layer):
+    """Largest size of each budgeted layer that leaves later layers their empty packets."""
+    sizes = list(budgets)
+    for layer in range(len(sizes) - 2, -1, -1):
+        sizes[layer] = min(budgets[layer], sizes[layer + 1] - empty_layer)
+    return sizes
+
+
+def starved_layers(budgets, empty_layer):
+    """Budgeted layers whose budget is below the empty tile-part up to them."""
+    return [layer for layer, budget in enumerate(budgets)
+            if budget < SOT_SOD_BYTES + (layer + 1) * empty_layer]
+
+
+def key_walk(histogram, targets, last, empty_layer):
+    """Keys, rooms and estimates of layers 0 to last, from one walk down the bins.
+
+    Layers after last get key 1024, room 0 and estimate 0.
+    """
+    lengths, firsts = histogram
+    keys = [KEYS] * len(targets)
+    rooms = [0] * len(targets)
+    estimates = [0] * len(targets)
+    key = KEYS
+    length_above = blocks_above = 0
+    included = 0
+    for layer in range(last + 1):
+        fixed = SOT_SOD_BYTES + (layer + 1) * empty_layer + 2 * included
+
+        # walk down while the next key still meets the target
+        while key > 0:
+            length = length_above + lengths[key - 1]
+            blocks = blocks_above + firsts[key - 1]
+            if fixed + length + 3 * blocks > targets[layer]:
+                break
+            key -= 1
+            length_above, blocks_above = length, blocks
+
+        keys[layer] = key
+        estimates[layer] = fixed + length_above + 3 * blocks_above
+        rooms[layer] = max(0, targets[layer] - estimates[layer])
+        included += blocks_above
+    return keys, rooms, estimates
+
+
+def fill(hulls, bins, keys, rooms, last):
+    """Segment counts of every block in layers 0 to last, and the rooms left."""
+    rooms = list(rooms[:last + 1])
+    counts = [[0] * len(hulls) for _ in range(last + 1)]
+    for k, (hull, block_bins) in enumerate(zip(hulls, bins)):
+        floor = 0
+        for layer in range(last + 1):
+            key = keys[layer]
+            count = taken_at(block_bins, key)
+
+            # charge the segments that the layer below already took
+            for index in range(count, floor):
+                rooms[layer] = max(0, rooms[layer] - segment_cost(hull, index))
+            count = max(count, floor)
+
+            # take segments of the next bin while they fit
+            while (count < len(hull) and block_bins[count] != NO_BIN
+                   and block_bins[count] >= key - 1
+                   and segment_cost(hull, count) <= rooms[layer]):
+                rooms[layer] -= segment_cost(hull, count)
+                count += 1
+            counts[layer][k] = count
+            floor = count
+    return counts, rooms
 
 
 # ---------------------------------------------------------------- allocation
@@ -154,10 +272,16 @@ class RateTrace:
     sizes: list = field(default_factory=list)
     budgets: list = field(default_factory=list)
     measurements: int = 0
-    retries: int = 0
-    key_steps: int = 0
-    refills: int = 0
+    searches: int = 0
+    corrections: list = field(default_factory=list)
+    step: str = 'sent'
+    fallback_layer: int = None
     budget_low: int = None
+    runs: list = field(default_factory=list)
+
+
+def limited(change):
+    return max(-CORRECTION_LIMIT, min(CORRECTION_LIMIT, change))
 
 
 class Allocator:
@@ -173,77 +297,23 @@ class Allocator:
         while self.budgeted < self.layers and budgets[self.budgeted] is not None:
             self.budgeted += 1
         self.budgets = budgets[:self.budgeted]
+        self.empty_layer = (config.levels + 1) * (1 + 6 * config.sop + 2 * config.eph)
+        self.reachable = reachable_sizes(self.budgets, self.empty_layer)
+        self.starved = starved_layers(self.budgets, self.empty_layer)
+        self.bins = [prefix_bins(hull) for hull in self.hulls]
+        self.histogram = tile_histogram(self.hulls, self.bins)
         self.corrections = [0] * self.budgeted
-        self.empty_packets = (config.levels + 1) * (1 + 6 * config.sop + 2 * config.eph)
-        self.keys = [KEY_LIMIT] * self.budgeted
+        self.keys = [KEYS] * self.budgeted
         self.counts = [[0] * len(self.hulls) for _ in range(self.budgeted)]
-        self.headers = [0] * self.budgeted
-        self.left = [0] * self.budgeted
         self.trace = RateTrace(budgets=list(self.budgets))
 
-    def upper(self, layer):
-        return KEY_LIMIT if layer == 0 else self.keys[layer - 1]
-
-    def floor(self, layer):
-        return self.counts[layer - 1] if layer else [0] * len(self.hulls)
-
-    def at_key(self, layer, key):
-        return [max(low, passing(hull, key)) for low, hull in zip(self.floor(layer), self.hulls)]
-
-    def estimate(self, layer, counts):
-        lengths = sum(hull[s - 1].length for s, hull in zip(counts, self.hulls) if s)
-        adding = sum(1 for s, low in zip(counts, self.floor(layer)) if s > low)
-        earlier = self.headers[layer - 1] if layer else 0
-        return SOT_SOD_BYTES + lengths + (layer + 1) * self.empty_packets + earlier + 3 * adding
-
-    def write(self, layer, counts):
-        """Records of one layer, and the header bytes counted up to it."""
-        self.counts[layer] = counts
-        adding = sum(1 for s, low in zip(counts, self.floor(layer)) if s > low)
-        self.headers[layer] = (self.headers[layer - 1] if layer else 0) + 3 * adding
-
-    def effective_target(self, layer):
-        return self.reachable()[layer] + self.corrections[layer]
-
-    def search(self, layer):
-        """Smallest key up to the layer's limit whose estimate meets the effective target."""
-        target = self.effective_target(layer)
-        low, high = 0, self.upper(layer)
-        if self.estimate(layer, self.at_key(layer, high)) > target:
-            return high, target
-        while low < high:
-            middle = (low + high) // 2
-            if self.estimate(layer, self.at_key(layer, middle)) <= target:
-                high = middle
-            else:
-                low = middle + 1
-        return low, target
-
-    def fill(self, layer, counts, room):
-        """Offer every block its next segment, round after round, while any fits."""
-        floor = self.floor(layer)
-        filled = list(counts)
-        taken = True
-        while taken:
-            taken = False
-            for k, hull in enumerate(self.hulls):
-                if filled[k] == len(hull):
-                    continue
-                cost = hull[filled[k]].length_step + (2 if filled[k] > floor[k] else 5)
-                if cost <= room:
-                    room -= cost
-                    filled[k] += 1
-                    taken = True
-        return filled, room
-
-    def search_from(self, first):
-        for layer in range(first, self.budgeted):
-            key, target = self.search(layer)
-            self.keys[layer] = key
-            counts = self.at_key(layer, key)
-            room = max(0, target - self.estimate(layer, counts))
-            filled, self.left[layer] = self.fill(layer, counts, room)
-            self.write(layer, filled)
+    def search(self):
+        self.trace.searches += 1
+        targets = [reach + correction
+                   for reach, correction in zip(self.reachable, self.corrections)]
+        self.keys, rooms, _ = key_walk(self.histogram, targets, self.budgeted - 1,
+                                       self.empty_layer)
+        self.counts, _ = fill(self.hulls, self.bins, self.keys, rooms, self.budgeted - 1)
 
     def allocation(self):
         rows = []
@@ -253,9 +323,8 @@ class Allocator:
             rows.append(row + [self.totals[k]] * (self.layers - self.budgeted))
         return rows
 
-    def measure(self):
+    def tile_sizes(self):
         """Exact tile-part length up to each layer, as tier-2 writes it."""
-        self.trace.measurements += 1
         packets = t2.tile_packets(self.tile.blocks, self.tile.grids, self.config.levels,
                                   self.allocation(), self.layers, self.config.progression,
                                   self.config.style, self.config.sop, self.config.eph)
@@ -265,70 +334,65 @@ class Allocator:
                 sizes[layer] += len(packet.data)
         return sizes
 
-    def reachable(self):
-        """Largest size of each budgeted layer that leaves later layers their empty packets."""
-        sizes = [0] * self.budgeted
-        sizes[-1] = self.budgets[-1]
-        for layer in range(self.budgeted - 2, -1, -1):
-            sizes[layer] = min(self.budgets[layer], sizes[layer + 1] - self.empty_packets)
+    def measure(self):
+        self.trace.measurements += 1
+        sizes = self.tile_sizes()
+        self.trace.runs.append(sizes)
         return sizes
+
+    def judge(self, sizes):
+        """Budgeted layers over their budgets and short of their reachable sizes."""
+        judged = [l for l in range(self.budgeted) if l not in self.starved]
+        over = [l for l in judged if sizes[l] > self.budgets[l]]
+        short = [l for l in judged if 64 * sizes[l] < 63 * self.reachable[l]]
+        return over, short
+
+    def send(self, step, sizes=None):
+        self.trace.step = step
+        self.trace.keys = list(self.keys)
+        self.trace.corrections = list(self.corrections)
+        self.trace.sizes = sizes if sizes is not None else self.tile_sizes()
+        return self.allocation()
 
     def run(self):
         if not self.budgeted:
-            return self.allocation()
-        retries = [0] * self.budgeted
-        step = FIRST_KEY_STEP
-        refilled = False
-        starved = -1
-        self.search_from(0)
-        sizes = self.measure()
+            return self.send('sent')
+        if self.starved:
+            self.trace.budget_low = self.starved[-1]
 
-        # retry or step the key of an overfull layer, and refill short layers once
-        while True:
-            over = [l for l in range(starved + 1, self.budgeted) if sizes[l] > self.budgets[l]]
-            if not over:
-                if refilled:
-                    break
-                refilled = True
-                short = []
-                for layer, reach in enumerate(self.reachable()):
-                    gain = reach - sizes[layer] - reach // 128
-                    if 64 * sizes[layer] < 63 * reach and gain > 0:
-                        self.corrections[layer] += min(gain, STEP_LIMIT)
-                        short.append(layer)
-                if not short:
-                    break
-                retries = [0] * self.budgeted
-                self.trace.refills += 1
-                self.search_from(short[0])
-                sizes = self.measure()
-                continue
-            failing = over[0]
-            movable = [j for j in range(failing + 1) if self.keys[j] < self.upper(j)]
-            if not movable:
-                # count the starved layers as fitting and judge the rest again
-                if self.trace.budget_low is None:
-                    self.trace.budget_low = failing
-                starved = failing
-                continue
-            chosen = movable[-1]
-            if retries[chosen] < RETRIES:
-                retries[chosen] += 1
-                self.trace.retries += 1
-                decrement = min(sizes[failing] - self.budgets[failing] + self.left[chosen], STEP_LIMIT)
-                for layer in range(chosen, failing + 1):
-                    self.corrections[layer] -= decrement
-                self.search_from(chosen)
-            else:
-                self.trace.key_steps += 1
-                self.keys[chosen] = min(self.keys[chosen] + step, self.upper(chosen))
-                step *= 2
-                self.left[chosen] = 0
-                self.write(chosen, self.at_key(chosen, self.keys[chosen]))
+        # search and measure up to three times
+        fitting = None
+        for number in range(1, SIZING_RUNS + 1):
+            self.search()
             sizes = self.measure()
-        self.trace.sizes = sizes
-        self.trace.keys = list(self.keys)
-        return self.allocation()
+            over, short = self.judge(sizes)
+            if not over:
+                fitting = list(self.corrections), self.counts, sizes
+                if not short or number == SIZING_RUNS:
+                    return self.send('sent', sizes)
+            if number < SIZING_RUNS:
+                for layer in sorted(set(over + short)):
+                    reach = self.reachable[layer]
+                    self.corrections[layer] += limited(reach - sizes[layer] - reach // 128)
+
+        # go back to the latest run that fitted
+        if fitting is not None:
+            self.corrections, counts, sizes = fitting
+            self.search()
+            assert self.counts == counts, 'the search of a fitting run gave other records'
+            return self.send('refit', sizes)
+
+        # Empty every layer from the highest one below the first overfull layer that is
+        # within its reachable size, which keeps every layer inside its budget.
+        first = over[0]
+        while first > 0 and sizes[first - 1] > self.reachable[first - 1]:
+            first -= 1
+        kept = self.counts[first - 1] if first else [0] * len(self.hulls)
+        for layer in range(first, self.budgeted):
+            self.counts[layer] = list(kept)
+            self.keys[layer] = self.keys[first - 1] if first else KEYS
+        self.trace.fallback_layer = first
+        return self.send('fallback')
 
 
 # ---------------------------------------------------------------- floating-point reference
