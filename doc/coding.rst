@@ -286,102 +286,123 @@ level 5/3 LL        5/3 HL, LH    5/3 HH        9/7 LL        9/7 HL, LH    9/7 
 
 The LL band of a tile is the LL entry of its deepest level.
 
-Thresholds and the size estimate
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Keys and bins
+~~~~~~~~~~~~~
 
-A threshold is a 19-bit key ``K``. Segment ``i`` of a block, with weighted step ``W_i`` and
-length step ``dL_i``, passes ``K`` when ``W_i >= F(16 * (2048 + K[10:0]) * dL_i, K[18:11])``, so a
-larger key passes fewer segments. A segment whose hull beat could not be read passes no key, but
-it is still taken below a floor.
+A key is an integer ``K`` from 0 to 1024. Segment ``i`` of a block, with weighted step ``W_i``
+and length step ``dL_i``, passes a key ``K`` below 1024 when
+``W_i >= F(2^13 * (4 + K mod 4) * dL_i, floor(K / 4))``. No segment passes key 1024. A segment
+that passes a key also passes every smaller key, so a larger key passes fewer segments.
 
-Layer ``l`` of a tile gives each block a segment count ``s`` (0 for none). Its cumulative passes,
-length and CRC are those of segment ``s - 1``, or all 0 for ``s = 0``. At key ``K`` with floor
-``f`` a block takes ``s(K) = max(f, r(K))`` segments, where ``r(K)`` is the number of segments
-before the first one that fails ``K``. The floor of layer 0 is 0, and the floor of layer ``l > 0``
-is the block's count in layer ``l - 1``, so layers are nested.
+The bin ``b_i`` of a segment is the largest key below 1024 that it passes, or -1 when it passes
+none. A segment whose hull beat could not be read has bin -1, and a segment with ``dL_i = 0``
+has bin 1023. The prefix bin ``p_i`` is the smallest of ``b_0`` to ``b_i`` in its block, so
+prefix bins never grow along a block. At key ``K`` a block takes ``r(K)`` segments, which are the
+segments with ``p_i >= K`` and always its first ones.
 
-The size estimate of layer ``l`` at key ``K`` is::
-
-    E_l(K) = 14 + sum of the blocks' lengths + (l + 1) * P * M + H_(l-1) + 3 * N
-
-with ``P = LEVELS + 1`` packets per layer, ``M = 1 + 6 * SOP + 2 * EPH`` bytes of an empty packet
-with its markers, and ``N`` the number of blocks with ``s(K) > f``, which add segments in this
-layer. ``H_l = H_(l-1) + 3 * N_l`` counts the header bytes of the layers up to ``l``, where
-``N_l`` is the number of blocks whose count in layer ``l`` (after the fill) is above their floor.
-``H_(-1) = 0``, and ``H_l`` is set each time the records of layer ``l`` are written, from the
-counts written then.
-
-Search targets
-~~~~~~~~~~~~~~
+Budgets and targets
+~~~~~~~~~~~~~~~~~~~
 
 The budget of layer ``l`` is ``B_l = floor(A * LAYER_RATE[l] / 2048)`` bytes, with ``A`` the
 tile's sample count. It covers the tile-part from the first byte of SOT to the last byte of the
 layer's packets. A layer of rate 0, and every layer after it, takes every pass of every block.
-The other layers are budgeted.
+The other layers are budgeted, and ``z`` is the last of them.
 
-Every later layer costs at least ``P * M`` bytes even when it adds nothing, so a layer can only
-reach ``R_l``, where ``R_z = B_z`` for the last budgeted layer ``z`` and, going down,
-``R_l = min(B_l, R_(l+1) - P * M)``. This keeps an early layer from taking room that a later
-layer with a slowly growing budget needs for its own empty packets. The search of layer ``l``
-aims at the effective target ``T_l = R_l + a_l``, where the correction ``a_l`` starts at 0 for
-the tile and is changed by the sizing loop and the refill below.
+Every layer has ``P = LEVELS + 1`` packets, and an empty packet takes
+``M = 1 + 6 * SOP + 2 * EPH`` bytes with its markers. Because every later layer costs at least
+``P * M`` bytes even when it adds nothing, layer ``l`` can only reach ``R_l``, where
+``R_z = B_z`` and, going down, ``R_l = min(B_l, R_(l+1) - P * M)``. This keeps an early layer
+from taking room that a later layer with a slowly growing budget needs for its own empty
+packets. The search of layer ``l`` aims at the target ``T_l = R_l + a_l``. The correction
+``a_l`` is signed, starts at 0 for the tile and is changed only by the sizing runs.
 
-Search result
-~~~~~~~~~~~~~
+Histogram and keys
+~~~~~~~~~~~~~~~~~~
 
-The key of layer ``l`` is the smallest key ``K_l`` from 0 to ``U_l`` with ``E_l(K_l) <= T_l``,
-where ``U_0 = 2^19 - 1`` and ``U_l = K_(l-1)``. When no key in that range qualifies, ``K_l = U_l``.
-Because ``E_l`` never grows with the key, the result is unique, and any search that finds it gives
-the same records.
+One pass over the segments of a tile builds two sums for every bin ``b`` from 0 to 1023.
+``Lh[b]`` adds the length steps of the segments with ``p_i = b``, and ``Nh[b]`` counts the
+blocks whose first segment has ``p_0 = b``. A segment with prefix bin -1 is in no bin. The sums
+from the top, ``Lc(K)`` over the bins ``b >= K`` of ``Lh`` and ``Nc(K)`` of ``Nh``, are 0 at
+``K = 1024``. ``Lc(K)`` is the length that the blocks take at ``K``, and ``Nc(K)`` the number of
+blocks with ``r(K) > 0``. The size estimate of layer ``l`` at key ``K`` is::
 
-Fill
-~~~~
+    E_l(K) = 14 + (l + 1) * P * M + Lc(K) + 3 * Nc(K) + 2 * Q_(l-1)
 
-Every budgeted layer is filled after its search, in rounds. The room is ``T_l - E_l(K_l)``, or 0
-when that is negative. Each block starts with its ``s(K_l)`` segments. In a round the blocks are
-visited in block order, and each block tries the one segment that follows its segments so far. The
-segment is taken when its cost fits in the room, and the room shrinks by the cost. Rounds are
-repeated until a round takes no segment. The cost of a segment is its length step plus 2 bytes
-when the block already has more segments than its floor, otherwise plus 5 bytes.
+where ``Q_(-1) = 0`` and ``Q_l = Q_(l-1) + Nc(K_l)``. A block is charged 3 header bytes in the
+first layer that includes it and 2 bytes in every later layer that includes it.
 
-In the last round every block tried its next segment against the same room and none fitted, so
-the room left is smaller than the cost of every segment that could still be added. Taking one
-segment a block per round keeps the fill on the steepest remaining segments, which a later layer
-would take first anyway. The filled counts are the layer's counts, and they are the floors of the
-next layer.
+The key ``K_l`` of layer ``l`` is the smallest key from 0 to ``U_l`` with ``E_l(K) <= T_l``,
+where ``U_0 = 1024`` and ``U_l = K_(l-1)``. When no key in that range qualifies, ``K_l = U_l``.
+Because ``E_l`` never grows with the key, the key is unique and keys never grow from one layer to
+the next. The keys of all budgeted layers are chosen in one walk of the histogram from bin 1023
+down, and any other method that gives the same keys gives the same records. The room of layer
+``l`` is ``W_l = T_l - E_l(K_l)``, or 0 when that is negative.
 
-Sizing loop
+Fill and records
+~~~~~~~~~~~~~~~~
+
+The cost of segment ``i`` of a block is ``dL_i + 3`` for ``i = 0`` and ``dL_i`` otherwise, so
+``E_l(K - 1) - E_l(K)`` is the cost of the segments with ``p_i = K - 1``. One pass visits the
+blocks in block order and, for each block, layers 0 to ``z`` in order. Each layer keeps its room
+from one block to the next. For layer ``l`` of a block:
+
+#. The floor ``f`` is the block's count in layer ``l - 1``, or 0 for layer 0, and the count
+   starts at ``c = max(r(K_l), f)``. Every segment ``i`` with ``r(K_l) <= i < f`` lowers the
+   room by its cost, and the room stops at 0. Such segments only occur when ``K_l = K_(l-1)``.
+#. While the block has a segment ``c`` with ``p_c >= 0`` and ``p_c >= K_l - 1`` whose cost is
+   at most the room, the room is lowered by that cost and ``c`` grows by 1. The first segment
+   that fails ends the layer for this block.
+#. ``c`` is the block's count in layer ``l``.
+
+The fill therefore only takes segments of the bin just below the key, in block order, and the
+counts of a block never shrink from one layer to the next. The record of layer ``l`` of a block
+carries the cumulative passes, length and CRC of its segment ``c - 1``, or all 0 for ``c = 0``.
+A block without segments has 0 in every budgeted layer, and every layer after ``z`` takes every
+pass.
+
+A search is the histogram pass, the walk and the fill pass, so its duration does not depend on
+the number of layers. The hardware must carry the quantities below without overflow.
+
+===================================== ==============================================
+quantity                              width
+===================================== ==============================================
+``Lh[b]``, ``Lc(K)``                  32 bits
+``Nh[b]``, ``Nc(K)``                  12 bits, at most 2,048 blocks a tile
+``T_l``, ``E_l(K)``, ``W_l``          signed, 34 bits or more
+``a_l``                               signed, 32 bits
+===================================== ==============================================
+
+Sizing runs
 ~~~~~~~~~~~
 
-With the records of every layer written, tier-2 measures the exact tile-part length ``S_l`` up to
-each layer. When every budgeted layer fits, the tile is sent, unless the refill below applies.
-Otherwise, with ``l`` the lowest budgeted layer over its budget and ``j`` the highest budgeted
-layer at or below ``l`` whose key is below ``U_j``, the following is tried in this order, each step
-followed by new records and a new measurement:
+After each search the records are written and tier-2 measures the exact tile-part length
+``S_l`` up to each layer. A budgeted layer is over when ``S_l > B_l`` and short when
+``64 * S_l < 63 * R_l``. Sizing run ``n``, from 1 to 3, ends in one of these ways:
 
-#. Retry. Every correction from ``a_j`` to ``a_l`` is lowered by ``S_l - B_l`` plus the room
-   ``W_j`` that the last fill of layer ``j`` left (0 when it was written without a fill), or by
-   ``2^23 - 1`` when that is less, and the search is repeated from layer ``j`` upwards. The room
-   is added because the estimate of the old records is ``T_j - W_j``, so a smaller decrement
-   could return the same records. Each layer ``j`` is retried at most three times before the
-   refill and three times after it.
-#. Key step. Layer ``j`` is written again at ``min(K_j + d, U_j)`` without a fill, where ``d``
-   starts at 512 for the tile and doubles after each step. Later layers keep their records.
-#. When no such layer ``j`` exists, every layer up to ``l`` is empty and its budget is below the
-   empty tile-part. BUDGET_LOW is logged with ``l`` in its detail (once per tile), the layers up
-   to ``l`` count as fitting from then on, and the measurement is judged again without them.
+#. When no layer is over or short, the tile is sent with these records.
+#. Otherwise, for ``n < 3``, the correction of every layer that is over or short changes by
+   ``R_l - S_l - floor(R_l / 128)``, limited to ``-(2^23 - 1)`` and ``2^23 - 1``. The tile is
+   searched again from the start and measured again. Layers whose targets did not change, above
+   lower layers that did not change either, come out the same.
+#. For ``n = 3`` with no layer over, the tile is sent and its short layers are accepted.
+#. For ``n = 3`` with a layer over, when an earlier run of the tile had no layer over, the tile
+   is searched again with the corrections of the latest such run. This gives exactly the
+   records of that run, and the tile is sent without another sizing run.
+#. Otherwise the tile falls back. With ``j`` the lowest layer over its budget, ``j'`` is the
+   largest value up to ``j`` with ``S_(j'-1) <= R_(j'-1)``, where ``S_(-1) = 14`` so that
+   ``j' = 0`` always qualifies. Every budgeted layer from ``j'`` up takes exactly the counts of
+   layer ``j' - 1``, or 0 for ``j' = 0``. Such a layer adds nothing and its ``P`` packets are
+   empty, so ``S_m = S_(j'-1) + (m - j' + 1) * P * M``, which is at most ``R_m`` and ``B_m``.
+   The tile is sent without another sizing run.
 
-Because the reachable sizes already reserve the empty packets of later layers, budgets that
-grow by less than ``P * M`` bytes a layer are met by the search and the retries, and the key step
-is only a last resort.
+A tile therefore takes at most three sizing runs and four searches, and no layer is sent over its
+budget unless it is starved.
 
-Refill
-~~~~~~
+Starved layers
+~~~~~~~~~~~~~~
 
-The size estimate is not exact, so the first measurement in which every layer fits is used once
-to raise the targets of the layers that came out short. A budgeted layer is short when
-``64 * S_l < 63 * R_l`` and its gain ``G_l = R_l - S_l - floor(R_l / 128)`` is above 0. The
-correction ``a_l`` of every short layer grows by its gain, or by ``2^23 - 1`` when that is less,
-and the search is repeated from the lowest short layer upwards. The new records are measured and
-handled by the sizing loop above. A tile is refilled at most once, which bounds its allocation
-time.
+A budgeted layer is starved when ``B_l < 14 + (l + 1) * P * M``, that is, when its budget is
+below the empty tile-part up to it. This is known from the budgets at the start of the tile. When
+any layer is starved, BUDGET_LOW is logged once for the tile, before the first search, with the
+highest starved layer in its detail. A starved layer counts as fitting and is never short, so its
+correction stays 0. Its search finds no key and it adds nothing, without a special case.
