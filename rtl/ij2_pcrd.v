@@ -104,6 +104,7 @@ module ij2_pcrd (
   reg [IJ2_EV_W-1:0] ev_pick_data;
   wire ev_in_ready;
   wire [1:0] ev_count;
+  reg [15:0] ev_dropped_q;
   wire stack_cor;
   wire summary_cor;
   wire ret_vote_err;
@@ -300,9 +301,11 @@ module ij2_pcrd (
   wire [0:0] fifo_cor;
   wire [0:0] fifo_unc;
 
+  // An entry that cannot be corrected is dropped before it is offered, and counted.
   ij2_fifo #(
       .WIDTH(IJ2_EV_W),
-      .DEPTH(2)
+      .DEPTH(2),
+      .DROP_UNC(1)
   ) u_ev_fifo (
       .clk(clk),
       .rst_n(rst_n),
@@ -316,6 +319,14 @@ module ij2_pcrd (
       .err_cor(fifo_cor[0]),
       .err_unc(fifo_unc[0])
   );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_dropped_q <= 16'd0;
+    end else if (fifo_unc[0] && ev_dropped_q != 16'hFFFF) begin
+      ev_dropped_q <= ev_dropped_q + 16'd1;
+    end
+  end
 
   wire queue_cor = (|fifo_cor) | ret_queue_cor | hull_queue_cor | alloc_queue_cor | port_queue_cor;
 
@@ -334,10 +345,10 @@ module ij2_pcrd (
   assign cor = cor_q;
 
   // Status this unit leaves unused, gathered for the linter.
-  wire unused_inputs = &{1'b0, ret_out_count, ev_count};
+  wire unused_inputs = &{1'b0, ret_out_count, ev_count, ev_dropped_q};
 
   // The hull builder acts on its pass-record queue itself. The other queue words are passed on
   // as read.
-  wire unused_queue_unc = &{1'b0, (|fifo_unc), ret_queue_unc, hull_queue_unc, alloc_queue_unc};
+  wire unused_queue_unc = &{1'b0, ret_queue_unc, hull_queue_unc, alloc_queue_unc};
 
 endmodule
