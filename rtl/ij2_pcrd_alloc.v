@@ -1,4 +1,4 @@
-// Rate allocation threshold search and sizing
+// Rate allocation search and sizing
 
 `include "ij2_widths.vh"
 
@@ -56,13 +56,11 @@ module ij2_pcrd_alloc (
 
   localparam TILE_W = IJ2_TMSG_W + 1;
   localparam K_W = IJ2_DESC_BLK_W;
-  localparam KEY_W = IJ2_PCRD_KEY_W;
-  localparam [KEY_W-1:0] KEY_MAX = {KEY_W{1'b1}};
-  localparam MAX_RETRY = 3;
-  localparam CANDS = IJ2_PCRD_CANDS;
+  localparam LAYERS = IJ2_MAX_LAYERS;
   localparam ADJ_W = IJ2_PCRD_ADJ_W;
-  localparam [22:0] STEP_CAP = {23{1'b1}};
-  localparam CAND_LOG2 = 4;
+  localparam TGT_W = IJ2_PCRD_TGT_W;
+  localparam CORR_W = IJ2_PCRD_TGT_W;
+  localparam [1:0] MAX_RUNS = 2'd3;
 
   // sequencer states
   localparam [4:0] A_IDLE = 5'd0;
@@ -70,37 +68,43 @@ module ij2_pcrd_alloc (
   localparam [4:0] A_DIM0 = 5'd2;
   localparam [4:0] A_DIM1 = 5'd3;
   localparam [4:0] A_BUDGET = 5'd4;
-  localparam [4:0] A_COUNTS = 5'd5;
-  localparam [4:0] A_LAYER = 5'd6;
-  localparam [4:0] A_ITER = 5'd7;
-  localparam [4:0] A_SEARCH = 5'd8;
-  localparam [4:0] A_JUDGE = 5'd9;
-  localparam [4:0] A_COMMIT = 5'd10;
-  localparam [4:0] A_NEXT = 5'd11;
-  localparam [4:0] A_DRAIN = 5'd12;
+  localparam [4:0] A_TARGET = 5'd5;
+  localparam [4:0] A_LOW = 5'd6;
+  localparam [4:0] A_COUNTS = 5'd7;
+  localparam [4:0] A_SET = 5'd8;
+  localparam [4:0] A_HIST = 5'd9;
+  localparam [4:0] A_DRAIN = 5'd10;
+  localparam [4:0] A_WALK = 5'd11;
+  localparam [4:0] A_FILL = 5'd12;
   localparam [4:0] A_SIZE = 5'd13;
   localparam [4:0] A_SIZEWAIT = 5'd14;
-  localparam [4:0] A_CHECK = 5'd15;
-  localparam [4:0] A_FALLBACK = 5'd16;
-  localparam [4:0] A_LOW = 5'd17;
-  localparam [4:0] A_LAYER2 = 5'd18;
-  localparam [4:0] A_JUDGE2 = 5'd19;
-  localparam [4:0] A_GAIN = 5'd20;
-  localparam [4:0] A_TARGET = 5'd22;
-  localparam [4:0] A_PICK = 5'd23;
-  localparam [4:0] A_CHECK0 = 5'd24;
-  localparam [4:0] A_ROUND = 5'd25;
-  localparam [4:0] A_CHECK1 = 5'd26;
-  localparam [4:0] A_CHECK2 = 5'd27;
-  localparam [4:0] A_CHECK3 = 5'd28;
+  localparam [4:0] A_MEASURE = 5'd15;
+  localparam [4:0] A_DECIDE = 5'd16;
+  localparam [4:0] A_JUDGE = 5'd17;
+  localparam [4:0] A_AGAIN = 5'd18;
+  localparam [4:0] A_COMPARE = 5'd19;
 
   wire [4:0] state_q;
   reg [4:0] state_d;
   reg [IJ2_TMSG_W-1:0] tile_q;
-  wire size_mode_q;
-  reg size_mode_d;
   wire [IJ2_CFG_W-1:0] cfg_tile;
   wire [K_W-1:0] nblocks;
+
+  // sizing and fallback control
+  wire size_mode_q;
+  reg size_mode_d;
+  wire [3:0] size_count_q;
+  reg [3:0] size_count_d;
+  wire [1:0] runs_q;
+  reg [1:0] runs_d;
+  wire final_q;
+  reg final_d;
+  wire fit_seen_q;
+  reg fit_seen_d;
+  wire refit_q;
+  reg refit_d;
+  wire [LAYERS-1:0] empty_q;
+  reg [LAYERS-1:0] empty_d;
 
   // tile settings
   wire [IJ2_TILE_DIM_W-1:0] tile_w_q;
@@ -109,97 +113,67 @@ module ij2_pcrd_alloc (
   wire [IJ2_ADDR_W-1:0] rec_base_q;
   wire [3:0] layers_q;
   wire [7:0] pk_bytes_q;
-  wire [IJ2_MAX_LAYERS*32-1:0] budgets;
-  wire [IJ2_MAX_LAYERS*ADJ_W-1:0] reach_tab;
+  wire [LAYERS*32-1:0] budgets;
+  wire [LAYERS*ADJ_W-1:0] reach_tab;
+  wire [LAYERS-1:0] below_empty;
+  reg [LAYERS-1:0] starved;
   wire budget_first;
   wire budget_done;
   wire init_valid;
   wire [2:0] init_layer;
   wire target_done;
+  wire [LAYERS-1:0] unlimited_q;
+  wire [LAYERS-1:0] all_q;
+  wire [2:0] last_lossy;
+  reg [LAYERS-1:0] budgeted;
+  reg [LAYERS-1:0] judged;
+  reg [2:0] low_layer;
 
-  // per layer: budget, search target, key, every-pass flag, reruns
-  reg signed [ADJ_W-1:0] adjust_q[0:IJ2_MAX_LAYERS-1];
-  reg [KEY_W-1:0] key_q[0:IJ2_MAX_LAYERS-1];
-  wire [IJ2_MAX_LAYERS-1:0] unlimited_q;
-  wire [IJ2_MAX_LAYERS-1:0] all_q;
-  reg [1:0] retry_q[0:IJ2_MAX_LAYERS-1];
-  reg [31:0] size_q[0:IJ2_MAX_LAYERS-1];
-  wire [2:0] layer_q;
-  reg [2:0] layer_d;
-  reg [2:0] fail_q;
-  wire [3:0] size_count_q;
-  reg [3:0] size_count_d;
-  reg [KEY_W-1:0] lo_q;
-  reg [KEY_W-1:0] hi_q;
-  reg signed [33:0] eff_q;
-  reg signed [ADJ_W-1:0] eff_reach_q;
-  reg signed [ADJ_W-1:0] eff_adjust_q;
-  reg [CANDS-1:0] fits_q;
-  reg fail_found_q;
-  reg [22:0] overshoot_q;
-  reg [22:0] decrement_q;
-  reg [22:0] room_left_q[0:IJ2_MAX_LAYERS-1];
-  wire [23:0] decrement_sum;
-  reg signed [ADJ_W-1:0] lowered_q[0:IJ2_MAX_LAYERS-1];
-  wire pick_found;
-  wire [CAND_LOG2-1:0] pick_index;
-  wire [CAND_LOG2-1:0] pick_below;
-  wire low_logged_q;
-  reg low_logged_d;
-  wire fallback_q;
-  reg fallback_d;
-  wire fail_found;
-  wire [2:0] fail_layer;
-  wire fall_found;
+  // per layer: correction, target, measured size
+  reg signed [CORR_W-1:0] adjust_q[0:LAYERS-1];
+  reg [TGT_W-1:0] target_q[0:LAYERS-1];
+  reg [TGT_W-1:0] target_sum_q[0:LAYERS-1];
+  reg [31:0] size_q[0:LAYERS-1];
+  wire [LAYERS*TGT_W-1:0] targets;
+  wire [LAYERS*TGT_W-1:0] adjusts;
+  wire [LAYERS*32-1:0] sizes;
+  wire [LAYERS*TGT_W-1:0] estimates;
+  wire [LAYERS*TGT_W-1:0] spent;
+  wire beat_err;
+  wire run_lost_q;
+  reg run_lost_d;
+  wire fit_lost_q;
+  reg fit_lost_d;
+
+  // judgement of a sizing run
+  wire [LAYERS-1:0] over;
+  wire [LAYERS-1:0] short;
+  wire any_over;
+  wire any_short;
+  wire [LAYERS*TGT_W-1:0] proposals;
   wire [2:0] fall_layer;
-  wire [KEY_W-1:0] fall_key;
-  reg fall_found_q;
-  reg [2:0] fall_layer_q;
-  reg [KEY_W-1:0] fall_key_q;
-  reg [KEY_W-1:0] fall_step_q;
-  wire [31:0] overshoot;
-  wire [IJ2_MAX_LAYERS*32-1:0] sizes;
-  wire [IJ2_MAX_LAYERS*KEY_W-1:0] keys;
-  wire run_done;
 
-  // pass results
-  wire [CANDS*KEY_W-1:0] cand_keys;
-  wire [CANDS*32-1:0] estimates;
-  wire [31:0] room_q;
-  wire [31:0] next_cost_q;
-  wire round_took_q;
+  // search results and errors
+  wire run_done;
+  wire drain_done;
+  wire walk_done;
+  wire hist_ready;
   wire writes_idle;
   wire hdr_err_valid;
   wire [K_W-1:0] hdr_err_block;
+  wire rec_err_valid;
   wire sum_unc_valid;
+  wire [K_W-1:0] sum_unc_block;
+  wire hist_unc;
+  reg hist_unc_seen_q;
   wire state_vote_err;
   wire control_vote_err;
-  wire pass_vote_err;
+  wire run_vote_err;
   wire ev_vote_err;
   wire locate_busy;
   wire [K_W-1:0] locate_total;
-  wire [K_W-1:0] sum_unc_block;
-  wire rec_err_valid;
-  genvar lane;
-
-  wire fill_en_q;
-  wire refilled_q;
-  reg refilled_d;
-  wire [IJ2_MAX_LAYERS-1:0] low_mask_q;
-  reg [IJ2_MAX_LAYERS-1:0] low_mask_d;
-  wire refill_any_q;
-  wire [2:0] refill_low_q;
-  wire gain_done;
-  wire gain_add_valid;
-  wire [2:0] gain_layer;
-  wire signed [ADJ_W-1:0] gain_amount;
-  reg [31:0] hi_est_q;
-  reg hi_est_valid_q;
-  wire [2:0] last_lossy;
-
-  wire ev_in_ready;
   integer layer;
-  integer cand;
+  genvar lane;
 
   assign cfg_tile = cfg_frame[tile_q[IJ2_TMSG_BANK_LSB]*IJ2_CFG_W+:IJ2_CFG_W];
   assign nblocks  = tile_q[IJ2_TMSG_NBLK_LSB+:K_W];
@@ -218,7 +192,7 @@ module ij2_pcrd_alloc (
   assign pcrd_tile_valid = (state_q == A_EMIT) || (state_q == A_SIZE);
   assign pcrd_tile_data = {size_mode_q, tile_q[IJ2_TMSG_W-2:0]};
 
-  // tile size, budgets and search targets
+  // tile size, budgets and reachable sizes
   ij2_pcrd_alloc_tile u_tile (
       .clk(clk),
       .cfg_tile(cfg_tile),
@@ -244,8 +218,32 @@ module ij2_pcrd_alloc (
       .unlimited(unlimited_q),
       .last_lossy(last_lossy),
       .budgets(budgets),
-      .reach(reach_tab)
+      .reach(reach_tab),
+      .below_empty(below_empty)
   );
+
+  // Budgeted layers whose reachable size is below their empty tile-part are starved. The event
+  // names the highest layer whose budget is below it.
+  always @(*) begin
+    low_layer = 3'd0;
+    for (layer = 0; layer < LAYERS; layer = layer + 1) begin
+      budgeted[layer] = (layer < layers_q) && !all_q[layer];
+      starved[layer] = budgeted[layer] &&
+          ($signed(reach_tab[layer*ADJ_W+:ADJ_W]) < $signed({1'b0, empty_part(layer[2:0])}));
+      judged[layer] = budgeted[layer] && !starved[layer];
+      if (budgeted[layer] && below_empty[layer]) begin
+        low_layer = layer[2:0];
+      end
+    end
+  end
+
+  // tile-part length up to a layer when every packet is empty
+  function [ADJ_W-2:0] empty_part;
+    input [2:0] index;
+    begin
+      empty_part = 29'd14 + {21'd0, pk_bytes_q} * {25'd0, {1'b0, index} + 4'd1};
+    end
+  endfunction
 
   // vote the sequencer state
   ij2_vote_bit #(
@@ -259,37 +257,43 @@ module ij2_pcrd_alloc (
       .err(state_vote_err)
   );
 
-  // vote the layer, sizing and fallback control
+  // vote the sizing and fallback control
   ij2_vote_bit #(
-      .WIDTH(IJ2_MAX_LAYERS + 11)
+      .WIDTH(LAYERS + 12)
   ) u_control_vote (
       .clk(clk),
       .rst_n(rst_n),
-      .d({size_mode_d, layer_d, size_count_d, low_logged_d, fallback_d, refilled_d, low_mask_d}),
-      .q({size_mode_q, layer_q, size_count_q, low_logged_q, fallback_q, refilled_q, low_mask_q}),
+      .d({size_mode_d, size_count_d, runs_d, final_d, fit_seen_d, refit_d, run_lost_d, fit_lost_d,
+          empty_d}),
+      .q({size_mode_q, size_count_q, runs_q, final_q, fit_seen_q, refit_q, run_lost_q, fit_lost_q,
+          empty_q}),
       .err(control_vote_err)
   );
 
-  // choose the next state, step the layer, sizing and fallback control
+  // choose the next state, step the sizing and fallback control
   always @(*) begin
     state_d = state_q;
     size_mode_d = size_mode_q;
-    layer_d = layer_q;
     size_count_d = size_count_q;
-    low_logged_d = low_logged_q;
-    fallback_d = fallback_q;
-    refilled_d = refilled_q;
-    low_mask_d = low_mask_q;
+    runs_d = runs_q;
+    final_d = final_q;
+    fit_seen_d = fit_seen_q;
+    refit_d = refit_q;
+    run_lost_d = run_lost_q;
+    fit_lost_d = fit_lost_q;
+    empty_d = empty_q;
     case (state_q)
       A_IDLE: begin
         if (tile_valid) begin
           state_d = tile_data[TILE_W-1] ? A_DIM0 : A_EMIT;
           size_mode_d = IJ2_TMSG_EMIT;
-          layer_d = 3'd0;
-          low_logged_d = 1'b0;
-          fallback_d = 1'b0;
-          refilled_d = 1'b0;
-          low_mask_d = {IJ2_MAX_LAYERS{1'b0}};
+          runs_d = 2'd0;
+          final_d = 1'b0;
+          fit_seen_d = 1'b0;
+          refit_d = 1'b0;
+          run_lost_d = 1'b0;
+          fit_lost_d = 1'b0;
+          empty_d = {LAYERS{1'b0}};
         end
       end
       A_EMIT: begin
@@ -306,52 +310,52 @@ module ij2_pcrd_alloc (
       end
       A_TARGET: begin
         if (target_done && !locate_busy) begin
-          state_d = A_COUNTS;
+          state_d = A_LOW;
         end
       end
+
+      // A full event queue drops BUDGET_LOW and counts it, so the tile never waits here.
+      A_LOW: state_d = A_COUNTS;
       A_COUNTS: begin
         if (run_done) begin
-          state_d = A_LAYER;
+          state_d = A_SET;
         end
       end
-      A_LAYER: state_d = A_LAYER2;
-      A_LAYER2: begin
-        state_d = all_q[layer_q] ? A_COMMIT : A_ITER;
+      A_SET: begin
+        run_lost_d = 1'b0;
+        if (hist_ready) begin
+          state_d = A_HIST;
+        end
       end
-      A_ITER: state_d = A_SEARCH;
-      A_SEARCH: begin
+      A_HIST: begin
         if (run_done) begin
-          state_d = A_JUDGE;
-        end
-      end
-      A_JUDGE: state_d = A_PICK;
-      A_PICK: state_d = A_JUDGE2;
-      A_JUDGE2: begin
-        state_d = (lo_q == hi_q) ? A_COMMIT : A_ITER;
-      end
-      A_COMMIT: begin
-        if (run_done) begin
-          state_d = A_NEXT;
-        end
-      end
-      A_NEXT: begin
-        if (fill_en_q && round_took_q && next_cost_q <= room_q) begin
-          state_d = A_ROUND;
-        end else if (fallback_q || {1'b0, layer_q} + 4'd1 == layers_q) begin
           state_d = A_DRAIN;
-          fallback_d = 1'b0;
-        end else begin
-          state_d = A_LAYER;
-          layer_d = layer_q + 3'd1;
         end
       end
       A_DRAIN: begin
-        if (writes_idle) begin
-          state_d = A_SIZE;
-          size_mode_d = IJ2_TMSG_SIZE;
+        if (drain_done) begin
+          state_d = A_WALK;
+        end
+      end
+      A_WALK: begin
+        if (walk_done) begin
+          state_d = A_FILL;
+        end
+      end
+      A_FILL: begin
+        if (run_done && final_q && run_lost_q && !(&empty_q)) begin
+          // Records that are sent unmeasured must not rest on an unreadable beat, so every
+          // budgeted layer is written again empty.
+          state_d = A_AGAIN;
+          refit_d = 1'b0;
+          empty_d = {LAYERS{1'b1}};
+        end else if (run_done) begin
+          state_d = final_q ? A_EMIT : A_SIZE;
+          size_mode_d = final_q ? IJ2_TMSG_EMIT : IJ2_TMSG_SIZE;
           size_count_d = 4'd0;
         end
       end
+      A_AGAIN: state_d = A_FILL;
       A_SIZE: begin
         if (pcrd_tile_ready) begin
           state_d = A_SIZEWAIT;
@@ -361,120 +365,84 @@ module ij2_pcrd_alloc (
         if (t2_size_valid) begin
           size_count_d = size_count_q + 4'd1;
           if (size_count_q + 4'd1 == layers_q) begin
-            state_d = A_CHECK0;
+            state_d = A_MEASURE;
+            runs_d = runs_q + 2'd1;
           end
         end
       end
-      A_CHECK0: state_d = A_CHECK1;
-      A_CHECK1: state_d = A_CHECK2;
-      A_CHECK2: state_d = A_CHECK3;
-      A_CHECK3: state_d = (fail_found_q || refilled_q) ? A_CHECK : A_GAIN;
-      A_GAIN: begin
-        if (gain_done) begin
-          state_d = A_CHECK;
-        end
-      end
-      A_CHECK: begin
-        if (!fail_found_q && !refilled_q && refill_any_q) begin
-          state_d = A_LAYER;
-          layer_d = refill_low_q;
-          refilled_d = 1'b1;
-        end else if (fail_found_q) begin
-          if (fall_found_q && retry_q[fall_layer_q] != MAX_RETRY[1:0]) begin
-            state_d = A_LAYER;
-            layer_d = fall_layer_q;
-          end else begin
-            state_d = A_FALLBACK;
-          end
-        end else begin
+      A_MEASURE: state_d = A_DECIDE;
+      A_DECIDE: state_d = A_COMPARE;
+      A_COMPARE: state_d = A_JUDGE;
+      A_JUDGE: begin
+        if (!any_over && (!any_short || runs_q == MAX_RUNS)) begin
           state_d = A_EMIT;
           size_mode_d = IJ2_TMSG_EMIT;
-        end
-      end
-      A_FALLBACK: begin
-        if (fall_found_q) begin
-          state_d = A_COMMIT;
-          layer_d = fall_layer_q;
-          fallback_d = 1'b1;
+        end else if (runs_q != MAX_RUNS) begin
+          state_d = A_SET;
+          fit_seen_d = fit_seen_q | !any_over;
+          if (!any_over) begin
+            fit_lost_d = run_lost_q;
+          end
         end else begin
-          state_d = A_LOW;
-        end
-      end
-      A_ROUND: begin
-        state_d = A_COMMIT;
-      end
-      A_LOW: begin
-        // Layers below the empty tile-part count as fitting from now on, so the layers above
-        // them still get their refill.
-        low_logged_d = 1'b1;
-        if (low_logged_q || ev_in_ready) begin
-          state_d = A_CHECK0;
-          for (layer = 0; layer < IJ2_MAX_LAYERS; layer = layer + 1) begin
-            if (layer <= fail_q) begin
-              low_mask_d[layer] = 1'b1;
+          // The third run is over: write the records of the latest fitting run again, or empty
+          // the layers from the fallback layer up, and send them unmeasured. A run that lost a
+          // beat measured other records than its settings give on an intact read, so all
+          // budgeted layers are emptied instead.
+          state_d = A_AGAIN;
+          final_d = 1'b1;
+          run_lost_d = 1'b0;
+          refit_d = fit_seen_q && !fit_lost_q;
+          for (layer = 0; layer < LAYERS; layer = layer + 1) begin
+            if (fit_seen_q ? fit_lost_q : run_lost_q) begin
+              empty_d[layer] = 1'b1;
+            end else if (!fit_seen_q) begin
+              empty_d[layer] = (layer >= fall_layer);
             end
           end
         end
       end
       default: state_d = A_IDLE;
     endcase
+
+    // note a segment beat that a pass of the search could not read
+    if (beat_err && (state_q == A_HIST || state_q == A_FILL)) begin
+      run_lost_d = 1'b1;
+    end
   end
 
-  // refill gains of the layers that measured short
-  ij2_pcrd_alloc_gain u_gain (
-      .clk(clk),
-      .start(state_q == A_CHECK0),
-      .step(state_q == A_GAIN),
-      .done(gain_done),
-      .last_lossy(last_lossy),
-      .reach(reach_tab),
-      .sizes(sizes),
-      .add_valid(gain_add_valid),
-      .add_layer(gain_layer),
-      .add_amount(gain_amount),
-      .refill_any(refill_any_q),
-      .refill_low(refill_low_q)
-  );
-
-  // measured sizes against the budgets, fallback step, search pick
+  // judge the sizing run
   generate
-    for (lane = 0; lane < IJ2_MAX_LAYERS; lane = lane + 1) begin : g_measure
+    for (lane = 0; lane < LAYERS; lane = lane + 1) begin : g_layer
       assign sizes[lane*32+:32] = size_q[lane];
-      assign keys[lane*KEY_W+:KEY_W] = key_q[lane];
+      assign targets[lane*TGT_W+:TGT_W] = target_q[lane];
+      assign adjusts[lane*TGT_W+:TGT_W] = adjust_q[lane];
     end
   endgenerate
 
-  ij2_pcrd_alloc_pick u_pick (
-      .layers(layers_q),
-      .unlimited(unlimited_q),
-      .low_mask(low_mask_q),
-      .all_layers(all_q),
+  ij2_pcrd_alloc_judge u_judge (
+      .clk(clk),
+      .measure_step(state_q == A_MEASURE),
+      .decide_step(state_q == A_DECIDE),
+      .compare_step(state_q == A_COMPARE),
+      .judged(judged),
       .sizes(sizes),
-      .budgets(budgets),
-      .keys(keys),
-      .fail_last(fail_q),
-      .fall_step(fall_step_q),
-      .fail_found(fail_found),
-      .fail_layer(fail_layer),
-      .overshoot(overshoot),
-      .fall_found(fall_found),
-      .fall_layer(fall_layer),
-      .fall_key(fall_key),
-      .fits(fits_q),
-      .pick_found(pick_found),
-      .pick_index(pick_index)
+      .reach(reach_tab),
+      .estimates(estimates),
+      .spent(spent),
+      .adjusts(adjusts),
+      .over(over),
+      .short(short),
+      .any_over(any_over),
+      .any_short(any_short),
+      .proposals(proposals),
+      .fall_layer(fall_layer)
   );
-
-  // The candidate below the pick is read only when the pick is not the first. Its index keeps
-  // the width of the pick, so the read stays inside the candidate keys when it wraps.
-  assign pick_below = pick_index - 1'b1;
 
   // datapath of the sequencer
   always @(posedge clk) begin
     case (state_q)
       A_IDLE: begin
         tile_q <= tile_data[IJ2_TMSG_W-1:0];
-        fall_step_q <= {{(KEY_W - 10) {1'b0}}, 10'd512};
       end
       A_TARGET: begin
         // A tile allocated again comes without its block count, so the subband walk gives it.
@@ -484,98 +452,26 @@ module ij2_pcrd_alloc (
       end
       A_BUDGET: begin
         if (init_valid) begin
-          adjust_q[init_layer] <= {ADJ_W{1'b0}};
-          retry_q[init_layer] <= 2'd0;
-          key_q[init_layer] <= KEY_MAX;
+          adjust_q[init_layer] <= {CORR_W{1'b0}};
         end
       end
-      A_LAYER: begin
-        hi_est_valid_q <= 1'b0;
-        lo_q <= {KEY_W{1'b0}};
-        hi_q <= all_q[layer_q] ? {KEY_W{1'b0}} :
-            ((layer_q == 3'd0) ? KEY_MAX : key_q[layer_q-3'd1]);
-        eff_reach_q <= reach_tab[layer_q*ADJ_W+:ADJ_W];
-        eff_adjust_q <= adjust_q[layer_q];
-      end
-      A_LAYER2: begin
-        eff_q <= {{(34 - ADJ_W) {eff_reach_q[ADJ_W-1]}}, eff_reach_q} +
-            {{(34 - ADJ_W) {eff_adjust_q[ADJ_W-1]}}, eff_adjust_q};
-      end
-      A_JUDGE: begin
-        for (cand = 0; cand < CANDS; cand = cand + 1) begin
-          fits_q[cand] <= ($signed({2'b00, estimates[cand*32+:32]}) <= eff_q);
+      A_HIST: begin
+        // The walk starts after this pass, so the targets are loaded throughout it.
+        for (layer = 0; layer < LAYERS; layer = layer + 1) begin
+          target_q[layer] <= target_sum_q[layer];
         end
-      end
-      A_PICK: begin
-        // Every key below lo fails, and hi fits unless it is the upper limit.
-        if (pick_found) begin
-          hi_q <= cand_keys[pick_index*KEY_W+:KEY_W];
-          hi_est_q <= estimates[pick_index*32+:32];
-          hi_est_valid_q <= 1'b1;
-          lo_q <= (pick_index == {CAND_LOG2{1'b0}}) ? lo_q :
-              cand_keys[pick_below*KEY_W+:KEY_W] + 1'b1;
-        end else begin
-          lo_q <= hi_q;
-        end
-      end
-      A_CHECK0: begin
-        fail_found_q <= fail_found;
-        fail_q <= fail_layer;
-        overshoot_q <= (overshoot[31:23] != 9'd0) ? STEP_CAP : overshoot[22:0];
-      end
-      A_CHECK1: begin
-        fall_found_q <= fall_found;
-        fall_layer_q <= fall_layer;
-        fall_key_q <= fall_key;
-      end
-      A_CHECK2: begin
-        // A retry takes off the overshoot and the room that the fill left, so that the records
-        // change even when the estimate was far below the measured size.
-        decrement_q <= decrement_sum[23] ? STEP_CAP : decrement_sum[22:0];
-      end
-      A_CHECK3: begin
-        for (layer = 0; layer < IJ2_MAX_LAYERS; layer = layer + 1) begin
-          lowered_q[layer] <= adjust_q[layer] - $signed({{(ADJ_W - 23) {1'b0}}, decrement_q});
-        end
-      end
-      A_GAIN: begin
-        // raise the target of a layer that measured short
-        if (gain_add_valid) begin
-          adjust_q[gain_layer] <= adjust_q[gain_layer] + gain_amount;
-        end
-      end
-      A_NEXT: begin
-        key_q[layer_q] <= hi_q;
-        room_left_q[layer_q] <= (!fill_en_q || room_q[31:23] != 9'd0) ?
-            (fill_en_q ? STEP_CAP : 23'd0) : room_q[22:0];
       end
       A_SIZEWAIT: begin
         if (t2_size_valid) begin
           size_q[size_count_q[2:0]] <= t2_size_bytes;
         end
       end
-      A_CHECK: begin
-        // retries start again after the refill
-        if (!fail_found_q && !refilled_q && refill_any_q) begin
-          for (layer = 0; layer < IJ2_MAX_LAYERS; layer = layer + 1) begin
-            retry_q[layer] <= 2'd0;
+      A_JUDGE: begin
+        // the layers over or short take their proposed corrections
+        for (layer = 0; layer < LAYERS; layer = layer + 1) begin
+          if (runs_q != MAX_RUNS && (over[layer] || short[layer])) begin
+            adjust_q[layer] <= proposals[layer*TGT_W+:TGT_W];
           end
-        end
-
-        // the decrement comes off every target from the retried layer to the failing one
-        if (fail_found_q && fall_found_q && retry_q[fall_layer_q] != MAX_RETRY[1:0]) begin
-          retry_q[fall_layer_q] <= retry_q[fall_layer_q] + 2'd1;
-          for (layer = 0; layer < IJ2_MAX_LAYERS; layer = layer + 1) begin
-            if (layer >= fall_layer_q && layer <= fail_q) begin
-              adjust_q[layer] <= lowered_q[layer];
-            end
-          end
-        end
-      end
-      A_FALLBACK: begin
-        if (fall_found_q) begin
-          hi_q <= fall_key_q;
-          fall_step_q <= (fall_step_q[KEY_W-1]) ? fall_step_q : {fall_step_q[KEY_W-2:0], 1'b0};
         end
       end
       default: begin
@@ -583,50 +479,66 @@ module ij2_pcrd_alloc (
     endcase
   end
 
-  assign decrement_sum = {1'b0, overshoot_q} + {1'b0, room_left_q[fall_layer_q]};
+  // sum the reachable sizes and the corrections
+  always @(posedge clk) begin
+    for (layer = 0; layer < LAYERS; layer = layer + 1) begin
+      target_sum_q[layer] <=
+          {{(TGT_W - ADJ_W) {reach_tab[layer*ADJ_W+ADJ_W-1]}}, reach_tab[layer*ADJ_W+:ADJ_W]} +
+          {{(TGT_W - CORR_W) {adjust_q[layer][CORR_W-1]}}, adjust_q[layer]};
+    end
+  end
+
+  // log one uncorrectable histogram word a search
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_unc_seen_q <= 1'b0;
+    end else if (state_q == A_SET) begin
+      hist_unc_seen_q <= 1'b0;
+    end else if (hist_unc) begin
+      hist_unc_seen_q <= 1'b1;
+    end
+  end
 
   wire run_queue_cor;
 
-  // passes over the tile's hull segments
+  // histogram and fill passes, the walk
   ij2_pcrd_alloc_run u_run (
       .clk(clk),
       .rst_n(rst_n),
       .counts_setup(state_q == A_DIM1),
-      .search_setup(state_q == A_ITER),
-      .commit_setup(state_q == A_LAYER2 || state_q == A_JUDGE2),
-      .round_setup(state_q == A_ROUND),
-      .fallback_setup(state_q == A_FALLBACK),
-      .floor_clear(state_q == A_IDLE || state_q == A_LAYER || state_q == A_FALLBACK),
-      .run_state(state_q == A_COUNTS || state_q == A_SEARCH || state_q == A_COMMIT),
-      .layer_done(state_q == A_NEXT),
+      .hist_setup(state_q == A_SET),
+      .fill_setup(state_q == A_WALK || state_q == A_AGAIN),
+      .run_state(state_q == A_COUNTS || state_q == A_HIST || state_q == A_FILL),
       .run_done(run_done),
-      .lo(lo_q),
-      .hi(hi_q),
-      .layer(layer_q),
-      .layer_all(all_q[layer_q]),
-      .hi_est_valid(hi_est_valid_q),
-      .hi_est(hi_est_q),
-      .eff(eff_q),
-      .fall_key(fall_key_q),
-      .fall_layer(fall_layer_q),
+      .drain_state(state_q == A_DRAIN),
+      .drain_done(drain_done),
+      .walk_state(state_q == A_WALK),
+      .walk_done(walk_done),
+      .hist_ready(hist_ready),
+      .setup_walk(state_q == A_WALK && walk_done),
+      .setup_keep(state_q == A_JUDGE && runs_q != MAX_RUNS && !any_over),
+      .setup_fit(state_q == A_AGAIN && refit_q),
+      .setup_empty(state_q == A_AGAIN && !refit_q),
+      .empty_mask(empty_q),
+      .targets(targets),
+      .last_budget(last_lossy),
+      .layers(layers_q),
+      .pk_bytes(pk_bytes_q),
       .nblocks(nblocks),
       .hull_base(hull_base_q),
       .rec_base(rec_base_q),
-      .pk_bytes(pk_bytes_q),
-      .cand_keys(cand_keys),
       .estimates(estimates),
-      .room(room_q),
-      .next_cost(next_cost_q),
-      .round_took(round_took_q),
-      .fill_en(fill_en_q),
+      .spent(spent),
+      .beat_err(beat_err),
       .writes_idle(writes_idle),
       .hdr_err_valid(hdr_err_valid),
       .hdr_err_block(hdr_err_block),
       .rec_err_valid(rec_err_valid),
       .sum_unc_valid(sum_unc_valid),
       .sum_unc_block(sum_unc_block),
+      .hist_unc(hist_unc),
       .cor(cor),
-      .vote_err(pass_vote_err),
+      .vote_err(run_vote_err),
       .mem_ar_valid(mem_ar_valid),
       .mem_ar_ready(mem_ar_ready),
       .mem_ar_addr(mem_ar_addr),
@@ -648,7 +560,7 @@ module ij2_pcrd_alloc (
       .queue_cor(run_queue_cor)
   );
 
-  assign vote_err = state_vote_err | control_vote_err | pass_vote_err | ev_vote_err;
+  assign vote_err = state_vote_err | control_vote_err | run_vote_err | ev_vote_err;
 
   wire ev_queue_cor;
   wire ev_queue_unc;
@@ -664,14 +576,14 @@ module ij2_pcrd_alloc (
       .levels(cfg_tile[IJ2_CFG_LEVELS_LSB+:3]),
       .locate_busy(locate_busy),
       .locate_total(locate_total),
-      .low_valid(state_q == A_LOW && !low_logged_q),
-      .low_layer(fail_q),
-      .ready(ev_in_ready),
+      .low_valid(state_q == A_LOW && (|starved)),
+      .low_layer(low_layer),
       .hdr_err_valid(hdr_err_valid),
       .hdr_err_block(hdr_err_block),
       .rec_err_valid(rec_err_valid),
       .sum_unc_valid(sum_unc_valid),
       .sum_unc_block(sum_unc_block),
+      .hist_unc_valid(hist_unc && !hist_unc_seen_q),
       .ev_valid(ev_valid),
       .ev_ready(ev_ready),
       .ev_data(ev_data),
@@ -681,7 +593,7 @@ module ij2_pcrd_alloc (
   );
 
   // Fields and status this module leaves unused, gathered for the linter.
-  wire unused_inputs = &{1'b0, cfg_glb};
+  wire unused_inputs = &{1'b0, cfg_glb, unlimited_q, writes_idle, budgets};
 
   // queue errors to the unit
   assign queue_cor = ev_queue_cor | run_queue_cor;

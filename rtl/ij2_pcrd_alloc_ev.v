@@ -18,7 +18,6 @@ module ij2_pcrd_alloc_ev (
     // budget below the empty tile-part
     input wire low_valid,
     input wire [2:0] low_layer,
-    output wire ready,
 
     // lost hull headers, failed record writes, lost block summaries
     input wire hdr_err_valid,
@@ -26,6 +25,7 @@ module ij2_pcrd_alloc_ev (
     input wire rec_err_valid,
     input wire sum_unc_valid,
     input wire [`IJ2_DESC_BLK_W-1:0] sum_unc_block,
+    input wire hist_unc_valid,
 
     output wire ev_valid,
     input wire ev_ready,
@@ -41,8 +41,6 @@ module ij2_pcrd_alloc_ev (
 
   reg ev_in_valid;
   reg [IJ2_EV_W-1:0] ev_in_data;
-  wire [$clog2(4):0] ev_count;
-  reg [15:0] ev_lost_q;
   wire [K_W-1:0] ev_block;
   wire [2:0] ev_res;
   wire [1:0] ev_sb;
@@ -93,44 +91,26 @@ module ij2_pcrd_alloc_ev (
       ev_in_data[IJ2_EV_RES_LSB+:3] = ev_res;
       ev_in_data[IJ2_EV_SB_LSB+:2] = ev_sb;
       ev_in_data[IJ2_EV_DETAIL_LSB+:3] = 3'd7;
+    end else if (hist_unc_valid) begin
+      ev_in_valid = 1'b1;
+      ev_in_data[IJ2_EV_DETAIL_LSB+:4] = 4'd10;
     end
   end
 
-  // queue error pulses
-  wire [0:0] fifo_cor;
-  wire [0:0] fifo_unc;
-
-  ij2_fifo #(
+  // An entry that meets a full queue or cannot be corrected is dropped and counted.
+  ij2_event_queue #(
       .WIDTH(IJ2_EV_W),
       .DEPTH(4)
-  ) u_ev_fifo (
+  ) u_ev_queue (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(ev_in_valid),
-      .in_ready(ready),
       .in_data(ev_in_data),
-      .out_valid(ev_valid),
-      .out_ready(ev_ready),
-      .out_data(ev_data),
-      .count(ev_count),
-      .err_cor(fifo_cor[0]),
-      .err_unc(fifo_unc[0])
+      .ev_valid(ev_valid),
+      .ev_ready(ev_ready),
+      .ev_data(ev_data),
+      .queue_cor(queue_cor),
+      .queue_unc(queue_unc)
   );
-
-  // count events lost to a full queue
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ev_lost_q <= 16'd0;
-    end else if (ev_in_valid && !ready && ev_lost_q != 16'hFFFF) begin
-      ev_lost_q <= ev_lost_q + 1'b1;
-    end
-  end
-
-  // Fields and status this module leaves unused, gathered for the linter.
-  wire unused_status = &{1'b0, ev_count, ev_lost_q};
-
-  // queue errors to the unit
-  assign queue_cor = |fifo_cor;
-  assign queue_unc = |fifo_unc;
 
 endmodule

@@ -8,45 +8,43 @@ module ij2_pcrd_alloc_run (
 
     // sequencer steps
     input wire counts_setup,
-    input wire search_setup,
-    input wire commit_setup,
-    input wire round_setup,
-    input wire fallback_setup,
-    input wire floor_clear,
+    input wire hist_setup,
+    input wire fill_setup,
     input wire run_state,
-    input wire layer_done,
     output wire run_done,
+    input wire drain_state,
+    output wire drain_done,
+    input wire walk_state,
+    output wire walk_done,
+    output wire hist_ready,
 
-    // search range, layer and fill
-    input wire [`IJ2_PCRD_KEY_W-1:0] lo,
-    input wire [`IJ2_PCRD_KEY_W-1:0] hi,
-    input wire [2:0] layer,
-    input wire layer_all,
-    input wire hi_est_valid,
-    input wire [31:0] hi_est,
-    input wire signed [33:0] eff,
-    input wire [`IJ2_PCRD_KEY_W-1:0] fall_key,
-    input wire [2:0] fall_layer,
+    // fill settings: from the walk, kept for a fitting run, or with layers emptied
+    input wire setup_walk,
+    input wire setup_keep,
+    input wire setup_fit,
+    input wire setup_empty,
+    input wire [`IJ2_MAX_LAYERS-1:0] empty_mask,
 
-    // tile
+    // targets of the walk, tile
+    input wire [`IJ2_MAX_LAYERS*`IJ2_PCRD_TGT_W-1:0] targets,
+    input wire [2:0] last_budget,
+    input wire [3:0] layers,
+    input wire [7:0] pk_bytes,
     input wire [`IJ2_DESC_BLK_W-1:0] nblocks,
     input wire [`IJ2_ADDR_W-1:0] hull_base,
     input wire [`IJ2_ADDR_W-1:0] rec_base,
-    input wire [7:0] pk_bytes,
 
     // results
-    output wire [`IJ2_PCRD_CANDS*`IJ2_PCRD_KEY_W-1:0] cand_keys,
-    output wire [`IJ2_PCRD_CANDS*32-1:0] estimates,
-    output wire [31:0] room,
-    output wire [31:0] next_cost,
-    output wire round_took,
-    output reg fill_en,
+    output wire [`IJ2_MAX_LAYERS*`IJ2_PCRD_TGT_W-1:0] estimates,
+    output wire [`IJ2_MAX_LAYERS*`IJ2_PCRD_TGT_W-1:0] spent,
+    output wire beat_err,
     output wire writes_idle,
     output wire hdr_err_valid,
     output wire [`IJ2_DESC_BLK_W-1:0] hdr_err_block,
     output wire rec_err_valid,
     output wire sum_unc_valid,
     output wire [`IJ2_DESC_BLK_W-1:0] sum_unc_block,
+    output wire hist_unc,
     output wire cor,
     output wire vote_err,
 
@@ -76,132 +74,155 @@ module ij2_pcrd_alloc_run (
 
   `include "ij2_defs.vh"
 
-  localparam K_W = IJ2_DESC_BLK_W;
-  localparam KEY_W = IJ2_PCRD_KEY_W;
-  localparam CANDS = IJ2_PCRD_CANDS;
-  localparam CAND_LOG2 = 4;
+  localparam LAYERS = IJ2_MAX_LAYERS;
+  localparam BIN_W = IJ2_PCRD_BIN_W;
+  localparam TGT_W = IJ2_PCRD_TGT_W;
+  localparam [BIN_W-1:0] KEY_NONE = IJ2_PCRD_BINS;
   localparam [1:0] RUN_COUNTS = IJ2_PCRD_RUN_COUNTS;
-  localparam [1:0] RUN_SEARCH = IJ2_PCRD_RUN_SEARCH;
-  localparam [1:0] RUN_COMMIT = IJ2_PCRD_RUN_COMMIT;
+  localparam [1:0] RUN_HIST = IJ2_PCRD_RUN_SEARCH;
+  localparam [1:0] RUN_FILL = IJ2_PCRD_RUN_COMMIT;
+  localparam [7:0] DRAIN = IJ2_PCRD_HIST_DRAIN;
 
   reg [1:0] run_kind_q;
-  reg run_all_q;
-  reg [KEY_W-1:0] cand_q[0:CANDS-1];
-  reg [2:0] run_layer_q;
-  reg floor_self_q;
-  reg [31:0] slack_init_q;
   reg entered_q;
+  reg walk_entered_q;
+  reg [7:0] drain_q;
   wire run_go;
   wire run_busy;
-  wire [K_W:0] added_blocks;
-  reg [15:0] hdr_q[0:IJ2_MAX_LAYERS-1];
-  wire [15:0] hdr_base;
-  integer cand;
+  wire walk_go;
+  wire add_valid;
+  wire [BIN_W-1:0] add_bin;
+  wire add_first;
+  wire [19:0] add_dlen;
+  wire [IJ2_MAX_LAYERS*BIN_W-1:0] walk_keys;
+  wire [IJ2_MAX_LAYERS*TGT_W-1:0] walk_rooms;
+  wire [IJ2_MAX_LAYERS*TGT_W-1:0] walk_estimates;
+  reg [BIN_W-1:0] key_q[0:LAYERS-1];
+  reg [BIN_W-1:0] bound_q[0:LAYERS-1];
+  reg [TGT_W-1:0] room_q[0:LAYERS-1];
+  reg [BIN_W-1:0] fit_key_q[0:LAYERS-1];
+  reg [BIN_W-1:0] fit_bound_q[0:LAYERS-1];
+  reg [TGT_W-1:0] fit_room_q[0:LAYERS-1];
+  reg [BIN_W-1:0] walk_key[0:LAYERS-1];
+  reg [TGT_W-1:0] walk_room[0:LAYERS-1];
+  reg [BIN_W-1:0] walk_bound[0:LAYERS-1];
+  reg [TGT_W-1:0] walk_share[0:LAYERS-1];
+  reg [BIN_W-1:0] empty_key;
+  wire [LAYERS*BIN_W-1:0] fill_keys;
+  wire [LAYERS*BIN_W-1:0] fill_bounds;
+  wire [LAYERS*TGT_W-1:0] fill_rooms;
+  integer layer;
+  integer upper;
   genvar lane;
+  wire pass_cor;
+  wire hist_cor;
+  wire pass_vote_err;
+  wire hist_vote_err;
 
-  // the stream each run state starts: kind, candidate keys, layer
+  // the kind of stream each run state starts
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_kind_q <= RUN_COUNTS;
-      run_all_q <= 1'b0;
-      run_layer_q <= 3'd0;
-      fill_en <= 1'b0;
-      floor_self_q <= 1'b0;
-      for (cand = 0; cand < CANDS; cand = cand + 1) begin
-        cand_q[cand] <= {KEY_W{1'b0}};
-      end
-    end else begin
-      if (floor_clear) begin
-        floor_self_q <= 1'b0;
-      end else if (round_setup) begin
-        floor_self_q <= 1'b1;
-      end
-
-      if (counts_setup) begin
-        run_kind_q <= RUN_COUNTS;
-      end
-
-      // Split lo to hi into sixteen parts, the last candidate being hi itself.
-      if (search_setup) begin
-        run_kind_q <= RUN_SEARCH;
-        run_all_q <= 1'b0;
-        for (cand = 0; cand < CANDS; cand = cand + 1) begin
-          cand_q[cand] <= lo + candidate_step(hi - lo, cand[CAND_LOG2-1:0]);
-        end
-        run_layer_q <= layer;
-        fill_en <= 1'b0;
-      end
-
-      if (commit_setup) begin
-        run_kind_q <= RUN_COMMIT;
-        run_all_q <= layer_all;
-        for (cand = 0; cand < CANDS; cand = cand + 1) begin
-          cand_q[cand] <= hi;
-        end
-        run_layer_q <= layer;
-        fill_en <= !layer_all;
-        slack_init_q <= (hi_est_valid && eff > $signed({2'b00, hi_est})) ? eff[31:0] - hi_est :
-            32'd0;
-      end
-
-      if (round_setup) begin
-        slack_init_q <= room;
-      end
-
-      if (fallback_setup) begin
-        fill_en <= 1'b0;
-        run_kind_q <= RUN_COMMIT;
-        run_all_q <= 1'b0;
-        for (cand = 0; cand < CANDS; cand = cand + 1) begin
-          cand_q[cand] <= fall_key;
-        end
-        run_layer_q <= fall_layer;
-      end
+    end else if (counts_setup) begin
+      run_kind_q <= RUN_COUNTS;
+    end else if (hist_setup) begin
+      run_kind_q <= RUN_HIST;
+    end else if (fill_setup) begin
+      run_kind_q <= RUN_FILL;
     end
   end
 
-  // The candidate offset drops the bits below a sixteenth of the range.
-  /* verilator lint_off UNUSEDSIGNAL */
-
-  // offset of candidate i: (i + 1) sixteenths of the range, rounded down
-  function [KEY_W-1:0] candidate_step;
-    input [KEY_W-1:0] range;
-    input [CAND_LOG2-1:0] index;
-    reg [KEY_W+CAND_LOG2-1:0] scaled;
-    begin
-      scaled = {{CAND_LOG2{1'b0}}, range} * {{(KEY_W - 1) {1'b0}}, {1'b0, index} + 4'd1};
-      candidate_step = scaled[KEY_W+CAND_LOG2-1:CAND_LOG2];
-    end
-  endfunction
-
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Each run state starts its stream on entry.
+  // Each run state starts its stream on entry, and the walk starts on entry to its state.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entered_q <= 1'b0;
+      walk_entered_q <= 1'b0;
     end else begin
       entered_q <= run_state;
+      walk_entered_q <= walk_state;
     end
   end
 
   assign run_go = run_state && !entered_q;
   assign run_done = entered_q && !run_busy;
+  assign walk_go = walk_state && !walk_entered_q;
 
-  // header bytes of the layers below the pass's layer
+  // wait for the last histogram add to settle before the walk
   always @(posedge clk) begin
-    if (layer_done) begin
-      hdr_q[layer] <= hdr_base + {4'd0, added_blocks[K_W-1:0], 1'b0} + {4'd0, added_blocks};
+    if (!drain_state) begin
+      drain_q <= 8'd0;
+    end else if (!drain_done) begin
+      drain_q <= drain_q + 8'd1;
     end
   end
 
-  assign hdr_base = (run_layer_q == 3'd0) ? 16'd0 : hdr_q[run_layer_q-3'd1];
+  assign drain_done = drain_state && (drain_q >= DRAIN);
+
+  // Window of each layer: one octave below its key, but never below the next smaller key of a
+  // layer above, so no segment is forced into that layer. Equal keys keep the room of the layer
+  // below back for the segments it may force up.
+  always @(*) begin
+    for (layer = 0; layer < LAYERS; layer = layer + 1) begin
+      walk_key[layer] = walk_keys[layer*BIN_W+:BIN_W];
+      walk_room[layer] = walk_rooms[layer*TGT_W+:TGT_W];
+    end
+    for (layer = 0; layer < LAYERS; layer = layer + 1) begin
+      walk_bound[layer] = (walk_key[layer] > 11'd4) ? walk_key[layer] - 11'd4 : {BIN_W{1'b0}};
+      for (upper = LAYERS - 1; upper > layer; upper = upper - 1) begin
+        if (walk_key[upper] < walk_key[layer] && walk_key[upper] > walk_bound[layer]) begin
+          walk_bound[layer] = walk_key[upper];
+        end
+      end
+      walk_share[layer] = walk_room[layer];
+      if (layer > 0 && walk_key[layer] == walk_key[layer-1]) begin
+        walk_share[layer] = ($signed(walk_room[layer]) > $signed(walk_room[layer-1])) ?
+            walk_room[layer] - walk_room[layer-1] : {TGT_W{1'b0}};
+      end
+    end
+  end
+
+  // The fallback gives the emptied layers the key of the highest kept layer and no room, so
+  // they take exactly its counts.
+  always @(*) begin
+    empty_key = KEY_NONE;
+    for (layer = 0; layer < LAYERS; layer = layer + 1) begin
+      if (!empty_mask[layer]) begin
+        empty_key = key_q[layer];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (layer = 0; layer < LAYERS; layer = layer + 1) begin
+      if (setup_walk) begin
+        key_q[layer] <= walk_key[layer];
+        bound_q[layer] <= walk_bound[layer];
+        room_q[layer] <= walk_share[layer];
+      end else if (setup_fit) begin
+        key_q[layer] <= fit_key_q[layer];
+        bound_q[layer] <= fit_bound_q[layer];
+        room_q[layer] <= fit_room_q[layer];
+      end else if (setup_empty && empty_mask[layer]) begin
+        key_q[layer] <= empty_key;
+        room_q[layer] <= {TGT_W{1'b0}};
+      end
+      if (setup_keep) begin
+        fit_key_q[layer] <= key_q[layer];
+        fit_bound_q[layer] <= bound_q[layer];
+        fit_room_q[layer] <= room_q[layer];
+      end
+    end
+  end
 
   generate
-    for (lane = 0; lane < CANDS; lane = lane + 1) begin : g_lane
-      assign cand_keys[lane*KEY_W+:KEY_W] = cand_q[lane];
+    for (lane = 0; lane < LAYERS; lane = lane + 1) begin : g_layer
+      assign fill_keys[lane*BIN_W+:BIN_W] = key_q[lane];
+      assign fill_bounds[lane*BIN_W+:BIN_W] = bound_q[lane];
+      assign fill_rooms[lane*TGT_W+:TGT_W] = room_q[lane];
     end
   endgenerate
+
+  assign estimates = walk_estimates;
 
   wire pass_queue_cor;
 
@@ -211,31 +232,29 @@ module ij2_pcrd_alloc_run (
       .rst_n(rst_n),
       .run_go(run_go),
       .run_kind(run_kind_q),
-      .run_all(run_all_q),
-      .run_layer(run_layer_q),
-      .cand_keys(cand_keys),
-      .fill_en(fill_en),
-      .floor_self(floor_self_q),
-      .slack_init(slack_init_q),
-      .hdr_base(hdr_base),
       .nblocks(nblocks),
       .hull_base(hull_base),
       .rec_base(rec_base),
-      .pk_bytes(pk_bytes),
+      .last_budget(last_budget),
+      .layers(layers),
+      .keys(fill_keys),
+      .bounds(fill_bounds),
+      .rooms(fill_rooms),
       .run_busy(run_busy),
-      .estimates(estimates),
-      .room(room),
-      .next_cost(next_cost),
-      .round_took(round_took),
-      .added_blocks(added_blocks),
+      .spent(spent),
+      .beat_err(beat_err),
       .writes_idle(writes_idle),
       .hdr_err_valid(hdr_err_valid),
       .hdr_err_block(hdr_err_block),
+      .rec_err_valid(rec_err_valid),
       .sum_unc_valid(sum_unc_valid),
       .sum_unc_block(sum_unc_block),
-      .cor(cor),
-      .vote_err(vote_err),
-      .rec_err_valid(rec_err_valid),
+      .cor(pass_cor),
+      .vote_err(pass_vote_err),
+      .add_valid(add_valid),
+      .add_bin(add_bin),
+      .add_first(add_first),
+      .add_dlen(add_dlen),
       .mem_ar_valid(mem_ar_valid),
       .mem_ar_ready(mem_ar_ready),
       .mem_ar_addr(mem_ar_addr),
@@ -256,6 +275,31 @@ module ij2_pcrd_alloc_run (
       .mem_b_err(mem_b_err),
       .queue_cor(pass_queue_cor)
   );
+
+  // histogram of the prefix bins and the walk that chooses every key
+  ij2_pcrd_hist u_hist (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hist_ready(hist_ready),
+      .add_valid(add_valid),
+      .add_bin(add_bin),
+      .add_first(add_first),
+      .add_dlen(add_dlen),
+      .walk_go(walk_go),
+      .walk_last(last_budget),
+      .walk_packets(pk_bytes),
+      .walk_targets(targets),
+      .walk_done(walk_done),
+      .walk_keys(walk_keys),
+      .walk_rooms(walk_rooms),
+      .walk_estimates(walk_estimates),
+      .cor(hist_cor),
+      .unc(hist_unc),
+      .vote_err(hist_vote_err)
+  );
+
+  assign cor = pass_cor | hist_cor;
+  assign vote_err = pass_vote_err | hist_vote_err;
 
   // queue errors to the unit
   assign queue_cor = pass_queue_cor;

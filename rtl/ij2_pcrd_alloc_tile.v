@@ -1,4 +1,4 @@
-// Tile budgets and search targets
+// Tile budgets and reachable sizes
 
 `include "ij2_widths.vh"
 
@@ -31,9 +31,10 @@ module ij2_pcrd_alloc_tile (
     output reg [`IJ2_MAX_LAYERS-1:0] unlimited,
     output reg [2:0] last_lossy,
 
-    // per layer: budget in bytes, reachable target
+    // per layer: budget in bytes, reachable size, budget below the empty tile-part
     output wire [`IJ2_MAX_LAYERS*32-1:0] budgets,
-    output wire [`IJ2_MAX_LAYERS*`IJ2_PCRD_ADJ_W-1:0] reach
+    output wire [`IJ2_MAX_LAYERS*`IJ2_PCRD_ADJ_W-1:0] reach,
+    output reg [`IJ2_MAX_LAYERS-1:0] below_empty
 );
 
   `include "ij2_defs.vh"
@@ -119,6 +120,7 @@ module ij2_pcrd_alloc_tile (
       end else if (!budget_done) begin
         budget_q[init_layer] <= budget_of(area_q, rate_of(init_layer));
         unlimited[init_layer] <= (rate_of(init_layer) == 16'd0);
+        below_empty[init_layer] <= (budget_of(area_q, rate_of(init_layer)) < empty_part(init_layer));
       end
     end
 
@@ -166,6 +168,14 @@ module ij2_pcrd_alloc_tile (
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // tile-part length up to a layer when every packet is empty
+  function [31:0] empty_part;
+    input [2:0] index;
+    begin
+      empty_part = 32'd14 + {24'd0, pk_bytes} * {28'd0, {1'b0, index} + 4'd1};
+    end
+  endfunction
 
   function [15:0] rate_of;
     input [2:0] index;
