@@ -34,15 +34,47 @@ CASES = {
     'lost_header': (256, 256, 4, (200, 0), 0, False, False),
     'lost_record': (256, 256, 4, (200, 0), 0, False, False),
     'lost_beat': (256, 256, 4, (200, 0), 0, False, False),
+    'lost_bin': (256, 256, 4, (200, 0), 0, False, False),
     'eight_layers': (256, 256, 5, (20, 40, 80, 120, 180, 260, 340, 410), 0, False, False),
     'realloc': (256, 256, 5, (64, 256, 640), 0, True, False),
     # Three retries leave layer 3 over its budget, so the key of layer 2 is stepped (the fallback).
     'key_steps': (128, 128, 1, (26, 32, 59, 73, 78), 0, False, False),
     'eight_layers_2048': (2048, 2048, 5, (20, 40, 80, 120, 180, 260, 340, 410), 0, False, False),
+    # a short edge tile, with four times the blocks per sample of a square tile
+    'edge_2048x32': (2048, 32, 5, (20, 40, 80, 120, 180, 260, 340, 410), 0, True, False),
+    # cases of the rule review, each with its own check below
+    'raised_target_overshoot': (256, 256, 5, (13, 26, 52), 0, True, False),
+    'stranded_room': (256, 256, 5, (13,), 0, True, False),
+    'slow_growth_reach': (256, 256, 5, (8, 9, 10, 11), 0, True, True),
+    'flat_one_run': (512, 256, 2, (200, 201), 2, False, True),
+    'equal_keys_forced': (256, 256, 5, (64, 66, 68, 70), 0, False, False),
+    'lost_beat_research': (256, 256, 4, (200, 0), 0, False, False),
+    'header_estimate_2048': (2048, 2048, 5, (20, 40, 80, 120, 180, 260, 340, 410), 0, False, False),
+    'lost_beat_rewrite': (256, 256, 5, (34,), 0, False, False),
+    # the measured sizes of tile 0 are biased to reach the rewrite of a fitting run and the fallback
+    'refit_after_over': (256, 256, 5, (64, 256, 640), 0, False, False),
+    'fallback_after_over': (256, 256, 5, (64, 256, 640), 0, False, False),
 }
 
+# Bytes added to the size that the unit sees for a layer in a sizing run of tile 0: {run: {layer:
+# bytes}}. The first case has run 1 and run 3 over, so run 2 is written again; the second has
+# every run over in layer 1, so the fallback keeps layer 0 and empties the layers above.
+SIZE_BIAS = {'refit_after_over': {1: {0: 600}, 3: {0: 600}},
+             'fallback_after_over': {1: {1: 3000}, 2: {1: 6000}, 3: {1: 9000}}}
+
 # tile side of the cases that do not use 256
-TILE = {'eight_layers_2048': 2048}
+TILE = {'eight_layers_2048': 2048, 'edge_2048x32': 2048, 'header_estimate_2048': 2048}
+
+# Blocks of tile 0 whose first hull segment beat cannot be read in a fill pass whose records are
+# sent unmeasured (the latest fitting run written again, or the fallback).
+LOST_FINAL = {'lost_beat_research': (5,)}
+
+# Blocks of tile 0 whose first hull segment beat cannot be read in the search of one sizing run
+# only: the latest run without a layer over in the model's allocation, or the first run.
+LOST_RUN = {'lost_beat_rewrite': (5,)}
+
+# most sizing runs a tile of a case may take
+MAX_RUNS = {'header_estimate_2048': 2}
 
 # smallest share of a layer's reachable budget that the allocation must use
 USAGE = 0.98
@@ -59,7 +91,13 @@ LOST_RECORD = {'lost_record': (5,)}
 # Blocks of tile 0 whose first hull segment beat is damaged in the write queue. The unit writes
 # their headers again as empty hulls, so the model allocates the tile with those blocks left out.
 LOST_BEAT = {'lost_beat': (5,)}
-LOST_TILES = {'lost_passes': (0,), 'lost_hull': (0,), 'lost_header': (0,), 'lost_record': (0,)}
+LOST_TILES = {'lost_passes': (0,), 'lost_hull': (0,), 'lost_header': (0,), 'lost_record': (0,),
+              'lost_bin': (0,), 'lost_beat_research': (0,), 'lost_beat_rewrite': (0,),
+              'refit_after_over': (0,), 'fallback_after_over': (0,)}
+
+# Cases whose first histogram of tile 0 holds a word that cannot be corrected, so the walk takes
+# it as zero and one PCRD_MERR of detail 10 is logged.
+LOST_BIN = ('lost_bin',)
 
 # Cases whose tile 0 is allocated again after its longest block got zero passes. The model
 # allocates that tile with the block left out.
@@ -139,13 +177,22 @@ def prepare(name, out):
         records = LOST_RECORD.get(name, ())
         beats = LOST_BEAT.get(name, ())
         events = (low + len(lost) + hull_bursts + lost_upsets + len(headers) + len(records) +
-                  len(beats))
+                  len(beats) + (name in LOST_BIN))
         if name in HOLD_EVENTS:
             text.write('hold_events\n')
             events = min(events, EVENTS_KEPT)
         text.write('events %d\n' % events)
         for k in records:
             text.write('recerr %d\n' % k)
+        if name in LOST_BIN:
+            text.write('binerr\n')
+        for run, layers_bias in SIZE_BIAS.get(name, {}).items():
+            for layer, bias in layers_bias.items():
+                text.write('bias %d %d %d\n' % (run, layer, bias))
+        for k in LOST_RUN.get(name, ()):
+            text.write('runerr %d %d\n' % (k, fitting_run(name)))
+        for k in LOST_FINAL.get(name, ()):
+            text.write('finalerr %d\n' % k)
         for tile in result.tiles:
             text.write('tile %d %d %d %d\n' % (tile.index, tile.tx, tile.ty, len(tile.blocks)))
             if tile.index == 0:
@@ -172,6 +219,17 @@ def prepare(name, out):
                     text.write('pass %d %d %08x\n' % (entry.length, entry.distortion, entry.crc))
     print('rate_case: %s, %dx%d, %d tiles, rates %s' % (name, width, height,
                                                        len(result.tiles), rates))
+
+
+def fitting_run(name):
+    """The latest sizing run of tile 0 without a layer over its reachable size in the model."""
+    width, height, levels, rates, progression, sop, eph = CASES[name]
+    trace = model_allocation(name).tiles[0].rate
+    budgets = [b for b in trace.budgets]
+    reach = ratecontrol.reachable_sizes(budgets, (levels + 1) * (1 + 6 * sop + 2 * eph))
+    fitting = [n + 1 for n, sizes in enumerate(trace.runs)
+               if all(size <= limit for size, limit in zip(sizes, reach))]
+    return fitting[-1] if fitting else 1
 
 
 def realloc_block(tile):
@@ -226,16 +284,143 @@ def known_issues(kind):
     return names
 
 
+def segments_taken(block, passes):
+    """Hull segments of a block that a record of so many passes holds."""
+    hull = ratecontrol.block_hull(block)
+    return next((i + 1 for i, segment in enumerate(hull) if segment.passes == passes), 0), hull
+
+
+def review(name, tile, cumulative, sizes, budgets, reach, tile_runs, final_lost, check_one):
+    """The checks of the rule review cases, on the final records and the dumped sizing runs."""
+    known = name in known_issues('review')
+
+    def verdict(ok, text):
+        if not ok and known:
+            print('rate_case: known issue, %s (dv/pcrd/KNOWN_ISSUES)' % text)
+        else:
+            check_one(ok, text)
+
+    levels, sop, eph = CASES[name][2], CASES[name][5], CASES[name][6]
+    empty_layer = (levels + 1) * (1 + 6 * sop + 2 * eph)
+    budgeted = [layer for layer, budget in enumerate(budgets) if budget is not None]
+    judged = [layer for layer in budgeted
+              if reach[layer] >= SOT_SOD_BYTES + (layer + 1) * empty_layer]
+    for index, run in enumerate(tile_runs):
+        print('rate_case: %s tile %d sizing run %d: size, key, target, estimate, room left %s' % (
+            name, tile.index, index + 1, ' '.join('%d/%d/%d/%d/%d' % (
+                r['size'], r['key'], r['target'], r['written'], r['room']) for r in run)))
+    limit = MAX_RUNS.get(name, 3)
+    verdict(len(tile_runs) <= limit, 'tile %d took %d sizing runs, more than %d' % (
+        tile.index, len(tile_runs), limit))
+
+    # After a third run over, the latest fitting run is sent again, or the fallback keeps the
+    # layers below j' of the third run and adds nothing from there up.
+    bias = SIZE_BIAS.get(name, {}) if tile.index == 0 else {}
+    seen = [[run[l]['size'] for l in range(len(run))] for run in tile_runs]
+    real = [[size - bias.get(n + 1, {}).get(l, 0) for l, size in enumerate(run)]
+            for n, run in enumerate(seen)]
+    over_in = [[l for l in judged if run[l] > reach[l]] for run in seen]
+    if len(seen) == 3 and over_in[2] and not (name in LOST_RUN and tile.index == 0):
+        fitting = [n for n in range(2) if not over_in[n]]
+        if fitting:
+            expected = real[fitting[-1]]
+            print('rate_case: %s tile %d writes run %d again' % (name, tile.index,
+                                                                fitting[-1] + 1))
+        else:
+            lowest = over_in[2][0]
+            kept = max([0] + [m for m in range(1, lowest + 1)
+                              if m - 1 in judged and seen[2][m - 1] <= reach[m - 1]])
+            base = real[2][kept - 1] if kept else SOT_SOD_BYTES
+            expected = [real[2][l] if l < kept else base + (l - kept + 1) * empty_layer
+                        for l in budgeted]
+            print('rate_case: %s tile %d falls back from layer %d' % (name, tile.index, kept))
+        verdict(all(sizes[l] == expected[l] for l in budgeted),
+                'tile %d sends %s unmeasured, expected %s' % (
+                    tile.index, [sizes[l] for l in budgeted], expected))
+
+    if name == 'raised_target_overshoot':
+        for before, after in zip(tile_runs, tile_runs[1:]):
+            if not any(before[l]['size'] > reach[l] for l in judged):
+                verdict(all(after[l]['size'] <= budgets[l] for l in budgeted),
+                        'tile %d: a run after one with only short layers is over its budget' %
+                        tile.index)
+    elif name == 'stranded_room' and tile_runs:
+        left, bound = tile_runs[-1][0]['room'], tile_runs[-1][0]['bound']
+        config = coded(name)[0]
+        costs = []
+        for block in tile.blocks:
+            count, hull = segments_taken(block, cumulative[block.k][0])
+            bins = ratecontrol.prefix_bins(ratecontrol.block_hull(block, config))
+            if count < len(hull) and block.k not in tile.zero_blocks and bins[count] >= bound:
+                costs.append(hull[count].length_step + (3 if count == 0 else 0))
+        verdict(sizes[0] >= USAGE * reach[0] or all(left < cost for cost in costs),
+                'tile %d layer 0 uses %d of %d bytes and leaves %d bytes of room that a next '
+                'segment fits' % (tile.index, sizes[0], reach[0], left))
+    elif name == 'slow_growth_reach':
+        for layer in budgeted[:-1]:
+            verdict(sizes[layer] <= reach[layer], 'tile %d layer %d ends at %d, above %d' % (
+                tile.index, layer, sizes[layer], reach[layer]))
+        # a fallback after three runs keeps every layer below the lowest over one
+        last = tile_runs[-1] if len(tile_runs) == 3 else None
+        over = [layer for layer in judged if last and last[layer]['size'] > reach[layer]]
+        if over and not any(all(run[l]['size'] <= reach[l] for l in judged)
+                            for run in tile_runs[:2]):
+            verdict(all(sizes[layer] == last[layer]['size'] for layer in range(over[0])),
+                    'tile %d: the fallback does not keep the layers below layer %d' % (
+                        tile.index, over[0]))
+    elif name == 'flat_one_run':
+        every = all(segments_taken(b, cumulative[b.k][layer])[0] ==
+                    len(ratecontrol.block_hull(b)) for b in tile.blocks for layer in budgeted)
+        verdict(not every or len(tile_runs) == 1, 'tile %d takes every segment after %d sizing '
+                'runs' % (tile.index, len(tile_runs)))
+    elif name == 'equal_keys_forced' and tile_runs:
+        first = tile_runs[0]
+        for layer in budgeted[1:]:
+            if first[layer]['key'] == first[layer - 1]['key']:
+                verdict(first[layer]['size'] <= budgets[layer], 'tile %d layer %d with the key '
+                        'of the layer below is over its budget in the first run' % (
+                            tile.index, layer))
+    elif name == 'lost_beat_rewrite' and tile.index == 0:
+        # The damaged run is written again only after a third run over its reachable size.
+        third_over = len(tile_runs) == 3 and any(tile_runs[2][l]['size'] > reach[l] for l in judged)
+        verdict(third_over, 'tile 0 was sent without writing the damaged run again')
+        if third_over:
+            verdict(all(cumulative[b.k][layer] == 0 for b in tile.blocks for layer in budgeted),
+                    'tile 0 writes again a run that lost a beat')
+        verdict(all(sizes[layer] <= budgets[layer] for layer in budgeted),
+                'tile 0 is over its budget')
+    elif name == 'lost_beat_research' and tile.index == 0:
+        verdict(bool(final_lost), 'tile 0 was sent without a fill pass of unmeasured records, so '
+                'the damaged beat was never read')
+        if final_lost:
+            verdict(all(cumulative[b.k][layer] == 0 for b in tile.blocks for layer in budgeted),
+                    'tile 0 sends records that rest on an unreadable beat')
+    elif name == 'header_estimate_2048' and tile_runs:
+        print('rate_case: %s tile %d first run size less estimate per layer: %s' % (
+            name, tile.index, ' '.join(str(r['size'] - r['written']) for r in tile_runs[0])))
+
+
 def check(name, out):
     """Every layer fits its budget, and every record matches the block's passes."""
     width, height, levels, rates, progression, sop, eph = CASES[name]
     config, result = coded(name)
     layers = len(rates)
     allocation = {}
+    runs = {}
+    final_lost = set()
     with open(os.path.join(out, name + '.alloc')) as dump:
         for line in dump:
             fields = line.split()
-            if fields[0] == 'tile':
+            if fields[0] == 'run':
+                tile_runs = runs.setdefault(int(fields[1]), [])
+                layer = int(fields[2])
+                if layer == 0:
+                    tile_runs.append([])
+                tile_runs[-1].append(dict(zip(('size', 'key', 'target', 'written', 'room', 'bound'),
+                                              (int(f) for f in fields[3:9]))))
+            elif fields[0] in ('lostfinal', 'lostrun'):
+                final_lost.add(int(fields[1]))
+            elif fields[0] == 'tile':
                 current = allocation.setdefault(int(fields[1]), {})
             elif fields[0] == 'rec':
                 k, layer, passes, length, crc = (int(fields[1]), int(fields[2]),
@@ -322,7 +507,11 @@ def check(name, out):
                 if reach[layer] < budget:
                     usage[-1] += ' (%d reachable)' % reach[layer]
                 short = size < USAGE * reach[layer]
-                if short and name in known_usage:
+                if short and tile.index == 0 and name in SIZE_BIAS:
+                    print('rate_case: tile 0 layer %d uses %.1f %% of the %d bytes it can reach '
+                          'after biased sizing runs' % (layer, 100.0 * size / reach[layer],
+                                                         reach[layer]))
+                elif short and name in known_usage:
                     print('rate_case: known issue, tile %d layer %d uses %.1f %% of the %d bytes '
                           'it can reach (dv/pcrd/KNOWN_ISSUES)' % (
                               tile.index, layer, 100.0 * size / reach[layer], reach[layer]))
@@ -335,6 +524,10 @@ def check(name, out):
                 verdict(every, 'tile %d layer %d of rate 0 lacks passes' % (tile.index, layer))
                 usage.append('%d/all' % size)
         print('rate_case: %s tile %d layers %s' % (name, tile.index, ' '.join(usage)))
+        sizes = [SOT_SOD_BYTES + sum(len(p.data) for p in packets if p.layer <= layer)
+                 for layer in range(layers)]
+        review(name, tile, cumulative, sizes, budgets, reach, runs.get(tile.index, []),
+               final_lost, verdict)
 
         # the records equal the model's allocation under the same rules
         if tile.index not in LOST_TILES.get(name, ()):

@@ -12,6 +12,7 @@ module tb_pcrd_rate;
   localparam logic [31:0] REC_OFF = 32'h0040_0000;
   localparam logic [31:0] HULL_OFF = 32'h0080_0000;
   localparam int SLOTS = 8;
+  localparam int VOTERS = 11;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -30,6 +31,12 @@ module tb_pcrd_rate;
   logic [IJ2_TMSG_W-1:0] pcrd_tile_data;
   logic t2_size_valid;
   logic [31:0] t2_size_bytes;
+  logic [31:0] t2_size_seen;
+
+  // bytes added to the measured size of a layer in one sizing run of tile 0, to steer the
+  // sizing loop into its later steps
+  int size_bias[int];
+  int size_layer = 0;
   logic t2_tk_valid;
   logic t2_tk_ready = 1'b1;
   logic [IJ2_TK_W-1:0] t2_tk_data;
@@ -58,6 +65,7 @@ module tb_pcrd_rate;
   int tiles_total = 0;
   longint progress_cycle = 0;
   int alloc_fd;
+  int sized_tile = 0;
   int nblocks_of[int];
   longint eot_cycle[int];
   int hull_lost = -1;
@@ -81,12 +89,18 @@ module tb_pcrd_rate;
   int stack_cor_count = 0;
   int summary_cor_count = 0;
   int vote_cor_count = 0;
-  int vote_err_count[9] = '{9{0}};
+  int vote_err_count[VOTERS] = '{VOTERS{0}};
   int stack_unc_events = 0;
   int summary_unc_events = 0;
   int realloc_k = -1;
   int record_lost = -1;
+  int final_lost = -1;
+  int run_lost_k = -1;
+  int run_lost_n = 0;
+  int bias_run, bias_layer, bias_bytes;
   int record_events = 0;
+  int bin_events = 0;
+  bit bin_lost = 0;
   logic cs_zero_valid = 1'b0;
   logic cs_zero_ready;
   logic [IJ2_DESC_W-1:0] cs_zero_data = '0;
@@ -119,7 +133,7 @@ module tb_pcrd_rate;
       .pcrd_tile_ready(pcrd_tile_ready),
       .pcrd_tile_data(pcrd_tile_data),
       .t2_size_valid(t2_size_valid),
-      .t2_size_bytes(t2_size_bytes),
+      .t2_size_bytes(t2_size_seen),
       .mem_ar_valid(ar_valid[0]),
       .mem_ar_ready(ar_ready[0]),
       .mem_ar_addr(ar_addr[0]),
@@ -242,6 +256,33 @@ module tb_pcrd_rate;
         32'(16 * beat);
   endfunction
 
+  assign t2_size_seen = t2_size_bytes + 32'(size_bias.exists(sizings * 8 + size_layer) &&
+                                            tiles_emitted == 0 ? size_bias[sizings * 8 + size_layer] : 0);
+
+  always @(posedge clk) begin
+    if (rst_n && pcrd_tile_valid && pcrd_tile_ready) begin
+      size_layer <= 0;
+    end else if (rst_n && t2_size_valid) begin
+      size_layer <= size_layer + 1;
+    end
+  end
+
+  // Dump every sizing run as it is judged: measured size, key, target, estimate of the written
+  // records, room left after the fill and window bound, per budgeted layer.
+  always @(posedge clk) begin
+    if (rst_n && u_pcrd.u_alloc.state_q == u_pcrd.u_alloc.A_MEASURE) begin
+      for (int layer = 0; layer <= int'(u_pcrd.u_alloc.last_lossy); layer++) begin
+        $fwrite(alloc_fd, "run %0d %0d %0d %0d %0d %0d %0d %0d\n", sized_tile, layer,
+                u_pcrd.u_alloc.size_q[layer], u_pcrd.u_alloc.u_run.key_q[layer],
+                $signed(u_pcrd.u_alloc.target_q[layer]),
+                $signed(u_pcrd.u_alloc.estimates[layer*IJ2_PCRD_TGT_W+:IJ2_PCRD_TGT_W]) +
+                $signed(u_pcrd.u_alloc.spent[layer*IJ2_PCRD_TGT_W+:IJ2_PCRD_TGT_W]),
+                u_pcrd.u_alloc.u_run.u_pass.u_fill.room_q[layer],
+                u_pcrd.u_alloc.u_run.bound_q[layer]);
+      end
+    end
+  end
+
   // Records reach the tier-2 memory with each tile message; the final ones are dumped.
   always @(posedge clk) begin
     if (rst_n && pcrd_tile_valid && pcrd_tile_ready) begin
@@ -257,6 +298,7 @@ module tb_pcrd_rate;
       end
       if (pcrd_tile_data[IJ2_TMSG_MODE_LSB] == IJ2_TMSG_SIZE) begin
         sizings++;
+        sized_tile = tile;
       end else begin
         $fwrite(alloc_fd, "tile %0d\n", tile);
         for (int k = 0; k < nblocks; k++) begin
@@ -335,6 +377,12 @@ module tb_pcrd_rate;
                 beat_lost, beat_res, beat_orient));
         end
         if (ev_data[unit][IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_PCRD_MERR &&
+            ev_data[unit][IJ2_EV_DETAIL_LSB+:4] == 4'd10) begin
+          bin_events++;
+          check(unit == 0 && ev_data[unit][IJ2_EV_TILE_LSB+:12] == 12'd0, $sformatf(
+                "histogram word event %h from unit %0d, expected tile 0", ev_data[unit], unit));
+        end
+        if (ev_data[unit][IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_PCRD_MERR &&
             ev_data[unit][IJ2_EV_DETAIL_LSB+:3] == 3'd5) begin
           record_events++;
           check(unit == 0 && ev_data[unit][IJ2_EV_TILE_LSB+:12] == 12'd0, $sformatf(
@@ -365,6 +413,8 @@ module tb_pcrd_rate;
       vote_err_count[6] += int'(u_pcrd.u_alloc.u_state_vote.err);
       vote_err_count[7] += int'(u_pcrd.u_alloc.u_control_vote.err);
       vote_err_count[8] += int'(u_pcrd.u_alloc.u_run.u_pass.u_issue_vote.err);
+      vote_err_count[9] += int'(u_pcrd.u_alloc.u_run.u_pass.u_rec.u_write_vote.err);
+      vote_err_count[10] += int'(u_pcrd.u_alloc.u_run.u_hist.u_control_vote.err);
     end
   end
 
@@ -385,7 +435,7 @@ module tb_pcrd_rate;
 
   // flip segment count bits of a block summary before the first layer is searched
   task automatic upset_summary(int k, int bits);
-    wait (u_pcrd.u_alloc.state_q == u_pcrd.u_alloc.A_LAYER);
+    wait (u_pcrd.u_alloc.state_q == u_pcrd.u_alloc.A_HIST);
     @(negedge clk);
     for (int b = 0; b < bits; b++) begin
       u_pcrd.u_alloc.u_run.u_pass.u_sum.u_block_ram.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[k][b] ^=
@@ -411,13 +461,20 @@ module tb_pcrd_rate;
     u_pcrd.u_hull.u_rd.u_read_vote.copy_a_q[2] ^= 1'b1;
     @(negedge clk);
     u_pcrd.u_hull.u_wr.u_write_vote.copy_b_q[4] ^= 1'b1;
-    wait (u_pcrd.u_alloc.state_q == u_pcrd.u_alloc.A_SEARCH);
+    wait (u_pcrd.u_alloc.state_q == u_pcrd.u_alloc.A_HIST);
     @(negedge clk);
     u_pcrd.u_alloc.u_state_vote.copy_c_q[2] ^= 1'b1;
     @(negedge clk);
     u_pcrd.u_alloc.u_control_vote.copy_a_q[9] ^= 1'b1;
     repeat (20) @(negedge clk);
     u_pcrd.u_alloc.u_run.u_pass.u_issue_vote.copy_a_q[14] ^= 1'b1;
+    wait (u_pcrd.u_alloc.state_q == u_pcrd.u_alloc.A_WALK);
+    repeat (20) @(negedge clk);
+    u_pcrd.u_alloc.u_run.u_hist.u_control_vote.copy_b_q[0] ^= 1'b1;
+    wait (u_pcrd.u_alloc.state_q == u_pcrd.u_alloc.A_FILL &&
+          u_pcrd.u_alloc.u_run.u_pass.u_rec.wr_aw_done_q);
+    @(negedge clk);
+    u_pcrd.u_alloc.u_run.u_pass.u_rec.u_write_vote.copy_c_q[0] ^= 1'b1;
     $display("tb_pcrd_rate: one copy of every voter flipped, cycle %0d", cycle);
   endtask
 
@@ -442,12 +499,56 @@ module tb_pcrd_rate;
   // Fail the first write of the layer 0 record of block k once the first layer is committed.
   task automatic fail_record_once(int k);
     automatic logic [31:0] addr = record_addr(0, k, 1);
-    wait (u_pcrd.u_alloc.state_q == u_pcrd.u_alloc.A_COMMIT);
+    wait (u_pcrd.u_alloc.state_q == u_pcrd.u_alloc.A_FILL);
     g_mem[0].u_mem.add_write_error(addr, addr + 32'd15);
     $display("tb_pcrd_rate: the layer 0 record write of block %0d fails once, cycle %0d", k, cycle);
     @(posedge clk);
     while (!(b_valid[0] && b_err[0])) @(posedge clk);
     g_mem[0].u_mem.clear_errors();
+  endtask
+
+  // Flip two bits of one histogram word after the first histogram pass, so the walk reads it
+  // uncorrectable.
+  task automatic upset_bin();
+    wait (u_pcrd.u_alloc.state_q == u_pcrd.u_alloc.A_DRAIN);
+    @(negedge clk);
+    u_pcrd.u_alloc.u_run.u_hist.g_ram[0].u_ram.u_ram.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[0] ^=
+        64'h3;
+    $display("tb_pcrd_rate: two bits of histogram word 0 flipped, cycle %0d", cycle);
+  endtask
+
+  // Make the first hull segment beat of block k of tile 0 unreadable in the search of one sizing
+  // run only.
+  task automatic lose_run_beat(int k, int run);
+    automatic logic [31:0] addr = SLOT_BASE + HULL_OFF + (32'(k) << 11) + 32'd16;
+    repeat (run - 1) begin
+      while (u_pcrd.u_alloc.state_q != u_pcrd.u_alloc.A_MEASURE) @(posedge clk);
+      @(posedge clk);
+    end
+    while (u_pcrd.u_alloc.state_q != u_pcrd.u_alloc.A_HIST) @(posedge clk);
+    g_mem[0].u_mem.add_read_error(addr, addr + 32'd15);
+    $fwrite(alloc_fd, "lostrun %0d %0d\n", k, run);
+    $display("tb_pcrd_rate: hull beat of block %0d unreadable in sizing run %0d, cycle %0d", k, run,
+             cycle);
+    while (u_pcrd.u_alloc.state_q != u_pcrd.u_alloc.A_MEASURE) @(posedge clk);
+    g_mem[0].u_mem.clear_errors();
+  endtask
+
+  // Make the first hull segment beat of block k of tile 0 unreadable during a fill pass whose
+  // records are sent unmeasured, if tile 0 reaches one.
+  task automatic lose_final_beat(int k);
+    automatic logic [31:0] addr = SLOT_BASE + HULL_OFF + (32'(k) << 11) + 32'd16;
+    while (tiles_emitted == 0 && u_pcrd.u_alloc.state_q != u_pcrd.u_alloc.A_AGAIN) @(posedge clk);
+    if (tiles_emitted != 0) begin
+      $display("tb_pcrd_rate: tile 0 sent without a fill of unmeasured records, cycle %0d", cycle);
+    end else begin
+      g_mem[0].u_mem.add_read_error(addr, addr + 32'd15);
+      $fwrite(alloc_fd, "lostfinal %0d\n", k);
+      $display("tb_pcrd_rate: hull beat of block %0d unreadable from cycle %0d", k, cycle);
+      while (u_pcrd.u_alloc.state_q != u_pcrd.u_alloc.A_FILL) @(posedge clk);
+      while (u_pcrd.u_alloc.state_q == u_pcrd.u_alloc.A_FILL) @(posedge clk);
+      g_mem[0].u_mem.clear_errors();
+    end
   endtask
 
   // Hold the unit's events until every tile is out, so that the later BUDGET_LOW events find the
@@ -588,6 +689,23 @@ module tb_pcrd_rate;
         fork
           fail_record_once(record_lost);
         join_none
+      end else if (line == "binerr\n") begin
+        bin_lost = 1;
+        fork
+          upset_bin();
+        join_none
+      end else if ($sscanf(line, "bias %d %d %d", bias_run, bias_layer, bias_bytes) == 3) begin
+        size_bias[bias_run * 8 + bias_layer] = bias_bytes;
+        $display("tb_pcrd_rate: sizing run %0d of tile 0 sees layer %0d %0d bytes off", bias_run,
+                 bias_layer, bias_bytes);
+      end else if ($sscanf(line, "runerr %d %d", run_lost_k, run_lost_n) == 2) begin
+        fork
+          lose_run_beat(run_lost_k, run_lost_n);
+        join_none
+      end else if ($sscanf(line, "finalerr %d", final_lost) == 1) begin
+        fork
+          lose_final_beat(final_lost);
+        join_none
       end else if ($sscanf(line, "realloc %d", realloc_k) == 1) begin
         $display("tb_pcrd_rate: block %0d of tile 0 gets zero passes after the tile", realloc_k);
       end else if (line == "hold_events\n") begin
@@ -680,13 +798,15 @@ module tb_pcrd_rate;
           summary_cor_count, upset_bits));
     voters_once = 0;
     foreach (vote_err_count[voter]) voters_once += int'(vote_err_count[voter] == 1);
-    check(vote_err_count.sum() == voters_once && voters_once == (upset_bits == 1 ? 9 : 0) &&
+    check(vote_err_count.sum() == voters_once && voters_once == (upset_bits == 1 ? VOTERS : 0) &&
           vote_cor_count == voters_once, $sformatf(
           "voter corrections %p, %0d counted", vote_err_count, vote_cor_count));
     check(stack_unc_events == (upset_bits == 2 ? 1 : 0) &&
           summary_unc_events == (upset_bits == 2 ? 1 : 0), $sformatf(
           "%0d hull stack and %0d summary losses logged after %0d-bit upsets", stack_unc_events,
           summary_unc_events, upset_bits));
+    check(bin_events == (bin_lost ? 1 : 0), $sformatf(
+          "%0d uncorrectable histogram words logged", bin_events));
     check(record_events == (record_lost >= 0 ? 1 : 0), $sformatf(
           "%0d layer record write errors logged, block %0d", record_events, record_lost));
     if (realloc_k >= 0) begin

@@ -24,7 +24,9 @@ LINT_FILELISTS += rtl/ij2_pcrd.f
 RATE_BUILD := $(BUILD)/pcrd_rate
 RATE_CASES := three_layers tight_markers last_unlimited near_full one_level two_tiles_flat \
 	slow_growth starved events_held lost_passes lost_hull lost_header lost_record eight_layers realloc \
-	key_steps lost_beat
+	key_steps lost_beat lost_bin edge_2048x32 raised_target_overshoot stranded_room slow_growth_reach \
+	flat_one_run equal_keys_forced lost_beat_research lost_beat_rewrite refit_after_over \
+	fallback_after_over
 RATE_SOURCES := $(CURDIR)/dv/common/ij2_client_mem.sv $(CURDIR)/dv/pcrd/ij2_pcrd_chk.sv \
 	$(CURDIR)/dv/t2/ij2_t2_chk.sv $(CURDIR)/dv/pcrd/tb_pcrd_rate.sv
 
@@ -54,4 +56,4 @@ test-pcrd: test-pcrd-rate
 # allocation cycles of a 2,048 x 2,048 tile with eight budgeted layers, outside the quick set
 .PHONY: test-pcrd-rate-long
 test-pcrd-rate-long:
-	$(MAKE) --no-print-directory test-pcrd-rate RATE_CASES=eight_layers_2048
+	$(MAKE) --no-print-directory test-pcrd-rate RATE_CASES="eight_layers_2048 header_estimate_2048"
