@@ -96,12 +96,16 @@ the coding specification: integer hulls, the prefix bins of their segments, the 
 one walk that chooses the key of every budgeted layer, one fill for all layers, and up to three
 sizing runs in which the model's own tier-2 gives the exact sizes. The records therefore equal
 the hardware's, and so does the codestream. ``tile.rate`` of a tile result holds the keys, the
-sizes of every sizing run and of the tile as sent, the numbers of sizing runs and searches, the
-corrections, how the tile was sent (``sent``, ``refit`` for the records of an earlier run that
-fitted, or ``fallback`` with the first layer that repeats the one below it) and the highest
-starved layer when BUDGET_LOW is logged.
+sizes of every sizing run and of the tile as sent, the estimates ``X_l`` of every search, the
+numbers of sizing runs and searches (rewrites included), the corrections, the searches that lost
+a hull beat or histogram word, how the tile was sent (``sent``, ``refit`` for the records of an
+earlier run written again, ``fallback`` with the first layer that repeats the one below it, or
+``emptied``) and the layer named by BUDGET_LOW.
 
-A testbench can call the steps of a search on its own. They are in ``ratecontrol.py``:
+``Allocator(tile, config, zero_blocks, lost_beats, lost_bins)`` takes two optional maps from a
+search number (from 1, rewrites included) to the hull beats ``(k, segment)`` that cannot be read
+in that search and to the histogram bins that read as zero in it. A testbench can also call the
+steps of a search on its own. They are in ``ratecontrol.py``:
 
 =================================================== ===================================================
 function                                            result
@@ -110,16 +114,20 @@ function                                            result
                                                     for none
 ``prefix_bins(hull, lost=())``                      prefix bin of every segment of a block, -1 from the
                                                     first segment in ``lost`` on
-``tile_histogram(hulls, bins)``                     length sums and first-segment counts of the 1,024
-                                                    bins
-``key_walk(histogram, targets, last, empty_layer)`` keys, rooms and estimates of layers 0 to ``last``
-                                                    for the targets ``T_l`` and ``P * M`` bytes of
-                                                    empty packets a layer (key 1024 and room 0 above
+``tile_histogram(hulls, bins, lost=())``            length sums and first-segment counts of the 1,024
+                                                    bins, with the bins in ``lost`` read as zero
+``key_walk(histogram, targets, last, empty_layer)`` keys, own rooms ``W0_l`` and estimates
+                                                    ``E_l(K_l)`` of layers 0 to ``last`` for the
+                                                    targets ``T_l`` and ``P * M`` bytes of empty
+                                                    packets a layer (key 1024 and room 0 above
                                                     ``last``)
-``fill(hulls, bins, keys, rooms, last)``            segment counts of every layer and block, and the
-                                                    rooms left
+``fill_windows(keys, last)``                        lowest prefix bin ``LB_l`` each layer fills from
+``fill_rooms(keys, rooms, last)``                   room each layer fills from
+``fill(hulls, bins, keys, rooms, last)``            segment counts of every layer and block, the bytes
+                                                    ``spent_l`` of every layer and the rooms left
 ``reachable_sizes(budgets, empty_layer)``           ``R_l`` of the budgeted layers
-``starved_layers(budgets, empty_layer)``            budgeted layers below their empty tile-part
+``starved_layers(budgets, empty_layer)``            budgeted layers whose ``R_l`` is below their empty
+                                                    tile-part
 =================================================== ===================================================
 
 The floating-point 9/7 path (``--wavelet 97f``) allocates by exact trials instead, as the accuracy
@@ -400,13 +408,14 @@ fixed against floating point         PSNR after decoding at equal steps and at 3
 fixed-point 9/7 edges and styles     one-sample edge tiles, two layers, omitted level-1 HH and
                                      four code-block styles decode within their budgets
 fill with coarse hulls               the same settings on noise use 98 % of each budget
-rate control rules                   segment bins equal a scan of all 1,024 keys, and passing
-                                     is monotone; a small tile worked by hand gives its
-                                     histogram, keys, rooms and counts; the key walk equals a
-                                     search that estimates every key from the blocks' own
-                                     counts; scripted sizing runs end sent, refit and in the
-                                     fallback with the corrections worked by hand; a starved
-                                     layer is sent empty
+rate control rules                   segment bins equal a scan of all 1,024 keys, also where
+                                     F clips and the passed keys have gaps; a small tile worked
+                                     by hand gives its histogram, keys, rooms, fill windows and
+                                     counts; the key walk equals a search that estimates every
+                                     key from the blocks' own counts; scripted sizing runs end
+                                     sent, refit, in the fallback and emptied after lost beats,
+                                     with the corrections worked by hand; layers starved by
+                                     their reachable size are sent empty
 eight budgeted layers                every layer of an eight-layer 9/7 tile with SOP uses 98 % of
                                      its budget
 9/7 and rate control                 every tile and layer within its budget, at least 98 % of
@@ -456,7 +465,7 @@ smooth 300 x 260, base step 64  48.59 dB     48.59 dB         0.00 dB
 noise 200 x 160, base step 8    64.77 dB     64.80 dB         -0.03 dB
 noise 200 x 160, base step 64   46.42 dB     46.42 dB         0.00 dB
 smooth 384 x 320 at 3.75:1      61.56 dB     61.56 dB         0.00 dB
-smooth 384 x 320 at 7.5:1       54.84 dB     54.90 dB         -0.06 dB
+smooth 384 x 320 at 7.5:1       54.77 dB     54.90 dB         -0.13 dB
 =============================== ============ ================ ==========
 
 The fixed-point transform stays within 0.76 of the floating-point coefficients on full-range

@@ -972,62 +972,87 @@ def segment_bins_match_a_scan():
     config = Config(width=128, height=128, levels=4, wavelet='97', base_step=8.0, rates=[200])
     tile = encode(image, config).tiles[0]
     segments = [s for b in tile.blocks if b.code.passes for s in ratecontrol.block_hull(b, config)]
+    hull_segments = len(segments)
     for _ in range(200):
         weighted = int(rng.integers(1, 256)) << 16 | int(rng.integers(0x8000, 0x10000))
         segments.append(ratecontrol.Segment(1, 0, 0, 0, int(rng.integers(0, 1 << 20)), weighted))
+
+    # Small exponents and length steps reach the clip of F at {1, m}
+    for _ in range(300):
+        weighted = int(rng.integers(0, 3)) << 16 | int(rng.integers(0, 0x10000))
+        segments.append(ratecontrol.Segment(1, 0, 0, 0, int(rng.integers(1, 8)), weighted))
     segments += [ratecontrol.Segment(1, 0, 0, 0, 0, 1 << 16 | 0x8000),
                  ratecontrol.Segment(1, 0, 0, 0, 0xFFFFF, 1 << 16 | 0x8000)]
 
-    # Scan every key with the rule written out, and check that passing is monotone
+    # Scan every key with the rule written out
     found_bins = []
+    gaps = 0
     for segment in segments:
         passed = [segment.weighted >= ratecontrol.floating(
             (1 << 13) * (4 + key % 4) * segment.length_step, key // 4) for key in range(1024)]
         expected = max((key for key in range(1024) if passed[key]), default=-1)
-        assert passed == [key <= expected for key in range(1024)], 'passing is not monotone'
+        for fraction in range(4):
+            column = passed[fraction::4]
+            assert column == sorted(column, reverse=True), 'not monotone in the exponent'
+        gaps += passed != [key <= expected for key in range(1024)]
         found = ratecontrol.segment_bin(segment)
         assert found == expected, 'bin %d, scan %d for %s' % (found, expected, segment)
         if segment.length_step == 0:
             assert found == 1023, 'a segment without length has bin %d' % found
         found_bins.append(found)
     assert -1 in found_bins and 1023 in found_bins, 'no segment at either end of the bins'
-    return '%d segments, %d of them from hulls, %d passing no key' % (
-        len(segments), len(segments) - 202, found_bins.count(-1))
+    assert gaps, 'no segment passes a set of keys with a gap'
+    return '%d segments, %d from hulls, %d passing no key, %d with a gap in their keys' % (
+        len(segments), hull_segments, found_bins.count(-1), gaps)
 
 
 @test
 def key_walk_by_hand():
     from ij2model import ratecontrol
-    plan = [[(700, 100), (500, 50), (600, 40)], [(650, 80), (300, 30)], [(200, 20)], [(500, 1)]]
+    plan = [[(700, 100), (500, 50), (600, 40)], [(650, 80), (300, 30)], [(200, 20)], [(498, 1)]]
     hulls = [[designed_segment(key, length) for key, length in block] for block in plan]
     bins = [ratecontrol.prefix_bins(hull) for hull in hulls]
-    assert bins == [[700, 500, 500], [650, 300], [200], [500]], 'prefix bins %s' % bins
+    assert bins == [[700, 500, 500], [650, 300], [200], [498]], 'prefix bins %s' % bins
     assert ratecontrol.prefix_bins(hulls[0], lost={1}) == [700, -1, -1], 'lost segment'
-    lengths, firsts = ratecontrol.tile_histogram(hulls, bins)
-    assert {b: n for b, n in enumerate(lengths) if n} == {200: 20, 300: 30, 500: 91, 650: 80,
-                                                           700: 100}, 'length sums'
-    assert {b: n for b, n in enumerate(firsts) if n} == {200: 1, 500: 1, 650: 1, 700: 1}, 'firsts'
+    histogram = ratecontrol.tile_histogram(hulls, bins)
+    lengths, firsts = histogram
+    assert {b: n for b, n in enumerate(lengths) if n} == {200: 20, 300: 30, 498: 1, 500: 90,
+                                                           650: 80, 700: 100}, 'length sums'
+    assert {b: n for b, n in enumerate(firsts) if n} == {200: 1, 498: 1, 650: 1, 700: 1}
+    assert ratecontrol.tile_histogram(hulls, bins, {500})[0][500] == 0, 'lost bin'
 
-    # With 6 bytes of empty packets a layer, E_0 is 206 from key 501 to 650 and 300 at key 500,
+    # With 6 bytes of empty packets a layer, E_0 is 206 from key 501 to 650 and 296 at key 500,
     # so a target of 260 stops at 501 with 54 bytes of room. Two blocks are in at 501, so layer 1
-    # adds 12 + 4 bytes: 216 at 501, 310 at 500, and key 501 again. Layer 2 reaches key 0, where
+    # adds 12 + 4 bytes: 216 at 501, 306 at 500, and key 501 again. Layer 2 reaches key 0, where
     # 40 + 321 bytes and 4 blocks give 373.
-    keys, rooms, estimates = ratecontrol.key_walk((lengths, firsts), [260, 240, 400, 9999], 2, 6)
+    keys, rooms, estimates = ratecontrol.key_walk(histogram, [260, 240, 400, 9999], 2, 6)
     assert keys == [501, 501, 0, 1024], 'keys %s' % keys
     assert rooms == [54, 24, 27, 0], 'rooms %s' % rooms
     assert estimates[:3] == [206, 216, 373], 'estimates %s' % estimates
 
-    # Block 0 takes its 50-byte segment of bin 500, which layer 1 is charged for, and block 3
-    # takes its first segment (4 bytes with the header) in the 4 bytes left.
-    counts, left = ratecontrol.fill(hulls, bins, keys, rooms, 2)
+    # Layers 0 and 1 fill down to bin 497, one octave below the key, as layer 2 has key 0.
+    # Layer 1 shares the key of layer 0 and keeps its 54 bytes back, so it fills from nothing.
+    # Block 0 takes its 50-byte segment and block 3 its first segment at 4 bytes with the header,
+    # and both come into layer 1 without charging its room.
+    assert ratecontrol.fill_windows(keys, 2) == [497, 497, 0]
+    assert ratecontrol.fill_rooms(keys, rooms, 2) == [54, 0, 27]
+    counts, spent, left = ratecontrol.fill(hulls, bins, keys, rooms, 2)
     assert counts == [[2, 1, 0, 1], [2, 1, 0, 1], [3, 2, 1, 1]], 'counts %s' % counts
-    assert left == [0, 0, 27], 'rooms left %s' % left
+    assert spent == [54, 54, 0] and left == [0, 0, 27], 'spent %s, left %s' % (spent, left)
+
+    # A target of 308 gives layer 1 key 499 (306 bytes), which bounds the fill of layer 0 there
+    keys, rooms, _ = ratecontrol.key_walk(histogram, [260, 308], 1, 6)
+    assert keys == [501, 499] and rooms == [54, 2], 'keys %s, rooms %s' % (keys, rooms)
+    assert ratecontrol.fill_windows(keys, 1) == [499, 495]
+    counts, spent, left = ratecontrol.fill(hulls, bins, keys, rooms, 1)
+    assert counts == [[2, 1, 0, 0], [3, 1, 0, 0]], 'counts %s' % counts
+    assert spent == [50, 0] and left == [4, 2], 'spent %s, left %s' % (spent, left)
 
     # Layer 0 below its empty size of 20 bytes adds nothing, and layer 1 starts over from key
     # 1024 without blocks in layer 0: 212 bytes at 501, 306 at 500
-    keys, rooms, _ = ratecontrol.key_walk((lengths, firsts), [19, 240], 1, 6)
+    keys, rooms, _ = ratecontrol.key_walk(histogram, [19, 240], 1, 6)
     assert keys == [1024, 501] and rooms == [0, 28], 'keys %s, rooms %s' % (keys, rooms)
-    counts, left = ratecontrol.fill(hulls, bins, keys, rooms, 1)
+    counts, _, left = ratecontrol.fill(hulls, bins, keys, rooms, 1)
     assert counts == [[0] * 4, [1, 1, 0, 1]] and left == [0, 24], 'counts %s' % counts
 
 
@@ -1068,94 +1093,132 @@ def key_walk_matches_direct_search():
     return '%d layer searches' % cases
 
 
-def scripted_allocator(tile, config, runs):
-    """An allocator whose sizing runs return the given sizes."""
+def scripted_allocator(tile, config, runs, lost_beats=None):
+    """An allocator whose searches give the estimates and sizing runs the sizes of a script.
+
+    Every search keeps the keys, rooms and records of the tile's own first search.
+    """
     from ij2model import ratecontrol
+    first = ratecontrol.Allocator(tile, config, set()).search()
 
     class Scripted(ratecontrol.Allocator):
+        def search(self):
+            _, _, damaged = self.damage()
+            estimates = runs[self.trace.searches - 1][0]
+            self.counts = [list(layer) for layer in first.counts]
+            return ratecontrol.Search(first.keys, first.rooms, estimates, self.counts, damaged)
+
         def measure(self):
-            sizes = runs[self.trace.measurements]
+            sizes = runs[self.trace.measurements][1]
             self.trace.measurements += 1
             self.trace.runs.append(sizes)
             return sizes
 
-    return Scripted(tile, config, set())
+    return Scripted(tile, config, set(), lost_beats), first
 
 
 @test
 def sizing_loop_steps():
     from ij2model import ratecontrol
-    options = dict(BUDGETED_TILE)
-    config = Config(**options)
+    config = Config(**BUDGETED_TILE)
     tile = encode(smooth(128, 128, 82), config).tiles[0]
 
-    # Budgets 320, 800 and 2,000 bytes, 35 bytes of empty packets a layer, all reachable
-    first = ratecontrol.Allocator(tile, config, set())
-    assert first.budgets == [320, 800, 2000] and first.reachable == [320, 800, 2000]
-    first.search()
-    records = first.counts
+    # Budgets 320, 800 and 2,000 bytes are all reachable with 35 bytes of empty packets a layer.
+    # Every run below estimates its records at 318, 795 and 1,990 bytes unless given otherwise,
+    # so a layer's correction becomes 318 - S_0 - 2, 795 - S_1 - 6 or 1,990 - S_2 - 15.
+    allocator = ratecontrol.Allocator(tile, config, set())
+    assert allocator.budgets == [320, 800, 2000] and allocator.reachable == [320, 800, 2000]
+    estimate = [318, 795, 1990]
 
-    # Layer 0 short by 20 bytes gains 20 - 2, then loses 1 + 2 when one byte over. The third
-    # run is over again, so the records of the first run are searched again and sent.
-    allocator = scripted_allocator(tile, config, [[300, 790, 1990], [321, 790, 1990],
-                                                  [322, 790, 1990]])
+    # Layer 0 short (a' = 16) and then over (a' = -5). The third run is over again, so the first
+    # run is written again with its own corrections.
+    allocator, first = scripted_allocator(tile, config, [
+        (estimate, [300, 790, 1990]), (estimate, [321, 790, 1990]), (estimate, [322, 790, 1990])])
     allocator.run()
     trace = allocator.trace
     assert (trace.step, trace.measurements, trace.searches) == ('refit', 3, 4), trace
     assert trace.corrections == [0, 0, 0] and trace.sizes == [300, 790, 1990], trace
-    assert allocator.counts == records, 'refit records differ from the first search'
+    assert allocator.counts == first.counts, 'refit records differ from the first search'
 
-    # Corrections of every over layer: -12, -106, -115, then -7 and -16. The third run has
-    # layer 1 over first, and layer 0 is within its reachable size, so layers 1 and 2 repeat it.
-    allocator = scripted_allocator(tile, config, [[330, 900, 2100], [325, 810, 1990],
-                                                  [310, 820, 2010]])
+    # Over in every run: -14, -111, -125, then -9 and -21. The third run has layer 1 over first,
+    # and layer 0 is within its reachable size, so layers 1 and 2 repeat it.
+    allocator, first = scripted_allocator(tile, config, [
+        (estimate, [330, 900, 2100]), (estimate, [325, 810, 1990]), (estimate, [310, 820, 2010])])
     rows = allocator.run()
     trace = allocator.trace
-    assert (trace.step, trace.fallback_layer, trace.searches) == ('fallback', 1, 3), trace
-    assert trace.corrections == [-19, -122, -115], 'corrections %s' % trace.corrections
+    assert (trace.step, trace.fallback_layer, trace.searches) == ('fallback', 1, 4), trace
+    assert trace.corrections == [-9, -21, -125], 'corrections %s' % trace.corrections
     assert all(row[1] == row[2] == row[0] for row in rows), 'layers 1 and 2 add passes'
+    assert allocator.counts[0] == first.counts[0], 'layer 0 differs from the last run'
     sizes = trace.sizes
     assert sizes[1] == sizes[0] + 35 and sizes[2] == sizes[0] + 70, 'fallback sizes %s' % sizes
 
     # Layer 0 over its reachable size in the third run empties the tile
-    allocator = scripted_allocator(tile, config, [[330, 900, 2100], [330, 900, 2100],
-                                                  [325, 790, 1990]])
+    allocator, _ = scripted_allocator(tile, config, [
+        (estimate, [330, 900, 2100]), (estimate, [330, 900, 2100]), (estimate, [325, 790, 1990])])
     rows = allocator.run()
     assert (allocator.trace.step, allocator.trace.fallback_layer) == ('fallback', 0)
     assert all(row == [0, 0, 0] for row in rows) and allocator.trace.sizes == [49, 84, 119]
 
-    # Short in every run is accepted at the third, and a gain is clipped to 2^23 - 1
-    allocator = scripted_allocator(tile, config, [[300, 790, 1990]] * 3)
+    # A short layer whose proposed correction is no larger than its own is not short again
+    allocator, _ = scripted_allocator(tile, config, [(estimate, [300, 790, 1990])] * 2)
     allocator.run()
-    assert (allocator.trace.step, allocator.trace.corrections) == ('sent', [36, 0, 0])
-    huge = Config(**dict(options, layers=1, rates=[1200000]))
-    allocator = scripted_allocator(tile, huge, [[100], [200], [300]])
+    trace = allocator.trace
+    assert (trace.step, trace.measurements, trace.corrections) == ('sent', 2, [16, 0, 0]), trace
+
+    # Short in every run is accepted at the third: a' is 16, then 28, and 38 is not taken
+    allocator, _ = scripted_allocator(tile, config, [
+        ([318, 795, 1990], [300, 790, 1990]), ([330, 795, 1990], [300, 790, 1990]),
+        ([340, 795, 1990], [300, 790, 1990])])
     allocator.run()
-    assert allocator.trace.corrections == [2 * ((1 << 23) - 1)], allocator.trace.corrections
+    trace = allocator.trace
+    assert (trace.step, trace.measurements, trace.corrections) == ('sent', 3, [28, 0, 0]), trace
+
+    # A run with a lost beat is never written again, so the tile falls back from layer 0
+    allocator, _ = scripted_allocator(tile, config, [
+        (estimate, [300, 790, 1990]), (estimate, [321, 790, 1990]), (estimate, [322, 790, 1990])],
+        lost_beats={1: {(0, 0)}})
+    allocator.run()
+    assert (allocator.trace.step, allocator.trace.fallback_layer) == ('fallback', 0)
+    assert allocator.trace.damaged == [1], allocator.trace
+
+    # A lost beat in the rewrite, or in a last run that falls back, empties every layer
+    for lost in ({4: {(0, 0)}}, {3: {(0, 0)}}):
+        allocator, _ = scripted_allocator(tile, config, [
+            (estimate, [330, 900, 2100]), (estimate, [330, 900, 2100]),
+            (estimate, [310, 820, 2010])], lost_beats=lost)
+        rows = allocator.run()
+        assert allocator.trace.step == 'emptied' and all(row == [0, 0, 0] for row in rows)
+    allocator, _ = scripted_allocator(tile, config, [
+        (estimate, [300, 790, 1990]), (estimate, [321, 790, 1990]), (estimate, [322, 790, 1990])],
+        lost_beats={4: {(0, 0)}})
+    allocator.run()
+    assert allocator.trace.step == 'emptied', allocator.trace
 
     # Fitting at once sends the first search
-    allocator = scripted_allocator(tile, config, [[318, 795, 1999]])
+    allocator, _ = scripted_allocator(tile, config, [(estimate, [318, 795, 1999])])
     allocator.run()
     assert (allocator.trace.step, allocator.trace.measurements) == ('sent', 1)
-    return 'refit, fallback to layers 1 and 0, short accepted, clipped gain, sent at once'
+    return 'refit, fallback to layers 1 and 0, short judged by the correction, lost beats'
 
 
 @test
-def starved_layer_sent_empty():
-    from ij2model import ratecontrol
-    config = Config(width=256, height=256, levels=3, layers=2, rates=[1, 40], sop=True,
+def starved_layers_sent_empty():
+    config = Config(width=128, height=128, levels=3, layers=3, rates=[7, 10, 100], sop=True,
                     eph=True, progression=2)
-    result = encode(smooth(256, 256, 83), config)
+    result = encode(smooth(128, 128, 83), config)
     tile = result.tiles[0]
 
-    # Layer 0 has 32 bytes against 14 + 4 * 9 = 50 for its empty packets
+    # Budgets 56, 80 and 800 bytes with 36 bytes of empty packets a layer reach 44, 80 and 800,
+    # against 50, 86 and 122 bytes of empty tile-part. Layer 0 is starved by its reachable size
+    # only, so BUDGET_LOW names layer 1, the highest one below by its budget.
     trace = tile.rate
-    assert trace.budgets == [32, 1280] and trace.budget_low == 0, trace
-    assert all(layers[0] == 0 for layers in tile.allocation), 'the starved layer has passes'
+    assert trace.budgets == [56, 80, 800] and trace.budget_low == 1, trace
+    assert all(layers[0] == layers[1] == 0 for layers in tile.allocation), 'starved passes'
     size = 14 + sum(len(p.data) for p in tile.packets)
-    assert size <= 1280, '%d bytes over 1,280' % size
-    decode(result.codestream, 256, 256, 'starved')
-    return 'layer 1 at %d of 1,280 bytes after %d sizing runs' % (size, trace.measurements)
+    assert size <= 800, '%d bytes over 800' % size
+    decode(result.codestream, 128, 128, 'starved')
+    return 'layer 2 at %d of 800 bytes after %d sizing runs' % (size, trace.measurements)
 
 
 # Region of interest and simple lossy modes

@@ -11,8 +11,8 @@ MASK64 = (1 << 64) - 1
 LARGEST = 255 << 16 | 0xFFFF
 KEYS = 1024
 NO_BIN = -1
+FILL_BINS = 4
 SIZING_RUNS = 3
-CORRECTION_LIMIT = (1 << 23) - 1
 
 # Squared synthesis norms as {e, m} words: level 1 to 5, columns LL, HL/LH, HH
 WEIGHTS = {
@@ -139,19 +139,25 @@ def threshold(key, length_step):
 
 def segment_bin(segment):
     """Largest key below 1024 that a segment passes, -1 when it passes none."""
-    def passes(key):
-        return segment.weighted >= threshold(key << 9, segment.length_step)
+    largest = NO_BIN
+    for fraction in range(4):
+        def passes(exponent):
+            return segment.weighted >= threshold((4 * exponent + fraction) << 9,
+                                                 segment.length_step)
 
-    if not passes(0):
-        return NO_BIN
-    low, high = 0, KEYS - 1
-    while low < high:
-        middle = (low + high + 1) // 2
-        if passes(middle):
-            low = middle
-        else:
-            high = middle - 1
-    return low
+        # Search the exponent for each fraction on its own, because passing is only monotone
+        # in the exponent. Across fractions it breaks where F clips to {1, m}.
+        if not passes(0):
+            continue
+        low, high = 0, KEYS // 4 - 1
+        while low < high:
+            middle = (low + high + 1) // 2
+            if passes(middle):
+                low = middle
+            else:
+                high = middle - 1
+        largest = max(largest, 4 * low + fraction)
+    return largest
 
 
 def prefix_bins(hull, lost=()):
@@ -176,8 +182,8 @@ def segment_cost(hull, index):
     return hull[index].length_step + (3 if index == 0 else 0)
 
 
-def tile_histogram(hulls, bins):
-    """Length sums Lh and first-segment counts Nh of bins 0 to 1023."""
+def tile_histogram(hulls, bins, lost=()):
+    """Length sums Lh and first-segment counts Nh of bins 0 to 1023; lost bins read as 0."""
     lengths = [0] * KEYS
     firsts = [0] * KEYS
     for hull, block_bins in zip(hulls, bins):
@@ -187,6 +193,8 @@ def tile_histogram(hulls, bins):
             lengths[prefix] += segment.length_step
             if index == 0:
                 firsts[prefix] += 1
+    for prefix in lost:
+        lengths[prefix] = firsts[prefix] = 0
     return lengths, firsts
 
 
@@ -200,10 +208,14 @@ def reachable_sizes(budgets, empty_layer):
     return sizes
 
 
+def empty_size(layer, empty_layer):
+    return SOT_SOD_BYTES + (layer + 1) * empty_layer
+
+
 def starved_layers(budgets, empty_layer):
-    """Budgeted layers whose budget is below the empty tile-part up to them."""
-    return [layer for layer, budget in enumerate(budgets)
-            if budget < SOT_SOD_BYTES + (layer + 1) * empty_layer]
+    """Budgeted layers whose reachable size is below the empty tile-part up to them."""
+    reach = reachable_sizes(budgets, empty_layer)
+    return [layer for layer, size in enumerate(reach) if size < empty_size(layer, empty_layer)]
 
 
 def key_walk(histogram, targets, last, empty_layer):
@@ -219,7 +231,7 @@ def key_walk(histogram, targets, last, empty_layer):
     length_above = blocks_above = 0
     included = 0
     for layer in range(last + 1):
-        fixed = SOT_SOD_BYTES + (layer + 1) * empty_layer + 2 * included
+        fixed = empty_size(layer, empty_layer) + 2 * included
 
         # walk down while the next key still meets the target
         while key > 0:
@@ -237,30 +249,49 @@ def key_walk(histogram, targets, last, empty_layer):
     return keys, rooms, estimates
 
 
+def fill_windows(keys, last):
+    """Lowest prefix bin LB_l that the fill of each layer may take."""
+    windows = []
+    for layer in range(last + 1):
+        lower = [keys[n] for n in range(layer + 1, last + 1) if keys[n] < keys[layer]]
+        windows.append(max([0, keys[layer] - FILL_BINS] + lower[:1]))
+    return windows
+
+
+def fill_rooms(keys, rooms, last):
+    """Room each layer fills from; a layer on the key below it leaves that layer's room alone."""
+    return [max(0, rooms[layer] - rooms[layer - 1])
+            if layer and keys[layer] == keys[layer - 1] else rooms[layer]
+            for layer in range(last + 1)]
+
+
 def fill(hulls, bins, keys, rooms, last):
-    """Segment counts of every block in layers 0 to last, and the rooms left."""
-    rooms = list(rooms[:last + 1])
+    """Counts of every block in layers 0 to last, the bytes each layer added and its room left.
+
+    rooms are the walk's own rooms W0_l.
+    """
+    windows = fill_windows(keys, last)
+    left = fill_rooms(keys, rooms, last)
+    spent = [0] * (last + 1)
     counts = [[0] * len(hulls) for _ in range(last + 1)]
     for k, (hull, block_bins) in enumerate(zip(hulls, bins)):
         floor = 0
         for layer in range(last + 1):
-            key = keys[layer]
-            count = taken_at(block_bins, key)
+            count = taken_at(block_bins, keys[layer])
 
-            # charge the segments that the layer below already took
-            for index in range(count, floor):
-                rooms[layer] = max(0, rooms[layer] - segment_cost(hull, index))
+            # count what the layer below took past this key, without charging the room
+            spent[layer] += sum(segment_cost(hull, index) for index in range(count, floor))
             count = max(count, floor)
 
-            # take segments of the next bin while they fit
-            while (count < len(hull) and block_bins[count] != NO_BIN
-                   and block_bins[count] >= key - 1
-                   and segment_cost(hull, count) <= rooms[layer]):
-                rooms[layer] -= segment_cost(hull, count)
+            # take segments within the window while they fit
+            while (count < len(hull) and block_bins[count] >= windows[layer]
+                   and segment_cost(hull, count) <= left[layer]):
+                left[layer] -= segment_cost(hull, count)
+                spent[layer] += segment_cost(hull, count)
                 count += 1
             counts[layer][k] = count
             floor = count
-    return counts, rooms
+    return counts, spent, left
 
 
 # ---------------------------------------------------------------- allocation
@@ -278,14 +309,27 @@ class RateTrace:
     fallback_layer: int = None
     budget_low: int = None
     runs: list = field(default_factory=list)
+    estimates: list = field(default_factory=list)
+    damaged: list = field(default_factory=list)
 
 
-def limited(change):
-    return max(-CORRECTION_LIMIT, min(CORRECTION_LIMIT, change))
+@dataclass
+class Search:
+    keys: list
+    rooms: list
+    estimates: list
+    counts: list
+    damaged: bool
 
 
 class Allocator:
-    def __init__(self, tile, config, zero_blocks):
+    """Rate allocation of one tile.
+
+    lost_beats and lost_bins map a search number (from 1, rewrites included) to the hull beats
+    (block, segment) that cannot be read and the histogram bins that read as zero in it.
+    """
+
+    def __init__(self, tile, config, zero_blocks, lost_beats=None, lost_bins=None):
         self.tile = tile
         self.config = config
         self.hulls = [[] if b.k in zero_blocks or not b.code.passes else block_hull(b, config)
@@ -300,20 +344,45 @@ class Allocator:
         self.empty_layer = (config.levels + 1) * (1 + 6 * config.sop + 2 * config.eph)
         self.reachable = reachable_sizes(self.budgets, self.empty_layer)
         self.starved = starved_layers(self.budgets, self.empty_layer)
+        self.lost_beats = lost_beats or {}
+        self.lost_bins = lost_bins or {}
         self.bins = [prefix_bins(hull) for hull in self.hulls]
         self.histogram = tile_histogram(self.hulls, self.bins)
         self.corrections = [0] * self.budgeted
-        self.keys = [KEYS] * self.budgeted
         self.counts = [[0] * len(self.hulls) for _ in range(self.budgeted)]
         self.trace = RateTrace(budgets=list(self.budgets))
 
-    def search(self):
+    def damage(self):
+        """Bins and histogram of the next search, and whether anything was lost in it."""
         self.trace.searches += 1
+        number = self.trace.searches
+        beats = self.lost_beats.get(number, ())
+        lost = self.lost_bins.get(number, ())
+        if not beats and not lost:
+            return self.bins, self.histogram, False
+        self.trace.damaged.append(number)
+        bins = [prefix_bins(hull, {i for j, i in beats if j == k})
+                for k, hull in enumerate(self.hulls)]
+        return bins, tile_histogram(self.hulls, bins, lost), True
+
+    def search(self):
+        bins, histogram, damaged = self.damage()
+        last = self.budgeted - 1
         targets = [reach + correction
                    for reach, correction in zip(self.reachable, self.corrections)]
-        self.keys, rooms, _ = key_walk(self.histogram, targets, self.budgeted - 1,
-                                       self.empty_layer)
-        self.counts, _ = fill(self.hulls, self.bins, self.keys, rooms, self.budgeted - 1)
+        keys, rooms, estimates = key_walk(histogram, targets, last, self.empty_layer)
+        self.counts, spent, _ = fill(self.hulls, bins, keys, rooms, last)
+        self.trace.estimates.append([e + s for e, s in zip(estimates, spent)])
+        return Search(keys, rooms, self.trace.estimates[-1], self.counts, damaged)
+
+    def rewrite(self, search):
+        """Fill again with the keys and rooms of an earlier search; False when damaged."""
+        bins, _, damaged = self.damage()
+        if damaged:
+            return False
+        self.counts, _, _ = fill(self.hulls, bins, search.keys, search.rooms, self.budgeted - 1)
+        assert self.counts == search.counts, 'a rewrite gave other records'
+        return True
 
     def allocation(self):
         rows = []
@@ -340,59 +409,66 @@ class Allocator:
         self.trace.runs.append(sizes)
         return sizes
 
-    def judge(self, sizes):
-        """Budgeted layers over their budgets and short of their reachable sizes."""
-        judged = [l for l in range(self.budgeted) if l not in self.starved]
-        over = [l for l in judged if sizes[l] > self.budgets[l]]
-        short = [l for l in judged if 64 * sizes[l] < 63 * self.reachable[l]]
-        return over, short
-
-    def send(self, step, sizes=None):
+    def send(self, step, keys, sizes=None):
         self.trace.step = step
-        self.trace.keys = list(self.keys)
+        self.trace.keys = list(keys)
         self.trace.corrections = list(self.corrections)
         self.trace.sizes = sizes if sizes is not None else self.tile_sizes()
         return self.allocation()
 
+    def empty(self):
+        self.counts = [[0] * len(self.hulls) for _ in range(self.budgeted)]
+        return self.send('emptied', [KEYS] * self.budgeted)
+
     def run(self):
         if not self.budgeted:
-            return self.send('sent')
+            return self.send('sent', [])
         if self.starved:
-            self.trace.budget_low = self.starved[-1]
+            self.trace.budget_low = max(layer for layer, budget in enumerate(self.budgets)
+                                        if budget < empty_size(layer, self.empty_layer))
+        judged = [layer for layer in range(self.budgeted) if layer not in self.starved]
 
         # search and measure up to three times
         fitting = None
         for number in range(1, SIZING_RUNS + 1):
-            self.search()
+            search = self.search()
             sizes = self.measure()
-            over, short = self.judge(sizes)
+            over = [l for l in judged if sizes[l] > self.reachable[l]]
+            proposed = {l: search.estimates[l] - sizes[l] - self.reachable[l] // 128
+                        for l in judged}
+            short = [l for l in judged if 64 * sizes[l] < 63 * self.reachable[l]
+                     and proposed[l] > self.corrections[l]]
             if not over:
-                fitting = list(self.corrections), self.counts, sizes
+                if not search.damaged:
+                    fitting = search, list(self.corrections), sizes
                 if not short or number == SIZING_RUNS:
-                    return self.send('sent', sizes)
+                    return self.send('sent', search.keys, sizes)
             if number < SIZING_RUNS:
-                for layer in sorted(set(over + short)):
-                    reach = self.reachable[layer]
-                    self.corrections[layer] += limited(reach - sizes[layer] - reach // 128)
+                for layer in over + short:
+                    self.corrections[layer] = proposed[layer]
 
-        # go back to the latest run that fitted
+        # write the latest run that fitted again
         if fitting is not None:
-            self.corrections, counts, sizes = fitting
-            self.search()
-            assert self.counts == counts, 'the search of a fitting run gave other records'
-            return self.send('refit', sizes)
+            search, self.corrections, sizes = fitting
+            if not self.rewrite(search):
+                return self.empty()
+            return self.send('refit', search.keys, sizes)
 
-        # Empty every layer from the highest one below the first overfull layer that is
-        # within its reachable size, which keeps every layer inside its budget.
+        # Repeat the highest layer below the first overfull one that is within its reachable
+        # size in every layer above it. That keeps every layer inside its budget.
+        if search.damaged or not self.rewrite(search):
+            return self.empty()
         first = over[0]
-        while first > 0 and sizes[first - 1] > self.reachable[first - 1]:
+        while first > 0 and (sizes[first - 1] > self.reachable[first - 1]
+                             or first - 1 in self.starved):
             first -= 1
         kept = self.counts[first - 1] if first else [0] * len(self.hulls)
+        keys = list(search.keys)
         for layer in range(first, self.budgeted):
             self.counts[layer] = list(kept)
-            self.keys[layer] = self.keys[first - 1] if first else KEYS
+            keys[layer] = keys[first - 1] if first else KEYS
         self.trace.fallback_layer = first
-        return self.send('fallback')
+        return self.send('fallback', keys)
 
 
 # ---------------------------------------------------------------- floating-point reference
