@@ -289,16 +289,22 @@ The LL band of a tile is the LL entry of its deepest level.
 Keys and bins
 ~~~~~~~~~~~~~
 
-A key is an integer ``K`` from 0 to 1024. Segment ``i`` of a block, with weighted step ``W_i``
-and length step ``dL_i``, passes a key ``K`` below 1024 when
-``W_i >= F(2^13 * (4 + K mod 4) * dL_i, floor(K / 4))``. No segment passes key 1024. A segment
-that passes a key also passes every smaller key, so a larger key passes fewer segments.
+A key is an integer ``K = 4 * e + f`` from 0 to 1024, with an exponent ``e`` and a fraction
+``f`` from 0 to 3. Segment ``i`` of a block, with weighted step ``W_i`` and length step
+``dL_i``, passes a key below 1024 when ``W_i >= F(2^13 * (4 + f) * dL_i, e)``. No segment passes
+key 1024. For a given fraction, a segment that passes an exponent also passes every smaller one.
+Across fractions this can fail where ``F`` clips to ``{1, m}``. The rules do not rely on it,
+because a block takes a segment by its prefix bin and not by the keys that the segment passes.
 
 The bin ``b_i`` of a segment is the largest key below 1024 that it passes, or -1 when it passes
-none. A segment whose hull beat could not be read has bin -1, and a segment with ``dL_i = 0``
-has bin 1023. The prefix bin ``p_i`` is the smallest of ``b_0`` to ``b_i`` in its block, so
-prefix bins never grow along a block. At key ``K`` a block takes ``r(K)`` segments, which are the
-segments with ``p_i >= K`` and always its first ones.
+none. It is the largest ``4 * e_f + f`` over the fractions, where ``e_f`` is the largest exponent
+that passes for fraction ``f`` and a fraction that passes no exponent is left out. A search over
+the key as a whole must not be used, because it can miss the bin where ``F`` clips. A segment
+whose hull beat could not be read has bin -1, and a segment with ``dL_i = 0`` has bin 1023.
+
+The prefix bin ``p_i`` is the smallest of ``b_0`` to ``b_i`` in its block, so prefix bins never
+grow along a block. At key ``K`` a block takes ``r(K)`` segments, which are the segments with
+``p_i >= K`` and always its first ones.
 
 Budgets and targets
 ~~~~~~~~~~~~~~~~~~~
@@ -311,10 +317,11 @@ The other layers are budgeted, and ``z`` is the last of them.
 Every layer has ``P = LEVELS + 1`` packets, and an empty packet takes
 ``M = 1 + 6 * SOP + 2 * EPH`` bytes with its markers. Because every later layer costs at least
 ``P * M`` bytes even when it adds nothing, layer ``l`` can only reach ``R_l``, where
-``R_z = B_z`` and, going down, ``R_l = min(B_l, R_(l+1) - P * M)``. This keeps an early layer
-from taking room that a later layer with a slowly growing budget needs for its own empty
-packets. The search of layer ``l`` aims at the target ``T_l = R_l + a_l``. The correction
-``a_l`` is signed, starts at 0 for the tile and is changed only by the sizing runs.
+``R_z = B_z`` and, going down, ``R_l = min(B_l, R_(l+1) - P * M)``. ``R_l`` can be negative.
+This keeps an early layer from taking room that a later layer with a slowly growing budget needs
+for its own empty packets. The search of layer ``l`` aims at the target ``T_l = R_l + a_l``.
+The correction ``a_l`` is signed, starts at 0 for the tile and is changed only by the sizing
+runs.
 
 Histogram and keys
 ~~~~~~~~~~~~~~~~~~
@@ -335,74 +342,101 @@ The key ``K_l`` of layer ``l`` is the smallest key from 0 to ``U_l`` with ``E_l(
 where ``U_0 = 1024`` and ``U_l = K_(l-1)``. When no key in that range qualifies, ``K_l = U_l``.
 Because ``E_l`` never grows with the key, the key is unique and keys never grow from one layer to
 the next. The keys of all budgeted layers are chosen in one walk of the histogram from bin 1023
-down, and any other method that gives the same keys gives the same records. The room of layer
-``l`` is ``W_l = T_l - E_l(K_l)``, or 0 when that is negative.
+down, and any other method that gives the same keys gives the same records. The own room of
+layer ``l`` is ``W0_l = T_l - E_l(K_l)``, or 0 when that is negative.
 
 Fill and records
 ~~~~~~~~~~~~~~~~
 
-The cost of segment ``i`` of a block is ``dL_i + 3`` for ``i = 0`` and ``dL_i`` otherwise, so
-``E_l(K - 1) - E_l(K)`` is the cost of the segments with ``p_i = K - 1``. One pass visits the
-blocks in block order and, for each block, layers 0 to ``z`` in order. Each layer keeps its room
-from one block to the next. For layer ``l`` of a block:
+The fill adds segments below the key of each layer. The cost of segment ``i`` of a block is
+``dL_i + 3`` for ``i = 0`` and ``dL_i`` otherwise. Each layer fills from a window of prefix bins
+and from a room, both known from the keys before the fill starts:
+
+* The window of layer ``l`` takes the segments with ``p_c >= LB_l``, where
+  ``LB_l = max(0, K_l - 4, K_n)`` and ``n`` is the lowest layer above ``l`` (up to ``z``) with
+  ``K_n < K_l``. Without such a layer ``LB_l = max(0, K_l - 4)``. Four bins are one octave of
+  slope, and the bound ``K_n`` keeps the fill of a layer inside what the next layer with a
+  smaller key takes by its key, so the fill never forces a segment into that layer.
+* The room of layer ``l`` is ``W0_l - W0_(l-1)``, or 0 when that is negative, when ``l >= 1``
+  and ``K_l = K_(l-1)``. Otherwise it is ``W0_l``. A layer on the same key as the layer below
+  leaves that layer's whole room for the segments that it may force into the layer.
+
+One pass visits the blocks in block order and, for each block, layers 0 to ``z`` in order. Each
+layer keeps its room and its sum ``spent_l`` from one block to the next, and ``spent_l`` starts
+at 0 for the search. For layer ``l`` of a block:
 
 #. The floor ``f`` is the block's count in layer ``l - 1``, or 0 for layer 0, and the count
-   starts at ``c = max(r(K_l), f)``. Every segment ``i`` with ``r(K_l) <= i < f`` lowers the
-   room by its cost, and the room stops at 0. Such segments only occur when ``K_l = K_(l-1)``.
-#. While the block has a segment ``c`` with ``p_c >= 0`` and ``p_c >= K_l - 1`` whose cost is
-   at most the room, the room is lowered by that cost and ``c`` grows by 1. The first segment
-   that fails ends the layer for this block.
+   starts at ``c = max(r(K_l), f)``. Every segment ``i`` with ``r(K_l) <= i < f`` is forced into
+   the layer. Its cost is added to ``spent_l`` but does not lower the room. Such segments only
+   occur when ``K_l = K_(l-1)``.
+#. While the block has a segment ``c`` with ``p_c >= LB_l`` whose cost is at most the room, the
+   room is lowered by that cost, the cost is added to ``spent_l`` and ``c`` grows by 1. The
+   first segment that fails ends the layer for this block.
 #. ``c`` is the block's count in layer ``l``.
 
-The fill therefore only takes segments of the bin just below the key, in block order, and the
-counts of a block never shrink from one layer to the next. The record of layer ``l`` of a block
-carries the cumulative passes, length and CRC of its segment ``c - 1``, or all 0 for ``c = 0``.
-A block without segments has 0 in every budgeted layer, and every layer after ``z`` takes every
-pass.
+``X_l = E_l(K_l) + spent_l`` is the estimate of the written records of layer ``l``. The counts
+of a block never shrink from one layer to the next. The record of layer ``l`` of a block carries
+the cumulative passes, length and CRC of its segment ``c - 1``, or all 0 for ``c = 0``. A block
+without segments has 0 in every budgeted layer, and every layer after ``z`` takes every pass.
 
 A search is the histogram pass, the walk and the fill pass, so its duration does not depend on
-the number of layers. The hardware must carry the quantities below without overflow.
+the number of layers. Records can be written again without the histogram and the walk, by a
+fill pass with the keys and own rooms kept from their search. The hardware must carry the
+quantities below without overflow.
 
-===================================== ==============================================
-quantity                              width
-===================================== ==============================================
-``Lh[b]``, ``Lc(K)``                  32 bits
-``Nh[b]``, ``Nc(K)``                  12 bits, at most 2,048 blocks a tile
-``T_l``, ``E_l(K)``, ``W_l``          signed, 34 bits or more
-``a_l``                               signed, 32 bits
-===================================== ==============================================
+======================================================= ==================================
+quantity                                                width
+======================================================= ==================================
+``Lh[b]``, ``Lc(K)``                                    32 bits
+``Nh[b]``, ``Nc(K)``                                    12 bits, at most 2,048 blocks a tile
+``2 * Q_l``                                             15 bits, at most 2 * 7 * 2,048
+``R_l``, ``T_l``, ``a_l``, ``E_l(K)``, ``X_l``, rooms   signed, 36 bits
+``64 * S_l``, ``63 * R_l``                              38 bits
+======================================================= ==================================
 
 Sizing runs
 ~~~~~~~~~~~
 
 After each search the records are written and tier-2 measures the exact tile-part length
-``S_l`` up to each layer. A budgeted layer is over when ``S_l > B_l`` and short when
-``64 * S_l < 63 * R_l``. Sizing run ``n``, from 1 to 3, ends in one of these ways:
+``S_l`` up to each layer. A budgeted layer that is not starved is over when ``S_l > R_l``, so a
+lower layer must leave the later layers their empty packets and the last layer is judged against
+its budget. Its proposed correction is ``a'_l = X_l - S_l - floor(R_l / 128)``, which aims the
+next search at the reachable size less a margin of 1/128 and less the error ``S_l - X_l`` of the
+estimate. The layer is short when ``64 * S_l < 63 * R_l`` and ``a'_l > a_l``. Sizing run ``n``,
+from 1 to 3, ends in one of these ways:
 
 #. When no layer is over or short, the tile is sent with these records.
-#. Otherwise, for ``n < 3``, the correction of every layer that is over or short changes by
-   ``R_l - S_l - floor(R_l / 128)``, limited to ``-(2^23 - 1)`` and ``2^23 - 1``. The tile is
-   searched again from the start and measured again. Layers whose targets did not change, above
-   lower layers that did not change either, come out the same.
+#. Otherwise, for ``n < 3``, every layer that is over or short takes ``a_l = a'_l``, without a
+   limit, and the tile is searched again from the start and measured again.
 #. For ``n = 3`` with no layer over, the tile is sent and its short layers are accepted.
-#. For ``n = 3`` with a layer over, when an earlier run of the tile had no layer over, the tile
-   is searched again with the corrections of the latest such run. This gives exactly the
-   records of that run, and the tile is sent without another sizing run.
-#. Otherwise the tile falls back. With ``j`` the lowest layer over its budget, ``j'`` is the
-   largest value up to ``j`` with ``S_(j'-1) <= R_(j'-1)``, where ``S_(-1) = 14`` so that
-   ``j' = 0`` always qualifies. Every budgeted layer from ``j'`` up takes exactly the counts of
-   layer ``j' - 1``, or 0 for ``j' = 0``. Such a layer adds nothing and its ``P`` packets are
-   empty, so ``S_m = S_(j'-1) + (m - j' + 1) * P * M``, which is at most ``R_m`` and ``B_m``.
-   The tile is sent without another sizing run.
+#. For ``n = 3`` with a layer over, when an earlier run of the tile had no layer over, the
+   records of the latest such run are written again with its keys and own rooms, which gives
+   exactly its records, and the tile is sent without another sizing run.
+#. Otherwise the tile falls back. With ``j`` the lowest layer over, ``j'`` is the largest value
+   up to ``j`` for which layer ``j' - 1`` is not starved and ``S_(j'-1) <= R_(j'-1)``, where
+   ``S_(-1) = 14`` so that ``j' = 0`` always qualifies. The layers below ``j'`` are written
+   again with the keys and own rooms of the last run, which gives exactly its records. Every
+   budgeted layer from ``j'`` up takes exactly the counts of layer ``j' - 1``, or 0 for
+   ``j' = 0``. Such a layer adds nothing and its ``P`` packets are empty, so
+   ``S_m = S_(j'-1) + (m - j' + 1) * P * M``, which is at most ``R_m``. The tile is sent
+   without another sizing run.
 
-A tile therefore takes at most three sizing runs and four searches, and no layer is sent over its
-budget unless it is starved.
+A search in which a hull beat could not be read, or a histogram word could not be corrected, is
+damaged. A damaged run is never the earlier run that is written again. When the last run of a
+fallback was damaged, or a hull beat cannot be read or a histogram word corrected while records
+are written again, every budgeted layer is written with count 0 for every block and the tile is
+sent.
+
+A tile therefore takes at most three sizing runs and four fill passes, and no layer that is not
+starved is sent over its budget.
 
 Starved layers
 ~~~~~~~~~~~~~~
 
-A budgeted layer is starved when ``B_l < 14 + (l + 1) * P * M``, that is, when its budget is
-below the empty tile-part up to it. This is known from the budgets at the start of the tile. When
-any layer is starved, BUDGET_LOW is logged once for the tile, before the first search, with the
-highest starved layer in its detail. A starved layer counts as fitting and is never short, so its
-correction stays 0. Its search finds no key and it adds nothing, without a special case.
+A budgeted layer is starved when ``R_l < 14 + (l + 1) * P * M``, that is, when it cannot reach
+the empty tile-part up to it. Because ``R_(l-1) <= R_l - P * M``, the starved layers are always
+layers 0 to some ``s``. This is known from the budgets at the start of the tile. A starved layer
+counts as fitting and is never over or short, so its correction stays 0, its search finds no key
+and it adds nothing. When any layer is starved, BUDGET_LOW is logged once for the tile, before
+the first search. Its detail is the highest layer with ``B_l < 14 + (l + 1) * P * M``, and such
+a layer exists whenever one is starved.
