@@ -83,6 +83,8 @@ module ij2_pcrd_alloc (
   localparam [4:0] A_JUDGE = 5'd17;
   localparam [4:0] A_AGAIN = 5'd18;
   localparam [4:0] A_COMPARE = 5'd19;
+  localparam [4:0] A_DRY = 5'd20;
+  localparam [4:0] A_TOPUP = 5'd21;
 
   wire [4:0] state_q;
   reg [4:0] state_d;
@@ -142,8 +144,7 @@ module ij2_pcrd_alloc (
   wire beat_err;
   wire run_lost_q;
   reg run_lost_d;
-  wire fit_lost_q;
-  reg fit_lost_d;
+
 
   // judgement of a sizing run
   wire [LAYERS-1:0] over;
@@ -259,14 +260,12 @@ module ij2_pcrd_alloc (
 
   // vote the sizing and fallback control
   ij2_vote_bit #(
-      .WIDTH(LAYERS + 12)
+      .WIDTH(LAYERS + 11)
   ) u_control_vote (
       .clk(clk),
       .rst_n(rst_n),
-      .d({size_mode_d, size_count_d, runs_d, final_d, fit_seen_d, refit_d, run_lost_d, fit_lost_d,
-          empty_d}),
-      .q({size_mode_q, size_count_q, runs_q, final_q, fit_seen_q, refit_q, run_lost_q, fit_lost_q,
-          empty_q}),
+      .d({size_mode_d, size_count_d, runs_d, final_d, fit_seen_d, refit_d, run_lost_d, empty_d}),
+      .q({size_mode_q, size_count_q, runs_q, final_q, fit_seen_q, refit_q, run_lost_q, empty_q}),
       .err(control_vote_err)
   );
 
@@ -280,7 +279,6 @@ module ij2_pcrd_alloc (
     fit_seen_d = fit_seen_q;
     refit_d = refit_q;
     run_lost_d = run_lost_q;
-    fit_lost_d = fit_lost_q;
     empty_d = empty_q;
     case (state_q)
       A_IDLE: begin
@@ -292,7 +290,6 @@ module ij2_pcrd_alloc (
           fit_seen_d = 1'b0;
           refit_d = 1'b0;
           run_lost_d = 1'b0;
-          fit_lost_d = 1'b0;
           empty_d = {LAYERS{1'b0}};
         end
       end
@@ -339,9 +336,15 @@ module ij2_pcrd_alloc (
       end
       A_WALK: begin
         if (walk_done) begin
-          state_d = A_FILL;
+          state_d = A_DRY;
         end
       end
+      A_DRY: begin
+        if (run_done) begin
+          state_d = A_TOPUP;
+        end
+      end
+      A_TOPUP: state_d = A_FILL;
       A_FILL: begin
         if (run_done && final_q && run_lost_q && !(&empty_q)) begin
           // Records that are sent unmeasured must not rest on an unreadable beat, so every
@@ -355,7 +358,7 @@ module ij2_pcrd_alloc (
           size_count_d = 4'd0;
         end
       end
-      A_AGAIN: state_d = A_FILL;
+      A_AGAIN: state_d = A_DRY;
       A_SIZE: begin
         if (pcrd_tile_ready) begin
           state_d = A_SIZEWAIT;
@@ -378,25 +381,20 @@ module ij2_pcrd_alloc (
           state_d = A_EMIT;
           size_mode_d = IJ2_TMSG_EMIT;
         end else if (runs_q != MAX_RUNS) begin
+          // A damaged run is never the fitting run to return to.
           state_d = A_SET;
-          fit_seen_d = fit_seen_q | !any_over;
-          if (!any_over) begin
-            fit_lost_d = run_lost_q;
-          end
+          fit_seen_d = fit_seen_q | (!any_over && !run_lost_q);
         end else begin
           // The third run is over: write the records of the latest fitting run again, or empty
-          // the layers from the fallback layer up, and send them unmeasured. A run that lost a
-          // beat measured other records than its settings give on an intact read, so all
-          // budgeted layers are emptied instead.
+          // the layers from the fallback layer up, and send them unmeasured. A damaged third run
+          // empties every budgeted layer instead.
           state_d = A_AGAIN;
           final_d = 1'b1;
           run_lost_d = 1'b0;
-          refit_d = fit_seen_q && !fit_lost_q;
-          for (layer = 0; layer < LAYERS; layer = layer + 1) begin
-            if (fit_seen_q ? fit_lost_q : run_lost_q) begin
-              empty_d[layer] = 1'b1;
-            end else if (!fit_seen_q) begin
-              empty_d[layer] = (layer >= fall_layer);
+          refit_d = fit_seen_q;
+          if (!fit_seen_q) begin
+            for (layer = 0; layer < LAYERS; layer = layer + 1) begin
+              empty_d[layer] = run_lost_q || (layer >= fall_layer);
             end
           end
         end
@@ -404,8 +402,9 @@ module ij2_pcrd_alloc (
       default: state_d = A_IDLE;
     endcase
 
-    // note a segment beat that a pass of the search could not read
-    if (beat_err && (state_q == A_HIST || state_q == A_FILL)) begin
+    // mark the search damaged on an unreadable beat or an uncorrectable histogram word
+    if ((beat_err || hist_unc) && (state_q == A_HIST || state_q == A_DRAIN || state_q == A_WALK ||
+                                   state_q == A_DRY || state_q == A_FILL)) begin
       run_lost_d = 1'b1;
     end
   end
@@ -507,8 +506,10 @@ module ij2_pcrd_alloc (
       .rst_n(rst_n),
       .counts_setup(state_q == A_DIM1),
       .hist_setup(state_q == A_SET),
-      .fill_setup(state_q == A_WALK || state_q == A_AGAIN),
-      .run_state(state_q == A_COUNTS || state_q == A_HIST || state_q == A_FILL),
+      .dry_setup(state_q == A_WALK || state_q == A_AGAIN),
+      .fill_setup(state_q == A_TOPUP),
+      .run_state(state_q == A_COUNTS || state_q == A_HIST || state_q == A_DRY ||
+                 state_q == A_FILL),
       .run_done(run_done),
       .drain_state(state_q == A_DRAIN),
       .drain_done(drain_done),
@@ -516,7 +517,7 @@ module ij2_pcrd_alloc (
       .walk_done(walk_done),
       .hist_ready(hist_ready),
       .setup_walk(state_q == A_WALK && walk_done),
-      .setup_keep(state_q == A_JUDGE && runs_q != MAX_RUNS && !any_over),
+      .setup_keep(state_q == A_JUDGE && runs_q != MAX_RUNS && !any_over && !run_lost_q),
       .setup_fit(state_q == A_AGAIN && refit_q),
       .setup_empty(state_q == A_AGAIN && !refit_q),
       .empty_mask(empty_q),

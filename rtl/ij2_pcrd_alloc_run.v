@@ -9,6 +9,7 @@ module ij2_pcrd_alloc_run (
     // sequencer steps
     input wire counts_setup,
     input wire hist_setup,
+    input wire dry_setup,
     input wire fill_setup,
     input wire run_state,
     output wire run_done,
@@ -81,6 +82,7 @@ module ij2_pcrd_alloc_run (
   localparam [1:0] RUN_COUNTS = IJ2_PCRD_RUN_COUNTS;
   localparam [1:0] RUN_HIST = IJ2_PCRD_RUN_SEARCH;
   localparam [1:0] RUN_FILL = IJ2_PCRD_RUN_COMMIT;
+  localparam [1:0] RUN_DRY = 2'd3;
   localparam [7:0] DRAIN = IJ2_PCRD_HIST_DRAIN;
 
   reg [1:0] run_kind_q;
@@ -127,6 +129,8 @@ module ij2_pcrd_alloc_run (
       run_kind_q <= RUN_COUNTS;
     end else if (hist_setup) begin
       run_kind_q <= RUN_HIST;
+    end else if (dry_setup) begin
+      run_kind_q <= RUN_DRY;
     end else if (fill_setup) begin
       run_kind_q <= RUN_FILL;
     end

@@ -9,8 +9,11 @@ module ij2_pcrd_fill #(
     input wire clk,
     input wire rst_n,
 
-    // keys, window bounds and rooms of every layer, the rooms loaded at the start of the pass
+    // keys, window bounds and rooms of every layer, the rooms loaded at the start of the pass,
+    // and the top-up of the last budgeted layer from the room that the previous pass left it
     input wire start,
+    input wire topup,
+    input wire [2:0] last_budget,
     input wire [`IJ2_MAX_LAYERS*`IJ2_PCRD_BIN_W-1:0] keys,
     input wire [`IJ2_MAX_LAYERS*`IJ2_PCRD_BIN_W-1:0] bounds,
     input wire [`IJ2_MAX_LAYERS*`IJ2_PCRD_TGT_W-1:0] rooms,
@@ -53,6 +56,25 @@ module ij2_pcrd_fill #(
   reg [LAYERS-1:0] open_q;
   reg [REC_W-1:0] pick_q[0:LAYERS-1];
   reg [LAYERS*REC_W-1:0] final_rec;
+  reg [TGT_W-2:0] spent_sum_q[0:LAYERS-1];
+
+  // top-up stage of the last budgeted layer
+  wire [BIN_W-1:0] top_key;
+  wire [BIN_W-1:0] top_bound;
+  wire [TGT_W-2:0] top_cost;
+  wire top_base;
+  wire top_open_now;
+  wire top_fill;
+  wire top_take;
+  reg [TGT_W-2:0] top_room_q;
+  reg [TGT_W-2:0] top_spent_q;
+  reg top_open_q;
+  reg tp_valid_q;
+  reg tp_first_q;
+  reg tp_last_q;
+  reg [LAYERS-1:0] tp_taken_q;
+  reg [REC_W-1:0] tp_rec_q;
+  reg [TAG_W-1:0] tp_tag_q;
   wire [LAYERS-1:0] final_taken;
   integer layer;
   genvar stage;
@@ -145,7 +167,13 @@ module ij2_pcrd_fill #(
         end
       end
 
-      assign spent[stage*TGT_W+:TGT_W] = {1'b0, spent_q[stage]};
+      // add the top-up to the spent bytes of the last budgeted layer
+      always @(posedge clk) begin
+        spent_sum_q[stage] <= spent_q[stage] +
+            ((stage == last_budget) ? top_spent_q : {(TGT_W - 1) {1'b0}});
+      end
+
+      assign spent[stage*TGT_W+:TGT_W] = {1'b0, spent_sum_q[stage]};
 
       // pass the segment on with its taken flag
       always @(posedge clk) begin
@@ -160,24 +188,60 @@ module ij2_pcrd_fill #(
     end
   endgenerate
 
+  // The last budgeted layer goes on, after its fill, with segments up to two octaves below its
+  // key while they fit the room it left in the previous pass.
+  assign top_key = keys[last_budget*BIN_W+:BIN_W];
+  assign top_bound = (top_key > 11'd8) ? top_key - 11'd8 : {BIN_W{1'b0}};
+  assign top_cost = {{(TGT_W - 1 - COST_W) {1'b0}}, st_cost_q[LAYERS-1]};
+  assign top_base = st_taken_q[LAYERS-1][last_budget];
+  assign top_open_now = st_first_q[LAYERS-1] | top_open_q;
+  assign top_fill = !top_base && top_open_now && !st_bin_q[LAYERS-1][BIN_W-1] &&
+      (st_bin_q[LAYERS-1] >= top_bound) && (top_cost <= top_room_q);
+  assign top_take = top_base | top_fill;
+
+  always @(posedge clk) begin
+    if (start) begin
+      top_room_q  <= topup ? room_q[last_budget] : {(TGT_W - 1) {1'b0}};
+      top_spent_q <= {(TGT_W - 1) {1'b0}};
+    end else if (st_valid_q[LAYERS-1] && top_fill) begin
+      top_room_q  <= top_room_q - top_cost;
+      top_spent_q <= top_spent_q + top_cost;
+    end
+  end
+
+  always @(posedge clk) begin
+    tp_first_q <= st_first_q[LAYERS-1];
+    tp_last_q <= st_last_q[LAYERS-1];
+    tp_taken_q <= st_taken_q[LAYERS-1];
+    tp_taken_q[last_budget] <= top_take;
+    tp_rec_q <= st_rec_q[LAYERS-1];
+    tp_tag_q <= st_tag_q[LAYERS-1];
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       st_valid_q <= {LAYERS{1'b0}};
+      top_open_q <= 1'b0;
+      tp_valid_q <= 1'b0;
       out_valid  <= 1'b0;
     end else begin
       st_valid_q <= sin_valid;
-      out_valid  <= st_valid_q[LAYERS-1] && st_last_q[LAYERS-1];
+      tp_valid_q <= st_valid_q[LAYERS-1];
+      out_valid  <= tp_valid_q && tp_last_q;
+      if (st_valid_q[LAYERS-1]) begin
+        top_open_q <= top_open_now && top_take;
+      end
     end
   end
 
   // Gather each layer's last taken segment once the segment has left every stage.
-  assign final_taken = st_taken_q[LAYERS-1];
+  assign final_taken = tp_taken_q;
 
   always @(*) begin
     for (layer = 0; layer < LAYERS; layer = layer + 1) begin
       if (final_taken[layer]) begin
-        final_rec[layer*REC_W+:REC_W] = st_rec_q[LAYERS-1];
-      end else if (st_first_q[LAYERS-1]) begin
+        final_rec[layer*REC_W+:REC_W] = tp_rec_q;
+      end else if (tp_first_q) begin
         final_rec[layer*REC_W+:REC_W] = {REC_W{1'b0}};
       end else begin
         final_rec[layer*REC_W+:REC_W] = pick_q[layer];
@@ -186,16 +250,16 @@ module ij2_pcrd_fill #(
   end
 
   always @(posedge clk) begin
-    if (st_valid_q[LAYERS-1]) begin
+    if (tp_valid_q) begin
       for (layer = 0; layer < LAYERS; layer = layer + 1) begin
         pick_q[layer] <= final_rec[layer*REC_W+:REC_W];
       end
     end
     out_records <= final_rec;
-    out_tag <= st_tag_q[LAYERS-1];
+    out_tag <= tp_tag_q;
   end
 
-  assign busy = (|st_valid_q) | out_valid;
+  assign busy = (|st_valid_q) | tp_valid_q | out_valid;
 
   // Fields and status this module leaves unused, gathered for the linter.
   wire unused_rooms = &{1'b0, rooms};

@@ -70,6 +70,7 @@ module ij2_pcrd_pass (
   localparam [1:0] RUN_COUNTS = IJ2_PCRD_RUN_COUNTS;
   localparam [1:0] RUN_HIST = IJ2_PCRD_RUN_SEARCH;
   localparam [1:0] RUN_FILL = IJ2_PCRD_RUN_COMMIT;
+  localparam [1:0] RUN_DRY = 2'd3;
 
   // block summary: segment count, total passes, length and CRC of the codeword
   localparam B_COUNT = 0;
@@ -224,7 +225,7 @@ module ij2_pcrd_pass (
             iss_seg_busy_d = 1'b1;
             iss_left_d = {1'b0, blk_rdata[B_COUNT+:PASS_W]};
           end
-        end else if (run_kind == RUN_HIST || blk_ready) begin
+        end else if (run_kind != RUN_FILL || blk_ready) begin
           iss_blk_valid_d = 1'b0;
           iss_k_d = iss_k_q + 1'b1;
           if (iss_k_q + 1'b1 == {1'b0, nblocks}) begin
@@ -261,10 +262,10 @@ module ij2_pcrd_pass (
     end
   end
 
-  // A block of the fill pass is issued only with a place for its records.
+  // A block of the fill pass that writes records is issued only with a place for them.
   always @(*) begin
     mq_in_valid = iss_blk_valid_q && blk_has_segments && (run_kind != RUN_COUNTS) &&
-        mq_in_ready && (run_kind == RUN_HIST || blk_ready);
+        mq_in_ready && (run_kind != RUN_FILL || blk_ready);
     mq_in_data = blk_rdata[B_COUNT+:PASS_W];
   end
 
@@ -418,19 +419,21 @@ module ij2_pcrd_pass (
   assign add_first = b1_first_q;
   assign add_dlen = b1_dlen;
 
-  // fill pass: every layer at once
+  // fill passes: every layer at once, first without records to learn the room of the top-up
   ij2_pcrd_fill #(
       .REC_W(REC_W),
       .TAG_W(1)
   ) u_fill (
       .clk(clk),
       .rst_n(rst_n),
-      .start(run_go && run_kind == RUN_FILL),
+      .start(run_go && (run_kind == RUN_FILL || run_kind == RUN_DRY)),
+      .topup(run_kind == RUN_FILL),
+      .last_budget(last_budget),
       .keys(keys),
       .bounds(bounds),
       .rooms(rooms),
       .spent(spent),
-      .in_valid(b1_valid_q && (run_kind == RUN_FILL)),
+      .in_valid(b1_valid_q && (run_kind == RUN_FILL || run_kind == RUN_DRY)),
       .in_first(b1_first_q),
       .in_last(b1_last),
       .in_bin(b1_bin_q),
@@ -458,7 +461,7 @@ module ij2_pcrd_pass (
       .blk_direct(!blk_has_segments),
       .blk_k(iss_k_q[K_W-1:0]),
       .blk_total({blk_rdata[B_CRC+:32], blk_rdata[B_LEN+:LEN_W], blk_rdata[B_PASS+:PASS_W]}),
-      .fill_valid(fill_out_valid),
+      .fill_valid(fill_out_valid && run_kind == RUN_FILL),
       .fill_records(fill_out_records),
       .idle(rec_idle),
       .mem_aw_valid(mem_aw_valid),

@@ -37,7 +37,7 @@ CASES = {
     'lost_bin': (256, 256, 4, (200, 0), 0, False, False),
     'eight_layers': (256, 256, 5, (20, 40, 80, 120, 180, 260, 340, 410), 0, False, False),
     'realloc': (256, 256, 5, (64, 256, 640), 0, True, False),
-    # Three retries leave layer 3 over its budget, so the key of layer 2 is stepped (the fallback).
+    # five layers of one level on a small tile
     'key_steps': (128, 128, 1, (26, 32, 59, 73, 78), 0, False, False),
     'eight_layers_2048': (2048, 2048, 5, (20, 40, 80, 120, 180, 260, 340, 410), 0, False, False),
     # a short edge tile, with four times the blocks per sample of a square tile

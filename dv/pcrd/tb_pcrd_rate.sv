@@ -66,6 +66,7 @@ module tb_pcrd_rate;
   longint progress_cycle = 0;
   int alloc_fd;
   int sized_tile = 0;
+  longint size_start = 0;
   int nblocks_of[int];
   longint eot_cycle[int];
   int hull_lost = -1;
@@ -267,10 +268,53 @@ module tb_pcrd_rate;
     end
   end
 
+  // report when each lossy tile reaches the allocator
+  always @(posedge clk) begin
+    if (rst_n && u_pcrd.u_alloc.tile_valid && u_pcrd.u_alloc.tile_ready &&
+        u_pcrd.u_alloc.tile_data[IJ2_TMSG_W]) begin
+      automatic int tile = u_pcrd.u_alloc.tile_data[IJ2_TMSG_TILE_LSB+:12];
+      if (eot_cycle.exists(tile)) begin
+        $display("tb_pcrd_rate: tile %0d reaches the allocator %0d cycles after its end", tile,
+                 cycle - eot_cycle[tile]);
+      end
+    end
+  end
+
+  // report the cycles of the histogram pass, the walk and the two fill passes of every search
+  longint hist_start = 0, walk_start = 0, dry_start = 0, fill_start = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_pcrd.u_alloc.state_d == u_pcrd.u_alloc.A_HIST &&
+          u_pcrd.u_alloc.state_q != u_pcrd.u_alloc.A_HIST) begin
+        hist_start = cycle;
+      end
+      if (u_pcrd.u_alloc.state_d == u_pcrd.u_alloc.A_WALK &&
+          u_pcrd.u_alloc.state_q != u_pcrd.u_alloc.A_WALK) begin
+        walk_start = cycle;
+      end
+      if (u_pcrd.u_alloc.state_d == u_pcrd.u_alloc.A_DRY &&
+          u_pcrd.u_alloc.state_q != u_pcrd.u_alloc.A_DRY) begin
+        dry_start = cycle;
+      end
+      if (u_pcrd.u_alloc.state_d == u_pcrd.u_alloc.A_FILL &&
+          u_pcrd.u_alloc.state_q != u_pcrd.u_alloc.A_FILL) begin
+        fill_start = cycle;
+      end
+      if (u_pcrd.u_alloc.state_q == u_pcrd.u_alloc.A_FILL &&
+          u_pcrd.u_alloc.state_d != u_pcrd.u_alloc.A_FILL) begin
+        $display("tb_pcrd_rate: search cycles: histogram pass %0d, walk %0d, fill passes %0d and %0d",
+                 walk_start - hist_start, dry_start - walk_start, fill_start - dry_start,
+                 cycle - fill_start);
+      end
+    end
+  end
+
   // Dump every sizing run as it is judged: measured size, key, target, estimate of the written
   // records, room left after the fill and window bound, per budgeted layer.
   always @(posedge clk) begin
     if (rst_n && u_pcrd.u_alloc.state_q == u_pcrd.u_alloc.A_MEASURE) begin
+      $display("tb_pcrd_rate: tile %0d sizing run %0d measured in %0d cycles", sized_tile, sizings,
+               cycle - size_start);
       for (int layer = 0; layer <= int'(u_pcrd.u_alloc.last_lossy); layer++) begin
         $fwrite(alloc_fd, "run %0d %0d %0d %0d %0d %0d %0d %0d\n", sized_tile, layer,
                 u_pcrd.u_alloc.size_q[layer], u_pcrd.u_alloc.u_run.key_q[layer],
@@ -299,6 +343,7 @@ module tb_pcrd_rate;
       if (pcrd_tile_data[IJ2_TMSG_MODE_LSB] == IJ2_TMSG_SIZE) begin
         sizings++;
         sized_tile = tile;
+        size_start = cycle;
       end else begin
         $fwrite(alloc_fd, "tile %0d\n", tile);
         for (int k = 0; k < nblocks; k++) begin
