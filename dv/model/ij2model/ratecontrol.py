@@ -259,7 +259,7 @@ def fill_windows(keys, last):
 
 
 def fill_rooms(keys, rooms, last):
-    """Room each layer fills from; a layer on the key below it leaves that layer's room alone."""
+    """Room each layer fills from, less the room of the layer below when both share a key."""
     return [max(0, rooms[layer] - rooms[layer - 1])
             if layer and keys[layer] == keys[layer - 1] else rooms[layer]
             for layer in range(last + 1)]
