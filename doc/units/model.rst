@@ -123,8 +123,9 @@ function                                            result
                                                     ``last``)
 ``fill_windows(keys, last)``                        lowest prefix bin ``LB_l`` each layer fills from
 ``fill_rooms(keys, rooms, last)``                   room each layer fills from
-``fill(hulls, bins, keys, rooms, last)``            segment counts of every layer and block, the bytes
-                                                    ``spent_l`` of every layer and the rooms left
+``fill(hulls, bins, keys, rooms, last)``            segment counts of every layer and block after both
+                                                    stages, the bytes ``spent_l`` of every layer and
+                                                    the rooms left
 ``reachable_sizes(budgets, empty_layer)``           ``R_l`` of the budgeted layers
 ``starved_layers(budgets, empty_layer)``            budgeted layers whose ``R_l`` is below their empty
                                                     tile-part
@@ -411,7 +412,7 @@ fill with coarse hulls               the same settings on noise use 98 % of each
 rate control rules                   segment bins equal a scan of all 1,024 keys, also where
                                      F clips and the passed keys have gaps; a small tile worked
                                      by hand gives its histogram, keys, rooms, fill windows and
-                                     counts; the key walk equals a search that estimates every
+                                     counts, with the next bin taken first; the key walk equals a search that estimates every
                                      key from the blocks' own counts; scripted sizing runs end
                                      sent, refit, in the fallback and emptied after lost beats,
                                      with the corrections worked by hand; layers starved by
@@ -465,7 +466,7 @@ smooth 300 x 260, base step 64  48.59 dB     48.59 dB         0.00 dB
 noise 200 x 160, base step 8    64.77 dB     64.80 dB         -0.03 dB
 noise 200 x 160, base step 64   46.42 dB     46.42 dB         0.00 dB
 smooth 384 x 320 at 3.75:1      61.56 dB     61.56 dB         0.00 dB
-smooth 384 x 320 at 7.5:1       54.77 dB     54.90 dB         -0.13 dB
+smooth 384 x 320 at 7.5:1       54.86 dB     54.90 dB         -0.04 dB
 =============================== ============ ================ ==========
 
 The fixed-point transform stays within 0.76 of the floating-point coefficients on full-range

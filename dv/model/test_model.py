@@ -1055,6 +1055,18 @@ def key_walk_by_hand():
     counts, _, left = ratecontrol.fill(hulls, bins, keys, rooms, 1)
     assert counts == [[0] * 4, [1, 1, 0, 1]] and left == [0, 24], 'counts %s' % counts
 
+    # Three blocks of 10 bytes in bin 700 give 59 bytes from key 501 to 700 and 94 at 500, so a
+    # target of 75 leaves 16 bytes. The next bin goes first: block 1 takes its 15 bytes of bin
+    # 500, and the 12 bytes of bin 498 that block 0 offers earlier no longer fit.
+    plan = [[(700, 10), (498, 12)], [(700, 10), (500, 15)], [(700, 10), (500, 20)]]
+    hulls = [[designed_segment(key, length) for key, length in block] for block in plan]
+    bins = [ratecontrol.prefix_bins(hull) for hull in hulls]
+    histogram = ratecontrol.tile_histogram(hulls, bins)
+    keys, rooms, estimates = ratecontrol.key_walk(histogram, [75], 0, 6)
+    assert (keys, rooms, estimates) == ([501], [16], [59]), (keys, rooms, estimates)
+    counts, spent, left = ratecontrol.fill(hulls, bins, keys, rooms, 0)
+    assert counts == [[1, 2, 1]] and spent == [15] and left == [1], (counts, spent, left)
+
 
 @test
 def key_walk_matches_direct_search():

@@ -271,26 +271,31 @@ def fill(hulls, bins, keys, rooms, last):
     rooms are the walk's own rooms W0_l.
     """
     windows = fill_windows(keys, last)
+    next_bins = [max(window, key - 1) for window, key in zip(windows, keys)]
     left = fill_rooms(keys, rooms, last)
     spent = [0] * (last + 1)
     counts = [[0] * len(hulls) for _ in range(last + 1)]
-    for k, (hull, block_bins) in enumerate(zip(hulls, bins)):
-        floor = 0
-        for layer in range(last + 1):
-            count = taken_at(block_bins, keys[layer])
 
-            # count what the layer below took past this key, without charging the room
-            spent[layer] += sum(segment_cost(hull, index) for index in range(count, floor))
-            count = max(count, floor)
+    # Offer every block the next bin first and the rest of the window in a second visit, because
+    # segments of the next bin remove more distortion per byte wherever they sit in block order.
+    for bounds in (next_bins, windows):
+        for k, (hull, block_bins) in enumerate(zip(hulls, bins)):
+            floor = 0
+            for layer in range(last + 1):
+                start = max(counts[layer][k], taken_at(block_bins, keys[layer]))
 
-            # take segments within the window while they fit
-            while (count < len(hull) and block_bins[count] >= windows[layer]
-                   and segment_cost(hull, count) <= left[layer]):
-                left[layer] -= segment_cost(hull, count)
-                spent[layer] += segment_cost(hull, count)
-                count += 1
-            counts[layer][k] = count
-            floor = count
+                # count what the layer below took past this count, without charging the room
+                spent[layer] += sum(segment_cost(hull, index) for index in range(start, floor))
+                count = max(start, floor)
+
+                # take segments within the bound while they fit
+                while (count < len(hull) and block_bins[count] >= bounds[layer]
+                       and segment_cost(hull, count) <= left[layer]):
+                    left[layer] -= segment_cost(hull, count)
+                    spent[layer] += segment_cost(hull, count)
+                    count += 1
+                counts[layer][k] = count
+                floor = count
     return counts, spent, left
 
 
