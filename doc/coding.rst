@@ -361,17 +361,22 @@ and from a room, both known from the keys before the fill starts:
   and ``K_l = K_(l-1)``. Otherwise it is ``W0_l``. A layer on the same key as the layer below
   leaves that layer's whole room for the segments that it may force into the layer.
 
-One pass visits the blocks in block order and, for each block, layers 0 to ``z`` in order. Each
-layer keeps its room and its sum ``spent_l`` from one block to the next, and ``spent_l`` starts
-at 0 for the search. For layer ``l`` of a block:
+The fill visits the blocks twice in block order and, for each block, layers 0 to ``z`` in
+order. The first visit takes only segments of the next bin, with ``p_c >= max(LB_l, K_l - 1)``,
+and the second takes the rest of the window, with ``p_c >= LB_l``. Segments of the next bin remove
+more distortion per byte, so every block is offered them before any block takes a segment further
+below the key. Each layer keeps its room and its sum ``spent_l`` from one block to the next and
+from the first visit to the second, and ``spent_l`` starts at 0 for the search. For layer ``l``
+of a block, with ``g`` the bound of the visit:
 
-#. The floor ``f`` is the block's count in layer ``l - 1``, or 0 for layer 0, and the count
-   starts at ``c = max(r(K_l), f)``. Every segment ``i`` with ``r(K_l) <= i < f`` is forced into
-   the layer. Its cost is added to ``spent_l`` but does not lower the room. Such segments only
-   occur when ``K_l = K_(l-1)``.
-#. While the block has a segment ``c`` with ``p_c >= LB_l`` whose cost is at most the room, the
-   room is lowered by that cost, the cost is added to ``spent_l`` and ``c`` grows by 1. The
-   first segment that fails ends the layer for this block.
+#. The floor ``f`` is the block's count in layer ``l - 1`` from the same visit, or 0 for layer 0.
+   The count starts at ``s = r(K_l)`` in the first visit and at the block's count from the first
+   visit in the second, and then becomes ``c = max(s, f)``. Every segment ``i`` with
+   ``s <= i < f`` is forced into the layer. Its cost is added to ``spent_l`` but does not lower
+   the room.
+#. While the block has a segment ``c`` with ``p_c >= g`` whose cost is at most the room, the room
+   is lowered by that cost, the cost is added to ``spent_l`` and ``c`` grows by 1. The first
+   segment that fails ends the layer for this block in this visit.
 #. ``c`` is the block's count in layer ``l``.
 
 ``X_l = E_l(K_l) + spent_l`` is the estimate of the written records of layer ``l``. The counts
@@ -379,10 +384,10 @@ of a block never shrink from one layer to the next. The record of layer ``l`` of
 the cumulative passes, length and CRC of its segment ``c - 1``, or all 0 for ``c = 0``. A block
 without segments has 0 in every budgeted layer, and every layer after ``z`` takes every pass.
 
-A search is the histogram pass, the walk and the fill pass, so its duration does not depend on
-the number of layers. Records can be written again without the histogram and the walk, by a
-fill pass with the keys and own rooms kept from their search. The hardware must carry the
-quantities below without overflow.
+A search is the histogram pass, the walk and the two visits of the fill, so its duration does
+not depend on the number of layers. Records can be written again without the histogram and the
+walk, by both visits of the fill with the keys and own rooms kept from their search. The
+hardware must carry the quantities below without overflow.
 
 ======================================================= ==================================
 quantity                                                width
@@ -427,8 +432,8 @@ fallback was damaged, or a hull beat cannot be read or a histogram word correcte
 are written again, every budgeted layer is written with count 0 for every block and the tile is
 sent.
 
-A tile therefore takes at most three sizing runs and four fill passes, and no layer that is not
-starved is sent over its budget.
+A tile therefore takes at most three sizing runs and four fills, and no layer that is not starved
+is sent over its budget.
 
 Starved layers
 ~~~~~~~~~~~~~~
