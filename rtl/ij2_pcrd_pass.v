@@ -419,7 +419,7 @@ module ij2_pcrd_pass (
   assign add_first = b1_first_q;
   assign add_dlen = b1_dlen;
 
-  // fill passes: every layer at once, first without records to learn the room of the top-up
+  // fill passes: every layer at once, first without records to learn the rooms of the second chain
   ij2_pcrd_fill #(
       .REC_W(REC_W),
       .TAG_W(1)
@@ -427,8 +427,7 @@ module ij2_pcrd_pass (
       .clk(clk),
       .rst_n(rst_n),
       .start(run_go && (run_kind == RUN_FILL || run_kind == RUN_DRY)),
-      .topup(run_kind == RUN_FILL),
-      .last_budget(last_budget),
+      .second_pass(run_kind == RUN_FILL),
       .keys(keys),
       .bounds(bounds),
       .rooms(rooms),
