@@ -321,7 +321,7 @@ module tb_pcrd_rate;
                 $signed(u_pcrd.u_alloc.target_q[layer]),
                 $signed(u_pcrd.u_alloc.estimates[layer*IJ2_PCRD_TGT_W+:IJ2_PCRD_TGT_W]) +
                 $signed(u_pcrd.u_alloc.spent[layer*IJ2_PCRD_TGT_W+:IJ2_PCRD_TGT_W]),
-                u_pcrd.u_alloc.u_run.u_pass.u_fill.room_q[layer],
+                u_pcrd.u_alloc.u_run.u_pass.u_fill.room_q[layer+8],
                 u_pcrd.u_alloc.u_run.bound_q[layer]);
       end
     end
