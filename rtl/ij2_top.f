@@ -66,13 +66,15 @@ rtl/ij2_pcrd_hull_out.v
 rtl/ij2_pcrd_hull.v
 rtl/ij2_pcrd_pass_sum.v
 rtl/ij2_pcrd_pass_rec.v
+rtl/ij2_pcrd_bin.v
+rtl/ij2_pcrd_hist.v
+rtl/ij2_pcrd_fill.v
 rtl/ij2_pcrd_pass.v
 rtl/ij2_pcrd_locate.v
 rtl/ij2_pcrd_alloc_tile.v
 rtl/ij2_pcrd_alloc_ev.v
 rtl/ij2_pcrd_alloc_run.v
-rtl/ij2_pcrd_alloc_pick.v
-rtl/ij2_pcrd_alloc_gain.v
+rtl/ij2_pcrd_alloc_judge.v
 rtl/ij2_pcrd_alloc.v
 rtl/ij2_pcrd.v
 rtl/ij2_t2_rec.v
