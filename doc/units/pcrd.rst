@@ -4,9 +4,10 @@ Rate allocation (ij2_pcrd)
 ij2_pcrd turns the retired blocks of each band-tile into the allocation records that ij2_t2
 packetizes. Lossless tiles need no search: every block's record is written as it retires, and the
 tile is handed to ij2_t2 once the end-of-tile token has retired. For a tile with layer budgets the
-unit builds each block's rate-distortion hull at retirement and, when the tile is complete, finds
-one slope threshold per layer that fills the layer's byte budget, writes the layer records and
-checks the exact sizes with ij2_t2 in sizing mode before the tile is emitted.
+unit builds each block's rate-distortion hull at retirement and, when the tile is complete,
+chooses every layer's slope key from one histogram of the tile's hull segments, writes the layer
+records in one pass and checks the exact sizes with ij2_t2 in sizing mode before the tile is
+emitted.
 
 The unit has five parts, each in its own module. The larger parts are built from smaller
 modules, named after their part:
@@ -22,18 +23,21 @@ ij2_pcrd_hull_rd        pass record reads and their queue
 ij2_pcrd_hull_wr        hull area write bursts, each tagged with its block until the response
 ij2_pcrd_hull_stack     SECDED RAM of the hull vertices below the top two
 ij2_pcrd_hull_out       queue of finished tiles to the allocator, and the builder's events
-ij2_pcrd_alloc          per tile: voted sequencer, search and fill control, sizing loop, tile
+ij2_pcrd_alloc          per tile: voted sequencer, targets, corrections, sizing loop, tile
                         messages to ij2_t2
-ij2_pcrd_alloc_tile     tile size, layer budgets and reachable targets
-ij2_pcrd_alloc_pick     first layer over its budget, fallback layer and key, lowest fitting
-                        candidate
-ij2_pcrd_alloc_run      stream settings of each pass, header bytes of the layers below
-ij2_pcrd_alloc_gain     refill gains of the layers that measured short
+ij2_pcrd_alloc_tile     tile size, layer budgets and reachable sizes
+ij2_pcrd_alloc_judge    layers over or short after a sizing run, proposed corrections, fallback
+                        layer
+ij2_pcrd_alloc_run      pass and walk starts, fill settings of every layer (keys, windows, rooms)
 ij2_pcrd_alloc_ev       event queue and the resolution and subband lookup of logged blocks
                         (ij2_pcrd_locate)
-ij2_pcrd_pass           passes over a tile's hull segments: candidate keys, fill, estimates
+ij2_pcrd_pass           passes over a tile's hull segments: summary load, histogram, fill
 ij2_pcrd_pass_sum       SECDED RAM of the block summaries
-ij2_pcrd_pass_rec       layer record queue and its single-beat writes
+ij2_pcrd_bin            prefix bin of every segment (pipeline)
+ij2_pcrd_hist           SECDED histogram RAM, its accumulation and the walk that chooses the keys
+ij2_pcrd_fill           two chains of fill stages, one stage per layer in each, and the records
+                        of each block
+ij2_pcrd_pass_rec       block and record queues, one eight-beat record burst per block
 ij2_pcrd_port           shares the unit's memory client between the three parts, W beats
                         from a voted register stage
 ======================= ===========================================================================
@@ -67,9 +71,9 @@ mem_ar_*, mem_r_*   both                 memory read port (client IJ2_CL_PCRD)
 mem_aw_*, mem_w_*,  both                 memory write port
 mem_b_*
 ev_*                out   IJ2_EV_W       events (valid/ready)
-cor                 out   IJ2_NCOR       correctable-error pulses: source 3 for a corrected hull stack
-                                         or block summary word, source 5 for a voter copy that
-                                         disagreed (one cycle after the read or the upset)
+cor                 out   IJ2_NCOR       correctable-error pulses: source 3 for a corrected hull stack,
+                                         block summary or histogram word, source 5 for a voter copy
+                                         that disagreed (one cycle after the read or the upset)
 =================== ===== ============== ============================================================
 
 Every ready output is driven from a flop that the reset clears and that sets on the first clock
@@ -176,71 +180,119 @@ Allocation
 ----------
 
 The allocator follows the rules of ``doc/coding.rst`` (rate control) and writes the records they
-define. It first reads every block's hull header into a 2,048-entry SECDED summary RAM. All later work
-is done in passes (ij2_pcrd_pass), each streaming the hull segments of every block of the tile
-from memory in block order, one beat a cycle. A block with segments first sends one or two record beats of its
-own, which give its floor: the record of the layer below and, in a later fill round, its own
-record. Blocks without segments are skipped in search passes and get their record straight from
-the summary in commit passes.
+define. It first reads every block's hull header into a 2,048-entry SECDED summary RAM. Every later
+pass (ij2_pcrd_pass) streams the hull segments of every block of the tile from memory in block
+order, one beat a cycle, and sends each segment through the prefix bin pipeline (ij2_pcrd_bin).
 
-Search passes test sixteen candidate keys at once. Each candidate has its own multiplier, slope
-compare, run flag and length and block sums, so one pass gives the size estimate of all sixteen.
-The candidates split the range from ``lo`` to ``hi`` into sixteen parts (candidate ``i`` is
-``lo + floor((hi - lo) * (i + 1) / 16)``, the last being ``hi``), and the lowest candidate that
-meets the effective target becomes the new ``hi``. Every key below ``lo`` is known to miss the
-target. A 19-bit range closes in at most five passes, and the final ``hi`` is the search result,
-whose estimate gives the room of the fill. The first pass always tests the upper limit, so its
-estimate is known even when no lower key qualifies.
+A search takes three passes and one walk:
 
-Commit passes use the first candidate at the chosen key and write one record per block. The fill
-runs in the same passes. A round that took a segment is followed by another only when the
-cheapest segment that it left untried fits in the room left, because otherwise that round would
-take nothing.
+1. The histogram pass adds every segment's length step to the length sum of its prefix bin, and
+   each block's first segment to the block count of its bin (ij2_pcrd_hist).
+2. The walk reads the 1,024 bins from the top down, once, and chooses the keys of all budgeted
+   layers from the running sums and the targets ``T_l = R_l + a_l``. It clears every bin as it
+   reads it, so the histogram is empty for the next search.
+3. The first fill pass streams the segments again through the first chain of fill stages, one
+   stage per layer. Stage ``l`` sees a segment one cycle after stage ``l - 1``, which tells it
+   whether the layer below took the segment. The stage takes the segment when it is forced by the
+   layer below, when its prefix bin is at or above the key, or when it lies in the bin just below
+   the key and its cost fits the room that is left. This pass writes no records. It only leaves
+   the rooms that the first chain does not use.
+4. The second fill pass repeats the first chain exactly and sends its result through a second
+   chain of eight stages. Stage ``l`` of the second chain starts from the room that layer ``l``
+   left in the first pass and fills the rest of the layer's window (four bins below the key,
+   bounded by the next smaller key of a layer above). Once a block's last segment has left the
+   second chain, its record for every layer is known, and the block is written as one burst of
+   eight beats at offset 1552.
 
-After the last layer, the records are acknowledged and the tile goes to ij2_t2 in sizing mode,
-which answers with the exact tile-part length up to each layer. The sizing loop, the refill and
-the fallback then run as specified, each ending in another sizing run. The tile is emitted after
-a sizing run in which every layer fits, a layer below its empty tile-part counting as fitting once
-BUDGET_LOW is logged.
+The fill settings of each layer (key, window bound and room) are taken from the walk when the
+first fill pass starts. A block without segments gets its burst straight from the summary. Beats of
+budgeted layers are zero for it, later layers take every pass, and beats past ``LAYERS`` are zero.
+A block is issued only when the block queue of the record writer has room for it, so the records
+of up to eight blocks in flight always find a place and the stream is never held.
+
+After the second fill pass the records are acknowledged and the tile goes to ij2_t2 in sizing mode,
+which answers with the exact tile-part length up to each layer. ij2_pcrd_alloc_judge compares
+each length with the reachable size and proposes the new corrections from the estimate of the
+written records, which the fill stages sum as they take segments. A tile takes at most three
+sizing runs. After the third, the fill settings of the latest run without a layer over are
+loaded again, or the fallback empties the layers from ``j'`` up by giving them the key of layer
+``j' - 1`` and no room. In both cases the two fill passes write the records and the tile is
+emitted without a further sizing run. A search in which a segment beat could not be read or a
+histogram word could not be corrected is damaged. A damaged run is never kept as the fitting
+run, and when the third run or the rewrite itself is damaged, the records are written again
+with every budgeted layer empty.
+
+The unit logs BUDGET_LOW once per tile, before the first search, when a budgeted layer is
+starved.
+
+Histogram and key walk
+~~~~~~~~~~~~~~~~~~~~~~
+
+``ij2_pcrd_bin`` gives each hull segment its own bin, the largest key below 1,024 that it passes
+(-1 for none), and its prefix bin, the smallest own bin of the block so far. For each residue
+``f`` of the key it normalizes ``(4 + f) * dL``, so that one compare of mantissas with ``W`` and
+one subtraction of exponents give the largest passing exponent ``e_f``, and the bin is the
+largest ``4 e_f + f``. A segment with ``dL = 0`` or ``W = {255, 0xFFFF}`` takes bin 1,023. The
+pipeline returns every segment 7 cycles after it was taken.
+
+``ij2_pcrd_hist`` keeps the length sum and block count of every bin in four SECDED RAMs of 512
+words of 44 bits. There are two copies of the histogram, and the adds of even and odd cycles go
+to different copies, so one copy is read while the other is written back. Each copy holds the
+even and the odd bins in separate RAMs. An add that follows an add to the same bin of the same
+copy takes that add's sum instead of the RAM word, so the stream never stalls.
+
+The walk reads one bank of both copies per cycle from bin 1,023 down, clears the bin above it in
+the other bank, and sums the copies to the bin's cost ``Lh + 3 Nh``. Behind the reads it keeps
+the room that the current layer would have after the next bin, so each cycle either moves one bin
+down or resolves a layer. The walk ends when the last bin is cleared and the last budgeted layer
+is resolved.
+
+================================== ==========================================================
+figure                             value
+================================== ==========================================================
+last add to the earliest walk      4 cycles (``IJ2_PCRD_HIST_DRAIN``)
+walk start to its end              max(1,026, 1,032 + z - K_z) cycles, 1,026 to 1,039
+reset to an empty histogram        512 cycles
+prefix bin latency                 7 cycles
+================================== ==========================================================
 
 Allocation time
 ~~~~~~~~~~~~~~~
 
-With ``S`` hull segments in the tile, ``B`` blocks with segments, ``Lr`` cycles of read latency
-and ``n_l`` fill rounds of layer ``l``, a pass takes about ``S + 3B + Lr`` cycles, so a tile with
-``z`` sizing runs takes about::
+With ``S`` hull segments in the tile, ``B`` blocks with segments, ``N`` blocks in all, ``Lr``
+cycles of read latency and ``n`` sizing runs, a pass takes about ``S + 3B + Lr`` cycles and the
+walk 1,040, so the allocation takes about::
 
-    C = B + Lr + sum over searched layers l of (5 + n_l) * (S + 3B + Lr) + z * C_size
+    C = H + N + Lr + n * (3 * (S + 3B + Lr) + 1,040 + C_size) + F
 
-where ``C_size`` is the tier-2 sizing time of the tile (``doc/units/t2.rst``). A refill or a retry
-searches the layers from the lowest changed one again, so each counts in the sum. Up to 128 segment
-beats are requested ahead of the stream, so a latency of 120 cycles does not stall it. The
-period of one band-tile with four bands at the full input rate is 2.25 cycles per tile sample:
-147,456 cycles for a 256 x 256 tile and 9,437,184 for 2,048 x 2,048.
+where ``H`` is the time the hull builder needs for the tile's last blocks after the end-of-tile
+token, ``C_size`` is the tier-2 sizing time of the tile (``doc/units/t2.rst``) and ``F`` is two
+more fill passes when the tile ends with the latest fitting run or the fallback. The number of
+layers does not enter the formula. The period of one band-tile with four bands at the full input rate is 2.25 cycles per tile sample:
+147,456 cycles for a 256 x 256 tile and for a 2,048 x 32 tile, and 9,437,184 for 2,048 x 2,048.
 
-Most of the time goes into the passes. For a 256 x 256 tile with five levels (``S`` about 380,
-``B`` 25) a pass takes about 575 cycles, so one search of eight layers costs about 30,000 to
-37,000 cycles, and a sizing run about 10,000 more. At the top level, with four bands sharing
-the memory, each further retry (a search and a sizing run) added about 52,000 cycles in the
-eight-layer throughput run. A 2,048 x 32 edge tile (``S`` about 1,088, ``B`` 94) needs about
-1,490 cycles a pass, so the 96 passes of its first search and refill alone take about 143,000
-of its 147,456 cycles. The formula above grows with ``B`` and ``S`` but the period grows with the
-sample count, so a tile that is short or carries many small blocks needs fewer passes per layer,
-not only fewer sizing runs.
+The second fill pass can wait for the record writer, because at most eight blocks wait for
+their records. A tile with many blocks then takes about ``N * (Lr + 30) / 8`` cycles for it in
+place of ``S + 3B + Lr``, which the estimates below use where it is larger. The hull building
+after the tile end and the sizing runs take most of the time.
 
-==================================== ======== ========= ======== ============ ==============
-case (``make`` target)               tile     budgeted  sizing   allocation   band-tile
-                                              layers    runs     cycles       period
-==================================== ======== ========= ======== ============ ==============
-eight_layers (``test-pcrd``)         256      8         2        102,431      147,456
-eight_layers_2048                    2,048    8         1        1,076,371    9,437,184
+============================= ========== ====== ====== ==== ==== ========== ======== =========
+case (``make`` target)        tile       layers S      B    runs allocation estimate band-tile
+                                                                 cycles              period
+============================= ========== ====== ====== ==== ==== ========== ======== =========
+three_layers (``test-pcrd``)  256        3      432    25   1    17,769     17,471   147,456
+eight_layers (``test-pcrd``)  256        8      432    25   2    37,192     36,784   147,456
+edge_2048x32 (``test-pcrd``)  2,048 x 32 8      554    40   2    73,978     73,169   147,456
+eight_layers_2048             2,048      8      12,334 709  1    338,511    329,591  9,437,184
 (``test-pcrd-rate-long``)
-three_layers (``test-pcrd``)         256      3         1        29,264       147,456
-==================================== ======== ========= ======== ============ ==============
+============================= ========== ====== ====== ==== ==== ========== ======== =========
+
+The estimates take ``H`` and ``C_size`` as the testbench measured them: 9,341 and 5,064 cycles
+for three_layers, 9,341 and 21,456 (two runs) for eight_layers, 3,510 and 60,663 (two runs) for
+edge_2048x32, and 7,270 and 271,775 for eight_layers_2048. The walk took 1,028 cycles in every
+case.
 
 The testbench memory answers reads after 120 cycles and writes after 40, with no other client.
-The read-back of the hull stack costs one cycle per stored vertex, which adds up to 290 cycles
-to the allocation time of the 256 x 256 cases.
 
 Errors
 ------
@@ -262,8 +314,12 @@ pass-record queue word            detail 8, with its block; the block gets an em
 uncorrectable                     passes), as for a record read error
 hull write data queue word        detail 9, with its block; the header is written again as an
 uncorrectable                     empty hull (zero passes)
-floor record read error           not logged; that floor is taken as 0 for the pass
-budget below the empty tile-part  BUDGET_LOW, detail the failing layer
+histogram word uncorrectable      detail 10; the word is taken as zero and the search is
+                                  damaged; only the first in a search is logged
+segment beat read error in a      not logged; the segment and the rest of its block get no
+pass                              bin, and the search is damaged (see Allocation)
+starved layer                     BUDGET_LOW once per tile, detail the highest layer whose
+                                  budget is below its empty tile-part
 ================================= ========================================================
 
 A hull beat reports its error after it has left the queue, so the beat is already on its way to
@@ -280,7 +336,9 @@ tile size and level count at the start of each budgeted tile (two cycles a subba
 first pass over the tile).
 
 Events of the three parts pass through one two-entry queue, retirement side first. A part whose
-own four-entry event queue is full counts the dropped event.
+own four-entry event queue is full counts the dropped event. The allocator's own queue and the
+two-entry queue drop an entry that cannot be corrected before they offer it, and count it
+(``ev_dropped_q`` of the unit), so a damaged event is never logged.
 
 Protection
 ----------
@@ -299,30 +357,40 @@ hull stack, 128 x 167 bits             SECDED         empty hull, PCRD_MERR deta
 (ij2_pcrd_hull)
 block summary, 2,048 x 66 bits         SECDED         summary read as zero, PCRD_MERR detail 7
 (ij2_pcrd_pass)
+histogram, 2 copies x 2 banks x 512 x  SECDED         word taken as zero, PCRD_MERR detail 10
+44 bits (ij2_pcrd_hist)
 record writer state, bursts            bitwise vote   none
 outstanding (ij2_pcrd_ret)
 hull builder state, stack depth, read  bitwise vote   none
 error, beat loss and done flags, pass
 reads left and in flight, write burst
 control (ij2_pcrd_hull)
-allocator state, layer, sizing count,  bitwise vote   none
-size mode, refill, fallback and
-BUDGET_LOW flags (ij2_pcrd_alloc)
+allocator state, size mode, sizing     bitwise vote   none
+count, runs, final, fitting-run and
+refit flags, emptied layers
+(ij2_pcrd_alloc)
 segment issue control: busy flags,     bitwise vote   none
-block counter, blocks pending, beats
-in flight, beats left (ij2_pcrd_pass)
+block counter, beats in flight, beats
+left (ij2_pcrd_pass)
+record bursts: beat, burst end,        bitwise vote   none
+address sent, bursts outstanding
+(ij2_pcrd_pass_rec)
+histogram phase, sweep, layer and      bitwise vote   none
+walk control (ij2_pcrd_hist)
 subband walk: busy, phase, index,      bitwise vote   none
 level, orientation (ij2_pcrd_locate)
 W stage of the memory port: valid,     bitwise vote   none
 last, data (ij2_pcrd_port)
-job, tile, rewrite, burst tag, record  voted FIFO     none
-and marker queues, with their pointers
+job, tile, rewrite, burst tag, block,  voted FIFO     none
+record and marker queues, with their
+pointers
 ====================================== ============== ============================================
 
 The unit has no tile or slot counter of its own, because the tile, slot and block travel with
 every retirement and job. The following stores are not protected:
 
-* The words of the job, tile, rewrite, burst tag, record and marker queues carry block numbers,
+* The words of the job, tile, rewrite, burst tag, block, record and marker queues carry block
+  numbers,
   tiles and addresses that steer record writes and allocation. They are held in voted FIFOs
   (``ij2_fifo_vote``), so flips in one copy of a word are outvoted at the next edge and counted in
   ``COR_COUNT[3]``, and no word of these queues is ever passed on damaged by flips in one copy.
@@ -330,52 +398,49 @@ every retirement and job. The following stores are not protected:
   their corrections in the same counter. The pass-record and hull write data queues have an
   action for an uncorrectable word (details 8 and 9 above). The error of a pass record arrives
   the cycle after the record is taken, while the block's hull is still being built, so the
-  block's read-error flag can still be set. An event queue word is logged as read.
+  block's read-error flag can still be set.
 * The block counter of the summary load and the segment index of the stream (``count_k_q``,
   ``seg_index_q`` in ij2_pcrd_pass). Both are cleared at the start of every pass, but a flip of
   the block counter during the summary load writes the later summaries to the wrong blocks.
   Voting them has not been tried against the clock yet.
 * The subband table of ij2_pcrd_locate. A wrong entry only changes the resolution and subband
   of a logged event.
-* Datapath values rebuilt for every block or pass: the top two hull vertices, the candidate keys,
-  sums and estimates, and the per-layer budgets, keys, corrections and sizes. A wrong value there
-  changes which passes are chosen, and the sizing run still measures every layer against its
-  budget.
+* Datapath values rebuilt for every block or pass: the top two hull vertices, the prefix bins,
+  the running sums of the walk, the fill stages with their rooms and sums, and the per-layer
+  budgets, targets, fill settings, corrections and sizes. A wrong value there changes which
+  passes are chosen, and the sizing run still measures every layer against its budget. Only
+  the records that the tile sends without a sizing run (the latest fitting run written again,
+  or the fallback) are not measured.
 
-Synthesis of the unit alone at the slow corner (``make synth-unit-pcrd``) gives 249,254 cells,
-34,724 flops and 37,199 um2 besides the RAM macros, and meets 450 MHz with 11 ps to spare by the
-layout estimate. The latest path runs from a candidate key of the search (``cand_q``) into the
-product register of its slope compare. The voters hold 23,106 copy bits, 390 of them in the W
-stage of the memory port. On the RTL before that stage, the voted queues cost 109,300 cells,
-14,395 flops and 13,041 um2 against the 112,467 cells, 19,917 flops and 22,232 um2 (+17 ps) of
-the unit with SECDED queues. The job, burst tag, rewrite and record queues hold most of it,
-because each of their words is a whole job word or record beat of 123 to 128 bits.
+Synthesis of the unit alone at the slow corner (``make synth-unit-pcrd``) gives 262,200 cells,
+46,943 flops and 46,584 um2 besides the RAM macros, and meets 450 MHz with 2 ps to spare by the
+layout estimate. The latest path runs from a voter copy of the hull write queue into the W stage
+of the memory port. The voters hold 29,628 copy bits. The voted block and record queues of the
+record writer hold 8 words of 71 bits and 8 words of 472 bits, so they are most of the flops that
+the histogram allocation adds.
 
 The layout of the unit alone (``make pnr-unit-pcrd``) routes every net with no DRC violation and
-meets the clock at both corners, with 81.5 ps of setup slack and 47.1 ps of hold slack at WC and
-588.4 ps and 10.7 ps at BC. It holds 267,333 cells (39,929 um2) and five macros on a die of
-95,736 um2, and both the synthesized and the routed netlist are proved equal to the RTL.
+meets the clock at both corners, with 99.3 ps of setup slack and 33.1 ps of hold slack at WC and
+598.9 ps and 9.1 ps at BC. It holds 290,176 cells (50,265 um2) and 21 macros on a die of
+120,197 um2, and both the synthesized and the routed netlist are proved equal to the RTL.
 
 Limits
 ------
 
-* A floor record that cannot be read is taken as 0, so in that pass the block can fall below its
-  count in the layer beneath. The layer record writes before it were acknowledged without error,
-  so this needs a read fault of memory that was just written.
-* The tile is refilled once, so a layer can end between 63/64 of its reachable size and the
-  1/128 margin of the refill. In small budgets with SOP and EPH a whole segment can be larger
-  than the room left (``tight_markers``, ``dv/pcrd/KNOWN_ISSUES``).
-* A tile that needs retries after its refill searches its layers up to three times. At the top
-  level, with four bands sharing the memory, two of the four 256 x 256 bands of the eight-layer
-  throughput run took 231,255 and 250,293 cycles (4 and 5 sizing runs) against the period of
-  147,456 (review finding R3-5).
-* A short edge tile (2,048 x 32) has about four times the blocks per sample of a square tile, and
-  the per-block cycles of every pass and sizing run do not shrink with its height. At the top level
-  such tiles took 282,965 to 407,973 cycles against their period of 147,456 (review finding R3-6).
-  The unit testbench does not run such a tile.
-* A block summary that becomes uncorrectable after a lower layer of its tile was written gives
-  the block zero passes in the later layers only, so its records are no longer nested. The
-  testbench upsets the summary before the first layer is searched.
+* A layer can end below 98 % of its reachable size. The fill of a layer takes segments only from
+  its window (four bins below the key), each only while its cost fits the room left, and a
+  correction changes the records only when it moves a key or a room. The cases that show it are
+  listed in ``dv/pcrd/KNOWN_ISSUES``.
+* The walk takes about 1,040 cycles whatever the size of the tile, so a small tile spends most
+  of its allocation in the walk and in the sizing runs.
+* A segment beat that fails to read in one pass only gives that pass other prefix bins for its
+  block than the other passes of the search. The sizing run measures the records that result,
+  and records sent unmeasured are replaced by empty layers (see Allocation).
+* A block summary word that becomes uncorrectable in the middle of a search is not counted as
+  damage, because only its first loss in a tile is logged.
+* A block summary that becomes uncorrectable between the histogram pass and the fill pass gives
+  the block zero passes in every budgeted layer, while the keys were chosen with its segments.
+  The records stay nested, and the sizing run measures them.
 * A hull stack word is read twice (the check and the output). When the second bit of a word flips
   between the two reads, the damaged segment is written.
 * Fixed-rate padding is written by ij2_cs from the size that ij2_t2 measures (``doc/units/cs.rst``).
@@ -398,15 +463,17 @@ corrections and no memory correction must be counted.
 ``dv/pcrd/tb_pcrd_rate.sv`` connects ij2_pcrd to ij2_t2. ``dv/pcrd/rate_case.py`` codes synthetic
 tiles with the reference model and the testbench retires their blocks, with the model's pass
 records in memory. The testbench reports each tile's allocation cycles, from the end-of-tile
-token to the emitted tile message. After each tile the final layer records are dumped, and the
-script checks the following:
+token to the emitted tile message, and dumps every sizing run (measured size, key, target,
+estimate of the written records, room left and window bound of each budgeted layer) and the
+final layer records. The script checks the following:
 
 * every layer of nonzero rate fits its budget, measured with the model's tier-2;
 * records are nested, and each record's length and CRC match the block's passes;
-* every budgeted layer uses at least 98 % of its reachable size (``doc/coding.rst``);
+* every budgeted layer uses at least 98 % of its reachable size;
 * every block's cumulative passes equal the model's allocation under the same rules;
 * the distortion that the allocation leaves (the sum of the pass decrements, scaled by plane and
-  subband weight, of the passes not sent) is within 0.2 dB of the model's allocation.
+  subband weight, of the passes not sent) is within 0.2 dB of the model's allocation;
+* no tile takes more than three sizing runs.
 
 A case listed in ``dv/pcrd/KNOWN_ISSUES`` for one of these checks is reported without failing the
 run. In ``lost_passes`` the pass records of two blocks cannot be read, and in ``lost_hull`` the
@@ -419,68 +486,115 @@ must be logged, and the records and budgets are checked as usual. In ``lost_beat
 the first segment beat of block 5 are flipped as the beat enters the hull write queue, after the
 header that promises it. Exactly one PCRD_MERR of detail 9 must be logged, naming that block
 with its tile, band, resolution and subband, and the records of the tile must equal the model's
-allocation with block 5 in ``Config.zero_blocks``. In ``realloc`` the block of
-tile 0 with the longest codeword is rewritten with zero passes on ``cs_zero`` once the tile is out,
-and the tile is allocated again on ``cs_realloc``. The records of the second allocation must equal
-the model's allocation with that block left out, and the block's allocation word must show zero
-passes forced. ``key_steps`` reaches the fallback, a key step after three retries. In
-``events_held`` eight starved tiles are allocated while the unit's event output is held low until
-every tile is out. The allocator's four-entry event queue and the unit's two-entry queue keep the
-BUDGET_LOW events of tiles 0 to 5, which must arrive in tile order once the output is released.
-The events of tiles 6 and 7 are dropped, and those two tiles must still be emitted. A last run
-repeats ``three_layers`` from a random start state.
+allocation with block 5 in ``Config.zero_blocks``. In ``lost_bin`` two bits of a histogram word
+are flipped after the first histogram pass, and exactly one PCRD_MERR of detail 10 must be logged
+for tile 0. In ``realloc`` the block of tile 0 with the longest codeword is rewritten with zero
+passes on ``cs_zero`` once the tile is out, and the tile is allocated again on ``cs_realloc``.
+The records of the second allocation must equal the model's allocation with that block left
+out, and the block's allocation word must show zero passes forced. In ``events_held`` eight
+starved tiles are allocated while the unit's event output is held low until every tile is out.
+The allocator's four-entry event queue and the unit's two-entry queue keep the BUDGET_LOW events
+of tiles 0 to 5, which must arrive in tile order once the output is released. The events of
+tiles 6 and 7 are dropped, and those two tiles must still be emitted. ``edge_2048x32`` is a
+2,048 x 32 tile with the budgets of ``eight_layers`` and SOP. A last run repeats
+``three_layers`` from a random start state.
+
+Eight cases come from the review of the allocation rules, each with a check of its own:
+
+======================== ===================================================================
+case                     check
+======================== ===================================================================
+raised_target_overshoot  a run after one whose only faults were short layers has no layer
+                         over its budget
+stranded_room            layer 0 uses 98 % of its reachable size, or the room left is below
+                         the cost of every block's next segment in the window
+slow_growth_reach        every layer below the last ends within its reachable size, and a
+                         fallback keeps every layer below the lowest over one
+flat_one_run             a tile whose layers take every segment takes one sizing run
+equal_keys_forced        in the first run, no layer with the key of the layer below is over
+                         its budget
+lost_beat_research       a beat lost in an unmeasured fill pass sends every budgeted layer
+                         empty, and no layer is over its budget
+lost_beat_rewrite        a beat lost in the search of the latest fitting run is never sent
+                         again unmeasured, and no layer is over its budget
+header_estimate_2048     at most two sizing runs a tile, with the first run's difference
+                         between measured and estimated size reported per layer
+======================== ===================================================================
 
 Two cases take upsets in tile 0. In ``three_layers`` one length bit of hull stack word 1 is
 flipped after the last pass of a block is pushed, one segment count bit of another block's
-summary is flipped before the first layer is searched, and one copy of each of the nine voters is
+summary is flipped before the first histogram pass, and one copy of each of the eleven voters is
 flipped while it is in use. The records must equal the model's, both RAMs must report corrected
 words, and every voter must report exactly one disagreement, counted in ``COR_COUNT[5]``. In
 ``lost_passes`` two bits of each of the same words are flipped. Both blocks must get zero passes,
 with one PCRD_MERR of detail 6 and one of detail 7, each naming the block, tile, band, resolution
-and subband. ``make test-pcrd-rate-long``
-runs ``eight_layers_2048``, a 2,048 x 2,048 tile with 1,024 blocks and the budgets of
-``eight_layers``, with the same checks. Its layers use 40582/40960, 80908/81920, 162246/163840,
-243827/245760, 366258/368640, 529544/532480, 692631/696320 and 835243/839680 bytes, and its
-records equal the model's.
+and subband. ``make test-pcrd-rate-long`` runs ``eight_layers_2048`` and ``header_estimate_2048``,
+2,048 x 2,048 tiles with 1,024 blocks and the budgets of ``eight_layers``.
 
-================ ===================================== ============================================ ======== ==========
-case             settings                              bytes used / budget per layer                sizing   allocation
-                                                                                                    runs     cycles
-================ ===================================== ============================================ ======== ==========
-three_layers     256 x 256, 5 levels, 64/256/640       2029/2048, 8123/8192, 20397/20480             1        29,264
-tight_markers    300 x 200, RPCL, SOP, EPH, 16/96      395/400, 2375/2400; 65/68, 410/412            2; 3     29,029;
-                                                                                                             41,072
-last_unlimited   256 x 128, 128 then 0                 2029/2048, all passes                        1        15,258
-near_full        256 x 256, SOP, 1100/1300             35195/35200, 41581/41600                     2        33,734
-one_level        256 x 256, 1 level, SOP, EPH,         946/960, 1902/1920, 2858/2880                1        21,164
-                 30/60/90
-two_tiles_flat   512 x 256, RPCL, EPH, 200/201         6298/6400, 6307/6432; 6372/6400, 6381/6432   2; 1     24,970;
-                                                                                                             23,504
-slow_growth      256 x 256, SOP, EPH, 8/9/10/11        181/256, 235/288, 289/320, 343/352 (of        3        66,933
-                                                       190, 244, 298 and 352 reachable)
-starved          256 x 256, SOP, EPH, 1/40             BUDGET_LOW, layer 0 empty, 1273/1280         2        22,345
-events_held      1024 x 512, SOP, EPH, 1/40, event     BUDGET_LOW for tiles 0 to 5, layer 0 empty,  1 or 2   14,704 to
-                 output held                           1261/1280 to 1275/1280                                17,042
-lost_passes      256 x 256, 4 levels, 200 then 0       6395/6400, all passes; blocks 0, 1, 3 and    1        15,784
-                                                       11 empty
-lost_hull        256 x 256, 4 levels, 200 then 0       6374/6400, all passes; block 5 empty         1        17,005
-lost_header      256 x 256, 4 levels, 200 then 0       6372/6400, all passes; block 5 empty         1        17,539
-lost_record      256 x 256, 4 levels, 200 then 0       6393/6400, all passes                        4        38,102
-eight_layers     256 x 256, 5 levels, 20/40/80/120/    630/640, 1266/1280, 2537/2560, 3806/3840,    2        102,431
-                 180/260/340/410                       5718/5760, 8253/8320, 10719/10880,
-                                                       12923/13120
-realloc          256 x 256, SOP, 64/256/640            2027/2048, 8129/8192, 20387/20480 after the    1        21,049
-                                                       second allocation; block 23 empty
-key_steps        128 x 128, 1 level,                   191/208, 248/256, 338/472, 419/584, 562/624   8        54,076
-                 26/32/59/73/78
-lost_beat        256 x 256, 4 levels, 200 then 0       6374/6400, all passes; block 5 empty         1        17,009
-================ ===================================== ============================================ ======== ==========
+======================= ============================== ============================================== ======= ================
+case                    settings                       bytes used / budget per layer                  sizing  allocation
+                                                                                                      runs    cycles
+======================= ============================== ============================================== ======= ================
+three_layers            256 x 256, 5 levels,           2035/2048, 8122/8192, 20440/20480              1       17,769
+                        64/256/640
+tight_markers           300 x 200, RPCL, SOP, EPH,     398/400, 2375/2400; 65/68, 407/412             1; 2    14,548; 17,653
+                        16/96
+last_unlimited          256 x 128, 128 then 0          2037/2048, all passes                          1       14,954
+near_full               256 x 256, SOP, 1100/1300      35195/35200, 41584/41600                       1       16,416
+starved                 256 x 256, SOP, EPH, 1/40      layer 0 empty, 1269/1280                       1       14,562
+events_held             1024 x 512, SOP, EPH, 1/40,    layer 0 empty, 1259/1280 to 1272/1280          1 or 2  12,841 to 15,009
+                        events held
+one_level               256 x 256, 1 level, SOP, EPH,  903/960, 1858/1920, 2862/2880                  1       14,352
+                        30/60/90
+two_tiles_flat          512 x 256, RPCL, EPH, 200/201  6298/6400, 6307/6432; 6313/6400, 6322/6432     1; 1    13,844; 14,189
+slow_growth             256 x 256, SOP, EPH, 8/9/10/11 185/256, 239/288, 293/320, 347/352             2       24,458
+lost_passes             256 x 256, 4 levels, 200 then  6377/6400, all passes                          1       15,402
+                        0
+lost_hull               256 x 256, 4 levels, 200 then  6335/6400, all passes                          1       15,744
+                        0
+lost_header             256 x 256, 4 levels, 200 then  6288/6400, all passes                          1       15,688
+                        0
+lost_record             256 x 256, 4 levels, 200 then  6293/6400, all passes                          3       28,410
+                        0
+lost_beat               256 x 256, 4 levels, 200 then  6335/6400, all passes                          1       15,778
+                        0
+lost_bin                256 x 256, 4 levels, 200 then  6355/6400, all passes                          1       15,916
+                        0
+eight_layers            256 x 256, 5 levels,           634/640, 1269/1280, 2269/2560, 3798/3840,      2       37,192
+                        20/40/80/120/180/260/340/410   5655/5760, 8134/8320, 10612/10880, 12967/13120
+realloc                 256 x 256, SOP, 64/256/640     2036/2048, 8079/8192, 20410/20480              1; 1    17,879; 10,508
+key_steps               128 x 128, 1 level,            191/208, 193/256, 283/472, 285/584, 618/624    2       9,859
+                        26/32/59/73/78
+eight_layers_2048       2048 x 2048, rates of          40582/40960, 81154/81920, 162700/163840,       1       338,511
+                        eight_layers                   243888/245760, 366152/368640, 529499/532480,
+                                                       692865/696320, 835780/839680
+edge_2048x32            2048 x 32, SOP, rates of       633/640, 1270/1280, 2531/2560, 3812/3840,      2       73,978
+                        eight_layers                   5716/5760, 8257/8320, 10795/10880, 13017/13120
+raised_target_overshoot 256 x 256, SOP, 13/26/52       407/416, 827/832, 1651/1664                    2       24,786
+stranded_room           256 x 256, SOP, 13             403/416                                        2       18,983
+slow_growth_reach       256 x 256, SOP, EPH, 8/9/10/11 186/256, 240/288, 294/320, 348/352             2       24,685
+flat_one_run            512 x 256, RPCL, EPH, 200/201  6262/6400, 6271/6432; 6347/6400, 6356/6432     1; 1    13,799; 14,330
+equal_keys_forced       256 x 256, 64/66/68/70         2037/2048, 2078/2112, 2124/2176, 2164/2240     2       25,902
+lost_beat_research      256 x 256, 4 levels, 200 then  6384/6400, all passes                          1       15,757
+                        0
+header_estimate_2048    2048 x 2048, rates of          40582/40960, 81162/81920, 162690/163840,       1       338,188
+                        eight_layers                   243891/245760, 366158/368640, 529498/532480,
+                                                       692875/696320, 835787/839680
+lost_beat_rewrite       256 x 256, 34                  1072/1088                                      1       14,704
+refit_after_over        three_layers, biased sizes     1429/2048, 8169/8192, 20419/20480              3       35,559
+fallback_after_over     three_layers, biased sizes     2038/2048, 2044/8192, 2050/20480               3       35,155
+======================= ============================== ============================================== ======= ================
 
-Every case gives the model's records block for block, so the distortion is the model's
-(0.000 dB). Three cases use less than 98 % of a reachable size and are listed in
-``dv/pcrd/KNOWN_ISSUES``: layer 0 of the second ``tight_markers`` tile (95.6 %), every layer
-of ``slow_growth`` (95.3 % to 97.4 %) and every layer of ``key_steps`` (71.6 % to 96.9 %),
-where the key step after the refill gives up bytes that no later step takes back.
+Every case that is not listed with a fault in tile 0 gives the model's records block for
+block, so the distortion is the model's (0.000 dB). The cases listed in ``dv/pcrd/KNOWN_ISSUES``
+use less than 98 % of a reachable size in some layers (from 48.8 % in layer 3 of ``key_steps`` to
+97.9 %), and the model gives the same records for all of them. ``lost_beat_research`` and
+``lost_beat_rewrite`` never reach the rewrite that they are meant to damage, and are listed
+there too. The first run of ``header_estimate_2048`` measures 378 to 3,893 bytes below the
+estimate of the written records, from layer 0 to layer 7.
+
+``make test-pcrd-hist`` runs the prefix bin pipeline and the histogram in their own testbenches
+(``dv/pcrd_hist``) against an independent Python reference of the key rule and the walk.
 
 The chain test of the codestream unit (``doc/units/cs.rst``) also runs a budgeted band through
 ij2_pcrd, ij2_t2 and ij2_cs and decodes it with ffmpeg: 49.87 dB against 49.94 dB for the
