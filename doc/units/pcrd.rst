@@ -494,8 +494,9 @@ The records of the second allocation must equal the model's allocation with that
 out, and the block's allocation word must show zero passes forced. In ``events_held`` eight
 starved tiles are allocated while the unit's event output is held low until every tile is out.
 The allocator's four-entry event queue and the unit's two-entry queue keep the BUDGET_LOW events
-of tiles 0 to 5, which must arrive in tile order once the output is released. The events of
-tiles 6 and 7 are dropped, and those two tiles must still be emitted. ``edge_2048x32`` is a
+of tiles 0 to 5. The events of tiles 6 and 7 are dropped, and those two tiles must still be
+emitted. Before the output is released, two bits of the held event of tile 1 are flipped, so the
+unit's queue must drop it and count it once, and the other events must arrive in tile order. ``edge_2048x32`` is a
 2,048 x 32 tile with the budgets of ``eight_layers`` and SOP. A last run repeats
 ``three_layers`` from a random start state.
 

@@ -105,9 +105,10 @@ REALLOC = ('realloc',)
 
 # Cases whose rate control events are held until every tile is out. The allocator's own event
 # queue keeps four and the unit's merged queue two, so only the first six BUDGET_LOW events are
-# logged and the later ones are dropped without holding up their tiles.
+# kept and the later ones are dropped without holding up their tiles. Two bits of the second
+# held entry of the unit's queue are then flipped, so that entry is dropped too.
 HOLD_EVENTS = ('events_held',)
-EVENTS_KEPT = 4 + 2
+EVENTS_KEPT = 4 + 2 - 1
 
 # Upsets in tile 0: one flipped bit in a hull stack word and in a block summary word, and one
 # flipped copy in every voter, are corrected. Two flipped bits leave the block at zero passes.
@@ -179,7 +180,7 @@ def prepare(name, out):
         events = (low + len(lost) + hull_bursts + lost_upsets + len(headers) + len(records) +
                   len(beats) + (name in LOST_BIN))
         if name in HOLD_EVENTS:
-            text.write('hold_events\n')
+            text.write('drop_held\nhold_events\n')
             events = min(events, EVENTS_KEPT)
         text.write('events %d\n' % events)
         for k in records:

@@ -62,6 +62,7 @@ module tb_pcrd_rate;
   int events = 0;
   int events_expected = 0;
   int low_events = 0;
+  bit drop_held = 0;
   int tiles_total = 0;
   longint progress_cycle = 0;
   int alloc_fd;
@@ -372,6 +373,7 @@ module tb_pcrd_rate;
         events++;
         $display("tb_pcrd_rate: event %h from unit %0d", ev_data[unit], unit);
         if (ev_data[unit][IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_BUDGET_LOW) begin
+          if (drop_held && low_events == 1) low_events++;
           check(int'(ev_data[unit][IJ2_EV_TILE_LSB+:12]) == low_events, $sformatf(
                 "BUDGET_LOW event %h out of tile order, expected tile %0d", ev_data[unit],
                 low_events));
@@ -611,7 +613,13 @@ module tb_pcrd_rate;
     check(tiles_total > 0 && tiles_emitted == tiles_total, $sformatf(
           "%0d tiles out while the events were held, expected every tile", tiles_emitted));
     check(events == 0, $sformatf("%0d events passed while held", events));
+
+    // Damage the second entry of the unit's queue, so that it is dropped and counted.
     @(negedge clk);
+    if (drop_held) begin
+      u_pcrd.u_ev_fifo.store_q[u_pcrd.u_ev_fifo.rd_ptr_q+1'b1][1:0] ^= 2'b11;
+      $display("tb_pcrd_rate: two bits of the second held event flipped, cycle %0d", cycle);
+    end
     ev_ready[0] = 1'b1;
     $display("tb_pcrd_rate: events released after %0d tiles, cycle %0d", tiles_emitted, cycle);
   endtask
@@ -753,6 +761,8 @@ module tb_pcrd_rate;
         join_none
       end else if ($sscanf(line, "realloc %d", realloc_k) == 1) begin
         $display("tb_pcrd_rate: block %0d of tile 0 gets zero passes after the tile", realloc_k);
+      end else if (line == "drop_held\n") begin
+        drop_held = 1;
       end else if (line == "hold_events\n") begin
         fork
           hold_events();
@@ -850,6 +860,8 @@ module tb_pcrd_rate;
           summary_unc_events == (upset_bits == 2 ? 1 : 0), $sformatf(
           "%0d hull stack and %0d summary losses logged after %0d-bit upsets", stack_unc_events,
           summary_unc_events, upset_bits));
+    check(int'(u_pcrd.ev_dropped_q) == (drop_held ? 1 : 0), $sformatf(
+          "%0d damaged events dropped by the unit's queue", u_pcrd.ev_dropped_q));
     check(bin_events == (bin_lost ? 1 : 0), $sformatf(
           "%0d uncorrectable histogram words logged", bin_events));
     check(record_events == (record_lost >= 0 ? 1 : 0), $sformatf(
