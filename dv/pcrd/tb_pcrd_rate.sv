@@ -283,24 +283,17 @@ module tb_pcrd_rate;
 
   // report the cycles of the histogram pass, the walk and the two fill passes of every search
   longint hist_start = 0, walk_start = 0, dry_start = 0, fill_start = 0;
+
+  function automatic bit entering(logic [4:0] state);
+    return u_pcrd.u_alloc.state_d == state && u_pcrd.u_alloc.state_q != state;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_pcrd.u_alloc.state_d == u_pcrd.u_alloc.A_HIST &&
-          u_pcrd.u_alloc.state_q != u_pcrd.u_alloc.A_HIST) begin
-        hist_start = cycle;
-      end
-      if (u_pcrd.u_alloc.state_d == u_pcrd.u_alloc.A_WALK &&
-          u_pcrd.u_alloc.state_q != u_pcrd.u_alloc.A_WALK) begin
-        walk_start = cycle;
-      end
-      if (u_pcrd.u_alloc.state_d == u_pcrd.u_alloc.A_DRY &&
-          u_pcrd.u_alloc.state_q != u_pcrd.u_alloc.A_DRY) begin
-        dry_start = cycle;
-      end
-      if (u_pcrd.u_alloc.state_d == u_pcrd.u_alloc.A_FILL &&
-          u_pcrd.u_alloc.state_q != u_pcrd.u_alloc.A_FILL) begin
-        fill_start = cycle;
-      end
+      if (entering(u_pcrd.u_alloc.A_HIST)) hist_start = cycle;
+      if (entering(u_pcrd.u_alloc.A_WALK)) walk_start = cycle;
+      if (entering(u_pcrd.u_alloc.A_DRY)) dry_start = cycle;
+      if (entering(u_pcrd.u_alloc.A_FILL)) fill_start = cycle;
       if (u_pcrd.u_alloc.state_q == u_pcrd.u_alloc.A_FILL &&
           u_pcrd.u_alloc.state_d != u_pcrd.u_alloc.A_FILL) begin
         $display("tb_pcrd_rate: search cycles: histogram pass %0d, walk %0d, fill passes %0d and %0d",
