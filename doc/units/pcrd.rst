@@ -598,8 +598,8 @@ estimate of the written records, from layer 0 to layer 7.
 (``dv/pcrd_hist``) against an independent Python reference of the key rule and the walk.
 
 The chain test of the codestream unit (``doc/units/cs.rst``) also runs a budgeted band through
-ij2_pcrd, ij2_t2 and ij2_cs and decodes it with ffmpeg: 49.87 dB against 49.94 dB for the
-reference model at the same budgets.
+ij2_pcrd, ij2_t2 and ij2_cs and decodes it with ffmpeg (``make test-chain``): 49.88 dB, the same
+as the reference model at the same budgets.
 
 The bound checker ``dv/pcrd/ij2_pcrd_chk.sv`` checks the handshakes, that a tile end and a
 finished tile move on only with no record or hull write outstanding, that a sizing request
