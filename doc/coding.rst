@@ -286,102 +286,162 @@ level 5/3 LL        5/3 HL, LH    5/3 HH        9/7 LL        9/7 HL, LH    9/7 
 
 The LL band of a tile is the LL entry of its deepest level.
 
-Thresholds and the size estimate
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Keys and bins
+~~~~~~~~~~~~~
 
-A threshold is a 19-bit key ``K``. Segment ``i`` of a block, with weighted step ``W_i`` and
-length step ``dL_i``, passes ``K`` when ``W_i >= F(16 * (2048 + K[10:0]) * dL_i, K[18:11])``, so a
-larger key passes fewer segments. A segment whose hull beat could not be read passes no key, but
-it is still taken below a floor.
+A key is an integer ``K = 4 * e + f`` from 0 to 1024, with an exponent ``e`` and a fraction
+``f`` from 0 to 3. Segment ``i`` of a block, with weighted step ``W_i`` and length step
+``dL_i``, passes a key below 1024 when ``W_i >= F(2^13 * (4 + f) * dL_i, e)``. No segment passes
+key 1024. For a given fraction, a segment that passes an exponent also passes every smaller one.
+Across fractions this can fail where ``F`` clips to ``{1, m}``. The rules do not rely on it,
+because a block takes a segment by its prefix bin and not by the keys that the segment passes.
 
-Layer ``l`` of a tile gives each block a segment count ``s`` (0 for none). Its cumulative passes,
-length and CRC are those of segment ``s - 1``, or all 0 for ``s = 0``. At key ``K`` with floor
-``f`` a block takes ``s(K) = max(f, r(K))`` segments, where ``r(K)`` is the number of segments
-before the first one that fails ``K``. The floor of layer 0 is 0, and the floor of layer ``l > 0``
-is the block's count in layer ``l - 1``, so layers are nested.
+The bin ``b_i`` of a segment is the largest key below 1024 that it passes, or -1 when it passes
+none. It is the largest ``4 * e_f + f`` over the fractions, where ``e_f`` is the largest exponent
+that passes for fraction ``f`` and a fraction that passes no exponent is left out. A search over
+the key as a whole must not be used, because it can miss the bin where ``F`` clips. A segment
+whose hull beat could not be read has bin -1, and a segment with ``dL_i = 0`` has bin 1023.
 
-The size estimate of layer ``l`` at key ``K`` is::
+The prefix bin ``p_i`` is the smallest of ``b_0`` to ``b_i`` in its block, so prefix bins never
+grow along a block. At key ``K`` a block takes ``r(K)`` segments, which are the segments with
+``p_i >= K`` and always its first ones.
 
-    E_l(K) = 14 + sum of the blocks' lengths + (l + 1) * P * M + H_(l-1) + 3 * N
-
-with ``P = LEVELS + 1`` packets per layer, ``M = 1 + 6 * SOP + 2 * EPH`` bytes of an empty packet
-with its markers, and ``N`` the number of blocks with ``s(K) > f``, which add segments in this
-layer. ``H_l = H_(l-1) + 3 * N_l`` counts the header bytes of the layers up to ``l``, where
-``N_l`` is the number of blocks whose count in layer ``l`` (after the fill) is above their floor.
-``H_(-1) = 0``, and ``H_l`` is set each time the records of layer ``l`` are written, from the
-counts written then.
-
-Search targets
-~~~~~~~~~~~~~~
+Budgets and targets
+~~~~~~~~~~~~~~~~~~~
 
 The budget of layer ``l`` is ``B_l = floor(A * LAYER_RATE[l] / 2048)`` bytes, with ``A`` the
 tile's sample count. It covers the tile-part from the first byte of SOT to the last byte of the
 layer's packets. A layer of rate 0, and every layer after it, takes every pass of every block.
-The other layers are budgeted.
+The other layers are budgeted, and ``z`` is the last of them.
 
-Every later layer costs at least ``P * M`` bytes even when it adds nothing, so a layer can only
-reach ``R_l``, where ``R_z = B_z`` for the last budgeted layer ``z`` and, going down,
-``R_l = min(B_l, R_(l+1) - P * M)``. This keeps an early layer from taking room that a later
-layer with a slowly growing budget needs for its own empty packets. The search of layer ``l``
-aims at the effective target ``T_l = R_l + a_l``, where the correction ``a_l`` starts at 0 for
-the tile and is changed by the sizing loop and the refill below.
+Every layer has ``P = LEVELS + 1`` packets, and an empty packet takes
+``M = 1 + 6 * SOP + 2 * EPH`` bytes with its markers. Because every later layer costs at least
+``P * M`` bytes even when it adds nothing, layer ``l`` can only reach ``R_l``, where
+``R_z = B_z`` and, going down, ``R_l = min(B_l, R_(l+1) - P * M)``. ``R_l`` can be negative.
+This keeps an early layer from taking room that a later layer with a slowly growing budget needs
+for its own empty packets. The search of layer ``l`` aims at the target ``T_l = R_l + a_l``.
+The correction ``a_l`` is signed, starts at 0 for the tile and is changed only by the sizing
+runs.
 
-Search result
-~~~~~~~~~~~~~
+Histogram and keys
+~~~~~~~~~~~~~~~~~~
 
-The key of layer ``l`` is the smallest key ``K_l`` from 0 to ``U_l`` with ``E_l(K_l) <= T_l``,
-where ``U_0 = 2^19 - 1`` and ``U_l = K_(l-1)``. When no key in that range qualifies, ``K_l = U_l``.
-Because ``E_l`` never grows with the key, the result is unique, and any search that finds it gives
-the same records.
+One pass over the segments of a tile builds two sums for every bin ``b`` from 0 to 1023.
+``Lh[b]`` adds the length steps of the segments with ``p_i = b``, and ``Nh[b]`` counts the
+blocks whose first segment has ``p_0 = b``. A segment with prefix bin -1 is in no bin. The sums
+from the top, ``Lc(K)`` over the bins ``b >= K`` of ``Lh`` and ``Nc(K)`` of ``Nh``, are 0 at
+``K = 1024``. ``Lc(K)`` is the length that the blocks take at ``K``, and ``Nc(K)`` the number of
+blocks with ``r(K) > 0``. The size estimate of layer ``l`` at key ``K`` is::
 
-Fill
-~~~~
+    E_l(K) = 14 + (l + 1) * P * M + Lc(K) + 3 * Nc(K) + 2 * Q_(l-1)
 
-Every budgeted layer is filled after its search, in rounds. The room is ``T_l - E_l(K_l)``, or 0
-when that is negative. Each block starts with its ``s(K_l)`` segments. In a round the blocks are
-visited in block order, and each block tries the one segment that follows its segments so far. The
-segment is taken when its cost fits in the room, and the room shrinks by the cost. Rounds are
-repeated until a round takes no segment. The cost of a segment is its length step plus 2 bytes
-when the block already has more segments than its floor, otherwise plus 5 bytes.
+where ``Q_(-1) = 0`` and ``Q_l = Q_(l-1) + Nc(K_l)``. A block is charged 3 header bytes in the
+first layer that includes it and 2 bytes in every later layer that includes it.
 
-In the last round every block tried its next segment against the same room and none fitted, so
-the room left is smaller than the cost of every segment that could still be added. Taking one
-segment a block per round keeps the fill on the steepest remaining segments, which a later layer
-would take first anyway. The filled counts are the layer's counts, and they are the floors of the
-next layer.
+The key ``K_l`` of layer ``l`` is the smallest key from 0 to ``U_l`` with ``E_l(K) <= T_l``,
+where ``U_0 = 1024`` and ``U_l = K_(l-1)``. When no key in that range qualifies, ``K_l = U_l``.
+Because ``E_l`` never grows with the key, the key is unique and keys never grow from one layer to
+the next. The keys of all budgeted layers are chosen in one walk of the histogram from bin 1023
+down, and any other method that gives the same keys gives the same records. The own room of
+layer ``l`` is ``W0_l = T_l - E_l(K_l)``, or 0 when that is negative.
 
-Sizing loop
+Fill and records
+~~~~~~~~~~~~~~~~
+
+The fill adds segments below the key of each layer. The cost of segment ``i`` of a block is
+``dL_i + 3`` for ``i = 0`` and ``dL_i`` otherwise. Each layer fills from a window of prefix bins
+and from a room, both known from the keys before the fill starts:
+
+* The window of layer ``l`` takes the segments with ``p_c >= LB_l``, where
+  ``LB_l = max(0, K_l - 4, K_n)`` and ``n`` is the lowest layer above ``l`` (up to ``z``) with
+  ``K_n < K_l``. Without such a layer ``LB_l = max(0, K_l - 4)``. Four bins are one octave of
+  slope, and the bound ``K_n`` keeps the fill of a layer inside what the next layer with a
+  smaller key takes by its key, so the fill never forces a segment into that layer.
+* The room of layer ``l`` is ``W0_l - W0_(l-1)``, or 0 when that is negative, when ``l >= 1``
+  and ``K_l = K_(l-1)``. Otherwise it is ``W0_l``. A layer on the same key as the layer below
+  leaves that layer's whole room for the segments that it may force into the layer.
+
+The fill visits the blocks twice in block order and, for each block, layers 0 to ``z`` in
+order. The first visit takes only segments of the next bin, with ``p_c >= max(LB_l, K_l - 1)``,
+and the second takes the rest of the window, with ``p_c >= LB_l``. Segments of the next bin remove
+more distortion per byte, so every block is offered them before any block takes a segment further
+below the key. Each layer keeps its room and its sum ``spent_l`` from one block to the next and
+from the first visit to the second, and ``spent_l`` starts at 0 for the search. For layer ``l``
+of a block, with ``g`` the bound of the visit:
+
+#. The floor ``f`` is the block's count in layer ``l - 1`` from the same visit, or 0 for layer 0.
+   The count starts at ``s = r(K_l)`` in the first visit and at the block's count from the first
+   visit in the second, and then becomes ``c = max(s, f)``. Every segment ``i`` with
+   ``s <= i < f`` is forced into the layer. Its cost is added to ``spent_l`` but does not lower
+   the room.
+#. While the block has a segment ``c`` with ``p_c >= g`` whose cost is at most the room, the room
+   is lowered by that cost, the cost is added to ``spent_l`` and ``c`` grows by 1. The first
+   segment that fails ends the layer for this block in this visit.
+#. ``c`` is the block's count in layer ``l``.
+
+``X_l = E_l(K_l) + spent_l`` is the estimate of the written records of layer ``l``. The counts
+of a block never shrink from one layer to the next. The record of layer ``l`` of a block carries
+the cumulative passes, length and CRC of its segment ``c - 1``, or all 0 for ``c = 0``. A block
+without segments has 0 in every budgeted layer, and every layer after ``z`` takes every pass.
+
+A search is the histogram pass, the walk and the two visits of the fill, so its duration does
+not depend on the number of layers. Records can be written again without the histogram and the
+walk, by both visits of the fill with the keys and own rooms kept from their search. The
+hardware must carry the quantities below without overflow.
+
+======================================================= ==================================
+quantity                                                width
+======================================================= ==================================
+``Lh[b]``, ``Lc(K)``                                    32 bits
+``Nh[b]``, ``Nc(K)``                                    12 bits, at most 2,048 blocks a tile
+``2 * Q_l``                                             15 bits, at most 2 * 7 * 2,048
+``R_l``, ``T_l``, ``a_l``, ``E_l(K)``, ``X_l``, rooms   signed, 36 bits
+``64 * S_l``, ``63 * R_l``                              38 bits
+======================================================= ==================================
+
+Sizing runs
 ~~~~~~~~~~~
 
-With the records of every layer written, tier-2 measures the exact tile-part length ``S_l`` up to
-each layer. When every budgeted layer fits, the tile is sent, unless the refill below applies.
-Otherwise, with ``l`` the lowest budgeted layer over its budget and ``j`` the highest budgeted
-layer at or below ``l`` whose key is below ``U_j``, the following is tried in this order, each step
-followed by new records and a new measurement:
+After each search the records are written and tier-2 measures the exact tile-part length
+``S_l`` up to each layer. A budgeted layer that is not starved is over when ``S_l > R_l``, so a
+lower layer must leave the later layers their empty packets and the last layer is judged against
+its budget. Its proposed correction is ``a'_l = X_l - S_l - floor(R_l / 128)``, which aims the
+next search at the reachable size less a margin of 1/128 and less the error ``S_l - X_l`` of the
+estimate. The layer is short when ``64 * S_l < 63 * R_l`` and ``a'_l > a_l``. Sizing run ``n``,
+from 1 to 3, ends in one of these ways:
 
-#. Retry. Every correction from ``a_j`` to ``a_l`` is lowered by ``S_l - B_l`` plus the room
-   ``W_j`` that the last fill of layer ``j`` left (0 when it was written without a fill), or by
-   ``2^23 - 1`` when that is less, and the search is repeated from layer ``j`` upwards. The room
-   is added because the estimate of the old records is ``T_j - W_j``, so a smaller decrement
-   could return the same records. Each layer ``j`` is retried at most three times before the
-   refill and three times after it.
-#. Key step. Layer ``j`` is written again at ``min(K_j + d, U_j)`` without a fill, where ``d``
-   starts at 512 for the tile and doubles after each step. Later layers keep their records.
-#. When no such layer ``j`` exists, every layer up to ``l`` is empty and its budget is below the
-   empty tile-part. BUDGET_LOW is logged with ``l`` in its detail (once per tile), the layers up
-   to ``l`` count as fitting from then on, and the measurement is judged again without them.
+#. When no layer is over or short, the tile is sent with these records.
+#. Otherwise, for ``n < 3``, every layer that is over or short takes ``a_l = a'_l``, without a
+   limit, and the tile is searched again from the start and measured again.
+#. For ``n = 3`` with no layer over, the tile is sent and its short layers are accepted.
+#. For ``n = 3`` with a layer over, when an earlier run of the tile had no layer over, the
+   records of the latest such run are written again with its keys and own rooms, which gives
+   exactly its records, and the tile is sent without another sizing run.
+#. Otherwise the tile falls back. With ``j`` the lowest layer over, ``j'`` is the largest value
+   up to ``j`` for which layer ``j' - 1`` is not starved and ``S_(j'-1) <= R_(j'-1)``, where
+   ``S_(-1) = 14`` so that ``j' = 0`` always qualifies. The layers below ``j'`` are written
+   again with the keys and own rooms of the last run, which gives exactly its records. Every
+   budgeted layer from ``j'`` up takes exactly the counts of layer ``j' - 1``, or 0 for
+   ``j' = 0``. Such a layer adds nothing and its ``P`` packets are empty, so
+   ``S_m = S_(j'-1) + (m - j' + 1) * P * M``, which is at most ``R_m``. The tile is sent
+   without another sizing run.
 
-Because the reachable sizes already reserve the empty packets of later layers, budgets that
-grow by less than ``P * M`` bytes a layer are met by the search and the retries, and the key step
-is only a last resort.
+A search in which a hull beat could not be read, or a histogram word could not be corrected, is
+damaged. A damaged run is never the earlier run that is written again. When the last run of a
+fallback was damaged, or a hull beat cannot be read or a histogram word corrected while records
+are written again, every budgeted layer is written with count 0 for every block and the tile is
+sent.
 
-Refill
-~~~~~~
+A tile therefore takes at most three sizing runs and four fills, and no layer that is not starved
+is sent over its budget.
 
-The size estimate is not exact, so the first measurement in which every layer fits is used once
-to raise the targets of the layers that came out short. A budgeted layer is short when
-``64 * S_l < 63 * R_l`` and its gain ``G_l = R_l - S_l - floor(R_l / 128)`` is above 0. The
-correction ``a_l`` of every short layer grows by its gain, or by ``2^23 - 1`` when that is less,
-and the search is repeated from the lowest short layer upwards. The new records are measured and
-handled by the sizing loop above. A tile is refilled at most once, which bounds its allocation
-time.
+Starved layers
+~~~~~~~~~~~~~~
+
+A budgeted layer is starved when ``R_l < 14 + (l + 1) * P * M``, that is, when it cannot reach
+the empty tile-part up to it. Because ``R_(l-1) <= R_l - P * M``, the starved layers are always
+layers 0 to some ``s``. This is known from the budgets at the start of the tile. A starved layer
+counts as fitting and is never over or short, so its correction stays 0, its search finds no key
+and it adds nothing. When any layer is starved, BUDGET_LOW is logged once for the tile, before
+the first search. Its detail is the highest layer with ``B_l < 14 + (l + 1) * P * M``, and such
+a layer exists whenever one is starved.
