@@ -474,3 +474,31 @@ noise over five levels. Over every input, the largest lifting value is 416,921 a
 neighbor sum ``y[i-1] + y[i+1]`` is 794,816. A full-scale 48 x 48 tile with the signs of the
 level-1 worst case reaches a neighbor sum of 709,424. Every lifting value therefore fits in 20
 bits of two's complement, but a neighbor sum needs 21.
+
+Rate control study
+------------------
+
+``make rate-study`` runs the rate control of the model, without the RTL, on three sets of
+settings and prints every tile as it goes. The 9/7 runs at 3.75:1 and 7.5:1 code 512 x 512
+scenes of ``dv/accept/scenes.py`` with the settings of the acceptance rate runs, and compare the
+PSNR with the floating-point model at the same budget. ``SEEDS`` selects the scenes (11, the
+scene of the acceptance runs, by default, or a range such as ``1-20``). The pcrd unit cases of
+``dv/pcrd/rate_case.py`` and the eight-layer throughput settings of ``dv/accept/accept_rate.py``
+follow. The run fails when a tile is over its budget, or when a 9/7 tile uses less than 98 % of
+its budget or ends more than 0.2 dB below the floating-point model.
+
+``make rate-study SEEDS=1-20`` gave the figures below.
+
+======================================== =========== ============= =========== ============
+settings                                 tiles       lowest use    worst PSNR  sizing runs
+======================================== =========== ============= =========== ============
+9/7 at 3.75:1, scenes 1 to 20            80          98.82 %       -0.151 dB   1 or 2
+9/7 at 7.5:1, scenes 1 to 20             80          98.14 %       -0.067 dB   1 or 2
+eight layers, 256 x 256 tiles            4           95.2 %        not run     2
+eight layers, 2048 x 32 tiles            4           98.7 %        not run     2
+======================================== =========== ============= =========== ============
+
+No tile went over its budget. Of the pcrd cases, ``key_steps`` (a 128 x 128 tile with one level
+and four blocks) ends its layers 1 to 3 at 75 % to 49 % of their reachable sizes, and
+``one_level`` its layer 0 at 94 %, because the next segment of every block is larger than the
+room left.
