@@ -1171,6 +1171,7 @@ def sizing_loop_steps():
     rows = allocator.run()
     assert (allocator.trace.step, allocator.trace.fallback_layer) == ('fallback', 0)
     assert all(row == [0, 0, 0] for row in rows) and allocator.trace.sizes == [49, 84, 119]
+    assert allocator.trace.searches == 3, 'a fallback to layer 0 wrote records again'
 
     # A short layer whose proposed correction is no larger than its own is not short again
     allocator, _ = scripted_allocator(tile, config, [(estimate, [300, 790, 1990])] * 2)

@@ -461,12 +461,14 @@ class Allocator:
 
         # Repeat the highest layer below the first overfull one that is within its reachable
         # size in every layer above it. That keeps every layer inside its budget.
-        if search.damaged or not self.rewrite(search):
+        if search.damaged:
             return self.empty()
         first = over[0]
         while first > 0 and (sizes[first - 1] > self.reachable[first - 1]
                              or first - 1 in self.starved):
             first -= 1
+        if first and not self.rewrite(search):
+            return self.empty()
         kept = self.counts[first - 1] if first else [0] * len(self.hulls)
         keys = list(search.keys)
         for layer in range(first, self.budgeted):
