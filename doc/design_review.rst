@@ -184,9 +184,9 @@ yet, and every such row is also in the README's known issues.
      - Not fixed yet. A third histogram should count the blocks whose first segment in a bin is not their segment 0, so that the estimate charges 2 bytes only for those in the bins that a layer adds, and the fill should charge 2 bytes more for the first segment that it adds to a block included before.
      - ``make test-pcrd``: header_estimate_2048 (planned)
    * - R4-8
-     - The bounds given for a 2048 x 2048 tile with 2,048 blocks leave out ``Q_l``, which reaches 14,336 and does not fit the 12-bit block counts, and the short test ``64 * S_l``, which needs 37 bits.
+     - The bounds given for a 2048 x 2048 tile with 2,048 blocks leave out ``Q_l``, which reaches 14,336 and does not fit the 12-bit block counts, and the short test ``64 * S_l``, which needs 38 bits because the lengths alone reach 2^31 - 2,048 bytes.
      - low
-     - Not fixed yet. ``Q_l`` needs 14 bits (15 bits as ``2 * Q_l``), the short test 37 bits and the correction before its clip 33 bits, signed.
+     - Not fixed yet. ``Q_l`` needs 14 bits (15 bits as ``2 * Q_l``), the short test 38 bits and the correction before its clip 33 bits, signed.
      - Not covered by a test, because no tile reaches these sums.
    * - R4-9
      - For a 1-byte segment the thresholds of keys 3 and 4 are ``{1, 0xE000}`` and ``{1, 0x8000}``, because ``F`` clips exponent 0 to 1, so a step of ``{1, 0x9000}`` passes keys 0 and 4 but not 1 to 3.
