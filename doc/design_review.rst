@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
 They worked concrete cases through it and reported the faults they could show. A second review of
 the plan added the cases R2-1 to R2-6, a review of the rate control rules of the coding
 specification added R3-1 to R3-6, and a review of the rules that allocate all layers of a tile at
-once added R4-1 to R4-9. Each row gives the failing case, its severity, the fix now in the
+once added R4-1 to R4-10. Each row gives the failing case, its severity, the fix now in the
 specification, and the test or run that covers it. "Planned" means the covering test does not exist
 yet, and every such row is also in the README's known issues.
 
@@ -151,45 +151,50 @@ yet, and every such row is also in the README's known issues.
    * - R4-1
      - One layer at rate 405 on a 256 x 256 tile without markers (B = 12,960) with 20 blocks. Each block has a 500-byte segment in bin 600, block 0 a 3,000-byte segment in bin 599 and the others two 100-byte segments in bin 598. The first run leaves 2,880 bytes of room and ends at 10,080 bytes. The correction adds that room to the target again, so the second run drops to key 599, fills from bin 598 and is 2,720 bytes over, and the third run is back at 10,080 bytes (77.8 %).
      - high
-     - Not fixed yet. The correction should also subtract the room that the fill of the measured run left, so that only the error of the estimate (``S_l`` against ``T_l - W_l``) moves the target. A downward correction then always changes the records.
+     - The new correction is ``X_l - S_l - floor(R_l / 128)``, where ``X_l`` is the estimate of the written records (the estimate at the key plus every cost that the fill spent). Only the error of the estimate moves the target, so a downward correction always changes the records.
      - ``make test-pcrd``: raised_target_overshoot (planned)
    * - R4-2
      - The tile of R4-1 with the correction of R4-1. The 3,000-byte segment of bin 599 never fits the 2,880 bytes of room, and the fill never looks at the 38 segments of 100 bytes in bin 598, so every run ends at 10,080 bytes (77.8 %).
      - high
-     - Not fixed yet. The fill should reach down to prefix bin ``K_l - 4`` (one octave of slope below the key) but not below ``K_(l+1)``, and stay at ``K_l - 1`` when ``K_(l+1) = K_l``, so that forced segments still come only with equal keys. The tile then ends at 12,880 bytes (99.4 %) after one run.
+     - The fill of layer ``l`` reaches down to prefix bin ``max(0, K_l - 4, K_n)``, one octave of slope below the key, with ``K_n`` the key of the lowest later layer whose key is below ``K_l``. The fill therefore stays inside what that layer takes by key. The tile ends at 12,880 bytes (99.4 %) after one run.
      - ``make test-pcrd``: stranded_room (planned)
    * - R4-3
      - Rates 8, 9, 10 and 11 on a 256 x 256 tile with SOP and EPH (B = 256 to 352, R = 190, 244, 298 and 352) with four blocks whose first segments have 27 bytes. When the layer 0 headers take 3 bytes more than the estimate, ``S_0 = 191`` is above ``R_0`` but below ``B_0``, so only layer 3 is over, by one byte. Its key is pinned to that of layer 0, so its corrections change nothing, and after the third run the fallback finds ``j' = 0`` and sends the tile with no coded data.
      - high
-     - Not fixed yet. A layer should be over when ``S_l > max(R_l, 14 + (l + 1) * P * M)``. Layer 0 is then corrected after the first run, and with the correction of R4-1 the tile ends at 323 bytes, the most these blocks allow.
+     - A layer is over when ``S_l > R_l``, and a layer whose reachable size is below its empty tile-part is starved. Layer 0 is corrected after the first run, and after the third run the fallback keeps layers 0 and 1, so the tile ends at 323 bytes, the most these blocks allow.
      - ``make test-pcrd``: slow_growth_reach (planned)
    * - R4-4
      - A flat 256 x 256 tile at rate 400 (B = 12,800) whose only coded block has 120 bytes. Every run takes every segment and is short, so the tile spends three searches and three sizing runs to send the records of the first.
      - medium
-     - Not fixed yet. A layer should be short only when ``64 * S_l < 63 * R_l`` and its correction, with the room subtracted as in R4-1, is positive. The flat tile is then sent after one run.
+     - A layer is short only when ``64 * S_l < 63 * R_l`` and its new correction is above the old one. The flat tile is sent after one run.
      - ``make test-pcrd``: flat_one_run (planned)
    * - R4-5
      - Two layers at rates 91 and 97 without markers (B = 2,912 and 3,104) that share key 700. Layer 0 skips the 900-byte bin 699 segment of block 0 and takes the 800 bytes of block 5. Layer 1 takes the 900 bytes of block 0 first and can then charge only 128 bytes of room for the forced 800 bytes of block 5, so its first run is 654 bytes over.
      - medium
-     - Not fixed yet. When ``K_l = K_(l-1)``, layer ``l`` should fill only the room above that of layer ``l - 1`` and not charge its forced segments again, because the forced and filled bytes of the lower layer never exceed its own room. Nothing is then left unpaid.
+     - When ``K_l = K_(l-1)``, layer ``l`` fills only from its room less the room of layer ``l - 1``, and its forced segments are taken without charging the room but counted in ``X_l``. The first run of the case has no layer over.
      - ``make test-pcrd``: equal_keys_forced (planned)
    * - R4-6
      - Rate 34 on a 256 x 256 tile (B = 1,088). Block 0 has a 1,000-byte segment in bin 600 and 20 blocks have 50 bytes in bin 599, with first-inclusion headers of 5 bytes. The fitting run takes block 0 and one small block (1,080 bytes). When the hull beat of block 0 is lost during the search of the latest fitting run, all 20 small blocks are taken instead, and the tile is sent at 1,120 bytes without a sizing run.
      - medium
-     - Not fixed yet. A segment whose hull beat could not be read should keep bin -1 for every later search of the tile, and a beat first lost in that search should send the fallback.
+     - When a hull beat or a histogram word cannot be read in a search whose records are sent without a sizing run, the records are written again with every budgeted layer empty.
      - ``make test-pcrd``: lost_beat_research (planned)
    * - R4-7
      - A 2048 x 2048 tile with 2,048 blocks. At rates 20 and 400 the fill of layer 0 includes 135 blocks that the header term of layer 1 leaves out, and layer 1 is 120 bytes over in its first run. At rates 20 and 40 every block is in layer 0 but only half of them add to layer 1, which is still charged 2 bytes for each and ends at 96.9 %. Each costs a sizing run.
      - medium
-     - Not fixed yet. A third histogram should count the blocks whose first segment in a bin is not their segment 0, so that the estimate charges 2 bytes only for those in the bins that a layer adds, and the fill should charge 2 bytes more for the first segment that it adds to a block included before.
-     - ``make test-pcrd``: header_estimate_2048 (planned)
+     - None. The estimate is approximate by design and the next run corrects its error from the measured sizes. A per-bin count of later inclusions would charge a block once for every bin that it adds, which overestimates layers that span many bins.
+     - ``make test-pcrd``: header_estimate_2048 (planned, sizing runs per tile)
    * - R4-8
      - The bounds given for a 2048 x 2048 tile with 2,048 blocks leave out ``Q_l``, which reaches 14,336 and does not fit the 12-bit block counts, and the short test ``64 * S_l``, which needs 38 bits because the lengths alone reach 2^31 - 2,048 bytes.
      - low
-     - Not fixed yet. ``Q_l`` needs 14 bits (15 bits as ``2 * Q_l``), the short test 38 bits and the correction before its clip 33 bits, signed.
+     - ``R_l``, ``T_l``, ``a_l``, ``E_l``, ``X_l`` and the rooms are signed 36-bit values, ``2 * Q_l`` has 15 bits, and ``64 * S_l`` and ``63 * R_l`` have 38 bits.
      - Not covered by a test, because no tile reaches these sums.
    * - R4-9
      - For a 1-byte segment the thresholds of keys 3 and 4 are ``{1, 0xE000}`` and ``{1, 0x8000}``, because ``F`` clips exponent 0 to 1, so a step of ``{1, 0x9000}`` passes keys 0 and 4 but not 1 to 3.
      - low
-     - None needed. Every weighted step has an exponent above 70 and passes every key whose threshold is clipped, so the bins of real segments are monotone.
+     - The bin is the largest passing key, found by searching the exponent separately for each of the four mantissa steps, and the rules take segments only through their prefix bins. A binary search over the key is not allowed.
      - Not covered by a test, because no weighted step reaches the clipped exponent.
+   * - R4-10
+     - Rate 34 on a 256 x 256 tile (B = 1,088). Block 0 has a 1,011-byte segment in bin 600 whose header takes 2 bytes more than the estimate, and 20 blocks have 50 bytes in bin 599. With the same corrections, a search in which the hull beat of block 0 cannot be read takes the 20 small blocks and measures 1,080 bytes, and a search that reads it takes block 0 and one small block, 1,089 bytes. When the first is the latest fitting run and the beat reads correctly in its rewrite, the tile is sent 1 byte over without a sizing run.
+     - medium
+     - Not fixed yet. The rewrite should keep a CRC of the histogram of each run and write every budgeted layer empty when its own histogram differs from that of the run it reproduces. The same check applies to the layers that the fallback keeps.
+     - ``make test-pcrd``: lost_beat_rewrite (planned)
