@@ -156,7 +156,7 @@ yet, and every such row is also in the README's known issues.
    * - R4-2
      - The tile of R4-1 with the correction of R4-1. The 3,000-byte segment of bin 599 never fits the 2,880 bytes of room, and the fill never looks at the 38 segments of 100 bytes in bin 598, so every run ends at 10,080 bytes (77.8 %).
      - high
-     - The fill of layer ``l`` reaches down to prefix bin ``max(0, K_l - 4, K_n)``, one octave of slope below the key, with ``K_n`` the key of the lowest later layer whose key is below ``K_l``. The fill therefore stays inside what that layer takes by key. The tile ends at 12,880 bytes (99.4 %) after one run.
+     - The fill first takes the bin just below the key, and a second visit of the blocks then reaches down to prefix bin ``max(0, K_l - 4, K_n)``, one octave of slope below the key, with ``K_n`` the key of the lowest later layer whose key is below ``K_l``. The fill therefore stays inside what that layer takes by key. The tile ends at 12,880 bytes (99.4 %) after one run.
      - ``make test-pcrd``: stranded_room (planned)
    * - R4-3
      - Rates 8, 9, 10 and 11 on a 256 x 256 tile with SOP and EPH (B = 256 to 352, R = 190, 244, 298 and 352) with four blocks whose first segments have 27 bytes. When the layer 0 headers take 3 bytes more than the estimate, ``S_0 = 191`` is above ``R_0`` but below ``B_0``, so only layer 3 is over, by one byte. Its key is pinned to that of layer 0, so its corrections change nothing, and after the third run the fallback finds ``j' = 0`` and sends the tile with no coded data.
