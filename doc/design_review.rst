@@ -141,7 +141,7 @@ yet, and every such row is also in the README's known issues.
    * - R3-5
      - Four 256 x 256 bands at the full input rate with eight budgeted layers (rates 13 to 819, SOP): two tiles need two and three retries after the refill, each a search of up to eight layers and a sizing run, and take 231,255 and 250,293 allocation cycles against the band-tile period of 147,456.
      - high
-     - The per-layer search is replaced by the allocation of all layers at once. Every key of a tile comes from one walk of a histogram, one fill pass writes every layer, and a tile takes at most three sizing runs, after which the latest fitting run is searched again or the fallback is sent. The allocation cycles of these tiles have not been measured with the new rules yet.
+     - The per-layer search is replaced by the allocation of all layers at once. Every key of a tile comes from one walk of a histogram, the fill writes every layer in a fixed number of passes, and a tile takes at most three sizing runs, after which the latest fitting run is searched again or the fallback is sent. The allocation cycles of these tiles have not been measured with the new rules yet.
      - ``make test-accept-rate``: rate_throughput_256 (listed in ``dv/accept/KNOWN_ISSUES``)
    * - R3-6
      - Four 2048 x 32 bands (one 2,048-sample tile each, 32 rows tall) at the full input rate with eight budgeted layers: 94 blocks and 1,088 segments for 65,536 samples, so the per-block costs of every pass and of every sizing run grow past the period. The tiles take 282,965 to 407,973 allocation cycles against 147,456.
