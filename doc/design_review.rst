@@ -176,7 +176,7 @@ yet, and every such row is also in the README's known issues.
    * - R4-6
      - Rate 34 on a 256 x 256 tile (B = 1,088). Block 0 has a 1,000-byte segment in bin 600 and 20 blocks have 50 bytes in bin 599, with first-inclusion headers of 5 bytes. The fitting run takes block 0 and one small block (1,080 bytes). When the hull beat of block 0 is lost during the search of the latest fitting run, all 20 small blocks are taken instead, and the tile is sent at 1,120 bytes without a sizing run.
      - medium
-     - When a hull beat or a histogram word cannot be read in a search whose records are sent without a sizing run, the records are written again with every budgeted layer empty.
+     - When the rewrite of a fitting run meets a hull beat or a histogram word that cannot be read, every budgeted layer is written empty, as in R4-10.
      - ``make test-pcrd``: lost_beat_research (planned)
    * - R4-7
      - A 2048 x 2048 tile with 2,048 blocks. At rates 20 and 400 the fill of layer 0 includes 135 blocks that the header term of layer 1 leaves out, and layer 1 is 120 bytes over in its first run. At rates 20 and 40 every block is in layer 0 but only half of them add to layer 1, which is still charged 2 bytes for each and ends at 96.9 %. Each costs a sizing run.
