@@ -27,3 +27,7 @@ lint_off -rule UNUSEDPARAM -file "*ij2_pcrd_job.vh" -match "Parameter is not use
 // The register port has no privileged or secure accesses, so the protection bits are not used.
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*'s_axil_awprot'*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*'s_axil_arprot'*"
+
+// The hull builder modules share one table of sequencer states and vertex fields, and each
+// decodes only its own.
+lint_off -rule UNUSEDPARAM -file "*ij2_pcrd_hull.vh" -match "Parameter is not used: *"

@@ -7,6 +7,8 @@ rtl/ij2_pcrd_hull_wr.v
 rtl/ij2_pcrd_hull_stack.v
 rtl/ij2_pcrd_hull_out.v
 rtl/ij2_pcrd_hull.v
+rtl/ij2_pcrd_hull_slope.v
+rtl/ij2_pcrd_hull_weight.v
 rtl/ij2_pcrd_pass_sum.v
 rtl/ij2_pcrd_pass_rec.v
 rtl/ij2_pcrd_pass.v

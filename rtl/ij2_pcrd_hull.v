@@ -52,63 +52,20 @@ module ij2_pcrd_hull (
 
   `include "ij2_defs.vh"
   `include "ij2_pcrd_job.vh"
+  `include "ij2_pcrd_hull.vh"
 
   // tile to the allocator: the tile message and the lossy flag
   localparam TILE_W = IJ2_TMSG_W + 1;
 
   localparam TAG_W = IJ2_PCRD_HTAG_W;
 
-  // hull vertex: cumulative distortion, length, CRC, passes, step from the previous vertex
-  localparam V_D = 0;
-  localparam V_L = 64;
-  localparam V_C = 84;
-  localparam V_P = 116;
-  localparam V_FD = 123;
-  localparam V_DL = 147;
-  localparam V_W = IJ2_PCRD_VERTEX_W;
+  localparam STATE_W = `IJ2_PCRD_HULL_STATE_W;
 
   localparam LEN_W = IJ2_RES_LEN_W;
   localparam PASS_W = IJ2_RES_NPASS_W;
 
-  // slope products in two halves of the length step
-  localparam LOW_W = LEN_W / 2;
-  localparam HIGH_W = LEN_W - LOW_W;
-
-  // sequencer states
-  localparam [4:0] S_IDLE = 5'd0;
-  localparam [4:0] S_EOT = 5'd1;
-  localparam [4:0] S_SETUP0 = 5'd2;
-  localparam [4:0] S_SETUP1 = 5'd3;
-  localparam [4:0] S_P_WAIT = 5'd4;
-  localparam [4:0] S_P_SHIFT = 5'd5;
-  localparam [4:0] S_P_ADDLO = 5'd6;
-  localparam [4:0] S_P_ADDHI = 5'd7;
-  localparam [4:0] S_P_DIFFLO = 5'd8;
-  localparam [4:0] S_P_DIFFHI = 5'd9;
-  localparam [4:0] S_P_CONV = 5'd10;
-  localparam [4:0] S_P_TEST = 5'd11;
-  localparam [4:0] S_P_MUL = 5'd12;
-  localparam [4:0] S_P_CMP = 5'd13;
-  localparam [4:0] S_POP = 5'd14;
-  localparam [4:0] S_POP_WAIT = 5'd15;
-  localparam [4:0] S_PUSH = 5'd16;
-  localparam [4:0] S_P_NEXT = 5'd17;
-  localparam [4:0] S_O_HDR = 5'd18;
-  localparam [4:0] S_O_RD = 5'd19;
-  localparam [4:0] S_O_MUL = 5'd20;
-  localparam [4:0] S_O_PUSH = 5'd21;
-  localparam [4:0] S_O_DONE = 5'd22;
-  localparam [4:0] S_DRAIN = 5'd23;
-  localparam [4:0] S_O_SEL = 5'd24;
-  localparam [4:0] S_P_DIFFCHK = 5'd25;
-  localparam [4:0] S_O_CHK = 5'd26;
-  localparam [4:0] S_O_CHKEND = 5'd27;
-  localparam [4:0] S_FIX_WAIT = 5'd28;
-  localparam [4:0] S_FIX_HDR = 5'd29;
-  localparam [4:0] S_O_NORM = 5'd30;
-
-  wire [4:0] state_q;
-  reg [4:0] state_d;
+  wire [STATE_W-1:0] state_q;
+  reg [STATE_W-1:0] state_d;
   reg [JOB_W-1:0] job_q;
   wire [IJ2_CFG_W-1:0] cfg_job;
 
@@ -116,14 +73,6 @@ module ij2_pcrd_hull (
   reg [IJ2_ADDR_W-1:0] slot_addr_q;
   reg [IJ2_ADDR_W-1:0] hull_off_q;
   reg [IJ2_ADDR_W-1:0] pass_off_q;
-  reg [23:0] norm_q;
-  reg [23:0] step_q;
-  reg [31:0] weight_prod_q;
-  reg [23:0] weight_q;
-  reg [15:0] qstep_q;
-  reg wave_q;
-  reg [4:0] plane_q;
-  reg [1:0] third_q;
   reg [PASS_W-1:0] pass_q;
   wire rd_err_q;
   reg rd_err_d;
@@ -138,27 +87,9 @@ module ij2_pcrd_hull (
   wire beat_lost;
   wire fix_start;
 
-  // current pass and running sums
-  reg [LEN_W-1:0] p_len_q;
-  reg [31:0] p_dist_q;
-  reg [31:0] p_crc_q;
-  reg [63:0] contrib_q;
-  reg [63:0] acc_q;
-  reg acc_carry_q;
-  reg [63:0] diff_q;
-  reg diff_borrow_q;
-  reg [23:0] fbc_q;
-  reg [LEN_W-1:0] dlbc_q;
-  reg [16+LOW_W-1:0] prod_top_low_q;
-  reg [16+HIGH_W-1:0] prod_top_high_q;
-  reg [16+LOW_W-1:0] prod_new_low_q;
-  reg [16+HIGH_W-1:0] prod_new_high_q;
-  reg [35:0] prod_top_q;
-  reg [35:0] prod_new_q;
-
   // stack: top and second in flops, the rest in RAM
-  reg [V_W-1:0] top_q;
-  reg [V_W-1:0] second_q;
+  wire [V_W-1:0] top_q;
+  wire [V_W-1:0] second_q;
   wire [PASS_W:0] depth_q;
   reg [PASS_W:0] depth_d;
   reg stack_en;
@@ -175,9 +106,6 @@ module ij2_pcrd_hull (
 
   // output
   reg [PASS_W:0] out_index_q;
-  reg [V_W-1:0] out_vertex_q;
-  reg [31:0] out_prod_q;
-  reg [23:0] out_fw_q;
   wire out_done_q;
   reg out_done_d;
 
@@ -186,8 +114,8 @@ module ij2_pcrd_hull (
   reg rq_out_ready;
   wire [IJ2_PCRD_PREC_W-1:0] rq_out_data;
   wire rd_idle;
-  reg wq_in_valid;
-  reg [IJ2_DATA_W-1:0] wq_in_data;
+  wire wq_in_valid;
+  wire [IJ2_DATA_W-1:0] wq_in_data;
   wire wq_in_ready;
   wire wr_idle;
   wire wr_responses_idle;
@@ -200,65 +128,17 @@ module ij2_pcrd_hull (
   wire tq_in_ready;
   wire [TILE_W-1:0] tq_in_data;
 
-  wire [2:0] job_level;
-  wire [3:0] job_sb_index;
-  wire [15:0] job_qstep;
-  wire [11:0] step_frac;
-  wire [23:0] step_square;
-  wire [5:0] step_range;
   wire [PASS_W-1:0] npass;
-  wire [5:0] shift;
+  wire no_gain;
+  wire no_length;
   wire pop_now;
-  wire [23:0] cmp_top;
-  wire [23:0] cmp_new;
 
   assign cfg_job = cfg_frame[job_q[JOB_BANK]*IJ2_CFG_W+:IJ2_CFG_W];
   assign npass   = job_q[JOB_NPASS+:PASS_W];
 
-  `include "ij2_pcrd_float.vh"
-
-  // normalize a registered product as fmul does
-  function [23:0] fmul_normalize;
-    input [31:0] product;
-    input [7:0] exponent_a;
-    input [7:0] exponent_b;
-    reg [9:0] exponent;
-    begin
-      exponent = {2'd0, exponent_a} + {2'd0, exponent_b} - (product[31] ? 10'd112 : 10'd113);
-      if (product == 32'd0) begin
-        fmul_normalize = 24'd0;
-      end else if (exponent[9] || exponent == 10'd0) begin
-        fmul_normalize = {8'd1, 16'h8000};
-      end else if (exponent[8]) begin
-        fmul_normalize = {8'hFF, 16'hFFFF};
-      end else begin
-        fmul_normalize = {exponent[7:0], product[31] ? product[31:16] : product[30:15]};
-      end
-    end
-  endfunction
-
-  // subband of the block: level, QCD index, step
-  assign job_level = (job_q[JOB_RES+:3] == 3'd0) ? cfg_job[IJ2_CFG_LEVELS_LSB+:3] :
-      cfg_job[IJ2_CFG_LEVELS_LSB+:3] + 3'd1 - job_q[JOB_RES+:3];
-  assign job_sb_index = (job_q[JOB_RES+:3] == 3'd0) ? 4'd0 :
-      {job_q[JOB_RES+:3], 1'b0} + {1'b0, job_q[JOB_RES+:3]} - 4'd3 + {2'd0, job_q[JOB_SB+:2]};
-  assign job_qstep = cfg_job[IJ2_CFG_QSTEP_LSB+IJ2_CFG_QSTEP_W*job_sb_index+:16];
-  assign step_frac = 12'd2048 + {1'b0, qstep_q[10:0]};
-  assign step_square = step_frac * step_frac;
-  assign step_range = 6'd12 + ((job_q[JOB_SB+:2] == IJ2_SB_LL) ? 6'd0 :
-      ((job_q[JOB_SB+:2] == IJ2_SB_HH) ? 6'd2 : 6'd1));
-
-  // distortion of a pass scales with its bit-plane, clamped at 15 for ROI-shifted planes
-  assign shift = {((plane_q > 5'd15) ? 5'd15 : plane_q), 1'b0};
-
-  // slope test against the current top: pop when the top does not bend down
-  assign cmp_top = float36(prod_top_q, top_q[V_FD+16+:8]);
-  assign cmp_new = float36(prod_new_q, fbc_q[23:16]);
-  assign pop_now = (cmp_top <= cmp_new);
-
   // vote the sequencer state
   ij2_vote_bit #(
-      .WIDTH(5),
+      .WIDTH(STATE_W),
       .RESET_VALUE(S_IDLE)
   ) u_state_vote (
       .clk(clk),
@@ -297,13 +177,13 @@ module ij2_pcrd_hull (
       S_P_DIFFLO: state_d = S_P_DIFFHI;
       S_P_DIFFHI: state_d = S_P_DIFFCHK;
       S_P_DIFFCHK: begin
-        state_d = (diff_borrow_q || diff_q == 64'd0) ? S_P_NEXT : S_P_CONV;
+        state_d = no_gain ? S_P_NEXT : S_P_CONV;
       end
       S_P_CONV: state_d = S_P_TEST;
       S_P_TEST: begin
         if (depth_q < 2) begin
           state_d = S_PUSH;
-        end else if (dlbc_q == {LEN_W{1'b0}}) begin
+        end else if (no_length) begin
           state_d = S_POP;
         end else if (top_q[V_DL+:LEN_W] == {LEN_W{1'b0}}) begin
           state_d = S_PUSH;
@@ -452,81 +332,7 @@ module ij2_pcrd_hull (
             {10'd0, job_q[JOB_K+:IJ2_DESC_BLK_W], IJ2_REC_PASS_OFF[10:0]};
         slot_addr_q <= cfg_glb[IJ2_GLB_SLOT_BASE_LSB+:32] +
             ({24'd0, job_q[JOB_SLOT+:8]} << cfg_glb[IJ2_GLB_SLOT_LOG2_LSB+:5]);
-        norm_q <= norm_square(cfg_job[IJ2_CFG_WAVE_LSB], job_level, job_q[JOB_SB+:2]);
-        qstep_q <= job_qstep;
-        wave_q <= cfg_job[IJ2_CFG_WAVE_LSB];
-        plane_q <= job_q[JOB_MB+:5] - job_q[JOB_ZBP+:5] - 5'd1;
-        third_q <= 2'd0;
         pass_q <= {PASS_W{1'b0}};
-        acc_q <= 64'd0;
-      end
-      S_SETUP1: begin
-        step_q <= {
-          8'd128 + {1'b0, step_range, 1'b0} - {2'd0, qstep_q[15:11], 1'b0} -
-              (step_square[23] ? 8'd14 : 8'd15),
-          step_square[23] ? step_square[23:8] : step_square[22:7]
-        };
-        top_q <= {V_W{1'b0}};
-        second_q <= {V_W{1'b0}};
-      end
-      S_P_WAIT: begin
-        p_len_q  <= rq_out_data[LEN_W-1:0];
-        p_dist_q <= rq_out_data[51:20];
-        p_crc_q  <= rq_out_data[83:52];
-      end
-      S_P_SHIFT: begin
-        contrib_q <= {{32{p_dist_q[31]}}, p_dist_q} << shift;
-      end
-      S_P_ADDLO: begin
-        {acc_carry_q, acc_q[31:0]} <= {1'b0, acc_q[31:0]} + {1'b0, contrib_q[31:0]};
-      end
-      S_P_ADDHI: begin
-        acc_q[63:32] <= acc_q[63:32] + contrib_q[63:32] + {31'd0, acc_carry_q};
-        if (pass_q == {PASS_W{1'b0}} || third_q == 2'd2) begin
-          plane_q <= plane_q - 5'd1;
-          third_q <= 2'd0;
-        end else begin
-          third_q <= third_q + 2'd1;
-        end
-      end
-      S_P_DIFFLO: begin
-        {diff_borrow_q, diff_q[31:0]} <= {1'b0, acc_q[31:0]} - {1'b0, top_q[V_D+:32]};
-        dlbc_q <= p_len_q - top_q[V_L+:LEN_W];
-      end
-      S_P_DIFFHI: begin
-        {diff_borrow_q, diff_q[63:32]} <= {1'b0, acc_q[63:32]} - {1'b0, top_q[V_D+32+:32]} -
-            {32'd0, diff_borrow_q};
-      end
-      S_P_CONV: begin
-        fbc_q <= float64(diff_q);
-      end
-
-      // Multiply each half of the length steps ahead of S_P_MUL, which sums the halves. The
-      // operands are final here, and a pass that skips S_P_MUL leaves the halves unread.
-      S_P_TEST: begin
-        prod_top_low_q <= top_q[V_FD+:16] * dlbc_q[LOW_W-1:0];
-        prod_top_high_q <= top_q[V_FD+:16] * dlbc_q[LEN_W-1:LOW_W];
-        prod_new_low_q <= fbc_q[15:0] * top_q[V_DL+:LOW_W];
-        prod_new_high_q <= fbc_q[15:0] * top_q[V_DL+LOW_W+:HIGH_W];
-      end
-      S_P_MUL: begin
-        prod_top_q <= {prod_top_high_q, {LOW_W{1'b0}}} + {{HIGH_W{1'b0}}, prod_top_low_q};
-        prod_new_q <= {prod_new_high_q, {LOW_W{1'b0}}} + {{HIGH_W{1'b0}}, prod_new_low_q};
-      end
-      S_POP: begin
-        top_q <= second_q;
-      end
-      S_POP_WAIT: begin
-        second_q <= stack_rdata;
-      end
-      S_PUSH: begin
-        second_q <= top_q;
-        top_q[V_D+:64] <= acc_q;
-        top_q[V_L+:LEN_W] <= p_len_q;
-        top_q[V_C+:32] <= p_crc_q;
-        top_q[V_P+:PASS_W] <= pass_q + 1'b1;
-        top_q[V_FD+:24] <= fbc_q;
-        top_q[V_DL+:LEN_W] <= dlbc_q;
       end
       S_P_NEXT: begin
         pass_q <= pass_q + 1'b1;
@@ -537,20 +343,6 @@ module ij2_pcrd_hull (
       end
       S_O_HDR: begin
         out_index_q <= {{PASS_W{1'b0}}, 1'b1};
-        weight_prod_q <= norm_q[15:0] * step_q[15:0];
-      end
-      S_O_RD: begin
-        weight_q <= wave_q ? fmul_normalize(weight_prod_q, norm_q[23:16], step_q[23:16]) : norm_q;
-      end
-      S_O_SEL: begin
-        out_vertex_q <= (out_index_q + 1'b1 == depth_q) ? top_q :
-            ((out_index_q + {{(PASS_W - 1) {1'b0}}, 2'd2} == depth_q) ? second_q : stack_rdata);
-      end
-      S_O_MUL: begin
-        out_prod_q <= out_vertex_q[V_FD+:16] * weight_q[15:0];
-      end
-      S_O_NORM: begin
-        out_fw_q <= fmul_normalize(out_prod_q, out_vertex_q[V_FD+16+:8], weight_q[23:16]);
       end
       S_O_PUSH: begin
         if (wq_in_ready) begin
@@ -561,6 +353,21 @@ module ij2_pcrd_hull (
       end
     endcase
   end
+
+  // sum the passes and test the slopes
+  ij2_pcrd_hull_slope u_slope (
+      .clk(clk),
+      .state_q(state_q),
+      .job_q(job_q),
+      .pass_q(pass_q),
+      .rec_data(rq_out_data),
+      .stack_rdata(stack_rdata),
+      .top_q(top_q),
+      .second_q(second_q),
+      .no_gain(no_gain),
+      .no_length(no_length),
+      .pop_now(pop_now)
+  );
 
   // stack RAM port
   always @(*) begin
@@ -606,29 +413,21 @@ module ij2_pcrd_hull (
 
   assign vote_err = state_vote_err | depth_vote_err | read_vote_err | write_vote_err;
 
-  // hull area beats: the header, then one segment per hull vertex
-  always @(*) begin
-    wq_in_valid = 1'b0;
-    wq_in_data  = {IJ2_DATA_W{1'b0}};
-    if (state_q == S_O_HDR) begin
-      wq_in_valid = 1'b1;
-      if (!hull_lost) begin
-        wq_in_data[6:0] = depth_q[PASS_W-1:0] - 1'b1;
-        wq_in_data[15:8] = {1'b0, npass};
-        wq_in_data[32+:LEN_W] = job_q[JOB_LEN+:LEN_W];
-        wq_in_data[95:64] = job_q[JOB_CRC+:32];
-      end
-    end else if (state_q == S_FIX_HDR) begin
-      wq_in_valid = 1'b1;
-    end else if (state_q == S_O_PUSH) begin
-      wq_in_valid = 1'b1;
-      wq_in_data[LEN_W-1:0] = out_vertex_q[V_L+:LEN_W];
-      wq_in_data[63:32] = out_vertex_q[V_C+:32];
-      wq_in_data[70:64] = out_vertex_q[V_P+:PASS_W];
-      wq_in_data[95:72] = out_fw_q;
-      wq_in_data[96+:LEN_W] = out_vertex_q[V_DL+:LEN_W];
-    end
-  end
+  // weight the hull vertices and form the beats
+  ij2_pcrd_hull_weight u_weight (
+      .clk(clk),
+      .state_q(state_q),
+      .job_q(job_q),
+      .cfg_job(cfg_job),
+      .depth_q(depth_q),
+      .out_index_q(out_index_q),
+      .top_q(top_q),
+      .second_q(second_q),
+      .stack_rdata(stack_rdata),
+      .hull_lost(hull_lost),
+      .wq_in_valid(wq_in_valid),
+      .wq_in_data(wq_in_data)
+  );
 
   // pass record reads
   always @(*) begin
@@ -748,13 +547,7 @@ module ij2_pcrd_hull (
   );
 
   // Fields and status this module leaves unused, gathered for the linter.
-  wire unused_inputs = &{
-    1'b0,
-    cfg_glb,
-    cfg_job,
-    out_vertex_q,
-    step_square
-  };
+  wire unused_inputs = &{1'b0, cfg_glb};
 
   // queue errors to the unit
   assign queue_cor = out_queue_cor | rd_queue_cor | wr_queue_cor;

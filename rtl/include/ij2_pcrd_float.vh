@@ -23,25 +23,22 @@ function [23:0] float64;
   end
 endfunction
 
-// product of two values in {e, m} form
-function [23:0] fmul;
-  input [23:0] a;
-  input [23:0] b;
-  reg [31:0] product;
-  reg [ 9:0] exponent;
+// product of two values in {e, m} form, from the product of their mantissas
+function [23:0] fproduct;
+  input [31:0] product;
+  input [7:0] exponent_a;
+  input [7:0] exponent_b;
+  reg [9:0] exponent;
   begin
-    product = a[15:0] * b[15:0];
+    exponent = {2'd0, exponent_a} + {2'd0, exponent_b} - (product[31] ? 10'd112 : 10'd113);
     if (product == 32'd0) begin
-      fmul = 24'd0;
+      fproduct = 24'd0;
+    end else if (exponent[9] || exponent == 10'd0) begin
+      fproduct = {8'd1, 16'h8000};
+    end else if (exponent[8]) begin
+      fproduct = {8'hFF, 16'hFFFF};
     end else begin
-      exponent = {2'd0, a[23:16]} + {2'd0, b[23:16]} - (product[31] ? 10'd112 : 10'd113);
-      if (exponent[9] || exponent == 10'd0) begin
-        fmul = {8'd1, 16'h8000};
-      end else if (exponent[8]) begin
-        fmul = {8'hFF, 16'hFFFF};
-      end else begin
-        fmul = {exponent[7:0], product[31] ? product[31:16] : product[30:15]};
-      end
+      fproduct = {exponent[7:0], product[31] ? product[31:16] : product[30:15]};
     end
   end
 endfunction

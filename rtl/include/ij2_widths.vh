@@ -63,6 +63,9 @@
 `define IJ2_PCRD_OUT_W 4
 `define IJ2_PCRD_ADJ_W 30
 
+// rate allocation hull builder: sequencer state
+`define IJ2_PCRD_HULL_STATE_W 5
+
 // tile field: index, column, row
 `define IJ2_TILE_W 24
 `define IJ2_TILE_TXY_W 6
