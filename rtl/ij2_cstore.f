@@ -19,6 +19,8 @@ rtl/ij2_band_geom.v
 rtl/ij2_cstore_roi.v
 rtl/ij2_cstore_quant.v
 rtl/ij2_cstore_tile.v
+rtl/ij2_cstore_blk.v
+rtl/ij2_cstore_seg.v
 rtl/ij2_cstore_sum.v
 rtl/ij2_cstore_wr.v
 rtl/ij2_cstore.v

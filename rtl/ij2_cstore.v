@@ -266,205 +266,126 @@ module ij2_cstore (
   assign geom_sb = p3_sb;
   assign geom_in_use = p3_valid && (p3_kind == IJ2_DC_COEF);
 
-  // block stage registers
-  reg f1_valid_d;
-  wire [1:0] f1_kind_q;
-  reg [1:0] f1_kind_d;
-  reg [3:0] f1_sb_q;
-  reg [1:0] f1_orient_q;
-  reg [2:0] f1_level_q;
-  reg [10:0] f1_x_q;
-  reg [10:0] f1_y_q;
-  reg [IJ2_SM_W-1:0] f1_sm_q;
-  reg [11:0] f1_w_q;
-  reg [11:0] f1_h_q;
-  reg [5:0] f1_nbx_q;
-  reg [10:0] f1_base_q;
-
-  reg f2_valid_d;
+  // locate the block of each coefficient
+  wire [ENTRY_W-1:0] f1_entry;
+  wire sum_need;
   wire [1:0] f2_kind_q;
-  reg [1:0] f2_kind_d;
-  reg [3:0] f2_sb_q;
-  reg [1:0] f2_orient_q;
-  reg [2:0] f2_res_q;
-  reg [5:0] f2_x_q;
-  reg [5:0] f2_y_q;
-  reg [IJ2_SM_W-1:0] f2_sm_q;
-  reg [10:0] f2_k_q;
-  reg [6:0] f2_bw_q;
-  reg [6:0] f2_bh_q;
-  reg f2_seg_end_q;
-  reg f2_final_row_q;
-  reg [ENTRY_W-1:0] f2_entry_q;
-  reg f2_omit_q;
-  reg f2_roi_q;
-  reg [4:0] f2_mb_q;
+  wire [3:0] f2_sb_q;
+  wire [1:0] f2_orient_q;
+  wire [2:0] f2_res_q;
+  wire [5:0] f2_x_q;
+  wire [5:0] f2_y_q;
+  wire [IJ2_SM_W-1:0] f2_sm_q;
+  wire [10:0] f2_k_q;
+  wire [6:0] f2_bw_q;
+  wire [6:0] f2_bh_q;
+  wire f2_seg_end_q;
+  wire f2_final_row_q;
+  wire [ENTRY_W-1:0] f2_entry_q;
+  wire f2_omit_q;
+  wire f2_roi_q;
+  wire [4:0] f2_mb_q;
+  wire blk_vote_err;
 
   wire [IJ2_SUM_W-1:0] f2_sum;
   wire f2_sum_unc;
 
-  // take the quantized value and the subband geometry
-  reg f1_roi_q;
-  reg [4:0] f1_mb_q;
-
-  always @(*) begin
-    f1_valid_d = f1_valid_q;
-    f1_kind_d  = f1_kind_q;
-    if (adv) begin
-      f1_valid_d = p3_valid;
-      f1_kind_d  = p3_kind;
-    end
-  end
-
-  localparam F1_VALID_W = 3;
-  wire f1_valid_err;
-
-  ij2_vote_bit #(
-      .WIDTH(F1_VALID_W),
-      .RESET_VALUE({1'b0, IJ2_DC_COEF})
-  ) u_f1_valid (
+  ij2_cstore_blk #(
+      .ENTRY_W(ENTRY_W)
+  ) u_blk (
       .clk(clk),
       .rst_n(rst_n),
-      .d({f1_valid_d, f1_kind_d}),
-      .q({f1_valid_q, f1_kind_q}),
-      .err(f1_valid_err)
+      .adv(adv),
+      .p3_valid(p3_valid),
+      .p3_kind(p3_kind),
+      .p3_sb(p3_sb),
+      .p3_orient(p3_orient),
+      .p3_level(p3_level),
+      .p3_x(p3_x),
+      .p3_y(p3_y),
+      .p3_sm(p3_sm),
+      .p3_mb(p3_mb),
+      .p3_roi(p3_roi),
+      .geom_w(geom_w),
+      .geom_h(geom_h),
+      .geom_nbx(geom_nbx),
+      .geom_base(geom_base),
+      .tile_levels(tile_levels),
+      .tile_omit(tile_omit),
+      .f1_valid_q(f1_valid_q),
+      .sum_need(sum_need),
+      .f1_entry(f1_entry),
+      .f2_valid_q(f2_valid_q),
+      .f2_kind_q(f2_kind_q),
+      .f2_sb_q(f2_sb_q),
+      .f2_orient_q(f2_orient_q),
+      .f2_res_q(f2_res_q),
+      .f2_x_q(f2_x_q),
+      .f2_y_q(f2_y_q),
+      .f2_sm_q(f2_sm_q),
+      .f2_k_q(f2_k_q),
+      .f2_bw_q(f2_bw_q),
+      .f2_bh_q(f2_bh_q),
+      .f2_seg_end_q(f2_seg_end_q),
+      .f2_final_row_q(f2_final_row_q),
+      .f2_entry_q(f2_entry_q),
+      .f2_omit_q(f2_omit_q),
+      .f2_roi_q(f2_roi_q),
+      .f2_mb_q(f2_mb_q),
+      .vote_err(blk_vote_err)
   );
-
-  always @(posedge clk) begin
-    if (adv) begin
-      f1_sb_q <= p3_sb;
-      f1_orient_q <= p3_orient;
-      f1_level_q <= p3_level;
-      f1_x_q <= p3_x;
-      f1_y_q <= p3_y;
-      f1_sm_q <= p3_sm;
-      f1_w_q <= geom_w;
-      f1_h_q <= geom_h;
-      f1_nbx_q <= geom_nbx;
-      f1_base_q <= geom_base;
-      f1_roi_q <= p3_roi;
-      f1_mb_q <= p3_mb;
-    end
-  end
-
-  // locate the block
-  wire [4:0] f1_bx = f1_x_q[10:6];
-  wire [4:0] f1_by = f1_y_q[10:6];
-  wire [10:0] f1_k = f1_base_q + f1_by * f1_nbx_q + {6'd0, f1_bx};
-  wire [11:0] f1_w_rest = f1_w_q - {1'b0, f1_bx, 6'd0};
-  wire [11:0] f1_h_rest = f1_h_q - {1'b0, f1_by, 6'd0};
-  wire f1_last_col = ({1'b0, f1_x_q} + 12'd1 == f1_w_q);
-  wire f1_last_row = ({1'b0, f1_y_q} + 12'd1 == f1_h_q);
-  wire f1_seg_end = (f1_x_q[5:0] == 6'd63) || f1_last_col;
-  wire f1_blk_first = (f1_y_q[5:0] == 6'd0);
-  wire f1_omit = tile_omit && (f1_level_q == 3'd1) && (f1_orient_q == IJ2_SB_HH);
-  reg [ENTRY_W-1:0] f1_entry;
-
-  always @(*) begin
-    case (f1_level_q)
-      3'd1: f1_entry = {1'b0, f1_orient_q - 2'd1, 4'd0};
-      3'd2: f1_entry = 7'd48 + {2'd0, f1_orient_q - 2'd1, 3'd0};
-      3'd3: f1_entry = 7'd72 + {3'd0, f1_orient_q - 2'd1, 2'd0};
-      3'd4: f1_entry = 7'd84 + {4'd0, f1_orient_q - 2'd1, 1'b0};
-      default: f1_entry = 7'd90 + {5'd0, f1_orient_q - 2'd1};
-    endcase
-    if (f1_orient_q == IJ2_SB_LL) begin
-      f1_entry = 7'd93;
-    end
-    f1_entry = f1_entry + {2'd0, f1_bx};
-  end
-
-  always @(*) begin
-    f2_valid_d = f2_valid_q;
-    f2_kind_d  = f2_kind_q;
-    if (adv) begin
-      f2_valid_d = f1_valid_q;
-      f2_kind_d  = f1_kind_q;
-    end
-  end
-
-  localparam F2_VALID_W = 3;
-  wire f2_valid_err;
-
-  ij2_vote_bit #(
-      .WIDTH(F2_VALID_W),
-      .RESET_VALUE({1'b0, IJ2_DC_COEF})
-  ) u_f2_valid (
-      .clk(clk),
-      .rst_n(rst_n),
-      .d({f2_valid_d, f2_kind_d}),
-      .q({f2_valid_q, f2_kind_q}),
-      .err(f2_valid_err)
-  );
-
-  always @(posedge clk) begin
-    if (adv) begin
-      f2_sb_q <= f1_sb_q;
-      f2_orient_q <= f1_orient_q;
-      f2_res_q <= (f1_orient_q == IJ2_SB_LL) ? 3'd0 : tile_levels + 3'd1 - f1_level_q;
-      f2_x_q <= f1_x_q[5:0];
-      f2_y_q <= f1_y_q[5:0];
-      f2_sm_q <= f1_sm_q;
-      f2_k_q <= f1_k;
-      f2_bw_q <= (f1_w_rest > 12'd64) ? 7'd64 : f1_w_rest[6:0];
-      f2_bh_q <= (f1_h_rest > 12'd64) ? 7'd64 : f1_h_rest[6:0];
-      f2_seg_end_q <= f1_seg_end;
-      f2_final_row_q <= (f1_y_q[5:0] == 6'd63) || f1_last_row;
-      f2_entry_q <= f1_entry;
-      f2_omit_q <= f1_omit;
-      f2_roi_q <= f1_roi_q;
-      f2_mb_q <= f1_mb_q;
-    end
-  end
 
   // keep segment state
-  reg [IJ2_DATA_W-1:0] beat_q[0:NSB-1];
-  reg [IJ2_MAG_W-1:0] seg_max_q[0:NSB-1];
-  wire [NSB-1:0] half_q;
-  reg [NSB-1:0] half_d;
-  wire [NSB-1:0] busy0_q;
-  reg [NSB-1:0] busy0_d;
-  wire [NSB-1:0] busy1_q;
-  reg [NSB-1:0] busy1_d;
-  reg [IJ2_MAG_W-1:0] seg_in_max_q[0:NSB-1];
-  reg [NSB-1:0] seg_any_q;
-  reg [NSB-1:0] seg_all_q;
-  reg [IJ2_BLK_SIZE-1:0] seg_map_q[0:NSB-1];
-
-  // commit the coefficient
   wire f2_coef = f2_valid_q && (f2_kind_q == IJ2_DC_COEF);
-  assign f2_end = f2_valid_q && (f2_kind_q == IJ2_DC_TILE_END);
-  wire f2_half = half_q[f2_sb_q];
-  wire f2_half_busy = f2_half ? busy1_q[f2_sb_q] : busy0_q[f2_sb_q];
-  wire [2:0] f2_lane = f2_x_q[2:0];
-  wire [IJ2_MAG_W-1:0] f2_mag = f2_roi_q ? {IJ2_MAG_W{1'b0}} : f2_sm_q[IJ2_MAG_W-1:0];
-  wire [IJ2_MAG_W-1:0] f2_mag_in = f2_roi_q ? f2_sm_q[IJ2_MAG_W-1:0] : {IJ2_MAG_W{1'b0}};
-  wire f2_seg_first = (f2_x_q[5:0] == 6'd0);
-  wire f2_blk_first = (f2_y_q[5:0] == 6'd0);
-  wire [IJ2_MAG_W-1:0] f2_seg_prev = f2_seg_first ? {IJ2_MAG_W{1'b0}} : seg_max_q[f2_sb_q];
-  wire [IJ2_MAG_W-1:0] f2_seg_max = (f2_mag > f2_seg_prev) ? f2_mag : f2_seg_prev;
-  wire [IJ2_MAG_W-1:0] f2_blk_prev = f2_blk_first ? {IJ2_MAG_W{1'b0}} : f2_sum[IJ2_MAG_W-1:0];
-  wire [IJ2_MAG_W-1:0] f2_blk_max = (f2_seg_max > f2_blk_prev) ? f2_seg_max : f2_blk_prev;
-
-  // follow the region part of the block apart
-  wire [IJ2_MAG_W-1:0] f2_seg_in_prev = f2_seg_first ? {IJ2_MAG_W{1'b0}} : seg_in_max_q[f2_sb_q];
-  wire [IJ2_MAG_W-1:0] f2_seg_in_max = (f2_mag_in > f2_seg_in_prev) ? f2_mag_in : f2_seg_in_prev;
-  wire [IJ2_MAG_W-1:0] f2_blk_in_prev = f2_blk_first ? {IJ2_MAG_W{1'b0}} :
-      f2_sum[IJ2_MAG_W+:IJ2_MAG_W];
-  wire [IJ2_MAG_W-1:0] f2_blk_in_max = (f2_seg_in_max > f2_blk_in_prev) ? f2_seg_in_max :
-      f2_blk_in_prev;
-  wire f2_seg_any = f2_roi_q || (!f2_seg_first && seg_any_q[f2_sb_q]);
-  wire f2_seg_all = f2_roi_q && (f2_seg_first || seg_all_q[f2_sb_q]);
-  wire f2_blk_any = f2_seg_any || (!f2_blk_first && f2_sum[2*IJ2_MAG_W]);
-  wire f2_blk_all = f2_seg_all && (f2_blk_first || f2_sum[2*IJ2_MAG_W+1]);
-  wire [IJ2_BLK_SIZE-1:0] f2_seg_map = (f2_seg_first ? {IJ2_BLK_SIZE{1'b0}} : seg_map_q[f2_sb_q]) |
-      ({{(IJ2_BLK_SIZE - 1) {1'b0}}, f2_roi_q} << f2_x_q[5:0]);
-  wire [IJ2_DATA_W-1:0] f2_beat = beat_q[f2_sb_q] | ({{(IJ2_DATA_W - IJ2_SM_W) {1'b0}}, f2_sm_q} <<
-      {f2_lane, 4'd0});
-  wire f2_beat_full = (f2_lane == 3'd7) || f2_seg_end_q;
-
+  wire f2_half;
+  wire f2_half_busy;
+  wire [IJ2_DATA_W-1:0] f2_beat;
+  wire f2_beat_full;
+  wire [IJ2_MAG_W-1:0] f2_blk_max;
+  wire [IJ2_MAG_W-1:0] f2_blk_in_max;
+  wire f2_blk_any;
+  wire f2_blk_all;
+  wire [IJ2_BLK_SIZE-1:0] f2_seg_map;
   wire job_ready;
   wire job_push_seg = f2_coef && !f2_omit_q && f2_seg_end_q;
+  wire seg_rd_done;
+  wire [3:0] seg_rd_sb;
+  wire seg_rd_half;
+  wire halves_err;
+
+  assign f2_end = f2_valid_q && (f2_kind_q == IJ2_DC_TILE_END);
+
+  ij2_cstore_seg #(
+      .NSB  (NSB),
+      .MAG_W(IJ2_MAG_W),
+      .MAP_W(IJ2_BLK_SIZE)
+  ) u_seg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take(adv && f2_coef && !f2_omit_q),
+      .f2_sb_q(f2_sb_q),
+      .f2_x_q(f2_x_q),
+      .f2_y_q(f2_y_q),
+      .f2_sm_q(f2_sm_q),
+      .f2_roi_q(f2_roi_q),
+      .f2_seg_end_q(f2_seg_end_q),
+      .f2_sum(f2_sum),
+      .f2_beat(f2_beat),
+      .f2_beat_full(f2_beat_full),
+      .f2_blk_max(f2_blk_max),
+      .f2_blk_in_max(f2_blk_in_max),
+      .f2_blk_any(f2_blk_any),
+      .f2_blk_all(f2_blk_all),
+      .f2_seg_map(f2_seg_map),
+      .push(adv && job_push_seg),
+      .rd_done(seg_rd_done),
+      .rd_sb(seg_rd_sb),
+      .rd_half(seg_rd_half),
+      .f2_half(f2_half),
+      .f2_half_busy(f2_half_busy),
+      .vote_err(halves_err)
+  );
+
   wire job_push_omit = f2_coef && f2_omit_q && f2_seg_end_q && f2_final_row_q;
   wire job_push = job_push_seg || job_push_omit || f2_end;
 
@@ -513,9 +434,6 @@ module ij2_cstore (
   wire [IJ2_DATA_W-1:0] seg_rd_data;
   wire seg_rd_cor;
   wire seg_rd_unc;
-  wire seg_rd_done;
-  wire [3:0] seg_rd_sb;
-  wire seg_rd_half;
 
   ij2_ram_secded #(
       .DATA_W(IJ2_DATA_W),
@@ -534,74 +452,6 @@ module ij2_cstore (
       .err_unc(seg_rd_unc)
   );
 
-  // update the segments
-  integer index;
-
-  always @(*) begin
-    half_d  = half_q;
-    busy0_d = busy0_q;
-    busy1_d = busy1_q;
-    if (seg_rd_done) begin
-      if (seg_rd_half) begin
-        busy1_d[seg_rd_sb] = 1'b0;
-      end else begin
-        busy0_d[seg_rd_sb] = 1'b0;
-      end
-    end
-    if (adv && job_push_seg) begin
-      half_d[f2_sb_q] = ~f2_half;
-      if (f2_half) begin
-        busy1_d[f2_sb_q] = 1'b1;
-      end else begin
-        busy0_d[f2_sb_q] = 1'b1;
-      end
-    end
-  end
-
-  localparam HALVES_W = NSB + NSB + NSB;
-  wire halves_err;
-
-  ij2_vote_bit #(
-      .WIDTH(HALVES_W),
-      .RESET_VALUE({{NSB{1'b0}}, {NSB{1'b0}}, {NSB{1'b0}}})
-  ) u_halves (
-      .clk(clk),
-      .rst_n(rst_n),
-      .d({half_d, busy0_d, busy1_d}),
-      .q({half_q, busy0_q, busy1_q}),
-      .err(halves_err)
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (index = 0; index < NSB; index = index + 1) begin
-        beat_q[index] <= {IJ2_DATA_W{1'b0}};
-        seg_max_q[index] <= {IJ2_MAG_W{1'b0}};
-      end
-    end else if (adv && f2_coef && !f2_omit_q) begin
-      beat_q[f2_sb_q] <= f2_beat_full ? {IJ2_DATA_W{1'b0}} : f2_beat;
-      seg_max_q[f2_sb_q] <= f2_seg_max;
-    end
-  end
-
-  // keep the region summary of each open segment and block
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seg_any_q <= {NSB{1'b0}};
-      seg_all_q <= {NSB{1'b0}};
-    end else if (adv && f2_coef && !f2_omit_q) begin
-      seg_any_q[f2_sb_q] <= f2_seg_any;
-      seg_all_q[f2_sb_q] <= f2_seg_all;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (adv && f2_coef && !f2_omit_q) begin
-      seg_in_max_q[f2_sb_q] <= f2_seg_in_max;
-      seg_map_q[f2_sb_q] <= f2_seg_map;
-    end
-  end
-
   // keep the block summaries with check bits
   wire col_wr = adv && f2_coef && !f2_omit_q && f2_seg_end_q;
   wire sum_cor;
@@ -616,7 +466,7 @@ module ij2_cstore (
       .wr(col_wr),
       .wr_entry(f2_entry_q),
       .wr_data({f2_blk_all, f2_blk_any, f2_blk_in_max, f2_blk_max}),
-      .rd_need(f1_valid_q && (f1_kind_q == IJ2_DC_COEF) && f1_seg_end && !f1_blk_first && !f1_omit),
+      .rd_need(sum_need),
       .rd_entry(f1_entry),
       .rd_data(f2_sum),
       .rd_unc(f2_sum_unc),
@@ -677,8 +527,8 @@ module ij2_cstore (
 
   wire queue_cor = (|fifo_cor) | wr_queue_cor;
 
-  wire vote_cor = quant_vote_err | f1_valid_err | f2_valid_err | halves_err | tile_vote_cor |
-      geom_cor | wr_vote_cor;
+  wire vote_cor = quant_vote_err | blk_vote_err | halves_err | tile_vote_cor | geom_cor |
+      wr_vote_cor;
 
   assign cor = ({{(IJ2_NCOR - 1) {1'b0}}, seg_rd_cor | sum_cor | queue_cor} << IJ2_COR_DWT) |
       ({{(IJ2_NCOR - 1) {1'b0}}, vote_cor} << IJ2_COR_VOTE);

@@ -14,10 +14,14 @@ The unit has these modules:
 ================= ==========================================================================
 module            contents
 ================= ==========================================================================
-ij2_cstore        input queue, tile start, block stage, segment state and segment buffer
+ij2_cstore        input queue, tile start, write jobs and segment buffer
 ij2_cstore_tile   settings and contexts of the open tiles, spoiled-tile flags
 ij2_cstore_quant  first three pipeline stages: operands, quantizer product and shift, region
                   test
+ij2_cstore_blk    geometry and block stages: block number, block size, summary entry and
+                  segment end of each coefficient
+ij2_cstore_seg    open segments of the 16 subbands: beat registers, maxima, region summaries,
+                  and the two halves with their busy flags
 ij2_cstore_sum    column table of block summaries with its check bits
 ij2_cstore_roi    ROI ranges of every level, worked out at the start of a tile
 ij2_cstore_wr     write bursts from finished segments, write responses, descriptor release
