@@ -18,6 +18,8 @@ rtl/ij2_dwt_kind.v
 rtl/ij2_dwt_lift.v
 rtl/ij2_dwt_lift97.v
 rtl/ij2_dwt_stage.v
+rtl/ij2_dwt_stage_return.v
+rtl/ij2_dwt_stage_unpack.v
 rtl/ij2_dwt_sched.v
 rtl/ij2_dwt_vert.v
 rtl/ij2_dwt_rowbuf.v

@@ -51,28 +51,13 @@ module ij2_dwt_stage (
 );
 
   `include "ij2_defs.vh"
+  `include "ij2_dwt_stage.vh"
 
   localparam BEAT_DEPTH = 32;
   localparam MAX_BURSTS = 16;
-  localparam SIDE_W = 27;
   localparam TINFO_W = IJ2_TILE_W + 3 + 24;
   localparam UINFO_W = 24 + 32 + 2;
   localparam SEQ_W = 8;
-  localparam STREL_REC_W = 4 + SEQ_W;
-
-  // find the bad-line group
-  function [4:0] bad_group;
-    input [7:0] line;
-    input [1:0] code;
-    begin
-      case (code)
-        2'd0: bad_group = line[4:0];
-        2'd1: bad_group = line[5:1];
-        2'd2: bad_group = line[6:2];
-        default: bad_group = line[7:3];
-      endcase
-    end
-  endfunction
 
   localparam RD_IDLE = 3'd0;
   localparam RD_ROW = 3'd1;
@@ -88,8 +73,8 @@ module ij2_dwt_stage (
   wire [IJ2_ROWMSG_W-1:0] row_data;
 
   // queue error pulses
-  wire [5:0] fifo_cor;
-  wire [5:0] fifo_unc;
+  wire [4:0] fifo_cor;
+  wire [4:0] fifo_unc;
 
   ij2_fifo #(
       .WIDTH(IJ2_ROWMSG_W),
@@ -159,8 +144,6 @@ module ij2_dwt_stage (
   reg [4:0] bursts_d;
   wire [SEQ_W-1:0] issued_seq_q;
   reg [SEQ_W-1:0] issued_seq_d;
-  wire [SEQ_W-1:0] done_seq_q;
-  reg [SEQ_W-1:0] done_seq_d;
 
   // read the row settings
   wire head_bank = row_data[IJ2_ROWMSG_BANK_LSB];
@@ -432,9 +415,6 @@ module ij2_dwt_stage (
   // describe tiles downstream
   wire                  tinfo_out_valid;
   wire [   TINFO_W-1:0] tinfo_out;
-  wire                  uinfo_valid;
-  wire                  uinfo_pop;
-  wire [   UINFO_W-1:0] uinfo_data;
   wire [IJ2_TILE_W-1:0] field_now = {r_ty_q, r_tx_q, t_idx_q};
   wire                  push_info = (rd_state_q == RD_PUSH) && tinfo_ready && uinfo_ready;
 
@@ -462,100 +442,33 @@ module ij2_dwt_stage (
   assign tile_w = tinfo_out[3+IJ2_TILE_W+:12];
   assign tile_h = tinfo_out[15+IJ2_TILE_W+:12];
 
-  ij2_fifo #(
-      .WIDTH(UINFO_W),
-      .DEPTH(2)
-  ) u_uinfo_fifo (
+  // follow the bursts and release the buffers of finished rows
+  wire return_vote_err;
+
+  ij2_dwt_stage_return #(
+      .MAX_BURSTS(MAX_BURSTS),
+      .SEQ_W(SEQ_W)
+  ) u_return (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(push_info),
-      .in_ready(uinfo_ready),
-      .in_data({r_code_q, r_bad_q, r_lines_q, t_w_q}),
-      .out_valid(uinfo_valid),
-      .out_ready(uinfo_pop),
-      .out_data(uinfo_data),
-      .count(),
-      .err_cor(fifo_cor[2]),
-      .err_unc(fifo_unc[2])
+      .ar_fire(ar_fire),
+      .side_ready(side_ready),
+      .side_in({line_q, t_idx_q, r_band_q, r_bank_q}),
+      .mem_r_valid(mem_r_valid),
+      .mem_r_last(mem_r_last),
+      .mem_r_err(mem_r_err),
+      .row_pop(row_pop),
+      .row_ready(strel_rec_ready),
+      .row_in({issued_seq_q, r_buf_q, r_band_q}),
+      .dwt_strel_valid(dwt_strel_valid),
+      .dwt_strel_data(dwt_strel_data),
+      .ev_valid(ev_valid),
+      .ev_ready(ev_ready),
+      .ev_data(ev_data),
+      .vote_err(return_vote_err),
+      .queue_cor(fifo_cor[2]),
+      .queue_unc(fifo_unc[2])
   );
-
-  // remember each burst
-  wire [SIDE_W-1:0] side_data;
-
-  ij2_fifo #(
-      .WIDTH(SIDE_W),
-      .DEPTH(MAX_BURSTS)
-  ) u_side_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(ar_fire),
-      .in_ready(side_ready),
-      .in_data({line_q, t_idx_q, r_band_q, r_bank_q}),
-      .out_valid(),
-      .out_ready(mem_r_valid && mem_r_last),
-      .out_data(side_data),
-      .count(),
-      .err_cor(fifo_cor[3]),
-      .err_unc(fifo_unc[3])
-  );
-
-  // release finished buffers
-  wire                   strel_valid;
-  wire [STREL_REC_W-1:0] strel_rec;
-  wire [      SEQ_W-1:0] strel_behind = done_seq_q - strel_rec[4+:SEQ_W];
-  wire                   strel_fire = strel_valid && !strel_behind[SEQ_W-1];
-
-  ij2_fifo #(
-      .WIDTH(STREL_REC_W),
-      .DEPTH(4)
-  ) u_strel_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(row_pop),
-      .in_ready(strel_rec_ready),
-      .in_data({issued_seq_q, r_buf_q, r_band_q}),
-      .out_valid(strel_valid),
-      .out_ready(strel_fire),
-      .out_data(strel_rec),
-      .count(),
-      .err_cor(fifo_cor[4]),
-      .err_unc(fifo_unc[4])
-  );
-
-  wire strel_valid_q;
-  reg strel_valid_d;
-  wire [IJ2_STREL_W-1:0] strel_data_q;
-  reg [IJ2_STREL_W-1:0] strel_data_d;
-
-  always @(*) begin
-    done_seq_d = done_seq_q;
-    strel_valid_d = strel_valid_q;
-    strel_data_d = strel_data_q;
-    if (mem_r_valid && mem_r_last) begin
-      done_seq_d = done_seq_q + 1'b1;
-    end
-    strel_valid_d = strel_fire;
-    if (strel_fire) begin
-      strel_data_d = strel_rec[3:0];
-    end
-  end
-
-  localparam RELEASE_W = SEQ_W + IJ2_STREL_W + 1;
-  wire release_err;
-
-  ij2_vote_bit #(
-      .WIDTH(RELEASE_W),
-      .RESET_VALUE({{SEQ_W{1'b0}}, 1'b0, {IJ2_STREL_W{1'b0}}})
-  ) u_release (
-      .clk(clk),
-      .rst_n(rst_n),
-      .d({done_seq_d, strel_valid_d, strel_data_d}),
-      .q({done_seq_q, strel_valid_q, strel_data_q}),
-      .err(release_err)
-  );
-
-  assign dwt_strel_valid = strel_valid_q;
-  assign dwt_strel_data  = strel_data_q;
 
   // queue returned beats
   wire                  beat_valid;
@@ -575,110 +488,36 @@ module ij2_dwt_stage (
       .out_ready(beat_pop),
       .out_data(beat_data),
       .count(),
-      .err_cor(fifo_cor[5]),
-      .err_unc(fifo_unc[5])
+      .err_cor(fifo_cor[3]),
+      .err_unc(fifo_unc[3])
   );
 
   // reads are requested only with room reserved, which the bound checker asserts
   wire                unused_beat_in_ready = beat_in_ready;
 
-  // hold the lost-read event
-  reg                 ev_valid_q;
-  reg  [IJ2_EV_W-1:0] ev_data_q;
-  reg  [         6:0] ev_merged_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ev_valid_q  <= 1'b0;
-      ev_data_q   <= {IJ2_EV_W{1'b0}};
-      ev_merged_q <= 7'd0;
-    end else begin
-      if (ev_valid_q && ev_ready) begin
-        ev_valid_q <= 1'b0;
-      end
-      if (mem_r_valid && mem_r_err) begin
-        if (!ev_valid_q || ev_ready) begin
-          ev_valid_q <= 1'b1;
-          ev_data_q <= {
-            IJ2_EVC_STAGE_RERR,
-            side_data[2:1],
-            side_data[14:3],
-            3'd0,
-            2'd0,
-            11'd0,
-            IJ2_EV_ENG_NONE,
-            side_data[0],
-            ev_merged_q,
-            4'd0,
-            side_data[26:15]
-          };
-          ev_merged_q <= 7'd0;
-        end else if (ev_merged_q != 7'h7F) begin
-          ev_merged_q <= ev_merged_q + 7'd1;
-        end
-      end
-    end
-  end
-
-  assign ev_valid = ev_valid_q;
-  assign ev_data  = ev_data_q;
-
   // unpack sample pairs
-  wire [11:0] u_line_q;
-  reg  [11:0] u_line_d;
-  wire [10:0] u_pair_q;
-  reg  [10:0] u_pair_d;
-  wire [11:0] u_w = uinfo_data[11:0];
-  wire [11:0] u_h = uinfo_data[23:12];
-  wire [31:0] u_bad = uinfo_data[55:24];
-  wire [ 1:0] u_code = uinfo_data[57:56];
-  wire [ 4:0] u_group = bad_group(u_line_q[10:3], u_code);
-  wire        u_line_bad = u_bad[u_group];
-  wire [10:0] u_pairs = u_w[11:1] + {10'd0, u_w[0]};
-  wire        u_last_pair = (u_pair_q + 11'd1 == u_pairs);
-  wire        u_last_line = (u_line_q + 12'd1 == u_h);
-  wire [31:0] u_lane = beat_data[{u_pair_q[1:0], 5'd0}+:32];
-  wire        u_odd_in = ({u_pair_q, 1'b1} < u_w);
-  wire        pair_fire = pair_valid && pair_ready;
+  wire unpack_vote_err;
 
-  assign pair_valid = uinfo_valid && (u_line_bad || beat_valid);
-  assign beat_pop = pair_fire && !u_line_bad && (u_last_pair || (u_pair_q[1:0] == 2'd3));
-  assign uinfo_pop = pair_fire && u_last_pair && u_last_line;
-  assign pair_data = u_line_bad ? {2 * IJ2_COEF_W{1'b0}} : {
-    {(IJ2_COEF_W - 16) {u_lane[31] & u_odd_in}},
-    u_lane[31:16] & {16{u_odd_in}},
-    {(IJ2_COEF_W - 16) {u_lane[15]}},
-    u_lane[15:0]
-  };
-
-  always @(*) begin
-    u_line_d = u_line_q;
-    u_pair_d = u_pair_q;
-    if (pair_fire) begin
-      if (u_last_pair) begin
-        u_pair_d = 11'd0;
-        u_line_d = u_last_line ? 12'd0 : u_line_q + 12'd1;
-      end else begin
-        u_pair_d = u_pair_q + 11'd1;
-      end
-    end
-  end
-
-  localparam UNPACK_W = 23;
-  wire unpack_err;
-
-  ij2_vote_bit #(
-      .WIDTH(UNPACK_W),
-      .RESET_VALUE({12'd0, 11'd0})
-  ) u_unpack (
+  ij2_dwt_stage_unpack #(
+      .UINFO_W(UINFO_W)
+  ) u_samples (
       .clk(clk),
       .rst_n(rst_n),
-      .d({u_line_d, u_pair_d}),
-      .q({u_line_q, u_pair_q}),
-      .err(unpack_err)
+      .info_valid(push_info),
+      .info_ready(uinfo_ready),
+      .info_data({r_code_q, r_bad_q, r_lines_q, t_w_q}),
+      .beat_valid(beat_valid),
+      .beat_data(beat_data),
+      .beat_pop(beat_pop),
+      .pair_valid(pair_valid),
+      .pair_ready(pair_ready),
+      .pair_data(pair_data),
+      .vote_err(unpack_vote_err),
+      .queue_cor(fifo_cor[4]),
+      .queue_unc(fifo_unc[4])
   );
 
-  assign vote_err = reader_err | release_err | unpack_err;
+  assign vote_err = reader_err | return_vote_err | unpack_vote_err;
 
   // queue errors to the unit
   assign queue_cor = |fifo_cor;

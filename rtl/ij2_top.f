@@ -112,6 +112,8 @@ rtl/ij2_mem_req.v
 rtl/ij2_mem_rd.v
 rtl/ij2_mem_wr.v
 rtl/ij2_mem.v
+rtl/ij2_dwt_stage_return.v
+rtl/ij2_dwt_stage_unpack.v
 rtl/ij2_cstore_blk.v
 rtl/ij2_cstore_seg.v
 rtl/ij2_pcrd_hull_slope.v

@@ -11,19 +11,21 @@ coefficients leave on ``dwt_cs`` towards ij2_cstore.
 
 The unit is split into these modules:
 
-================= ==========================================================================
-module            contents
-================= ==========================================================================
-ij2_dwt           output queue, credits, events, correction pulses
-ij2_dwt_stage     staged-row queue, tile sequencing, staging reads, beat queue, unpacker
-ij2_dwt_sched     slot ring, band-tile start and end, row scheduler, pair issue
-ij2_dwt_vert      vertical lifting and the line buffer
-ij2_dwt_horz      horizontal lifting and routing of results to subbands or row buffers
-ij2_dwt_rowbuf    low-low row buffers of levels 2 to 5
-ij2_dwt_lift      four-stage 5/3 lifting step, shared by both directions
-ij2_dwt_lift97    fourteen-stage fixed-point 9/7 lifting pipeline, one per direction
-ij2_dwt_kind      5/3 step kind of a position within a row or column
-================= ==========================================================================
+==================== =======================================================================
+module               contents
+==================== =======================================================================
+ij2_dwt              output queue, credits, events, correction pulses
+ij2_dwt_stage        staged-row queue, tile sequencing, staging reads, beat queue
+ij2_dwt_stage_return burst queue of the staging reads, buffer release, lost-read events
+ij2_dwt_stage_unpack tile queue of the unpacker, level-1 sample pairs from the beats
+ij2_dwt_sched        slot ring, band-tile start and end, row scheduler, pair issue
+ij2_dwt_vert         vertical lifting and the line buffer
+ij2_dwt_horz         horizontal lifting and routing of results to subbands or row buffers
+ij2_dwt_rowbuf       low-low row buffers of levels 2 to 5
+ij2_dwt_lift         four-stage 5/3 lifting step, shared by both directions
+ij2_dwt_lift97       fourteen-stage fixed-point 9/7 lifting pipeline, one per direction
+ij2_dwt_kind         5/3 step kind of a position within a row or column
+==================== =======================================================================
 
 Ports
 -----
@@ -204,9 +206,10 @@ registers (``u_sched_state``)
 staging reader: row and tile fields, line and       bitwise vote   corrected and counted
 burst addresses, AR register, reserved beats,
 bursts and sequence numbers (``u_reader``)
-buffer release sequence and pulse (``u_release``)   bitwise vote   corrected and counted
+buffer release sequence and pulse                   bitwise vote   corrected and counted
+(``u_return.u_release``)
 pair unpacker line and pair counters                bitwise vote   corrected and counted
-(``u_unpack``)
+(``u_samples.u_unpack``)
 staged-row queue, beat queue, output queue          none           a coefficient or row message
                                                                    changes silently
 lifting pipelines and routing registers             none           coefficients change

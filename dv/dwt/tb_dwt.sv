@@ -413,9 +413,9 @@ module tb_dwt;
       flip_note("the scheduler tile fields");
       dut.u_stage.u_reader.copy_c_q[12] ^= 1'b1;
       flip_note("the staging reader");
-      dut.u_stage.u_release.copy_a_q[1] ^= 1'b1;
+      dut.u_stage.u_return.u_release.copy_a_q[1] ^= 1'b1;
       flip_note("the buffer release state");
-      dut.u_stage.u_unpack.copy_b_q[3] ^= 1'b1;
+      dut.u_stage.u_samples.u_unpack.copy_b_q[3] ^= 1'b1;
       flip_note("the pair unpacker");
     end
   end
