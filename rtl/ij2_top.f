@@ -91,6 +91,7 @@ rtl/ij2_t2_regs.v
 rtl/ij2_t2_header.v
 rtl/ij2_t2_store.v
 rtl/ij2_t2_seq.v
+rtl/ij2_t2_packet.v
 rtl/ij2_t2.v
 rtl/ij2_cs_hdr.v
 rtl/ij2_cs_wr.v
