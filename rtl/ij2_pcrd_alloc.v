@@ -84,7 +84,7 @@ module ij2_pcrd_alloc (
   localparam [4:0] A_AGAIN = 5'd18;
   localparam [4:0] A_COMPARE = 5'd19;
   localparam [4:0] A_DRY = 5'd20;
-  localparam [4:0] A_TOPUP = 5'd21;
+  localparam [4:0] A_SECOND = 5'd21;
 
   wire [4:0] state_q;
   reg [4:0] state_d;
@@ -341,10 +341,10 @@ module ij2_pcrd_alloc (
       end
       A_DRY: begin
         if (run_done) begin
-          state_d = A_TOPUP;
+          state_d = A_SECOND;
         end
       end
-      A_TOPUP: state_d = A_FILL;
+      A_SECOND: state_d = A_FILL;
       A_FILL: begin
         if (run_done && final_q && run_lost_q && !(&empty_q)) begin
           // Records that are sent unmeasured must not rest on an unreadable beat, so every
@@ -507,7 +507,7 @@ module ij2_pcrd_alloc (
       .counts_setup(state_q == A_DIM1),
       .hist_setup(state_q == A_SET),
       .dry_setup(state_q == A_WALK || state_q == A_AGAIN),
-      .fill_setup(state_q == A_TOPUP),
+      .fill_setup(state_q == A_SECOND),
       .run_state(state_q == A_COUNTS || state_q == A_HIST || state_q == A_DRY ||
                  state_q == A_FILL),
       .run_done(run_done),
