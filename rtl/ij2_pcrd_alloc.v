@@ -60,6 +60,7 @@ module ij2_pcrd_alloc (
   localparam ADJ_W = IJ2_PCRD_ADJ_W;
   localparam TGT_W = IJ2_PCRD_TGT_W;
   localparam CORR_W = IJ2_PCRD_TGT_W;
+  localparam SUM_LOW_W = IJ2_PCRD_TGT_W / 2;
   localparam [1:0] MAX_RUNS = 2'd3;
 
   // sequencer states
@@ -135,6 +136,11 @@ module ij2_pcrd_alloc (
   reg signed [CORR_W-1:0] adjust_q[0:LAYERS-1];
   reg [TGT_W-1:0] target_q[0:LAYERS-1];
   reg [TGT_W-1:0] target_sum_q[0:LAYERS-1];
+  reg [SUM_LOW_W:0] sum_low_q[0:LAYERS-1];
+  reg [TGT_W-SUM_LOW_W-1:0] reach_high_q[0:LAYERS-1];
+  reg [TGT_W-SUM_LOW_W-1:0] adjust_high_q[0:LAYERS-1];
+  wire [TGT_W-1:0] reach_wide[0:LAYERS-1];
+  wire [TGT_W-1:0] adjust_wide[0:LAYERS-1];
   reg [31:0] size_q[0:LAYERS-1];
   wire [LAYERS*TGT_W-1:0] targets;
   wire [LAYERS*TGT_W-1:0] adjusts;
@@ -415,6 +421,10 @@ module ij2_pcrd_alloc (
       assign sizes[lane*32+:32] = size_q[lane];
       assign targets[lane*TGT_W+:TGT_W] = target_q[lane];
       assign adjusts[lane*TGT_W+:TGT_W] = adjust_q[lane];
+      assign reach_wide[lane] = {
+        {(TGT_W - ADJ_W) {reach_tab[lane*ADJ_W+ADJ_W-1]}}, reach_tab[lane*ADJ_W+:ADJ_W]
+      };
+      assign adjust_wide[lane] = adjust_q[lane];
     end
   endgenerate
 
@@ -454,8 +464,8 @@ module ij2_pcrd_alloc (
           adjust_q[init_layer] <= {CORR_W{1'b0}};
         end
       end
-      A_HIST: begin
-        // The walk starts after this pass, so the targets are loaded throughout it.
+      A_HIST, A_DRAIN: begin
+        // The walk starts after this pass and its drain, so the targets are loaded throughout.
         for (layer = 0; layer < LAYERS; layer = layer + 1) begin
           target_q[layer] <= target_sum_q[layer];
         end
@@ -478,12 +488,17 @@ module ij2_pcrd_alloc (
     endcase
   end
 
-  // sum the reachable sizes and the corrections
+  // Sum the reachable sizes and the corrections in two halves over two cycles. The sum is
+  // needed only when the walk starts, many cycles after a correction changes.
   always @(posedge clk) begin
     for (layer = 0; layer < LAYERS; layer = layer + 1) begin
-      target_sum_q[layer] <=
-          {{(TGT_W - ADJ_W) {reach_tab[layer*ADJ_W+ADJ_W-1]}}, reach_tab[layer*ADJ_W+:ADJ_W]} +
-          {{(TGT_W - CORR_W) {adjust_q[layer][CORR_W-1]}}, adjust_q[layer]};
+      sum_low_q[layer] <= {1'b0, reach_wide[layer][SUM_LOW_W-1:0]} +
+          {1'b0, adjust_wide[layer][SUM_LOW_W-1:0]};
+      reach_high_q[layer] <= reach_wide[layer][TGT_W-1:SUM_LOW_W];
+      adjust_high_q[layer] <= adjust_wide[layer][TGT_W-1:SUM_LOW_W];
+      target_sum_q[layer][SUM_LOW_W-1:0] <= sum_low_q[layer][SUM_LOW_W-1:0];
+      target_sum_q[layer][TGT_W-1:SUM_LOW_W] <= reach_high_q[layer] + adjust_high_q[layer] +
+          {{(TGT_W - SUM_LOW_W - 1) {1'b0}}, sum_low_q[layer][SUM_LOW_W]};
     end
   end
 

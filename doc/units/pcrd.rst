@@ -23,6 +23,8 @@ ij2_pcrd_hull_rd        pass record reads and their queue
 ij2_pcrd_hull_wr        hull area write bursts, each tagged with its block until the response
 ij2_pcrd_hull_stack     SECDED RAM of the hull vertices below the top two
 ij2_pcrd_hull_out       queue of finished tiles to the allocator, and the builder's events
+ij2_pcrd_hull_slope     running distortion sums, top two hull vertices and the slope test
+ij2_pcrd_hull_weight    subband weight, weighted distortion steps and the hull area beats
 ij2_pcrd_alloc          per tile: voted sequencer, targets, corrections, sizing loop, tile
                         messages to ij2_t2
 ij2_pcrd_alloc_tile     tile size, layer budgets and reachable sizes
@@ -171,6 +173,11 @@ offset       contents
              prefix, [70:64] cumulative passes, [95:72] weighted distortion step as
              ``{e[7:0], m[15:0]}`` meaning ``m * 2^(e - 128)``, [115:96] length step
 ============ ===========================================================================
+
+Each product of the hull builder is registered before it is normalized or summed. The slope
+products are formed in two halves of the length step while the pass is tested, and the subband
+weight is normalized while the first stack word is read, so neither adds a cycle. After its
+header, the hull is written at five cycles per segment, plus any wait on the write queue.
 
 A block with zero passes, or whose pass records could not be read, has a header with zero
 segments and zero totals. A block with a damaged beat in the hull write queue gets the same
