@@ -51,7 +51,7 @@ test-pcrd-rate:
 		+case=three_layers $(call SIM_RANDOM_START,3,ij2_pcrd)
 	python3 dv/pcrd/rate_case.py check --case three_layers --out $(RATE_BUILD)
 
-test-pcrd: test-pcrd-rate
+test-pcrd: test-pcrd-rate test-pcrd-hist
 
 # allocation cycles of a 2,048 x 2,048 tile with eight budgeted layers, outside the quick set
 .PHONY: test-pcrd-rate-long
