@@ -128,9 +128,46 @@ module tb_band_geom;
     end
   endtask
 
+  // Watch the outputs for longer than a whole walk: with no start the walker must stay idle.
+  task automatic check_idle(input string when);
+    int busy_cycles = 0;
+    int done_cycles = 0;
+    repeat (40) begin
+      @(negedge clk);
+      if (busy) busy_cycles++;
+      if (done) done_cycles++;
+    end
+    if (busy_cycles == 0 && done_cycles == 0) passed++;
+    else begin
+      failed++;
+      $display("  %s: busy for %0d and done for %0d of 40 cycles without a start", when,
+               busy_cycles, done_cycles);
+    end
+  endtask
+
+  // Reset in the middle of a walk, then describe a tile from scratch.
+  task automatic check_reset_in_walk();
+    @(negedge clk);
+    tile_w = 12'd640;
+    tile_h = 12'd480;
+    levels = 3'd4;
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    repeat (11) @(negedge clk);
+    rst_n = 1'b0;
+    $display("  reset at subband %0d of the walk", dut.geom_idx_q);
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    check_idle("after a reset inside a walk");
+    check_tile(640, 480, 4);
+  endtask
+
   initial begin
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    $display("band geometry: idle after reset");
+    check_idle("after reset");
     $display("band geometry: fixed cases");
     check_tile(256, 256, 5);
     check_tile(2048, 2048, 5);
@@ -141,6 +178,8 @@ module tb_band_geom;
     for (int n = 0; n < 200; n++) begin
       check_tile($urandom_range(1, 2048), $urandom_range(1, 2048), $urandom_range(1, 5));
     end
+    $display("band geometry: reset inside a walk");
+    check_reset_in_walk();
     $display("band geometry: upsets");
     check_single_upsets();
     check_double_upset();
