@@ -25,6 +25,9 @@ def main():
     parser.add_argument('--coding', action='store_true',
                         help='9/7 steps, ROI shifts and block styles in the main headers, and '
                              'uncorrectable prefix CRCs')
+    parser.add_argument('--lost-burst', action='store_true',
+                        help='the first data burst of band 0 fails twice, so its tile-part is '
+                             'rebuilt in the spare area')
     args = parser.parse_args()
     rng = random.Random(args.seed)
     os.makedirs(args.out, exist_ok=True)
@@ -75,17 +78,22 @@ def main():
                 # its own re-encode.
                 carry = args.carry and band == 2 and index < 2
 
+                # The first data burst of band 0 fails twice, and that tile has no other fault.
+                lost = args.lost_burst and band == 0 and index == 0
+
                 # the first data burst of the tile-part fails once
-                data_fault = band != 1 and rng.random() < 0.3 and not carry
+                data_fault = band != 1 and rng.random() < 0.3 and not carry and not lost
                 if data_fault:
                     final_out.write('tperr\n')
+                if lost:
+                    final_out.write('tplost\n')
                 out = io.StringIO()
                 packets = []
                 zeroed = set()
                 written = {}
                 actual = {}
                 sent = {}
-                events = int(data_fault)
+                events = int(data_fault) + 3 * int(lost)
                 corrupt_k = None
                 # a re-encode repairs the flipped byte, or a stuck byte fails it again
                 stuck = False
@@ -93,7 +101,8 @@ def main():
                 crc_unc = False
                 # the testbench resets the unit during the first fault-free tile of band 1
                 clean = band == 1 and index == 0
-                rewind_at = None if carry else rng.choice((None, None, rng.randrange(count)))
+                quiet = clean or lost
+                rewind_at = None if carry or lost else rng.choice((None, None, rng.randrange(count)))
                 for number in range(count):
                     out.write('pkt %d 0\n' % number)
                     if rewind_at is not None and number > rewind_at:
@@ -126,7 +135,7 @@ def main():
                         # An uncorrectable prefix CRC sends a later piece unchecked. It takes
                         # the tile's one fault, so nothing in that tile reads the block again.
                         if (args.coding and offset and length and corrupt_k is None and
-                                not clean and not data_fault and rewind_at is None):
+                                not quiet and not data_fault and rewind_at is None):
                             corrupt_k = -2
                             crc_unc = True
                             out.write('crcunc %d %d %d %d\n' % (band, index, k, offset))
@@ -135,13 +144,13 @@ def main():
                         # A lost codeword beat fails the piece once; the re-encode clears it.
                         # It takes the tile's one fault, and a failing data burst would be
                         # cleared with it, so those tiles have none.
-                        if (length and corrupt_k is None and not clean and not data_fault and
+                        if (length and corrupt_k is None and not quiet and not data_fault and
                                 not carry and rng.random() < 0.15):
                             corrupt_k = -1
                             position = rng.randrange(offset, offset + length)
                             out.write('cwerr %d %d %d\n' % (slot, k, position))
                             events += 1
-                        if length and corrupt_k is None and not clean and (
+                        if length and corrupt_k is None and not quiet and (
                                 carry or rng.random() < 0.15):
                             corrupt_k = k
                             stuck = not carry and rng.random() < 0.5
@@ -174,14 +183,20 @@ def main():
                         out.write('hdr 00\n')
                         data = [(None, b'\x00')]
                     packets.append(types.SimpleNamespace(data=data))
-                if not clean and not carry and not crc_unc and rng.random() < 0.2:
+                if not quiet and not carry and not crc_unc and rng.random() < 0.2:
                     out.write('psoterr\n')
                     events += 1
-                if not clean and not carry and not crc_unc and rng.random() < 0.3:
+                if not quiet and not carry and not crc_unc and rng.random() < 0.3:
                     out.write('rberr\n')
                     events += 1
 
                 out.write('events %d\n' % events)
+
+                # A burst lost twice logs TP_WERR with details 0 and 2. The rebuilt tile-part
+                # resumes at byte 0, so the empty prefixes match and REBUILD has detail 4.
+                if lost:
+                    for code, detail in ((0x26, 0), (0x26, 2), (0x29, 4)):
+                        out.write('event %x %x\n' % (code, detail))
 
                 # A block that fails after its re-encode gets zero passes, and tier-2 sends the
                 # tile again without its bodies. The bytes of the first pass never leave.
@@ -208,7 +223,7 @@ def main():
                 if index == tiles - 1:
                     expect += codestream.EOC
                 out.write('end\n')
-                if zeroed:
+                if zeroed or lost:
                     out.write('replay\n')
                     out.write('tile %d %d %d %d %d\n' % (index, slot, band, unpadded, int(pad)))
                     for line in out.getvalue().splitlines():

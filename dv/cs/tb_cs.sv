@@ -12,6 +12,7 @@ module tb_cs;
   localparam logic [31:0] CW_OFF = 32'h0010_0000;
   localparam logic [31:0] TP_OFF = 32'h0080_0FE0;
   localparam logic [31:0] REC_OFF = 32'h0040_0000;
+  localparam logic [31:0] SPARE_OFF = 32'h00C0_0000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -97,8 +98,11 @@ module tb_cs;
   int crc_unc_events = 0;
   bit psot_fault = 1'b0;
   bit readback_fault = 1'b0;
-  bit data_fault = 1'b0;
+  int data_failures = 0;
   bit data_armed = 1'b0;
+  bit rebuild_expected = 1'b0;
+  logic [IJ2_EV_W-1:0] tile_events[$];
+  logic [IJ2_EV_W-1:0] tile_events_expected[$];
   bit readback_armed = 1'b0;
   bit reset_done = 1'b0;
   int line_pos = 0;
@@ -198,6 +202,7 @@ module tb_cs;
     if (rst_n && cs_eoc_valid) eocs++;
     if (rst_n && ev_valid && ev_ready) begin
       events++;
+      tile_events.push_back(ev_data);
       $display("tb_cs: event %h", ev_data);
       check_block_event(ev_data);
       if (ev_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_REENCODE_FAIL)
@@ -237,20 +242,36 @@ module tb_cs;
     end
   end
 
-  // the first data burst of the tile-part fails once
+  // the first data burst of the tile-part fails once, or twice with its replay
   always @(posedge clk) begin
-    if (data_fault && !data_armed && dut.state_q == 6'd1) begin
+    if (data_failures != 0 && !data_armed && dut.state_q == 6'd1) begin
       u_mem.add_write_error(
           SLOT_BASE + (32'(dut.tile_q[IJ2_TMSG_SLOT_LSB+:8]) << SLOT_LOG2) + TP_OFF,
           SLOT_BASE + (32'(dut.tile_q[IJ2_TMSG_SLOT_LSB+:8]) << SLOT_LOG2) + TP_OFF + 32'd15);
       data_armed = 1'b1;
     end
     if (data_armed && mem_b_valid && mem_b_err) begin
-      u_mem.clear_errors();
-      data_armed = 1'b0;
-      data_fault = 1'b0;
+      data_failures--;
+      if (data_failures == 0) begin
+        $display("tb_cs: write errors of the first data burst cleared");
+        u_mem.clear_errors();
+        data_armed = 1'b0;
+      end
     end
   end
+
+  // check the event codes and details listed for the tile
+  function automatic void check_tile_events(int band);
+    bit same = tile_events.size() == tile_events_expected.size();
+    for (int n = 0; same && n < tile_events.size(); n++) begin
+      same = tile_events[n][IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] ==
+          tile_events_expected[n][IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] &&
+          tile_events[n][IJ2_EV_DETAIL_LSB+:IJ2_EV_DETAIL_W] ==
+          tile_events_expected[n][IJ2_EV_DETAIL_LSB+:IJ2_EV_DETAIL_W];
+    end
+    check(same, $sformatf("band %0d: events of the tile are not the %0d listed", band,
+                          tile_events_expected.size()));
+  endfunction
 
   // the second staged beat of the tile-part is lost on its first read-back
   always @(posedge clk) begin
@@ -422,6 +443,7 @@ module tb_cs;
     cfg_glb[IJ2_GLB_CW_OFF_LSB+:32] = CW_OFF;
     cfg_glb[IJ2_GLB_TP_OFF_LSB+:32] = TP_OFF;
     cfg_glb[IJ2_GLB_REC_OFF_LSB+:32] = REC_OFF;
+    cfg_glb[IJ2_GLB_SPARE_OFF_LSB+:32] = SPARE_OFF;
     fd = $fopen(cases_file, "r");
     if (fd == 0) begin
       $display("0 passed, 1 failed");
@@ -525,9 +547,15 @@ module tb_cs;
       end else if (line.substr(0, 5) == "replay") begin
         // stand in for tier-2: take the replay of the tile, whose tokens follow
         replay_allowed = 1'b1;
-        if (cfg_frame[tile_message[IJ2_TMSG_BANK_LSB]*IJ2_CFG_W+IJ2_CFG_RATE_LSB+:16] != 16'd0)
+        if (!rebuild_expected &&
+            cfg_frame[tile_message[IJ2_TMSG_BANK_LSB]*IJ2_CFG_W+IJ2_CFG_RATE_LSB+:16] != 16'd0)
           realloc_tile();
-        while (!t2_tile_valid) @(negedge clk);
+        while (!t2_tile_valid && !transfer_done) @(negedge clk);
+        if (!t2_tile_valid) begin
+          check(1'b0, "tile-part sent without the replay of its tile");
+          $display("%0d passed, %0d failed", passed, failed);
+          $fatal(1, "tb_cs failed");
+        end
         check(t2_tile_data == tile_message && t2_replay_valid &&
               t2_replay_slot == tile_message[IJ2_TMSG_SLOT_LSB+:8],
               "replay carries the tile's own emit message");
@@ -537,15 +565,24 @@ module tb_cs;
         pcrd_tile_valid = 1'b0;
         replay_allowed = 1'b0;
         tile_zero_blocks.delete();
-        $display("tb_cs: tile sent again without block %0d", failed_block);
+        if (rebuild_expected) $display("tb_cs: tile replayed for its rebuild in the spare area");
+        else $display("tb_cs: tile sent again without block %0d", failed_block);
       end else if (line.substr(0, 6) == "psoterr") begin
         psot_fault = 1'b1;
       end else if (line.substr(0, 4) == "rberr") begin
         readback_fault = 1'b1;
       end else if (line.substr(0, 4) == "tperr") begin
-        data_fault = 1'b1;
+        data_failures = 1;
+      end else if (line.substr(0, 5) == "tplost") begin
+        data_failures = 2;
+        rebuild_expected = 1'b1;
       end else if ($sscanf(line, "events %d", count) == 1) begin
         events_expected = count;
+      end else if ($sscanf(line, "event %h %h", k, offset) == 2) begin
+        automatic logic [IJ2_EV_W-1:0] listed = '0;
+        listed[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EV_CODE_W'(k);
+        listed[IJ2_EV_DETAIL_LSB+:IJ2_EV_DETAIL_W] = IJ2_EV_DETAIL_W'(offset);
+        tile_events_expected.push_back(listed);
       end else if ($sscanf(line, "hdr %s", text) == 1) begin
         automatic logic [IJ2_TK_PAYLOAD_W-1:0] payload = '0;
         for (int b = 0; b < text.len() / 2; b++) begin
@@ -576,6 +613,11 @@ module tb_cs;
         payload[IJ2_TK_BODY_LAST_LSB] = 1'b1;
         send_token(IJ2_TK_BODY, payload);
       end else if ($sscanf(line, "end") == 0 && line.substr(0, 2) == "end") begin
+        // Hold TILE_END until the burst has failed twice, so that the unit takes a token after
+        // the loss and must still rebuild the tile-part.
+        if (rebuild_expected && data_failures != 0)
+          $display("tb_cs: TILE_END held until the data burst has failed twice");
+        while (rebuild_expected && data_failures != 0) @(negedge clk);
         send_token(IJ2_TK_TILE_END, '0);
       end else if ($sscanf(
               line, "expect %d %s", count, text
@@ -593,6 +635,7 @@ module tb_cs;
         transfer_done = 1'b0;
         transfer_band = -1;
         events = 0;
+        tile_events.delete();
         reset_done = 1'b1;
         @(posedge clk);
         void'($fseek(fd, tile_pos, 0));
@@ -615,12 +658,17 @@ module tb_cs;
         check(errors == 0, $sformatf("band %0d tile-part bytes", band));
         check(events == events_expected, $sformatf(
               "band %0d: %0d events, expected %0d", band, events, events_expected));
+        if (tile_events_expected.size() != 0) check_tile_events(band);
         events = 0;
+        tile_events.delete();
+        tile_events_expected.delete();
+        rebuild_expected = 1'b0;
         desc_lost.delete();
         u_mem.clear_errors();
         psot_fault = 1'b0;
         readback_fault = 1'b0;
-        data_fault = 1'b0;
+        data_failures = 0;
+        data_armed = 1'b0;
         check(m_cs_tdest == 2'(band) || transfer_band == band, "tdest is the band");
       end
       line_pos = $ftell(fd);

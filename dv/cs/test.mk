@@ -27,6 +27,9 @@ test-cs:
 	@echo "test-cs: seed 9, 9/7 and ROI main headers, an uncorrectable prefix CRC"
 	python3 dv/cs/cs_case.py --seed 9 --coding --out $(CS_BUILD)
 	cd $(CS_BUILD) && $(SIM) -f files.f $(CS_SOURCES) --top tb_cs $(call SIM_SEED,9)
+	@echo "test-cs: seed 3, a data burst lost twice and its tile-part rebuilt in the spare area"
+	python3 dv/cs/cs_case.py --seed 3 --lost-burst --out $(CS_BUILD)
+	cd $(CS_BUILD) && $(SIM) -f files.f $(CS_SOURCES) --top tb_cs $(call SIM_SEED,3)
 
 TEST_TARGETS += test-cs
 LINT_FILELISTS += rtl/ij2_cs.f
