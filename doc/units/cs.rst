@@ -405,6 +405,10 @@ sent unchanged with one CS_CRC_UNC event.
 Because the stored CRC is still right, this run does not show that the check is skipped.
 Every block event must name the tile, band, resolution and subband of its block record, or the
 packet's resolution and subband 0 when the record is unreadable.
+In the run of seed 3 the first data burst of band 0's only tile fails its write and its replay,
+and TILE_END is held back until the second failure, so the unit takes tokens after the loss. A
+replay request with the tile's own message must follow, the same tile-part bytes must come from
+the spare area, and TP_WERR details 0 and 2 and REBUILD detail 4 must be logged.
 
 ``dv/cs/tb_chain.sv`` connects ij2_pcrd, ij2_t2 and ij2_cs. ``dv/cs/chain_case.py`` encodes a
 synthetic band with the reference model, and the testbench retires its blocks into ij2_pcrd with
