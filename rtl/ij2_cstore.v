@@ -64,9 +64,13 @@ module ij2_cstore (
   wire [0:0] fifo_cor;
   wire [0:0] fifo_unc;
 
+  // The input queue's head keeps a corrected copy beside its code word, so the quantizer's
+  // first stage starts at a flop instead of behind the read multiplexer and the decoder.
   ij2_fifo #(
       .WIDTH(IJ2_DC_W),
-      .DEPTH(4)
+      .DEPTH(4),
+      .HEAD_REG(1),
+      .HEAD_COPY(1)
   ) u_in_fifo (
       .clk(clk),
       .rst_n(rst_n),

@@ -27,10 +27,11 @@ The tests show the following working. The known issues below name what is not bu
   output. The codestream equals the reference model's byte for byte and ffmpeg decodes it to the
   input.
 - Irreversible fixed-point 9/7 with the deadzone quantizer, and rate control to per-layer byte
-  budgets: integer convex hulls, a search that tests sixteen candidate thresholds in one pass over a
-  tile's segments, a fill of every budgeted layer, and the sizing loop with tier-2, with optional
-  fixed-rate padding. The model allocates by the same rules, so budgeted codestreams also equal
-  the model's byte for byte.
+  budgets: integer convex hulls, one histogram of the tile's hull segments over 1,024 slope bins
+  from which one walk chooses the key of every layer at once, two fill passes that fill every
+  budgeted layer, and at most three sizing runs with tier-2 per tile, with optional fixed-rate
+  padding. A search takes the same number of passes for one layer as for eight. The model
+  allocates by the same rules, so budgeted codestreams also equal the model's byte for byte.
 - Tested at the top level against the model and decoded by ffmpeg: ROI up-shift from four
   rectangles with RGN on 5/3 and 9/7 (shift up to the 30-plane limit), the code-block styles
   RESET, TERMALL, VCAUSAL, PTERM and SEGSYM alone and together, every count of dropped LSB planes,
@@ -46,8 +47,11 @@ The tests show the following working. The known issues below name what is not bu
   (the park queue in two copies), the event log, and the words of the FIFO queues. The heads of
   the coded queues stay coded up to their consumers (the engine's coefficient, MQ item and
   codeword beat queues, the coefficient store's completion queue, tier-2's token register, the
-  codestream unit's read and park queues), and the reorder buffer keeps every entry as a code word
-  from allocation to retirement. The job words of the dispatcher's slots and the write-data slices
+  codestream unit's read, write and park queues), and the reorder buffer keeps every entry as a
+  code word from allocation to retirement. The engine's edge and MQ item queues also keep a
+  corrected copy of their head, which is checked against the code word when the word is taken.
+  The codestream packer's accumulator and saved partial beats carry one code per byte lane, and
+  rate control's histogram sits in SECDED RAMs. The job words of the dispatcher's slots and the write-data slices
   of the pixel input and the memory master are coded too.
 - Voted state: configuration registers with scrub, the FSM states, counters and queue pointers
   of every unit, bitwise inside single-cycle loops and by word with scrub elsewhere, the address
@@ -67,8 +71,10 @@ The tests show the following working. The known issues below name what is not bu
   packet of a tier-2 fault recorded in the slot, and an error on every memory client and channel
   tested at the top level. An uncorrectable queue word has an action in the engines, the DWT, the
   coefficient store, the pixel input's beat queues, rate control's pass-record and hull write data
-  queues, tier-2's token (a damaged TILE_START is built again), item, tag, locate and event
-  queues, and the codestream unit's write, read, park, zero-pass and event queues. Every event is
+  queues, tier-2's token (a damaged TILE_START is built again, and a damaged PKT_START, HDR or
+  BODY token closes the tile at its own packet), item, tag, locate and event queues, and the
+  codestream unit's write, read, park, zero-pass and event queues. The event queues of the
+  engines, rate control, tier-2 and the codestream unit drop an uncorrectable entry and count it. Every event is
   logged with band, tile, resolution, subband and block.
 - Reset: no logic uses the reset net as data. Every ready is held low by a flop of its unit that
   the reset clears, and `doc/interface.rst` gives the edge at which each port first takes a
