@@ -45,27 +45,29 @@ class Layered:
         return config
 
 
-def memory_writes(reg, tile):
+def memory_writes(reg, tile, width):
     """Slots and staging buffers big enough for one tile of the given size."""
     if tile == 256:
         from run_top import memory_map
         return memory_map()
 
-    # Staging holds T lines of the widest image, so it sits above the eight 4 MB slots
-    return [(reg['STAGE_BASE'], 0x1000_0000), (reg['STAGE_LOG2'], 23),
+    # Size each staging buffer for T lines of the image, above the eight 4 MB slots
+    stride = 16 * -(-width // 8)
+    stage_log2 = (tile * stride - 1).bit_length()
+    return [(reg['STAGE_BASE'], 0x1000_0000), (reg['STAGE_LOG2'], stage_log2),
             (reg['SLOT_BASE'], 0x0100_0000), (reg['SLOT_CFG'], 8 | 22 << 8 | 14 << 16),
             (reg['CW_OFF'], 0x10_0000), (reg['REC_OFF'], 0x28_0000), (reg['HULL_OFF'], 0x30_0000),
             (reg['ROI_OFF'], 0x34_0000), (reg['TP_OFF'], 0x36_0000), (reg['SPARE_OFF'], 0x3B_0000),
             (reg['IRQ_ENABLE'], 0x1F)]
 
 
-def plan_layered_throughput(accept, work, tile, width, height):
-    run = accept.Run(f'rate_throughput_{tile}', 'rate_throughput')
+def plan_layered_throughput(accept, work, name, tile, width, height):
+    run = accept.Run(name, 'rate_throughput')
     run.add('seed 13')
     run.add('sink 30')
     for band in range(4):
         run.add(f'rate {band} {accept.FULL_RATE_PCT}')
-    for addr, value in memory_writes(accept.REG, tile):
+    for addr, value in memory_writes(accept.REG, tile, width):
         run.add(f'write {addr:03x} {value:08x}')
     settings = Layered(width, height, tile)
     for addr, value in settings.registers(accept.REG):
@@ -84,8 +86,11 @@ def plan_layered_throughput(accept, work, tile, width, height):
 
 
 def layered_runs(accept, work):
-    return [plan_layered_throughput(accept, work, 256, 256, 256),
-            plan_layered_throughput(accept, work, 2048, 2048, 32)]
+    strip = plan_layered_throughput(accept, work, 'rate_throughput_strip', 2048, 16384, 32)
+    strip.max_cycles = 40_000_000
+    return [plan_layered_throughput(accept, work, 'rate_throughput_256', 256, 256, 256),
+            plan_layered_throughput(accept, work, 'rate_throughput_2048', 2048, 2048, 32),
+            strip]
 
 
 def layer_sizes(stream, layers):
@@ -113,6 +118,8 @@ def check_layered_throughput(accept, run, work, figures, problems, results):
     accept.compare_exact(run, work, problems)
     settings = run.frames[0].settings
     tile = settings.tile
+    columns = -(-settings.width // tile)
+    period = CYCLES_PER_SAMPLE * tile * min(tile, settings.height)
 
     # Pixel inputs held off
     worst = 0.0
@@ -120,55 +127,77 @@ def check_layered_throughput(accept, run, work, figures, problems, results):
         span = pixel['last'] - pixel['first'] + 1
         share = pixel['stalls'] / span if span > 0 else 1.0
         worst = max(worst, share)
+        results[f'stall_band{band}_pct'] = round(100 * share, 4)
         accept.log(f'  band {band}: held off {pixel["stalls"]} of {span} cycles ({100 * share:.3f} %)')
+        if pixel['samples'] != settings.width * settings.height:
+            problems.append(f'band {band}: {pixel["samples"]} samples taken, expected '
+                            f'{settings.width * settings.height}')
     results['stall_worst_pct'] = round(100 * worst, 4)
     if len(figures['pixel']) != 4 or worst >= 0.01:
         problems.append(f'pixel input held off {100 * worst:.3f} % of cycles, target under 1 %')
 
-    # Every layer of every tile within its budget
-    lowest = [1.0] * len(settings.rates)
+    # Check every layer of every tile against its budget
+    lowest = [None] * len(settings.rates)
+    highest = [None] * len(settings.rates)
     for band in range(4):
         streams = accept.received(work, band)
         if len(streams) != 1:
             continue
-        columns = -(-settings.width // tile)
         for index, sizes in layer_sizes(streams[0], len(settings.rates)):
             width = min(tile, settings.width - index % columns * tile)
             height = min(tile, settings.height - index // columns * tile)
+            used = []
             for layer, (size, rate) in enumerate(zip(sizes, settings.rates)):
                 budget = width * height * rate // 2048
                 if size is None:
                     problems.append(f'band {band} tile {index}: no SOP marker ends layer {layer}')
+                    used.append('none')
                     continue
-                lowest[layer] = min(lowest[layer], size / budget)
+                share = size / budget
+                lowest[layer] = share if lowest[layer] is None else min(lowest[layer], share)
+                highest[layer] = share if highest[layer] is None else max(highest[layer], share)
+                used.append(f'{size}/{budget}')
                 if size > budget:
                     problems.append(f'band {band} tile {index} layer {layer}: {size} bytes over its '
                                     f'budget of {budget}')
-    results['budget_use_min_pct'] = [round(100 * share, 2) for share in lowest]
-    accept.log('  lowest budget use per layer: ' + ', '.join(f'{100 * share:.2f} %' for share in lowest))
+            accept.log(f'  band {band} tile {index}, bytes of budget up to each layer: ' + ' '.join(used))
+    if None in lowest:
+        problems.append('a layer was found in no tile')
+    results['budget_use_min_pct'] = [round(100 * share, 2) for share in lowest if share is not None]
+    results['budget_use_max_pct'] = [round(100 * share, 2) for share in highest if share is not None]
+    for bound in ('min', 'max'):
+        shares = ', '.join(f'{share:.2f} %' for share in results[f'budget_use_{bound}_pct'])
+        accept.log(f'  budget use per layer, {"lowest" if bound == "min" else "highest"}: {shares}')
 
-    # Allocation time against the band-tile period. A tile that waits for the one before it is
-    # charged only from that tile's message on, because tiles of four bands end together.
+    # Time each allocation against the band-tile period. A tile that waits for the one before it
+    # is charged only from that tile's message on, because tiles of four bands end together.
     times = sorted((int(at), int(band), int(index), int(cycles), int(runs))
                    for band, index, cycles, runs, at in re.findall(
                        r'ACC alloc band (\d+) tile (\d+) slot \d+ cycles (\d+) sizing (\d+) at (\d+)',
                        figures['text']))
-    period = CYCLES_PER_SAMPLE * tile * min(tile, settings.height)
-    tiles = 4 * -(-settings.width // tile) * -(-settings.height // tile)
+    tiles = 4 * columns * -(-settings.height // tile)
     if len(times) != tiles:
         problems.append(f'{len(times)} allocation times logged, expected {tiles}')
     previous = 0
-    busy = []
+    results['tiles'] = []
     for at, band, index, cycles, runs in times:
-        busy.append(at - max(at - cycles, previous))
+        busy = at - max(at - cycles, previous)
         previous = at
-        accept.log(f'  band {band} tile {index}: {cycles} cycles from its end-of-tile token, '
-                   f'{busy[-1]} of them allocating, {runs} sizing runs')
+        results['tiles'].append(dict(band=band, tile=index, latency=cycles, cycles=busy, sizing=runs))
+        accept.log(f'  band {band} tile {index}: {busy} allocation cycles against the period of {period:.0f}, '
+                   f'{cycles} from its end-of-tile token, {runs} sizing runs')
     if times:
-        results.update(alloc_latency_max=max(t[3] for t in times), alloc_cycles_max=max(busy),
-                       alloc_cycles_mean=round(sum(busy) / len(busy)),
+        busy = [entry['cycles'] for entry in results['tiles']]
+        results.update(alloc_latency_max=max(t[3] for t in times), alloc_cycles_min=min(busy),
+                       alloc_cycles_max=max(busy), alloc_cycles_mean=round(sum(busy) / len(busy)),
                        sizing_runs_max=max(t[4] for t in times), band_tile_period=round(period))
-        if max(busy) > period:
-            problems.append(f'a tile took {max(busy)} allocation cycles, over its band-tile period of '
-                            f'{period:.0f}')
-    results['frame_cycles'] = figures['cycles']
+        over = sum(1 for cycles in busy if cycles > period)
+        if over:
+            problems.append(f'{over} of {len(busy)} tiles took longer than the band-tile period of {period:.0f} '
+                            f'cycles, at most {max(busy)}')
+
+    # Report how far the output trails the inputs
+    inputs_end = max((pixel['last'] for pixel in figures['pixel'].values()), default=0)
+    output_end = max((cycle for _, _, cycle in figures['tileparts']), default=0)
+    results.update(frame_cycles=figures['cycles'], inputs_end=inputs_end, output_end=output_end)
+    accept.log(f'  inputs end at cycle {inputs_end}, the last tile-part leaves at cycle {output_end}')

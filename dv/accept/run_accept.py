@@ -885,7 +885,8 @@ def main():
         futures = {pool.submit(execute, simulator, run): run for run in runs}
         for future in concurrent.futures.as_completed(futures):
             name, passed, problems, results = future.result()
-            brief = {key: value for key, value in results.items() if key not in ('registered', 'stores', 'landed')}
+            brief = {key: value for key, value in results.items()
+                     if key not in ('registered', 'stores', 'landed', 'tiles')}
             log(f'{"PASS" if passed else "FAIL"} {name} {json.dumps(brief)}')
             for problem in problems:
                 log(f'    {problem}')

@@ -16,4 +16,5 @@ TEST_TARGETS += test-accept
 # Rate control runs of the long set only
 test-accept-rate:
 	$(ACCEPT_RUN) --set long --test rate_3_75_512x512 --test rate_7_5_512x512 \
-		--test rate_throughput_256 --test rate_throughput_2048 --jobs 4
+		--test rate_throughput_256 --test rate_throughput_2048 \
+		--test rate_throughput_strip --jobs $(ACCEPT_JOBS)
