@@ -28,12 +28,14 @@ PSNR at 3.75:1             at most 0.2 dB below model   45.854 dB, model 45.824 
 PSNR at 7.5:1              at most 0.2 dB below model   36.805 dB, model 36.806 ``test-accept-rate`` the same run
 budget use, 256 x 256      at most 100 %, at least 98 % 99.92 % and 99.76 %     ``test-accept``      one tile at 3.75:1 and 7.5:1, equal to the model
 PSNR, 256 x 256            at most 0.2 dB below model   -0.002 dB and -0.003 dB ``test-accept``      the same runs
-eight layers, held off     under 1 % of cycles          0 cycles                ``test-accept-rate`` ``rate_throughput_256`` and ``_2048``
-eight layers, budgets      no layer over its budget     none over, lowest use   ``test-accept-rate`` the same runs, all eight codestreams equal
-                                                        97.36 % (256, layer 0)                       to the model
-                                                        and 98.08 % (2048)
-allocation, 256 x 256      at most 147,456 cycles       104,255 to 250,293      ``test-accept-rate`` ``rate_throughput_256``, 2 to 5 sizing runs
-allocation, 2048 x 32      at most 147,456 cycles       282,965 to 407,973      ``test-accept-rate`` ``rate_throughput_2048``, 2 or 3 sizing runs
+eight layers, held off     under 1 % of cycles          0 cycles                ``test-accept-rate`` ``rate_throughput_256``, ``_2048`` and
+                                                                                                     ``_strip``
+eight layers, budgets      no layer over its budget     none over               ``test-accept-rate`` the same runs, all twelve codestreams equal
+                                                                                                     to the model
+allocation, 256 x 256      at most 147,456 cycles       105,887 to 254,030      ``test-accept-rate`` ``rate_throughput_256``, 2 to 5 sizing runs
+allocation, 2048 x 32      at most 147,456 cycles       286,563 to 413,375      ``test-accept-rate`` ``rate_throughput_2048``, 2 or 3 sizing runs
+allocation, 16384 x 32     at most 147,456 cycles       266,953 to 590,231      ``test-accept-rate`` ``rate_throughput_strip``, eight 2048 x 32
+                                                                                                     tiles a band, 2 to 4 sizing runs
 upsets, identical output   at least 99.5 %              100 % (2,000 of 2,000)  ``test-accept-long`` ``upsets_00`` to ``09``, 200 upsets each, four
                                                                                                      bands of 128 x 128, 5/3 and 9/7 in turn
 upsets, rest logged        logged and decodable         no output changed       ``test-accept-long`` the same runs
@@ -119,8 +121,9 @@ passes on the current RTL because the draw follows the list.
 
 The quick set (``make test-accept``) passed all 34 checks in ``.ci/run`` on commit b71f0b4. Its 50
 upsets left the output identical, and none of its 24 datapath flips changed the output. The
-throughput and rate runs of the long set were not run again on this RTL, so their figures above
-come from earlier RTL.
+throughput runs of the long set were not run again on this RTL, so their figures above come from
+earlier RTL. The runs of ``make test-accept-rate`` were run on commit 954cd4d, with the figures
+above and in the section on rate control at the full input rate.
 
 Both rate runs at 512 x 512 give codestreams equal to the fixed-point model's byte for byte, so
 the hardware allocates exactly by the rate control rules. The floating-point model allocates by
@@ -166,33 +169,80 @@ the codestream must also equal the fixed-point model's byte for byte.
 Rate control at the full input rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two runs code four bands at the sensor rate of the throughput run, with 120-cycle memory and 30 %
-output backpressure, in the fixed-point 9/7 with five levels, eight budgeted layers, LRCP and SOP.
-The cumulative layer rates are 13, 26, 51, 102, 205, 307, 409 and 819, from about 236:1 down to
-3.75:1. ``rate_throughput_256`` codes 256 x 256 per band (one 256-sample tile each), and
-``rate_throughput_2048`` codes 2048 x 32 per band (one tile of the 2,048-sample size each, 32 rows
-tall, so the run stays within an hour of simulation).
+Three runs code four bands at the sensor rate of the throughput run, with 120-cycle memory and
+30 % output backpressure, in the fixed-point 9/7 with five levels, eight budgeted layers, LRCP and
+SOP. The cumulative layer rates are 13, 26, 51, 102, 205, 307, 409 and 819, from about 236:1 down
+to 3.75:1. The runs are in the long set, and ``make test-accept-rate`` runs them with the two rate
+runs at 512 x 512.
 
-The pixel inputs are measured as in the throughput run and must be held off under 1 % of cycles.
-Each layer's size is read from the codestream: in LRCP the SOP marker of the first packet of layer
-``l + 1`` ends layer ``l``, and ``Psot`` ends the last one. No layer may exceed its budget, and the
-lowest use of every layer is reported. Every codestream must equal the model's and decode.
+========================= ============ ===================================================
+run                       per band     tiles
+========================= ============ ===================================================
+``rate_throughput_256``   256 x 256    one 256 x 256 tile
+``rate_throughput_2048``  2048 x 32    one tile of the 2,048-sample size, 32 rows tall
+``rate_throughput_strip`` 16384 x 32   eight 2048 x 32 tiles in one tile row
+========================= ============ ===================================================
 
-A probe bound into ij2_pcrd by its port names times each tile from its end-of-tile token on
-``disp_ret`` to its tile message in emit mode on ``pcrd_tile``, matched by slot, and counts the
-sizing messages in between. The four bands end their tiles together, so a tile that waits for
-the tile before it is charged only from that tile's message on. That allocation time must not
-exceed the band-tile period at the full input rate, 2.25 cycles per sample of the tile (147,456
-cycles for 256 x 256 and for 2048 x 32).
+The 2,048-sample runs place eight 4 MB slots at 0x0100_0000 and the staging area at
+0x1000_0000. Each staging buffer holds T lines of the image, which is 8 MB for 2,048 samples
+(``STAGE_LOG2`` 23) and 64 MB for 16,384 samples (``STAGE_LOG2`` 26), so the twelve buffers of the
+strip end at 0x4000_0000.
 
-Both runs hold no pixel input off and keep every layer within its budget, and all eight
-codestreams equal the model's. Both miss the allocation time (``dv/accept/KNOWN_ISSUES``). On
-256 x 256, the tiles that need retries after the refill take 231,255 and 250,293 cycles, and the
-two that need none take 104,255 and 127,690. The 2048 x 32 tiles carry 94 blocks each, about four
-times the blocks per sample of a square tile, and take 282,965 to 407,973 cycles. A full
-2048 x 2048 tile takes 1,076,266 cycles against its period of 9,437,184 in the unit testbench
-(``doc/units/pcrd.rst``). The lowest layer use of the 256 x 256 run, 97.36 %, is layer 0 of
-band 3, 405 of 416 bytes.
+Each run checks the following:
+
+- Every codestream must equal the model's byte for byte and decode.
+- Each layer's size is read from the codestream. In LRCP the SOP marker of the first packet of
+  layer ``l + 1`` ends layer ``l``, and ``Psot`` ends the last one. No layer may exceed its
+  budget. The run logs every tile's sizes against their budgets and reports the lowest and
+  highest use of every layer.
+- The pixel inputs are measured per band as in the throughput run, and a band held off 1 % of
+  cycles or more fails the run. This is the throughput figure of the requirements, which is
+  stated for the lossless case. It is applied unchanged here because a rate control that falls
+  behind reaches the sensors only by holding off their inputs. Note that the whole tile row of
+  these runs fits in one staging buffer, so within one frame a slow allocation delays the output
+  but does not hold the inputs off. The run also reports the cycle at which the inputs end and the
+  cycle at which the last tile-part leaves.
+- The allocation time of every tile must not exceed the band-tile period at the full input rate,
+  2.25 cycles per sample of the tile (147,456 cycles for 256 x 256 and for 2048 x 32).
+
+The probe ``dv/accept/ij2_acc_alloc.sv`` is bound into ij2_pcrd by its port names. It times each
+tile from its end-of-tile token on ``disp_ret`` to its tile message in emit mode on
+``pcrd_tile``, matched by slot, and counts the sizing messages in between. The four bands end
+their tiles together, so a tile whose token arrives while rate control is still busy with an
+earlier tile is charged only from that tile's emit message on. This time is the allocation time of
+the tile, and the run logs it beside the full time from the token.
+
+The following figures were measured by ``make test-accept-rate`` on commit 954cd4d, which
+allocates layer by layer.
+
+========================================== ===================== ===================== =======================
+figure                                     rate_throughput_256   rate_throughput_2048  rate_throughput_strip
+========================================== ===================== ===================== =======================
+allocation cycles per tile                 105,887 to 254,030    286,563 to 413,375    266,953 to 590,231
+tiles over the period of 147,456 cycles    2 of 4                4 of 4                32 of 32
+sizing runs per tile                       2 to 5                2 or 3                2 to 4
+inputs held off, every band                0 cycles              0 cycles              0 cycles
+lowest budget use                          97.36 % (layer 0)     98.08 % (layer 1)     53.20 % (layer 7)
+lowest budget use of layers 0 to 6         97.36 %               98.08 %               96.88 %
+highest budget use                         100.00 %              99.76 %               100.00 %
+codestreams equal to the model             4 of 4                4 of 4                4 of 4
+inputs end, cycle                          546,794               546,794               4,375,033
+last tile-part leaves, cycle               1,479,358             2,104,598             15,043,276
+wall time of the simulation                26 s                  39 s                  210 s
+========================================== ===================== ===================== =======================
+
+All three runs miss the allocation time, and they are listed in ``dv/accept/KNOWN_ISSUES``. On
+256 x 256, the two tiles that need retries after the refill take 234,631 and 254,030 cycles, and
+the two that need none take 105,887 and 130,191. The 2048 x 32 tiles carry 94 blocks each, about
+four times the blocks per sample of a square tile. In the strip the allocation falls further
+behind with every tile, so the last tile-part leaves about 10.7 million cycles after the inputs
+end. A full 2048 x 2048 tile takes 1,076,266 cycles against its period of 9,437,184 in the unit
+testbench (``doc/units/pcrd.rst``).
+
+The lowest use of layer 7 in the strip, 13,942 of 26,208 bytes, is tile 7 of band 3. That tile
+codes to 13,948 bytes with every pass in its last layer, so the budget cannot be filled. Tile 0 of
+band 2 (21,379 bytes) and tile 3 of band 0 (24,477 bytes) are limited in the same way. The rate
+runs at 512 x 512 gave the figures of the table of results on the same commit, in 16 s and 15 s.
 
 Upsets
 ~~~~~~
@@ -360,13 +410,14 @@ quick           the target list check, throughput on 64 x 512 per band (two tile
                 (5/3 and 9/7), the two corner cases, 24 datapath flips on 64 x 64
 long            the target list check, throughput on 128 x 512, 256 x 512 and 512 x 512 per band, rate
                 control on 512 x 512 (four tiles) at both ratios, rate control with eight layers at
-                the full input rate on 256- and 2,048-sample tiles, ten upset runs of 200 upsets on
-                four bands of 128 x 128 (2,000 upsets, 5/3 and 9/7 in turn), the two corner cases,
-                400 datapath flips on 64 x 64
+                the full input rate on 256- and 2,048-sample tiles and on a 16384 x 32 strip, ten
+                upset runs of 200 upsets on four bands of 128 x 128 (2,000 upsets, 5/3 and 9/7 in
+                turn), the two corner cases, 400 datapath flips on 64 x 64
 =============== ========================================================================================
 
-``make test-accept-rate`` runs only the two rate control runs of the long set and the two runs
-with eight layers.
+``make test-accept-rate`` runs only the two rate control runs of the long set and the three runs
+with eight layers, ``ACCEPT_JOBS`` at a time. On the 8-core development machine, two at a time,
+it takes about four minutes, most of it the strip (210 s of simulation).
 
 The quick set keeps one throughput run, on 64 x 512 per band. Each band offers a sample on 12 % of
 cycles and has two tile rows, as in the wider runs, so the engines carry the same load per cycle
