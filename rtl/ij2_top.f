@@ -66,13 +66,15 @@ rtl/ij2_pcrd_hull_out.v
 rtl/ij2_pcrd_hull.v
 rtl/ij2_pcrd_pass_sum.v
 rtl/ij2_pcrd_pass_rec.v
+rtl/ij2_pcrd_bin.v
+rtl/ij2_pcrd_hist.v
+rtl/ij2_pcrd_fill.v
 rtl/ij2_pcrd_pass.v
 rtl/ij2_pcrd_locate.v
 rtl/ij2_pcrd_alloc_tile.v
 rtl/ij2_pcrd_alloc_ev.v
 rtl/ij2_pcrd_alloc_run.v
-rtl/ij2_pcrd_alloc_pick.v
-rtl/ij2_pcrd_alloc_gain.v
+rtl/ij2_pcrd_alloc_judge.v
 rtl/ij2_pcrd_alloc.v
 rtl/ij2_pcrd.v
 rtl/ij2_t2_rec.v
@@ -89,6 +91,7 @@ rtl/ij2_t2_regs.v
 rtl/ij2_t2_header.v
 rtl/ij2_t2_store.v
 rtl/ij2_t2_seq.v
+rtl/ij2_t2_packet.v
 rtl/ij2_t2.v
 rtl/ij2_cs_hdr.v
 rtl/ij2_cs_wr.v
@@ -112,4 +115,10 @@ rtl/ij2_mem_req.v
 rtl/ij2_mem_rd.v
 rtl/ij2_mem_wr.v
 rtl/ij2_mem.v
+rtl/ij2_dwt_stage_return.v
+rtl/ij2_dwt_stage_unpack.v
+rtl/ij2_cstore_blk.v
+rtl/ij2_cstore_seg.v
+rtl/ij2_pcrd_hull_slope.v
+rtl/ij2_pcrd_hull_weight.v
 rtl/ij2_top.v

@@ -23,8 +23,8 @@ mq.py          MQ coder with its four tables, FLUSH and predictable termination
 t1.py          tier-1 passes, contexts, distortion tables, pass records
 t2.py          tag trees, packet headers, bit stuffing, SOP and EPH
 codestream.py  SOC, SIZ, COD, QCD, RGN, SOT and SOD, EOC
-ratecontrol.py integer hulls, key search, fill and sizing loop of the rate control rules, and the
-               floating-point reference allocation
+ratecontrol.py integer hulls, prefix bins, tile histogram, key walk, fill and sizing runs of the
+               rate control rules, and the floating-point reference allocation
 encoder.py     ``Config`` and the band encoder
 frame.py       frame settings from register writes and the expected output of every band
 quality.py     decoding and PSNR
@@ -92,12 +92,44 @@ to a layer, never fewer than in the layer before, and a limit of 0 takes all of 
 the hardware for every layer of rate 0.
 
 With ``--rates`` the 5/3 and fixed-point 9/7 paths allocate passes by the rate control rules of
-the coding specification: integer hulls, the smallest key whose size estimate meets each layer's
-effective target, the fill of every budgeted layer, and the sizing loop with retries, key steps and
-the refill, in which the model's own tier-2 gives the exact sizes. The records therefore equal the
-hardware's, and so does the codestream. ``tile.rate`` of a tile result holds the keys, the
-measured sizes and counts of the sizing runs, retries, key steps and refills, and the failing layer
-when the budget is below the empty tile-part.
+the coding specification: integer hulls, the prefix bins of their segments, the tile histogram,
+one walk that chooses the key of every budgeted layer, one fill for all layers, and up to three
+sizing runs in which the model's own tier-2 gives the exact sizes. The records therefore equal
+the hardware's, and so does the codestream. ``tile.rate`` of a tile result holds the keys, the
+sizes of every sizing run and of the tile as sent, the estimates ``X_l`` of every search, the
+numbers of sizing runs and searches (rewrites included), the corrections, the searches that lost
+a hull beat or histogram word, how the tile was sent (``sent``, ``refit`` for the records of an
+earlier run written again, ``fallback`` with the first layer that repeats the one below it, or
+``emptied``) and the layer named by BUDGET_LOW.
+
+``Allocator(tile, config, zero_blocks, lost_beats, lost_bins)`` takes two optional maps from a
+search number (from 1, rewrites included) to the hull beats ``(k, segment)`` that cannot be read
+in that search and to the histogram bins that read as zero in it. A testbench can also call the
+steps of a search on its own. They are in ``ratecontrol.py``:
+
+=================================================== ===================================================
+function                                            result
+=================================================== ===================================================
+``segment_bin(segment)``                            largest key below 1024 that the segment passes, -1
+                                                    for none
+``prefix_bins(hull, lost=())``                      prefix bin of every segment of a block, -1 from the
+                                                    first segment in ``lost`` on
+``tile_histogram(hulls, bins, lost=())``            length sums and first-segment counts of the 1,024
+                                                    bins, with the bins in ``lost`` read as zero
+``key_walk(histogram, targets, last, empty_layer)`` keys, own rooms ``W0_l`` and estimates
+                                                    ``E_l(K_l)`` of layers 0 to ``last`` for the
+                                                    targets ``T_l`` and ``P * M`` bytes of empty
+                                                    packets a layer (key 1024 and room 0 above
+                                                    ``last``)
+``fill_windows(keys, last)``                        lowest prefix bin ``LB_l`` each layer fills from
+``fill_rooms(keys, rooms, last)``                   room each layer fills from
+``fill(hulls, bins, keys, rooms, last)``            segment counts of every layer and block after both
+                                                    stages, the bytes ``spent_l`` of every layer and
+                                                    the rooms left
+``reachable_sizes(budgets, empty_layer)``           ``R_l`` of the budgeted layers
+``starved_layers(budgets, empty_layer)``            budgeted layers whose ``R_l`` is below their empty
+                                                    tile-part
+=================================================== ===================================================
 
 The floating-point 9/7 path (``--wavelet 97f``) allocates by exact trials instead, as the accuracy
 reference. Its hulls use floating-point slopes of ``D_p`` scaled by ``4^p``, the squared step and
@@ -377,11 +409,20 @@ fixed against floating point         PSNR after decoding at equal steps and at 3
 fixed-point 9/7 edges and styles     one-sample edge tiles, two layers, omitted level-1 HH and
                                      four code-block styles decode within their budgets
 fill with coarse hulls               the same settings on noise use 98 % of each budget
+rate control rules                   segment bins equal a scan of all 1,024 keys, also where
+                                     F clips and the passed keys have gaps; a small tile worked
+                                     by hand gives its histogram, keys, rooms, fill windows and
+                                     counts, with the next bin taken first; the key walk equals a search that estimates every
+                                     key from the blocks' own counts; scripted sizing runs end
+                                     sent, refit, in the fallback and emptied after lost beats,
+                                     with the corrections worked by hand; layers starved by
+                                     their reachable size are sent empty
 eight budgeted layers                every layer of an eight-layer 9/7 tile with SOP uses 98 % of
                                      its budget
 9/7 and rate control                 every tile and layer within its budget, at least 98 % of
                                      each budget of 1,000 bytes or more used where hull points
-                                     remain (smaller layers reported), PSNR above a floor
+                                     remain (smaller layers reported), PSNR above a floor, at
+                                     most three sizing runs and four searches a tile
 ROI                                  masks equal the support of synthesis impulses for 5/3 and
                                      9/7, ROI codestreams decode losslessly, the region keeps
                                      its quality under a tight budget with 5/3 and with the
@@ -425,7 +466,7 @@ smooth 300 x 260, base step 64  48.59 dB     48.59 dB         0.00 dB
 noise 200 x 160, base step 8    64.77 dB     64.80 dB         -0.03 dB
 noise 200 x 160, base step 64   46.42 dB     46.42 dB         0.00 dB
 smooth 384 x 320 at 3.75:1      61.56 dB     61.56 dB         0.00 dB
-smooth 384 x 320 at 7.5:1       54.89 dB     54.90 dB         -0.01 dB
+smooth 384 x 320 at 7.5:1       54.86 dB     54.90 dB         -0.04 dB
 =============================== ============ ================ ==========
 
 The fixed-point transform stays within 0.76 of the floating-point coefficients on full-range
@@ -433,3 +474,31 @@ noise over five levels. Over every input, the largest lifting value is 416,921 a
 neighbor sum ``y[i-1] + y[i+1]`` is 794,816. A full-scale 48 x 48 tile with the signs of the
 level-1 worst case reaches a neighbor sum of 709,424. Every lifting value therefore fits in 20
 bits of two's complement, but a neighbor sum needs 21.
+
+Rate control study
+------------------
+
+``make rate-study`` runs the rate control of the model, without the RTL, on three sets of
+settings and prints every tile as it goes. The 9/7 runs at 3.75:1 and 7.5:1 code 512 x 512
+scenes of ``dv/accept/scenes.py`` with the settings of the acceptance rate runs, and compare the
+PSNR with the floating-point model at the same budget. ``SEEDS`` selects the scenes (11, the
+scene of the acceptance runs, by default, or a range such as ``1-20``). The pcrd unit cases of
+``dv/pcrd/rate_case.py`` and the eight-layer throughput settings of ``dv/accept/accept_rate.py``
+follow. The run fails when a tile is over its budget, or when a 9/7 tile uses less than 98 % of
+its budget or ends more than 0.2 dB below the floating-point model.
+
+``make rate-study SEEDS=1-20`` gave the figures below.
+
+======================================== =========== ============= =========== ============
+settings                                 tiles       lowest use    worst PSNR  sizing runs
+======================================== =========== ============= =========== ============
+9/7 at 3.75:1, scenes 1 to 20            80          98.82 %       -0.151 dB   1 or 2
+9/7 at 7.5:1, scenes 1 to 20             80          98.14 %       -0.067 dB   1 or 2
+eight layers, 256 x 256 tiles            4           95.2 %        not run     2
+eight layers, 2048 x 32 tiles            4           98.7 %        not run     2
+======================================== =========== ============= =========== ============
+
+No tile went over its budget. Of the pcrd cases, ``key_steps`` (a 128 x 128 tile with one level
+and four blocks) ends its layers 1 to 3 at 75 % to 49 % of their reachable sizes, and
+``one_level`` its layer 0 at 94 %, because the next segment of every block is larger than the
+room left.

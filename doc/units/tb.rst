@@ -549,8 +549,8 @@ queue with a head register is when the word moves into that register.
 
 ``protect_unc_t2_token_late`` waits 17,600 cycles after the frame starts and then double-flips the
 next word written into tier-2's token queue, a token in the middle of the tile. It requires one
-T2_UNC of detail 3 and the model's tile closed at some packet. It fails on the current RTL and is
-listed in ``dv/tb/KNOWN_ISSUES``.
+T2_UNC of detail 3 and the model's tile closed at some packet. With seed 1 the tile closes at
+packet 2.
 
 Expected codestreams come from the reference model, configured from the same register writes
 that the plan makes. Every 5/3 codestream must also decode with FFmpeg to exactly the input
@@ -731,7 +731,7 @@ protect_unc_t2_token_queue  23,605  pass        the flipped word is the TILE_STA
                                                 built again: T2_UNC detail 5, output equal
                                                 to the model's
 protect_ram_t2_item_queue   23,569  pass        COR_COUNT[3] = 1
-protect_unc_t2_item_queue   19,665  pass        T2_UNC detail 3, tile closed at packet 1
+protect_unc_t2_item_queue   19,775  pass        T2_UNC detail 3, tile closed at packet 0
 protect_ram_cs_write_queue  23,517  pass        COR_COUNT[3] = 1
 protect_ram_cs_read_queue   23,630  pass        COR_COUNT[3] = 1
 protect_unc_cs_read_queue   24,462  pass        CW_RERR for the first block copied, which is
@@ -825,6 +825,11 @@ protect_head_cs_park        135,915 pass        two CW_RERR and REENCODE_FAIL fo
                                                 flip, output equal to the model's with block 5
                                                 at zero passes
 protect_unc_cs_park_head    135,864 pass        as above with CS_VOTE_UNC detail 4 for tile 1
+protect_ram_cs_pack         23,732  pass        COR_COUNT[3] = 1, no event, output equal to
+                                                the model's
+protect_unc_cs_pack         27,730  pass        REPLAY_UNC detail 2, then REBUILD with the
+                                                prefix CRC matched (detail 4), output equal
+                                                to the model's
 =========================== ======= =========== ==============================================
 
 The head plans were each run once in the simulator with seed 1 on the RTL of the coded heads,
@@ -847,3 +852,15 @@ plans of the long set, upsets_long, sensor_faults, budget_eight_layers, one_band
 four_bands_settings_long, roi_tiles_long and tiles_1024, and each passed except axi_hull_read.
 eight_layers_long, tiles_2048, wide_16384, the two short-row plans and the two mixed-settings plans
 were not run in Verilator this time.
+
+The plans ``protect_ram_cs_pack`` and ``protect_unc_cs_pack`` flip one and two bits of a byte lane
+of the codestream unit's packer (``u_cs.u_pack.pack_acc_q``). The injector waits until the packer
+holds a byte while body bytes are packed, picks a filled lane and flips bits of its 13-bit code
+word, then follows the lane until its beat leaves. That beat must be reported in the next cycle as
+corrected, or as uncorrectable after a double flip. The single flip must leave COR_COUNT[3] at 1 or
+more and no event, and the double flip must log exactly REPLAY_UNC with detail 2 and REBUILD with
+detail 4. Both outputs must equal the model's. Each plan was run once in the simulator with seed 1
+on the RTL of the coded packer, with the other 18 plans of the codestream unit's stores, queues
+and voters, which all passed. The write queue keeps its head coded on that RTL, and the head's
+target sorts ahead of the queue's array, so ``protect_ram_cs_write_queue`` and
+``protect_unc_cs_write_queue`` flip the head register. Their checks are unchanged.

@@ -591,6 +591,7 @@ def rate_case(name, image, minimum_psnr, region_psnr=None, **options):
     parse_codestream(result.codestream, config)
     used = []
     small = []
+    runs = []
     for tile in result.tiles:
         for block in tile.blocks:
             if config.omit_hh and block.level == 1 and block.orient == t1.SB_HH:
@@ -598,6 +599,11 @@ def rate_case(name, image, minimum_psnr, region_psnr=None, **options):
                 continue
             check_codeword(block, config.roi_shift, config.drop_planes)
         budgets = layer_budgets(config.layer_rates(), tile.width * tile.height)
+        if config.wavelet != '97f' and any(config.layer_rates()):
+            runs.append(tile.rate.measurements)
+            assert tile.rate.measurements <= 3 and tile.rate.searches <= 4, (
+                'tile %d: %d sizing runs, %d searches' % (
+                    tile.index, tile.rate.measurements, tile.rate.searches))
         for layer, budget in enumerate(budgets):
             size = 14 + sum(len(p.data) for p in tile.packets if p.layer <= layer)
             if budget is None:
@@ -626,6 +632,8 @@ def rate_case(name, image, minimum_psnr, region_psnr=None, **options):
     if small:
         detail += ', layers under 1,000 bytes %.1f to %.1f %%' % (100 * min(small),
                                                                   100 * max(small))
+    if runs:
+        detail += ', up to %d sizing runs' % max(runs)
     return detail
 
 
@@ -944,6 +952,286 @@ def fill_with_coarse_hulls():
     style = t1.CBS_TERMALL | t1.CBS_PTERM | t1.CBS_SEGSYM | t1.CBS_VCAUSAL
     return rate_case('coarse_hulls', noise(257, 129, 36), 15.0, levels=5, wavelet='97',
                      base_step=8.0, rates=[400, 800], layers=2, style=style, omit_hh=True)
+
+
+# Rate control rules
+
+def designed_segment(key, length_step):
+    """A hull segment whose weighted step sits exactly on a key's threshold."""
+    from ij2model import ratecontrol
+    segment = ratecontrol.Segment(1, length_step, 0, 0, length_step)
+    segment.weighted = ratecontrol.threshold(key << 9, length_step)
+    return segment
+
+
+@test
+def segment_bins_match_a_scan():
+    from ij2model import ratecontrol
+    rng = np.random.default_rng(80)
+    image = smooth(128, 128, 80)
+    config = Config(width=128, height=128, levels=4, wavelet='97', base_step=8.0, rates=[200])
+    tile = encode(image, config).tiles[0]
+    segments = [s for b in tile.blocks if b.code.passes for s in ratecontrol.block_hull(b, config)]
+    hull_segments = len(segments)
+    for _ in range(200):
+        weighted = int(rng.integers(1, 256)) << 16 | int(rng.integers(0x8000, 0x10000))
+        segments.append(ratecontrol.Segment(1, 0, 0, 0, int(rng.integers(0, 1 << 20)), weighted))
+
+    # Small exponents and length steps reach the clip of F at {1, m}
+    for _ in range(300):
+        weighted = int(rng.integers(0, 3)) << 16 | int(rng.integers(0, 0x10000))
+        segments.append(ratecontrol.Segment(1, 0, 0, 0, int(rng.integers(1, 8)), weighted))
+    segments += [ratecontrol.Segment(1, 0, 0, 0, 0, 1 << 16 | 0x8000),
+                 ratecontrol.Segment(1, 0, 0, 0, 0xFFFFF, 1 << 16 | 0x8000)]
+
+    # Scan every key with the rule written out
+    found_bins = []
+    gaps = 0
+    for segment in segments:
+        passed = [segment.weighted >= ratecontrol.floating(
+            (1 << 13) * (4 + key % 4) * segment.length_step, key // 4) for key in range(1024)]
+        expected = max((key for key in range(1024) if passed[key]), default=-1)
+        for fraction in range(4):
+            column = passed[fraction::4]
+            assert column == sorted(column, reverse=True), 'not monotone in the exponent'
+        gaps += passed != [key <= expected for key in range(1024)]
+        found = ratecontrol.segment_bin(segment)
+        assert found == expected, 'bin %d, scan %d for %s' % (found, expected, segment)
+        if segment.length_step == 0:
+            assert found == 1023, 'a segment without length has bin %d' % found
+        found_bins.append(found)
+    assert -1 in found_bins and 1023 in found_bins, 'no segment at either end of the bins'
+    assert gaps, 'no segment passes a set of keys with a gap'
+    return '%d segments, %d from hulls, %d passing no key, %d with a gap in their keys' % (
+        len(segments), hull_segments, found_bins.count(-1), gaps)
+
+
+@test
+def key_walk_by_hand():
+    from ij2model import ratecontrol
+    plan = [[(700, 100), (500, 50), (600, 40)], [(650, 80), (300, 30)], [(200, 20)], [(498, 1)]]
+    hulls = [[designed_segment(key, length) for key, length in block] for block in plan]
+    bins = [ratecontrol.prefix_bins(hull) for hull in hulls]
+    assert bins == [[700, 500, 500], [650, 300], [200], [498]], 'prefix bins %s' % bins
+    assert ratecontrol.prefix_bins(hulls[0], lost={1}) == [700, -1, -1], 'lost segment'
+    histogram = ratecontrol.tile_histogram(hulls, bins)
+    lengths, firsts = histogram
+    assert {b: n for b, n in enumerate(lengths) if n} == {200: 20, 300: 30, 498: 1, 500: 90,
+                                                           650: 80, 700: 100}, 'length sums'
+    assert {b: n for b, n in enumerate(firsts) if n} == {200: 1, 498: 1, 650: 1, 700: 1}
+    assert ratecontrol.tile_histogram(hulls, bins, {500})[0][500] == 0, 'lost bin'
+
+    # With 6 bytes of empty packets a layer, E_0 is 206 from key 501 to 650 and 296 at key 500,
+    # so a target of 260 stops at 501 with 54 bytes of room. Two blocks are in at 501, so layer 1
+    # adds 12 + 4 bytes: 216 at 501, 306 at 500, and key 501 again. Layer 2 reaches key 0, where
+    # 40 + 321 bytes and 4 blocks give 373.
+    keys, rooms, estimates = ratecontrol.key_walk(histogram, [260, 240, 400, 9999], 2, 6)
+    assert keys == [501, 501, 0, 1024], 'keys %s' % keys
+    assert rooms == [54, 24, 27, 0], 'rooms %s' % rooms
+    assert estimates[:3] == [206, 216, 373], 'estimates %s' % estimates
+
+    # Layers 0 and 1 fill down to bin 497, one octave below the key, as layer 2 has key 0.
+    # Layer 1 shares the key of layer 0 and keeps its 54 bytes back, so it fills from nothing.
+    # Block 0 takes its 50-byte segment and block 3 its first segment at 4 bytes with the header,
+    # and both come into layer 1 without charging its room.
+    assert ratecontrol.fill_windows(keys, 2) == [497, 497, 0]
+    assert ratecontrol.fill_rooms(keys, rooms, 2) == [54, 0, 27]
+    counts, spent, left = ratecontrol.fill(hulls, bins, keys, rooms, 2)
+    assert counts == [[2, 1, 0, 1], [2, 1, 0, 1], [3, 2, 1, 1]], 'counts %s' % counts
+    assert spent == [54, 54, 0] and left == [0, 0, 27], 'spent %s, left %s' % (spent, left)
+
+    # A target of 308 gives layer 1 key 499 (306 bytes), which bounds the fill of layer 0 there
+    keys, rooms, _ = ratecontrol.key_walk(histogram, [260, 308], 1, 6)
+    assert keys == [501, 499] and rooms == [54, 2], 'keys %s, rooms %s' % (keys, rooms)
+    assert ratecontrol.fill_windows(keys, 1) == [499, 495]
+    counts, spent, left = ratecontrol.fill(hulls, bins, keys, rooms, 1)
+    assert counts == [[2, 1, 0, 0], [3, 1, 0, 0]], 'counts %s' % counts
+    assert spent == [50, 0] and left == [4, 2], 'spent %s, left %s' % (spent, left)
+
+    # Layer 0 below its empty size of 20 bytes adds nothing, and layer 1 starts over from key
+    # 1024 without blocks in layer 0: 212 bytes at 501, 306 at 500
+    keys, rooms, _ = ratecontrol.key_walk(histogram, [19, 240], 1, 6)
+    assert keys == [1024, 501] and rooms == [0, 28], 'keys %s, rooms %s' % (keys, rooms)
+    counts, _, left = ratecontrol.fill(hulls, bins, keys, rooms, 1)
+    assert counts == [[0] * 4, [1, 1, 0, 1]] and left == [0, 24], 'counts %s' % counts
+
+    # Three blocks of 10 bytes in bin 700 give 59 bytes from key 501 to 700 and 94 at 500, so a
+    # target of 75 leaves 16 bytes. The next bin goes first: block 1 takes its 15 bytes of bin
+    # 500, and the 12 bytes of bin 498 that block 0 offers earlier no longer fit.
+    plan = [[(700, 10), (498, 12)], [(700, 10), (500, 15)], [(700, 10), (500, 20)]]
+    hulls = [[designed_segment(key, length) for key, length in block] for block in plan]
+    bins = [ratecontrol.prefix_bins(hull) for hull in hulls]
+    histogram = ratecontrol.tile_histogram(hulls, bins)
+    keys, rooms, estimates = ratecontrol.key_walk(histogram, [75], 0, 6)
+    assert (keys, rooms, estimates) == ([501], [16], [59]), (keys, rooms, estimates)
+    counts, spent, left = ratecontrol.fill(hulls, bins, keys, rooms, 0)
+    assert counts == [[1, 2, 1]] and spent == [15] and left == [1], (counts, spent, left)
+
+
+@test
+def key_walk_matches_direct_search():
+    from ij2model import ratecontrol
+    config = Config(width=256, height=256, levels=5, wavelet='97', base_step=8.0, layers=8,
+                    rates=[13, 26, 51, 102, 205, 307, 409, 819], sop=True)
+    tile = encode(smooth(256, 256, 81), config).tiles[0]
+    allocator = ratecontrol.Allocator(tile, config, set())
+    hulls, bins = allocator.hulls, allocator.bins
+    empty_layer = allocator.empty_layer
+    rng = np.random.default_rng(81)
+    cases = 0
+    for _ in range(12):
+        targets = [reach + int(rng.integers(-300, 300)) for reach in allocator.reachable]
+        keys, rooms, estimates = ratecontrol.key_walk(allocator.histogram, targets, 7, empty_layer)
+
+        # Estimate each key from the blocks' own segment counts
+        upper = 1024
+        included = 0
+        for layer, target in enumerate(targets):
+            def estimate(key):
+                taken = [ratecontrol.taken_at(b, key) for b in bins]
+                lengths = sum(sum(s.length_step for s in hull[:n]) for hull, n in zip(hulls, taken))
+                blocks = sum(1 for n in taken if n)
+                return (14 + (layer + 1) * empty_layer + lengths + 3 * blocks + 2 * included,
+                        blocks)
+
+            fitting = [key for key in range(upper + 1) if estimate(key)[0] <= target]
+            key = fitting[0] if fitting else upper
+            assert keys[layer] == key, 'layer %d key %d, direct %d' % (layer, keys[layer], key)
+            size, blocks = estimate(key)
+            assert estimates[layer] == size and rooms[layer] == max(0, target - size), 'room'
+            included += blocks
+            upper = key
+            cases += 1
+    return '%d layer searches' % cases
+
+
+def scripted_allocator(tile, config, runs, lost_beats=None):
+    """An allocator whose searches give the estimates and sizing runs the sizes of a script.
+
+    Every search keeps the keys, rooms and records of the tile's own first search.
+    """
+    from ij2model import ratecontrol
+    first = ratecontrol.Allocator(tile, config, set()).search()
+
+    class Scripted(ratecontrol.Allocator):
+        def search(self):
+            _, _, damaged = self.damage()
+            estimates = runs[self.trace.searches - 1][0]
+            self.counts = [list(layer) for layer in first.counts]
+            return ratecontrol.Search(first.keys, first.rooms, estimates, self.counts, damaged)
+
+        def measure(self):
+            sizes = runs[self.trace.measurements][1]
+            self.trace.measurements += 1
+            self.trace.runs.append(sizes)
+            return sizes
+
+    return Scripted(tile, config, set(), lost_beats), first
+
+
+@test
+def sizing_loop_steps():
+    from ij2model import ratecontrol
+    config = Config(**BUDGETED_TILE)
+    tile = encode(smooth(128, 128, 82), config).tiles[0]
+
+    # Budgets 320, 800 and 2,000 bytes are all reachable with 35 bytes of empty packets a layer.
+    # Every run below estimates its records at 318, 795 and 1,990 bytes unless given otherwise,
+    # so a layer's correction becomes 318 - S_0 - 2, 795 - S_1 - 6 or 1,990 - S_2 - 15.
+    allocator = ratecontrol.Allocator(tile, config, set())
+    assert allocator.budgets == [320, 800, 2000] and allocator.reachable == [320, 800, 2000]
+    estimate = [318, 795, 1990]
+
+    # Layer 0 short (a' = 16) and then over (a' = -5). The third run is over again, so the first
+    # run is written again with its own corrections.
+    allocator, first = scripted_allocator(tile, config, [
+        (estimate, [300, 790, 1990]), (estimate, [321, 790, 1990]), (estimate, [322, 790, 1990])])
+    allocator.run()
+    trace = allocator.trace
+    assert (trace.step, trace.measurements, trace.searches) == ('refit', 3, 4), trace
+    assert trace.corrections == [0, 0, 0] and trace.sizes == [300, 790, 1990], trace
+    assert allocator.counts == first.counts, 'refit records differ from the first search'
+
+    # Over in every run: -14, -111, -125, then -9 and -21. The third run has layer 1 over first,
+    # and layer 0 is within its reachable size, so layers 1 and 2 repeat it.
+    allocator, first = scripted_allocator(tile, config, [
+        (estimate, [330, 900, 2100]), (estimate, [325, 810, 1990]), (estimate, [310, 820, 2010])])
+    rows = allocator.run()
+    trace = allocator.trace
+    assert (trace.step, trace.fallback_layer, trace.searches) == ('fallback', 1, 4), trace
+    assert trace.corrections == [-9, -21, -125], 'corrections %s' % trace.corrections
+    assert all(row[1] == row[2] == row[0] for row in rows), 'layers 1 and 2 add passes'
+    assert allocator.counts[0] == first.counts[0], 'layer 0 differs from the last run'
+    sizes = trace.sizes
+    assert sizes[1] == sizes[0] + 35 and sizes[2] == sizes[0] + 70, 'fallback sizes %s' % sizes
+
+    # Layer 0 over its reachable size in the third run empties the tile
+    allocator, _ = scripted_allocator(tile, config, [
+        (estimate, [330, 900, 2100]), (estimate, [330, 900, 2100]), (estimate, [325, 790, 1990])])
+    rows = allocator.run()
+    assert (allocator.trace.step, allocator.trace.fallback_layer) == ('fallback', 0)
+    assert all(row == [0, 0, 0] for row in rows) and allocator.trace.sizes == [49, 84, 119]
+    assert allocator.trace.searches == 3, 'a fallback to layer 0 wrote records again'
+
+    # A short layer whose proposed correction is no larger than its own is not short again
+    allocator, _ = scripted_allocator(tile, config, [(estimate, [300, 790, 1990])] * 2)
+    allocator.run()
+    trace = allocator.trace
+    assert (trace.step, trace.measurements, trace.corrections) == ('sent', 2, [16, 0, 0]), trace
+
+    # Short in every run is accepted at the third: a' is 16, then 28, and 38 is not taken
+    allocator, _ = scripted_allocator(tile, config, [
+        ([318, 795, 1990], [300, 790, 1990]), ([330, 795, 1990], [300, 790, 1990]),
+        ([340, 795, 1990], [300, 790, 1990])])
+    allocator.run()
+    trace = allocator.trace
+    assert (trace.step, trace.measurements, trace.corrections) == ('sent', 3, [28, 0, 0]), trace
+
+    # A run with a lost beat is never written again, so the tile falls back from layer 0
+    allocator, _ = scripted_allocator(tile, config, [
+        (estimate, [300, 790, 1990]), (estimate, [321, 790, 1990]), (estimate, [322, 790, 1990])],
+        lost_beats={1: {(0, 0)}})
+    allocator.run()
+    assert (allocator.trace.step, allocator.trace.fallback_layer) == ('fallback', 0)
+    assert allocator.trace.damaged == [1], allocator.trace
+
+    # A lost beat in the rewrite, or in a last run that falls back, empties every layer
+    for lost in ({4: {(0, 0)}}, {3: {(0, 0)}}):
+        allocator, _ = scripted_allocator(tile, config, [
+            (estimate, [330, 900, 2100]), (estimate, [330, 900, 2100]),
+            (estimate, [310, 820, 2010])], lost_beats=lost)
+        rows = allocator.run()
+        assert allocator.trace.step == 'emptied' and all(row == [0, 0, 0] for row in rows)
+    allocator, _ = scripted_allocator(tile, config, [
+        (estimate, [300, 790, 1990]), (estimate, [321, 790, 1990]), (estimate, [322, 790, 1990])],
+        lost_beats={4: {(0, 0)}})
+    allocator.run()
+    assert allocator.trace.step == 'emptied', allocator.trace
+
+    # Fitting at once sends the first search
+    allocator, _ = scripted_allocator(tile, config, [(estimate, [318, 795, 1999])])
+    allocator.run()
+    assert (allocator.trace.step, allocator.trace.measurements) == ('sent', 1)
+    return 'refit, fallback to layers 1 and 0, short judged by the correction, lost beats'
+
+
+@test
+def starved_layers_sent_empty():
+    config = Config(width=128, height=128, levels=3, layers=3, rates=[7, 10, 100], sop=True,
+                    eph=True, progression=2)
+    result = encode(smooth(128, 128, 83), config)
+    tile = result.tiles[0]
+
+    # Budgets 56, 80 and 800 bytes with 36 bytes of empty packets a layer reach 44, 80 and 800,
+    # against 50, 86 and 122 bytes of empty tile-part. Layer 0 is starved by its reachable size
+    # only, so BUDGET_LOW names layer 1, the highest one below by its budget.
+    trace = tile.rate
+    assert trace.budgets == [56, 80, 800] and trace.budget_low == 1, trace
+    assert all(layers[0] == layers[1] == 0 for layers in tile.allocation), 'starved passes'
+    size = 14 + sum(len(p.data) for p in tile.packets)
+    assert size <= 800, '%d bytes over 800' % size
+    decode(result.codestream, 128, 128, 'starved')
+    return 'layer 2 at %d of 800 bytes after %d sizing runs' % (size, trace.measurements)
 
 
 # Region of interest and simple lossy modes

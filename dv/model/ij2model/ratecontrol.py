@@ -8,11 +8,11 @@ from .t1 import SB_LL, SB_HH
 
 SOT_SOD_BYTES = 14
 MASK64 = (1 << 64) - 1
-KEY_LIMIT = (1 << 19) - 1
 LARGEST = 255 << 16 | 0xFFFF
-RETRIES = 3
-FIRST_KEY_STEP = 512
-STEP_LIMIT = (1 << 23) - 1
+KEYS = 1024
+NO_BIN = -1
+FILL_BINS = 4
+SIZING_RUNS = 3
 
 # Squared synthesis norms as {e, m} words: level 1 to 5, columns LL, HL/LH, HH
 WEIGHTS = {
@@ -135,14 +135,168 @@ def threshold(key, length_step):
     return floating(16 * (2048 + (key & 0x7FF)) * length_step, key >> 11)
 
 
-def passing(hull, key):
-    """Segments before the first one that fails the key."""
+# ---------------------------------------------------------------- bins and histogram
+
+def segment_bin(segment):
+    """Largest key below 1024 that a segment passes, -1 when it passes none."""
+    largest = NO_BIN
+    for fraction in range(4):
+        def passes(exponent):
+            return segment.weighted >= threshold((4 * exponent + fraction) << 9,
+                                                 segment.length_step)
+
+        # Search the exponent for each fraction on its own, because passing is only monotone
+        # in the exponent. Across fractions it breaks where F clips to {1, m}.
+        if not passes(0):
+            continue
+        low, high = 0, KEYS // 4 - 1
+        while low < high:
+            middle = (low + high + 1) // 2
+            if passes(middle):
+                low = middle
+            else:
+                high = middle - 1
+        largest = max(largest, 4 * low + fraction)
+    return largest
+
+
+def prefix_bins(hull, lost=()):
+    """Running minimum of the segment bins of one block; lost holds unreadable segments."""
+    bins = []
+    lowest = KEYS - 1
+    for index, segment in enumerate(hull):
+        lowest = min(lowest, NO_BIN if index in lost else segment_bin(segment))
+        bins.append(lowest)
+    return bins
+
+
+def taken_at(bins, key):
+    """Segments r(K) that a block takes at a key."""
     count = 0
-    for segment in hull:
-        if segment.weighted < threshold(key, segment.length_step):
-            break
+    while count < len(bins) and bins[count] >= key:
         count += 1
     return count
+
+
+def segment_cost(hull, index):
+    return hull[index].length_step + (3 if index == 0 else 0)
+
+
+def tile_histogram(hulls, bins, lost=()):
+    """Length sums Lh and first-segment counts Nh of bins 0 to 1023; lost bins read as 0."""
+    lengths = [0] * KEYS
+    firsts = [0] * KEYS
+    for hull, block_bins in zip(hulls, bins):
+        for index, (segment, prefix) in enumerate(zip(hull, block_bins)):
+            if prefix == NO_BIN:
+                break
+            lengths[prefix] += segment.length_step
+            if index == 0:
+                firsts[prefix] += 1
+    for prefix in lost:
+        lengths[prefix] = firsts[prefix] = 0
+    return lengths, firsts
+
+
+# ---------------------------------------------------------------- search
+
+def reachable_sizes(budgets, empty_layer):
+    """Largest size of each budgeted layer that leaves later layers their empty packets."""
+    sizes = list(budgets)
+    for layer in range(len(sizes) - 2, -1, -1):
+        sizes[layer] = min(budgets[layer], sizes[layer + 1] - empty_layer)
+    return sizes
+
+
+def empty_size(layer, empty_layer):
+    return SOT_SOD_BYTES + (layer + 1) * empty_layer
+
+
+def starved_layers(budgets, empty_layer):
+    """Budgeted layers whose reachable size is below the empty tile-part up to them."""
+    reach = reachable_sizes(budgets, empty_layer)
+    return [layer for layer, size in enumerate(reach) if size < empty_size(layer, empty_layer)]
+
+
+def key_walk(histogram, targets, last, empty_layer):
+    """Keys, rooms and estimates of layers 0 to last, from one walk down the bins.
+
+    Layers after last get key 1024, room 0 and estimate 0.
+    """
+    lengths, firsts = histogram
+    keys = [KEYS] * len(targets)
+    rooms = [0] * len(targets)
+    estimates = [0] * len(targets)
+    key = KEYS
+    length_above = blocks_above = 0
+    included = 0
+    for layer in range(last + 1):
+        fixed = empty_size(layer, empty_layer) + 2 * included
+
+        # walk down while the next key still meets the target
+        while key > 0:
+            length = length_above + lengths[key - 1]
+            blocks = blocks_above + firsts[key - 1]
+            if fixed + length + 3 * blocks > targets[layer]:
+                break
+            key -= 1
+            length_above, blocks_above = length, blocks
+
+        keys[layer] = key
+        estimates[layer] = fixed + length_above + 3 * blocks_above
+        rooms[layer] = max(0, targets[layer] - estimates[layer])
+        included += blocks_above
+    return keys, rooms, estimates
+
+
+def fill_windows(keys, last):
+    """Lowest prefix bin LB_l that the fill of each layer may take."""
+    windows = []
+    for layer in range(last + 1):
+        lower = [keys[n] for n in range(layer + 1, last + 1) if keys[n] < keys[layer]]
+        windows.append(max([0, keys[layer] - FILL_BINS] + lower[:1]))
+    return windows
+
+
+def fill_rooms(keys, rooms, last):
+    """Room each layer fills from, less the room of the layer below when both share a key."""
+    return [max(0, rooms[layer] - rooms[layer - 1])
+            if layer and keys[layer] == keys[layer - 1] else rooms[layer]
+            for layer in range(last + 1)]
+
+
+def fill(hulls, bins, keys, rooms, last):
+    """Counts of every block in layers 0 to last, the bytes each layer added and its room left.
+
+    rooms are the walk's own rooms W0_l.
+    """
+    windows = fill_windows(keys, last)
+    next_bins = [max(window, key - 1) for window, key in zip(windows, keys)]
+    left = fill_rooms(keys, rooms, last)
+    spent = [0] * (last + 1)
+    counts = [[0] * len(hulls) for _ in range(last + 1)]
+
+    # Offer every block the next bin first and the rest of the window in a second visit, because
+    # segments of the next bin remove more distortion per byte wherever they sit in block order.
+    for bounds in (next_bins, windows):
+        for k, (hull, block_bins) in enumerate(zip(hulls, bins)):
+            floor = 0
+            for layer in range(last + 1):
+                start = max(counts[layer][k], taken_at(block_bins, keys[layer]))
+
+                # count what the layer below took past this count, without charging the room
+                spent[layer] += sum(segment_cost(hull, index) for index in range(start, floor))
+                count = max(start, floor)
+
+                # take segments within the bound while they fit
+                while (count < len(hull) and block_bins[count] >= bounds[layer]
+                       and segment_cost(hull, count) <= left[layer]):
+                    left[layer] -= segment_cost(hull, count)
+                    spent[layer] += segment_cost(hull, count)
+                    count += 1
+                counts[layer][k] = count
+                floor = count
+    return counts, spent, left
 
 
 # ---------------------------------------------------------------- allocation
@@ -154,14 +308,33 @@ class RateTrace:
     sizes: list = field(default_factory=list)
     budgets: list = field(default_factory=list)
     measurements: int = 0
-    retries: int = 0
-    key_steps: int = 0
-    refills: int = 0
+    searches: int = 0
+    corrections: list = field(default_factory=list)
+    step: str = 'sent'
+    fallback_layer: int = None
     budget_low: int = None
+    runs: list = field(default_factory=list)
+    estimates: list = field(default_factory=list)
+    damaged: list = field(default_factory=list)
+
+
+@dataclass
+class Search:
+    keys: list
+    rooms: list
+    estimates: list
+    counts: list
+    damaged: bool
 
 
 class Allocator:
-    def __init__(self, tile, config, zero_blocks):
+    """Rate allocation of one tile.
+
+    lost_beats and lost_bins map a search number (from 1, rewrites included) to the hull beats
+    (block, segment) that cannot be read and the histogram bins that read as zero in it.
+    """
+
+    def __init__(self, tile, config, zero_blocks, lost_beats=None, lost_bins=None):
         self.tile = tile
         self.config = config
         self.hulls = [[] if b.k in zero_blocks or not b.code.passes else block_hull(b, config)
@@ -173,77 +346,48 @@ class Allocator:
         while self.budgeted < self.layers and budgets[self.budgeted] is not None:
             self.budgeted += 1
         self.budgets = budgets[:self.budgeted]
+        self.empty_layer = (config.levels + 1) * (1 + 6 * config.sop + 2 * config.eph)
+        self.reachable = reachable_sizes(self.budgets, self.empty_layer)
+        self.starved = starved_layers(self.budgets, self.empty_layer)
+        self.lost_beats = lost_beats or {}
+        self.lost_bins = lost_bins or {}
+        self.bins = [prefix_bins(hull) for hull in self.hulls]
+        self.histogram = tile_histogram(self.hulls, self.bins)
         self.corrections = [0] * self.budgeted
-        self.empty_packets = (config.levels + 1) * (1 + 6 * config.sop + 2 * config.eph)
-        self.keys = [KEY_LIMIT] * self.budgeted
         self.counts = [[0] * len(self.hulls) for _ in range(self.budgeted)]
-        self.headers = [0] * self.budgeted
-        self.left = [0] * self.budgeted
         self.trace = RateTrace(budgets=list(self.budgets))
 
-    def upper(self, layer):
-        return KEY_LIMIT if layer == 0 else self.keys[layer - 1]
+    def damage(self):
+        """Bins and histogram of the next search, and whether anything was lost in it."""
+        self.trace.searches += 1
+        number = self.trace.searches
+        beats = self.lost_beats.get(number, ())
+        lost = self.lost_bins.get(number, ())
+        if not beats and not lost:
+            return self.bins, self.histogram, False
+        self.trace.damaged.append(number)
+        bins = [prefix_bins(hull, {i for j, i in beats if j == k})
+                for k, hull in enumerate(self.hulls)]
+        return bins, tile_histogram(self.hulls, bins, lost), True
 
-    def floor(self, layer):
-        return self.counts[layer - 1] if layer else [0] * len(self.hulls)
+    def search(self):
+        bins, histogram, damaged = self.damage()
+        last = self.budgeted - 1
+        targets = [reach + correction
+                   for reach, correction in zip(self.reachable, self.corrections)]
+        keys, rooms, estimates = key_walk(histogram, targets, last, self.empty_layer)
+        self.counts, spent, _ = fill(self.hulls, bins, keys, rooms, last)
+        self.trace.estimates.append([e + s for e, s in zip(estimates, spent)])
+        return Search(keys, rooms, self.trace.estimates[-1], self.counts, damaged)
 
-    def at_key(self, layer, key):
-        return [max(low, passing(hull, key)) for low, hull in zip(self.floor(layer), self.hulls)]
-
-    def estimate(self, layer, counts):
-        lengths = sum(hull[s - 1].length for s, hull in zip(counts, self.hulls) if s)
-        adding = sum(1 for s, low in zip(counts, self.floor(layer)) if s > low)
-        earlier = self.headers[layer - 1] if layer else 0
-        return SOT_SOD_BYTES + lengths + (layer + 1) * self.empty_packets + earlier + 3 * adding
-
-    def write(self, layer, counts):
-        """Records of one layer, and the header bytes counted up to it."""
-        self.counts[layer] = counts
-        adding = sum(1 for s, low in zip(counts, self.floor(layer)) if s > low)
-        self.headers[layer] = (self.headers[layer - 1] if layer else 0) + 3 * adding
-
-    def effective_target(self, layer):
-        return self.reachable()[layer] + self.corrections[layer]
-
-    def search(self, layer):
-        """Smallest key up to the layer's limit whose estimate meets the effective target."""
-        target = self.effective_target(layer)
-        low, high = 0, self.upper(layer)
-        if self.estimate(layer, self.at_key(layer, high)) > target:
-            return high, target
-        while low < high:
-            middle = (low + high) // 2
-            if self.estimate(layer, self.at_key(layer, middle)) <= target:
-                high = middle
-            else:
-                low = middle + 1
-        return low, target
-
-    def fill(self, layer, counts, room):
-        """Offer every block its next segment, round after round, while any fits."""
-        floor = self.floor(layer)
-        filled = list(counts)
-        taken = True
-        while taken:
-            taken = False
-            for k, hull in enumerate(self.hulls):
-                if filled[k] == len(hull):
-                    continue
-                cost = hull[filled[k]].length_step + (2 if filled[k] > floor[k] else 5)
-                if cost <= room:
-                    room -= cost
-                    filled[k] += 1
-                    taken = True
-        return filled, room
-
-    def search_from(self, first):
-        for layer in range(first, self.budgeted):
-            key, target = self.search(layer)
-            self.keys[layer] = key
-            counts = self.at_key(layer, key)
-            room = max(0, target - self.estimate(layer, counts))
-            filled, self.left[layer] = self.fill(layer, counts, room)
-            self.write(layer, filled)
+    def rewrite(self, search):
+        """Fill again with the keys and rooms of an earlier search; False when damaged."""
+        bins, _, damaged = self.damage()
+        if damaged:
+            return False
+        self.counts, _, _ = fill(self.hulls, bins, search.keys, search.rooms, self.budgeted - 1)
+        assert self.counts == search.counts, 'a rewrite gave other records'
+        return True
 
     def allocation(self):
         rows = []
@@ -253,9 +397,8 @@ class Allocator:
             rows.append(row + [self.totals[k]] * (self.layers - self.budgeted))
         return rows
 
-    def measure(self):
+    def tile_sizes(self):
         """Exact tile-part length up to each layer, as tier-2 writes it."""
-        self.trace.measurements += 1
         packets = t2.tile_packets(self.tile.blocks, self.tile.grids, self.config.levels,
                                   self.allocation(), self.layers, self.config.progression,
                                   self.config.style, self.config.sop, self.config.eph)
@@ -265,70 +408,74 @@ class Allocator:
                 sizes[layer] += len(packet.data)
         return sizes
 
-    def reachable(self):
-        """Largest size of each budgeted layer that leaves later layers their empty packets."""
-        sizes = [0] * self.budgeted
-        sizes[-1] = self.budgets[-1]
-        for layer in range(self.budgeted - 2, -1, -1):
-            sizes[layer] = min(self.budgets[layer], sizes[layer + 1] - self.empty_packets)
+    def measure(self):
+        self.trace.measurements += 1
+        sizes = self.tile_sizes()
+        self.trace.runs.append(sizes)
         return sizes
+
+    def send(self, step, keys, sizes=None):
+        self.trace.step = step
+        self.trace.keys = list(keys)
+        self.trace.corrections = list(self.corrections)
+        self.trace.sizes = sizes if sizes is not None else self.tile_sizes()
+        return self.allocation()
+
+    def empty(self):
+        self.counts = [[0] * len(self.hulls) for _ in range(self.budgeted)]
+        return self.send('emptied', [KEYS] * self.budgeted)
 
     def run(self):
         if not self.budgeted:
-            return self.allocation()
-        retries = [0] * self.budgeted
-        step = FIRST_KEY_STEP
-        refilled = False
-        starved = -1
-        self.search_from(0)
-        sizes = self.measure()
+            return self.send('sent', [])
+        if self.starved:
+            self.trace.budget_low = max(layer for layer, budget in enumerate(self.budgets)
+                                        if budget < empty_size(layer, self.empty_layer))
+        judged = [layer for layer in range(self.budgeted) if layer not in self.starved]
 
-        # retry or step the key of an overfull layer, and refill short layers once
-        while True:
-            over = [l for l in range(starved + 1, self.budgeted) if sizes[l] > self.budgets[l]]
-            if not over:
-                if refilled:
-                    break
-                refilled = True
-                short = []
-                for layer, reach in enumerate(self.reachable()):
-                    gain = reach - sizes[layer] - reach // 128
-                    if 64 * sizes[layer] < 63 * reach and gain > 0:
-                        self.corrections[layer] += min(gain, STEP_LIMIT)
-                        short.append(layer)
-                if not short:
-                    break
-                retries = [0] * self.budgeted
-                self.trace.refills += 1
-                self.search_from(short[0])
-                sizes = self.measure()
-                continue
-            failing = over[0]
-            movable = [j for j in range(failing + 1) if self.keys[j] < self.upper(j)]
-            if not movable:
-                # count the starved layers as fitting and judge the rest again
-                if self.trace.budget_low is None:
-                    self.trace.budget_low = failing
-                starved = failing
-                continue
-            chosen = movable[-1]
-            if retries[chosen] < RETRIES:
-                retries[chosen] += 1
-                self.trace.retries += 1
-                decrement = min(sizes[failing] - self.budgets[failing] + self.left[chosen], STEP_LIMIT)
-                for layer in range(chosen, failing + 1):
-                    self.corrections[layer] -= decrement
-                self.search_from(chosen)
-            else:
-                self.trace.key_steps += 1
-                self.keys[chosen] = min(self.keys[chosen] + step, self.upper(chosen))
-                step *= 2
-                self.left[chosen] = 0
-                self.write(chosen, self.at_key(chosen, self.keys[chosen]))
+        # search and measure up to three times
+        fitting = None
+        for number in range(1, SIZING_RUNS + 1):
+            search = self.search()
             sizes = self.measure()
-        self.trace.sizes = sizes
-        self.trace.keys = list(self.keys)
-        return self.allocation()
+            over = [l for l in judged if sizes[l] > self.reachable[l]]
+            proposed = {l: search.estimates[l] - sizes[l] - self.reachable[l] // 128
+                        for l in judged}
+            short = [l for l in judged if 64 * sizes[l] < 63 * self.reachable[l]
+                     and proposed[l] > self.corrections[l]]
+            if not over:
+                if not search.damaged:
+                    fitting = search, list(self.corrections), sizes
+                if not short or number == SIZING_RUNS:
+                    return self.send('sent', search.keys, sizes)
+            if number < SIZING_RUNS:
+                for layer in over + short:
+                    self.corrections[layer] = proposed[layer]
+
+        # write the latest run that fitted again
+        if fitting is not None:
+            search, self.corrections, sizes = fitting
+            if not self.rewrite(search):
+                return self.empty()
+            return self.send('refit', search.keys, sizes)
+
+        # Repeat the highest layer below the first overfull one that is within its reachable
+        # size in every layer above it. That keeps every layer inside its budget.
+        if search.damaged:
+            return self.empty()
+        first = over[0]
+        while first > 0 and (sizes[first - 1] > self.reachable[first - 1]
+                             or first - 1 in self.starved):
+            first -= 1
+        if first and not self.rewrite(search):
+            return self.empty()
+        kept = self.counts[first - 1] if first else [0] * len(self.hulls)
+        keys = list(search.keys)
+        for layer in range(first, self.budgeted):
+            self.counts[layer] = list(kept)
+            keys[layer] = keys[first - 1] if first else KEYS
+        self.trace.fallback_layer = first
+        return self.send('fallback', keys)
 
 
 # ---------------------------------------------------------------- floating-point reference
