@@ -171,21 +171,24 @@ def check_layered_throughput(accept, run, work, figures, problems, results):
 
     # Time each allocation against the band-tile period. A tile that waits for the one before it
     # is charged only from that tile's message on, because tiles of four bands end together.
-    times = sorted((int(at), int(band), int(index), int(cycles), int(runs))
-                   for band, index, cycles, runs, at in re.findall(
-                       r'ACC alloc band (\d+) tile (\d+) slot \d+ cycles (\d+) sizing (\d+) at (\d+)',
-                       figures['text']))
+    times = sorted((int(at), int(band), int(index), int(cycles), int(runs), int(first), int(held))
+                   for band, index, cycles, runs, at, first, held in re.findall(
+                       r'ACC alloc band (\d+) tile (\d+) slot \d+ cycles (\d+) sizing (\d+) at (\d+) '
+                       r'first_size (\d+) held (\d+)', figures['text']))
     tiles = 4 * columns * -(-settings.height // tile)
     if len(times) != tiles:
         problems.append(f'{len(times)} allocation times logged, expected {tiles}')
     previous = 0
     results['tiles'] = []
-    for at, band, index, cycles, runs in times:
-        busy = at - max(at - cycles, previous)
+    for at, band, index, cycles, runs, first, held in times:
+        start = max(at - cycles, previous)
+        busy = at - start
         previous = at
-        results['tiles'].append(dict(band=band, tile=index, latency=cycles, cycles=busy, sizing=runs))
+        results['tiles'].append(dict(band=band, tile=index, latency=cycles, cycles=busy, sizing=runs,
+                                     first_search=first - start if first else None, tier2_held=held))
         accept.log(f'  band {band} tile {index}: {busy} allocation cycles against the period of {period:.0f}, '
-                   f'{cycles} from its end-of-tile token, {runs} sizing runs')
+                   f'{cycles} from its end-of-tile token, {runs} sizing runs, first sizing message after '
+                   f'{first - start if first else "none"}, {held} cycles held by tier-2')
     if times:
         busy = [entry['cycles'] for entry in results['tiles']]
         results.update(alloc_latency_max=max(t[3] for t in times), alloc_cycles_min=min(busy),
