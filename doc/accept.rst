@@ -22,20 +22,22 @@ figure                     target                       measured                
 pixel input held off       under 1 % of cycles          4 of 2,178,844 cycles   ``test-accept-long`` 512 x 512, four tiles, four bands
 engine utilization         reported                     76.3 % (400 jobs)       ``test-accept-long`` the same run, first start to last result
 lossless output            equal to the model, decodes  all four bands equal    ``test-accept-long`` the same run
-budget use at 3.75:1       at most 100 %, at least 98 % 99.92 % to 99.98 %      ``test-accept-rate`` 512 x 512 (four tiles), ``LAYER_RATE0`` 819
-budget use at 7.5:1        at most 100 %, at least 98 % 99.86 % to 100.00 %     ``test-accept-rate`` 512 x 512 (four tiles), ``LAYER_RATE0`` 409
-PSNR at 3.75:1             at most 0.2 dB below model   45.854 dB, model 45.824 ``test-accept-rate`` the same run
-PSNR at 7.5:1              at most 0.2 dB below model   36.805 dB, model 36.806 ``test-accept-rate`` the same run
-budget use, 256 x 256      at most 100 %, at least 98 % 99.92 % and 99.76 %     ``test-accept``      one tile at 3.75:1 and 7.5:1, equal to the model
-PSNR, 256 x 256            at most 0.2 dB below model   -0.002 dB and -0.003 dB ``test-accept``      the same runs
+budget use at 3.75:1       at most 100 %, at least 98 % 98.94 % to 99.95 %      ``test-accept-rate`` 512 x 512 (four tiles), ``LAYER_RATE0`` 819
+budget use at 7.5:1        at most 100 %, at least 98 % 99.12 % to 99.96 %      ``test-accept-rate`` 512 x 512 (four tiles), ``LAYER_RATE0`` 409
+PSNR at 3.75:1             at most 0.2 dB below model   45.751 dB, model 45.824 ``test-accept-rate`` the same run
+PSNR at 7.5:1              at most 0.2 dB below model   36.791 dB, model 36.806 ``test-accept-rate`` the same run
+budget use, 256 x 256      at most 100 %, at least 98 % 99.20 % and 99.60 %     ``test-accept``      one tile at 3.75:1 and 7.5:1, equal to the model
+PSNR, 256 x 256            at most 0.2 dB below model   -0.148 dB and +0.001 dB ``test-accept``      the same runs
 eight layers, held off     under 1 % of cycles          0 cycles                ``test-accept-rate`` ``rate_throughput_256``, ``_2048`` and
                                                                                                      ``_strip``
 eight layers, budgets      no layer over its budget     none over               ``test-accept-rate`` the same runs, all twelve codestreams equal
                                                                                                      to the model
-allocation, 256 x 256      at most 147,456 cycles       105,887 to 254,030      ``test-accept-rate`` ``rate_throughput_256``, 2 to 5 sizing runs
-allocation, 2048 x 32      at most 147,456 cycles       286,563 to 413,375      ``test-accept-rate`` ``rate_throughput_2048``, 2 or 3 sizing runs
-allocation, 16384 x 32     at most 147,456 cycles       266,953 to 590,231      ``test-accept-rate`` ``rate_throughput_strip``, eight 2048 x 32
-                                                                                                     tiles a band, 2 to 4 sizing runs
+allocation, 256 x 256      at most 147,456 cycles       32,666 to 37,544        ``test-accept-rate`` ``rate_throughput_256``, 2 sizing runs
+allocation, 2048 x 32      at most 147,456 cycles       83,303 to 159,901,      ``test-accept-rate`` ``rate_throughput_2048``, 2 sizing runs,
+                                                        missed                                       two of four tiles over
+allocation, 16384 x 32     at most 147,456 cycles       89,845 to 205,988,      ``test-accept-rate`` ``rate_throughput_strip``, eight 2048 x 32
+                                                        missed                                       tiles a band, 2 or 3 sizing runs, 30 of
+                                                                                                     32 tiles over
 upsets, identical output   at least 99.5 %              100 % (2,000 of 2,000)  ``test-accept-long`` ``upsets_00`` to ``09``, 200 upsets each, four
                                                                                                      bands of 128 x 128, 5/3 and 9/7 in turn
 upsets, rest logged        logged and decodable         no output changed       ``test-accept-long`` the same runs
@@ -122,13 +124,16 @@ passes on the current RTL because the draw follows the list.
 The quick set (``make test-accept``) passed all 34 checks in ``.ci/run`` on commit b71f0b4. Its 50
 upsets left the output identical, and none of its 24 datapath flips changed the output. The
 throughput runs of the long set were not run again on this RTL, so their figures above come from
-earlier RTL. The runs of ``make test-accept-rate`` were run on commit 954cd4d, with the figures
-above and in the section on rate control at the full input rate.
+earlier RTL. The runs of ``make test-accept-rate`` were run on commit 954cd4d, which allocates
+layer by layer, and again on commit bd89a6c, which allocates all layers at once. The figures above
+are those of commit bd89a6c, and the section on rate control at the full input rate gives both.
+The figures of the two rate runs at 256 x 256 come from ``make test-accept`` on commit bd89a6c.
 
 Both rate runs at 512 x 512 give codestreams equal to the fixed-point model's byte for byte, so
 the hardware allocates exactly by the rate control rules. The floating-point model allocates by
-exact tier-2 trials instead, and the hardware stays within 0.03 dB of it (+0.030 dB at 3.75:1 and
--0.001 dB at 7.5:1).
+exact tier-2 trials instead, and the hardware stays within 0.08 dB of it (-0.073 dB at 3.75:1 and
+-0.015 dB at 7.5:1). On commit 954cd4d the same runs gave +0.030 dB and -0.001 dB, with budget
+use of 99.92 % to 99.98 % and 99.86 % to 100.00 %.
 
 How the figures are measured
 ----------------------------
@@ -207,42 +212,122 @@ Each run checks the following:
 
 The probe ``dv/accept/ij2_acc_alloc.sv`` is bound into ij2_pcrd by its port names. It times each
 tile from its end-of-tile token on ``disp_ret`` to its tile message in emit mode on
-``pcrd_tile``, matched by slot, and counts the sizing messages in between. The four bands end
-their tiles together, so a tile whose token arrives while rate control is still busy with an
-earlier tile is charged only from that tile's emit message on. This time is the allocation time of
-the tile, and the run logs it beside the full time from the token.
+``pcrd_tile``, matched by slot. It also counts the sizing messages in between, notes when the
+first of them is taken, and counts the cycles in which a message of the tile waits on
+``pcrd_tile`` for tier-2. The four bands end their tiles together, so a tile whose token arrives
+while rate control is still busy with an earlier tile is charged only from that tile's emit
+message on. This time is the allocation time of the tile, and the run logs it beside the full time
+from the token.
 
-The following figures were measured by ``make test-accept-rate`` on commit 954cd4d, which
-allocates layer by layer.
+The following figures were measured by ``make test-accept-rate``, first on commit 954cd4d, which
+allocates layer by layer, and then on commit bd89a6c, which allocates all layers at once. The wait
+for tier-2 was counted on commit bd89a6c only.
 
-========================================== ===================== ===================== =======================
-figure                                     rate_throughput_256   rate_throughput_2048  rate_throughput_strip
-========================================== ===================== ===================== =======================
-allocation cycles per tile                 105,887 to 254,030    286,563 to 413,375    266,953 to 590,231
-tiles over the period of 147,456 cycles    2 of 4                4 of 4                32 of 32
-sizing runs per tile                       2 to 5                2 or 3                2 to 4
-inputs held off, every band                0 cycles              0 cycles              0 cycles
-lowest budget use                          97.36 % (layer 0)     98.08 % (layer 1)     53.20 % (layer 7)
-lowest budget use of layers 0 to 6         97.36 %               98.08 %               96.88 %
-highest budget use                         100.00 %              99.76 %               100.00 %
-codestreams equal to the model             4 of 4                4 of 4                4 of 4
-inputs end, cycle                          546,794               546,794               4,375,033
-last tile-part leaves, cycle               1,479,358             2,104,598             15,043,276
-wall time of the simulation                26 s                  39 s                  210 s
-========================================== ===================== ===================== =======================
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 20 20
 
-All three runs miss the allocation time, and they are listed in ``dv/accept/KNOWN_ISSUES``. On
-256 x 256, the two tiles that need retries after the refill take 234,631 and 254,030 cycles, and
-the two that need none take 105,887 and 130,191. The 2048 x 32 tiles carry 94 blocks each, about
-four times the blocks per sample of a square tile. In the strip the allocation falls further
-behind with every tile, so the last tile-part leaves about 10.7 million cycles after the inputs
-end. A full 2048 x 2048 tile takes 1,076,266 cycles against its period of 9,437,184 in the unit
-testbench (``doc/units/pcrd.rst``).
+   * - run
+     - figure
+     - commit 954cd4d
+     - commit bd89a6c
+   * - ``rate_throughput_256``
+     - allocation cycles per tile
+     - 105,887 to 254,030
+     - 32,666 to 37,544
+   * - ``rate_throughput_256``
+     - tiles over 147,456 cycles, sizing runs
+     - 2 of 4, 2 to 5 runs
+     - 0 of 4, 2 runs
+   * - ``rate_throughput_256``
+     - lowest and highest budget use
+     - 97.36 % and 100.00 %
+     - 95.19 % and 99.60 %
+   * - ``rate_throughput_256``
+     - inputs end, last tile-part leaves
+     - 546,794 and 1,479,358
+     - 546,794 and 1,074,457
+   * - ``rate_throughput_2048``
+     - allocation cycles per tile
+     - 286,563 to 413,375
+     - 83,303 to 159,901
+   * - ``rate_throughput_2048``
+     - tiles over 147,456 cycles, sizing runs
+     - 4 of 4, 2 or 3 runs
+     - 2 of 4, 2 runs
+   * - ``rate_throughput_2048``
+     - wait for tier-2 per tile
+     -
+     - 0 to 73,837 cycles
+   * - ``rate_throughput_2048``
+     - lowest and highest budget use
+     - 98.08 % and 99.76 %
+     - 98.66 % and 99.64 %
+   * - ``rate_throughput_2048``
+     - inputs end, last tile-part leaves
+     - 546,794 and 2,104,598
+     - 546,794 and 1,348,888
+   * - ``rate_throughput_strip``
+     - allocation cycles per tile
+     - 266,953 to 590,231
+     - 89,845 to 205,988
+   * - ``rate_throughput_strip``
+     - tiles over 147,456 cycles, sizing runs
+     - 32 of 32, 2 to 4 runs
+     - 30 of 32, 2 or 3 runs
+   * - ``rate_throughput_strip``
+     - wait for tier-2 per tile
+     -
+     - 0 to 83,077 cycles
+   * - ``rate_throughput_strip``
+     - allocation cycles less the wait for tier-2
+     -
+     - 77,686 to 127,538
+   * - ``rate_throughput_strip``
+     - lowest budget use of layers 0 to 6, of layer 7
+     - 96.88 % and 53.20 %
+     - 94.95 % and 53.21 %
+   * - ``rate_throughput_strip``
+     - highest budget use
+     - 100.00 %
+     - 99.64 %
+   * - ``rate_throughput_strip``
+     - inputs end, last tile-part leaves
+     - 4,375,033 and 15,043,276
+     - 4,375,033 and 9,779,329
+   * - all three
+     - inputs held off, every band
+     - 0 cycles
+     - 0 cycles
+   * - all three
+     - codestreams equal to the model
+     - 12 of 12
+     - 12 of 12
+   * - all three
+     - wall time of the simulations
+     - 26 s, 39 s, 210 s
+     - 22 s, 24 s, 164 s
 
-The lowest use of layer 7 in the strip, 13,942 of 26,208 bytes, is tile 7 of band 3. That tile
-codes to 13,948 bytes with every pass in its last layer, so the budget cannot be filled. Tile 0 of
-band 2 (21,379 bytes) and tile 3 of band 0 (24,477 bytes) are limited in the same way. The rate
-runs at 512 x 512 gave the figures of the table of results on the same commit, in 16 s and 15 s.
+On commit bd89a6c every 256 x 256 tile is allocated within its period in two sizing runs, and
+``rate_throughput_256`` passes. The first sizing message of a tile leaves 4,110 to 5,222 cycles
+after its end-of-tile token, so nearly all of the time is spent in the two sizing runs.
+
+The 2048 x 32 tiles still miss, and both 2,048-sample runs are listed in
+``dv/accept/KNOWN_ISSUES``. The first tile of each run starts while tier-2 is idle and takes
+83,303 cycles (``rate_throughput_2048``) and 89,845 cycles (``rate_throughput_strip``). Once the
+tiles queue up, each starts at the emit message of the tile before and finds tier-2 busy with that
+tile. Its first sizing message then waits 65,204 to 83,077 cycles for tier-2 to take it, and the
+tile takes 148,882 to 205,988 cycles. Without that wait no tile of the strip takes more than 127,538
+cycles. The tiles with three sizing runs are the slowest. In the strip the output falls behind
+with every tile, and the last tile-part leaves 5.4 million cycles after the inputs end, where it
+left 10.7 million cycles after them on commit 954cd4d. A full 2048 x 2048 tile takes 338,511
+cycles against its period of 9,437,184 in the unit testbench (``doc/units/pcrd.rst``).
+
+The lowest use of layer 7 in the strip, 13,944 of 26,208 bytes on commit bd89a6c, is tile 7 of
+band 3. That tile codes to 13,948 bytes with every pass in its last layer, so the budget cannot be
+filled. Tile 0 of band 2 (21,380 bytes) and tile 3 of band 0 (24,477 bytes) are limited in the
+same way. The lowest use of the other layers, 94.95 %, is layer 0 of tile 4 of band 2 in the strip
+(395 of 416 bytes). These runs set no lower limit on budget use.
 
 Upsets
 ~~~~~~
@@ -422,7 +507,7 @@ long            the target list check, throughput on 128 x 512, 256 x 512 and 51
 
 ``make test-accept-rate`` runs only the two rate control runs of the long set and the three runs
 with eight layers, ``ACCEPT_JOBS`` at a time. On the 8-core development machine, two at a time,
-it takes about four minutes, most of it the strip (210 s of simulation).
+it takes about four minutes, most of it the strip (164 s to 210 s of simulation).
 
 The quick set keeps one throughput run, on 64 x 512 per band. Each band offers a sample on 12 % of
 cycles and has two tile rows, as in the wider runs, so the engines carry the same load per cycle
