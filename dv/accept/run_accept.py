@@ -679,6 +679,7 @@ def execute(simulator, run):
     if 'TB RESULT' not in figures['text']:
         problems.append('the simulation did not run to its end: ' + figures['text'].strip().splitlines()[0][:160]
                         if figures['text'].strip() else 'the simulation wrote nothing')
+        results['ended'] = False
         log(f'  {run.name}: {seconds:.0f} s, log {work / "sim.log"}')
         return run.name, False, problems, results
     if not figures['passed'] and run.check != 'datapath':
@@ -931,7 +932,10 @@ def main():
                                    for name, ok, p, r in outcomes}, indent=1))
     issues = known_issues()
     passed = sum(1 for _, ok, _, _ in outcomes if ok)
-    known = [name for name, ok, _, _ in outcomes if not ok and name in issues]
+
+    # Count a listed run as known only when it reached its checks, so that a build failure still fails
+    known = [name for name, ok, _, results in outcomes
+             if not ok and name in issues and results.get('ended', True)]
     failed = len(outcomes) - passed - len(known)
     for name in sorted(known):
         log(f'known issue {name}: {issues[name]}')
