@@ -125,9 +125,9 @@ The quick set (``make test-accept``) passed all 34 checks in ``.ci/run`` on comm
 upsets left the output identical, and none of its 24 datapath flips changed the output. The
 throughput runs of the long set were not run again on this RTL, so their figures above come from
 earlier RTL. The runs of ``make test-accept-rate`` were run on commit 954cd4d, which allocates
-layer by layer, and again on commit bd89a6c, which allocates all layers at once. The figures above
-are those of commit bd89a6c, and the section on rate control at the full input rate gives both.
-The figures of the two rate runs at 256 x 256 come from ``make test-accept`` on commit bd89a6c.
+layer by layer, and again on commit adc4acd, which allocates all layers at once. The figures above
+are those of commit adc4acd, and the section on rate control at the full input rate gives both.
+The figures of the two rate runs at 256 x 256 come from ``make test-accept`` on commit adc4acd.
 
 Both rate runs at 512 x 512 give codestreams equal to the fixed-point model's byte for byte, so
 the hardware allocates exactly by the rate control rules. The floating-point model allocates by
@@ -215,13 +215,13 @@ tile from its end-of-tile token on ``disp_ret`` to its tile message in emit mode
 ``pcrd_tile``, matched by slot. It also counts the sizing messages in between, notes when the
 first of them is taken, and counts the cycles in which a message of the tile waits on
 ``pcrd_tile`` for tier-2. The four bands end their tiles together, so a tile whose token arrives
-while rate control is still busy with an earlier tile is charged only from that tile's emit
+while rate control is still busy with an earlier tile is charged only from the earlier tile's emit
 message on. This time is the allocation time of the tile, and the run logs it beside the full time
 from the token.
 
 The following figures were measured by ``make test-accept-rate``, first on commit 954cd4d, which
-allocates layer by layer, and then on commit bd89a6c, which allocates all layers at once. The wait
-for tier-2 was counted on commit bd89a6c only.
+allocates layer by layer, and then on commit adc4acd, which allocates all layers at once. The wait
+for tier-2 was counted on commit adc4acd only.
 
 .. list-table::
    :header-rows: 1
@@ -230,7 +230,7 @@ for tier-2 was counted on commit bd89a6c only.
    * - run
      - figure
      - commit 954cd4d
-     - commit bd89a6c
+     - commit adc4acd
    * - ``rate_throughput_256``
      - allocation cycles per tile
      - 105,887 to 254,030
@@ -306,9 +306,9 @@ for tier-2 was counted on commit bd89a6c only.
    * - all three
      - wall time of the simulations
      - 26 s, 39 s, 210 s
-     - 22 s, 24 s, 164 s
+     - 26 s, 33 s, 178 s
 
-On commit bd89a6c every 256 x 256 tile is allocated within its period in two sizing runs, and
+On commit adc4acd every 256 x 256 tile is allocated within its period in two sizing runs, and
 ``rate_throughput_256`` passes. The first sizing message of a tile leaves 4,110 to 5,222 cycles
 after its end-of-tile token, so nearly all of the time is spent in the two sizing runs.
 
@@ -323,7 +323,7 @@ with every tile, and the last tile-part leaves 5.4 million cycles after the inpu
 left 10.7 million cycles after them on commit 954cd4d. A full 2048 x 2048 tile takes 338,511
 cycles against its period of 9,437,184 in the unit testbench (``doc/units/pcrd.rst``).
 
-The lowest use of layer 7 in the strip, 13,944 of 26,208 bytes on commit bd89a6c, is tile 7 of
+The lowest use of layer 7 in the strip, 13,944 of 26,208 bytes on commit adc4acd, is tile 7 of
 band 3. That tile codes to 13,948 bytes with every pass in its last layer, so the budget cannot be
 filled. Tile 0 of band 2 (21,380 bytes) and tile 3 of band 0 (24,477 bytes) are limited in the
 same way. The lowest use of the other layers, 94.95 %, is layer 0 of tile 4 of band 2 in the strip
@@ -507,7 +507,7 @@ long            the target list check, throughput on 128 x 512, 256 x 512 and 51
 
 ``make test-accept-rate`` runs only the two rate control runs of the long set and the three runs
 with eight layers, ``ACCEPT_JOBS`` at a time. On the 8-core development machine, two at a time,
-it takes about four minutes, most of it the strip (164 s to 210 s of simulation).
+it takes about four minutes, most of it the strip (178 s to 210 s of simulation).
 
 The quick set keeps one throughput run, on 64 x 512 per band. Each band offers a sample on 12 % of
 cycles and has two tile rows, as in the wider runs, so the engines carry the same load per cycle
