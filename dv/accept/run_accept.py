@@ -679,6 +679,7 @@ def execute(simulator, run):
     if 'TB RESULT' not in figures['text']:
         problems.append('the simulation did not run to its end: ' + figures['text'].strip().splitlines()[0][:160]
                         if figures['text'].strip() else 'the simulation wrote nothing')
+        results['ended'] = False
         log(f'  {run.name}: {seconds:.0f} s, log {work / "sim.log"}')
         return run.name, False, problems, results
     if not figures['passed'] and run.check != 'datapath':
@@ -885,7 +886,8 @@ def main():
         futures = {pool.submit(execute, simulator, run): run for run in runs}
         for future in concurrent.futures.as_completed(futures):
             name, passed, problems, results = future.result()
-            brief = {key: value for key, value in results.items() if key not in ('registered', 'stores', 'landed')}
+            brief = {key: value for key, value in results.items()
+                     if key not in ('registered', 'stores', 'landed', 'tiles')}
             log(f'{"PASS" if passed else "FAIL"} {name} {json.dumps(brief)}')
             for problem in problems:
                 log(f'    {problem}')
@@ -930,7 +932,10 @@ def main():
                                    for name, ok, p, r in outcomes}, indent=1))
     issues = known_issues()
     passed = sum(1 for _, ok, _, _ in outcomes if ok)
-    known = [name for name, ok, _, _ in outcomes if not ok and name in issues]
+
+    # Count a listed run as known only when it reached its checks, so that a build failure still fails
+    known = [name for name, ok, _, results in outcomes
+             if not ok and name in issues and results.get('ended', True)]
     failed = len(outcomes) - passed - len(known)
     for name in sorted(known):
         log(f'known issue {name}: {issues[name]}')
