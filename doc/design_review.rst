@@ -141,48 +141,48 @@ yet, and every such row is also in the README's known issues.
    * - R3-5
      - Four 256 x 256 bands at the full input rate with eight budgeted layers (rates 13 to 819, SOP): two tiles need two and three retries after the refill, each a search of up to eight layers and a sizing run, and take 231,255 and 250,293 allocation cycles against the band-tile period of 147,456.
      - high
-     - The per-layer search is replaced by the allocation of all layers at once. Every key of a tile comes from one walk of a histogram, the fill writes every layer in a fixed number of passes, and a tile takes at most three sizing runs, after which the latest fitting run is searched again or the fallback is sent. The allocation cycles of these tiles have not been measured with the new rules yet.
-     - ``make test-accept-rate``: rate_throughput_256 (listed in ``dv/accept/KNOWN_ISSUES``)
+     - The per-layer search is replaced by the allocation of all layers at once. Every key of a tile comes from one walk of a histogram, the fill writes every layer in a fixed number of passes, and a tile takes at most three sizing runs, after which the latest fitting run is searched again or the fallback is sent. The tiles of the case now take 32,666 to 37,544 cycles, each in two sizing runs.
+     - ``make test-accept-rate``: rate_throughput_256
    * - R3-6
      - Four 2048 x 32 bands (one 2,048-sample tile each, 32 rows tall) at the full input rate with eight budgeted layers: 94 blocks and 1,088 segments for 65,536 samples, so the per-block costs of every pass and of every sizing run grow past the period. The tiles take 282,965 to 407,973 allocation cycles against 147,456.
      - medium
-     - The per-layer search is replaced by the allocation of all layers at once, whose passes per search do not grow with the layer count. These tiles have not been measured with the new rules yet. With the per-layer search a full 2048 x 2048 tile took 1,076,266 cycles against 9,437,184 at unit level, so only tiles cut short by the image edge were affected, and four such tiles in a row held no pixel input off.
-     - ``make test-accept-rate``: rate_throughput_2048 (listed in ``dv/accept/KNOWN_ISSUES``)
+     - The per-layer search is replaced by the allocation of all layers at once, whose passes per search do not grow with the layer count. The search now sends a tile's first sizing message 4,110 to 9,696 cycles after its end-of-tile token, but the 2048 x 32 tiles still take 83,303 to 159,901 cycles (two of four over the period), and the 32 tiles of a 16,384 x 32 strip 89,845 to 205,988 (30 over). Tier-2 is shared by the four bands and holds each tile's first sizing message up to 83,077 cycles while it emits the tile before. Without that wait no tile takes more than 127,538 cycles. Not fixed: the sizing and emit time of tier-2 per tile is the limit. A full 2048 x 2048 tile takes 338,511 cycles against 9,437,184 at unit level.
+     - ``make test-accept-rate``: rate_throughput_2048 and rate_throughput_strip (listed in ``dv/accept/KNOWN_ISSUES``)
    * - R4-1
      - One layer at rate 405 on a 256 x 256 tile without markers (B = 12,960) with 20 blocks. Each block has a 500-byte segment in bin 600, block 0 a 3,000-byte segment in bin 599 and the others two 100-byte segments in bin 598. The first run leaves 2,880 bytes of room and ends at 10,080 bytes. The correction adds that room to the target again, so the second run drops to key 599, fills from bin 598 and is 2,720 bytes over, and the third run is back at 10,080 bytes (77.8 %).
      - high
      - The new correction is ``X_l - S_l - floor(R_l / 128)``, where ``X_l`` is the estimate of the written records (the estimate at the key plus every cost that the fill spent). Only the error of the estimate moves the target, so a downward correction always changes the records.
-     - ``make test-pcrd``: raised_target_overshoot (planned)
+     - ``make test-pcrd``: raised_target_overshoot
    * - R4-2
      - The tile of R4-1 with the correction of R4-1. The 3,000-byte segment of bin 599 never fits the 2,880 bytes of room, and the fill never looks at the 38 segments of 100 bytes in bin 598, so every run ends at 10,080 bytes (77.8 %).
      - high
      - The fill first takes the bin just below the key, and a second visit of the blocks then reaches down to prefix bin ``max(0, K_l - 4, K_n)``, one octave of slope below the key, with ``K_n`` the key of the lowest later layer whose key is below ``K_l``. The fill therefore stays inside what that layer takes by key. The tile ends at 12,880 bytes (99.4 %) after one run.
-     - ``make test-pcrd``: stranded_room (planned)
+     - ``make test-pcrd``: stranded_room
    * - R4-3
      - Rates 8, 9, 10 and 11 on a 256 x 256 tile with SOP and EPH (B = 256 to 352, R = 190, 244, 298 and 352) with four blocks whose first segments have 27 bytes. When the layer 0 headers take 3 bytes more than the estimate, ``S_0 = 191`` is above ``R_0`` but below ``B_0``, so only layer 3 is over, by one byte. Its key is pinned to that of layer 0, so its corrections change nothing, and after the third run the fallback finds ``j' = 0`` and sends the tile with no coded data.
      - high
      - A layer is over when ``S_l > R_l``, and a layer whose reachable size is below its empty tile-part is starved. Layer 0 is corrected after the first run, and after the third run the fallback keeps layers 0 and 1, so the tile ends at 323 bytes, the most these blocks allow.
-     - ``make test-pcrd``: slow_growth_reach (planned)
+     - ``make test-pcrd``: slow_growth_reach
    * - R4-4
      - A flat 256 x 256 tile at rate 400 (B = 12,800) whose only coded block has 120 bytes. Every run takes every segment and is short, so the tile spends three searches and three sizing runs to send the records of the first.
      - medium
      - A layer is short only when ``64 * S_l < 63 * R_l`` and its new correction is above the old one. The flat tile is sent after one run.
-     - ``make test-pcrd``: flat_one_run (planned)
+     - ``make test-pcrd``: flat_one_run
    * - R4-5
      - Two layers at rates 91 and 97 without markers (B = 2,912 and 3,104) that share key 700. Layer 0 skips the 900-byte bin 699 segment of block 0 and takes the 800 bytes of block 5. Layer 1 takes the 900 bytes of block 0 first and can then charge only 128 bytes of room for the forced 800 bytes of block 5, so its first run is 654 bytes over.
      - medium
      - When ``K_l = K_(l-1)``, layer ``l`` fills only from its room less the room of layer ``l - 1``, and its forced segments are taken without charging the room but counted in ``X_l``. The first run of the case has no layer over.
-     - ``make test-pcrd``: equal_keys_forced (planned)
+     - ``make test-pcrd``: equal_keys_forced
    * - R4-6
      - Rate 34 on a 256 x 256 tile (B = 1,088). Block 0 has a 1,000-byte segment in bin 600 and 20 blocks have 50 bytes in bin 599, with first-inclusion headers of 5 bytes. The fitting run takes block 0 and one small block (1,080 bytes). When the hull beat of block 0 is lost during the search of the latest fitting run, all 20 small blocks are taken instead, and the tile is sent at 1,120 bytes without a sizing run.
      - medium
      - When the rewrite of a fitting run meets a hull beat or a histogram word that cannot be read, every budgeted layer is written empty, as in R4-10.
-     - ``make test-pcrd``: lost_beat_research (planned)
+     - ``make test-pcrd``: refit_after_over reaches the rewrite of a fitting run through biased sizing runs; a lost beat in the rewrite is planned, because lost_beat_research does not reach the rewrite with its settings (``dv/pcrd/KNOWN_ISSUES``)
    * - R4-7
      - A 2048 x 2048 tile with 2,048 blocks. At rates 20 and 400 the fill of layer 0 includes 135 blocks that the header term of layer 1 leaves out, and layer 1 is 120 bytes over in its first run. At rates 20 and 40 every block is in layer 0 but only half of them add to layer 1, which is still charged 2 bytes for each and ends at 96.9 %. Each costs a sizing run.
      - medium
      - None. The estimate is approximate by design and the next run corrects its error from the measured sizes. A per-bin count of later inclusions would charge a block once for every bin that it adds, which overestimates layers that span many bins.
-     - ``make test-pcrd``: header_estimate_2048 (planned, sizing runs per tile)
+     - ``make test-pcrd-rate-long``: header_estimate_2048 (sizing runs per tile)
    * - R4-8
      - The bounds given for a 2048 x 2048 tile with 2,048 blocks leave out ``Q_l``, which reaches 14,336 and does not fit the 12-bit block counts, and the short test ``64 * S_l``, which needs 38 bits because the lengths alone reach 2^31 - 2,048 bytes.
      - low
@@ -197,7 +197,7 @@ yet, and every such row is also in the README's known issues.
      - Rate 34 on a 256 x 256 tile (B = 1,088). Block 0 has a 1,011-byte segment in bin 600 whose header takes 2 bytes more than the estimate, and 20 blocks have 50 bytes in bin 599. With the same corrections, a search in which the hull beat of block 0 cannot be read takes the 20 small blocks and measures 1,080 bytes, and a search that reads it takes block 0 and one small block, 1,089 bytes. When the first is the latest fitting run and the beat reads correctly in its rewrite, the tile is sent 1 byte over without a sizing run.
      - medium
      - A search in which a hull beat or a histogram word cannot be read is marked as damaged, and a damaged run is never rewritten. When the last run before the fallback was damaged, or the rewrite meets such a word, every budgeted layer is written empty.
-     - ``make test-pcrd``: lost_beat_rewrite (planned)
+     - ``make test-pcrd``: fallback_after_over reaches the fallback through biased sizing runs; a damaged run before it is planned, because lost_beat_rewrite does not reach a third run over with its settings (``dv/pcrd/KNOWN_ISSUES``)
    * - R4-11
      - Rates 3, 18, 33 and 46 on a 128 x 128 tile with 5 levels and no markers (B = 24, 144, 264 and 368). The third run is over and the rewrite of the second sends 20, 133, 139 and 145 bytes. When the last segment of one block, which no layer takes, cannot be read in any search, every run is damaged and the tile is sent with every layer empty (20, 26, 32 and 38 bytes), although every search saw the same histogram.
      - low
