@@ -228,6 +228,12 @@ and counted, or spoils the tile like any other queue word, when the entry is tak
 taken with an uncorrectable word spoils the tile of the next coefficient, which in a frame of one
 tile is every block released after it.
 
+The input queue keeps its head as a code word too, and beside it a corrected copy of its data
+(``HEAD_COPY``), which the quantizer reads straight from a flop to meet the clock. The code word
+is checked and counted as before when the entry is taken. A copy that differs from the corrected code word at that point
+counts as an uncorrectable word and spoils the tile in the same way, because the copy may
+already have been used.
+
 The geometry table uses word voters and not check bits, although check bits would cost less area.
 An entry read with a double error would place the coefficients of its subband in the wrong blocks,
 so that a block of the tile is never released. A voted entry is rewritten in the cycle after a

@@ -110,11 +110,11 @@ Figures measured on the current RTL, except where the row says otherwise.
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | pixel input held off, four bands, lossless, 120-cycle memory, 30 % backpressure | under 1 % | 64 x 512 per band on the current RTL: 0 cycles in every band of about 271,000 to 276,000 (70.6 % engine use); 128 x 512 per band, on earlier RTL: 4 and 3 of about 545,000; 256 x 512 per band, on earlier RTL: 4 of 1,089,510 | `test-accept`, `test-accept-long` |
-| pixel input held off, eight budgeted 9/7 layers, four bands at the full rate | under 1 % | 0 cycles in both runs, measured before the queue protection and the module splits | `test-accept-rate` |
-| budget use, 9/7, 256 x 256, 3.75:1 and 7.5:1 | 98 % to 100 % | 99.92 % and 99.76 %, codestreams equal to the model | `test-accept` |
-| budget use at 3.75:1 and 7.5:1, 9/7, 512 x 512 | 98 % to 100 % | 99.92 % to 99.98 % and 99.86 % to 100.00 %, measured before the rate unit's protection | `test-accept-rate` |
-| PSNR against the floating-point model at the same budget | within 0.2 dB | -0.002 dB and -0.003 dB (256 x 256); +0.030 dB and -0.001 dB (512 x 512, before the rate unit's protection) | `test-accept`, `test-accept-rate` |
-| allocation cycles per tile, eight budgeted layers, against the band-tile period | within the period | 256 x 256: 104,255 to 250,293 of 147,456, missed; 2,048 x 32 edge tiles: 282,965 to 407,973 of 147,456, missed (both measured before the rate unit's protection); unit case eight_layers 256 x 256: 102,431 | `test-accept-rate`, `test-pcrd` |
+| pixel input held off, eight budgeted 9/7 layers, four bands at the full rate | under 1 % | 0 cycles in every band of all three runs (256 x 256 tiles, 2,048 x 32 tiles, 16,384 x 32 strip of 2,048-wide tiles), on the histogram allocation | `test-accept-rate` |
+| budget use, 9/7, 256 x 256, 3.75:1 and 7.5:1 | 98 % to 100 % | 99.20 % and 99.60 %, codestreams equal to the model | `test-accept` |
+| budget use at 3.75:1 and 7.5:1, 9/7, 512 x 512 | 98 % to 100 % | 98.94 % to 99.95 % and 99.12 % to 99.96 % of the four tiles, codestreams equal to the model | `test-accept-rate` |
+| PSNR against the floating-point model at the same budget | within 0.2 dB | -0.148 dB and +0.001 dB (256 x 256); -0.073 dB and -0.015 dB (512 x 512). The model alone, on 20 further scenes of 512 x 512: at worst -0.151 dB and -0.067 dB, lowest budget use 98.82 % and 98.14 % | `test-accept`, `test-accept-rate`, `rate-study` |
+| allocation cycles per tile, eight budgeted layers, against the band-tile period | within the period | 256 x 256: 32,666 to 37,544 of 147,456, met (two sizing runs each). 2,048 x 32 tiles: 83,303 to 159,901 of 147,456, two of four missed; 16,384 x 32 strip: 89,845 to 205,988, 30 of 32 tiles missed, because tier-2 holds each tile's first sizing message up to 83,077 cycles while it emits the tile before (without that wait at most 127,538). Unit testbench: eight_layers 37,192, edge_2048x32 73,978, a 2,048 x 2,048 tile 338,511 of 9,437,184 (earlier per-layer search: 102,431 and 1,076,371) | `test-accept-rate`, `test-pcrd`, `test-pcrd-rate-long` |
 | upsets leaving the output bit-identical | at least 99.5 % | long set on the current RTL: 2,000 of 2,000 in ten runs (100 %), no event, no hang, slowest tile 1.001 x, targets drawn again when they held nothing; 554 stores and voted registers hit, 24 event and staging queues held no word when drawn; by kind 36.4 % SECDED RAMs, 3.0 % FIFO words, 8.1 % FIFO pointers, 9.2 % coded words in flops, 18.3 % voted words, 25.2 % voted bits. Quick set in `.ci/run`: 50 of 50 | `test-accept-long`, `test-accept` |
 | flips in unprotected datapath register slices | reported | 400 flips over the 3,282 registers that are neither voted nor coded, listed from the RTL by `dv/accept/dp_targets.py`: 393 unchanged, 3 logged or corrected, 3 silent (0.75 %), 1 undecodable (`u_cs.u_pack.pack_acc_q`, known issue), none hung. Quick set: 24 flips, none changed the output | `test-accept-long` |
 | top-level plans equal to the model and decoded by ffmpeg | all | quick set: 41 plans in the simulator, all passed in `.ci/run`, and the same plans in Verilator in the coverage step; long set, last run whole on earlier RTL: every plan passed except `short_row_frames`; the recovery and protection plans added since pass, each run alone, except `realloc_many_slots` and `protect_unc_t2_token_late` (known issues) | `test-top`, `test-top-long` |
@@ -147,36 +147,42 @@ Figures measured on the current RTL, except where the row says otherwise.
   answer within 1,800 s on an earlier netlist, was stopped after 794 s on a later one, and was not
   run on the current netlist. It stays outside CI with that result recorded as a failure
   (`syn/KNOWN_ISSUES`). Each unit's netlists are proved in its layout target.
-- Rate control: with eight budgeted layers at the full input rate, a 256 x 256 tile that needs
-  retries after its refill, and a 2,048 x 32 edge tile, take longer to allocate than their
-  band-tile period (design review R3-5 and R3-6, `dv/accept/KNOWN_ISSUES`). The allocation that
-  would search all layers at once is not built. Budgets of a few dozen bytes with SOP and EPH can
-  stay below 98 % by one segment (`tight_markers`, `slow_growth`), and so do the layers after the
-  fallback step of `key_steps` (71.6 % to 96.9 %), the same in the model (`dv/pcrd/KNOWN_ISSUES`).
-- A double flip in a tier-2 token word written in the middle of a tile closes the tile, but the
-  codestream then matches none of the model's closed tiles and ffmpeg cannot decode it
-  (`protect_unc_t2_token_late`, long set, `dv/tb/KNOWN_ISSUES`). The rewind probably restarts a
-  later packet than the damaged token's.
-- One of the 400 datapath flips, of the codestream packer's accumulator (`u_cs.u_pack.pack_acc_q`,
-  `datapath_396`), left a codestream that ffmpeg cannot decode, with nothing logged
-  (`dv/accept/KNOWN_ISSUES`). The packer's registers are datapath registers without a code.
+- Rate control at the full input rate with eight budgeted layers: tiles of 2,048 x 32 still take
+  longer than their band-tile period of 147,456 cycles (two of four in `rate_throughput_2048`, 30
+  of 32 in the 16,384 x 32 strip, up to 205,988 cycles), because tier-2, shared by the four bands,
+  takes a tile's first sizing message only after it has emitted the tile before (design review
+  R3-6, `dv/accept/KNOWN_ISSUES`). The allocation itself sends that message 4,110 to 9,696 cycles
+  after the end-of-tile token. No input was held off, but in the strip the last tile-part leaves
+  5.4 million cycles after the inputs end.
+- Budget use of layers below the last: the rules leave some layers of multi-layer tiles below
+  98 % of their reachable size when no segment in the fill window fits the room left, down to
+  48.8 % in `key_steps` and 88.6 % in `eight_layers`; the model gives the same records
+  (`dv/pcrd/KNOWN_ISSUES`, `dv/model/KNOWN_ISSUES`). The requirement's single-layer budgets at
+  3.75:1 and 7.5:1 are met.
+- The review of the histogram rules left two low-severity findings unfixed (R4-11, a hull beat
+  unreadable in every search empties the tile; R4-12, a layer raised back to a correction at which
+  it was over costs a sizing run), and their tests (`lost_beat_persistent`, `short_after_over`) are
+  planned. A hull beat lost only in the rewrite of a fitting run or before the fallback is handled
+  by the rules, but no test reaches it (`lost_beat_research` and `lost_beat_rewrite` do not reach
+  their condition, `dv/pcrd/KNOWN_ISSUES`). A block summary word that becomes uncorrectable in the
+  middle of a search does not mark the search as damaged.
 - The codestream unit's park queue holds 255 tile messages, but no test parks more than 16:
   `realloc_many_slots` (long set) gets only 10 later tiles ahead of its reallocation
   (`dv/tb/KNOWN_ISSUES`).
 - `short_row_frames` (64 x 257 frames at 12 % sensor rate on four bands) holds the inputs off 6 %
   to 7 % of cycles: the third frame's SOF waits for bank 0, as the specification requires, so two
   frame banks are not enough for frames that short. The 256-wide version passes.
-- An uncorrectable word of the event queue of an engine or of rate control is logged as read. A
-  voted queue word with the same bit flipped in two copies, and a write-data slice beat with two
-  flips, also go on as read. A parked tile message whose two copies are both damaged is used as
+- A voted queue word with the same bit flipped in two copies, and a write-data slice beat with two
+  flips, go on as read. A flip in the corrected head copy of the engine's edge and MQ item queues
+  and of the coefficient store's input queue is detected, not corrected: the engine ends
+  the job with QUEUE_UNC and retries it, and the coefficient store takes its queue action. A parked tile message whose two copies are both damaged is used as
   read. The data flops of the port slices at the block's edge hold plain words.
 - Proofs: the dispatcher's ownership and order proofs stay bounded (9 and 6 cycles), the reorder
   buffer is proved by induction at 4 and 8 entries, not at its full 64, and the memory master's W
   beat order is proved with two data and two strobe bits of each client free (`doc/formal.rst`).
-- Mutants (`dv/mutants/KNOWN_ISSUES`): M08 is waived because it changes only timing. M04, M18,
-  M19, M29 and M40 leave the count because their lines are gone after RTL changes.
-- `ij2_t2.v` still holds 736 lines of logic, most of it the wiring of its 14 submodules, above the
-  aim of about 600.
+- Mutants (`dv/mutants/KNOWN_ISSUES`): M08 is waived because it changes only timing. M04, M09,
+  M18, M19, M24, M29, M30 and M40 leave the count because their lines are gone after RTL changes
+  (the rate unit's allocator was rewritten and the packer's fill count is now voted).
 - Voting costs area: the queues of rate control added 14,395 registers to the unit, and the
   memory master's voted client slices and write beat stage make it 3.7 times its earlier area
   (5,558 um2 against 1,496 um2, `make synth-unit-mem`).
