@@ -15,4 +15,5 @@ rtl/ij2_cs_feed.v
 rtl/ij2_cs_tile.v
 rtl/ij2_cs_back.v
 rtl/ij2_cs_seq.v
+rtl/ij2_cs_recovery.v
 rtl/ij2_cs.v

@@ -123,9 +123,7 @@ module ij2_cs (
   wire spare_q;
   wire tp_lost_q;
   wire rebuild_go_q;
-  wire [1:0] rebuild_cause_q;
   wire [31:0] resume_q;
-  wire zero_prefix_q;
   wire out_step;
   wire out_pop;
   wire out_last;
@@ -140,13 +138,8 @@ module ij2_cs (
   wire realloc_left;
   wire realloc_none;
   wire realloc_taken;
-  wire park_unc;
-  wire park_both_unc;
-  wire [IJ2_TMSG_W-1:0] park_msg;
-  wire skip_log;
-  wire [1:0] skip_cause;
   wire realloc_cor;
-  wire rebuild_queue_cor;
+  wire recovery_queue_cor;
   wire zero_done_q;
   wire [IJ2_ADDR_W-1:0] tp_area;
 
@@ -167,12 +160,8 @@ module ij2_cs (
   wire crc_ram_cor;
 
   // re-encoding
-  wire [IJ2_DESC_W-1:0] desc_q;
   wire desc_bad_q;
   wire retry_q;
-  wire [2:0] pkt_res_q;
-  wire [2:0] fail_res;
-  wire [1:0] fail_sb;
   wire rewind_piece_q;
   wire reenc_used_q;
   wire [K_W-1:0] reenc_k_q;
@@ -542,75 +531,63 @@ module ij2_cs (
       .vote_cor(pack_vote_cor)
   );
 
-  // re-encode of a failed piece
-  ij2_cs_reenc u_reenc (
+  // re-encode, spare-area rebuild and event log
+  ij2_cs_recovery u_recovery (
       .clk(clk),
       .rst_n(rst_n),
       .state_q(state_q),
+      .cfg_glb(cfg_glb),
+      .budgeted(budgeted),
       .tile_q(tile_q),
-      .body_k_q(body_k_q),
-      .spare_q(spare_q),
+      .slot_addr_q(slot_addr_q),
+      .tile_unc(tile_unc),
+      .block_unc(block_unc),
       .tk_take(tk_take),
       .tk_type(tk_type),
       .tk_payload(tk_payload),
+      .body_k_q(body_k_q),
       .body_reenc(body_reenc),
+      .body_err_q(body_err_q),
+      .crc_lost_q(crc_lost_q),
+      .piece_off_q(piece_off_q),
       .rewind_ready(rewind_ready),
       .rq_out_valid(rq_out_valid),
       .rq_out_data(rq_out_data),
-      .rewind_piece_q(rewind_piece_q),
-      .reenc_used_q(reenc_used_q),
-      .reenc_done_q(reenc_done_q),
-      .retry_q(retry_q),
-      .desc_bad_q(desc_bad_q),
-      .desc_q(desc_q),
-      .reenc_k_q(reenc_k_q),
-      .pkt_res_q(pkt_res_q),
-      .fail_res(fail_res),
-      .fail_sb(fail_sb),
-      .cs_reenc_valid(cs_reenc_valid),
-      .cs_reenc_ready(cs_reenc_ready),
-      .cs_reenc_data(cs_reenc_data),
-      .disp_reenc_done(disp_reenc_done)
-  );
-
-  // spare-area rebuild, zero passes and tile messages
-  ij2_cs_rebuild u_rebuild (
-      .clk(clk),
-      .rst_n(rst_n),
-      .state_q(state_q),
-      .tk_take(tk_take),
-      .cfg_glb(cfg_glb),
-      .tile_q(tile_q),
-      .slot_addr_q(slot_addr_q),
+      .rd_drained(rd_drained),
       .mem_b_valid(mem_b_valid),
       .mem_b_err(mem_b_err),
       .wr_data_retried(wr_data_retried),
-      .replay_unc(replay_unc | writer_queue_unc | pack_code_unc),
+      .replay_unc(replay_unc),
+      .writer_queue_unc(writer_queue_unc),
+      .pack_code_unc(pack_code_unc),
       .wr_out(wr_out),
       .patch_err(patch_err),
       .patch_retry(patch_retry),
       .readback_start(readback_start),
       .readback_bad(readback_bad),
       .rb_retried(rb_retried),
+      .sent_bad(sent_bad),
       .out_beat(out_beat),
-      .rd_drained(rd_drained),
-      .rq_out_valid(rq_out_valid),
-      .body_err_q(body_err_q),
-      .piece_off_q(piece_off_q),
+      .rebuild_log(rebuild_log),
+      .prefix_match(prefix_match),
+      .rewind_piece_q(rewind_piece_q),
+      .reenc_used_q(reenc_used_q),
+      .reenc_done_q(reenc_done_q),
+      .retry_q(retry_q),
+      .desc_bad_q(desc_bad_q),
+      .reenc_k_q(reenc_k_q),
+      .cs_reenc_valid(cs_reenc_valid),
+      .cs_reenc_ready(cs_reenc_ready),
+      .cs_reenc_data(cs_reenc_data),
+      .disp_reenc_done(disp_reenc_done),
       .spare_q(spare_q),
       .tp_lost_q(tp_lost_q),
       .rebuild_go_q(rebuild_go_q),
-      .rebuild_cause_q(rebuild_cause_q),
       .resume_q(resume_q),
-      .zero_prefix_q(zero_prefix_q),
       .realloc_q(realloc_q),
       .reemit_q(reemit_q),
       .zero_done_q(zero_done_q),
       .tp_area(tp_area),
-      .desc_q(desc_q),
-      .body_k_q(body_k_q),
-      .fail_res(fail_res),
-      .fail_sb(fail_sb),
       .cs_zero_valid(cs_zero_valid),
       .cs_zero_data(cs_zero_data),
       .pcrd_zero_done(pcrd_zero_done),
@@ -622,69 +599,21 @@ module ij2_cs (
       .t2_tile_data(t2_tile_data),
       .t2_replay_valid(t2_replay_valid),
       .t2_replay_slot(t2_replay_slot),
-      .budget_q(budgeted),
       .cs_realloc_valid(cs_realloc_valid),
       .cs_realloc_ready(cs_realloc_ready),
       .cs_realloc_data(cs_realloc_data),
       .realloc_left(realloc_left),
       .realloc_none(realloc_none),
       .realloc_taken(realloc_taken),
-      .park_unc(park_unc),
-      .park_both_unc(park_both_unc),
-      .park_msg(park_msg),
-      .skip_log(skip_log),
-      .skip_cause(skip_cause),
-      .realloc_cor(realloc_cor),
-      .queue_cor(rebuild_queue_cor)
-  );
-
-  wire event_queue_cor;
-  wire event_queue_unc;
-
-  // event log
-  ij2_cs_event u_event (
-      .clk(clk),
-      .rst_n(rst_n),
-      .state_q(state_q),
-      .tile_q(tile_q),
-      .body_k_q(body_k_q),
-      .pkt_res_q(pkt_res_q),
-      .fail_res(fail_res),
-      .fail_sb(fail_sb),
-      .spare_q(spare_q),
-      .tile_unc(tile_unc),
-      .block_unc(block_unc),
-      .park_unc(park_unc),
-      .park_both_unc(park_both_unc),
-      .park_msg(park_msg),
-      .skip_log(skip_log),
-      .skip_cause(skip_cause),
-      .replay_unc(replay_unc),
-      .write_queue_unc(writer_queue_unc),
-      .pack_unc(pack_code_unc),
-      .crc_lost_q(crc_lost_q),
-      .body_err_q(body_err_q),
-      .desc_bad_q(desc_bad_q),
-      .rebuild_log(rebuild_log),
-      .zero_prefix_q(zero_prefix_q),
-      .prefix_match(prefix_match),
-      .rebuild_cause_q(rebuild_cause_q),
-      .readback_bad(readback_bad),
-      .sent_bad(sent_bad),
-      .rb_retried(rb_retried),
-      .mem_b_valid(mem_b_valid),
-      .mem_b_err(mem_b_err),
-      .patch_retry(patch_retry),
-      .wr_data_retried(wr_data_retried),
       .ev_valid(ev_valid),
       .ev_ready(ev_ready),
       .ev_data(ev_data),
-      .queue_cor(event_queue_cor),
-      .queue_unc(event_queue_unc)
+      .realloc_cor(realloc_cor),
+      .queue_cor(recovery_queue_cor)
   );
 
   // gather queue errors
-  wire queue_cor = event_queue_cor | writer_queue_cor | reader_queue_cor | rebuild_queue_cor;
+  wire queue_cor = recovery_queue_cor | writer_queue_cor | reader_queue_cor;
 
   assign cor = {{(IJ2_NCOR - IJ2_COR_VOTE - 1) {1'b0}},
       state_cor | wr_state_cor | tile_cor | block_cor | realloc_cor | pack_vote_cor,
@@ -693,8 +622,5 @@ module ij2_cs (
 
   // Fields and status this unit leaves unused, gathered for the linter.
   wire unused_inputs = &{1'b0, body_src_q[3:0]};
-
-  // An uncorrectable event queue word is logged as read.
-  wire unused_queue_unc = &{1'b0, event_queue_unc};
 
 endmodule

@@ -108,6 +108,7 @@ rtl/ij2_cs_feed.v
 rtl/ij2_cs_tile.v
 rtl/ij2_cs_back.v
 rtl/ij2_cs_seq.v
+rtl/ij2_cs_recovery.v
 rtl/ij2_cs.v
 rtl/ij2_mem_arb.v
 rtl/ij2_mem_slice.v

@@ -21,12 +21,13 @@ ij2_cs_back     codeword, descriptor and read-back read requests, and the output
 ij2_cs_seq      sequencer: voted state and next-state logic
 ij2_cs_body     body copy with its CRC check and the prefix CRC RAM
 ij2_cs_pack     byte packer, and the rewind to a packet or piece start
+ij2_cs_recovery re-encode, spare-area rebuild and event log
 ij2_cs_reenc    descriptor read, re-encode request and the failing block's resolution and
-                subband
+                subband (inside ij2_cs_recovery)
 ij2_cs_rebuild  spare-area rebuild, zero-pass request, reallocation requests and the tile
-                messages to ij2_t2
+                messages to ij2_t2 (inside ij2_cs_recovery)
 ij2_cs_park     park queue of tile messages, two SECDED copies in RAM (inside ij2_cs_rebuild)
-ij2_cs_event    event entries and the event queue
+ij2_cs_event    event entries and the event queue (inside ij2_cs_recovery)
 ij2_cs_hdr      main header bytes, a table computed from the tile's frame bank
 ij2_cs_pad      tile size, tile position in the band and the COM segments of fixed-rate padding
                 (inside ij2_cs_tile)

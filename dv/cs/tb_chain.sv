@@ -337,7 +337,7 @@ module tb_chain;
 
   // report the emit messages of later tiles that wait for a tile allocated again
   always @(posedge clk) begin
-    if (rst_n && u_cs.u_rebuild.park_in_valid && u_cs.u_rebuild.park_in_ready)
+    if (rst_n && u_cs.u_recovery.u_rebuild.park_in_valid && u_cs.u_recovery.u_rebuild.park_in_ready)
       $display("tb_chain: emit message of slot %0d parked",
                pcrd_tile_data[IJ2_TMSG_SLOT_LSB+:8]);
     if (rst_n && cs_realloc_valid && cs_realloc_ready)

@@ -567,7 +567,7 @@ def plans(top):
         expected.__class__ = FirstAllocation
         expected.zero_blocks = ((0, FAILING_BLOCK),)
         plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=expected)
-        plan.add(f'upset_at u_cs.u_rebuild.u_list_fifo 2 {QUEUE_WAIT}')
+        plan.add(f'upset_at u_cs.u_recovery.u_rebuild.u_list_fifo 2 {QUEUE_WAIT}')
         run_out(plan)
         expect_second_failure(plan, settings, image, (REALLOC_SKIP, 0, 0, 0, 0, 0, 2))
         plan.add('end')
@@ -584,7 +584,7 @@ def plans(top):
         failing_reads(plan)
         lost = budgeted(width, height, zero_blocks=((0, FAILING_BLOCK),))
         plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=lost)
-        plan.add(f'upset_at u_cs.u_rebuild.u_park.g_copy[0].u_ram 2 {QUEUE_WAIT}')
+        plan.add(f'upset_at u_cs.u_recovery.u_rebuild.u_park.g_copy[0].u_ram 2 {QUEUE_WAIT}')
         run_out(plan)
         expect_second_failure(plan, settings, image, (CS_VOTE_UNC, 0, 1, 0, 0, 0, 4))
         plan.max_cycles = 4 * RUN_LIMIT
@@ -656,7 +656,7 @@ def plans(top):
         failing_reads(plan)
         lost = budgeted(width, height, zero_blocks=((0, FAILING_BLOCK),))
         plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=lost)
-        plan.add(f'upset_at u_cs.u_rebuild.u_park.g_copy[0].head_code_q {bits} {QUEUE_WAIT}')
+        plan.add(f'upset_at u_cs.u_recovery.u_rebuild.u_park.g_copy[0].head_code_q {bits} {QUEUE_WAIT}')
         run_out(plan)
         if double:
             expect_second_failure(plan, settings, image, (CS_VOTE_UNC, 0, 1, 0, 0, 0, 4))
