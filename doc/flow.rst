@@ -464,12 +464,27 @@ spare in the engine's share of the estimate, and the whole-die timing made it 11
 current RTL the latest path has left the engines and lies in the DWT's stage reader, whose RTL has
 not changed and which has 19 ps to spare in the DWT's share of the estimate.
 
+The histogram allocation of rate control, tier-2's packet coder, the coded packer of the
+codestream unit and the module splits of the hull builder, the coefficient store, the DWT's
+stage reader and the codestream unit then joined this RTL. Every unit meets the clock in its own
+synthesis (rate control by 0 ps after its layer targets were summed over two cycles, the
+coefficient store by 70 ps after its input queue's head was read from a corrected copy). On the
+merged RTL, ``make synth`` missed the clock by 124 ps on the coefficient store's input queue into
+its quantizer, then, with the input queue's head copy, by 143 ps on the coefficient store's writer,
+from its job queue's voted pointers into the check bits of its AW queue. A corrected head copy of
+the job queue as well broke the coefficient store's write error test (``options_write_errors``)
+and was taken back. On the current RTL one run gave 1,561,752 cells, 274,556 registers and
+329,180 um2 and missed the clock by 141 ps, from the job queue's voted pointers
+(``u_cstore/u_wr.u_job_fifo.u_state``) into a voted copy register of the writer
+(``u_wr.u_copy``).
+
 Along the way the worst path moved from the coefficient store's input queue (-32 ps, removed by the
 address change) to the codestream unit's sent-beat count (-30 ps, the best figure), to the hull
 builder (-38, -33 and -92 ps), to the engine's context modeller (-45 ps), to its MQ coder (-37 and
--111 ps) and to the DWT's stage reader (-46 ps). Every unit meets the clock in its own synthesis by
-1 to 41 ps, and the timing of the whole die adds 30 to 120 ps of wire to the closest of them, so the
-block misses 450 MHz in this estimate. Higher synthesis effort (``SYNTH_EFFORT=high``) gave -102 ps
+-111 ps), to the DWT's stage reader (-46 ps) and, on the merged RTL, to the coefficient store
+(-124, -143 and -141 ps). Every unit meets the clock in its own synthesis by 0 to 70 ps, and the
+timing of the whole die adds 30 to 210 ps of wire to the closest of them, so the block misses
+450 MHz in this estimate. Higher synthesis effort (``SYNTH_EFFORT=high``) gave -102 ps
 and a speed goal (``SYNTH_GOAL=speed``) -63 ps on the tree of the -30 ps run, so the default
 settings stay.
 
