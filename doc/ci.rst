@@ -175,6 +175,13 @@ the run, at a load average of 14 to 30. Every step except the acceptance quick s
 949 s (units), the top-level quick set 1,730 s, the mutants 649 s and lint 745 s. The aim of
 30 minutes was not shown on a quiet machine.
 
+The run of commit 12f3d52, the current RTL with the histogram allocation of rate control, took
+408 s of wall time and 2,853 s of CPU in its steps, with every one of its 24 steps passed (the
+prefix bin and histogram testbenches are the new step). Its longest steps were the acceptance quick
+set (346 s), the top-level coverage half (330 s) and the top-level quick set (325 s). The machine
+was quiet apart from the run. An earlier run of the same round, on commit caddea0, took 549 s
+while a unit synthesis and tests of another tree shared the machine.
+
 On a quiet machine the run of commit c62dd0f took 430 s of wall time, with every one of its 23
 steps passed, its longest steps being the acceptance quick set (374 s), the top-level quick set
 (365 s) and the top-level coverage half (360 s). The run of commit b71f0b4 took 953 s of wall time
