@@ -122,27 +122,28 @@ Figures measured on the current RTL, except where the row says otherwise.
 | tier-1 decisions per cycle, natural blocks | at least 0.8 | 0.896 | `test-engine` |
 | DWT samples per cycle, 256 x 256, five levels | 0.65 needed | 0.965 (5/3), 0.943 (9/7) | `test-dwt` |
 | dispatcher retirements per cycle | 1 | 200 in 199 cycles | `test-disp` |
-| whole-block synthesis slack estimate at 450 MHz | no negative slack | -92 ps on the current RTL in two runs (1,540,188 cells, 260,566 registers, 319,203 um2), missed; -33 ps just before the engine's coded beat queue head, -30 ps at best in this round of attempts, -134 ps before it. Worst path: rate control's hull builder, from `step_q` into `weight_q`. Every unit meets the clock in its own synthesis | `synth` |
+| whole-block synthesis slack estimate at 450 MHz | no negative slack | -141 ps on the current RTL in one run (1,561,752 cells, 274,556 registers, 329,180 um2), missed; -124 and -143 ps on the two merged steps before it; -37 ps at best this round, before rate control's histogram allocation, tier-2's packet split and the module splits were merged; -92 ps at the start of the round. Worst path: the coefficient store's writer, from its job queue's voted pointers into a voted copy register (`u_cstore/u_wr.u_job_fifo` to `u_wr.u_copy`). Every unit meets the clock in its own synthesis | `synth` |
 | synthesized netlist leaves reset from X with every control output known | pass | 65 passed, 0 failed (netlist of the current RTL) | `netlist-check` |
 | RTL from X, every correction flag known, queue flags included | pass | passes | `netlist-xstart` |
 | lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | both pass on the netlist of the current RTL: 2,031 bytes equal to the model; 2,859 bytes equal with 5 copy flips (MQ registers A and C, a dispatcher slot state word, tier-2's sequencer state, a configuration word) and COR_COUNT[5] = 5 | `netlist-top` |
 | unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | every unit on the current RTL routes every net with no DRC violation, meets setup and hold at WC and BC, and has both netlists proved equal to its RTL; least WC setup 17.1 ps (`ij2_cstore`), least BC hold 10.6 ps (`ij2_pcrd`). The engine met after its codeword beat queue kept its head coded; its first layout on this RTL missed WC setup by 7.9 ps (`doc/flow.rst`) | `pnr-unit-<unit>` |
 | whole-block netlist proved equal to its RTL | proved | not proved: no answer within 1,800 s (peak 10.0 GB) on an earlier netlist, stopped after 794 s on a later one, not run on the current netlist; recorded as a failure (known issue) | `equiv` |
-| line and branch coverage | 90 % in every unit | design 98.7 % of lines and 97.4 % of branches, every unit at 95.2 % of lines and 95.2 % of branches or more, every cover point hit; five files below the goal are listed (`ij2_cs_park.v` 63.9 % of lines, `ij2_pix_wr.v` 79.7 %, `ij2_pcrd_hull_out.v` 81.1 %, `ij2_t2_event.v` 86.8 %, `ij2_pcrd_hull.v` 87.9 % of branches) | `coverage` |
+| line and branch coverage | 90 % in every unit | design 98.5 % of lines and 97.4 % of branches, every unit at 95.2 % of lines and 95.2 % of branches or more, every cover point hit; six files below the goal are listed (`ij2_cs_park.v` 63.9 % of lines, `ij2_pix_wr.v` 79.7 %, `ij2_pcrd_hull_out.v` 81.1 %, `ij2_t2_event.v` 86.8 %, `ij2_pcrd_hull.v` 84.0 % of branches, `ij2_dwt_stage_return.v` 83.3 % of branches) | `coverage` |
 | proofs | every property proved or bounded with its depth | 9 of 9 proof files pass, the port slice added; reorder buffer (with its key copy, now held as code words) by induction at 4 and 8 entries; dispatcher ownership and order bounded at 9 and 6 cycles; the memory master's W beat order with two data and two strobe bits free and three beats in flight | `formal` |
-| mutants killed by their tests | all, at most two waived | of the 40 rows that still apply (45 drawn, five lines gone after RTL changes): 37 killed, M25 and M38 proved equivalent on the current RTL (197 s and 816 s), M08 waived | `mutants`, `mutants-equiv` |
-| `.ci/run` wall time on the 8-core development machine | 30 minutes | 430 s (7 minutes) on a quiet machine, every one of the 23 steps passed, on commit c62dd0f (the code of this release; later commits change only documents); 953 s on commit b71f0b4 while an upset campaign and netlist simulations shared the machine | `.ci/run` |
+| mutants killed by their tests | all, at most two waived | of the 50 rows that still apply (58 drawn, thirteen of them this round, one in every unit family; eight lines gone after RTL changes): 47 killed, M25 and M38 proved equivalent on the current RTL (again, in 78 s and 377 s), M08 waived | `mutants`, `mutants-equiv` |
+| `.ci/run` wall time on the 8-core development machine | 30 minutes | 408 s (7 minutes) on commit 12f3d52, the RTL of this release, every one of the 24 steps passed, on a machine quiet apart from the run; 549 s on commit caddea0 while another tree's synthesis and tests shared the machine | `.ci/run` |
 
 ## Known issues
 
-- Whole-block synthesis misses 450 MHz in its estimate by 92 ps on the current RTL (two runs,
-  the same figure), by 33 ps on the RTL just before the engine's codeword beat queue kept its head
-  coded, and by 30 ps at best over this round of attempts (134 ps before it). The worst paths are
-  products of rate control's hull builder that take one cycle each. Every unit meets the clock in
-  its own synthesis, by 1 to 41 ps, and the timing of the whole die adds 30 to 100 ps of wire to
-  the closest of them, so the worst path moved between units from run to run (`doc/flow.rst`).
-  The whole block was not laid out, because it is far past 40,000 cells; each unit is laid out
-  and proved alone.
+- Whole-block synthesis misses 450 MHz in its estimate by 141 ps on the current RTL, on the
+  coefficient store's writer, from its job queue's voted pointers into a voted copy register. The
+  worst path moved with every change this round (hull builder, engine context modeller, MQ coder,
+  DWT stage reader, coefficient store), and the best figure was 37 ps before rate control's new
+  allocation and the module splits were merged. Every unit meets the clock in its own synthesis,
+  by 0 to 70 ps, and the timing of the whole die adds 30 to 210 ps of wire to the closest of them
+  (`doc/flow.rst`). A corrected head copy of the writer's job queue broke the coefficient store's
+  write error test and was taken back. The whole block was not laid out, because it is far past
+  40,000 cells; each unit is laid out and proved alone.
 - The whole block's synthesized netlist is not proved equal to its RTL: `make equiv` gave no
   answer within 1,800 s on an earlier netlist, was stopped after 794 s on a later one, and was not
   run on the current netlist. It stays outside CI with that result recorded as a failure
