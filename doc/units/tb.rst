@@ -536,7 +536,9 @@ queue (``engine_coef_head``), its edge queue (``engine_edge_head``) and the MQ i
 output unchanged, the completion queue of the coefficient store (``cstore_done_head``), the
 token register of tier-2 (``t2_token_held``), whose first token is the TILE_START, and the read
 queue's head and the beat register behind it in the codestream unit (``cs_read_head``,
-``cs_read_held``), whose first beat is a codeword beat. The completion queue's double flip has a
+``cs_read_held``), whose first beat is a codeword beat. ``protect_ram_cstore_in_head`` flips one
+bit of the coefficient store's input queue head, whose data the quantizer reads from a corrected
+copy beside it. The output must be unchanged and the correction counted. The completion queue's double flip has a
 plan of its own, ``protect_unc_cstore_done_head``: the flip hits the frame's first completion, so
 every block of the tile must log CST_VOTE once with the model's resolution and subband, and the
 output must equal the model's with every block at zero passes. ``protect_head_cs_park`` and

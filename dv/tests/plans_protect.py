@@ -111,6 +111,8 @@ STORES = [
     # The first hull beat of the frame is a block's header, written again as an empty hull
     Store('pcrd_hull_beats', 'u_pcrd.u_hull.u_wr.u_hull_fifo.store_q', COR_BACK, PCRD_MERR, 'zero',
           frame='budget', detail=9),
+    # The coefficient store's input queue head, read by the quantizer from its corrected copy
+    Store('cstore_in_head', 'u_cstore.u_in_fifo.g_head', COR_FRONT, CST_VOTE, 'zero', double=False),
 ]
 
 
