@@ -493,38 +493,37 @@ through one inverter (``disp_ret_data``, ``pcrd_tile_data``, ``cfg_frame``), and
 into each unit's ``rst_n`` pin. Behind that pin the reset reaches only asynchronous pins, whose
 recovery the layout times on the buffered tree, and the block figure does not count either kind.
 
-Every unit was laid out again on the current RTL (``make pnr-unit-<unit>``). Each routes every net
+Every unit was laid out on the current RTL (``make pnr-unit-<unit>``). Each routes every net
 with no router DRC violation, meets setup and hold at both corners, and has its synthesized and
 routed netlists proved equal to its RTL. The RTL column names the commit of the tree that was laid
-out. The later commits change only the form of the port widths, which leaves the netlists the
-same, and units other than the row's. The wall times were not recorded, but for ``ij2_pcrd``, whose
-layout and two proofs took 4 minutes 36 seconds, and ``ij2_engine``, 1 minute 15 seconds. Only the
-engine uses the FIFO's head copy option, and the other units were not laid out again after the
-option was added.
+out. The later commits change no RTL of the row's unit, and the FIFO's head copy option, added
+after the older rows, is off in those units, which leaves their logic the same. Rate control, the
+engine, the coefficient store, the DWT and the codestream unit were laid out on commit 12f3d52,
+tier-2 on commit b638765.
 
-========== =========== ======= ====== ===== ==== ====== ==== ======== === ===========
-unit       RTL         cells   die    WC    WC   BC     BC   routed   DRC equivalence
-                               (um2)  setup hold setup  hold nets
-========== =========== ======= ====== ===== ==== ====== ==== ======== === ===========
-ij2_pix    ``74a0597`` 159,371 44,969 230.7 56.5 951.0  20.3 161,167  0   proved
-ij2_dwt    ``74a0597`` 116,110 86,299 92.2  32.5 844.3  12.3 120,009  0   proved
-ij2_cstore ``467712f`` 151,032 45,805 17.1  52.8 785.3  18.4 153,253  0   proved
-ij2_disp   ``467712f`` 97,079  27,345 361.3 61.7 1066.0 17.4 98,192   0   proved
-ij2_engine ``4eacfe3`` 72,042  41,590 85.3  52.5 852.0  14.7 74,473   0   proved
-ij2_pcrd   ``05ddcf0`` 261,655 95,705 140.1 46.5 583.0  14.7 268,595  0   proved
-ij2_t2     ``619c71f`` 93,720  87,654 131.4 46.6 874.8  15.5 95,285   0   proved
-ij2_cs     ``8b023cb`` 95,962  61,299 35.0  50.7 617.8  14.8 98,334   0   proved
-ij2_mem    ``619c71f`` 58,546  38,607 201.8 47.2 897.0  13.2 61,774   0   proved
-ij2_regs   ``467712f`` 101,361 24,934 487.2 63.1 749.7  23.3 102,647  0   proved
-========== =========== ======= ====== ===== ==== ====== ==== ======== === ===========
+========== =========== ======= ======= ===== ==== ====== ==== ======= === ===========
+unit       RTL         cells   die     WC    WC   BC     BC   routed  DRC equivalence
+                               (um2)   setup hold setup  hold nets
+========== =========== ======= ======= ===== ==== ====== ==== ======= === ===========
+ij2_pix    ``74a0597`` 159,371 44,969  230.7 56.5 951.0  20.3 161,167 0   proved
+ij2_dwt    ``12f3d52`` 117,633 86,149  121.5 38.4 865.1  15.0 121,609 0   proved
+ij2_cstore ``12f3d52`` 159,881 47,051  37.3  52.7 789.6  20.4 162,132 0   proved
+ij2_disp   ``467712f`` 97,079  27,345  361.3 61.7 1066.0 17.4 98,192  0   proved
+ij2_engine ``12f3d52`` 73,955  41,800  110.8 49.7 886.5  13.9 76,368  0   proved
+ij2_pcrd   ``12f3d52`` 291,181 121,775 142.6 36.6 608.8  10.4 297,776 0   proved
+ij2_t2     ``b638765`` 96,401  88,810  89.0  56.7 843.4  20.0 97,976  0   proved
+ij2_cs     ``12f3d52`` 95,508  61,239  45.5  30.0 546.1  15.9 97,895  0   proved
+ij2_mem    ``619c71f`` 58,546  38,607  201.8 47.2 897.0  13.2 61,774  0   proved
+ij2_regs   ``467712f`` 101,361 24,934  487.2 63.1 749.7  23.3 102,647 0   proved
+========== =========== ======= ======= ===== ==== ====== ==== ======= === ===========
 
 An earlier layout of the engine missed WC setup by 7.9 ps, from the pointer copies of its
 codeword beat queue through the queue's read multiplexer and decoder to ``mem_w_data``. That queue
 now keeps its head as a code word (``HEAD_REG``). The codestream unit was laid out again after its
 packer was coded. That layout missed WC setup by 5.8 ps on the same kind of path, from the pointer
-copies of the write queue to ``mem_w_data``. The write queue now keeps its head coded, and the row
-is the layout after that change, whose worst WC setup path runs from the pointer copies of the
-replay queue to ``mem_w_data`` (35.0 ps). The tables below come from the earlier layouts.
+copies of the write queue to ``mem_w_data``. The write queue now keeps its head coded, and the
+next layout met WC setup by 35.0 ps. The row is the layout after the unit's recovery moved into a
+module of its own. The tables below come from the earlier layouts.
 
 Cost of the FIFO protection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
