@@ -126,7 +126,7 @@ Figures measured on the current RTL, except where the row says otherwise.
 | synthesized netlist leaves reset from X with every control output known | pass | 65 passed, 0 failed (netlist of the current RTL) | `netlist-check` |
 | RTL from X, every correction flag known, queue flags included | pass | passes | `netlist-xstart` |
 | lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | both pass on the netlist of the current RTL: 2,031 bytes equal to the model; 2,859 bytes equal with 5 copy flips (MQ registers A and C, a dispatcher slot state word, tier-2's sequencer state, a configuration word) and COR_COUNT[5] = 5 | `netlist-top` |
-| unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | every unit on the current RTL routes every net with no DRC violation, meets setup and hold at WC and BC, and has both netlists proved equal to its RTL; least WC setup 17.1 ps (`ij2_cstore`), least BC hold 10.6 ps (`ij2_pcrd`). The engine met after its codeword beat queue kept its head coded; its first layout on this RTL missed WC setup by 7.9 ps (`doc/flow.rst`) | `pnr-unit-<unit>` |
+| unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | every unit on the current RTL routes every net with no DRC violation, meets setup and hold at WC and BC, and has both netlists proved equal to its RTL; rate control, the engine, the coefficient store, the DWT, tier-2 and the codestream unit were laid out again this round; least WC setup 37.3 ps (`ij2_cstore`), least BC hold 10.4 ps (`ij2_pcrd`) | `pnr-unit-<unit>` |
 | whole-block netlist proved equal to its RTL | proved | not proved: no answer within 1,800 s (peak 10.0 GB) on an earlier netlist, stopped after 794 s on a later one, not run on the current netlist; recorded as a failure (known issue) | `equiv` |
 | line and branch coverage | 90 % in every unit | design 98.5 % of lines and 97.4 % of branches, every unit at 95.2 % of lines and 95.2 % of branches or more, every cover point hit; six files below the goal are listed (`ij2_cs_park.v` 63.9 % of lines, `ij2_pix_wr.v` 79.7 %, `ij2_pcrd_hull_out.v` 81.1 %, `ij2_t2_event.v` 86.8 %, `ij2_pcrd_hull.v` 84.0 % of branches, `ij2_dwt_stage_return.v` 83.3 % of branches) | `coverage` |
 | proofs | every property proved or bounded with its depth | 9 of 9 proof files pass, the port slice added; reorder buffer (with its key copy, now held as code words) by induction at 4 and 8 entries; dispatcher ownership and order bounded at 9 and 6 cycles; the memory master's W beat order with two data and two strobe bits free and three beats in flight | `formal` |
