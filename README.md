@@ -118,7 +118,7 @@ Figures measured on the current RTL, except where the row says otherwise.
 | upsets leaving the output bit-identical | at least 99.5 % | long set on the current RTL: 2,000 of 2,000 in ten runs (100 %), no event, no hang, slowest tile 1.001 x, targets drawn again when they held nothing; 554 stores and voted registers hit, 24 event and staging queues held no word when drawn; by kind 36.4 % SECDED RAMs, 3.0 % FIFO words, 8.1 % FIFO pointers, 9.2 % coded words in flops, 18.3 % voted words, 25.2 % voted bits. Quick set in `.ci/run`: 50 of 50 | `test-accept-long`, `test-accept` |
 | flips in unprotected datapath register slices | reported | 400 flips over the 3,282 registers that are neither voted nor coded, listed from the RTL by `dv/accept/dp_targets.py`: 393 unchanged, 3 logged or corrected, 3 silent (0.75 %), 1 undecodable (`u_cs.u_pack.pack_acc_q`, known issue), none hung. Quick set: 24 flips, none changed the output | `test-accept-long` |
 | top-level plans equal to the model and decoded by ffmpeg | all | quick set: 41 plans in the simulator, all passed in `.ci/run`, and the same plans in Verilator in the coverage step; long set, last run whole on earlier RTL: every plan passed except `short_row_frames`; the recovery and protection plans added since pass, each run alone on the RTL of its unit's last change, except `realloc_many_slots` (known issue); `protect_unc_t2_token_late` passes since tier-2's fix | `test-top`, `test-top-long` |
-| directed upsets, one per SECDED store, queue and voted FSM state | output equal to the model, correction counted | every plan of `doc/units/tb.rst` passes, each run once in the simulator on the RTL of its last change: among the plans added this round, the codestream packer's byte lanes (one and two flips), the coefficient store's input queue head, and tier-2's token words flipped in the middle of a tile | `test-top-long` |
+| directed upsets, one per SECDED store, queue and voted FSM state | output equal to the model, correction counted | every plan of `doc/units/tb.rst` passes, each run once in the simulator on the RTL of its last change: among the plans added this round, the codestream packer's byte lanes (one and two flips) and the coefficient store's input queue head; `protect_unc_t2_token_late`, a double flip of a tier-2 token in the middle of a tile, passes since tier-2's fix | `test-top-long` |
 | tier-1 decisions per cycle, natural blocks | at least 0.8 | 0.896 | `test-engine` |
 | DWT samples per cycle, 256 x 256, five levels | 0.65 needed | 0.965 (5/3), 0.943 (9/7) | `test-dwt` |
 | dispatcher retirements per cycle | 1 | 200 in 199 cycles | `test-disp` |
