@@ -64,6 +64,8 @@ module ij2_dwt (
 
   wire                    stage_vote_err;
   wire                    sched_vote_err;
+  wire                    vert_vote_err;
+  wire                    horz_vote_err;
 
   wire stage_queue_cor;
   wire stage_queue_unc;
@@ -222,7 +224,8 @@ module ij2_dwt (
       .lb_cor(lb_cor),
       .lb_unc(lb_unc),
       .lb_err_level(err_level),
-      .lb_err_pass(err_pass)
+      .lb_err_pass(err_pass),
+      .vote_err(vert_vote_err)
   );
 
   wire                        slot_exit;
@@ -247,7 +250,8 @@ module ij2_dwt (
       .rb_wr_level(rb_wr_level),
       .rb_wr_addr(rb_wr_addr),
       .rb_wr_data(rb_wr_data),
-      .row_done(row_done)
+      .row_done(row_done),
+      .vote_err(horz_vote_err)
   );
 
   // queue the output items
@@ -379,6 +383,7 @@ module ij2_dwt (
   end
 
   assign cor = ({{(IJ2_NCOR - 1) {1'b0}}, cor_q} << IJ2_COR_DWT) |
-      ({{(IJ2_NCOR - 1) {1'b0}}, stage_vote_err | sched_vote_err} << IJ2_COR_VOTE);
+      ({{(IJ2_NCOR - 1) {1'b0}}, stage_vote_err | sched_vote_err |
+      vert_vote_err | horz_vote_err} << IJ2_COR_VOTE);
 
 endmodule

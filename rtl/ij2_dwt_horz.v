@@ -30,7 +30,10 @@ module ij2_dwt_horz (
     output wire [`IJ2_LEVEL_W-1:0] rb_wr_level,
     output wire [`IJ2_RB_ADDR_W-1:0] rb_wr_addr,
     output wire [`IJ2_COEF_W-1:0] rb_wr_data,
-    output wire [`IJ2_MAX_LEVELS-1:0] row_done
+    output wire [`IJ2_MAX_LEVELS-1:0] row_done,
+
+    // a voted valid copy disagreed
+    output wire vote_err
 );
 
   `include "ij2_defs.vh"
@@ -138,7 +141,8 @@ module ij2_dwt_horz (
       .out_valid(out97_valid),
       .out_emit(out97_emit),
       .out_value(out97_value),
-      .out_meta(out97_meta)
+      .out_meta(out97_meta),
+      .vote_err(vote_err)
   );
 
   // pick the path's result

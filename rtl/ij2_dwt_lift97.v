@@ -33,7 +33,8 @@ module ij2_dwt_lift97 #(
     output wire out_valid,
     output wire out_emit,
     output wire [`IJ2_COEF_W-1:0] out_value,
-    output wire [META_W-1:0] out_meta
+    output wire [META_W-1:0] out_meta,
+    output wire vote_err
 );
 
   `include "ij2_defs.vh"
@@ -98,16 +99,19 @@ module ij2_dwt_lift97 #(
   assign flags_s0[F_EMIT] = in_row && (in_pos >= 12'd4) && (pos_ext <= len_ext + 13'd3);
   assign flags_s0[F_SINGLE] = (in_len == 12'd1);
 
-  // carry valid along every stage
-  reg [STAGES:1] valid_q;
+  // Carry valid along every stage in voted flops, because a lost or extra valid would leave the
+  // line counters behind it waiting for ever.
+  wire [STAGES:1] valid_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q <= {STAGES{1'b0}};
-    end else begin
-      valid_q <= {valid_q[STAGES-1:1], in_valid};
-    end
-  end
+  ij2_vote_bit #(
+      .WIDTH(STAGES)
+  ) u_valid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({valid_q[STAGES-1:1], in_valid}),
+      .q(valid_q),
+      .err(vote_err)
+  );
 
   // carry flags and meta along every stage
   reg [FLAGS-1:0] flags_q[1:STAGES];

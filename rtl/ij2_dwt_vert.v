@@ -35,7 +35,10 @@ module ij2_dwt_vert (
     output wire lb_cor,
     output wire lb_unc,
     output wire [`IJ2_LEVEL_W-1:0] lb_err_level,
-    output wire [`IJ2_TILE_DIM_W-1:0] lb_err_pass
+    output wire [`IJ2_TILE_DIM_W-1:0] lb_err_pass,
+
+    // a voted valid copy disagreed
+    output wire vote_err
 );
 
   `include "ij2_defs.vh"
@@ -241,7 +244,8 @@ module ij2_dwt_vert (
       .out_valid(out97_valid),
       .out_emit(),
       .out_value(out97_value),
-      .out_meta(out97_meta)
+      .out_meta(out97_meta),
+      .vote_err(vote_err)
   );
 
   // New column state. Pass 0 starts it, even passes update it and odd passes
