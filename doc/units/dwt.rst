@@ -210,9 +210,11 @@ buffer release sequence and pulse                   bitwise vote   corrected and
 (``u_return.u_release``)
 pair unpacker line and pair counters                bitwise vote   corrected and counted
 (``u_samples.u_unpack``)
+stage valid bits of both 9/7 lifting pipelines      bitwise vote   corrected and counted
+(``u_lift97.u_valid``)
 staged-row queue, beat queue, output queue          none           a coefficient or row message
                                                                    changes silently
-lifting pipelines and routing registers             none           coefficients change
+lifting pipeline data and routing registers         none           coefficients change
 level eligibility flags                             none           recomputed every cycle
 event holding registers                             none           one event changes
 =================================================== ============== ==============================
@@ -220,7 +222,8 @@ event holding registers                             none           one event cha
 The staging queues and the output queue are SECDED FIFOs (``doc/units/prims.rst``), counted with
 the line buffers. An uncorrectable queue word marks the tile corrupt and logs DWT_UNC, like an
 uncorrectable line-buffer word. The lifting pipelines hold data in flight and are left
-unprotected.
+unprotected, except the valid bits of the 9/7 stages: a lost or extra valid there left the line
+counters behind it waiting, so the datapath flip campaign found a hang in one of them.
 
 Output queue
 ------------

@@ -57,8 +57,9 @@ The tests show the following working. The known issues below name what is not bu
   of every unit, bitwise inside single-cycle loops and by word with scrub elsewhere, the address
   and length words of the memory master's request slices, the two-entry request slice of every
   client ahead of the arbiters, its write beat stage and the routing flags of read beats and write
-  responses, and whole words, pointers and counts of the small queues that steer bursts, rows, jobs
-  and records in the pixel input and rate control.
+  responses, whole words, pointers and counts of the small queues that steer bursts, rows, jobs
+  and records in the pixel input and rate control, and the stage valid bits of the DWT's 9/7
+  lifting pipelines.
   Synthesis keeps every copy in a flop of its own, also in the synthesized netlist, where a flip
   of one copy is corrected and counted (`netlist-top`).
 - Recovery: engine watchdog with an attempt number on every result, retry on another engine and
