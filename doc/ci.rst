@@ -175,7 +175,12 @@ the run, at a load average of 14 to 30. Every step except the acceptance quick s
 949 s (units), the top-level quick set 1,730 s, the mutants 649 s and lint 745 s. The aim of
 30 minutes was not shown on a quiet machine.
 
-The run of commit 12f3d52, the current RTL with the histogram allocation of rate control, took
+The run of commit 04777bd, the current RTL, took 383 s of wall time and 2,704 s of CPU in its steps,
+with every one of its 24 steps passed, on a machine quiet apart from the run. Its longest steps
+were the acceptance quick set (328 s), the top-level coverage half (312 s) and the top-level quick
+set (311 s).
+
+The run of commit 12f3d52, with the histogram allocation of rate control, took
 408 s of wall time and 2,853 s of CPU in its steps, with every one of its 24 steps passed (the
 prefix bin and histogram testbenches are the new step). Its longest steps were the acceptance quick
 set (346 s), the top-level coverage half (330 s) and the top-level quick set (325 s). The machine

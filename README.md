@@ -129,10 +129,10 @@ Figures measured on the current RTL, except where the row says otherwise.
 | lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | both pass on the netlist of the current RTL: 2,031 bytes equal to the model; 2,859 bytes equal with 5 copy flips (MQ registers A and C, a dispatcher slot state word, tier-2's sequencer state, a configuration word) and COR_COUNT[5] = 5 | `netlist-top` |
 | unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | every unit on the current RTL routes every net with no DRC violation, meets setup and hold at WC and BC, and has both netlists proved equal to its RTL; rate control, the engine, the coefficient store, the DWT, tier-2 and the codestream unit were laid out again this round; least WC setup 37.3 ps (`ij2_cstore`), least BC hold 10.4 ps (`ij2_pcrd`) | `pnr-unit-<unit>` |
 | whole-block netlist proved equal to its RTL | proved | not proved: no answer within 1,800 s (peak 10.0 GB) on an earlier netlist, stopped after 794 s on a later one, not run on the current netlist; recorded as a failure (known issue) | `equiv` |
-| line and branch coverage | 90 % in every unit | design 98.5 % of lines and 97.4 % of branches, every unit at 95.2 % of lines and 95.2 % of branches or more, every cover point hit; six files below the goal are listed (`ij2_cs_park.v` 63.9 % of lines, `ij2_pix_wr.v` 79.7 %, `ij2_pcrd_hull_out.v` 81.1 %, `ij2_t2_event.v` 86.8 %, `ij2_pcrd_hull.v` 84.0 % of branches, `ij2_dwt_stage_return.v` 83.3 % of branches) | `coverage` |
+| line and branch coverage | 90 % in every unit | design 98.5 % of lines and 97.4 % of branches, every unit at 95.2 % of lines and 95.2 % of branches or more, every cover point hit; seven files below the goal are listed (`ij2_cs_park.v` 63.9 % of lines, `ij2_pix_wr.v` 79.7 %, `ij2_pcrd_hull_out.v` 81.1 %, `ij2_cs_event.v` 86.8 %, `ij2_t2_event.v` 86.8 %, `ij2_pcrd_hull.v` 84.0 % of branches, `ij2_dwt_stage_return.v` 83.3 % of branches) | `coverage` |
 | proofs | every property proved or bounded with its depth | 9 of 9 proof files pass, the port slice added; reorder buffer (with its key copy, now held as code words) by induction at 4 and 8 entries; dispatcher ownership and order bounded at 9 and 6 cycles; the memory master's W beat order with two data and two strobe bits free and three beats in flight | `formal` |
-| mutants killed by their tests | all, at most two waived | of the 50 rows that still apply (58 drawn, thirteen of them this round, one in every unit family; eight lines gone after RTL changes): 47 killed, M25 and M38 proved equivalent on the current RTL (again, in 78 s and 377 s), M08 waived | `mutants`, `mutants-equiv` |
-| `.ci/run` wall time on the 8-core development machine | 30 minutes | 408 s (7 minutes) on commit 12f3d52, the RTL of this release, every one of the 24 steps passed, on a machine quiet apart from the run; 549 s on commit caddea0 while another tree's synthesis and tests shared the machine | `.ci/run` |
+| mutants killed by their tests | all, at most two waived | of the 50 rows that still apply (58 drawn, thirteen of them this round, one in every unit family; eight lines gone after RTL changes): 47 killed, M25 and M38 proved equivalent on the current RTL (again, in 78 s and 377 s), M08 waived; `make mutants` in `.ci/run`: 49 passed, 0 failed | `mutants`, `mutants-equiv` |
+| `.ci/run` wall time on the 8-core development machine | 30 minutes | 383 s (6.4 minutes) on commit 04777bd, the RTL of this release, every one of the 24 steps passed, on a machine quiet apart from the run; 408 s on 12f3d52 and 549 s on caddea0 (another tree's synthesis and tests sharing the machine) earlier in the round | `.ci/run` |
 
 ## Known issues
 
