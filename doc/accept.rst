@@ -41,7 +41,7 @@ allocation, 16384 x 32     at most 147,456 cycles       89,845 to 205,988,      
 upsets, identical output   at least 99.5 %              100 % (2,000 of 2,000)  ``test-accept-long`` ``upsets_00`` to ``09``, 200 upsets each, four
                                                                                                      bands of 128 x 128, 5/3 and 9/7 in turn
 upsets, rest logged        logged and decodable         no output changed       ``test-accept-long`` the same runs
-upsets, slowest tile       at most 1.5 x fault-free     1.001                   ``test-accept-long`` the same runs
+upsets, slowest tile       at most 1.5 x fault-free     1.002                   ``test-accept-long`` the same runs
 upsets, hangs              none                         none                    ``test-accept-long`` the same runs
 upsets, quick set          at least 99.5 %              100 % (50 of 50)        ``test-accept``      ``upsets_00`` and ``01``, 25 upsets each on four
                                                                                                      bands of 64 x 64
@@ -49,7 +49,7 @@ MQ interval upset          corrected, output unchanged  corrected, unchanged    
 AXI error, two fenced      logged, output decodes       logged, decodes         ``test-accept``      ``axi_error_two_fenced`` below
 datapath silent corruption reported                     3 of 400 flips (0.75 %) ``test-accept-long`` ``datapath_000`` to ``399``, 64 x 64 band, 5/3
                                                                                                      and 9/7 in turn
-datapath hangs, no decode  listed as known issues       1 undecodable, listed   ``test-accept-long`` the same runs, ``datapath_396``
+datapath hangs, no decode  listed as known issues       none                    ``test-accept-long`` the same runs
 datapath, quick set        reported                     0 of 24 flips (0 %)     ``test-accept``      ``datapath_000`` to ``023``
 ========================== ============================ ======================= ==================== ===========================================
 
@@ -62,6 +62,30 @@ engine utilization over 152 jobs. The quick run on 64 x 512 per band (two tile r
 tiles) held band 1 off for 4 cycles and band 3 for 3 of about 275,000 (0.0015 %), with 68.6 %
 engine utilization over 152 jobs, and ended after 444,949 cycles. On commit b71f0b4, the current
 RTL, it held no input off at all, with 70.6 % engine utilization, and ended after 436,293 cycles.
+
+The upset and datapath campaigns ran ``upsets_00`` to ``upsets_09`` and ``datapath_000`` to
+``datapath_399`` of the long set on commit 04777bd, the current RTL, with the list of targets
+generated from that RTL, started as ``run_accept.py --set long`` with those runs only, four at a
+time, in about 11 minutes. Every upset run applied its 200 upsets, 2,000 in all, and a draw of a
+target that held nothing to flip was drawn again. All 2,000 upsets left the output equal to the
+model's, no run logged an event or hung, and no tile-part left later than 1.002 times its
+fault-free time. 580 stores and voted registers took upsets, and the 25 that took none held no
+word whenever their turn came, mostly event queues, which fill only after a fault, and staging
+queues. Of the 400 datapath flips, 397 left the codestream equal to the model's and 3 changed it
+without an event (0.75 %): the vertical lifting's even-row state (``u_dwt.u_vert.state_even_q``),
+the position tag of the horizontal 9/7 lifting (``u_dwt.u_horz.u_lift97.meta_q``) and an engine's
+job word (``g_eng[3].u_engine.job_q``). None left an undecodable codestream and none hung. The
+campaigns meet the requirement.
+
+The same campaigns on commit 12f3d52, one step earlier, gave the same upset result (slowest tile
+1.177) and, of the 400 flips, 395 unchanged, 4 silent and one hang: a flip of a valid bit of the
+vertical 9/7 lifting pipeline (``u_dwt.u_vert.u_lift97.valid_q``, ``datapath_269``) left the
+line counters behind it waiting. Those valid bits are now voted (``doc/units/dwt.rst``). The
+flip of the codestream packer's accumulator that left an undecodable codestream on earlier RTL
+(``datapath_396``) cannot recur, because the packer's byte lanes are now coded.
+
+The campaigns of commit b71f0b4, before this round's changes, are described below with their
+tables.
 
 The upset campaign ran ``upsets_00`` to ``upsets_09`` of the long set on the RTL of commit
 b71f0b4, the current RTL, with its list of targets generated from that RTL. The runs were started

@@ -116,8 +116,8 @@ Figures measured on the current RTL, except where the row says otherwise.
 | budget use at 3.75:1 and 7.5:1, 9/7, 512 x 512 | 98 % to 100 % | 98.94 % to 99.95 % and 99.12 % to 99.96 % of the four tiles, codestreams equal to the model | `test-accept-rate` |
 | PSNR against the floating-point model at the same budget | within 0.2 dB | -0.148 dB and +0.001 dB (256 x 256); -0.073 dB and -0.015 dB (512 x 512). The model alone, on 20 further scenes of 512 x 512: at worst -0.151 dB and -0.067 dB, lowest budget use 98.82 % and 98.14 % | `test-accept`, `test-accept-rate`, `rate-study` |
 | allocation cycles per tile, eight budgeted layers, against the band-tile period | within the period | 256 x 256: 32,666 to 37,544 of 147,456, met (two sizing runs each). 2,048 x 32 tiles: 83,303 to 159,901 of 147,456, two of four missed; 16,384 x 32 strip: 89,845 to 205,988, 30 of 32 tiles missed, because tier-2 holds each tile's first sizing message up to 83,077 cycles while it emits the tile before (without that wait at most 127,538). Unit testbench: eight_layers 37,192, edge_2048x32 73,978, a 2,048 x 2,048 tile 338,511 of 9,437,184 (earlier per-layer search: 102,431 and 1,076,371) | `test-accept-rate`, `test-pcrd`, `test-pcrd-rate-long` |
-| upsets leaving the output bit-identical | at least 99.5 % | long set on the current RTL: 2,000 of 2,000 in ten runs (100 %), no event, no hang, slowest tile 1.001 x, targets drawn again when they held nothing; 554 stores and voted registers hit, 24 event and staging queues held no word when drawn; by kind 36.4 % SECDED RAMs, 3.0 % FIFO words, 8.1 % FIFO pointers, 9.2 % coded words in flops, 18.3 % voted words, 25.2 % voted bits. Quick set in `.ci/run`: 50 of 50 | `test-accept-long`, `test-accept` |
-| flips in unprotected datapath register slices | reported | 400 flips over the 3,282 registers that are neither voted nor coded, listed from the RTL by `dv/accept/dp_targets.py`: 393 unchanged, 3 logged or corrected, 3 silent (0.75 %), 1 undecodable (`u_cs.u_pack.pack_acc_q`, known issue), none hung. Quick set: 24 flips, none changed the output | `test-accept-long` |
+| upsets leaving the output bit-identical | at least 99.5 % | long set on the current RTL (commit 04777bd): 2,000 of 2,000 in ten runs (100 %), no event, no hang, slowest tile 1.002 x, targets drawn again when they held nothing; 580 stores and voted registers hit, 25 event and staging queues held no word when drawn. Quick set in `.ci/run`: 50 of 50 | `test-accept-long`, `test-accept` |
+| flips in unprotected datapath register slices | reported | 400 flips on the current RTL over the registers that are neither voted nor coded, listed from the RTL by `dv/accept/dp_targets.py`: 397 unchanged, 3 silent (0.75 %: the DWT's vertical lifting state and 9/7 position tag, an engine's job word), none undecodable, none hung. The run on the RTL before the 9/7 valid bits were voted had one hang (`u_dwt.u_vert.u_lift97.valid_q`), which led to voting them. Quick set: 24 flips | `test-accept-long` |
 | top-level plans equal to the model and decoded by ffmpeg | all | quick set: 41 plans in the simulator, all passed in `.ci/run`, and the same plans in Verilator in the coverage step; long set, last run whole on earlier RTL: every plan passed except `short_row_frames`; the recovery and protection plans added since pass, each run alone on the RTL of its unit's last change, except `realloc_many_slots` (known issue); `protect_unc_t2_token_late` passes since tier-2's fix | `test-top`, `test-top-long` |
 | directed upsets, one per SECDED store, queue and voted FSM state | output equal to the model, correction counted | every plan of `doc/units/tb.rst` passes, each run once in the simulator on the RTL of its last change: among the plans added this round, the codestream packer's byte lanes (one and two flips) and the coefficient store's input queue head; `protect_unc_t2_token_late`, a double flip of a tier-2 token in the middle of a tile, passes since tier-2's fix | `test-top-long` |
 | tier-1 decisions per cycle, natural blocks | at least 0.8 | 0.896 | `test-engine` |
