@@ -88,7 +88,7 @@ The campaigns of commit b71f0b4, before this round's changes, are described belo
 tables.
 
 The upset campaign ran ``upsets_00`` to ``upsets_09`` of the long set on the RTL of commit
-b71f0b4, the current RTL, with its list of targets generated from that RTL. The runs were started
+b71f0b4, with its list of targets generated from that RTL. The runs were started
 as ``run_accept.py --set long`` with the upset and datapath runs only, three at a time, and the
 whole invocation took about 20 minutes. Every run applied its 200 upsets, 2,000 in all, and a draw
 of a target that held nothing to flip was drawn again. All 2,000 upsets left the output equal to
@@ -143,7 +143,7 @@ flip of a valid flag of the vertical lifting (``u_dwt.u_vert.valid_b_q``, ``data
 an event. The flips are drawn evenly over the bits, so small units take few of them. An earlier run
 of the same campaign on commit cb88958, before the queue heads and port slices were merged, gave
 5 silent flips of 400 (1.25 %) and one hang (a flip of the packer's fill count), whose run
-passes on the current RTL because the draw follows the list.
+passed on commit b71f0b4 because the draw follows the list.
 
 The quick set (``make test-accept``) passed all 34 checks in ``.ci/run`` on commit b71f0b4. Its 50
 upsets left the output identical, and none of its 24 datapath flips changed the output. The
@@ -432,7 +432,7 @@ as soon as they are reached. You can write the list again with::
 ``dv/accept/dp_targets.txt`` starts with a line that names its generator, then a hash of the
 generator, the file lists, the sources and the include files. ``datapath_target_list``, the first check of both sets,
 passes when the hash matches. When it does not, the check elaborates the design again and fails
-when the registers differ from the list. The list of the current RTL holds 3,235 registers with
+when the registers differ from the list. The list of commit b71f0b4 held 3,235 registers with
 65,402 bits: 2,963 flops, 200 array elements and 72 arrays. It also holds the 6 coded registers
 (691 bits) and 6 coded arrays (12,884 bits) of the upset campaign. Seven arrays of the ROI unit of the
 coefficient store (2,552 bits) have more than one unpacked dimension, which the testbench cannot
