@@ -20,7 +20,9 @@ names the tools of the flow is in `tools/`, whose `README.rst` gives their versi
 
 ## Features
 
-The tests show the following working. The known issues below name what is not built or not met.
+This is release 1.0, and the VERSION register reads `0x00010000`. The tests show the following
+working. The known issues below name what is not built or not met, among them the whole-block
+timing estimate and the allocation time of tiles only 32 rows tall.
 
 - Lossless 5/3 path end to end: pixel input, staging, one to five DWT levels, code-block store,
   eight tier-1 engines, dispatcher, rate control, tier-2 packets, tile-parts with patched Psot,
