@@ -179,8 +179,10 @@ Figures measured on the current RTL, except where the row says otherwise.
 - A voted queue word with the same bit flipped in two copies, and a write-data slice beat with two
   flips, go on as read. A flip in the corrected head copy of the engine's edge and MQ item queues
   and of the coefficient store's input queue is detected, not corrected: the engine ends
-  the job with QUEUE_UNC and retries it, and the coefficient store takes its queue action. A parked tile message whose two copies are both damaged is used as
-  read. The data flops of the port slices at the block's edge hold plain words.
+  the job with QUEUE_UNC and retries it, and the coefficient store takes its queue action. A
+  parked tile message whose two copies are both damaged is used as read. The data flops of the
+  port slices at the block's edge hold plain words. Datapath flops are not protected: 3 of 400
+  single flips changed the output without an event (0.75 %).
 - Proofs: the dispatcher's ownership and order proofs stay bounded (9 and 6 cycles), the reorder
   buffer is proved by induction at 4 and 8 entries, not at its full 64, and the memory master's W
   beat order is proved with two data and two strobe bits of each client free (`doc/formal.rst`).
