@@ -84,8 +84,8 @@ line counters behind it waiting. Those valid bits are now voted (``doc/units/dwt
 flip of the codestream packer's accumulator that left an undecodable codestream on earlier RTL
 (``datapath_396``) cannot recur, because the packer's byte lanes are now coded.
 
-The campaigns of commit b71f0b4, before this round's changes, are described below with their
-tables.
+The campaigns of commit b71f0b4, before the histogram allocation and the module splits, are
+described below with their tables.
 
 The upset campaign ran ``upsets_00`` to ``upsets_09`` of the long set on the RTL of commit
 b71f0b4, with its list of targets generated from that RTL. The runs were started

@@ -473,16 +473,19 @@ merged RTL, ``make synth`` missed the clock by 124 ps on the coefficient store's
 its quantizer, then, with the input queue's head copy, by 143 ps on the coefficient store's writer,
 from its job queue's voted pointers into the check bits of its AW queue. A corrected head copy of
 the job queue as well broke the coefficient store's write error test (``options_write_errors``)
-and was taken back. On the current RTL one run gave 1,561,752 cells, 274,556 registers and
-329,180 um2 and missed the clock by 141 ps, from the job queue's voted pointers
-(``u_cstore/u_wr.u_job_fifo.u_state``) into a voted copy register of the writer
-(``u_wr.u_copy``).
+and was taken back. After the codestream unit's recovery moved into a module of its own, one run
+gave 1,561,752 cells, 274,556 registers and 329,180 um2 and missed the clock by 141 ps, from the
+job queue's voted pointers (``u_cstore/u_wr.u_job_fifo.u_state``) into a voted copy register of
+the writer (``u_wr.u_copy``). On the current RTL, with the valid bits of the DWT's 9/7 lifting
+pipelines voted, one run gave 1,562,252 cells, 274,614 registers and 329,229 um2 and missed the
+clock by 132 ps, from the same voted pointers into the check bits of the writer's AW queue
+(``u_wr.u_aw_fifo.check_q``).
 
 Along the way the worst path moved from the coefficient store's input queue (-32 ps, removed by the
 address change) to the codestream unit's sent-beat count (-30 ps, the best figure), to the hull
 builder (-38, -33 and -92 ps), to the engine's context modeller (-45 ps), to its MQ coder (-37 and
 -111 ps), to the DWT's stage reader (-46 ps) and, on the merged RTL, to the coefficient store
-(-124, -143 and -141 ps). Every unit meets the clock in its own synthesis by 0 to 70 ps, and the
+(-124, -143, -141 and -132 ps). Every unit meets the clock in its own synthesis by 0 to 70 ps, and the
 timing of the whole die adds 30 to 210 ps of wire to the closest of them, so the block misses
 450 MHz in this estimate. Higher synthesis effort (``SYNTH_EFFORT=high``) gave -102 ps
 and a speed goal (``SYNTH_GOAL=speed``) -63 ps on the tree of the -30 ps run, so the default

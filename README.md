@@ -121,26 +121,26 @@ Figures measured on the current RTL, except where the row says otherwise.
 | upsets leaving the output bit-identical | at least 99.5 % | long set on the current RTL (commit 04777bd): 2,000 of 2,000 in ten runs (100 %), no event, no hang, slowest tile 1.002 x, targets drawn again when they held nothing; 580 stores and voted registers hit, 25 event and staging queues held no word when drawn. Quick set in `.ci/run`: 50 of 50 | `test-accept-long`, `test-accept` |
 | flips in unprotected datapath register slices | reported | 400 flips on the current RTL over the registers that are neither voted nor coded, listed from the RTL by `dv/accept/dp_targets.py`: 397 unchanged, 3 silent (0.75 %: the DWT's vertical lifting state and 9/7 position tag, an engine's job word), none undecodable, none hung. The run on the RTL before the 9/7 valid bits were voted had one hang (`u_dwt.u_vert.u_lift97.valid_q`), which led to voting them. Quick set: 24 flips | `test-accept-long` |
 | top-level plans equal to the model and decoded by ffmpeg | all | quick set: 41 plans in the simulator, all passed in `.ci/run`, and the same plans in Verilator in the coverage step; long set, last run whole on earlier RTL: every plan passed except `short_row_frames`; the recovery and protection plans added since pass, each run alone on the RTL of its unit's last change, except `realloc_many_slots` (known issue); `protect_unc_t2_token_late` passes since tier-2's fix | `test-top`, `test-top-long` |
-| directed upsets, one per SECDED store, queue and voted FSM state | output equal to the model, correction counted | every plan of `doc/units/tb.rst` passes, each run once in the simulator on the RTL of its last change: among the plans added this round, the codestream packer's byte lanes (one and two flips) and the coefficient store's input queue head; `protect_unc_t2_token_late`, a double flip of a tier-2 token in the middle of a tile, passes since tier-2's fix | `test-top-long` |
+| directed upsets, one per SECDED store, queue and voted FSM state | output equal to the model, correction counted | every plan of `doc/units/tb.rst` passes, each run once in the simulator on the RTL of its last change, the newest being the codestream packer's byte lanes (one and two flips) and the coefficient store's input queue head; `protect_unc_t2_token_late`, a double flip of a tier-2 token in the middle of a tile, passes since tier-2's fix | `test-top-long` |
 | tier-1 decisions per cycle, natural blocks | at least 0.8 | 0.896 | `test-engine` |
 | DWT samples per cycle, 256 x 256, five levels | 0.65 needed | 0.965 (5/3), 0.943 (9/7) | `test-dwt` |
 | dispatcher retirements per cycle | 1 | 200 in 199 cycles | `test-disp` |
-| whole-block synthesis slack estimate at 450 MHz | no negative slack | -141 ps on the current RTL in one run (1,561,752 cells, 274,556 registers, 329,180 um2), missed; -124 and -143 ps on the two merged steps before it; -37 ps at best this round, before rate control's histogram allocation, tier-2's packet split and the module splits were merged; -92 ps at the start of the round. Worst path: the coefficient store's writer, from its job queue's voted pointers into a voted copy register (`u_cstore/u_wr.u_job_fifo` to `u_wr.u_copy`). Every unit meets the clock in its own synthesis | `synth` |
+| whole-block synthesis slack estimate at 450 MHz | no negative slack | -132 ps on the current RTL in one run (1,562,252 cells, 274,614 registers, 329,229 um2), missed; -141, -143 and -124 ps on the three merged steps before it; -37 ps at best, before rate control's histogram allocation, tier-2's packet split and the module splits were merged; -92 ps before the hull builder registered its products. Worst path: the coefficient store's writer, from its job queue's voted pointers into the check bits of its AW queue (`u_cstore/u_wr.u_job_fifo` to `u_wr.u_aw_fifo`). Every unit meets the clock in its own synthesis | `synth` |
 | synthesized netlist leaves reset from X with every control output known | pass | 65 passed, 0 failed on the netlist of commit 12f3d52 (the current RTL before the 9/7 valid bits were voted) | `netlist-check` |
 | RTL from X, every correction flag known, queue flags included | pass | passes on commit 12f3d52 | `netlist-xstart` |
 | lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | both pass on the netlist of commit 12f3d52: 2,031 bytes equal to the model; 2,859 bytes equal with 5 copy flips (MQ registers A and C, a dispatcher slot state word, tier-2's sequencer state, a configuration word) and COR_COUNT[5] = 5 | `netlist-top` |
-| unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | every unit on the current RTL routes every net with no DRC violation, meets setup and hold at WC and BC, and has both netlists proved equal to its RTL; rate control, the engine, the coefficient store, the DWT, tier-2 and the codestream unit were laid out again this round; least WC setup 37.3 ps (`ij2_cstore`), least BC hold 10.4 ps (`ij2_pcrd`) | `pnr-unit-<unit>` |
+| unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | every unit on the current RTL routes every net with no DRC violation, meets setup and hold at WC and BC, and has both netlists proved equal to its RTL; rate control, the engine, the coefficient store, the DWT, tier-2 and the codestream unit were laid out again after their latest changes; least WC setup 37.3 ps (`ij2_cstore`), least BC hold 10.4 ps (`ij2_pcrd`) | `pnr-unit-<unit>` |
 | whole-block netlist proved equal to its RTL | proved | not proved: no answer within 1,800 s (peak 10.0 GB) on an earlier netlist, stopped after 794 s on a later one, not run on the current netlist; recorded as a failure (known issue) | `equiv` |
 | line and branch coverage | 90 % in every unit | design 98.5 % of lines and 97.4 % of branches, every unit at 95.2 % of lines and 95.2 % of branches or more, every cover point hit; seven files below the goal are listed (`ij2_cs_park.v` 63.9 % of lines, `ij2_pix_wr.v` 79.7 %, `ij2_pcrd_hull_out.v` 81.1 %, `ij2_cs_event.v` 86.8 %, `ij2_t2_event.v` 86.8 %, `ij2_pcrd_hull.v` 84.0 % of branches, `ij2_dwt_stage_return.v` 83.3 % of branches) | `coverage` |
 | proofs | every property proved or bounded with its depth | 9 of 9 proof files pass, the port slice added; reorder buffer (with its key copy, now held as code words) by induction at 4 and 8 entries; dispatcher ownership and order bounded at 9 and 6 cycles; the memory master's W beat order with two data and two strobe bits free and three beats in flight | `formal` |
-| mutants killed by their tests | all, at most two waived | of the 50 rows that still apply (58 drawn, thirteen of them this round, one in every unit family; eight lines gone after RTL changes): 47 killed, M25 and M38 proved equivalent on the current RTL (again, in 78 s and 377 s), M08 waived; `make mutants` in `.ci/run`: 49 passed, 0 failed | `mutants`, `mutants-equiv` |
-| `.ci/run` wall time on the 8-core development machine | 30 minutes | 383 s (6.4 minutes) on commit 04777bd, the RTL of this release, every one of the 24 steps passed, on a machine quiet apart from the run; 408 s on 12f3d52 and 549 s on caddea0 (another tree's synthesis and tests sharing the machine) earlier in the round | `.ci/run` |
+| mutants killed by their tests | all, at most two waived | of the 50 rows that still apply (58 drawn, the last thirteen one in every unit family; eight lines gone after RTL changes): 47 killed, M25 and M38 proved equivalent on the current RTL (again, in 78 s and 377 s), M08 waived; `make mutants` in `.ci/run`: 49 passed, 0 failed | `mutants`, `mutants-equiv` |
+| `.ci/run` wall time on the 8-core development machine | 30 minutes | 383 s (6.4 minutes) on commit 04777bd, the RTL of this release, every one of the 24 steps passed, on a machine quiet apart from the run; 408 s on 12f3d52 and 549 s on caddea0 (another tree's synthesis and tests sharing the machine) | `.ci/run` |
 
 ## Known issues
 
-- Whole-block synthesis misses 450 MHz in its estimate by 141 ps on the current RTL, on the
-  coefficient store's writer, from its job queue's voted pointers into a voted copy register. The
-  worst path moved with every change this round (hull builder, engine context modeller, MQ coder,
+- Whole-block synthesis misses 450 MHz in its estimate by 132 ps on the current RTL, on the
+  coefficient store's writer, from its job queue's voted pointers into the check bits of its AW
+  queue. The worst path moved with every change (hull builder, engine context modeller, MQ coder,
   DWT stage reader, coefficient store), and the best figure was 37 ps before rate control's new
   allocation and the module splits were merged. Every unit meets the clock in its own synthesis,
   by 0 to 70 ps, and the timing of the whole die adds 30 to 210 ps of wire to the closest of them
