@@ -501,15 +501,15 @@ with no router DRC violation, meets setup and hold at both corners, and has its 
 routed netlists proved equal to its RTL. The RTL column names the commit of the tree that was laid
 out. The later commits change no RTL of the row's unit, and the FIFO's head copy option, added
 after the older rows, is off in those units, which leaves their logic the same. Rate control, the
-engine, the coefficient store, the DWT and the codestream unit were laid out on commit 12f3d52,
-tier-2 on commit b638765.
+engine, the coefficient store and the codestream unit were laid out on commit 12f3d52, tier-2 on
+commit b638765, and the DWT again on commit 1b012da after its 9/7 valid bits were voted.
 
 ========== =========== ======= ======= ===== ==== ====== ==== ======= === ===========
 unit       RTL         cells   die     WC    WC   BC     BC   routed  DRC equivalence
                                (um2)   setup hold setup  hold nets
 ========== =========== ======= ======= ===== ==== ====== ==== ======= === ===========
 ij2_pix    ``74a0597`` 159,371 44,969  230.7 56.5 951.0  20.3 161,167 0   proved
-ij2_dwt    ``12f3d52`` 117,633 86,149  121.5 38.4 865.1  15.0 121,609 0   proved
+ij2_dwt    ``1b012da`` 119,211 86,330  79.9  45.6 850.5  14.5 123,178 0   proved
 ij2_cstore ``12f3d52`` 159,881 47,051  37.3  52.7 789.6  20.4 162,132 0   proved
 ij2_disp   ``467712f`` 97,079  27,345  361.3 61.7 1066.0 17.4 98,192  0   proved
 ij2_engine ``12f3d52`` 73,955  41,800  110.8 49.7 886.5  13.9 76,368  0   proved

@@ -126,10 +126,10 @@ Figures measured on the current RTL, except where the row says otherwise.
 | DWT samples per cycle, 256 x 256, five levels | 0.65 needed | 0.965 (5/3), 0.943 (9/7) | `test-dwt` |
 | dispatcher retirements per cycle | 1 | 200 in 199 cycles | `test-disp` |
 | whole-block synthesis slack estimate at 450 MHz | no negative slack | -132 ps on the current RTL in one run (1,562,252 cells, 274,614 registers, 329,229 um2), missed; -141, -143 and -124 ps on the three merged steps before it; -37 ps at best, before rate control's histogram allocation, tier-2's packet split and the module splits were merged; -92 ps before the hull builder registered its products. Worst path: the coefficient store's writer, from its job queue's voted pointers into the check bits of its AW queue (`u_cstore/u_wr.u_job_fifo` to `u_wr.u_aw_fifo`). Every unit meets the clock in its own synthesis | `synth` |
-| synthesized netlist leaves reset from X with every control output known | pass | 65 passed, 0 failed on the netlist of commit 12f3d52 (the current RTL before the 9/7 valid bits were voted) | `netlist-check` |
-| RTL from X, every correction flag known, queue flags included | pass | passes on commit 12f3d52 | `netlist-xstart` |
-| lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | both pass on the netlist of commit 12f3d52: 2,031 bytes equal to the model; 2,859 bytes equal with 5 copy flips (MQ registers A and C, a dispatcher slot state word, tier-2's sequencer state, a configuration word) and COR_COUNT[5] = 5 | `netlist-top` |
-| unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | every unit on the current RTL routes every net with no DRC violation, meets setup and hold at WC and BC, and has both netlists proved equal to its RTL; rate control, the engine, the coefficient store, the DWT, tier-2 and the codestream unit were laid out again after their latest changes; least WC setup 37.3 ps (`ij2_cstore`), least BC hold 10.4 ps (`ij2_pcrd`) | `pnr-unit-<unit>` |
+| synthesized netlist leaves reset from X with every control output known | pass | 65 passed, 0 failed on the netlist of the current RTL | `netlist-check` |
+| RTL from X, every correction flag known, queue flags included | pass | passes on the current RTL | `netlist-xstart` |
+| lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | both pass on the netlist of the current RTL: 2,031 bytes equal to the model; 2,859 bytes equal with 5 copy flips (MQ registers A and C, a dispatcher slot state word, tier-2's sequencer state, a configuration word) and COR_COUNT[5] = 5 | `netlist-top` |
+| unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | every unit on the current RTL routes every net with no DRC violation, meets setup and hold at WC and BC, and has both netlists proved equal to its RTL; rate control, the engine, the coefficient store, the DWT, tier-2 and the codestream unit were laid out again after their latest changes; least WC setup 37.3 ps (`ij2_cstore`), least BC hold 10.4 ps (`ij2_pcrd`); the DWT on the current RTL: WC setup 79.9 ps, hold 45.6 ps | `pnr-unit-<unit>` |
 | whole-block netlist proved equal to its RTL | proved | not proved: no answer within 1,800 s (peak 10.0 GB) on an earlier netlist, stopped after 794 s on a later one, not run on the current netlist; recorded as a failure (known issue) | `equiv` |
 | line and branch coverage | 90 % in every unit | design 98.5 % of lines and 97.4 % of branches, every unit at 95.2 % of lines and 95.2 % of branches or more, every cover point hit; seven files below the goal are listed (`ij2_cs_park.v` 63.9 % of lines, `ij2_pix_wr.v` 79.7 %, `ij2_pcrd_hull_out.v` 81.1 %, `ij2_cs_event.v` 86.8 %, `ij2_t2_event.v` 86.8 %, `ij2_pcrd_hull.v` 84.0 % of branches, `ij2_dwt_stage_return.v` 83.3 % of branches) | `coverage` |
 | proofs | every property proved or bounded with its depth | 9 of 9 proof files pass, the port slice added; reorder buffer (with its key copy, now held as code words) by induction at 4 and 8 entries; dispatcher ownership and order bounded at 9 and 6 cycles; the memory master's W beat order with two data and two strobe bits free and three beats in flight | `formal` |
