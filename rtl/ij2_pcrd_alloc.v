@@ -236,7 +236,7 @@ module ij2_pcrd_alloc (
     for (layer = 0; layer < LAYERS; layer = layer + 1) begin
       budgeted[layer] = (layer < layers_q) && !all_q[layer];
       starved[layer] = budgeted[layer] &&
-          ($signed(reach_tab[layer*ADJ_W+:ADJ_W]) < $signed({1'b0, empty_part(layer[2:0])}));
+          ($signed(reach_tab[layer*ADJ_W+:ADJ_W]) < $signed({1'b0, empty_part(pk_bytes_q, layer[2:0])}));
       judged[layer] = budgeted[layer] && !starved[layer];
       if (budgeted[layer] && below_empty[layer]) begin
         low_layer = layer[2:0];
@@ -246,9 +246,10 @@ module ij2_pcrd_alloc (
 
   // tile-part length up to a layer when every packet is empty
   function [ADJ_W-2:0] empty_part;
+    input [7:0] packet_bytes;
     input [2:0] index;
     begin
-      empty_part = 29'd14 + {21'd0, pk_bytes_q} * {25'd0, {1'b0, index} + 4'd1};
+      empty_part = 29'd14 + {21'd0, packet_bytes} * {25'd0, {1'b0, index} + 4'd1};
     end
   endfunction
 

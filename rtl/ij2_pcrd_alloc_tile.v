@@ -118,9 +118,10 @@ module ij2_pcrd_alloc_tile (
       if (budget_first) begin
         area_q <= tile_w * tile_h;
       end else if (!budget_done) begin
-        budget_q[init_layer] <= budget_of(area_q, rate_of(init_layer));
-        unlimited[init_layer] <= (rate_of(init_layer) == 16'd0);
-        below_empty[init_layer] <= (budget_of(area_q, rate_of(init_layer)) < empty_part(init_layer));
+        budget_q[init_layer] <= budget_of(area_q, rate_of(cfg_tile, init_layer));
+        unlimited[init_layer] <= (rate_of(cfg_tile, init_layer) == 16'd0);
+        below_empty[init_layer] <= (budget_of(area_q, rate_of(cfg_tile, init_layer)) <
+            empty_part(pk_bytes, init_layer));
       end
     end
 
@@ -171,16 +172,18 @@ module ij2_pcrd_alloc_tile (
 
   // tile-part length up to a layer when every packet is empty
   function [31:0] empty_part;
+    input [7:0] packet_bytes;
     input [2:0] index;
     begin
-      empty_part = 32'd14 + {24'd0, pk_bytes} * {28'd0, {1'b0, index} + 4'd1};
+      empty_part = 32'd14 + {24'd0, packet_bytes} * {28'd0, {1'b0, index} + 4'd1};
     end
   endfunction
 
   function [15:0] rate_of;
+    input [IJ2_CFG_W-1:0] settings;
     input [2:0] index;
     begin
-      rate_of = cfg_tile[IJ2_CFG_RATE_LSB+IJ2_CFG_RATE_W*index+:IJ2_CFG_RATE_W];
+      rate_of = settings[IJ2_CFG_RATE_LSB+IJ2_CFG_RATE_W*index+:IJ2_CFG_RATE_W];
     end
   endfunction
 
