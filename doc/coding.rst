@@ -389,15 +389,15 @@ not depend on the number of layers. Records can be written again without the his
 walk, by both visits of the fill with the keys and own rooms kept from their search. The
 hardware must carry the quantities below without overflow.
 
-======================================================= ==================================
-quantity                                                width
-======================================================= ==================================
-``Lh[b]``, ``Lc(K)``                                    32 bits
-``Nh[b]``, ``Nc(K)``                                    12 bits, at most 2,048 blocks a tile
-``2 * Q_l``                                             15 bits, at most 2 * 7 * 2,048
-``R_l``, ``T_l``, ``a_l``, ``E_l(K)``, ``X_l``, rooms   signed, 36 bits
-``64 * S_l``, ``63 * R_l``                              38 bits
-======================================================= ==================================
+============================================================== ====================================
+quantity                                                       width
+============================================================== ====================================
+``Lh[b]``, ``Lc(K)``                                           32 bits
+``Nh[b]``, ``Nc(K)``                                           12 bits, at most 2,048 blocks a tile
+``2 * Q_l``                                                    15 bits, at most 2 * 7 * 2,048
+``R_l``, ``T_l``, ``a_l``, ``h_l``, ``E_l(K)``, ``X_l``, rooms signed, 36 bits
+``64 * S_l``, ``63 * R_l``                                     38 bits
+============================================================== ====================================
 
 Sizing runs
 ~~~~~~~~~~~
@@ -405,14 +405,17 @@ Sizing runs
 After each search the records are written and tier-2 measures the exact tile-part length
 ``S_l`` up to each layer. A budgeted layer that is not starved is over when ``S_l > R_l``, so a
 lower layer must leave the later layers their empty packets and the last layer is judged against
-its budget. Its proposed correction is ``a'_l = X_l - S_l - floor(R_l / 128)``, which aims the
-next search at the reachable size less a margin of 1/128 and less the error ``S_l - X_l`` of the
-estimate. The layer is short when ``64 * S_l < 63 * R_l`` and ``a'_l > a_l``. Sizing run ``n``,
-from 1 to 3, ends in one of these ways:
+its budget. Its proposed correction is ``a'_l = min(X_l - S_l - floor(R_l / 128), h_l - 1)``,
+which aims the next search at the reachable size less a margin of 1/128 and less the error
+``S_l - X_l`` of the estimate. The limit ``h_l`` is the lowest correction at which the layer was
+over in this run or an earlier run of the tile, and a layer that has not been over has no limit.
+The layer is short when ``64 * S_l < 63 * R_l`` and ``a'_l > a_l``. A layer is therefore never
+searched again at a correction at which it was over, and it is short only while it can still
+grow. Sizing run ``n``, from 1 to 3, ends in one of these ways:
 
 #. When no layer is over or short, the tile is sent with these records.
-#. Otherwise, for ``n < 3``, every layer that is over or short takes ``a_l = a'_l``, without a
-   limit, and the tile is searched again from the start and measured again.
+#. Otherwise, for ``n < 3``, every layer that is over or short takes ``a_l = a'_l``, and the
+   tile is searched again from the start and measured again.
 #. For ``n = 3`` with no layer over, the tile is sent and its short layers are accepted.
 #. For ``n = 3`` with a layer over, when an earlier run of the tile had no layer over, the
    records of the latest such run are written again with its keys and own rooms, which gives

@@ -206,5 +206,5 @@ yet, and every such row is also in the README's known issues.
    * - R4-12
      - Rate 2 on a 256 x 256 tile with 5 levels and no markers (B = 64). Block 1 has a 41-byte first segment in bin 823 whose header takes 4 bytes, and block 0 has 35 bytes in bins 789 and 787. The first run takes block 1 and is 1 byte over. The second run leaves it out and is short at 20 bytes, so its correction returns to 0, the third run repeats the first, and the second is written again after three sizing runs.
      - low
-     - Not fixed yet. A layer should keep the lowest correction at which it was over, and a later correction should stay below it, so that the layer is short only when it can still grow. The case is then sent after its second run.
-     - ``make test-pcrd``: short_after_over (planned)
+     - A layer keeps the lowest correction at which it was over, and every later correction of the layer stays below it, so the layer is short only when it can still grow. The case is sent after its second run.
+     - ``make test-pcrd``: short_after_over, whose sizing runs 1 and 3 see layer 0 three bytes over as the model does, is sent after two runs with the model's records; ``make test-model``: sizing_loop_steps

@@ -134,6 +134,7 @@ module ij2_pcrd_alloc (
 
   // per layer: correction, target, measured size
   reg signed [CORR_W-1:0] adjust_q[0:LAYERS-1];
+  reg signed [CORR_W-1:0] limit_q[0:LAYERS-1];
   reg [TGT_W-1:0] target_q[0:LAYERS-1];
   reg [TGT_W-1:0] target_sum_q[0:LAYERS-1];
   reg [SUM_LOW_W:0] sum_low_q[0:LAYERS-1];
@@ -144,6 +145,8 @@ module ij2_pcrd_alloc (
   reg [31:0] size_q[0:LAYERS-1];
   wire [LAYERS*TGT_W-1:0] targets;
   wire [LAYERS*TGT_W-1:0] adjusts;
+  wire [LAYERS*TGT_W-1:0] limits;
+  wire [LAYERS*TGT_W-1:0] next_limits;
   wire [LAYERS*32-1:0] sizes;
   wire [LAYERS*TGT_W-1:0] estimates;
   wire [LAYERS*TGT_W-1:0] spent;
@@ -422,6 +425,7 @@ module ij2_pcrd_alloc (
       assign sizes[lane*32+:32] = size_q[lane];
       assign targets[lane*TGT_W+:TGT_W] = target_q[lane];
       assign adjusts[lane*TGT_W+:TGT_W] = adjust_q[lane];
+      assign limits[lane*TGT_W+:TGT_W] = limit_q[lane];
       assign reach_wide[lane] = {
         {(TGT_W - ADJ_W) {reach_tab[lane*ADJ_W+ADJ_W-1]}}, reach_tab[lane*ADJ_W+:ADJ_W]
       };
@@ -440,11 +444,13 @@ module ij2_pcrd_alloc (
       .estimates(estimates),
       .spent(spent),
       .adjusts(adjusts),
+      .limits(limits),
       .over(over),
       .short(short),
       .any_over(any_over),
       .any_short(any_short),
       .proposals(proposals),
+      .next_limits(next_limits),
       .fall_layer(fall_layer)
   );
 
@@ -463,6 +469,7 @@ module ij2_pcrd_alloc (
       A_BUDGET: begin
         if (init_valid) begin
           adjust_q[init_layer] <= {CORR_W{1'b0}};
+          limit_q[init_layer] <= {1'b0, {(CORR_W - 1) {1'b1}}};
         end
       end
       A_HIST, A_DRAIN: begin
@@ -477,10 +484,13 @@ module ij2_pcrd_alloc (
         end
       end
       A_JUDGE: begin
-        // the layers over or short take their proposed corrections
+        // the layers over or short take their proposed corrections, the over ones a new limit
         for (layer = 0; layer < LAYERS; layer = layer + 1) begin
           if (runs_q != MAX_RUNS && (over[layer] || short[layer])) begin
             adjust_q[layer] <= proposals[layer*TGT_W+:TGT_W];
+          end
+          if (runs_q != MAX_RUNS && over[layer]) begin
+            limit_q[layer] <= next_limits[layer*TGT_W+:TGT_W];
           end
         end
       end

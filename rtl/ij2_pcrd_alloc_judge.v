@@ -17,6 +17,7 @@ module ij2_pcrd_alloc_judge (
     input wire [`IJ2_MAX_LAYERS*`IJ2_PCRD_TGT_W-1:0] estimates,
     input wire [`IJ2_MAX_LAYERS*`IJ2_PCRD_TGT_W-1:0] spent,
     input wire [`IJ2_MAX_LAYERS*`IJ2_PCRD_TGT_W-1:0] adjusts,
+    input wire [`IJ2_MAX_LAYERS*`IJ2_PCRD_TGT_W-1:0] limits,
 
     // layers over their reachable size or short of it, their proposed corrections
     output reg [`IJ2_MAX_LAYERS-1:0] over,
@@ -24,6 +25,7 @@ module ij2_pcrd_alloc_judge (
     output reg any_over,
     output reg any_short,
     output wire [`IJ2_MAX_LAYERS*`IJ2_PCRD_TGT_W-1:0] proposals,
+    output wire [`IJ2_MAX_LAYERS*`IJ2_PCRD_TGT_W-1:0] next_limits,
 
     // lowest layer of the fallback
     output reg [2:0] fall_layer
@@ -42,6 +44,9 @@ module ij2_pcrd_alloc_judge (
   reg signed [TGT_W-1:0] less_q[0:LAYERS-1];
   reg signed [TGT_W-1:0] proposal_q[0:LAYERS-1];
   reg signed [TGT_W-1:0] adjust_q[0:LAYERS-1];
+  reg signed [TGT_W-1:0] adjust_less_q[0:LAYERS-1];
+  reg signed [TGT_W-1:0] limit_q[0:LAYERS-1];
+  reg signed [TGT_W-1:0] bounded_q[0:LAYERS-1];
   reg [2:0] lowest_over;
   integer layer;
   genvar lane;
@@ -71,23 +76,30 @@ module ij2_pcrd_alloc_judge (
           written_q[lane] <= $signed(estimates[lane*TGT_W+:TGT_W]) +
               $signed(spent[lane*TGT_W+:TGT_W]);
           less_q[lane] <= size_wide + (reach_wide >>> 7);
+          adjust_less_q[lane] <= adjusts[lane*TGT_W+:TGT_W] - {{(TGT_W - 1) {1'b0}}, 1'b1};
         end
       end
 
       // The correction takes out the estimate error of the measured records and the margin.
       assign proposal = written_q[lane] - less_q[lane];
 
+      // A layer over at its correction may later go only below it, so it is short only when
+      // it can still grow.
       always @(posedge clk) begin
         if (decide_step) begin
           proposal_q[lane] <= proposal;
           adjust_q[lane] <= $signed(adjusts[lane*TGT_W+:TGT_W]);
+          limit_q[lane] <= over[lane] ? adjust_less_q[lane] : $signed(limits[lane*TGT_W+:TGT_W]);
         end
         if (compare_step) begin
-          short[lane] <= low_q[lane] && (proposal_q[lane] > adjust_q[lane]);
+          short[lane] <= low_q[lane] && (proposal_q[lane] > adjust_q[lane]) &&
+              (limit_q[lane] > adjust_q[lane]);
+          bounded_q[lane] <= (proposal_q[lane] > limit_q[lane]) ? limit_q[lane] : proposal_q[lane];
         end
       end
 
-      assign proposals[lane*TGT_W+:TGT_W] = proposal_q[lane];
+      assign proposals[lane*TGT_W+:TGT_W] = bounded_q[lane];
+      assign next_limits[lane*TGT_W+:TGT_W] = limit_q[lane];
     end
   endgenerate
 

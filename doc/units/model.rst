@@ -415,8 +415,9 @@ rate control rules                   segment bins equal a scan of all 1,024 keys
                                      counts, with the next bin taken first; the key walk equals a search that estimates every
                                      key from the blocks' own counts; scripted sizing runs end
                                      sent, refit, in the fallback and emptied after lost beats,
-                                     with the corrections worked by hand; layers starved by
-                                     their reachable size are sent empty
+                                     with the corrections worked by hand, and a layer short
+                                     after an over run stays below that run's correction;
+                                     layers starved by their reachable size are sent empty
 eight budgeted layers                every layer of an eight-layer 9/7 tile with SOP uses 98 % of
                                      its budget
 9/7 and rate control                 every tile and layer within its budget, at least 98 % of

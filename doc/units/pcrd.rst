@@ -220,7 +220,8 @@ of up to eight blocks in flight always find a place and the stream is never held
 After the second fill pass the records are acknowledged and the tile goes to ij2_t2 in sizing mode,
 which answers with the exact tile-part length up to each layer. ij2_pcrd_alloc_judge compares
 each length with the reachable size and proposes the new corrections from the estimate of the
-written records, which the fill stages sum as they take segments. A tile takes at most three
+written records, which the fill stages sum as they take segments. Each layer keeps the limit
+below which its corrections must stay, set when the layer is over. A tile takes at most three
 sizing runs. After the third, the fill settings of the latest run without a layer over are
 loaded again, or the fallback empties the layers from ``j'`` up by giving them the key of layer
 ``j' - 1`` and no room. In both cases the two fill passes write the records and the tile is
@@ -507,7 +508,7 @@ unit's queue must drop it and count it once, and the other events must arrive in
 2,048 x 32 tile with the budgets of ``eight_layers`` and SOP. A last run repeats
 ``three_layers`` from a random start state.
 
-Eight cases come from the review of the allocation rules, each with a check of its own:
+Nine cases come from the review of the allocation rules, each with a check of its own:
 
 ======================== ===================================================================
 case                     check
@@ -527,6 +528,9 @@ lost_beat_rewrite        a beat lost in the search of the latest fitting run is 
                          again unmeasured, and no layer is over its budget
 header_estimate_2048     at most two sizing runs a tile, with the first run's difference
                          between measured and estimated size reported per layer
+short_after_over         a layer over in the first run and short in the second is not raised
+                         back to the correction of the first, so the tile is sent after two
+                         sizing runs
 ======================== ===================================================================
 
 Two cases take upsets in tile 0. In ``three_layers`` one length bit of hull stack word 1 is
@@ -591,7 +595,14 @@ header_estimate_2048    2048 x 2048, rates of          40582/40960, 81162/81920,
 lost_beat_rewrite       256 x 256, 34                  1072/1088                                      1       14,704
 refit_after_over        three_layers, biased sizes     1429/2048, 8169/8192, 20419/20480              3       35,559
 fallback_after_over     three_layers, biased sizes     2038/2048, 2044/8192, 2050/20480               3       35,155
+short_after_over        256 x 256, 2, biased sizes     60/64                                          2       18,849
 ======================= ============================== ============================================== ======= ================
+
+In ``short_after_over`` the unit sees layer 0 of tile 0 three bytes above its measured size in
+sizing runs 1 and 3, as if a block header took 3 bytes more than its estimate, because no scene of
+the testbench gives a first run over at this budget. The model allocates the tile from the same
+biased sizes, so its records are compared with the model's, which is not done for the other two
+biased cases.
 
 Every case that is not listed with a fault in tile 0 gives the model's records block for
 block, so the distortion is the model's (0.000 dB). The cases listed in ``dv/pcrd/KNOWN_ISSUES``

@@ -1152,14 +1152,15 @@ def sizing_loop_steps():
     assert trace.corrections == [0, 0, 0] and trace.sizes == [300, 790, 1990], trace
     assert allocator.counts == first.counts, 'refit records differ from the first search'
 
-    # Over in every run: -14, -111, -125, then -9 and -21. The third run has layer 1 over first,
-    # and layer 0 is within its reachable size, so layers 1 and 2 repeat it.
+    # Over in every run: -14, -111, -125, then -15 and -112, because a layer over again must go
+    # below the correction at which it was over. The third run has layer 1 over first, and
+    # layer 0 is within its reachable size, so layers 1 and 2 repeat it.
     allocator, first = scripted_allocator(tile, config, [
         (estimate, [330, 900, 2100]), (estimate, [325, 810, 1990]), (estimate, [310, 820, 2010])])
     rows = allocator.run()
     trace = allocator.trace
     assert (trace.step, trace.fallback_layer, trace.searches) == ('fallback', 1, 4), trace
-    assert trace.corrections == [-9, -21, -125], 'corrections %s' % trace.corrections
+    assert trace.corrections == [-15, -112, -125], 'corrections %s' % trace.corrections
     assert all(row[1] == row[2] == row[0] for row in rows), 'layers 1 and 2 add passes'
     assert allocator.counts[0] == first.counts[0], 'layer 0 differs from the last run'
     sizes = trace.sizes
@@ -1178,6 +1179,23 @@ def sizing_loop_steps():
     allocator.run()
     trace = allocator.trace
     assert (trace.step, trace.measurements, trace.corrections) == ('sent', 2, [16, 0, 0]), trace
+
+    # Over and then short: a' is -1 and then 16, but layer 0 was over at 0, so it stays at -1
+    # and the tile is sent after the second run
+    allocator, _ = scripted_allocator(tile, config, [
+        ([322, 795, 1990], [321, 790, 1990]), (estimate, [300, 790, 1990])])
+    allocator.run()
+    trace = allocator.trace
+    assert (trace.step, trace.measurements, trace.corrections) == ('sent', 2, [-1, 0, 0]), trace
+
+    # Over and then short twice: layer 0 grows from -14 only to -1, below the correction of the
+    # over run
+    allocator, _ = scripted_allocator(tile, config, [
+        (estimate, [330, 790, 1990]), (estimate, [300, 790, 1990]),
+        (estimate, [300, 790, 1990])])
+    allocator.run()
+    trace = allocator.trace
+    assert (trace.step, trace.measurements, trace.corrections) == ('sent', 3, [-1, 0, 0]), trace
 
     # Short in every run is accepted at the third: a' is 16, then 28, and 38 is not taken
     allocator, _ = scripted_allocator(tile, config, [
@@ -1212,7 +1230,8 @@ def sizing_loop_steps():
     allocator, _ = scripted_allocator(tile, config, [(estimate, [318, 795, 1999])])
     allocator.run()
     assert (allocator.trace.step, allocator.trace.measurements) == ('sent', 1)
-    return 'refit, fallback to layers 1 and 0, short judged by the correction, lost beats'
+    return ('refit, fallback to layers 1 and 0, short judged by the correction, bounded by an '
+            'over run, lost beats')
 
 
 @test

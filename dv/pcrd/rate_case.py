@@ -54,13 +54,20 @@ CASES = {
     # the measured sizes of tile 0 are biased to reach the rewrite of a fitting run and the fallback
     'refit_after_over': (256, 256, 5, (64, 256, 640), 0, False, False),
     'fallback_after_over': (256, 256, 5, (64, 256, 640), 0, False, False),
+    'short_after_over': (256, 256, 5, (2,), 0, False, False),
 }
 
 # Bytes added to the size that the unit sees for a layer in a sizing run of tile 0: {run: {layer:
 # bytes}}. The first case has run 1 and run 3 over, so run 2 is written again; the second has
-# every run over in layer 1, so the fallback keeps layer 0 and empties the layers above.
+# every run over in layer 1, so the fallback keeps layer 0 and empties the layers above. In the
+# third, run 1 is 1 byte over as if a header took 3 bytes more than its estimate, and run 2 is
+# short, which must not raise the layer back to the correction of run 1.
 SIZE_BIAS = {'refit_after_over': {1: {0: 600}, 3: {0: 600}},
-             'fallback_after_over': {1: {1: 3000}, 2: {1: 6000}, 3: {1: 9000}}}
+             'fallback_after_over': {1: {1: 3000}, 2: {1: 6000}, 3: {1: 9000}},
+             'short_after_over': {1: {0: 3}, 3: {0: 3}}}
+
+# Biased cases whose records are compared with the model's, allocated with the same bias
+MODEL_BIAS = ('short_after_over',)
 
 # tile side of the cases that do not use 256
 TILE = {'eight_layers_2048': 2048, 'edge_2048x32': 2048, 'header_estimate_2048': 2048}
@@ -74,7 +81,7 @@ LOST_FINAL = {'lost_beat_research': (5,)}
 LOST_RUN = {'lost_beat_rewrite': (5,)}
 
 # most sizing runs a tile of a case may take
-MAX_RUNS = {'header_estimate_2048': 2}
+MAX_RUNS = {'header_estimate_2048': 2, 'short_after_over': 2}
 
 # smallest share of a layer's reachable budget that the allocation must use
 USAGE = 0.98
@@ -270,7 +277,31 @@ def model_allocation(name):
     config = Config(width=width, height=height, tile=TILE.get(name, 256), levels=levels,
                     layers=len(rates), progression=progression, sop=sop, eph=eph,
                     rates=list(rates), zero_blocks=zero)
+    if name in MODEL_BIAS:
+        config.allocation_of = biased_allocation(SIZE_BIAS[name], config)
     return encode(scene(width, height, len(name)), config)
+
+
+def biased_allocation(bias, config):
+    """Model allocation whose sizing runs of tile 0 see the sizes that the testbench biases."""
+
+    def allocation_of(index, tile):
+        extra = bias if index == 0 else {}
+
+        class Biased(ratecontrol.Allocator):
+            def measure(self):
+                sizes = super().measure()
+                added = extra.get(self.trace.measurements, {})
+                sizes = [size + added.get(layer, 0) for layer, size in enumerate(sizes)]
+                self.trace.runs[-1] = sizes
+                return sizes
+
+        allocator = Biased(tile, config, tile.zero_blocks)
+        rows = allocator.run()
+        tile.rate = allocator.trace
+        return rows
+
+    return allocation_of
 
 
 def known_issues(kind):

@@ -435,12 +435,21 @@ class Allocator:
 
         # search and measure up to three times
         fitting = None
+        ceilings = {}
         for number in range(1, SIZING_RUNS + 1):
             search = self.search()
             sizes = self.measure()
             over = [l for l in judged if sizes[l] > self.reachable[l]]
+
+            # Keep every correction below the lowest one at which its layer was over, so that
+            # a layer short after an over run is not raised back to where it was over.
+            for layer in over:
+                ceilings[layer] = min(ceilings.get(layer, self.corrections[layer]),
+                                      self.corrections[layer])
             proposed = {l: search.estimates[l] - sizes[l] - self.reachable[l] // 128
                         for l in judged}
+            for layer in ceilings:
+                proposed[layer] = min(proposed[layer], ceilings[layer] - 1)
             short = [l for l in judged if 64 * sizes[l] < 63 * self.reachable[l]
                      and proposed[l] > self.corrections[l]]
             if not over:
