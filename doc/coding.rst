@@ -429,11 +429,17 @@ grow. Sizing run ``n``, from 1 to 3, ends in one of these ways:
    ``S_m = S_(j'-1) + (m - j' + 1) * P * M``, which is at most ``R_m``. The tile is sent
    without another sizing run.
 
-A search in which a hull beat could not be read, or a histogram word could not be corrected, is
-damaged. A damaged run is never the earlier run that is written again. When the last run of a
-fallback was damaged, or a hull beat cannot be read or a histogram word corrected while records
-are written again, every budgeted layer is written with count 0 for every block and the tile is
-sent.
+Records written again must be exactly those of the run that they repeat. Every search and every
+rewrite therefore keeps a signature of the hull beats that its fill could not read, and a run that
+lost beats can still be written again. The fill reads the segments of the tile once in each of its
+two visits, and the position of a segment is its index in the tile, counted from 0 in block order
+over the blocks with segments. The signature is a CRC-32 (reflected polynomial ``0xEDB88320``,
+started from all ones, not inverted at the end) of the positions of the unreadable beats in the
+order read, each position given as three bytes, lowest first. When the signature of a rewrite,
+the fallback's included, differs from that of the run that it repeats, every budgeted layer is
+written with count 0 for every block and the tile is sent. A histogram word that cannot be
+corrected only changes the keys of its search, which a rewrite keeps, so it does not enter the
+signature.
 
 A tile therefore takes at most three sizing runs and four fills, and no layer that is not starved
 is sent over its budget.

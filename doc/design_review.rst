@@ -196,13 +196,13 @@ yet, and every such row is also in the README's known issues.
    * - R4-10
      - Rate 34 on a 256 x 256 tile (B = 1,088). Block 0 has a 1,011-byte segment in bin 600 whose header takes 2 bytes more than the estimate, and 20 blocks have 50 bytes in bin 599. With the same corrections, a search in which the hull beat of block 0 cannot be read takes the 20 small blocks and measures 1,080 bytes, and a search that reads it takes block 0 and one small block, 1,089 bytes. When the first is the latest fitting run and the beat reads correctly in its rewrite, the tile is sent 1 byte over without a sizing run.
      - medium
-     - A search in which a hull beat or a histogram word cannot be read is marked as damaged, and a damaged run is never rewritten. When the last run before the fallback was damaged, or the rewrite meets such a word, every budgeted layer is written empty.
+     - A rewrite, including that of the last run before the fallback, writes every budgeted layer empty when its fill passes could not read other hull beats than those of the run that it repeats, compared by the CRC of their positions (R4-11).
      - ``make test-pcrd``: fallback_after_over reaches the fallback through biased sizing runs; a damaged run before it is planned, because lost_beat_rewrite does not reach a third run over with its settings (``dv/pcrd/KNOWN_ISSUES``)
    * - R4-11
      - Rates 3, 18, 33 and 46 on a 128 x 128 tile with 5 levels and no markers (B = 24, 144, 264 and 368). The third run is over and the rewrite of the second sends 20, 133, 139 and 145 bytes. When the last segment of one block, which no layer takes, cannot be read in any search, every run is damaged and the tile is sent with every layer empty (20, 26, 32 and 38 bytes), although every search saw the same histogram.
      - low
-     - Not fixed yet. Each run should keep a CRC of the positions of the words that it could not read, and the empty records should be written only when the CRC of the rewrite differs from that of the run that it reproduces.
-     - ``make test-pcrd``: lost_beat_persistent (planned)
+     - Each search and each rewrite keeps a CRC-32 of the positions of the hull beats that its fill passes could not read, and the empty records are written only when the CRC of the rewrite differs from that of the run that it repeats. An uncorrectable histogram word only moves the keys of its search, which the rewrite keeps, so it no longer bars a run from being written again.
+     - ``make test-pcrd``: lost_beat_persistent, with run 2 biased short so that a third run is searched and is over, sends the records of run 2 with the model's records; ``make test-model``: sizing_loop_steps
    * - R4-12
      - Rate 2 on a 256 x 256 tile with 5 levels and no markers (B = 64). Block 1 has a 41-byte first segment in bin 823 whose header takes 4 bytes, and block 0 has 35 bytes in bins 789 and 787. The first run takes block 1 and is 1 byte over. The second run leaves it out and is short at 20 bytes, so its correction returns to 0, the third run repeats the first, and the second is written again after three sizing runs.
      - low

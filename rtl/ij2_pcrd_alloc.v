@@ -151,8 +151,11 @@ module ij2_pcrd_alloc (
   wire [LAYERS*TGT_W-1:0] estimates;
   wire [LAYERS*TGT_W-1:0] spent;
   wire beat_err;
-  wire run_lost_q;
-  reg run_lost_d;
+  wire [23:0] beat_pos;
+  wire [31:0] sig_next;
+  reg [31:0] sig_q;
+  reg [31:0] kept_sig_q;
+  reg sig_match_q;
 
 
   // judgement of a sizing run
@@ -270,12 +273,12 @@ module ij2_pcrd_alloc (
 
   // vote the sizing and fallback control
   ij2_vote_bit #(
-      .WIDTH(LAYERS + 11)
+      .WIDTH(LAYERS + 10)
   ) u_control_vote (
       .clk(clk),
       .rst_n(rst_n),
-      .d({size_mode_d, size_count_d, runs_d, final_d, fit_seen_d, refit_d, run_lost_d, empty_d}),
-      .q({size_mode_q, size_count_q, runs_q, final_q, fit_seen_q, refit_q, run_lost_q, empty_q}),
+      .d({size_mode_d, size_count_d, runs_d, final_d, fit_seen_d, refit_d, empty_d}),
+      .q({size_mode_q, size_count_q, runs_q, final_q, fit_seen_q, refit_q, empty_q}),
       .err(control_vote_err)
   );
 
@@ -288,7 +291,6 @@ module ij2_pcrd_alloc (
     final_d = final_q;
     fit_seen_d = fit_seen_q;
     refit_d = refit_q;
-    run_lost_d = run_lost_q;
     empty_d = empty_q;
     case (state_q)
       A_IDLE: begin
@@ -299,7 +301,6 @@ module ij2_pcrd_alloc (
           final_d = 1'b0;
           fit_seen_d = 1'b0;
           refit_d = 1'b0;
-          run_lost_d = 1'b0;
           empty_d = {LAYERS{1'b0}};
         end
       end
@@ -329,7 +330,6 @@ module ij2_pcrd_alloc (
         end
       end
       A_SET: begin
-        run_lost_d = 1'b0;
         if (hist_ready) begin
           state_d = A_HIST;
         end
@@ -356,9 +356,9 @@ module ij2_pcrd_alloc (
       end
       A_SECOND: state_d = A_FILL;
       A_FILL: begin
-        if (run_done && final_q && run_lost_q && !(&empty_q)) begin
-          // Records that are sent unmeasured must not rest on an unreadable beat, so every
-          // budgeted layer is written again empty.
+        if (run_done && final_q && !sig_match_q && !(&empty_q)) begin
+          // Records sent unmeasured must be those of the run they repeat, so a rewrite that
+          // lost other beats than that run writes every budgeted layer again empty.
           state_d = A_AGAIN;
           refit_d = 1'b0;
           empty_d = {LAYERS{1'b1}};
@@ -391,32 +391,48 @@ module ij2_pcrd_alloc (
           state_d = A_EMIT;
           size_mode_d = IJ2_TMSG_EMIT;
         end else if (runs_q != MAX_RUNS) begin
-          // A damaged run is never the fitting run to return to.
           state_d = A_SET;
-          fit_seen_d = fit_seen_q | (!any_over && !run_lost_q);
+          fit_seen_d = fit_seen_q | !any_over;
         end else begin
           // The third run is over: write the records of the latest fitting run again, or empty
-          // the layers from the fallback layer up, and send them unmeasured. A damaged third run
-          // empties every budgeted layer instead.
+          // the layers from the fallback layer up, and send them unmeasured.
           state_d = A_AGAIN;
           final_d = 1'b1;
-          run_lost_d = 1'b0;
           refit_d = fit_seen_q;
           if (!fit_seen_q) begin
             for (layer = 0; layer < LAYERS; layer = layer + 1) begin
-              empty_d[layer] = run_lost_q || (layer >= fall_layer);
+              empty_d[layer] = (layer >= fall_layer);
             end
           end
         end
       end
       default: state_d = A_IDLE;
     endcase
+  end
 
-    // mark the search damaged on an unreadable beat or an uncorrectable histogram word
-    if ((beat_err || hist_unc) && (state_q == A_HIST || state_q == A_DRAIN || state_q == A_WALK ||
-                                   state_q == A_DRY || state_q == A_FILL)) begin
-      run_lost_d = 1'b1;
+  // Sign the positions of the beats that the fill passes could not read, for the run that a
+  // rewrite repeats and for the rewrite itself. A histogram word only moves keys, which the
+  // rewrite keeps, so it is not signed.
+  ij2_crc32 #(
+      .BYTES(3)
+  ) u_sig_crc (
+      .crc_in(sig_q),
+      .data(beat_pos),
+      .count(2'd3),
+      .crc_out(sig_next)
+  );
+
+  always @(posedge clk) begin
+    if (state_q == A_SET || state_q == A_AGAIN) begin
+      sig_q <= 32'hFFFF_FFFF;
+    end else if (beat_err && (state_q == A_DRY || state_q == A_FILL)) begin
+      sig_q <= sig_next;
     end
+    if (state_q == A_JUDGE && ((runs_q != MAX_RUNS && !any_over) ||
+                               (runs_q == MAX_RUNS && any_over && !fit_seen_q))) begin
+      kept_sig_q <= sig_q;
+    end
+    sig_match_q <= (sig_q == kept_sig_q);
   end
 
   // judge the sizing run
@@ -543,7 +559,7 @@ module ij2_pcrd_alloc (
       .walk_done(walk_done),
       .hist_ready(hist_ready),
       .setup_walk(state_q == A_WALK && walk_done),
-      .setup_keep(state_q == A_JUDGE && runs_q != MAX_RUNS && !any_over && !run_lost_q),
+      .setup_keep(state_q == A_JUDGE && runs_q != MAX_RUNS && !any_over),
       .setup_fit(state_q == A_AGAIN && refit_q),
       .setup_empty(state_q == A_AGAIN && !refit_q),
       .empty_mask(empty_q),
@@ -557,6 +573,7 @@ module ij2_pcrd_alloc (
       .estimates(estimates),
       .spent(spent),
       .beat_err(beat_err),
+      .beat_pos(beat_pos),
       .writes_idle(writes_idle),
       .hdr_err_valid(hdr_err_valid),
       .hdr_err_block(hdr_err_block),

@@ -22,6 +22,7 @@ module ij2_pcrd_pass (
     output wire run_busy,
     output wire [`IJ2_MAX_LAYERS*`IJ2_PCRD_TGT_W-1:0] spent,
     output wire beat_err,
+    output wire [23:0] beat_pos,
     output wire writes_idle,
     output wire hdr_err_valid,
     output wire [`IJ2_DESC_BLK_W-1:0] hdr_err_block,
@@ -137,6 +138,7 @@ module ij2_pcrd_pass (
   reg r0_last_q;
   reg r0_first_q;
   reg r0_err_q;
+  reg [23:0] beat_count_q;
   reg [LEN_W+96-1:0] r0_data_q;
   wire bin_valid;
   wire bin_first;
@@ -166,6 +168,7 @@ module ij2_pcrd_pass (
   assign hdr_err_block = count_k_q;
   assign rec_err_valid = mem_b_valid && mem_b_err;
   assign beat_err = r0_valid_q && r0_err_q;
+  assign beat_pos = beat_count_q;
 
   // a pass is busy while any of its beats, segments or records is on the way
   assign run_busy = iss_busy_q || iss_blk_valid_q || iss_seg_busy_q || (flight_q != 8'd0) ||
@@ -374,6 +377,15 @@ module ij2_pcrd_pass (
       end else if ((run_kind != RUN_COUNTS) && mem_r_valid) begin
         seg_index_q <= mq_out_ready ? {PASS_W{1'b0}} : seg_index_q + 1'b1;
       end
+    end
+  end
+
+  // count the segment beats of the pass, so an unreadable one has a position
+  always @(posedge clk) begin
+    if (run_go) begin
+      beat_count_q <= 24'd0;
+    end else if (r0_valid_q) begin
+      beat_count_q <= beat_count_q + 24'd1;
     end
   end
 

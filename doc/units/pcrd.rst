@@ -225,10 +225,11 @@ below which its corrections must stay, set when the layer is over. A tile takes 
 sizing runs. After the third, the fill settings of the latest run without a layer over are
 loaded again, or the fallback empties the layers from ``j'`` up by giving them the key of layer
 ``j' - 1`` and no room. In both cases the two fill passes write the records and the tile is
-emitted without a further sizing run. A search in which a segment beat could not be read or a
-histogram word could not be corrected is damaged. A damaged run is never kept as the fitting
-run, and when the third run or the rewrite itself is damaged, the records are written again
-with every budgeted layer empty.
+emitted without a further sizing run. The two fill passes of every search and of the rewrite
+sign the positions of the segment beats that they could not read (a CRC-32 with
+``ij2_crc32``), and the signature of the fitting run, or of the third run for the fallback, is
+kept. When the rewrite ends with another signature, the records are written again with every
+budgeted layer empty, because they would not be the measured ones.
 
 The unit logs BUDGET_LOW once per tile, before the first search, when a budgeted layer is
 starved.
@@ -322,10 +323,10 @@ pass-record queue word            detail 8, with its block; the block gets an em
 uncorrectable                     passes), as for a record read error
 hull write data queue word        detail 9, with its block; the header is written again as an
 uncorrectable                     empty hull (zero passes)
-histogram word uncorrectable      detail 10; the word is taken as zero and the search is
-                                  damaged; only the first in a search is logged
+histogram word uncorrectable      detail 10; the word is taken as zero; only the first in a
+                                  search is logged
 segment beat read error in a      not logged; the segment and the rest of its block get no
-pass                              bin, and the search is damaged (see Allocation)
+pass                              bin, and a fill pass signs its position (see Allocation)
 starved layer                     BUDGET_LOW once per tile, detail the highest layer whose
                                   budget is below its empty tile-part
 ================================= ========================================================
@@ -443,9 +444,11 @@ Limits
   of its allocation in the walk and in the sizing runs.
 * A segment beat that fails to read in one pass only gives that pass other prefix bins for its
   block than the other passes of the search. The sizing run measures the records that result,
-  and records sent unmeasured are replaced by empty layers (see Allocation).
-* A block summary word that becomes uncorrectable in the middle of a search is not counted as
-  damage, because only its first loss in a tile is logged.
+  and records sent unmeasured are replaced by empty layers when their signature differs from
+  that of the run they repeat (see Allocation). Two different sets of lost positions with the
+  same CRC-32 would be taken as equal.
+* A block summary word that becomes uncorrectable in the middle of a search is not signed, so a
+  rewrite after it can differ from its run without being emptied.
 * A block summary that becomes uncorrectable between the histogram pass and the fill pass gives
   the block zero passes in every budgeted layer, while the keys were chosen with its segments.
   The records stay nested, and the sizing run measures them.
@@ -508,7 +511,7 @@ unit's queue must drop it and count it once, and the other events must arrive in
 2,048 x 32 tile with the budgets of ``eight_layers`` and SOP. A last run repeats
 ``three_layers`` from a random start state.
 
-Nine cases come from the review of the allocation rules, each with a check of its own:
+Ten cases come from the review of the allocation rules, each with a check of its own:
 
 ======================== ===================================================================
 case                     check
@@ -531,6 +534,9 @@ header_estimate_2048     at most two sizing runs a tile, with the first run's di
 short_after_over         a layer over in the first run and short in the second is not raised
                          back to the correction of the first, so the tile is sent after two
                          sizing runs
+lost_beat_persistent     a beat that no search can read, of a segment that no layer takes,
+                         still lets the rewrite of run 2 after a third run over send the
+                         records of run 2
 ======================== ===================================================================
 
 Two cases take upsets in tile 0. In ``three_layers`` one length bit of hull stack word 1 is
@@ -596,13 +602,17 @@ lost_beat_rewrite       256 x 256, 34                  1072/1088                
 refit_after_over        three_layers, biased sizes     1429/2048, 8169/8192, 20419/20480              3       35,559
 fallback_after_over     three_layers, biased sizes     2038/2048, 2044/8192, 2050/20480               3       35,155
 short_after_over        256 x 256, 2, biased sizes     60/64                                          2       18,849
+lost_beat_persistent    128 x 128, 3/18/33/46, biased  20/24, 143/144, 261/264, 364/368               3       31,886
+                        sizes
 ======================= ============================== ============================================== ======= ================
 
 In ``short_after_over`` the unit sees layer 0 of tile 0 three bytes above its measured size in
 sizing runs 1 and 3, as if a block header took 3 bytes more than its estimate, because no scene of
-the testbench gives a first run over at this budget. The model allocates the tile from the same
-biased sizes, so its records are compared with the model's, which is not done for the other two
-biased cases.
+the testbench gives a first run over at this budget. In ``lost_beat_persistent`` it sees layer 3
+of tile 0 twenty bytes below its size in run 2, so a third run is searched, and segment 15 of
+block 4, the last of its block, cannot be read from the start of the tile until it is sent. The
+model allocates both tiles from the same biased sizes and lost beat, so their records are
+compared with the model's, which is not done for the other two biased cases.
 
 Every case that is not listed with a fault in tile 0 gives the model's records block for
 block, so the distortion is the model's (0.000 dB). The cases listed in ``dv/pcrd/KNOWN_ISSUES``

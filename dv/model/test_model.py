@@ -1108,17 +1108,18 @@ def key_walk_matches_direct_search():
 def scripted_allocator(tile, config, runs, lost_beats=None):
     """An allocator whose searches give the estimates and sizing runs the sizes of a script.
 
-    Every search keeps the keys, rooms and records of the tile's own first search.
+    Every search keeps the keys, rooms and records of the tile's own first search, which loses
+    the beats that the script loses in search 1.
     """
     from ij2model import ratecontrol
-    first = ratecontrol.Allocator(tile, config, set()).search()
+    first = ratecontrol.Allocator(tile, config, set(), lost_beats).search()
 
     class Scripted(ratecontrol.Allocator):
         def search(self):
-            _, _, damaged = self.damage()
+            _, _, lost = self.damage()
             estimates = runs[self.trace.searches - 1][0]
             self.counts = [list(layer) for layer in first.counts]
-            return ratecontrol.Search(first.keys, first.rooms, estimates, self.counts, damaged)
+            return ratecontrol.Search(first.keys, first.rooms, estimates, self.counts, lost)
 
         def measure(self):
             sizes = runs[self.trace.measurements][1]
@@ -1205,13 +1206,27 @@ def sizing_loop_steps():
     trace = allocator.trace
     assert (trace.step, trace.measurements, trace.corrections) == ('sent', 3, [28, 0, 0]), trace
 
-    # A run with a lost beat is never written again, so the tile falls back from layer 0
-    allocator, _ = scripted_allocator(tile, config, [
-        (estimate, [300, 790, 1990]), (estimate, [321, 790, 1990]), (estimate, [322, 790, 1990])],
-        lost_beats={1: {(0, 0)}})
-    allocator.run()
-    assert (allocator.trace.step, allocator.trace.fallback_layer) == ('fallback', 0)
+    # A run with a lost beat is written again only when the rewrite loses the same beat. Here
+    # the rewrite reads it, so every layer is emptied.
+    runs = [(estimate, [300, 790, 1990]), (estimate, [321, 790, 1990]),
+            (estimate, [322, 790, 1990])]
+    allocator, _ = scripted_allocator(tile, config, runs, lost_beats={1: {(0, 0)}})
+    rows = allocator.run()
+    assert allocator.trace.step == 'emptied' and all(row == [0, 0, 0] for row in rows)
     assert allocator.trace.damaged == [1], allocator.trace
+
+    # The same beat lost in every search and in the rewrite gives the first run again
+    allocator, first = scripted_allocator(tile, config, runs,
+                                          lost_beats={n: {(0, 0)} for n in range(1, 5)})
+    allocator.run()
+    assert (allocator.trace.step, allocator.trace.damaged) == ('refit', [1, 2, 3, 4]), allocator.trace
+    assert allocator.counts == first.counts, 'refit records differ from the first search'
+
+    # A beat lost in another block in the rewrite empties every layer
+    allocator, _ = scripted_allocator(tile, config, runs, lost_beats={
+        1: {(0, 0)}, 2: {(0, 0)}, 3: {(0, 0)}, 4: {(1, 0)}})
+    allocator.run()
+    assert allocator.trace.step == 'emptied', allocator.trace
 
     # A lost beat in the rewrite, or in a last run that falls back, empties every layer
     for lost in ({4: {(0, 0)}}, {3: {(0, 0)}}):

@@ -55,19 +55,26 @@ CASES = {
     'refit_after_over': (256, 256, 5, (64, 256, 640), 0, False, False),
     'fallback_after_over': (256, 256, 5, (64, 256, 640), 0, False, False),
     'short_after_over': (256, 256, 5, (2,), 0, False, False),
+    'lost_beat_persistent': (128, 128, 5, (3, 18, 33, 46), 0, False, False),
 }
 
 # Bytes added to the size that the unit sees for a layer in a sizing run of tile 0: {run: {layer:
 # bytes}}. The first case has run 1 and run 3 over, so run 2 is written again; the second has
 # every run over in layer 1, so the fallback keeps layer 0 and empties the layers above. In the
 # third, run 1 is 1 byte over as if a header took 3 bytes more than its estimate, and run 2 is
-# short, which must not raise the layer back to the correction of run 1.
+# short, which must not raise the layer back to the correction of run 1. In the fourth, run 2 is
+# short in layer 3, so run 3 is searched and is over, and run 2 is written again.
 SIZE_BIAS = {'refit_after_over': {1: {0: 600}, 3: {0: 600}},
              'fallback_after_over': {1: {1: 3000}, 2: {1: 6000}, 3: {1: 9000}},
-             'short_after_over': {1: {0: 3}, 3: {0: 3}}}
+             'short_after_over': {1: {0: 3}, 3: {0: 3}},
+             'lost_beat_persistent': {2: {3: -20}}}
 
 # Biased cases whose records are compared with the model's, allocated with the same bias
-MODEL_BIAS = ('short_after_over',)
+MODEL_BIAS = ('short_after_over', 'lost_beat_persistent')
+
+# Hull segment beat (block, segment) of tile 0 that cannot be read in any pass. It is the last
+# segment of its block, which no layer takes.
+LOST_ALWAYS = {'lost_beat_persistent': (4, 15)}
 
 # tile side of the cases that do not use 256
 TILE = {'eight_layers_2048': 2048, 'edge_2048x32': 2048, 'header_estimate_2048': 2048}
@@ -201,6 +208,8 @@ def prepare(name, out):
             text.write('runerr %d %d\n' % (k, fitting_run(name)))
         for k in LOST_FINAL.get(name, ()):
             text.write('finalerr %d\n' % k)
+        if name in LOST_ALWAYS:
+            text.write('alwayserr %d %d\n' % LOST_ALWAYS[name])
         for tile in result.tiles:
             text.write('tile %d %d %d %d\n' % (tile.index, tile.tx, tile.ty, len(tile.blocks)))
             if tile.index == 0:
@@ -278,15 +287,17 @@ def model_allocation(name):
                     layers=len(rates), progression=progression, sop=sop, eph=eph,
                     rates=list(rates), zero_blocks=zero)
     if name in MODEL_BIAS:
-        config.allocation_of = biased_allocation(SIZE_BIAS[name], config)
+        config.allocation_of = biased_allocation(SIZE_BIAS[name], config, LOST_ALWAYS.get(name))
     return encode(scene(width, height, len(name)), config)
 
 
-def biased_allocation(bias, config):
-    """Model allocation whose sizing runs of tile 0 see the sizes that the testbench biases."""
+def biased_allocation(bias, config, lost=None):
+    """Model allocation whose sizing runs of tile 0 see the sizes that the testbench biases,
+    with one hull beat of tile 0 unreadable in every search and rewrite when lost is given."""
 
     def allocation_of(index, tile):
         extra = bias if index == 0 else {}
+        beats = {number: {lost} for number in range(1, 6)} if lost and index == 0 else None
 
         class Biased(ratecontrol.Allocator):
             def measure(self):
@@ -296,7 +307,7 @@ def biased_allocation(bias, config):
                 self.trace.runs[-1] = sizes
                 return sizes
 
-        allocator = Biased(tile, config, tile.zero_blocks)
+        allocator = Biased(tile, config, tile.zero_blocks, beats)
         rows = allocator.run()
         tile.rate = allocator.trace
         return rows
@@ -421,6 +432,13 @@ def review(name, tile, cumulative, sizes, budgets, reach, tile_runs, final_lost,
                     'tile 0 writes again a run that lost a beat')
         verdict(all(sizes[layer] <= budgets[layer] for layer in budgeted),
                 'tile 0 is over its budget')
+    elif name == 'lost_beat_persistent' and tile.index == 0:
+        # Every search lost the same beat, so the rewrite of run 2 after a third run over must
+        # give the records of run 2, which the sizes check above compares.
+        third_over = len(tile_runs) == 3 and any(tile_runs[2][l]['size'] > reach[l] for l in judged)
+        verdict(third_over, 'tile 0 was sent without writing a run again')
+        verdict(any(cumulative[b.k][layer] for b in tile.blocks for layer in budgeted),
+                'tile 0 is sent with every budgeted layer empty')
     elif name == 'lost_beat_research' and tile.index == 0:
         verdict(bool(final_lost), 'tile 0 was sent without a fill pass of unmeasured records, so '
                 'the damaged beat was never read')

@@ -98,6 +98,7 @@ module tb_pcrd_rate;
   int record_lost = -1;
   int final_lost = -1;
   int run_lost_k = -1;
+  int always_lost_k, always_lost_seg;
   int run_lost_n = 0;
   int bias_run, bias_layer, bias_bytes;
   int record_events = 0;
@@ -591,6 +592,15 @@ module tb_pcrd_rate;
     end
   endtask
 
+  // Make hull segment beat seg of block k of tile 0 unreadable in every pass until tile 0 is out.
+  task automatic lose_beat_always(int k, int seg);
+    automatic logic [31:0] addr = SLOT_BASE + HULL_OFF + (32'(k) << 11) + 32'(16 + 16 * seg);
+    g_mem[0].u_mem.add_read_error(addr, addr + 32'd15);
+    $display("tb_pcrd_rate: hull segment %0d of block %0d unreadable until tile 0 is out", seg, k);
+    while (tiles_emitted == 0) @(posedge clk);
+    g_mem[0].u_mem.clear_errors();
+  endtask
+
   // Hold the unit's events until every tile is out, so that the later BUDGET_LOW events find the
   // event queues full. The hold also ends once no retirement or tile has moved for
   // HOLD_STALL_CYCLES, several times the allocation of a starved tile, because an allocator
@@ -747,6 +757,10 @@ module tb_pcrd_rate;
       end else if ($sscanf(line, "runerr %d %d", run_lost_k, run_lost_n) == 2) begin
         fork
           lose_run_beat(run_lost_k, run_lost_n);
+        join_none
+      end else if ($sscanf(line, "alwayserr %d %d", always_lost_k, always_lost_seg) == 2) begin
+        fork
+          lose_beat_always(always_lost_k, always_lost_seg);
         join_none
       end else if ($sscanf(line, "finalerr %d", final_lost) == 1) begin
         fork

@@ -26,7 +26,7 @@ RATE_CASES := three_layers tight_markers last_unlimited near_full one_level two_
 	slow_growth starved events_held lost_passes lost_hull lost_header lost_record eight_layers realloc \
 	key_steps lost_beat lost_bin edge_2048x32 raised_target_overshoot stranded_room slow_growth_reach \
 	flat_one_run equal_keys_forced lost_beat_research lost_beat_rewrite refit_after_over \
-	fallback_after_over short_after_over
+	fallback_after_over short_after_over lost_beat_persistent
 RATE_SOURCES := $(CURDIR)/dv/common/ij2_client_mem.sv $(CURDIR)/dv/pcrd/ij2_pcrd_chk.sv \
 	$(CURDIR)/dv/t2/ij2_t2_chk.sv $(CURDIR)/dv/pcrd/tb_pcrd_rate.sv
 

@@ -1,5 +1,6 @@
 # Post-compression rate allocation
 
+import zlib
 from dataclasses import dataclass, field
 
 from . import t2
@@ -324,7 +325,7 @@ class Search:
     rooms: list
     estimates: list
     counts: list
-    damaged: bool
+    lost: int
 
 
 class Allocator:
@@ -358,32 +359,43 @@ class Allocator:
         self.trace = RateTrace(budgets=list(self.budgets))
 
     def damage(self):
-        """Bins and histogram of the next search, and whether anything was lost in it."""
+        """Bins and histogram of the next search, and the signature of its unreadable beats."""
         self.trace.searches += 1
         number = self.trace.searches
         beats = self.lost_beats.get(number, ())
         lost = self.lost_bins.get(number, ())
         if not beats and not lost:
-            return self.bins, self.histogram, False
+            return self.bins, self.histogram, self.beat_signature(())
         self.trace.damaged.append(number)
         bins = [prefix_bins(hull, {i for j, i in beats if j == k})
                 for k, hull in enumerate(self.hulls)]
-        return bins, tile_histogram(self.hulls, bins, lost), True
+        return bins, tile_histogram(self.hulls, bins, lost), self.beat_signature(beats)
+
+    def beat_signature(self, beats):
+        """CRC of the stream positions of the unreadable beats over both fill passes, from all
+        ones and without the final inversion, so that a loss at position 0 counts too."""
+        starts = [0]
+        for hull in self.hulls:
+            starts.append(starts[-1] + len(hull))
+        positions = sorted(starts[k] + i for k, i in beats if i < len(self.hulls[k]))
+        data = b''.join(position.to_bytes(3, 'little') for position in positions) * 2
+        return zlib.crc32(data) ^ 0xFFFFFFFF
 
     def search(self):
-        bins, histogram, damaged = self.damage()
+        bins, histogram, lost = self.damage()
         last = self.budgeted - 1
         targets = [reach + correction
                    for reach, correction in zip(self.reachable, self.corrections)]
         keys, rooms, estimates = key_walk(histogram, targets, last, self.empty_layer)
         self.counts, spent, _ = fill(self.hulls, bins, keys, rooms, last)
         self.trace.estimates.append([e + s for e, s in zip(estimates, spent)])
-        return Search(keys, rooms, self.trace.estimates[-1], self.counts, damaged)
+        return Search(keys, rooms, self.trace.estimates[-1], self.counts, lost)
 
     def rewrite(self, search):
-        """Fill again with the keys and rooms of an earlier search; False when damaged."""
-        bins, _, damaged = self.damage()
-        if damaged:
+        """Fill again with the keys and rooms of an earlier search; False when the fill could
+        not read exactly the beats that the search could not read."""
+        bins, _, lost = self.damage()
+        if lost != search.lost:
             return False
         self.counts, _, _ = fill(self.hulls, bins, search.keys, search.rooms, self.budgeted - 1)
         assert self.counts == search.counts, 'a rewrite gave other records'
@@ -453,8 +465,7 @@ class Allocator:
             short = [l for l in judged if 64 * sizes[l] < 63 * self.reachable[l]
                      and proposed[l] > self.corrections[l]]
             if not over:
-                if not search.damaged:
-                    fitting = search, list(self.corrections), sizes
+                fitting = search, list(self.corrections), sizes
                 if not short or number == SIZING_RUNS:
                     return self.send('sent', search.keys, sizes)
             if number < SIZING_RUNS:
@@ -470,8 +481,6 @@ class Allocator:
 
         # Repeat the highest layer below the first overfull one that is within its reachable
         # size in every layer above it. That keeps every layer inside its budget.
-        if search.damaged:
-            return self.empty()
         first = over[0]
         while first > 0 and (sizes[first - 1] > self.reachable[first - 1]
                              or first - 1 in self.starved):
