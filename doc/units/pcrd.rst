@@ -447,6 +447,8 @@ Limits
   and records sent unmeasured are replaced by empty layers when their signature differs from
   that of the run they repeat (see Allocation). Two different sets of lost positions with the
   same CRC-32 would be taken as equal.
+* The two signature registers are plain flops. An upset in either between a run and its rewrite
+  makes the rewrite send every budgeted layer empty.
 * A block summary word that becomes uncorrectable in the middle of a search is not signed, so a
   rewrite after it can differ from its run without being emptied.
 * A block summary that becomes uncorrectable between the histogram pass and the fill pass gives
