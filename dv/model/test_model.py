@@ -1108,17 +1108,18 @@ def key_walk_matches_direct_search():
 def scripted_allocator(tile, config, runs, lost_beats=None):
     """An allocator whose searches give the estimates and sizing runs the sizes of a script.
 
-    Every search keeps the keys, rooms and records of the tile's own first search.
+    Every search keeps the keys, rooms and records of the tile's own first search, which loses
+    the beats that the script loses in search 1.
     """
     from ij2model import ratecontrol
-    first = ratecontrol.Allocator(tile, config, set()).search()
+    first = ratecontrol.Allocator(tile, config, set(), lost_beats).search()
 
     class Scripted(ratecontrol.Allocator):
         def search(self):
-            _, _, damaged = self.damage()
+            _, _, lost = self.damage()
             estimates = runs[self.trace.searches - 1][0]
             self.counts = [list(layer) for layer in first.counts]
-            return ratecontrol.Search(first.keys, first.rooms, estimates, self.counts, damaged)
+            return ratecontrol.Search(first.keys, first.rooms, estimates, self.counts, lost)
 
         def measure(self):
             sizes = runs[self.trace.measurements][1]
@@ -1152,14 +1153,15 @@ def sizing_loop_steps():
     assert trace.corrections == [0, 0, 0] and trace.sizes == [300, 790, 1990], trace
     assert allocator.counts == first.counts, 'refit records differ from the first search'
 
-    # Over in every run: -14, -111, -125, then -9 and -21. The third run has layer 1 over first,
-    # and layer 0 is within its reachable size, so layers 1 and 2 repeat it.
+    # Over in every run: -14, -111, -125, then -15 and -112, because a layer over again must go
+    # below the correction at which it was over. The third run has layer 1 over first, and
+    # layer 0 is within its reachable size, so layers 1 and 2 repeat it.
     allocator, first = scripted_allocator(tile, config, [
         (estimate, [330, 900, 2100]), (estimate, [325, 810, 1990]), (estimate, [310, 820, 2010])])
     rows = allocator.run()
     trace = allocator.trace
     assert (trace.step, trace.fallback_layer, trace.searches) == ('fallback', 1, 4), trace
-    assert trace.corrections == [-9, -21, -125], 'corrections %s' % trace.corrections
+    assert trace.corrections == [-15, -112, -125], 'corrections %s' % trace.corrections
     assert all(row[1] == row[2] == row[0] for row in rows), 'layers 1 and 2 add passes'
     assert allocator.counts[0] == first.counts[0], 'layer 0 differs from the last run'
     sizes = trace.sizes
@@ -1179,6 +1181,23 @@ def sizing_loop_steps():
     trace = allocator.trace
     assert (trace.step, trace.measurements, trace.corrections) == ('sent', 2, [16, 0, 0]), trace
 
+    # Over and then short: a' is -1 and then 16, but layer 0 was over at 0, so it stays at -1
+    # and the tile is sent after the second run
+    allocator, _ = scripted_allocator(tile, config, [
+        ([322, 795, 1990], [321, 790, 1990]), (estimate, [300, 790, 1990])])
+    allocator.run()
+    trace = allocator.trace
+    assert (trace.step, trace.measurements, trace.corrections) == ('sent', 2, [-1, 0, 0]), trace
+
+    # Over and then short twice: layer 0 grows from -14 only to -1, below the correction of the
+    # over run
+    allocator, _ = scripted_allocator(tile, config, [
+        (estimate, [330, 790, 1990]), (estimate, [300, 790, 1990]),
+        (estimate, [300, 790, 1990])])
+    allocator.run()
+    trace = allocator.trace
+    assert (trace.step, trace.measurements, trace.corrections) == ('sent', 3, [-1, 0, 0]), trace
+
     # Short in every run is accepted at the third: a' is 16, then 28, and 38 is not taken
     allocator, _ = scripted_allocator(tile, config, [
         ([318, 795, 1990], [300, 790, 1990]), ([330, 795, 1990], [300, 790, 1990]),
@@ -1187,13 +1206,27 @@ def sizing_loop_steps():
     trace = allocator.trace
     assert (trace.step, trace.measurements, trace.corrections) == ('sent', 3, [28, 0, 0]), trace
 
-    # A run with a lost beat is never written again, so the tile falls back from layer 0
-    allocator, _ = scripted_allocator(tile, config, [
-        (estimate, [300, 790, 1990]), (estimate, [321, 790, 1990]), (estimate, [322, 790, 1990])],
-        lost_beats={1: {(0, 0)}})
-    allocator.run()
-    assert (allocator.trace.step, allocator.trace.fallback_layer) == ('fallback', 0)
+    # A run with a lost beat is written again only when the rewrite loses the same beat. Here
+    # the rewrite reads it, so every layer is emptied.
+    runs = [(estimate, [300, 790, 1990]), (estimate, [321, 790, 1990]),
+            (estimate, [322, 790, 1990])]
+    allocator, _ = scripted_allocator(tile, config, runs, lost_beats={1: {(0, 0)}})
+    rows = allocator.run()
+    assert allocator.trace.step == 'emptied' and all(row == [0, 0, 0] for row in rows)
     assert allocator.trace.damaged == [1], allocator.trace
+
+    # The same beat lost in every search and in the rewrite gives the first run again
+    allocator, first = scripted_allocator(tile, config, runs,
+                                          lost_beats={n: {(0, 0)} for n in range(1, 5)})
+    allocator.run()
+    assert (allocator.trace.step, allocator.trace.damaged) == ('refit', [1, 2, 3, 4]), allocator.trace
+    assert allocator.counts == first.counts, 'refit records differ from the first search'
+
+    # A beat lost in another block in the rewrite empties every layer
+    allocator, _ = scripted_allocator(tile, config, runs, lost_beats={
+        1: {(0, 0)}, 2: {(0, 0)}, 3: {(0, 0)}, 4: {(1, 0)}})
+    allocator.run()
+    assert allocator.trace.step == 'emptied', allocator.trace
 
     # A lost beat in the rewrite, or in a last run that falls back, empties every layer
     for lost in ({4: {(0, 0)}}, {3: {(0, 0)}}):
@@ -1212,7 +1245,8 @@ def sizing_loop_steps():
     allocator, _ = scripted_allocator(tile, config, [(estimate, [318, 795, 1999])])
     allocator.run()
     assert (allocator.trace.step, allocator.trace.measurements) == ('sent', 1)
-    return 'refit, fallback to layers 1 and 0, short judged by the correction, lost beats'
+    return ('refit, fallback to layers 1 and 0, short judged by the correction, bounded by an '
+            'over run, lost beats')
 
 
 @test
