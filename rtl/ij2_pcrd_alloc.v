@@ -153,8 +153,11 @@ module ij2_pcrd_alloc (
   wire beat_err;
   wire [23:0] beat_pos;
   wire [31:0] sig_next;
-  reg [31:0] sig_q;
-  reg [31:0] kept_sig_q;
+  reg [31:0] sig_d;
+  reg [31:0] kept_sig_d;
+  wire [31:0] sig_q;
+  wire [31:0] kept_sig_q;
+  wire sig_vote_err;
   reg sig_match_q;
 
 
@@ -422,16 +425,32 @@ module ij2_pcrd_alloc (
       .crc_out(sig_next)
   );
 
-  always @(posedge clk) begin
+  always @(*) begin
+    sig_d = sig_q;
+    kept_sig_d = kept_sig_q;
     if (state_q == A_SET || state_q == A_AGAIN) begin
-      sig_q <= 32'hFFFF_FFFF;
+      sig_d = 32'hFFFF_FFFF;
     end else if (beat_err && (state_q == A_DRY || state_q == A_FILL)) begin
-      sig_q <= sig_next;
+      sig_d = sig_next;
     end
     if (state_q == A_JUDGE && ((runs_q != MAX_RUNS && !any_over) ||
                                (runs_q == MAX_RUNS && any_over && !fit_seen_q))) begin
-      kept_sig_q <= sig_q;
+      kept_sig_d = sig_q;
     end
+  end
+
+  // Vote both signatures, because a flipped bit would empty every budgeted layer of the tile.
+  ij2_vote_bit #(
+      .WIDTH(64)
+  ) u_sig_vote (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({sig_d, kept_sig_d}),
+      .q({sig_q, kept_sig_q}),
+      .err(sig_vote_err)
+  );
+
+  always @(posedge clk) begin
     sig_match_q <= (sig_q == kept_sig_q);
   end
 
@@ -604,7 +623,7 @@ module ij2_pcrd_alloc (
       .queue_cor(run_queue_cor)
   );
 
-  assign vote_err = state_vote_err | control_vote_err | run_vote_err | ev_vote_err;
+  assign vote_err = state_vote_err | control_vote_err | run_vote_err | ev_vote_err | sig_vote_err;
 
   wire ev_queue_cor;
   wire ev_queue_unc;

@@ -229,7 +229,8 @@ emitted without a further sizing run. The two fill passes of every search and of
 sign the positions of the segment beats that they could not read (a CRC-32 with
 ``ij2_crc32``), and the signature of the fitting run, or of the third run for the fallback, is
 kept. When the rewrite ends with another signature, the records are written again with every
-budgeted layer empty, because they would not be the measured ones.
+budgeted layer empty, because they would not be the measured ones. Both signatures are voted
+bitwise, because a flipped bit would empty every budgeted layer of the tile.
 
 The unit logs BUDGET_LOW once per tile, before the first search, when a budgeted layer is
 starved.
@@ -447,8 +448,6 @@ Limits
   and records sent unmeasured are replaced by empty layers when their signature differs from
   that of the run they repeat (see Allocation). Two different sets of lost positions with the
   same CRC-32 would be taken as equal.
-* The two signature registers are plain flops. An upset in either between a run and its rewrite
-  makes the rewrite send every budgeted layer empty.
 * A block summary word that becomes uncorrectable in the middle of a search is not signed, so a
   rewrite after it can differ from its run without being emptied.
 * A block summary that becomes uncorrectable between the histogram pass and the fill pass gives
