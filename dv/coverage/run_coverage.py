@@ -130,6 +130,7 @@ RUNS = [
     dwt_run('reset97', 'random97', 21, '+reset_case=2 +ready_pct=80'),
     dwt_run('vote_single', 'random', 22, '+vote_upset +ready_pct=80'),
     dwt_run('vote97_single', 'random97', 23, '+vote_upset +ev_ready_pct=60'),
+    dwt_run('flood', 'flood', 25, '+ev_hold=flood'),
     cstore_run('directed', 1, '+tiles=6 +rate'),
     cstore_run('backpressure', 2, '+tiles=10 +slot_offset=16 +desc_ready_pct=40 +ev_ready_pct=30 '
                '+ij2_mem_ready_pct=50'),

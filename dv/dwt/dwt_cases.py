@@ -115,7 +115,7 @@ def main():
     parser.add_argument('--set', required=True,
                         choices=['random', 'edge', 'wide', 'errors', 'throughput', 'upset',
                                  'bands', 'random97', 'edge97', 'wide97', 'mixed', 'throughput97',
-                                 'upset97'])
+                                 'upset97', 'flood'])
     parser.add_argument('--out', required=True)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
@@ -176,6 +176,11 @@ def main():
                 lines = int(rng.integers(9, 30))
                 write_case(out, 'm%d' % index, width, lines, 0, 5, rng,
                            wave97=bool(rng.integers(0, 2)))
+        elif args.set == 'flood':
+            # every beat of tile 0 in five lines is lost, then one beat of the next row
+            lost = [(line, column) for line in range(5) for column in range(0, 256, 8)]
+            write_case(out, 'flood', 300, 8, 0, 3, rng, errors=lost)
+            write_case(out, 'after', 200, 40, 0, 5, rng, errors=[(5, 16)])
         elif args.set == 'throughput97':
             write_case(out, 'speed97', 256, 256, 0, 5, rng, wave97=True)
         else:

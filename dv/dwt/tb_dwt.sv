@@ -218,6 +218,9 @@ module tb_dwt;
   int events_rerr = 0;
   int events_unc = 0;
   int rerr_lines[$];
+  int rerr_merged[$];
+  string ev_hold_case = "";
+  bit ev_hold = 1'b0;
 
   // engine samples of a tile over all levels
   function automatic longint engine_samples(int w, int h, int levels);
@@ -423,7 +426,22 @@ module tb_dwt;
   // output and event backpressure
   always @(negedge clk) begin
     dwt_cs_ready <= ($urandom_range(0, 99) < ready_pct);
-    ev_ready <= ($urandom_range(0, 99) < ev_ready_pct);
+    ev_ready <= !ev_hold && ($urandom_range(0, 99) < ev_ready_pct);
+  end
+
+  // hold the event output until the named case has sent every tile
+  initial begin
+    if ($value$plusargs("ev_hold=%s", ev_hold_case)) begin
+      ev_hold = 1'b1;
+      wait (cases.size() != 0);
+      foreach (cases[index]) begin
+        if (cases[index].name == ev_hold_case) begin
+          wait (tiles_done.exists(index) && tiles_done[index] == cases[index].tiles.size());
+          $display("[%0d] event output released after %s", cycle, ev_hold_case);
+        end
+      end
+      ev_hold = 1'b0;
+    end
   end
 
   // event log
@@ -433,6 +451,7 @@ module tb_dwt;
         IJ2_EVC_STAGE_RERR: begin
           events_rerr += 1 + ev_data[16+:7];
           rerr_lines.push_back(ev_data[11:0]);
+          rerr_merged.push_back(ev_data[16+:7]);
         end
         IJ2_EVC_DWT_UNC: events_unc++;
         default: check(0, $sformatf("unexpected event %h", ev_data));
@@ -575,9 +594,21 @@ module tb_dwt;
     wait (strel_seen == cases.size());
     repeat (400) @(posedge clk);
 
-    // every lost beat is logged once
+    // Every lost beat is logged once. While the output is held, the first loss waits, the next
+    // 127 are merged into the following event and any later ones are dropped.
     total_errors = 0;
     foreach (cases[index]) total_errors += cases[index].err_line.size();
+    foreach (cases[index]) begin
+      if (cases[index].name == ev_hold_case) begin
+        automatic int held = cases[index].err_line.size();
+        automatic int merged = (held - 1 > 127) ? 127 : held - 1;
+        total_errors -= held - 1 - merged;
+        check(rerr_merged.size() >= 2 && rerr_merged[0] == 0 && rerr_merged[1] == merged &&
+              rerr_lines[0] == cases[index].err_line[0],
+              $sformatf("%s: %0d beats lost while held, events merged %p, expected 0 and %0d",
+                        ev_hold_case, held, rerr_merged, merged));
+      end
+    end
     check(events_rerr == total_errors,
           $sformatf("%0d STAGE_RERR events, %0d lost beats", events_rerr, total_errors));
     check(events_unc == (upset_bits > 1 ? 1 : 0), $sformatf("%0d DWT_UNC events", events_unc));

@@ -29,7 +29,8 @@ DWT_RUNS := \
   lb_upset97_double:upset97:20:+lb_upset=2,+ready_pct=70 \
   reset97:random97:21:+reset_case=2,+ready_pct=80 \
   vote_single:random:22:+vote_upset,+ready_pct=80 \
-  vote97_single:random97:23:+vote_upset,+ev_ready_pct=60
+  vote97_single:random97:23:+vote_upset,+ev_ready_pct=60 \
+  flood:flood:25:+ev_hold=flood
 
 .PHONY: test-dwt
 test-dwt:
