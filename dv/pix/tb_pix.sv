@@ -503,6 +503,12 @@ module tb_pix;
 
   burst_t bursts[$];
   int werr_expected[NB];
+  bit ev_hold = 1'b0;
+  int werr_held = 0;
+  int werr_lost_expected = 0;
+  bit hold_out_taken;
+  bit hold_werr_taken;
+  bit hold_unc_taken;
 
   always @(negedge clk) begin
     if (rst_n && monitor_on) begin
@@ -521,7 +527,18 @@ module tb_pix;
           for (int y = first_line; y <= last_line; y++) begin
             bad_expected[band][buffer][y/(8<<g.tcode)] = 1'b1;
           end
-          werr_expected[band]++;
+          // While the event output is held, the unit's output register takes the first event
+          // and the write port holds one STAGE_WERR. Later ones are lost and counted.
+          if (!ev_hold) begin
+            werr_expected[band]++;
+          end else if (!hold_out_taken || !hold_werr_taken) begin
+            werr_expected[band]++;
+            if (hold_out_taken) hold_werr_taken = 1'b1;
+            hold_out_taken = 1'b1;
+          end else begin
+            werr_lost_expected++;
+          end
+          if (ev_hold) werr_held++;
         end
       end
     end
@@ -553,7 +570,66 @@ module tb_pix;
   end
 
   always @(posedge clk) begin
-    ev_ready <= ($urandom_range(0, 3) != 0);
+    ev_ready <= !ev_hold && ($urandom_range(0, 3) != 0);
+  end
+
+  // Two flipped bits in one half of a planned beat make its queue word uncorrectable. Beats are
+  // counted from the last reset, so the first frame's beat n holds frame line n / ceil(width/8).
+  typedef struct {
+    int beat;
+    bit upper;
+  } unc_plan_t;
+
+  unc_plan_t unc_plan[NB][$];
+  int beats_pushed[NB];
+  int unc_held = 0;
+
+  function automatic void expect_unc(input int band, input int beat, input bit upper);
+    int tile = 256 << ref_geom[band].tcode;
+    int line = beat / ((ref_geom[band].width + 7) / 8);
+    int ty = line / tile;
+    int group = (line % tile) / (tile / 32);
+    event_t e;
+    e.code = IJ2_EVC_PIX_UNC;
+    e.line = upper ? (1 << 15) | (ty * tile) : ty * tile + group * (tile / 32);
+    e.bank = ref_bank[band];
+    $display("  upset: %s half of band %0d beat %0d, frame line %0d", upper ? "upper" : "lower",
+             band, beat, line);
+
+    // The event comes when the beat is taken, which the held phase keeps hundreds of cycles away
+    // from every other event. A queue event that finds the held one waiting is dropped.
+    if (!ev_hold) begin
+      expected_events[band].push_back(e);
+    end else if (!hold_out_taken || !hold_unc_taken) begin
+      expected_events[band].push_back(e);
+      if (hold_out_taken) hold_unc_taken = 1'b1;
+      hold_out_taken = 1'b1;
+    end
+    if (ev_hold) unc_held++;
+    bad_expected[band][ty%3] |= upper ? 32'hFFFF_FFFF : 32'd1 << group;
+  endfunction
+
+  for (genvar band = 0; band < NB; band++) begin : g_unc
+    int slot = -1;
+    bit upper;
+
+    always @(negedge clk) begin
+      if (slot >= 0) begin
+        if (upper) dut.u_wr.g_band[band].u_beats_hi.store_q[slot] ^= 2'b11;
+        else dut.u_wr.g_band[band].u_beats_lo.store_q[slot] ^= 2'b11;
+        slot = -1;
+      end
+      if (rst_n && dut.u_wr.g_band[band].u_beats_lo.in_valid &&
+          dut.u_wr.g_band[band].u_beats_lo.in_ready) begin
+        if (unc_plan[band].size() != 0 && unc_plan[band][0].beat == beats_pushed[band]) begin
+          slot  = int'(dut.u_wr.g_band[band].u_beats_lo.wr_ptr_q);
+          upper = unc_plan[band][0].upper;
+          expect_unc(band, beats_pushed[band], upper);
+          void'(unc_plan[band].pop_front());
+        end
+        beats_pushed[band]++;
+      end
+    end
   end
 
   // run the planned frames of every band to the end
@@ -615,6 +691,7 @@ module tb_pix;
       next_buf[b] = 0;
       werr_expected[b] = 0;
       werr_seen[b] = 0;
+      beats_pushed[b] = 0;
       for (int i = 0; i < 3; i++) bad_expected[b][i] = 0;
     end
     rst_n <= 1'b1;
@@ -787,6 +864,68 @@ module tb_pix;
     release_delay_max = 200;
   endtask
 
+  // Uncorrectable beat queue words: a lost lower half marks its line group, a lost upper half the
+  // whole tile row. With the event output held, staging errors at frame lines 4 and 30 of band 0
+  // fill the output register and the write port's register, queue words at lines 130 and 160 of
+  // band 3 find the first queue event waiting and are dropped, and the staging error at line 258
+  // of band 1 is lost and counted.
+  task automatic phase_queue_errors(input bit hold);
+    int lost_before = int'(dut.u_wr.ev_lost_q);
+    geom_plan.delete();
+    geom_plan.push_back('{64, 300, 0, 4'hF});
+    for (int b = 0; b < NB; b++) sensor_plan[b].push_back(clean_frame(64, 300));
+    if (!hold) begin
+      unc_plan[1].push_back('{37 * 8 + 3, 1'b0});
+      unc_plan[2].push_back('{270 * 8 + 5, 1'b1});
+      unc_plan[3].push_back('{100 * 8 + 6, 1'b1});
+      unc_plan[3].push_back('{290 * 8 + 1, 1'b0});
+    end else begin
+      unc_plan[3].push_back('{130 * 8 + 2, 1'b0});
+      unc_plan[3].push_back('{160 * 8 + 4, 1'b0});
+      u_mem.add_write_error(buffer_base(0, 0) + 32'h200, buffer_base(0, 0) + 32'h200);
+      u_mem.add_write_error(buffer_base(0, 0) + 32'hF00, buffer_base(0, 0) + 32'hF00);
+      u_mem.add_write_error(buffer_base(1, 1) + 32'h100, buffer_base(1, 1) + 32'h100);
+      ev_hold = 1'b1;
+      werr_held = 0;
+      unc_held = 0;
+      werr_lost_expected = 0;
+      hold_out_taken = 1'b0;
+      hold_werr_taken = 1'b0;
+      hold_unc_taken = 1'b0;
+      fork
+        begin
+          automatic bit busy;
+          do begin
+            repeat (100) @(posedge clk);
+            busy = 0;
+            for (int b = 0; b < NB; b++) begin
+              if (!sensor_done[b] || expected_rows[b].size() != 0) busy = 1;
+            end
+          end while (busy);
+          $display("  event output released after %0d STAGE_WERR and %0d PIX_UNC", werr_held,
+                   unc_held);
+          ev_hold = 1'b0;
+        end
+      join_none
+    end
+    gap_pct = 5;
+    run_phase(hold ? "beat queue and staging errors with the event output held" :
+              "uncorrectable beat queue words", 1000000);
+    for (int b = 0; b < NB; b++) begin
+      check(unc_plan[b].size() == 0, $sformatf("band %0d: %0d planned beat upsets never made", b,
+                                               unc_plan[b].size()));
+      unc_plan[b].delete();
+    end
+    if (hold) begin
+      check(!ev_hold && werr_held == 3 && unc_held == 2, $sformatf(
+            "%0d STAGE_WERR and %0d PIX_UNC while held, expected 3 and 2", werr_held, unc_held));
+      check(int'(dut.u_wr.ev_lost_q) - lost_before == werr_lost_expected, $sformatf(
+            "%0d STAGE_WERR counted as lost, expected %0d", int'(dut.u_wr.ev_lost_q) - lost_before,
+            werr_lost_expected));
+    end
+    u_mem.clear_errors();
+  endtask
+
   // reset with streams and bursts in flight
   task automatic phase_reset();
     $display("[%0d] reset in mid-traffic", cycle);
@@ -869,6 +1008,10 @@ module tb_pix;
     phase_errors();
     do_reset();
     phase_write_errors();
+    do_reset();
+    phase_queue_errors(1'b0);
+    do_reset();
+    phase_queue_errors(1'b1);
     do_reset();
     phase_backpressure();
     phase_reset();
