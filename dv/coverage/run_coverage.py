@@ -104,7 +104,8 @@ def t2_run(name, seed, tiles, *flags, random_start=False):
 
 ENGINE_CASES = [['python3', 'dv/engine/gen_cases.py', '--out', '{run}/cases.txt']]
 
-# The runs of each unit's own test target, in the same order
+# The runs of each unit's own test target, in the same order, without the runs that its
+# KNOWN_ISSUES lists as failing
 RUNS = [
     Run('fifo', 'fifo'), Run('fifo', 'fifo_random_start', 1, random_start=True),
     Run('secded', 'secded'), Run('vote', 'vote'), Run('crc32', 'crc32'), Run('ram', 'ram'),
@@ -164,6 +165,7 @@ RUNS = [
     Run('cs', 'seed9_coding', 9, [], [['python3', 'dv/cs/cs_case.py', '--seed', '9', '--coding', '--out', '{run}']]),
     Run('cs', 'seed3_lost_burst', 3, [],
         [['python3', 'dv/cs/cs_case.py', '--seed', '3', '--lost-burst', '--out', '{run}']]),
+    Run('cs', 'seed13_park', 13, [], [['python3', 'dv/cs/cs_case.py', '--seed', '13', '--park', '--out', '{run}']]),
     *[chain_run(scene) for scene in ('two_tiles', 'rpcl_markers', 'edge_grid', 'budgeted', 'padded', 'flipped_beat',
                                      'rebuild_readback', 'rebuild_match', 'rebuild_psot', 'reencode_fail',
                                      'realloc_budgeted')],

@@ -15,6 +15,15 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..'
 from ij2model import codestream, quant  # noqa: E402
 
 
+# Directed tiles by band and tile. The park set has voters without a majority in quiet tiles, and
+# in the budgeted band a reallocation with three damaged parked messages, a list entry that cannot
+# be read and a reallocation that fills the park queue. The overflow set has a list that
+# overflows, then a reallocation for one block in the next tile.
+PARK_ROLES = {(0, 0): 'tilevote', (1, 1): 'blockvote', (2, 0): 'park', (2, 1): 'listerr',
+              (2, 2): 'fill'}
+OVERFLOW_ROLES = {(2, 0): 'overflow', (2, 1): 'realloc'}
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--seed', type=int, default=1)
@@ -28,6 +37,13 @@ def main():
     parser.add_argument('--lost-burst', action='store_true',
                         help='the first data burst of band 0 fails twice, so its tile-part is '
                              'rebuilt in the spare area')
+    parser.add_argument('--park', action='store_true',
+                        help='tile message and block number voters without a majority, budgeted '
+                             'tiles allocated again with damaged parked messages and a full park '
+                             'queue, and a reallocation skipped for a damaged list entry')
+    parser.add_argument('--overflow', action='store_true',
+                        help='a budgeted tile with five zero-pass blocks, whose reallocation is '
+                             'skipped, then a tile allocated again for one block')
     args = parser.parse_args()
     rng = random.Random(args.seed)
     os.makedirs(args.out, exist_ok=True)
@@ -44,6 +60,10 @@ def main():
                 style=0, sop=rng.random() < 0.5, eph=rng.random() < 0.5, wavelet='53',
                 roi_enable=False)
             tiles = (-(-width // size)) * (-(-height // size))
+
+            # A bank is budgeted when its first layer has a rate, and only the last layer's is set
+            if (args.park or args.overflow) and band == 2:
+                config.layers = 1
             columns = -(-width // size)
 
             # Give bands 0 and 2 random 9/7 steps and bands 0 and 1 an ROI shift, so that
@@ -81,8 +101,18 @@ def main():
                 # The first data burst of band 0 fails twice, and that tile has no other fault.
                 lost = args.lost_burst and band == 0 and index == 0
 
+                # Directed tiles of the park set. The budgeted ones lose the descriptors of their
+                # failing blocks, so every such block gets zero passes.
+                role = None
+                if args.park:
+                    role = PARK_ROLES.get((band, index))
+                elif args.overflow:
+                    role = OVERFLOW_ROLES.get((band, index))
+                budgeted = role in ('park', 'listerr', 'overflow', 'fill', 'realloc')
+
                 # the first data burst of the tile-part fails once
-                data_fault = band != 1 and rng.random() < 0.3 and not carry and not lost
+                data_fault = (band != 1 and rng.random() < 0.3 and not carry and not lost and
+                              role is None)
                 if data_fault:
                     final_out.write('tperr\n')
                 if lost:
@@ -95,14 +125,16 @@ def main():
                 sent = {}
                 events = int(data_fault) + 3 * int(lost)
                 corrupt_k = None
+                listed = []
                 # a re-encode repairs the flipped byte, or a stuck byte fails it again
                 stuck = False
-                count = 1 if carry else rng.randint(1, 6)
+                count = 1 if carry or budgeted else rng.randint(1, 6)
                 crc_unc = False
                 # the testbench resets the unit during the first fault-free tile of band 1
                 clean = band == 1 and index == 0
-                quiet = clean or lost
-                rewind_at = None if carry or lost else rng.choice((None, None, rng.randrange(count)))
+                quiet = clean or lost or role is not None
+                rewind_at = (None if carry or lost or budgeted else
+                             rng.choice((None, None, rng.randrange(count))))
                 for number in range(count):
                     out.write('pkt %d 0\n' % number)
                     if rewind_at is not None and number > rewind_at:
@@ -114,18 +146,34 @@ def main():
                         chunk = bytes(rng.randrange(256) for _ in range(rng.randint(1, 8)))
                         out.write('hdr %s\n' % chunk.hex())
                         data.append((None, chunk))
-                    for _ in range(1 if carry else rng.randint(0, 3)):
+                    bodies = 1 if carry else rng.randint(0, 3)
+                    if budgeted:
+                        bodies = 5 if role == 'overflow' else 1
+                    for piece in range(bodies):
                         k = 17 if carry else rng.randint(0, 40)
+                        if budgeted:
+                            k = (3, 9, 17, 21, 30)[piece]
                         if k not in written:
-                            written[k] = bytes(rng.randrange(256)
-                                               for _ in range(rng.randint(16 if carry else 0, 700)))
+                            written[k] = bytes(rng.randrange(256) for _ in range(
+                                rng.randint(16 if carry or budgeted else 0, 700)))
                             actual[k] = bytearray(written[k])
                             out.write('cw %d %d %s\n' % (slot, k, written[k].hex() or '-'))
                         codeword = written[k]
                         offset = sent.get(k, 0)
-                        length = (len(codeword) if carry else
+                        length = (len(codeword) if carry or budgeted else
                                   rng.randint(0, len(codeword) - offset))
                         sent[k] = offset + length
+
+                        # A stuck byte fails the piece, and its descriptor cannot be read.
+                        if budgeted:
+                            position = rng.randrange(length)
+                            actual[k][position] ^= 1 << rng.randrange(8)
+                            out.write('corrupt %d %d %d %d 1 %d\n' % (
+                                slot, k, position, actual[k][position], codeword[position]))
+                            out.write('descerr %d %d\n' % (slot, k))
+                            events += 2
+                            listed += [(0x24, 0), (0x28, 1)]
+                            zeroed.add(k)
 
                         # A flipped byte fails its piece once, which is then re-encoded.
                         # When the byte is stuck, the piece fails again and so does every
@@ -189,6 +237,27 @@ def main():
                 if not quiet and not carry and not crc_unc and rng.random() < 0.3:
                     out.write('rberr\n')
                     events += 1
+
+                # The park set's events, in the order they are logged. A reallocation that is
+                # skipped logs REALLOC_SKIP with the cause as detail, and a damaged parked message
+                # logs CS_VOTE_UNC once it leaves the queue.
+                if role in ('tilevote', 'blockvote'):
+                    out.write('vote %d\n' % int(role == 'blockvote'))
+                    listed.append((0x2C, 2 if role == 'blockvote' else 1))
+                elif role == 'listerr':
+                    out.write('listerr\nskip\n')
+                    listed.append((0x2D, 2))
+                elif role == 'overflow':
+                    out.write('skip\n')
+                    listed.append((0x2D, 1))
+                elif role in ('park', 'fill'):
+                    damage = (1, 3, 2, 0) if role == 'park' else (0,) * 255
+                    out.write('park %s\n' % ' '.join(str(d) for d in damage))
+                    listed += [(0x2C, 0xC if d == 3 else 4) for d in damage if d]
+                events += len(listed) - sum(1 for code, _ in listed if code in (0x24, 0x28))
+                if role is not None:
+                    for code, detail in listed:
+                        out.write('event %x %x\n' % (code, detail))
 
                 out.write('events %d\n' % events)
 

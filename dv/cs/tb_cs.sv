@@ -127,6 +127,16 @@ module tb_cs;
   int body_res[int];
   bit desc_lost[int];
 
+  // parked messages: damage per message (bit 0 copy 0, bit 1 copy 1), releases and events expected
+  int park_plan[$];
+  logic [IJ2_TMSG_W-1:0] park_released[$];
+  logic [IJ2_TMSG_W-1:0] park_events[$];
+  logic [3:0] park_event_details[$];
+  int parked_total = 0;
+  bit skip_expected = 1'b0;
+  bit list_damage = 1'b0;
+  bit realloc_seen = 1'b0;
+
   always #CLK_HALF clk = ~clk;
 
   ij2_cs dut (.*);
@@ -196,7 +206,7 @@ module tb_cs;
       packet_res = t2_tk_data[22:20];
     if (rst_n && t2_tk_valid && t2_tk_ready && t2_tk_data[IJ2_TK_PAYLOAD_W+:3] == IJ2_TK_BODY)
       body_res[t2_tk_data[IJ2_TK_BODY_BLK_LSB+:11]] = packet_res;
-    if (rst_n && t2_tile_valid && !replay_allowed)
+    if (rst_n && t2_tile_valid && !replay_allowed && park_released.size() == 0)
       check(1'b0, "replay requested, though every fault of this tile clears");
     if (rst_n && cs_slot_free) slots_freed++;
     if (rst_n && cs_eoc_valid) eocs++;
@@ -208,7 +218,9 @@ module tb_cs;
       if (ev_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_REENCODE_FAIL)
         failed_block = ev_data[IJ2_EV_BLK_LSB+:11];
       if (ev_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_CS_CRC_UNC) crc_unc_events++;
+      check_park_event(ev_data);
     end
+    if (rst_n && cs_realloc_valid) realloc_seen = 1'b1;
   end
 
   // Make the prefix CRC read of a listed piece uncorrectable. The decoder output is forced
@@ -322,6 +334,105 @@ module tb_cs;
           $sformatf("event %h names the tile and band", event_data));
   endfunction
 
+  // A parked message's CS_VOTE_UNC names that message's band, tile and bank with block 0, and the
+  // voter events and REALLOC_SKIP name the open tile.
+  function automatic void check_park_event(logic [IJ2_EV_W-1:0] event_data);
+    logic [5:0] code = event_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W];
+    logic [3:0] detail = event_data[IJ2_EV_DETAIL_LSB+:4];
+    logic [IJ2_TMSG_W-1:0] named = tile_message;
+    if (code != IJ2_EVC_CS_VOTE_UNC && code != IJ2_EVC_REALLOC_SKIP) return;
+    if (code == IJ2_EVC_CS_VOTE_UNC && detail[2]) begin
+      if (park_events.size() == 0) begin
+        check(1'b0, $sformatf("event %h for a parked message, none was damaged", event_data));
+        return;
+      end
+      named = park_events.pop_front();
+      check(detail == park_event_details.pop_front() && event_data[IJ2_EV_BLK_LSB+:11] == '0,
+            $sformatf("event %h: detail and block of a damaged parked message", event_data));
+    end
+    check(event_data[IJ2_EV_BAND_LSB+:2] == named[IJ2_TMSG_BAND_LSB+:2] &&
+          event_data[IJ2_EV_TILE_LSB+:12] == named[IJ2_TMSG_TILE_LSB+:12] &&
+          event_data[IJ2_EV_BANK_LSB] == named[IJ2_TMSG_BANK_LSB],
+          $sformatf("event %h names band %0d tile %0d bank %0d", event_data,
+                    named[IJ2_TMSG_BAND_LSB+:2], named[IJ2_TMSG_TILE_LSB+:12],
+                    named[IJ2_TMSG_BANK_LSB]));
+  endfunction
+
+  // Flip two bits of a parked copy in its RAM, which the word's SECDED cannot correct
+  task automatic damage_parked(int copy, int addr, logic [53:0] mask);
+    case ({copy[0], addr[7]})
+      2'b00: dut.u_recovery.u_rebuild.u_park.g_copy[0].u_ram.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[addr[6:0]] ^= 64'(mask);
+      2'b01: dut.u_recovery.u_rebuild.u_park.g_copy[0].u_ram.g_macro.g_row[1].g_col[0].g_kind.u_macro.mem_q[addr[6:0]] ^= 64'(mask);
+      2'b10: dut.u_recovery.u_rebuild.u_park.g_copy[1].u_ram.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[addr[6:0]] ^= 64'(mask);
+      default: dut.u_recovery.u_rebuild.u_park.g_copy[1].u_ram.g_macro.g_row[1].g_col[0].g_kind.u_macro.mem_q[addr[6:0]] ^= 64'(mask);
+    endcase
+  endtask
+
+  // Stand in for rate control sending the EMIT messages of later tiles while this tile is
+  // allocated again. Each must be parked, and its planned copies damaged once written.
+  task automatic park_messages();
+    automatic logic [53:0] mask = (54'd1 << 36) | (54'd1 << 40);
+    foreach (park_plan[index]) begin
+      automatic logic [IJ2_TMSG_W-1:0] message = {$urandom(), $urandom()};
+      automatic int addr;
+      bit taken;
+      message[IJ2_TMSG_MODE_LSB] = IJ2_TMSG_EMIT;
+      message[IJ2_TMSG_SLOT_LSB+:8] = tile_message[IJ2_TMSG_SLOT_LSB+:8] + 8'(1 + index % 3);
+      pcrd_tile_data  = message;
+      pcrd_tile_valid = 1'b1;
+      do begin
+        #(CLK_HALF / 2.0);
+        taken = pcrd_tile_ready;
+        addr  = int'(dut.u_recovery.u_rebuild.u_park.wr_ptr);
+        check(!t2_tile_valid, "a parked message reaches tier-2 while the tile is open");
+        @(negedge clk);
+      end while (!taken);
+      pcrd_tile_valid = 1'b0;
+      if (park_plan[index][0]) damage_parked(0, addr, mask);
+      if (park_plan[index][1]) damage_parked(1, addr, mask);
+
+      // both copies damaged: the first copy is used as read
+      park_released.push_back(park_plan[index] == 3 ? message ^ mask[IJ2_TMSG_W-1:0] : message);
+      if (park_plan[index] != 0) begin
+        park_events.push_back(message);
+        park_event_details.push_back(park_plan[index] == 3 ? 4'hC : 4'h4);
+      end
+      parked_total++;
+      if ($urandom_range(0, 3) == 0) repeat ($urandom_range(1, 4)) @(negedge clk);
+    end
+    $display("tb_cs: %0d messages of later tiles parked", park_plan.size());
+    if (park_plan.size() == 255) begin
+      #(CLK_HALF / 2.0);
+      check(!dut.u_recovery.u_rebuild.u_park.in_ready, "the park queue takes a 256th message");
+    end
+    park_plan.delete();
+  endtask
+
+  // Take the parked messages once they are released to tier-2, in the order they came.
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (rst_n && park_released.size() != 0 && t2_tile_valid && !t2_replay_valid) begin
+        check(t2_tile_data == park_released[0], $sformatf(
+              "parked message %h released as %h", park_released[0], t2_tile_data));
+        check(!pcrd_tile_ready, "rate control is taken while parked messages are released");
+        t2_tile_ready = 1'b1;
+        @(negedge clk);
+        t2_tile_ready = 1'b0;
+        void'(park_released.pop_front());
+      end
+    end
+  end
+
+  // Flip two bits of the first zero-pass list entry once it is written
+  always @(negedge clk) begin
+    if (list_damage && dut.u_recovery.u_rebuild.list_count != 0) begin
+      dut.u_recovery.u_rebuild.u_list_fifo.store_q[dut.u_recovery.u_rebuild.u_list_fifo.rd_ptr_q] ^= 2'b11;
+      list_damage = 1'b0;
+      $display("tb_cs: zero-pass list entry damaged");
+    end
+  end
+
   function automatic logic [31:0] record_addr(int slot, int k);
     return SLOT_BASE + (32'(slot) << SLOT_LOG2) + REC_OFF + (32'(k) << 11) + 32'(IJ2_REC_DESC_OFF);
   endfunction
@@ -389,6 +500,7 @@ module tb_cs;
   task automatic realloc_tile();
     foreach (tile_zero_blocks[index]) begin
       while (!cs_realloc_valid) @(negedge clk);
+      if (index == 0 && park_plan.size() != 0) park_messages();
       check(cs_realloc_data[IJ2_DESC_BLK_LSB+:11] == 11'(tile_zero_blocks[index]) &&
             cs_realloc_data[IJ2_DESC_SLOT_LSB+:8] == tile_message[IJ2_TMSG_SLOT_LSB+:8] &&
             cs_realloc_data[IJ2_DESC_TILE_LSB+:IJ2_TILE_W] ==
@@ -547,7 +659,7 @@ module tb_cs;
       end else if (line.substr(0, 5) == "replay") begin
         // stand in for tier-2: take the replay of the tile, whose tokens follow
         replay_allowed = 1'b1;
-        if (!rebuild_expected &&
+        if (!rebuild_expected && !skip_expected &&
             cfg_frame[tile_message[IJ2_TMSG_BANK_LSB]*IJ2_CFG_W+IJ2_CFG_RATE_LSB+:16] != 16'd0)
           realloc_tile();
         while (!t2_tile_valid && !transfer_done) @(negedge clk);
@@ -565,8 +677,40 @@ module tb_cs;
         pcrd_tile_valid = 1'b0;
         replay_allowed = 1'b0;
         tile_zero_blocks.delete();
+        if (skip_expected) $display("tb_cs: reallocation skipped, tile emitted again as allocated");
         if (rebuild_expected) $display("tb_cs: tile replayed for its rebuild in the spare area");
         else $display("tb_cs: tile sent again without block %0d", failed_block);
+      end else if ($sscanf(line, "vote %d", count) == 1) begin
+        // two copies of the voted tile message or block number differ from the third and from
+        // each other, so the unit goes on with the first copy
+        @(negedge clk);
+        if (count == 0) begin
+          dut.u_tile.u_tile_vote.copy_b_q ^= 47'h1;
+          dut.u_tile.u_tile_vote.copy_c_q ^= 47'h2;
+        end else begin
+          dut.u_tile.u_block_vote.copy_b_q ^= 11'h1;
+          dut.u_tile.u_block_vote.copy_c_q ^= 11'h2;
+        end
+        $display("tb_cs: %s voter left without a majority", count ? "block number" : "tile message");
+      end else if (line.substr(0, 4) == "park ") begin
+        // one damage code per message
+        automatic int value = 0;
+        automatic bit digits = 1'b0;
+        for (int c = 5; c < line.len(); c++) begin
+          if (line[c] >= "0" && line[c] <= "9") begin
+            value  = value * 10 + int'(line[c] - "0");
+            digits = 1'b1;
+          end else if (digits) begin
+            park_plan.push_back(value);
+            value  = 0;
+            digits = 1'b0;
+          end
+        end
+        if (digits) park_plan.push_back(value);
+      end else if (line.substr(0, 6) == "listerr") begin
+        list_damage = 1'b1;
+      end else if (line.substr(0, 3) == "skip") begin
+        skip_expected = 1'b1;
       end else if (line.substr(0, 6) == "psoterr") begin
         psot_fault = 1'b1;
       end else if (line.substr(0, 4) == "rberr") begin
@@ -642,6 +786,22 @@ module tb_cs;
       end else if ($sscanf(line, "expect %d %s", count, text) == 2) begin
         automatic int errors = 0;
         while (!transfer_done) @(posedge clk);
+
+        // the parked messages leave once the slot is free, and a damaged one is logged then
+        if (parked_total != 0) begin
+          while (park_released.size() != 0) @(posedge clk);
+          repeat (20) @(posedge clk);
+          check(park_events.size() == 0, $sformatf("%0d damaged parked messages never logged",
+                                                   park_events.size()));
+          $display("tb_cs: %0d parked messages released in order", parked_total);
+          parked_total = 0;
+        end
+        if (skip_expected) begin
+          check(!realloc_seen, "reallocation asked for, though it is skipped");
+          check(dut.u_recovery.u_rebuild.list_count == 0, $sformatf(
+                "%0d zero-pass list entries left after the skipped reallocation",
+                dut.u_recovery.u_rebuild.list_count));
+        end
         if (received.size() != count) begin
           errors++;
           $error("tb_cs: band %0d tile-part of %0d bytes, expected %0d", band, received.size(),
@@ -663,6 +823,8 @@ module tb_cs;
         tile_events.delete();
         tile_events_expected.delete();
         rebuild_expected = 1'b0;
+        skip_expected = 1'b0;
+        realloc_seen = 1'b0;
         desc_lost.delete();
         u_mem.clear_errors();
         psot_fault = 1'b0;
