@@ -9,9 +9,11 @@ COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_JOBS ?= $(shell nproc)
 COVERAGE_TOP_SET ?= quick
 COVERAGE_BUILD_JOBS ?= 2
+COVERAGE_UNITS ?=
 
 COVERAGE_RUN = python3 dv/coverage/run_coverage.py --vlt "$(VLT_COVERAGE)" --merge "$(VLT_COVERAGE_MERGE)" \
-  --build $(COVERAGE_BUILD) --top-set $(COVERAGE_TOP_SET) --build-jobs $(COVERAGE_BUILD_JOBS)
+  --build $(COVERAGE_BUILD) --top-set $(COVERAGE_TOP_SET) --build-jobs $(COVERAGE_BUILD_JOBS) \
+  $(foreach bench,$(COVERAGE_UNITS),--units $(bench))
 
 .PHONY: coverage coverage-units coverage-top coverage-report
 
