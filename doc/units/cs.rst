@@ -411,6 +411,27 @@ and TILE_END is held back until the second failure, so the unit takes tokens aft
 replay request with the tile's own message must follow, the same tile-part bytes must come from
 the spare area, and TP_WERR details 0 and 2 and REBUILD detail 4 must be logged.
 
+The run of seed 13 directs six tiles and gives the last band one layer, so that it is budgeted. In
+the first band's tile two copies of the voted tile message are made to differ from the third and
+from each other before TILE_END, and in the second band's second tile the same is done to the
+block number. Each tile-part must leave unchanged with one CS_VOTE_UNC event (detail 1 and 2)
+naming its tile. The first three tiles of the last band each have one block whose byte is stuck
+and whose descriptor cannot be read, so the block gets zero passes. In the first, the testbench
+sends the EMIT messages of four later tiles before it takes the reallocation request. It damages
+the first copy of one message, both copies of the next and the second copy of the third (two bits
+of each copy in the park RAM). The four messages must be parked while the tile is open
+and reach ij2_t2 in order once its slot is free, the one with both copies damaged as read from
+its first copy, and each damaged one must log CS_VOTE_UNC with detail 4, or 0xC for both copies,
+naming its own band, tile and bank. In the second, two bits of the block's zero-pass list entry
+are flipped, so no request may leave, REALLOC_SKIP with detail 2 is logged and the unit replays
+the tile itself from its first allocation. In the third, 255 messages are parked, the queue must
+take no 256th, and all must leave in order.
+
+The run of seed 12 gives the first tile of the last band five such blocks, one more than the
+list holds, and the second tile one. The first must log REALLOC_SKIP with detail 1, send no
+request and leave the list empty, and the second must be allocated again for its own block.
+This run fails and is listed in ``dv/cs/KNOWN_ISSUES``, which the target reports without failing.
+
 ``dv/cs/tb_chain.sv`` connects ij2_pcrd, ij2_t2 and ij2_cs. ``dv/cs/chain_case.py`` encodes a
 synthetic band with the reference model, and the testbench retires its blocks into ij2_pcrd with
 the model's pass counts, lengths and CRCs, puts the codewords into the slots and collects the

@@ -296,6 +296,9 @@ upset97_*      row-buffer and line-buffer upsets of one and two bits during 9/7 
 vote_single    one bit of one copy of each voter flipped, 300 cycles apart: output unchanged,
                every flip counted once; ``vote97_single`` does the same during 9/7 tiles
 reset97        reset in the middle of a 9/7 tile, the next row message right after it
+flood          160 beats of one row lost while the event output is held, then one beat of the
+               next row: the first event carries none merged, the second 127, and the 32 losses
+               beyond them are dropped
 ============== ==================================================================================
 
 The checkers assert the handshakes, that the output queue is never pushed twice or when full,

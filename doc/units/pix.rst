@@ -147,7 +147,8 @@ bits    meaning
 ======= ===========================================================================
 
 A queue event waits behind a STAGE_WERR in the write port. A second queue event that arrives while
-the first still waits is dropped.
+the first still waits is dropped. A STAGE_WERR that finds the port's event register full is
+dropped as well and counted in the port's internal loss counter (``ev_lost_q``).
 
 Ports
 -----
@@ -203,15 +204,25 @@ one bit of one copy of each of the nine voters      0.001 % per band, the nine f
 flipped, 500 cycles apart, during a 300 x 600 frame
 line errors of each kind, abort, a disabled band    up to 20 %, from padding
 staging write errors, bursts over several groups    0.006 % per band
+two lower and two upper beat queue halves made      0.016 % per band
+uncorrectable in 64 x 300 frames
+the same with the event output held: of three      0.016 % per band
+STAGE_WERR and two PIX_UNC, two STAGE_WERR and
+one PIX_UNC are logged and one STAGE_WERR is
+counted as lost
 30 % memory ready, 20 % row ready, slow release,    47 % per band, from memory and buffer waits
 widths 520, 17, 9, 3 and 1, every tile size
 reset in mid-traffic, SOF in the first cycle after  0 %
 =================================================== ==========================================
 
 Both runs pass with no failed check. The testbench also builds and passes in Verilator, with the
-same figures. Line coverage measured in Verilator on the seed 1 run reaches every line of the
-unit's RTL except the loss counters of the event registers, which only lines of a few samples with
-line errors can reach.
+same figures. A beat queue upset flips two bits of one half of a chosen beat once it is written,
+and the testbench expects the PIX_UNC detail and the row's bad mask from the beat's frame line.
+With the event output held, the unit's output register takes the first event, the write port holds
+one STAGE_WERR and one PIX_UNC, and the loss counter must count the third STAGE_WERR. Line coverage
+measured in Verilator reaches every line and branch of ``ij2_pix_wr.v``
+(``doc/coverage.rst``). The one line of the unit it misses is the loss counter of a lane's event
+register, which only lines of a few samples with line errors can reach.
 
 Synthesis of the unit alone at the slow corner with the block's constraints
 (``make synth-unit-pix``) gives 146,995 cells, of which 31,378 are flops, and 19,949 um2, and meets
