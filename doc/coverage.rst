@@ -36,6 +36,8 @@ variable                     use
 ``VLT_COVERAGE_MERGE``       the command that merges coverage files
 ``COVERAGE_JOBS``            builds and runs at a time (default: every core)
 ``COVERAGE_BUILD_JOBS``      C++ compile jobs of each Verilator build (default 2)
+``COVERAGE_UNITS``           testbenches to build and run, by their names in
+                             ``run_coverage.py`` (default: every one)
 ``COVERAGE_TOP_SET``         top-level plan set (``quick``, ``long``, ``all`` or ``none``)
 ============================ =================================================================
 
@@ -54,8 +56,15 @@ file                         contents
 ``top/<plan>/verilator/``    the log and output of one top-level plan
 ============================ =================================================================
 
+To measure a few units, you name their testbenches in ``COVERAGE_UNITS`` and leave out the
+top-level plans. For example, ``make coverage COVERAGE_TOP_SET=none COVERAGE_UNITS="cs chain"``
+builds only ``tb_cs`` and ``tb_chain``, runs their cases and reports every file they build. The
+units and files that no chosen testbench builds then fail as never built, so the target exits
+non-zero and only the figures of the built files are meaningful in such a run.
+
 The unit runs are listed in ``dv/coverage/run_coverage.py`` with the seeds and options of each
-unit's own test target. Runs marked as random-start there start from random register values,
+unit's own test target. A run that the unit's ``KNOWN_ISSUES`` lists as failing is left out,
+because every failed run fails the coverage target (today the overflow run of ``test-cs``). Runs marked as random-start there start from random register values,
 as the simulator's random two-state start does in the unit targets. The top-level plans run
 through ``dv/tests/run_top.py``. Because that runner starts every plan from the repository root,
 the coverage build puts a small launcher in place of the binary, which gives each plan its own
@@ -223,6 +232,37 @@ split into more files, so the top-level figures and the cover points of ``ij2_di
 ``ij2_mem`` are not yet measured on the current RTL.
 
 The long top-level set (``COVERAGE_TOP_SET=long``) was not run with coverage.
+
+Files below the goal
+~~~~~~~~~~~~~~~~~~~~
+
+Five files were listed below the goal in the last full run of the README. Their figures below come
+from ``make coverage COVERAGE_TOP_SET=none COVERAGE_UNITS="cs chain t2 pix dwt"``, whose 53 runs
+all passed. The top-level plans can only add to them.
+
+============================== ================ ================= ===========================================
+file                           before           now (lines,       reached by
+                                                branches)
+============================== ================ ================= ===========================================
+``ij2_cs_park.v``              63.9 % of lines  36 of 36,         ``realloc_budgeted`` of ``tb_chain`` and
+                                                20 of 20          ``seed13_park`` of ``tb_cs``
+``ij2_pix_wr.v``               79.7 % of lines  79 of 79,         the two beat queue error phases of
+                                                28 of 28          ``tb_pix``
+``ij2_cs_event.v``             86.8 % of lines  68 of 68,         ``seed13_park`` (voters without a majority,
+                                                10 of 10          damaged parked messages, REALLOC_SKIP)
+``ij2_t2_event.v``             86.8 % of lines  53 of 53,         the ``tokens`` and ``late`` runs of
+                                                6 of 6            ``tb_t2``
+``ij2_dwt_stage_return.v``     83.3 % of        35 of 35,         the ``flood`` run of ``tb_dwt``
+                               branches         12 of 12
+============================== ================ ================= ===========================================
+
+Part of each gap came from the run list itself. The ``tokens`` and ``late`` runs of ``test-t2``,
+the seed 3 and seed 7 runs of ``test-cs``, the ``realloc_budgeted`` scene of ``test-chain`` and
+the ``vote_single`` runs of ``test-dwt`` were part of their test targets but missing from
+``run_coverage.py``, so the tier-2 event entries of broken token words and the parked messages of
+a reallocation were never counted. The rest needed new cases, which the unit documents describe.
+No exclusion was needed. Every one of the five files now reaches each of its lines and branches in
+the unit runs alone.
 
 Run time
 --------
