@@ -64,8 +64,9 @@ non-zero and only the figures of the built files are meaningful in such a run.
 
 The unit runs are listed in ``dv/coverage/run_coverage.py`` with the seeds and options of each
 unit's own test target. A run that the unit's ``KNOWN_ISSUES`` lists as failing is left out,
-because every failed run fails the coverage target (today the overflow run of ``test-cs``). Runs marked as random-start there start from random register values,
-as the simulator's random two-state start does in the unit targets. The top-level plans run
+because every failed run fails the coverage target (today the overflow run of ``test-cs``). Runs
+marked as random-start there start from random register values, as the simulator's random
+two-state start does in the unit targets. The top-level plans run
 through ``dv/tests/run_top.py``. Because that runner starts every plan from the repository root,
 the coverage build puts a small launcher in place of the binary, which gives each plan its own
 coverage file in its output folder.
@@ -236,9 +237,9 @@ The long top-level set (``COVERAGE_TOP_SET=long``) was not run with coverage.
 Files below the goal
 ~~~~~~~~~~~~~~~~~~~~
 
-Five files were listed below the goal in the last full run of the README. Their figures below come
-from ``make coverage COVERAGE_TOP_SET=none COVERAGE_UNITS="cs chain t2 pix dwt"``, whose 53 runs
-all passed. The top-level plans can only add to them.
+Five files were below the goal in the last full run that the README reports. Their figures below
+come from ``make coverage COVERAGE_TOP_SET=none COVERAGE_UNITS="cs chain t2 pix dwt"``, whose 53
+runs all passed. The top-level plans can only add to them.
 
 ============================== ================ ================= ===========================================
 file                           before           now (lines,       reached by
@@ -256,13 +257,13 @@ file                           before           now (lines,       reached by
                                branches         12 of 12
 ============================== ================ ================= ===========================================
 
-Part of each gap came from the run list itself. The ``tokens`` and ``late`` runs of ``test-t2``,
+Two of the gaps came from the run list itself. The ``tokens`` and ``late`` runs of ``test-t2``,
 the seed 3 and seed 7 runs of ``test-cs``, the ``realloc_budgeted`` scene of ``test-chain`` and
-the ``vote_single`` runs of ``test-dwt`` were part of their test targets but missing from
-``run_coverage.py``, so the tier-2 event entries of broken token words and the parked messages of
-a reallocation were never counted. The rest needed new cases, which the unit documents describe.
-No exclusion was needed. Every one of the five files now reaches each of its lines and branches in
-the unit runs alone.
+the ``vote_single`` runs of ``test-dwt`` belonged to their test targets but were missing from
+``run_coverage.py``. The tier-2 event entries of broken token words and the parked messages of a
+reallocation were therefore never counted. The other gaps needed new cases, which the unit
+documents describe. No exclusion was needed, and the unit runs alone now reach every line and
+branch of the five files.
 
 Run time
 --------
