@@ -269,8 +269,8 @@ The whole target was then run again with these runs (``make coverage COVERAGE_JO
 top-level set), in 25 minutes on the shared machine. All 186 checks passed, every cover point was
 hit and every unit met the goal, the lowest at 98.1 % of lines and 96.8 % of branches (``pcrd``).
 The design reached 7,315 of 7,369 lines (99.3 %) and 2,717 of 2,768 branch points (98.2 %). Only
-``ij2_pcrd_hull.v`` (84.0 % of branches) and ``ij2_pcrd_hull_out.v`` (81.1 % of lines, 3 of 4 branches) stay below
-the goal.
+``ij2_pcrd_hull.v`` (84.0 % of branches) and ``ij2_pcrd_hull_out.v`` (81.1 % of lines, 3 of 4
+branches) stay below the goal.
 
 Run time
 --------
