@@ -36,6 +36,8 @@ variable                     use
 ``VLT_COVERAGE_MERGE``       the command that merges coverage files
 ``COVERAGE_JOBS``            builds and runs at a time (default: every core)
 ``COVERAGE_BUILD_JOBS``      C++ compile jobs of each Verilator build (default 2)
+``COVERAGE_UNITS``           testbenches to build and run, by their names in
+                             ``run_coverage.py`` (default: every one)
 ``COVERAGE_TOP_SET``         top-level plan set (``quick``, ``long``, ``all`` or ``none``)
 ============================ =================================================================
 
@@ -54,9 +56,17 @@ file                         contents
 ``top/<plan>/verilator/``    the log and output of one top-level plan
 ============================ =================================================================
 
+To measure a few units, you name their testbenches in ``COVERAGE_UNITS`` and leave out the
+top-level plans. For example, ``make coverage COVERAGE_TOP_SET=none COVERAGE_UNITS="cs chain"``
+builds only ``tb_cs`` and ``tb_chain``, runs their cases and reports every file they build. The
+units and files that no chosen testbench builds then fail as never built, so the target exits
+non-zero and only the figures of the built files are meaningful in such a run.
+
 The unit runs are listed in ``dv/coverage/run_coverage.py`` with the seeds and options of each
-unit's own test target. Runs marked as random-start there start from random register values,
-as the simulator's random two-state start does in the unit targets. The top-level plans run
+unit's own test target. A run that the unit's ``KNOWN_ISSUES`` lists as failing is left out,
+because every failed run fails the coverage target (today the overflow run of ``test-cs``). Runs
+marked as random-start there start from random register values, as the simulator's random
+two-state start does in the unit targets. The top-level plans run
 through ``dv/tests/run_top.py``. Because that runner starts every plan from the repository root,
 the coverage build puts a small launcher in place of the binary, which gives each plan its own
 coverage file in its output folder.
@@ -223,6 +233,44 @@ split into more files, so the top-level figures and the cover points of ``ij2_di
 ``ij2_mem`` are not yet measured on the current RTL.
 
 The long top-level set (``COVERAGE_TOP_SET=long``) was not run with coverage.
+
+Files below the goal
+~~~~~~~~~~~~~~~~~~~~
+
+Five files were below the goal in the last full run that the README reports. Their figures below
+come from ``make coverage COVERAGE_TOP_SET=none COVERAGE_UNITS="cs chain t2 pix dwt"``, whose 53
+runs all passed. The top-level plans can only add to them.
+
+============================== ================ ================= ===========================================
+file                           before           now (lines,       reached by
+                                                branches)
+============================== ================ ================= ===========================================
+``ij2_cs_park.v``              63.9 % of lines  36 of 36,         ``realloc_budgeted`` of ``tb_chain`` and
+                                                20 of 20          ``seed13_park`` of ``tb_cs``
+``ij2_pix_wr.v``               79.7 % of lines  79 of 79,         the two beat queue error phases of
+                                                28 of 28          ``tb_pix``
+``ij2_cs_event.v``             86.8 % of lines  68 of 68,         ``seed13_park`` (voters without a majority,
+                                                10 of 10          damaged parked messages, REALLOC_SKIP)
+``ij2_t2_event.v``             86.8 % of lines  53 of 53,         the ``tokens`` and ``late`` runs of
+                                                6 of 6            ``tb_t2``
+``ij2_dwt_stage_return.v``     83.3 % of        35 of 35,         the ``flood`` run of ``tb_dwt``
+                               branches         12 of 12
+============================== ================ ================= ===========================================
+
+Two of the gaps came from the run list itself. The ``tokens`` and ``late`` runs of ``test-t2``,
+the seed 3 and seed 7 runs of ``test-cs``, the ``realloc_budgeted`` scene of ``test-chain`` and
+the ``vote_single`` runs of ``test-dwt`` belonged to their test targets but were missing from
+``run_coverage.py``. The tier-2 event entries of broken token words and the parked messages of a
+reallocation were therefore never counted. The other gaps needed new cases, which the unit
+documents describe. No exclusion was needed, and the unit runs alone now reach every line and
+branch of the five files.
+
+The whole target was then run again with these runs (``make coverage COVERAGE_JOBS=2``, quick
+top-level set), in 25 minutes on the shared machine. All 186 checks passed, every cover point was
+hit and every unit met the goal, the lowest at 98.1 % of lines and 96.8 % of branches (``pcrd``).
+The design reached 7,315 of 7,369 lines (99.3 %) and 2,717 of 2,768 branch points (98.2 %). Only
+``ij2_pcrd_hull.v`` (84.0 % of branches) and ``ij2_pcrd_hull_out.v`` (81.1 % of lines, 3 of 4
+branches) stay below the goal.
 
 Run time
 --------

@@ -104,7 +104,8 @@ def t2_run(name, seed, tiles, *flags, random_start=False):
 
 ENGINE_CASES = [['python3', 'dv/engine/gen_cases.py', '--out', '{run}/cases.txt']]
 
-# The runs of each unit's own test target, in the same order
+# The runs of each unit's own test target, in the same order, without the runs that its
+# KNOWN_ISSUES lists as failing
 RUNS = [
     Run('fifo', 'fifo'), Run('fifo', 'fifo_random_start', 1, random_start=True),
     Run('secded', 'secded'), Run('vote', 'vote'), Run('crc32', 'crc32'), Run('ram', 'ram'),
@@ -128,6 +129,9 @@ RUNS = [
     dwt_run('lb_upset97_single', 'upset97', 19, '+lb_upset=1'),
     dwt_run('lb_upset97_double', 'upset97', 20, '+lb_upset=2 +ready_pct=70'),
     dwt_run('reset97', 'random97', 21, '+reset_case=2 +ready_pct=80'),
+    dwt_run('vote_single', 'random', 22, '+vote_upset +ready_pct=80'),
+    dwt_run('vote97_single', 'random97', 23, '+vote_upset +ev_ready_pct=60'),
+    dwt_run('flood', 'flood', 25, '+ev_hold=flood'),
     cstore_run('directed', 1, '+tiles=6 +rate'),
     cstore_run('backpressure', 2, '+tiles=10 +slot_offset=16 +desc_ready_pct=40 +ev_ready_pct=30 '
                '+ij2_mem_ready_pct=50'),
@@ -152,14 +156,20 @@ RUNS = [
     t2_run('seed1', 1, 10), t2_run('faults', 4, 8, '--faults'), t2_run('termall', 5, 8, '--termall'),
     t2_run('upsets', 6, 8, '--upsets'), t2_run('record', 7, 8, '--record'),
     t2_run('protect', 16, 18, '--protect'), t2_run('corners', 21, 12, '--corners'),
+    t2_run('tokens', 23, 6, '--tokens'), t2_run('late', 24, 12, '--late'),
     t2_run('seed2_random_start', 2, 6, random_start=True),
     Run('cs', 'seed1', 1, [], [['python3', 'dv/cs/cs_case.py', '--seed', '1', '--out', '{run}']]),
     Run('cs', 'seed2_random_start', 2, [], [['python3', 'dv/cs/cs_case.py', '--seed', '2', '--out', '{run}']],
         random_start=True),
     Run('cs', 'seed6', 6, [], [['python3', 'dv/cs/cs_case.py', '--seed', '6', '--out', '{run}']]),
+    Run('cs', 'seed7_carry', 7, [], [['python3', 'dv/cs/cs_case.py', '--seed', '7', '--carry', '--out', '{run}']]),
     Run('cs', 'seed9_coding', 9, [], [['python3', 'dv/cs/cs_case.py', '--seed', '9', '--coding', '--out', '{run}']]),
+    Run('cs', 'seed3_lost_burst', 3, [],
+        [['python3', 'dv/cs/cs_case.py', '--seed', '3', '--lost-burst', '--out', '{run}']]),
+    Run('cs', 'seed13_park', 13, [], [['python3', 'dv/cs/cs_case.py', '--seed', '13', '--park', '--out', '{run}']]),
     *[chain_run(scene) for scene in ('two_tiles', 'rpcl_markers', 'edge_grid', 'budgeted', 'padded', 'flipped_beat',
-                                     'rebuild_readback', 'rebuild_match', 'rebuild_psot', 'reencode_fail')],
+                                     'rebuild_readback', 'rebuild_match', 'rebuild_psot', 'reencode_fail',
+                                     'realloc_budgeted')],
     *[Run('pcrd_bin', f'seed{seed}', seed, ['+cases={run}/bins.txt'],
           [['python3', 'dv/pcrd_hist/hist_case.py', 'bins', '--seed', str(seed), '--count', '10000',
             '--out', '{run}']]) for seed in (1, 2, 3)],
