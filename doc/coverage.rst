@@ -64,7 +64,7 @@ non-zero and only the figures of the built files are meaningful in such a run.
 
 The unit runs are listed in ``dv/coverage/run_coverage.py`` with the seeds and options of each
 unit's own test target. A run that the unit's ``KNOWN_ISSUES`` lists as failing is left out,
-because every failed run fails the coverage target (today the overflow run of ``test-cs``). Runs
+because every failed run fails the coverage target (none is listed today). Runs
 marked as random-start there start from random register values, as the simulator's random
 two-state start does in the unit targets. The top-level plans run
 through ``dv/tests/run_top.py``. Because that runner starts every plan from the repository root,

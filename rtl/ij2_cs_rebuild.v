@@ -288,7 +288,8 @@ module ij2_cs_rebuild (
       (realloc_state[COUNT_W-1:0] == 3'd1);
   assign realloc_taken = realloc_emit && t2_tile_ready;
 
-  // count requests in flight and note a list that overflowed
+  // Count requests in flight and note a list that overflowed. The note stays until the next
+  // tile starts, because the list is emptied one entry a cycle while the tile is replayed.
   always @(*) begin
     realloc_d = realloc_state;
     if (realloc_sent && !(realloc_drop || realloc_taken)) begin
@@ -298,7 +299,7 @@ module ij2_cs_rebuild (
     end
     if (list_in_valid && (list_count >= LIST_LIMIT)) begin
       realloc_d[COUNT_W] = 1'b1;
-    end else if (state_q == S_REPLAY) begin
+    end else if (state_q == S_IDLE && tk_take) begin
       realloc_d[COUNT_W] = 1'b0;
     end
   end

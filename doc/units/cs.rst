@@ -193,7 +193,8 @@ unit logs REALLOC_SKIP once for the tile, and the tile is emitted a second time 
 allocation, as a lossless tile is. That emission equals the first allocation of the tile with every
 block that got zero passes left empty, because their records were rewritten with zero passes and
 no other record changed. It is never longer than the first emission, so every layer stays within
-its budget.
+its budget. The list is emptied one entry a cycle while the tile is replayed, and the overflow and
+damage notes stay set until the next tile starts, so no entry of this tile reaches the next one.
 
 ============ ===============================================================================
 detail bit   meaning of the REALLOC_SKIP event

@@ -167,6 +167,8 @@ RUNS = [
     Run('cs', 'seed3_lost_burst', 3, [],
         [['python3', 'dv/cs/cs_case.py', '--seed', '3', '--lost-burst', '--out', '{run}']]),
     Run('cs', 'seed13_park', 13, [], [['python3', 'dv/cs/cs_case.py', '--seed', '13', '--park', '--out', '{run}']]),
+    Run('cs', 'seed12_overflow', 12, [],
+        [['python3', 'dv/cs/cs_case.py', '--seed', '12', '--overflow', '--out', '{run}']]),
     *[chain_run(scene) for scene in ('two_tiles', 'rpcl_markers', 'edge_grid', 'budgeted', 'padded', 'flipped_beat',
                                      'rebuild_readback', 'rebuild_match', 'rebuild_psot', 'reencode_fail',
                                      'realloc_budgeted')],

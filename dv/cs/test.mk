@@ -35,17 +35,7 @@ test-cs:
 	cd $(CS_BUILD) && $(SIM) -f files.f $(CS_SOURCES) --top tb_cs $(call SIM_SEED,13)
 	@echo "test-cs: seed 12, a zero-pass list that overflows, then a reallocation in the next tile"
 	python3 dv/cs/cs_case.py --seed 12 --overflow --out $(CS_BUILD)
-	@cd $(CS_BUILD) && if $(SIM) -f files.f $(CS_SOURCES) --top tb_cs $(call SIM_SEED,12) \
-		> overflow.log 2>&1; then \
-		tail -n 1 overflow.log; \
-		if grep -q '^overflow:' $(CURDIR)/dv/cs/KNOWN_ISSUES; then \
-			echo "test-cs: overflow passes now and can leave dv/cs/KNOWN_ISSUES"; fi; \
-	elif grep -q '^overflow:' $(CURDIR)/dv/cs/KNOWN_ISSUES; then \
-		grep -m 3 ERROR overflow.log; tail -n 2 overflow.log; \
-		echo "test-cs: overflow failed, a known issue listed in dv/cs/KNOWN_ISSUES"; \
-	else \
-		tail -n 30 overflow.log; exit 1; \
-	fi
+	cd $(CS_BUILD) && $(SIM) -f files.f $(CS_SOURCES) --top tb_cs $(call SIM_SEED,12)
 
 TEST_TARGETS += test-cs
 LINT_FILELISTS += rtl/ij2_cs.f
