@@ -131,7 +131,7 @@ Figures measured on the current RTL, except where the row says otherwise.
 | lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | both pass on the netlist of the current RTL: 2,031 bytes equal to the model; 2,859 bytes equal with 5 copy flips (MQ registers A and C, a dispatcher slot state word, tier-2's sequencer state, a configuration word) and COR_COUNT[5] = 5 | `netlist-top` |
 | unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | every unit on the current RTL routes every net with no DRC violation, meets setup and hold at WC and BC, and has both netlists proved equal to its RTL; rate control, the engine, the coefficient store, the DWT, tier-2 and the codestream unit were laid out again after their latest changes; least WC setup 37.3 ps (`ij2_cstore`), least BC hold 10.4 ps (`ij2_pcrd`); the DWT on the current RTL: WC setup 79.9 ps, hold 45.6 ps | `pnr-unit-<unit>` |
 | whole-block netlist proved equal to its RTL | proved | not proved: no answer within 1,800 s (peak 10.0 GB) on an earlier netlist, stopped after 794 s on a later one, not run on the current netlist; recorded as a failure (known issue) | `equiv` |
-| line and branch coverage | 90 % in every unit | design 98.5 % of lines and 97.4 % of branches, every unit at 95.2 % of lines and 95.2 % of branches or more, every cover point hit; seven files below the goal are listed (`ij2_cs_park.v` 63.9 % of lines, `ij2_pix_wr.v` 79.7 %, `ij2_pcrd_hull_out.v` 81.1 %, `ij2_cs_event.v` 86.8 %, `ij2_t2_event.v` 86.8 %, `ij2_pcrd_hull.v` 84.0 % of branches, `ij2_dwt_stage_return.v` 83.3 % of branches) | `coverage` |
+| line and branch coverage | 90 % in every unit | design 99.3 % of lines (7,315 of 7,369) and 98.2 % of branches (2,717 of 2,768), every unit at 98.1 % of lines and 96.8 % of branches or more, all 20 cover points hit, on the RTL before the codestream unit's list fix; two files below the goal are listed (`ij2_pcrd_hull_out.v` 81.1 % of lines, `ij2_pcrd_hull.v` 84.0 % of branches) | `coverage` |
 | proofs | every property proved or bounded with its depth | 9 of 9 proof files pass, the port slice added; reorder buffer (with its key copy, now held as code words) by induction at 4 and 8 entries; dispatcher ownership and order bounded at 9 and 6 cycles; the memory master's W beat order with two data and two strobe bits free and three beats in flight | `formal` |
 | mutants killed by their tests | all, at most two waived | of the 50 rows that still apply (58 drawn, the last thirteen one in every unit family; eight lines gone after RTL changes): 47 killed, M25 and M38 proved equivalent on the current RTL (again, in 78 s and 377 s), M08 waived; `make mutants` in `.ci/run`: 49 passed, 0 failed | `mutants`, `mutants-equiv` |
 | `.ci/run` wall time on the 8-core development machine | 30 minutes | 383 s (6.4 minutes) on commit 04777bd, the RTL of this release, every one of the 24 steps passed, on a machine quiet apart from the run; 408 s on 12f3d52 and 549 s on caddea0 (another tree's synthesis and tests sharing the machine) | `.ci/run` |
@@ -163,16 +163,17 @@ Figures measured on the current RTL, except where the row says otherwise.
   48.8 % in `key_steps` and 88.6 % in `eight_layers`; the model gives the same records
   (`dv/pcrd/KNOWN_ISSUES`, `dv/model/KNOWN_ISSUES`). The requirement's single-layer budgets at
   3.75:1 and 7.5:1 are met.
-- The review of the histogram rules left two low-severity findings unfixed (R4-11, a hull beat
-  unreadable in every search empties the tile; R4-12, a layer raised back to a correction at which
-  it was over costs a sizing run), and their tests (`lost_beat_persistent`, `short_after_over`) are
-  planned. A hull beat lost only in the rewrite of a fitting run or before the fallback is handled
-  by the rules, but no test reaches it (`lost_beat_research` and `lost_beat_rewrite` do not reach
-  their condition, `dv/pcrd/KNOWN_ISSUES`). A block summary word that becomes uncorrectable in the
-  middle of a search does not mark the search as damaged.
-- The codestream unit's park queue holds 255 tile messages, but no test parks more than 16:
-  `realloc_many_slots` (long set) gets only 10 later tiles ahead of its reallocation
-  (`dv/tb/KNOWN_ISSUES`).
+- Rate control's review findings R4-11 and R4-12 are fixed and tested (`lost_beat_persistent`,
+  `short_after_over`), but both cases reach their condition only through sizing runs biased by the
+  testbench, because no natural tile was found that does. A hull beat lost only in the rewrite of
+  a fitting run or before the fallback is handled by the rules, but no test reaches it
+  (`lost_beat_research` and `lost_beat_rewrite` do not reach their condition,
+  `dv/pcrd/KNOWN_ISSUES`). Two sets of lost beat positions with the same CRC-32 are taken as equal,
+  and a block summary word that becomes uncorrectable in the middle of a search is not signed, so
+  a rewrite after it can differ from its run (`doc/units/pcrd.rst`).
+- The codestream unit's park queue holds 255 tile messages. The unit testbench fills it
+  (`test-cs`), but at the top level `realloc_many_slots` (long set) gets only 10 later tiles
+  ahead of its reallocation (`dv/tb/KNOWN_ISSUES`).
 - `short_row_frames` (64 x 257 frames at 12 % sensor rate on four bands) holds the inputs off 6 %
   to 7 % of cycles: the third frame's SOF waits for bank 0, as the specification requires, so two
   frame banks are not enough for frames that short. The 256-wide version passes.
