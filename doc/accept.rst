@@ -60,12 +60,12 @@ utilization. The run on 128 x 512 per band (two tile rows of 128 x 256 tiles), a
 set now, held band 1 off for 4 cycles and band 3 for 3 of about 545,000 (0.0007 %), with 73.0 %
 engine utilization over 152 jobs. The quick run on 64 x 512 per band (two tile rows of 64 x 256
 tiles) held band 1 off for 4 cycles and band 3 for 3 of about 275,000 (0.0015 %), with 68.6 %
-engine utilization over 152 jobs, and ended after 444,949 cycles. On commit b71f0b4, the current
-RTL, it held no input off at all, with 70.6 % engine utilization, and ended after 436,293 cycles.
+engine utilization over 152 jobs, and ended after 444,949 cycles. On commit b71f0b4 it held no
+input off at all, with 70.6 % engine utilization, and ended after 436,293 cycles.
 
 The upset and datapath campaigns ran ``upsets_00`` to ``upsets_09`` and ``datapath_000`` to
-``datapath_399`` of the long set on commit 04777bd, the current RTL, with the list of targets
-generated from that RTL, started as ``run_accept.py --set long`` with those runs only, four at a
+``datapath_399`` of the long set on commit 04777bd, with the list of targets generated from that
+RTL, started as ``run_accept.py --set long`` with those runs only, four at a
 time, in about 11 minutes. Every upset run applied its 200 upsets, 2,000 in all, and a draw of a
 target that held nothing to flip was drawn again. All 2,000 upsets left the output equal to the
 model's, no run logged an event or hung, and no tile-part left later than 1.002 times its
