@@ -6,7 +6,8 @@ module ij2_fifo #(
     parameter HEAD_REG = 0,
     parameter HEAD_COPY = 0,
     parameter IN_STAGE = 0,
-    parameter DROP_UNC = 0
+    parameter DROP_UNC = 0,
+    parameter SYNDROME_SELECT = 0
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -316,10 +317,34 @@ module ij2_fifo #(
 
   // Take the decoded word only when a correction was made. The logic is the same, but a word
   // with unknown bits, such as a padding beat read from an unwritten RAM word, then keeps its known
-  // bits in simulation instead of turning wholly unknown through the syndrome.
+  // bits in simulation instead of turning wholly unknown through the syndrome. SYNDROME_SELECT
+  // takes it whenever the syndrome is not zero, which gives the same word, known bits included,
+  // and keeps the match of every column and the wide OR behind it off the data path.
+  wire out_select;
+
+  generate
+    if (SYNDROME_SELECT != 0) begin : g_syndrome_select
+      wire [CODED_W+CHK_W-1:0] select_code;
+
+      // recode the head, which shares its gates with the decoder's own encoder
+      ij2_secded_enc #(
+          .DATA_W(CODED_W)
+      ) u_select_enc (
+          .data(dec_code[CODED_W-1:0]),
+          .code(select_code)
+      );
+
+      assign out_select = (select_code[CODED_W+:CHK_W] != dec_code[CODED_W+:CHK_W]);
+
+      wire unused_select = &{1'b0, select_code[CODED_W-1:0]};
+    end else begin : g_cor_select
+      assign out_select = dec_err_cor;
+    end
+  endgenerate
+
   always @(*) begin
     out_word = head_word[WIDTH-1:0];
-    if (dec_err_cor) begin
+    if (out_select) begin
       out_word = dec_data[WIDTH-1:0];
     end
   end

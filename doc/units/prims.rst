@@ -243,6 +243,17 @@ word, and a copy that differs when its word is taken raises ``err_unc``, because
 already have acted on the wrong value. A flip in the copy is therefore detected but not corrected,
 and the unit must treat it like any uncorrectable word.
 
+Syndrome select
+~~~~~~~~~~~~~~~
+
+The queue passes the array's word through unless a correction was made, so that a word with
+unknown bits keeps its known bits in simulation. The choice waits for the syndrome to be matched
+against every column and for the OR of the matches, and that select then fans out to every data
+bit. Set ``SYNDROME_SELECT`` to 1 (the default is 0) where the logic behind the queue is short of
+time. The corrected word is then chosen whenever the syndrome is not zero. A zero syndrome
+corrects no bit, so both choices give the same word, and the same known bits of a word with
+unknown bits. ``err_cor`` and ``err_unc`` do not change.
+
 Input stage
 ~~~~~~~~~~~
 

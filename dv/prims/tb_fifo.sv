@@ -8,6 +8,7 @@ module tb_fifo_lane #(
     parameter bit  HEAD  = 1'b0,
     parameter bit  STAGE = 1'b0,
     parameter bit  DROP  = 1'b0,
+    parameter bit  SYNDROME = 1'b0,
     parameter int  SEED  = 1
 ) (
     input  logic clk,
@@ -153,7 +154,8 @@ module tb_fifo_lane #(
         .DEPTH   (DEPTH),
         .HEAD_REG(HEAD),
         .IN_STAGE(STAGE),
-        .DROP_UNC(DROP)
+        .DROP_UNC(DROP),
+        .SYNDROME_SELECT(SYNDROME)
     ) u_dut (
         .clk      (clk),
         .rst_n    (rst_n),
@@ -404,9 +406,9 @@ module tb_fifo;
 
   int in_pct = 50;
   int out_pct = 50;
-  localparam int LANES = 12;
+  localparam int LANES = 13;
   localparam int DROP_LANE = 11;
-  localparam int CODED = 8;
+  localparam int CODED = 9;
 
   int moved[LANES];
   int errors[LANES];
@@ -555,6 +557,20 @@ module tb_fifo;
       .moved (moved[11]),
       .errors(errors[11])
   );
+  tb_fifo_lane #(
+      .DEPTH(8),
+      .HEAD (1'b1),
+      .STAGE(1'b1),
+      .SYNDROME(1'b1),
+      .SEED (23)
+  ) u_lane_syndrome8 (
+      .clk,
+      .rst_n,
+      .in_pct,
+      .out_pct,
+      .moved (moved[12]),
+      .errors(errors[12])
+  );
 
   int unsigned upset_rng = 99;
 
@@ -565,7 +581,8 @@ module tb_fifo;
     repeat (60) @(posedge clk);
   endtask
 
-  string fifo_lane_names[CODED] = '{"d4", "d16", "narrow", "head2", "head8", "stage4", "both2", "drop4"};
+  string fifo_lane_names[CODED] = '{"d4", "d16", "narrow", "head2", "head8", "stage4", "both2", "drop4",
+                                           "syndrome8"};
 
   // Counts of the SECDED lanes, in the order of fifo_lane_names: reported corrections and
   // uncorrectable words, the counts the lane's flips call for, and where its flips landed
@@ -600,6 +617,7 @@ module tb_fifo;
     counts[5] = `TB_FIFO_LANE_COUNTS(u_lane_stage4);
     counts[6] = `TB_FIFO_LANE_COUNTS(u_lane_both2);
     counts[7] = `TB_FIFO_LANE_COUNTS(u_lane_drop4);
+    counts[8] = `TB_FIFO_LANE_COUNTS(u_lane_syndrome8);
   endfunction
 
   // Flip stored words and voted copies in the SECDED lanes and count what they report
@@ -627,6 +645,7 @@ module tb_fifo;
         4: u_lane_head8.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
         5: u_lane_stage4.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
         6: u_lane_both2.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
+        8: u_lane_syndrome8.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
         default: u_lane_drop4.g_fifo.upset(in_state, bits, upset_rng >> 4, applied);
       endcase
       flips[round%CODED] += int'(applied);
@@ -652,6 +671,9 @@ module tb_fifo;
       check_split(name, "both2", counts_after[6].head - counts_before[6].head,
                   counts_after[6].array - counts_before[6].array,
                   counts_after[6].stage - counts_before[6].stage);
+      check_split(name, "syndrome8", counts_after[8].head - counts_before[8].head,
+                  counts_after[8].array - counts_before[8].array,
+                  counts_after[8].stage - counts_before[8].stage);
     end
 
     // Every double flip of the dropping lane hits a word that is not yet offered, so each must
@@ -790,7 +812,8 @@ module tb_fifo;
     return int'(u_lane_d2.in_ready) + int'(u_lane_d4.in_ready) + int'(u_lane_d16.in_ready) +
         int'(u_lane_d32.in_ready) + int'(u_lane_vote.in_ready) + int'(u_lane_slice.in_ready) +
         int'(u_lane_narrow.in_ready) + int'(u_lane_head2.in_ready) + int'(u_lane_head8.in_ready) +
-        int'(u_lane_stage4.in_ready) + int'(u_lane_both2.in_ready) + int'(u_lane_drop4.in_ready);
+        int'(u_lane_stage4.in_ready) + int'(u_lane_both2.in_ready) + int'(u_lane_drop4.in_ready) +
+        int'(u_lane_syndrome8.in_ready);
   endfunction
 
   // Compare one lane's held words, taken from its scoreboard, and its handshakes with a full or
@@ -832,6 +855,7 @@ module tb_fifo;
       `TB_FIFO_CHECK_FILL("stage4", u_lane_stage4);
       `TB_FIFO_CHECK_FILL("both2", u_lane_both2);
       `TB_FIFO_CHECK_FILL("drop4", u_lane_drop4);
+      `TB_FIFO_CHECK_FILL("syndrome8", u_lane_syndrome8);
       if (full) begin
         in_pct = 0;
         out_pct = 100;
