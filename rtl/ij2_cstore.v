@@ -395,7 +395,11 @@ module ij2_cstore (
 
   assign stall = (f2_coef && !f2_omit_q && f2_half_busy) || (job_push && !job_ready);
 
-  wire seg_wr = adv && f2_coef && !f2_omit_q && f2_beat_full;
+  // Write a full beat when the commit stage moves. The stall terms are spelled out instead of
+  // taken from adv, so the writer's read request, which yields to this write, does not wait for
+  // the stall's fan-out tree.
+  wire seg_wr = f2_coef && !f2_omit_q && f2_beat_full && !f2_half_busy &&
+      (!f2_seg_end_q || job_ready);
   wire [SEG_ADDR_W-1:0] seg_wr_addr = {f2_sb_q, f2_half, f2_x_q[5:3]};
 
   // build the write job

@@ -75,9 +75,9 @@ module ij2_cstore_wr #(
   localparam DONE_W = 4 + TAIL_W;
 
   // queue the jobs
-  wire job_out_valid;
-  wire job_pop;
-  wire [JOB_W-1:0] job;
+  wire job_fifo_valid;
+  wire [JOB_W-1:0] job_fifo_data;
+  wire head_take;
 
   // queue error pulses
   wire [5:0] fifo_cor;
@@ -86,35 +86,34 @@ module ij2_cstore_wr #(
   ij2_fifo #(
       .WIDTH(JOB_W),
       .DEPTH(8),
-      .IN_STAGE(1)
+      .HEAD_REG(1),
+      .IN_STAGE(1),
+      .SYNDROME_SELECT(1)
   ) u_job_fifo (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(job_valid),
       .in_ready(job_ready),
       .in_data(job_data),
-      .out_valid(job_out_valid),
-      .out_ready(job_pop),
-      .out_data(job),
+      .out_valid(job_fifo_valid),
+      .out_ready(head_take),
+      .out_data(job_fifo_data),
       .count(),
       .err_cor(fifo_cor[0]),
       .err_unc(fifo_unc[0])
   );
 
-  wire [1:0] job_kind = job[1:0];
-  wire [3:0] job_sb = job[5:2];
-  wire job_half = job[6];
-  wire [3:0] job_beats = job[10:7];
-  wire [IJ2_ADDR_W-1:0] job_addr = job[11+:IJ2_ADDR_W];
-  wire [TAIL_W-1:0] job_tail = job[JOB_W-1:12+IJ2_ADDR_W];
-
-  // queue each job's bitmap row beside it
-  wire [ROI_W-1:0] roi;
+  // Queue each job's bitmap row beside it. The row reaches this queue a cycle before the job
+  // reaches its own, and both are taken together, so this queue never holds more words than the
+  // job queue and its input stage, and its in_ready is not needed.
+  wire [ROI_W-1:0] roi_fifo_data;
   wire unused_roi_in_ready;
 
   ij2_fifo #(
       .WIDTH(ROI_W),
-      .DEPTH(8)
+      .DEPTH(8),
+      .HEAD_REG(1),
+      .SYNDROME_SELECT(1)
   ) u_roi_fifo (
       .clk(clk),
       .rst_n(rst_n),
@@ -122,13 +121,45 @@ module ij2_cstore_wr #(
       .in_ready(unused_roi_in_ready),
       .in_data(job_roi),
       .out_valid(),
-      .out_ready(job_pop),
-      .out_data(roi),
+      .out_ready(head_take),
+      .out_data(roi_fifo_data),
       .count(),
       .err_cor(fifo_cor[1]),
       .err_unc(fifo_unc[1])
   );
 
+  // The job and its bitmap row move together from their queues into a voted head, so the
+  // queues' decoders end at flops and the writer starts from the voters. A queue counts a
+  // corrected or uncorrectable word as it enters the head.
+  localparam HEAD_W = 1 + JOB_W + ROI_W;
+
+  wire job_out_valid;
+  wire job_pop;
+  wire [JOB_W-1:0] job;
+  wire [ROI_W-1:0] roi;
+  wire head_err;
+
+  // load the head when it is empty or its job is done
+  assign head_take = (!job_out_valid || job_pop) && job_fifo_valid;
+
+  ij2_vote_bit #(
+      .WIDTH(HEAD_W)
+  ) u_head (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d(head_take ? {1'b1, job_fifo_data, roi_fifo_data} :
+          {job_out_valid && !job_pop, job, roi}),
+      .q({job_out_valid, job, roi}),
+      .err(head_err)
+  );
+
+  // split the head
+  wire [1:0] job_kind = job[1:0];
+  wire [3:0] job_sb = job[5:2];
+  wire job_half = job[6];
+  wire [3:0] job_beats = job[10:7];
+  wire [IJ2_ADDR_W-1:0] job_addr = job[11+:IJ2_ADDR_W];
+  wire [TAIL_W-1:0] job_tail = job[JOB_W-1:12+IJ2_ADDR_W];
   wire roi_write = roi[0];
   wire [IJ2_ADDR_W-1:0] roi_addr = roi[1+:IJ2_ADDR_W];
   wire roi_odd_row = roi[1+IJ2_ADDR_W];
@@ -190,10 +221,15 @@ module ij2_cstore_wr #(
   wire copy_end = rd_pending_q && (rd_beat_q + 4'd1 == job_beats);
   wire roi_send = roi_step_q && (w_room > 5'd1) && close_room;
 
+  // A job is split only where it would cross a 4 KB page, so its second burst starts at the
+  // next page. The page number is incremented instead of adding the first burst's length.
+  wire [IJ2_ADDR_W-1:0] next_page_addr = {job_addr[IJ2_ADDR_W-1:12] + 20'd1, 8'd0,
+      job_addr[3:0]};
+
   // queue AW after the last beat
   wire aw_push = burst_closed || roi_send;
-  wire [IJ2_ADDR_W-1:0] aw_addr_push = roi_step_q ? roi_addr : second_burst ?
-      job_addr + {24'd0, copy_first_q, 4'd0} : job_addr;
+  wire [IJ2_ADDR_W-1:0] aw_addr_push = roi_step_q ? roi_addr : second_burst ? next_page_addr :
+      job_addr;
   wire [3:0] aw_len_push = roi_step_q ? 4'd0 : second_burst ? job_beats - copy_first_q - 4'd1 :
       copy_first_q - 4'd1;
   wire done_push = aw_push || (marker && !copy_active_q);
@@ -310,9 +346,12 @@ module ij2_cstore_wr #(
   wire [4:0] aw_ahead_q;
   reg [4:0] aw_ahead_d;
 
+  // The AW word is registered ahead of the queue's encoder, so the address sum and the check bits
+  // take a cycle each. The count includes the staged word.
   ij2_fifo #(
       .WIDTH(IJ2_ADDR_W + 4),
-      .DEPTH(4)
+      .DEPTH(4),
+      .IN_STAGE(1)
   ) u_aw_fifo (
       .clk(clk),
       .rst_n(rst_n),
@@ -364,7 +403,8 @@ module ij2_cstore_wr #(
   ij2_fifo #(
       .WIDTH(DONE_W),
       .DEPTH(DONE_DEPTH),
-      .HEAD_REG(1)
+      .HEAD_REG(1),
+      .SYNDROME_SELECT(1)
   ) u_done_fifo (
       .clk(clk),
       .rst_n(rst_n),
@@ -564,7 +604,7 @@ module ij2_cstore_wr #(
   assign ev_valid = ev_valid_q;
   assign ev_data  = ev_data_q;
 
-  assign vote_cor = copy_err | aw_ahead_err | release_err;
+  assign vote_cor = head_err | copy_err | aw_ahead_err | release_err;
 
   // queue errors to the unit
   assign queue_cor = |fifo_cor;

@@ -128,6 +128,15 @@ the block's width are written as zero. A job that would cross a 4 KB page is spl
 bursts. The beats of a burst are copied into a 16-beat W queue before its AW is queued, and its W
 beats follow the AW handshake without a gap.
 
+The writer works from a voted head register that holds one job and its bitmap row. Both are
+taken from their queues in the same cycle, when the head is empty or its job is done, so the
+next job is ready as the current one ends. The job and bitmap queues keep their heads as code
+words, and the AW word is registered ahead of the AW queue's encoder. A job therefore passes the
+queue's read multiplexer, its decoder, the writer's logic and the AW encoder in four separate
+cycles. A job that finds the queues empty starts one cycle later than it would without the head
+register, and the AW stage delays every AW by one cycle. Jobs that wait in the queue follow each
+other without a gap.
+
 Each burst leaves a completion entry in AW order. The last burst of a block's last row (the
 bitmap burst when ROI is on) carries the block's descriptor fields and its summaries. Write responses return in AW order, so
 when that entry's response arrives, every write of the block has been acknowledged, and the
@@ -200,8 +209,8 @@ tile settings, context pointer and flags, spoiled   bitwise vote     none
 tiles, geometry sequencer
 valid and kind bits of the coefficient pipeline     bitwise vote     none
 segment halves and their busy flags                 bitwise vote     none
-writer: copy state, read stages, AW count, error    bitwise vote     none
-flags, descriptor register
+writer: job head, copy state, read stages, AW       bitwise vote     none
+count, error flags, descriptor register
 beat registers (16 x 128), segment summaries        none             a coefficient or the ROI
 (16 x 96), coefficient fields in the pipeline                        mode of a block changes
 ROI ranges (4 x 5 x 4)                              none             the region of one tile
@@ -227,6 +236,17 @@ that queue and the release logic is outside the code, and an upset of the held w
 and counted, or spoils the tile like any other queue word, when the entry is taken. An entry
 taken with an uncorrectable word spoils the tile of the next coefficient, which in a frame of one
 tile is every block released after it.
+
+The job queue and the bitmap queue beside it keep their heads as code words as well. The writer
+reads neither directly. It takes a job and its row into its voted head register, and each queue
+checks and counts its word at that moment, so an uncorrectable word spoils the tile as before.
+The bitmap queue gets its word a cycle ahead of the job queue, whose input is registered, and the
+two are taken together. The bitmap queue therefore never holds more words than the job queue and
+its input stage, and its own ``in_ready`` is not used. Note that the two queues must keep the
+same head option. A head register in the job queue alone adds a place there that the bitmap queue
+does not have, and a bitmap row is then lost when the job queue fills. These two queues and the
+completion queue pass on their decoded word whenever the syndrome is not zero
+(``SYNDROME_SELECT``), which gives the same word on a shorter path.
 
 The input queue keeps its head as a code word too, and beside it a corrected copy of its data
 (``HEAD_COPY``), which the quantizer reads straight from a flop to meet the clock. The code word
@@ -273,10 +293,15 @@ decodes it there. When the commit writes the same entry in that cycle, the writt
 passed on instead of the array's. Only reads that the commit uses are checked and counted.
 
 Synthesis of the unit alone (``make synth-unit-cstore``) estimates that it meets the 2,222 ps
-clock with 1 ps of slack, with 144,956 cells of which 25,758 are registers, in 19,793 um2. Without
+clock with 7 ps of slack, with 152,043 cells of which 27,320 are registers, in 20,681 um2. Without
 the protection it had 63,000 cells, 19,009 registers and 10,831 um2. The worst path runs from the
-pointer copies of the input queue into the voted tile contexts. The geometry sequencer's table
-input is registered for one cycle to meet the clock.
+voted tile contexts into the voted tile state. The geometry sequencer's table input is registered
+for one cycle to meet the clock. The writer's job head, the AW stage and the syndrome select of
+its three head queues were added after the whole die missed the clock by up to 141 ps on paths
+from the job queue's pointer copies through its decoder into the writer's copy state and the AW
+queue's check bits. The decoder now ends at the job head. The commit stage's segment write is
+written out from the stall terms rather than taken from ``adv``, so the writer's read request,
+which yields to it, does not wait for the stall's fan-out tree.
 
 Verification
 ------------
@@ -320,8 +345,8 @@ upset_double   two bits flipped in one read: that block flagged ``wr_err``, one 
                with its band, tile, resolution, subband and block, every other block unchanged
 summary_*      one or two bits flipped in a column-table entry between two rows of a block:
                corrected and counted, or that block flagged with one SUM_UNC event
-vote_single    one bit of one copy of each of the twelve voters flipped, 300 cycles apart: every
-               result unchanged, twelve corrections counted
+vote_single    one bit of one copy of each of the thirteen voters flipped, 300 cycles apart: every
+               result unchanged, thirteen corrections counted
 vote_context   two copies of the current tile context flipped in different bits: every block of
                the tile released 40 cycles later or after flagged, one CST_VOTE each
 vote_geometry  the same for a geometry table entry

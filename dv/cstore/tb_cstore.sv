@@ -989,6 +989,8 @@ module tb_cstore;
       flip_copy("the geometry sequencer");
       dut.u_geom.g_tab[2].u_entry.copy_c_q[11] ^= 1'b1;
       flip_copy("geometry entry 2");
+      dut.u_wr.u_head.copy_b_q[116] ^= 1'b1;
+      flip_copy("the writer's job head");
       dut.u_wr.u_copy.copy_a_q[1] ^= 1'b1;
       flip_copy("the segment copy state");
       dut.u_wr.u_aw_ahead.copy_b_q[2] ^= 1'b1;
