@@ -176,12 +176,12 @@ module ij2_cstore_wr #(
   reg copy_second_d;
   wire rd_issued_q;
   reg rd_issued_d;
-  wire [3:0] rd_issued_beat_q;
-  reg [3:0] rd_issued_beat_d;
+  wire [1:0] rd_issued_ends_q;
+  reg [1:0] rd_issued_ends_d;
   wire rd_pending_q;
   reg rd_pending_d;
-  wire [3:0] rd_beat_q;
-  reg [3:0] rd_beat_d;
+  wire [1:0] rd_ends_q;
+  reg [1:0] rd_ends_d;
   wire burst_unc_q;
   reg burst_unc_d;
 
@@ -202,7 +202,9 @@ module ij2_cstore_wr #(
   // The last beat of a burst is read only while its AW and completion entry
   // have room for it and for two bursts closing in the two read cycles ahead.
   // The completion count includes the queue's head word.
-  wire next_closes = (copy_next_q + 4'd1 == copy_first_q) || (copy_next_q + 4'd1 == job_beats);
+  wire next_ends_job = (copy_next_q + 4'd1 == job_beats);
+  wire next_ends_first = (copy_next_q + 4'd1 == copy_first_q);
+  wire next_closes = next_ends_first || next_ends_job;
   wire close_room = (aw_count < 3'd2) &&
       (done_count < DONE_DEPTH[5:0] - 6'd2);
 
@@ -210,15 +212,17 @@ module ij2_cstore_wr #(
       (w_room > 5'd1) && (!next_closes || close_room);
   assign seg_rd_addr = {job_sb, job_half, copy_next_q[2:0]};
 
-  // mark burst ends
-  wire beat_last = (rd_beat_q + 4'd1 == copy_first_q) || (rd_beat_q + 4'd1 == job_beats);
+  // Mark burst ends from the flags that each read carries from its issue, so that no compare lies
+  // between the job head and the AW and W words.
+  wire beat_ends_job = rd_ends_q[1];
+  wire beat_last = rd_ends_q[1] || rd_ends_q[0];
   wire burst_closed = rd_pending_q && beat_last;
-  wire second_burst = rd_pending_q && (rd_beat_q + 4'd1 == job_beats) && copy_second_q;
+  wire second_burst = rd_pending_q && beat_ends_job && copy_second_q;
   wire marker = job_out_valid && (job_kind != JOB_SEGMENT);
 
   // A segment of a tile with ROI ends with a one-beat burst of its bitmap
   // row, sent once the queues have room for it.
-  wire copy_end = rd_pending_q && (rd_beat_q + 4'd1 == job_beats);
+  wire copy_end = rd_pending_q && beat_ends_job;
   wire roi_send = roi_step_q && (w_room > 5'd1) && close_room;
 
   // A job is split only where it would cross a 4 KB page, so its second burst starts at the
@@ -235,7 +239,7 @@ module ij2_cstore_wr #(
   wire done_push = aw_push || (marker && !copy_active_q);
   wire burst_unc = !roi_step_q && (burst_unc_q || (rd_pending_q && seg_rd_unc));
   wire done_final = marker || (job[11+IJ2_ADDR_W] && (roi_step_q ||
-      (!roi_write && (rd_beat_q + 4'd1 == job_beats))));
+      (!roi_write && beat_ends_job)));
 
   assign job_pop = (copy_end && !roi_write) || roi_send || (marker && !copy_active_q && done_ready);
   assign seg_rd_done = copy_end;
@@ -248,9 +252,9 @@ module ij2_cstore_wr #(
     copy_first_d = copy_first_q;
     copy_second_d = copy_second_q;
     rd_issued_d = rd_issued_q;
-    rd_issued_beat_d = rd_issued_beat_q;
+    rd_issued_ends_d = rd_issued_ends_q;
     rd_pending_d = rd_pending_q;
-    rd_beat_d = rd_beat_q;
+    rd_ends_d = rd_ends_q;
     burst_unc_d = burst_unc_q;
     roi_step_d = roi_step_q;
     if (copy_end && roi_write) begin
@@ -260,9 +264,9 @@ module ij2_cstore_wr #(
     end
     rd_issued_d = seg_rd_en;
     rd_pending_d = rd_issued_q;
-    rd_beat_d = rd_issued_beat_q;
+    rd_ends_d = rd_issued_ends_q;
     if (seg_rd_en) begin
-      rd_issued_beat_d = copy_next_q;
+      rd_issued_ends_d = {next_ends_job, next_ends_first};
       copy_next_d = copy_next_q + 4'd1;
     end
     if (aw_push) begin
@@ -280,12 +284,12 @@ module ij2_cstore_wr #(
     end
   end
 
-  localparam COPY_W = 22;
+  localparam COPY_W = 18;
   wire copy_err;
 
   ij2_vote_bit #(
       .WIDTH(COPY_W),
-      .RESET_VALUE({1'b0, 4'd0, 4'd0, 1'b0, 1'b0, 4'd0, 1'b0, 4'd0, 1'b0, 1'b0})
+      .RESET_VALUE({1'b0, 4'd0, 4'd0, 1'b0, 1'b0, 2'd0, 1'b0, 2'd0, 1'b0, 1'b0})
   ) u_copy (
       .clk(clk),
       .rst_n(rst_n),
@@ -295,9 +299,9 @@ module ij2_cstore_wr #(
         copy_first_d,
         copy_second_d,
         rd_issued_d,
-        rd_issued_beat_d,
+        rd_issued_ends_d,
         rd_pending_d,
-        rd_beat_d,
+        rd_ends_d,
         burst_unc_d,
         roi_step_d
       }),
@@ -307,9 +311,9 @@ module ij2_cstore_wr #(
         copy_first_q,
         copy_second_q,
         rd_issued_q,
-        rd_issued_beat_q,
+        rd_issued_ends_q,
         rd_pending_q,
-        rd_beat_q,
+        rd_ends_q,
         burst_unc_q,
         roi_step_q
       }),

@@ -133,9 +133,11 @@ taken from their queues in the same cycle, when the head is empty or its job is 
 next job is ready as the current one ends. The job and bitmap queues keep their heads as code
 words, and the AW word is registered ahead of the AW queue's encoder. A job therefore passes the
 queue's read multiplexer, its decoder, the writer's logic and the AW encoder in four separate
-cycles. A job that finds the queues empty starts one cycle later than it would without the head
-register, and the AW stage delays every AW by one cycle. Jobs that wait in the queue follow each
-other without a gap.
+cycles. Each segment read carries two voted flags from its issue, whether it ends the job and
+whether it ends the first burst, so the AW and W words are chosen without comparing beat numbers.
+A job that finds the queues empty starts one cycle later than it would without the head register,
+and the AW stage delays every AW by one cycle. Jobs that wait in the queue follow each other
+without a gap.
 
 Each burst leaves a completion entry in AW order. The last burst of a block's last row (the
 bitmap burst when ROI is on) carries the block's descriptor fields and its summaries. Write responses return in AW order, so
@@ -293,9 +295,9 @@ decodes it there. When the commit writes the same entry in that cycle, the writt
 passed on instead of the array's. Only reads that the commit uses are checked and counted.
 
 Synthesis of the unit alone (``make synth-unit-cstore``) estimates that it meets the 2,222 ps
-clock with 7 ps of slack, with 152,043 cells of which 27,320 are registers, in 20,681 um2. Without
+clock with 7 ps of slack, with 149,894 cells of which 27,306 are registers, in 20,512 um2. Without
 the protection it had 63,000 cells, 19,009 registers and 10,831 um2. The worst path runs from the
-voted tile contexts into the voted tile state. The geometry sequencer's table input is registered
+block stage's orientation into the column table's uncorrectable flag. The geometry sequencer's table input is registered
 for one cycle to meet the clock. The writer's job head, the AW stage and the syndrome select of
 its three head queues were added after the whole die missed the clock by up to 141 ps on paths
 from the job queue's pointer copies through its decoder into the writer's copy state and the AW
