@@ -455,6 +455,9 @@ Limits
   The records stay nested, and the sizing run measures them.
 * A hull stack word is read twice (the check and the output). When the second bit of a word flips
   between the two reads, the damaged segment is written.
+* The hull builder takes one event a cycle. A failed hull write response that arrives in the
+  cycle in which a block's header is written with detail 2, 6 or 8 is neither logged nor counted,
+  because the header's event goes first (``hull_events_collide`` in ``dv/pcrd/KNOWN_ISSUES``).
 * Fixed-rate padding is written by ij2_cs from the size that ij2_t2 measures (``doc/units/cs.rst``).
 
 Verification
@@ -605,6 +608,16 @@ fallback_after_over     three_layers, biased sizes     2038/2048, 2044/8192, 205
 short_after_over        256 x 256, 2, biased sizes     60/64                                          2       18,849
 lost_beat_persistent    128 x 128, 3/18/33/46, biased  20/24, 143/144, 261/264, 364/368               3       31,886
                         sizes
+lost_queue              256 x 256, 4 levels, 200 then  6308/6400, all passes                          1       16,170
+                        0
+hull_events_held        256 x 256, 4 levels, 200 then  6398/6400, all passes                          1       15,725
+                        0, events held
+zero_length_pass        256 x 256, 4 levels, 200 then  6395/6400, all passes                          1       16,219
+                        0
+few_segments            256 x 256, 4 levels, DROP 7,   2028/2048, all passes                          1       8,894
+                        64 then 0
+hull_events_collide     256 x 256, 4 levels, 200 then  6390/6400, all passes                          1       15,958
+                        0
 ======================= ============================== ============================================== ======= ================
 
 In ``short_after_over`` the unit sees layer 0 of tile 0 three bytes above its measured size in
@@ -614,6 +627,37 @@ of tile 0 twenty bytes below its size in run 2, so a third run is searched, and 
 block 4, the last of its block, cannot be read from the start of the tile until it is sent. The
 model allocates both tiles from the same biased sizes and lost beat, so their records are
 compared with the model's, which is not done for the other two biased cases.
+
+Five cases aim at corners of the hull builder:
+
+=================== =========================================================================
+case                check
+=================== =========================================================================
+lost_queue          two bits of block 5's first pass record are flipped in the pass-record
+                    queue, so exactly one PCRD_MERR of detail 8 must name the block with its
+                    tile, band, resolution and subband, and the records must equal the model's
+                    allocation with block 5 in ``Config.zero_blocks``
+hull_events_held    the hull writes of blocks 3 to 7 fail (ten bursts by the model's hulls)
+                    while the unit's events are held until the tile is out. The two-entry
+                    queue and the builder's four-entry queue keep six detail 3 events, and the
+                    builder's ``ev_lost_q`` must count the other four
+zero_length_pass    the first pass of block 5 is reported with length 0 and CRC 0, so its hull
+                    starts with a vertex of no length step. Every hull area of the tile
+                    (header and segments) must equal the model's hull, and the records the
+                    model's allocation of the same pass records
+few_segments        the model codes the tile with ``CODING.DROP`` at 7, so five blocks have
+                    hulls of two segments, held in the two top flops with no stack RAM word to
+                    read before the header. Every hull area must equal the model's hull
+hull_events_collide the write responses of block 4, whose hull writes fail, are held back
+                    until the header of block 5, whose pass records cannot be read, enters the
+                    write queue. The first failed response then arrives in that cycle, and
+                    one detail 2 and two detail 3 events must be logged
+=================== =========================================================================
+
+``hull_events_collide`` fails. Only one detail 3 is logged and ``ev_lost_q`` stays at 0, so the
+event of the first failed burst is lost without a count (see Limits). The case runs in
+``make test-pcrd`` as a known issue of ``dv/pcrd/KNOWN_ISSUES`` and is left out of the coverage
+runs. The others pass, and the model gives the same records block for block.
 
 Every case that is not listed with a fault in tile 0 gives the model's records block for
 block, so the distortion is the model's (0.000 dB). The cases listed in ``dv/pcrd/KNOWN_ISSUES``

@@ -56,7 +56,18 @@ CASES = {
     'fallback_after_over': (256, 256, 5, (64, 256, 640), 0, False, False),
     'short_after_over': (256, 256, 5, (2,), 0, False, False),
     'lost_beat_persistent': (128, 128, 5, (3, 18, 33, 46), 0, False, False),
+    # hull builder corners: a damaged pass-record queue word, hull events held until they
+    # overflow, a first pass of zero length, and hulls of one or two segments
+    'lost_queue': (256, 256, 4, (200, 0), 0, False, False),
+    'hull_events_held': (256, 256, 4, (200, 0), 0, False, False),
+    'zero_length_pass': (256, 256, 4, (200, 0), 0, False, False),
+    'few_segments': (256, 256, 4, (64, 0), 0, False, False),
+    'hull_events_collide': (256, 256, 4, (200, 0), 0, False, False),
 }
+
+# CODING.DROP of the cases that code no pass below a bit-plane. With 7, five blocks of
+# few_segments have hulls of two segments and the tile keeps 4,458 bytes.
+DROP = {'few_segments': 7}
 
 # Bytes added to the size that the unit sees for a layer in a sizing run of tile 0: {run: {layer:
 # bytes}}. The first case has run 1 and run 3 over, so run 2 is written again; the second has
@@ -94,10 +105,15 @@ MAX_RUNS = {'header_estimate_2048': 2, 'short_after_over': 2}
 USAGE = 0.98
 
 # blocks of tile 0 whose pass records cannot be read
-LOST = {'lost_passes': (3, 11)}
+LOST = {'lost_passes': (3, 11), 'hull_events_collide': (5,)}
 
 # blocks of tile 0 whose hull area cannot be written
-LOST_HULL = {'lost_hull': (5,)}
+LOST_HULL = {'lost_hull': (5,), 'hull_events_held': (3, 4, 5, 6, 7), 'hull_events_collide': (4,)}
+
+# Blocks of tile 0 whose failed hull write responses are held back until the header of a later
+# block with lost pass records is written, so the first response arrives in that cycle.
+COLLIDE = {'hull_events_collide': (4, 5)}
+
 # blocks of tile 0 whose hull header cannot be read
 LOST_HEADER = {'lost_header': (5,)}
 # blocks of tile 0 whose first layer 0 record write of the allocation fails
@@ -105,9 +121,13 @@ LOST_RECORD = {'lost_record': (5,)}
 # Blocks of tile 0 whose first hull segment beat is damaged in the write queue. The unit writes
 # their headers again as empty hulls, so the model allocates the tile with those blocks left out.
 LOST_BEAT = {'lost_beat': (5,)}
+# Blocks of tile 0 whose first pass record is damaged in the pass-record queue. The builder
+# writes an empty hull for them, so the model allocates the tile with those blocks left out.
+LOST_QUEUE = {'lost_queue': (5,)}
 LOST_TILES = {'lost_passes': (0,), 'lost_hull': (0,), 'lost_header': (0,), 'lost_record': (0,),
               'lost_bin': (0,), 'lost_beat_research': (0,), 'lost_beat_rewrite': (0,),
-              'refit_after_over': (0,), 'fallback_after_over': (0,)}
+              'refit_after_over': (0,), 'fallback_after_over': (0,), 'hull_events_held': (0,),
+              'hull_events_collide': (0,)}
 
 # Cases whose first histogram of tile 0 holds a word that cannot be corrected, so the walk takes
 # it as zero and one PCRD_MERR of detail 10 is logged.
@@ -117,12 +137,22 @@ LOST_BIN = ('lost_bin',)
 # allocates that tile with the block left out.
 REALLOC = ('realloc',)
 
-# Cases whose rate control events are held until every tile is out. The allocator's own event
-# queue keeps four and the unit's merged queue two, so only the first six BUDGET_LOW events are
-# kept and the later ones are dropped without holding up their tiles. Two bits of the second
-# held entry of the unit's queue are then flipped, so that entry is dropped too.
-HOLD_EVENTS = ('events_held',)
-EVENTS_KEPT = 4 + 2 - 1
+# Cases whose rate control events are held until every tile is out. A part's own event queue
+# keeps four and the unit's merged queue two, so only the first six events of one part are
+# kept and the later ones are dropped without holding up their tiles. The hull builder's queue
+# counts the failed hull bursts it drops. In the cases of DROP_HELD two bits of the second held
+# entry of the unit's queue are then flipped, so that entry is dropped too.
+HOLD_EVENTS = ('events_held', 'hull_events_held')
+DROP_HELD = ('events_held',)
+EVENTS_KEPT = 4 + 2
+
+# Blocks of tile 0 whose first pass is reported with zero length and CRC 0, as if its bytes
+# were all dropped by the truncation. The model codes the tile from the same pass records, and
+# every hull area of tile 0 is compared with the model's hull.
+ZERO_LENGTH = {'zero_length_pass': (5,)}
+
+# cases whose hull areas of tile 0 are compared with the model's hulls
+HULL_DUMP = ('zero_length_pass', 'few_segments')
 
 # Upsets in tile 0: one flipped bit in a hull stack word and in a block summary word, and one
 # flipped copy in every voter, are corrected. Two flipped bits leave the block at zero passes.
@@ -163,11 +193,24 @@ def scene(width, height, seed):
     return np.clip(image, 0, 4095).astype(np.uint16)
 
 
+def zero_first_pass(name, index, tile):
+    """Report the first pass of the listed blocks of tile 0 with zero length."""
+    if index != 0:
+        return
+    for k in ZERO_LENGTH.get(name, ()):
+        first = tile.blocks[k].code.passes[0]
+        first.length = 0
+        first.crc = 0
+
+
 def coded(name):
     width, height, levels, rates, progression, sop, eph = CASES[name]
     config = Config(width=width, height=height, tile=TILE.get(name, 256), levels=levels,
-                    layers=1, progression=progression, sop=sop, eph=eph)
-    return config, encode(scene(width, height, len(name)), config)
+                    layers=1, progression=progression, sop=sop, eph=eph,
+                    drop_planes=DROP.get(name, 0))
+    result = encode(scene(width, height, len(name)), config)
+    zero_first_pass(name, 0, result.tiles[0])
+    return config, result
 
 
 def prepare(name, out):
@@ -191,12 +234,22 @@ def prepare(name, out):
             text.write('realloc %d\n' % realloc_block(result.tiles[0]))
         records = LOST_RECORD.get(name, ())
         beats = LOST_BEAT.get(name, ())
+        queued = LOST_QUEUE.get(name, ())
         events = (low + len(lost) + hull_bursts + lost_upsets + len(headers) + len(records) +
-                  len(beats) + (name in LOST_BIN))
+                  len(beats) + len(queued) + (name in LOST_BIN))
         if name in HOLD_EVENTS:
-            text.write('drop_held\nhold_events\n')
-            events = min(events, EVENTS_KEPT)
+            kept = EVENTS_KEPT - (name in DROP_HELD)
+            if name in DROP_HELD:
+                text.write('drop_held\n')
+            text.write('hold_events\n')
+            text.write('hull_events_lost %d\n' % max(0, hull_bursts - EVENTS_KEPT))
+            events = min(events, kept)
         text.write('events %d\n' % events)
+        text.write('hull_bursts %d\n' % hull_bursts)
+        if name in HULL_DUMP:
+            text.write('hulldump\n')
+        if name in COLLIDE:
+            text.write('collide %d %d\n' % COLLIDE[name])
         for k in records:
             text.write('recerr %d\n' % k)
         if name in LOST_BIN:
@@ -223,6 +276,9 @@ def prepare(name, out):
                 for k in beats:
                     block = tile.blocks[k]
                     text.write('beaterr %d %d %d\n' % (k, block.res, block.orient))
+                for k in queued:
+                    block = tile.blocks[k]
+                    text.write('queueerr %d %d %d\n' % (k, block.res, block.orient))
                 if upsets:
                     stack, summary = upsets
                     text.write('upset %d %d %d %d %d\n' % (UPSETS[name], stack.k, stack.res,
@@ -279,15 +335,20 @@ def reduction(tile, counts_of, layer):
 def model_allocation(name):
     """The reference model's own allocation of the case at the same budgets."""
     width, height, levels, rates, progression, sop, eph = CASES[name]
-    zero = {(0, k) for k in LOST_BEAT.get(name, ())}
+    zero = {(0, k) for k in LOST_BEAT.get(name, ()) + LOST_QUEUE.get(name, ())}
     if name in REALLOC:
         _, result = coded(name)
         zero = {(0, realloc_block(result.tiles[0]))}
     config = Config(width=width, height=height, tile=TILE.get(name, 256), levels=levels,
                     layers=len(rates), progression=progression, sop=sop, eph=eph,
-                    rates=list(rates), zero_blocks=zero)
+                    rates=list(rates), zero_blocks=zero, drop_planes=DROP.get(name, 0))
     if name in MODEL_BIAS:
         config.allocation_of = biased_allocation(SIZE_BIAS[name], config, LOST_ALWAYS.get(name))
+    if name in ZERO_LENGTH:
+        def allocation_of(index, tile):
+            zero_first_pass(name, index, tile)
+            return ratecontrol.allocate(tile, config, tile.zero_blocks)
+        config.allocation_of = allocation_of
     return encode(scene(width, height, len(name)), config)
 
 
@@ -450,6 +511,20 @@ def review(name, tile, cumulative, sizes, budgets, reach, tile_runs, final_lost,
             name, tile.index, ' '.join(str(r['size'] - r['written']) for r in tile_runs[0])))
 
 
+def check_hulls(tile, hulls, config, verdict):
+    """Hull areas of a tile as the unit wrote them against the model's hulls."""
+    for block in tile.blocks:
+        code = block.code
+        expected = [(len(ratecontrol.block_hull(block)), len(code.passes), code.length, code.crc)]
+        expected += [(s.length, s.crc, s.passes, s.weighted, s.length_step)
+                     for s in ratecontrol.block_hull(block, config)]
+        written = hulls.get(block.k, [])
+        verdict(written == expected, 'tile 0 block %d hull area %s, expected %s' % (
+            block.k, written, expected))
+    print('rate_case: %d hull areas of tile %d compared with the model' % (
+        len(tile.blocks), tile.index))
+
+
 def check(name, out):
     """Every layer fits its budget, and every record matches the block's passes."""
     width, height, levels, rates, progression, sop, eph = CASES[name]
@@ -458,10 +533,13 @@ def check(name, out):
     allocation = {}
     runs = {}
     final_lost = set()
+    hulls = {}
     with open(os.path.join(out, name + '.alloc')) as dump:
         for line in dump:
             fields = line.split()
-            if fields[0] == 'run':
+            if fields[0] in ('hull', 'seg'):
+                hulls.setdefault(int(fields[1]), []).append(tuple(int(f, 16) for f in fields[2:]))
+            elif fields[0] == 'run':
                 tile_runs = runs.setdefault(int(fields[1]), [])
                 layer = int(fields[2])
                 if layer == 0:
@@ -488,11 +566,13 @@ def check(name, out):
             print('rate_case: FAIL %s' % text)
 
     lost = (LOST.get(name, ()) + LOST_HULL.get(name, ()) + LOST_HEADER.get(name, ()) +
-            LOST_BEAT.get(name, ()))
+            LOST_BEAT.get(name, ()) + LOST_QUEUE.get(name, ()))
     if UPSETS.get(name) == 2:
         lost += tuple(b.k for b in upset_blocks(name, result.tiles[0]))
     if name in REALLOC:
         lost += (realloc_block(result.tiles[0]),)
+    if name in HULL_DUMP:
+        check_hulls(result.tiles[0], hulls, coded(name)[0], verdict)
     reference = model_allocation(name)
     known = known_issues('quality')
     known_usage = known_issues('usage')

@@ -70,7 +70,9 @@ module tb_pcrd_rate;
   longint size_start = 0;
   int nblocks_of[int];
   longint eot_cycle[int];
-  int hull_lost = -1;
+  bit hull_lost[int];
+  int hull_events_lost = 0;
+  bit hull_dump = 0;
   int header_lost = -1;
   int header_res = 0;
   int header_orient = 0;
@@ -79,6 +81,13 @@ module tb_pcrd_rate;
   int beat_res = 0;
   int beat_orient = 0;
   int beat_events = 0;
+  int queue_lost = -1;
+  int queue_res = 0;
+  int queue_orient = 0;
+  int queue_events = 0;
+  int collide_failing, collide_logged;
+  int hull_bursts = 0;
+  int hull_fail_events = 0;
 
   // upsets and what they must cause
   int upset_bits = 0;
@@ -322,6 +331,22 @@ module tb_pcrd_rate;
     end
   end
 
+  // Dump the header and segments of every hull area of a tile, as the hull builder wrote them.
+  function automatic void dump_hulls(int slot, int nblocks);
+    for (int k = 0; k < nblocks; k++) begin
+      automatic logic [31:0] base = SLOT_BASE + (32'(slot) << SLOT_LOG2) + HULL_OFF + (32'(k) << 11);
+      automatic logic [127:0] word = g_mem[0].u_mem.backdoor_read_word(base);
+      automatic int count = int'(word[6:0]);
+      $fwrite(alloc_fd, "hull %0d %x %x %x %x\n", k, word[6:0], word[15:8], word[51:32],
+              word[95:64]);
+      for (int i = 0; i < count; i++) begin
+        word = g_mem[0].u_mem.backdoor_read_word(base + 32'(16 + 16 * i));
+        $fwrite(alloc_fd, "seg %0d %x %x %x %x %x\n", k, word[19:0], word[63:32], word[70:64],
+                word[95:72], word[115:96]);
+      end
+    end
+  endfunction
+
   // Records reach the tier-2 memory with each tile message; the final ones are dumped.
   always @(posedge clk) begin
     if (rst_n && pcrd_tile_valid && pcrd_tile_ready) begin
@@ -340,6 +365,7 @@ module tb_pcrd_rate;
         sized_tile = tile;
         size_start = cycle;
       end else begin
+        if (hull_dump && tile == 0) dump_hulls(slot, nblocks);
         $fwrite(alloc_fd, "tile %0d\n", tile);
         for (int k = 0; k < nblocks; k++) begin
           for (int layer = 0; layer < layers; layer++) begin
@@ -418,6 +444,17 @@ module tb_pcrd_rate;
                 beat_lost, beat_res, beat_orient));
         end
         if (ev_data[unit][IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_PCRD_MERR &&
+            ev_data[unit][IJ2_EV_DETAIL_LSB+:4] == 4'd8) begin
+          queue_events++;
+          check(unit == 0 && int'(ev_data[unit][IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W]) == queue_lost &&
+                ev_data[unit][IJ2_EV_RES_LSB+:3] == 3'(queue_res) &&
+                ev_data[unit][IJ2_EV_SB_LSB+:2] == 2'(queue_orient) &&
+                ev_data[unit][IJ2_EV_TILE_LSB+:12] == 12'd0 &&
+                ev_data[unit][IJ2_EV_BAND_LSB+:2] == 2'd0, $sformatf(
+                "pass-record queue event %h, expected block %0d res %0d sb %0d of tile 0",
+                ev_data[unit], queue_lost, queue_res, queue_orient));
+        end
+        if (ev_data[unit][IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_PCRD_MERR &&
             ev_data[unit][IJ2_EV_DETAIL_LSB+:4] == 4'd10) begin
           bin_events++;
           check(unit == 0 && ev_data[unit][IJ2_EV_TILE_LSB+:12] == 12'd0, $sformatf(
@@ -431,8 +468,9 @@ module tb_pcrd_rate;
         end
         if (ev_data[unit][IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_PCRD_MERR &&
             ev_data[unit][IJ2_EV_DETAIL_LSB+:3] == 3'd3) begin
-          check(int'(ev_data[unit][IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W]) == hull_lost, $sformatf(
-                "hull write event names block %0d, expected %0d",
+          hull_fail_events++;
+          check(hull_lost.exists(int'(ev_data[unit][IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W])), $sformatf(
+                "hull write event names block %0d, expected one of %p",
                 ev_data[unit][IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W], hull_lost));
         end
       end
@@ -535,6 +573,53 @@ module tb_pcrd_rate;
     u_pcrd.u_hull.u_wr.u_hull_fifo.store_q[slot][1] ^= 1'b1;
     $display("tb_pcrd_rate: two bits of the first hull segment beat of block %0d flipped, cycle %0d",
              k, cycle);
+  endtask
+
+  // Flip two bits of the first pass record of block k once it is in the pass-record queue, so
+  // the word cannot be corrected when the builder takes it.
+  task automatic upset_queue(int k);
+    automatic int slot;
+    @(negedge clk);
+    while (!(u_pcrd.u_hull.u_rd.u_pass_fifo.in_valid && u_pcrd.u_hull.u_rd.u_pass_fifo.in_ready &&
+             u_pcrd.u_hull.state_q != u_pcrd.u_hull.S_IDLE &&
+             u_pcrd.u_hull.job_q[u_pcrd.u_hull.JOB_K+:11] == 11'(k))) begin
+      @(negedge clk);
+    end
+    slot = int'(u_pcrd.u_hull.u_rd.u_pass_fifo.wr_ptr_q);
+    @(negedge clk);
+    u_pcrd.u_hull.u_rd.u_pass_fifo.store_q[slot][1:0] ^= 2'b11;
+    $display("tb_pcrd_rate: two bits of the first pass record of block %0d flipped in its queue, cycle %0d",
+             k, cycle);
+  endtask
+
+  // Hold every write response from the start of block failing, and release them as the header
+  // of block logged, whose pass records are lost, enters the write queue. The first failed
+  // response then arrives in the cycle of that header's event.
+  task automatic collide_events(int failing, int logged);
+    wait (u_pcrd.u_hull.state_q == u_pcrd.u_hull.S_SETUP1 &&
+          u_pcrd.u_hull.job_q[u_pcrd.u_hull.JOB_K+:11] == 11'(failing));
+    g_mem[0].u_mem.write_latency = 1000000;
+    g_mem[0].u_mem.gap_pct = 0;
+    $display("tb_pcrd_rate: write responses held from block %0d, cycle %0d", failing, cycle);
+
+    // let the responses ahead of the first failed one go once block logged starts
+    wait (u_pcrd.u_hull.state_q == u_pcrd.u_hull.S_SETUP1 &&
+          u_pcrd.u_hull.job_q[u_pcrd.u_hull.JOB_K+:11] == 11'(logged));
+    @(negedge clk);
+    foreach (g_mem[0].u_mem.bresp_q[i]) begin
+      if (g_mem[0].u_mem.bresp_q[i].err) break;
+      g_mem[0].u_mem.bresp_q[i].due = 0;
+    end
+    @(negedge clk);
+    while (!(u_pcrd.u_hull.state_d == u_pcrd.u_hull.S_O_HDR &&
+             u_pcrd.u_hull.state_q != u_pcrd.u_hull.S_O_HDR &&
+             u_pcrd.u_hull.job_q[u_pcrd.u_hull.JOB_K+:11] == 11'(logged))) begin
+      @(negedge clk);
+    end
+    foreach (g_mem[0].u_mem.bresp_q[i]) g_mem[0].u_mem.bresp_q[i].due = 0;
+    g_mem[0].u_mem.write_latency = 40;
+    $display("tb_pcrd_rate: %0d write responses released with the header of block %0d, cycle %0d",
+             g_mem[0].u_mem.bresp_q.size(), logged, cycle);
   endtask
 
   // Fail the first write of the layer 0 record of block k once the first layer is committed.
@@ -717,7 +802,7 @@ module tb_pcrd_rate;
       end else if ($sscanf(line, "herr %d", k) == 1) begin
         pass_base = SLOT_BASE + (32'(index % SLOTS) << SLOT_LOG2) + HULL_OFF + (32'(k) << 11);
         g_mem[0].u_mem.add_write_error(pass_base, pass_base + 32'd2047);
-        hull_lost = k;
+        hull_lost[k] = 1;
         $display("tb_pcrd_rate: hull writes of block %0d fail", k);
       end else if ($sscanf(line, "hdrerr %d %d %d", k, res, orient) == 3) begin
         pass_base = SLOT_BASE + (32'(index % SLOTS) << SLOT_LOG2) + HULL_OFF + (32'(k) << 11);
@@ -730,6 +815,20 @@ module tb_pcrd_rate;
         fork
           upset_beat(beat_lost);
         join_none
+      end else if ($sscanf(line, "queueerr %d %d %d", queue_lost, queue_res, queue_orient) == 3) begin
+        fork
+          upset_queue(queue_lost);
+        join_none
+      end else if ($sscanf(line, "hull_bursts %d", hull_bursts) == 1) begin
+        $display("tb_pcrd_rate: %0d failed hull bursts expected", hull_bursts);
+      end else if ($sscanf(line, "hull_events_lost %d", hull_events_lost) == 1) begin
+        $display("tb_pcrd_rate: %0d hull events expected to be lost while held", hull_events_lost);
+      end else if ($sscanf(line, "collide %d %d", collide_failing, collide_logged) == 2) begin
+        fork
+          collide_events(collide_failing, collide_logged);
+        join_none
+      end else if (line == "hulldump\n") begin
+        hull_dump = 1;
       end else if ($sscanf(line, "rerr %d %d", k, npass) == 2) begin
         pass_base = SLOT_BASE + (32'(index % SLOTS) << SLOT_LOG2) + REC_OFF + (32'(k) << 11) + 16;
         g_mem[0].u_mem.add_read_error(pass_base, pass_base + 32'(16 * npass) - 1);
@@ -882,6 +981,14 @@ module tb_pcrd_rate;
           "%0d hull header losses logged, block %0d", header_events, header_lost));
     check(beat_events == (beat_lost >= 0 ? 1 : 0), $sformatf(
           "%0d damaged hull beats logged, block %0d", beat_events, beat_lost));
+    check(queue_events == (queue_lost >= 0 ? 1 : 0), $sformatf(
+          "%0d damaged pass-record queue words logged, block %0d", queue_events, queue_lost));
+    check(hull_fail_events + hull_events_lost == hull_bursts, $sformatf(
+          "%0d failed hull bursts logged and %0d counted as lost, expected %0d in all",
+          hull_fail_events, hull_events_lost, hull_bursts));
+    check(int'(u_pcrd.u_hull.u_out.ev_lost_q) == hull_events_lost, $sformatf(
+          "%0d hull events counted as lost, expected %0d", u_pcrd.u_hull.u_out.ev_lost_q,
+          hull_events_lost));
     $display("tb_pcrd_rate: %s done in %0d cycles", name, cycle);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_pcrd_rate failed");
