@@ -210,6 +210,9 @@ the same with the event output held: of three      0.016 % per band
 STAGE_WERR and two PIX_UNC, two STAGE_WERR and
 one PIX_UNC are logged and one STAGE_WERR is
 counted as lost
+four short lines in band 2 with the event output    0.152 % in band 2, 0.016 % in the others
+held: two LINE_SHORT are logged and two are
+counted in the lane's loss counter
 30 % memory ready, 20 % row ready, slow release,    47 % per band, from memory and buffer waits
 widths 520, 17, 9, 3 and 1, every tile size
 reset in mid-traffic, SOF in the first cycle after  0 %
@@ -219,10 +222,14 @@ Both runs pass with no failed check. The testbench also builds and passes in Ver
 same figures. A beat queue upset flips two bits of one half of a chosen beat once it is written,
 and the testbench expects the PIX_UNC detail and the row's bad mask from the beat's frame line.
 With the event output held, the unit's output register takes the first event, the write port holds
-one STAGE_WERR and one PIX_UNC, and the loss counter must count the third STAGE_WERR. Line coverage
-measured in Verilator reaches every line and branch of ``ij2_pix_wr.v``
-(``doc/coverage.rst``). The one line of the unit it misses is the loss counter of a lane's event
-register, which only lines of a few samples with line errors can reach.
+one STAGE_WERR and one PIX_UNC, and the loss counter must count the third STAGE_WERR. In the
+phase of short lines, band 2 sends lines of 10, 20, 30 and 1 samples at frame lines 5, 40, 90
+and 150 of a 64 x 300 frame while the other bands send clean frames. The testbench's model drops
+every line event of a lane after the first two of the hold, and the lane's ``ev_lost_q`` must
+count exactly the dropped ones. Line coverage measured in Verilator reaches every line of the unit
+and every branch of ``ij2_pix_wr.v`` (``doc/coverage.rst``). The one branch point it misses in
+``ij2_pix_lane.v`` is an abort in the cycle of a line's last sample, which gives the abort the
+next line.
 
 Synthesis of the unit alone at the slow corner with the block's constraints
 (``make synth-unit-pix``) gives 146,995 cells, of which 31,378 are flops, and 19,949 um2, and meets

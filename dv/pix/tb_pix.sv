@@ -193,12 +193,23 @@ module tb_pix;
     return 16'(value);
   endfunction
 
+  // While the lane events are held, the unit's output register takes the first event and the
+  // lane's own register the second. Later events of that lane are dropped and counted.
+  bit lane_hold = 0;
+  int lane_held = 0;
+  int lane_lost_expected[NB];
+
   function automatic void ref_event(input int band, input int code, input int line);
     event_t e;
     e.code = code;
     e.line = line;
     e.bank = ref_bank[band];
-    expected_events[band].push_back(e);
+    if (lane_hold && lane_held >= 2) begin
+      lane_lost_expected[band]++;
+    end else begin
+      expected_events[band].push_back(e);
+    end
+    if (lane_hold) lane_held++;
   endfunction
 
   // close finished tile rows of the current frame
@@ -926,6 +937,61 @@ module tb_pix;
     u_mem.clear_errors();
   endtask
 
+  // Short lines in band 2 with the event output held: lines 5 and 40 fill the output register
+  // and the lane's register, and the events of lines 90 and 150 are lost and counted.
+  task automatic phase_lane_loss();
+    plan_t p;
+    int lost_before[NB];
+    geom_plan.delete();
+    geom_plan.push_back('{64, 300, 0, 4'hF});
+    for (int b = 0; b < NB; b++) begin
+      lost_before[b] = 0;
+      lane_lost_expected[b] = 0;
+      if (b != 2) sensor_plan[b].push_back(clean_frame(64, 300));
+    end
+    lost_before[0] = int'(dut.g_lane[0].u_lane.ev_lost_q);
+    lost_before[1] = int'(dut.g_lane[1].u_lane.ev_lost_q);
+    lost_before[2] = int'(dut.g_lane[2].u_lane.ev_lost_q);
+    lost_before[3] = int'(dut.g_lane[3].u_lane.ev_lost_q);
+    p = clean_frame(64, 300);
+    p.lines[5] = 10;
+    p.lines[40] = 20;
+    p.lines[90] = 30;
+    p.lines[150] = 1;
+    sensor_plan[2].push_back(p);
+    ev_hold = 1'b1;
+    lane_hold = 1'b1;
+    lane_held = 0;
+    fork
+      begin
+        automatic bit busy;
+        do begin
+          repeat (100) @(posedge clk);
+          busy = 0;
+          for (int b = 0; b < NB; b++) begin
+            if (!sensor_done[b] || expected_rows[b].size() != 0) busy = 1;
+          end
+        end while (busy);
+        $display("  event output released after %0d line events of band 2", lane_held);
+        ev_hold = 1'b0;
+        lane_hold = 1'b0;
+      end
+    join_none
+    gap_pct = 5;
+    run_phase("short lines in one band with the event output held", 1000000);
+    check(!ev_hold && lane_held == 4, $sformatf("%0d line events while held, expected 4",
+                                                lane_held));
+    check(lane_lost_expected[2] == 2, $sformatf("%0d line events to lose, expected 2",
+                                                lane_lost_expected[2]));
+    check(int'(dut.g_lane[0].u_lane.ev_lost_q) == lost_before[0] &&
+          int'(dut.g_lane[1].u_lane.ev_lost_q) == lost_before[1] &&
+          int'(dut.g_lane[3].u_lane.ev_lost_q) == lost_before[3], "loss counters of clean lanes");
+    check(int'(dut.g_lane[2].u_lane.ev_lost_q) - lost_before[2] == lane_lost_expected[2],
+          $sformatf("%0d line events of band 2 counted as lost, expected %0d",
+                    int'(dut.g_lane[2].u_lane.ev_lost_q) - lost_before[2],
+                    lane_lost_expected[2]));
+  endtask
+
   // reset with streams and bursts in flight
   task automatic phase_reset();
     $display("[%0d] reset in mid-traffic", cycle);
@@ -1012,6 +1078,8 @@ module tb_pix;
     phase_queue_errors(1'b0);
     do_reset();
     phase_queue_errors(1'b1);
+    do_reset();
+    phase_lane_loss();
     do_reset();
     phase_backpressure();
     phase_reset();
