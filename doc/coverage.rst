@@ -64,7 +64,8 @@ non-zero and only the figures of the built files are meaningful in such a run.
 
 The unit runs are listed in ``dv/coverage/run_coverage.py`` with the seeds and options of each
 unit's own test target. A run that the unit's ``KNOWN_ISSUES`` lists as failing is left out,
-because every failed run fails the coverage target (none is listed today). Runs
+because every failed run fails the coverage target (today ``hull_events_collide`` of
+``test-pcrd-rate``). Runs
 marked as random-start there start from random register values, as the simulator's random
 two-state start does in the unit targets. The top-level plans run
 through ``dv/tests/run_top.py``. Because that runner starts every plan from the repository root,
@@ -106,8 +107,10 @@ excluded                        reason
                                 localparams during elaboration and never called at run time
 ``rtl/ij2_secded_dec.v:16-39``  the constant function of the code columns in the decoder
 ``rtl/ij2_ram_sp.v:20-90``      constant functions of the macro tiling choice
-``rtl/ij2_regs_cfg.v:51-119``   constant functions of the register masks, widths and reset
+``rtl/ij2_regs_cfg.v:54-122``   constant functions of the register masks, widths and reset
                                 values
+``rtl/ij2_pcrd_hull.v:252``     default arm of the hull builder's next-state case, whose only
+                                code (31) the voted state never holds
 =============================== ==============================================================
 
 Cover points
@@ -146,8 +149,8 @@ c_decision_held                ij2_mq      the MQ coder holds off a decision
 ============================== =========== ======================================================
 
 Exclusions are checked as well. A line range must begin at a ``function`` line and end at an
-``endfunction`` line, so an edit above the range that moves the functions makes the check fail
-instead of hiding live code.
+``endfunction`` line, and a single line must hold a whole ``default`` arm, so an edit above the
+exclusion that moves the code makes the check fail instead of hiding live code.
 
 Known issues
 ------------
@@ -271,6 +274,46 @@ hit and every unit met the goal, the lowest at 98.1 % of lines and 96.8 % of bra
 The design reached 7,315 of 7,369 lines (99.3 %) and 2,717 of 2,768 branch points (98.2 %). Only
 ``ij2_pcrd_hull.v`` (84.0 % of branches) and ``ij2_pcrd_hull_out.v`` (81.1 % of lines, 3 of 4
 branches) stay below the goal.
+
+Hull builder and pixel lanes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two hull builder files and the lane's loss counter in ``ij2_pix_lane.v`` were closed next.
+The figures below come from ``make coverage COVERAGE_TOP_SET=none COVERAGE_UNITS="pcrd pcrd_rate
+pix"``, whose 38 runs all passed (the target exits non-zero for the files of the benches it does
+not build).
+
+=========================== ======================= ================== ==========================
+file                        before                  now (lines,        reached by
+                                                    branches)
+=========================== ======================= ================== ==========================
+``ij2_pcrd_hull.v``         137 of 150 lines,       149 of 149,        ``lost_beat``,
+                            40 of 50 branches       48 of 50           ``lost_queue``,
+                                                                       ``zero_length_pass`` and
+                                                                       ``few_segments`` of
+                                                                       ``tb_pcrd_rate``
+``ij2_pcrd_hull_out.v``     30 of 37 lines,         37 of 37,          ``lost_beat``,
+                            3 of 4 branches         4 of 4             ``lost_queue`` and
+                                                                       ``hull_events_held``
+``ij2_pix_lane.v``          183 of 184 lines        184 of 184,        the phase of short lines
+                                                    87 of 88           with the event output held
+                                                                       in ``tb_pix``
+=========================== ======================= ================== ==========================
+
+The "before" figures of the hull builder are those of the same benches before the change. The
+``lost_beat`` case belonged to ``test-pcrd-rate`` but was missing from ``run_coverage.py``, like
+eight other rate cases, so the rewritten header of a damaged hull beat was never counted. Every
+case of ``RATE_CASES`` now runs in coverage except ``hull_events_collide``, which
+``dv/pcrd/KNOWN_ISSUES`` lists as failing. The random-start run of ``three_layers`` is not
+repeated there.
+
+The default arm of the hull builder's next-state case is excluded, since the voted state never
+holds code 31. Two branch points of ``ij2_pcrd_hull.v`` stay open. They are the waits on a full
+hull write queue when a header is written (``S_O_HDR`` and ``S_FIX_HDR``), which never occur,
+because the builder leaves ``S_DRAIN`` and ``S_FIX_WAIT`` only with the queue empty. The open
+branch point of ``ij2_pix_lane.v`` is an abort in the cycle of a line's last sample. With these
+runs the ``pcrd`` unit reaches 1,467 of 1,478 lines (99.3 %) and 496 of 510 branch points
+(97.3 %), and ``pix`` 353 of 353 lines and 141 of 142 branch points (99.3 %).
 
 Run time
 --------

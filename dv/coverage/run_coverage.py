@@ -150,9 +150,12 @@ RUNS = [
     Run('pcrd', 'seed1', 1), Run('pcrd', 'seed2_random_start', 2, random_start=True),
     *[rate_run(case) for case in ('three_layers', 'tight_markers', 'last_unlimited', 'near_full', 'one_level',
                                   'two_tiles_flat', 'slow_growth', 'starved', 'events_held', 'lost_passes',
-                                  'lost_hull', 'key_steps', 'realloc', 'lost_header', 'lost_record',
-                                  'lost_bin', 'refit_after_over', 'fallback_after_over', 'lost_beat_research',
-                                  'short_after_over', 'lost_beat_persistent')],
+                                  'lost_hull', 'lost_header', 'lost_record', 'eight_layers', 'realloc',
+                                  'key_steps', 'lost_beat', 'lost_bin', 'edge_2048x32', 'raised_target_overshoot',
+                                  'stranded_room', 'slow_growth_reach', 'flat_one_run', 'equal_keys_forced',
+                                  'lost_beat_research', 'lost_beat_rewrite', 'refit_after_over',
+                                  'fallback_after_over', 'short_after_over', 'lost_beat_persistent', 'lost_queue',
+                                  'hull_events_held', 'zero_length_pass', 'few_segments')],
     t2_run('seed1', 1, 10), t2_run('faults', 4, 8, '--faults'), t2_run('termall', 5, 8, '--termall'),
     t2_run('upsets', 6, 8, '--upsets'), t2_run('record', 7, 8, '--record'),
     t2_run('protect', 16, 18, '--protect'), t2_run('corners', 21, 12, '--corners'),
@@ -576,14 +579,19 @@ def report(merged, info, results, out):
         lines.append(f'total {kind} coverage: {hit}/{total} {percent(hit, total):.1f}%')
     lines += ['', 'Exclusions', '']
     for path, first, last, reason in rules:
-        span = '' if first == 0 and last == 10 ** 9 else f':{first}-{last}'
+        span = '' if first == 0 and last == 10 ** 9 else f':{first}' if first == last else f':{first}-{last}'
         lines.append(f'{path}{span}: {reason}')
         if not reason.strip():
             checks.append((f'exclusion:{path}{span}', False, 'no reason given'))
 
-        # Check that a line range still holds whole functions, because edits above it move the lines
-        if span:
-            text = (ROOT / path).read_text().splitlines() if (ROOT / path).exists() else []
+        # Check that a range still holds whole functions and a single line a one-line default
+        # arm, because edits above them move the lines
+        text = (ROOT / path).read_text().splitlines() if span and (ROOT / path).exists() else []
+        if span and first == last:
+            arm = len(text) >= first and re.match(r'\s*default\s*:\s*[^\s].*;\s*$', text[first - 1])
+            checks.append((f'exclusion:{path}{span}', bool(arm),
+                           'one-line default arm' if arm else 'line no longer holds a one-line default arm'))
+        elif span:
             whole = len(text) >= last and re.match(r'\s*function\b', text[first - 1]) and \
                 re.match(r'\s*endfunction\b', text[last - 1])
             checks.append((f'exclusion:{path}{span}', bool(whole),
