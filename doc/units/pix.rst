@@ -206,7 +206,7 @@ line errors of each kind, abort, a disabled band    up to 20 %, from padding
 staging write errors, bursts over several groups    0.006 % per band
 two lower and two upper beat queue halves made      0.016 % per band
 uncorrectable in 64 x 300 frames
-the same with the event output held: of three      0.016 % per band
+the same with the event output held: of three       0.016 % per band
 STAGE_WERR and two PIX_UNC, two STAGE_WERR and
 one PIX_UNC are logged and one STAGE_WERR is
 counted as lost
