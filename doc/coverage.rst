@@ -64,8 +64,7 @@ non-zero and only the figures of the built files are meaningful in such a run.
 
 The unit runs are listed in ``dv/coverage/run_coverage.py`` with the seeds and options of each
 unit's own test target. A run that the unit's ``KNOWN_ISSUES`` lists as failing is left out,
-because every failed run fails the coverage target (today ``hull_events_collide`` of
-``test-pcrd-rate``). Runs
+because every failed run fails the coverage target (none is listed today). Runs
 marked as random-start there start from random register values, as the simulator's random
 two-state start does in the unit targets. The top-level plans run
 through ``dv/tests/run_top.py``. Because that runner starts every plan from the repository root,
@@ -303,8 +302,7 @@ file                        before                  now (lines,        reached b
 The "before" figures of the hull builder are those of the same benches before the change. The
 ``lost_beat`` case belonged to ``test-pcrd-rate`` but was missing from ``run_coverage.py``, like
 eight other rate cases, so the rewritten header of a damaged hull beat was never counted. Every
-case of ``RATE_CASES`` now runs in coverage except ``hull_events_collide``, which
-``dv/pcrd/KNOWN_ISSUES`` lists as failing. The random-start run of ``three_layers`` is not
+case of ``RATE_CASES`` now runs in coverage. The random-start run of ``three_layers`` is not
 repeated there.
 
 The default arm of the hull builder's next-state case is excluded, since the voted state never

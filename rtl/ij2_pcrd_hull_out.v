@@ -54,8 +54,19 @@ module ij2_pcrd_hull_out (
   wire ev_in_ready;
   wire [$clog2(EV_DEPTH):0] ev_count;
   reg [15:0] ev_lost_q;
-  wire [1:0] fifo_cor;
+  wire [2:0] fifo_cor;
   wire ev_fifo_unc;
+  wire hdr_event;
+  wire upper_event;
+  wire fail_valid;
+  wire [IJ2_PCRD_HTAG_W-1:0] fail_tag;
+  wire fail_pushed;
+  wire upper_lost;
+  wire fail_lost;
+  reg held_d;
+  reg [IJ2_PCRD_HTAG_W-1:0] held_tag_d;
+  wire held_q;
+  wire [IJ2_PCRD_HTAG_W-1:0] held_tag_q;
 
   // Finished tiles wait here for the allocator. A tile to allocate again follows the empty hull
   // of its zeroed block, with a block count of 0 that the allocator fills in.
@@ -73,6 +84,40 @@ module ij2_pcrd_hull_out (
       .out_data(tile_data),
       .count(tq_count),
       .err_cor(fifo_cor[0])
+  );
+
+  // A failed hull write answers at any time, so one that meets a header or beat event is held
+  // for the next free cycle instead of being dropped.
+  assign hdr_event = hdr_ready && (rd_err_q || stack_unc_q || rec_unc_q);
+  assign upper_event = hdr_event || beat_lost;
+  assign fail_valid = held_q || wr_fail_valid;
+  assign fail_tag = held_q ? held_tag_q : burst_tag;
+  assign fail_pushed = !upper_event && fail_valid && ev_in_ready;
+
+  // hold a failed write, count what cannot be kept
+  always @(*) begin
+    held_d = held_q;
+    held_tag_d = held_tag_q;
+    if (held_q && fail_pushed) begin
+      held_d = wr_fail_valid;
+      held_tag_d = burst_tag;
+    end else if (!held_q && wr_fail_valid && upper_event) begin
+      held_d = 1'b1;
+      held_tag_d = burst_tag;
+    end
+  end
+
+  assign upper_lost = upper_event && !ev_in_ready;
+  assign fail_lost = wr_fail_valid && (held_q ? !fail_pushed : (!upper_event && !ev_in_ready));
+
+  ij2_vote_bit #(
+      .WIDTH(IJ2_PCRD_HTAG_W + 1)
+  ) u_held_vote (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({held_d, held_tag_d}),
+      .q({held_q, held_tag_q}),
+      .err(fifo_cor[2])
   );
 
   // lost pass records, damaged hull beats and failed hull writes
@@ -99,15 +144,15 @@ module ij2_pcrd_hull_out (
     end else if (beat_lost) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_DETAIL_LSB+:4] = 4'd9;
-    end else if (wr_fail_valid) begin
+    end else if (fail_valid) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_DETAIL_LSB+:2] = 2'd3;
-      ev_in_data[IJ2_EV_BAND_LSB+:2] = burst_tag[TAG_BAND+:2];
-      ev_in_data[IJ2_EV_TILE_LSB+:IJ2_TILE_IDX_W] = burst_tag[TAG_TILE+:IJ2_TILE_IDX_W];
-      ev_in_data[IJ2_EV_RES_LSB+:3] = burst_tag[TAG_RES+:3];
-      ev_in_data[IJ2_EV_SB_LSB+:2] = burst_tag[TAG_SB+:2];
-      ev_in_data[IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W] = burst_tag[TAG_K+:IJ2_DESC_BLK_W];
-      ev_in_data[IJ2_EV_BANK_LSB] = burst_tag[TAG_BANK];
+      ev_in_data[IJ2_EV_BAND_LSB+:2] = fail_tag[TAG_BAND+:2];
+      ev_in_data[IJ2_EV_TILE_LSB+:IJ2_TILE_IDX_W] = fail_tag[TAG_TILE+:IJ2_TILE_IDX_W];
+      ev_in_data[IJ2_EV_RES_LSB+:3] = fail_tag[TAG_RES+:3];
+      ev_in_data[IJ2_EV_SB_LSB+:2] = fail_tag[TAG_SB+:2];
+      ev_in_data[IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W] = fail_tag[TAG_K+:IJ2_DESC_BLK_W];
+      ev_in_data[IJ2_EV_BANK_LSB] = fail_tag[TAG_BANK];
     end
   end
 
@@ -131,8 +176,10 @@ module ij2_pcrd_hull_out (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ev_lost_q <= 16'd0;
-    end else if (ev_in_valid && !ev_in_ready && ev_lost_q != 16'hFFFF) begin
-      ev_lost_q <= ev_lost_q + 1'b1;
+    end else if ((upper_lost || fail_lost) && ev_lost_q < 16'hFFFE) begin
+      ev_lost_q <= ev_lost_q + {15'd0, upper_lost} + {15'd0, fail_lost};
+    end else if (upper_lost || fail_lost) begin
+      ev_lost_q <= 16'hFFFF;
     end
   end
 

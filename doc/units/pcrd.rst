@@ -455,9 +455,9 @@ Limits
   The records stay nested, and the sizing run measures them.
 * A hull stack word is read twice (the check and the output). When the second bit of a word flips
   between the two reads, the damaged segment is written.
-* The hull builder takes one event a cycle. A failed hull write response that arrives in the
-  cycle in which a block's header is written with detail 2, 6 or 8 is neither logged nor counted,
-  because the header's event goes first (``hull_events_collide`` in ``dv/pcrd/KNOWN_ISSUES``).
+* The hull builder takes one event a cycle and holds one failed hull write that arrives with a
+  header or beat event. A second failed write that arrives while one is held, and any event that
+  finds the builder's event queue full, is dropped and counted in ``ev_lost_q``.
 * Fixed-rate padding is written by ij2_cs from the size that ij2_t2 measures (``doc/units/cs.rst``).
 
 Verification
@@ -654,10 +654,9 @@ hull_events_collide the write responses of block 4, whose hull writes fail, are 
                     one detail 2 and two detail 3 events must be logged
 =================== =========================================================================
 
-``hull_events_collide`` fails. Only one detail 3 is logged and ``ev_lost_q`` stays at 0, so the
-event of the first failed burst is lost without a count (see Limits). The case runs in
-``make test-pcrd`` as a known issue of ``dv/pcrd/KNOWN_ISSUES`` and is left out of the coverage
-runs. The others pass, and the model gives the same records block for block.
+Every case passes, and the model gives the same records block for block. In
+``hull_events_collide`` the failed write that meets the header's event is held for one cycle and
+logged after it.
 
 Every case that is not listed with a fault in tile 0 gives the model's records block for
 block, so the distortion is the model's (0.000 dB). The cases listed in ``dv/pcrd/KNOWN_ISSUES``

@@ -155,7 +155,7 @@ RUNS = [
                                   'stranded_room', 'slow_growth_reach', 'flat_one_run', 'equal_keys_forced',
                                   'lost_beat_research', 'lost_beat_rewrite', 'refit_after_over',
                                   'fallback_after_over', 'short_after_over', 'lost_beat_persistent', 'lost_queue',
-                                  'hull_events_held', 'zero_length_pass', 'few_segments')],
+                                  'hull_events_held', 'zero_length_pass', 'few_segments', 'hull_events_collide')],
     t2_run('seed1', 1, 10), t2_run('faults', 4, 8, '--faults'), t2_run('termall', 5, 8, '--termall'),
     t2_run('upsets', 6, 8, '--upsets'), t2_run('record', 7, 8, '--record'),
     t2_run('protect', 16, 18, '--protect'), t2_run('corners', 21, 12, '--corners'),
