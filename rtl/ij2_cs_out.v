@@ -49,7 +49,10 @@ module ij2_cs_out #(
   reg [7:0] out_keep_q;
   reg out_tlast_q;
   reg out_half_q;
-  reg [BEAT_W-1:0] out_beat_q;
+  reg [7:0] beat_low_q;
+  reg [BEAT_W-9:0] beat_high_q;
+  reg beat_low_full_q;
+  wire beat_count;
   reg rb_retried_q;
   reg [OFF_W-1:0] skip_left_q;
   reg rebuild_pending_q;
@@ -123,21 +126,36 @@ module ij2_cs_out #(
     end
   end
 
-  // beats already sent, and one retry per tile-part
+  // Count the beats already sent in two parts. The high part steps on a flag registered with
+  // the low part, so no carry runs the whole width in one cycle.
+  assign beat_count = active && beat_valid && beat_pop;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_beat_q   <= {BEAT_W{1'b0}};
+      beat_low_q      <= 8'd0;
+      beat_high_q     <= {(BEAT_W - 8) {1'b0}};
+      beat_low_full_q <= 1'b0;
+    end else if (start) begin
+      beat_low_q      <= 8'd0;
+      beat_high_q     <= {(BEAT_W - 8) {1'b0}};
+      beat_low_full_q <= 1'b0;
+    end else if (beat_count) begin
+      beat_low_q      <= beat_low_q + 8'd1;
+      beat_low_full_q <= (beat_low_q == 8'hFE);
+      if (beat_low_full_q) begin
+        beat_high_q <= beat_high_q + 1'b1;
+      end
+    end
+  end
+
+  // allow one retry per tile-part
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       rb_retried_q <= 1'b0;
     end else if (start) begin
-      out_beat_q   <= {BEAT_W{1'b0}};
       rb_retried_q <= 1'b0;
-    end else begin
-      if (active && beat_valid && beat_pop) begin
-        out_beat_q <= out_beat_q + 1'b1;
-      end
-      if (again) begin
-        rb_retried_q <= 1'b1;
-      end
+    end else if (again) begin
+      rb_retried_q <= 1'b1;
     end
   end
 
@@ -199,6 +217,6 @@ module ij2_cs_out #(
   );
 
   assign rb_retried = rb_retried_q;
-  assign sent_beats = out_beat_q;
+  assign sent_beats = {beat_high_q, beat_low_q};
 
 endmodule
