@@ -133,6 +133,11 @@ BLOCK = 5
 # Zero-pass blocks that the codestream unit lists for a reallocation
 REALLOC_LIST = 4
 
+# Budgeted frame of a 256 x 40 tile and a 44 x 40 edge tile
+NEXT_TILE_FRAME = (300, 40)
+NEXT_TILE_LIMIT = 3_000_000
+LIST_QUEUE = 'u_cs.u_recovery.u_rebuild.u_list_fifo'
+
 # A frame of 256 x 8 tiles with more slots than the park queue covers (17)
 MANY_TILES = 24
 MANY_SLOTS = 32
@@ -471,11 +476,12 @@ def plans(top):
         plan.add('end')
         return plan
 
-    def failed_block_events(settings, image, blocks, tile=0):
-        """Check that every failing block is named by two CW_RERR and one REENCODE_FAIL with its
-        own tile, resolution and subband, and by no other event of those codes."""
+    def failed_block_events(settings, image, failures):
+        """Check that every failing block, given as (tile, block), is named by two CW_RERR and one
+        REENCODE_FAIL with its own tile, resolution and subband, and by no other event of those
+        codes."""
         wanted = []
-        for block in blocks:
+        for tile, block in failures:
             res, subband, _ = block_fields(settings, image, block, tile)
             wanted += [(CW_RERR, tile, res, subband, block)] * 2 + [(REENCODE_FAIL, tile, res, subband, block)]
 
@@ -533,7 +539,7 @@ def plans(top):
         else:
             plan.add(f'expect_codes {CW_RERR:02x} {REENCODE_FAIL:02x}')
         plan.add('end')
-        plan.checks.append(failed_block_events(settings, image, blocks))
+        plan.checks.append(failed_block_events(settings, image, [(0, block) for block in blocks]))
         plan.checks.append(layer_budget_check(plan))
         if overflow:
             plan.checks.append(skipped_reallocation)
@@ -555,6 +561,71 @@ def plans(top):
         if int(events[skips[0]][3]) != 1:
             problems.append(f'REALLOC_SKIP detail {events[skips[0]][3]}, expected 1 (more than four blocks)')
         return problems
+
+    def plan_realloc_next_tile(work, name, seed, first, later, damaged=False):
+        """Tile 0 of a budgeted two-tile frame loses blocks to a second failure and is emitted
+        from its first allocation, because its zero-pass list overflows or, with damaged, the one
+        entry is broken. Tile 1 then loses blocks of its own, so its list must hold exactly those
+        and it must be allocated again without them."""
+        from plans_rate import rated_settings
+        plan = start(name, True, seed)
+        width, height = NEXT_TILE_FRAME
+        options = dict(wavelet='97', layers=2, rates=(160, 480))
+        settings = rated_settings(width, height, **options)
+        plan.program(settings)
+        _, image = top.case_image('texture', width, height, 15)
+
+        # Fail every codeword read of the listed blocks, each tile in its own slot
+        failures = [(0, block) for block in first] + [(1, block) for block in later]
+        for tile, block in failures:
+            low, high = Areas(top.SLOT_BASE, tile).codeword(block)
+            plan.add(f'mem_error read {low:08x} {high:08x} slverr {ID_CS}')
+        lost = rated_settings(width, height, zero_blocks=tuple(failures), kept_tiles=(0,), **options)
+        plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=lost)
+
+        # Break tile 0's entry as it is written, the first write the list queue takes
+        if damaged:
+            plan.add(f'upset_at {LIST_QUEUE} 2 {NEXT_TILE_LIMIT}')
+        run_out(plan, 1, NEXT_TILE_LIMIT)
+        plan.max_cycles = 2 * NEXT_TILE_LIMIT
+
+        expect_log(plan, CW_RERR, 2 * len(failures), 2 * len(failures), 0)
+        expect_log(plan, REENCODE_FAIL, len(failures), len(failures), 0)
+        expect_log(plan, REALLOC_SKIP, 1, 1, 0, 0, 0, 0, 0)
+        plan.add(f'expect_mem_errors {2 * len(failures)}')
+        plan.add(f'expect_codes {CW_RERR:02x} {REENCODE_FAIL:02x} {REALLOC_SKIP:02x}')
+        if damaged:
+            plan.add(f'expect_faults {REALLOC_SKIP:02x}')
+        plan.add('end')
+        plan.checks.append(failed_block_events(settings, image, failures))
+        plan.checks.append(layer_budget_check(plan))
+        plan.checks.append(next_tile_reallocated(2 if damaged else 1, len(later)))
+        return plan
+
+    def next_tile_reallocated(detail, requests):
+        """One REALLOC_SKIP, for tile 0 with the given detail and after tile 0's last REENCODE_FAIL,
+        and one reallocation, of tile 1 in slot 1 with one request for each of its own blocks."""
+        def check(work, text):
+            problems = []
+            if 'watchdog' in text:
+                problems.append('the run ended at the watchdog')
+            events = [(int(code, 16), int(tile), int(value)) for code, _, tile, value in EVENT_DETAIL.findall(text)]
+            skips = [(index, tile, value) for index, (code, tile, value) in enumerate(events)
+                     if code == REALLOC_SKIP]
+            fails = [index for index, (code, tile, _) in enumerate(events) if code == REENCODE_FAIL and tile == 0]
+            if [(tile, value) for _, tile, value in skips] != [(0, detail)]:
+                problems.append(f'REALLOC_SKIP as (tile, detail) {[(t, v) for _, t, v in skips]}, '
+                                f'expected [(0, {detail})]')
+            elif fails and skips[0][0] < max(fails):
+                problems.append('REALLOC_SKIP came before the last REENCODE_FAIL of tile 0')
+            found = [tuple(int(value) for value in match) for match in PARKED.findall(text)]
+            for slot, count, others in found:
+                top.log(f'  slot {slot}: {count} requests, {others} emit messages of other tiles parked')
+            if [(slot, count) for slot, count, _ in found] != [(1, requests)]:
+                problems.append(f'reallocations as (slot, requests) {[(s, c) for s, c, _ in found]}, '
+                                f'expected [(1, {requests})]')
+            return problems
+        return check
 
     def plan_realloc_many_slots(work):
         """A block of tile 0 fails twice in a frame of 24 budgeted tiles with 32 slots, so the
@@ -590,7 +661,7 @@ def plans(top):
         expect_log(plan, REENCODE_FAIL, 1, 1, 0, 0)
         plan.add(f'expect_codes {CW_RERR:02x} {REENCODE_FAIL:02x}')
         plan.add('end')
-        plan.checks.append(failed_block_events(settings, image, (MANY_SLOTS_BLOCK,)))
+        plan.checks.append(failed_block_events(settings, image, ((0, MANY_SLOTS_BLOCK),)))
         plan.checks.append(layer_budget_check(plan))
 
         def parked(work, text):
@@ -709,6 +780,12 @@ def plans(top):
                ('realloc_five_blocks', 'top', True,
                 lambda work: plan_second_failure_budgeted(work, 'realloc_five_blocks',
                                                           110, (0, 1, 4, BLOCK, 7))),
+               ('realloc_overflow_next_tile', 'top', True,
+                lambda work: plan_realloc_next_tile(work, 'realloc_overflow_next_tile', 116,
+                                                    (0, 1, 4, BLOCK, 7), (3, 8))),
+               ('realloc_damaged_next_tile', 'top', True,
+                lambda work: plan_realloc_next_tile(work, 'realloc_damaged_next_tile', 117,
+                                                    (BLOCK,), (8,), damaged=True)),
                ('realloc_many_slots', 'top', False, plan_realloc_many_slots),
                ('rebuild_tilepart_write', 'top', False,
                 lambda work: plan_rebuild(work, 'rebuild_tilepart_write', 'write',
