@@ -378,6 +378,15 @@ realloc_five_blocks              quick as above with blocks 0, 1, 4, 5 and 7 fai
                                        REALLOC_SKIP (detail 1) follows the REENCODE_FAIL events, and
                                        the output must equal the model's first allocation with the
                                        five blocks emptied, every layer within its budget
+realloc_overflow_next_tile       quick a 300 x 40 frame with the same budgets: blocks 0, 1, 4, 5
+                                       and 7 of tile 0 fail as in realloc_five_blocks, then blocks
+                                       3 and 8 of the 44 x 40 tile 1. Tile 0 must be skipped and
+                                       emitted from its first allocation, and tile 1 must be
+                                       allocated again for its own two blocks
+realloc_damaged_next_tile        quick as above with block 5 of tile 0 failing and its zero-pass
+                                       list entry double-flipped as it is written, so tile 0 is
+                                       skipped with detail 2, then block 8 of tile 1 failing, which
+                                       must be allocated again
 realloc_many_slots               long  a 6,144 x 8 frame of 24 budgeted 256 x 8 tiles with 32 slots,
                                        block 4 of tile 0 failing twice, and the output held for
                                        300,000 cycles after its REENCODE_FAIL so that the later tiles
@@ -432,6 +441,28 @@ every pass still fits, so the model's lossless output with the block at zero pas
 byte for byte. Every memory-error plan also requires the memory to have returned the errors
 (``expect_mem_errors``) and no log entry of another code. Staging events leave resolution,
 subband and block open for the DWT and require them zero for ij2_pix.
+
+The two next-tile plans check that no zero-pass list entry or note of one tile reaches the
+next. Each tile takes its own slot, so the codeword reads of tile 1's blocks are failed in slot 1.
+Both plans require:
+
+* two CW_RERR and one REENCODE_FAIL for every failed block, with its own tile and the model's
+  resolution and subband,
+* one REALLOC_SKIP, naming tile 0 with detail 1 for the overflow or 2 for the damaged entry,
+  logged after tile 0's last REENCODE_FAIL,
+* one reallocation seen by the probe, for slot 1, with one request per failed block of tile 1,
+* the model's codestream, with tile 0 coded from its first allocation with the failed blocks
+  emptied (``Config.kept_allocation``) and tile 1 from the model's allocation without its own
+  failed blocks,
+* every layer within its budget and an end before the watchdog.
+
+The damaged plan also requires the flipped word to have been read back (``expect_faults``). An
+entry of tile 0 left in the list shows as an extra request for tile 1 and a different allocation,
+and a note of tile 0 left set would skip tile 1 as well. On the RTL before the overflow note was
+kept until the next tile, realloc_overflow_next_tile failed in this way. Slot 1 was allocated
+again with four requests instead of two, and the codestream was 2,635 bytes against the model's
+2,645, first differing at byte 2,249. The damaged plan passed on that RTL, because a damaged entry
+already emptied the whole list.
 
 The protection plans (``dv/tests/plans_protect.py``) code one 64 x 40 texture frame of one band
 and flip one SECDED store or one voted FSM state while it runs. A ``protect_ram_<store>`` plan
@@ -684,18 +715,28 @@ axi_codeword_read           48,714  pass        three CW_RERR, each naming block
 axi_tilepart_write          44,960  earlier RTL
 axi_psot_write              44,966  earlier RTL
 axi_readback                45,292  earlier RTL
-reencode_second_failure     28,574  pass        two CW_RERR and one REENCODE_FAIL naming
+reencode_second_failure     28,724  pass        two CW_RERR and one REENCODE_FAIL naming
                                                 block 5 (res 2, LH), block at zero passes
-reencode_budgeted           86,548  earlier RTL equal to the model's allocation without
-                                                block 5 (685 bytes)
-reencode_budgeted_two       95,553  earlier RTL equal to the model's allocation without
-                                                blocks 0 and 5 (696 bytes)
-realloc_five_blocks         65,867  fails       two CW_RERR and one REENCODE_FAIL for each
-                                                of the five blocks, output equal to the
-                                                model's first allocation with them emptied
-                                                (604 bytes), every layer within its budget,
-                                                but no REALLOC_SKIP is logged
-realloc_many_slots          not run
+reencode_budgeted           72,526  pass        equal to the model's allocation without
+                                                block 5 (665 bytes), one request
+reencode_budgeted_two       68,121  pass        equal to the model's allocation without
+                                                blocks 0 and 5 (690 bytes), two requests
+realloc_five_blocks         59,549  pass        two CW_RERR and one REENCODE_FAIL for each
+                                                of the five blocks, one REALLOC_SKIP
+                                                (detail 1) and no request, output equal to
+                                                the model's first allocation with them
+                                                emptied (592 bytes), every layer within its
+                                                budget
+realloc_overflow_next_tile  140,787 pass        tile 0 as in realloc_five_blocks, slot 1
+                                                allocated again with two requests, 2,645
+                                                bytes equal to the model's
+realloc_damaged_next_tile   110,596 pass        flipped entry read back, REALLOC_SKIP
+                                                (detail 2) for tile 0, slot 1 allocated
+                                                again with one request, 2,864 bytes equal
+                                                to the model's
+realloc_many_slots          501,939 fails       9 emit messages parked where more than 16
+                                                are required, output equal to the model's,
+                                                every layer within its budget
 rebuild_tilepart_write      88,877  pass        two TP_WERR, one REBUILD (detail 4)
 rebuild_psot_write          88,877  pass        two TP_WERR, one REBUILD (detail 5)
 rebuild_readback            90,413  pass        two READBACK_ERR, one REBUILD (detail 6)
@@ -708,6 +749,20 @@ upsets_each_target          297,610 earlier RTL 66 RAM and 152 voted flips; 8 RA
 upsets_engine_uncorrectable 313,649 earlier RTL 9 double-flipped words read back, three
                                                 engine faults, output unchanged
 =========================== ======= =========== ===========================================
+
+The reencode and realloc rows come from runs on the RTL that keeps the zero-pass list's overflow
+note until the next tile. On the same RTL, protect_unc_cs_zero_list, protect_unc_cs_park_queue,
+protect_head_cs_park and protect_unc_cs_park_head passed again in the simulator with seed 1, in
+55,385, 103,289, 103,307 and 103,150 cycles.
+
+The seed of the random two-state start matters at the first clock edge. With ``--seed 2`` and
+``--seed 3``, every plan tried (the two next-tile plans, reencode_budgeted and registers) ends
+with a simulator exit code of 1, because at the first rising edge, while ``rst_n`` is still low,
+the reset assertions of ij2_regs, ij2_pix and five or six engines (and of ij2_cs with seed 3) and
+the shared AXI4 checker see a ready or valid high. ``m_axi_awvalid`` is already high 0.2 ns after
+``rst_n`` falls, although ``doc/interface.rst`` requires every ready and valid output to be low
+while ``rst_n`` is low. Every other check of those runs passed. The results in this section come
+from seed 1 only.
 
 The protection and CRC-mismatch plans were run with seed 1 in the simulator and in Verilator, on
 a machine loaded well beyond its eight cores. Every plan below that passed in the simulator also
