@@ -753,16 +753,20 @@ upsets_engine_uncorrectable 313,649 earlier RTL 9 double-flipped words read back
 The reencode and realloc rows come from runs on the RTL that keeps the zero-pass list's overflow
 note until the next tile. On the same RTL, protect_unc_cs_zero_list, protect_unc_cs_park_queue,
 protect_head_cs_park and protect_unc_cs_park_head passed again in the simulator with seed 1, in
-55,385, 103,289, 103,307 and 103,150 cycles.
+55,385, 103,289, 103,307 and 103,150 cycles. With the two next-tile plans added, the quick set
+(``make test-top`` with ``TOP_SIMULATORS=sim`` and ``TOP_JOBS=2``) passed all 43 plans in the
+simulator in 11 minutes. In Verilator, realloc_five_blocks and the two next-tile plans passed as
+well, after a build of 15 minutes.
 
 The seed of the random two-state start matters at the first clock edge. With ``--seed 2`` and
 ``--seed 3``, every plan tried (the two next-tile plans, reencode_budgeted and registers) ends
 with a simulator exit code of 1, because at the first rising edge, while ``rst_n`` is still low,
 the reset assertions of ij2_regs, ij2_pix and five or six engines (and of ij2_cs with seed 3) and
-the shared AXI4 checker see a ready or valid high. ``m_axi_awvalid`` is already high 0.2 ns after
-``rst_n`` falls, although ``doc/interface.rst`` requires every ready and valid output to be low
-while ``rst_n`` is low. Every other check of those runs passed. The results in this section come
-from seed 1 only.
+the shared AXI4 checker see a ready or valid high. With seed 2, ``m_axi_awvalid`` is high 0.2 ns
+after ``rst_n`` falls and low only after the first rising edge, although ``doc/interface.rst``
+requires every ready and valid output to be low while ``rst_n`` is low. With seed 1 it is low from
+the start. Every other check of those runs passed. The results in this section come from seed 1
+only.
 
 The protection and CRC-mismatch plans were run with seed 1 in the simulator and in Verilator, on
 a machine loaded well beyond its eight cores. Every plan below that passed in the simulator also
