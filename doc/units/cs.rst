@@ -431,7 +431,6 @@ take no 256th, and all must leave in order.
 The run of seed 12 gives the first tile of the last band five such blocks, one more than the
 list holds, and the second tile one. The first must log REALLOC_SKIP with detail 1, send no
 request and leave the list empty, and the second must be allocated again for its own block.
-This run fails and is listed in ``dv/cs/KNOWN_ISSUES``, which the target reports without failing.
 
 ``dv/cs/tb_chain.sv`` connects ij2_pcrd, ij2_t2 and ij2_cs. ``dv/cs/chain_case.py`` encodes a
 synthetic band with the reference model, and the testbench retires its blocks into ij2_pcrd with
