@@ -758,15 +758,13 @@ protect_head_cs_park and protect_unc_cs_park_head passed again in the simulator 
 simulator in 11 minutes. In Verilator, realloc_five_blocks and the two next-tile plans passed as
 well, after a build of 15 minutes.
 
-The seed of the random two-state start matters at the first clock edge. With ``--seed 2`` and
-``--seed 3``, every plan tried (the two next-tile plans, reencode_budgeted and registers) ends
-with a simulator exit code of 1, because at the first rising edge, while ``rst_n`` is still low,
-the reset assertions of ij2_regs, ij2_pix and five or six engines (and of ij2_cs with seed 3) and
-the shared AXI4 checker see a ready or valid high. With seed 2, ``m_axi_awvalid`` is high 0.2 ns
-after ``rst_n`` falls and low only after the first rising edge, although ``doc/interface.rst``
-requires every ready and valid output to be low while ``rst_n`` is low. With seed 1 it is low from
-the start. Every other check of those runs passed. The results in this section come from seed 1
-only.
+A random two-state start can leave the reset synchronizer's output low from time 0. The
+simulator clears a flop with an asynchronous reset only on a falling edge of its reset, so such a
+start left flops of the random values set until the first clock edge, and the reset checkers saw a
+ready or valid high at that edge (with ``--seed 2`` and ``--seed 3``). In the silicon the clear
+acts on the level. The testbench therefore forces the block's internal reset net high for the
+first 0.4 ns, before it asserts ``rst_n``, so the net always falls once. The registers plan then
+passes with seeds 2 and 3 as well. The netlist runs do not force the net.
 
 The protection and CRC-mismatch plans were run with seed 1 in the simulator and in Verilator, on
 a machine loaded well beyond its eight cores. Every plan below that passed in the simulator also

@@ -343,6 +343,15 @@ module tb_top;
 
 `ifdef IJ2_TB_NETLIST
   `include "netlist_flips.svh"
+`elsif IJ2_TB_LOOPBACK
+`else
+  // Hold the block's reset net high until just before reset is asserted. A random start can
+  // leave the synchronizer low, and the simulator clears an asynchronous-reset flop only on a
+  // falling edge, where the silicon clears it at the level.
+  initial begin
+    force u_dut.rst_sync_n = 1'b1;
+    #0.4 release u_dut.rst_sync_n;
+  end
 `endif
   `include "tb_top_seq.svh"
 endmodule
