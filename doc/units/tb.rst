@@ -378,13 +378,20 @@ realloc_five_blocks              quick as above with blocks 0, 1, 4, 5 and 7 fai
                                        REALLOC_SKIP (detail 1) follows the REENCODE_FAIL events, and
                                        the output must equal the model's first allocation with the
                                        five blocks emptied, every layer within its budget
-realloc_many_slots               long  a 6,144 x 8 frame of 24 budgeted 256 x 8 tiles with 32 slots,
-                                       block 4 of tile 0 failing twice, and the output held for
-                                       300,000 cycles after its REENCODE_FAIL so that the later tiles
-                                       queue up: the emit messages of more than 16 of them must be
-                                       parked while tile 0 is allocated again,
-                                       and the output must equal the model's allocation of tile 0
-                                       without block 4, every layer within its budget
+realloc_many_slots               long  a budgeted 512 x 8 frame of two tiles, block 4 of tile 1 failing
+                                       twice, then a lossless 5,120 x 8 frame of 20 tiles, with 32
+                                       slots. The output is held until 200,000 cycles after the last
+                                       sample, so tile 0 waits at the output and the lossless tiles
+                                       queue up in rate control behind tile 1. The emit messages of
+                                       more than 16 of them must be parked while tile 1 is allocated
+                                       again, and both outputs must equal the model's, tile 1
+                                       allocated without block 4 and every layer within its budget.
+                                       The later tiles are lossless because they need no hull jobs,
+                                       so more of them queue ahead of the request than budgeted
+                                       tiles, of which only 10 did
+realloc_deep_backlog             long  as above with 24 lossless tiles, so that the backlog in rate
+                                       control is four tiles deeper when the zero-pass rewrite of
+                                       block 4 is requested
 rebuild_tilepart_write,          long  a tile-part data burst, the Psot beat, or a read-back beat
 rebuild_psot_write,                    fails twice: the tile-part is rebuilt in the spare area,
 rebuild_readback                       equals the model, and the next frame runs
@@ -695,7 +702,11 @@ realloc_five_blocks         65,867  fails       two CW_RERR and one REENCODE_FAI
                                                 model's first allocation with them emptied
                                                 (604 bytes), every layer within its budget,
                                                 but no REALLOC_SKIP is logged
-realloc_many_slots          not run
+realloc_many_slots          359,876 pass        19 emit messages of other tiles parked for
+                                                slot 1, both outputs equal to the model,
+                                                every layer within its budget
+realloc_deep_backlog        stopped fails       hangs after REENCODE_FAIL, no
+                                                ``pcrd_zero_done`` (known issue)
 rebuild_tilepart_write      88,877  pass        two TP_WERR, one REBUILD (detail 4)
 rebuild_psot_write          88,877  pass        two TP_WERR, one REBUILD (detail 5)
 rebuild_readback            90,413  pass        two READBACK_ERR, one REBUILD (detail 6)

@@ -133,12 +133,15 @@ BLOCK = 5
 # Zero-pass blocks that the codestream unit lists for a reallocation
 REALLOC_LIST = 4
 
-# A frame of 256 x 8 tiles with more slots than the park queue covers (17)
-MANY_TILES = 24
+# A budgeted frame of two 256 x 8 tiles, then a lossless frame of 20 (or 24) tiles, with more slots
+# than the park queue covers (17). Tile 1 of the first frame takes slot 1.
+MANY_TILES = 20
+BACKLOG_TILES = 24
 MANY_SLOTS = 32
+MANY_SLOTS_TILE = 1
 MANY_SLOTS_BLOCK = 4
 PARK_ENTRIES_BEFORE = 16
-OUTPUT_HOLD = 300_000
+OUTPUT_HOLD = 200_000
 
 # Block 13 (level-1 HL) is cut by the left-half ROI rectangle, so it has a bitmap
 ROI_BLOCK = 13
@@ -556,41 +559,52 @@ def plans(top):
             problems.append(f'REALLOC_SKIP detail {events[skips[0]][3]}, expected 1 (more than four blocks)')
         return problems
 
-    def plan_realloc_many_slots(work):
-        """A block of tile 0 fails twice in a frame of 24 budgeted tiles with 32 slots, so the
-        later tiles finish while tile 0 is allocated again and their emit messages wait."""
+    def plan_realloc_many_slots(work, name, tiles):
+        """Block 4 of tile 1 of a budgeted two-tile frame fails twice while the output holds tile 0,
+        and the tiles of a lossless frame queue up in rate control behind tile 1, so their emit
+        messages are parked while tile 1 is allocated again."""
         from plans_coding import memory_writes
         from plans_rate import rated_settings
-        plan = top.Plan('realloc_many_slots', 'top', False)
+        plan = top.Plan(name, 'top', False)
         plan.add('seed 115')
-        plan.add('sink 30')
-        width, height = MANY_TILES * 256, 8
-        for addr, value in memory_writes(256, width, slots=MANY_SLOTS):
-            plan.add(f'write {addr:03x} {value:08x}')
-        options = dict(wavelet='97', layers=2, rates=(160, 480))
-        settings = rated_settings(width, height, **options)
-        plan.program(settings)
-        _, image = top.case_image('texture', width, height, 18)
-        low, high = Areas(top.SLOT_BASE, 0).codeword(MANY_SLOTS_BLOCK)
-        plan.add(f'mem_error read {low:08x} {high:08x} slverr {ID_CS}')
-        lost = rated_settings(width, height, zero_blocks=((0, MANY_SLOTS_BLOCK),), **options)
-        plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=lost)
-
-        # Hold the output once the block has failed twice, so tile 0 cannot drain and rate control
-        # queues the later tiles ahead of the reallocation request
-        plan.add(f'wait_event {REENCODE_FAIL:02x} 1 2000000')
         plan.add('sink 100')
+        width, height = tiles * 256, 8
+        writes = memory_writes(256, width, slots=MANY_SLOTS)
+        assert dict(writes)[0x06C] >> 8 & 0x1F == SLOT_LOG2
+        for addr, value in writes:
+            plan.add(f'write {addr:03x} {value:08x}')
+
+        # Budgeted frame of two tiles, block 4 of tile 1 failing
+        options = dict(wavelet='97', layers=2, rates=(160, 480))
+        settings = rated_settings(512, height, **options)
+        plan.program(settings)
+        _, image = top.case_image('texture', 512, height, 18)
+        low, high = Areas(top.SLOT_BASE, MANY_SLOTS_TILE).codeword(MANY_SLOTS_BLOCK)
+        plan.add(f'mem_error read {low:08x} {high:08x} slverr {ID_CS}')
+        lost = rated_settings(512, height, zero_blocks=((MANY_SLOTS_TILE, MANY_SLOTS_BLOCK),), **options)
+        plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=lost)
+        plan.add('wait_commit')
+
+        # Lossless frame of many tiles, which take no hull jobs in rate control
+        following = rated_settings(width, height)
+        plan.program(following)
+        _, second = top.case_image('texture', width, height, 19)
+        plan.frame(0, second, top.hex_file(work, second, 'f1'), settings=following)
+        plan.add('wait_commit')
+
+        # Release the output once the lossless tiles have retired behind tile 1
+        plan.add('wait_sensors 4000000')
         plan.add(f'wait {OUTPUT_HOLD}')
         plan.add('sink 30')
 
         # Bound the wait well below the default, because a stalled park queue hangs the block
-        run_out(plan, 1, 4_000_000)
-        plan.max_cycles = 5_000_000
-        expect_log(plan, CW_RERR, 2, 2, 0, 0)
-        expect_log(plan, REENCODE_FAIL, 1, 1, 0, 0)
+        run_out(plan, 2, 1_500_000)
+        plan.max_cycles = 2_000_000
+        expect_log(plan, CW_RERR, 2, 2, 0, MANY_SLOTS_TILE)
+        expect_log(plan, REENCODE_FAIL, 1, 1, 0, MANY_SLOTS_TILE)
         plan.add(f'expect_codes {CW_RERR:02x} {REENCODE_FAIL:02x}')
         plan.add('end')
-        plan.checks.append(failed_block_events(settings, image, (MANY_SLOTS_BLOCK,)))
+        plan.checks.append(failed_block_events(settings, image, (MANY_SLOTS_BLOCK,), MANY_SLOTS_TILE))
         plan.checks.append(layer_budget_check(plan))
 
         def parked(work, text):
@@ -599,8 +613,9 @@ def plans(top):
                 return [f'{len(found)} reallocations seen by the probe, expected 1']
             slot, requests, others = (int(value) for value in found[0])
             top.log(f'  slot {slot}: {requests} requests, {others} emit messages of other tiles parked')
-            if slot != 0 or requests != 1:
-                return [f'reallocation of slot {slot} with {requests} requests, expected slot 0 and 1']
+            if slot != MANY_SLOTS_TILE or requests != 1:
+                return [f'reallocation of slot {slot} with {requests} requests, '
+                        f'expected slot {MANY_SLOTS_TILE} and 1']
             if others <= PARK_ENTRIES_BEFORE:
                 return [f'only {others} emit messages parked, so the case of more than '
                         f'{PARK_ENTRIES_BEFORE} was not reached']
@@ -709,7 +724,10 @@ def plans(top):
                ('realloc_five_blocks', 'top', True,
                 lambda work: plan_second_failure_budgeted(work, 'realloc_five_blocks',
                                                           110, (0, 1, 4, BLOCK, 7))),
-               ('realloc_many_slots', 'top', False, plan_realloc_many_slots),
+               ('realloc_many_slots', 'top', False,
+                lambda work: plan_realloc_many_slots(work, 'realloc_many_slots', MANY_TILES)),
+               ('realloc_deep_backlog', 'top', False,
+                lambda work: plan_realloc_many_slots(work, 'realloc_deep_backlog', BACKLOG_TILES)),
                ('rebuild_tilepart_write', 'top', False,
                 lambda work: plan_rebuild(work, 'rebuild_tilepart_write', 'write',
                                           lambda areas: areas.tilepart(0x100, 0x10F), 0, TP_WERR)),
