@@ -877,3 +877,20 @@ on the RTL of the coded packer, with the other 18 plans of the codestream unit's
 and voters, which all passed. The write queue keeps its head coded on that RTL, and the head's
 target sorts ahead of the queue's array, so ``protect_ram_cs_write_queue`` and
 ``protect_unc_cs_write_queue`` flip the head register. Their checks are unchanged.
+
+The whole set (``make test-top-long``) was run once more with seed 1 on the current RTL, two runs
+at a time on the shared eight-core machine. In the simulator it took 43 minutes, with
+``realloc_many_slots`` still in its earlier form, and the two reallocation plans of the table
+above were run alone afterwards. In Verilator the 175 plans took 40 minutes once its testbench was
+built. The same 171 plans passed in both. The four failures are listed in ``dv/tb/KNOWN_ISSUES``:
+
+* ``short_row_frames`` holds the inputs off 6.9 % to 7.7 % of cycles, as before.
+* ``four_bands_settings_long`` and ``short_row_frames_long`` differ from the model in 14, 1 and 15
+  bytes of three tile-parts, with no event. In each, the last data burst of the staged tile-part
+  carries the partial byte strobes of its last beat on the beat before it, and full strobes on
+  the last beat, so the upper bytes of the second-to-last beat are never written. The bad strobes
+  were seen on the memory port of the testbench, one burst in each affected tile-part and none
+  elsewhere.
+* ``realloc_deep_backlog`` stops after REENCODE_FAIL. The codestream unit's zero-pass request is
+  taken, but rate control never writes the block's record and ``pcrd_zero_done`` never pulses.
+  With 23 lossless tiles behind the failing tile the same run completes, 22 messages parked.
