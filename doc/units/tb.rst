@@ -387,13 +387,20 @@ realloc_damaged_next_tile        quick as above with block 5 of tile 0 failing a
                                        list entry double-flipped as it is written, so tile 0 is
                                        skipped with detail 2, then block 8 of tile 1 failing, which
                                        must be allocated again
-realloc_many_slots               long  a 6,144 x 8 frame of 24 budgeted 256 x 8 tiles with 32 slots,
-                                       block 4 of tile 0 failing twice, and the output held for
-                                       300,000 cycles after its REENCODE_FAIL so that the later tiles
-                                       queue up: the emit messages of more than 16 of them must be
-                                       parked while tile 0 is allocated again,
-                                       and the output must equal the model's allocation of tile 0
-                                       without block 4, every layer within its budget
+realloc_many_slots               long  a budgeted 512 x 8 frame of two tiles, block 4 of tile 1 failing
+                                       twice, then a lossless 5,120 x 8 frame of 20 tiles, with 32
+                                       slots. The output is held until 200,000 cycles after the last
+                                       sample, so tile 0 waits at the output and the lossless tiles
+                                       queue up in rate control behind tile 1. The emit messages of
+                                       more than 16 of them must be parked while tile 1 is allocated
+                                       again, and both outputs must equal the model's, tile 1
+                                       allocated without block 4 and every layer within its budget.
+                                       The later tiles are lossless because they need no hull jobs,
+                                       so more of them queue ahead of the request than budgeted
+                                       tiles, of which only 10 did
+realloc_deep_backlog             long  as above with 24 lossless tiles, so that the backlog in rate
+                                       control is four tiles deeper when the zero-pass rewrite of
+                                       block 4 is requested
 rebuild_tilepart_write,          long  a tile-part data burst, the Psot beat, or a read-back beat
 rebuild_psot_write,                    fails twice: the tile-part is rebuilt in the spare area,
 rebuild_readback                       equals the model, and the next frame runs
@@ -734,9 +741,11 @@ realloc_damaged_next_tile   110,596 pass        flipped entry read back, REALLOC
                                                 (detail 2) for tile 0, slot 1 allocated
                                                 again with one request, 2,864 bytes equal
                                                 to the model's
-realloc_many_slots          501,939 fails       9 emit messages parked where more than 16
-                                                are required, output equal to the model's,
+realloc_many_slots          359,876 pass        19 emit messages of other tiles parked for
+                                                slot 1, both outputs equal to the model,
                                                 every layer within its budget
+realloc_deep_backlog        stopped fails       hangs after REENCODE_FAIL, no
+                                                ``pcrd_zero_done`` (known issue)
 rebuild_tilepart_write      88,877  pass        two TP_WERR, one REBUILD (detail 4)
 rebuild_psot_write          88,877  pass        two TP_WERR, one REBUILD (detail 5)
 rebuild_readback            90,413  pass        two READBACK_ERR, one REBUILD (detail 6)
@@ -923,3 +932,20 @@ on the RTL of the coded packer, with the other 18 plans of the codestream unit's
 and voters, which all passed. The write queue keeps its head coded on that RTL, and the head's
 target sorts ahead of the queue's array, so ``protect_ram_cs_write_queue`` and
 ``protect_unc_cs_write_queue`` flip the head register. Their checks are unchanged.
+
+The whole set (``make test-top-long``) was run once more with seed 1 on the current RTL, two runs
+at a time on the shared eight-core machine. In the simulator it took 43 minutes, with
+``realloc_many_slots`` still in its earlier form, and the two reallocation plans of the table
+above were run alone afterwards. In Verilator the 175 plans took 40 minutes once its testbench was
+built. The same 171 plans passed in both. The four failures are listed in ``dv/tb/KNOWN_ISSUES``:
+
+* ``short_row_frames`` holds the inputs off 6.9 % to 7.7 % of cycles, as before.
+* ``four_bands_settings_long`` and ``short_row_frames_long`` differ from the model in 14, 1 and 15
+  bytes of three tile-parts, with no event. In each, the last data burst of the staged tile-part
+  carries the partial byte strobes of its last beat on the beat before it, and full strobes on
+  the last beat, so the upper bytes of the second-to-last beat are never written. The bad strobes
+  were seen on the memory port of the testbench, one burst in each affected tile-part and none
+  elsewhere.
+* ``realloc_deep_backlog`` stops after REENCODE_FAIL. The codestream unit's zero-pass request is
+  taken, but rate control never writes the block's record and ``pcrd_zero_done`` never pulses.
+  With 23 lossless tiles behind the failing tile the same run completes, 22 messages parked.
