@@ -77,48 +77,57 @@ module ij2_band_geom (
     end
   endfunction
 
-  // subband of the current step: resolution, orientation, level
-  reg [2:0] step_res;
-  reg [1:0] step_orient;
-  reg [2:0] step_level;
-  reg step_valid;
+  // Decode the subband of the next step: resolution, orientation, level. The decode is held in
+  // a voted register, so the size arithmetic starts from flops.
+  reg [2:0] next_res;
+  reg [1:0] next_orient;
+  reg [2:0] next_level;
+  reg next_valid;
+  wire [1:0] step_orient;
+  wire [2:0] step_level;
+  wire step_valid;
+  wire step_err;
 
   always @(*) begin
-    step_res = 3'd0;
-    step_orient = 2'd0;
-    step_level = geom_levels_q;
-    step_valid = 1'b1;
-    case (geom_idx_q)
+    case (geom_idx_d)
       4'd0: begin
-        step_res = 3'd0;
-        step_orient = 2'd0;
+        next_res = 3'd0;
       end
       4'd1, 4'd2, 4'd3: begin
-        step_res = 3'd1;
+        next_res = 3'd1;
       end
       4'd4, 4'd5, 4'd6: begin
-        step_res = 3'd2;
+        next_res = 3'd2;
       end
       4'd7, 4'd8, 4'd9: begin
-        step_res = 3'd3;
+        next_res = 3'd3;
       end
       4'd10, 4'd11, 4'd12: begin
-        step_res = 3'd4;
+        next_res = 3'd4;
       end
       default: begin
-        step_res = 3'd5;
+        next_res = 3'd5;
       end
     endcase
-    step_orient = orient_of(geom_idx_q);
-    if (geom_idx_q == 4'd0) begin
-      step_level = geom_levels_q;
+    next_orient = orient_of(geom_idx_d);
+    if (geom_idx_d == 4'd0) begin
+      next_level = geom_levels_d;
     end else begin
-      step_level = geom_levels_q + 3'd1 - step_res;
+      next_level = geom_levels_d + 3'd1 - next_res;
     end
-    if (step_res > geom_levels_q) begin
-      step_valid = 1'b0;
-    end
+    next_valid = (next_res <= geom_levels_d);
   end
+
+  ij2_vote_bit #(
+      .WIDTH(6),
+      .RESET_VALUE({2'd0, 3'd1, 1'b1})
+  ) u_step (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({next_orient, next_level, next_valid}),
+      .q({step_orient, step_level, step_valid}),
+      .err(step_err)
+  );
 
   // low-pass sizes at the step's level and the level above
   wire [12:0] low_w_here = ({1'b0, geom_w_q} + ((13'd1 << step_level) - 13'd1)) >> step_level;
@@ -286,7 +295,7 @@ module ij2_band_geom (
   assign rd_level = rd_entry[2:0];
   assign rd_orient = orient_of(rd_sb);
   assign nblocks = geom_base_q;
-  assign vote_cor = seq_err | size_err | stage_err | (|tab_cor);
+  assign vote_cor = seq_err | step_err | size_err | stage_err | (|tab_cor);
   assign vote_unc = |tab_unc;
 
 endmodule
