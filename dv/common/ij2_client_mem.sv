@@ -58,6 +58,7 @@ module ij2_client_mem #(
   int gap_pct = GAP_PCT;
   int read_err_ppm = 0;
   int write_err_ppm = 0;
+  int write_hold = 0;
   range_t read_err_ranges[$];
   range_t write_err_ranges[$];
 
@@ -149,6 +150,11 @@ module ij2_client_mem #(
   function automatic void set_error_rate(int read_ppm, int write_ppm);
     read_err_ppm = read_ppm;
     write_err_ppm = write_ppm;
+  endfunction
+
+  // Hold the write address and data channels low for a number of cycles.
+  function automatic void hold_writes(int cycles);
+    write_hold = cycles;
   endfunction
 
   function automatic bit idle();
@@ -251,8 +257,10 @@ module ij2_client_mem #(
 
       // random readiness within the outstanding limits
       mem_ar_ready <= (read_q.size() < MAX_READS) && chance_pct(ready_pct);
-      mem_aw_ready <= (write_q.size() + bresp_q.size() < MAX_WRITES) && chance_pct(ready_pct);
-      mem_w_ready <= (write_q.size() > 0) && chance_pct(ready_pct);
+      mem_aw_ready <= (write_q.size() + bresp_q.size() < MAX_WRITES) && chance_pct(ready_pct) &&
+          write_hold == 0;
+      mem_w_ready <= (write_q.size() > 0) && chance_pct(ready_pct) && write_hold == 0;
+      if (write_hold != 0) write_hold--;
     end
   end
 

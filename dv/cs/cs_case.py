@@ -23,6 +23,9 @@ PARK_ROLES = {(0, 0): 'tilevote', (1, 1): 'blockvote', (2, 0): 'park', (2, 1): '
               (2, 2): 'fill'}
 OVERFLOW_ROLES = {(2, 0): 'overflow', (2, 1): 'realloc'}
 
+# cycles the write channels are held at the start of a tile-part
+WSTALL_CYCLES = 600
+
 
 def main():
     parser = argparse.ArgumentParser()
@@ -44,6 +47,9 @@ def main():
     parser.add_argument('--overflow', action='store_true',
                         help='a budgeted tile with five zero-pass blocks, whose reallocation is '
                              'skipped, then a tile allocated again for one block')
+    parser.add_argument('--wstall', action='store_true',
+                        help='the write channels are held while each tile-part starts, so the '
+                             'write queue fills, and a long body follows the first packet header')
     args = parser.parse_args()
     rng = random.Random(args.seed)
     os.makedirs(args.out, exist_ok=True)
@@ -118,6 +124,8 @@ def main():
                 if lost:
                     final_out.write('tplost\n')
                 out = io.StringIO()
+                if args.wstall:
+                    out.write('wstall %d\n' % WSTALL_CYCLES)
                 packets = []
                 zeroed = set()
                 written = {}
@@ -226,6 +234,16 @@ def main():
                         data.append((k, bytes(codeword[offset:offset + length])))
                         if failing and not stuck:
                             actual[k] = bytearray(codeword)
+                    # A long body fills the held write queue past its 32 beats.
+                    if args.wstall and number == 0:
+                        k = 45
+                        written[k] = bytes(rng.randrange(256) for _ in range(
+                            rng.randint(900, 2500)))
+                        actual[k] = bytearray(written[k])
+                        out.write('cw %d %d %s\n' % (slot, k, written[k].hex()))
+                        out.write('body %d 0 %d %08x\n' % (
+                            k, len(written[k]), zlib.crc32(written[k])))
+                        data.append((k, written[k]))
                     if number == rewind_at:
                         out.write('pkt %d 1\n' % number)
                         out.write('hdr 00\n')

@@ -109,6 +109,7 @@ module tb_cs;
   int tile_pos = 0;
   bit psot_armed = 1'b0;
   bit transfer_done = 1'b0;
+  bit staged_check = 1'b0;
 
   // re-encode model: the flipped byte, its original value and whether it sticks
   logic [31:0] fix_addr;
@@ -711,6 +712,10 @@ module tb_cs;
         list_damage = 1'b1;
       end else if (line.substr(0, 3) == "skip") begin
         skip_expected = 1'b1;
+      end else if ($sscanf(line, "wstall %d", count) == 1) begin
+        u_mem.hold_writes(count);
+        staged_check = 1'b1;
+        $display("tb_cs: write channels held for %0d cycles", count);
       end else if (line.substr(0, 6) == "psoterr") begin
         psot_fault = 1'b1;
       end else if (line.substr(0, 4) == "rberr") begin
@@ -816,6 +821,24 @@ module tb_cs;
           end
         end
         check(errors == 0, $sformatf("band %0d tile-part bytes", band));
+
+        // compare the staged tile-part area with the expected bytes
+        if (staged_check && !rebuild_expected) begin
+          automatic
+          logic [31:0]
+          area = SLOT_BASE + (32'(tile_message[IJ2_TMSG_SLOT_LSB+:8]) << SLOT_LOG2) + TP_OFF;
+          automatic int wrong = 0;
+          for (int b = 0; b < count; b++) begin
+            if (u_mem.backdoor_read_byte(area + 32'(b)) !=
+                8'(text.substr(2 * b, 2 * b + 1).atohex())) begin
+              if (wrong == 0)
+                $error("tb_cs: band %0d staged byte %0d is %h, expected %s", band, b,
+                       u_mem.backdoor_read_byte(area + 32'(b)), text.substr(2 * b, 2 * b + 1));
+              wrong++;
+            end
+          end
+          check(wrong == 0, $sformatf("band %0d: %0d staged bytes differ", band, wrong));
+        end
         check(events == events_expected, $sformatf(
               "band %0d: %0d events, expected %0d", band, events, events_expected));
         if (tile_events_expected.size() != 0) check_tile_events(band);
@@ -832,6 +855,7 @@ module tb_cs;
         data_failures = 0;
         data_armed = 1'b0;
         check(m_cs_tdest == 2'(band) || transfer_band == band, "tdest is the band");
+        staged_check = 1'b0;
       end
       line_pos = $ftell(fd);
     end
