@@ -149,9 +149,12 @@ module ij2_cs_wr #(
       .err_unc(fifo_unc[0])
   );
 
+  // Give the strobes a head register as well. The data queue holds one beat more than its array
+  // with its head register, and a strobe queue without one would drop the strobe of that beat.
   ij2_fifo #(
       .WIDTH(STRB_W),
-      .DEPTH(WQ_DEPTH)
+      .DEPTH(WQ_DEPTH),
+      .HEAD_REG(1)
   ) u_strobe_fifo (
       .clk(clk),
       .rst_n(rst_n),

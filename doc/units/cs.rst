@@ -126,6 +126,13 @@ RAM) until its write response, so at most two data bursts are outstanding. A rep
 read from that RAM through a four-beat queue and sent once three beats (or all of a shorter burst)
 are queued, so its write data never pauses inside the burst.
 
+The byte strobes travel in a queue of their own beside the data. Both queues keep their head in a
+register (``HEAD_REG``), so each holds up to 33 beats and both always hold the same beats. With a
+head register on the data queue alone, a write channel that was held long enough let the data
+queue take a 33rd beat that the 32-beat strobe queue refused. Every later strobe of the tile-part
+then moved one beat early, and the partial strobes of the last beat were placed on the beat before
+it, so bytes of that beat were never written.
+
 A BODY token copies ``length`` bytes from ``CW_OFF + (k << CW_LOG2) + offset`` in the slot. The
 codeword is read in bursts of up to 16 beats, with room for every beat reserved in a 32-beat read
 queue before the burst is requested. The beats are taken half a beat per cycle, and the first one
@@ -326,8 +333,9 @@ block number       11 bits      as the tile message (detail bit 1)
 reallocation state 9 bits       requests in flight, list overflow, list check count, checked and
                                 damaged flags, voted bit by bit
 write, strobe,     SECDED words an uncorrectable word rebuilds the tile-part (REPLAY_UNC, detail 1).
-replay and replay               The write queue keeps its head coded (``HEAD_REG``), so the data
-slot queues                     output starts from that register and not from the read multiplexer
+replay and replay               The write and strobe queues keep their heads coded (``HEAD_REG``),
+slot queues                     so the data output starts from that register and not from the read
+                                multiplexer
 park queue         2 x 256 x 47 two SECDED copies of each message. The read stage and the head hold
                                 both copies as code words, decoded only behind the head. An
                                 uncorrectable copy is replaced by the other (CS_VOTE_UNC, detail bit

@@ -949,3 +949,7 @@ built. The same 171 plans passed in both. The four failures are listed in ``dv/t
 * ``realloc_deep_backlog`` stops after REENCODE_FAIL. The codestream unit's zero-pass request is
   taken, but rate control never writes the block's record and ``pcrd_zero_done`` never pulses.
   With 23 lossless tiles behind the failing tile the same run completes, 22 messages parked.
+
+Both ``four_bands_settings_long`` and ``short_row_frames_long`` pass with simulator seed 1 once the
+codestream unit's strobe queue keeps its head in a register as its data queue does (see the
+assembly section of the codestream unit). They are no longer listed in ``dv/tb/KNOWN_ISSUES``.
