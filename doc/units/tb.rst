@@ -953,3 +953,7 @@ built. The same 171 plans passed in both. The four failures are listed in ``dv/t
 Both ``four_bands_settings_long`` and ``short_row_frames_long`` pass with simulator seed 1 once the
 codestream unit's strobe queue keeps its head in a register as its data queue does (see the
 assembly section of the codestream unit). They are no longer listed in ``dv/tb/KNOWN_ISSUES``.
+The store plans ``protect_ram_cs_strobe_queue`` and ``protect_unc_cs_strobe_queue`` flip the
+strobe queue's new head register (``u_cs.u_writer.u_strobe_fifo``) with the checks of
+``cs_write_queue``. Both pass with seed 1 in the simulator, the double flip with REPLAY_UNC
+detail 1 and then REBUILD detail 4.

@@ -113,6 +113,8 @@ STORES = [
           frame='budget', detail=9),
     # The coefficient store's input queue head, read by the quantizer from its corrected copy
     Store('cstore_in_head', 'u_cstore.u_in_fifo.g_head', COR_FRONT, CST_VOTE, 'zero', double=False),
+    Store('cs_strobe_queue', 'u_cs.u_writer.u_strobe_fifo', COR_BACK, REPLAY_UNC, 'same', detail=1,
+          block_fields=False, codes=(REBUILD,)),
 ]
 
 
