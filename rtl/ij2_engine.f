@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/ij2_live.v
 rtl/ij2_vote_bit.v
+rtl/ij2_vote_word.v
 rtl/ij2_fifo.v
 rtl/ij2_crc32.v
 rtl/ij2_secded_enc.v

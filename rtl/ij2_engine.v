@@ -70,40 +70,65 @@ module ij2_engine #(
   localparam [2:0] CD_DRAIN = 3'd3;
   localparam [2:0] CD_RESULT = 3'd4;
 
-  reg     [87:0] job_q         [0:1];
-  reg     [31:0] tile_base_q   [0:1];
-  reg            lost_q        [0:1];
-  reg            killed_q      [0:1];
+  wire    [87:0] job_q         [0:1];
+  wire    [ 1:0] job_vote_cor;
+  wire    [ 1:0] job_vote_unc;
+  wire    [31:0] tile_base_q   [0:1];
+  reg     [31:0] tile_base_d   [0:1];
+  wire    [ 1:0] lost_q;
+  reg     [ 1:0] lost_d;
+  wire    [ 1:0] killed_q;
+  reg     [ 1:0] killed_d;
   reg     [ 2:0] slot_d        [0:1];
   wire    [ 2:0] slot_q        [0:1];
   wire    [ 1:0] slot_vote_err;
-  reg            older_q;
-  reg            ready_en_q;
+  wire           older_q;
+  reg            older_d;
+  wire           ready_en_q;
 
-  reg            ld_slot_q;
-  reg            ld_start_q;
-  reg     [31:0] ld_base_q;
-  reg     [31:0] ld_roi_base_q;
-  reg     [ 4:0] roi_shift_q;
+  wire           ld_slot_q;
+  reg            ld_slot_d;
+  wire           ld_start_q;
+  reg            ld_start_d;
+  wire    [31:0] ld_base_q;
+  reg     [31:0] ld_base_d;
+  wire    [31:0] ld_roi_base_q;
+  reg     [31:0] ld_roi_base_d;
+  wire    [ 4:0] roi_shift_q;
+  reg     [ 4:0] roi_shift_d;
 
   reg     [ 2:0] cd_d;
   wire    [ 2:0] cd_q;
   wire           cd_vote_err;
-  reg            cd_slot_q;
-  reg            cd_start_q;
-  reg            cd_empty_q;
-  reg     [ 1:0] cd_status_q;
-  reg     [ 5:0] cd_event_q;
-  reg     [31:0] cw_base_q;
-  reg     [31:0] rec_base_q;
-  reg     [ 5:0] style_q;
-  reg     [ 3:0] low_plane_q;
+  wire           cd_slot_q;
+  reg            cd_slot_d;
+  wire           cd_start_q;
+  reg            cd_start_d;
+  wire           cd_empty_q;
+  reg            cd_empty_d;
+  wire    [ 1:0] cd_status_q;
+  reg     [ 1:0] cd_status_d;
+  wire    [ 5:0] cd_event_q;
+  reg     [ 5:0] cd_event_d;
+  wire    [31:0] cw_base_q;
+  reg     [31:0] cw_base_d;
+  wire    [31:0] rec_base_q;
+  reg     [31:0] rec_base_d;
+  wire    [ 5:0] style_q;
+  reg     [ 5:0] style_d;
+  wire    [ 3:0] low_plane_q;
+  reg     [ 3:0] low_plane_d;
   wire    [ 3:0] cd_drop;
-  reg     [ 4:0] cw_log2_q;
-  reg            res_valid_q;
+  wire    [ 4:0] cw_log2_q;
+  reg     [ 4:0] cw_log2_d;
+  wire           res_valid_q;
+  reg            res_valid_d;
   reg     [68:0] res_data_q;
-  reg            start_valid_q;
+  wire           start_valid_q;
+  reg            start_valid_d;
   reg     [ 5:0] start_id_q;
+  wire           ctl_vote_err;
+  wire           setup_vote_err;
 
   wire    [31:0] glb_slot_base;
   wire    [ 4:0] glb_slot_log2;
@@ -227,69 +252,69 @@ module ij2_engine #(
           .q    (slot_q[slot_index]),
           .err  (slot_vote_err[slot_index])
       );
+
+      // The job word steers every address, size and id of the job, so it is voted as a word and
+      // scrubbed while it holds.
+      ij2_vote_word #(
+          .WIDTH(88)
+      ) u_job_vote (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .we     (job_fire && new_slot == slot_index),
+          .d      (job_data),
+          .q      (job_q[slot_index]),
+          .err_cor(job_vote_cor[slot_index]),
+          .err_unc(job_vote_unc[slot_index])
+      );
     end
   endgenerate
 
-  // keep the slot contents
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      older_q <= 1'b0;
-      ready_en_q <= 1'b0;
-      for (slot = 0; slot < 2; slot = slot + 1) begin
-        lost_q[slot]   <= 1'b0;
-        killed_q[slot] <= 1'b0;
+  // step the slot contents
+  always @(*) begin
+    older_d  = older_q;
+    lost_d   = lost_q;
+    killed_d = killed_q;
+    if (job_fire) begin
+      older_d = (slot_q[~new_slot] == SL_FREE) ? new_slot : ~new_slot;
+      lost_d[new_slot] = 1'b0;
+      killed_d[new_slot] = 1'b0;
+    end
+    for (slot = 0; slot < 2; slot = slot + 1) begin
+      if (kill_valid && slot_q[slot] != SL_FREE &&
+          job_q[slot][IJ2_JOB_ID_LSB+:IJ2_JOBID_W] == kill_id) begin
+        killed_d[slot] = 1'b1;
       end
-    end else begin
-      ready_en_q <= 1'b1;
-      if (job_fire) begin
-        older_q <= (slot_q[~new_slot] == SL_FREE) ? new_slot : ~new_slot;
-        lost_q[new_slot] <= 1'b0;
-        killed_q[new_slot] <= 1'b0;
-      end
-      for (slot = 0; slot < 2; slot = slot + 1) begin
-        if (kill_valid && slot_q[slot] != SL_FREE &&
-            job_q[slot][IJ2_JOB_ID_LSB+:IJ2_JOBID_W] == kill_id) begin
-          killed_q[slot] <= 1'b1;
-        end
-        if (ld_done && ld_slot_q == slot[0]) begin
-          lost_q[slot] <= ld_err;
-        end
+      if (ld_done && ld_slot_q == slot[0]) begin
+        lost_d[slot] = ld_err;
       end
     end
   end
 
   // The tile base is added in the cycle after the job is taken, from the slot's own copy, so
   // the dispatcher's job word reaches only flops across the die.
-  always @(posedge clk) begin
-    if (job_fire) begin
-      job_q[new_slot] <= job_data;
-    end
+  always @(*) begin
     for (slot = 0; slot < 2; slot = slot + 1) begin
+      tile_base_d[slot] = tile_base_q[slot];
       if (slot_q[slot] == SL_BASE) begin
-        tile_base_q[slot] <= glb_slot_base +
+        tile_base_d[slot] = glb_slot_base +
             ({24'd0, job_q[slot][IJ2_DESC_SLOT_LSB+:IJ2_DESC_SLOT_W]} << glb_slot_log2);
       end
     end
   end
 
   // start the loader
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ld_slot_q  <= 1'b0;
-      ld_start_q <= 1'b0;
-    end else begin
-      ld_start_q <= 1'b0;
-      if (load_pick && job_q[load_slot][IJ2_DESC_ZBP_LSB+:5] < job_q[load_slot][IJ2_DESC_MB_LSB+:5]) begin
-        ld_slot_q  <= load_slot;
-        ld_start_q <= 1'b1;
-      end
+  always @(*) begin
+    ld_slot_d = ld_slot_q;
+    ld_start_d = 1'b0;
+    ld_base_d = ld_base_q;
+    ld_roi_base_d = ld_roi_base_q;
+    if (load_pick && job_q[load_slot][IJ2_DESC_ZBP_LSB+:5] < job_q[load_slot][IJ2_DESC_MB_LSB+:5]) begin
+      ld_slot_d  = load_slot;
+      ld_start_d = 1'b1;
     end
-  end
-
-  always @(posedge clk) begin
     if (load_pick) begin
-      ld_base_q <= tile_base_q[load_slot] + {8'd0, ld_job[IJ2_DESC_BLK_LSB+:IJ2_DESC_BLK_W], 13'd0};
-      ld_roi_base_q <= tile_base_q[load_slot] + glb_roi_off +
+      ld_base_d = tile_base_q[load_slot] + {8'd0, ld_job[IJ2_DESC_BLK_LSB+:IJ2_DESC_BLK_W], 13'd0};
+      ld_roi_base_d = tile_base_q[load_slot] + glb_roi_off +
           {12'd0, ld_job[IJ2_DESC_BLK_LSB+:IJ2_DESC_BLK_W], 9'd0};
     end
   end
@@ -346,57 +371,101 @@ module ij2_engine #(
       .err  (cd_vote_err)
   );
 
+  // step the coder's job registers
+  always @(*) begin
+    cd_slot_d = cd_slot_q;
+    cd_start_d = 1'b0;
+    cd_empty_d = cd_empty_q;
+    cd_status_d = cd_status_q;
+    cd_event_d = cd_event_q;
+    start_valid_d = 1'b0;
+    res_valid_d = 1'b0;
+    if (cd_q == CD_IDLE && code_pick) begin
+      cd_slot_d = code_slot;
+      start_valid_d = 1'b1;
+    end
+    if (cd_q == CD_PREP) begin
+      cd_start_d  = ~lost_q[cd_slot_q] & ~killed_q[cd_slot_q];
+      cd_empty_d  = ({1'b0, cd_drop} >= cd_planes);
+      cd_status_d = lost_q[cd_slot_q] ? IJ2_ST_LOST : IJ2_ST_DONE;
+      cd_event_d  = lost_q[cd_slot_q] ? IJ2_EVC_COEF_RERR : 6'd0;
+    end
+    if (cd_q == CD_RUN && fault) begin
+      cd_status_d = IJ2_ST_FAULT;
+      cd_event_d = blk_unc ? IJ2_EVC_BLKMEM_UNC : (state_unc ? IJ2_EVC_STATE_UNC :
+          (mq_ctx_err ? IJ2_EVC_MQ_CTX : (mq_rec_unc ? IJ2_EVC_REC_UNC : IJ2_EVC_QUEUE_UNC)));
+    end
+    if (cd_q == CD_RUN && mq_done && !fault && mq_wr_err) begin
+      cd_status_d = IJ2_ST_CWERR;
+      cd_event_d  = IJ2_EVC_CW_WERR;
+    end
+    if (cd_q == CD_RESULT && !killed_q[cd_slot_q]) begin
+      res_valid_d = 1'b1;
+    end
+  end
+
+  // set up the job's addresses and coding settings
+  always @(*) begin
+    cw_base_d = cw_base_q;
+    rec_base_d = rec_base_q;
+    style_d = style_q;
+    low_plane_d = low_plane_q;
+    roi_shift_d = roi_shift_q;
+    cw_log2_d = cw_log2_q;
+    if (cd_q == CD_PREP) begin
+      cw_base_d = tile_base_q[cd_slot_q] + glb_cw_off +
+          ({21'd0, cd_job[IJ2_DESC_BLK_LSB+:IJ2_DESC_BLK_W]} << glb_cw_log2);
+      rec_base_d = tile_base_q[cd_slot_q] + glb_rec_off +
+          {10'd0, cd_job[IJ2_DESC_BLK_LSB+:IJ2_DESC_BLK_W], 11'd0};
+      style_d = cfg_frame[cd_job[IJ2_DESC_BANK_LSB]*IJ2_CFG_W+IJ2_CFG_CBS_LSB+:6];
+      low_plane_d = cd_drop;
+      roi_shift_d = cfg_frame[cd_job[IJ2_DESC_BANK_LSB]*IJ2_CFG_W+IJ2_CFG_ROISH_LSB+:5];
+      cw_log2_d = glb_cw_log2;
+    end
+  end
+
+  // Vote the slot and coder control bits and the job's addresses and settings, because a flip
+  // there codes or writes the wrong block without any other trace. The start id and the result
+  // word are read only in the cycle after they are written, so they are left plain.
+  localparam CTL_W = 21;
+  localparam SETUP_W = 4 * 32 + 2 * 32 + 5 + 6 + 4 + 5;
+  localparam [CTL_W-1:0] CTL_RESET = {{(CTL_W - 2) {1'b0}}, IJ2_ST_DONE[1:0]};
+
+  ij2_vote_bit #(
+      .WIDTH(CTL_W),
+      .RESET_VALUE(CTL_RESET)
+  ) u_ctl_vote (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    ({1'b1, older_d, lost_d, killed_d, ld_slot_d, ld_start_d, cd_slot_d, cd_start_d,
+              cd_empty_d, start_valid_d, res_valid_d, cd_event_d, cd_status_d}),
+      .q    ({ready_en_q, older_q, lost_q, killed_q, ld_slot_q, ld_start_q, cd_slot_q, cd_start_q,
+              cd_empty_q, start_valid_q, res_valid_q, cd_event_q, cd_status_q}),
+      .err  (ctl_vote_err)
+  );
+
+  ij2_vote_bit #(
+      .WIDTH(SETUP_W)
+  ) u_setup_vote (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    ({ld_base_d, ld_roi_base_d, cw_base_d, rec_base_d, tile_base_d[1], tile_base_d[0],
+              roi_shift_d, style_d, low_plane_d, cw_log2_d}),
+      .q    ({ld_base_q, ld_roi_base_q, cw_base_q, rec_base_q, tile_base_q[1], tile_base_q[0],
+              roi_shift_q, style_q, low_plane_q, cw_log2_q}),
+      .err  (setup_vote_err)
+  );
+
+  // hold the start id and the result word
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cd_slot_q <= 1'b0;
-      cd_start_q <= 1'b0;
-      cd_empty_q <= 1'b0;
-      cd_status_q <= IJ2_ST_DONE;
-      cd_event_q <= 6'd0;
-      start_valid_q <= 1'b0;
       start_id_q <= 6'd0;
-      res_valid_q <= 1'b0;
-    end else begin
-      cd_start_q <= 1'b0;
-      start_valid_q <= 1'b0;
-      res_valid_q <= 1'b0;
-      if (cd_q == CD_IDLE && code_pick) begin
-        cd_slot_q <= code_slot;
-        start_valid_q <= 1'b1;
-        start_id_q <= job_q[code_slot][IJ2_JOB_ID_LSB+:IJ2_JOBID_W];
-      end
-      if (cd_q == CD_PREP) begin
-        cd_start_q  <= ~lost_q[cd_slot_q] & ~killed_q[cd_slot_q];
-        cd_empty_q  <= ({1'b0, cd_drop} >= cd_planes);
-        cd_status_q <= lost_q[cd_slot_q] ? IJ2_ST_LOST : IJ2_ST_DONE;
-        cd_event_q  <= lost_q[cd_slot_q] ? IJ2_EVC_COEF_RERR : 6'd0;
-      end
-      if (cd_q == CD_RUN && fault) begin
-        cd_status_q <= IJ2_ST_FAULT;
-        cd_event_q <= blk_unc ? IJ2_EVC_BLKMEM_UNC : (state_unc ? IJ2_EVC_STATE_UNC :
-            (mq_ctx_err ? IJ2_EVC_MQ_CTX : (mq_rec_unc ? IJ2_EVC_REC_UNC : IJ2_EVC_QUEUE_UNC)));
-      end
-      if (cd_q == CD_RUN && mq_done && !fault && mq_wr_err) begin
-        cd_status_q <= IJ2_ST_CWERR;
-        cd_event_q  <= IJ2_EVC_CW_WERR;
-      end
-      if (cd_q == CD_RESULT && !killed_q[cd_slot_q]) begin
-        res_valid_q <= 1'b1;
-      end
+    end else if (cd_q == CD_IDLE && code_pick) begin
+      start_id_q <= job_q[code_slot][IJ2_JOB_ID_LSB+:IJ2_JOBID_W];
     end
   end
 
   always @(posedge clk) begin
-    if (cd_q == CD_PREP) begin
-      cw_base_q <= tile_base_q[cd_slot_q] + glb_cw_off +
-          ({21'd0, cd_job[IJ2_DESC_BLK_LSB+:IJ2_DESC_BLK_W]} << glb_cw_log2);
-      rec_base_q <= tile_base_q[cd_slot_q] + glb_rec_off +
-          {10'd0, cd_job[IJ2_DESC_BLK_LSB+:IJ2_DESC_BLK_W], 11'd0};
-      style_q <= cfg_frame[cd_job[IJ2_DESC_BANK_LSB]*IJ2_CFG_W+IJ2_CFG_CBS_LSB+:6];
-      low_plane_q <= cd_drop;
-      roi_shift_q <= cfg_frame[cd_job[IJ2_DESC_BANK_LSB]*IJ2_CFG_W+IJ2_CFG_ROISH_LSB+:5];
-      cw_log2_q <= glb_cw_log2;
-    end
     if (cd_q == CD_RESULT) begin
       res_data_q[IJ2_RES_ID_LSB+:IJ2_JOBID_W] <= cd_job[IJ2_JOB_ID_LSB+:IJ2_JOBID_W];
       res_data_q[IJ2_RES_STATUS_LSB+:2] <= cd_status_q;
@@ -606,11 +675,13 @@ module ij2_engine #(
   assign cor[IJ2_COR_STATE] = state_cor;
   assign cor[IJ2_COR_T2] = 1'b0;
   assign cor[IJ2_COR_LOG] = 1'b0;
-  assign cor[IJ2_COR_VOTE] = mq_vote_cor | cd_vote_err | (|slot_vote_err) | cm_vote_err;
+  assign cor[IJ2_COR_VOTE] = mq_vote_cor | cd_vote_err | (|slot_vote_err) | cm_vote_err |
+      (|job_vote_cor) | ctl_vote_err | setup_vote_err;
 
   // Fields and status this unit leaves unused, gathered for the linter.
   wire unused_inputs = &{1'b0, cfg_glb, cm_done, ld_job, ev_count};
 
-  assign job_queue_unc = mq_queue_unc | t1cm_queue_unc;
+  // A job word with three different copies faults its job, which is then retried.
+  assign job_queue_unc = mq_queue_unc | t1cm_queue_unc | job_vote_unc[cd_slot_q];
 
 endmodule

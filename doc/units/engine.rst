@@ -219,6 +219,12 @@ record store                SECDED, checked when a      corrected and counted on
                             and for its beat            REC_UNC
 A, C, CT, B                 bitwise vote, reloaded      corrected, ``cor[IJ2_COR_VOTE]``
 job slot and coder states   bitwise vote, reloaded      corrected, ``cor[IJ2_COR_VOTE]``
+job word of each slot       word vote, scrubbed while   corrected, ``cor[IJ2_COR_VOTE]``, or
+(``g_slot[n].u_job_vote``)  it holds                    FAULT with QUEUE_UNC
+slot and coder control      bitwise vote, reloaded      corrected, ``cor[IJ2_COR_VOTE]``
+(``u_ctl_vote``)
+job addresses and settings  bitwise vote, reloaded      corrected, ``cor[IJ2_COR_VOTE]``
+(``u_setup_vote``)
 pass sequencer (state,      bitwise vote, reloaded      corrected, ``cor[IJ2_COR_VOTE]``
 pass, plane, stripe, quad)
 window decision phase       bitwise vote, reloaded      corrected, ``cor[IJ2_COR_VOTE]``
@@ -229,6 +235,28 @@ and outstanding responses
 context table               parity, checked on every    FAULT with MQ_CTX
                             read and at block end
 =========================== =========================== ========================================
+
+The job word of a slot holds the descriptor, id and attempt of its job from the cycle it is
+taken until the slot is freed. It picks the block's coefficients and its codeword and record
+areas, sizes the block and names the result and the event, so a flip there codes or writes the
+wrong block and nothing downstream can tell. Each slot's word is therefore kept in a word voter
+(``ij2_vote_word``), written when the slot takes a job and scrubbed from the majority in every
+other cycle. A single flipped copy is corrected within a cycle and counted on
+``cor[IJ2_COR_VOTE]``. When all three copies differ, the job is ended with FAULT and QUEUE_UNC
+once it is coded, and the dispatcher retries it.
+
+The other registers that steer a job are voted bitwise and reloaded every cycle, like the slot
+states:
+
+* control (``u_ctl_vote``): the older-slot flag, the kill and lost flags of both slots, the slots
+  in the loader and in the coder, the loader and coder start pulses, the empty-block flag, the
+  status and event code of the coded job, the start and result pulses and the ready enable;
+* setup (``u_setup_vote``): the tile base of both slots, the coefficient and bitmap base of the
+  loader, the codeword and record bases, and the style, lowest plane, ROI shift and codeword area
+  size of the coded job.
+
+The start id and the result word are left plain, because each is read only in the cycle after
+it is written.
 
 A corrected record word is not written back. A word read for its CRC is rewritten with the CRC
 anyway, and a word read for its beat is not read again. An uncorrectable record word ends the job
@@ -294,11 +322,17 @@ about five cycles per pass while the next pass's first quads are read, and the c
 byte-out shift crosses a byte boundary and fills the item queue.
 
 Synthesis of one engine at the slow corner of ASAP7 (``make synth-unit-engine``) meets the
-2,222 ps clock by +3 ps in its layout estimate with 61,756 cells, 10,155 of them registers, and
-17,406 um2 beside the RAM macros. Its latest path runs from the configuration input into the
-record base register (``rec_base_q``). The layout of that netlist (``make pnr-unit-engine``)
-meets setup by 85.3 ps at WC and hold by 14.7 ps at BC, and both its netlists are proved equal
-to the RTL. The code register stage adds an item to C in parallel with the busy flag and selects
+2,222 ps clock by +1 ps in its layout estimate with 79,167 cells, 11,015 of them registers, and
+19,161 um2 beside the RAM macros. Its latest path runs from a copy of the voted loader base
+(``u_setup_vote``) through the loader's address adder to ``mem_ar_addr``. The voted job words
+and the voted control and setup registers added 855 registers, 15,804 cells and 1,662 um2 to
+the 63,363 cells, 10,160 registers and 17,499 um2 (+29 ps) of the engine without them. The voter
+copies are kept apart by the synthesis constraints, and each copy gets its own input
+multiplexer, which is most of the added cells.
+
+Before these voters the synthesized netlist was placed and routed (``make pnr-unit-engine``). It
+met setup by 85.3 ps at WC and hold by 14.7 ps at BC, and both its netlists were proved equal to
+the RTL. The layout has not been run on the netlist with the voters. The code register stage adds an item to C in parallel with the busy flag and selects
 the sum afterwards, so the flag no longer leads into the adder.
 
 Before the edge and item queues kept corrected head copies, the same target gave +8 ps with 63,207
@@ -330,7 +364,9 @@ loading and one of a loaded job, upsets in A, C and B, in one copy of the pass s
 window phase, the record stage and the writer state, and in a block memory word and a state
 memory word, one and two flipped bits in a stored pass record (corrected and counted, or FAULT
 with REC_UNC), uncorrectable block and state memory words, a context parity error, a flipped
-head copy of the edge queue and of the MQ item queue (FAULT with QUEUE_UNC), a slot ring base
+head copy of the edge queue and of the MQ item queue (FAULT with QUEUE_UNC), one flipped copy
+of the coding job's word (output unchanged, exactly one vote correction), two copies of it
+flipped in different bits (FAULT with QUEUE_UNC), a slot ring base
 that is only 16-byte aligned, a full event queue, an event entry with two flipped bits behind the
 queue's head, which must be dropped and counted in the next event, and a reset while coding and
 loading.

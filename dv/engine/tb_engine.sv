@@ -562,6 +562,25 @@ module tb_engine;
     return 0;
   endfunction
 
+  // flip one bit of one copy of a slot's voted job word
+  task automatic flip_job_word(int slot, int copy, int bit_index);
+    $display("tb_engine: cycle %0d flip job word copy %0d bit %0d of slot %0d", cycle, copy,
+             bit_index, slot);
+    if (slot == 0) begin
+      case (copy)
+        0: dut.g_slot[0].u_job_vote.copy_a_q[bit_index] ^= 1'b1;
+        1: dut.g_slot[0].u_job_vote.copy_b_q[bit_index] ^= 1'b1;
+        default: dut.g_slot[0].u_job_vote.copy_c_q[bit_index] ^= 1'b1;
+      endcase
+    end else begin
+      case (copy)
+        0: dut.g_slot[1].u_job_vote.copy_a_q[bit_index] ^= 1'b1;
+        1: dut.g_slot[1].u_job_vote.copy_b_q[bit_index] ^= 1'b1;
+        default: dut.g_slot[1].u_job_vote.copy_c_q[bit_index] ^= 1'b1;
+      endcase
+    end
+  endtask
+
   task automatic run_case(int ci, int bank, int want_status = IJ2_ST_DONE, int want_event = 0);
     submit(ci, next_k, next_id, bank, want_status, want_event);
     next_id = (next_id + 1) % 64;
@@ -807,6 +826,31 @@ module tb_engine;
     while (!dut.u_mq.u_item_fifo.out_valid) @(negedge clk);
     dut.u_mq.u_item_fifo.g_head.g_copy.head_copy_q[10] =
         ~dut.u_mq.u_item_fifo.g_head.g_copy.head_copy_q[10];
+    wait_results();
+
+    // one flipped copy of the coding job's word is scrubbed and counted once
+    $display("tb_engine: job word copy upset");
+    begin
+      int before_vote;
+      before_vote = vote_cor_seen;
+      id = next_id;
+      run_case(find_case("natural", 3), 0);
+      wait_coding(id, 1500);
+      @(negedge clk);
+      flip_job_word(int'(dut.cd_slot_q), 1, IJ2_DESC_HEIGHT_LSB + 2);
+      wait_results();
+      check(vote_cor_seen == before_vote + 1, $sformatf("%0d vote corrections for one job word flip",
+                                                        vote_cor_seen - before_vote));
+    end
+
+    // three different copies fault the job, which the dispatcher retries
+    $display("tb_engine: job word double upset");
+    id = next_id;
+    run_case(find_case("natural", 4), 0, IJ2_ST_FAULT, IJ2_EVC_QUEUE_UNC);
+    wait_coding(id, 1500);
+    @(negedge clk);
+    flip_job_word(int'(dut.cd_slot_q), 0, IJ2_DESC_ROI_LSB);
+    flip_job_word(int'(dut.cd_slot_q), 1, IJ2_DESC_ROI_LSB + 1);
     wait_results();
 
     // the engine codes correctly after the faults
