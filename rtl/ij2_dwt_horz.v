@@ -32,7 +32,7 @@ module ij2_dwt_horz (
     output wire [`IJ2_COEF_W-1:0] rb_wr_data,
     output wire [`IJ2_MAX_LEVELS-1:0] row_done,
 
-    // a voted valid copy disagreed
+    // a voted copy disagreed
     output wire vote_err
 );
 
@@ -85,6 +85,8 @@ module ij2_dwt_horz (
   wire [W-1:0] lift_value;
   wire [META_W-1:0] lift_meta;
   wire [11:0] row_index = v_pass - row_delay;
+  wire lift_err;
+  wire lift97_err;
 
   ij2_dwt_lift #(
       .META_W(META_W)
@@ -109,7 +111,8 @@ module ij2_dwt_horz (
       .out_x(),
       .out_even(),
       .out_odd(),
-      .out_meta(lift_meta)
+      .out_meta(lift_meta),
+      .vote_err(lift_err)
   );
 
   // run the 9/7 steps beside the 5/3 ones
@@ -142,7 +145,7 @@ module ij2_dwt_horz (
       .out_emit(out97_emit),
       .out_value(out97_value),
       .out_meta(out97_meta),
-      .vote_err(vote_err)
+      .vote_err(lift97_err)
   );
 
   // pick the path's result
@@ -161,47 +164,48 @@ module ij2_dwt_horz (
   wire row_end_r = (pos_r + 12'd2 >= w_r);
   wire to_next_level = res_emit && (sb_r == IJ2_SB_LL) && !deepest_r;
 
-  reg exit_q;
-  reg coef_valid_q;
-  reg [IJ2_DC_PAYLOAD_W-1:0] coef_payload_q;
-  reg rb_wr_en_q;
-  reg [2:0] rb_wr_level_q;
-  reg [9:0] rb_wr_addr_q;
-  reg [W-1:0] rb_wr_data_q;
-  reg [4:0] row_done_q;
+  // Vote the valids and the position of every result. They steer the handshakes, the row buffers
+  // and the placing of each coefficient, so a flip there goes unnoticed downstream.
+  localparam PLACE_W = IJ2_DC_ROWEND_LSB + 1 - W;
+  localparam OUT_W = 3 + 5 + 3 + 10 + PLACE_W;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      exit_q <= 1'b0;
-      coef_valid_q <= 1'b0;
-      rb_wr_en_q <= 1'b0;
-      row_done_q <= 5'd0;
-    end else begin
-      exit_q <= res_valid;
-      coef_valid_q <= res_emit && !to_next_level;
-      rb_wr_en_q <= to_next_level;
-      row_done_q <= (to_next_level && row_end_r) ? (5'd1 << level_r) : 5'd0;
-    end
-  end
+  wire exit_q;
+  wire coef_valid_q;
+  wire rb_wr_en_q;
+  wire [4:0] row_done_q;
+  wire [2:0] rb_wr_level_q;
+  wire [9:0] rb_wr_addr_q;
+  wire [PLACE_W-1:0] coef_place_q;
+  wire out_err;
+  reg [W-1:0] coef_value_q;
+  reg [W-1:0] rb_wr_data_q;
+
+  wire [PLACE_W-1:0] place_r = {row_end_r, row_r[11:1], pos_r[11:1], sb_r, level_r};
+  wire [4:0] row_done_r = (to_next_level && row_end_r) ? (5'd1 << level_r) : 5'd0;
+
+  ij2_vote_bit #(
+      .WIDTH(OUT_W)
+  ) u_out_vote (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({res_valid, res_emit && !to_next_level, to_next_level, row_done_r, level_r + 3'd1,
+          pos_r[10:1], place_r}),
+      .q({exit_q, coef_valid_q, rb_wr_en_q, row_done_q, rb_wr_level_q, rb_wr_addr_q, coef_place_q}),
+      .err(out_err)
+  );
 
   always @(posedge clk) begin
-    coef_payload_q <= {
-      {(IJ2_DC_PAYLOAD_W - IJ2_DC_ROWEND_LSB - 1) {1'b0}},
-      row_end_r,
-      row_r[11:1],
-      pos_r[11:1],
-      sb_r,
-      level_r,
-      res_value
-    };
-    rb_wr_level_q <= level_r + 3'd1;
-    rb_wr_addr_q <= pos_r[10:1];
+    coef_value_q <= res_value;
     rb_wr_data_q <= res_value;
   end
 
+  assign vote_err = lift_err | lift97_err | out_err;
+
   assign slot_exit = exit_q;
   assign coef_valid = coef_valid_q;
-  assign coef_payload = coef_payload_q;
+  assign coef_payload = {
+    {(IJ2_DC_PAYLOAD_W - IJ2_DC_ROWEND_LSB - 1) {1'b0}}, coef_place_q, coef_value_q
+  };
   assign rb_wr_en = rb_wr_en_q;
   assign rb_wr_level = rb_wr_level_q;
   assign rb_wr_addr = rb_wr_addr_q;

@@ -33,7 +33,10 @@ module ij2_dwt_lift #(
     output wire [`IJ2_COEF_W-1:0] out_x,
     output wire [`IJ2_COEF_W-1:0] out_even,
     output wire [`IJ2_COEF_W-1:0] out_odd,
-    output wire [META_W-1:0] out_meta
+    output wire [META_W-1:0] out_meta,
+
+    // a voted copy disagreed
+    output wire vote_err
 );
 
   `include "ij2_defs.vh"
@@ -49,46 +52,46 @@ module ij2_dwt_lift #(
   localparam W = IJ2_COEF_W;
 
   // average with the right neighbor
-  reg valid_s1;
-  reg [2:0] kind_s1;
-  reg first_s1;
+  wire valid_s1;
+  wire [2:0] kind_s1;
+  wire first_s1;
   reg [W-1:0] sum_s1;
   reg [W-1:0] x_s1;
   reg [W-1:0] even_s1;
   reg [W-1:0] odd_s1;
-  reg [META_W-1:0] meta_s1;
+  wire [META_W-1:0] meta_s1;
 
   // predict the high-pass value
-  reg valid_s2;
-  reg [2:0] kind_s2;
-  reg first_s2;
+  wire valid_s2;
+  wire [2:0] kind_s2;
+  wire first_s2;
   reg [W-1:0] high_s2;
   reg [W-1:0] x_s2;
   reg [W-1:0] even_s2;
   reg [W-1:0] odd_s2;
-  reg [META_W-1:0] meta_s2;
+  wire [META_W-1:0] meta_s2;
 
   // sum the update
-  reg valid_s3;
-  reg [2:0] kind_s3;
+  wire valid_s3;
+  wire [2:0] kind_s3;
   reg [W+1:0] upd_s3;
   reg [W-1:0] high_s3_q;
   reg [W-1:0] prev_s3;
   reg [W-1:0] x_s3;
   reg [W-1:0] even_s3;
   reg [W-1:0] odd_s3;
-  reg [META_W-1:0] meta_s3;
+  wire [META_W-1:0] meta_s3;
 
   // pick the result
-  reg valid_s4;
-  reg emit_s4;
+  wire valid_s4;
+  wire emit_s4;
   reg [W-1:0] value_s4;
   reg [W-1:0] high_s4;
   reg [W-1:0] prev_s4;
   reg [W-1:0] x_s4;
   reg [W-1:0] even_s4;
   reg [W-1:0] odd_s4;
-  reg [META_W-1:0] meta_s4;
+  wire [META_W-1:0] meta_s4;
 
   wire [W-1:0] right_s0 = (in_kind == LIFT_LOW_MIRROR_X) ? in_even : in_x;
   wire [W-1:0] pred_s2 = odd_s1 - sum_s1;
@@ -99,45 +102,37 @@ module ij2_dwt_lift #(
   wire [W-1:0] low_s3 = even_s3 + upd_s3[W+1:2];
   wire [1:0] unused_upd_fraction = upd_s3[1:0];
 
-  // carry valid and kind
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s1 <= 1'b0;
-      valid_s2 <= 1'b0;
-      valid_s3 <= 1'b0;
-      valid_s4 <= 1'b0;
-      kind_s1  <= LIFT_NONE;
-      kind_s2  <= LIFT_NONE;
-      kind_s3  <= LIFT_NONE;
-      emit_s4  <= 1'b0;
-    end else begin
-      valid_s1 <= in_valid;
-      valid_s2 <= valid_s1;
-      valid_s3 <= valid_s2;
-      valid_s4 <= valid_s3;
-      kind_s1  <= in_valid ? in_kind : LIFT_NONE;
-      kind_s2  <= kind_s1;
-      kind_s3  <= kind_s2;
-      emit_s4  <= valid_s3 && (kind_s3 != LIFT_NONE);
-    end
-  end
+  // Vote valid, kind, first, emit and meta of every stage, because they pick each result and
+  // place it, so a flip there changes coefficients without any other trace.
+  localparam TAG_W = 4 + 1 + 3 * 3 + 2 + 4 * META_W;
+
+  wire [2:0] kind_s0 = in_valid ? in_kind : LIFT_NONE;
+  wire emit_s3 = valid_s3 && (kind_s3 != LIFT_NONE);
+
+  ij2_vote_bit #(
+      .WIDTH(TAG_W)
+  ) u_tag (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({valid_s3, valid_s2, valid_s1, in_valid, emit_s3, kind_s2, kind_s1, kind_s0, first_s1,
+          in_first, meta_s3, meta_s2, meta_s1, in_meta}),
+      .q({valid_s4, valid_s3, valid_s2, valid_s1, emit_s4, kind_s3, kind_s2, kind_s1, first_s2,
+          first_s1, meta_s4, meta_s3, meta_s2, meta_s1}),
+      .err(vote_err)
+  );
 
   // compute the steps
   always @(posedge clk) begin
-    first_s1 <= in_first;
     sum_s1 <= {in_even[W-1], in_even[W-1:1]} + {right_s0[W-1], right_s0[W-1:1]} +
         {{(W - 1) {1'b0}}, in_even[0] & right_s0[0]};
     x_s1 <= in_x;
     even_s1 <= in_even;
     odd_s1 <= in_odd;
-    meta_s1 <= in_meta;
 
-    first_s2 <= first_s1;
     high_s2 <= pred_s2[W-1:0];
     x_s2 <= x_s1;
     even_s2 <= even_s1;
     odd_s2 <= odd_s1;
-    meta_s2 <= meta_s1;
 
     upd_s3 <= upd_s2;
     high_s3_q <= high_sel_s2;
@@ -145,7 +140,6 @@ module ij2_dwt_lift #(
     x_s3 <= x_s2;
     even_s3 <= even_s2;
     odd_s3 <= odd_s2;
-    meta_s3 <= meta_s2;
 
     case (kind_s3)
       LIFT_EMIT_PREV: value_s4 <= prev_s3;
@@ -157,7 +151,6 @@ module ij2_dwt_lift #(
     x_s4 <= x_s3;
     even_s4 <= even_s3;
     odd_s4 <= odd_s3;
-    meta_s4 <= meta_s3;
   end
 
   assign high_valid_s3 = valid_s3 && ((kind_s3 == LIFT_LOW) || (kind_s3 == LIFT_LOW_MIRROR_X));

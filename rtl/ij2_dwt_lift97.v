@@ -102,6 +102,7 @@ module ij2_dwt_lift97 #(
   // Carry valid along every stage in voted flops, because a lost or extra valid would leave the
   // line counters behind it waiting for ever.
   wire [STAGES:1] valid_q;
+  wire valid_err;
 
   ij2_vote_bit #(
       .WIDTH(STAGES)
@@ -110,28 +111,45 @@ module ij2_dwt_lift97 #(
       .rst_n(rst_n),
       .d({valid_q[STAGES-1:1], in_valid}),
       .q(valid_q),
-      .err(vote_err)
+      .err(valid_err)
   );
 
-  // carry flags and meta along every stage
-  reg [FLAGS-1:0] flags_q[1:STAGES];
-  reg [META_W-1:0] meta_q[1:STAGES];
-  integer stage_a;
+  // Vote the flags and meta too. They place every result and say which step a stage runs, so a
+  // flip there moves or changes coefficients without any other trace.
+  localparam TAG_W = FLAGS + META_W;
+
+  wire [STAGES*TAG_W-1:0] tag_q;
+  wire tag_err;
+
+  ij2_vote_bit #(
+      .WIDTH(STAGES * TAG_W)
+  ) u_tag (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({tag_q[(STAGES-1)*TAG_W-1:0], flags_s0, in_meta}),
+      .q(tag_q),
+      .err(tag_err)
+  );
+
+  assign vote_err = valid_err | tag_err;
+
+  // name the flags and meta of every stage
+  wire [FLAGS-1:0] flags_q[1:STAGES];
+  wire [META_W-1:0] meta_q[1:STAGES];
+
+  genvar stage_t;
+  generate
+    for (stage_t = 1; stage_t <= STAGES; stage_t = stage_t + 1) begin : g_tag
+      assign {flags_q[stage_t], meta_q[stage_t]} = tag_q[(stage_t-1)*TAG_W+:TAG_W];
+    end
+  endgenerate
+
   integer stage_b;
   integer stage_c;
   integer stage_d;
   integer stage_f;
   integer stage_g;
   integer stage_h;
-
-  always @(posedge clk) begin
-    flags_q[1] <= flags_s0;
-    meta_q[1]  <= in_meta;
-    for (stage_a = 2; stage_a <= STAGES; stage_a = stage_a + 1) begin
-      flags_q[stage_a] <= flags_q[stage_a-1];
-      meta_q[stage_a]  <= meta_q[stage_a-1];
-    end
-  end
 
   // step 1: odd sample from its even neighbors
   reg [SUM_W-1:0] sum1_s1;

@@ -37,7 +37,7 @@ module ij2_dwt_vert (
     output wire [`IJ2_LEVEL_W-1:0] lb_err_level,
     output wire [`IJ2_TILE_DIM_W-1:0] lb_err_pass,
 
-    // a voted valid copy disagreed
+    // a voted copy disagreed
     output wire vote_err
 );
 
@@ -83,40 +83,39 @@ module ij2_dwt_vert (
       .first(first_s0)
   );
 
-  // align the slot with its word
-  reg [META_W-1:0] meta_a_q;
-  reg [META_W-1:0] meta_b_q;
-  reg valid_a_q;
-  reg valid_b_q;
-  reg [2:0] kind_a_q;
-  reg [2:0] kind_b_q;
-  reg first_a_q;
-  reg first_b_q;
+  // Align the slot with its word. The slot's valid, step kind and position are voted, because a
+  // flip there moves coefficients or loses a slot without any other trace.
+  localparam ALIGN_W = META_W + 5;
+
+  wire [META_W-1:0] meta_a_q;
+  wire [META_W-1:0] meta_b_q;
+  wire valid_a_q;
+  wire valid_b_q;
+  wire [2:0] kind_a_q;
+  wire [2:0] kind_b_q;
+  wire first_a_q;
+  wire first_b_q;
+  wire align_err;
+  wire lift_err;
+  wire lift97_err;
   reg [W-1:0] x_a_q;
   reg [W-1:0] x_b_q;
 
   wire [META_W-1:0] meta_s0 = {slot_deepest, slot_h, slot_w, slot_col, slot_pass, slot_level};
   wire in_column = (slot_col < slot_w);
+  wire [2:0] kind_in = (slot_valid && in_column) ? kind_s0 : 3'd0;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_a_q <= 1'b0;
-      valid_b_q <= 1'b0;
-      kind_a_q  <= 3'd0;
-      kind_b_q  <= 3'd0;
-    end else begin
-      valid_a_q <= slot_valid;
-      valid_b_q <= valid_a_q;
-      kind_a_q  <= (slot_valid && in_column) ? kind_s0 : 3'd0;
-      kind_b_q  <= kind_a_q;
-    end
-  end
+  ij2_vote_bit #(
+      .WIDTH(2 * ALIGN_W)
+  ) u_align (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({valid_a_q, kind_a_q, first_a_q, meta_a_q, slot_valid, kind_in, first_s0, meta_s0}),
+      .q({valid_b_q, kind_b_q, first_b_q, meta_b_q, valid_a_q, kind_a_q, first_a_q, meta_a_q}),
+      .err(align_err)
+  );
 
   always @(posedge clk) begin
-    meta_a_q <= meta_s0;
-    meta_b_q <= meta_a_q;
-    first_a_q <= first_s0;
-    first_b_q <= first_a_q;
     x_a_q <= slot_x;
     x_b_q <= x_a_q;
   end
@@ -210,7 +209,8 @@ module ij2_dwt_vert (
       .out_x(lift_x),
       .out_even(lift_even),
       .out_odd(lift_odd),
-      .out_meta(lift_meta)
+      .out_meta(lift_meta),
+      .vote_err(lift_err)
   );
 
   // run the 9/7 steps beside the 5/3 ones
@@ -245,7 +245,7 @@ module ij2_dwt_vert (
       .out_emit(),
       .out_value(out97_value),
       .out_meta(out97_meta),
-      .vote_err(vote_err)
+      .vote_err(lift97_err)
   );
 
   // New column state. Pass 0 starts it, even passes update it and odd passes
@@ -321,6 +321,8 @@ module ij2_dwt_vert (
   assign v_deepest = out_meta[51];
   wire [11:0] unused_out_height = out_meta[50:39];
   assign v_value = wave97 ? out97_value : lift_value;
+
+  assign vote_err = align_err | lift_err | lift97_err;
 
   assign lb_cor = lb_err_cor;
   assign lb_unc = lb_err_unc;

@@ -212,18 +212,43 @@ pair unpacker line and pair counters                bitwise vote   corrected and
 (``u_samples.u_unpack``)
 stage valid bits of both 9/7 lifting pipelines      bitwise vote   corrected and counted
 (``u_lift97.u_valid``)
+stage flags and position tags of both 9/7 lifting   bitwise vote   corrected and counted
+pipelines (``u_lift97.u_tag``)
+stage valid, step kind, first flag, emit flag and   bitwise vote   corrected and counted
+position tag of both 5/3 lifting pipelines
+(``u_lift.u_tag``)
+vertical slot alignment: valid, step kind, first    bitwise vote   corrected and counted
+flag and position of the two stages before the
+line-buffer word (``u_vert.u_align``)
+horizontal result routing: slot exit, coefficient   bitwise vote   corrected and counted
+valid, row-buffer write enable, level, address and
+row done, and the level, subband, ``x``, ``y`` and
+row end of every coefficient (``u_horz.u_out_vote``)
 staged-row queue, beat queue, output queue          none           a coefficient or row message
                                                                    changes silently
-lifting pipeline data and routing registers         none           coefficients change
+lifting pipeline data, column state of the even     none           coefficients change
+column (``state_even_q``), coefficient values
 level eligibility flags                             none           recomputed every cycle
 event holding registers                             none           one event changes
 =================================================== ============== ==============================
 
 The staging queues and the output queue are SECDED FIFOs (``doc/units/prims.rst``), counted with
 the line buffers. An uncorrectable queue word marks the tile corrupt and logs DWT_UNC, like an
-uncorrectable line-buffer word. The lifting pipelines hold data in flight and are left
-unprotected, except the valid bits of the 9/7 stages: a lost or extra valid there left the line
-counters behind it waiting, so the datapath flip campaign found a hang in one of them.
+uncorrectable line-buffer word.
+
+The lifting pipelines carry control beside the data: a valid bit, the step to run, and a position
+tag (level, pass or row, column, width, height and the deepest flag) that decides which line-buffer
+word a state goes to and where a result is sent. A flip of a valid bit loses or adds a sample and
+leaves the line counters behind it waiting. A flip of a tag or a step kind moves a coefficient to
+another position or runs the wrong step, and nothing downstream can tell. All of these are voted
+bitwise and reloaded every cycle, like the scheduler state. The datapath flip campaign found a hang
+in a 9/7 valid bit and silent output changes in the position tag of the horizontal 9/7 pipeline.
+
+The samples and lifting values are left unprotected, because voting them would triple the
+datapath. This includes the state of the even column (``u_vert.state_even_q``), which the campaign
+also found: it holds five lifting values for one cycle until the odd column's state joins it in
+the line-buffer word. A flip there is encoded into the word as if it were correct, so it changes
+the later coefficients of that column, and those of the levels below, without any event.
 
 Output queue
 ------------
@@ -242,11 +267,13 @@ finish per pass (two with 5/3, four with 9/7), one cycle on odd widths, two cycl
 per pass, the vertical finishing passes per level (two or four), the narrow-row wait and the
 drain at the end of a band-tile. The rate below is the number of samples over all levels (87,296
 for a 256 x 256 tile with five levels) divided by the cycles from TILE_START to TILE_END at the
-output. Synthesis of the unit alone with both paths estimates that it meets the 2,222 ps clock
-(28 ps of slack), with about 75,800 cells of which 21,000 are registers, in 35,369 um2. The
-voters added 1,815 registers and 1,905 um2 to the 58,300 cells, 19,187 registers and 33,464 um2
-of the unit without them. Its worst path runs from the staging base setting into the voted
-staging reader, and the 9/7 multiplies are not critical.
+output. Synthesis of the unit alone with both paths (``make synth-unit-dwt``) estimates that it
+meets the 2,222 ps clock with 5 ps of slack, with 122,115 cells of which 27,211 are registers, in
+41,125 um2. The voted lifting tags, slot alignment and result routing added 4,867 registers,
+25,370 cells and 3,705 um2 to the 96,745 cells, 22,344 registers and 37,419 um2 (4 ps of slack)
+of the unit without them. Each voter copy gets its own input logic, which is most of the added
+cells. The worst path runs from the step-3 value of the horizontal 9/7 pipeline into the scaling
+product (``prod5_s13``), whose operand is picked by the voted even-position flag.
 
 =============================================== =============================
 measurement (test-dwt)                          engine samples per cycle
@@ -293,8 +320,9 @@ wide97         9/7 2,047 x 6 and 1,029-wide rows
 mixed          the wavelet changes from row to row in both banks, memory ready 70 % of cycles
 throughput97   256 x 256 9/7 tile with five levels, fails below 0.90 samples per cycle
 upset97_*      row-buffer and line-buffer upsets of one and two bits during 9/7 tiles
-vote_single    one bit of one copy of each voter flipped, 300 cycles apart: output unchanged,
-               every flip counted once; ``vote97_single`` does the same during 9/7 tiles
+vote_single    one bit of one copy of each voter flipped, 300 cycles apart, lifting tags, slot
+               alignment and result routing included: output unchanged, every flip counted
+               once; ``vote97_single`` does the same during 9/7 tiles
 reset97        reset in the middle of a 9/7 tile, the next row message right after it
 flood          160 beats of one row lost while the event output is held, then one beat of the
                next row: the first event carries none merged, the second 127, and the 32 losses

@@ -420,6 +420,18 @@ module tb_dwt;
       flip_note("the buffer release state");
       dut.u_stage.u_samples.u_unpack.copy_b_q[3] ^= 1'b1;
       flip_note("the pair unpacker");
+      dut.u_vert.u_align.copy_b_q[7] ^= 1'b1;
+      flip_note("the vertical slot alignment");
+      dut.u_vert.u_lift.u_tag.copy_a_q[30] ^= 1'b1;
+      flip_note("the vertical 5/3 stage tags");
+      dut.u_vert.u_lift97.u_tag.copy_c_q[100] ^= 1'b1;
+      flip_note("the vertical 9/7 stage tags");
+      dut.u_horz.u_lift.u_tag.copy_b_q[20] ^= 1'b1;
+      flip_note("the horizontal 5/3 stage tags");
+      dut.u_horz.u_lift97.u_tag.copy_a_q[300] ^= 1'b1;
+      flip_note("the horizontal 9/7 stage tags");
+      dut.u_horz.u_out_vote.copy_c_q[10] ^= 1'b1;
+      flip_note("the result placing");
     end
   end
 
