@@ -160,6 +160,8 @@ VOTERS = [
     Voter('mem_b_route', 'u_mem.u_wr.u_route', 5000),
     Voter('mem_ar_request', 'u_mem.u_rd.u_req.g_request[13].u_request.u_state', 5000),
     Voter('mem_aw_request', 'u_mem.u_wr.u_req.g_request[13].u_request.u_state', 5000),
+    # The job word of an engine's first slot, flipped while the engine codes the frame's blocks
+    Voter('engine_job_word', 'g_eng[0].u_engine.g_slot[0].u_job_vote', 8000),
 ]
 
 
