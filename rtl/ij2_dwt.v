@@ -107,7 +107,7 @@ module ij2_dwt (
   );
 
   // schedule passes
-  reg                   credit_ok_q;
+  wire                  credit_ok_q;
   wire [           4:0] row_done;
   wire                  unc_seen;
   wire                  slot_valid;
@@ -258,7 +258,8 @@ module ij2_dwt (
   // Every slot in flight holds a place in the queue, so results are never refused.
   wire [$clog2(OUT_DEPTH):0] out_count;
   wire                       out_in_ready;
-  reg  [                6:0] inflight_q;
+  wire [                6:0] inflight_q;
+  wire                       credit_vote_err;
 
   // queue error pulses
   wire [0:0] fifo_cor;
@@ -284,15 +285,18 @@ module ij2_dwt (
   // the credit keeps room, and the bound checker asserts it
   wire unused_out_in_ready = out_in_ready;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inflight_q  <= 7'd0;
-      credit_ok_q <= 1'b0;
-    end else begin
-      inflight_q  <= inflight_q + {6'd0, slot_valid} - {6'd0, slot_exit};
-      credit_ok_q <= ({1'b0, out_count} + {1'b0, inflight_q} + CREDIT_MARGIN <= OUT_DEPTH);
-    end
-  end
+  // Vote the count of slots in flight and the credit, because a flip there lets the queue
+  // overflow or stops the issue for good.
+  ij2_vote_bit #(
+      .WIDTH(8)
+  ) u_credit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({inflight_q + {6'd0, slot_valid} - {6'd0, slot_exit},
+          ({1'b0, out_count} + {1'b0, inflight_q} + CREDIT_MARGIN <= OUT_DEPTH)}),
+      .q({inflight_q, credit_ok_q}),
+      .err(credit_vote_err)
+  );
 
   // log uncorrectable words
   wire queue_unc = (|fifo_unc) | stage_queue_unc;
@@ -384,6 +388,6 @@ module ij2_dwt (
 
   assign cor = ({{(IJ2_NCOR - 1) {1'b0}}, cor_q} << IJ2_COR_DWT) |
       ({{(IJ2_NCOR - 1) {1'b0}}, stage_vote_err | sched_vote_err |
-      vert_vote_err | horz_vote_err} << IJ2_COR_VOTE);
+      vert_vote_err | horz_vote_err | credit_vote_err} << IJ2_COR_VOTE);
 
 endmodule

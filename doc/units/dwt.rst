@@ -224,6 +224,8 @@ horizontal result routing: slot exit, coefficient   bitwise vote   corrected and
 valid, row-buffer write enable, level, address and
 row done, and the level, subband, ``x``, ``y`` and
 row end of every coefficient (``u_horz.u_out_vote``)
+count of slots in flight and output credit          bitwise vote   corrected and counted
+(``u_credit``)
 staged-row queue, beat queue, output queue          none           a coefficient or row message
                                                                    changes silently
 lifting pipeline data, column state of the even     none           coefficients change
@@ -268,10 +270,10 @@ per pass, the vertical finishing passes per level (two or four), the narrow-row 
 drain at the end of a band-tile. The rate below is the number of samples over all levels (87,296
 for a 256 x 256 tile with five levels) divided by the cycles from TILE_START to TILE_END at the
 output. Synthesis of the unit alone with both paths (``make synth-unit-dwt``) estimates that it
-meets the 2,222 ps clock with 5 ps of slack, with 122,115 cells of which 27,211 are registers, in
-41,125 um2. The voted lifting tags, slot alignment and result routing added 4,867 registers,
-25,370 cells and 3,705 um2 to the 96,745 cells, 22,344 registers and 37,419 um2 (4 ps of slack)
-of the unit without them. Each voter copy gets its own input logic, which is most of the added
+meets the 2,222 ps clock with 17 ps of slack, with 120,268 cells of which 27,228 are registers,
+in 41,083 um2. The voted lifting tags, slot alignment, result routing and credit added 4,884
+registers, 23,523 cells and 3,664 um2 to the 96,745 cells, 22,344 registers and 37,419 um2 (4 ps
+of slack) of the unit without them. Each voter copy gets its own input logic, which is most of the added
 cells. The worst path runs from the step-3 value of the horizontal 9/7 pipeline into the scaling
 product (``prod5_s13``), whose operand is picked by the voted even-position flag.
 

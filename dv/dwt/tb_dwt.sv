@@ -432,6 +432,8 @@ module tb_dwt;
       flip_note("the horizontal 9/7 stage tags");
       dut.u_horz.u_out_vote.copy_c_q[10] ^= 1'b1;
       flip_note("the result placing");
+      dut.u_credit.copy_a_q[3] ^= 1'b1;
+      flip_note("the slots in flight");
     end
   end
 
