@@ -69,6 +69,7 @@ module ij2_t1cm (
   wire [  1:0] ld_wr_row;
   wire [  6:0] ld_wr_addr;
   wire [135:0] ld_wr_data;
+  wire         load_vote_err;
 
   ij2_t1cm_load u_load (
       .clk         (clk),
@@ -94,7 +95,8 @@ module ij2_t1cm (
       .wr_data     (ld_wr_data),
       .done        (ld_done),
       .rd_err      (ld_err),
-      .idle        (ld_idle)
+      .idle        (ld_idle),
+      .vote_err    (load_vote_err)
   );
 
   // sequence the passes and fetch quads
@@ -264,7 +266,7 @@ module ij2_t1cm (
   );
 
   assign cm_idle = fetch_idle & win_idle & ~dec_valid;
-  assign vote_err = fetch_vote_err | win_vote_err;
+  assign vote_err = fetch_vote_err | win_vote_err | load_vote_err;
 
   // keep state per stripe parity; the window's write-back wins
   wire [63:0] st_rdata[0:1];

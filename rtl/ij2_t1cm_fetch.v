@@ -80,13 +80,15 @@ module ij2_t1cm_fetch #(
   reg                   first_d;
   reg     [        3:0] s_d;
   reg     [        3:0] q_d;
-  reg                   t1_valid_q;
-  reg     [  TAG_W-1:0] t1_tag_q;
-  reg                   t2_valid_q;
-  reg     [  TAG_W-1:0] t2_tag_q;
-  reg                   fix_valid_q;
-  reg     [        3:0] fix_row_q;
-  reg     [        6:0] fix_addr_q;
+  wire                  t1_valid_q;
+  wire    [  TAG_W-1:0] t1_tag_q;
+  wire                  t2_valid_q;
+  wire    [  TAG_W-1:0] t2_tag_q;
+  wire                  fix_valid_q;
+  wire    [        3:0] fix_row_q;
+  wire    [        6:0] fix_addr_q;
+  wire                  seq_err;
+  wire                  tag_err;
   reg     [      135:0] fix_data_q;
   reg                   blk_unc_q;
   reg                   state_unc_q;
@@ -222,7 +224,7 @@ module ij2_t1cm_fetch #(
       .rst_n(rst_n),
       .d({state_d, kind_d, plane_d, first_d, s_d, q_d}),
       .q({state_q, kind_q, plane_q, first_q, s_q, q_q}),
-      .err(vote_err)
+      .err(seq_err)
   );
 
   assign st_en[0] = issue & ((~first_q & ~s_q[0]) | (below_ok & s_q[0]));
@@ -234,23 +236,23 @@ module ij2_t1cm_fetch #(
   assign cf_addr = fix_valid_q ? fix_addr_q : {s_q, q_q[3:1]};
   assign cf_wdata = fix_data_q;
 
-  // tag the reads in flight
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      t1_valid_q <= 1'b0;
-      t2_valid_q <= 1'b0;
-    end else begin
-      t1_valid_q <= issue;
-      t2_valid_q <= t1_valid_q & ~abort;
-    end
-  end
+  // Tag the reads in flight, and vote the tags with the write-back of a corrected word. They name
+  // the quad, rows and RAM word of every read, so a flip there codes or overwrites the wrong word.
+  wire [3:0] fix_row_d;
+  wire [6:0] fix_addr_d;
 
-  always @(posedge clk) begin
-    if (issue) begin
-      t1_tag_q <= tag_new;
-    end
-    t2_tag_q <= t1_tag_q;
-  end
+  ij2_vote_bit #(
+      .WIDTH(2 + 2 * TAG_W + 1 + 4 + 7)
+  ) u_tag (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({issue, t1_valid_q & ~abort, issue ? tag_new : t1_tag_q, t1_tag_q,
+          (|row_cor) & ~abort, fix_row_d, fix_addr_d}),
+      .q({t1_valid_q, t2_valid_q, t1_tag_q, t2_tag_q, fix_valid_q, fix_row_q, fix_addr_q}),
+      .err(tag_err)
+  );
+
+  assign vote_err = seq_err | tag_err;
 
   // assemble the quad as the words arrive
   assign t2_s = t2_tag_q[3:0];
@@ -354,19 +356,11 @@ module ij2_t1cm_fetch #(
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fix_valid_q <= 1'b0;
-      fix_row_q   <= 4'd0;
-    end else begin
-      fix_valid_q <= (|row_cor) & ~abort;
-      fix_row_q   <= fix_pick;
-    end
-  end
+  assign fix_row_d  = fix_pick;
+  assign fix_addr_d = (|row_cor) ? {t2_s, t2_q[3:1]} : fix_addr_q;
 
   always @(posedge clk) begin
     if (|row_cor) begin
-      fix_addr_q <= {t2_s, t2_q[3:1]};
       fix_data_q <= fix_pick_data;
     end
   end

@@ -30,7 +30,10 @@ module ij2_t1cm_load (
 
     output wire done,
     output wire rd_err,
-    output wire idle
+    output wire idle,
+
+    // a voted copy disagreed
+    output wire vote_err
 );
 
   `include "ij2_defs.vh"
@@ -39,19 +42,22 @@ module ij2_t1cm_load (
   reg          issue_end_q;
   reg  [  5:0] iy_q;
   reg  [  2:0] ij_q;
-  reg  [  5:0] ry_q;
-  reg  [  2:0] rj_q;
+  wire [  5:0] ry_q;
+  reg  [  5:0] ry_d;
+  wire [  2:0] rj_q;
+  reg  [  2:0] rj_d;
   reg  [  9:0] pend_q;
   reg  [  3:0] owed_q;
   reg          err_q;
   reg          done_q;
   reg          ar_hold_q;
-  reg          wr_en_q;
-  reg  [  1:0] wr_row_q;
-  reg  [  6:0] wr_addr_q;
+  wire         wr_en_q;
+  wire [  1:0] wr_row_q;
+  wire [  6:0] wr_addr_q;
   reg  [135:0] wr_data_q;
   reg          map_sent_q;
-  reg          map_got_q;
+  wire         map_got_q;
+  reg          map_got_d;
   reg  [127:0] map_q;
 
   wire [  3:0] beats_m1;
@@ -161,38 +167,53 @@ module ij2_t1cm_load (
   end
 
   // receive beats in request order
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ry_q <= 6'd0;
-      rj_q <= 3'd0;
-      err_q <= 1'b0;
-      map_got_q <= 1'b0;
-      wr_en_q <= 1'b0;
-    end else begin
-      wr_en_q <= mem_r_valid & busy_q & ~abort & ~map_rx;
-      if (start && !busy_q) begin
-        ry_q <= 6'd0;
-        rj_q <= 3'd0;
-        err_q <= 1'b0;
-        map_got_q <= 1'b0;
-      end else if (mem_r_valid) begin
-        if (mem_r_err) begin
-          err_q <= 1'b1;
+  always @(*) begin
+    ry_d = ry_q;
+    rj_d = rj_q;
+    map_got_d = map_got_q;
+    if (start && !busy_q) begin
+      ry_d = 6'd0;
+      rj_d = 3'd0;
+      map_got_d = 1'b0;
+    end else if (mem_r_valid) begin
+      if (map_rx) begin
+        map_got_d = 1'b1;
+      end else if (rj_q == last_beat) begin
+        rj_d = 3'd0;
+        ry_d = ry_q + 6'd1;
+        if (ry_q[0]) begin
+          map_got_d = 1'b0;
         end
-        if (map_rx) begin
-          map_got_q <= 1'b1;
-        end else if (rj_q == last_beat) begin
-          rj_q <= 3'd0;
-          ry_q <= ry_q + 6'd1;
-          if (ry_q[0]) begin
-            map_got_q <= 1'b0;
-          end
-        end else begin
-          rj_q <= rj_q + 3'd1;
-        end
+      end else begin
+        rj_d = rj_q + 3'd1;
       end
     end
   end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_q <= 1'b0;
+    end else if (start && !busy_q) begin
+      err_q <= 1'b0;
+    end else if (mem_r_valid && mem_r_err) begin
+      err_q <= 1'b1;
+    end
+  end
+
+  // Vote the beat position and the block memory write, because a flip there stores the beat in
+  // another word, which the code then takes as correct.
+  wire [1:0] wr_row_d = mem_r_valid ? ry_q[1:0] : wr_row_q;
+  wire [6:0] wr_addr_d = mem_r_valid ? {ry_q[5:2], rj_q} : wr_addr_q;
+
+  ij2_vote_bit #(
+      .WIDTH(6 + 3 + 1 + 1 + 2 + 7)
+  ) u_rx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({ry_d, rj_d, map_got_d, mem_r_valid & busy_q & ~abort & ~map_rx, wr_row_d, wr_addr_d}),
+      .q({ry_q, rj_q, map_got_q, wr_en_q, wr_row_q, wr_addr_q}),
+      .err(vote_err)
+  );
 
   // attach the region bits of the eight samples to each beat
   assign roi_byte = map_mode ? map_q[{ry_q[0], rj_q, 3'd0}+:8] :
@@ -203,8 +224,6 @@ module ij2_t1cm_load (
       map_q <= mem_r_data;
     end
     if (mem_r_valid) begin
-      wr_row_q  <= ry_q[1:0];
-      wr_addr_q <= {ry_q[5:2], rj_q};
       wr_data_q <= {roi_byte, mem_r_data};
     end
   end

@@ -111,9 +111,12 @@ module ij2_t1cm_win #(
   reg             pass_done_q;
   reg             block_done_q;
 
-  reg             wb_valid_q;
-  reg             wb_ram_q;
-  reg     [  6:0] wb_addr_q;
+  wire            wb_valid_q;
+  reg             wb_valid_d;
+  wire            wb_ram_q;
+  wire    [  6:0] wb_addr_q;
+  wire            phase_err;
+  wire            wb_err;
   reg     [ 63:0] wb_data_q;
 
   reg             x_valid_q;
@@ -461,28 +464,49 @@ module ij2_t1cm_win #(
       .rst_n(rst_n),
       .d((abort || start) ? PH_NORMAL : phase_d),
       .q(phase_q),
-      .err(vote_err)
+      .err(phase_err)
   );
+
+  wire [7:0] wb_place_d = (advance && step) ? {cur_s_q[0], cur_s_q[3:1], cur_q_q} :
+      {wb_ram_q, wb_addr_q};
+
+  // Vote the state write-back's valid and address, because a flip there writes the quad's state
+  // into another quad's word, which the code then takes as correct.
+  ij2_vote_bit #(
+      .WIDTH(9)
+  ) u_wb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({wb_valid_d, wb_place_d}),
+      .q({wb_valid_q, wb_ram_q, wb_addr_q}),
+      .err(wb_err)
+  );
+
+  assign vote_err = phase_err | wb_err;
+
+  always @(*) begin
+    wb_valid_d = 1'b0;
+    if (!abort && !start) begin
+      wb_valid_d = advance & step & need_wb;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_valid_q <= 1'b0;
       seg_cnt_q <= 2'd0;
       dec_made_q <= 1'b0;
-      wb_valid_q <= 1'b0;
       pass_done_q <= 1'b0;
       block_done_q <= 1'b0;
     end else if (abort || start) begin
       cur_valid_q <= 1'b0;
       seg_cnt_q <= 2'd0;
       dec_made_q <= 1'b0;
-      wb_valid_q <= 1'b0;
       pass_done_q <= 1'b0;
       block_done_q <= 1'b0;
     end else begin
       pass_done_q <= finish_pass;
       block_done_q <= finish_pass & pass_last;
-      wb_valid_q <= advance & step & need_wb;
       if (phase_q == PH_SEG && step) begin
         seg_cnt_q <= seg_cnt_q + 2'd1;
       end
@@ -549,8 +573,6 @@ module ij2_t1cm_win #(
   // write the state back
   always @(posedge clk) begin
     if (advance && step) begin
-      wb_ram_q  <= cur_s_q[0];
-      wb_addr_q <= {cur_s_q[3:1], cur_q_q};
       wb_data_q <= {vis_wb, ref_d, sgn_d, sig_d};
     end
   end

@@ -228,6 +228,14 @@ job addresses and settings  bitwise vote, reloaded      corrected, ``cor[IJ2_COR
 pass sequencer (state,      bitwise vote, reloaded      corrected, ``cor[IJ2_COR_VOTE]``
 pass, plane, stripe, quad)
 window decision phase       bitwise vote, reloaded      corrected, ``cor[IJ2_COR_VOTE]``
+read tags and write-back    bitwise vote, reloaded      corrected, ``cor[IJ2_COR_VOTE]``
+of a corrected word
+(``u_fetch.u_tag``)
+state write-back valid and  bitwise vote, reloaded      corrected, ``cor[IJ2_COR_VOTE]``
+address (``u_win.u_wb``)
+loader beat position,       bitwise vote, reloaded      corrected, ``cor[IJ2_COR_VOTE]``
+bitmap flag and block
+memory write (``u_load.u_rx``)
 record stage phase and      bitwise vote, reloaded      corrected, ``cor[IJ2_COR_VOTE]``
 pointers
 writer state, burst counts  bitwise vote, reloaded      corrected, ``cor[IJ2_COR_VOTE]``
@@ -288,7 +296,14 @@ the window or the coder may already have used it.
 An uncorrectable word from the coefficient, edge, MQ item or codeword beat queue ends the job
 with FAULT and event QUEUE_UNC, and the job is retried like one with a block-memory error. The
 window's quad registers and the other datapath pipeline registers, the byte count and CRC of the
-record stage, the burst address of the writer and the loader's counters are not protected.
+record stage, the burst address of the writer and the loader's request counters are not
+protected.
+
+The tags of the two quad reads in flight (stripe, quad, rows and the own and below flags), the
+write-back of a corrected coefficient word, the window's state write-back and the loader's block
+memory write all carry a RAM address or say which word a read belongs to. A flip there writes a
+word into the wrong place, where its new check bits make it look correct, or codes the wrong quad.
+These registers are therefore voted bitwise with the loader's beat position, as the table shows.
 
 The event queue is built with ``DROP_UNC``, so its head is offered only after the decoder found it
 correctable. An uncorrectable entry is dropped there and added to ``ev_lost_q``, which the next
@@ -322,11 +337,11 @@ about five cycles per pass while the next pass's first quads are read, and the c
 byte-out shift crosses a byte boundary and fills the item queue.
 
 Synthesis of one engine at the slow corner of ASAP7 (``make synth-unit-engine``) meets the
-2,222 ps clock by +1 ps in its layout estimate with 79,167 cells, 11,015 of them registers, and
-19,161 um2 beside the RAM macros. Its latest path runs from a copy of the voted loader base
-(``u_setup_vote``) through the loader's address adder to ``mem_ar_addr``. The voted job words
-and the voted control and setup registers added 855 registers, 15,804 cells and 1,662 um2 to
-the 63,363 cells, 10,160 registers and 17,499 um2 (+29 ps) of the engine without them. The voter
+2,222 ps clock by +3 ps in its layout estimate with 84,615 cells, 11,170 of them registers, and
+19,672 um2 beside the RAM macros. Its latest path runs from the configuration input into a copy
+of the voted record base (``u_setup_vote``). The voted job words, control and setup registers,
+read tags and write addresses added 1,010 registers, 21,252 cells and 2,173 um2 to the 63,363
+cells, 10,160 registers and 17,499 um2 (+29 ps) of the engine without them. The voter
 copies are kept apart by the synthesis constraints, and each copy gets its own input
 multiplexer, which is most of the added cells.
 
@@ -366,7 +381,8 @@ memory word, one and two flipped bits in a stored pass record (corrected and cou
 with REC_UNC), uncorrectable block and state memory words, a context parity error, a flipped
 head copy of the edge queue and of the MQ item queue (FAULT with QUEUE_UNC), one flipped copy
 of the coding job's word (output unchanged, exactly one vote correction), two copies of it
-flipped in different bits (FAULT with QUEUE_UNC), a slot ring base
+flipped in different bits (FAULT with QUEUE_UNC), one copy each of the read tags, the state
+write-back and the loader's write (exactly three corrections), a slot ring base
 that is only 16-byte aligned, a full event queue, an event entry with two flipped bits behind the
 queue's head, which must be dropped and counted in the next event, and a reset while coding and
 loading.

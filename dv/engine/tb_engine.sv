@@ -843,6 +843,26 @@ module tb_engine;
                                                         vote_cor_seen - before_vote));
     end
 
+    // one copy each of the read tags, the state write-back and the loader's write, while the next
+    // job loads behind the coding one
+    $display("tb_engine: tag and write address copy upsets");
+    begin
+      int before_vote;
+      before_vote = vote_cor_seen;
+      id = next_id;
+      run_case(find_case("natural", 1), 0);
+      run_case(find_case("natural", 2), 0);
+      wait_coding(id, 200);
+      #0.1 dut.u_t1cm.u_fetch.u_tag.copy_b_q[20] ^= 1'b1;
+      repeat (40) @(posedge clk);
+      #0.1 dut.u_t1cm.u_win.u_wb.copy_c_q[3] ^= 1'b1;
+      repeat (40) @(posedge clk);
+      #0.1 dut.u_t1cm.u_load.u_rx.copy_a_q[5] ^= 1'b1;
+      wait_results();
+      check(vote_cor_seen == before_vote + 3, $sformatf("%0d vote corrections for three flips",
+                                                        vote_cor_seen - before_vote));
+    end
+
     // three different copies fault the job, which the dispatcher retries
     $display("tb_engine: job word double upset");
     id = next_id;
