@@ -347,8 +347,10 @@ multiplexer, which is most of the added cells.
 
 Before these voters the synthesized netlist was placed and routed (``make pnr-unit-engine``). It
 met setup by 85.3 ps at WC and hold by 14.7 ps at BC, and both its netlists were proved equal to
-the RTL. The layout has not been run on the netlist with the voters. The code register stage adds an item to C in parallel with the busy flag and selects
-the sum afterwards, so the flag no longer leads into the adder.
+the RTL. The layout has not been run on the netlist with the voters.
+
+The code register stage adds an item to C in parallel with the busy flag and selects the sum
+afterwards, so the flag no longer leads into the adder.
 
 Before the edge and item queues kept corrected head copies, the same target gave +8 ps with 63,207
 cells and 10,095 registers, and its latest path ran from the MQ item queue's head register into
