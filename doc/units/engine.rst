@@ -251,7 +251,9 @@ wrong block and nothing downstream can tell. Each slot's word is therefore kept 
 (``ij2_vote_word``), written when the slot takes a job and scrubbed from the majority in every
 other cycle. A single flipped copy is corrected within a cycle and counted on
 ``cor[IJ2_COR_VOTE]``. When all three copies differ, the job is ended with FAULT and QUEUE_UNC
-once it is coded, and the dispatcher retries it.
+once it is coded, and the dispatcher retries it. Note that a job that ends LOST or is killed never
+runs the coder, so such a word is not found there, and its result or event is built from the
+first copy.
 
 The other registers that steer a job are voted bitwise and reloaded every cycle, like the slot
 states:
