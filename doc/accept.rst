@@ -452,6 +452,33 @@ after about 790,000 cycles at the reset values of WDOG_BASE and WDOG_BP, so a da
 share is reported per unit, per instance below it and overall, and does not fail the run. A hung
 or undecodable run fails and is listed in ``dv/accept/KNOWN_ISSUES`` with its register.
 
+The datapath list still holds registers that steer control rather than carry samples. A flip in
+one of them can change the output without an event, as the tier-2 header's stuffing count
+(``stuff_cap_q``) did in one campaign run. They are, by unit:
+
+=========== ======================================================================================
+unit        plain registers that steer control
+=========== ======================================================================================
+engine      the window's decision and pass flags and segment count, the context and MQ stage
+            valid, pass, last and context fields, the byte-out and record lengths, the writer's
+            burst address and the loader's request counters (left plain, because the engine meets
+            the clock by only a few ps)
+DWT         the event output select
+dispatcher  the outgoing job word, the retirement words of the slots, the kill port, the result
+            words and the descriptor queues ``u_new_q``, ``u_retry_q`` and ``u_reenc_q``
+codestream  tile index, addresses and lengths of the tile and padding, the writer's slot, address
+            and beat counters, the body lengths and positions, the re-encode descriptor, the
+            read-back address and the output byte counts
+coefficient the block geometry stages of ``u_blk`` and the position tags of the quantizer stages
+store
+rate        the hull builder's job word and indices, the allocator's tile word, the bin and pass
+control     tags, block and segment indices and addresses, and the tile geometry
+tier-2      the subband register of the locator, the tag-tree positions, sizes and bases, the
+            header's stuffing counters, and the record and segment addresses and lengths
+pixel input the buffer and line group of a taken beat, the end-of-codestream message, and the
+and top     address and length words of the AXI4 address slices
+=========== ======================================================================================
+
 Corner cases
 ------------
 
