@@ -111,6 +111,8 @@ module ij2_pcrd_ret (
   reg [IJ2_MAX_LAYERS-1:0] wr_full_q;
   reg [3:0] wr_layers_q;
   reg [IJ2_DESC_W-1:0] wr_desc_q;
+  reg job_room_q;
+  reg ret_lossless_q;
 
   // outstanding bursts
   wire [OUT_W-1:0] out_count_q;
@@ -230,16 +232,34 @@ module ij2_pcrd_ret (
   always @(posedge clk) begin
     if (disp_ret_valid && disp_ret_ready) begin
       ret_q <= disp_ret_data;
+      ret_lossless_q <= lossless(cfg_frame[disp_ret_data[IJ2_DESC_BANK_LSB]*IJ2_CFG_W+
+          IJ2_CFG_RATE_LSB+:IJ2_CFG_RATE_W]);
     end
   end
 
   // Every burst in flight may still queue a job or a rewrite when it is answered, so a new record
-  // starts only while both queues keep room for all of them.
+  // starts only while both queues keep room for all of them. A record that queues no job (a
+  // lossless block or a requested zero-pass rewrite) skips the job room. The job queue of a deep
+  // backlog drains only after ij2_cs takes the tile messages that wait behind such a rewrite.
   assign room = (out_count_q + rw_count < OUTSTANDING_MAX) &&
-      (jq_count + out_count_q + rw_count + 1 < JOB_DEPTH);
+      (!wr_job_q[JOB_LOSSY] || (jq_count + out_count_q + rw_count + 1 < JOB_DEPTH));
+
+  // A lossy block waits in the idle state until its job will find room, so that it never holds
+  // the writer in front of a zero-pass rewrite. A lossless block must not wait there, because a
+  // re-encoded block can only retire once the input register is free. The room flag is a cycle
+  // old and keeps one more entry free, which covers a zero-pass request that joins the rewrite
+  // queue as the block is served. A wrong flag only moves the wait to the room check above.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_room_q <= 1'b0;
+    end else begin
+      job_room_q <= (jq_count + out_count_q + rw_count + 2 < JOB_DEPTH);
+    end
+  end
+
   assign serve_rewrite = (wr_state_q == ST_IDLE) & rw_out_valid;
   assign serve_block = (wr_state_q == ST_IDLE) & ~rw_out_valid & ret_valid_q & ~ret_is_eot &
-      ~reenc_match;
+      ~reenc_match & (job_room_q | ret_lossless_q);
   assign eot_ready = (wr_state_q == ST_IDLE) & ~rw_out_valid & ret_valid_q & ret_is_eot &
       (out_count_q == {OUT_W{1'b0}}) & jq_in_ready & ~burst_done;
   assign ret_take = serve_block | eot_ready | serve_reenc;

@@ -164,8 +164,10 @@ subband 0, because the record was the only source of the subband.
 The unit remembers the last block it sent for re-encoding in the tile-part. A second failure of
 that block, or a descriptor that cannot be read, is logged as REENCODE_FAIL, and the block is
 given zero passes. The unit asks ij2_pcrd on ``cs_zero`` to rewrite the block's record with zero
-passes, waits for ``pcrd_zero_done`` and takes the rest of the tile's tokens as usual. Once the
-tile-part is drained, the tile is emitted a second time and staged in the tile-part area again.
+passes, waits for ``pcrd_zero_done`` and takes the rest of the tile's tokens as usual. While it
+waits, the unit takes no EMIT message of another tile. Rate control still answers the request,
+because a zero-pass rewrite never waits for room in its job queue (``doc/units/pcrd.rst``). Once
+the tile-part is drained, the tile is emitted a second time and staged in the tile-part area again.
 No REBUILD is logged for this second emission. In it a second failure of any block is sent as
 read, so a tile is emitted again at most once.
 

@@ -121,6 +121,20 @@ written as for a lossless bank with zero passes, so no hull job follows for a ti
 allocated. ``pcrd_zero_done`` pulses on the response of its last burst, after which ij2_cs has
 ij2_t2 code the tile again.
 
+A record write starts only while fewer than eight bursts are in flight or queued as rewrites. A
+record that can queue a hull job (a lossy block, or the rewrite of a failed lossy record) also
+needs room for that job and for the job of every burst in flight and queued rewrite. A lossless
+record or a requested zero-pass rewrite queues no job, so it never waits for the job queue. A
+retired lossy block waits for job room before it takes the record writer, with one more entry free
+than its own check needs, so a block never holds the writer in front of a zero-pass rewrite. A
+lossless block takes the writer at once, because the retirement of a re-encoded block can only
+enter once the block ahead of it has left the input register.
+
+Both rules matter while ij2_cs holds the tile messages. The job queue then fills with the jobs of
+the tiles waiting behind the held message (end-of-tile jobs of lossless tiles, block jobs of lossy
+ones), and it drains only after ij2_cs takes that message, which it does only after
+``pcrd_zero_done``.
+
 Allocating a tile again
 -----------------------
 
@@ -421,11 +435,15 @@ every retirement and job. The following stores are not protected:
   passes are chosen, and the sizing run still measures every layer against its budget. Only
   the records that the tile sends without a sizing run (the latest fitting run written again,
   or the fallback) are not measured.
+* The job room flag of the record writer and the lossless flag of the held retirement
+  (``job_room_q`` and ``ret_lossless_q`` in ij2_pcrd_ret). A wrong flag holds a block until the
+  job queue has room, or lets it wait for that room inside the writer, where the room check of
+  the record still applies.
 
-Synthesis of the unit alone at the slow corner (``make synth-unit-pcrd``) gives 262,200 cells,
-46,943 flops and 46,584 um2 besides the RAM macros, and meets 450 MHz with 2 ps to spare by the
-layout estimate. The latest path runs from a voter copy of the hull write queue into the W stage
-of the memory port. The voters hold 29,628 copy bits. The voted block and record queues of the
+Synthesis of the unit alone at the slow corner (``make synth-unit-pcrd``) gives 283,620 cells,
+48,967 flops and 48,487 um2 besides the RAM macros, and meets 450 MHz with 6 ps to spare by the
+layout estimate. The latest path runs from a room result of the walk into the fill settings
+(``u_alloc.u_run.room_q``). The voters hold 29,913 copy bits. The voted block and record queues of the
 record writer hold 8 words of 71 bits and 8 words of 472 bits, so they are most of the flops that
 the histogram allocation adds.
 
@@ -459,6 +477,10 @@ Limits
   header or beat event. A second failed write that arrives while one is held, and any event that
   finds the builder's event queue full, is dropped and counted in ``ev_lost_q``.
 * Fixed-rate padding is written by ij2_cs from the size that ij2_t2 measures (``doc/units/cs.rst``).
+* Retirements enter through one input register. While ij2_cs holds the tile messages, a lossy
+  block of a later tile can wait there for job room, and the retirement of a re-encoded block
+  then cannot enter, so the re-encode never ends. A backlog of budgeted tiles behind a block that
+  fails its first codeword read can therefore stop the block. No testbench reproduces it yet.
 
 Verification
 ------------
@@ -473,7 +495,13 @@ must stay as it was and the next tile must not count it) and a reset in the midd
 runs a second time from a random start state. After that reset the retirement ready must be low
 in the first cycle and high in the second. The layer records past ``LAYERS`` must read zero. One
 copy of each record writer voter is flipped during a record write, and exactly two voter
-corrections and no memory correction must be counted.
+corrections and no memory correction must be counted. In the deep backlog case the tile messages
+are held while 40 one-block lossless tiles retire, until retirement has stalled for 1,000 cycles.
+A zero-pass request for the block of the first of these tiles must then be answered on
+``pcrd_zero_done`` within 5,000 cycles, with the block's record at zero passes, and every tile
+message must follow once the messages are taken again. The last case does the same with 24 lossy
+tiles of four zero-pass blocks, whose sizing messages are held, so the job queue fills with block
+jobs. These tiles log BUDGET_LOW and are never sized, so the case ends the run.
 
 ``dv/pcrd/tb_pcrd_rate.sv`` connects ij2_pcrd to ij2_t2. ``dv/pcrd/rate_case.py`` codes synthetic
 tiles with the reference model and the testbench retires their blocks, with the model's pass
