@@ -9,6 +9,11 @@ module tb_pcrd;
   localparam logic [31:0] SLOT_BASE = 32'h1000_0000;
   localparam int SLOT_LOG2 = 22;
   localparam logic [31:0] REC_OFF = 32'h0010_0000;
+  localparam int BACKLOG_TILES = 40;
+  localparam int BACKLOG_SLOT = 20;
+  localparam int LOSSY_TILES = 24;
+  localparam int LOSSY_BLOCKS = 4;
+  localparam int LOSSY_SLOT = 100;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -88,6 +93,9 @@ module tb_pcrd;
   int events_expected = 0;
   bit transient_error = 1'b0;
   int transient_k = -1;
+  bit hold_tiles = 1'b0;
+  bit lossy_phase = 1'b0;
+  int budget_low_seen = 0;
 
   always #CLK_HALF clk = ~clk;
 
@@ -308,9 +316,50 @@ module tb_pcrd;
     end
   endtask
 
+  // wait until retirement has stalled for 1,000 cycles behind the held tile messages
+  task automatic wait_for_stall(ref bit backlog_sent);
+    int stalled = 0;
+    int waited;
+    for (waited = 0; waited < 40000 && stalled < 1000; waited++) begin
+      @(posedge clk);
+      stalled = (disp_ret_valid && !disp_ret_ready) ? stalled + 1 : 0;
+    end
+    check(stalled >= 1000 && !backlog_sent, $sformatf(
+          "retirement did not stall behind the held tile messages (%0d cycles)", waited));
+  endtask
+
+  // request a zero-pass rewrite, which must be answered with the tile messages still held
+  task automatic zero_rewrite(block_t zeroed);
+    logic [IJ2_RET_W-1:0] item = block_item(zeroed);
+    logic [127:0] word;
+    bit answered = 1'b0;
+    cs_zero_data  <= item[IJ2_DESC_W-1:0];
+    cs_zero_valid <= 1'b1;
+    do @(posedge clk); while (!cs_zero_ready);
+    cs_zero_valid <= 1'b0;
+    for (int waited = 0; waited < 5000 && !answered; waited++) begin
+      @(posedge clk);
+      answered = pcrd_zero_done;
+    end
+    check(answered, $sformatf(
+          "zero-pass rewrite of tile %0d block %0d not answered in 5000 cycles", zeroed.tile,
+          zeroed.k));
+    if (answered) begin
+      word = u_mem.backdoor_read_word(record_addr(zeroed.slot, zeroed.k));
+      check(word[15:8] == 8'd0 && word[16], $sformatf(
+            "tile %0d block %0d allocation word %h after its zero-pass rewrite", zeroed.tile,
+            zeroed.k, word[31:0]));
+      for (int l = 0; l < IJ2_MAX_LAYERS; l++) begin
+        word = u_mem.backdoor_read_word(record_addr(zeroed.slot, zeroed.k) + 32'(16 * (l + 1)));
+        check(word == '0, $sformatf("tile %0d block %0d layer %0d record %h after its rewrite",
+                                     zeroed.tile, zeroed.k, l, word));
+      end
+    end
+  endtask
+
   // tile messages in order, with every record in place
   always @(posedge clk) begin
-    if (rst_n) pcrd_tile_ready <= ($urandom_range(0, 99) < 60);
+    if (rst_n) pcrd_tile_ready <= !hold_tiles && ($urandom_range(0, 99) < 60);
     if (rst_n && pcrd_tile_valid && pcrd_tile_ready) begin
       logic [IJ2_TMSG_W-1:0] expect_msg;
       int tile;
@@ -327,7 +376,10 @@ module tb_pcrd;
       end
       tiles_seen++;
     end
-    if (rst_n && ev_valid && ev_ready) begin
+    if (rst_n && ev_valid && ev_ready && lossy_phase &&
+        ev_data[IJ2_EV_CODE_LSB+:6] == IJ2_EVC_BUDGET_LOW) begin
+      budget_low_seen++;
+    end else if (rst_n && ev_valid && ev_ready) begin
       check(ev_data[IJ2_EV_CODE_LSB+:6] == IJ2_EVC_PCRD_MERR, $sformatf(
             "event code %h", ev_data[63:58]));
       events_seen++;
@@ -439,6 +491,37 @@ module tb_pcrd;
     tile++;
     while (tiles_expected.size() > 0) @(posedge clk);
 
+    // A requested zero-pass rewrite must be answered while the tile messages are held, because
+    // ij2_cs takes them only after the rewrite. Forty one-block lossless tiles fill the tile and
+    // job queues first.
+    $display("tb_pcrd: zero-pass rewrite behind a deep backlog");
+    begin
+      int waited;
+      bit backlog_sent;
+      hold_tiles = 1'b1;
+      backlog_sent = 1'b0;
+      fork
+        begin
+          for (int t = 0; t < BACKLOG_TILES; t++) begin
+            run_tile(1'b0, t % 4, tile + t, BACKLOG_SLOT + t, 1, 1'b0);
+          end
+          backlog_sent = 1'b1;
+        end
+      join_none
+
+      wait_for_stall(backlog_sent);
+      zero_rewrite(blocks[0]);
+      blocks.delete(0);
+      hold_tiles = 1'b0;
+      for (waited = 0; waited < 100000 && !(backlog_sent && tiles_expected.size() == 0);
+           waited++) begin
+        @(posedge clk);
+      end
+      check(backlog_sent && tiles_expected.size() == 0, $sformatf(
+            "%0d backlog tile messages missing", tiles_expected.size()));
+      tile += BACKLOG_TILES;
+    end
+
     // reset in the middle of a tile, then a whole tile
     $display("tb_pcrd: reset under traffic");
     fork
@@ -479,6 +562,58 @@ module tb_pcrd;
     check(memory_cor_count == 0 && vote_cor_count == 2, $sformatf(
           "%0d memory and %0d voter corrections, expected 0 and 2", memory_cor_count,
           vote_cor_count));
+
+    // Lossy tiles of zero-pass blocks wait behind their held sizing messages, so their hull jobs
+    // fill the job queue. The rewrite must not queue behind a lossy block that waits for room.
+    // This case comes last, because the held tiles are never sized. Their settings leave the
+    // budgeted layer starved, so BUDGET_LOW is logged for them.
+    $display("tb_pcrd: zero-pass rewrite behind the jobs of lossy tiles");
+    lossy_phase = 1'b1;
+    rates = '{1024, 0, 0, 0, 0, 0, 0, 0};
+    set_bank(0, 2, rates);
+    hold_tiles = 1'b1;
+    begin
+      bit lossy_sent;
+      block_t first;
+      lossy_sent = 1'b0;
+      fork
+        begin
+          for (int t = 0; t < LOSSY_TILES; t++) begin
+            logic [IJ2_RET_W-1:0] eot = '0;
+            for (int k = 0; k < LOSSY_BLOCKS; k++) begin
+              block_t b;
+              b.bank = 1'b0;
+              b.band = 0;
+              b.tile = tile + t;
+              b.slot = LOSSY_SLOT + t;
+              b.k = k;
+              b.res = 0;
+              b.sb = 0;
+              b.zbp = k;
+              b.zero = 1'b1;
+              b.npass = 0;
+              b.len = 0;
+              b.crc = '0;
+              b.hit_error = 1'b0;
+              if (t == 0 && k == 1) first = b;
+              send_ret(block_item(b));
+            end
+            eot[IJ2_DESC_KIND_LSB] = IJ2_KIND_EOT;
+            eot[IJ2_DESC_TILE_LSB+:IJ2_TILE_W] = IJ2_TILE_W'(tile + t);
+            eot[IJ2_DESC_SLOT_LSB+:8] = 8'(LOSSY_SLOT + t);
+            eot[IJ2_DESC_BLK_LSB+:11] = 11'(LOSSY_BLOCKS);
+            send_ret(eot);
+          end
+          lossy_sent = 1'b1;
+        end
+      join_none
+      wait_for_stall(lossy_sent);
+      zero_rewrite(first);
+    end
+    check(budget_low_seen > 0 && events_seen == events_expected, $sformatf(
+          "%0d BUDGET_LOW and %0d other events in the lossy case", budget_low_seen,
+          events_seen - events_expected));
+
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_pcrd failed");
     $finish;
