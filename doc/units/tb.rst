@@ -734,18 +734,19 @@ realloc_five_blocks         59,549  pass        two CW_RERR and one REENCODE_FAI
                                                 the model's first allocation with them
                                                 emptied (592 bytes), every layer within its
                                                 budget
-realloc_overflow_next_tile  140,787 pass        tile 0 as in realloc_five_blocks, slot 1
+realloc_overflow_next_tile  140,211 pass        tile 0 as in realloc_five_blocks, slot 1
                                                 allocated again with two requests, 2,645
                                                 bytes equal to the model's
-realloc_damaged_next_tile   110,596 pass        flipped entry read back, REALLOC_SKIP
+realloc_damaged_next_tile   110,208 pass        flipped entry read back, REALLOC_SKIP
                                                 (detail 2) for tile 0, slot 1 allocated
                                                 again with one request, 2,864 bytes equal
                                                 to the model's
-realloc_many_slots          359,876 pass        19 emit messages of other tiles parked for
+realloc_many_slots          360,004 pass        19 emit messages of other tiles parked for
                                                 slot 1, both outputs equal to the model,
                                                 every layer within its budget
-realloc_deep_backlog        stopped fails       hangs after REENCODE_FAIL, no
-                                                ``pcrd_zero_done`` (known issue)
+realloc_deep_backlog        386,180 pass        23 emit messages of other tiles parked for
+                                                slot 1, both outputs equal to the model,
+                                                every layer within its budget
 rebuild_tilepart_write      88,877  pass        two TP_WERR, one REBUILD (detail 4)
 rebuild_psot_write          88,877  pass        two TP_WERR, one REBUILD (detail 5)
 rebuild_readback            90,413  pass        two READBACK_ERR, one REBUILD (detail 6)
@@ -937,7 +938,8 @@ The whole set (``make test-top-long``) was run once more with seed 1 on the curr
 at a time on the shared eight-core machine. In the simulator it took 43 minutes, with
 ``realloc_many_slots`` still in its earlier form, and the two reallocation plans of the table
 above were run alone afterwards. In Verilator the 175 plans took 40 minutes once its testbench was
-built. The same 171 plans passed in both. The four failures are listed in ``dv/tb/KNOWN_ISSUES``:
+built. The same 171 plans passed in both. Three of the four failures are listed in
+``dv/tb/KNOWN_ISSUES``:
 
 * ``short_row_frames`` holds the inputs off 6.9 % to 7.7 % of cycles, as before.
 * ``four_bands_settings_long`` and ``short_row_frames_long`` differ from the model in 14, 1 and 15
@@ -946,6 +948,12 @@ built. The same 171 plans passed in both. The four failures are listed in ``dv/t
   the last beat, so the upper bytes of the second-to-last beat are never written. The bad strobes
   were seen on the memory port of the testbench, one burst in each affected tile-part and none
   elsewhere.
-* ``realloc_deep_backlog`` stops after REENCODE_FAIL. The codestream unit's zero-pass request is
-  taken, but rate control never writes the block's record and ``pcrd_zero_done`` never pulses.
-  With 23 lossless tiles behind the failing tile the same run completes, 22 messages parked.
+
+The fourth, ``realloc_deep_backlog``, stopped after REENCODE_FAIL. Rate control took the zero-pass
+request but held its record write for room in a full job queue, which drained only once the
+codestream unit took the emit messages of the later tiles, and the unit takes them only after
+``pcrd_zero_done``. A record that queues no hull job now skips that room, and a retired lossy
+block waits for it before it takes the writer (``doc/units/pcrd.rst``). With this change the plan
+passes, and ``realloc_many_slots``, ``realloc_five_blocks``, ``realloc_overflow_next_tile``,
+``realloc_damaged_next_tile`` and ``reencode_budgeted`` were run again with seed 1 in the
+simulator and pass, with the cycles of the table.
