@@ -175,7 +175,15 @@ the run, at a load average of 14 to 30. Every step except the acceptance quick s
 949 s (units), the top-level quick set 1,730 s, the mutants 649 s and lint 745 s. The aim of
 30 minutes was not shown on a quiet machine.
 
-The run of commit 04777bd, the current RTL, took 383 s of wall time and 2,704 s of CPU in its steps,
+The run of commit bc44d91, the RTL of this release, took 1,102 s of wall time and 7,848 s of CPU
+in its steps, with every one of its 24 steps passed, on a machine quiet apart from the run. Its
+longest steps were the acceptance quick set (968 s), the top-level quick set (936 s) and the
+top-level coverage half (915 s). A top-level plan now simulates about a third slower than on
+commit 04777bd, because the engine's and the DWT's control registers are voted (``tiles_512`` took
+43 s against 32 s, measured once on a loaded machine), and the quick set has two more plans. The
+rest of the growth was not analysed.
+
+The run of commit 04777bd took 383 s of wall time and 2,704 s of CPU in its steps,
 with every one of its 24 steps passed, on a machine quiet apart from the run. Its longest steps
 were the acceptance quick set (328 s), the top-level coverage half (312 s) and the top-level quick
 set (311 s).

@@ -496,13 +496,16 @@ through one inverter (``disp_ret_data``, ``pcrd_tile_data``, ``cfg_frame``), and
 into each unit's ``rst_n`` pin. Behind that pin the reset reaches only asynchronous pins, whose
 recovery the layout times on the buffered tree, and the block figure does not count either kind.
 
-Every unit was laid out on the current RTL (``make pnr-unit-<unit>``). Each routes every net
-with no router DRC violation, meets setup and hold at both corners, and has its synthesized and
-routed netlists proved equal to its RTL. The RTL column names the commit of the tree that was laid
-out. The later commits change no RTL of the row's unit, and the FIFO's head copy option, added
-after the older rows, is off in those units, which leaves their logic the same. Rate control, the
-engine, the coefficient store and the codestream unit were laid out on commit 12f3d52, tier-2 on
-commit b638765, and the DWT again on commit 1b012da after its 9/7 valid bits were voted.
+Every unit was laid out (``make pnr-unit-<unit>``) on the commit that the RTL column names. Each
+routes every net with no router DRC violation, meets setup and hold at both corners, and has its
+synthesized and routed netlists proved equal to its RTL. Rate control, the engine, the coefficient
+store and the codestream unit were laid out on commit 12f3d52, tier-2 on commit b638765, and the
+DWT on commit 1b012da after its 9/7 valid bits were voted. The pixel input, the dispatcher, the
+memory master and the register unit have not changed since their rows. The engine, the DWT, the
+coefficient store, the codestream unit, rate control and tier-2 changed after their layouts (new
+voters, queue head registers, the band geometry's decode register, and the fixes of the strobe
+queue, the zero-pass list and the record writer) and were not laid out again. Each of them meets
+the clock in its own synthesis (``make synth-unit-<unit>``) by 3 to 34 ps.
 
 ========== =========== ======= ======= ===== ==== ====== ==== ======= === ===========
 unit       RTL         cells   die     WC    WC   BC     BC   routed  DRC equivalence

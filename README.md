@@ -60,10 +60,13 @@ timing estimate and the allocation time of tiles only 32 rows tall.
   and length words of the memory master's request slices, the two-entry request slice of every
   client ahead of the arbiters, its write beat stage and the routing flags of read beats and write
   responses, whole words, pointers and counts of the small queues that steer bursts, rows, jobs
-  and records in the pixel input and rate control, and the stage valid bits of the DWT's 9/7
-  lifting pipelines.
-  Synthesis keeps every copy in a flop of its own, also in the synthesized netlist, where a flip
-  of one copy is corrected and counted (`netlist-top`).
+  and records in the pixel input and rate control, the stage valid bits, step kinds and position
+  tags of the DWT's lifting pipelines with its result routing and output credit, the engine's job
+  words (by word with scrub), its slot, coder, setting and base registers and the context
+  modeller's read tags, the band geometry's step decode, the coefficient store writer's job head,
+  and the rate allocator's beat-loss signatures. Other registers that steer control stay plain,
+  and `doc/accept.rst` lists them by unit. Synthesis keeps every copy in a flop of its own, also
+  in the synthesized netlist, where a flip of one copy is corrected and counted (`netlist-top`).
 - Recovery: engine watchdog with an attempt number on every result, retry on another engine and
   fencing, re-encode of a block whose copied codeword fails its CRC or cannot be read, zero passes
   after a second failure with the tile coded again (a budgeted tile is allocated again by rate
@@ -120,21 +123,21 @@ Figures measured on the current RTL, except where the row says otherwise.
 | allocation cycles per tile, eight budgeted layers, against the band-tile period | within the period | 256 x 256: 32,666 to 37,544 of 147,456, met (two sizing runs each). 2,048 x 32 tiles: 83,303 to 159,901 of 147,456, two of four missed; 16,384 x 32 strip: 89,845 to 205,988, 30 of 32 tiles missed, because tier-2 holds each tile's first sizing message up to 83,077 cycles while it emits the tile before (without that wait at most 127,538). Unit testbench: eight_layers 37,192, edge_2048x32 73,978, a 2,048 x 2,048 tile 338,511 of 9,437,184 (earlier per-layer search: 102,431 and 1,076,371) | `test-accept-rate`, `test-pcrd`, `test-pcrd-rate-long` |
 | upsets leaving the output bit-identical | at least 99.5 % | long set on the current RTL (commit 04777bd): 2,000 of 2,000 in ten runs (100 %), no event, no hang, slowest tile 1.002 x, targets drawn again when they held nothing; 580 stores and voted registers hit, 25 event and staging queues held no word when drawn. Quick set in `.ci/run`: 50 of 50 | `test-accept-long`, `test-accept` |
 | flips in unprotected datapath register slices | reported | 400 flips on the current RTL over the registers that are neither voted nor coded, listed from the RTL by `dv/accept/dp_targets.py`: 397 unchanged, 3 silent (0.75 %: the DWT's vertical lifting state and 9/7 position tag, an engine's job word), none undecodable, none hung. The run on the RTL before the 9/7 valid bits were voted had one hang (`u_dwt.u_vert.u_lift97.valid_q`), which led to voting them. Quick set: 24 flips | `test-accept-long` |
-| top-level plans equal to the model and decoded by ffmpeg | all | quick set: 41 plans in the simulator, all passed in `.ci/run`, and the same plans in Verilator in the coverage step; long set, last run whole on earlier RTL: every plan passed except `short_row_frames`; the recovery and protection plans added since pass, each run alone on the RTL of its unit's last change, except `realloc_many_slots` (known issue); `protect_unc_t2_token_late` passes since tier-2's fix | `test-top`, `test-top-long` |
-| directed upsets, one per SECDED store, queue and voted FSM state | output equal to the model, correction counted | every plan of `doc/units/tb.rst` passes, each run once in the simulator on the RTL of its last change, the newest being the codestream packer's byte lanes (one and two flips) and the coefficient store's input queue head; `protect_unc_t2_token_late`, a double flip of a tier-2 token in the middle of a tile, passes since tier-2's fix | `test-top-long` |
+| top-level plans equal to the model and decoded by ffmpeg | all | quick set: 43 plans in the simulator, all passed in `.ci/run`, and the same plans in Verilator in the coverage step; long set, run whole on commit 1b012da in both simulators: 171 of 175 passed in each. Of the four that failed, `four_bands_settings_long` and `short_row_frames_long` (strobes of the codestream unit's writer one beat early) and `realloc_deep_backlog` (a circular wait between rate control's record writer and the codestream unit) were fixed and pass when run alone on the fixed RTL; `short_row_frames` stays a known issue | `test-top`, `test-top-long` |
+| directed upsets, one per SECDED store, queue and voted FSM state | output equal to the model, correction counted | every plan of `doc/units/tb.rst` passes, each run once in the simulator on the RTL of its last change, the newest being the codestream unit's strobe queue head (one and two flips) and one copy of an engine's voted job word | `test-top-long` |
 | tier-1 decisions per cycle, natural blocks | at least 0.8 | 0.896 | `test-engine` |
 | DWT samples per cycle, 256 x 256, five levels | 0.65 needed | 0.965 (5/3), 0.943 (9/7) | `test-dwt` |
 | dispatcher retirements per cycle | 1 | 200 in 199 cycles | `test-disp` |
 | whole-block synthesis slack estimate at 450 MHz | no negative slack | -132 ps on the current RTL in one run (1,562,252 cells, 274,614 registers, 329,229 um2), missed; -141, -143 and -124 ps on the three merged steps before it; -37 ps at best, before rate control's histogram allocation, tier-2's packet split and the module splits were merged; -92 ps before the hull builder registered its products. Worst path: the coefficient store's writer, from its job queue's voted pointers into the check bits of its AW queue (`u_cstore/u_wr.u_job_fifo` to `u_wr.u_aw_fifo`). Every unit meets the clock in its own synthesis | `synth` |
-| synthesized netlist leaves reset from X with every control output known | pass | 65 passed, 0 failed on the netlist of the current RTL | `netlist-check` |
-| RTL from X, every correction flag known, queue flags included | pass | passes on the current RTL | `netlist-xstart` |
-| lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | both pass on the netlist of the current RTL: 2,031 bytes equal to the model; 2,859 bytes equal with 5 copy flips (MQ registers A and C, a dispatcher slot state word, tier-2's sequencer state, a configuration word) and COR_COUNT[5] = 5 | `netlist-top` |
-| unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | every unit on the current RTL routes every net with no DRC violation, meets setup and hold at WC and BC, and has both netlists proved equal to its RTL; rate control, the engine, the coefficient store, the DWT, tier-2 and the codestream unit were laid out again after their latest changes; least WC setup 37.3 ps (`ij2_cstore`), least BC hold 10.4 ps (`ij2_pcrd`); the DWT on the current RTL: WC setup 79.9 ps, hold 45.6 ps | `pnr-unit-<unit>` |
+| synthesized netlist leaves reset from X with every control output known | pass | 65 passed, 0 failed on the netlist of commit 1b012da, not run on the later voters and fixes | `netlist-check` |
+| RTL from X, every correction flag known, queue flags included | pass | passes on commit 1b012da, not run since | `netlist-xstart` |
+| lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | both pass on the netlist of commit 1b012da: 2,031 bytes equal to the model; 2,859 bytes equal with 5 copy flips (MQ registers A and C, a dispatcher slot state word, tier-2's sequencer state, a configuration word) and COR_COUNT[5] = 5; not run since | `netlist-top` |
+| unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | every unit routes every net with no DRC violation, meets setup and hold at WC and BC, and has both netlists proved equal to its RTL, each on the commit that `doc/flow.rst` names; least WC setup 37.3 ps (`ij2_cstore`), least BC hold 10.4 ps (`ij2_pcrd`). The engine, the DWT, the coefficient store, the codestream unit, rate control and tier-2 changed after their layouts (voters, queue heads, the geometry decode, the fixes of the strobe queue, the zero-pass list and the record writer) and were not laid out again; each meets the clock in its own synthesis by 3 to 34 ps | `pnr-unit-<unit>`, `synth-unit-<unit>` |
 | whole-block netlist proved equal to its RTL | proved | not proved: no answer within 1,800 s (peak 10.0 GB) on an earlier netlist, stopped after 794 s on a later one, not run on the current netlist; recorded as a failure (known issue) | `equiv` |
-| line and branch coverage | 90 % in every unit | design 99.3 % of lines (7,315 of 7,369) and 98.2 % of branches (2,717 of 2,768), every unit at 98.1 % of lines and 96.8 % of branches or more, all 20 cover points hit, on the RTL before the codestream unit's list fix; two files below the goal are listed (`ij2_pcrd_hull_out.v` 81.1 % of lines, `ij2_pcrd_hull.v` 84.0 % of branches) | `coverage` |
+| line and branch coverage | 90 % in every unit | design 99.6 % of lines (7,286 of 7,316) and 98.4 % of branches (2,729 of 2,772), every unit at 98.1 % of lines and 97.5 % of branches or more, every cover point hit, in `.ci/run` on commit bc44d91; two files below the goal are listed (`ij2_dwt.v` 88.9 % of branches, `ij2_pcrd_hull_out.v` 87.5 % of branches) | `coverage` |
 | proofs | every property proved or bounded with its depth | 9 of 9 proof files pass, the port slice added; reorder buffer (with its key copy, now held as code words) by induction at 4 and 8 entries; dispatcher ownership and order bounded at 9 and 6 cycles; the memory master's W beat order with two data and two strobe bits free and three beats in flight | `formal` |
 | mutants killed by their tests | all, at most two waived | of the 50 rows that still apply (58 drawn, the last thirteen one in every unit family; eight lines gone after RTL changes): 47 killed, M25 and M38 proved equivalent on the current RTL (again, in 78 s and 377 s), M08 waived; `make mutants` in `.ci/run`: 49 passed, 0 failed | `mutants`, `mutants-equiv` |
-| `.ci/run` wall time on the 8-core development machine | 30 minutes | 383 s (6.4 minutes) on commit 04777bd, the RTL of this release, every one of the 24 steps passed, on a machine quiet apart from the run; 408 s on 12f3d52 and 549 s on caddea0 (another tree's synthesis and tests sharing the machine) | `.ci/run` |
+| `.ci/run` wall time on the 8-core development machine | 30 minutes | 1,102 s (18.4 minutes) on commit bc44d91, every one of the 24 steps passed, 7,848 s of CPU in the steps, on a machine quiet apart from the run; 383 s on commit 04777bd. The longest steps were the acceptance quick set (968 s), the top-level quick set (936 s) and the top-level coverage half (915 s). A top-level plan simulates about a third slower since the engine's and the DWT's voters were added (`tiles_512` 43 s against 32 s, measured once under load); the rest of the growth was not analysed | `.ci/run` |
 
 ## Known issues
 
@@ -171,9 +174,10 @@ Figures measured on the current RTL, except where the row says otherwise.
   `dv/pcrd/KNOWN_ISSUES`). Two sets of lost beat positions with the same CRC-32 are taken as equal,
   and a block summary word that becomes uncorrectable in the middle of a search is not signed, so
   a rewrite after it can differ from its run (`doc/units/pcrd.rst`).
-- The codestream unit's park queue holds 255 tile messages. The unit testbench fills it
-  (`test-cs`), but at the top level `realloc_many_slots` (long set) gets only 10 later tiles
-  ahead of its reallocation (`dv/tb/KNOWN_ISSUES`).
+- Rate control takes retired blocks through one input register. While the codestream unit holds
+  the tile messages, a lossy block of a later tile can wait there for hull job room, and the
+  retirement of a re-encoded block cannot enter, so that re-encode would never end. No test
+  reproduces it (`dv/pcrd/KNOWN_ISSUES`).
 - `short_row_frames` (64 x 257 frames at 12 % sensor rate on four bands) holds the inputs off 6 %
   to 7 % of cycles: the third frame's SOF waits for bank 0, as the specification requires, so two
   frame banks are not enough for frames that short. The 256-wide version passes.
@@ -182,8 +186,9 @@ Figures measured on the current RTL, except where the row says otherwise.
   and of the coefficient store's input queue is detected, not corrected: the engine ends
   the job with QUEUE_UNC and retries it, and the coefficient store takes its queue action. A
   parked tile message whose two copies are both damaged is used as read. The data flops of the
-  port slices at the block's edge hold plain words. Datapath flops are not protected: 3 of 400
-  single flips changed the output without an event (0.75 %).
+  port slices at the block's edge hold plain words. Datapath flops and the control registers
+  that `doc/accept.rst` lists are not protected, and single flips among them can change the output
+  without an event (see the datapath row above).
 - Proofs: the dispatcher's ownership and order proofs stay bounded (9 and 6 cycles), the reorder
   buffer is proved by induction at 4 and 8 entries, not at its full 64, and the memory master's W
   beat order is proved with two data and two strobe bits of each client free (`doc/formal.rst`).
