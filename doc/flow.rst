@@ -481,11 +481,21 @@ pipelines voted, one run gave 1,562,252 cells, 274,614 registers and 329,229 um2
 clock by 132 ps, from the same voted pointers into the check bits of the writer's AW queue
 (``u_wr.u_aw_fifo.check_q``).
 
+The writer then took its jobs from a voted head register and registered its AW words, and the run
+missed by 76 ps on the codestream unit's sent-beat counter (``u_cs/u_back.u_out.out_beat_q``),
+also with ``SYNTH_GOAL=speed``. With that counter split into two parts and a registered carry, the
+run missed by 32 ps on the band geometry of the coefficient store, the best figure of the block.
+With the geometry's step decode registered, it missed by 58 ps on the DWT's stage reader, whose
+RTL had not changed. The engine's and the DWT's new voters then added about 200,000 cells, and on
+the release RTL (commit bc44d91) one run gave 1,777,517 cells, 290,131 registers and 352,560 um2
+and missed the clock by 80 ps, from the register unit's frame sequencer into its frame counter
+(``u_regs/u_frame.u_state`` to ``u_regs/u_frame_count``), whose RTL has not changed either.
+
 Along the way the worst path moved from the coefficient store's input queue (-32 ps, removed by the
 address change) to the codestream unit's sent-beat count (-30 ps, the best figure), to the hull
 builder (-38, -33 and -92 ps), to the engine's context modeller (-45 ps), to its MQ coder (-37 and
 -111 ps), to the DWT's stage reader (-46 ps) and, on the merged RTL, to the coefficient store
-(-124, -143, -141 and -132 ps). Every unit meets the clock in its own synthesis by 0 to 70 ps, and the
+(-124, -143, -141 and -132 ps), then to the codestream unit, the band geometry, the DWT and the register unit (-76, -32, -58 and -80 ps). Every unit meets the clock in its own synthesis by 0 to 70 ps, and the
 timing of the whole die adds 30 to 210 ps of wire to the closest of them, so the block misses
 450 MHz in this estimate. Higher synthesis effort (``SYNTH_EFFORT=high``) gave -102 ps
 and a speed goal (``SYNTH_GOAL=speed``) -63 ps on the tree of the -30 ps run, so the default

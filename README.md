@@ -128,7 +128,7 @@ Figures measured on the current RTL, except where the row says otherwise.
 | tier-1 decisions per cycle, natural blocks | at least 0.8 | 0.896 | `test-engine` |
 | DWT samples per cycle, 256 x 256, five levels | 0.65 needed | 0.965 (5/3), 0.943 (9/7) | `test-dwt` |
 | dispatcher retirements per cycle | 1 | 200 in 199 cycles | `test-disp` |
-| whole-block synthesis slack estimate at 450 MHz | no negative slack | -132 ps on the current RTL in one run (1,562,252 cells, 274,614 registers, 329,229 um2), missed; -141, -143 and -124 ps on the three merged steps before it; -37 ps at best, before rate control's histogram allocation, tier-2's packet split and the module splits were merged; -92 ps before the hull builder registered its products. Worst path: the coefficient store's writer, from its job queue's voted pointers into the check bits of its AW queue (`u_cstore/u_wr.u_job_fifo` to `u_wr.u_aw_fifo`). Every unit meets the clock in its own synthesis | `synth` |
+| whole-block synthesis slack estimate at 450 MHz | no negative slack | -80 ps on the release RTL (commit bc44d91) in one run (1,777,517 cells, 290,131 registers, 352,560 um2), missed, on the register unit's frame sequencer into its frame counter, whose RTL did not change; -32 ps at best, on commit 6cac4d9 after the coefficient store's writer and the codestream unit's beat counter were re-timed and before the engine's and the DWT's new voters; -132 ps before those changes. Every unit meets the clock in its own synthesis | `synth` |
 | synthesized netlist leaves reset from X with every control output known | pass | 65 passed, 0 failed on the netlist of commit 1b012da, not run on the later voters and fixes | `netlist-check` |
 | RTL from X, every correction flag known, queue flags included | pass | passes on commit 1b012da, not run since | `netlist-xstart` |
 | lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | both pass on the netlist of commit 1b012da: 2,031 bytes equal to the model; 2,859 bytes equal with 5 copy flips (MQ registers A and C, a dispatcher slot state word, tier-2's sequencer state, a configuration word) and COR_COUNT[5] = 5; not run since | `netlist-top` |
@@ -141,14 +141,14 @@ Figures measured on the current RTL, except where the row says otherwise.
 
 ## Known issues
 
-- Whole-block synthesis misses 450 MHz in its estimate by 132 ps on the current RTL, on the
-  coefficient store's writer, from its job queue's voted pointers into the check bits of its AW
-  queue. The worst path moved with every change (hull builder, engine context modeller, MQ coder,
-  DWT stage reader, coefficient store), and the best figure was 37 ps before rate control's new
-  allocation and the module splits were merged. Every unit meets the clock in its own synthesis,
-  by 0 to 70 ps, and the timing of the whole die adds 30 to 210 ps of wire to the closest of them
-  (`doc/flow.rst`). A corrected head copy of the writer's job queue broke the coefficient store's
-  write error test and was taken back. The whole block was not laid out, because it is far past
+- Whole-block synthesis misses 450 MHz in its estimate by 80 ps on the release RTL, on the
+  register unit's frame sequencer into its frame counter, whose RTL did not change. The worst path
+  moves with every change (hull builder, engine context modeller, MQ coder, DWT stage reader,
+  coefficient store writer and geometry, codestream beat counter, register unit), and paths whose
+  RTL did not change moved by 30 ps or more between runs of different trees. The best figure was -32 ps, before the engine's
+  and the DWT's new voters added 200,000 cells. Every unit meets the clock in its own synthesis,
+  by 3 to 70 ps, and the timing of the whole die adds 30 to 210 ps of wire to the closest of them
+  (`doc/flow.rst`). The whole block was not laid out, because it is far past
   40,000 cells; each unit is laid out and proved alone.
 - The whole block's synthesized netlist is not proved equal to its RTL: `make equiv` gave no
   answer within 1,800 s on an earlier netlist, was stopped after 794 s on a later one, and was not
