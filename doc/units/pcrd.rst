@@ -696,6 +696,11 @@ estimate of the written records, from layer 0 to layer 7.
 
 ``make test-pcrd-hist`` runs the prefix bin pipeline and the histogram in their own testbenches
 (``dv/pcrd_hist``) against an independent Python reference of the key rule and the walk.
+Two histogram passes add one-segment blocks in pairs on consecutive cycles to a bin that no other
+segment uses, so each copy holds one block of every pair. Two bits of that bin's word are flipped
+in copy 0 in the first pass and in copy 1 in the second before the walk reads it, and the keys,
+rooms and estimates must equal the reference with the flipped copy's half of the bin taken as
+zero.
 
 The chain test of the codestream unit (``doc/units/cs.rst``) also runs a budgeted band through
 ij2_pcrd, ij2_t2 and ij2_cs and decodes it with ffmpeg (``make test-chain``): 49.88 dB, the same

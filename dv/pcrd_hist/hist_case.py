@@ -217,6 +217,33 @@ def random_adds(rng, style):
     return adds
 
 
+def paired_adds(rng):
+    """Wide adds with one-segment blocks added in pairs to a bin that no other add uses, and
+    one add of every pair."""
+    adds = random_adds(rng, 'wide')
+    used = {bin_index for bin_index, _, _ in adds}
+    free = [key for key in range(BINS) if key not in used]
+    if not free:
+        raise SystemExit('hist_case: no free bin for the paired adds')
+    upset_bin = rng.choice(free)
+    starts = [index for index, (_, first, _) in enumerate(adds) if first] + [len(adds)]
+    halves = []
+    for start in sorted(rng.sample(starts, 3), reverse=True):
+        dlen = rng.randint(1, DLEN_MAX)
+        adds[start:start] = [(upset_bin, True, dlen)] * 2
+        halves.append((upset_bin, True, dlen))
+    return adds, upset_bin, halves
+
+
+def surviving_histogram(adds, lost):
+    """Histogram of the adds less the lost ones."""
+    lengths, blocks = histogram(adds)
+    for bin_index, first, dlen in lost:
+        lengths[bin_index] -= dlen
+        blocks[bin_index] -= int(first)
+    return lengths, blocks
+
+
 def estimate_bounds(lengths, blocks, packets, layer):
     total = HEADER_BYTES + (layer + 1) * packets
     return total, total + sum(lengths) + 3 * sum(blocks)
@@ -248,9 +275,15 @@ def same_bin_targets(rng, lengths, blocks, packets):
     """Targets that stop every layer just above one bin that costs something."""
     costly = [key for key in range(BINS) if lengths[key] + 3 * blocks[key] > 0]
     stop = rng.choice(costly) + 1 if costly else BINS
+    return stop_targets(rng, lengths, blocks, packets, stop, bool(costly))
+
+
+def stop_targets(rng, lengths, blocks, packets, stop, costly=True):
+    """Targets that take every bin from key stop up and stop short of the next costly bin below."""
     length_above = sum(lengths[stop:])
     blocks_above = sum(blocks[stop:])
-    slack = lengths[stop - 1] + 3 * blocks[stop - 1] - 1 if stop < BINS + 1 and costly else 0
+    below = [key for key in range(stop - 1, -1, -1) if lengths[key] + 3 * blocks[key] > 0]
+    slack = lengths[below[0]] + 3 * blocks[below[0]] - 1 if below and costly else 0
     targets = []
     included = 0
     for layer in range(LAYERS):
@@ -260,8 +293,8 @@ def same_bin_targets(rng, lengths, blocks, packets):
     return targets
 
 
-def write_pass(out, adds, last, packets, targets, flags, upset_bin=-1):
-    lengths, blocks = histogram(adds)
+def write_pass(out, adds, last, packets, targets, flags, upset_bin=-1, lost=()):
+    lengths, blocks = surviving_histogram(adds, lost)
     if 'unc' in flags:
         lengths[upset_bin] = 0
         blocks[upset_bin] = 0
@@ -287,7 +320,8 @@ def write_hist_case(path, rng, passes_count):
         styles.append(('random', last, ()))
     styles += [('empty', 7, ()), ('one_bin', 7, ()), ('one_bin', 3, ()), ('below', 7, ()),
                ('above', 7, ()), ('same', 7, ()), ('same', 4, ()), ('wide', 7, ('cor',)),
-               ('wide', 7, ('unc',)), ('wide', 7, ('unc_add',)), ('wide', 7, ('reset',)),
+               ('wide', 7, ('unc',)), ('wide', 7, ('unc_add',)), ('pairs', 7, ('unc_copy0',)),
+               ('pairs', 7, ('unc_copy1',)), ('wide', 7, ('reset',)),
                ('wide', 7, ('gap',)),
                ('small', 0, ())]
     while len(styles) < passes_count:
@@ -296,6 +330,16 @@ def write_hist_case(path, rng, passes_count):
     with open(path, 'w') as out:
         resolved_same = 0
         for style, last, flags in styles:
+            # The adds of a pair take consecutive cycles, so each copy holds one of them. An
+            # uncorrectable word in one copy then loses half of every pair.
+            if style == 'pairs':
+                adds, upset_bin, lost = paired_adds(rng)
+                lengths, blocks = surviving_histogram(adds, lost)
+                packets = rng.choice([0, 1, 3, 45, 255, rng.randrange(256)])
+                targets = stop_targets(rng, lengths, blocks, packets, upset_bin)
+                write_pass(out, adds, last, packets, targets, list(flags), upset_bin, lost)
+                continue
+
             adds = random_adds(rng, style if style != 'same' else 'wide')
             if style in ('below', 'above', 'same'):
                 adds = random_adds(rng, 'wide')

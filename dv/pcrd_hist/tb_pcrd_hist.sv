@@ -163,6 +163,10 @@ module tb_pcrd_hist;
     end else if (pass_flag == "unc") begin
       upset_word(0, upset_bin, 3, 40);
       upset_word(1, upset_bin, 7, 22);
+    end else if (pass_flag == "unc_copy0") begin
+      upset_word(0, upset_bin, 3, 40);
+    end else if (pass_flag == "unc_copy1") begin
+      upset_word(1, upset_bin, 7, 22);
     end
   endtask
 
@@ -254,6 +258,7 @@ module tb_pcrd_hist;
       int walk_cycles;
       int cor_before, unc_before;
       int idle_percent, drain;
+      bit double_flip;
       if ($sscanf(line, "pass %d %d %d %s %d", add_count, pass_last, pass_packets, pass_flag,
                   upset_bin) != 5) begin
         $fatal(1, "tb_pcrd_hist: bad line in %s: %s", cases_file, line);
@@ -285,7 +290,13 @@ module tb_pcrd_hist;
         estimate_known[layer] = (layer <= pass_last);
       end
 
+      double_flip = (pass_flag == "unc" || pass_flag == "unc_add" || pass_flag == "unc_copy0" ||
+                    pass_flag == "unc_copy1");
+
+      // The two adds of a pair must take consecutive cycles to land in different copies, so
+      // the passes with a one-copy upset run with no idle cycles.
       idle_percent = ($urandom_range(2) == 0) ? 30 : 0;
+      if (pass_flag == "unc_copy0" || pass_flag == "unc_copy1") idle_percent = 0;
       drain = (pass_flag == "gap" || $urandom_range(1)) ? HIST_DRAIN : HIST_DRAIN + $urandom_range(20);
 
       // back-to-back: the adds start as soon as the histogram is ready
@@ -333,12 +344,11 @@ module tb_pcrd_hist;
         failed++;
         $error("tb_pcrd_hist: pass %0d, %0d corrections and %0d lost words for one flipped bit",
                pass_index, cor_count - cor_before, unc_count - unc_before);
-      end else if ((pass_flag == "unc" || pass_flag == "unc_add") &&
-                   (unc_count == unc_before || cor_count != cor_before)) begin
+      end else if (double_flip && (unc_count == unc_before || cor_count != cor_before)) begin
         failed++;
         $error("tb_pcrd_hist: pass %0d, two flipped bits gave %0d lost words and %0d corrections",
                pass_index, unc_count - unc_before, cor_count - cor_before);
-      end else if (pass_flag != "cor" && pass_flag != "unc" && pass_flag != "unc_add" &&
+      end else if (pass_flag != "cor" && !double_flip &&
                    (cor_count != cor_before || unc_count != unc_before)) begin
         failed++;
         $error("tb_pcrd_hist: pass %0d, error pulses with no upset", pass_index);
