@@ -32,10 +32,10 @@ eight layers, held off     under 1 % of cycles          0 cycles                
                                                                                                      ``_strip``
 eight layers, budgets      no layer over its budget     none over               ``test-accept-rate`` the same runs, all twelve codestreams equal
                                                                                                      to the model
-allocation, 256 x 256      at most 147,456 cycles       32,666 to 37,544        ``test-accept-rate`` ``rate_throughput_256``, 2 sizing runs
-allocation, 2048 x 32      at most 147,456 cycles       83,303 to 159,901,      ``test-accept-rate`` ``rate_throughput_2048``, 2 sizing runs,
+allocation, 256 x 256      at most 147,456 cycles       33,777 to 37,949        ``test-accept-rate`` ``rate_throughput_256``, 2 sizing runs
+allocation, 2048 x 32      at most 147,456 cycles       83,194 to 155,570,      ``test-accept-rate`` ``rate_throughput_2048``, 2 sizing runs,
                                                         missed                                       two of four tiles over
-allocation, 16384 x 32     at most 147,456 cycles       89,845 to 205,988,      ``test-accept-rate`` ``rate_throughput_strip``, eight 2048 x 32
+allocation, 16384 x 32     at most 147,456 cycles       91,899 to 206,742,      ``test-accept-rate`` ``rate_throughput_strip``, eight 2048 x 32
                                                         missed                                       tiles a band, 2 or 3 sizing runs, 30 of
                                                                                                      32 tiles over
 upsets, identical output   at least 99.5 %              100 % (2,000 of 2,000)  ``test-accept-long`` ``upsets_00`` to ``09``, 200 upsets each, four
@@ -346,6 +346,11 @@ cycles. The tiles with three sizing runs are the slowest. In the strip the outpu
 with every tile, and the last tile-part leaves 5.4 million cycles after the inputs end, where it
 left 10.7 million cycles after them on commit 954cd4d. A full 2048 x 2048 tile takes 338,511
 cycles against its period of 9,437,184 in the unit testbench (``doc/units/pcrd.rst``).
+
+On the release RTL (commit bc44d91, ``make test-accept-rate``) the three runs gave 33,777 to
+37,949, 83,194 to 155,570 and 91,899 to 206,742 allocation cycles per tile, with two of four and
+30 of 32 tiles over the period, tier-2 holding a first sizing message for up to 83,791 cycles, and
+no input held off. The 512 x 512 runs gave the budget use and PSNR of the table unchanged.
 
 The lowest use of layer 7 in the strip, 13,944 of 26,208 bytes on commit adc4acd, is tile 7 of
 band 3. That tile codes to 13,948 bytes with every pass in its last layer, so the budget cannot be
