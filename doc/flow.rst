@@ -508,13 +508,13 @@ recovery the layout times on the buffered tree, and the block figure does not co
 
 Every unit was laid out (``make pnr-unit-<unit>``) on the commit that the RTL column names. Each
 routes every net with no router DRC violation, meets setup and hold at both corners, and has its
-synthesized and routed netlists proved equal to its RTL. Rate control, the engine, the coefficient
-store and the codestream unit were laid out on commit 12f3d52, tier-2 on commit b638765, and the
-DWT on commit 1b012da after its 9/7 valid bits were voted. The pixel input, the dispatcher, the
+synthesized and routed netlists proved equal to its RTL. Rate control was laid out on the release
+RTL (commit bc44d91), the engine, the coefficient store and the codestream unit on commit 12f3d52,
+tier-2 on commit b638765, and the DWT on commit 1b012da after its 9/7 valid bits were voted. The pixel input, the dispatcher, the
 memory master and the register unit have not changed since their rows. The engine, the DWT, the
-coefficient store, the codestream unit, rate control and tier-2 changed after their layouts (new
+coefficient store, the codestream unit and tier-2 changed after their layouts (new
 voters, queue head registers, the band geometry's decode register, and the fixes of the strobe
-queue, the zero-pass list and the record writer) and were not laid out again. Each of them meets
+queue and the zero-pass list) and were not laid out again. Each of them meets
 the clock in its own synthesis (``make synth-unit-<unit>``) by 3 to 34 ps.
 
 ========== =========== ======= ======= ===== ==== ====== ==== ======= === ===========
@@ -526,7 +526,7 @@ ij2_dwt    ``1b012da`` 119,211 86,330  79.9  45.6 850.5  14.5 123,178 0   proved
 ij2_cstore ``12f3d52`` 159,881 47,051  37.3  52.7 789.6  20.4 162,132 0   proved
 ij2_disp   ``467712f`` 97,079  27,345  361.3 61.7 1066.0 17.4 98,192  0   proved
 ij2_engine ``12f3d52`` 73,955  41,800  110.8 49.7 886.5  13.9 76,368  0   proved
-ij2_pcrd   ``12f3d52`` 291,181 121,775 142.6 36.6 608.8  10.4 297,776 0   proved
+ij2_pcrd   ``bc44d91`` 299,449 125,010 179.0 38.5 664.8  9.2  306,042 0   proved
 ij2_t2     ``b638765`` 96,401  88,810  89.0  56.7 843.4  20.0 97,976  0   proved
 ij2_cs     ``12f3d52`` 95,508  61,239  45.5  30.0 546.1  15.9 97,895  0   proved
 ij2_mem    ``619c71f`` 58,546  38,607  201.8 47.2 897.0  13.2 61,774  0   proved
