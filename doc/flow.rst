@@ -510,12 +510,12 @@ Every unit was laid out (``make pnr-unit-<unit>``) on the commit that the RTL co
 routes every net with no router DRC violation, meets setup and hold at both corners, and has its
 synthesized and routed netlists proved equal to its RTL. Rate control was laid out on the release
 RTL (commit bc44d91), the engine, the coefficient store and the codestream unit on commit 12f3d52,
-tier-2 on commit b638765, and the DWT on commit 1b012da after its 9/7 valid bits were voted. The pixel input, the dispatcher, the
-memory master and the register unit have not changed since their rows. The engine, the DWT, the
-coefficient store, the codestream unit and tier-2 changed after their layouts (new
-voters, queue head registers, the band geometry's decode register, and the fixes of the strobe
-queue and the zero-pass list) and were not laid out again. Each of them meets
-the clock in its own synthesis (``make synth-unit-<unit>``) by 3 to 34 ps.
+tier-2 on commit b638765, and the DWT on commit 1b012da after its 9/7 valid bits were voted. The
+pixel input, the dispatcher, the memory master and the register unit have not changed since their
+rows. The engine, the DWT, the coefficient store, the codestream unit and tier-2 changed after
+their layouts (new voters, queue head registers, the band geometry's decode register, and the fixes
+of the strobe queue and the zero-pass list) and were not laid out again. Each of them meets the
+clock in its own synthesis (``make synth-unit-<unit>``) by 3 to 34 ps.
 
 ========== =========== ======= ======= ===== ==== ====== ==== ======= === ===========
 unit       RTL         cells   die     WC    WC   BC     BC   routed  DRC equivalence
