@@ -41,13 +41,13 @@ allocation, 16384 x 32     at most 147,456 cycles       91,899 to 206,742,      
 upsets, identical output   at least 99.5 %              100 % (2,000 of 2,000)  ``test-accept-long`` ``upsets_00`` to ``09``, 200 upsets each, four
                                                                                                      bands of 128 x 128, 5/3 and 9/7 in turn
 upsets, rest logged        logged and decodable         no output changed       ``test-accept-long`` the same runs
-upsets, slowest tile       at most 1.5 x fault-free     1.002                   ``test-accept-long`` the same runs
+upsets, slowest tile       at most 1.5 x fault-free     1.006                   ``test-accept-long`` the same runs
 upsets, hangs              none                         none                    ``test-accept-long`` the same runs
 upsets, quick set          at least 99.5 %              100 % (50 of 50)        ``test-accept``      ``upsets_00`` and ``01``, 25 upsets each on four
                                                                                                      bands of 64 x 64
 MQ interval upset          corrected, output unchanged  corrected, unchanged    ``test-accept``      ``mq_interval_upset`` below
 AXI error, two fenced      logged, output decodes       logged, decodes         ``test-accept``      ``axi_error_two_fenced`` below
-datapath silent corruption reported                     3 of 400 flips (0.75 %) ``test-accept-long`` ``datapath_000`` to ``399``, 64 x 64 band, 5/3
+datapath silent corruption reported                     6 of 400 flips (1.5 %)  ``test-accept-long`` ``datapath_000`` to ``399``, 64 x 64 band, 5/3
                                                                                                      and 9/7 in turn
 datapath hangs, no decode  listed as known issues       none                    ``test-accept-long`` the same runs
 datapath, quick set        reported                     0 of 24 flips (0 %)     ``test-accept``      ``datapath_000`` to ``023``
@@ -77,7 +77,19 @@ the position tag of the horizontal 9/7 lifting (``u_dwt.u_horz.u_lift97.meta_q``
 job word (``g_eng[3].u_engine.job_q``). None left an undecodable codestream and none hung. The
 campaigns meet the requirement.
 
-The same campaigns on commit 12f3d52, one step earlier, gave the same upset result (slowest tile
+On the release RTL (the RTL of commit bc44d91) the same campaigns, started the same way four at a
+time, gave 2,000 of 2,000 upsets with output equal to the model's, no event, no hang and no
+tile-part later than 1.006 times its fault-free time, with 603 stores and voted registers hit and
+25 that held no word when drawn. The target list then held 3,030 registers and stores, because the
+engine's and the DWT's control registers had been voted. Of the 400 datapath flips, 394 left the
+codestream equal to the model's and 6 changed it without an event (1.5 %): three 9/7 sample values
+of the vertical lifting (``x_q`` twice, ``prev_y2_q``), a segment beat of the coefficient store
+(``u_cstore.u_seg.beat_q``), a stage valid bit of an engine's MQ coder
+(``g_eng[7].u_engine.u_mq.m1_valid_q``) and tier-2's header stuffing count
+(``u_t2.u_packet.u_header.u_hdr.stuff_cap_q``). None left an undecodable codestream and none hung.
+The last two are among the plain control registers listed below.
+
+The same campaigns on commit 12f3d52, one step earlier than 04777bd, gave the same upset result (slowest tile
 1.177) and, of the 400 flips, 395 unchanged, 4 silent and one hang: a flip of a valid bit of the
 vertical 9/7 lifting pipeline (``u_dwt.u_vert.u_lift97.valid_q``, ``datapath_269``) left the
 line counters behind it waiting. Those valid bits are now voted (``doc/units/dwt.rst``). The
