@@ -121,7 +121,7 @@ Figures measured on the current RTL, except where the row says otherwise.
 | budget use at 3.75:1 and 7.5:1, 9/7, 512 x 512 | 98 % to 100 % | 98.94 % to 99.95 % and 99.12 % to 99.96 % of the four tiles on the release RTL, codestreams equal to the model | `test-accept-rate` |
 | PSNR against the floating-point model at the same budget | within 0.2 dB | -0.148 dB and +0.001 dB (256 x 256); -0.073 dB and -0.015 dB (512 x 512). The model alone, on 20 further scenes of 512 x 512: at worst -0.151 dB and -0.067 dB, lowest budget use 98.82 % and 98.14 % | `test-accept`, `test-accept-rate`, `rate-study` |
 | allocation cycles per tile, eight budgeted layers, against the band-tile period | within the period | on the release RTL: 256 x 256: 33,777 to 37,949 of 147,456, met (two sizing runs each). 2,048 x 32 tiles: 83,194 to 155,570 of 147,456, two of four missed; 16,384 x 32 strip: 91,899 to 206,742, 30 of 32 tiles missed, because tier-2 holds each tile's first sizing message up to 83,791 cycles while it emits the tile before (on earlier RTL, without that wait at most 127,538). Unit testbench: eight_layers 37,192, edge_2048x32 73,978, a 2,048 x 2,048 tile 338,511 of 9,437,184 (earlier per-layer search: 102,431 and 1,076,371) | `test-accept-rate`, `test-pcrd`, `test-pcrd-rate-long` |
-| upsets leaving the output bit-identical | at least 99.5 % | long set on the release RTL (commit 8f5b566's RTL, the same as bc44d91): 2,000 of 2,000 in ten runs (100 %), no event, no hang, slowest tile 1.006 x, targets drawn again when they held nothing; 603 stores and voted registers hit, 25 event and staging queues held no word when drawn. Quick set in `.ci/run`: 50 of 50 | `test-accept-long`, `test-accept` |
+| upsets leaving the output bit-identical | at least 99.5 % | long set on the release RTL: 2,000 of 2,000 in ten runs (100 %), no event, no hang, slowest tile 1.006 x, targets drawn again when they held nothing; 603 stores and voted registers hit, 25 event and staging queues held no word when drawn. Quick set in `.ci/run`: 50 of 50 | `test-accept-long`, `test-accept` |
 | flips in unprotected datapath register slices | reported | 400 flips on the release RTL over the registers that are neither voted nor coded, listed from the RTL by `dv/accept/dp_targets.py` (3,030 registers and stores): 394 unchanged, 6 silent (1.5 %: three 9/7 sample values of the DWT's vertical lifting, a segment beat of the coefficient store, a stage valid bit of an engine's MQ coder, tier-2's header stuffing count), none undecodable, none hung. On commit 04777bd, before the engine's and the DWT's control registers were voted, 397 unchanged and 3 silent; the flips fall on other registers in each list. Quick set: 24 flips | `test-accept-long` |
 | top-level plans equal to the model and decoded by ffmpeg | all | quick set: 43 plans in the simulator, all passed in `.ci/run`, and the same plans in Verilator in the coverage step; long set, run whole on commit 1b012da in both simulators: 171 of 175 passed in each. Of the four that failed, `four_bands_settings_long` and `short_row_frames_long` (strobes of the codestream unit's writer one beat early) and `realloc_deep_backlog` (a circular wait between rate control's record writer and the codestream unit) were fixed and pass when run alone on the fixed RTL; `short_row_frames` stays a known issue | `test-top`, `test-top-long` |
 | directed upsets, one per SECDED store, queue and voted FSM state | output equal to the model, correction counted | every plan of `doc/units/tb.rst` passes, each run once in the simulator on the RTL of its last change, the newest being the codestream unit's strobe queue head (one and two flips) and one copy of an engine's voted job word | `test-top-long` |
