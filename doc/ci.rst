@@ -175,7 +175,12 @@ the run, at a load average of 14 to 30. Every step except the acceptance quick s
 949 s (units), the top-level quick set 1,730 s, the mutants 649 s and lint 745 s. The aim of
 30 minutes was not shown on a quiet machine.
 
-The run of commit bc44d91, the RTL of this release, took 1,102 s of wall time and 7,848 s of CPU
+The run of commit 8f5b566, the release RTL with ten more mutant rows and a histogram case, took
+792 s of wall time and 5,617 s of CPU in its steps, with every one of its 24 steps passed, on a
+machine quiet apart from the run. Its longest steps were the acceptance quick set (688 s), the
+top-level quick set (657 s) and the mutants (601 s).
+
+The run of commit bc44d91, with the same RTL, took 1,102 s of wall time and 7,848 s of CPU
 in its steps, with every one of its 24 steps passed, on a machine quiet apart from the run. Its
 longest steps were the acceptance quick set (968 s), the top-level quick set (936 s) and the
 top-level coverage half (915 s). A top-level plan now simulates about a third slower than on

@@ -115,7 +115,7 @@ Figures measured on the current RTL, except where the row says otherwise.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| pixel input held off, four bands, lossless, 120-cycle memory, 30 % backpressure | under 1 % | 64 x 512 per band on the current RTL: 0 cycles in every band of about 271,000 to 276,000 (70.6 % engine use); 128 x 512 per band, on earlier RTL: 4 and 3 of about 545,000; 256 x 512 per band, on earlier RTL: 4 of 1,089,510 | `test-accept`, `test-accept-long` |
+| pixel input held off, four bands, lossless, 120-cycle memory, 30 % backpressure | under 1 % | 64 x 512 per band on the release RTL: 0 cycles in every band (66.7 % engine use, 452,165 cycles for the frame, in `.ci/run`); 128 x 512 per band, on earlier RTL: 4 and 3 of about 545,000; 256 x 512 per band, on earlier RTL: 4 of 1,089,510 | `test-accept`, `test-accept-long` |
 | pixel input held off, eight budgeted 9/7 layers, four bands at the full rate | under 1 % | 0 cycles in every band of all three runs on the release RTL (256 x 256 tiles, 2,048 x 32 tiles, 16,384 x 32 strip of 2,048-wide tiles) | `test-accept-rate` |
 | budget use, 9/7, 256 x 256, 3.75:1 and 7.5:1 | 98 % to 100 % | 99.20 % and 99.60 %, codestreams equal to the model | `test-accept` |
 | budget use at 3.75:1 and 7.5:1, 9/7, 512 x 512 | 98 % to 100 % | 98.94 % to 99.95 % and 99.12 % to 99.96 % of the four tiles on the release RTL, codestreams equal to the model | `test-accept-rate` |
@@ -134,10 +134,10 @@ Figures measured on the current RTL, except where the row says otherwise.
 | lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | both pass on the netlist of commit 1b012da: 2,031 bytes equal to the model; 2,859 bytes equal with 5 copy flips (MQ registers A and C, a dispatcher slot state word, tier-2's sequencer state, a configuration word) and COR_COUNT[5] = 5; not run since | `netlist-top` |
 | unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | every unit routes every net with no DRC violation, meets setup and hold at WC and BC, and has both netlists proved equal to its RTL, each on the commit that `doc/flow.rst` names; rate control on the release RTL: WC setup 179.0 ps, hold 38.5 ps, BC hold 9.2 ps (the least of the units); least WC setup 37.3 ps (`ij2_cstore`). The engine, the DWT, the coefficient store, the codestream unit and tier-2 changed after their layouts (voters, queue heads, the geometry decode, the fixes of the strobe queue and the zero-pass list) and were not laid out again; each meets the clock in its own synthesis by 3 to 34 ps | `pnr-unit-<unit>`, `synth-unit-<unit>` |
 | whole-block netlist proved equal to its RTL | proved | not proved: no answer within 1,800 s (peak 10.0 GB) on an earlier netlist, stopped after 794 s on a later one, not run on the current netlist; recorded as a failure (known issue) | `equiv` |
-| line and branch coverage | 90 % in every unit | design 99.6 % of lines (7,286 of 7,316) and 98.4 % of branches (2,729 of 2,772), every unit at 98.1 % of lines and 97.5 % of branches or more, every cover point hit, in `.ci/run` on commit bc44d91; two files below the goal are listed (`ij2_dwt.v` 88.9 % of branches, `ij2_pcrd_hull_out.v` 87.5 % of branches) | `coverage` |
+| line and branch coverage | 90 % in every unit | design 99.6 % of lines (7,286 of 7,316) and 98.4 % of branches (2,729 of 2,772), every unit at 98.1 % of lines and 97.5 % of branches or more, every cover point hit, in `.ci/run` on commits bc44d91 and 8f5b566; two files below the goal are listed (`ij2_dwt.v` 88.9 % of branches, `ij2_pcrd_hull_out.v` 87.5 % of branches) | `coverage` |
 | proofs | every property proved or bounded with its depth | 9 of 9 proof files pass, the port slice added; reorder buffer (with its key copy, now held as code words) by induction at 4 and 8 entries; dispatcher ownership and order bounded at 9 and 6 cycles; the memory master's W beat order with two data and two strobe bits free and three beats in flight | `formal` |
-| mutants killed by their tests | all, at most two waived | of the 58 rows that still apply (68 drawn, the last ten in place of ten rows whose lines are gone after RTL changes): 55 killed, M25 and M38 proved equivalent (78 s and 377 s), M08 waived. `make mutants` in `.ci/run` on commit bc44d91, before the last draw: 46 passed, 0 failed; the ten new rows were run alone on the release RTL (`run.py --ids`), and M64 was killed after a histogram case was added | `mutants`, `mutants-equiv` |
-| `.ci/run` wall time on the 8-core development machine | 30 minutes | 1,102 s (18.4 minutes) on commit bc44d91, every one of the 24 steps passed, 7,848 s of CPU in the steps, on a machine quiet apart from the run; 383 s on commit 04777bd. The longest steps were the acceptance quick set (968 s), the top-level quick set (936 s) and the top-level coverage half (915 s). A top-level plan simulates about a third slower since the engine's and the DWT's voters were added (`tiles_512` 43 s against 32 s, measured once under load); the rest of the growth was not analysed | `.ci/run` |
+| mutants killed by their tests | all, at most two waived | of the 58 rows that still apply (68 drawn, the last ten in place of ten rows whose lines are gone after RTL changes): 55 killed, M25 and M38 proved equivalent (78 s and 377 s), M08 waived. `make mutants` in `.ci/run` on commit 8f5b566: 56 passed, 0 failed (M64 is killed by a histogram case added for it) | `mutants`, `mutants-equiv` |
+| `.ci/run` wall time on the 8-core development machine | 30 minutes | 792 s (13.2 minutes) on commit 8f5b566, the release RTL, every one of the 24 steps passed, 5,617 s of CPU in the steps, on a machine quiet apart from the run; 1,102 s on commit bc44d91 (same RTL, before the last ten mutant rows), 383 s on commit 04777bd. The longest steps were the acceptance quick set (688 s), the top-level quick set (657 s) and the mutants (601 s). A top-level plan simulates about a third slower since the engine's and the DWT's voters were added (`tiles_512` 43 s against 32 s, measured once under load); the rest of the growth was not analysed | `.ci/run` |
 
 ## Known issues
 
