@@ -121,7 +121,9 @@ Frames and banks
 Settings are written to a shadow set and reach the hardware through one of two frame banks. Every
 band numbers its frames. The first SOF of a band that opens a new frame number takes a bank for
 that frame. When ``CTRL.COMMIT`` is pending, the shadow set is copied into the bank and the request
-is cleared; otherwise the bank gets a copy of the previous frame's settings. The SOFs of the other
+is cleared; otherwise the bank gets a copy of the previous frame's settings. After reset both banks
+hold the reset values of the shadow set, so a first frame without a commit is coded with them.
+The SOFs of the other
 bands with the same frame number join that bank, so every band of one frame is coded with one set
 of settings, whatever the skew between bands. Frame ``f`` uses bank ``f mod 2``. A SOF that opens
 frame ``f`` while bank ``f mod 2`` still holds frame ``f - 2`` is held off (``tready`` low) until
