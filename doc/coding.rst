@@ -310,8 +310,8 @@ Budgets and targets
 ~~~~~~~~~~~~~~~~~~~
 
 The budget of layer ``l`` is ``B_l = floor(A * LAYER_RATE[l] / 2048)`` bytes, with ``A`` the
-tile's sample count. It covers the tile-part from the first byte of SOT to the last byte of the
-layer's packets. A layer of rate 0, and every layer after it, takes every pass of every block.
+tile's sample count. It covers SOT, SOD and the packets of layers 0 to ``l``, in either
+progression. A layer of rate 0, and every layer after it, takes every pass of every block.
 The other layers are budgeted, and ``z`` is the last of them.
 
 Every layer has ``P = LEVELS + 1`` packets, and an empty packet takes
