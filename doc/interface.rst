@@ -47,7 +47,7 @@ ID   client                         dir
 2    coefficient store (ij2_cstore) W
 3-10 tier-1 engines 0 to 7          R, W
 11   rate control (ij2_pcrd)        R, W
-12   tier-2 (ij2_t2)                R
+12   tier-2 (ij2_t2)                R, W
 13   codestream (ij2_cs)            R, W
 ==== ============================== ====
 
