@@ -46,7 +46,8 @@ no ``tlast`` on column           the line ends there, later samples are dropped 
 SOF inside a frame               the SOF sample is held, the current line and every later line
                                  of the frame are padded, SOF_EARLY with the line reached, and
                                  the held SOF then opens the next frame
-samples outside a frame          dropped, NO_SOF once per run of samples (detail 0)
+samples outside a frame          dropped, NO_SOF (detail 0) once between the end of a frame
+                                 (or reset) and the next SOF
 ``regs_abort`` inside a frame    the frame is finished with padding, BAND_ABORT with the line
                                  the padding starts from
 ================================ ===========================================================
