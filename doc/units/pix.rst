@@ -42,7 +42,8 @@ case                             what the lane does
 ``width - 1``
 no ``tlast`` on column           the line ends there, later samples are dropped up to and
 ``width - 1``                    including the next ``tlast`` or up to a SOF, LINE_LONG with
-                                 the line
+                                 the line. This also holds for the last line of a frame, and
+                                 those samples log no NO_SOF.
 SOF inside a frame               the SOF sample is held, the current line and every later line
                                  of the frame are padded, SOF_EARLY with the line reached, and
                                  the held SOF then opens the next frame
