@@ -147,9 +147,9 @@ Registers
 ---------
 
 Every register is 32 bits wide. Reads of undefined offsets return 0 with OKAY, writes to them are
-ignored with OKAY. Writes with a partial ``wstrb`` update only the enabled bytes. RO registers
-ignore writes. W1C bits clear where a 1 is written. W1P bits act once where a 1 is written and read
-as 0.
+ignored with OKAY. Writes with a partial ``wstrb`` update only the enabled bytes. Bits outside the
+fields of an RW register read as 0, and writes to them are ignored. RO registers ignore writes.
+W1C bits clear where a 1 is written. W1P bits act once where a 1 is written and read as 0.
 
 ========= ============== ======= ===================================================================
 offset    name           access  fields
