@@ -181,7 +181,8 @@ offset    name           access  fields
 0x060     STAGE_BASE     RW      staging area base, bits 3:0 read 0
 0x064     STAGE_LOG2     RW      [4:0] log2 of one staging buffer in bytes
 0x068     SLOT_BASE      RW      tile slot ring base, bits 3:0 read 0
-0x06C     SLOT_CFG       RW      [7:0] slot count (4 to 255, reset 4), [12:8] log2 of the slot size,
+0x06C     SLOT_CFG       RW      [7:0] slot count (4 to 255, reset 4, at least 8 for four bands at
+                                 the full input rate), [12:8] log2 of the slot size,
                                  [20:16] log2 of the per-block codeword area (reset 14)
 0x070     CW_OFF         RW      codeword area offset in a slot
 0x074     REC_OFF        RW      block record area offset in a slot
