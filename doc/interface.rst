@@ -214,6 +214,9 @@ Registers marked S are the shadow set. Their reset values give a 256 x 256 singl
 frame: IMG_SIZE 256 x 256, TILING code 0, five levels, 5/3, LRCP, one layer, CODING band mask
 0x1 and everything else 0, LAYER_RATE 0, QSTEP 0.
 
+A job's watchdog also runs while its reads wait behind other clients' bursts, so WDOG_BASE must
+exceed the longest time that the memory can hold a read.
+
 The configuration registers, the frame banks and the control state are held as three voted copies.
 A scrubber compares the copies of one register every SCRUB cycles and rewrites a single disagreeing
 copy, counting it in COR_COUNT[5]. A register whose three copies all differ raises VOTE_UNC and
