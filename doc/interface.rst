@@ -352,7 +352,8 @@ record offset      contents
                    [17] re-encoded
 1552 + 16l         layer l: [31:0] cumulative passes, [63:32] cumulative length,
                    [95:64] CRC-32 of the prefix of that length
-1680               [79:0] the block's retired descriptor
+1680               [79:0] the block's retired descriptor, 0 after a rewrite with zero
+                   passes
 1696               block 0 only: closing packet of a tier-2 fault (``doc/units/t2.rst``)
 ================== ======================================================================
 

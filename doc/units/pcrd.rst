@@ -100,7 +100,8 @@ offset       contents
 1536         [7:0] zbp of the descriptor, [15:8] passes, [16] zero passes forced
 1552 + 16l   layer ``l``: [31:0] cumulative passes, [63:32] cumulative length,
              [95:64] CRC-32 of the codeword prefix of that length
-1680         [79:0] the retired descriptor (``IJ2_DESC``)
+1680         [79:0] the retired descriptor (``IJ2_DESC``), 0 after a rewrite with zero
+             passes
 ============ ===========================================================================
 
 The retirement side writes the record as one run of ten beats, from offset 1536 to the descriptor
