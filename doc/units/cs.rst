@@ -111,8 +111,9 @@ When CODING.PAD is set and the last layer has a nonzero rate, ij2_t2 sizes the t
 codes it and sends the tile-part length in its TILE_START token (payload bits 79:48, with bit 80
 set). The unit then computes the budget of the last layer, ``floor(A * LAYER_RATE[LAYERS-1] /
 2048)`` with ``A`` the tile's sample count, and fills the difference with COM marker segments
-between SOT and SOD: ``FF 64``, ``Lcom``, ``Rcom = 0`` and zero bytes, at most 65,537 bytes a
-segment, the last one shortened so that no segment is left below its 6-byte header. A tile-part
+between SOT and SOD: ``FF 64``, ``Lcom``, ``Rcom = 0`` and zero bytes. Every segment but the last
+two is 65,537 bytes long. When the rest would leave a last segment below 6 bytes, the one before
+it is shortened so that the last is 6 bytes. A tile-part
 less than 6 bytes short of its budget is not padded. ``Psot`` includes the padding.
 
 Assembly
