@@ -336,8 +336,6 @@ Limits
 * A packet buffer of 1,024 entries covers the 768 blocks of the largest resolution.
 * The sequencer codes one block at a time, so a header costs about 40 to 60 cycles per included
   block.
-* The spare-area rebuild that sends a replay is not built, so ``replay_valid`` is held low at the
-  top level.
 * A fifth failed record read that arrives while four are still waiting for their subband is not
   logged and not counted.
 * A packet waits for ij2_cs to take the previous packet's tokens, so its header never overlaps
