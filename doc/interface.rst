@@ -111,7 +111,7 @@ condition                         action
 line shorter than ``width``       padded with mid-scale (2,048) samples, event LINE_SHORT
 line longer than ``width``        excess samples dropped, event LINE_LONG
 SOF before the frame's last line  frame finished with mid-scale lines, event SOF_EARLY
-samples before the first SOF      dropped until a SOF, event NO_SOF once between the end of a
+samples outside a frame           dropped until a SOF, event NO_SOF once between the end of a
                                   frame (or reset) and the next SOF
 staging write error               lines of that burst read back as zero, event STAGE_WERR
 ================================= ==========================================================
