@@ -159,6 +159,11 @@ design, and in Verilator with random initial values. The work files of a plan go
 result and ends with ``N passed, N failed``. A failing plan listed in ``dv/tb/KNOWN_ISSUES`` is
 reported there and does not fail the target.
 
+A plan that lists random starts (``Plan.starts`` in ``run_top.py``) is simulated once from each
+of them in place of the ``--seed`` of the script, with the start's number as the simulator seed.
+Its files go to ``build/top/<plan>/<simulator>/start_<seed>/``, and it passes only if every start
+passes. Use this for a fault that depends on the values the RAMs hold at power-up.
+
 Input images are synthetic 12-bit scenes that the script writes on first use into
 ``dv/tests/cases`` as 16-bit PGM files (gradient, texture, noise, flat, all-zero, and a scene of
 land, cloud and sea with an all-zero corner).
@@ -290,6 +295,10 @@ sensor_faults                    long  a short line, a long line, an early SOF a
 budget_eight_layers              long  eight budgeted layers of 9/7 with SOP and EPH on a 300 x 200
                                        scene (two tiles); the first budget of the 44 x 200 edge
                                        tile is below its empty tile-part, so one BUDGET_LOW event
+budget_clean_corrections         quick a 96 x 64 frame of 9/7 with one layer at rate 800, from eight
+                                       random starts of the RAMs, with no upset: every COR_COUNT
+                                       source must read 0, the output must equal the model's and
+                                       nothing may be logged
 roi_single_tile                  quick ROI from four overlapping rectangles that touch the tile
                                        edges, 5/3 with shift 15 and 9/7 with its steps coarsened
                                        until the shift brings the largest ``Mb`` to 30 planes, then

@@ -68,3 +68,35 @@ def plan_budget_eight_layers(work):
     plan.add(f'expect_event {EVENT_BUDGET_LOW:02x} 1')
     plan.add('end')
     return plan
+
+
+# Random starts of the phantom-correction plan; the hull stack words read too early hold
+# whatever the start left, so one start shows the fault and another does not
+CLEAN_START_SEEDS = (1, 2, 3, 4, 5, 6, 7, 8)
+COR_COUNT0 = 0x030
+COR_SOURCES = 6
+
+
+def plan_clean_corrections(work):
+    """A budgeted 9/7 frame from random starts of every RAM, without an upset: every COR_COUNT
+    source must still read 0, the output must equal the model's and nothing may be logged."""
+    from run_top import REG, Plan, case_image, hex_file
+    plan = Plan('budget_clean_corrections', 'top', True)
+    plan.starts = CLEAN_START_SEEDS
+    plan.add('seed 95')
+    plan.add('sink 30')
+    plan.program_memory()
+    settings = rated_settings(96, 64, wavelet='97', layers=1, rates=(800,))
+    plan.program(settings)
+    _, image = case_image('texture', 96, 64, 9)
+    plan.frame(0, image, hex_file(work, image, 'b0'), settings=settings)
+    plan.add('wait_sensors 5000000')
+    plan.add('wait_streams 1 5000000')
+    plan.add('wait 2000')
+    for source in range(COR_SOURCES):
+        plan.add(f'read {COR_COUNT0 + 4 * source:03x} 00000000')
+    plan.add(f'read {REG["FRAME_COUNT"]:03x} 00000001')
+    plan.add('expect_no_events')
+    plan.add('end')
+    plan.max_cycles = 6_000_000
+    return plan

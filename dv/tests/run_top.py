@@ -165,6 +165,7 @@ class Plan:
     expected: list = field(default_factory=list)
     max_cycles: int = 20_000_000
     checks: list = field(default_factory=list)
+    starts: tuple = ()
 
     def add(self, line):
         self.commands.append(line)
@@ -558,6 +559,7 @@ PLANS = [
      lambda work: plan_one_band(work, 'netlist_one_band', 'scene', 64, 40, False, kind='netlist')),
     ('netlist_voted_copies', 'netlist', False, plan_netlist_voted_copies),
     ('budget_eight_layers', 'top', False, plans_rate.plan_budget_eight_layers),
+    ('budget_clean_corrections', 'top', True, plans_rate.plan_clean_corrections),
 ]
 PLANS += plans_coding.plans(sys.modules[__name__])
 PLANS += plans_recovery.plans(sys.modules[__name__])
@@ -718,27 +720,41 @@ class Simulators:
 
 
 def run_plan(plan, simulator, simulators, args):
-    """Run one plan in one simulator; return (name, passed, problems)."""
+    """Run one plan in one simulator, once from each of its random starts; return (name, passed, problems)."""
     name = f'{plan.name}[{simulator}]'
     work = Path(args.build).resolve() / plan.name / simulator
     if work.exists():
         shutil.rmtree(work)
+    started = time.time()
+    if not plan.starts:
+        problems = run_start(plan, simulator, simulators, args, work, args.seed)
+    else:
+        problems = []
+        for seed in plan.starts:
+            found = run_start(plan, simulator, simulators, args, work / f'start_{seed}', seed)
+            log(f'  {name} start {seed}: {"fail" if found else "pass"}')
+            problems += [f'start {seed}: {problem}' for problem in found]
+    log(f'  {name}: {time.time() - started:.0f} s, log {work / "sim.log" if not plan.starts else work}')
+    return name, not problems, problems
+
+
+def run_start(plan, simulator, simulators, args, work, seed):
+    """Simulate the plan from one random start and check its results; return the problems."""
     work.mkdir(parents=True)
     commands = [f'max_cycles {plan.max_cycles}'] + plan.commands
     (work / 'commands.txt').write_text('\n'.join(commands) + '\n')
     if plan.kind == 'top':
         missing = missing_sources()
         if missing:
-            return name, False, ['cannot run, missing: ' + ', '.join(missing)]
+            return ['cannot run, missing: ' + ', '.join(missing)]
     if plan.kind == 'netlist':
         missing = [path for path in shlex.split(simulators.args.netlist)
                    if not path.startswith(('-', '+')) and not Path(path).exists()]
         if missing or not simulators.args.netlist:
-            return name, False, ['cannot run, no netlist: ' + ', '.join(missing)]
-    command = simulators.command(simulator, plan, work, args.seed)
+            return ['cannot run, no netlist: ' + ', '.join(missing)]
+    command = simulators.command(simulator, plan, work, seed)
     if command is None:
-        return name, False, ['Verilator build failed']
-    started = time.time()
+        return ['Verilator build failed']
     with open(work / 'sim.log', 'w') as handle:
         try:
             result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
@@ -759,8 +775,7 @@ def run_plan(plan, simulator, simulators, args):
     problems += compare(plan, work)
     for check in plan.checks:
         problems += check(work, text)
-    log(f'  {name}: {time.time() - started:.0f} s, log {work / "sim.log"}')
-    return name, not problems, problems
+    return problems
 
 
 def plan_samples(plan):
