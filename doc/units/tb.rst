@@ -37,7 +37,9 @@ ij2_tb_host         AXI4-Lite master with write, refused write (SLVERR expected)
                     and clears the bits it saw. Every log entry is kept and printed decoded.
 ij2_axi_mem         The shared AXI4 memory: 120-cycle read latency, reordering across IDs, SLVERR,
                     DECERR and poisoned beats on request, by address range, optionally for one ID
-                    only and for a given number of accesses after some have passed.
+                    only and for a given number of accesses after some have passed. A failed write
+                    leaves memory unchanged, or on request fills the strobed bytes of its beats
+                    with seeded random values, because AXI does not define them.
 ij2_tb_loopback     A stand-in with the port list of ``ij2_top``, used only by the testbench
                     self-test. It holds a small register file and turns each band's frame into
                     SOC, the samples as little-endian pairs, and EOC, one transfer per line. Its
@@ -80,6 +82,13 @@ budget (sink)       Every tile-part whose last layer has a rate: ``Psot`` at mos
                     ``floor(A * LAYER_RATE / 2048)`` bytes, with the tile area ``A`` from the stream's
                     own SIZ and the layer count from its COD. Budgets of the layers below the last
                     are not checked at the output.
+ij2_tb_chk_areas    Off until a plan turns it on. Every burst on the memory port must lie inside one
+                    area of the programmed map: IDs 0 and 1 inside one staging buffer, the other
+                    clients inside one area of one slot of the plan's range, each area ending where
+                    the next one in the slot starts. A burst that starts where the last burst of
+                    its ID and direction ended must stay in that burst's area, and in the codeword
+                    area in that block's own ``2^CW_LOG2`` bytes, so a copy that runs on past its
+                    area is caught even where no single burst leaves it
 reallocation probe  Bound to ``ij2_cs`` by its port names (``dv/tb/ij2_tb_probe_realloc.sv``). From the
                     first ``cs_realloc`` request of a tile to the replay that ends it, counts the emit
                     messages taken on ``pcrd_tile`` for other slots and prints them with the request
@@ -206,6 +215,12 @@ command                                   action
                                           beat, writes per burst
 ``mem_latency R W``, ``mem_clear``        memory latencies, remove the error ranges
 ``flip_mem A BIT``                        flip bit ``BIT`` of the stored byte at address ``A``
+``mem_scribble SEED``                     let every write answered with an error leave random bytes,
+                                          drawn from ``SEED``, in its strobed lanes
+``mem_bound [FIRST LAST]``                turn on the area checker, with slots ``FIRST`` to ``LAST``
+                                          (all by default)
+``expect_mem A D [M]``                    require the little-endian word at address ``A`` to equal ``D``
+                                          under mask ``M``
 ``wait_codewords N LIMIT``                wait until the codeword checker has seen N DONE results
 ``expect_mem_errors N``                   require at least N error responses from the memory, so a
                                           range that never matched fails the plan

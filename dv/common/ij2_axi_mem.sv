@@ -95,6 +95,8 @@ module ij2_axi_mem #(
   int read_err_ppm = 0;
   int write_err_ppm = 0;
   range_t err_ranges[$];
+  bit scribble = 1'b0;
+  int unsigned scribble_state = 1;
 
   // statistics
   int ar_count = 0;
@@ -104,6 +106,7 @@ module ij2_axi_mem #(
   int r_err_beats = 0;
   int b_err_count = 0;
   int reorders = 0;
+  int scribbled_beats = 0;
 
   longint cycle = 0;
   burst_t read_q[NID][$];
@@ -174,6 +177,20 @@ module ij2_axi_mem #(
   function automatic void add_error(logic [31:0] lo, logic [31:0] hi, err_kind_t kind, bit on_write, int id,
                                     int skip, int count);
     err_ranges.push_back('{lo, hi, kind, on_write, id, skip, count > 0 ? count : -1});
+  endfunction
+
+  // A failed write leaves the strobed bytes of its beats undefined, as AXI allows. Draw them from a
+  // generator of their own, so the timing of the other responses does not change.
+  function automatic void set_scribble(bit enable, int unsigned seed);
+    scribble = enable;
+    scribble_state = seed | 1;
+  endfunction
+
+  function automatic logic [7:0] scribble_byte();
+    scribble_state ^= scribble_state << 13;
+    scribble_state ^= scribble_state >> 17;
+    scribble_state ^= scribble_state << 5;
+    return scribble_state[7:0];
   endfunction
 
   function automatic void clear_errors();
@@ -260,7 +277,16 @@ module ij2_axi_mem #(
       for (int lane = 0; lane < 16; lane++) begin
         if (wbeat_q[0].strb[lane]) word[8*lane+:8] = wbeat_q[0].data[8*lane+:8];
       end
-      if (write_resp == RESP_OKAY) store[beat_addr[31:4]] = word;
+      if (write_resp == RESP_OKAY) begin
+        store[beat_addr[31:4]] = word;
+      end else if (scribble) begin
+        word = backdoor_read_word(beat_addr);
+        for (int lane = 0; lane < 16; lane++) begin
+          if (wbeat_q[0].strb[lane]) word[8*lane+:8] = scribble_byte();
+        end
+        store[beat_addr[31:4]] = word;
+        scribbled_beats++;
+      end
       if (wbeat_q[0].last != (write_beat == write_q[0].len)) begin
         $error("ij2_axi_mem: wlast on beat %0d of a %0d-beat burst", write_beat, write_q[0].len + 1);
       end

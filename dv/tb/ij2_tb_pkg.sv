@@ -26,6 +26,14 @@ package ij2_tb_pkg;
   int map_slot_log2 = 0;
   logic [31:0] map_cw_off = 0;
   int map_cw_log2 = 14;
+  logic [31:0] map_stage_base = 0;
+  int map_stage_log2 = 0;
+  int map_slot_count = 4;
+  logic [31:0] map_rec_off = 0;
+  logic [31:0] map_hull_off = 0;
+  logic [31:0] map_tp_off = 0;
+  logic [31:0] map_spare_off = 0;
+  logic [31:0] map_roi_off = 0;
   int unsigned map_layer_rate[8] = '{default: 0};
 
   // layer rates of each frame a band was given, taken in order as its codestreams start

@@ -10,4 +10,5 @@ rtl/macros/fakeram7_64x21.v
 -f dv/tb/tb_common.f
 dv/common/ij2_axi_mem.sv
 dv/common/ij2_axi_chk.sv
+dv/tb/ij2_tb_chk_areas.sv
 dv/tb/tb_top.sv

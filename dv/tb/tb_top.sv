@@ -220,6 +220,21 @@ module tb_top;
       .s_axi_rready(m_axi_rready)
   );
 
+  ij2_tb_chk_areas u_chk_areas (
+      .clk(clk),
+      .rst_n(rst_n),
+      .awid(m_axi_awid),
+      .awaddr(m_axi_awaddr),
+      .awlen(m_axi_awlen),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .arid(m_axi_arid),
+      .araddr(m_axi_araddr),
+      .arlen(m_axi_arlen),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready)
+  );
+
   ij2_axi_chk #(.NAME("m_axi")) u_chk_axi (
       .clk(clk),
       .rst_n(rst_n),

@@ -29,10 +29,18 @@ function void snoop_write(logic [11:0] addr, logic [31:0] data);
   case (addr)
     IJ2_REG_SLOT_BASE: map_slot_base = data & ~32'hF;
     IJ2_REG_SLOT_CFG: begin
+      map_slot_count = data[7:0];
       map_slot_log2 = data[12:8];
       map_cw_log2 = data[20:16];
     end
     IJ2_REG_CW_OFF: map_cw_off = data;
+    IJ2_REG_STAGE_BASE: map_stage_base = data & ~32'hF;
+    IJ2_REG_STAGE_LOG2: map_stage_log2 = data[4:0];
+    IJ2_REG_REC_OFF: map_rec_off = data;
+    IJ2_REG_HULL_OFF: map_hull_off = data;
+    IJ2_REG_TP_OFF: map_tp_off = data;
+    IJ2_REG_SPARE_OFF: map_spare_off = data;
+    IJ2_REG_ROI_OFF: map_roi_off = data;
     default:
       if (addr >= IJ2_REG_LAYER_RATE0 && addr < IJ2_REG_LAYER_RATE0 + 32)
         map_layer_rate[(addr-IJ2_REG_LAYER_RATE0)/4] = data[15:0];
@@ -46,6 +54,14 @@ function void reset_map();
   map_slot_log2 = 0;
   map_cw_off = 0;
   map_cw_log2 = 14;
+  map_stage_base = 0;
+  map_stage_log2 = 0;
+  map_slot_count = 4;
+  map_rec_off = 0;
+  map_hull_off = 0;
+  map_tp_off = 0;
+  map_spare_off = 0;
+  map_roi_off = 0;
 endfunction
 
 function sensor_busy();
@@ -192,6 +208,10 @@ task automatic finish_run();
   report_span(1, u_sensor1.stall_cycles, u_sensor1.first_sof_cycle, u_sensor1.last_taken_cycle);
   report_span(2, u_sensor2.stall_cycles, u_sensor2.first_sof_cycle, u_sensor2.last_taken_cycle);
   report_span(3, u_sensor3.stall_cycles, u_sensor3.first_sof_cycle, u_sensor3.last_taken_cycle);
+`ifndef IJ2_TB_NO_MEM
+  u_chk_areas.report();
+  if (u_mem.scribble) note("mem", $sformatf("%0d beats of failed writes scribbled", u_mem.scribbled_beats));
+`endif
   u_upset.report_landed();
   note("tb", $sformatf("upsets: %0d RAM, %0d voted word, %0d voted bit, %0d skipped",
                        u_upset.injected[UPSET_RAM], u_upset.injected[UPSET_VOTE_WORD],
@@ -567,6 +587,30 @@ task automatic execute(string line);
                              u_mem.r_err_beats + u_mem.b_err_count, value));
     end
     "mem_clear": u_mem.clear_errors();
+    "mem_scribble": begin
+      // mem_scribble SEED: a write answered with an error leaves seeded random bytes in its lanes
+      void'($sscanf(line, "%s %d", word, value));
+      u_mem.set_scribble(1'b1, value);
+    end
+    "mem_bound": begin
+      // mem_bound [FIRST LAST]: check every burst against the areas, slots FIRST to LAST only
+      int first;
+      int last;
+      first = 0;
+      last = 255;
+      void'($sscanf(line, "%s %d %d", word, first, last));
+      u_chk_areas.enable(first, last);
+    end
+    "expect_mem": begin
+      // expect_mem ADDR DATA [MASK]: the little-endian word the memory holds at ADDR
+      logic [31:0] stored;
+      mask = 32'hFFFF_FFFF;
+      count = $sscanf(line, "%s %h %h %h", word, addr, data, mask);
+      for (int index = 0; index < 4; index++) stored[8*index+:8] = u_mem.backdoor_read_byte(addr + 32'(index));
+      note("mem", $sformatf("word %08x holds %08x", addr, stored));
+      if ((stored & mask) !== (data & mask))
+        fail("mem", $sformatf("word %08x holds %08x, expected %08x under mask %08x", addr, stored, data, mask));
+    end
     "flip_mem": begin
       // flip_mem ADDR BIT: change one bit of a stored byte, as an upset between write and read would
       logic [7:0] stored;

@@ -12,6 +12,7 @@ rtl/macros/fakeram7_64x21.v
 -f dv/tb/tb_common.f
 dv/common/ij2_axi_mem.sv
 dv/common/ij2_axi_chk.sv
+dv/tb/ij2_tb_chk_areas.sv
 dv/tb/ij2_tb_chk_codeword.sv
 dv/tb/ij2_tb_chk_retire.sv
 -f dv/tb/unit_checkers.f
