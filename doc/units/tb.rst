@@ -431,6 +431,13 @@ rebuild_readback                       equals the model, and the next frame runs
 rebuild_review_case              quick the review's case: a read-back beat 5,008 bytes into a
                                        12 kB tile-part fails twice, and block 3's codeword, already
                                        sent, can no longer be read for the rebuild
+reencode_fail_zbp                quick the codeword read of block 1, the second LL block of a one-level
+                                       256 x 64 tile, fails on the first beat of its piece before
+                                       and after its re-encode: two CW_RERR and one REENCODE_FAIL
+                                       for the block, its allocation word and layer 0 record as the
+                                       model writes them for a block with zero passes, keeping the
+                                       block's zbp, and the model's output with block 1 at zero
+                                       passes
 upsets_each_target               long  one flip in every voted register and every SECDED RAM that
                                        the injector has registered, during a 256 x 256 frame
 upsets_engine_uncorrectable      long  two bits flipped in one word of the first macro of every
@@ -494,6 +501,9 @@ kept until the next tile, realloc_overflow_next_tile failed in this way. Slot 1 
 again with four requests instead of two, and the codestream was 2,635 bytes against the model's
 2,645, first differing at byte 2,249. The damaged plan passed on that RTL, because a damaged entry
 already emptied the whole list.
+
+The allocation words that ``reencode_fail_zbp`` expects come from the model's record of the
+block (``ij2model.dump.block_record``).
 
 The protection plans (``dv/tests/plans_protect.py``) code one 64 x 40 texture frame of one band
 and flip one SECDED store or one voted FSM state while it runs. A ``protect_ram_<store>`` plan

@@ -151,6 +151,10 @@ OUTPUT_HOLD = 200_000
 # Block 13 (level-1 HL) is cut by the left-half ROI rectangle, so it has a bitmap
 ROI_BLOCK = 13
 
+# One-level 256 x 64 tile whose second LL block fails twice; its zbp is not 0
+ZBP_FRAME = (256, 64)
+ZBP_BLOCK = 1
+
 
 @dataclass
 class Channel:
@@ -694,6 +698,46 @@ def plans(top):
         plan.checks.append(parked)
         return plan
 
+    def allocation_words(settings, image, block, address):
+        """Expect the model's allocation word and layer 0 beat of a block sent with zero passes."""
+        import struct
+        from ij2model import dump
+        import ij2model
+        config = settings.model_config()
+        config.zero_blocks = set()
+        coded = ij2model.encode(image, config).tiles[0].blocks[block]
+        record = dump.block_record(coded, [0] * settings.layers, True)
+        words = []
+        for offset in (RECORD_ALLOCATION, RECORD_ALLOCATION + 16, RECORD_ALLOCATION + 20, RECORD_ALLOCATION + 24):
+            words.append(f'expect_mem {address + offset:08x} {struct.unpack_from("<I", record, offset)[0]:08x}')
+        return words
+
+    def plan_zero_pass_zbp(work):
+        """The codeword read of block 1 fails on the first beat of its piece, and again after its
+        re-encode, so the block is sent with zero passes. Its allocation word must keep the block's
+        own zbp, which the zero bit-plane tree of the LL band codes."""
+        plan = start('reencode_fail_zbp', True, 119)
+        width, height = ZBP_FRAME
+        settings = top.Settings(width, height, levels=1)
+        plan.program(settings)
+        _, image = top.case_image('texture', width, height, 21)
+        areas = Areas(top.SLOT_BASE, 0)
+        low, high = one_beat(areas.codeword(ZBP_BLOCK))
+        plan.add(f'mem_error read {low:08x} {high:08x} slverr {ID_CS} 0 2')
+        lost = top.Settings(width, height, levels=1, zero_blocks=((0, ZBP_BLOCK),))
+        plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=lost)
+        run_out(plan, 1)
+        res, subband, _ = block_fields(settings, image, ZBP_BLOCK)
+        expect_log(plan, CW_RERR, 2, 2, 0, 0, res, subband, ZBP_BLOCK)
+        expect_log(plan, REENCODE_FAIL, 1, 1, 0, 0, res, subband, ZBP_BLOCK)
+        plan.add('expect_mem_errors 2')
+        plan.add(f'expect_codes {CW_RERR:02x} {REENCODE_FAIL:02x}')
+        for line in allocation_words(settings, image, ZBP_BLOCK, areas.record(ZBP_BLOCK)[0]):
+            plan.add(line)
+        plan.add('end')
+        plan.checks.append(failed_block_events(settings, image, ((0, ZBP_BLOCK),)))
+        return plan
+
     def plan_rebuild(work, name, direction, area, skip, code):
         """A tile-part burst fails twice, so the tile-part is rebuilt in the spare area, and the
         next frame still finds a free slot."""
@@ -814,6 +858,7 @@ def plans(top):
                 lambda work: plan_rebuild(work, 'rebuild_readback', 'read',
                                           lambda areas: areas.tilepart(0x1000, 0x100F), 0, READBACK_ERR)),
                ('rebuild_review_case', 'top', True, plan_review_rebuild),
+               ('reencode_fail_zbp', 'top', True, plan_zero_pass_zbp),
                ('upsets_each_target', 'top', False, plan_each_target),
                ('upsets_engine_uncorrectable', 'top', False, plan_engine_uncorrectable)]
     for channel in channels():
