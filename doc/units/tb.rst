@@ -438,6 +438,12 @@ reencode_fail_zbp                quick the codeword read of block 1, the second 
                                        model writes them for a block with zero passes, keeping the
                                        block's zbp, and the model's output with block 1 at zero
                                        passes
+record_rewrite_fail              quick rate control's record write of block 6 of a 136 x 6 tile with three
+                                       levels, in eight slots of 512 KB, fails, and so does its
+                                       zero-pass rewrite, the memory keeping random bytes where
+                                       both failed: one PCRD_MERR of detail 0 and one of detail 1
+                                       for the block, the model's output with block 6 at zero
+                                       passes, and every burst inside the areas of slot 0
 upsets_each_target               long  one flip in every voted register and every SECDED RAM that
                                        the injector has registered, during a 256 x 256 frame
 upsets_engine_uncorrectable      long  two bits flipped in one word of the first macro of every
@@ -502,7 +508,10 @@ again with four requests instead of two, and the codestream was 2,635 bytes agai
 2,645, first differing at byte 2,249. The damaged plan passed on that RTL, because a damaged entry
 already emptied the whole list.
 
-The allocation words that ``reencode_fail_zbp`` expects come from the model's record of the
+The specification names no event after a failed rewrite beyond PCRD_MERR of detail 1, so
+``record_rewrite_fail`` accepts entries of any other code. Once such an event is defined, list its
+code in ``REWRITE_OTHER_CODES`` of ``plans_recovery.py``, and the plan then refuses every other
+code. The allocation words that ``reencode_fail_zbp`` expects come from the model's record of the
 block (``ij2model.dump.block_record``).
 
 The protection plans (``dv/tests/plans_protect.py``) code one 64 x 40 texture frame of one band

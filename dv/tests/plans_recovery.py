@@ -34,6 +34,8 @@ REALLOC_SKIP = 0x2D
 
 EVENT_FIELDS = re.compile(r'host: event ([0-9a-f]{2}) band \d+ tile (\d+) res (\d+) sb (\d+) block (\d+)')
 EVENT_DETAIL = re.compile(r'host: event ([0-9a-f]{2}) band (\d+) tile (\d+) .* detail (\d+)')
+PCRD_EVENT = re.compile(r'host: event ([0-9a-f]{2}) band \d+ tile (\d+) res (\d+) sb (\d+) block (\d+) '
+                        r'engine \d+ bank \d+ detail (\d+)')
 PARKED = re.compile(r'TB realloc slot (\d+): (\d+) requests, (\d+) emit messages of other tiles parked')
 
 REG_FENCE = 0x028
@@ -154,6 +156,18 @@ ROI_BLOCK = 13
 # One-level 256 x 64 tile whose second LL block fails twice; its zbp is not 0
 ZBP_FRAME = (256, 64)
 ZBP_BLOCK = 1
+
+# A 136 x 6 tile of three levels in eight slots of 512 KB, the areas sized for its 13 blocks
+REWRITE_FRAME = (136, 6)
+REWRITE_LEVELS = 3
+REWRITE_BLOCK = 6
+REWRITE_SLOT_LOG2 = 19
+REWRITE_OFFSETS = dict(CW_OFF=0x1_A000, REC_OFF=0x4_E000, HULL_OFF=0x5_5000, ROI_OFF=0x5_C000,
+                       TP_OFF=0x5_E000, SPARE_OFF=0x6_F000)
+REWRITE_LIMIT = 3_000_000
+
+# Codes accepted beside PCRD_MERR after a failed rewrite, None for any; the specification names none yet
+REWRITE_OTHER_CODES = None
 
 
 @dataclass
@@ -738,6 +752,61 @@ def plans(top):
         plan.checks.append(failed_block_events(settings, image, ((0, ZBP_BLOCK),)))
         return plan
 
+    def rewrite_events(settings, image):
+        """One PCRD_MERR of detail 0 and one of detail 1, both for the failing block, detail 0 with
+        its resolution and subband."""
+        res, subband, _ = block_fields(settings, image, REWRITE_BLOCK)
+
+        def check(work, text):
+            events = [tuple(int(value) for value in match[1:]) for match in PCRD_EVENT.findall(text)
+                      if int(match[0], 16) == PCRD_MERR]
+            found = sorted((detail, tile, block) for tile, _, _, block, detail in events)
+            wanted = [(0, 0, REWRITE_BLOCK), (1, 0, REWRITE_BLOCK)]
+            problems = []
+            if found != wanted:
+                problems.append(f'PCRD_MERR as (detail, tile, block) {found}, expected {wanted}')
+            for tile, event_res, event_subband, block, detail in events:
+                if detail == 0 and (event_res, event_subband) != (res, subband):
+                    problems.append(f'PCRD_MERR detail 0 names res {event_res} sb {event_subband}, '
+                                    f'the model res {res} sb {subband}')
+            return problems
+        return check
+
+    def plan_failed_rewrite(work):
+        """Rate control's record write of block 6 fails, and so does its zero-pass rewrite. The
+        memory leaves random bytes where both writes failed. The block must be taken with zero
+        passes as after one failure, and every burst must stay inside the areas of slot 0."""
+        plan = top.Plan('record_rewrite_fail', 'top', True)
+        plan.add('seed 121')
+        plan.add('sink 30')
+        memory = dict(top.memory_map())
+        memory[top.REG['SLOT_CFG']] = 8 | REWRITE_SLOT_LOG2 << 8 | CW_LOG2 << 16
+        for name, offset in REWRITE_OFFSETS.items():
+            memory[top.REG[name]] = offset
+        for addr, value in memory.items():
+            plan.add(f'write {addr:03x} {value:08x}')
+        width, height = REWRITE_FRAME
+        settings = top.Settings(width, height, levels=REWRITE_LEVELS)
+        plan.program(settings)
+        _, image = top.case_image('texture', width, height, 22)
+
+        # Fail the record run of the block and its rewrite, ten beats from the allocation word
+        record = top.SLOT_BASE + REWRITE_OFFSETS['REC_OFF'] + (REWRITE_BLOCK << 11)
+        plan.add('mem_scribble 123')
+        plan.add('mem_bound 0 0')
+        plan.add(f'mem_error write {record + RECORD_ALLOCATION:08x} {record + RECORD_END - 1:08x} slverr '
+                 f'{ID_PCRD} 0 2')
+        lost = top.Settings(width, height, levels=REWRITE_LEVELS, zero_blocks=((0, REWRITE_BLOCK),))
+        plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=lost)
+        run_out(plan, 1, REWRITE_LIMIT)
+        plan.max_cycles = 2 * REWRITE_LIMIT
+        plan.add('expect_mem_errors 2')
+        if REWRITE_OTHER_CODES is not None:
+            plan.add('expect_codes ' + ' '.join(f'{code:02x}' for code in (PCRD_MERR, *REWRITE_OTHER_CODES)))
+        plan.add('end')
+        plan.checks.append(rewrite_events(settings, image))
+        return plan
+
     def plan_rebuild(work, name, direction, area, skip, code):
         """A tile-part burst fails twice, so the tile-part is rebuilt in the spare area, and the
         next frame still finds a free slot."""
@@ -859,6 +928,7 @@ def plans(top):
                                           lambda areas: areas.tilepart(0x1000, 0x100F), 0, READBACK_ERR)),
                ('rebuild_review_case', 'top', True, plan_review_rebuild),
                ('reencode_fail_zbp', 'top', True, plan_zero_pass_zbp),
+               ('record_rewrite_fail', 'top', True, plan_failed_rewrite),
                ('upsets_each_target', 'top', False, plan_each_target),
                ('upsets_engine_uncorrectable', 'top', False, plan_engine_uncorrectable)]
     for channel in channels():
