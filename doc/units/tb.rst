@@ -310,7 +310,7 @@ sensor_faults                    long  a short line, a long line, an early SOF a
 budget_eight_layers              long  eight budgeted layers of 9/7 with SOP and EPH on a 300 x 200
                                        scene (two tiles); the first budget of the 44 x 200 edge
                                        tile is below its empty tile-part, so one BUDGET_LOW event
-budget_clean_corrections         quick a 96 x 64 frame of 9/7 with one layer at rate 800, from eight
+budget_clean_corrections         long  a 96 x 64 frame of 9/7 with one layer at rate 800, from eight
                                        random starts of the RAMs, with no upset: every COR_COUNT
                                        source must read 0, the output must equal the model's and
                                        nothing may be logged

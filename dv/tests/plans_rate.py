@@ -81,7 +81,7 @@ def plan_clean_corrections(work):
     """A budgeted 9/7 frame from random starts of every RAM, without an upset: every COR_COUNT
     source must still read 0, the output must equal the model's and nothing may be logged."""
     from run_top import REG, Plan, case_image, hex_file
-    plan = Plan('budget_clean_corrections', 'top', True)
+    plan = Plan('budget_clean_corrections', 'top', False)
     plan.starts = CLEAN_START_SEEDS
     plan.add('seed 95')
     plan.add('sink 30')

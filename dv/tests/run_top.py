@@ -559,7 +559,7 @@ PLANS = [
      lambda work: plan_one_band(work, 'netlist_one_band', 'scene', 64, 40, False, kind='netlist')),
     ('netlist_voted_copies', 'netlist', False, plan_netlist_voted_copies),
     ('budget_eight_layers', 'top', False, plans_rate.plan_budget_eight_layers),
-    ('budget_clean_corrections', 'top', True, plans_rate.plan_clean_corrections),
+    ('budget_clean_corrections', 'top', False, plans_rate.plan_clean_corrections),
 ]
 PLANS += plans_coding.plans(sys.modules[__name__])
 PLANS += plans_recovery.plans(sys.modules[__name__])
