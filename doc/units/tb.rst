@@ -37,7 +37,9 @@ ij2_tb_host         AXI4-Lite master with write, refused write (SLVERR expected)
                     and clears the bits it saw. Every log entry is kept and printed decoded.
 ij2_axi_mem         The shared AXI4 memory: 120-cycle read latency, reordering across IDs, SLVERR,
                     DECERR and poisoned beats on request, by address range, optionally for one ID
-                    only and for a given number of accesses after some have passed.
+                    only and for a given number of accesses after some have passed. A failed write
+                    leaves memory unchanged, or on request fills the strobed bytes of its beats
+                    with seeded random values, because AXI does not define them.
 ij2_tb_loopback     A stand-in with the port list of ``ij2_top``, used only by the testbench
                     self-test. It holds a small register file and turns each band's frame into
                     SOC, the samples as little-endian pairs, and EOC, one transfer per line. Its
@@ -80,6 +82,13 @@ budget (sink)       Every tile-part whose last layer has a rate: ``Psot`` at mos
                     ``floor(A * LAYER_RATE / 2048)`` bytes, with the tile area ``A`` from the stream's
                     own SIZ and the layer count from its COD. Budgets of the layers below the last
                     are not checked at the output.
+ij2_tb_chk_areas    Off until a plan turns it on. Every burst on the memory port must lie inside one
+                    area of the programmed map: IDs 0 and 1 inside one staging buffer, the other
+                    clients inside one area of one slot of the plan's range, each area ending where
+                    the next one in the slot starts. A burst that starts where the last burst of
+                    its ID and direction ended must stay in that burst's area, and in the codeword
+                    area in that block's own ``2^CW_LOG2`` bytes, so a copy that runs on past its
+                    area is caught even where no single burst leaves it
 reallocation probe  Bound to ``ij2_cs`` by its port names (``dv/tb/ij2_tb_probe_realloc.sv``). From the
                     first ``cs_realloc`` request of a tile to the replay that ends it, counts the emit
                     messages taken on ``pcrd_tile`` for other slots and prints them with the request
@@ -159,6 +168,11 @@ design, and in Verilator with random initial values. The work files of a plan go
 result and ends with ``N passed, N failed``. A failing plan listed in ``dv/tb/KNOWN_ISSUES`` is
 reported there and does not fail the target.
 
+A plan that lists random starts (``Plan.starts`` in ``run_top.py``) is simulated once from each
+of them in place of the ``--seed`` of the script, with the start's number as the simulator seed.
+Its files go to ``build/top/<plan>/<simulator>/start_<seed>/``, and it passes only if every start
+passes. Use this for a fault that depends on the values the RAMs hold at power-up.
+
 Input images are synthetic 12-bit scenes that the script writes on first use into
 ``dv/tests/cases`` as 16-bit PGM files (gradient, texture, noise, flat, all-zero, and a scene of
 land, cloud and sea with an all-zero corner).
@@ -201,6 +215,12 @@ command                                   action
                                           beat, writes per burst
 ``mem_latency R W``, ``mem_clear``        memory latencies, remove the error ranges
 ``flip_mem A BIT``                        flip bit ``BIT`` of the stored byte at address ``A``
+``mem_scribble SEED``                     let every write answered with an error leave random bytes,
+                                          drawn from ``SEED``, in its strobed lanes
+``mem_bound [FIRST LAST]``                turn on the area checker, with slots ``FIRST`` to ``LAST``
+                                          (all by default)
+``expect_mem A D [M]``                    require the little-endian word at address ``A`` to equal ``D``
+                                          under mask ``M``
 ``wait_codewords N LIMIT``                wait until the codeword checker has seen N DONE results
 ``expect_mem_errors N``                   require at least N error responses from the memory, so a
                                           range that never matched fails the plan
@@ -290,6 +310,10 @@ sensor_faults                    long  a short line, a long line, an early SOF a
 budget_eight_layers              long  eight budgeted layers of 9/7 with SOP and EPH on a 300 x 200
                                        scene (two tiles); the first budget of the 44 x 200 edge
                                        tile is below its empty tile-part, so one BUDGET_LOW event
+budget_clean_corrections         long  a 96 x 64 frame of 9/7 with one layer at rate 800, from eight
+                                       random starts of the RAMs, with no upset: every COR_COUNT
+                                       source must read 0, the output must equal the model's and
+                                       nothing may be logged
 roi_single_tile                  quick ROI from four overlapping rectangles that touch the tile
                                        edges, 5/3 with shift 15 and 9/7 with its steps coarsened
                                        until the shift brings the largest ``Mb`` to 30 planes, then
@@ -407,6 +431,19 @@ rebuild_readback                       equals the model, and the next frame runs
 rebuild_review_case              quick the review's case: a read-back beat 5,008 bytes into a
                                        12 kB tile-part fails twice, and block 3's codeword, already
                                        sent, can no longer be read for the rebuild
+reencode_fail_zbp                quick the codeword read of block 1, the second LL block of a one-level
+                                       256 x 64 tile, fails on the first beat of its piece before
+                                       and after its re-encode: two CW_RERR and one REENCODE_FAIL
+                                       for the block, its allocation word and layer 0 record as the
+                                       model writes them for a block with zero passes, keeping the
+                                       block's zbp, and the model's output with block 1 at zero
+                                       passes
+record_rewrite_fail              quick rate control's record write of block 6 of a 136 x 6 tile with three
+                                       levels, in eight slots of 512 KB, fails, and so does its
+                                       zero-pass rewrite, the memory keeping random bytes where
+                                       both failed: one PCRD_MERR of detail 0 and one of detail 1
+                                       for the block, the model's output with block 6 at zero
+                                       passes, and every burst inside the areas of slot 0
 upsets_each_target               long  one flip in every voted register and every SECDED RAM that
                                        the injector has registered, during a 256 x 256 frame
 upsets_engine_uncorrectable      long  two bits flipped in one word of the first macro of every
@@ -470,6 +507,12 @@ kept until the next tile, realloc_overflow_next_tile failed in this way. Slot 1 
 again with four requests instead of two, and the codestream was 2,635 bytes against the model's
 2,645, first differing at byte 2,249. The damaged plan passed on that RTL, because a damaged entry
 already emptied the whole list.
+
+The specification names no event after a failed rewrite beyond PCRD_MERR of detail 1, so
+``record_rewrite_fail`` accepts entries of any other code. Once such an event is defined, list its
+code in ``REWRITE_OTHER_CODES`` of ``plans_recovery.py``, and the plan then refuses every other
+code. The allocation words that ``reencode_fail_zbp`` expects come from the model's record of the
+block (``ij2model.dump.block_record``).
 
 The protection plans (``dv/tests/plans_protect.py``) code one 64 x 40 texture frame of one band
 and flip one SECDED store or one voted FSM state while it runs. A ``protect_ram_<store>`` plan
