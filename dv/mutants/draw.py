@@ -121,7 +121,7 @@ def main():
     table = Path(args.table)
     existing = table.read_text().splitlines() if table.exists() else []
     taken = {row.split("\t")[1] for row in existing[2:]}
-    rows = existing or [NOTE, "id\tplace\ttest\told\tnew"]
+    rows = existing or [NOTE, "id\tplace\ttest\told\tnew\toccurrence"]
     next_id = len(rows) - 1
 
     # Deal the draw across the unit families in turn, alternating control and datapath lines,
@@ -145,11 +145,18 @@ def main():
             if place in taken:
                 continue
             path, number = place.rsplit(":", 1)
-            text = Path(path).read_text().splitlines()[int(number) - 1]
+            lines = Path(path).read_text().splitlines()
+            text = lines[int(number) - 1]
             new = mutate(text)
             if new is None:
                 continue
-            rows.append(f"M{next_id:02d}\t{place}\t{unit_test(path)}\t{text.strip()}\t{new.strip()}")
+            row = f"M{next_id:02d}\t{place}\t{unit_test(path)}\t{text.strip()}\t{new.strip()}"
+
+            # Number a line that stands more than once in its file, such as 1/2 for the first of two
+            copies = [index for index, line in enumerate(lines, 1) if line.strip() == text.strip()]
+            if len(copies) > 1:
+                row += f"\t{copies.index(int(number)) + 1}/{len(copies)}"
+            rows.append(row)
             next_id += 1
             drawn += 1
             taken.add(place)

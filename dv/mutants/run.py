@@ -20,6 +20,8 @@ ROOT = Path(__file__).resolve().parents[2]
 FAILED_RUN = re.compile(r"^test-[\w-]+: .*\bFAILED\b")
 
 PROOFS = ROOT / "dv" / "mutants" / "proofs.tsv"
+GONE = "gone"
+UNPLACED = "unplaced"
 PROOFS_NOTE = ("# Written by dv/mutants/run.py (--prove, --record): rows proved equal to their original\n"
                "# unit, each with one digest of the row and of the unit's RTL. CI reuses a proof only while\n"
                "# the digest matches.\n")
@@ -35,37 +37,49 @@ def copy_tree(dest):
         shutil.copy2(ROOT / name, target)
 
 
-def locate(dest, place, old):
-    """Find the drawn line: at its place, or once anywhere in its unit's files after a move."""
-    path, number = place.rsplit(":", 1)
-    if (dest / path).exists():
-        lines = (dest / path).read_text().splitlines()
-        if int(number) <= len(lines) and lines[int(number) - 1].strip() == old:
-            return path, int(number)
+def copies(dest, path, old):
+    """Line numbers of every copy of a line in one file."""
+    source = dest / path
+    if not source.exists():
+        return []
+    return [number for number, text in enumerate(source.read_text().splitlines(), 1) if text.strip() == old]
+
+
+def locate(dest, row):
+    """Find the row's line in a copy of the tree.
+
+    Return (path, line number), GONE when no copy of the line is left in its unit, or UNPLACED when
+    copies are left but the row cannot tell which of them it was drawn at."""
+    place, old = row[1], row[3]
+    path = place.rsplit(":", 1)[0]
+    index, count = (int(part) for part in row[5].split("/")) if len(row) > 5 else (1, 1)
+
+    # Take the drawn copy while its file holds as many copies as at the draw
+    own = copies(dest, path, old)
+    if len(own) == count:
+        return path, own[index - 1]
+
+    # Follow a line that was unique to the one file of its unit that now holds it
     family = "_".join(Path(path).stem.split("_")[:2])
     candidates = sorted((dest / "rtl").glob(f"{family}.v")) + sorted((dest / "rtl").glob(f"{family}_*.v"))
-    found = []
-    for candidate in candidates:
-        for index, text in enumerate(candidate.read_text().splitlines(), 1):
-            if text.strip() == old:
-                found.append((str(candidate.relative_to(dest)), index))
-
-    # A line repeated in the unit is taken from its own file when it stands there once
-    own = [where for where in found if where[0] == path]
-    if len(found) > 1 and len(own) == 1:
-        return own[0]
-    return found[0] if len(found) == 1 else None
+    found = [(str(candidate.relative_to(dest)), number) for candidate in candidates
+             for number in copies(dest, candidate.relative_to(dest), old)]
+    if not found:
+        return GONE
+    if len(found) == 1 and count == 1:
+        return found[0]
+    return UNPLACED
 
 
-def apply(dest, place, old, new):
-    where = locate(dest, place, old)
-    if where is None:
-        return None
+def apply(dest, row):
+    where = locate(dest, row)
+    if where in (GONE, UNPLACED):
+        return where
     path, number = where
     lines = (dest / path).read_text().splitlines(keepends=True)
     line = lines[number - 1]
     indent = line[: len(line) - len(line.lstrip())]
-    lines[number - 1] = indent + new + "\n"
+    lines[number - 1] = indent + row[4] + "\n"
     (dest / path).write_text("".join(lines))
     return f"{path}:{number}"
 
@@ -119,7 +133,7 @@ def run_one(row, timeout, proving):
 
 
 def run_row(row, timeout, proving):
-    ident, place, test, old, new = row
+    ident, place, test = row[:3]
     unit = unit_of(test)
 
     # A row proved equal on this very RTL cannot be killed, so its test is not run again
@@ -130,9 +144,11 @@ def run_row(row, timeout, proving):
 
     dest = ROOT / "build" / "mutants" / ident
     copy_tree(dest)
-    applied = apply(dest, place, old, new)
-    if applied is None:
-        return ident, "gone", "line no longer found once in its unit"
+    applied = apply(dest, row)
+    if applied == GONE:
+        return ident, GONE, "no copy of the line is left in its unit"
+    if applied == UNPLACED:
+        return ident, UNPLACED, "copies of the line stand in its unit, but not as many as at the draw"
     moved = f"(line now at {applied}) " if applied != place else ""
     top = "ij2_band_geom" if unit == "geom" else f"ij2_{unit}"
     file_list = ("rtl/ij2_vote_bit.v rtl/ij2_vote_word.v rtl/ij2_band_geom.v" if unit == "geom"
@@ -203,20 +219,20 @@ PROOF_LOCK = threading.Lock()
 
 def record(row):
     """Record a row whose two proofs were run again by hand in its copy, once both ended equal."""
-    ident, _, test, _, _ = row
+    ident, _, test = row[:3]
     unit = unit_of(test)
     dest = ROOT / "build" / "mutants" / ident
 
     # The copy must hold today's unit with only this row applied
     fresh = ROOT / "build" / "mutants" / f"{ident}.fresh"
     copy_tree(fresh)
-    applied = apply(fresh, row[1], row[3], row[4])
+    applied = apply(fresh, row)
     names = set(unit_sources(f"rtl/ij2_{unit}.f"))
     names.update(str(path.relative_to(ROOT)) for path in (ROOT / "rtl" / "include").glob("*.vh"))
     stale = [name for name in sorted(names) if not (dest / name).exists() or
              (dest / name).read_bytes() != (fresh / name).read_bytes()]
     shutil.rmtree(fresh)
-    if applied is None or stale:
+    if applied in (GONE, UNPLACED) or stale:
         return f"not recorded, the copy differs from the unit with the row applied: {' '.join(stale[:3])}"
     result = subprocess.run(["make", "--no-print-directory", f"mutant-verdicts-{unit}", f"MUTANT_TREE={dest}"],
                             cwd=ROOT, capture_output=True, text=True)
@@ -289,8 +305,12 @@ def main():
     for ident, verdict in sorted(verdicts.items()):
         if verdict in ("killed", "equivalent"):
             continue
-        if verdict in ("gone", "no-build"):
+        if verdict in (GONE, "no-build"):
             print(f"mutants: {ident} {verdict}, the row leaves the table")
+            continue
+        if verdict == UNPLACED:
+            print(f"mutants: {ident} {verdict}, the row cannot be placed among the copies of its line")
+            failed += 1
             continue
         if ident in listed:
             print(f"mutants: {ident} {verdict}, listed in KNOWN_ISSUES: {listed[ident]}")
