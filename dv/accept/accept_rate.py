@@ -130,11 +130,11 @@ def check_layered_throughput(accept, run, work, figures, problems, results):
         results[f'stall_band{band}_pct'] = round(100 * share, 4)
         accept.log(f'  band {band}: held off {pixel["stalls"]} of {span} cycles ({100 * share:.3f} %)')
         if pixel['samples'] != settings.width * settings.height:
-            problems.append(f'band {band}: {pixel["samples"]} samples taken, expected '
-                            f'{settings.width * settings.height}')
+            problems.append(('samples', f'band {band}: {pixel["samples"]} samples taken, expected '
+                                        f'{settings.width * settings.height}'))
     results['stall_worst_pct'] = round(100 * worst, 4)
     if len(figures['pixel']) != 4 or worst >= 0.01:
-        problems.append(f'pixel input held off {100 * worst:.3f} % of cycles, target under 1 %')
+        problems.append(('held_off', f'pixel input held off {100 * worst:.3f} % of cycles, target under 1 %'))
 
     # Check every layer of every tile against its budget
     lowest = [None] * len(settings.rates)
@@ -150,7 +150,7 @@ def check_layered_throughput(accept, run, work, figures, problems, results):
             for layer, (size, rate) in enumerate(zip(sizes, settings.rates)):
                 budget = width * height * rate // 2048
                 if size is None:
-                    problems.append(f'band {band} tile {index}: no SOP marker ends layer {layer}')
+                    problems.append(('sop_markers', f'band {band} tile {index}: no SOP marker ends layer {layer}'))
                     used.append('none')
                     continue
                 share = size / budget
@@ -158,11 +158,11 @@ def check_layered_throughput(accept, run, work, figures, problems, results):
                 highest[layer] = share if highest[layer] is None else max(highest[layer], share)
                 used.append(f'{size}/{budget}')
                 if size > budget:
-                    problems.append(f'band {band} tile {index} layer {layer}: {size} bytes over its '
-                                    f'budget of {budget}')
+                    problems.append(('layer_budget', f'band {band} tile {index} layer {layer}: {size} bytes over '
+                                                     f'its budget of {budget}'))
             accept.log(f'  band {band} tile {index}, bytes of budget up to each layer: ' + ' '.join(used))
     if None in lowest:
-        problems.append('a layer was found in no tile')
+        problems.append(('layers_found', 'a layer was found in no tile'))
     results['budget_use_min_pct'] = [round(100 * share, 2) for share in lowest if share is not None]
     results['budget_use_max_pct'] = [round(100 * share, 2) for share in highest if share is not None]
     for bound in ('min', 'max'):
@@ -177,7 +177,7 @@ def check_layered_throughput(accept, run, work, figures, problems, results):
                        r'first_size (\d+) held (\d+)', figures['text']))
     tiles = 4 * columns * -(-settings.height // tile)
     if len(times) != tiles:
-        problems.append(f'{len(times)} allocation times logged, expected {tiles}')
+        problems.append(('alloc_log', f'{len(times)} allocation times logged, expected {tiles}'))
     previous = 0
     results['tiles'] = []
     for at, band, index, cycles, runs, first, held in times:
@@ -196,8 +196,8 @@ def check_layered_throughput(accept, run, work, figures, problems, results):
                        sizing_runs_max=max(t[4] for t in times), band_tile_period=round(period))
         over = sum(1 for cycles in busy if cycles > period)
         if over:
-            problems.append(f'{over} of {len(busy)} tiles took longer than the band-tile period of {period:.0f} '
-                            f'cycles, at most {max(busy)}')
+            problems.append(('alloc_time', f'{over} of {len(busy)} tiles took longer than the band-tile period of '
+                                           f'{period:.0f} cycles, at most {max(busy)}'))
 
     # Report how far the output trails the inputs
     inputs_end = max((pixel['last'] for pixel in figures['pixel'].values()), default=0)

@@ -445,7 +445,9 @@ def decode_check(stream, frame, work, tag):
 
 
 def compare_exact(run, work, problems):
-    """Every codestream equal to the model's and decoded by the decoder; True when all are equal."""
+    """Every codestream equal to the model's and decoded by the decoder; True when all are equal.
+
+    Each problem is a (check, text) pair, as in every check here."""
     identical = True
     per_band = {}
     for frame in run.frames:
@@ -453,7 +455,7 @@ def compare_exact(run, work, problems):
     for band, frames in per_band.items():
         streams = received(work, band)
         if len(streams) != len(frames):
-            problems.append(f'band {band}: {len(streams)} codestreams, expected {len(frames)}')
+            problems.append(('streams', f'band {band}: {len(streams)} codestreams, expected {len(frames)}'))
             identical = False
         for index, (frame, stream) in enumerate(zip(frames, streams)):
             config = frame.settings.model_config(zero_blocks=frame.zero_blocks)
@@ -463,14 +465,14 @@ def compare_exact(run, work, problems):
                 identical = False
                 where = next((i for i in range(min(len(stream), len(want))) if stream[i] != want[i]),
                              min(len(stream), len(want)))
-                problems.append(f'band {band} frame {index}: {len(stream)} bytes against the model\'s '
-                                f'{len(want)}, first difference at byte {where}')
+                problems.append(('model', f'band {band} frame {index}: {len(stream)} bytes against the model\'s '
+                                          f'{len(want)}, first difference at byte {where}'))
             decoded, error = decode_check(stream, frame, work, f'b{band}_{index}')
             if decoded is None:
-                problems.append(f'band {band} frame {index}: decoder failed: {error}')
+                problems.append(('decoder', f'band {band} frame {index}: decoder failed: {error}'))
             elif frame.settings.wavelet == '53' and not frame.zero_blocks and \
                     not np.array_equal(decoded, frame.image & 0xFFF):
-                problems.append(f'band {band} frame {index}: decoded image differs from the input')
+                problems.append(('decoded', f'band {band} frame {index}: decoded image differs from the input'))
             log(f'  {run.name}: band {band} frame {index}, {len(stream)} bytes, '
                 f'{"equal to the model" if stream == want else "differs from the model"}')
     return identical
@@ -487,10 +489,11 @@ def check_throughput(run, work, figures, problems, results):
             f'cycles ({100 * share:.3f} %)')
         results[f'stall_band{band}_pct'] = round(100 * share, 4)
         if pixel['samples'] != run.frames[band].image.size:
-            problems.append(f'band {band}: {pixel["samples"]} samples taken, expected {run.frames[band].image.size}')
+            problems.append(('samples', f'band {band}: {pixel["samples"]} samples taken, '
+                                        f'expected {run.frames[band].image.size}'))
     results['stall_worst_pct'] = round(100 * worst, 4)
     if worst >= 0.01:
-        problems.append(f'pixel input held off {100 * worst:.3f} % of cycles, target under 1 %')
+        problems.append(('held_off', f'pixel input held off {100 * worst:.3f} % of cycles, target under 1 %'))
     start, end = figures['engine_window']
     if end > start:
         busy = sum(cycles for cycles, _ in figures['engines'].values())
@@ -505,7 +508,7 @@ def check_rate(run, work, figures, problems, results):
     frame = run.frames[0]
     streams = received(work, 0)
     if len(streams) != 1:
-        problems.append(f'{len(streams)} codestreams, expected 1')
+        problems.append(('streams', f'{len(streams)} codestreams, expected 1'))
         return
     stream = streams[0]
     height, width = frame.image.shape
@@ -517,17 +520,17 @@ def check_rate(run, work, figures, problems, results):
         used.append(psot / budget)
         log(f'  tile {tile}: {psot} of {budget} bytes ({100 * psot / budget:.2f} %)')
         if psot > budget:
-            problems.append(f'tile {tile}: {psot} bytes over its budget of {budget}')
+            problems.append(('budget', f'tile {tile}: {psot} bytes over its budget of {budget}'))
         elif psot < 0.98 * budget:
-            problems.append(f'tile {tile}: {psot} bytes, under 98 % of its budget of {budget}')
+            problems.append(('budget_use', f'tile {tile}: {psot} bytes, under 98 % of its budget of {budget}'))
     if not used:
-        problems.append('no tile-part found in the codestream')
+        problems.append(('tile_parts', 'no tile-part found in the codestream'))
         return
     results['budget_use_min_pct'] = round(100 * min(used), 2)
     results['budget_use_max_pct'] = round(100 * max(used), 2)
     decoded, error = decode_check(stream, frame, work, 'b0')
     if decoded is None:
-        problems.append(f'decoder failed: {error}')
+        problems.append(('decoder', f'decoder failed: {error}'))
         return
     reference = frame.image.astype(np.int64) & 0xFFF
     measured = quality.psnr(reference, decoded)
@@ -537,16 +540,17 @@ def check_rate(run, work, figures, problems, results):
     fixed_psnr = quality.psnr(reference, quality.decode(fixed, width, height, directory=str(work)))
     results['equal_to_model'] = stream == fixed
     if stream != fixed:
-        problems.append(f'{len(stream)} bytes differ from the fixed-point model\'s {len(fixed)}')
+        problems.append(('model', f'{len(stream)} bytes differ from the fixed-point model\'s {len(fixed)}'))
     results.update(psnr_db=round(measured, 3), float_model_psnr_db=round(float_psnr, 3),
                    fixed_model_psnr_db=round(fixed_psnr, 3), delta_db=round(measured - float_psnr, 3))
     log(f'  PSNR {measured:.3f} dB, floating-point model {float_psnr:.3f} dB, fixed-point model '
         f'{fixed_psnr:.3f} dB at the same budget')
     if measured < float_psnr - 0.2:
-        problems.append(f'PSNR {measured:.3f} dB is {float_psnr - measured:.3f} dB below the floating-point model')
+        problems.append(('psnr', f'PSNR {measured:.3f} dB is {float_psnr - measured:.3f} dB below the '
+                                 f'floating-point model'))
     low = [event for event in figures['events'] if event['code'] == 0x1D]
     if low:
-        problems.append(f'{len(low)} BUDGET_LOW events')
+        problems.append(('budget_low', f'{len(low)} BUDGET_LOW events'))
 
 
 def check_upsets(run, work, figures, problems, results):
@@ -557,15 +561,15 @@ def check_upsets(run, work, figures, problems, results):
                    events=len(figures['events']), landed=figures['landed'], targets=figures['targets'],
                    stores=figures['stores'], registered=figures['registered'])
     if applied != run.info['upsets']:
-        problems.append(f'{applied} upsets applied, {run.info["upsets"]} requested')
+        problems.append(('upsets_applied', f'{applied} upsets applied, {run.info["upsets"]} requested'))
     if identical:
         results['affected'] = 0
     else:
         blocks = {(e['tile'], e['res'], e['sb'], e['block']) for e in figures['events']}
         results['affected'] = min(applied, max(1, len(blocks)))
         if not figures['events']:
-            problems.append('output differs from the model and nothing was logged')
-        problems += [p for p in quiet if 'decoder failed' in p or 'codestreams' in p]
+            problems.append(('unlogged', 'output differs from the model and nothing was logged'))
+        problems += [problem for problem in quiet if problem[0] in ('decoder', 'streams')]
         for event in figures['events']:
             log(f'  logged: code {event["code"]:02x} band {event["band"]} tile {event["tile"]} res {event["res"]} '
                 f'sb {event["sb"]} block {event["block"]}')
@@ -576,9 +580,9 @@ def check_upsets(run, work, figures, problems, results):
             slowest = max(slowest, cycle / reference[(band, index)])
     results['slowest_tile_ratio'] = round(slowest, 3)
     if slowest > 1.5:
-        problems.append(f'a tile took {slowest:.2f} times its fault-free cycles')
+        problems.append(('slowdown', f'a tile took {slowest:.2f} times its fault-free cycles'))
     if len(figures['tileparts']) != len(reference):
-        problems.append(f'{len(figures["tileparts"])} tile-parts, {len(reference)} without upsets')
+        problems.append(('tile_parts', f'{len(figures["tileparts"])} tile-parts, {len(reference)} without upsets'))
     log(f'  {applied} upsets applied, output {"identical" if identical else "changed"}, '
         f'{len(figures["events"])} events, slowest tile {slowest:.3f} of its fault-free cycles')
 
@@ -589,7 +593,7 @@ def check_exact(run, work, figures, problems, results):
         want = run.info['lost_block']
         lost = [e for e in figures['events'] if e['code'] == EVENT_COEF_RERR]
         if not any(all(e[key] == value for key, value in want.items()) for e in lost):
-            problems.append(f'no COEF_RERR event naming {want}')
+            problems.append(('lost_block_event', f'no COEF_RERR event naming {want}'))
     flips = re.findall(r'ACC (?:double )?flip .*', figures['text'])
     results['directed_flips'] = len(flips)
     for line in flips:
@@ -604,7 +608,7 @@ def check_datapath(run, work, figures, problems, results):
     identical = compare_exact(run, work, quiet)
     stalled = re.search(r'tb: \d+ of \d+ codestreams after', figures['text'])
     hung = not figures['passed'] and ('ERROR watchdog: no end' in figures['text'] or stalled is not None)
-    decodes = not any('decoder failed' in p or 'codestreams' in p for p in quiet)
+    decodes = not any(problem[0] in ('decoder', 'streams') for problem in quiet)
     if not flips:
         outcome = 'not applied'
     elif hung:
@@ -622,7 +626,7 @@ def check_datapath(run, work, figures, problems, results):
                    cycle=int(flips[0][3]) if flips else -1, outcome=outcome, decodes=decodes,
                    events=len(figures['events']), tb_errors=len(figures['errors']))
     if outcome in ('hung', 'undecodable', 'not applied'):
-        problems.append(f'{outcome} after the flip of {target}')
+        problems.append(('outcome', f'{outcome} after the flip of {target}'))
     log(f'  {run.name}: {target} bit {results["bit"]} at cycle {results["cycle"]}: {outcome}')
 
 
@@ -662,7 +666,7 @@ def execute(simulator, run):
         figures = run_reference(simulator, run.reference)
         if not figures['passed']:
             reason = figures['errors'][:2] or figures['text'].strip().splitlines()[:1]
-            return run.name, False, ['fault-free reference run failed: ' + '; '.join(reason)], {}
+            return run.name, False, [('reference', 'fault-free reference run failed: ' + '; '.join(reason))], {}
         run.max_cycles = max(200_000, 3 * figures['cycles'])
         if run.check == 'datapath':
             run.max_cycles += DATAPATH_ALLOWANCE
@@ -675,16 +679,18 @@ def execute(simulator, run):
     problems = []
     results = dict(seconds=round(seconds))
     if code is None:
-        problems.append('no end within the wall-time limit')
+        problems.append(('wall_time', 'no end within the wall-time limit'))
     if 'TB RESULT' not in figures['text']:
-        problems.append('the simulation did not run to its end: ' + figures['text'].strip().splitlines()[0][:160]
-                        if figures['text'].strip() else 'the simulation wrote nothing')
+        text = figures['text'].strip()
+        problems.append(('end', 'the simulation did not run to its end: ' + text.splitlines()[0][:160]
+                         if text else 'the simulation wrote nothing'))
         results['ended'] = False
         log(f'  {run.name}: {seconds:.0f} s, log {work / "sim.log"}')
         return run.name, False, problems, results
     if not figures['passed'] and run.check != 'datapath':
-        problems.append('testbench did not pass' + (': ' + figures['errors'][0] if figures['errors'] else ''))
-        problems += figures['errors'][1:4]
+        first = ': ' + figures['errors'][0] if figures['errors'] else ''
+        problems.append(('testbench', 'testbench did not pass' + first))
+        problems += [('testbench', error) for error in figures['errors'][1:4]]
     if code is not None:
         CHECKS[run.check](run, work, figures, problems, results)
     log(f'  {run.name}: {seconds:.0f} s, log {work / "sim.log"}')
@@ -722,17 +728,6 @@ def build_runs(selection, work):
     references = {}
     runs += [plan_datapath(work, index, references) for index in range(datapath)]
     return runs
-
-
-def known_issues():
-    issues = {}
-    path = ACCEPT / 'KNOWN_ISSUES'
-    if path.exists():
-        for line in path.read_text().splitlines():
-            if ':' in line and not line.startswith('#'):
-                name, reason = line.split(':', 1)
-                issues[name.strip()] = reason.strip()
-    return issues
 
 
 def summarize(outcomes, selection):
@@ -867,7 +862,8 @@ def main():
     for line in listed.stdout.splitlines():
         log(f'  {line}')
     outcomes.append(('datapath_target_list', listed.returncode == 0,
-                     [] if listed.returncode == 0 else ['dv/accept/dp_targets.txt is out of date with the RTL'], {}))
+                     [] if listed.returncode == 0 else [('target_list', 'dv/accept/dp_targets.txt is out of date '
+                                                                          'with the RTL')], {}))
     Path(args.build).mkdir(parents=True, exist_ok=True)
     table = Path(args.build) / 'ij2_acc_dp_table.sv'
     dp_targets.write_table(table)
@@ -889,8 +885,8 @@ def main():
             brief = {key: value for key, value in results.items()
                      if key not in ('registered', 'stores', 'landed', 'tiles')}
             log(f'{"PASS" if passed else "FAIL"} {name} {json.dumps(brief)}')
-            for problem in problems:
-                log(f'    {problem}')
+            for check, problem in problems:
+                log(f'    {check}: {problem}')
             outcomes.append((name, passed, problems, results))
 
     campaign = summarize(outcomes, args.set)
@@ -899,11 +895,13 @@ def main():
         name = f'upset_campaign_{args.set}'
         problems = []
         if campaign['identical_pct'] < 99.5:
-            problems.append(f'{campaign["identical_pct"]} % bit-identical, at least 99.5 % required')
+            problems.append(('identical_share', f'{campaign["identical_pct"]} % bit-identical, at least 99.5 % '
+                                                'required'))
         if campaign['slowest_tile_ratio'] > 1.5:
-            problems.append('a tile took more than 1.5 times its fault-free cycles')
+            problems.append(('slowdown', 'a tile took more than 1.5 times its fault-free cycles'))
         if campaign['applied'] != campaign['requested']:
-            problems.append(f'{campaign["applied"]} upsets applied, {campaign["requested"]} requested')
+            problems.append(('upsets_applied', f'{campaign["applied"]} upsets applied, {campaign["requested"]} '
+                                               f'requested'))
         campaign['stores'] = summarize_stores(outcomes)
         log(f'  {"store":70} {"upsets":>6} {"changed":>7}')
         for store, tally in sorted(campaign['stores'].items()):
@@ -919,8 +917,8 @@ def main():
         outcomes.append((name, not problems, problems, campaign))
         log(f'{"PASS" if not problems else "FAIL"} {name} applied {campaign["applied"]} of {campaign["requested"]}, '
             f'{campaign["identical_pct"]} % identical, slowest tile {campaign["slowest_tile_ratio"]}')
-        for problem in problems:
-            log(f'    {problem}')
+        for check, problem in problems:
+            log(f'    {check}: {problem}')
         outcome_names.append(name)
 
     datapath = summarize_datapath(outcomes, args.set)
@@ -928,17 +926,12 @@ def main():
         outcomes.append((f'datapath_campaign_{args.set}', True, [], datapath))
 
     summary = Path(args.build) / 'results.json'
-    summary.write_text(json.dumps({name: dict(passed=ok, problems=p, results=r)
-                                   for name, ok, p, r in outcomes}, indent=1))
-    issues = known_issues()
+    summary.write_text(json.dumps({name: dict(passed=ok, problems=[f'{check}: {text}' for check, text in problems],
+                                              results=results)
+                                   for name, ok, problems, results in outcomes}, indent=1))
     passed = sum(1 for _, ok, _, _ in outcomes if ok)
-
-    # Count a listed run as known only when it reached its checks, so that a build failure still fails
-    known = [name for name, ok, _, results in outcomes
-             if not ok and name in issues and results.get('ended', True)]
-    failed = len(outcomes) - passed - len(known)
-    for name in sorted(known):
-        log(f'known issue {name}: {issues[name]}')
+    issues = run_top.known_issues(ACCEPT / 'KNOWN_ISSUES')
+    failed = run_top.tally([(name, ok, problems) for name, ok, problems, _ in outcomes], issues)
     log(f'results in {summary}')
     log(f'{passed} passed, {failed} failed')
     return 1 if failed else 0

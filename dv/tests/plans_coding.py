@@ -327,9 +327,9 @@ class Builder:
         self.plan.add('end')
         self.plan.max_cycles = limit + 1_000_000
         if any(any(item.settings.rates) for item in self.plan.expected):
-            self.plan.checks.append(budget_check(self.plan))
+            self.plan.checks.append(('layer_budget', budget_check(self.plan)))
         if any(item.settings.rects and any(item.settings.rates) for item in self.plan.expected):
-            self.plan.checks.append(roi_check(self.top, self.plan))
+            self.plan.checks.append(('roi_psnr', roi_check(self.top, self.plan)))
         return self.plan
 
 
@@ -426,7 +426,7 @@ def plan_short_row(top, work, name, width, quick):
     for index in range(3):
         builder.frame(Coding(width, 257, bands=0xF), ('scene', 'texture', 'gradient', 'noise'),
                       seed=23 + index)
-    builder.plan.checks.append(held_off_check(range(4)))
+    builder.plan.checks.append(('held_off', held_off_check(range(4))))
     return builder.finish(limit=80_000_000)
 
 

@@ -327,7 +327,7 @@ def plans(top):
                 if received.read_bytes() != encode(settings, image, zero=(event['block'],)).codestream:
                     problems.append(f'output is not the model\'s with block {event["block"]} at zero passes')
             return problems
-        plan.checks.append(check)
+        plan.checks.append(('event_fields', check))
 
     def plan_ram(work, store, bits):
         double = bits == 2
@@ -476,7 +476,7 @@ def plans(top):
             if received.exists() and received.read_bytes() != zeroed(settings, image, rows):
                 problems.append(f'output is not the model\'s with lines {rows[0]} to {rows[1]} at zero')
             return problems
-        plan.checks.append(check)
+        plan.checks.append(('event_fields', check))
         plan.add('end')
         return plan
 
@@ -506,7 +506,7 @@ def plans(top):
             if left:
                 problems.append(f'events not expected: {left}')
             return problems
-        plan.checks.append(check)
+        plan.checks.append(('events', check))
 
     def plan_locate_queue(work):
         """A record read of one block fails in tier-2's pre-pass, and its word in the locate queue

@@ -542,10 +542,10 @@ def plans(top):
         else:
             plan.add(f'expect_codes {CW_RERR:02x} {REENCODE_FAIL:02x}')
         plan.add('end')
-        plan.checks.append(failed_block_events(settings, image, [(0, block) for block in blocks]))
-        plan.checks.append(layer_budget_check(plan))
+        plan.checks.append(('block_events', failed_block_events(settings, image, [(0, block) for block in blocks])))
+        plan.checks.append(('layer_budget', layer_budget_check(plan)))
         if overflow:
-            plan.checks.append(skipped_reallocation)
+            plan.checks.append(('realloc_skip', skipped_reallocation))
         return plan
 
     def skipped_reallocation(work, text):
@@ -600,9 +600,9 @@ def plans(top):
         if damaged:
             plan.add(f'expect_faults {REALLOC_SKIP:02x}')
         plan.add('end')
-        plan.checks.append(failed_block_events(settings, image, failures))
-        plan.checks.append(layer_budget_check(plan))
-        plan.checks.append(next_tile_reallocated(2 if damaged else 1, len(later)))
+        plan.checks.append(('block_events', failed_block_events(settings, image, failures)))
+        plan.checks.append(('layer_budget', layer_budget_check(plan)))
+        plan.checks.append(('realloc_next_tile', next_tile_reallocated(2 if damaged else 1, len(later))))
         return plan
 
     def next_tile_reallocated(detail, requests):
@@ -675,8 +675,9 @@ def plans(top):
         expect_log(plan, REENCODE_FAIL, 1, 1, 0, MANY_SLOTS_TILE)
         plan.add(f'expect_codes {CW_RERR:02x} {REENCODE_FAIL:02x}')
         plan.add('end')
-        plan.checks.append(failed_block_events(settings, image, ((MANY_SLOTS_TILE, MANY_SLOTS_BLOCK),)))
-        plan.checks.append(layer_budget_check(plan))
+        failed = ((MANY_SLOTS_TILE, MANY_SLOTS_BLOCK),)
+        plan.checks.append(('block_events', failed_block_events(settings, image, failed)))
+        plan.checks.append(('layer_budget', layer_budget_check(plan)))
 
         def parked(work, text):
             found = PARKED.findall(text)
@@ -691,7 +692,7 @@ def plans(top):
                 return [f'only {others} emit messages parked, so the case of more than '
                         f'{PARK_ENTRIES_BEFORE} was not reached']
             return []
-        plan.checks.append(parked)
+        plan.checks.append(('parked', parked))
         return plan
 
     def plan_rebuild(work, name, direction, area, skip, code):

@@ -609,7 +609,7 @@ def decode(path, width, height, work):
 
 
 def compare(plan, work):
-    """Compare every output codestream with the model and decode it; return a list of problems."""
+    """Compare every output codestream with the model and decode it; return (check, problem) pairs."""
     problems = []
     per_band = {}
     for item in plan.expected:
@@ -618,7 +618,7 @@ def compare(plan, work):
         produced = sorted(work.glob(f'cs_b{band}_*.hex'), key=lambda p: int(p.stem.split('_')[-1]))
         wanted = per_band.get(band, [])
         if len(produced) != len(wanted):
-            problems.append(f'band {band}: {len(produced)} codestreams, expected {len(wanted)}')
+            problems.append(('streams', f'band {band}: {len(produced)} codestreams, expected {len(wanted)}'))
         for index, (item, path) in enumerate(zip(wanted, produced)):
             seen = bytes(int(t, 16) for t in path.read_text().split())
             binary = path.with_suffix('.j2c')
@@ -631,13 +631,13 @@ def compare(plan, work):
             if seen != want:
                 where = next((i for i in range(min(len(seen), len(want))) if seen[i] != want[i]),
                              min(len(seen), len(want)))
-                problems.append(f'band {band} frame {index}: {len(seen)} bytes against the model\'s '
-                                f'{len(want)}, first difference at byte {where}')
+                problems.append(('model', f'band {band} frame {index}: {len(seen)} bytes against the model\'s '
+                                          f'{len(want)}, first difference at byte {where}'))
             if plan.kind != 'loopback':
                 height, width = item.image.shape
                 decoded, error = decode(binary, width, height, work)
                 if decoded is None:
-                    problems.append(f'band {band} frame {index}: decoder failed: {error}')
+                    problems.append(('decoder', f'band {band} frame {index}: decoder failed: {error}'))
                 elif item.settings.zero_blocks:
                     log(f'  band {band} frame {index}: decoded with blocks {item.settings.zero_blocks} lost')
                 elif not item.settings.lossless:
@@ -646,10 +646,11 @@ def compare(plan, work):
                     psnr = 99.0 if mse == 0 else 10 * np.log10(4095.0 ** 2 / mse)
                     log(f'  band {band} frame {index}: {psnr:.1f} dB after decoding')
                     if psnr < getattr(item.settings, 'psnr_floor', LOSSY_PSNR_FLOOR):
-                        problems.append(f'band {band} frame {index}: {psnr:.1f} dB after decoding')
+                        problems.append(('psnr', f'band {band} frame {index}: {psnr:.1f} dB after decoding'))
                 elif not np.array_equal(decoded, item.image & 0xFFF):
                     wrong = int(np.count_nonzero(decoded != (item.image & 0xFFF)))
-                    problems.append(f'band {band} frame {index}: decoded image differs in {wrong} samples')
+                    problems.append(('decoder', f'band {band} frame {index}: decoded image differs in {wrong} '
+                                                f'samples'))
             log(f'  band {band} frame {index}: {len(seen)} bytes checked')
     return problems
 
@@ -718,7 +719,7 @@ class Simulators:
 
 
 def run_plan(plan, simulator, simulators, args):
-    """Run one plan in one simulator; return (name, passed, problems)."""
+    """Run one plan in one simulator; return (name, passed, problems), each problem a (check, text) pair."""
     name = f'{plan.name}[{simulator}]'
     work = Path(args.build).resolve() / plan.name / simulator
     if work.exists():
@@ -729,15 +730,15 @@ def run_plan(plan, simulator, simulators, args):
     if plan.kind == 'top':
         missing = missing_sources()
         if missing:
-            return name, False, ['cannot run, missing: ' + ', '.join(missing)]
+            return name, False, [('sources', 'cannot run, missing: ' + ', '.join(missing))]
     if plan.kind == 'netlist':
         missing = [path for path in shlex.split(simulators.args.netlist)
                    if not path.startswith(('-', '+')) and not Path(path).exists()]
         if missing or not simulators.args.netlist:
-            return name, False, ['cannot run, no netlist: ' + ', '.join(missing)]
+            return name, False, [('netlist', 'cannot run, no netlist: ' + ', '.join(missing))]
     command = simulators.command(simulator, plan, work, args.seed)
     if command is None:
-        return name, False, ['Verilator build failed']
+        return name, False, [('build', 'Verilator build failed')]
     started = time.time()
     with open(work / 'sim.log', 'w') as handle:
         try:
@@ -749,16 +750,16 @@ def run_plan(plan, simulator, simulators, args):
     text = (work / 'sim.log').read_text(errors='replace')
     problems = []
     if code is None:
-        problems.append(f'no end after {args.timeout} s of wall time')
+        problems.append(('wall_time', f'no end after {args.timeout} s of wall time'))
     elif code != 0:
-        problems.append(f'simulator exit code {code}')
+        problems.append(('exit_code', f'simulator exit code {code}'))
     if 'TB RESULT: PASS' not in text:
         errors = [line for line in text.splitlines() if 'ERROR' in line or 'Error' in line]
-        problems.append('testbench did not pass' + (': ' + errors[0].strip() if errors else ''))
-        problems += [e.strip() for e in errors[1:4]]
+        problems.append(('testbench', 'testbench did not pass' + (': ' + errors[0].strip() if errors else '')))
+        problems += [('testbench', error.strip()) for error in errors[1:4]]
     problems += compare(plan, work)
-    for check in plan.checks:
-        problems += check(work, text)
+    for check, function in plan.checks:
+        problems += [(check, problem) for problem in function(work, text)]
     log(f'  {name}: {time.time() - started:.0f} s, log {work / "sim.log"}')
     return name, not problems, problems
 
@@ -773,15 +774,36 @@ def plan_samples(plan):
     return samples
 
 
-def known_issues():
-    path = TB / 'KNOWN_ISSUES'
+def known_issues(path):
+    """Listed runs as {name: (checks that may fail, reason)}, from lines "name, check ...: reason"."""
     issues = {}
     if path.exists():
         for line in path.read_text().splitlines():
             if ':' in line and not line.startswith('#'):
-                test, reason = line.split(':', 1)
-                issues[test.strip()] = reason.strip()
+                head, reason = line.split(':', 1)
+                name, _, checks = head.partition(',')
+                issues[name.strip()] = (set(checks.split()), reason.strip())
     return issues
+
+
+def tally(results, issues):
+    """Log the listed runs and return the count of failures.
+
+    A listed run is a known issue only when every check it failed is listed for it."""
+    failed = 0
+    for name, passed, problems in sorted(results):
+        checks, reason = issues.get(name.split('[')[0], (set(), ''))
+        failing = {check for check, _ in problems}
+        if passed and checks:
+            log(f'{name} passes now and can leave its KNOWN_ISSUES entry')
+        elif not passed and checks and failing <= checks:
+            log(f'known issue {name}, {" ".join(sorted(failing))}: {reason}')
+        elif not passed:
+            failed += 1
+            if checks:
+                log(f'{name} failed {" ".join(sorted(failing - checks))}, outside its known issue '
+                    f'({" ".join(sorted(checks))})')
+    return failed
 
 
 # Rows of the reset table in doc/interface.rst, by the plusarg that carries their edge
@@ -877,18 +899,14 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             name, passed, problems = future.result()
             log(f'{"PASS" if passed else "FAIL"} {name}')
-            for problem in problems:
-                log(f'    {problem}')
+            for check, problem in problems:
+                log(f'    {check}: {problem}')
             results.append((name, passed, problems))
     for builder in builders:
         builder.join()
 
-    issues = known_issues()
     passed = sum(1 for _, ok, _ in results if ok)
-    known = [name for name, ok, _ in results if not ok and name.split('[')[0] in issues]
-    failed = len(results) - passed - len(known)
-    for name in sorted(known):
-        log(f'known issue {name}: {issues[name.split("[")[0]]}')
+    failed = tally(results, known_issues(TB / 'KNOWN_ISSUES'))
     log(f'{passed} passed, {failed} failed')
     return 1 if failed else 0
 
