@@ -30,6 +30,14 @@ def test(function):
     return function
 
 
+class CheckFailure(AssertionError):
+    """A failed check with the name that a KNOWN_ISSUES entry gives it."""
+
+    def __init__(self, check, text):
+        super().__init__(text)
+        self.check = check
+
+
 # Image generators
 
 def noise(width, height, seed):
@@ -624,8 +632,8 @@ def rate_case(name, image, minimum_psnr, region_psnr=None, **options):
         x0, y0, x1, y1 = config.roi_rects[0]
         inside = psnr(image[y0:y1, x0:x1] & 0xFFF, decoded[y0:y1, x0:x1])
         assert inside >= region_psnr, 'ROI PSNR %.2f dB below %.1f' % (inside, region_psnr)
-    if used:
-        assert min(used) >= 0.98, 'a layer uses only %.1f %% of its budget' % (100 * min(used))
+    if used and min(used) < 0.98:
+        raise CheckFailure('budget_use', 'a layer uses only %.1f %% of its budget' % (100 * min(used)))
     detail = '%d bytes, PSNR %.2f dB, budget use %s' % (
         len(result.codestream), quality,
         'none' if not used else '%.1f to %.1f %%' % (100 * min(used), 100 * max(used)))
@@ -1973,8 +1981,9 @@ def main():
         with open(listing) as text:
             for line in text:
                 if line.strip() and not line.startswith('#'):
-                    name, _, reason = line.partition(':')
-                    known[name.strip()] = reason.strip()
+                    head, _, reason = line.partition(':')
+                    name, _, checks = head.partition(',')
+                    known[name.strip()] = (checks.split(), reason.strip())
     passed = failed = 0
     known_failures = 0
     for number, function in enumerate(selected, 1):
@@ -1982,15 +1991,17 @@ def main():
         try:
             detail = function()
         except Exception as error:  # noqa: BLE001
-            if function.__name__ in known:
+            # Excuse only the check that the test's entry names; any other failure of it counts
+            check = getattr(error, 'check', type(error).__name__)
+            checks, reason = known.get(function.__name__, ([], ''))
+            if check in checks:
                 known_failures += 1
-                print('[%2d/%d] known issue %s: %s (%s)' % (
-                    number, len(selected), function.__name__, error,
-                    known[function.__name__]), flush=True)
+                print('[%2d/%d] known issue %s, %s: %s (%s)' % (
+                    number, len(selected), function.__name__, check, error, reason), flush=True)
                 continue
             failed += 1
             print('[%2d/%d] FAIL %s: %s: %s' % (number, len(selected), function.__name__,
-                                               type(error).__name__, error), flush=True)
+                                               check, error), flush=True)
             continue
         if function.__name__ in known:
             print('[%2d/%d] %s passes now and can leave KNOWN_ISSUES' % (
