@@ -215,16 +215,20 @@ Mutants
 
 Each row of ``dv/mutants/mutants.tsv`` changes one line of the RTL. ``dv/mutants/run.py`` applies
 the row to a copy of the tree in ``build/mutants/<id>/``, checks that the copy still builds, and
-runs the row's unit test target there. If a drawn line has moved, the script finds it once
-among the files of its unit. The first run that the target reports as failed ends the test,
-because one failure kills the mutant. The build check compiles the mutated unit in the simulator
-without running it (``make build-check``), which takes a few seconds where the Verilator lint of
-the rate-control unit took about a minute. The rows listed in ``KNOWN_ISSUES`` start first,
-because they run their whole test target, and every row prints its wall time.
+runs the row's unit test target there. If a drawn line has moved, the script finds it again in its
+own file, or in another file of its unit when the line is unique there. A line that stood more than
+once in its file when the row was written carries a sixth column, such as ``1/2`` for the first of
+two copies, and the script takes that copy while the file holds as many copies. The first run that
+the target reports as failed ends the test, because one failure kills the mutant. The build check
+compiles the mutated unit in the simulator without running it (``make build-check``), which takes a
+few seconds where the Verilator lint of the rate-control unit took about a minute. The rows listed
+in ``KNOWN_ISSUES`` start first, because they run their whole test target, and every row prints its
+wall time.
 
-A survivor fails the step unless ``dv/mutants/KNOWN_ISSUES`` lists it with its reason. At most
-two rows may be waived there. A row whose line is gone, or whose fault no longer builds, is
-reported and leaves the count.
+A survivor fails the step unless ``dv/mutants/KNOWN_ISSUES`` lists it with its reason. At most two
+rows may be waived there. A row whose line is gone from its unit, or whose fault no longer builds,
+is reported and leaves the count. A row whose line still stands in its unit, but not in a way that
+names one copy, cannot be placed and fails the step.
 
 ``make mutants-equiv`` runs the listed rows again and checks each survivor for equivalence. The
 mutated unit is synthesized in its copy (``make mutant-equiv-<unit>``), and its netlist is proved
@@ -245,7 +249,8 @@ unit with just that row applied and both proofs in the copy ended equal.
 
 ``dv/mutants/draw.py`` adds rows to the table. It shuffles the candidate lines with a seeded
 pseudo-random byte stream and deals the draw across the unit families in turn, so every unit
-gets a row before any gets a second. Existing rows are never redrawn.
+gets a row before any gets a second, and numbers the copy of a line that stands more than once in
+its file. Existing rows are never redrawn.
 
 ================================================== ================================================
 command                                            use
