@@ -554,9 +554,11 @@ Running
 
 ``make test-accept`` runs the quick set and ``make test-accept-long`` the long one, which is not
 part of ``make test``. Both print every figure as it is measured, list the results in
-``build/accept/<set>/results.json`` and end with ``N passed, N failed``. A failing run listed in
-``dv/accept/KNOWN_ISSUES`` is reported there and does not fail the target. You can run single
-runs by name::
+``build/accept/<set>/results.json`` and end with ``N passed, N failed``. Every problem is printed
+after the name of its check, such as ``model``, ``held_off``, ``layer_budget`` or ``alloc_time``.
+An entry of ``dv/accept/KNOWN_ISSUES`` names a run and the check it may fail, and such a run is
+reported as a known issue without failing the target only when it fails no other check. A listed
+run that passes is reported, so that you can remove its entry. You can run single runs by name::
 
     python3 dv/accept/run_accept.py --sim "$SIM" --set quick --test rate_3_75_256x256
 

@@ -156,8 +156,11 @@ Every plan runs in the simulator with assertions on and from a random two-state 
 design, and in Verilator with random initial values. The work files of a plan go to
 ``build/top/<plan>/<simulator>/``: the command file, the log, the received codestreams
 (``cs_b<band>_<n>.j2c``) and the model's (``model_b<band>_<n>.j2c``). The script prints each
-result and ends with ``N passed, N failed``. A failing plan listed in ``dv/tb/KNOWN_ISSUES`` is
-reported there and does not fail the target.
+result, each problem after the name of its check (such as ``model``, ``testbench`` or
+``held_off``), and ends with ``N passed, N failed``. An entry of ``dv/tb/KNOWN_ISSUES`` names a
+plan and the check it may fail, and such a plan is reported as a known issue without failing the
+target only when it fails no other check. A listed plan that passes is reported, so that you can
+remove its entry.
 
 Input images are synthetic 12-bit scenes that the script writes on first use into
 ``dv/tests/cases`` as 16-bit PGM files (gradient, texture, noise, flat, all-zero, and a scene of
