@@ -519,7 +519,8 @@ final layer records. The script checks the following:
 * no tile takes more than three sizing runs.
 
 A case listed in ``dv/pcrd/KNOWN_ISSUES`` for one of these checks is reported without failing the
-run. In ``lost_passes`` the pass records of two blocks cannot be read, and in ``lost_hull`` the
+run. A rule review case is listed with the name of the one check it may fail, and every other
+check of it still fails the run. In ``lost_passes`` the pass records of two blocks cannot be read, and in ``lost_hull`` the
 hull writes of one block fail, so the testbench also checks that every failed hull burst logs
 PCRD_MERR detail 3 with that block. In ``lost_header`` the hull header of block 5 (resolution 2,
 subband LH) cannot be read. Exactly one PCRD_MERR of detail 4 must be logged, naming that block

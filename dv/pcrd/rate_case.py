@@ -377,15 +377,16 @@ def biased_allocation(bias, config, lost=None):
 
 
 def known_issues(kind):
-    """Cases whose shortfall of one kind (quality or usage) is listed as a known issue."""
+    """Cases whose shortfall of one kind (quality, usage, match or review) is listed as a known
+    issue, each with the checks that its entry names, from lines "kind case[, check ...]: reason"."""
     path = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'KNOWN_ISSUES')
-    names = set()
+    cases = {}
     if os.path.exists(path):
         for line in open(path):
-            fields = line.split()
+            fields = line.split(':', 1)[0].replace(',', ' ').split()
             if len(fields) >= 2 and fields[0] == kind:
-                names.add(fields[1].rstrip(':'))
-    return names
+                cases[fields[1]] = set(fields[2:])
+    return cases
 
 
 def segments_taken(block, passes):
@@ -396,11 +397,12 @@ def segments_taken(block, passes):
 
 def review(name, tile, cumulative, sizes, budgets, reach, tile_runs, final_lost, check_one):
     """The checks of the rule review cases, on the final records and the dumped sizing runs."""
-    known = name in known_issues('review')
+    known = known_issues('review').get(name, set())
 
-    def verdict(ok, text):
-        if not ok and known:
-            print('rate_case: known issue, %s (dv/pcrd/KNOWN_ISSUES)' % text)
+    # Excuse only a named check that the case's entry lists
+    def verdict(ok, text, check=None):
+        if not ok and check in known:
+            print('rate_case: known issue, %s: %s (dv/pcrd/KNOWN_ISSUES)' % (check, text))
         else:
             check_one(ok, text)
 
@@ -487,7 +489,7 @@ def review(name, tile, cumulative, sizes, budgets, reach, tile_runs, final_lost,
     elif name == 'lost_beat_rewrite' and tile.index == 0:
         # The damaged run is written again only after a third run over its reachable size.
         third_over = len(tile_runs) == 3 and any(tile_runs[2][l]['size'] > reach[l] for l in judged)
-        verdict(third_over, 'tile 0 was sent without writing the damaged run again')
+        verdict(third_over, 'tile 0 was sent without writing the damaged run again', 'rewrite')
         if third_over:
             verdict(all(cumulative[b.k][layer] == 0 for b in tile.blocks for layer in budgeted),
                     'tile 0 writes again a run that lost a beat')
@@ -502,7 +504,7 @@ def review(name, tile, cumulative, sizes, budgets, reach, tile_runs, final_lost,
                 'tile 0 is sent with every budgeted layer empty')
     elif name == 'lost_beat_research' and tile.index == 0:
         verdict(bool(final_lost), 'tile 0 was sent without a fill pass of unmeasured records, so '
-                'the damaged beat was never read')
+                'the damaged beat was never read', 'fill_pass')
         if final_lost:
             verdict(all(cumulative[b.k][layer] == 0 for b in tile.blocks for layer in budgeted),
                     'tile 0 sends records that rest on an unreadable beat')
