@@ -136,7 +136,7 @@ Figures measured on the current RTL, except where the row says otherwise.
 | whole-block netlist proved equal to its RTL | proved | not proved: no answer within 1,800 s (peak 10.0 GB) on an earlier netlist, stopped after 794 s on a later one, not run on the current netlist; recorded as a failure (known issue) | `equiv` |
 | line and branch coverage | 90 % in every unit | design 99.6 % of lines (7,286 of 7,316) and 98.4 % of branches (2,729 of 2,772), every unit at 98.1 % of lines and 97.5 % of branches or more, every cover point hit, in `.ci/run` on commits bc44d91 and 8f5b566; two files below the goal are listed (`ij2_dwt.v` 88.9 % of branches, `ij2_pcrd_hull_out.v` 87.5 % of branches) | `coverage` |
 | proofs | every property proved or bounded with its depth | 9 of 9 proof files pass, the port slice added; reorder buffer (with its key copy, now held as code words) by induction at 4 and 8 entries; dispatcher ownership and order bounded at 9 and 6 cycles; the memory master's W beat order with two data and two strobe bits free and three beats in flight | `formal` |
-| mutants killed by their tests | all, at most two waived | of the 59 rows that still apply (68 drawn, nine whose lines are gone after RTL changes): 56 killed, M25 and M38 proved equivalent (78 s and 377 s), M08 waived. `make mutants` in `.ci/run` on commit 8f5b566: 56 passed, 0 failed (M64 is killed by a histogram case added for it), with M40 then counted as gone. M40 is killed by `test-pix` (31 checks failed), from a run of that row alone with `dv/mutants/run.py --ids M40` on the current scripts and RTL | `mutants`, `mutants-equiv` |
+| mutants killed by their tests | all, at most two waived | of the 59 rows that still apply (68 drawn, nine whose lines are gone after RTL changes): 56 killed, M25 and M38 proved equivalent (78 s and 377 s), M08 waived. `make mutants` in `.ci/run` on commit 8f5b566: 56 passed, 0 failed (M64 is killed by a histogram case added for it), with M40 then counted as gone. M40 is killed by `test-pix` (31 checks failed) in a run of that row alone on commit 629504e (`python3 dv/mutants/run.py --ids M40`, the script of `make mutants`) | `mutants`, `mutants-equiv` |
 | `.ci/run` wall time on the 8-core development machine | 30 minutes | 792 s (13.2 minutes) on commit 8f5b566, the release RTL, every one of the 24 steps passed, 5,617 s of CPU in the steps, on a machine quiet apart from the run; 1,102 s on commit bc44d91 (same RTL, before the last ten mutant rows), 383 s on commit 04777bd. The longest steps were the acceptance quick set (688 s), the top-level quick set (657 s) and the mutants (601 s). A top-level plan simulates about a third slower since the engine's and the DWT's voters were added (`tiles_512` 43 s against 32 s, measured once under load); the rest of the growth was not analysed | `.ci/run` |
 
 ## Known issues
