@@ -165,8 +165,11 @@ Every plan runs in the simulator with assertions on and from a random two-state 
 design, and in Verilator with random initial values. The work files of a plan go to
 ``build/top/<plan>/<simulator>/``: the command file, the log, the received codestreams
 (``cs_b<band>_<n>.j2c``) and the model's (``model_b<band>_<n>.j2c``). The script prints each
-result and ends with ``N passed, N failed``. A failing plan listed in ``dv/tb/KNOWN_ISSUES`` is
-reported there and does not fail the target.
+result, each problem after the name of its check (such as ``model``, ``testbench`` or
+``held_off``), and ends with ``N passed, N failed``. An entry of ``dv/tb/KNOWN_ISSUES`` names a
+plan and the check it may fail, and such a plan is reported as a known issue without failing the
+target only when it fails no other check. A listed plan that passes is reported, so that you can
+remove its entry.
 
 A plan that lists random starts (``Plan.starts`` in ``run_top.py``) is simulated once from each
 of them in place of the ``--seed`` of the script, with the start's number as the simulator seed.

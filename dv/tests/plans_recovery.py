@@ -560,10 +560,10 @@ def plans(top):
         else:
             plan.add(f'expect_codes {CW_RERR:02x} {REENCODE_FAIL:02x}')
         plan.add('end')
-        plan.checks.append(failed_block_events(settings, image, [(0, block) for block in blocks]))
-        plan.checks.append(layer_budget_check(plan))
+        plan.checks.append(('block_events', failed_block_events(settings, image, [(0, block) for block in blocks])))
+        plan.checks.append(('layer_budget', layer_budget_check(plan)))
         if overflow:
-            plan.checks.append(skipped_reallocation)
+            plan.checks.append(('realloc_skip', skipped_reallocation))
         return plan
 
     def skipped_reallocation(work, text):
@@ -618,9 +618,9 @@ def plans(top):
         if damaged:
             plan.add(f'expect_faults {REALLOC_SKIP:02x}')
         plan.add('end')
-        plan.checks.append(failed_block_events(settings, image, failures))
-        plan.checks.append(layer_budget_check(plan))
-        plan.checks.append(next_tile_reallocated(2 if damaged else 1, len(later)))
+        plan.checks.append(('block_events', failed_block_events(settings, image, failures)))
+        plan.checks.append(('layer_budget', layer_budget_check(plan)))
+        plan.checks.append(('realloc_next_tile', next_tile_reallocated(2 if damaged else 1, len(later))))
         return plan
 
     def next_tile_reallocated(detail, requests):
@@ -693,8 +693,9 @@ def plans(top):
         expect_log(plan, REENCODE_FAIL, 1, 1, 0, MANY_SLOTS_TILE)
         plan.add(f'expect_codes {CW_RERR:02x} {REENCODE_FAIL:02x}')
         plan.add('end')
-        plan.checks.append(failed_block_events(settings, image, ((MANY_SLOTS_TILE, MANY_SLOTS_BLOCK),)))
-        plan.checks.append(layer_budget_check(plan))
+        failed = ((MANY_SLOTS_TILE, MANY_SLOTS_BLOCK),)
+        plan.checks.append(('block_events', failed_block_events(settings, image, failed)))
+        plan.checks.append(('layer_budget', layer_budget_check(plan)))
 
         def parked(work, text):
             found = PARKED.findall(text)
@@ -709,7 +710,7 @@ def plans(top):
                 return [f'only {others} emit messages parked, so the case of more than '
                         f'{PARK_ENTRIES_BEFORE} was not reached']
             return []
-        plan.checks.append(parked)
+        plan.checks.append(('parked', parked))
         return plan
 
     def allocation_words(settings, image, block, address):
@@ -749,7 +750,7 @@ def plans(top):
         for line in allocation_words(settings, image, ZBP_BLOCK, areas.record(ZBP_BLOCK)[0]):
             plan.add(line)
         plan.add('end')
-        plan.checks.append(failed_block_events(settings, image, ((0, ZBP_BLOCK),)))
+        plan.checks.append(('block_events', failed_block_events(settings, image, ((0, ZBP_BLOCK),))))
         return plan
 
     def rewrite_events(settings, image):
@@ -804,7 +805,7 @@ def plans(top):
         if REWRITE_OTHER_CODES is not None:
             plan.add('expect_codes ' + ' '.join(f'{code:02x}' for code in (PCRD_MERR, *REWRITE_OTHER_CODES)))
         plan.add('end')
-        plan.checks.append(rewrite_events(settings, image))
+        plan.checks.append(('rewrite_events', rewrite_events(settings, image)))
         return plan
 
     def plan_rebuild(work, name, direction, area, skip, code):
