@@ -537,6 +537,8 @@ module ij2_pcrd_ret (
     zero_tag[JOB_RES+:3] = zero_data[IJ2_DESC_RES_LSB+:3];
     zero_tag[JOB_SB+:2] = zero_data[IJ2_DESC_SB_LSB+:2];
     zero_tag[JOB_K+:IJ2_DESC_BLK_W] = zero_data[IJ2_DESC_BLK_LSB+:IJ2_DESC_BLK_W];
+    zero_tag[JOB_ZBP+:5] = zero_data[IJ2_DESC_ZBP_LSB+:IJ2_DESC_BP_W];
+    zero_tag[JOB_MB+:5] = zero_data[IJ2_DESC_MB_LSB+:IJ2_DESC_BP_W];
   end
 
   ij2_fifo_vote #(

@@ -79,6 +79,7 @@ module tb_pcrd;
     int res;
     int sb;
     int zbp;
+    int mb;
     bit zero;
     int npass;
     int len;
@@ -210,6 +211,7 @@ module tb_pcrd;
     item[IJ2_DESC_SB_LSB+:2] = 2'(b.sb);
     item[IJ2_DESC_BLK_LSB+:11] = 11'(b.k);
     item[IJ2_DESC_ZBP_LSB+:5] = 5'(b.zbp);
+    item[IJ2_DESC_MB_LSB+:5] = 5'(b.mb);
     item[IJ2_RET_ZERO_LSB] = b.zero;
     item[IJ2_RET_NPASS_LSB+:7] = 7'(b.npass);
     item[IJ2_RET_LEN_LSB+:20] = 20'(b.len);
@@ -218,7 +220,8 @@ module tb_pcrd;
   endfunction
 
   // one tile of random blocks
-  task automatic run_tile(bit bank, int band, int tile, int slot, int nblocks, bit inject);
+  task automatic run_tile(bit bank, int band, int tile, int slot, int nblocks, bit inject,
+                          int min_zbp = 0);
     logic [IJ2_RET_W-1:0] eot = '0;
     logic [IJ2_TMSG_W-1:0] msg = '0;
     int error_k = inject ? $urandom_range(0, nblocks - 1) : -1;
@@ -231,7 +234,8 @@ module tb_pcrd;
       b.k = k;
       b.res = $urandom_range(0, 5);
       b.sb = $urandom_range(0, 3);
-      b.zbp = $urandom_range(0, 15);
+      b.zbp = $urandom_range(min_zbp, (min_zbp != 0) ? 30 : 15);
+      b.mb = $urandom_range(b.zbp + 1, 31);
       b.zero = ($urandom_range(0, 9) == 0);
       b.npass = $urandom_range(0, 88);
       b.len = b.npass ? $urandom_range(1, 16000) : 0;
@@ -345,10 +349,15 @@ module tb_pcrd;
           "zero-pass rewrite of tile %0d block %0d not answered in 5000 cycles", zeroed.tile,
           zeroed.k));
     if (answered) begin
+      logic [31:0] expect_alloc = '0;
+
+      // zbp of the descriptor sent, no passes, zero passes forced
+      expect_alloc[7:0] = 8'(item[IJ2_DESC_ZBP_LSB+:IJ2_DESC_BP_W]);
+      expect_alloc[16]  = 1'b1;
       word = u_mem.backdoor_read_word(record_addr(zeroed.slot, zeroed.k));
-      check(word[15:8] == 8'd0 && word[16], $sformatf(
-            "tile %0d block %0d allocation word %h after its zero-pass rewrite", zeroed.tile,
-            zeroed.k, word[31:0]));
+      check(word[31:0] == expect_alloc, $sformatf(
+            "tile %0d block %0d allocation word %h after its zero-pass rewrite, expected %h",
+            zeroed.tile, zeroed.k, word[31:0], expect_alloc));
       for (int l = 0; l < IJ2_MAX_LAYERS; l++) begin
         word = u_mem.backdoor_read_word(record_addr(zeroed.slot, zeroed.k) + 32'(16 * (l + 1)));
         check(word == '0, $sformatf("tile %0d block %0d layer %0d record %h after its rewrite",
@@ -491,6 +500,21 @@ module tb_pcrd;
     tile++;
     while (tiles_expected.size() > 0) @(posedge clk);
 
+    // A requested zero-pass rewrite keeps the zbp of the descriptor in the allocation word.
+    $display("tb_pcrd: zero-pass rewrite of a block with nonzero zbp and Mb");
+    begin
+      block_t zeroed;
+      hold_tiles = 1'b1;
+      run_tile(1'b0, 1, tile, 14, 4, 1'b0, 16);
+      tile++;
+      zeroed = blocks[$urandom_range(0, 3)];
+      hold_tiles = 1'b0;
+      while (tiles_expected.size() > 0) @(posedge clk);
+      $display("tb_pcrd: block %0d of tile %0d rewritten with zbp %0d and Mb %0d", zeroed.k,
+               zeroed.tile, zeroed.zbp, zeroed.mb);
+      zero_rewrite(zeroed);
+    end
+
     // A requested zero-pass rewrite must be answered while the tile messages are held, because
     // ij2_cs takes them only after the rewrite. Forty one-block lossless tiles fill the tile and
     // job queues first.
@@ -590,6 +614,7 @@ module tb_pcrd;
               b.res = 0;
               b.sb = 0;
               b.zbp = k;
+              b.mb = k + 2;
               b.zero = 1'b1;
               b.npass = 0;
               b.len = 0;
