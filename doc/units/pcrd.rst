@@ -495,8 +495,11 @@ must stay as it was and the next tile must not count it) and a reset in the midd
 runs a second time from a random start state. After that reset the retirement ready must be low
 in the first cycle and high in the second. The layer records past ``LAYERS`` must read zero. One
 copy of each record writer voter is flipped during a record write, and exactly two voter
-corrections and no memory correction must be counted. In the deep backlog case the tile messages
-are held while 40 one-block lossless tiles retire, until retirement has stalled for 1,000 cycles.
+corrections and no memory correction must be counted. After a tile has left, a block of zbp 16
+to 30 and a larger Mb is rewritten on ``cs_zero``. Its allocation word must then hold the zbp of
+the descriptor sent, zero passes and the forced flag, as after every zero-pass request of the
+testbench. In the deep backlog case the tile messages are held while 40 one-block lossless tiles
+retire, until retirement has stalled for 1,000 cycles.
 A zero-pass request for the block of the first of these tiles must then be answered on
 ``pcrd_zero_done`` within 5,000 cycles, with the block's record at zero passes, and every tile
 message must follow once the messages are taken again. The last case does the same with 24 lossy
