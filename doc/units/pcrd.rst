@@ -172,7 +172,9 @@ slopes are compared by cross-multiplying a 16-bit floating mantissa of each dist
 the other step's length, so no division is needed. The top two vertices are held in flops and the
 rest in a 128-entry SECDED RAM. Once the last pass is pushed, every RAM word of the hull is read
 once before the header is written, so a word that cannot be corrected gives the block an empty
-hull instead of a header that promises a damaged segment.
+hull instead of a header that promises a damaged segment. The segments of the top two vertices
+are written from the flops, and their RAM words are not read, because they may never have been
+written.
 
 Each hull step is then weighted by the subband weight, the squared synthesis norm of the subband
 (a constant table for 5/3 and 9/7 at levels 1 to 5) times, for 9/7, the square of the QSTEP step
@@ -543,8 +545,11 @@ The allocator's four-entry event queue and the unit's two-entry queue keep the B
 of tiles 0 to 5. The events of tiles 6 and 7 are dropped, and those two tiles must still be
 emitted. Before the output is released, two bits of the held event of tile 1 are flipped, so the
 unit's queue must drop it and count it once, and the other events must arrive in tile order. ``edge_2048x32`` is a
-2,048 x 32 tile with the budgets of ``eight_layers`` and SOP. A last run repeats
-``three_layers`` from a random start state.
+2,048 x 32 tile with the budgets of ``eight_layers`` and SOP. A further run repeats
+``three_layers`` from a random start state. The last run, ``poisoned_start``, fills every word of
+the hull stack, block summary and histogram RAMs before reset with a word of one flipped bit at
+even addresses and two at odd ones. No corrected or uncorrectable word may then be read, because
+no RAM word is read before it is written after reset.
 
 Ten cases come from the review of the allocation rules, each with a check of its own:
 
@@ -649,6 +654,8 @@ few_segments            256 x 256, 4 levels, DROP 7,   2028/2048, all passes    
                         64 then 0
 hull_events_collide     256 x 256, 4 levels, 200 then  6390/6400, all passes                          1       15,958
                         0
+poisoned_start          96 x 64, 3 levels, 800,        2396/2400                                      1       9,470
+                        poisoned RAMs
 ======================= ============================== ============================================== ======= ================
 
 In ``short_after_over`` the unit sees layer 0 of tile 0 three bytes above its measured size in
@@ -711,5 +718,6 @@ as the reference model at the same budgets.
 
 The bound checker ``dv/pcrd/ij2_pcrd_chk.sv`` checks the handshakes, that a tile end and a
 finished tile move on only with no record or hull write outstanding, that a sizing request
-follows the acknowledgement of every layer record, and that no more than eight record bursts are
-outstanding.
+follows the acknowledgement of every layer record, that no more than eight record bursts are
+outstanding, and that no word of the hull stack, block summary or histogram RAMs is read before
+it was written after reset.

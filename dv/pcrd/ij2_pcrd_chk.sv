@@ -16,8 +16,64 @@ module ij2_pcrd_chk (
     input logic hull_tile,
     input logic [5:0] hull_out_count,
     input logic [5:0] alloc_out_count,
-    input logic alloc_size_request
+    input logic alloc_size_request,
+    input logic stack_en,
+    input logic stack_we,
+    input logic [6:0] stack_addr,
+    input logic summary_en,
+    input logic summary_we,
+    input logic [10:0] summary_addr,
+    input logic [3:0] hist_en,
+    input logic [3:0] hist_we,
+    input logic [35:0] hist_addr
 );
+
+  // words of the SECDED RAMs written since reset
+  bit stack_written[128];
+  bit summary_written[2048];
+  bit hist_written[4][512];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stack_written = '{default: 1'b0};
+      summary_written = '{default: 1'b0};
+      hist_written = '{default: '{default: 1'b0}};
+    end else begin
+      if (stack_en && stack_we) stack_written[stack_addr] = 1'b1;
+      if (summary_en && summary_we) summary_written[summary_addr] = 1'b1;
+      for (int ram = 0; ram < 4; ram++) begin
+        if (hist_en[ram] && hist_we[ram]) hist_written[ram][hist_addr[ram*9+:9]] = 1'b1;
+      end
+    end
+  end
+
+  // no RAM word is read before it is written
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (stack_en === 1'b1 && stack_we === 1'b0) begin
+        a_stack_written :
+        assert (stack_written[stack_addr])
+        else $error("ij2_pcrd_chk: hull stack word %0d read before it was written", stack_addr);
+      end
+      if (summary_en === 1'b1 && summary_we === 1'b0) begin
+        a_summary_written :
+        assert (summary_written[summary_addr])
+        else $error("ij2_pcrd_chk: block summary %0d read before it was written", summary_addr);
+      end
+      for (int ram = 0; ram < 4; ram++) begin
+        if (hist_en[ram] === 1'b1 && hist_we[ram] === 1'b0) begin
+          a_hist_written :
+          assert (hist_written[ram][hist_addr[ram*9+:9]])
+          else
+            $error(
+                "ij2_pcrd_chk: histogram RAM %0d word %0d read before it was written",
+                ram,
+                hist_addr[ram*9+:9]
+            );
+        end
+      end
+    end
+  end
 
   // tile messages held until taken
   a_tile_held :
@@ -78,5 +134,14 @@ bind ij2_pcrd ij2_pcrd_chk u_chk (
     .hull_tile(u_hull.tq_in_valid),
     .hull_out_count(u_hull.u_wr.wr_out_q),
     .alloc_out_count(u_alloc.u_run.u_pass.u_rec.wr_out_q),
-    .alloc_size_request(u_alloc.pcrd_tile_valid && u_alloc.size_mode_q)
+    .alloc_size_request(u_alloc.pcrd_tile_valid && u_alloc.size_mode_q),
+    .stack_en(u_hull.stack_en),
+    .stack_we(u_hull.stack_we),
+    .stack_addr(u_hull.stack_addr),
+    .summary_en(u_alloc.u_run.u_pass.blk_en),
+    .summary_we(u_alloc.u_run.u_pass.blk_we),
+    .summary_addr(u_alloc.u_run.u_pass.blk_addr),
+    .hist_en(u_alloc.u_run.u_hist.ram_en),
+    .hist_we(u_alloc.u_run.u_hist.ram_we),
+    .hist_addr(u_alloc.u_run.u_hist.ram_addr)
 );

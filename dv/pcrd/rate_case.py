@@ -63,6 +63,8 @@ CASES = {
     'zero_length_pass': (256, 256, 4, (200, 0), 0, False, False),
     'few_segments': (256, 256, 4, (64, 0), 0, False, False),
     'hull_events_collide': (256, 256, 4, (200, 0), 0, False, False),
+    # one small band from RAMs whose words all fail their check at power-up
+    'poisoned_start': (96, 64, 3, (800,), 0, False, False),
 }
 
 # CODING.DROP of the cases that code no pass below a bit-plane. With 7, five blocks of

@@ -103,6 +103,10 @@ module tb_pcrd_rate;
   int vote_err_count[VOTERS] = '{VOTERS{0}};
   int stack_unc_events = 0;
   int summary_unc_events = 0;
+  int stack_unc_count = 0;
+  int summary_unc_count = 0;
+  int hist_cor_count = 0;
+  int hist_unc_count = 0;
   int realloc_k = -1;
   int record_lost = -1;
   int final_lost = -1;
@@ -482,6 +486,11 @@ module tb_pcrd_rate;
     if (rst_n) begin
       stack_cor_count += int'(u_pcrd.stack_cor);
       summary_cor_count += int'(u_pcrd.summary_cor);
+      stack_unc_count += int'(u_pcrd.u_hull.u_stack.rd_q && u_pcrd.u_hull.u_stack.dec_unc);
+      summary_unc_count += int'(u_pcrd.u_alloc.u_run.u_pass.u_sum.rd_q &&
+                                u_pcrd.u_alloc.u_run.u_pass.u_sum.dec_unc);
+      hist_cor_count += int'(|u_pcrd.u_alloc.u_run.u_hist.ram_cor);
+      hist_unc_count += int'(|u_pcrd.u_alloc.u_run.u_hist.ram_unc);
       vote_cor_count += int'(cor[0][IJ2_COR_VOTE]);
       vote_err_count[0] += int'(u_pcrd.u_ret.u_state_vote.err);
       vote_err_count[1] += int'(u_pcrd.u_ret.u_count_vote.err);
@@ -494,6 +503,40 @@ module tb_pcrd_rate;
       vote_err_count[8] += int'(u_pcrd.u_alloc.u_run.u_pass.u_issue_vote.err);
       vote_err_count[9] += int'(u_pcrd.u_alloc.u_run.u_pass.u_rec.u_write_vote.err);
       vote_err_count[10] += int'(u_pcrd.u_alloc.u_run.u_hist.u_control_vote.err);
+    end
+  end
+
+  // Fill every word of the hull stack, block summary and histogram RAMs with a word that fails
+  // its check, one flipped bit at even addresses and two at odd ones, as a power-up could leave
+  // them. The paths follow the macro tiling of each RAM: the stack over three 128 x 64 macros,
+  // the summaries over two 2,048 x 39 macros and each histogram RAM over four rows of 128 x 64.
+  // The histogram is cleared after reset, so none of its words may be read as poisoned either.
+  task automatic poison_rams();
+    for (int word = 0; word < 128; word++) begin
+      u_pcrd.u_hull.u_stack.u_stack.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[word] =
+          word[0] ? 64'h3 : 64'h1;
+      u_pcrd.u_hull.u_stack.u_stack.g_macro.g_row[0].g_col[1].g_kind.u_macro.mem_q[word] = '0;
+      u_pcrd.u_hull.u_stack.u_stack.g_macro.g_row[0].g_col[2].g_kind.u_macro.mem_q[word] = '0;
+    end
+    for (int word = 0; word < 2048; word++) begin
+      u_pcrd.u_alloc.u_run.u_pass.u_sum.u_block_ram.g_macro.g_row[0].g_col[0].g_kind.u_macro.mem_q[word] =
+          word[0] ? 39'h3 : 39'h1;
+      u_pcrd.u_alloc.u_run.u_pass.u_sum.u_block_ram.g_macro.g_row[0].g_col[1].g_kind.u_macro.mem_q[word] =
+          '0;
+    end
+    $display("tb_pcrd_rate: every hull stack, summary and histogram word poisoned");
+  endtask
+
+  for (genvar ram = 0; ram < 4; ram++) begin : g_poison_ram
+    for (genvar row = 0; row < 4; row++) begin : g_poison_row
+      initial begin
+        if ($test$plusargs("poison")) begin
+          for (int word = 0; word < 128; word++) begin
+            u_pcrd.u_alloc.u_run.u_hist.g_ram[ram].u_ram.u_ram.g_macro.g_row[row].g_col[0].g_kind.u_macro.mem_q[word] =
+                word[0] ? 64'h3 : 64'h1;
+          end
+        end
+      end
     end
   end
 
@@ -755,6 +798,7 @@ module tb_pcrd_rate;
     cfg_glb[IJ2_GLB_SLOT_LOG2_LSB+:5]  = SLOT_LOG2;
     cfg_glb[IJ2_GLB_REC_OFF_LSB+:32]   = REC_OFF;
     cfg_glb[IJ2_GLB_HULL_OFF_LSB+:32]  = HULL_OFF;
+    if ($test$plusargs("poison")) poison_rams();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -962,6 +1006,14 @@ module tb_pcrd_rate;
     check(vote_err_count.sum() == voters_once && voters_once == (upset_bits == 1 ? VOTERS : 0) &&
           vote_cor_count == voters_once, $sformatf(
           "voter corrections %p, %0d counted", vote_err_count, vote_cor_count));
+    $display("tb_pcrd_rate: uncorrectable words read: hull stack %0d, summary %0d, histogram %0d",
+             stack_unc_count, summary_unc_count, hist_unc_count);
+    check(hist_cor_count == 0, $sformatf("%0d corrected histogram words", hist_cor_count));
+    if (upset_bits == 0 && !bin_lost) begin
+      check(stack_unc_count == 0 && summary_unc_count == 0 && hist_unc_count == 0, $sformatf(
+            "uncorrectable words read without an upset: hull stack %0d, summary %0d, histogram %0d",
+            stack_unc_count, summary_unc_count, hist_unc_count));
+    end
     check(stack_unc_events == (upset_bits == 2 ? 1 : 0) &&
           summary_unc_events == (upset_bits == 2 ? 1 : 0), $sformatf(
           "%0d hull stack and %0d summary losses logged after %0d-bit upsets", stack_unc_events,

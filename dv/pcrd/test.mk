@@ -59,6 +59,12 @@ test-pcrd-rate:
 		+case=three_layers $(call SIM_RANDOM_START,3,ij2_pcrd)
 	python3 dv/pcrd/rate_case.py check --case three_layers --out $(RATE_BUILD)
 
+	@echo "test-pcrd-rate: poisoned_start, every RAM word failing its check at power-up"
+	python3 dv/pcrd/rate_case.py prepare --case poisoned_start --out $(RATE_BUILD)
+	cd $(RATE_BUILD) && $(SIM) -f files.f $(RATE_SOURCES) --top tb_pcrd_rate $(call SIM_SEED,1) \
+		+case=poisoned_start +poison
+	python3 dv/pcrd/rate_case.py check --case poisoned_start --out $(RATE_BUILD)
+
 test-pcrd: test-pcrd-rate test-pcrd-hist
 
 # allocation cycles of a 2,048 x 2,048 tile with eight budgeted layers, outside the quick set
