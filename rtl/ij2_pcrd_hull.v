@@ -392,7 +392,8 @@ module ij2_pcrd_hull (
       // The top two vertices come from their flops, and their RAM words may never have been
       // written, so they are not read.
       S_O_RD: begin
-        stack_en   = (out_index_q + {{(PASS_W - 1) {1'b0}}, 2'd2} < depth_q);
+        stack_en   = (out_index_q + 1'b1 != depth_q) &&
+            (out_index_q + {{(PASS_W - 1) {1'b0}}, 2'd2} != depth_q);
         stack_addr = out_index_q[PASS_W-1:0];
       end
       default: begin
