@@ -33,6 +33,7 @@ module ij2_cs (
 
     // slots, frames and re-encoding
     output wire cs_slot_free,
+    output wire [`IJ2_DESC_SLOT_W-1:0] cs_free_slot,
     output wire cs_eoc_valid,
     output wire [`IJ2_BAND_W-1:0] cs_eoc_band,
     output wire cs_eoc_bank,
@@ -148,6 +149,7 @@ module ij2_cs (
   wire [IJ2_ADDR_W-1:0] body_src_q;
   wire [19:0] body_left_q;
   wire body_err_q;
+  wire body_out_q;
   wire body_fail;
   wire body_reenc;
   wire body_pop;
@@ -216,6 +218,7 @@ module ij2_cs (
   wire tk_take;
 
   assign cfg_tile = cfg_frame[tile_q[IJ2_TMSG_BANK_LSB]*IJ2_CFG_W+:IJ2_CFG_W];
+  assign cs_free_slot = tile_q[IJ2_TMSG_SLOT_LSB+:IJ2_DESC_SLOT_W];
   assign budgeted = (cfg_tile[IJ2_CFG_RATE_LSB+:IJ2_CFG_RATE_W] != {IJ2_CFG_RATE_W{1'b0}});
   assign tk_type = t2_tk_data[IJ2_TK_PAYLOAD_W+:IJ2_TK_TYPE_W];
   assign tk_payload = t2_tk_data[IJ2_TK_PAYLOAD_W-1:0];
@@ -495,6 +498,7 @@ module ij2_cs (
       .reenc_used_q(reenc_used_q),
       .reenc_k_q(reenc_k_q),
       .body_err_q(body_err_q),
+      .body_out_q(body_out_q),
       .crc_lost_q(crc_lost_q),
       .body_fail(body_fail),
       .body_reenc(body_reenc),
@@ -548,6 +552,7 @@ module ij2_cs (
       .body_k_q(body_k_q),
       .body_reenc(body_reenc),
       .body_err_q(body_err_q),
+      .body_out_q(body_out_q),
       .crc_lost_q(crc_lost_q),
       .piece_off_q(piece_off_q),
       .rewind_ready(rewind_ready),

@@ -36,6 +36,7 @@ module ij2_cs_body (
     input wire reenc_used_q,
     input wire [`IJ2_DESC_BLK_W-1:0] reenc_k_q,
     output reg body_err_q,
+    output reg body_out_q,
     output reg crc_lost_q,
     output wire body_fail,
     output wire body_reenc,
@@ -69,7 +70,7 @@ module ij2_cs_body (
   assign body_shift = rq_out_data[IJ2_DATA_W-1:0] >> {body_pos_q, 3'd0};
   assign body_pop = ({1'b0, body_pos_q} + {1'b0, body_take} == 5'd16) ||
       ({16'd0, body_take} == body_left_q);
-  assign rd_body_beats = (body_len_q == 20'd0) ? 28'd0 :
+  assign rd_body_beats = (body_len_q == 20'd0 || body_out_q) ? 28'd0 :
       ({24'd0, body_src_q[3:0]} + {8'd0, body_len_q} + 28'd15) >> 4;
 
   // The shifted half beat is registered before the CRC step and the packer, which keeps the
@@ -94,12 +95,23 @@ module ij2_cs_body (
     end
   end
 
+  // A piece that would end past the block's codeword area is never read and counts as a read
+  // error, so a damaged record cannot move the copy outside the slot.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      body_out_q <= 1'b0;
+    end else if (state_q == S_BODY_SETUP) begin
+      body_out_q <= ({13'd0, body_off_q} + {13'd0, body_len_q}) >
+          (33'd1 << cfg_glb[IJ2_GLB_CW_LOG2_LSB+:5]);
+    end
+  end
+
   // note a read error in the piece
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       body_err_q <= 1'b0;
     end else if (state_q == S_BODY_ADDR) begin
-      body_err_q <= 1'b0;
+      body_err_q <= body_out_q;
     end else if (state_q == S_BODY) begin
       if (piece_load && rq_out_data[IJ2_DATA_W]) begin
         body_err_q <= 1'b1;
@@ -125,6 +137,9 @@ module ij2_cs_body (
       S_BODY_ADDR: begin
         crc_q <= 32'hFFFF_FFFF;
         body_pos_q <= body_src_q[3:0];
+        if (body_out_q) begin
+          body_left_q <= 20'd0;
+        end
       end
       S_BODY: begin
         if (piece_load) begin

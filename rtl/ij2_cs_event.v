@@ -28,6 +28,7 @@ module ij2_cs_event (
     input wire pack_unc,
     input wire crc_lost_q,
     input wire body_err_q,
+    input wire body_out_q,
     input wire desc_bad_q,
     input wire rebuild_log,
     input wire zero_prefix_q,
@@ -113,6 +114,7 @@ module ij2_cs_event (
     end else if (state_q == S_FAIL_LOG && body_err_q) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_CW_RERR;
+      ev_in_data[IJ2_EV_DETAIL_LSB+1] = body_out_q;
     end else if (state_q == S_FAIL_LOG) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_CRC_MISMATCH;

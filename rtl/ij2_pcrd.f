@@ -1,6 +1,7 @@
 +incdir+rtl/include
 -f rtl/ij2_prims.f
 rtl/ij2_pcrd_port.v
+rtl/ij2_pcrd_void.v
 rtl/ij2_pcrd_ret.v
 rtl/ij2_pcrd_hull_rd.v
 rtl/ij2_pcrd_hull_wr.v

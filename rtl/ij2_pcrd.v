@@ -23,6 +23,9 @@ module ij2_pcrd (
     output wire cs_zero_ready,
     input wire [`IJ2_DESC_W-1:0] cs_zero_data,
     output wire pcrd_zero_done,
+    input wire cs_free_valid,
+    input wire [`IJ2_DESC_SLOT_W-1:0] cs_free_slot,
+    output wire [`IJ2_VOID_W-1:0] pcrd_void_list,
 
     // budgeted tiles to allocate again after a block got zero passes
     input wire cs_realloc_valid,
@@ -130,6 +133,9 @@ module ij2_pcrd (
       .zero_ready(cs_zero_ready),
       .zero_data(cs_zero_data),
       .zero_done(pcrd_zero_done),
+      .free_valid(cs_free_valid),
+      .free_slot(cs_free_slot),
+      .void_list(pcrd_void_list),
       .realloc_valid(cs_realloc_valid),
       .realloc_ready(cs_realloc_ready),
       .realloc_data(cs_realloc_data),

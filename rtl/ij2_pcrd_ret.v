@@ -26,6 +26,11 @@ module ij2_pcrd_ret (
     input wire [`IJ2_DESC_W-1:0] zero_data,
     output wire zero_done,
 
+    // blocks whose record write and rewrite failed, until their slot is freed
+    input wire free_valid,
+    input wire [`IJ2_DESC_SLOT_W-1:0] free_slot,
+    output wire [`IJ2_VOID_W-1:0] void_list,
+
     // budgeted tile to allocate again, named by the descriptor of its zeroed block
     input wire realloc_valid,
     output wire realloc_ready,
@@ -81,6 +86,7 @@ module ij2_pcrd_ret (
   localparam BEAT_W = 4;
   localparam integer RECORD_LAST = (IJ2_REC_DESC_OFF - IJ2_REC_ALLOC_OFF) >> 4;
   localparam [BEAT_W-1:0] RECORD_BEATS = RECORD_LAST[BEAT_W-1:0] + 1'b1;
+  localparam [IJ2_EV_DETAIL_W-1:0] DETAIL_VOID_LOST = 11;
 
   // input register
   reg ret_valid_q;
@@ -173,6 +179,9 @@ module ij2_pcrd_ret (
   wire burst_fail;
   reg [IJ2_DATA_W-1:0] beat_data;
   reg [3:0] beat_layer;
+  wire void_add;
+  wire void_lost;
+  wire void_vote_err;
 
   // pick the bank settings of the work item
   assign ret_cfg = cfg_frame[ret_q[IJ2_DESC_BANK_LSB]*IJ2_CFG_W+:IJ2_CFG_W];
@@ -487,7 +496,7 @@ module ij2_pcrd_ret (
       .err_cor(fifo_cor[0])
   );
 
-  assign vote_err = state_vote_err | count_vote_err;
+  assign vote_err = state_vote_err | count_vote_err | void_vote_err;
 
   // vote the bursts outstanding
   ij2_vote_bit #(
@@ -607,6 +616,23 @@ module ij2_pcrd_ret (
       .err_cor(fifo_cor[2])
   );
 
+  // A failed rewrite leaves the record undefined, so tier-2 must take the block from the list.
+  assign void_add = burst_fail & tag_out_data[TAG_REWRITE];
+
+  ij2_pcrd_void u_void (
+      .clk(clk),
+      .rst_n(rst_n),
+      .add_valid(void_add),
+      .add_slot(tag_out_data[JOB_SLOT+:IJ2_DESC_SLOT_W]),
+      .add_k(tag_out_data[JOB_K+:IJ2_DESC_BLK_W]),
+      .add_zbp(tag_out_data[JOB_ZBP+:IJ2_DESC_BP_W]),
+      .add_lost(void_lost),
+      .free_valid(free_valid),
+      .free_slot(free_slot),
+      .list(void_list),
+      .vote_err(void_vote_err)
+  );
+
   // one event per failed record write
   assign ev_in_valid = burst_fail;
 
@@ -620,7 +646,8 @@ module ij2_pcrd_ret (
     ev_in_data[IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W] = tag_out_data[JOB_K+:IJ2_DESC_BLK_W];
     ev_in_data[IJ2_EV_ENG_LSB+:4] = IJ2_EV_ENG_NONE;
     ev_in_data[IJ2_EV_BANK_LSB] = tag_out_data[JOB_BANK];
-    ev_in_data[IJ2_EV_DETAIL_LSB+:IJ2_EV_DETAIL_W] = {22'd0, tag_out_data[TAG_REWRITE]};
+    ev_in_data[IJ2_EV_DETAIL_LSB+:IJ2_EV_DETAIL_W] = void_lost ? DETAIL_VOID_LOST :
+        {22'd0, tag_out_data[TAG_REWRITE]};
   end
 
   ij2_fifo #(

@@ -16,6 +16,7 @@ module ij2_t2 (
     input wire [`IJ2_TMSG_W-1:0] pcrd_tile_data,
     input wire replay_valid,
     input wire [`IJ2_DESC_SLOT_W-1:0] replay_slot,
+    input wire [`IJ2_VOID_W-1:0] pcrd_void_list,
     output wire t2_size_valid,
     output wire [`IJ2_SIZE_W-1:0] t2_size_bytes,
 
@@ -245,6 +246,8 @@ module ij2_t2 (
       .start(rec_start),
       .packet_mode(rec_packet_mode),
       .rec_base(rec_base_q),
+      .tile_slot(tile_msg[IJ2_TMSG_SLOT_LSB+:IJ2_DESC_SLOT_W]),
+      .void_list(pcrd_void_list),
       .k_first(rec_k_first),
       .k_count(rec_k_count),
       .layers(layers_q),

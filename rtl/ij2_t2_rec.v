@@ -10,6 +10,8 @@ module ij2_t2_rec (
     input wire start,
     input wire packet_mode,
     input wire [`IJ2_ADDR_W-1:0] rec_base,
+    input wire [`IJ2_DESC_SLOT_W-1:0] tile_slot,
+    input wire [`IJ2_VOID_W-1:0] void_list,
     input wire [`IJ2_DESC_BLK_W-1:0] k_first,
     input wire [`IJ2_DESC_BLK_W:0] k_count,
     input wire [`IJ2_NLAYER_W-1:0] layers,
@@ -50,6 +52,10 @@ module ij2_t2_rec (
   localparam LEN_W = IJ2_RES_LEN_W;
   localparam TAG_DEPTH = 16;
   localparam BEAT_W = 4;
+  localparam TAG_W = 2 + IJ2_DESC_BP_W;
+  localparam TAG_END = 0;
+  localparam TAG_VOID = 1;
+  localparam TAG_ZBP = 2;
 
   // issue side
   localparam COUNT_W = 2 + 2 * (K_W + 1) + 2 * K_W;
@@ -68,6 +74,11 @@ module ij2_t2_rec (
   reg [11:0] block_off_q;
   reg packet_mode_q;
   reg [2:0] layer_q;
+  reg issue_void_q;
+  reg [IJ2_DESC_BP_W-1:0] issue_zbp_q;
+  reg void_hit;
+  reg [IJ2_DESC_BP_W-1:0] void_zbp;
+  integer entry;
 
   // receive side
   wire [K_W:0] recv_left_q;
@@ -91,7 +102,10 @@ module ij2_t2_rec (
   wire tag_in_ready;
   wire tag_fifo_ready;
   wire tag_out_valid;
-  wire tag_out_data;
+  wire [TAG_W-1:0] tag_out_data;
+  wire beat_void;
+  reg [IJ2_DATA_W-1:0] rd_data;
+  wire rd_err;
   wire [$clog2(TAG_DEPTH):0] tag_count;
   wire beat_fire;
   wire block_end;
@@ -178,9 +192,25 @@ module ij2_t2_rec (
     end else if (issue_busy_q && !issue_addr_ok_q) begin
       issue_addr_q  <= rec_base + {{(IJ2_ADDR_W - K_W - 11) {1'b0}}, issue_k_q, block_off_q[10:0]};
       issue_beats_q <= block_beats_q;
+      issue_void_q  <= void_hit;
+      issue_zbp_q   <= void_zbp;
     end else if (ar_fire) begin
       issue_addr_q  <= issue_addr_q + {{(IJ2_ADDR_W - BEAT_W - 4) {1'b0}}, burst_beats, 4'd0};
       issue_beats_q <= issue_beats_q - burst_beats;
+    end
+  end
+
+  // find the block in the void record list of the tile's slot
+  always @(*) begin
+    void_hit = 1'b0;
+    void_zbp = {IJ2_DESC_BP_W{1'b0}};
+    for (entry = 0; entry < IJ2_VOID_N; entry = entry + 1) begin
+      if (void_list[entry*IJ2_VOID_ENTRY_W+IJ2_VOID_VALID] &&
+          void_list[entry*IJ2_VOID_ENTRY_W+IJ2_VOID_SLOT_LSB+:IJ2_DESC_SLOT_W] == tile_slot &&
+          void_list[entry*IJ2_VOID_ENTRY_W+IJ2_VOID_K_LSB+:K_W] == issue_k_q) begin
+        void_hit = 1'b1;
+        void_zbp = void_list[entry*IJ2_VOID_ENTRY_W+IJ2_VOID_ZBP_LSB+:IJ2_DESC_BP_W];
+      end
     end
   end
 
@@ -188,16 +218,16 @@ module ij2_t2_rec (
   wire [0:0] fifo_cor;
   wire [0:0] fifo_unc;
 
-  // one tag per burst: does it end the block
+  // one tag per burst: does it end the block, is the block void and its zbp
   ij2_fifo #(
-      .WIDTH(1),
+      .WIDTH(TAG_W),
       .DEPTH(TAG_DEPTH)
   ) u_tag_fifo (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(ar_fire),
       .in_ready(tag_fifo_ready),
-      .in_data(burst_beats == issue_beats_q),
+      .in_data({issue_zbp_q, issue_void_q, burst_beats == issue_beats_q}),
       .out_valid(tag_out_valid),
       .out_ready(mem_r_valid & mem_r_last),
       .out_data(tag_out_data),
@@ -206,13 +236,28 @@ module ij2_t2_rec (
       .err_unc(fifo_unc[0])
   );
 
+  // A void block reads as zero passes with the zbp of its list entry, whatever memory returns.
+  assign beat_void = tag_out_data[TAG_VOID];
+  assign rd_err = mem_r_err & ~beat_void;
+
+  always @(*) begin
+    rd_data = mem_r_data;
+    if (beat_void) begin
+      rd_data = {IJ2_DATA_W{1'b0}};
+      if (!packet_mode_q && recv_beat_q == {BEAT_W{1'b0}}) begin
+        rd_data[IJ2_DESC_BP_W-1:0] = tag_out_data[TAG_ZBP+:IJ2_DESC_BP_W];
+        rd_data[16] = 1'b1;
+      end
+    end
+  end
+
   // fields of the arriving beat
   assign beat_fire = mem_r_valid;
-  assign block_end = mem_r_valid & mem_r_last & tag_out_data;
+  assign block_end = mem_r_valid & mem_r_last & tag_out_data[TAG_END];
   assign beat_layer = recv_beat_q - 1'b1;
-  assign beat_pass = (mem_r_data[31:PASS_W] != {(32 - PASS_W) {1'b0}}) ? {PASS_W{1'b1}} :
-      mem_r_data[PASS_W-1:0];
-  assign beat_len = mem_r_data[32+:LEN_W];
+  assign beat_pass = (rd_data[31:PASS_W] != {(32 - PASS_W) {1'b0}}) ? {PASS_W{1'b1}} :
+      rd_data[PASS_W-1:0];
+  assign beat_len = rd_data[32+:LEN_W];
 
   // gather each block as its beats arrive
   always @(posedge clk or negedge rst_n) begin
@@ -239,7 +284,7 @@ module ij2_t2_rec (
           done_q <= (recv_left_q == {{K_W{1'b0}}, 1'b1});
         end else begin
           recv_beat_q <= recv_beat_q + 1'b1;
-          recv_err_q  <= recv_err_q | mem_r_err;
+          recv_err_q  <= recv_err_q | rd_err;
           if (!packet_mode_q && recv_beat_q != {BEAT_W{1'b0}} && beat_pass != {PASS_W{1'b0}}) begin
             recv_found_q <= 1'b1;
           end
@@ -256,7 +301,7 @@ module ij2_t2_rec (
     end else if (beat_fire) begin
       if (!packet_mode_q) begin
         if (recv_beat_q == {BEAT_W{1'b0}}) begin
-          recv_zbp_q   <= (mem_r_data[7:5] != 3'd0) ? 6'd31 : {1'b0, mem_r_data[4:0]};
+          recv_zbp_q   <= (rd_data[7:5] != 3'd0) ? 6'd31 : {1'b0, rd_data[4:0]};
           recv_prev_q  <= {PASS_W{1'b0}};
           recv_first_q <= layers;
           recv_last_q  <= 3'd0;
@@ -292,8 +337,8 @@ module ij2_t2_rec (
   always @(posedge clk) begin
     if (block_end) begin
       res_k <= recv_k_q;
-      res_err <= recv_err_q | mem_r_err;
-      res_crc <= mem_r_data[64+:32];
+      res_err <= recv_err_q | rd_err;
+      res_crc <= rd_data[64+:32];
       res_cur_pass <= beat_pass;
       res_cur_len <= beat_len;
       if (packet_mode_q) begin
@@ -315,7 +360,7 @@ module ij2_t2_rec (
   assign done = done_q;
 
   // Fields and status this unit leaves unused, gathered for the linter.
-  wire unused_inputs = &{1'b0, mem_r_data, block_off_q, tag_out_valid, tag_fifo_ready};
+  wire unused_inputs = &{1'b0, rd_data, block_off_q, tag_out_valid, tag_fifo_ready, void_list};
 
   // queue errors to the unit
   assign queue_cor = |fifo_cor;

@@ -58,6 +58,7 @@ rtl/ij2_mq_wr.v
 rtl/ij2_mq.v
 rtl/ij2_engine.v
 rtl/ij2_pcrd_port.v
+rtl/ij2_pcrd_void.v
 rtl/ij2_pcrd_ret.v
 rtl/ij2_pcrd_hull_rd.v
 rtl/ij2_pcrd_hull_wr.v

@@ -217,6 +217,8 @@ module ij2_top (
   wire dwt_cs_ready;
   wire [IJ2_DC_W-1:0] dwt_cs_data;
   wire cs_slot_free;
+  wire [IJ2_DESC_SLOT_W-1:0] cs_free_slot;
+  wire [IJ2_VOID_W-1:0] pcrd_void_list;
 
   // cstore to disp
   wire cst_desc_valid;
@@ -510,6 +512,9 @@ module ij2_top (
       .cs_zero_ready(cs_zero_ready),
       .cs_zero_data(cs_zero_data),
       .pcrd_zero_done(pcrd_zero_done),
+      .cs_free_valid(cs_slot_free),
+      .cs_free_slot(cs_free_slot),
+      .pcrd_void_list(pcrd_void_list),
       .cs_realloc_valid(cs_realloc_valid),
       .cs_realloc_ready(cs_realloc_ready),
       .cs_realloc_data(cs_realloc_data),
@@ -553,6 +558,7 @@ module ij2_top (
       .pcrd_tile_data(t2_tile_data),
       .replay_valid(t2_replay_valid),
       .replay_slot(t2_replay_slot),
+      .pcrd_void_list(pcrd_void_list),
       .t2_size_valid(t2_size_valid),
       .t2_size_bytes(t2_size_bytes),
       .t2_tk_valid(t2_tk_valid),
@@ -604,6 +610,7 @@ module ij2_top (
       .m_cs_tvalid(m_cs_tvalid),
       .m_cs_tready(m_cs_tready),
       .cs_slot_free(cs_slot_free),
+      .cs_free_slot(cs_free_slot),
       .cs_eoc_valid(cs_eoc_valid),
       .cs_eoc_band(cs_eoc_band),
       .cs_eoc_bank(cs_eoc_bank),

@@ -61,6 +61,7 @@ m_cs_tlast          out   1              last beat of a tile-part
 m_cs_tdest          out   2              band
 m_cs_tvalid/tready  both  1              output handshake
 cs_slot_free        out   1              pulse: the tile's last byte has left, its slot is free
+cs_free_slot        out   8              slot of the tile, valid with ``cs_slot_free``
 cs_eoc_valid        out   1              pulse: the band's EOC of this frame has left
 cs_eoc_band/bank    out   2, 1           band and bank of ``cs_eoc_valid``
 cs_reenc_*          out   IJ2_DESC_W     re-encode request, the block's descriptor (valid/ready)
@@ -141,6 +142,11 @@ at most per cycle. It starts at 0xFFFFFFFF when ``offset`` is 0 and
 otherwise continues from the value stored for block ``k`` after its previous piece (a 2,048-entry
 RAM), so at the end of every piece it is the CRC of the codeword prefix that the piece ends and is
 compared with the CRC of the token.
+
+A piece whose offset plus length exceeds ``2^CW_LOG2`` would end past the block's codeword area,
+which only an undefined record can give. It is never read: no read is issued, nothing is staged,
+and the piece fails as a codeword read error (CW_RERR with detail 2), so the block is re-encoded
+and, when the piece is outside again, given zero passes.
 
 A PKT_START token records the staged offset of the packet and the bytes of the partial beat in
 front of it. A PKT_START with the rewind flag drains the write queue and then restores that
@@ -247,7 +253,9 @@ tile's own message in emit mode and holds ``t2_replay_valid`` with the tile's sl
 allocation and pass records again, so the replayed tokens match the first ones, and the unit stages
 them in the spare area exactly as before. In the rebuild a piece is never re-encoded: a beat that
 cannot be read is copied as zero bytes, which keeps every length, and a piece that fails is logged
-(CW_RERR or CRC_MISMATCH with detail 1) and kept as read.
+(CW_RERR or CRC_MISMATCH with detail 1) and kept as read. A piece past the codeword area is logged
+with detail 3 and left out, because copying its length would write past the tile-part area. The
+rebuilt tile-part then lacks that piece, so its packet does not decode.
 
 Output of the rebuilt tile-part resumes at the byte offset the first output reached, which is 0
 after a write failure. The bytes in front of it are read back but not sent, and their CRC-32 is
@@ -281,6 +289,8 @@ condition                       action
 copied piece fails its CRC      event CRC_MISMATCH (block ``k``); the block is re-encoded and the
                                 piece copied again
 codeword read error             event CW_RERR (block ``k``); as for a CRC mismatch
+piece past the codeword area    event CW_RERR (block ``k``) with detail 2; the piece is not read and
+                                is handled as a codeword read error
 second failure of a block       event REENCODE_FAIL (block ``k``) after the CRC_MISMATCH or CW_RERR,
                                 detail 1 when the descriptor read failed; the block gets zero
                                 passes, a budgeted tile is allocated again, and the tile is
@@ -437,6 +447,11 @@ naming its own band, tile and bank. In the second, two bits of the block's zero-
 are flipped, so no request may leave, REALLOC_SKIP with detail 2 is logged and the unit replays
 the tile itself from its first allocation. In the third, 255 messages are parked, the queue must
 take no 256th, and all must leave in order.
+
+In the run of seed 15 the second piece of band 0's tile runs past its block's 16 KB codeword area.
+The piece must fail before any read with CW_RERR (detail 2), again after its re-encode, and then
+log REENCODE_FAIL, so the tile is emitted again without that block's bodies. In every run the
+testbench checks that each codeword read lies inside the area of the block being copied.
 
 The run of seed 12 gives the first tile of the last band five such blocks, one more than the
 list holds, and the second tile one. The first must log REALLOC_SKIP with detail 1, send no

@@ -17,6 +17,7 @@ module                  job
 ======================= ===========================================================================
 ij2_pcrd_ret            takes retirements, writes allocation words (and, for lossless tiles, every
                         layer)
+ij2_pcrd_void           voted list of the blocks whose record write and rewrite both failed
 ij2_pcrd_hull           reads a lossy block's pass records, builds its hull, writes the hull
                         segments
 ij2_pcrd_hull_rd        pass record reads and their queue
@@ -64,6 +65,9 @@ disp_ret_*          in    IJ2_RET_W      retired blocks and end-of-tile tokens (
 cs_reenc_*          in    IJ2_DESC_W     re-encode requests from ij2_cs to ij2_disp, observed only
 cs_zero_*           in    IJ2_DESC_W     zero-pass rewrite requests from ij2_cs (valid/ready)
 pcrd_zero_done      out   1              pulse: the requested rewrite is answered
+cs_free_valid       in    1              pulse from ij2_cs: the slot on ``cs_free_slot`` is free
+cs_free_slot        in    8              slot freed, with ``cs_free_valid``
+pcrd_void_list      out   IJ2_VOID_W     void record list to ij2_t2, four entries (below)
 cs_realloc_*        in    IJ2_DESC_W     tiles to allocate again, named by the descriptor of the
                                          block that got zero passes (valid/ready)
 pcrd_tile_*         out   IJ2_TMSG_W     tiles to ij2_t2, mode SIZE or EMIT (valid/ready)
@@ -134,6 +138,29 @@ Both rules matter while ij2_cs holds the tile messages. The job queue then fills
 the tiles waiting behind the held message (end-of-tile jobs of lossless tiles, block jobs of lossy
 ones), and it drains only after ij2_cs takes that message, which it does only after
 ``pcrd_zero_done``.
+
+Void records
+------------
+
+When a rewrite fails too, whether it is the unit's own or one requested on ``cs_zero``, the record
+holds undefined bytes and must not be read. The unit then places the block in a four-entry list
+that ij2_t2 reads on ``pcrd_void_list``, and ij2_t2 takes a listed block with zero passes. The
+entry is made in the cycle of the failed response, so it is in place before the end-of-tile token
+of its tile can move on and before any tile message of the tile. It stays until ``cs_free_valid``
+names its slot. A block that is already listed takes no second entry.
+
+============ ===========================================================================
+bits         contents of an entry
+============ ===========================================================================
+24           valid
+23:16        slot
+15:5         block ``k``
+4:0          zbp of the descriptor
+============ ===========================================================================
+
+When every entry is in use, the block is not listed and its event has detail 11. Tier-2 then reads
+the undefined record, and the bound of ij2_cs on body pieces keeps the copy inside the block's
+codeword area, where a failed CRC or read sends the block to re-encode and then to zero passes.
 
 Allocating a tile again
 -----------------------
@@ -325,7 +352,8 @@ Errors
 condition                         action (all events PCRD_MERR unless noted)
 ================================= ========================================================
 allocation word write error       detail 0; the block is rewritten once with zero passes
-failed rewrite                    detail 1; not retried
+failed rewrite                    detail 1; not retried, the block is listed as a void record
+failed rewrite, void list full    detail 11; not retried and not listed
 pass record read error            detail 2; the block gets an empty hull (zero passes)
 hull write error                  detail 3 per failed burst, with its block; logged only
 hull header read error            detail 4; the block gets zero passes
@@ -352,7 +380,11 @@ a flag for the block, waits until every burst of the block is answered, and writ
 again with zero segments and zero totals before it takes the next job. The allocator reads only
 the header of such a block, so the block is allocated as one without passes, as the reference
 model allocates a block listed in ``Config.zero_blocks``. Should the second header write fail,
-detail 3 is logged and the damaged header stays in memory.
+detail 3 is logged and the damaged header stays in memory. The allocator reads it, so the block's
+layer records can promise passes and lengths that its codeword does not have, as they can after a
+failed layer record write (detail 5). ij2_t2 codes them as read, and ij2_cs finds a piece that
+ends past the codeword area or fails its CRC. The block is re-encoded, fails again and gets zero
+passes, and the tile is emitted again.
 
 Events of details 4 and 7 name the block's resolution and subband. The allocator looks them up
 from the block number in a table of the first block of every subband, which it builds from the
@@ -385,6 +417,8 @@ histogram, 2 copies x 2 banks x 512 x  SECDED         word taken as zero, PCRD_M
 44 bits (ij2_pcrd_hist)
 record writer state, bursts            bitwise vote   none
 outstanding (ij2_pcrd_ret)
+void record list, 4 x 25 bits          bitwise vote   none
+(ij2_pcrd_void)
 hull builder state, stack depth, read  bitwise vote   none
 error, beat loss and done flags, pass
 reads left and in flight, write burst
@@ -440,10 +474,10 @@ every retirement and job. The following stores are not protected:
   job queue has room, or lets it wait for that room inside the writer, where the room check of
   the record still applies.
 
-Synthesis of the unit alone at the slow corner (``make synth-unit-pcrd``) gives 283,620 cells,
-48,967 flops and 48,487 um2 besides the RAM macros, and meets 450 MHz with 6 ps to spare by the
+Synthesis of the unit alone at the slow corner (``make synth-unit-pcrd``) gives 276,345 cells,
+49,272 flops and 48,170 um2 besides the RAM macros, and meets 450 MHz with 0 ps to spare by the
 layout estimate. The latest path runs from a room result of the walk into the fill settings
-(``u_alloc.u_run.room_q``). The voters hold 29,913 copy bits. The voted block and record queues of the
+(``u_alloc.u_run.room_q``). The voters hold 30,213 copy bits. The voted block and record queues of the
 record writer hold 8 words of 71 bits and 8 words of 472 bits, so they are most of the flops that
 the histogram allocation adds.
 
@@ -493,7 +527,10 @@ retirement. It covers failed record writes (rewritten with zero passes), records
 page, a re-encoded block that retires again with other fields after its tile has gone (its record
 must stay as it was and the next tile must not count it) and a reset in the middle of a tile, and
 runs a second time from a random start state. After that reset the retirement ready must be low
-in the first cycle and high in the second. The layer records past ``LAYERS`` must read zero. One
+in the first cycle and high in the second. The layer records past ``LAYERS`` must read zero. In
+four tiles of different slots one block's write and rewrite both fail, and the block must be in
+the void record list with its slot and zbp when its tile message leaves. A fifth such block must
+log detail 11 and stay out of the full list, and freeing each slot must remove its entry. One
 copy of each record writer voter is flipped during a record write, and exactly two voter
 corrections and no memory correction must be counted. In the deep backlog case the tile messages
 are held while 40 one-block lossless tiles retire, until retirement has stalled for 1,000 cycles.

@@ -50,6 +50,7 @@ cfg_glb             in    IJ2_GLB_W        SLOT_BASE, SLOT_LOG2, REC_OFF
 pcrd_tile_*         in    IJ2_TMSG_W       tile message (valid/ready); accepted only when idle
 replay_valid        in    1                a replayed tile is offered (level), see below
 replay_slot         in    8                slot of the replayed tile, with ``replay_valid``
+pcrd_void_list      in    IJ2_VOID_W       void record list of ij2_pcrd (``doc/units/pcrd.rst``)
 t2_size_valid       out   1                one pulse per layer at the end of a tile in sizing mode
 t2_size_bytes       out   32               tile-part length up to the layer, with ``t2_size_valid``
 t2_tk_*             out   IJ2_TK_W         tokens to ij2_cs (valid/ready)
@@ -80,6 +81,14 @@ A tile goes through these steps:
 #. For every packet the record words of layers ``l - 1`` and ``l`` of every block of the
    resolution are read into the packet buffer. Then the header is coded, block by block in
    codestream order, and finally one BODY token is sent per block with new passes.
+
+A block of the tile's slot that is listed on ``pcrd_void_list`` has a record whose write failed
+twice, so its bytes are undefined. Its record is read as usual, but every beat is replaced by what
+a zero-pass rewrite would have written: the allocation word holds the listed zbp with zero passes
+forced, and every layer word is zero. A read error on those beats is ignored. The record reader
+looks the block up when it forms the burst address and carries the result with the zbp in the
+burst's tag, so the pre-pass, the packet fetches, the sizing runs and a replay all see the same
+block with zero passes.
 
 A packet starts only when ij2_cs has taken every token of the packet before it, so the token queue
 never holds tokens of two packets. The record fetch of the next packet still runs while ij2_cs
@@ -372,6 +381,7 @@ seed 16, protected stores and voted copies   18      220 passed
 seed 21, large and tiny tiles, record faults 12      165 passed
 seed 23, broken TILE_START and TILE_END      6       88 passed
 seed 24, broken tokens in mid-tile           12      142 passed
+seed 25, void records                        10      99 passed
 seed 2, random tables, random start state    6       66 passed
 ============================================ ======= ==========
 
@@ -425,6 +435,11 @@ reach the head of the queue after the sequencer has moved on to the next packet'
 two of the four BODY cases. The testbench voids the tokens as ij2_cs does at each rewind, and the
 rest must equal the model's tile closed at that packet, with one restart and one T2_UNC with
 detail 3. The sizing run that follows must close at the recorded packet without an event.
+
+In the seed 25 run one to three coded blocks of each tile are listed as void records, with their
+records overwritten by random bytes, and one other coded block is listed under another slot. The
+expectation is the model's tile with the listed blocks at zero passes and their own zbp, and the
+block listed under the other slot must keep its passes.
 
 Every third fault-free tile is also reset in the middle of its packets and then sent again, which
 checks that no handshake is active in reset and that a tile is accepted in the second cycle after

@@ -26,6 +26,9 @@ OVERFLOW_ROLES = {(2, 0): 'overflow', (2, 1): 'realloc'}
 # cycles the write channels are held at the start of a tile-part
 WSTALL_CYCLES = 600
 
+# log2 of the codeword area of a block in the testbench
+CW_LOG2 = 14
+
 
 def main():
     parser = argparse.ArgumentParser()
@@ -50,6 +53,9 @@ def main():
     parser.add_argument('--wstall', action='store_true',
                         help='the write channels are held while each tile-part starts, so the '
                              'write queue fills, and a long body follows the first packet header')
+    parser.add_argument('--outside', action='store_true',
+                        help='a piece of band 0 ends past its block\'s codeword area, so it is '
+                             'never read and its block gets zero passes')
     args = parser.parse_args()
     rng = random.Random(args.seed)
     os.makedirs(args.out, exist_ok=True)
@@ -114,6 +120,8 @@ def main():
                     role = PARK_ROLES.get((band, index))
                 elif args.overflow:
                     role = OVERFLOW_ROLES.get((band, index))
+                if args.outside and band == 0 and index == 0:
+                    role = 'outside'
                 budgeted = role in ('park', 'listerr', 'overflow', 'fill', 'realloc')
 
                 # the first data burst of the tile-part fails once
@@ -136,12 +144,12 @@ def main():
                 listed = []
                 # a re-encode repairs the flipped byte, or a stuck byte fails it again
                 stuck = False
-                count = 1 if carry or budgeted else rng.randint(1, 6)
+                count = 1 if carry or budgeted or role == 'outside' else rng.randint(1, 6)
                 crc_unc = False
                 # the testbench resets the unit during the first fault-free tile of band 1
                 clean = band == 1 and index == 0
                 quiet = clean or lost or role is not None
-                rewind_at = (None if carry or lost or budgeted else
+                rewind_at = (None if carry or lost or budgeted or role == 'outside' else
                              rng.choice((None, None, rng.randrange(count))))
                 for number in range(count):
                     out.write('pkt %d 0\n' % number)
@@ -155,12 +163,16 @@ def main():
                         out.write('hdr %s\n' % chunk.hex())
                         data.append((None, chunk))
                     bodies = 1 if carry else rng.randint(0, 3)
+                    if role == 'outside':
+                        bodies = 2
                     if budgeted:
                         bodies = 5 if role == 'overflow' else 1
                     for piece in range(bodies):
                         k = 17 if carry else rng.randint(0, 40)
                         if budgeted:
                             k = (3, 9, 17, 21, 30)[piece]
+                        if role == 'outside':
+                            k = 5 + piece
                         if k not in written:
                             written[k] = bytes(rng.randrange(256) for _ in range(
                                 rng.randint(16 if carry or budgeted else 0, 700)))
@@ -171,6 +183,16 @@ def main():
                         length = (len(codeword) if carry or budgeted else
                                   rng.randint(0, len(codeword) - offset))
                         sent[k] = offset + length
+
+                        # The last piece of the tile runs past its block's 16 KB codeword area, as
+                        # from an undefined record. It fails before any read, and again after its
+                        # re-encode.
+                        if role == 'outside' and piece == bodies - 1:
+                            offset = rng.randrange(len(codeword))
+                            length = (1 << CW_LOG2) - offset + rng.randint(1, 4000)
+                            listed += [(0x25, 2), (0x25, 2), (0x28, 0)]
+                            events += 1
+                            zeroed.add(k)
 
                         # A stuck byte fails the piece, and its descriptor cannot be read.
                         if budgeted:

@@ -46,6 +46,8 @@ module tb_chain;
   logic m_cs_tvalid;
   logic m_cs_tready = 1'b0;
   logic cs_slot_free;
+  logic [7:0] cs_free_slot;
+  logic [IJ2_VOID_W-1:0] pcrd_void_list;
   logic cs_eoc_valid;
   logic [1:0] cs_eoc_band;
   logic cs_eoc_bank;
@@ -122,6 +124,9 @@ module tb_chain;
       .cs_zero_ready(cs_zero_ready),
       .cs_zero_data(cs_zero_data),
       .pcrd_zero_done(pcrd_zero_done),
+      .cs_free_valid(cs_slot_free),
+      .cs_free_slot(cs_free_slot),
+      .pcrd_void_list(pcrd_void_list),
       .cs_realloc_valid(cs_realloc_valid),
       .cs_realloc_ready(cs_realloc_ready),
       .cs_realloc_data(cs_realloc_data),
@@ -165,6 +170,7 @@ module tb_chain;
       .pcrd_tile_data(t2_tile_data),
       .replay_valid(t2_replay_valid),
       .replay_slot(t2_replay_slot),
+      .pcrd_void_list(pcrd_void_list),
       .t2_size_valid(t2_size_valid),
       .t2_size_bytes(t2_size_bytes),
       .t2_tk_valid(t2_tk_valid),
@@ -216,6 +222,7 @@ module tb_chain;
       .m_cs_tvalid(m_cs_tvalid),
       .m_cs_tready(m_cs_tready),
       .cs_slot_free(cs_slot_free),
+      .cs_free_slot(cs_free_slot),
       .cs_eoc_valid(cs_eoc_valid),
       .cs_eoc_band(cs_eoc_band),
       .cs_eoc_bank(cs_eoc_bank),

@@ -38,6 +38,7 @@ module tb_cs;
   logic m_cs_tvalid;
   logic m_cs_tready = 1'b0;
   logic cs_slot_free;
+  logic [7:0] cs_free_slot;
   logic cs_eoc_valid;
   logic [1:0] cs_eoc_band;
   logic cs_eoc_bank;
@@ -269,6 +270,22 @@ module tb_cs;
         $display("tb_cs: write errors of the first data burst cleared");
         u_mem.clear_errors();
         data_armed = 1'b0;
+      end
+    end
+  end
+
+  // Every codeword read stays inside the area of the block whose piece is copied.
+  always @(posedge clk) begin
+    if (rst_n && mem_ar_valid && mem_ar_ready) begin
+      automatic logic [31:0] slot_start = mem_ar_addr & ~((32'd1 << SLOT_LOG2) - 32'd1);
+      automatic logic [31:0] area_start = slot_start + CW_OFF;
+      automatic logic [31:0] area_end = area_start + (32'd64 << CW_LOG2);
+      automatic logic [31:0] block_start = area_start + (32'(dut.u_body.body_k_q) << CW_LOG2);
+      automatic logic [31:0] burst_end = mem_ar_addr + 32'd16 * (32'(mem_ar_len) + 32'd1);
+      if (mem_ar_addr >= area_start && mem_ar_addr < area_end &&
+          (mem_ar_addr < block_start || burst_end > block_start + (32'd1 << CW_LOG2))) begin
+        check(1'b0, $sformatf("codeword read at %h of %0d beats outside the area of block %0d",
+                              mem_ar_addr, mem_ar_len + 1, dut.u_body.body_k_q));
       end
     end
   end

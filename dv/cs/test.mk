@@ -36,6 +36,9 @@ test-cs:
 	@echo "test-cs: seed 12, a zero-pass list that overflows, then a reallocation in the next tile"
 	python3 dv/cs/cs_case.py --seed 12 --overflow --out $(CS_BUILD)
 	cd $(CS_BUILD) && $(SIM) -f files.f $(CS_SOURCES) --top tb_cs $(call SIM_SEED,12)
+	@echo "test-cs: seed 15, a piece that ends past its block's codeword area"
+	python3 dv/cs/cs_case.py --seed 15 --outside --out $(CS_BUILD)
+	cd $(CS_BUILD) && $(SIM) -f files.f $(CS_SOURCES) --top tb_cs $(call SIM_SEED,15)
 	@echo "test-cs: seed 14, write channels held until the write queue is full"
 	python3 dv/cs/cs_case.py --seed 14 --wstall --out $(CS_BUILD)
 	cd $(CS_BUILD) && $(SIM) -f files.f $(CS_SOURCES) --top tb_cs $(call SIM_SEED,14)

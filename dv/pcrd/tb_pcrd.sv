@@ -34,6 +34,13 @@ module tb_pcrd;
   logic cs_zero_ready;
   logic [IJ2_DESC_W-1:0] cs_zero_data = '0;
   logic pcrd_zero_done;
+
+  // void record list: four entries of {valid, slot, block, zbp}, cleared by a freed slot
+  localparam int VOID_ENTRIES = 4;
+  localparam int VOID_ENTRY_W = 25;
+  logic cs_free_valid = 1'b0;
+  logic [7:0] cs_free_slot = '0;
+  logic [VOID_ENTRIES*VOID_ENTRY_W-1:0] pcrd_void_list;
   logic cs_realloc_valid = 1'b0;
   logic cs_realloc_ready;
   logic [IJ2_DESC_W-1:0] cs_realloc_data = '0;
@@ -84,6 +91,7 @@ module tb_pcrd;
     int len;
     logic [31:0] crc;
     bit hit_error;
+    bit listed;
   } block_t;
 
   block_t blocks[$];
@@ -92,6 +100,8 @@ module tb_pcrd;
   int events_seen = 0;
   int events_expected = 0;
   bit transient_error = 1'b0;
+  int failures_left = 0;
+  int merr_details[$];
   int transient_k = -1;
   bit hold_tiles = 1'b0;
   bit lossy_phase = 1'b0;
@@ -218,7 +228,7 @@ module tb_pcrd;
   endfunction
 
   // one tile of random blocks
-  task automatic run_tile(bit bank, int band, int tile, int slot, int nblocks, bit inject);
+  task automatic run_tile(bit bank, int band, int tile, int slot, int nblocks, int inject);
     logic [IJ2_RET_W-1:0] eot = '0;
     logic [IJ2_TMSG_W-1:0] msg = '0;
     int error_k = inject ? $urandom_range(0, nblocks - 1) : -1;
@@ -237,10 +247,12 @@ module tb_pcrd;
       b.len = b.npass ? $urandom_range(1, 16000) : 0;
       b.crc = $urandom();
       b.hit_error = (k == error_k);
+      b.listed = b.hit_error && (inject == 2);
       if (b.hit_error) begin
         u_mem.add_write_error(record_addr(slot, k), record_addr(slot, k) + 15);
         transient_error = 1'b1;
-        events_expected++;
+        failures_left = inject;
+        events_expected += inject;
       end
       blocks.push_back(b);
       send_ret(block_item(b));
@@ -261,13 +273,43 @@ module tb_pcrd;
     send_ret(eot);
   endtask
 
-  // an injected error lasts for one write only
+  // an injected error lasts for one write, or for the write and its rewrite
   always @(posedge clk) begin
     if (rst_n && mem_b_valid && mem_b_err && transient_error) begin
-      u_mem.clear_errors();
-      transient_error = 1'b0;
+      failures_left--;
+      if (failures_left <= 0) begin
+        u_mem.clear_errors();
+        transient_error = 1'b0;
+      end
     end
   end
+
+  // is the block in the void record list
+  function automatic bit void_listed(int slot, int k, int zbp);
+    for (int i = 0; i < VOID_ENTRIES; i++) begin
+      if (pcrd_void_list[i*VOID_ENTRY_W+:VOID_ENTRY_W] === {1'b1, 8'(slot), 11'(k), 5'(zbp)})
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int void_entries();
+    int count = 0;
+    for (int i = 0; i < VOID_ENTRIES; i++) begin
+      if (pcrd_void_list[i*VOID_ENTRY_W+24] === 1'b1) count++;
+    end
+    return count;
+  endfunction
+
+  // free a slot as the codestream unit does once its tile-part has left
+  task automatic free_slot(int slot);
+    @(negedge clk);
+    cs_free_valid = 1'b1;
+    cs_free_slot  = 8'(slot);
+    @(negedge clk);
+    cs_free_valid = 1'b0;
+    repeat (2) @(posedge clk);
+  endtask
 
   // expected record of a block, checked once its tile has left
   task automatic check_block(block_t b);
@@ -278,6 +320,15 @@ module tb_pcrd;
     bit zero = b.zero | b.hit_error;
     int npass = zero ? 0 : b.npass;
     layers = cfg[IJ2_CFG_LAYERS_LSB+:4];
+
+    // The record of a block whose rewrite failed is undefined, so the tile message must find the
+    // block in the void record list.
+    if (b.listed) begin
+      check(void_listed(b.slot, b.k, b.zbp), $sformatf(
+            "tile %0d block %0d not in the void record list %h with its tile message", b.tile,
+            b.k, pcrd_void_list));
+      return;
+    end
     word   = u_mem.backdoor_read_word(record_addr(b.slot, b.k));
     check(word[7:0] == 8'(b.zbp) && word[15:8] == 8'(npass) && word[16] == zero, $sformatf(
           "tile %0d block %0d allocation word %h (zbp %0d passes %0d zero %0d)",
@@ -382,6 +433,7 @@ module tb_pcrd;
     end else if (rst_n && ev_valid && ev_ready) begin
       check(ev_data[IJ2_EV_CODE_LSB+:6] == IJ2_EVC_PCRD_MERR, $sformatf(
             "event code %h", ev_data[63:58]));
+      merr_details.push_back(int'(ev_data[IJ2_EV_DETAIL_LSB+:IJ2_EV_DETAIL_W]));
       events_seen++;
     end
   end
@@ -481,6 +533,78 @@ module tb_pcrd;
       run_tile(t % 2, 2, tile, t, $urandom_range(2, 20), 1'b1);
       tile++;
       while (transient_error) @(posedge clk);
+    end
+
+    // A record whose write and rewrite fail is listed until its slot is freed. The fifth listed
+    // block finds the list full, so its event says the block is not listed.
+    $display("tb_pcrd: failed rewrites listed as void records");
+    while (tiles_expected.size() > 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+    merr_details.delete();
+    check(void_entries() == 0, "void record list not empty before any failed rewrite");
+    for (int t = 0; t < 5; t++) begin
+      run_tile(1'b0, 1, tile, 20 + t, $urandom_range(2, 12), (t < 4) ? 2 : 0);
+      tile++;
+      while (transient_error) @(posedge clk);
+      while (tiles_expected.size() > 0) @(posedge clk);
+    end
+    begin
+      block_t extra;
+      extra.bank = 1'b0;
+      extra.band = 1;
+      extra.tile = tile;
+      extra.slot = 24;
+      extra.k = 0;
+      extra.res = 0;
+      extra.sb = 0;
+      extra.zbp = 9;
+      extra.zero = 1'b0;
+      extra.npass = 3;
+      extra.len = 40;
+      extra.crc = 32'h1234_5678;
+      extra.hit_error = 1'b0;
+      extra.listed = 1'b0;
+      u_mem.add_write_error(record_addr(24, 0), record_addr(24, 0) + 15);
+      transient_error = 1'b1;
+      failures_left = 2;
+      events_expected += 2;
+      send_ret(block_item(extra));
+      while (transient_error) @(posedge clk);
+      repeat (20) @(posedge clk);
+      check(!void_listed(24, 0, 9) && void_entries() == 4,
+            $sformatf("fifth failed rewrite listed: %h", pcrd_void_list));
+    end
+    repeat (10) @(posedge clk);
+    check(merr_details.size() == 10, $sformatf("%0d record events, expected 10",
+                                               merr_details.size()));
+    if (merr_details.size() == 10) begin
+      automatic bit details_ok = 1'b1;
+      for (int i = 0; i < 8; i++) details_ok &= (merr_details[i] == i % 2);
+      details_ok &= (merr_details[8] == 0 && merr_details[9] == 11);
+      check(details_ok, $sformatf("record event details %p", merr_details));
+    end
+    for (int t = 0; t < 4; t++) begin
+      free_slot(20 + t);
+      check(void_entries() == 3 - t, $sformatf("%0d void entries after slot %0d was freed",
+                                               void_entries(), 20 + t));
+    end
+    begin
+      logic [IJ2_RET_W-1:0] eot = '0;
+      logic [IJ2_TMSG_W-1:0] msg = '0;
+      eot[IJ2_DESC_KIND_LSB] = IJ2_KIND_EOT;
+      eot[IJ2_DESC_BAND_LSB+:2] = 2'd1;
+      eot[IJ2_DESC_TILE_LSB+:IJ2_TILE_W] = IJ2_TILE_W'(tile);
+      eot[IJ2_DESC_SLOT_LSB+:8] = 8'd24;
+      eot[IJ2_DESC_BLK_LSB+:11] = 11'd1;
+      msg[IJ2_TMSG_BAND_LSB+:2] = 2'd1;
+      msg[IJ2_TMSG_TILE_LSB+:IJ2_TILE_W] = IJ2_TILE_W'(tile);
+      msg[IJ2_TMSG_SLOT_LSB+:8] = 8'd24;
+      msg[IJ2_TMSG_NBLK_LSB+:11] = 11'd1;
+      msg[IJ2_TMSG_MODE_LSB] = IJ2_TMSG_EMIT;
+      tiles_expected.push_back(msg);
+      send_ret(eot);
+      tile++;
+      while (tiles_expected.size() > 0) @(posedge clk);
     end
 
     // records crossing a 4 KB page

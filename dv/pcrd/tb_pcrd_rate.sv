@@ -117,6 +117,7 @@ module tb_pcrd_rate;
   logic cs_zero_ready;
   logic [IJ2_DESC_W-1:0] cs_zero_data = '0;
   logic pcrd_zero_done;
+  logic [IJ2_VOID_W-1:0] pcrd_void_list;
   logic cs_realloc_valid = 1'b0;
   logic cs_realloc_ready;
   logic [IJ2_DESC_W-1:0] cs_realloc_data = '0;
@@ -138,6 +139,9 @@ module tb_pcrd_rate;
       .cs_zero_ready(cs_zero_ready),
       .cs_zero_data(cs_zero_data),
       .pcrd_zero_done(pcrd_zero_done),
+      .cs_free_valid(1'b0),
+      .cs_free_slot(8'd0),
+      .pcrd_void_list(pcrd_void_list),
       .cs_realloc_valid(cs_realloc_valid),
       .cs_realloc_ready(cs_realloc_ready),
       .cs_realloc_data(cs_realloc_data),
@@ -181,6 +185,7 @@ module tb_pcrd_rate;
       .pcrd_tile_data(pcrd_tile_data),
       .replay_valid(1'b0),
       .replay_slot(8'd0),
+      .pcrd_void_list(pcrd_void_list),
       .t2_size_valid(t2_size_valid),
       .t2_size_bytes(t2_size_bytes),
       .t2_tk_valid(t2_tk_valid),

@@ -98,6 +98,7 @@ def main():
     parser.add_argument('--corners', action='store_true')
     parser.add_argument('--tokens', action='store_true')
     parser.add_argument('--late', action='store_true')
+    parser.add_argument('--void', action='store_true')
     args = parser.parse_args()
     rng = random.Random(args.seed)
     os.makedirs(args.out, exist_ok=True)
@@ -161,6 +162,21 @@ def main():
                     word = record[offset:offset + 16]
                     cases.write('rec %d %d %s\n' % (block.k, offset,
                                                     word[::-1].hex()))
+
+            # Blocks whose record write and rewrite failed hold undefined bytes and are listed
+            # with their zbp, so tier-2 must take them with zero passes. An entry of another slot
+            # names a coded block of this tile and must not change it.
+            if args.void:
+                coded_blocks = [block.k for block in blocks if any(allocation[block.k])]
+                listed = rng.sample(coded_blocks, min(len(coded_blocks), rng.choice((1, 2, 3))))
+                for k in listed:
+                    cases.write('void %d %d\n' % (k, blocks[k].code.zbp))
+                    for offset in range(1536, 1552 + 16 * layers, 16):
+                        cases.write('rec %d %d %s\n' % (k, offset, rng.randbytes(16).hex()))
+                    allocation[k] = [0] * layers
+                others = [k for k in coded_blocks if k not in listed]
+                if others:
+                    cases.write('voidother %d %d\n' % (rng.choice(others), rng.randrange(32)))
 
             if corner == 'pad':
                 cases.write('pad\n')

@@ -19,6 +19,12 @@ module tb_t2;
   logic [IJ2_TMSG_W-1:0] pcrd_tile_data = '0;
   logic replay_valid = 1'b0;
   logic [7:0] replay_slot = '0;
+
+  // void record list from rate control: four entries of {valid, slot, block, zbp}
+  localparam int VOID_ENTRIES = 4;
+  localparam int VOID_ENTRY_W = 25;
+  logic [VOID_ENTRIES*VOID_ENTRY_W-1:0] pcrd_void_list = '0;
+  int void_count = 0;
   logic t2_size_valid;
   logic [31:0] t2_size_bytes;
   logic t2_tk_valid;
@@ -646,6 +652,20 @@ module tb_t2;
         cfg[IJ2_CFG_EPH_LSB] = eph[0];
         cfg[IJ2_CFG_CBS_LSB+:6] = 6'(style);
         cfg_frame[(case_index%2)*IJ2_CFG_W+:IJ2_CFG_W] = cfg;
+        pcrd_void_list = '0;
+        void_count = 0;
+      end else if ($sscanf(line, "voidother %d %d", k, offset) == 2) begin
+        pcrd_void_list[void_count*VOID_ENTRY_W+:VOID_ENTRY_W] = {
+          1'b1, 8'((case_index + 1) % 4), 11'(k), 5'(offset)
+        };
+        void_count++;
+        $display("tb_t2: case %0d lists block %0d of another slot as void", case_index, k);
+      end else if ($sscanf(line, "void %d %d", k, offset) == 2) begin
+        pcrd_void_list[void_count*VOID_ENTRY_W+:VOID_ENTRY_W] = {
+          1'b1, 8'(case_index % 4), 11'(k), 5'(offset)
+        };
+        void_count++;
+        $display("tb_t2: case %0d lists block %0d as void, zbp %0d", case_index, k, offset);
       end else if ($sscanf(line, "rec %d %d %h", k, offset, word) == 3) begin
         u_mem.backdoor_write_word(
             SLOT_BASE + (32'(case_index % 4) << SLOT_LOG2) + REC_OFF + (32'(k) << 11) + 32'(offset),

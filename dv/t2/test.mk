@@ -43,6 +43,9 @@ test-t2:
 	@echo "test-t2: broken PKT_START, HDR and BODY token words in the middle of a tile, seed 24"
 	python3 dv/t2/t2_case.py --seed 24 --tiles 12 --late --out $(T2_BUILD)
 	cd $(T2_BUILD) && $(SIM) -f files.f $(T2_SOURCES) --top tb_t2 $(call SIM_SEED,24)
+	@echo "test-t2: void records of failed writes, taken with zero passes, seed 25"
+	python3 dv/t2/t2_case.py --seed 25 --tiles 10 --void --out $(T2_BUILD)
+	cd $(T2_BUILD) && $(SIM) -f files.f $(T2_SOURCES) --top tb_t2 $(call SIM_SEED,25)
 	@echo "test-t2: seed 2, random start state"
 	python3 dv/t2/t2_case.py --seed 2 --tiles 6 --out $(T2_BUILD)
 	cd $(T2_BUILD) && $(SIM) -f files.f $(T2_SOURCES) --top tb_t2 $(call SIM_SEED,2) \

@@ -222,6 +222,13 @@ localparam IJ2_TMSG_SLOT_LSB = 27;
 localparam IJ2_TMSG_NBLK_LSB = `IJ2_TMSG_NBLK_LSB;
 localparam IJ2_TMSG_MODE_LSB = 46;
 localparam IJ2_TMSG_W = `IJ2_TMSG_W;
+localparam IJ2_VOID_N = `IJ2_VOID_N;
+localparam IJ2_VOID_ENTRY_W = `IJ2_VOID_ENTRY_W;
+localparam IJ2_VOID_W = `IJ2_VOID_W;
+localparam IJ2_VOID_ZBP_LSB = 0;
+localparam IJ2_VOID_K_LSB = 5;
+localparam IJ2_VOID_SLOT_LSB = 16;
+localparam IJ2_VOID_VALID = 24;
 localparam IJ2_TMSG_EMIT = 1'b0;
 localparam IJ2_TMSG_SIZE = 1'b1;
 

@@ -105,6 +105,11 @@
 `define IJ2_TMSG_NBLK_LSB 35
 `define IJ2_TMSG_W 47
 
+// records whose write and rewrite failed (pcrd to t2)
+`define IJ2_VOID_N 4
+`define IJ2_VOID_ENTRY_W 25
+`define IJ2_VOID_W 100
+
 // tier-2 to codestream tokens
 `define IJ2_TK_TYPE_W 3
 `define IJ2_TK_PAYLOAD_W 96
