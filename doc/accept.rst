@@ -484,14 +484,16 @@ DWT         the event output select
 dispatcher  the outgoing job word, the retirement words of the slots, the kill port, the result
             words and the descriptor queues ``u_new_q``, ``u_retry_q`` and ``u_reenc_q``
 codestream  tile index, addresses and lengths of the tile and padding, the writer's slot, address
-            and beat counters, the body lengths and positions, the re-encode descriptor, the
-            read-back address and the output byte counts
+            and beat counters, the body lengths and positions with the flag of a piece past its
+            codeword area, the re-encode descriptor, the read-back address and the output byte
+            counts
 coefficient the block geometry stages of ``u_blk`` and the position tags of the quantizer stages
 store
 rate        the hull builder's job word and indices, the allocator's tile word, the bin and pass
 control     tags, block and segment indices and addresses, and the tile geometry
 tier-2      the subband register of the locator, the tag-tree positions, sizes and bases, the
-            header's stuffing counters, and the record and segment addresses and lengths
+            header's stuffing counters, the record and segment addresses and lengths, and the
+            void flag and zbp of the record burst being issued
 pixel input the buffer and line group of a taken beat, the end-of-codestream message, and the
 and top     address and length words of the AXI4 address slices
 =========== ======================================================================================
