@@ -495,6 +495,9 @@ realloc_budgeted budgeted, with a stuck bit in block 0 of tile 2, so rate     31
                  control allocates tile 2 again while the emit message of     model's allocation
                  tile 3 is parked                                             without the block
                                                                               gives 31.72 dB
+rewrite_fail     two_tiles, the record write of block 3 of tile 1 and its     equal to the model
+                 zero-pass rewrite both fail, and each failure fills the      with that block at
+                 record with random bytes                                     zero passes
 ================ ============================================================ ====================
 
 In ``flipped_beat`` the testbench stands in for the dispatcher. On the re-encode request it
@@ -506,7 +509,10 @@ In the rebuild scenes, ``reencode_fail`` and ``realloc_budgeted`` the testbench 
 codestream unit must come in the order the scene lists, with their codes, details, tiles and
 blocks. In ``reencode_fail`` the rewritten record is copied to the tier-2 memory, and the model
 encodes the band with the failing block at zero passes. The rebuilt
-codestream must equal the model's byte for byte and decode to the input.
+codestream must equal the model's byte for byte and decode to the input. In ``rewrite_fail`` rate
+control must log PCRD_MERR with details 0 and 1 for the block and nothing else may be logged, so
+tier-2 must take the block from the void record list and never hand its undefined record to this
+unit.
 
 The bound checker ``dv/cs/ij2_cs_chk.sv`` checks the output and event handshakes, the shape of
 ``tkeep``, that a partial beat is always the last, that ``tlast`` ends the tile-part and that

@@ -25,6 +25,7 @@ SCENES = {
     'rebuild_match': (300, 200, 3, 0, False, False, ''),
     'reencode_fail': (300, 200, 3, 0, False, False, ''),
     'realloc_budgeted': (512, 300, 5, 0, False, True, ''),
+    'rewrite_fail': (300, 200, 3, 0, False, False, ''),
 }
 
 # Staged faults that end in a rebuild in the spare area, and the events the codestream unit must
@@ -57,6 +58,13 @@ FLIPPED = {'flipped_beat': (1, 3), 'reencode_fail': (1, 3), 'realloc_budgeted': 
 
 # scenes whose flipped bit sticks, so the re-encoded block fails again and gets zero passes
 STUCK = ('reencode_fail', 'realloc_budgeted')
+
+# scenes whose record write and zero-pass rewrite of one block both fail, leaving undefined bytes:
+# the tile, and which of its blocks with at least 16 bytes sent
+WRITE_FAILED = {'rewrite_fail': (1, 3)}
+
+# scenes that end with one block sent empty
+EMPTIED = STUCK + tuple(WRITE_FAILED)
 
 # layer rates in 1/256 bit per sample of the scenes that have budgets, and how far in dB the
 # decoded band may fall below the reference model's own allocation at the same budgets
@@ -128,6 +136,8 @@ def prepare(name, out):
     result = encode(words, config)
     flip_tile, flip_choice = FLIPPED.get(name, (-1, 0))
     stuck_block = None
+    failed_tile, failed_choice = WRITE_FAILED.get(name, (-1, 0))
+    failed_block = None
     words.astype('<u2').tofile(os.path.join(out, name + '.u16'))
     with open(os.path.join(out, name + '.txt'), 'w') as text:
         rates = BUDGETS.get(name, ((0,), 0))[0]
@@ -143,6 +153,11 @@ def prepare(name, out):
                 zero = block.k in tile.zero_blocks
                 npass = tile.allocation[block.k][-1]
                 length = code.passes[npass - 1].length if npass else 0
+                if tile.index == failed_tile and length >= 16 and not zero:
+                    if candidates == failed_choice:
+                        text.write('wfail\n')
+                        failed_block = block.k
+                    candidates += 1
                 text.write('blk %d %d %d %d %d %d %d %08x %d %d\n' % (
                     block.k, block.res, block.orient, code.zbp, int(zero), npass, length,
                     code.passes[npass - 1].crc if npass else 0, block.mb, len(code.passes)))
@@ -185,6 +200,10 @@ def prepare(name, out):
             result = encode(words, config)
             with open(os.path.join(out, name + '.zero'), 'w') as zero:
                 zero.write('%d %d\n' % (flip_tile, stuck_block))
+        if failed_block is not None:
+            # the block is taken with zero passes and its own zbp
+            config.zero_blocks = {(failed_tile, failed_block)}
+            result = encode(words, config)
         text.write('expect %d\n' % len(result.codestream))
     with open(os.path.join(out, name + '.j2k.expect'), 'wb') as expect:
         expect.write(result.codestream)
@@ -243,7 +262,7 @@ def check(name, out):
             name, quality, reference_quality))
         if quality < reference_quality - budget[1]:
             failures += 1
-    elif not SCENES[name][6] and name not in STUCK:
+    elif not SCENES[name][6] and name not in EMPTIED:
         decoded = np.frombuffer(run.stdout, dtype='<u2').reshape(height, width) >> 4
         source = np.fromfile(os.path.join(out, name + '.u16'), dtype='<u2').reshape(
             height, width)
@@ -257,7 +276,7 @@ def check(name, out):
         outcome = 'decoded within every budget'
     elif SCENES[name][6]:
         outcome = 'decoded, blocks %s sent empty' % SCENES[name][6]
-    elif name in STUCK:
+    elif name in EMPTIED:
         outcome = 'equal to the model with the failing block sent empty, and decoded'
     else:
         outcome = 'decoded losslessly'

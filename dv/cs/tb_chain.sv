@@ -92,6 +92,11 @@ module tb_chain;
   int flip_tile = -1;
   bit flip_stuck = 1'b0;
   int events_expected = 0;
+  bit wfail_next = 1'b0;
+  int wfail_left = 0;
+  int wfail_k = -1;
+  logic [31:0] wfail_addr = '0;
+  int wfail_details[$];
   int reencodes = 0;
   bit ret_busy = 1'b0;
   int retirements = 0;
@@ -391,7 +396,27 @@ module tb_chain;
         $display("tb_chain: event %h from unit %0d", ev_data[unit], unit);
         if (flip_tile >= 0 && !flip_stuck) check_flip_event(unit, ev_data[unit]);
         if (events_wanted.size() != 0) check_wanted_event(unit, ev_data[unit]);
+        if (wfail_k >= 0) begin
+          check(unit == 0 && ev_data[unit][IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_PCRD_MERR &&
+                ev_data[unit][IJ2_EV_BLK_LSB+:11] == 11'(wfail_k), $sformatf(
+                "event %h from unit %0d is a record write error of block %0d", ev_data[unit],
+                unit, wfail_k));
+          wfail_details.push_back(int'(ev_data[unit][IJ2_EV_DETAIL_LSB+:IJ2_EV_DETAIL_W]));
+        end
       end
+    end
+  end
+
+  // A failed record write leaves undefined bytes, so every failed response scribbles over the whole
+  // record, descriptor included. The write and its rewrite fail.
+  always @(posedge clk) begin
+    if (rst_n && wfail_left > 0 && b_valid[0] && b_err[0]) begin
+      for (int beat = 0; beat < 10; beat++) begin
+        g_mem[0].u_mem.backdoor_write_word(wfail_addr + 32'(16 * beat),
+                                           {$urandom(), $urandom(), $urandom(), $urandom()});
+      end
+      wfail_left--;
+      if (wfail_left == 0) g_mem[0].u_mem.clear_errors();
     end
   end
 
@@ -606,6 +631,16 @@ module tb_chain;
         item[IJ2_RET_LEN_LSB+:20] = 20'(length);
         item[IJ2_RET_CRC_LSB+:32] = crc;
         last_item = item;
+        if (wfail_next) begin
+          wfail_addr = SLOT_BASE + (32'(index % SLOTS) << SLOT_LOG2) + REC_OFF + (32'(k) << 11) +
+              32'd1536;
+          g_mem[0].u_mem.add_write_error(wfail_addr, wfail_addr + 32'd15);
+          wfail_left = 2;
+          wfail_k = k;
+          wfail_next = 1'b0;
+          events_expected += 2;
+          $display("tb_chain: tile %0d block %0d, record write and rewrite fail", index, k);
+        end
         send_ret(item);
       end else if ($sscanf(line, "cw %s", text) == 1) begin
         if (text != "-") begin
@@ -635,6 +670,8 @@ module tb_chain;
         if (!flip_stuck) events_expected = 1;
         $display("tb_chain: tile %0d block %0d, bit %0d of codeword byte %0d flipped", index, k,
                  zero, length);
+      end else if (line == "wfail\n") begin
+        wfail_next = 1'b1;
       end else if ($sscanf(line, "expect %d", expect_bytes) == 1) begin
         send_ret(tile_item);
       end
@@ -651,6 +688,10 @@ module tb_chain;
     end
     check(events == events_expected, $sformatf("%0d events, expected %0d", events,
                                                events_expected));
+    if (wfail_k >= 0) begin
+      check(wfail_details.size() == 2 && wfail_details[0] == 0 && wfail_details[1] == 1,
+            $sformatf("record write events with details %p, expected 0 and 1", wfail_details));
+    end
     check(reencodes == (flip_tile >= 0 ? 1 : 0), $sformatf("%0d re-encodes", reencodes));
     $display("tb_chain: %s done in %0d cycles", scene, cycle);
     $display("%0d passed, %0d failed", passed, failed);

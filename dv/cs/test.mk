@@ -49,7 +49,7 @@ LINT_FILELISTS += rtl/ij2_cs.f
 # pcrd, t2 and cs together on model-encoded bands, decoded by ffmpeg
 CHAIN_BUILD := $(BUILD)/chain
 CHAIN_SCENES := two_tiles rpcl_markers edge_grid budgeted padded flipped_beat rebuild_readback \
-	rebuild_match rebuild_psot reencode_fail realloc_budgeted
+	rebuild_match rebuild_psot reencode_fail realloc_budgeted rewrite_fail
 CHAIN_SOURCES := $(CURDIR)/dv/common/ij2_client_mem.sv $(CURDIR)/dv/pcrd/ij2_pcrd_chk.sv \
 	$(CURDIR)/dv/t2/ij2_t2_chk.sv $(CURDIR)/dv/cs/ij2_cs_chk.sv $(CURDIR)/dv/cs/tb_chain.sv
 
