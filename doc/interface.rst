@@ -352,16 +352,16 @@ record offset      contents
 
 Units write a slot area only while the slot belongs to the band-tile they work on, and a unit
 reads an area only after the write that produced it was acknowledged. Two units never write the
-same area of a slot.
+same area of a slot. The slot ring is used in band-tile order: a slot is taken when the DWT starts
+a band-tile and freed when that band-tile's tile-part has left the output, so slots are freed in
+the order they were taken.
 
 A location whose write answered SLVERR or DECERR holds undefined bytes. When both the write of a
 block's allocation record and its zero-pass rewrite fail, rate control lists the block on chip
 until the codestream unit frees its slot, and tier-2 takes a listed block with zero passes and
 the zbp of its descriptor without using what the record holds. The codestream unit never reads a
 body piece that would end past its block's codeword area (``2^CW_LOG2`` bytes). Such a piece
-counts as a failed codeword read (CW_RERR, detail 2). The slot ring is used in band-tile order: a slot is taken when the DWT starts
-a band-tile and freed when that band-tile's tile-part has left the output, so slots are freed in
-the order they were taken.
+counts as a failed codeword read (CW_RERR, detail 2).
 
 Codestream output
 -----------------
