@@ -46,6 +46,8 @@ module tb_chain;
   logic m_cs_tvalid;
   logic m_cs_tready = 1'b0;
   logic cs_slot_free;
+  logic [7:0] cs_free_slot;
+  logic [IJ2_VOID_W-1:0] pcrd_void_list;
   logic cs_eoc_valid;
   logic [1:0] cs_eoc_band;
   logic cs_eoc_bank;
@@ -90,6 +92,11 @@ module tb_chain;
   int flip_tile = -1;
   bit flip_stuck = 1'b0;
   int events_expected = 0;
+  bit wfail_next = 1'b0;
+  int wfail_left = 0;
+  int wfail_k = -1;
+  logic [31:0] wfail_addr = '0;
+  int wfail_details[$];
   int reencodes = 0;
   bit ret_busy = 1'b0;
   int retirements = 0;
@@ -122,6 +129,9 @@ module tb_chain;
       .cs_zero_ready(cs_zero_ready),
       .cs_zero_data(cs_zero_data),
       .pcrd_zero_done(pcrd_zero_done),
+      .cs_free_valid(cs_slot_free),
+      .cs_free_slot(cs_free_slot),
+      .pcrd_void_list(pcrd_void_list),
       .cs_realloc_valid(cs_realloc_valid),
       .cs_realloc_ready(cs_realloc_ready),
       .cs_realloc_data(cs_realloc_data),
@@ -165,6 +175,7 @@ module tb_chain;
       .pcrd_tile_data(t2_tile_data),
       .replay_valid(t2_replay_valid),
       .replay_slot(t2_replay_slot),
+      .pcrd_void_list(pcrd_void_list),
       .t2_size_valid(t2_size_valid),
       .t2_size_bytes(t2_size_bytes),
       .t2_tk_valid(t2_tk_valid),
@@ -216,6 +227,7 @@ module tb_chain;
       .m_cs_tvalid(m_cs_tvalid),
       .m_cs_tready(m_cs_tready),
       .cs_slot_free(cs_slot_free),
+      .cs_free_slot(cs_free_slot),
       .cs_eoc_valid(cs_eoc_valid),
       .cs_eoc_band(cs_eoc_band),
       .cs_eoc_bank(cs_eoc_bank),
@@ -384,7 +396,27 @@ module tb_chain;
         $display("tb_chain: event %h from unit %0d", ev_data[unit], unit);
         if (flip_tile >= 0 && !flip_stuck) check_flip_event(unit, ev_data[unit]);
         if (events_wanted.size() != 0) check_wanted_event(unit, ev_data[unit]);
+        if (wfail_k >= 0) begin
+          check(unit == 0 && ev_data[unit][IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_PCRD_MERR &&
+                ev_data[unit][IJ2_EV_BLK_LSB+:11] == 11'(wfail_k), $sformatf(
+                "event %h from unit %0d is a record write error of block %0d", ev_data[unit],
+                unit, wfail_k));
+          wfail_details.push_back(int'(ev_data[unit][IJ2_EV_DETAIL_LSB+:IJ2_EV_DETAIL_W]));
+        end
       end
+    end
+  end
+
+  // A failed record write leaves undefined bytes, so every failed response scribbles over the whole
+  // record, descriptor included. The write and its rewrite fail.
+  always @(posedge clk) begin
+    if (rst_n && wfail_left > 0 && b_valid[0] && b_err[0]) begin
+      for (int beat = 0; beat < 10; beat++) begin
+        g_mem[0].u_mem.backdoor_write_word(wfail_addr + 32'(16 * beat),
+                                           {$urandom(), $urandom(), $urandom(), $urandom()});
+      end
+      wfail_left--;
+      if (wfail_left == 0) g_mem[0].u_mem.clear_errors();
     end
   end
 
@@ -599,6 +631,16 @@ module tb_chain;
         item[IJ2_RET_LEN_LSB+:20] = 20'(length);
         item[IJ2_RET_CRC_LSB+:32] = crc;
         last_item = item;
+        if (wfail_next) begin
+          wfail_addr = SLOT_BASE + (32'(index % SLOTS) << SLOT_LOG2) + REC_OFF + (32'(k) << 11) +
+              32'd1536;
+          g_mem[0].u_mem.add_write_error(wfail_addr, wfail_addr + 32'd15);
+          wfail_left = 2;
+          wfail_k = k;
+          wfail_next = 1'b0;
+          events_expected += 2;
+          $display("tb_chain: tile %0d block %0d, record write and rewrite fail", index, k);
+        end
         send_ret(item);
       end else if ($sscanf(line, "cw %s", text) == 1) begin
         if (text != "-") begin
@@ -628,6 +670,8 @@ module tb_chain;
         if (!flip_stuck) events_expected = 1;
         $display("tb_chain: tile %0d block %0d, bit %0d of codeword byte %0d flipped", index, k,
                  zero, length);
+      end else if (line == "wfail\n") begin
+        wfail_next = 1'b1;
       end else if ($sscanf(line, "expect %d", expect_bytes) == 1) begin
         send_ret(tile_item);
       end
@@ -644,6 +688,10 @@ module tb_chain;
     end
     check(events == events_expected, $sformatf("%0d events, expected %0d", events,
                                                events_expected));
+    if (wfail_k >= 0) begin
+      check(wfail_details.size() == 2 && wfail_details[0] == 0 && wfail_details[1] == 1,
+            $sformatf("record write events with details %p, expected 0 and 1", wfail_details));
+    end
     check(reencodes == (flip_tile >= 0 ? 1 : 0), $sformatf("%0d re-encodes", reencodes));
     $display("tb_chain: %s done in %0d cycles", scene, cycle);
     $display("%0d passed, %0d failed", passed, failed);

@@ -36,6 +36,9 @@ test-cs:
 	@echo "test-cs: seed 12, a zero-pass list that overflows, then a reallocation in the next tile"
 	python3 dv/cs/cs_case.py --seed 12 --overflow --out $(CS_BUILD)
 	cd $(CS_BUILD) && $(SIM) -f files.f $(CS_SOURCES) --top tb_cs $(call SIM_SEED,12)
+	@echo "test-cs: seed 15, a piece that ends past its block's codeword area"
+	python3 dv/cs/cs_case.py --seed 15 --outside --out $(CS_BUILD)
+	cd $(CS_BUILD) && $(SIM) -f files.f $(CS_SOURCES) --top tb_cs $(call SIM_SEED,15)
 	@echo "test-cs: seed 14, write channels held until the write queue is full"
 	python3 dv/cs/cs_case.py --seed 14 --wstall --out $(CS_BUILD)
 	cd $(CS_BUILD) && $(SIM) -f files.f $(CS_SOURCES) --top tb_cs $(call SIM_SEED,14)
@@ -46,7 +49,7 @@ LINT_FILELISTS += rtl/ij2_cs.f
 # pcrd, t2 and cs together on model-encoded bands, decoded by ffmpeg
 CHAIN_BUILD := $(BUILD)/chain
 CHAIN_SCENES := two_tiles rpcl_markers edge_grid budgeted padded flipped_beat rebuild_readback \
-	rebuild_match rebuild_psot reencode_fail realloc_budgeted
+	rebuild_match rebuild_psot reencode_fail realloc_budgeted rewrite_fail
 CHAIN_SOURCES := $(CURDIR)/dv/common/ij2_client_mem.sv $(CURDIR)/dv/pcrd/ij2_pcrd_chk.sv \
 	$(CURDIR)/dv/t2/ij2_t2_chk.sv $(CURDIR)/dv/cs/ij2_cs_chk.sv $(CURDIR)/dv/cs/tb_chain.sv
 
