@@ -16,7 +16,7 @@ LINT_FILELISTS := rtl/ij2_top.f
 include $(wildcard dv/*/test.mk)
 include $(wildcard dv/*/model.mk)
 
-.PHONY: test lint $(LINT_TARGETS) elab model synth pnr clean list-tests build-check mutants mutants-equiv
+.PHONY: test lint $(LINT_TARGETS) elab model synth pnr budgets clean list-tests build-check mutants mutants-equiv
 
 MUTANT_JOBS ?= 4
 TOP_JOBS ?= 4
@@ -62,6 +62,10 @@ synth:
 # Lay out, time and check each unit from its synthesized netlist
 pnr:
 	@$(MAKE) --no-print-directory pnr-units
+
+# Check that the unit port budgets of the constraints add up at every border between units
+budgets:
+	python3 syn/check_budgets.py
 
 # Check that the whole design still builds, without lint rules
 CHECK_TOP ?= ij2_top

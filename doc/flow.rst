@@ -77,15 +77,66 @@ Constraints
 
 The clock ``clk`` is 2,222 ps with 50 ps of setup uncertainty and 10 ps of hold uncertainty.
 Port budgets are given on a virtual clock ``clk_io`` of the same period, which the layout aligns
-with the clock tree, because the peers of every port are flops on the same tree. Every input but
-``clk`` and ``rst_n`` has a maximum delay of 600 ps and a minimum delay of 50 ps, and every output
-has the same two budgets. The three copies of every voted register are kept under
-``set_dont_touch``. When a unit is laid out alone, its ports carry these budgets too, which is
-stricter than the top level, where most of them connect to flops of the neighbouring unit.
+with the clock tree, because the peers of every port are flops on the same tree. Every input of
+``ij2_top`` but ``clk`` and ``rst_n`` has a maximum delay of 600 ps and a minimum delay of 50 ps,
+and every output has the same two budgets. The three copies of every voted register are kept
+under ``set_dont_touch``.
+
+Unit budgets
+~~~~~~~~~~~~
+
+When a unit is synthesized or laid out alone, the constraints look up its name in the table
+``unit_budgets`` of ``syn/ij2_top.sdc``. The table gives the maximum delay outside the unit for
+every port that faces another unit. At every border the sending unit's output delay and the
+receiving unit's input delay sum to at least the period, so the unit budgets add up at every
+border. The sending unit's layout then holds its part of a path between units to 2,172 ps minus
+its output delay, and the receiving unit's layout holds its part to 2,172 ps minus its input
+delay. Together the two parts take at most 2,122 ps of the 2,172 ps that the path has after the
+setup uncertainty, which leaves at least 50 ps for the wire between the two pins. A unit layout
+that meets setup therefore also meets setup on its share of every path between units, and only
+the wire between the pins is left to the block.
+
+``make budgets`` runs ``syn/check_budgets.py``, which reads the table and the unit connections of
+``rtl/ij2_top.v`` and fails when the two delays of a border sum to less than the period, or when a
+port that faces another unit is missing from the table. It finds 209 borders.
+
+The values were set from the port paths of each unit's synthesis. What was left of the cycle at a
+border after both sides' logic was split evenly, and the split was then moved until every unit
+met the clock in its own synthesis. An even split of 1,111 ps at every port fails in six units,
+because some units pass a handshake from an input to an output in the same cycle, and the queue
+heads that are decoded on their way to a port need more than half of the cycle.
+
+A unit that passes a signal through in the same cycle gets input and output delays that leave the
+logic between them its own time, and the borders on both sides still add up. These paths are:
+
+=============== ======================================== ==========================================
+unit            input                                    output
+=============== ======================================== ==========================================
+``ij2_regs``    ``ev_valid``                             ``ev_ready``
+``ij2_cs``      ``t2_tk_valid``, ``t2_tk_data``          ``t2_tk_ready``
+``ij2_cs``      ``pcrd_tile_valid``, ``pcrd_tile_data``, ``pcrd_tile_ready``
+                ``t2_tile_ready``
+``ij2_cs``      ``pcrd_tile_valid``, ``pcrd_tile_data``  ``t2_tile_valid``, ``t2_tile_data``,
+                                                         ``t2_replay_valid``
+``ij2_pcrd``    ``mem_b_valid``, ``mem_b_err``           ``cs_realloc_ready``, ``cs_zero_ready``
+=============== ======================================== ==========================================
+
+Inside the block, every unit input has a minimum delay of 10 ps and every unit output a minimum
+delay of 0 ps. The hold check of an output with 0 ps outside and 10 ps of hold uncertainty makes
+the sending unit provide at least 10 ps after the clock edge, which covers the 10 ps that the
+receiving unit counts on. The unit ports that face a port stage of ``ij2_top`` (the host, pixel
+and memory slices, the pixel events' stage, the end-of-codestream flops and the ``irq`` flop)
+keep a maximum delay of 600 ps, which leaves the stage 550 ps for its flop and the gates in
+front of it. The codestream output of ``ij2_cs`` is the block's own port and keeps both of the
+top's budgets.
+
+The whole-block synthesis does not use the table. It times the paths between units itself, with
+the wires of its estimate (see `Results`_).
 
 Two exceptions apply to the reset. Where the design holds the reset synchronizer (``ij2_top``),
 the port ``rst_n`` is a false path, because it reaches only the synchronizer. A unit laid out alone
-has no synchronizer, and its ``rst_n`` port keeps the port budgets. In synthesis, the recovery
+has no synchronizer, and its ``rst_n`` port keeps 600 ps and 50 ps. The synchronizer and the reset
+tree of ``ij2_top`` must stay within those two figures, which no unit layout checks. In synthesis, the recovery
 checks of every asynchronous set and clear pin are false paths, because before placement the reset
 is one unbuffered net to every flop and its recovery time says nothing about the logic. Synthesis
 sets ``IJ2_BEFORE_PLACEMENT`` in the environment for this, and the layout, which does not, times
