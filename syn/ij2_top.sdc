@@ -43,13 +43,13 @@ set unit_budgets {
   }
   ij2_pix {
     cfg_frame 830 cfg_glb 710 pix_sof_req 1340 regs_sof_grant 940 regs_sof_bank 900
-    regs_abort 940 pix_row_valid 1310 pix_row_ready 1200 pix_row_data 1140
+    regs_abort 940 pix_row_valid 1310 pix_row_ready 1200 pix_row_data 1220
     dwt_strel_valid 1090 dwt_strel_data 1120 mem_aw_valid 1410 mem_aw_ready 600
     mem_aw_addr 1050 mem_aw_len 990 mem_w_valid 1260 mem_w_ready 1240 mem_w_data 710
     mem_w_strb 1260 mem_w_last 600 mem_b_valid 690 mem_b_err 710 cor 1340
   }
   ij2_dwt {
-    cfg_frame 900 cfg_glb 800 pix_row_valid 920 pix_row_ready 1030 pix_row_data 1090
+    cfg_frame 900 cfg_glb 800 pix_row_valid 920 pix_row_ready 1030 pix_row_data 1010
     dwt_strel_valid 1140 dwt_strel_data 1120 cs_slot_free 970 dwt_cs_valid 1270
     dwt_cs_ready 1100 dwt_cs_data 890 mem_ar_valid 1340 mem_ar_ready 840 mem_ar_addr 1060
     mem_ar_len 890 mem_r_valid 670 mem_r_data 710 mem_r_last 880 mem_r_err 650 ev_valid 1470
