@@ -51,12 +51,12 @@ set unit_budgets {
   ij2_dwt {
     cfg_frame 900 cfg_glb 800 pix_row_valid 920 pix_row_ready 1030 pix_row_data 1010
     dwt_strel_valid 1140 dwt_strel_data 1120 cs_slot_free 970 dwt_cs_valid 1270
-    dwt_cs_ready 1100 dwt_cs_data 890 mem_ar_valid 1340 mem_ar_ready 840 mem_ar_addr 1060
+    dwt_cs_ready 1100 dwt_cs_data 850 mem_ar_valid 1340 mem_ar_ready 840 mem_ar_addr 1060
     mem_ar_len 890 mem_r_valid 670 mem_r_data 710 mem_r_last 880 mem_r_err 650 ev_valid 1470
     ev_ready 1230 ev_data 1200 cor 1350
   }
   ij2_cstore {
-    cfg_frame 1000 cfg_glb 690 dwt_cs_valid 960 dwt_cs_ready 1130 dwt_cs_data 1340
+    cfg_frame 1000 cfg_glb 690 dwt_cs_valid 960 dwt_cs_ready 1130 dwt_cs_data 1380
     cst_desc_valid 1170 cst_desc_ready 1090 cst_desc_data 990 mem_aw_valid 1280
     mem_aw_ready 990 mem_aw_addr 640 mem_aw_len 660 mem_w_valid 1070 mem_w_ready 1360
     mem_w_data 460 mem_w_strb 560 mem_w_last 450 mem_b_valid 750 mem_b_err 1040
