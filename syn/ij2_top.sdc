@@ -37,7 +37,7 @@ set_output_delay -clock clk_io -min 50 [all_outputs]
 # a port stage of the top or the block's edge keep the budgets above.
 set unit_budgets {
   ij2_regs {
-    cfg_frame 1560 cfg_glb 1550 pix_sof_req 890 regs_sof_grant 1290 regs_sof_bank 1340
+    cfg_frame 1600 cfg_glb 1600 pix_sof_req 890 regs_sof_grant 1290 regs_sof_bank 1340
     regs_abort 1290 regs_fence_clear 1360 disp_fenced 1410 ev_valid 760 ev_ready 1000
     ev_data 1330 cor_pulse 950
   }
@@ -72,7 +72,7 @@ set unit_budgets {
     mem_vote_err 1010
   }
   ij2_engine {
-    cfg_frame 1110 cfg_glb 730 job_valid 950 job_ready 1430 job_data 1190 res_valid 1520
+    cfg_frame 1110 cfg_glb 650 job_valid 950 job_ready 1430 job_data 1190 res_valid 1520
     res_data 1560 start_valid 1470 start_id 1520 kill_valid 1070 kill_id 1060
     mem_ar_valid 1150 mem_ar_ready 890 mem_ar_addr 630 mem_ar_len 590 mem_r_valid 830
     mem_r_data 1140 mem_r_last 1230 mem_r_err 1190 mem_aw_valid 1290 mem_aw_ready 840
