@@ -35,7 +35,8 @@ PNR_DIR = $(CURDIR)/$(BUILD)/pnr/ij2_$(1)
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   WORK_HOME=$(PNR_DIR) DESIGN_NAME=ij2_$(1) \
   SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/synth/ij2_$(1)/ij2_$(1).v \
-  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(SYNTH_THREADS) PNR_ALIGN_VIRTUAL_CLOCKS=1
+  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(SYNTH_THREADS) PNR_ALIGN_VIRTUAL_CLOCKS=1 \
+  LAYER_PARASITICS_FILE=$(CURDIR)/tools/align_ports.tcl
 
 .PHONY: synth-units equiv equiv-units pnr-units netlist-check netlist-top
 
