@@ -90,7 +90,7 @@ set unit_budgets {
     mem_r_last 1000 mem_r_err 700 mem_aw_valid 1040 mem_aw_ready 800 mem_aw_addr 500
     mem_aw_len 520 mem_w_valid 1120 mem_w_ready 1080 mem_w_data 1060 mem_w_strb 1260
     mem_w_last 930 mem_b_valid 540 mem_b_err 570 ev_valid 1470 ev_ready 1230 ev_data 900
-    cor 1390
+    cor 1390 cs_free_valid 1000 cs_free_slot 1000 pcrd_void_list 1500
   }
   ij2_t2 {
     cfg_frame 870 cfg_glb 750 pcrd_tile_valid 1210 pcrd_tile_ready 1230 pcrd_tile_data 1230
@@ -100,6 +100,7 @@ set unit_budgets {
     mem_r_err 770 mem_aw_valid 1220 mem_aw_ready 900 mem_aw_addr 740 mem_aw_len 1220
     mem_w_valid 980 mem_w_ready 1280 mem_w_data 760 mem_w_strb 1260 mem_w_last 1120
     mem_b_valid 840 mem_b_err 820 ev_valid 1470 ev_ready 1230 ev_data 920 cor 1310
+    pcrd_void_list 800
   }
   ij2_cs {
     cfg_frame 680 cfg_glb 690 t2_tk_valid 1230 t2_tk_ready 590 t2_tk_data 1230
@@ -112,7 +113,7 @@ set unit_budgets {
     mem_r_data 700 mem_r_last 1230 mem_r_err 1040 mem_aw_valid 1230 mem_aw_ready 770
     mem_aw_addr 680 mem_aw_len 770 mem_w_valid 1060 mem_w_ready 1140 mem_w_data 640
     mem_w_strb 640 mem_w_last 670 mem_b_valid 860 mem_b_err 840 ev_valid 1470 ev_ready 1230
-    ev_data 960 cor 1350
+    ev_data 960 cor 1350 cs_free_slot 1260
   }
   ij2_mem {
     cl_ar_valid 1210 cl_ar_ready 1470 cl_ar_addr 1610 cl_ar_len 1640 cl_r_valid 1560
