@@ -18,16 +18,18 @@ module ij2_port_slice #(
   wire             skid_valid_q;
   reg              main_valid_d;
   reg              skid_valid_d;
-  reg              in_ready_q;
-  reg              out_valid_q;
+  wire             in_ready_q;
+  wire             out_valid_q;
   reg  [WIDTH-1:0] main_data_q;
   reg  [WIDTH-1:0] skid_data_q;
   wire             in_fire;
   wire             out_fire;
   wire             main_load;
+  wire             flags_err;
+  wire             port_err;
 
-  // A handshake counts only as the neighbour saw it, on the port flops. A beat is taken out
-  // only while the voted flag also holds one, so a flipped port flop never drops a beat.
+  // A handshake counts only as the neighbour saw it, on the voted port flags. A beat is taken
+  // out only while the voted valid flag also holds one.
   assign in_fire   = in_valid & in_ready_q;
   assign out_fire  = out_valid_q & main_valid_q & out_ready;
   assign main_load = out_fire | ~main_valid_q;
@@ -52,20 +54,23 @@ module ij2_port_slice #(
       .rst_n(rst_n),
       .d({main_valid_d, skid_valid_d}),
       .q({main_valid_q, skid_valid_q}),
-      .err(err_cor)
+      .err(flags_err)
   );
 
-  // The port flops are loaded from the voted next state on every edge, so an upset in one of
-  // them lasts a single cycle. The ready stays low in reset and rises on the first edge after.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_ready_q  <= 1'b0;
-      out_valid_q <= 1'b0;
-    end else begin
-      in_ready_q  <= ~skid_valid_d;
-      out_valid_q <= main_valid_d;
-    end
-  end
+  // The port flags are voted too, and the majority gate is the only logic between their copies
+  // and the port. It is glitch-free for a change of one copy, so a flipped copy never reaches the
+  // neighbour. The ready stays low in reset and rises on the first edge after.
+  ij2_vote_bit #(
+      .WIDTH(2)
+  ) u_port (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({~skid_valid_d, main_valid_d}),
+      .q({in_ready_q, out_valid_q}),
+      .err(port_err)
+  );
+
+  assign err_cor = flags_err | port_err;
 
   // hold the words
   always @(posedge clk) begin

@@ -106,7 +106,8 @@ module ij2_top (
   wire regs_r_valid;
   wire regs_r_ready;
   wire regs_irq;
-  reg irq_q;
+  wire irq_q;
+  wire irq_cor;
   wire [4:0] host_cor;
 
   // pixel port side of the pixel input
@@ -171,9 +172,10 @@ module ij2_top (
   wire cs_eoc_valid;
   wire [1:0] cs_eoc_band;
   wire cs_eoc_bank;
-  reg eoc_valid_q;
-  reg [1:0] eoc_band_q;
-  reg eoc_bank_q;
+  wire eoc_valid_q;
+  wire [1:0] eoc_band_q;
+  wire eoc_bank_q;
+  wire eoc_cor;
 
   // events and correctable-error pulses
   wire [IJ2_NEVSRC-1:0] ev_valid;
@@ -704,8 +706,9 @@ module ij2_top (
       .vote_err(mem_vote_err)
   );
 
-  // Every output port is driven from a flop of a slice, with no logic after it, because the
-  // units drive theirs through voters and decoders that leave too little of the port budget.
+  // Every output port is driven from voted flops of a slice, with only the majority gate after
+  // them, because the units drive theirs through voters and decoders that leave too little of
+  // the port budget.
 
   // slice the host write address, data and response
   ij2_port_slice #(
@@ -780,13 +783,15 @@ module ij2_top (
   );
 
   // register the interrupt
-  always @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      irq_q <= 1'b0;
-    end else begin
-      irq_q <= regs_irq;
-    end
-  end
+  ij2_vote_bit #(
+      .WIDTH(1)
+  ) u_irq (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .d(regs_irq),
+      .q(irq_q),
+      .err(irq_cor)
+  );
 
   assign irq = irq_q;
 
@@ -905,19 +910,18 @@ module ij2_top (
   );
 
   // delay the end of codestream
-  always @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      eoc_valid_q <= 1'b0;
-      eoc_band_q  <= 2'd0;
-      eoc_bank_q  <= 1'b0;
-    end else begin
-      eoc_valid_q <= cs_eoc_valid;
-      eoc_band_q  <= cs_eoc_band;
-      eoc_bank_q  <= cs_eoc_bank;
-    end
-  end
+  ij2_vote_bit #(
+      .WIDTH(4)
+  ) u_eoc (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .d({cs_eoc_valid, cs_eoc_band, cs_eoc_bank}),
+      .q({eoc_valid_q, eoc_band_q, eoc_bank_q}),
+      .err(eoc_cor)
+  );
 
-  // count slice flag corrections with the memory master's votes
-  assign vote_err_any = mem_vote_err | (|host_cor) | (|pix_cor) | (|axi_cor) | pix_ev_cor;
+  // count slice, interrupt and end-of-codestream corrections with the memory master's votes
+  assign vote_err_any = mem_vote_err | (|host_cor) | (|pix_cor) | (|axi_cor) | pix_ev_cor | irq_cor |
+      eoc_cor;
 
 endmodule

@@ -9,6 +9,8 @@ PRIMS_RUNS := \
   fifo_random_start:tb_fifo:random \
   secded:tb_secded: \
   vote:tb_vote: \
+  port_slice:tb_port_slice: \
+  rst_sync:tb_rst_sync: \
   crc32:tb_crc32: \
   ram:tb_ram:
 
@@ -34,7 +36,7 @@ test-prims:
 TEST_TARGETS += test-prims
 
 # the same testbenches built by the coverage simulator
-PRIMS_VLT_TOPS := tb_fifo tb_secded tb_vote tb_crc32 tb_ram
+PRIMS_VLT_TOPS := tb_fifo tb_secded tb_vote tb_port_slice tb_rst_sync tb_crc32 tb_ram
 
 .PHONY: test-prims-vlt
 test-prims-vlt:
