@@ -125,6 +125,16 @@ bind ij2_vote_bit ij2_tb_upset_vote_bit #(.WIDTH(WIDTH)) u_tb_upset (.clk(clk));
 
 bind ij2_fifo_vote ij2_tb_upset_voted_queue u_tb_voted_queue ();
 
+bind ij2_rst_sync ij2_tb_upset_rst_sync u_tb_upset (.clk(clk));
+
+bind ij2_port_slice ij2_tb_upset_port u_tb_upset (
+    .clk(clk),
+    .main_valid(main_valid_q),
+    .skid_valid(skid_valid_q),
+    .in_valid(in_valid),
+    .out_ready(out_ready)
+);
+
 bind ij2_reg_slice ij2_tb_upset_slice u_tb_upset (
     .clk(clk),
     .main_valid(main_valid_q),

@@ -133,6 +133,19 @@ package ij2_tb_pkg;
   // slice words read back whose corrections count with the voted registers (COR_COUNT[5])
   int upset_vote_slice_read = 0;
 
+  // bit-voted flips that the design does not count (the reset synchronizer's chains)
+  int upset_vote_uncounted = 0;
+
+  // aimed flip of a port slice's handshake flag, in the state that needs it
+  string aim_slice;
+  bit aim_ready = 0;
+  bit aim_go = 0;
+  bit aim_done = 0;
+  bit aim_applied = 0;
+  int aim_wait = 0;
+  string aim_report;
+  string port_slice_paths[$];
+
   // Strip the last name from an instance path
   function automatic string ij2_tb_parent_path(string path);
     for (int i = path.len() - 1; i > 0; i--) if (path[i] == ".") return path.substr(0, i - 1);

@@ -388,6 +388,90 @@ module ij2_tb_upset_vote_bit #(
   end
 endmodule
 
+// Register the three chains of the reset synchronizer as a bit-voted target
+module ij2_tb_upset_rst_sync (
+    input logic clk
+);
+  import ij2_tb_pkg::*;
+
+  string path;
+  int index = -1;
+
+  initial begin
+    path = ij2_tb_parent_path($sformatf("%m"));
+    upset_register(UPSET_VOTE_BIT, path);
+    wait (upset_registry_ready);
+    index = upset_index_of(UPSET_VOTE_BIT, path);
+  end
+
+  function automatic void flip_stage(int stage);
+    case (upset_copy_pick % 3)
+      0: ij2_rst_sync.copy_a_q[stage] = ~ij2_rst_sync.copy_a_q[stage];
+      1: ij2_rst_sync.copy_b_q[stage] = ~ij2_rst_sync.copy_b_q[stage];
+      default: ij2_rst_sync.copy_c_q[stage] = ~ij2_rst_sync.copy_c_q[stage];
+    endcase
+  endfunction
+
+  // Flip one stage of one chain. The chains may differ after a release, so the design counts
+  // no disagreement, and the flip is left out of the correction count.
+  always @(negedge clk) begin
+    if (upset_go && !upset_done && upset_target_kind == UPSET_VOTE_BIT && upset_target_index == index) begin
+      int stage;
+      stage = upset_bit_pick % 2;
+      flip_stage(stage);
+      upset_vote_uncounted++;
+      upset_report = $sformatf("%s chain %0d stage %0d", path, upset_copy_pick % 3, stage);
+      upset_applied = 1;
+      upset_done = 1;
+    end
+  end
+endmodule
+
+// Flip one copy of a port slice's ready or valid flag when asked. The ready copy is flipped while
+// both words are held and a word waits at the input, the valid copy while the slice is empty and
+// the sink is ready, which are the states in which a single port flop lost or doubled a word.
+module ij2_tb_upset_port (
+    input logic clk,
+    input logic main_valid,
+    input logic skid_valid,
+    input logic in_valid,
+    input logic out_ready
+);
+  import ij2_tb_pkg::*;
+
+  string path;
+  int waited = 0;
+
+  initial begin
+    path = ij2_tb_parent_path($sformatf("%m"));
+    port_slice_paths.push_back(path);
+  end
+
+  function automatic bit aimed_here();
+    foreach (port_slice_paths[i]) if (path_contains(port_slice_paths[i], aim_slice)) return port_slice_paths[i] == path;
+    return 0;
+  endfunction
+
+  always @(negedge clk) begin
+    if (aim_go && !aim_done && aimed_here()) begin
+      bit ready_state;
+      ready_state = aim_ready ? main_valid && skid_valid && in_valid : !main_valid && out_ready;
+      if (ready_state) begin
+        if (aim_ready) ij2_port_slice.u_port.copy_a_q[1] = ~ij2_port_slice.u_port.copy_a_q[1];
+        else ij2_port_slice.u_port.copy_a_q[0] = ~ij2_port_slice.u_port.copy_a_q[0];
+        aim_report = $sformatf("%s %s copy flipped after %0d cycles", path, aim_ready ? "ready" : "valid", waited);
+        aim_applied = 1;
+        aim_done = 1;
+        waited = 0;
+      end else if (waited++ > aim_wait) begin
+        aim_report = $sformatf("%s never %s in %0d cycles", path, aim_ready ? "full" : "empty", aim_wait);
+        aim_done = 1;
+        waited = 0;
+      end
+    end
+  end
+endmodule
+
 // Register the held words of every register slice, coded by hand
 module ij2_tb_upset_slice (
     input logic clk,

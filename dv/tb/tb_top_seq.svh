@@ -358,11 +358,11 @@ task automatic execute(string line);
         fail("tb", $sformatf("%0d RAM corrections counted for %0d flipped words read back and %0d queue pointer flips",
                              ram_total, upset_ram_read, u_upset.queue_pointer_flips));
       // The memory master's W slice counts its corrections with the voted registers
-      if (vote_total < u_upset.injected[UPSET_VOTE_BIT] - u_upset.queue_pointer_flips - u_upset.voted_queue_flips +
-                       upset_vote_slice_read)
+      if (vote_total < u_upset.injected[UPSET_VOTE_BIT] - u_upset.queue_pointer_flips - u_upset.voted_queue_flips -
+                       upset_vote_uncounted + upset_vote_slice_read)
         fail("tb", $sformatf("%0d voted corrections counted for %0d bit-voted flips and %0d W slice words read back",
                              vote_total, u_upset.injected[UPSET_VOTE_BIT] - u_upset.queue_pointer_flips -
-                             u_upset.voted_queue_flips, upset_vote_slice_read));
+                             u_upset.voted_queue_flips - upset_vote_uncounted, upset_vote_slice_read));
     end
     "expect_cor_at": begin
       // A RAM flip that was overwritten before any read proves nothing, so it fails here
@@ -490,6 +490,25 @@ task automatic execute(string line);
       u_upset.inject_at(text, value, applied);
       upset_write_wait = 2000;
       if (!applied) fail("upset", {"no flip landed in ", text});
+    end
+    "upset_port": begin
+      // upset_port NAME ready|valid [WAIT]: flip one copy of a port flag of the slice whose path
+      // contains NAME, ready while the slice is full with a word waiting, valid while it is empty
+      // and the sink is ready, waiting up to WAIT cycles for that state
+      string flag;
+      width = 400000;
+      void'($sscanf(line, "%s %s %s %d", word, text, flag, width));
+      aim_slice = text;
+      aim_ready = flag == "ready";
+      aim_wait = width;
+      aim_done = 1;
+      aim_applied = 0;
+      foreach (port_slice_paths[i]) if (path_contains(port_slice_paths[i], text)) aim_done = 0;
+      aim_go = 1;
+      wait (aim_done);
+      aim_go = 0;
+      note("upset", aim_report);
+      if (!aim_applied) fail("upset", {"no port flag flipped in ", text});
     end
     "upset_each": begin
       // upset_each ram|vote NAME BITS GAP [WAIT]: flip every target of the kind whose path contains

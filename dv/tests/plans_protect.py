@@ -168,6 +168,27 @@ VOTERS = [
 
 
 @dataclass
+class EdgeFlip:
+    """A handshake flag of a port slice at the block's edge, flipped in one copy in the state in
+    which a single flop lost or doubled a word, and the counter of its correction."""
+    name: str
+    target: str
+    flag: str
+    source: int
+    beats: int = 0
+
+
+# The codestream output's slice counts with the codestream unit's read queue, and its valid copy
+# is flipped once output has left, so the stale word it holds is a codestream beat
+EDGE_FLIPS = [
+    EdgeFlip('pix_ready', 'g_pix_port[0].u_lane', 'ready', COR_VOTE),
+    EdgeFlip('cs_ready', 'u_cs.*u_port', 'ready', COR_BACK),
+    EdgeFlip('cs_valid', 'u_cs.*u_port', 'valid', COR_BACK, beats=4),
+]
+EDGE_RESET_DELAY = 9000
+
+
+@dataclass
 class VotedQueue:
     """A queue held in a bitwise voter, the counter of its corrections, and when to flip it."""
     name: str
@@ -646,6 +667,37 @@ def plans(top):
         return plan
 
     entries.append(('protect_unc_t2_event_queue', 'top', False, plan_event_queue))
+
+    def plan_edge(work, edge):
+        plan, settings = start(f'protect_edge_{edge.name}', False, 261 + EDGE_FLIPS.index(edge), 'plain')
+        _, image = top.case_image('texture', WIDTH, HEIGHT, 7)
+        plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=settings)
+        if edge.beats:
+            plan.add(f'wait_output {edge.beats} {RUN_LIMIT}')
+        plan.add(f'upset_port {edge.target} {edge.flag} {RAM_WAIT}')
+        run_out(plan)
+        plan.add(f'expect_cor_at {edge.source} 1')
+        plan.add('expect_no_events')
+        plan.add('end')
+        return plan
+
+    def plan_edge_reset(work):
+        """One stage of one reset synchronizer chain is flipped in mid-frame. The block must not
+        reset, so the frame ends equal to the model with nothing logged. The chains count no
+        disagreement, so no correction is expected."""
+        plan, settings = start('protect_edge_reset_sync', False, 260, 'plain')
+        _, image = top.case_image('texture', WIDTH, HEIGHT, 7)
+        plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=settings)
+        plan.add(f'wait {EDGE_RESET_DELAY}')
+        plan.add('upset_at u_rst_sync')
+        run_out(plan)
+        plan.add('expect_no_events')
+        plan.add('end')
+        return plan
+
+    entries.append(('protect_edge_reset_sync', 'top', False, plan_edge_reset))
+    for edge in EDGE_FLIPS:
+        entries.append((f'protect_edge_{edge.name}', 'top', False, lambda work, edge=edge: plan_edge(work, edge)))
 
     def head_name(name, bits):
         return f'protect_unc_{name}_head' if bits == 2 else f'protect_head_{name}'
