@@ -382,7 +382,9 @@ upset count, where the span is the cycle at which the fault-free run sent its la
 the upsets spread over the whole coding of the frame.
 
 The targets are the SECDED-protected RAMs, the stores and pointers of the FIFOs, the coded words
-held in flops and the copies of every voted register. The binds into the primitives register the
+held in flops and the copies of every voted register. The voted registers include the handshake
+flags of every port slice at the block's edge, the interrupt and end-of-codestream stages of the
+top, and the three chains of the reset synchronizer. The binds into the primitives register the
 RAMs, FIFOs and voted registers of the elaborated design (``doc/units/tb.rst``). A RAM counts as
 SECDED-protected when it lies in ``ij2_ram_secded`` or in a module that holds an
 ``ij2_secded_dec`` of its own. The coded words held in flops come from the generated list of the
@@ -492,7 +494,7 @@ rate        the hull builder's job word and indices, the allocator's tile word, 
 control     tags, block and segment indices and addresses, and the tile geometry
 tier-2      the subband register of the locator, the tag-tree positions, sizes and bases, the
             header's stuffing counters, and the record and segment addresses and lengths
-pixel input the buffer and line group of a taken beat, the end-of-codestream message, and the
+pixel input the buffer and line group of a taken beat, and the
 and top     address and length words of the AXI4 address slices
 =========== ======================================================================================
 

@@ -80,11 +80,13 @@ Port budgets are given on a virtual clock ``clk_io`` of the same period, which t
 with the clock tree, because the peers of every port are flops on the same tree. Every input but
 ``clk`` and ``rst_n`` has a maximum delay of 600 ps and a minimum delay of 50 ps, and every output
 has the same two budgets. The three copies of every voted register are kept under
-``set_dont_touch``. When a unit is laid out alone, its ports carry these budgets too, which is
+``set_dont_touch``, and so are the three chains of the reset synchronizer, whose registers carry
+the same names. When a unit is laid out alone, its ports carry these budgets too, which is
 stricter than the top level, where most of them connect to flops of the neighbouring unit.
 
-Two exceptions apply to the reset. Where the design holds the reset synchronizer (``ij2_top``),
-the port ``rst_n`` is a false path, because it reaches only the synchronizer. A unit laid out alone
+Two exceptions apply to the reset. Where the design holds the reset synchronizer (``ij2_top``,
+found by its instance ``u_rst_sync``), the port ``rst_n`` is a false path, because it reaches only
+the synchronizer. A unit laid out alone
 has no synchronizer, and its ``rst_n`` port keeps the port budgets. In synthesis, the recovery
 checks of every asynchronous set and clear pin are false paths, because before placement the reset
 is one unbuffered net to every flop and its recovery time says nothing about the logic. Synthesis
@@ -95,17 +97,20 @@ timed in both.
 Port stages
 -----------
 
-Every output port of ``ij2_top`` is driven straight from a flop, with no logic after it, so that
+Every output port of ``ij2_top`` is driven from flops with at most one gate after them, so that
 the 600 ps output budget is met however the units drive their side. The units drive their outputs
 through voters, SECDED decoders and multiplexers, which left less than the port buffer's delay of
 the budget in the whole-block estimate. Each AXI4-Lite, AXI4 and pixel channel of the top passes
 through an ``ij2_port_slice``, and the codestream output has its slice inside ``ij2_cs_out``.
-``irq`` is one flop.
+``irq`` is held in three flops and driven by their majority.
 
-The slice is a two-entry register slice. Its ``in_ready``, ``out_valid`` and ``out_data`` are
-flops, and its two valid flags are voted. The port flops are loaded from the voted next state on
-every edge, so an upset in one of them lasts one cycle, and a handshake counts only as the
-neighbour saw it on those flops. A flag correction is counted with the memory master's votes
+The slice is a two-entry register slice. Its ``out_data`` comes straight from the main data flops.
+Its ``in_ready`` and ``out_valid`` each have three copies in an ``ij2_vote_bit``, and the majority
+of the copies drives the port and the slice's own fire terms, so a handshake counts only as the
+neighbour saw it. The majority of three flops is the one gate after the flops. A change of one
+copy cannot move its output, so a flipped copy never reaches the neighbour, and it is reloaded
+from the voted next state at the next edge. The two valid flags behind the port flags are voted
+as well. A disagreement of any of these copies is counted with the memory master's votes
 (``COR_COUNT``), or with the read queue of the codestream unit for its own slice. The data flops
 hold each word without a code, because a port must see the plain word, so an upset in one of them
 changes the word it holds.
@@ -118,14 +123,14 @@ output delay:
 interface                       stage                            added latency
 =============================== ================================ =========================
 ``u_pix`` events to ``u_regs``  ``ij2_port_slice`` ``u_pix_ev``  one cycle
-``u_cs`` end of codestream to   one flop per bit                 one cycle
+``u_cs`` end of codestream to   ``ij2_vote_bit`` ``u_eoc``       one cycle
 ``u_regs``
 =============================== ================================ =========================
 
 The dispatcher's job ports into the engines are not staged, because a kill (``disp_kill_id``)
 only matches a job that has reached an engine slot, and a job held in a stage would miss it.
 
-The readies of the top's ports come from the slices' ready flops, which the synchronized reset
+The readies of the top's ports come from the slices' ready copies, which the synchronized reset
 clears and which rise on the first edge after it. Two edges after ``rst_n`` rises go to the
 synchronizer and the third sets the ready flops, so a port first takes a transfer at the fourth
 rising edge, and ``m_axi_rready`` and ``m_axi_bready`` are high from that edge on. The slices add

@@ -59,7 +59,8 @@ reset values, both frame banks are freed, every queue is emptied and external me
 referenced. A frame in progress is lost, and the next frame starts from its SOF. Memory contents and
 the RAM arrays are not reset and are never read before they are written.
 
-``rst_n`` is released through a two-flop synchronizer inside the block. Every unit then holds its
+``rst_n`` is released through three two-flop synchronizers inside the block, and their majority
+resets the logic, so an upset in one synchronizer flop resets nothing. Every unit then holds its
 readies low from a flop of its own, which the reset clears and the first clock edge after the
 synchronizer's release sets. The table gives the edge of ``clk`` at which a transfer that you
 offer from the release of ``rst_n`` is taken, counting the first rising edge after ``rst_n``

@@ -34,7 +34,7 @@ set_input_delay -clock clk_io -min 50 [get_ports rst_n]
 # At the top level the port reset reaches only the synchronizer, whose first flop is allowed to
 # go metastable, so it is cut there. A unit taken alone has no synchronizer, and its rst_n port
 # keeps its budgets.
-if {[llength [get_cells -quiet -hierarchical *rst_sync_q*]] > 0} {
+if {[llength [get_cells -quiet -hierarchical *u_rst_sync*]] > 0} {
   set_false_path -from [get_ports rst_n]
 }
 

@@ -336,7 +336,11 @@ Reset synchronizer
 ------------------
 
 ``ij2_rst_sync`` asserts ``rst_n_out`` as soon as ``rst_n_in`` falls and releases it on the second
-clock edge after ``rst_n_in`` rises.
+clock edge after ``rst_n_in`` rises. It holds three chains of two flops (``copy_a_q`` to
+``copy_c_q``, bit 0 the first stage), each cleared by ``rst_n_in``, and ``rst_n_out`` is the
+majority of their second stages. A flip of any one flop therefore never reaches ``rst_n_out``. The
+chains can release one edge apart when ``rst_n_in`` rises close to an edge, so a disagreement is
+not an upset and is not counted.
 
 ========== ===== ====== ========================================
 port       dir   width  meaning
@@ -369,6 +373,9 @@ ij2_fifo with ``DROP_UNC``     the head flag as the top bit of ``<fifo>.u_state`
 ij2_fifo_vote                  ``<fifo>.u_state``, words first and entry 0 lowest
 ij2_reg_slice                  ``<slice>.main_code_q`` and ``<slice>.skid_code_q``, valid flags
                                in ``<slice>.u_flags``
+ij2_port_slice                 valid flags in ``<slice>.u_flags``, ``in_ready`` and ``out_valid``
+                               as bits 1 and 0 of ``<slice>.u_port``
+ij2_rst_sync                   ``<sync>.copy_a_q``, ``<sync>.copy_b_q``, ``<sync>.copy_c_q``
 ============================== ================================================================
 
 Each macro instance has its own array, so every stored bit can be reached. In a macro tiling,
@@ -419,6 +426,14 @@ tb_secded           widths 4, 8, 16, 26, 39, 64 and 128 over random and constant
                     uncorrectable, code width against an independent count
 tb_vote             reset values, a flip of every bit of every copy out-voted, ``err`` and
                     ``err_cor`` pulses, scrub repair, ``err_unc`` held without a majority
+tb_port_slice       ``ij2_port_slice`` with one copy of ``in_ready`` flipped for a cycle while both
+                    words are held and a third waits, and one copy of ``out_valid`` flipped while
+                    the slice is empty and the sink ready, for each copy, then 2,000 words of
+                    random traffic with a port copy flipped on one cycle in seven. Every word
+                    must leave once and in order, and every flip must be counted on ``err_cor``
+tb_rst_sync         assertion without a clock edge and release on the second edge, then a flip of
+                    every stage of every chain and 100 random single flips, none of which may
+                    drop ``rst_n_out``
 tb_crc32            the check value of ``123456789`` and 2,000 random updates of 8 and 16 bytes
                     against a byte-table reference
 tb_ram              random traffic on one array and four macro tilings against a reference,

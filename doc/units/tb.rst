@@ -107,7 +107,8 @@ into the primitives by module name:
 * each RAM macro model (``u_macro.mem_q``) for larger arrays, which the wrapper tiles from macros,
 * ``ij2_ram_secded``, only to learn which RAMs hold SECDED code words,
 * ``ij2_vote_word``, ``ij2_vote_bit`` and the configuration store words ``ij2_regs_vote``
-  (``copy_a_q``, ``copy_b_q``, ``copy_c_q``).
+  (``copy_a_q``, ``copy_b_q``, ``copy_c_q``),
+* ``ij2_rst_sync``, whose three chains are a bit-voted target of two bits, one per stage.
 
 Each registration module records its instance path at time zero. The injector sorts the paths, so
 that target numbers do not depend on the simulator, and keeps the RAMs below a SECDED wrapper and
@@ -138,7 +139,13 @@ COR_COUNT registers of the RAMs, and every flip of a bit-voted copy in COR_COUNT
 disagreement is seen at the next clock edge. A voted word flip can be overwritten by a write
 before the scrubber reaches it, so it only adds to the total. The voted pointers of a FIFO and the
 state of a voted FIFO (``ij2_fifo_vote``) are expected with the RAM corrections instead, because
-those queues count their corrections in their unit's own source.
+those queues count their corrections in their unit's own source. A flip of a reset synchronizer
+chain is left out, because the design does not count the chains' disagreement.
+
+A module bound into every ``ij2_port_slice`` flips one copy of its ``in_ready`` or ``out_valid``
+flag for ``upset_port``. It waits for the state in which a single port flop used to lose or double
+a word: ``in_ready`` while both words are held and a third waits at the input, ``out_valid``
+while the slice is empty and its sink is ready.
 
 Running the tests
 -----------------
@@ -211,6 +218,9 @@ command                                   action
 ``upset_each ram|vote NAME BITS GAP``     the same for every target of the kind whose path contains
 ``[WAIT]``                                ``NAME``, engine 0 standing for all eight, ``GAP`` cycles
                                           apart
+``upset_port NAME ready|valid [WAIT]``    flip one copy of ``in_ready`` or ``out_valid`` of the port
+                                          slice whose path contains ``NAME``, in the state described
+                                          above, waiting up to ``WAIT`` cycles for it
 ``list_targets``                          print every target and the count of each kind per unit
 ``expect_cor N``                          require the COR_COUNT registers to add up to at least N
 ``expect_cor_at I N``                     require COR_COUNT[I] to hold at least N, and a flipped RAM word
@@ -586,6 +596,16 @@ for tile 1. ``protect_unc_engine_coef_head`` is in the quick set. The injector r
 coded head as a protected store (``dv/tb/ij2_tb_upset_head.sv``), so the upset campaign also
 draws them, and it follows a flipped FIFO array word until the word leaves the array, which in a
 queue with a head register is when the word moves into that register.
+
+The edge plans flip one copy of a handshake flag at the block's edge with ``upset_port``.
+``protect_edge_pix_ready`` flips the ready copy of band 0's pixel input slice while it is full,
+``protect_edge_cs_ready`` that of the codestream output's slice while it is full under the sink's
+backpressure, and ``protect_edge_cs_valid`` the valid copy of the codestream output's slice while
+it is empty, once four beats have left. Each requires the model's output, no event and the
+correction in COR_COUNT[5], or in COR_COUNT[3] for the codestream output. ``protect_edge_reset_sync``
+flips one stage of one chain of the reset synchronizer 9,000 cycles after the frame is programmed,
+while it is coded, and requires the model's output and no event. The block must not reset, and no
+correction is expected.
 
 ``protect_unc_t2_token_late`` waits 17,600 cycles after the frame starts and then double-flips the
 next word written into tier-2's token queue, a token in the middle of the tile. It requires one

@@ -64,9 +64,11 @@ timing estimate and the allocation time of tiles only 32 rows tall.
   tags of the DWT's lifting pipelines with its result routing and output credit, the engine's job
   words (by word with scrub), its slot, coder, setting and base registers and the context
   modeller's read tags, the band geometry's step decode, the coefficient store writer's job head,
-  and the rate allocator's beat-loss signatures. Other registers that steer control stay plain,
-  and `doc/accept.rst` lists them by unit. Synthesis keeps every copy in a flop of its own, also
-  in the synthesized netlist, where a flip of one copy is corrected and counted (`netlist-top`).
+  the rate allocator's beat-loss signatures, the handshake flags of the port slices at the
+  block's edge, and the top's interrupt and end-of-codestream stages. Other registers that steer
+  control stay plain, and `doc/accept.rst` lists them by unit. Synthesis keeps every copy in a
+  flop of its own, also in the synthesized netlist, where a flip of one copy is corrected and
+  counted (`netlist-top`).
 - Recovery: engine watchdog with an attempt number on every result, retry on another engine and
   fencing, re-encode of a block whose copied codeword fails its CRC or cannot be read, zero passes
   after a second failure with the tile coded again (a budgeted tile is allocated again by rate
@@ -85,7 +87,9 @@ timing estimate and the allocation time of tiles only 32 rows tall.
 - Reset: no logic uses the reset net as data. Every ready is held low by a flop of its unit that
   the reset clears, and `doc/interface.rst` gives the edge at which each port first takes a
   transfer after reset, which the reset plans check. Every output port of the block is driven
-  from a flop of a port slice.
+  from the flops of a port slice, its handshake flags and `irq` through the majority of three
+  copies, which is the one gate after the flops. The reset synchronizer has three chains whose
+  majority drives the reset tree, so a flip of one of its flops resets nothing.
 
 ## Running
 
