@@ -7,7 +7,7 @@ module tb_rst_sync;
   logic clk = 1'b0;
   logic rst_n_in = 1'b0;
   logic rst_n_out;
-  always #1 clk = ~clk;
+  always #5 clk = ~clk;
 
   int passed = 0;
   int failed = 0;
@@ -38,7 +38,7 @@ module tb_rst_sync;
 
   // The output is sampled just after every edge and between edges, so a pulse of any length shows
   always @(clk) begin
-    #0.1;
+    #1;
     if (rst_n_in && !rst_n_out) low_samples++;
   end
 
@@ -46,17 +46,17 @@ module tb_rst_sync;
   task automatic test_release();
     $display("tb_rst_sync: assertion and release");
     @(negedge clk);
-    #0.3;
+    #2;
     rst_n_in = 1'b0;
-    #0.1;
+    #1;
     expect_true(!rst_n_out, "asserted without a clock edge");
     @(negedge clk);
     rst_n_in = 1'b1;
     @(posedge clk);
-    #0.1;
+    #1;
     expect_true(!rst_n_out, "held low after the first edge");
     @(posedge clk);
-    #0.1;
+    #1;
     expect_true(rst_n_out, "released on the second edge");
     @(negedge clk);
     low_samples = 0;

@@ -128,7 +128,7 @@ Figures measured on the current RTL, except where the row says otherwise.
 | upsets leaving the output bit-identical | at least 99.5 % | long set on the release RTL: 2,000 of 2,000 in ten runs (100 %), no event, no hang, slowest tile 1.006 x, targets drawn again when they held nothing; 603 stores and voted registers hit, 25 event and staging queues held no word when drawn. Quick set in `.ci/run`: 50 of 50 | `test-accept-long`, `test-accept` |
 | flips in unprotected datapath register slices | reported | 400 flips on the release RTL over the registers that are neither voted nor coded, listed from the RTL by `dv/accept/dp_targets.py` (3,030 registers and stores): 394 unchanged, 6 silent (1.5 %: three 9/7 sample values of the DWT's vertical lifting, a segment beat of the coefficient store, a stage valid bit of an engine's MQ coder, tier-2's header stuffing count), none undecodable, none hung. On commit 04777bd, before the engine's and the DWT's control registers were voted, 397 unchanged and 3 silent; the flips fall on other registers in each list. Quick set: 24 flips | `test-accept-long` |
 | top-level plans equal to the model and decoded by ffmpeg | all | quick set: 43 plans in the simulator, all passed in `.ci/run`, and the same plans in Verilator in the coverage step; long set, run whole on commit 1b012da in both simulators: 171 of 175 passed in each. Of the four that failed, `four_bands_settings_long` and `short_row_frames_long` (strobes of the codestream unit's writer one beat early) and `realloc_deep_backlog` (a circular wait between rate control's record writer and the codestream unit) were fixed and pass when run alone on the fixed RTL; `short_row_frames` stays a known issue | `test-top`, `test-top-long` |
-| directed upsets, one per SECDED store, queue and voted FSM state | output equal to the model, correction counted | every plan of `doc/units/tb.rst` passes, each run once in the simulator on the RTL of its last change, the newest being the codestream unit's strobe queue head (one and two flips) and one copy of an engine's voted job word | `test-top-long` |
+| directed upsets, one per SECDED store, queue and voted FSM state | output equal to the model, correction counted | every plan of `doc/units/tb.rst` passes, each run once in the simulator on the RTL of its last change, the newest being one copy of a port slice's ready or valid flag at the block's edge and one reset synchronizer flop in mid-frame, which failed on the RTL before those were triplicated | `test-top-long` |
 | tier-1 decisions per cycle, natural blocks | at least 0.8 | 0.896 | `test-engine` |
 | DWT samples per cycle, 256 x 256, five levels | 0.65 needed | 0.965 (5/3), 0.943 (9/7) | `test-dwt` |
 | dispatcher retirements per cycle | 1 | 200 in 199 cycles | `test-disp` |
