@@ -572,7 +572,9 @@ ij2_dwt_stage, ij2_t1cm_fetch, ij2_mq_wr, ij2_pcrd_alloc, ij2_pcrd_hull, ij2_pcr
 ij2_cs_wr and ij2_regs_frame, and further the staging writer of ij2_pix, the coefficient-store
 writer and geometry sequencer, the memory writer, the dispatcher control, slot 0 of the slot table,
 the reorder-buffer pointers, engine 0's job slot and record stage, the tier-2 sequencer and
-geometry sequencer, the event log's state, and the memory master's AW and AR request slices.
+geometry sequencer, the event log's state, the memory master's AW and AR request slices, and the
+top's interrupt output (``protect_vote_top_irq``) and end-of-codestream stage
+(``protect_vote_top_eoc``).
 The quick set holds ``protect_ram_segment``, ``protect_unc_segment`` and ``protect_vote_cs``.
 
 The head plans flip the coded head of a queue while it holds a word. ``protect_ram_<head>`` flips

@@ -164,6 +164,9 @@ VOTERS = [
     Voter('mem_aw_request', 'u_mem.u_wr.u_req.g_request[13].u_request.u_state', 5000),
     # The job word of an engine's first slot, flipped while the engine codes the frame's blocks
     Voter('engine_job_word', 'g_eng[0].u_engine.g_slot[0].u_job_vote', 8000),
+    # The interrupt output and the end-of-codestream stage of the top
+    Voter('top_irq', 'u_dut.u_irq', 9000),
+    Voter('top_eoc', 'u_dut.u_eoc', 9000),
 ]
 
 
