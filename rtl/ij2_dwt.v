@@ -265,9 +265,12 @@ module ij2_dwt (
   wire [0:0] fifo_cor;
   wire [0:0] fifo_unc;
 
+  // The head is kept as a code word in a register, so the port to the coefficient store starts
+  // at the head's decoder rather than behind the voted pointers and the read multiplexer.
   ij2_fifo #(
       .WIDTH(IJ2_DC_W),
-      .DEPTH(OUT_DEPTH)
+      .DEPTH(OUT_DEPTH),
+      .HEAD_REG(1)
   ) u_out_fifo (
       .clk(clk),
       .rst_n(rst_n),
