@@ -51,12 +51,12 @@ set unit_budgets {
   ij2_dwt {
     cfg_frame 900 cfg_glb 800 pix_row_valid 920 pix_row_ready 1030 pix_row_data 1010
     dwt_strel_valid 1140 dwt_strel_data 1120 cs_slot_free 970 dwt_cs_valid 1270
-    dwt_cs_ready 1100 dwt_cs_data 850 mem_ar_valid 1340 mem_ar_ready 840 mem_ar_addr 1060
+    dwt_cs_ready 1100 dwt_cs_data 1000 mem_ar_valid 1340 mem_ar_ready 840 mem_ar_addr 1060
     mem_ar_len 890 mem_r_valid 670 mem_r_data 710 mem_r_last 880 mem_r_err 650 ev_valid 1470
     ev_ready 1230 ev_data 1200 cor 1350
   }
   ij2_cstore {
-    cfg_frame 1000 cfg_glb 690 dwt_cs_valid 960 dwt_cs_ready 1130 dwt_cs_data 1380
+    cfg_frame 1000 cfg_glb 690 dwt_cs_valid 960 dwt_cs_ready 1130 dwt_cs_data 1230
     cst_desc_valid 1170 cst_desc_ready 1090 cst_desc_data 990 mem_aw_valid 1280
     mem_aw_ready 990 mem_aw_addr 640 mem_aw_len 660 mem_w_valid 1070 mem_w_ready 1360
     mem_w_data 460 mem_w_strb 560 mem_w_last 450 mem_b_valid 750 mem_b_err 1040
@@ -95,7 +95,7 @@ set unit_budgets {
   ij2_t2 {
     cfg_frame 870 cfg_glb 750 pcrd_tile_valid 1210 pcrd_tile_ready 1230 pcrd_tile_data 1230
     replay_valid 1210 replay_slot 1110 t2_size_valid 1500 t2_size_bytes 1160
-    t2_tk_valid 1010 t2_tk_ready 1640 t2_tk_data 1000 mem_ar_valid 1110 mem_ar_ready 760
+    t2_tk_valid 1010 t2_tk_ready 1640 t2_tk_data 995 mem_ar_valid 1110 mem_ar_ready 760
     mem_ar_addr 720 mem_ar_len 710 mem_r_valid 700 mem_r_data 650 mem_r_last 870
     mem_r_err 770 mem_aw_valid 1220 mem_aw_ready 900 mem_aw_addr 740 mem_aw_len 1220
     mem_w_valid 980 mem_w_ready 1280 mem_w_data 760 mem_w_strb 1260 mem_w_last 1120
@@ -103,7 +103,7 @@ set unit_budgets {
     pcrd_void_list 800
   }
   ij2_cs {
-    cfg_frame 680 cfg_glb 690 t2_tk_valid 1230 t2_tk_ready 590 t2_tk_data 1230
+    cfg_frame 680 cfg_glb 690 t2_tk_valid 1230 t2_tk_ready 590 t2_tk_data 1235
     pcrd_tile_valid 880 pcrd_tile_ready 740 pcrd_tile_data 560 t2_tile_valid 1020
     t2_tile_ready 1000 t2_tile_data 1000 cs_slot_free 1260 cs_reenc_valid 1140
     cs_reenc_ready 1040 cs_reenc_data 1100 disp_reenc_done 1150 cs_zero_valid 1320
