@@ -494,8 +494,9 @@ store
 rate        the hull builder's job word and indices, the allocator's tile word, the bin and pass
 control     tags, block and segment indices and addresses, and the tile geometry
 tier-2      the subband register of the locator, the tag-tree positions, sizes and bases, the
-            header's stuffing counters, the record and segment addresses and lengths, and the
-            void flag and zbp of the record burst being issued
+            header's stuffing counters, the record and segment addresses and lengths, the
+            void flag and zbp of the record burst being issued, and the high-half step of the
+            tile size
 pixel input the buffer and line group of a taken beat, and the
 and top     address and length words of the AXI4 address slices
 =========== ======================================================================================

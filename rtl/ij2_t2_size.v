@@ -37,6 +37,10 @@ module ij2_t2_size (
 
   reg [IJ2_SIZE_W-1:0] bytes_q;
   reg [IJ2_SIZE_W-1:0] total_bytes_q;
+  reg [IJ2_SIZE_W-IJ2_SIZE_W/2-1:0] high_bytes_q;
+  reg total_carry_q;
+  reg total_high_q;
+  wire [IJ2_SIZE_W/2:0] total_low_sum;
   reg [IJ2_SIZE_W-1:0] layer_bytes_q[0:IJ2_MAX_LAYERS-1];
   reg [IJ2_SIZE_W-1:0] size_sum_q;
   reg [IJ2_LAYER_W-1:0] size_index_q;
@@ -69,12 +73,37 @@ module ij2_t2_size (
   end
 
   // tile-part length of a padded tile, from its sizing pass
+  // The sum takes two cycles, the high half one cycle after the low half with its carry, to keep
+  // the 32-bit carry out of one cycle. S_T_END, which reads the sum, comes two cycles after the
+  // last S_P_NEXT at the earliest.
+  assign total_low_sum = {1'b0, total_bytes_q[IJ2_SIZE_W/2-1:0]} +
+      {1'b0, bytes_q[IJ2_SIZE_W/2-1:0]};
+
   always @(posedge clk) begin
     if (state == S_IDLE) begin
       total_bytes_q <= TILE_HEAD_BYTES;
       pad <= pad_in;
     end else if (state == S_P_NEXT) begin
-      total_bytes_q <= total_bytes_q + bytes_q;
+      total_bytes_q[IJ2_SIZE_W/2-1:0] <= total_low_sum[IJ2_SIZE_W/2-1:0];
+    end else if (total_high_q) begin
+      total_bytes_q[IJ2_SIZE_W-1:IJ2_SIZE_W/2] <= total_bytes_q[IJ2_SIZE_W-1:IJ2_SIZE_W/2] +
+          high_bytes_q + {{(IJ2_SIZE_W - IJ2_SIZE_W / 2 - 1) {1'b0}}, total_carry_q};
+    end
+  end
+
+  // hold the high half for the second cycle
+  always @(posedge clk) begin
+    if (state == S_P_NEXT) begin
+      high_bytes_q  <= bytes_q[IJ2_SIZE_W-1:IJ2_SIZE_W/2];
+      total_carry_q <= total_low_sum[IJ2_SIZE_W/2];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      total_high_q <= 1'b0;
+    end else begin
+      total_high_q <= (state == S_P_NEXT);
     end
   end
 
