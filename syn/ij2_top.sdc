@@ -154,6 +154,12 @@ if {[dict exists $unit_budgets $design]} {
   }
   set_input_delay -clock clk_io -min 10 $unit_inputs
   set_output_delay -clock clk_io -min 0 $unit_outputs
+
+  # A path from a unit input straight to a unit output holds no flop of the unit, and its hold is
+  # met at its two ends: the sending unit provides the 10 ps that the receiving unit counts on,
+  # and the path through needs none of its own. Its hold check here would only weigh the early
+  # port clock arrival against the late one, so it is cut. Its setup stays timed.
+  set_false_path -hold -from $unit_inputs -to $unit_outputs
 }
 
 # Reset budgets
