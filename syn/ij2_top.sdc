@@ -37,8 +37,8 @@ set_output_delay -clock clk_io -min 50 [all_outputs]
 # a port stage of the top or the block's edge keep the budgets above.
 set unit_budgets {
   ij2_regs {
-    cfg_frame 1600 cfg_glb 1600 pix_sof_req 890 regs_sof_grant 1290 regs_sof_bank 1340
-    regs_abort 1290 regs_fence_clear 1360 disp_fenced 1410 ev_valid 760 ev_ready 1000
+    cfg_frame 1560 cfg_glb 1600 pix_sof_req 890 regs_sof_grant 1290 regs_sof_bank 1340
+    regs_abort 1290 regs_fence_clear 1360 disp_fenced 1410 ev_valid 730 ev_ready 970
     ev_data 1330 cor_pulse 950
   }
   ij2_pix {
@@ -52,15 +52,15 @@ set unit_budgets {
     cfg_frame 900 cfg_glb 800 pix_row_valid 920 pix_row_ready 1030 pix_row_data 1010
     dwt_strel_valid 1140 dwt_strel_data 1120 cs_slot_free 970 dwt_cs_valid 1270
     dwt_cs_ready 1100 dwt_cs_data 850 mem_ar_valid 1340 mem_ar_ready 840 mem_ar_addr 1060
-    mem_ar_len 890 mem_r_valid 670 mem_r_data 710 mem_r_last 880 mem_r_err 650 ev_valid 1470
-    ev_ready 1230 ev_data 1200 cor 1350
+    mem_ar_len 890 mem_r_valid 670 mem_r_data 710 mem_r_last 880 mem_r_err 650 ev_valid 1500
+    ev_ready 1260 ev_data 1200 cor 1350
   }
   ij2_cstore {
     cfg_frame 1000 cfg_glb 690 dwt_cs_valid 960 dwt_cs_ready 1130 dwt_cs_data 1380
     cst_desc_valid 1170 cst_desc_ready 1090 cst_desc_data 990 mem_aw_valid 1280
     mem_aw_ready 990 mem_aw_addr 640 mem_aw_len 660 mem_w_valid 1070 mem_w_ready 1360
     mem_w_data 460 mem_w_strb 560 mem_w_last 450 mem_b_valid 750 mem_b_err 1040
-    ev_valid 1540 ev_ready 1230 ev_data 1410 cor 1310
+    ev_valid 1540 ev_ready 1260 ev_data 1410 cor 1310
   }
   ij2_disp {
     cfg_frame 1350 cfg_glb 770 cst_desc_valid 1060 cst_desc_ready 1140 cst_desc_data 1240
@@ -68,7 +68,7 @@ set unit_budgets {
     eng_res_data 670 eng_start_valid 760 eng_start_id 710 disp_kill_valid 1160
     disp_kill_id 1170 disp_ret_valid 1460 disp_ret_ready 810 disp_ret_data 1220
     cs_reenc_valid 1180 cs_reenc_ready 1290 cs_reenc_data 1140 disp_reenc_done 1080
-    regs_fence_clear 870 disp_fenced 830 ev_valid 1530 ev_ready 1230 ev_data 1370 cor 1290
+    regs_fence_clear 870 disp_fenced 830 ev_valid 1530 ev_ready 1260 ev_data 1370 cor 1290
     mem_vote_err 1010
   }
   ij2_engine {
@@ -77,8 +77,8 @@ set unit_budgets {
     mem_ar_valid 1150 mem_ar_ready 890 mem_ar_addr 630 mem_ar_len 590 mem_r_valid 830
     mem_r_data 1140 mem_r_last 1230 mem_r_err 1190 mem_aw_valid 1290 mem_aw_ready 840
     mem_aw_addr 1130 mem_aw_len 920 mem_w_valid 1070 mem_w_ready 1180 mem_w_data 740
-    mem_w_strb 840 mem_w_last 780 mem_b_valid 1040 mem_b_err 1170 ev_valid 1470
-    ev_ready 1230 ev_data 920 cor 1320
+    mem_w_strb 840 mem_w_last 780 mem_b_valid 1040 mem_b_err 1170 ev_valid 1500
+    ev_ready 1260 ev_data 920 cor 1320
   }
   ij2_pcrd {
     cfg_frame 670 cfg_glb 730 disp_ret_valid 770 disp_ret_ready 1420 disp_ret_data 1010
@@ -89,7 +89,7 @@ set unit_budgets {
     mem_ar_ready 820 mem_ar_addr 650 mem_ar_len 680 mem_r_valid 670 mem_r_data 660
     mem_r_last 1000 mem_r_err 700 mem_aw_valid 1040 mem_aw_ready 800 mem_aw_addr 500
     mem_aw_len 520 mem_w_valid 1120 mem_w_ready 1080 mem_w_data 1060 mem_w_strb 1260
-    mem_w_last 930 mem_b_valid 540 mem_b_err 570 ev_valid 1470 ev_ready 1230 ev_data 900
+    mem_w_last 930 mem_b_valid 540 mem_b_err 570 ev_valid 1500 ev_ready 1260 ev_data 900
     cor 1390
   }
   ij2_t2 {
@@ -99,7 +99,7 @@ set unit_budgets {
     mem_ar_addr 720 mem_ar_len 710 mem_r_valid 700 mem_r_data 650 mem_r_last 870
     mem_r_err 770 mem_aw_valid 1220 mem_aw_ready 900 mem_aw_addr 740 mem_aw_len 1220
     mem_w_valid 980 mem_w_ready 1280 mem_w_data 760 mem_w_strb 1260 mem_w_last 1120
-    mem_b_valid 840 mem_b_err 820 ev_valid 1470 ev_ready 1230 ev_data 920 cor 1310
+    mem_b_valid 840 mem_b_err 820 ev_valid 1500 ev_ready 1260 ev_data 920 cor 1310
   }
   ij2_cs {
     cfg_frame 680 cfg_glb 690 t2_tk_valid 1230 t2_tk_ready 590 t2_tk_data 1230
@@ -111,7 +111,7 @@ set unit_budgets {
     mem_ar_valid 1020 mem_ar_ready 920 mem_ar_addr 1120 mem_ar_len 800 mem_r_valid 730
     mem_r_data 700 mem_r_last 1230 mem_r_err 1040 mem_aw_valid 1230 mem_aw_ready 770
     mem_aw_addr 680 mem_aw_len 770 mem_w_valid 1060 mem_w_ready 1140 mem_w_data 640
-    mem_w_strb 640 mem_w_last 670 mem_b_valid 860 mem_b_err 840 ev_valid 1470 ev_ready 1230
+    mem_w_strb 640 mem_w_last 670 mem_b_valid 860 mem_b_err 840 ev_valid 1500 ev_ready 1260
     ev_data 960 cor 1350
   }
   ij2_mem {
