@@ -93,7 +93,7 @@ set unit_budgets {
     cor 1390 cs_free_valid 1000 cs_free_slot 1000 pcrd_void_list 1500
   }
   ij2_t2 {
-    cfg_frame 870 cfg_glb 750 pcrd_tile_valid 1210 pcrd_tile_ready 1230 pcrd_tile_data 1230
+    cfg_frame 870 cfg_glb 750 pcrd_tile_valid 1210 pcrd_tile_ready 1230 pcrd_tile_data 1215
     replay_valid 1210 replay_slot 1110 t2_size_valid 1500 t2_size_bytes 1160
     t2_tk_valid 1010 t2_tk_ready 1640 t2_tk_data 995 mem_ar_valid 1110 mem_ar_ready 760
     mem_ar_addr 720 mem_ar_len 710 mem_r_valid 700 mem_r_data 650 mem_r_last 870
@@ -105,7 +105,7 @@ set unit_budgets {
   ij2_cs {
     cfg_frame 680 cfg_glb 690 t2_tk_valid 1230 t2_tk_ready 590 t2_tk_data 1235
     pcrd_tile_valid 880 pcrd_tile_ready 740 pcrd_tile_data 560 t2_tile_valid 1020
-    t2_tile_ready 1000 t2_tile_data 1000 cs_slot_free 1260 cs_reenc_valid 1140
+    t2_tile_ready 1000 t2_tile_data 1015 cs_slot_free 1260 cs_reenc_valid 1140
     cs_reenc_ready 1040 cs_reenc_data 1100 disp_reenc_done 1150 cs_zero_valid 1320
     cs_zero_ready 1560 cs_zero_data 830 pcrd_zero_done 1820 t2_replay_valid 1020
     t2_replay_slot 1120 cs_realloc_valid 1360 cs_realloc_ready 1510 cs_realloc_data 1220
