@@ -60,11 +60,14 @@ core utilization                45 %, or 25 % where the 2,048-word macro (167 um
                                 need a long edge
 pins                            on every track of M4 and M5
 timing repair                   every failing end, with a 10 ps hold margin
+port clock                      ``clk_io`` follows the clock tree in every step and in
+                                the sign-off
 =============================== ========================================================
 
-The layout inserts many hold buffers (several thousand in the larger units). They pad short paths
-between flops, such as a flop that feeds itself through its enable, which at the fast corner are
-shorter than the hold time plus the 10 ps margin of the repair.
+The layout inserts a few thousand hold buffers in each unit. They pad short paths between flops,
+such as a flop that feeds itself through its enable, which at the fast corner are shorter than the
+hold time plus the 10 ps margin of the repair. Because the port clock follows the tree, input
+paths are padded only as much as paths between flops, and keep their setup time.
 
 The work folder of a unit is ``build/pnr/ij2_<unit>/``, with the flow's logs, reports and results.
 ``syn/signoff.tcl`` times the final design with the extracted parasitics and writes
@@ -102,7 +105,7 @@ port that faces another unit is missing from the table. It finds 209 borders.
 
 The values were set from the port paths of each unit's synthesis. What was left of the cycle at a
 border after both sides' logic was split evenly, and the split was then moved until every unit
-met the clock in its own synthesis. An even split of 1,111 ps at every port fails in six units,
+met the clock in its own synthesis and layout. An even split of 1,111 ps at every port fails in six units,
 because some units pass a handshake from an input to an output in the same cycle, and the queue
 heads that are decoded on their way to a port need more than half of the cycle.
 
@@ -557,40 +560,46 @@ through one inverter (``disp_ret_data``, ``pcrd_tile_data``, ``cfg_frame``), and
 into each unit's ``rst_n`` pin. Behind that pin the reset reaches only asynchronous pins, whose
 recovery the layout times on the buffered tree, and the block figure does not count either kind.
 
-Every unit was laid out (``make pnr-unit-<unit>``) on the commit that the RTL column names. Each
-routes every net with no router DRC violation, meets setup and hold at both corners, and has its
-synthesized and routed netlists proved equal to its RTL. Rate control was laid out on the release
-RTL (commit bc44d91), the engine, the coefficient store and the codestream unit on commit 12f3d52,
-tier-2 on commit b638765, and the DWT on commit 1b012da after its 9/7 valid bits were voted. The
-pixel input, the dispatcher, the memory master and the register unit have not changed since their
-rows. The engine, the DWT, the coefficient store, the codestream unit and tier-2 changed after
-their layouts (new voters, queue head registers, the band geometry's decode register, and the fixes
-of the strobe queue and the zero-pass list) and were not laid out again. Each of them meets the
-clock in its own synthesis (``make synth-unit-<unit>``) by 3 to 34 ps.
+The units below are laid out (``make pnr-unit-<unit>``) on the RTL of commit ``785a163`` under the
+unit budgets of the current constraints, with the port clock following the tree. Each unit in the
+table routes every net with no router DRC violation, meets setup and hold at both corners, and has
+its synthesized and routed netlists proved equal to its RTL. The synthesis slack in the table is the
+estimate of ``make synth-unit-<unit>`` under the same budgets, which the layout target runs first.
+Slacks are in ps. Rate control, tier-2 and the codestream unit were not laid out under these
+budgets.
 
-========== =========== ======= ======= ===== ==== ====== ==== ======= === ===========
-unit       RTL         cells   die     WC    WC   BC     BC   routed  DRC equivalence
-                               (um2)   setup hold setup  hold nets
-========== =========== ======= ======= ===== ==== ====== ==== ======= === ===========
-ij2_pix    ``74a0597`` 159,371 44,969  230.7 56.5 951.0  20.3 161,167 0   proved
-ij2_dwt    ``1b012da`` 119,211 86,330  79.9  45.6 850.5  14.5 123,178 0   proved
-ij2_cstore ``12f3d52`` 159,881 47,051  37.3  52.7 789.6  20.4 162,132 0   proved
-ij2_disp   ``467712f`` 97,079  27,345  361.3 61.7 1066.0 17.4 98,192  0   proved
-ij2_engine ``12f3d52`` 73,955  41,800  110.8 49.7 886.5  13.9 76,368  0   proved
-ij2_pcrd   ``bc44d91`` 299,449 125,010 179.0 38.5 664.8  9.2  306,042 0   proved
-ij2_t2     ``b638765`` 96,401  88,810  89.0  56.7 843.4  20.0 97,976  0   proved
-ij2_cs     ``12f3d52`` 95,508  61,239  45.5  30.0 546.1  15.9 97,895  0   proved
-ij2_mem    ``619c71f`` 58,546  38,607  201.8 47.2 897.0  13.2 61,774  0   proved
-ij2_regs   ``467712f`` 101,361 24,934  487.2 63.1 749.7  23.3 102,647 0   proved
-========== =========== ======= ======= ===== ==== ====== ==== ======= === ===========
+========== ======= ======= ===== ==== ===== ==== ======= === =========== =====
+unit       cells   die     WC    WC   BC    BC   routed  DRC equivalence synth
+                   (um2)   setup hold setup hold nets                    slack
+========== ======= ======= ===== ==== ===== ==== ======= === =========== =====
+ij2_pix    155,963 45,303  83.5  26.7 450.4 17.9 157,820 0   proved      5
+ij2_dwt    135,940 94,716  59.5  16.4 439.8 12.5 139,921 0   proved      6
+ij2_cstore 157,783 47,336  62.8  22.9 330.0 18.0 160,027 0   proved      13
+ij2_disp   95,361  27,832  231.8 21.3 490.1 16.9 96,473  0   proved      2
+ij2_engine 93,949  46,705  46.4  33.6 426.6 14.1 96,773  0   proved      2
+ij2_mem    52,862  38,373  37.9  23.6 168.6 13.0 56,090  0   proved      5
+ij2_regs   103,052 24,858  11.0  34.7 194.9 6.5  104,337 0   proved      2
+========== ======= ======= ===== ==== ===== ==== ======= === =========== =====
 
-An earlier layout of the engine missed WC setup by 7.9 ps, from the pointer copies of its
-codeword beat queue through the queue's read multiplexer and decoder to ``mem_w_data``. That queue
-now keeps its head as a code word (``HEAD_REG``). The codestream unit was laid out again after its
-packer was coded. That layout missed WC setup by 5.8 ps on the same kind of path, from the pointer
-copies of the write queue to ``mem_w_data``. The write queue now keeps its head coded, and the
-next layout met WC setup by 35.0 ps. The row is the layout after the unit's recovery moved into a
-module of its own. The tables below come from the earlier layouts.
+Because the budgets add up at every border, these layouts together time every path between two
+units, except the wire between the two pins, for which each such path keeps at least 50 ps. Only
+the whole-block synthesis estimate times that wire. The worst setup path of each layout at the
+slow corner is:
+
+========== ================================ ======================================= =====
+unit       from                             to                                      slack
+========== ================================ ======================================= =====
+ij2_pix    ``cfg_glb[1]``                   ``u_wr.u_issue.u_issue.copy_a_q[198]``  83.5
+ij2_dwt    ``u_stage.u_return.ev_valid_q``  ``ev_valid``                            59.5
+ij2_cstore ``dwt_cs_data[2]``               ``u_in_fifo.check_q[3][2]``             62.9
+ij2_disp   ``u_events.ev_valid_q``          ``ev_valid``                            231.8
+ij2_engine ``cfg_glb[120]``                 ``u_setup_vote.copy_a_q[107]``          46.4
+ij2_mem    ``u_wr.u_route.copy_c_q[3]``     ``cl_b_valid[2]``                       37.9
+ij2_regs   ``ev_valid[2]``                  ``ev_ready[9]``                         11.0
+========== ================================ ======================================= =====
+
+The tables below come from earlier layouts, under a uniform 600 ps port budget and with the port
+clock left at 0 ps.
 
 Cost of the FIFO protection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -661,7 +670,7 @@ The first layout of ``ij2_pcrd`` on the current RTL (``0146a16``) routed every n
 violation and passed both proofs, but missed WC setup by 45.5 ps (248,774 cells, a die of
 144,563 um2, BC hold 13.7 ps). The failing path runs from a pointer copy of the hull write data
 queue (``u_hull.u_wr.u_hull_fifo``) through the decoder of its head word to ``mem_w_data``, which
-carries the 600 ps output budget of a unit taken alone. The voted queues grew the unit's cells,
+then had the uniform 600 ps output budget of a unit taken alone. The voted queues grew the unit's cells,
 and the core, held at 25 % utilization for its 2,048-word macro, grew by 57 %. The second layout
 placed rate control at 40 % utilization (``syn/config.mk``), which still holds the macro upright.
 It gave 249,173 cells on a die of 90,856 um2, routed 255,995 nets with no DRC violation, passed
@@ -672,8 +681,8 @@ write data of rate control ahead of its port would remove the path. The row in t
 last layout that met the clock, on the earlier RTL.
 
 The worst setup and hold path of each unit is listed below, with the worst path between its own
-flops where that is another path. Slacks are in ps. A path from an input port or to an output
-port carries the 600 ps budget of each port. Every worst hold path ends at a flop or a macro pin,
+flops where that is another path. Slacks are in ps. In these layouts a path from an input port or
+to an output port had the uniform 600 ps budget of each port. Every worst hold path ends at a flop or a macro pin,
 and none is a reset removal check.
 
 ========== ================ ================================================================ ================================================ =====
@@ -739,7 +748,7 @@ Critical paths
 The paths below have the least margin. The first three come from the timing of the whole block
 in synthesis, with the wire lengths of the full die. The others are the worst setup path of each
 unit layout in the table above with less than 300 ps to spare, at the slow corner, and come from
-the same runs. Paths from or to a unit's ports carry the 600 ps port budgets.
+the same runs, whose paths from or to a unit's ports had the uniform 600 ps port budgets.
 
 =========== ================================================ ==================================== ========
 unit        from                                             to                                   slack
@@ -760,7 +769,7 @@ ij2_dwt     ``u_vert.u_lift97.meta_q[10][16]``               ``wd_in`` of the li
 =========== ================================================ ==================================== ========
 
 In the unit layouts the tightest paths run from the voted pointer copies of a queue through the
-decoder of its head word to a memory write port (``mem_w_data``), which carries the 600 ps output
+decoder of its head word to a memory write port (``mem_w_data``), which had a 600 ps output
 budget, or from a configuration port into a register that is computed from it in the cycle that
 loads it. The segmented watchdog counters of the dispatcher are not among the five worst internal
 paths of its layout, which have 555 ps or more to spare. The DWT path adds the lifting result and
