@@ -560,26 +560,36 @@ through one inverter (``disp_ret_data``, ``pcrd_tile_data``, ``cfg_frame``), and
 into each unit's ``rst_n`` pin. Behind that pin the reset reaches only asynchronous pins, whose
 recovery the layout times on the buffered tree, and the block figure does not count either kind.
 
-The units below are laid out (``make pnr-unit-<unit>``) on the RTL of commit ``785a163`` under the
-unit budgets of the current constraints, with the port clock following the tree. Each unit in the
-table routes every net with no router DRC violation, meets setup and hold at both corners, and has
-its synthesized and routed netlists proved equal to its RTL. The synthesis slack in the table is the
-estimate of ``make synth-unit-<unit>`` under the same budgets, which the layout target runs first.
-Slacks are in ps. Rate control, tier-2 and the codestream unit were not laid out under these
-budgets.
+Every unit is laid out (``make pnr-unit-<unit>``) on the RTL of commit ``785a163`` under the unit
+budgets of the current constraints, with the port clock following the tree. Every unit routes
+every net with no router DRC violation, meets setup at both corners, and has its synthesized and
+routed netlists proved equal to its RTL. Every unit but ``ij2_pcrd`` and ``ij2_cs`` also meets
+hold at both corners. Those two miss hold on paths with almost no logic between a port and a
+flop or another port: ``ij2_pcrd`` by 61.3 ps at the fast corner from its tile message flops
+(``u_alloc.tile_q``) to ``pcrd_tile_data``, and ``ij2_cs`` by 63.3 ps at the fast corner and
+12.0 ps at the slow corner on the tile valid that it passes from ``pcrd_tile_valid`` to
+``t2_tile_valid`` in the same cycle (``syn/KNOWN_ISSUES``). The port clock is timed at the
+earliest tree arrival where a path starts and at the latest where it ends (124.8 ps and 240.3 ps
+at the fast corner in ``ij2_cs``), so such a path must be longer than that spread, and the repair
+did not pad these paths within the small setup share that these borders leave them. The
+synthesis slack in the table is the estimate of ``make synth-unit-<unit>`` under the same budgets,
+which the layout target runs first. Slacks are in ps.
 
-========== ======= ======= ===== ==== ===== ==== ======= === =========== =====
-unit       cells   die     WC    WC   BC    BC   routed  DRC equivalence synth
-                   (um2)   setup hold setup hold nets                    slack
-========== ======= ======= ===== ==== ===== ==== ======= === =========== =====
-ij2_pix    155,963 45,303  83.5  26.7 450.4 17.9 157,820 0   proved      5
-ij2_dwt    135,940 94,716  59.5  16.4 439.8 12.5 139,921 0   proved      6
-ij2_cstore 157,783 47,336  62.8  22.9 330.0 18.0 160,027 0   proved      13
-ij2_disp   95,361  27,832  231.8 21.3 490.1 16.9 96,473  0   proved      2
-ij2_engine 93,949  46,705  46.4  33.6 426.6 14.1 96,773  0   proved      2
-ij2_mem    52,862  38,373  37.9  23.6 168.6 13.0 56,090  0   proved      5
-ij2_regs   103,052 24,858  11.0  34.7 194.9 6.5  104,337 0   proved      2
-========== ======= ======= ===== ==== ===== ==== ======= === =========== =====
+========== ======= ======= ===== ===== ===== ===== ======= === =========== =====
+unit       cells   die     WC    WC    BC    BC    routed  DRC equivalence synth
+                   (um2)   setup hold  setup hold  nets                    slack
+========== ======= ======= ===== ===== ===== ===== ======= === =========== =====
+ij2_pix    155,963 45,303  83.5  26.7  450.4 17.9  157,820 0   proved      5
+ij2_dwt    135,940 94,716  59.5  16.4  439.8 12.5  139,921 0   proved      6
+ij2_cstore 157,783 47,336  62.8  22.9  330.0 18.0  160,027 0   proved      13
+ij2_disp   95,361  27,832  231.8 21.3  490.1 16.9  96,473  0   proved      2
+ij2_engine 93,949  46,705  46.4  33.6  426.6 14.1  96,773  0   proved      2
+ij2_pcrd   294,743 124,110 31.2  9.2   251.5 -61.3 301,333 0   proved      10
+ij2_t2     94,665  88,499  31.3  31.5  241.1 17.3  96,307  0   proved      53
+ij2_cs     85,551  61,977  21.2  -12.0 97.2  -63.3 87,875  0   proved      0
+ij2_mem    52,862  38,373  37.9  23.6  168.6 13.0  56,090  0   proved      5
+ij2_regs   103,052 24,858  11.0  34.7  194.9 6.5   104,337 0   proved      2
+========== ======= ======= ===== ===== ===== ===== ======= === =========== =====
 
 Because the budgets add up at every border, these layouts together time every path between two
 units, except the wire between the two pins, for which each such path keeps at least 50 ps. Only
@@ -594,6 +604,9 @@ ij2_dwt    ``u_stage.u_return.ev_valid_q``  ``ev_valid``                        
 ij2_cstore ``dwt_cs_data[2]``               ``u_in_fifo.check_q[3][2]``             62.9
 ij2_disp   ``u_events.ev_valid_q``          ``ev_valid``                            231.8
 ij2_engine ``cfg_glb[120]``                 ``u_setup_vote.copy_a_q[107]``          46.4
+ij2_pcrd   ``u_alloc.tile_q[5]``            ``pcrd_tile_data[5]``                   31.2
+ij2_t2     ``pcrd_tile_data[2]``            ``u_close.u_close_vote.copy_a_q[80]``   31.3
+ij2_cs     ``t2_tile_ready``                ``pcrd_tile_ready``                     21.2
 ij2_mem    ``u_wr.u_route.copy_c_q[3]``     ``cl_b_valid[2]``                       37.9
 ij2_regs   ``ev_valid[2]``                  ``ev_ready[9]``                         11.0
 ========== ================================ ======================================= =====

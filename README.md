@@ -132,7 +132,7 @@ Figures measured on the current RTL, except where the row says otherwise.
 | synthesized netlist leaves reset from X with every control output known | pass | 65 passed, 0 failed on the netlist of commit 1b012da, not run on the later voters and fixes | `netlist-check` |
 | RTL from X, every correction flag known, queue flags included | pass | passes on commit 1b012da, not run since | `netlist-xstart` |
 | lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | both pass on the netlist of commit 1b012da: 2,031 bytes equal to the model; 2,859 bytes equal with 5 copy flips (MQ registers A and C, a dispatcher slot state word, tier-2's sequencer state, a configuration word) and COR_COUNT[5] = 5; not run since | `netlist-top` |
-| unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | on the RTL of commit 785a163, under unit port budgets that add up to the period at all 209 borders between units (`make budgets`), so that the layouts together time every path between units but the wire between their pins: the pixel input, the DWT, the coefficient store, the dispatcher, the engine, the memory master and the register unit each route every net with no DRC violation, meet setup and hold at WC and BC, and have both netlists proved equal to their RTL; least WC setup 11.0 ps and least BC hold 6.5 ps (`ij2_regs`). Rate control, tier-2 and the codestream unit were not laid out under these budgets | `pnr-unit-<unit>`, `budgets` |
+| unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | every unit on the RTL of commit 785a163, under unit port budgets that add up to the period at all 209 borders between units (`make budgets`), so that the layouts together time every path between units but the wire between their pins: every unit routes every net with no DRC violation, meets setup at WC and BC (least 11.0 ps, `ij2_regs`) and has both netlists proved equal to its RTL; eight units meet hold at both corners (least 6.5 ps, `ij2_regs`), and rate control and the codestream unit miss BC hold by 61.3 ps and 63.3 ps on port paths with almost no logic (`syn/KNOWN_ISSUES`), missed | `pnr-unit-<unit>`, `budgets` |
 | whole-block netlist proved equal to its RTL | proved | not proved: no answer within 1,800 s (peak 10.0 GB) on an earlier netlist, stopped after 794 s on a later one, not run on the current netlist; recorded as a failure (known issue) | `equiv` |
 | line and branch coverage | 90 % in every unit | design 99.6 % of lines (7,286 of 7,316) and 98.4 % of branches (2,729 of 2,772), every unit at 98.1 % of lines and 97.5 % of branches or more, every cover point hit, in `.ci/run` on commits bc44d91 and 8f5b566; two files below the goal are listed (`ij2_dwt.v` 88.9 % of branches, `ij2_pcrd_hull_out.v` 87.5 % of branches) | `coverage` |
 | proofs | every property proved or bounded with its depth | 9 of 9 proof files pass, the port slice added; reorder buffer (with its key copy, now held as code words) by induction at 4 and 8 entries; dispatcher ownership and order bounded at 9 and 6 cycles; the memory master's W beat order with two data and two strobe bits free and three beats in flight | `formal` |
