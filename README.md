@@ -116,7 +116,13 @@ with a `N passed, N failed` line.
 
 ## Measured results
 
-Figures measured on the current RTL, except where the row says otherwise.
+Figures measured on the current RTL, except where the row says otherwise. "The release RTL" is
+the RTL of release 1.0 (commit bc44d91). The current RTL adds to it the repairs of rate control's
+unwritten hull reads and zero-pass rewrites, the on-chip list of blocks whose record could not
+be written, the body bound of the codestream unit, the voted handshake flags of the port slices,
+the voted interrupt and end-of-codestream stages, the triplicated reset synchronizer, the DWT's
+registered output queue head and tier-2's two-cycle tile size sum, and a row that gives a figure
+on the release RTL was not measured again on them.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -133,11 +139,11 @@ Figures measured on the current RTL, except where the row says otherwise.
 | tier-1 decisions per cycle, natural blocks | at least 0.8 | 0.896 | `test-engine` |
 | DWT samples per cycle, 256 x 256, five levels | 0.65 needed | 0.965 (5/3), 0.943 (9/7) | `test-dwt` |
 | dispatcher retirements per cycle | 1 | 200 in 199 cycles | `test-disp` |
-| whole-block synthesis slack estimate at 450 MHz | no negative slack | -80 ps on the release RTL (commit bc44d91) in one run (1,777,517 cells, 290,131 registers, 352,560 um2), missed, on the register unit's frame sequencer into its frame counter, whose RTL did not change; -32 ps at best, on commit 6cac4d9 after the coefficient store's writer and the codestream unit's beat counter were re-timed and before the engine's and the DWT's new voters; -132 ps before those changes. Every unit meets the clock in its own synthesis | `synth` |
+| whole-block synthesis slack estimate at 450 MHz | no negative slack | -80 ps on the release RTL (commit bc44d91) in one run (1,777,517 cells, 290,131 registers, 352,560 um2), missed, on the register unit's frame sequencer into its frame counter, whose RTL did not change; -32 ps at best, on commit 6cac4d9 after the coefficient store's writer and the codestream unit's beat counter were re-timed and before the engine's and the DWT's new voters; -132 ps before those changes. Not run on the current RTL. Every unit meets the clock in its own synthesis under the unit port budgets, by 1 to 53 ps (`doc/flow.rst`) | `synth`, `synth-unit-<unit>` |
 | synthesized netlist leaves reset from X with every control output known | pass | 65 passed, 0 failed on the netlist of commit 1b012da, not run on the later voters and fixes | `netlist-check` |
-| RTL from X, every correction flag known, queue flags included | pass | passes on commit 1b012da, not run since | `netlist-xstart` |
+| RTL from X, every correction flag known, queue flags included | pass | passes on commit 1b012da, and on the RTL with the voted port flags and the reset chains but before the void record list, the DWT's head register and tier-2's split sum; not run on the current RTL | `netlist-xstart` |
 | lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | both pass on the netlist of commit 1b012da: 2,031 bytes equal to the model; 2,859 bytes equal with 5 copy flips (MQ registers A and C, a dispatcher slot state word, tier-2's sequencer state, a configuration word) and COR_COUNT[5] = 5; not run since | `netlist-top` |
-| unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | every unit routes every net with no DRC violation, meets setup and hold at WC and BC, and has both netlists proved equal to its RTL, each on the commit that `doc/flow.rst` names; rate control on the release RTL: WC setup 179.0 ps, hold 38.5 ps, BC hold 9.2 ps (the least of the units); least WC setup 37.3 ps (`ij2_cstore`). The engine, the DWT, the coefficient store, the codestream unit, tier-2 and rate control changed after their layouts (voters, queue heads, the geometry decode, the fixes of the strobe queue and the zero-pass list, the void record list and the body bound) and were not laid out again; each meets the clock in its own synthesis by 0 to 39 ps (rate control 0 ps, tier-2 1 ps, the codestream unit 39 ps) | `pnr-unit-<unit>`, `synth-unit-<unit>` |
+| unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | every unit on the release RTL (pixel input, dispatcher, engine, memory master and register unit on commit 785a163, whose RTL of those units is the release's), under unit port budgets that add up to the period at all 212 borders between units (`make budgets`), so that the layouts together time every path between units but the wire between their pins: every unit routes every net with no DRC violation and has both netlists proved equal to its RTL, and nine of ten meet setup and hold at WC and BC (least WC setup 3.6 ps, `ij2_cs`; least hold 6.5 ps, `ij2_regs`). Rate control misses WC setup by 5.0 ps and BC hold by 50.7 ps (`syn/KNOWN_ISSUES`), missed | `pnr-unit-<unit>`, `budgets` |
 | whole-block netlist proved equal to its RTL | proved | not proved: no answer within 1,800 s (peak 10.0 GB) on an earlier netlist, stopped after 794 s on a later one, not run on the current netlist; recorded as a failure (known issue) | `equiv` |
 | line and branch coverage | 90 % in every unit | design 99.6 % of lines (7,286 of 7,316) and 98.4 % of branches (2,729 of 2,772), every unit at 98.1 % of lines and 97.5 % of branches or more, every cover point hit, in `.ci/run` on commits bc44d91 and 8f5b566; two files below the goal are listed (`ij2_dwt.v` 88.9 % of branches, `ij2_pcrd_hull_out.v` 87.5 % of branches) | `coverage` |
 | proofs | every property proved or bounded with its depth | 9 of 9 proof files pass, the port slice added; reorder buffer (with its key copy, now held as code words) by induction at 4 and 8 entries; dispatcher ownership and order bounded at 9 and 6 cycles; the memory master's W beat order with two data and two strobe bits free and three beats in flight | `formal` |
@@ -151,10 +157,31 @@ Figures measured on the current RTL, except where the row says otherwise.
   moves with every change (hull builder, engine context modeller, MQ coder, DWT stage reader,
   coefficient store writer and geometry, codestream beat counter, register unit), and paths whose
   RTL did not change moved by 30 ps or more between runs of different trees. The best figure was -32 ps, before the engine's
-  and the DWT's new voters added 200,000 cells. Every unit meets the clock in its own synthesis,
-  by 3 to 70 ps, and the timing of the whole die adds 30 to 210 ps of wire to the closest of them
+  and the DWT's new voters added 200,000 cells. It was not run on the current RTL. Every unit meets
+  the clock in its own synthesis under the unit port budgets, by 1 to 53 ps, and the timing of the whole die adds 30 to 210 ps of wire to the closest of them
   (`doc/flow.rst`). The whole block was not laid out, because it is far past
   40,000 cells; each unit is laid out and proved alone.
+- Rate control's layout misses WC setup by 5.0 ps (`cfg_frame` into the allocator's tile word)
+  and BC hold by 50.7 ps (its tile message flops to `pcrd_tile_data`), after two layouts under the
+  unit budgets (the first, before the zero-pass fixes, met setup by 31.2 ps and missed the same hold
+  by 61.3 ps). Every other unit meets setup and hold at both corners (`syn/KNOWN_ISSUES`).
+- The tile message runs from rate control through the codestream unit to tier-2 in one cycle,
+  because the codestream unit passes its valid, ready and data through. The port budgets split
+  that cycle three ways, and each of the three units meets its share by no more than a few tens
+  of ps (`syn/ij2_top.sdc`). A stage in the codestream unit would give each border a cycle.
+- The unit layouts time the ports against a port clock that follows the slow corner's clock tree,
+  at both corners. At the fast corner the tree arrives about 170 ps earlier, so a fast-corner hold
+  check at an output is that much stricter than the border needs, and one at an input that much
+  looser (168 ps in rate control's layout). A port clock per corner would time both correctly and
+  is not built. Input-to-output paths of a unit are cut from hold, because the port clock is timed
+  at the earliest tree arrival at their start and the latest at their end (`doc/flow.rst`).
+- Tile-part writes carry no bound of their own: every body piece is bounded by its block's
+  codeword area, but the writes are not checked against the end of the tile-part area. Blocks
+  whose hull or layer records failed to write (PCRD_MERR details 3 and 5) are not listed on chip,
+  so tier-2 reads their undefined records and only the body bound and the CRC check of the
+  codestream unit stand between them and the output, which no test exercises. Rate control lists
+  at most four blocks whose record write and rewrite both failed, and a fifth (PCRD_MERR detail 11)
+  relies on the same two checks.
 - The whole block's synthesized netlist is not proved equal to its RTL: `make equiv` gave no
   answer within 1,800 s on an earlier netlist, was stopped after 794 s on a later one, and was not
   run on the current netlist. It stays outside CI with that result recorded as a failure
