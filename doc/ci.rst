@@ -175,6 +175,12 @@ the run, at a load average of 14 to 30. Every step except the acceptance quick s
 949 s (units), the top-level quick set 1,730 s, the mutants 649 s and lint 745 s. The aim of
 30 minutes was not shown on a quiet machine.
 
+The run of commit 2c46dc9, with the repairs of the zero-pass rewrites, the void record list, the
+voted port flags and the triplicated reset synchronizer, took 1,591 s of wall time and 8,534 s of
+CPU in its steps, with every one of its 24 steps passed, while three unit layouts shared the
+machine at a load average near 40. Its longest steps were the acceptance quick set (1,456 s), the
+top-level quick set (1,434 s) and the top-level coverage half (1,406 s).
+
 The run of commit 8f5b566, the release RTL with ten more mutant rows and a histogram case, took
 792 s of wall time and 5,617 s of CPU in its steps, with every one of its 24 steps passed, on a
 machine quiet apart from the run. Its longest steps were the acceptance quick set (688 s), the
