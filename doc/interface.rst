@@ -281,7 +281,8 @@ code name             meaning
 0x1C PCRD_MERR        hull, allocation or record access failed, or a hull stack (detail 6),
                       block summary word (detail 7), pass-record queue word (detail 8) or
                       hull write data queue word (detail 9) uncorrectable, block given zero
-                      passes
+                      passes; detail 11 when the void record list was full and the block's
+                      slot was voided
 0x1D BUDGET_LOW       budget below the empty tile-part, tile sent with empty packets
 0x20 T2_MERR          tier-2 record read failed, block given zero passes or tile closed
                       (detail in ``doc/units/t2.rst``)
@@ -293,8 +294,10 @@ code name             meaning
                       closing record
 0x24 CRC_MISMATCH     copied codeword failed its CRC, block re-encoded
 0x25 CW_RERR          codeword read failed during assembly, block re-encoded; detail 2 when
-                      the piece would end past its block's codeword area and was not read
-0x26 TP_WERR          tile-part or Psot write failed, rewritten or rebuilt
+                      the piece would end past its block's codeword area and was not read,
+                      detail 4 when past the end of the staging area
+0x26 TP_WERR          tile-part or Psot write failed, rewritten or rebuilt; detail 4 when
+                      bytes at or past the end of the staging area were dropped
 0x27 READBACK_ERR     staged tile-part read-back failed, burst retried or tile-part rebuilt
 0x28 REENCODE_FAIL    second failure of a block, block given zero passes, tile reallocated
 0x29 REBUILD          tile-part rebuilt in the spare area
@@ -365,12 +368,22 @@ same area of a slot. The slot ring is used in band-tile order: a slot is taken w
 a band-tile and freed when that band-tile's tile-part has left the output, so slots are freed in
 the order they were taken.
 
-A location whose write answered SLVERR or DECERR holds undefined bytes. When both the write of a
-block's allocation record and its zero-pass rewrite fail, rate control lists the block on chip
-until the codestream unit frees its slot, and tier-2 takes a listed block with zero passes and
-the zbp of its descriptor without using what the record holds. The codestream unit never reads a
-body piece that would end past its block's codeword area (``2^CW_LOG2`` bytes). Such a piece
-counts as a failed codeword read (CW_RERR, detail 2).
+A location whose write answered SLVERR or DECERR holds undefined bytes, and no unit takes a
+length, a pass count or a zbp from it. Rate control lists on chip, until the codestream unit frees
+the slot, every block whose record or hull header can be undefined: a block whose allocation
+record write and zero-pass rewrite both failed, a block whose layer record write failed, and a
+block whose hull header write failed again after its rewrite. Rate control allocates a listed
+block as one without passes, and tier-2 takes it with zero passes, with the zbp of the list entry
+when the allocation word is undefined too. The list holds four blocks. A block that finds it full
+voids its slot instead: every block of that band-tile is then taken with zero passes, so its
+tile-part holds empty packets only.
+
+The codestream unit never reads a body piece that would end past its block's codeword area
+(``2^CW_LOG2`` bytes). Such a piece counts as a failed codeword read (CW_RERR, detail 2). A
+staging area (tile-part or spare) ends at the lowest offset of another area of the slot that lies
+above its own offset (``CW_OFF``, ``REC_OFF``, ``HULL_OFF``, ``TP_OFF``, ``SPARE_OFF`` or
+``ROI_OFF``, whether or not that area is in use), or else at the end of the slot. The codestream
+unit never writes or reads a staging area at or past its end (``doc/units/cs.rst``).
 
 Codestream output
 -----------------

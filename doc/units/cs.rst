@@ -149,6 +149,29 @@ which only an undefined record can give. It is never read: no read is issued, no
 and the piece fails as a codeword read error (CW_RERR with detail 2), so the block is re-encoded
 and, when the piece is outside again, given zero passes.
 
+Staging area end
+~~~~~~~~~~~~~~~~
+
+The tile-part area and the spare area each end at the lowest offset of another area of the slot
+above their own (``CW_OFF``, ``REC_OFF``, ``HULL_OFF``, ``TP_OFF``, ``SPARE_OFF``, ``ROI_OFF``),
+or else at the end of the slot (``doc/interface.rst``). The unit works both ends out from
+``cfg_glb`` in registered steps and never writes or reads the area in use at or past its end:
+
+* A BODY token whose piece would end past the area end, counted from the staged offset where it
+  starts, is never read and fails as a codeword read error (CW_RERR with detail 4), as a piece
+  past the codeword area does. The block is re-encoded and, when it fails again, given zero
+  passes, and the tile is emitted again without it.
+* No data beat at or past the area end is written. A burst that would cross the end is cut at
+  it, and the beats behind the end are dropped. The first dropped beat of a tile-part logs
+  TP_WERR with detail 4.
+* Read-back never reads at or past the area end. Beats there are sent as zero bytes, so the output
+  keeps the length of ``Psot``.
+
+With every record defined (``doc/units/pcrd.rst``, Void records) a tile-part reaches the area end
+only when the area is smaller than the largest tile-part, which the layout rules forbid, or after
+faults that the protection does not correct. The tile-part is then not decodable, but no byte
+outside the area is touched.
+
 A PKT_START token records the staged offset of the packet and the bytes of the partial beat in
 front of it. A PKT_START with the rewind flag drains the write queue and then restores that
 offset and partial beat, so the bytes written since the packet started are overwritten by what
@@ -254,9 +277,10 @@ tile's own message in emit mode and holds ``t2_replay_valid`` with the tile's sl
 allocation and pass records again, so the replayed tokens match the first ones, and the unit stages
 them in the spare area exactly as before. In the rebuild a piece is never re-encoded: a beat that
 cannot be read is copied as zero bytes, which keeps every length, and a piece that fails is logged
-(CW_RERR or CRC_MISMATCH with detail 1) and kept as read. A piece past the codeword area is logged
-with detail 3 and left out, because copying its length would write past the tile-part area. The
-rebuilt tile-part then lacks that piece, so its packet does not decode.
+(CW_RERR or CRC_MISMATCH with detail 1) and kept as read. A piece past the codeword area or the
+area end is logged as CW_RERR with detail 3 and copied as zero bytes without a read, as a beat
+that cannot be read, so every length is kept. Bytes at or past the area end are dropped as
+above.
 
 Output of the rebuilt tile-part resumes at the byte offset the first output reached, which is 0
 after a write failure. The bytes in front of it are read back but not sent, and their CRC-32 is
@@ -292,6 +316,11 @@ copied piece fails its CRC      event CRC_MISMATCH (block ``k``); the block is r
 codeword read error             event CW_RERR (block ``k``); as for a CRC mismatch
 piece past the codeword area    event CW_RERR (block ``k``) with detail 2; the piece is not read and
                                 is handled as a codeword read error
+piece past the area end         event CW_RERR (block ``k``) with detail 4; as above
+piece past the codeword area or event CW_RERR (block ``k``) with detail 3; the piece is copied as
+the area end, in a rebuild      zero bytes without a read
+data beat at or past the area   event TP_WERR with detail 4, once per tile-part; the beat is not
+end                             written, and read-back sends zero bytes in its place
 second failure of a block       event REENCODE_FAIL (block ``k``) after the CRC_MISMATCH or CW_RERR,
                                 detail 1 when the descriptor read failed; the block gets zero
                                 passes, a budgeted tile is allocated again, and the tile is

@@ -17,7 +17,7 @@ module                  job
 ======================= ===========================================================================
 ij2_pcrd_ret            takes retirements, writes allocation words (and, for lossless tiles, every
                         layer)
-ij2_pcrd_void           voted list of the blocks whose record write and rewrite both failed
+ij2_pcrd_void           voted list of the blocks whose records can be undefined, and voided slots
 ij2_pcrd_hull           reads a lossy block's pass records, builds its hull, writes the hull
                         segments
 ij2_pcrd_hull_rd        pass record reads and their queue
@@ -67,7 +67,7 @@ cs_zero_*           in    IJ2_DESC_W     zero-pass rewrite requests from ij2_cs 
 pcrd_zero_done      out   1              pulse: the requested rewrite is answered
 cs_free_valid       in    1              pulse from ij2_cs: the slot on ``cs_free_slot`` is free
 cs_free_slot        in    8              slot freed, with ``cs_free_valid``
-pcrd_void_list      out   IJ2_VOID_W     void record list to ij2_t2, four entries (below)
+pcrd_void_list      out   IJ2_VOID_W     void record list to ij2_t2: four entries, 256 slot flags
 cs_realloc_*        in    IJ2_DESC_W     tiles to allocate again, named by the descriptor of the
                                          block that got zero passes (valid/ready)
 pcrd_tile_*         out   IJ2_TMSG_W     tiles to ij2_t2, mode SIZE or EMIT (valid/ready)
@@ -143,25 +143,42 @@ ones), and it drains only after ij2_cs takes that message, which it does only af
 Void records
 ------------
 
-When a rewrite fails too, whether it is the unit's own or one requested on ``cs_zero``, the record
-holds undefined bytes and must not be read. The unit then places the block in a four-entry list
-that ij2_t2 reads on ``pcrd_void_list``, and ij2_t2 takes a listed block with zero passes. The
-entry is made in the cycle of the failed response, so it is in place before the end-of-tile token
-of its tile can move on and before any tile message of the tile. It stays until ``cs_free_valid``
-names its slot. A block that is already listed takes no second entry.
+A block whose record or hull header can hold undefined bytes is listed on chip, so that neither
+this unit nor ij2_t2 takes a length or pass count from it. Three failures list a block:
+
+* its rewrite fails too, whether the unit's own or one requested on ``cs_zero``, so the allocation
+  word is undefined as well (detail 1);
+* a write of its layer records by the allocator fails (detail 5);
+* the rewrite of its hull header as an empty hull fails (detail 3 of that write).
+
+The list has four entries and goes to ij2_t2 on ``pcrd_void_list``. The entry is made in the cycle
+of the failed response, so it is in place before the end-of-tile token of its tile can move on,
+before the allocator starts on the tile and before any tile message of the tile. It stays until
+``cs_free_valid`` names its slot. A block that is already listed takes no second entry, but a
+rewrite failure of a block listed for its layer records or hull header sets the entry's ``alloc``
+bit and zbp.
 
 ============ ===========================================================================
 bits         contents of an entry
 ============ ===========================================================================
+25           ``alloc``: the allocation word is undefined too, so the zbp below is used
 24           valid
 23:16        slot
 15:5         block ``k``
-4:0          zbp of the descriptor
+4:0          zbp of the descriptor when ``alloc`` is set, else 0
 ============ ===========================================================================
 
-When every entry is in use, the block is not listed and its event has detail 11. Tier-2 then reads
-the undefined record, and the bound of ij2_cs on body pieces keeps the copy inside the block's
-codeword area, where a failed CRC or read sends the block to re-encode and then to zero passes.
+When every entry is in use, the block is not listed. Its event has detail 11 in place of its own
+detail, and its slot is voided: bit ``s`` of the 256 slot flags that follow the four entries on
+``pcrd_void_list`` (bits ``104 + s``) is set until ``cs_free_valid`` names slot ``s``. Every block
+of a voided slot counts as listed.
+
+The allocator takes a listed block as one without segments. The summary load does not use the
+hull header of a listed block and loads a zero summary, and every pass over the tile skips a block
+that is listed by the time the pass reaches it, so a block listed during an allocation is empty
+from the next pass on. ij2_t2 takes a listed block with zero passes (``doc/units/t2.rst``), and
+the sizing runs measure it so, so the emitted tile-part stays within the budgets that the sizing
+runs checked.
 
 Allocating a tile again
 -----------------------
@@ -356,11 +373,15 @@ condition                         action (all events PCRD_MERR unless noted)
 ================================= ========================================================
 allocation word write error       detail 0; the block is rewritten once with zero passes
 failed rewrite                    detail 1; not retried, the block is listed as a void record
-failed rewrite, void list full    detail 11; not retried and not listed
+                                  with ``alloc`` set
+block to list, void list full     detail 11 in place of detail 1, 3 or 5; the block's slot is
+                                  voided
 pass record read error            detail 2; the block gets an empty hull (zero passes)
-hull write error                  detail 3 per failed burst, with its block; logged only
+hull write error                  detail 3 per failed burst, with its block; the header is
+                                  written again as an empty hull, and when that write fails
+                                  too the block is listed
 hull header read error            detail 4; the block gets zero passes
-layer record write error          detail 5; logged only
+layer record write error          detail 5, with its block; not retried, the block is listed
 hull stack word uncorrectable     detail 6, with its block; the block gets an empty hull
                                   (zero passes)
 block summary word uncorrectable  detail 7, with its block; the summary reads as zero, so the
@@ -382,12 +403,8 @@ memory, and the header written ahead of it can promise a damaged segment. The hu
 a flag for the block, waits until every burst of the block is answered, and writes the header
 again with zero segments and zero totals before it takes the next job. The allocator reads only
 the header of such a block, so the block is allocated as one without passes, as the reference
-model allocates a block listed in ``Config.zero_blocks``. Should the second header write fail,
-detail 3 is logged and the damaged header stays in memory. The allocator reads it, so the block's
-layer records can promise passes and lengths that its codeword does not have, as they can after a
-failed layer record write (detail 5). ij2_t2 codes them as read, and ij2_cs finds a piece that
-ends past the codeword area or fails its CRC. The block is re-encoded, fails again and gets zero
-passes, and the tile is emitted again.
+model allocates a block listed in ``Config.zero_blocks``. Should that header write fail too, the
+block is listed as a void record, so the allocator never reads its header (Void records).
 
 Events of details 4 and 7 name the block's resolution and subband. The allocator looks them up
 from the block number in a table of the first block of every subband, which it builds from the
@@ -420,7 +437,8 @@ histogram, 2 copies x 2 banks x 512 x  SECDED         word taken as zero, PCRD_M
 44 bits (ij2_pcrd_hist)
 record writer state, bursts            bitwise vote   none
 outstanding (ij2_pcrd_ret)
-void record list, 4 x 25 bits          bitwise vote   none
+void record list, 4 x 26 bits and 256  bitwise vote   none
+slot flags
 (ij2_pcrd_void)
 hull builder state, stack depth, read  bitwise vote   none
 error, beat loss and done flags, pass

@@ -50,7 +50,7 @@ cfg_glb             in    IJ2_GLB_W        SLOT_BASE, SLOT_LOG2, REC_OFF
 pcrd_tile_*         in    IJ2_TMSG_W       tile message (valid/ready); accepted only when idle
 replay_valid        in    1                a replayed tile is offered (level), see below
 replay_slot         in    8                slot of the replayed tile, with ``replay_valid``
-pcrd_void_list      in    IJ2_VOID_W       void record list of ij2_pcrd (``doc/units/pcrd.rst``)
+pcrd_void_list      in    IJ2_VOID_W       void record list and slot flags of ij2_pcrd
 t2_size_valid       out   1                one pulse per layer at the end of a tile in sizing mode
 t2_size_bytes       out   32               tile-part length up to the layer, with ``t2_size_valid``
 t2_tk_*             out   IJ2_TK_W         tokens to ij2_cs (valid/ready)
@@ -82,13 +82,15 @@ A tile goes through these steps:
    resolution are read into the packet buffer. Then the header is coded, block by block in
    codestream order, and finally one BODY token is sent per block with new passes.
 
-A block of the tile's slot that is listed on ``pcrd_void_list`` has a record whose write failed
-twice, so its bytes are undefined. Its record is read as usual, but every beat is replaced by what
-a zero-pass rewrite would have written: the allocation word holds the listed zbp with zero passes
-forced, and every layer word is zero. A read error on those beats is ignored. The record reader
-looks the block up when it forms the burst address and carries the result with the zbp in the
-burst's tag, so the pre-pass, the packet fetches, the sizing runs and a replay all see the same
-block with zero passes.
+A block of the tile's slot that is listed on ``pcrd_void_list``, or any block of a slot whose
+flag is set there, has a record that can hold undefined bytes (``doc/units/pcrd.rst``, Void
+records). Its record is read as usual, but every layer word is replaced by zero and a read error
+on it is ignored. The allocation word is replaced too when the entry has its ``alloc`` bit set,
+by the listed zbp with zero passes forced, and in a voided slot, by zbp 0 with zero passes forced,
+because no block of that tile is ever included. An entry without ``alloc`` leaves the allocation
+word as read, with its read error. The record reader looks the block up when it forms the burst
+address and carries the result with the zbp in the burst's tag, so the pre-pass, the packet
+fetches, the sizing runs and a replay all see the same block with zero passes.
 
 A packet starts only when ij2_cs has taken every token of the packet before it, so the token queue
 never holds tokens of two packets. The record fetch of the next packet still runs while ij2_cs

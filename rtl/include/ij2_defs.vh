@@ -229,6 +229,9 @@ localparam IJ2_VOID_ZBP_LSB = 0;
 localparam IJ2_VOID_K_LSB = 5;
 localparam IJ2_VOID_SLOT_LSB = 16;
 localparam IJ2_VOID_VALID = 24;
+localparam IJ2_VOID_ALLOC = 25;
+localparam IJ2_VOID_SLOTS = `IJ2_VOID_SLOTS;
+localparam IJ2_VOID_TILE_LSB = IJ2_VOID_N * IJ2_VOID_ENTRY_W;
 localparam IJ2_TMSG_EMIT = 1'b0;
 localparam IJ2_TMSG_SIZE = 1'b1;
 

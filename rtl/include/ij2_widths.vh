@@ -105,10 +105,12 @@
 `define IJ2_TMSG_NBLK_LSB 35
 `define IJ2_TMSG_W 47
 
-// records whose write and rewrite failed (pcrd to t2)
+// blocks whose records may be undefined, and voided slots (pcrd to t2): four entries, then one
+// flag per slot
 `define IJ2_VOID_N 4
-`define IJ2_VOID_ENTRY_W 25
-`define IJ2_VOID_W 100
+`define IJ2_VOID_ENTRY_W 26
+`define IJ2_VOID_SLOTS 256
+`define IJ2_VOID_W 360
 
 // tier-2 to codestream tokens
 `define IJ2_TK_TYPE_W 3
