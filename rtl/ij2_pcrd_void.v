@@ -61,11 +61,13 @@ module ij2_pcrd_void (
   assign add_lost = add_valid & ~found;
 
   always @(*) begin
+    list_d = {IJ2_VOID_W{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
       list_d[i*ENTRY_W+:ENTRY_W] = list_q[i*ENTRY_W+:ENTRY_W];
       list_d[i*ENTRY_W+IJ2_VOID_VALID] = kept[i];
       if (add_valid && pick[i]) begin
         list_d[i*ENTRY_W+IJ2_VOID_VALID] = 1'b1;
+        list_d[i*ENTRY_W+IJ2_VOID_ALLOC] = 1'b1;
         list_d[i*ENTRY_W+IJ2_VOID_SLOT_LSB+:IJ2_DESC_SLOT_W] = add_slot;
         list_d[i*ENTRY_W+IJ2_VOID_K_LSB+:IJ2_DESC_BLK_W] = add_k;
         list_d[i*ENTRY_W+IJ2_VOID_ZBP_LSB+:IJ2_DESC_BP_W] = add_zbp;
