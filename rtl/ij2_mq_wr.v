@@ -88,6 +88,8 @@ module ij2_mq_wr (
   wire [       4:0] burst_len;
   wire              burst_ok;
   wire              over_cap;
+  wire              region_end;
+  wire              cut_beat;
   wire              w_fire;
   wire              aw_fire;
 
@@ -122,6 +124,7 @@ module ij2_mq_wr (
   assign region_left = region_total - issued_q;
   assign cw_cap = (cw_log2 >= 5'd20) ? 16'hFFFF : (16'd1 << (cw_log2 - 5'd4));
   assign over_cap = ~region_q & (issued_q >= cw_cap);
+  assign region_end = region_closed & (region_left == 16'd0);
   assign next_addr = region_base + {12'd0, issued_q, 4'd0};
 
   // Bursts stop at 256-byte boundaries, so no burst crosses 4 KB.
@@ -131,6 +134,11 @@ module ij2_mq_wr (
   assign want = (want_left < cap_left) ? want_left : cap_left;
   assign burst_len = (want < {11'd0, room}) ? want[4:0] : room;
   assign burst_ok = (burst_len != 5'd0) && ({11'd0, fifo_count} >= {11'd0, burst_len});
+
+  // Drop a beat past the cap only while the codeword has beats to come. When it ends at or past
+  // the cap, issued_q is still over the cap in the cycle that moves on to the record, and the
+  // record header can be at the queue head by then.
+  assign cut_beat = (state_q == ST_PICK) & ~abort & ~region_end & over_cap & fifo_out_valid;
 
   assign aw_fire = mem_aw_valid & mem_aw_ready;
   assign w_fire = mem_w_valid & mem_w_ready;
@@ -156,14 +164,14 @@ module ij2_mq_wr (
       ST_PICK: begin
         if (abort) begin
           state_d = ST_DROP;
-        end else if (region_closed && region_left == 16'd0) begin
+        end else if (region_end) begin
           if (region_q) begin
             state_d = ST_WAIT;
           end else begin
             region_d = 1'b1;
             issued_d = 16'd0;
           end
-        end else if (over_cap && fifo_out_valid) begin
+        end else if (cut_beat) begin
           // A codeword larger than its area is cut at the area end.
           err_d = 1'b1;
           issued_d = issued_q + 16'd1;
@@ -230,13 +238,12 @@ module ij2_mq_wr (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       addr_q <= 32'd0;
-    end else if (state_q == ST_PICK && !abort && !(region_closed && region_left == 16'd0) &&
-                 !(over_cap && fifo_out_valid) && burst_ok) begin
+    end else if (state_q == ST_PICK && !abort && !region_end && !cut_beat && burst_ok) begin
       addr_q <= next_addr;
     end
   end
 
-  assign fifo_out_ready = w_fire | (state_q == ST_DROP) | (state_q == ST_PICK && over_cap && !abort);
+  assign fifo_out_ready = w_fire | (state_q == ST_DROP) | cut_beat;
   assign mem_aw_valid = (state_q == ST_ADDR);
   assign mem_aw_addr = addr_q;
   assign mem_aw_len = burst_q[3:0] - 4'd1;
