@@ -377,12 +377,13 @@ the record header and every pass record. The cases are natural blocks, random bl
 magnitude depth from 1 to 15 bits, an all-zero block, partial blocks down to 1 x 1, a block with
 ``Mb = 20``, every supported code-block style, blocks in ROI modes ALL, MAP and NONE (up to
 30 planes), and every block of two small bands that the model's command line codes and dumps
-(``doc/units/model.rst``), and dropped bit-planes. The testbench then runs a coefficient read
-error, a codeword write error, a codeword larger than its area, a kill while coding, one while
-loading and one of a loaded job, upsets in A, C and B, in one copy of the pass sequencer, the
-window phase, the record stage and the writer state, and in a block memory word and a state
-memory word, one and two flipped bits in a stored pass record (corrected and counted, or FAULT
-with REC_UNC), uncorrectable block and state memory words, a context parity error, a flipped
+(``doc/units/model.rst``), dropped bit-planes, and blocks whose codewords have set lengths
+around the area sizes below. The testbench then runs a coefficient read error, a codeword write
+error, a codeword larger than its area, codewords that end in the last beat of their area, a kill
+while coding, one while loading and one of a loaded job, upsets in A, C and B, in one copy of
+the pass sequencer, the window phase, the record stage and the writer state, and in a block
+memory word and a state memory word, one and two flipped bits in a stored pass record
+(corrected and counted, or FAULT with REC_UNC), uncorrectable block and state memory words, a context parity error, a flipped
 head copy of the edge queue and of the MQ item queue (FAULT with QUEUE_UNC), one flipped copy
 of the coding job's word (output unchanged, exactly one vote correction), two copies of it
 flipped in different bits (FAULT with QUEUE_UNC), one copy each of the read tags, the state
@@ -394,6 +395,13 @@ Every result is also checked to carry the attempt number of its job. The whole r
 with slow memory (30 % ready, 120-cycle read latency) and another seed. It also runs in
 Verilator, where both runs pass in the coverage build. Reset falls just after time 0, so that
 the asynchronous reset acts before the first clock edge from a random start state.
+
+The codewords at the area end are coded with ``CW_LOG2`` set to 8 and to 10. For each area size
+there are codewords of ``2^CW_LOG2 - 15``, ``2^CW_LOG2 - 8`` and ``2^CW_LOG2`` bytes, which must
+end DONE with the codeword and record compared as above, and one of ``2^CW_LOG2 + 1`` bytes,
+which must end with CWERR and its event, with the model's first ``2^CW_LOG2`` bytes in the area
+and nothing written past it. A job of these that has not ended 200,000 cycles after it was
+offered stops the run.
 
 The checker asserts that no codeword byte after 0xFF exceeds 0x8F, that requests and events are
 held until taken, that no burst crosses 4 KB, that a write burst is requested only with all its

@@ -58,6 +58,36 @@ def random_block(rng, width, height, bits):
     return values
 
 
+def sized_block(rng, length, side, bits, orient, mb):
+    """A block whose codeword is exactly the given number of bytes long."""
+    for _ in range(20):
+        full = random_block(rng, side, side, bits)
+        order = rng.permutation(full.size)
+
+        def block(count):
+            kept = np.zeros(full.size, dtype=np.int64)
+            kept[order[:count]] = full.flat[order[:count]]
+            return kept.reshape(full.shape)
+
+        def size(count):
+            return len(t1.code_block(block(count), orient, mb).codeword)
+
+        # find the fewest coefficients that reach the length, then look around it for an exact hit
+        low, high = 0, full.size
+        if size(high) < length:
+            continue
+        while high - low > 1:
+            middle = (low + high) // 2
+            if size(middle) < length:
+                low = middle
+            else:
+                high = middle
+        for count in range(max(0, high - 8), min(full.size, high + 8) + 1):
+            if size(count) == length:
+                return block(count)
+    raise RuntimeError('no %dx%d block with a %d-byte codeword' % (side, side, length))
+
+
 ROI_NONE = 0
 ROI_ALL = 1
 ROI_MAP = 2
@@ -238,8 +268,20 @@ def main():
         roi_cases.append(('mix', block, orient, mb, style,
                           (mode, shift if mode != ROI_NONE else 0, mask), drop))
 
+    # Codewords that end in the last beat of a 256-byte and a 1,024-byte area, and one byte past
+    # it. They have a generator of their own, so the cases above stay as they were.
+    area_rng = np.random.default_rng(args.seed + 1000)
+    area_cases = []
+    for log2, side, bits in ((8, 20, 8), (10, 36, 10)):
+        area = 1 << log2
+        for length in (area - 15, area - 8, area, area + 1):
+            name = 'areaover' if length > area else 'areafit'
+            area_cases.append((name, sized_block(area_rng, length, side, bits, t1.SB_HL, 15),
+                               t1.SB_HL, 15, 0))
+
     with open(args.out, 'w') as out:
-        out.write('cases %d\n' % (len(cases) + len(roi_cases) + len(drop_cases) + len(dumped)))
+        out.write('cases %d\n' % (len(cases) + len(roi_cases) + len(drop_cases) + len(dumped) +
+                                  len(area_cases)))
         for index, (name, block, orient, mb, style) in enumerate(cases):
             listing = 'decisions.txt' if index == args.decisions else None
             write_case(out, index, name, block, orient, mb, style, listing)
@@ -252,6 +294,9 @@ def main():
         cases += drop_cases
         for index, case in enumerate(dumped):
             write_dumped(out, len(cases) + index, case)
+        cases += dumped
+        for index, (name, block, orient, mb, style) in enumerate(area_cases):
+            write_case(out, len(cases) + index, name, block, orient, mb, style)
 
 
 if __name__ == '__main__':

@@ -483,8 +483,8 @@ module tb_engine;
     end
   end
 
-  task automatic wait_results();
-    longint limit = cycle + 2_000_000;
+  task automatic wait_results(longint cycles = 2_000_000);
+    longint limit = cycle + cycles;
     bit busy = 1;
     while (busy && cycle < limit) begin
       busy = 0;
@@ -664,6 +664,46 @@ module tb_engine;
     wait_results();
     check(u_mem.backdoor_read_byte(cw_addr(k) + 32'd512) == 8'hA5,
           "nothing written past the codeword area");
+    cw_log2 = CW_LOG2;
+    cfg_glb[IJ2_GLB_CW_LOG2_LSB+:5] = 5'(cw_log2);
+
+    // codewords that end in the last beat of their area, and one a byte longer than its area
+    $display("tb_engine: codewords at the end of their area");
+    foreach (cases[i]) begin
+      if (cases[i].name == "areafit" || cases[i].name == "areaover") begin
+        bit over;
+        over = (cases[i].name == "areaover");
+        cw_log2 = $clog2(cases[i].len) - int'(over);
+        cfg_glb[IJ2_GLB_CW_LOG2_LSB+:5] = 5'(cw_log2);
+        id = next_id;
+        k = next_k;
+        $display("tb_engine: %0d-byte codeword in a %0d-byte area", cases[i].len, 1 << cw_log2);
+        if (over) begin
+          run_case(i, 0, IJ2_ST_CWERR, IJ2_EVC_CW_WERR);
+        end else begin
+          run_case(i, 0);
+        end
+
+        // A job still in flight here has hung the engine, and every later job would wait behind it.
+        wait_results(200_000);
+        if (!jobs[id].done) begin
+          $fatal(1, "tb_engine: job %0d with a %0d-byte codeword in a %0d-byte area never ended",
+                 id, cases[i].len, 1 << cw_log2);
+        end
+
+        // check the cut codeword against the model
+        if (over) begin
+          bit same = 1;
+          for (int b = 0; b < (1 << cw_log2); b++) begin
+            if (u_mem.backdoor_read_byte(cw_addr(k) + 32'(b)) !== cases[i].cw[b]) same = 0;
+          end
+          check(same, $sformatf("job %0d cut codeword equals the model's first %0d bytes", id,
+                                1 << cw_log2));
+          check(u_mem.backdoor_read_byte(cw_addr(k) + 32'(1 << cw_log2)) == 8'hA5,
+                $sformatf("job %0d wrote nothing past its area", id));
+        end
+      end
+    end
     cw_log2 = CW_LOG2;
     cfg_glb[IJ2_GLB_CW_LOG2_LSB+:5] = 5'(cw_log2);
 
