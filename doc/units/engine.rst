@@ -339,11 +339,12 @@ about five cycles per pass while the next pass's first quads are read, and the c
 byte-out shift crosses a byte boundary and fills the item queue.
 
 Synthesis of one engine at the slow corner of ASAP7 (``make synth-unit-engine``) meets the
-2,222 ps clock by +3 ps in its layout estimate with 84,615 cells, 11,170 of them registers, and
-19,672 um2 beside the RAM macros. Its latest path runs from the configuration input into a copy
-of the voted record base (``u_setup_vote``). The voted job words, control and setup registers,
-read tags and write addresses added 1,010 registers, 21,252 cells and 2,173 um2 to the 63,363
-cells, 10,160 registers and 17,499 um2 (+29 ps) of the engine without them. The voter
+2,222 ps clock by +2 ps in its layout estimate with 84,532 cells, 11,170 of them registers, and
+19,705 um2 beside the RAM macros. Its latest path runs from the slot ring base of the
+configuration input into a copy of the voted tile base of job slot 1 (``u_setup_vote``). The
+voted job words, control and setup registers, read tags and write addresses account for 1,010
+registers, about 21,200 cells and 2,200 um2 of this, against 63,363 cells, 10,160 registers and
+17,499 um2 (+29 ps) for the engine without them. The voter
 copies are kept apart by the synthesis constraints, and each copy gets its own input
 multiplexer, which is most of the added cells.
 
