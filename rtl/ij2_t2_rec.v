@@ -52,10 +52,11 @@ module ij2_t2_rec (
   localparam LEN_W = IJ2_RES_LEN_W;
   localparam TAG_DEPTH = 16;
   localparam BEAT_W = 4;
-  localparam TAG_W = 2 + IJ2_DESC_BP_W;
+  localparam TAG_W = 3 + IJ2_DESC_BP_W;
   localparam TAG_END = 0;
   localparam TAG_VOID = 1;
-  localparam TAG_ZBP = 2;
+  localparam TAG_ALLOC = 2;
+  localparam TAG_ZBP = 3;
 
   // issue side
   localparam COUNT_W = 2 + 2 * (K_W + 1) + 2 * K_W;
@@ -75,8 +76,11 @@ module ij2_t2_rec (
   reg packet_mode_q;
   reg [2:0] layer_q;
   reg issue_void_q;
+  reg issue_alloc_q;
   reg [IJ2_DESC_BP_W-1:0] issue_zbp_q;
+  reg slot_void_q;
   reg void_hit;
+  reg void_alloc;
   reg [IJ2_DESC_BP_W-1:0] void_zbp;
   integer entry;
 
@@ -103,6 +107,7 @@ module ij2_t2_rec (
   wire tag_fifo_ready;
   wire tag_out_valid;
   wire [TAG_W-1:0] tag_out_data;
+  wire beat_alloc_word;
   wire beat_void;
   reg [IJ2_DATA_W-1:0] rd_data;
   wire rd_err;
@@ -192,23 +197,32 @@ module ij2_t2_rec (
     end else if (issue_busy_q && !issue_addr_ok_q) begin
       issue_addr_q  <= rec_base + {{(IJ2_ADDR_W - K_W - 11) {1'b0}}, issue_k_q, block_off_q[10:0]};
       issue_beats_q <= block_beats_q;
-      issue_void_q  <= void_hit;
-      issue_zbp_q   <= void_zbp;
+      issue_void_q  <= void_hit | slot_void_q;
+      issue_alloc_q <= void_alloc | slot_void_q;
+      issue_zbp_q   <= slot_void_q ? {IJ2_DESC_BP_W{1'b0}} : void_zbp;
     end else if (ar_fire) begin
       issue_addr_q  <= issue_addr_q + {{(IJ2_ADDR_W - BEAT_W - 4) {1'b0}}, burst_beats, 4'd0};
       issue_beats_q <= issue_beats_q - burst_beats;
     end
   end
 
+  // The flag of the tile's slot is a 256:1 select, so it is registered here and lags the slot by
+  // one cycle. Both are settled long before the first burst address of a job is formed.
+  always @(posedge clk) begin
+    slot_void_q <= void_list[IJ2_VOID_TILE_LSB+tile_slot];
+  end
+
   // find the block in the void record list of the tile's slot
   always @(*) begin
     void_hit = 1'b0;
+    void_alloc = 1'b0;
     void_zbp = {IJ2_DESC_BP_W{1'b0}};
     for (entry = 0; entry < IJ2_VOID_N; entry = entry + 1) begin
       if (void_list[entry*IJ2_VOID_ENTRY_W+IJ2_VOID_VALID] &&
           void_list[entry*IJ2_VOID_ENTRY_W+IJ2_VOID_SLOT_LSB+:IJ2_DESC_SLOT_W] == tile_slot &&
           void_list[entry*IJ2_VOID_ENTRY_W+IJ2_VOID_K_LSB+:K_W] == issue_k_q) begin
         void_hit = 1'b1;
+        void_alloc = void_list[entry*IJ2_VOID_ENTRY_W+IJ2_VOID_ALLOC];
         void_zbp = void_list[entry*IJ2_VOID_ENTRY_W+IJ2_VOID_ZBP_LSB+:IJ2_DESC_BP_W];
       end
     end
@@ -218,7 +232,7 @@ module ij2_t2_rec (
   wire [0:0] fifo_cor;
   wire [0:0] fifo_unc;
 
-  // one tag per burst: does it end the block, is the block void and its zbp
+  // one tag per burst: block end, void block, undefined allocation word and its zbp
   ij2_fifo #(
       .WIDTH(TAG_W),
       .DEPTH(TAG_DEPTH)
@@ -227,7 +241,7 @@ module ij2_t2_rec (
       .rst_n(rst_n),
       .in_valid(ar_fire),
       .in_ready(tag_fifo_ready),
-      .in_data({issue_zbp_q, issue_void_q, burst_beats == issue_beats_q}),
+      .in_data({issue_zbp_q, issue_alloc_q, issue_void_q, burst_beats == issue_beats_q}),
       .out_valid(tag_out_valid),
       .out_ready(mem_r_valid & mem_r_last),
       .out_data(tag_out_data),
@@ -236,15 +250,17 @@ module ij2_t2_rec (
       .err_unc(fifo_unc[0])
   );
 
-  // A void block reads as zero passes with the zbp of its list entry, whatever memory returns.
-  assign beat_void = tag_out_data[TAG_VOID];
+  // A void block reads its layer words as zero, whatever memory returns. Its allocation word is
+  // replaced by the entry's zbp only when the entry marks that word undefined too.
+  assign beat_alloc_word = !packet_mode_q && recv_beat_q == {BEAT_W{1'b0}};
+  assign beat_void = tag_out_data[TAG_VOID] & (tag_out_data[TAG_ALLOC] | ~beat_alloc_word);
   assign rd_err = mem_r_err & ~beat_void;
 
   always @(*) begin
     rd_data = mem_r_data;
     if (beat_void) begin
       rd_data = {IJ2_DATA_W{1'b0}};
-      if (!packet_mode_q && recv_beat_q == {BEAT_W{1'b0}}) begin
+      if (beat_alloc_word) begin
         rd_data[IJ2_DESC_BP_W-1:0] = tag_out_data[TAG_ZBP+:IJ2_DESC_BP_W];
         rd_data[16] = 1'b1;
       end
