@@ -88,9 +88,12 @@ records). Its record is read as usual, but every layer word is replaced by zero 
 on it is ignored. The allocation word is replaced too when the entry has its ``alloc`` bit set,
 by the listed zbp with zero passes forced, and in a voided slot, by zbp 0 with zero passes forced,
 because no block of that tile is ever included. An entry without ``alloc`` leaves the allocation
-word as read, with its read error. The record reader looks the block up when it forms the burst
-address and carries the result with the zbp in the burst's tag, so the pre-pass, the packet
-fetches, the sizing runs and a replay all see the same block with zero passes.
+word as read, with its read error. A listed block of a voided slot is taken as in a voided slot.
+The record reader looks the block up when it forms the burst address and carries the result, the
+``alloc`` bit and the zbp in the burst's tag, so the pre-pass, the packet fetches, the sizing runs
+and a replay all see the same block with zero passes. The flag of the tile's slot is taken from
+a register that follows the list one cycle late. This is safe because rate control sets the flag
+before it sends the tile message.
 
 A packet starts only when ij2_cs has taken every token of the packet before it, so the token queue
 never holds tokens of two packets. The record fetch of the next packet still runs while ij2_cs
@@ -381,7 +384,7 @@ seed 16, protected stores and voted copies   18      220 passed
 seed 21, large and tiny tiles, record faults 12      165 passed
 seed 23, broken TILE_START and TILE_END      6       88 passed
 seed 24, broken tokens in mid-tile           12      142 passed
-seed 25, void records                        10      99 passed
+seed 25, void records and voided slots       10      112 passed
 seed 2, random tables, random start state    6       66 passed
 ============================================ ======= ==========
 
@@ -436,10 +439,17 @@ two of the four BODY cases. The testbench voids the tokens as ij2_cs does at eac
 rest must equal the model's tile closed at that packet, with one restart and one T2_UNC with
 detail 3. The sizing run that follows must close at the recorded packet without an event.
 
-In the seed 25 run one to three coded blocks of each tile are listed as void records, with their
-records overwritten by random bytes, and one other coded block is listed under another slot. The
-expectation is the model's tile with the listed blocks at zero passes and their own zbp, and the
-block listed under the other slot must keep its passes.
+In the seed 25 run every third tile has the flag of its slot set, with every block record
+overwritten by random bytes and the reads of three records failing. The expectation is the model's
+tile with every block at zero passes, which gives empty packets only, and no event. In the other
+tiles one to three coded blocks are listed as void records, alternately with and without
+``alloc``. The record of an entry with ``alloc`` is random and every read of it fails, and the
+block must take the zbp of its entry. An entry without ``alloc`` has zbp 0, and the block keeps
+the allocation word that the model wrote, while its layer words are random and fail on reading.
+In half of these tiles the read of one such allocation word fails too, so the block must be
+dropped as after a lost pre-pass read (zbp 31, T2_MERR with detail 0). The expectation is the
+model's tile with the listed blocks at zero passes. One other coded block is listed under another
+slot and the flag of another slot is set, and the tile must not change.
 
 Every third fault-free tile is also reset in the middle of its packets and then sent again, which
 checks that no handshake is active in reset and that a tile is accepted in the second cycle after

@@ -163,20 +163,42 @@ def main():
                     cases.write('rec %d %d %s\n' % (block.k, offset,
                                                     word[::-1].hex()))
 
-            # Blocks whose record write and rewrite failed hold undefined bytes and are listed
-            # with their zbp, so tier-2 must take them with zero passes. An entry of another slot
-            # names a coded block of this tile and must not change it.
-            if args.void:
+            # A voided slot makes every record random. Otherwise an entry with alloc makes the
+            # whole record random, and one without alloc only the layer words, with the model's
+            # allocation word left in place. The random words also fail on reading.
+            void_fault = None
+            if args.void and case % 3 == 2:
+                cases.write('voidslot\n')
+                for block in blocks:
+                    for offset in range(1536, 1552 + 16 * layers, 16):
+                        cases.write('rec %d %d %s\n' % (block.k, offset, rng.randbytes(16).hex()))
+                for k in rng.sample(range(len(blocks)), min(len(blocks), 3)):
+                    cases.write('voiderr %d %d %d\n' % (k, 1536, 1552 + 16 * layers))
+                for block in blocks:
+                    allocation[block.k] = [0] * layers
+            elif args.void:
                 coded_blocks = [block.k for block in blocks if any(allocation[block.k])]
                 listed = rng.sample(coded_blocks, min(len(coded_blocks), rng.choice((1, 2, 3))))
-                for k in listed:
-                    cases.write('void %d %d\n' % (k, blocks[k].code.zbp))
-                    for offset in range(1536, 1552 + 16 * layers, 16):
+                for index, k in enumerate(listed):
+                    alloc = (index + case) % 2 == 0
+                    first = 1536 if alloc else 1552
+                    cases.write('void %d %d %d\n' % (k, blocks[k].code.zbp if alloc else 0,
+                                                      int(alloc)))
+                    for offset in range(first, 1552 + 16 * layers, 16):
                         cases.write('rec %d %d %s\n' % (k, offset, rng.randbytes(16).hex()))
+                    cases.write('voiderr %d %d %d\n' % (k, first, 1552 + 16 * layers))
                     allocation[k] = [0] * layers
+                    # an allocation word outside the entry still fails as a lost pre-pass read
+                    if not alloc and case % 3 == 1 and void_fault is None:
+                        void_fault = k
                 others = [k for k in coded_blocks if k not in listed]
                 if others:
                     cases.write('voidother %d %d\n' % (rng.choice(others), rng.randrange(32)))
+                cases.write('slotother\n')
+            if void_fault is not None:
+                cases.write('rerr %d %d pre %d %d\n' % (void_fault, 1536, blocks[void_fault].res,
+                                                         blocks[void_fault].orient))
+                blocks[void_fault].code.zbp = 31
 
             if corner == 'pad':
                 cases.write('pad\n')

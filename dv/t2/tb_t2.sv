@@ -20,11 +20,12 @@ module tb_t2;
   logic replay_valid = 1'b0;
   logic [7:0] replay_slot = '0;
 
-  // void record list from rate control: four entries of {valid, slot, block, zbp}
-  localparam int VOID_ENTRIES = 4;
-  localparam int VOID_ENTRY_W = 25;
-  logic [VOID_ENTRIES*VOID_ENTRY_W-1:0] pcrd_void_list = '0;
+  // void record list from rate control: four entries of {alloc, valid, slot, block, zbp}, then
+  // one flag per slot
+  logic [IJ2_VOID_W-1:0] pcrd_void_list = '0;
   int void_count = 0;
+  logic [31:0] void_err_lo[$];
+  logic [31:0] void_err_hi[$];
   logic t2_size_valid;
   logic [31:0] t2_size_bytes;
   logic t2_tk_valid;
@@ -232,6 +233,7 @@ module tb_t2;
   // A lost record word, for the pre-pass or from the first packet on. A later run of the tile
   // closes at the recorded packet before it reaches a broken word, so only the first run logs it.
   task automatic arm_fault(bit first_run);
+    foreach (void_err_lo[i]) u_mem.add_read_error(void_err_lo[i], void_err_hi[i]);
     if (fault_mode == "pre") begin
       u_mem.add_read_error(fault_addr, fault_addr + 15);
       events_expected++;
@@ -619,7 +621,8 @@ module tb_t2;
     while ($fgets(
         line, fd
     )) begin
-      int k, offset, index, layer, res, count, length, last;
+      int k, offset, index, layer, res, count, length, last, alloc;
+      logic [31:0] record_base;
       logic [127:0] word;
       logic [31:0] crc;
       string text;
@@ -654,18 +657,31 @@ module tb_t2;
         cfg_frame[(case_index%2)*IJ2_CFG_W+:IJ2_CFG_W] = cfg;
         pcrd_void_list = '0;
         void_count = 0;
+      end else if (line == "voidslot\n") begin
+        pcrd_void_list[IJ2_VOID_TILE_LSB+case_index%4] = 1'b1;
+        $display("tb_t2: case %0d voids its slot", case_index);
+      end else if (line == "slotother\n") begin
+        pcrd_void_list[IJ2_VOID_TILE_LSB+(case_index+1)%4] = 1'b1;
+        $display("tb_t2: case %0d voids another slot", case_index);
+      end else if ($sscanf(line, "voiderr %d %d %d", k, offset, length) == 3) begin
+        record_base = SLOT_BASE + (32'(case_index % 4) << SLOT_LOG2) + REC_OFF + (32'(k) << 11);
+        void_err_lo.push_back(record_base + 32'(offset));
+        void_err_hi.push_back(record_base + 32'(length) - 32'd1);
+        $display("tb_t2: case %0d fails the reads of block %0d at offsets %0d to %0d",
+                 case_index, k, offset, length - 1);
       end else if ($sscanf(line, "voidother %d %d", k, offset) == 2) begin
-        pcrd_void_list[void_count*VOID_ENTRY_W+:VOID_ENTRY_W] = {
-          1'b1, 8'((case_index + 1) % 4), 11'(k), 5'(offset)
+        pcrd_void_list[void_count*IJ2_VOID_ENTRY_W+:IJ2_VOID_ENTRY_W] = {
+          2'b11, 8'((case_index + 1) % 4), 11'(k), 5'(offset)
         };
         void_count++;
         $display("tb_t2: case %0d lists block %0d of another slot as void", case_index, k);
-      end else if ($sscanf(line, "void %d %d", k, offset) == 2) begin
-        pcrd_void_list[void_count*VOID_ENTRY_W+:VOID_ENTRY_W] = {
-          1'b1, 8'(case_index % 4), 11'(k), 5'(offset)
+      end else if ($sscanf(line, "void %d %d %d", k, offset, alloc) == 3) begin
+        pcrd_void_list[void_count*IJ2_VOID_ENTRY_W+:IJ2_VOID_ENTRY_W] = {
+          alloc[0], 1'b1, 8'(case_index % 4), 11'(k), 5'(offset)
         };
         void_count++;
-        $display("tb_t2: case %0d lists block %0d as void, zbp %0d", case_index, k, offset);
+        $display("tb_t2: case %0d lists block %0d as void, zbp %0d, alloc %0d", case_index, k,
+                 offset, alloc);
       end else if ($sscanf(line, "rec %d %d %h", k, offset, word) == 3) begin
         u_mem.backdoor_write_word(
             SLOT_BASE + (32'(case_index % 4) << SLOT_LOG2) + REC_OFF + (32'(k) << 11) + 32'(offset),
@@ -820,6 +836,8 @@ module tb_t2;
           check(events == 0, $sformatf("case %0d: %0d events after reset", case_index, events));
         end
         fault_mode  = "";
+        void_err_lo.delete();
+        void_err_hi.delete();
         unc_packet  = -1;
         vote_packet = -1;
         mid_packet  = -1;
