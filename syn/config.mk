@@ -49,3 +49,9 @@ endif
 # Repair every failing end, and leave a small hold margin at the fast corner
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN = 10
+
+# The tile message reaches tier-2's closing record voter through the hold buffers of its input,
+# and a repair that aims at zero setup slack left it 0.7 ps short. Aim 20 ps past it.
+ifeq ($(DESIGN_NAME),ij2_t2)
+export SETUP_SLACK_MARGIN = 20
+endif
