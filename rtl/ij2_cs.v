@@ -111,6 +111,8 @@ module ij2_cs (
   wire last_tile_q;
   wire [IJ2_CS_INDEX_W-1:0] index_q;
   wire [IJ2_CS_OFF_W-1:0] staged_q;
+  wire [IJ2_CS_OFF_W-1:0] area_size_q;
+  wire [IJ2_ADDR_W:0] area_end_q;
   wire readback_start;
   wire readback_bad;
   wire com_more;
@@ -150,6 +152,7 @@ module ij2_cs (
   wire [19:0] body_left_q;
   wire body_err_q;
   wire body_out_q;
+  wire body_past_q;
   wire body_fail;
   wire body_reenc;
   wire body_pop;
@@ -193,6 +196,7 @@ module ij2_cs (
   wire [IJ2_CS_OUT_W-1:0] wr_out;
   wire wr_replay_idle;
   wire wr_data_retried;
+  wire wr_area_drop;
   wire patch_done;
   wire patch_err;
   wire patch_retry;
@@ -284,6 +288,7 @@ module ij2_cs (
       .rd_drained(rd_drained),
       .rq_out_valid(rq_out_valid),
       .tp_area(tp_area),
+      .spare_q(spare_q),
       .index_q(index_q),
       .staged_q(staged_q),
       .wr_flush_q(wr_flush_q),
@@ -293,6 +298,8 @@ module ij2_cs (
       .patch_addr(patch_addr),
       .patch_data(patch_data),
       .patch_strb(patch_strb),
+      .area_size_q(area_size_q),
+      .area_end_q(area_end_q),
       .first_tile_q(first_tile_q),
       .last_tile_q(last_tile_q),
       .com_more(com_more),
@@ -329,6 +336,7 @@ module ij2_cs (
       .start_addr(tp_area),
       .rewind(rewind_ready),
       .rewind_addr(tp_base_q + {rewind_off[31:4], 4'd0}),
+      .area_end(area_end_q),
       .patch(state_q == S_PATCH),
       .patch_wait(state_q == S_PATCH_WAIT),
       .patch_clear(state_q == S_DRAIN),
@@ -343,6 +351,7 @@ module ij2_cs (
       .wr_out(wr_out),
       .replay_idle(wr_replay_idle),
       .data_retried(wr_data_retried),
+      .area_drop(wr_area_drop),
       .replay_cor(replay_cor),
       .replay_unc(replay_unc),
       .state_cor(wr_state_cor),
@@ -377,6 +386,7 @@ module ij2_cs (
       .body_k_q(body_k_q),
       .spare_q(spare_q),
       .resume_q(resume_q),
+      .area_size_q(area_size_q),
       .wr_out(wr_out),
       .patch_err(patch_err),
       .patch_retry(patch_retry),
@@ -480,6 +490,8 @@ module ij2_cs (
       .cw_base_q(cw_base_q),
       .body_k_q(body_k_q),
       .spare_q(spare_q),
+      .staged_q(staged_q),
+      .area_size_q(area_size_q),
       .tk_take(tk_take),
       .tk_type(tk_type),
       .tk_payload(tk_payload),
@@ -499,6 +511,7 @@ module ij2_cs (
       .reenc_k_q(reenc_k_q),
       .body_err_q(body_err_q),
       .body_out_q(body_out_q),
+      .body_past_q(body_past_q),
       .crc_lost_q(crc_lost_q),
       .body_fail(body_fail),
       .body_reenc(body_reenc),
@@ -553,6 +566,7 @@ module ij2_cs (
       .body_reenc(body_reenc),
       .body_err_q(body_err_q),
       .body_out_q(body_out_q),
+      .body_past_q(body_past_q),
       .crc_lost_q(crc_lost_q),
       .piece_off_q(piece_off_q),
       .rewind_ready(rewind_ready),
@@ -562,6 +576,7 @@ module ij2_cs (
       .mem_b_valid(mem_b_valid),
       .mem_b_err(mem_b_err),
       .wr_data_retried(wr_data_retried),
+      .area_drop(wr_area_drop),
       .replay_unc(replay_unc),
       .writer_queue_unc(writer_queue_unc),
       .pack_code_unc(pack_code_unc),

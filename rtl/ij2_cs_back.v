@@ -19,6 +19,7 @@ module ij2_cs_back (
     input wire [`IJ2_DESC_BLK_W-1:0] body_k_q,
     input wire spare_q,
     input wire [`IJ2_CS_OFF_W-1:0] resume_q,
+    input wire [`IJ2_CS_OFF_W-1:0] area_size_q,
 
     // write side status
     input wire [`IJ2_CS_OUT_W-1:0] wr_out,
@@ -73,6 +74,7 @@ module ij2_cs_back (
   reg [IJ2_ADDR_W-1:0] rd_start_addr;
   reg [IJ2_CS_BEAT_W-1:0] rd_start_beats;
   wire [IJ2_CS_BEAT_W-1:0] rd_staged_beats;
+  reg [IJ2_CS_BEAT_W-1:0] rd_inside_beats_q;
   reg [IJ2_ADDR_W-1:0] desc_base_q;
 
   // reads: codeword pieces, the descriptor, then the staged tile-part
@@ -82,20 +84,27 @@ module ij2_cs_back (
   assign rd_start = (state_q == S_BODY_ADDR) || (state_q == S_RB_AGAIN) || readback_start ||
       (state_q == S_DESC1);
 
+  // Read back only the beats that end inside the staging area. The reader sends zero beats for
+  // the rest, so the output keeps the length of Psot.
+  always @(posedge clk) begin
+    rd_inside_beats_q <= (rd_staged_beats < area_size_q[31:4]) ? rd_staged_beats :
+        area_size_q[31:4];
+  end
+
   always @(*) begin
     if (state_q == S_BODY_ADDR) begin
       rd_start_addr  = {body_src_q[31:4], 4'd0};
       rd_start_beats = rd_body_beats;
     end else if (state_q == S_RB_AGAIN) begin
       rd_start_addr  = tp_base_q + {out_beat, 4'd0};
-      rd_start_beats = rd_staged_beats - out_beat;
+      rd_start_beats = rd_inside_beats_q - out_beat;
     end else if (state_q == S_DESC1) begin
       rd_start_addr = desc_base_q + {{(IJ2_ADDR_W - K_W - IJ2_REC_BYTES_LOG2) {1'b0}}, body_k_q,
           IJ2_REC_DESC_OFF[IJ2_REC_BYTES_LOG2-1:0]};
       rd_start_beats = 28'd1;
     end else begin
       rd_start_addr  = tp_base_q;
-      rd_start_beats = rd_staged_beats;
+      rd_start_beats = rd_inside_beats_q;
     end
   end
 
@@ -120,6 +129,7 @@ module ij2_cs_back (
       .start(rd_start),
       .start_addr(rd_start_addr),
       .start_beats(rd_start_beats),
+      .start_fill(readback_start || state_q == S_RB_AGAIN),
       .stop(state_q == S_RB_DRAIN),
       .finish(state_q == S_BODY_CHECK || state_q == S_DONE ||
               (state_q == S_DESC_WAIT && rq_out_valid)),
@@ -183,6 +193,6 @@ module ij2_cs_back (
 
   // Bits this block leaves unused, gathered for the linter. An uncorrectable read queue beat
   // reaches the unit as a read error.
-  wire unused_inputs = &{1'b0, cfg_glb, tile_q, body_src_q[3:0], queue_unc};
+  wire unused_inputs = &{1'b0, cfg_glb, tile_q, body_src_q[3:0], queue_unc, area_size_q[3:0]};
 
 endmodule

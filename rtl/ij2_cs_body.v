@@ -10,6 +10,8 @@ module ij2_cs_body (
     input wire [`IJ2_ADDR_W-1:0] cw_base_q,
     input wire [`IJ2_DESC_BLK_W-1:0] body_k_q,
     input wire spare_q,
+    input wire [`IJ2_CS_OFF_W-1:0] staged_q,
+    input wire [`IJ2_CS_OFF_W-1:0] area_size_q,
 
     // body tokens from tier-2
     input wire tk_take,
@@ -37,6 +39,7 @@ module ij2_cs_body (
     input wire [`IJ2_DESC_BLK_W-1:0] reenc_k_q,
     output reg body_err_q,
     output reg body_out_q,
+    output reg body_past_q,
     output reg crc_lost_q,
     output wire body_fail,
     output wire body_reenc,
@@ -53,6 +56,8 @@ module ij2_cs_body (
   reg [31:0] body_crc_exp_q;
   reg [3:0] body_pos_q;
   reg [31:0] crc_q;
+  reg body_zero_q;
+  wire body_skip;
   wire [4:0] body_room;
   wire [3:0] body_take;
   wire [127:0] body_shift;
@@ -68,14 +73,16 @@ module ij2_cs_body (
   assign body_room = body_pos_q[3] ? 5'd16 - {1'b0, body_pos_q} : 5'd8 - {1'b0, body_pos_q};
   assign body_take = ({15'd0, body_room} > body_left_q) ? body_left_q[3:0] : body_room[3:0];
   assign body_shift = rq_out_data[IJ2_DATA_W-1:0] >> {body_pos_q, 3'd0};
-  assign body_pop = ({1'b0, body_pos_q} + {1'b0, body_take} == 5'd16) ||
-      ({16'd0, body_take} == body_left_q);
-  assign rd_body_beats = (body_len_q == 20'd0 || body_out_q) ? 28'd0 :
+  assign body_pop = !body_zero_q && (({1'b0, body_pos_q} + {1'b0, body_take} == 5'd16) ||
+      ({16'd0, body_take} == body_left_q));
+  assign body_skip = body_out_q || body_past_q;
+  assign rd_body_beats = (body_len_q == 20'd0 || body_skip) ? 28'd0 :
       ({24'd0, body_src_q[3:0]} + {8'd0, body_len_q} + 28'd15) >> 4;
 
   // The shifted half beat is registered before the CRC step and the packer, which keeps the
   // read queue, the byte shift and the CRC out of one cycle.
-  assign piece_load = (state_q == S_BODY) && rq_out_valid && (body_left_q != 20'd0) &&
+  assign piece_load = (state_q == S_BODY) && (rq_out_valid || body_zero_q) &&
+      (body_left_q != 20'd0) &&
       (!piece_valid_q || pack_ready);
 
   always @(posedge clk or negedge rst_n) begin
@@ -90,19 +97,33 @@ module ij2_cs_body (
 
   always @(posedge clk) begin
     if (piece_load) begin
-      piece_data_q  <= (spare_q && rq_out_data[IJ2_DATA_W]) ? 64'd0 : body_shift[63:0];
+      piece_data_q  <= (body_zero_q || (spare_q && rq_out_data[IJ2_DATA_W])) ? 64'd0 :
+          body_shift[63:0];
       piece_count_q <= body_take;
     end
   end
 
-  // A piece that would end past the block's codeword area is never read and counts as a read
-  // error, so a damaged record cannot move the copy outside the slot.
+  // A piece that would end past the block's codeword area, or past the end of the staging area,
+  // is never read and counts as a read error, so a damaged record cannot move the copy outside
+  // the slot. An empty piece writes nothing and never fails this way.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      body_out_q <= 1'b0;
+      body_out_q  <= 1'b0;
+      body_past_q <= 1'b0;
     end else if (state_q == S_BODY_SETUP) begin
       body_out_q <= ({13'd0, body_off_q} + {13'd0, body_len_q}) >
           (33'd1 << cfg_glb[IJ2_GLB_CW_LOG2_LSB+:5]);
+      body_past_q <= (body_len_q != 20'd0) &&
+          ({1'b0, staged_q} + {13'd0, body_len_q} > {1'b0, area_size_q});
+    end
+  end
+
+  // In a rebuild such a piece is copied as zero bytes instead, which keeps every length.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      body_zero_q <= 1'b0;
+    end else if (state_q == S_BODY_ADDR) begin
+      body_zero_q <= spare_q && body_skip;
     end
   end
 
@@ -111,9 +132,9 @@ module ij2_cs_body (
     if (!rst_n) begin
       body_err_q <= 1'b0;
     end else if (state_q == S_BODY_ADDR) begin
-      body_err_q <= body_out_q;
+      body_err_q <= body_skip;
     end else if (state_q == S_BODY) begin
-      if (piece_load && rq_out_data[IJ2_DATA_W]) begin
+      if (piece_load && !body_zero_q && rq_out_data[IJ2_DATA_W]) begin
         body_err_q <= 1'b1;
       end
     end
@@ -137,7 +158,7 @@ module ij2_cs_body (
       S_BODY_ADDR: begin
         crc_q <= 32'hFFFF_FFFF;
         body_pos_q <= body_src_q[3:0];
-        if (body_out_q) begin
+        if (body_skip && !spare_q) begin
           body_left_q <= 20'd0;
         end
       end

@@ -29,6 +29,8 @@ module ij2_cs_event (
     input wire crc_lost_q,
     input wire body_err_q,
     input wire body_out_q,
+    input wire body_past_q,
+    input wire area_drop,
     input wire desc_bad_q,
     input wire rebuild_log,
     input wire zero_prefix_q,
@@ -60,6 +62,8 @@ module ij2_cs_event (
   wire vote_unc_log;
   reg ev_in_valid;
   reg [IJ2_EV_W-1:0] ev_in_data;
+  reg drop_pending_q;
+  reg drop_log;
 
   // A word without a majority is logged once, and the unit goes on with the first copy.
   always @(posedge clk or negedge rst_n) begin
@@ -71,9 +75,21 @@ module ij2_cs_event (
   end
   assign vote_unc_log = (tile_unc || block_unc || park_unc) && !vote_unc_q;
 
+  // Hold the note of a dropped beat until the log takes it, because it has the lowest priority.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_pending_q <= 1'b0;
+    end else if (area_drop) begin
+      drop_pending_q <= 1'b1;
+    end else if (drop_log) begin
+      drop_pending_q <= 1'b0;
+    end
+  end
+
   // log failures and write errors
   always @(*) begin
     ev_in_valid = 1'b0;
+    drop_log = 1'b0;
     ev_in_data = {IJ2_EV_W{1'b0}};
     ev_in_data[IJ2_EV_BAND_LSB+:2] = tile_q[IJ2_TMSG_BAND_LSB+:2];
     ev_in_data[IJ2_EV_TILE_LSB+:IJ2_TILE_IDX_W] = tile_q[IJ2_TMSG_TILE_LSB+:IJ2_TILE_IDX_W];
@@ -114,7 +130,8 @@ module ij2_cs_event (
     end else if (state_q == S_FAIL_LOG && body_err_q) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_CW_RERR;
-      ev_in_data[IJ2_EV_DETAIL_LSB+1] = body_out_q;
+      ev_in_data[IJ2_EV_DETAIL_LSB+1] = body_out_q || (body_past_q && spare_q);
+      ev_in_data[IJ2_EV_DETAIL_LSB+2] = body_past_q && !body_out_q && !spare_q;
     end else if (state_q == S_FAIL_LOG) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_CRC_MISMATCH;
@@ -140,6 +157,12 @@ module ij2_cs_event (
         (state_q == S_PATCH || state_q == S_PATCH_WAIT) ? patch_retry : wr_data_retried,
         state_q == S_PATCH || state_q == S_PATCH_WAIT
       };
+    end else if (drop_pending_q) begin
+      ev_in_valid = 1'b1;
+      drop_log = 1'b1;
+      ev_in_data[IJ2_EV_BLK_LSB+:K_W] = {K_W{1'b0}};
+      ev_in_data[IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] = IJ2_EVC_TP_WERR;
+      ev_in_data[IJ2_EV_DETAIL_LSB+2] = 1'b1;
     end
   end
 

@@ -13,6 +13,7 @@ module ij2_cs_rd #(
     input wire start,
     input wire [ADDR_W-1:0] start_addr,
     input wire [BEAT_W-1:0] start_beats,
+    input wire start_fill,
     input wire stop,
     input wire finish,
     output wire idle,
@@ -55,6 +56,9 @@ module ij2_cs_rd #(
   wire eq_in_ready;
   wire eq_out_valid;
   wire [$clog2(RQ_DEPTH):0] eq_count;
+  reg fill_q;
+  reg real_done_q;
+  wire fill_valid;
 
   // bursts of up to 16 beats, never across a page, with room reserved for every beat
   assign rd_to_page = 9'd256 - {1'b0, rd_addr_q[11:4]};
@@ -65,7 +69,7 @@ module ij2_cs_rd #(
   assign mem_ar_addr = rd_addr_q;
   assign mem_ar_len = rd_burst[3:0] - 4'd1;
   assign ar_fire = mem_ar_valid & mem_ar_ready;
-  assign beat_pop = beat_valid & beat_ready;
+  assign beat_pop = beat_valid & beat_ready & !fill_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -101,6 +105,24 @@ module ij2_cs_rd #(
       rd_addr_q <= rd_addr_q + {23'd0, rd_burst, 4'd0};
     end
   end
+
+  // Once every beat that may be read has been taken, a filling read goes on with zero beats
+  // until it is finished or stopped. The flag is registered, so the zeros follow a cycle late.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_q <= 1'b0;
+      real_done_q <= 1'b0;
+    end else begin
+      if (start) begin
+        fill_q <= start_fill;
+      end else if (stop || finish) begin
+        fill_q <= 1'b0;
+      end
+      real_done_q <= !start && (rd_beats_q == 28'd0) && (rd_reserved_q == 7'd0);
+    end
+  end
+
+  assign fill_valid = fill_q && real_done_q;
 
   assign idle = !rd_busy_q || (rd_beats_q == 28'd0 && rd_reserved_q == 7'd0);
   assign drained = (rd_reserved_q == 7'd0);
@@ -235,9 +257,9 @@ module ij2_cs_rd #(
     end
   end
 
-  assign beat_valid = head_valid_q;
-  assign beat_data = head_word[DATA_W-1:0];
-  assign beat_err = head_word[DATA_W] || head_unc_q || unc_pulse;
+  assign beat_valid = head_valid_q || fill_valid;
+  assign beat_data = fill_valid ? {DATA_W{1'b0}} : head_word[DATA_W-1:0];
+  assign beat_err = !fill_valid && (head_word[DATA_W] || head_unc_q || unc_pulse);
 
   // Fields and status this module leaves unused, gathered for the linter.
   wire unused_inputs = &{1'b0, mem_r_last, rq_count, rq_in_ready, eq_in_ready, eq_out_valid, eq_count};

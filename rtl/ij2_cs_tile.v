@@ -36,6 +36,7 @@ module ij2_cs_tile (
     input wire rd_drained,
     input wire rq_out_valid,
     input wire [`IJ2_ADDR_W-1:0] tp_area,
+    input wire spare_q,
 
     // tile-part position
     output reg [`IJ2_CS_INDEX_W-1:0] index_q,
@@ -47,6 +48,8 @@ module ij2_cs_tile (
     output wire [`IJ2_ADDR_W-1:0] patch_addr,
     output wire [`IJ2_CS_PATCH_W-1:0] patch_data,
     output wire [`IJ2_CS_PATCH_STRB_W-1:0] patch_strb,
+    output reg [`IJ2_CS_OFF_W-1:0] area_size_q,
+    output reg [`IJ2_ADDR_W:0] area_end_q,
 
     // tile position in the band, and padding
     output wire first_tile_q,
@@ -76,6 +79,17 @@ module ij2_cs_tile (
   reg [IJ2_CS_OFF_W-1:0] tp_size_q;
   wire [3:0] pad_last;
   wire [IJ2_ADDR_W-1:0] patch_pos;
+  reg [2:0] end_scan_q;
+  reg [IJ2_ADDR_W-1:0] end_offset;
+  reg [IJ2_ADDR_W-1:0] tp_bound_q;
+  reg [IJ2_ADDR_W-1:0] spare_bound_q;
+  reg [IJ2_CS_OFF_W-1:0] tp_limit_q;
+  reg [IJ2_CS_OFF_W-1:0] spare_limit_q;
+  wire [IJ2_ADDR_W-1:0] tp_off;
+  wire [IJ2_ADDR_W-1:0] spare_off;
+  wire [IJ2_ADDR_W-1:0] slot_size;
+  wire [IJ2_ADDR_W:0] tp_span;
+  wire [IJ2_ADDR_W:0] spare_span;
 
   // Hold the token ready low in reset from a flop, not from the reset net, so the reset
   // reaches only asynchronous pins.
@@ -159,6 +173,64 @@ module ij2_cs_tile (
   // slot of the tile
   assign slot_addr = cfg_glb[IJ2_GLB_SLOT_BASE_LSB+:32] +
       ({24'd0, tile_q[IJ2_TMSG_SLOT_LSB+:8]} << cfg_glb[IJ2_GLB_SLOT_LOG2_LSB+:5]);
+
+  // Work out where both staging areas end, one area offset a cycle. The scan runs all the time, so
+  // a register change or an upset in these flops is mended within two rounds of seven cycles.
+  assign tp_off = cfg_glb[IJ2_GLB_TP_OFF_LSB+:32];
+  assign spare_off = cfg_glb[IJ2_GLB_SPARE_OFF_LSB+:32];
+  assign slot_size = 32'd1 << cfg_glb[IJ2_GLB_SLOT_LOG2_LSB+:5];
+
+  always @(*) begin
+    case (end_scan_q)
+      3'd0: end_offset = cfg_glb[IJ2_GLB_CW_OFF_LSB+:32];
+      3'd1: end_offset = cfg_glb[IJ2_GLB_REC_OFF_LSB+:32];
+      3'd2: end_offset = cfg_glb[IJ2_GLB_HULL_OFF_LSB+:32];
+      3'd3: end_offset = tp_off;
+      3'd4: end_offset = spare_off;
+      default: end_offset = cfg_glb[IJ2_GLB_ROI_OFF_LSB+:32];
+    endcase
+  end
+
+  assign tp_span = {1'b0, tp_bound_q} - {1'b0, tp_off};
+  assign spare_span = {1'b0, spare_bound_q} - {1'b0, spare_off};
+
+  // The sizes leave reset at their largest value, so nothing is cut before the first scan ends.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_scan_q <= 3'd6;
+      tp_limit_q <= {IJ2_CS_OFF_W{1'b1}};
+      spare_limit_q <= {IJ2_CS_OFF_W{1'b1}};
+      area_size_q <= {IJ2_CS_OFF_W{1'b1}};
+    end else begin
+      end_scan_q <= (end_scan_q == 3'd6) ? 3'd0 : end_scan_q + 3'd1;
+      if (end_scan_q == 3'd6) begin
+        tp_limit_q <= tp_span[IJ2_ADDR_W] ? {IJ2_CS_OFF_W{1'b0}} : tp_span[IJ2_ADDR_W-1:0];
+        spare_limit_q <= spare_span[IJ2_ADDR_W] ? {IJ2_CS_OFF_W{1'b0}} :
+            spare_span[IJ2_ADDR_W-1:0];
+      end
+      area_size_q <= spare_q ? spare_limit_q : tp_limit_q;
+    end
+  end
+
+  // keep the lowest offset above each area, starting from the slot end
+  always @(posedge clk) begin
+    if (end_scan_q == 3'd6) begin
+      tp_bound_q <= slot_size;
+      spare_bound_q <= slot_size;
+    end else begin
+      if (end_offset > tp_off && end_offset < tp_bound_q) begin
+        tp_bound_q <= end_offset;
+      end
+      if (end_offset > spare_off && end_offset < spare_bound_q) begin
+        spare_bound_q <= end_offset;
+      end
+    end
+  end
+
+  // end address of the area in use
+  always @(posedge clk) begin
+    area_end_q <= {1'b0, tp_base_q} + {1'b0, area_size_q};
+  end
 
   // tile-part position, flushes, slot free and EOC
   always @(posedge clk or negedge rst_n) begin

@@ -23,6 +23,7 @@ module ij2_cs_wr #(
     input wire [ADDR_W-1:0] start_addr,
     input wire rewind,
     input wire [ADDR_W-1:0] rewind_addr,
+    input wire [ADDR_W:0] area_end,
 
     // Psot patch
     input wire patch,
@@ -41,6 +42,7 @@ module ij2_cs_wr #(
     output wire [OUT_W-1:0] wr_out,
     output wire replay_idle,
     output wire data_retried,
+    output wire area_drop,
 
     // protection
     output wire replay_cor,
@@ -87,7 +89,17 @@ module ij2_cs_wr #(
   reg wr_in_burst_q;
   reg [5:0] wr_out_q;
   wire [8:0] wr_to_page;
+  wire [ADDR_W:0] wr_to_end;
+  wire [4:0] wr_page_max;
   wire [4:0] wr_burst_max;
+  reg [4:0] wr_room_q;
+  reg [1:0] wr_room_wait_q;
+  wire wr_room_ok;
+  wire wr_drop;
+  reg dropped_q;
+  reg [1:0] patch_inside_q;
+  wire patch_inside;
+  wire patch_skip;
   wire wr_can_issue;
   wire normal_aw_fire;
   wire replay_read;
@@ -169,15 +181,68 @@ module ij2_cs_wr #(
       .err_unc(fifo_unc[1])
   );
 
-  // write bursts of up to 16 beats, never across a page
+  // Write bursts of up to 16 beats, never across a page nor past the staging area end. The room
+  // is registered from the address and the area end, which follows the tile-part base a cycle
+  // later, so it is trusted two cycles after a start and one cycle after any other move.
   assign wr_to_page = 9'd256 - {1'b0, wr_addr_q[11:4]};
-  assign wr_burst_max = (wr_to_page < 9'd16) ? wr_to_page[4:0] : 5'd16;
+  assign wr_page_max = (wr_to_page < 9'd16) ? wr_to_page[4:0] : 5'd16;
+  assign wr_to_end = area_end - {1'b0, wr_addr_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_room_q <= 5'd0;
+      wr_room_wait_q <= 2'b11;
+    end else begin
+      if (wr_to_end[ADDR_W] || wr_to_end[ADDR_W-1:4] < {{(ADDR_W - 9) {1'b0}}, wr_page_max}) begin
+        wr_room_q <= wr_to_end[ADDR_W] ? 5'd0 : wr_to_end[8:4];
+      end else begin
+        wr_room_q <= wr_page_max;
+      end
+      if (start) begin
+        wr_room_wait_q <= 2'b11;
+      end else if (rewind || normal_aw_fire) begin
+        wr_room_wait_q <= 2'b01;
+      end else begin
+        wr_room_wait_q <= {1'b0, wr_room_wait_q[1]};
+      end
+    end
+  end
+
+  assign wr_room_ok = (wr_room_wait_q == 2'b00);
+  assign wr_burst_max = wr_room_q;
   assign wr_burst_len = (beat_count < {1'b0, wr_burst_max}) ? beat_count[4:0] : wr_burst_max;
-  assign wr_can_issue = !wr_in_burst_q && !wr_aw_pending_q && !patch &&
+  assign wr_can_issue = !wr_in_burst_q && !wr_aw_pending_q && !patch && wr_room_ok &&
+      (wr_room_q != 5'd0) &&
       ((beat_count >= {1'b0, wr_burst_max}) || (flush && beat_count != 0)) &&
       !slot_busy_q[issue_slot_q] && (replay_req_q == 2'b00) && (rp_state_q == RP_IDLE);
 
-  assign mem_aw_valid = patch ? (patch_phase_q == 1'b0) :
+  // Drop the beats at or past the area end. They are taken from the queue without a burst.
+  assign wr_drop = wq_out_valid && wr_room_ok && (wr_room_q == 5'd0) && !wr_in_burst_q &&
+      !wr_aw_pending_q && !patch && (rp_state_q == RP_IDLE);
+
+  // Skip a Psot beat that lies past the area end
+  always @(posedge clk) begin
+    patch_inside_q[0] <= {1'b0, patch_addr} + 33'd16 <= area_end;
+    patch_inside_q[1] <= {1'b0, patch_addr} + 33'd32 <= area_end;
+  end
+
+  assign patch_inside = patch_beat_q[0] ? patch_inside_q[1] : patch_inside_q[0];
+  assign patch_skip = patch && !patch_phase_q && !patch_inside;
+
+  // note the first beat of the tile-part that is dropped
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropped_q <= 1'b0;
+    end else if (start) begin
+      dropped_q <= 1'b0;
+    end else if (wr_drop || patch_skip) begin
+      dropped_q <= 1'b1;
+    end
+  end
+
+  assign area_drop = (wr_drop || patch_skip) && !dropped_q;
+
+  assign mem_aw_valid = patch ? (!patch_phase_q && patch_inside) :
       ((rp_state_q == RP_AW) || wr_aw_pending_q);
   assign mem_aw_addr = patch ?
       (patch_addr + {27'd0, patch_beat_q[0], 4'd0}) :
@@ -195,7 +260,8 @@ module ij2_cs_wr #(
       wq_out_data[DATA_W+:STRB_W]);
   assign mem_w_last = patch ? 1'b1 : ((rp_state_q == RP_W) ?
       (rp_beat_q + 5'd1 == slot_len_q[rp_slot_q]) : (wr_beat_q + 5'd1 == wr_burst_q));
-  assign wq_out_ready = !patch && (rp_state_q != RP_W) && wr_in_burst_q && mem_w_ready;
+  assign wq_out_ready = (!patch && (rp_state_q != RP_W) && wr_in_burst_q && mem_w_ready) ||
+      wr_drop;
 
   // Each data burst keeps its beats in one of two replay slots until its response, so a failed
   // burst is written once more; a second failure is logged and the bytes are left as written.
@@ -345,7 +411,7 @@ module ij2_cs_wr #(
   ) u_replay_ram (
       .clk(clk),
       .rst_n(rst_n),
-      .en((wq_out_valid && wq_out_ready) || replay_read),
+      .en((wq_out_valid && wq_out_ready && !wr_drop) || replay_read),
       .we(!replay_read),
       .addr(replay_read ? {rp_slot_q, replay_beat} : {cur_slot_q, wr_beat_q[3:0]}),
       .wdata(wq_out_data),
@@ -374,7 +440,7 @@ module ij2_cs_wr #(
         wr_in_burst_q <= 1'b1;
         wr_beat_q <= 5'd0;
       end
-      if (wq_out_valid && wq_out_ready) begin
+      if (wq_out_valid && wq_out_ready && !wr_drop) begin
         wr_beat_q <= wr_beat_q + 5'd1;
         if (wr_beat_q + 5'd1 == wr_burst_q) begin
           wr_in_burst_q <= 1'b0;
@@ -383,7 +449,9 @@ module ij2_cs_wr #(
 
       // Psot beats, one or two single-beat bursts
       if (patch) begin
-        if (!patch_phase_q && mem_aw_ready) begin
+        if (patch_skip) begin
+          patch_beat_q <= patch_beat_q + 2'd1;
+        end else if (!patch_phase_q && mem_aw_ready) begin
           patch_phase_q <= 1'b1;
         end else if (patch_phase_q && mem_w_ready) begin
           patch_phase_q <= 1'b0;
@@ -438,7 +506,7 @@ module ij2_cs_wr #(
   assign wr_out = wr_out_q;
   assign replay_idle = (replay_req_q == 2'b00) && (rp_state_q == RP_IDLE);
   assign data_retried = slotq_out_valid && slot_retried_q[slotq_out_data];
-  assign patch_done = patch && patch_phase_q && mem_w_ready &&
+  assign patch_done = patch && ((patch_phase_q && mem_w_ready) || patch_skip) &&
       (patch_beat_q[0] || patch_strb[31:16] == 16'd0);
   assign patch_err = patch_err_q;
   assign patch_retry = patch_retry_q;
