@@ -56,6 +56,16 @@ def main():
     parser.add_argument('--outside', action='store_true',
                         help='a piece of band 0 ends past its block\'s codeword area, so it is '
                              'never read and its block gets zero passes')
+    parser.add_argument('--piece-end', action='store_true',
+                        help='the tile-part area of band 0 ends inside its last piece, so the '
+                             'block gets zero passes')
+    parser.add_argument('--header-end', action='store_true',
+                        help='the tile-part area of band 1 tile 0 ends inside its main header, so '
+                             'the bytes past the end are dropped and read back as zeros')
+    parser.add_argument('--undefined', action='store_true',
+                        help='the first data burst of band 0 fails twice, and in the replay '
+                             'one piece runs past its block\'s codeword area, so the rebuild '
+                             'copies it as zero bytes')
     args = parser.parse_args()
     rng = random.Random(args.seed)
     os.makedirs(args.out, exist_ok=True)
@@ -111,7 +121,7 @@ def main():
                 carry = args.carry and band == 2 and index < 2
 
                 # The first data burst of band 0 fails twice, and that tile has no other fault.
-                lost = args.lost_burst and band == 0 and index == 0
+                lost = (args.lost_burst or args.undefined) and band == 0 and index == 0
 
                 # Directed tiles of the park set. The budgeted ones lose the descriptors of their
                 # failing blocks, so every such block gets zero passes.
@@ -122,6 +132,12 @@ def main():
                     role = OVERFLOW_ROLES.get((band, index))
                 if args.outside and band == 0 and index == 0:
                     role = 'outside'
+                if args.piece_end and band == 0 and index == 0:
+                    role = 'tpend'
+                if args.header_end and band == 1 and index == 0:
+                    role = 'tiny'
+                if args.undefined and band == 0 and index == 0:
+                    role = 'undefined'
                 budgeted = role in ('park', 'listerr', 'overflow', 'fill', 'realloc')
 
                 # the first data burst of the tile-part fails once
@@ -144,12 +160,18 @@ def main():
                 listed = []
                 # a re-encode repairs the flipped byte, or a stuck byte fails it again
                 stuck = False
-                count = 1 if carry or budgeted or role == 'outside' else rng.randint(1, 6)
+                # staging area end in bytes from the tile-part start, and the replayed piece
+                # whose length runs past its codeword area
+                area_end = 16 if role == 'tiny' else None
+                undefined = None
+                count = (1 if carry or budgeted or role in ('outside', 'tpend') else
+                         rng.randint(1, 6))
                 crc_unc = False
                 # the testbench resets the unit during the first fault-free tile of band 1
                 clean = band == 1 and index == 0
                 quiet = clean or lost or role is not None
-                rewind_at = (None if carry or lost or budgeted or role == 'outside' else
+                rewind_at = (None if carry or lost or budgeted or
+                             role in ('outside', 'tpend', 'tiny', 'undefined') else
                              rng.choice((None, None, rng.randrange(count))))
                 for number in range(count):
                     out.write('pkt %d 0\n' % number)
@@ -163,19 +185,24 @@ def main():
                         out.write('hdr %s\n' % chunk.hex())
                         data.append((None, chunk))
                     bodies = 1 if carry else rng.randint(0, 3)
-                    if role == 'outside':
+                    if role in ('outside', 'tpend'):
                         bodies = 2
+                    if role == 'tiny':
+                        bodies = 0
+                    if role == 'undefined' and number == 0:
+                        bodies = max(bodies, 1)
                     if budgeted:
                         bodies = 5 if role == 'overflow' else 1
                     for piece in range(bodies):
                         k = 17 if carry else rng.randint(0, 40)
                         if budgeted:
                             k = (3, 9, 17, 21, 30)[piece]
-                        if role == 'outside':
+                        if role in ('outside', 'tpend'):
                             k = 5 + piece
                         if k not in written:
+                            shortest = 200 if role == 'tpend' else 16 if carry or budgeted else 0
                             written[k] = bytes(rng.randrange(256) for _ in range(
-                                rng.randint(16 if carry or budgeted else 0, 700)))
+                                rng.randint(shortest, 700)))
                             actual[k] = bytearray(written[k])
                             out.write('cw %d %d %s\n' % (slot, k, written[k].hex() or '-'))
                         codeword = written[k]
@@ -191,6 +218,21 @@ def main():
                             offset = rng.randrange(len(codeword))
                             length = (1 << CW_LOG2) - offset + rng.randint(1, 4000)
                             listed += [(0x25, 2), (0x25, 2), (0x28, 0)]
+                            events += 1
+                            zeroed.add(k)
+
+                        # The tile-part area ends inside the last piece of the tile, with room
+                        # for EOC in front of the end. The piece fails before any read, and
+                        # again after its re-encode.
+                        if role == 'tpend' and piece == bodies - 1:
+                            length = rng.randint(100, len(codeword))
+                            sent[k] = length
+                            start = (len(codestream.main_header(config)) + 14 +
+                                     sum(len(b) for p in packets for _, b in p.data) +
+                                     sum(len(b) for _, b in data))
+                            area_end = (start + 2 + 15) // 16 * 16
+                            assert start + length > area_end
+                            listed += [(0x25, 4), (0x25, 4), (0x28, 0)]
                             events += 1
                             zeroed.add(k)
 
@@ -251,9 +293,19 @@ def main():
                                 zeroed.add(k)
                         elif k == corrupt_k and stuck:
                             events += 2
-                        out.write('body %d %d %d %08x\n' % (
-                            k, offset, length, zlib.crc32(codeword[:offset + length])))
-                        data.append((k, bytes(codeword[offset:offset + length])))
+                        line = 'body %d %d %d %08x\n' % (
+                            k, offset, length, zlib.crc32(codeword[:offset + length]))
+                        out.write(line)
+
+                        # Tier-2 hands the rebuild an undefined length for the first piece, which
+                        # runs past the block's codeword area and must be copied as zero bytes.
+                        if role == 'undefined' and undefined is None:
+                            wrong = (1 << CW_LOG2) - offset + rng.randint(1, 400)
+                            undefined = (line, 'body %d %d %d %08x\n' % (
+                                k, offset, wrong, zlib.crc32(codeword[:offset + length])))
+                            data.append((k, bytes(wrong)))
+                        else:
+                            data.append((k, bytes(codeword[offset:offset + length])))
                         if failing and not stuck:
                             actual[k] = bytearray(codeword)
                     # A long body fills the held write queue past its 32 beats.
@@ -294,17 +346,23 @@ def main():
                     damage = (1, 3, 2, 0) if role == 'park' else (0,) * 255
                     out.write('park %s\n' % ' '.join(str(d) for d in damage))
                     listed += [(0x2C, 0xC if d == 3 else 4) for d in damage if d]
+                elif role == 'tiny':
+                    listed.append((0x26, 4))
                 events += len(listed) - sum(1 for code, _ in listed if code in (0x24, 0x28))
                 if role is not None:
                     for code, detail in listed:
                         out.write('event %x %x\n' % (code, detail))
 
-                out.write('events %d\n' % events)
-
                 # A burst lost twice logs TP_WERR with details 0 and 2. The rebuilt tile-part
-                # resumes at byte 0, so the empty prefixes match and REBUILD has detail 4.
+                # resumes at byte 0, so the empty prefixes match and REBUILD has detail 4. A
+                # piece copied as zero bytes in the rebuild logs CW_RERR with detail 3.
+                rebuilt = ((0x26, 0), (0x26, 2), (0x29, 4))
+                if undefined:
+                    rebuilt = ((0x26, 0), (0x26, 2), (0x25, 3), (0x29, 4))
+                    events += 1
+                out.write('events %d\n' % events)
                 if lost:
-                    for code, detail in ((0x26, 0), (0x26, 2), (0x29, 4)):
+                    for code, detail in rebuilt:
                         out.write('event %x %x\n' % (code, detail))
 
                 # A block that fails after its re-encode gets zero passes, and tier-2 sends the
@@ -331,6 +389,10 @@ def main():
                 expect += padding + codestream.SOD + body
                 if index == tiles - 1:
                     expect += codestream.EOC
+
+                # Bytes past a staging area end that cuts the header are read back as zeros
+                if role == 'tiny':
+                    expect = expect[:area_end] + bytes(len(expect) - area_end)
                 out.write('end\n')
                 if zeroed or lost:
                     out.write('replay\n')
@@ -341,9 +403,15 @@ def main():
                         word = line.split()[0]
                         if word == 'body' and int(line.split()[1]) in zeroed:
                             continue
+                        if undefined and line + '\n' == undefined[0]:
+                            out.write(undefined[1])
+                            undefined = (None, None)
+                            continue
                         if word in ('pkt', 'hdr', 'body', 'end'):
                             out.write(line + '\n')
                 out.write('expect %d %s\n' % (len(expect), expect.hex()))
+                if area_end is not None:
+                    final_out.write('areaend %d\n' % area_end)
                 final_out.write('tile %d %d %d %d %d\n' % (index, slot, band, unpadded,
                                                            int(pad)))
                 final_out.write(out.getvalue())

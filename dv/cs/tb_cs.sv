@@ -13,6 +13,7 @@ module tb_cs;
   localparam logic [31:0] TP_OFF = 32'h0080_0FE0;
   localparam logic [31:0] REC_OFF = 32'h0040_0000;
   localparam logic [31:0] SPARE_OFF = 32'h00C0_0000;
+  localparam logic [31:0] HULL_OFF = 32'h0000_0000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -111,6 +112,10 @@ module tb_cs;
   bit psot_armed = 1'b0;
   bit transfer_done = 1'b0;
   bit staged_check = 1'b0;
+
+  // ROI area offset, moved just above TP_OFF to end the tile-part area early
+  logic [31:0] roi_off = '0;
+  int area_accesses = 0;
 
   // re-encode model: the flipped byte, its original value and whether it sticks
   logic [31:0] fix_addr;
@@ -287,6 +292,45 @@ module tb_cs;
         check(1'b0, $sformatf("codeword read at %h of %0d beats outside the area of block %0d",
                               mem_ar_addr, mem_ar_len + 1, dut.u_body.body_k_q));
       end
+    end
+  end
+
+  // End of the slot area at offset start: the lowest area offset above it, or the slot end
+  function automatic logic [32:0] area_end_of(logic [31:0] start);
+    logic [31:0] offsets[6] = '{CW_OFF, REC_OFF, HULL_OFF, TP_OFF, SPARE_OFF, roi_off};
+    logic [32:0] area_end = 33'd1 << SLOT_LOG2;
+    foreach (offsets[n]) begin
+      if (offsets[n] > start && 33'(offsets[n]) < area_end) area_end = 33'(offsets[n]);
+    end
+    return area_end;
+  endfunction
+
+  function automatic bit inside_area(logic [31:0] slot_start, logic [31:0] start,
+                                     logic [31:0] addr, logic [3:0] len);
+    logic [32:0] first = 33'(addr) - 33'(slot_start);
+    logic [32:0] last = first + 33'd16 * (33'(len) + 33'd1);
+    return first >= 33'(start) && last <= area_end_of(start);
+  endfunction
+
+  // Every write lies in a staging area of the open tile's slot, and every read in its codeword,
+  // block record or staging areas.
+  always @(posedge clk) begin
+    if (rst_n && ((mem_aw_valid && mem_aw_ready) || (mem_ar_valid && mem_ar_ready))) begin
+      automatic logic [31:0] slot_start = SLOT_BASE +
+          (32'(dut.tile_q[IJ2_TMSG_SLOT_LSB+:8]) << SLOT_LOG2);
+      automatic bit staging_write = inside_area(slot_start, TP_OFF, mem_aw_addr, mem_aw_len) ||
+          inside_area(slot_start, SPARE_OFF, mem_aw_addr, mem_aw_len);
+      automatic bit any_read = inside_area(slot_start, TP_OFF, mem_ar_addr, mem_ar_len) ||
+          inside_area(slot_start, SPARE_OFF, mem_ar_addr, mem_ar_len) ||
+          inside_area(slot_start, CW_OFF, mem_ar_addr, mem_ar_len) ||
+          inside_area(slot_start, REC_OFF, mem_ar_addr, mem_ar_len);
+      area_accesses++;
+      if (mem_aw_valid && mem_aw_ready && !staging_write)
+        check(1'b0, $sformatf("write at %h of %0d beats outside the staging areas of slot %h",
+                              mem_aw_addr, mem_aw_len + 1, slot_start));
+      if (mem_ar_valid && mem_ar_ready && !any_read)
+        check(1'b0, $sformatf("read at %h of %0d beats outside the areas of slot %h",
+                              mem_ar_addr, mem_ar_len + 1, slot_start));
     end
   end
 
@@ -574,6 +618,8 @@ module tb_cs;
     cfg_glb[IJ2_GLB_TP_OFF_LSB+:32] = TP_OFF;
     cfg_glb[IJ2_GLB_REC_OFF_LSB+:32] = REC_OFF;
     cfg_glb[IJ2_GLB_SPARE_OFF_LSB+:32] = SPARE_OFF;
+    cfg_glb[IJ2_GLB_HULL_OFF_LSB+:32] = HULL_OFF;
+    cfg_glb[IJ2_GLB_ROI_OFF_LSB+:32] = roi_off;
     fd = $fopen(cases_file, "r");
     if (fd == 0) begin
       $display("0 passed, 1 failed");
@@ -742,6 +788,12 @@ module tb_cs;
       end else if (line.substr(0, 5) == "tplost") begin
         data_failures = 2;
         rebuild_expected = 1'b1;
+      end else if ($sscanf(line, "areaend %d", count) == 1) begin
+        // end the tile-part area count bytes in, and let the unit's scan of the offsets settle
+        roi_off = TP_OFF + 32'(count);
+        cfg_glb[IJ2_GLB_ROI_OFF_LSB+:32] = roi_off;
+        repeat (20) @(posedge clk);
+        $display("tb_cs: tile-part area of the next tile ends at byte %0d", count);
       end else if ($sscanf(line, "events %d", count) == 1) begin
         events_expected = count;
       end else if ($sscanf(line, "event %h %h", k, offset) == 2) begin
@@ -873,11 +925,18 @@ module tb_cs;
         data_armed = 1'b0;
         check(m_cs_tdest == 2'(band) || transfer_band == band, "tdest is the band");
         staged_check = 1'b0;
+        if (roi_off != '0) begin
+          while (dut.state_q != 6'd0) @(posedge clk);
+          roi_off = '0;
+          cfg_glb[IJ2_GLB_ROI_OFF_LSB+:32] = roi_off;
+          repeat (20) @(posedge clk);
+        end
       end
       line_pos = $ftell(fd);
     end
     $fclose(fd);
     check(reset_done, "no tile-part was reset");
+    check(area_accesses > 0, "no memory access was checked against the slot areas");
     repeat (50) @(posedge clk);
     check(slots_freed == transfers, $sformatf(
           "%0d slots freed for %0d tile-parts", slots_freed, transfers));

@@ -42,6 +42,15 @@ test-cs:
 	@echo "test-cs: seed 14, write channels held until the write queue is full"
 	python3 dv/cs/cs_case.py --seed 14 --wstall --out $(CS_BUILD)
 	cd $(CS_BUILD) && $(SIM) -f files.f $(CS_SOURCES) --top tb_cs $(call SIM_SEED,14)
+	@echo "test-cs: seed 16, a tile-part area that ends inside the last piece of a tile"
+	python3 dv/cs/cs_case.py --seed 16 --piece-end --out $(CS_BUILD)
+	cd $(CS_BUILD) && $(SIM) -f files.f $(CS_SOURCES) --top tb_cs $(call SIM_SEED,16)
+	@echo "test-cs: seed 20, a tile-part area that ends inside the main header"
+	python3 dv/cs/cs_case.py --seed 20 --header-end --out $(CS_BUILD)
+	cd $(CS_BUILD) && $(SIM) -f files.f $(CS_SOURCES) --top tb_cs $(call SIM_SEED,20)
+	@echo "test-cs: seed 17, a rebuild whose replayed piece runs past its codeword area"
+	python3 dv/cs/cs_case.py --seed 17 --undefined --out $(CS_BUILD)
+	cd $(CS_BUILD) && $(SIM) -f files.f $(CS_SOURCES) --top tb_cs $(call SIM_SEED,17)
 
 TEST_TARGETS += test-cs
 LINT_FILELISTS += rtl/ij2_cs.f
