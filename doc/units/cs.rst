@@ -14,8 +14,8 @@ The unit is split into these modules:
 module          contents
 =============== ==================================================================================
 ij2_cs          token handshake and the connections between the modules below
-ij2_cs_tile     tile registers, tile message and block number votes, staged length, ``Psot``
-                bytes, slot free and EOC pulses
+ij2_cs_tile     tile registers, tile message and block number votes, staged length, staging area
+                ends, ``Psot`` bytes, slot free and EOC pulses
 ij2_cs_feed     main header, marker, COM, token and body bytes into the packer
 ij2_cs_back     codeword, descriptor and read-back read requests, and the output
 ij2_cs_seq      sequencer: voted state and next-state logic
@@ -31,8 +31,10 @@ ij2_cs_event    event entries and the event queue (inside ij2_cs_recovery)
 ij2_cs_hdr      main header bytes, a table computed from the tile's frame bank
 ij2_cs_pad      tile size, tile position in the band and the COM segments of fixed-rate padding
                 (inside ij2_cs_tile)
-ij2_cs_wr       write queue, data bursts, replay of a failed burst, ``Psot`` writes
-ij2_cs_rd       codeword, descriptor and read-back bursts and their read queue (inside
+ij2_cs_wr       write queue, data bursts, replay of a failed burst, ``Psot`` writes, beats dropped
+                at the area end
+ij2_cs_rd       codeword, descriptor and read-back bursts, their read queue and the zero beats
+                past the area end (inside
                 ij2_cs_back)
 ij2_cs_out      output beats, the skipped prefix of a rebuilt tile-part and the CRC-32 of the
                 bytes sent (inside ij2_cs_back)
@@ -155,17 +157,23 @@ Staging area end
 The tile-part area and the spare area each end at the lowest offset of another area of the slot
 above their own (``CW_OFF``, ``REC_OFF``, ``HULL_OFF``, ``TP_OFF``, ``SPARE_OFF``, ``ROI_OFF``),
 or else at the end of the slot (``doc/interface.rst``). The unit works both ends out from
-``cfg_glb`` in registered steps and never writes or reads the area in use at or past its end:
+``cfg_glb`` by comparing one offset a cycle, in a scan of seven cycles that runs all the time. A
+change of these registers therefore takes effect within 14 cycles, and you must not make one
+while a tile is open. The unit never writes or reads the area in use at or past its end:
 
 * A BODY token whose piece would end past the area end, counted from the staged offset where it
   starts, is never read and fails as a codeword read error (CW_RERR with detail 4), as a piece
   past the codeword area does. The block is re-encoded and, when it fails again, given zero
-  passes, and the tile is emitted again without it.
-* No data beat at or past the area end is written. A burst that would cross the end is cut at
-  it, and the beats behind the end are dropped. The first dropped beat of a tile-part logs
-  TP_WERR with detail 4.
-* Read-back never reads at or past the area end. Beats there are sent as zero bytes, so the output
-  keeps the length of ``Psot``.
+  passes, and the tile is emitted again without it. An empty piece writes nothing and never
+  fails this way.
+* No data beat that ends past the area end is written. A burst that would cross the end is cut
+  at it, and the beats behind the end are taken from the write queue and dropped. A ``Psot``
+  beat past the end is skipped. The first dropped beat of a tile-part logs TP_WERR with detail 4.
+* Read-back reads only the beats that end inside the area. The reader sends zero beats for the
+  rest, so the output keeps the length of ``Psot``.
+
+An area end that is not 16-byte aligned drops the beat that it cuts, as well as every beat behind
+it.
 
 With every record defined (``doc/units/pcrd.rst``, Void records) a tile-part reaches the area end
 only when the area is smaller than the largest tile-part, which the layout rules forbid, or after
@@ -481,7 +489,24 @@ take no 256th, and all must leave in order.
 In the run of seed 15 the second piece of band 0's tile runs past its block's 16 KB codeword area.
 The piece must fail before any read with CW_RERR (detail 2), again after its re-encode, and then
 log REENCODE_FAIL, so the tile is emitted again without that block's bodies. In every run the
-testbench checks that each codeword read lies inside the area of the block being copied.
+testbench checks that each codeword read lies inside the area of the block being copied, that
+every write lies inside a staging area of the open tile's slot, and that every read lies inside
+its codeword, block record or staging areas. It works the area ends out from its own offsets,
+and it ends a tile-part area early by moving ``ROI_OFF`` just above ``TP_OFF`` for one tile.
+
+In the run of seed 16 the tile-part area of band 0's tile ends inside the tile's last piece, at
+the first 16-byte boundary behind the EOC of the tile without that piece. The piece must
+fail before any read with CW_RERR (detail 4), again after its re-encode, and then log
+REENCODE_FAIL, so the tile is emitted again without that block's bodies and fits the area.
+
+In the run of seed 20 the tile-part area of band 1's first tile ends 16 bytes in, inside the main
+header, so its ``Psot`` beat lies past the end too. The unit must log one TP_WERR (detail 4) and
+nothing else, and the bytes past the end must leave as zeros with the length of ``Psot``.
+
+In the run of seed 17 band 0's tile is rebuilt as in seed 3. In the replay the testbench, standing
+in for ij2_t2, gives the first piece a length that ends 1 to 400 bytes past its block's codeword
+area. The piece must be copied as that many zero bytes without a read and logged as CW_RERR
+(detail 3) between the TP_WERR events and REBUILD.
 
 The run of seed 12 gives the first tile of the last band five such blocks, one more than the
 list holds, and the second tile one. The first must log REALLOC_SKIP with detail 1, send no
