@@ -51,8 +51,8 @@ Ports
 port                dir   width          meaning
 =================== ===== ============== ============================================================
 cfg_frame           in    2 x IJ2_CFG_W  frame banks, read through the tile's bank
-cfg_glb             in    IJ2_GLB_W      SLOT_BASE, SLOT_LOG2, CW_LOG2, CW_OFF, REC_OFF, TP_OFF,
-                                         SPARE_OFF
+cfg_glb             in    IJ2_GLB_W      SLOT_BASE, SLOT_LOG2, CW_LOG2, CW_OFF, REC_OFF, HULL_OFF,
+                                         TP_OFF, SPARE_OFF, ROI_OFF
 t2_tk_*             in    IJ2_TK_W       tokens from ij2_t2 (valid/ready)
 pcrd_tile_*         in    IJ2_TMSG_W     tile messages from ij2_pcrd (valid/ready)
 t2_tile_*           out   IJ2_TMSG_W     tile messages to ij2_t2 (valid/ready), with the replay of a
