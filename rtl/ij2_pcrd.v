@@ -115,6 +115,14 @@ module ij2_pcrd (
   wire alloc_vote_err;
   reg [IJ2_NCOR-1:0] cor_q;
 
+  // void record list: 0 retirement side, 1 hull builder, 2 allocator
+  wire [2:0] void_add;
+  wire [3*IJ2_DESC_SLOT_W-1:0] void_slot;
+  wire [3*IJ2_DESC_BLK_W-1:0] void_k;
+  wire [IJ2_DESC_BP_W-1:0] void_zbp;
+  wire [2:0] void_lost;
+  wire void_vote_err;
+
   wire ret_queue_cor;
   wire ret_queue_unc;
 
@@ -133,9 +141,11 @@ module ij2_pcrd (
       .zero_ready(cs_zero_ready),
       .zero_data(cs_zero_data),
       .zero_done(pcrd_zero_done),
-      .free_valid(cs_free_valid),
-      .free_slot(cs_free_slot),
-      .void_list(pcrd_void_list),
+      .void_add(void_add[0]),
+      .void_slot(void_slot[0*IJ2_DESC_SLOT_W+:IJ2_DESC_SLOT_W]),
+      .void_k(void_k[0*IJ2_DESC_BLK_W+:IJ2_DESC_BLK_W]),
+      .void_zbp(void_zbp),
+      .void_lost(void_lost[0]),
       .realloc_valid(cs_realloc_valid),
       .realloc_ready(cs_realloc_ready),
       .realloc_data(cs_realloc_data),
@@ -193,6 +203,10 @@ module ij2_pcrd (
       .mem_w_last(wr_w_last[1]),
       .mem_b_valid(wr_b_valid[1]),
       .mem_b_err(mem_b_err),
+      .void_add(void_add[1]),
+      .void_slot(void_slot[1*IJ2_DESC_SLOT_W+:IJ2_DESC_SLOT_W]),
+      .void_k(void_k[1*IJ2_DESC_BLK_W+:IJ2_DESC_BLK_W]),
+      .void_lost(void_lost[1]),
       .ev_valid(part_ev_valid[1]),
       .ev_ready(part_ev_ready[1]),
       .ev_data(part_ev_data[1*IJ2_EV_W+:IJ2_EV_W]),
@@ -218,6 +232,11 @@ module ij2_pcrd (
       .pcrd_tile_data(pcrd_tile_data),
       .t2_size_valid(t2_size_valid),
       .t2_size_bytes(t2_size_bytes),
+      .void_list(pcrd_void_list),
+      .void_add(void_add[2]),
+      .void_slot(void_slot[2*IJ2_DESC_SLOT_W+:IJ2_DESC_SLOT_W]),
+      .void_k(void_k[2*IJ2_DESC_BLK_W+:IJ2_DESC_BLK_W]),
+      .void_lost(void_lost[2]),
       .mem_ar_valid(rd_ar_valid[1]),
       .mem_ar_ready(rd_ar_ready[1]),
       .mem_ar_addr(rd_ar_addr[1*IJ2_ADDR_W+:IJ2_ADDR_W]),
@@ -243,6 +262,20 @@ module ij2_pcrd (
       .vote_err(alloc_vote_err),
       .queue_cor(alloc_queue_cor),
       .queue_unc(alloc_queue_unc)
+  );
+
+  ij2_pcrd_void u_void (
+      .clk(clk),
+      .rst_n(rst_n),
+      .add_valid(void_add),
+      .add_slot(void_slot),
+      .add_k(void_k),
+      .add_zbp(void_zbp),
+      .add_lost(void_lost),
+      .free_valid(cs_free_valid),
+      .free_slot(cs_free_slot),
+      .list(pcrd_void_list),
+      .vote_err(void_vote_err)
   );
 
   wire port_queue_cor;
@@ -344,7 +377,7 @@ module ij2_pcrd (
     end else begin
       cor_q <= ({{(IJ2_NCOR - 1) {1'b0}}, stack_cor | summary_cor | queue_cor} << IJ2_COR_T2) |
           ({{(IJ2_NCOR - 1) {1'b0}}, ret_vote_err | hull_vote_err | alloc_vote_err |
-          port_vote_err} << IJ2_COR_VOTE);
+          port_vote_err | void_vote_err} << IJ2_COR_VOTE);
     end
   end
 

@@ -20,6 +20,13 @@ module ij2_pcrd_alloc (
     input wire t2_size_valid,
     input wire [31:0] t2_size_bytes,
 
+    // void record list: listed blocks and voided slots, and the blocks whose layer records failed
+    input wire [`IJ2_VOID_W-1:0] void_list,
+    output wire void_add,
+    output wire [`IJ2_DESC_SLOT_W-1:0] void_slot,
+    output wire [`IJ2_DESC_BLK_W-1:0] void_k,
+    input wire void_lost,
+
     // hull reads
     output wire mem_ar_valid,
     input wire mem_ar_ready,
@@ -178,6 +185,10 @@ module ij2_pcrd_alloc (
   wire hdr_err_valid;
   wire [K_W-1:0] hdr_err_block;
   wire rec_err_valid;
+  wire [K_W-1:0] rec_err_block;
+  reg [IJ2_VOID_N-1:0] void_here_q;
+  reg slot_void_q;
+  wire [IJ2_VOID_N*K_W-1:0] void_entry_k;
   wire sum_unc_valid;
   wire [K_W-1:0] sum_unc_block;
   wire hist_unc;
@@ -189,6 +200,7 @@ module ij2_pcrd_alloc (
   wire locate_busy;
   wire [K_W-1:0] locate_total;
   integer layer;
+  integer entry;
   genvar lane;
 
   assign cfg_tile = cfg_frame[tile_q[IJ2_TMSG_BANK_LSB]*IJ2_CFG_W+:IJ2_CFG_W];
@@ -559,6 +571,33 @@ module ij2_pcrd_alloc (
     end
   end
 
+  // Compare the list with the tile's slot a cycle ahead, because the 256:1 flag select and the
+  // slot compares would otherwise sit in front of the summary write and the block lookup.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      void_here_q <= {IJ2_VOID_N{1'b0}};
+      slot_void_q <= 1'b0;
+    end else begin
+      for (entry = 0; entry < IJ2_VOID_N; entry = entry + 1) begin
+        void_here_q[entry] <= void_list[entry*IJ2_VOID_ENTRY_W+IJ2_VOID_VALID] &&
+            void_list[entry*IJ2_VOID_ENTRY_W+IJ2_VOID_SLOT_LSB+:IJ2_DESC_SLOT_W] ==
+            tile_q[IJ2_TMSG_SLOT_LSB+:IJ2_DESC_SLOT_W];
+      end
+      slot_void_q <= void_list[IJ2_VOID_TILE_LSB+tile_q[IJ2_TMSG_SLOT_LSB+:IJ2_DESC_SLOT_W]];
+    end
+  end
+
+  generate
+    for (lane = 0; lane < IJ2_VOID_N; lane = lane + 1) begin : g_void_k
+      assign void_entry_k[lane*K_W+:K_W] = void_list[lane*IJ2_VOID_ENTRY_W+IJ2_VOID_K_LSB+:K_W];
+    end
+  endgenerate
+
+  // list a block whose layer record write failed
+  assign void_add  = rec_err_valid;
+  assign void_slot = tile_q[IJ2_TMSG_SLOT_LSB+:IJ2_DESC_SLOT_W];
+  assign void_k    = rec_err_block;
+
   wire run_queue_cor;
 
   // histogram and fill passes, the walk
@@ -589,6 +628,9 @@ module ij2_pcrd_alloc (
       .nblocks(nblocks),
       .hull_base(hull_base_q),
       .rec_base(rec_base_q),
+      .void_k(void_entry_k),
+      .void_here(void_here_q),
+      .slot_void(slot_void_q),
       .estimates(estimates),
       .spent(spent),
       .beat_err(beat_err),
@@ -597,6 +639,7 @@ module ij2_pcrd_alloc (
       .hdr_err_valid(hdr_err_valid),
       .hdr_err_block(hdr_err_block),
       .rec_err_valid(rec_err_valid),
+      .rec_err_block(rec_err_block),
       .sum_unc_valid(sum_unc_valid),
       .sum_unc_block(sum_unc_block),
       .hist_unc(hist_unc),
@@ -644,6 +687,8 @@ module ij2_pcrd_alloc (
       .hdr_err_valid(hdr_err_valid),
       .hdr_err_block(hdr_err_block),
       .rec_err_valid(rec_err_valid),
+      .rec_err_block(rec_err_block),
+      .rec_err_lost(void_lost),
       .sum_unc_valid(sum_unc_valid),
       .sum_unc_block(sum_unc_block),
       .hist_unc_valid(hist_unc && !hist_unc_seen_q),

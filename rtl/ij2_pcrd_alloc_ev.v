@@ -23,6 +23,8 @@ module ij2_pcrd_alloc_ev (
     input wire hdr_err_valid,
     input wire [`IJ2_DESC_BLK_W-1:0] hdr_err_block,
     input wire rec_err_valid,
+    input wire [`IJ2_DESC_BLK_W-1:0] rec_err_block,
+    input wire rec_err_lost,
     input wire sum_unc_valid,
     input wire [`IJ2_DESC_BLK_W-1:0] sum_unc_block,
     input wire hist_unc_valid,
@@ -61,7 +63,7 @@ module ij2_pcrd_alloc_ev (
       .vote_err(vote_err)
   );
 
-  assign ev_block = hdr_err_valid ? hdr_err_block : sum_unc_block;
+  assign ev_block = hdr_err_valid ? hdr_err_block : (rec_err_valid ? rec_err_block : sum_unc_block);
 
   // build the event
   always @(*) begin
@@ -84,7 +86,10 @@ module ij2_pcrd_alloc_ev (
       ev_in_data[IJ2_EV_DETAIL_LSB+:3] = 3'd4;
     end else if (rec_err_valid) begin
       ev_in_valid = 1'b1;
-      ev_in_data[IJ2_EV_DETAIL_LSB+:3] = 3'd5;
+      ev_in_data[IJ2_EV_BLK_LSB+:K_W] = rec_err_block;
+      ev_in_data[IJ2_EV_RES_LSB+:3] = ev_res;
+      ev_in_data[IJ2_EV_SB_LSB+:2] = ev_sb;
+      ev_in_data[IJ2_EV_DETAIL_LSB+:4] = rec_err_lost ? 4'd11 : 4'd5;
     end else if (sum_unc_valid) begin
       ev_in_valid = 1'b1;
       ev_in_data[IJ2_EV_BLK_LSB+:K_W] = sum_unc_block;

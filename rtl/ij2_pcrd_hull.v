@@ -40,6 +40,12 @@ module ij2_pcrd_hull (
     input wire mem_b_valid,
     input wire mem_b_err,
 
+    // block whose hull header rewrite failed, to the void list
+    output wire void_add,
+    output wire [`IJ2_DESC_SLOT_W-1:0] void_slot,
+    output wire [`IJ2_DESC_BLK_W-1:0] void_k,
+    input wire void_lost,
+
     // events
     output wire ev_valid,
     input wire ev_ready,
@@ -86,6 +92,28 @@ module ij2_pcrd_hull (
   reg beat_unc_d;
   wire beat_lost;
   wire fix_start;
+
+  // header rewrites after failed hull bursts
+  localparam TAG_K = 2 + IJ2_TILE_IDX_W + 3 + 2;
+  wire in_block;
+  wire own_fail;
+  wire old_fail;
+  wire failed_q;
+  reg failed_d;
+  wire fix_pending_q;
+  reg fix_pending_d;
+  wire fix_old_q;
+  reg fix_old_d;
+  wire fixing_q;
+  reg fixing_d;
+  reg [TAG_W-1:0] fix_tag_q;
+  reg [IJ2_ADDR_W-1:0] fix_addr_q;
+  reg [7:0] fix_slot_q;
+  reg [7:0] slot_q;
+  wire fix_due;
+  wire wr_older_idle;
+  wire wr_fail_fix;
+  wire drain_done;
 
   // stack: top and second in flops, the rest in RAM
   wire [V_W-1:0] top_q;
@@ -153,12 +181,14 @@ module ij2_pcrd_hull (
     state_d = state_q;
     case (state_q)
       S_IDLE: begin
-        if (job_valid) begin
+        if (job_valid && (!job_data[JOB_REALLOC] || wr_responses_idle)) begin
           state_d = job_data[JOB_EOT] ? S_EOT : S_SETUP0;
         end
       end
       S_EOT: begin
-        if (wr_responses_idle && tq_in_ready) begin
+        if (wr_responses_idle && fix_pending_q) begin
+          state_d = S_FIX_WAIT;
+        end else if (wr_responses_idle && tq_in_ready) begin
           state_d = S_IDLE;
         end
       end
@@ -231,11 +261,11 @@ module ij2_pcrd_hull (
         state_d = S_DRAIN;
       end
       S_DRAIN: begin
-        if (wr_idle && rd_idle) begin
-          if (beat_lost) begin
+        if (drain_done) begin
+          if (fix_due) begin
             state_d = S_FIX_WAIT;
           end else begin
-            state_d = job_q[JOB_REALLOC] ? S_EOT : S_IDLE;
+            state_d = (job_q[JOB_REALLOC] || job_q[JOB_EOT]) ? S_EOT : S_IDLE;
           end
         end
       end
@@ -255,12 +285,14 @@ module ij2_pcrd_hull (
 
   // vote the stack depth and flags
   ij2_vote_bit #(
-      .WIDTH((PASS_W + 1) + 4)
+      .WIDTH((PASS_W + 1) + 8)
   ) u_depth_vote (
       .clk(clk),
       .rst_n(rst_n),
-      .d({depth_d, rd_err_d, rec_unc_d, out_done_d, beat_unc_d}),
-      .q({depth_q, rd_err_q, rec_unc_q, out_done_q, beat_unc_q}),
+      .d({depth_d, rd_err_d, rec_unc_d, out_done_d, beat_unc_d, failed_d, fix_pending_d, fix_old_d,
+          fixing_d}),
+      .q({depth_q, rd_err_q, rec_unc_q, out_done_q, beat_unc_q, failed_q, fix_pending_q, fix_old_q,
+          fixing_q}),
       .err(depth_vote_err)
   );
 
@@ -271,7 +303,20 @@ module ij2_pcrd_hull (
     rec_unc_d = rec_unc_q;
     out_done_d = out_done_q;
     beat_unc_d = beat_unc_q;
+    failed_d = failed_q;
+    fix_pending_d = fix_pending_q;
+    fix_old_d = fix_old_q;
+    fixing_d = fixing_q;
 
+    // A failed burst of the block being built asks for its header to be written again before
+    // the block is left. A failure that answers after the block was left belongs to the block
+    // before, which is mended before the next block is left.
+    if (own_fail) begin
+      failed_d = 1'b1;
+    end
+    if (old_fail) begin
+      fix_pending_d = 1'b1;
+    end
     // A record's queue word reports its error the cycle after the record is taken, while the
     // block is still being built, so the block loses its hull as for a read error.
     if (rd_queue_unc) begin
@@ -287,6 +332,7 @@ module ij2_pcrd_hull (
         rec_unc_d = 1'b0;
         out_done_d = 1'b0;
         beat_unc_d = 1'b0;
+        failed_d = 1'b0;
       end
       S_P_WAIT: begin
         if (rq_out_valid && rq_out_data[84]) begin
@@ -303,13 +349,23 @@ module ij2_pcrd_hull (
         out_done_d = 1'b1;
       end
       S_DRAIN: begin
-        if (wr_idle && rd_idle) begin
+        if (drain_done) begin
           out_done_d = 1'b0;
+          fixing_d = 1'b0;
         end
       end
       S_FIX_WAIT: begin
         if (wr_responses_idle) begin
+          fix_old_d = fix_pending_q;
+          fixing_d = 1'b1;
+        end
+      end
+      S_FIX_HDR: begin
+        if (wq_in_ready && fix_old_q) begin
+          fix_pending_d = old_fail;
+        end else if (wq_in_ready) begin
           beat_unc_d = 1'b0;
+          failed_d = own_fail;
         end
       end
       default: begin
@@ -317,8 +373,8 @@ module ij2_pcrd_hull (
     endcase
   end
 
-  assign job_ready = ((state_q == S_EOT) && wr_responses_idle && tq_in_ready) ||
-      ((state_q == S_DRAIN) && wr_idle && rd_idle && !job_q[JOB_REALLOC] && !beat_lost);
+  assign job_ready = ((state_q == S_EOT) && wr_responses_idle && !fix_pending_q && tq_in_ready) ||
+      ((state_q == S_DRAIN) && drain_done && !fix_due && !job_q[JOB_REALLOC] && !job_q[JOB_EOT]);
 
   // datapath of the sequencer
   always @(posedge clk) begin
@@ -327,6 +383,7 @@ module ij2_pcrd_hull (
         job_q <= job_data;
       end
       S_SETUP0: begin
+        slot_q <= job_q[JOB_SLOT+:8];
         hull_off_q <= cfg_glb[IJ2_GLB_HULL_OFF_LSB+:32] + {10'd0, job_q[JOB_K+:IJ2_DESC_BLK_W], 11'd0};
         pass_off_q <= cfg_glb[IJ2_GLB_REC_OFF_LSB+:32] +
             {10'd0, job_q[JOB_K+:IJ2_DESC_BLK_W], IJ2_REC_PASS_OFF[10:0]};
@@ -432,6 +489,28 @@ module ij2_pcrd_hull (
       .wq_in_data(wq_in_data)
   );
 
+  // Sort failed hull bursts by block. A realloc job starts only with every response in, so an
+  // older block always shares the slot of the last block set up.
+  assign in_block = (state_q != S_IDLE) && (state_q != S_EOT);
+  assign own_fail = wr_fail_valid && !wr_fail_fix && in_block && (burst_tag == burst_tag_in);
+  assign old_fail = wr_fail_valid && !wr_fail_fix && !(in_block && (burst_tag == burst_tag_in));
+  assign fix_due = failed_q || beat_lost || fix_pending_q;
+  assign drain_done = wr_idle && rd_idle && wr_older_idle && (!fixing_q || wr_responses_idle);
+
+  always @(posedge clk) begin
+    if (old_fail) begin
+      fix_tag_q  <= burst_tag;
+      fix_addr_q <= slot_addr_q + cfg_glb[IJ2_GLB_HULL_OFF_LSB+:32] +
+          {10'd0, burst_tag[TAG_K+:IJ2_DESC_BLK_W], 11'd0};
+      fix_slot_q <= slot_q;
+    end
+  end
+
+  // list the block whose header rewrite failed
+  assign void_add  = wr_fail_valid && wr_fail_fix;
+  assign void_slot = fix_old_q ? fix_slot_q : job_q[JOB_SLOT+:8];
+  assign void_k    = burst_tag[TAG_K+:IJ2_DESC_BLK_W];
+
   // pass record reads
   always @(*) begin
     rq_out_ready = (state_q == S_P_WAIT);
@@ -484,16 +563,19 @@ module ij2_pcrd_hull (
       .clk(clk),
       .rst_n(rst_n),
       .start(state_q == S_SETUP1 || fix_start),
-      .start_addr(slot_addr_q + hull_off_q),
-      .block_tag(burst_tag_in),
+      .start_addr((fix_start && fix_pending_q) ? fix_addr_q : slot_addr_q + hull_off_q),
+      .block_tag((fixing_q && fix_old_q) ? fix_tag_q : burst_tag_in),
+      .fix(fixing_q),
       .flush(out_done_q || state_q == S_DRAIN),
       .idle(wr_idle),
       .responses_idle(wr_responses_idle),
+      .older_idle(wr_older_idle),
       .beat_valid(wq_in_valid),
       .beat_ready(wq_in_ready),
       .beat_data(wq_in_data),
       .fail_valid(wr_fail_valid),
       .fail_tag(burst_tag),
+      .fail_fix(wr_fail_fix),
       .mem_aw_valid(mem_aw_valid),
       .mem_aw_ready(mem_aw_ready),
       .mem_aw_addr(mem_aw_addr),
@@ -533,8 +615,9 @@ module ij2_pcrd_hull (
       .rd_err_q(rd_err_q),
       .stack_unc_q(stack_unc_q),
       .rec_unc_q(rec_unc_q),
-      .beat_lost(fix_start),
+      .beat_lost(fix_start && !fix_pending_q && beat_lost),
       .wr_fail_valid(wr_fail_valid),
+      .wr_fail_lost(void_lost),
       .burst_tag(burst_tag),
       .tq_in_valid(tq_in_valid),
       .tq_in_ready(tq_in_ready),

@@ -16,6 +16,7 @@ module ij2_pcrd_hull_out (
 
     // failed hull write bursts
     input wire wr_fail_valid,
+    input wire wr_fail_lost,
     input wire [`IJ2_PCRD_HTAG_W-1:0] burst_tag,
 
     // finished tiles
@@ -59,13 +60,16 @@ module ij2_pcrd_hull_out (
   wire hdr_event;
   wire upper_event;
   wire fail_valid;
+  wire fail_void_lost;
   wire [IJ2_PCRD_HTAG_W-1:0] fail_tag;
   wire fail_pushed;
   wire upper_lost;
   wire fail_lost;
   reg held_d;
+  reg held_lost_d;
   reg [IJ2_PCRD_HTAG_W-1:0] held_tag_d;
   wire held_q;
+  wire held_lost_q;
   wire [IJ2_PCRD_HTAG_W-1:0] held_tag_q;
 
   // Finished tiles wait here for the allocator. A tile to allocate again follows the empty hull
@@ -92,17 +96,21 @@ module ij2_pcrd_hull_out (
   assign upper_event = hdr_event || beat_lost;
   assign fail_valid = held_q || wr_fail_valid;
   assign fail_tag = held_q ? held_tag_q : burst_tag;
+  assign fail_void_lost = held_q ? held_lost_q : wr_fail_lost;
   assign fail_pushed = !upper_event && fail_valid && ev_in_ready;
 
   // hold a failed write, count what cannot be kept
   always @(*) begin
     held_d = held_q;
+    held_lost_d = held_lost_q;
     held_tag_d = held_tag_q;
     if (held_q && fail_pushed) begin
       held_d = wr_fail_valid;
+      held_lost_d = wr_fail_lost;
       held_tag_d = burst_tag;
     end else if (!held_q && wr_fail_valid && upper_event) begin
       held_d = 1'b1;
+      held_lost_d = wr_fail_lost;
       held_tag_d = burst_tag;
     end
   end
@@ -111,12 +119,12 @@ module ij2_pcrd_hull_out (
   assign fail_lost = wr_fail_valid && (held_q ? !fail_pushed : (!upper_event && !ev_in_ready));
 
   ij2_vote_bit #(
-      .WIDTH(IJ2_PCRD_HTAG_W + 1)
+      .WIDTH(IJ2_PCRD_HTAG_W + 2)
   ) u_held_vote (
       .clk(clk),
       .rst_n(rst_n),
-      .d({held_d, held_tag_d}),
-      .q({held_q, held_tag_q}),
+      .d({held_d, held_lost_d, held_tag_d}),
+      .q({held_q, held_lost_q, held_tag_q}),
       .err(fifo_cor[2])
   );
 
@@ -146,7 +154,7 @@ module ij2_pcrd_hull_out (
       ev_in_data[IJ2_EV_DETAIL_LSB+:4] = 4'd9;
     end else if (fail_valid) begin
       ev_in_valid = 1'b1;
-      ev_in_data[IJ2_EV_DETAIL_LSB+:2] = 2'd3;
+      ev_in_data[IJ2_EV_DETAIL_LSB+:4] = fail_void_lost ? 4'd11 : 4'd3;
       ev_in_data[IJ2_EV_BAND_LSB+:2] = fail_tag[TAG_BAND+:2];
       ev_in_data[IJ2_EV_TILE_LSB+:IJ2_TILE_IDX_W] = fail_tag[TAG_TILE+:IJ2_TILE_IDX_W];
       ev_in_data[IJ2_EV_RES_LSB+:3] = fail_tag[TAG_RES+:3];

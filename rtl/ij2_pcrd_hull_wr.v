@@ -10,9 +10,11 @@ module ij2_pcrd_hull_wr (
     input wire start,
     input wire [`IJ2_ADDR_W-1:0] start_addr,
     input wire [`IJ2_PCRD_HTAG_W-1:0] block_tag,
+    input wire fix,
     input wire flush,
     output wire idle,
     output wire responses_idle,
+    output wire older_idle,
 
     // hull area beats
     input wire beat_valid,
@@ -22,6 +24,7 @@ module ij2_pcrd_hull_wr (
     // failed burst and its block
     output wire fail_valid,
     output wire [`IJ2_PCRD_HTAG_W-1:0] fail_tag,
+    output wire fail_fix,
 
     // memory writes
     output wire mem_aw_valid,
@@ -57,6 +60,8 @@ module ij2_pcrd_hull_wr (
   reg [4:0] wr_beat_d;
   wire [5:0] wr_out_q;
   reg [5:0] wr_out_d;
+  wire [5:0] wr_own_q;
+  reg [5:0] wr_own_d;
   wire burst_tag_ready;
   wire burst_tag_valid;
   wire [$clog2(16):0] burst_tag_count;
@@ -101,14 +106,18 @@ module ij2_pcrd_hull_wr (
   assign idle = (wq_count == 0) && !wr_in_burst_q && !wr_aw_pending_q;
   assign responses_idle = (wr_out_q == 6'd0);
 
+  // Responses come back in order, so every burst of an earlier block is answered once no more
+  // are outstanding than the block has issued.
+  assign older_idle = (wr_out_q <= wr_own_q);
+
   // vote the write burst control
   ij2_vote_bit #(
-      .WIDTH(18)
+      .WIDTH(24)
   ) u_write_vote (
       .clk(clk),
       .rst_n(rst_n),
-      .d({wr_aw_pending_d, wr_in_burst_d, wr_burst_d, wr_beat_d, wr_out_d}),
-      .q({wr_aw_pending_q, wr_in_burst_q, wr_burst_q, wr_beat_q, wr_out_q}),
+      .d({wr_aw_pending_d, wr_in_burst_d, wr_burst_d, wr_beat_d, wr_out_d, wr_own_d}),
+      .q({wr_aw_pending_q, wr_in_burst_q, wr_burst_q, wr_beat_q, wr_out_q, wr_own_q}),
       .err(vote_err)
   );
 
@@ -119,6 +128,7 @@ module ij2_pcrd_hull_wr (
     wr_burst_d = wr_burst_q;
     wr_beat_d = wr_beat_q;
     wr_out_d = wr_out_q;
+    wr_own_d = wr_own_q;
     if (wr_can_issue) begin
       wr_aw_pending_d = 1'b1;
       wr_burst_d = wr_burst_len;
@@ -139,22 +149,29 @@ module ij2_pcrd_hull_wr (
     end else if (mem_b_valid && !(mem_aw_valid && mem_aw_ready)) begin
       wr_out_d = wr_out_q - 6'd1;
     end
+
+    // bursts of the block since its start
+    if (start) begin
+      wr_own_d = 6'd0;
+    end else if (mem_aw_valid && mem_aw_ready && wr_own_q != 6'd63) begin
+      wr_own_d = wr_own_q + 6'd1;
+    end
   end
 
   // A write response can come back after the next block has started, so each burst keeps the
   // block it belongs to until its response.
   ij2_fifo_vote #(
-      .WIDTH(IJ2_PCRD_HTAG_W),
+      .WIDTH(IJ2_PCRD_HTAG_W + 1),
       .DEPTH(16)
   ) u_burst_tag_fifo (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(mem_aw_valid & mem_aw_ready),
       .in_ready(burst_tag_ready),
-      .in_data(block_tag),
+      .in_data({fix, block_tag}),
       .out_valid(burst_tag_valid),
       .out_ready(mem_b_valid),
-      .out_data(fail_tag),
+      .out_data({fail_fix, fail_tag}),
       .count(burst_tag_count),
       .err_cor(fifo_cor[1])
   );

@@ -18,6 +18,11 @@ module ij2_pcrd_pass (
     input wire [`IJ2_MAX_LAYERS*`IJ2_PCRD_BIN_W-1:0] bounds,
     input wire [`IJ2_MAX_LAYERS*`IJ2_PCRD_TGT_W-1:0] rooms,
 
+    // listed blocks of the tile's slot
+    input wire [`IJ2_VOID_N*`IJ2_DESC_BLK_W-1:0] void_k,
+    input wire [`IJ2_VOID_N-1:0] void_here,
+    input wire slot_void,
+
     // results
     output wire run_busy,
     output wire [`IJ2_MAX_LAYERS*`IJ2_PCRD_TGT_W-1:0] spent,
@@ -27,6 +32,7 @@ module ij2_pcrd_pass (
     output wire hdr_err_valid,
     output wire [`IJ2_DESC_BLK_W-1:0] hdr_err_block,
     output wire rec_err_valid,
+    output wire [`IJ2_DESC_BLK_W-1:0] rec_err_block,
     output wire sum_unc_valid,
     output wire [`IJ2_DESC_BLK_W-1:0] sum_unc_block,
     output wire cor,
@@ -109,6 +115,10 @@ module ij2_pcrd_pass (
   wire ar_fire;
   wire iss_lookup;
   wire blk_has_segments;
+  reg count_listed;
+  reg iss_listed;
+  reg iss_listed_q;
+  integer entry;
   wire blk_push;
   wire blk_ready;
 
@@ -164,9 +174,8 @@ module ij2_pcrd_pass (
   wire issue_vote_err;
 
   assign writes_idle = rec_idle;
-  assign hdr_err_valid = (run_kind == RUN_COUNTS) && mem_r_valid && mem_r_err;
+  assign hdr_err_valid = (run_kind == RUN_COUNTS) && mem_r_valid && mem_r_err && !count_listed;
   assign hdr_err_block = count_k_q;
-  assign rec_err_valid = mem_b_valid && mem_b_err;
   assign beat_err = r0_valid_q && r0_err_q;
   assign beat_pos = beat_count_q;
 
@@ -186,7 +195,25 @@ module ij2_pcrd_pass (
   assign ar_fire = mem_ar_valid & mem_ar_ready;
   assign iss_lookup = iss_busy_q && !iss_blk_valid_q && !iss_seg_busy_q &&
       (run_kind != RUN_COUNTS) && !sum_wr_q;
-  assign blk_has_segments = (blk_rdata[B_COUNT+:PASS_W] != {PASS_W{1'b0}});
+  assign blk_has_segments = (blk_rdata[B_COUNT+:PASS_W] != {PASS_W{1'b0}}) && !iss_listed_q;
+
+  // The summary load reads no header of a listed block, and a pass takes a block listed by the
+  // time of its lookup as one without segments.
+  always @(*) begin
+    count_listed = slot_void;
+    iss_listed = slot_void;
+    for (entry = 0; entry < IJ2_VOID_N; entry = entry + 1) begin
+      count_listed = count_listed | (void_here[entry] && void_k[entry*K_W+:K_W] == count_k_q);
+      iss_listed = iss_listed |
+          (void_here[entry] && void_k[entry*K_W+:K_W] == iss_k_q[K_W-1:0]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (iss_lookup) begin
+      iss_listed_q <= iss_listed;
+    end
+  end
 
   // vote the issue control
   ij2_vote_bit #(
@@ -308,7 +335,7 @@ module ij2_pcrd_pass (
     if (run_kind == RUN_COUNTS && mem_r_valid) begin
       sum_wr_addr_q <= count_k_q;
       sum_wr_data_q <= {BLK_W{1'b0}};
-      if (!mem_r_err) begin
+      if (!mem_r_err && !count_listed) begin
         sum_wr_data_q[B_COUNT+:PASS_W] <= mem_r_data[6:0];
         sum_wr_data_q[B_PASS+:PASS_W] <= mem_r_data[14:8];
         sum_wr_data_q[B_LEN+:LEN_W] <= mem_r_data[32+:LEN_W];
@@ -471,7 +498,8 @@ module ij2_pcrd_pass (
       .blk_ready(blk_ready),
       .blk_direct(!blk_has_segments),
       .blk_k(iss_k_q[K_W-1:0]),
-      .blk_total({blk_rdata[B_CRC+:32], blk_rdata[B_LEN+:LEN_W], blk_rdata[B_PASS+:PASS_W]}),
+      .blk_total(iss_listed_q ? {REC_W{1'b0}} :
+                 {blk_rdata[B_CRC+:32], blk_rdata[B_LEN+:LEN_W], blk_rdata[B_PASS+:PASS_W]}),
       .fill_valid(fill_out_valid && run_kind == RUN_FILL),
       .fill_records(fill_out_records),
       .idle(rec_idle),
@@ -484,6 +512,9 @@ module ij2_pcrd_pass (
       .mem_w_data(mem_w_data),
       .mem_w_last(mem_w_last),
       .mem_b_valid(mem_b_valid),
+      .mem_b_err(mem_b_err),
+      .fail_valid(rec_err_valid),
+      .fail_k(rec_err_block),
       .vote_err(rec_vote_err),
       .queue_cor(rec_queue_cor)
   );

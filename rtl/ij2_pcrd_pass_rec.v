@@ -33,6 +33,11 @@ module ij2_pcrd_pass_rec #(
     output wire [`IJ2_DATA_W-1:0] mem_w_data,
     output wire mem_w_last,
     input wire mem_b_valid,
+    input wire mem_b_err,
+
+    // failed burst and its block
+    output wire fail_valid,
+    output wire [`IJ2_DESC_BLK_W-1:0] fail_k,
     output wire vote_err,
     output wire queue_cor
 );
@@ -74,7 +79,8 @@ module ij2_pcrd_pass_rec #(
   reg [5:0] wr_out_d;
 
   // queue error pulses
-  wire [1:0] fifo_cor;
+  wire [2:0] fifo_cor;
+  wire [$clog2(16):0] tag_count;
 
   // Every block in flight holds a place here from its issue to its burst, so the records of
   // the fill always find room and the stream never waits.
@@ -176,8 +182,27 @@ module ij2_pcrd_pass_rec #(
     end
   end
 
+  // keep the block of every burst until its response
+  ij2_fifo_vote #(
+      .WIDTH(K_W),
+      .DEPTH(16)
+  ) u_tag_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(aw_fire),
+      .in_ready(),
+      .in_data(bq_k),
+      .out_valid(),
+      .out_ready(mem_b_valid),
+      .out_data(fail_k),
+      .count(tag_count),
+      .err_cor(fifo_cor[2])
+  );
+
+  assign fail_valid = mem_b_valid && mem_b_err;
+
   // Fields and status this module leaves unused, gathered for the linter.
-  wire unused_status = &{1'b0, fq_in_ready, bq_count, fq_count};
+  wire unused_status = &{1'b0, fq_in_ready, bq_count, fq_count, tag_count};
 
   // queue errors to the unit
   assign queue_cor = |fifo_cor;

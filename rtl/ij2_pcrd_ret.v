@@ -26,10 +26,12 @@ module ij2_pcrd_ret (
     input wire [`IJ2_DESC_W-1:0] zero_data,
     output wire zero_done,
 
-    // blocks whose record write and rewrite failed, until their slot is freed
-    input wire free_valid,
-    input wire [`IJ2_DESC_SLOT_W-1:0] free_slot,
-    output wire [`IJ2_VOID_W-1:0] void_list,
+    // block whose record write and rewrite both failed, to the void list
+    output wire void_add,
+    output wire [`IJ2_DESC_SLOT_W-1:0] void_slot,
+    output wire [`IJ2_DESC_BLK_W-1:0] void_k,
+    output wire [`IJ2_DESC_BP_W-1:0] void_zbp,
+    input wire void_lost,
 
     // budgeted tile to allocate again, named by the descriptor of its zeroed block
     input wire realloc_valid,
@@ -179,9 +181,6 @@ module ij2_pcrd_ret (
   wire burst_fail;
   reg [IJ2_DATA_W-1:0] beat_data;
   reg [3:0] beat_layer;
-  wire void_add;
-  wire void_lost;
-  wire void_vote_err;
 
   // pick the bank settings of the work item
   assign ret_cfg = cfg_frame[ret_q[IJ2_DESC_BANK_LSB]*IJ2_CFG_W+:IJ2_CFG_W];
@@ -496,7 +495,7 @@ module ij2_pcrd_ret (
       .err_cor(fifo_cor[0])
   );
 
-  assign vote_err = state_vote_err | count_vote_err | void_vote_err;
+  assign vote_err = state_vote_err | count_vote_err;
 
   // vote the bursts outstanding
   ij2_vote_bit #(
@@ -619,21 +618,10 @@ module ij2_pcrd_ret (
   );
 
   // A failed rewrite leaves the record undefined, so tier-2 must take the block from the list.
-  assign void_add = burst_fail & tag_out_data[TAG_REWRITE];
-
-  ij2_pcrd_void u_void (
-      .clk(clk),
-      .rst_n(rst_n),
-      .add_valid(void_add),
-      .add_slot(tag_out_data[JOB_SLOT+:IJ2_DESC_SLOT_W]),
-      .add_k(tag_out_data[JOB_K+:IJ2_DESC_BLK_W]),
-      .add_zbp(tag_out_data[JOB_ZBP+:IJ2_DESC_BP_W]),
-      .add_lost(void_lost),
-      .free_valid(free_valid),
-      .free_slot(free_slot),
-      .list(void_list),
-      .vote_err(void_vote_err)
-  );
+  assign void_add  = burst_fail & tag_out_data[TAG_REWRITE];
+  assign void_slot = tag_out_data[JOB_SLOT+:IJ2_DESC_SLOT_W];
+  assign void_k    = tag_out_data[JOB_K+:IJ2_DESC_BLK_W];
+  assign void_zbp  = tag_out_data[JOB_ZBP+:IJ2_DESC_BP_W];
 
   // one event per failed record write
   assign ev_in_valid = burst_fail;

@@ -25,7 +25,8 @@ module ij2_pcrd_chk (
     input logic [10:0] summary_addr,
     input logic [3:0] hist_en,
     input logic [3:0] hist_we,
-    input logic [35:0] hist_addr
+    input logic [35:0] hist_addr,
+    input logic [2:0] void_add
 );
 
   // words of the SECDED RAMs written since reset
@@ -111,6 +112,11 @@ module ij2_pcrd_chk (
   assert property (@(posedge clk) disable iff (!rst_n) ret_out_count <= 4'd8)
   else $error("ij2_pcrd_chk: %0d record writes outstanding", ret_out_count);
 
+  // The void list takes one block a cycle, because the memory answers one burst a cycle.
+  a_void_one_add :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(void_add))
+  else $error("ij2_pcrd_chk: void list adds %b in one cycle", void_add);
+
   // no ready while in reset
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !disp_ret_ready)
@@ -143,5 +149,6 @@ bind ij2_pcrd ij2_pcrd_chk u_chk (
     .summary_addr(u_alloc.u_run.u_pass.blk_addr),
     .hist_en(u_alloc.u_run.u_hist.ram_en),
     .hist_we(u_alloc.u_run.u_hist.ram_we),
-    .hist_addr(u_alloc.u_run.u_hist.ram_addr)
+    .hist_addr(u_alloc.u_run.u_hist.ram_addr),
+    .void_add(void_add)
 );

@@ -35,12 +35,14 @@ module tb_pcrd;
   logic [IJ2_DESC_W-1:0] cs_zero_data = '0;
   logic pcrd_zero_done;
 
-  // void record list: four entries of {valid, slot, block, zbp}, cleared by a freed slot
+  // void record list: four entries of {alloc, valid, slot, block, zbp}, then one flag per slot,
+  // cleared by a freed slot
   localparam int VOID_ENTRIES = 4;
-  localparam int VOID_ENTRY_W = 25;
+  localparam int VOID_ENTRY_W = 26;
+  localparam int VOID_FLAG_LSB = VOID_ENTRIES * VOID_ENTRY_W;
   logic cs_free_valid = 1'b0;
   logic [7:0] cs_free_slot = '0;
-  logic [VOID_ENTRIES*VOID_ENTRY_W-1:0] pcrd_void_list;
+  logic [IJ2_VOID_W-1:0] pcrd_void_list;
   logic cs_realloc_valid = 1'b0;
   logic cs_realloc_ready;
   logic [IJ2_DESC_W-1:0] cs_realloc_data = '0;
@@ -288,13 +290,28 @@ module tb_pcrd;
     end
   end
 
-  // is the block in the void record list
-  function automatic bit void_listed(int slot, int k, int zbp);
+  // is the block in the void record list, with its allocation word lost or not
+  function automatic bit void_entry(int slot, int k, bit alloc, int zbp);
     for (int i = 0; i < VOID_ENTRIES; i++) begin
-      if (pcrd_void_list[i*VOID_ENTRY_W+:VOID_ENTRY_W] === {1'b1, 8'(slot), 11'(k), 5'(zbp)})
+      if (pcrd_void_list[i*VOID_ENTRY_W+:VOID_ENTRY_W] ===
+          {alloc, 1'b1, 8'(slot), 11'(k), 5'(zbp)})
         return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  function automatic bit void_listed(int slot, int k, int zbp);
+    return void_entry(slot, k, 1'b1, zbp);
+  endfunction
+
+  function automatic bit slot_voided(int slot);
+    return pcrd_void_list[VOID_FLAG_LSB+slot] === 1'b1;
+  endfunction
+
+  function automatic int slots_voided();
+    int count = 0;
+    for (int slot = 0; slot < 256; slot++) count += int'(slot_voided(slot));
+    return count;
   endfunction
 
   function automatic int void_entries();
@@ -545,7 +562,7 @@ module tb_pcrd;
     end
 
     // A record whose write and rewrite fail is listed until its slot is freed. The fifth listed
-    // block finds the list full, so its event says the block is not listed.
+    // block finds the list full, so its slot is voided and its event has detail 11.
     $display("tb_pcrd: failed rewrites listed as void records");
     while (tiles_expected.size() > 0) @(posedge clk);
     repeat (20) @(posedge clk);
@@ -582,6 +599,9 @@ module tb_pcrd;
       repeat (20) @(posedge clk);
       check(!void_listed(24, 0, 9) && void_entries() == 4,
             $sformatf("fifth failed rewrite listed: %h", pcrd_void_list));
+      check(slot_voided(24) && slots_voided() == 1,
+            $sformatf("slot 24 of the fifth failed rewrite not the one voided: %h",
+                      pcrd_void_list[VOID_FLAG_LSB+:256]));
     end
     repeat (10) @(posedge clk);
     check(merr_details.size() == 10, $sformatf("%0d record events, expected 10",
@@ -597,6 +617,10 @@ module tb_pcrd;
       check(void_entries() == 3 - t, $sformatf("%0d void entries after slot %0d was freed",
                                                void_entries(), 20 + t));
     end
+    check(slot_voided(24), "slot 24 no longer voided after other slots were freed");
+    free_slot(24);
+    check(slots_voided() == 0, $sformatf("%0d slots voided after slot 24 was freed",
+                                         slots_voided()));
     begin
       logic [IJ2_RET_W-1:0] eot = '0;
       logic [IJ2_TMSG_W-1:0] msg = '0;
@@ -723,6 +747,13 @@ module tb_pcrd;
     begin
       bit lossy_sent;
       block_t first;
+      logic [31:0] header = SLOT_BASE + (32'(LOSSY_SLOT) << SLOT_LOG2) + (32'd1 << 11);
+
+      // The hull header of block 1 of the first lossy tile cannot be written, so its rewrite as
+      // an empty hull fails too and the block is listed with its allocation word kept.
+      u_mem.add_write_error(header, header + 32'd15);
+      merr_details.delete();
+      events_expected += 2;
       lossy_sent = 1'b0;
       fork
         begin
@@ -757,7 +788,38 @@ module tb_pcrd;
         end
       join_none
       wait_for_stall(lossy_sent);
+      check(void_entry(LOSSY_SLOT, 1, 1'b0, 0) && void_entries() == 1, $sformatf(
+            "block 1 of slot %0d not listed with its allocation word kept: %h", LOSSY_SLOT,
+            pcrd_void_list[0+:VOID_FLAG_LSB]));
       zero_rewrite(first);
+
+      // A failed zero-pass rewrite of the listed block marks its allocation word lost too.
+      $display("tb_pcrd: failed zero-pass rewrite of a block listed for its hull header");
+      u_mem.add_write_error(record_addr(first.slot, first.k), record_addr(first.slot, first.k) +
+                            32'd159);
+      events_expected += 1;
+      begin
+        logic [IJ2_RET_W-1:0] item = block_item(first);
+        bit answered = 1'b0;
+        cs_zero_data  <= item[IJ2_DESC_W-1:0];
+        cs_zero_valid <= 1'b1;
+        do @(posedge clk); while (!cs_zero_ready);
+        cs_zero_valid <= 1'b0;
+        for (int waited = 0; waited < 5000 && !answered; waited++) begin
+          @(posedge clk);
+          answered = pcrd_zero_done;
+        end
+        check(answered, "failed zero-pass rewrite not answered in 5000 cycles");
+      end
+      repeat (10) @(posedge clk);
+      u_mem.clear_errors();
+      check(void_entry(LOSSY_SLOT, 1, 1'b1, first.zbp) && void_entries() == 1 &&
+            slots_voided() == 0, $sformatf(
+            "block 1 of slot %0d not upgraded to a lost allocation word with zbp %0d: %h",
+            LOSSY_SLOT, first.zbp, pcrd_void_list[0+:VOID_FLAG_LSB]));
+      check(merr_details.size() == 3 && merr_details[0] == 3 && merr_details[1] == 3 &&
+            merr_details[2] == 1, $sformatf(
+            "hull header and rewrite event details %p, expected 3, 3, 1", merr_details));
     end
     check(budget_low_seen > 0 && events_seen == events_expected, $sformatf(
           "%0d BUDGET_LOW and %0d other events in the lossy case", budget_low_seen,
