@@ -33,6 +33,7 @@ CASES = {
     'lost_hull': (256, 256, 4, (200, 0), 0, False, False),
     'lost_header': (256, 256, 4, (200, 0), 0, False, False),
     'lost_record': (256, 256, 4, (200, 0), 0, False, False),
+    'lost_header_write': (256, 256, 4, (200, 0), 0, False, False),
     'lost_beat': (256, 256, 4, (200, 0), 0, False, False),
     'lost_bin': (256, 256, 4, (200, 0), 0, False, False),
     'eight_layers': (256, 256, 5, (20, 40, 80, 120, 180, 260, 340, 410), 0, False, False),
@@ -118,8 +119,14 @@ COLLIDE = {'hull_events_collide': (4, 5)}
 
 # blocks of tile 0 whose hull header cannot be read
 LOST_HEADER = {'lost_header': (5,)}
-# blocks of tile 0 whose first layer 0 record write of the allocation fails
+# Blocks of tile 0 whose first layer 0 record write of the allocation fails. The failed beat is
+# left holding every pass of the block, as an undefined location may.
 LOST_RECORD = {'lost_record': (5,)}
+# Blocks of tile 0 whose hull header cannot be written, neither first nor as an empty hull. The
+# header is left claiming one segment that holds every pass of the block.
+LOST_HEADER_WRITE = {'lost_header_write': (5,)}
+# tile 0 blocks that the testbench memory leaves undefined, in the order that they are listed
+VOID_ORDER = ('hull', 'header_write', 'record')
 # Blocks of tile 0 whose first hull segment beat is damaged in the write queue. The unit writes
 # their headers again as empty hulls, so the model allocates the tile with those blocks left out.
 LOST_BEAT = {'lost_beat': (5,)}
@@ -162,6 +169,14 @@ UPSETS = {'three_layers': 1, 'lost_passes': 2}
 
 # how much more distortion than the reference model's own allocation a tile may keep
 QUALITY_DB = 0.2
+
+
+def listed_blocks(name):
+    """Blocks of tile 0 that the unit must list, in listing order, and whether the list
+    overflows so that slot 0 is voided."""
+    kinds = {'hull': LOST_HULL, 'header_write': LOST_HEADER_WRITE, 'record': LOST_RECORD}
+    blocks = [k for kind in VOID_ORDER for k in kinds[kind].get(name, ())]
+    return blocks[:4], len(blocks) > 4
 
 
 def empty_size(tile, levels, layer, sop, eph):
@@ -227,8 +242,10 @@ def prepare(name, out):
                   if infeasible(levels, rates, tile.width * tile.height, sop, eph))
         lost = LOST.get(name, ())
         first = result.tiles[0].blocks
-        hull_bursts = sum(-(-(len(ratecontrol.block_hull(first[k])) + 1) // 16)
+        # every failed hull block has its header written again as an empty hull, which fails too
+        hull_bursts = sum(-(-(len(ratecontrol.block_hull(first[k])) + 1) // 16) + 1
                           for k in LOST_HULL.get(name, ()))
+        hull_bursts += 2 * len(LOST_HEADER_WRITE.get(name, ()))
         upsets = upset_blocks(name, result.tiles[0])
         lost_upsets = len(upsets) if UPSETS.get(name) == 2 else 0
         headers = LOST_HEADER.get(name, ())
@@ -272,6 +289,8 @@ def prepare(name, out):
                     text.write('rerr %d %d\n' % (k, len(tile.blocks[k].code.passes)))
                 for k in LOST_HULL.get(name, ()):
                     text.write('herr %d\n' % k)
+                for k in LOST_HEADER_WRITE.get(name, ()):
+                    text.write('hdrwerr %d\n' % k)
                 for k in headers:
                     block = tile.blocks[k]
                     text.write('hdrerr %d %d %d\n' % (k, block.res, block.orient))
@@ -337,7 +356,8 @@ def reduction(tile, counts_of, layer):
 def model_allocation(name):
     """The reference model's own allocation of the case at the same budgets."""
     width, height, levels, rates, progression, sop, eph = CASES[name]
-    zero = {(0, k) for k in LOST_BEAT.get(name, ()) + LOST_QUEUE.get(name, ())}
+    zero = {(0, k) for k in LOST_BEAT.get(name, ()) + LOST_QUEUE.get(name, ()) +
+            LOST_HEADER_WRITE.get(name, ())}
     if name in REALLOC:
         _, result = coded(name)
         zero = {(0, realloc_block(result.tiles[0]))}
@@ -538,6 +558,8 @@ def check(name, out):
     runs = {}
     final_lost = set()
     hulls = {}
+    entries = []
+    voided = set()
     with open(os.path.join(out, name + '.alloc')) as dump:
         for line in dump:
             fields = line.split()
@@ -550,6 +572,10 @@ def check(name, out):
                     tile_runs.append([])
                 tile_runs[-1].append(dict(zip(('size', 'key', 'target', 'written', 'room', 'bound'),
                                               (int(f) for f in fields[3:9]))))
+            elif fields[0] == 'void':
+                entries.append((int(fields[1]), int(fields[2]), int(fields[3]), int(fields[4])))
+            elif fields[0] == 'voided':
+                voided.add(int(fields[1]))
             elif fields[0] in ('lostfinal', 'lostrun'):
                 final_lost.add(int(fields[1]))
             elif fields[0] == 'tile':
@@ -569,8 +595,18 @@ def check(name, out):
             failed += 1
             print('rate_case: FAIL %s' % text)
 
+    # The list holds the blocks whose header or records the memory left undefined, with their
+    # allocation words kept, and a fifth such block voids the slot.
+    listed, overflow = listed_blocks(name)
+    verdict(sorted(entries) == sorted((0, k, 0, 0) for k in listed),
+            'void list entries %s, expected blocks %s of slot 0 with their allocation words' % (
+                entries, listed))
+    verdict(voided == ({0} if overflow else set()),
+            'voided slots %s, expected %s' % (sorted(voided), [0] if overflow else []))
     lost = (LOST.get(name, ()) + LOST_HULL.get(name, ()) + LOST_HEADER.get(name, ()) +
-            LOST_BEAT.get(name, ()) + LOST_QUEUE.get(name, ()))
+            LOST_BEAT.get(name, ()) + LOST_QUEUE.get(name, ()) + LOST_HEADER_WRITE.get(name, ()))
+    if overflow:
+        lost = tuple(b.k for b in result.tiles[0].blocks)
     if UPSETS.get(name) == 2:
         lost += tuple(b.k for b in upset_blocks(name, result.tiles[0]))
     if name in REALLOC:
@@ -590,6 +626,12 @@ def check(name, out):
                 tile.zero_blocks.add(k)
                 for layer in range(layers):
                     records.get(k, [None] * layers)[layer] = (0, 0, 0)
+
+            # Tier-2 takes a block listed for its layer records with zero passes, whatever the
+            # records hold.
+            for k in LOST_RECORD.get(name, ()):
+                tile.zero_blocks.add(k)
+                records[k] = [(0, 0, 0)] * layers
         verdict(len(records) == len(tile.blocks), 'tile %d has %d of %d blocks' % (
             tile.index, len(records), len(tile.blocks)))
         cumulative = {}
@@ -645,6 +687,8 @@ def check(name, out):
                     print('rate_case: tile 0 layer %d uses %.1f %% of the %d bytes it can reach '
                           'after biased sizing runs' % (layer, 100.0 * size / reach[layer],
                                                          reach[layer]))
+                elif short and tile.index == 0 and overflow:
+                    print('rate_case: tile 0 layer %d is empty, because its slot is voided' % layer)
                 elif short and name in known_usage:
                     print('rate_case: known issue, tile %d layer %d uses %.1f %% of the %d bytes '
                           'it can reach (dv/pcrd/KNOWN_ISSUES)' % (
@@ -662,6 +706,15 @@ def check(name, out):
                  for layer in range(layers)]
         review(name, tile, cumulative, sizes, budgets, reach, runs.get(tile.index, []),
                final_lost, verdict)
+
+        # The last sizing run measures what tier-2 emits, so it must equal the model's tier-2
+        # with every listed block empty.
+        if tile.index == 0 and (listed or overflow) and runs.get(0):
+            measured = [run['size'] for run in runs[0][-1]]
+            expected = [sizes[layer] for layer, rate in enumerate(rates) if rate]
+            verdict(measured[:len(expected)] == expected,
+                    'tile 0 last sizing run measured %s, the model\'s tier-2 gives %s with blocks '
+                    '%s empty' % (measured, expected, 'all' if overflow else listed))
 
         # the records equal the model's allocation under the same rules
         if tile.index not in LOST_TILES.get(name, ()):

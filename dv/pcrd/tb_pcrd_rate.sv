@@ -74,6 +74,7 @@ module tb_pcrd_rate;
   int hull_events_lost = 0;
   bit hull_dump = 0;
   int header_lost = -1;
+  int header_write_lost = -1;
   int header_res = 0;
   int header_orient = 0;
   int header_events = 0;
@@ -97,6 +98,9 @@ module tb_pcrd_rate;
   int upset_summary_k = -1;
   int tile0_res[int];
   int tile0_orient[int];
+  int tile0_npass[int];
+  int tile0_len[int];
+  logic [31:0] tile0_crc[int];
   int stack_cor_count = 0;
   int summary_cor_count = 0;
   int vote_cor_count = 0;
@@ -476,7 +480,9 @@ module tb_pcrd_rate;
                 "layer record event %h from unit %0d, expected tile 0", ev_data[unit], unit));
         end
         if (ev_data[unit][IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_PCRD_MERR &&
-            ev_data[unit][IJ2_EV_DETAIL_LSB+:3] == 3'd3) begin
+            (ev_data[unit][IJ2_EV_DETAIL_LSB+:4] == 4'd3 ||
+             ev_data[unit][IJ2_EV_DETAIL_LSB+:4] == 4'd11 &&
+             hull_lost.exists(int'(ev_data[unit][IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W])))) begin
           hull_fail_events++;
           check(hull_lost.exists(int'(ev_data[unit][IJ2_EV_BLK_LSB+:IJ2_DESC_BLK_W])), $sformatf(
                 "hull write event names block %0d, expected one of %p",
@@ -679,6 +685,28 @@ module tb_pcrd_rate;
     @(posedge clk);
     while (!(b_valid[0] && b_err[0])) @(posedge clk);
     g_mem[0].u_mem.clear_errors();
+
+    // leave the failed beat holding every pass of the block
+    g_mem[0].u_mem.backdoor_write_word(addr, {32'd0, tile0_crc[k], 32'(tile0_len[k]),
+                                              32'(tile0_npass[k])});
+    $display("tb_pcrd_rate: the failed record of block %0d left claiming %0d passes, cycle %0d", k,
+             tile0_npass[k], cycle);
+  endtask
+
+  // Once tile 0 has left the hull builder, leave the unwritten hull header of block k claiming
+  // one segment that holds every pass of the block, as an undefined location may.
+  task automatic plant_header(int k);
+    automatic logic [31:0] addr = SLOT_BASE + HULL_OFF + (32'(k) << 11);
+    wait (u_pcrd.u_hull.tq_in_valid && u_pcrd.u_hull.tq_in_ready);
+    @(negedge clk);
+    g_mem[0].u_mem.backdoor_write_word(addr, {32'd0, tile0_crc[k], 12'd0, 20'(tile0_len[k]),
+                                              16'd0, 8'(tile0_npass[k]), 8'd1});
+    g_mem[0].u_mem.backdoor_write_word(addr + 32'd16, {12'd0, 20'(tile0_len[k]), 8'd200,
+                                                       16'hFFFF, 1'b0, 7'(tile0_npass[k]),
+                                                       tile0_crc[k], 12'd0,
+                                                       20'(tile0_len[k])});
+    $display("tb_pcrd_rate: unwritten hull header of block %0d left claiming %0d passes, cycle %0d",
+             k, tile0_npass[k], cycle);
   endtask
 
   // Flip two bits of one histogram word after the first histogram pass, so the walk reads it
@@ -853,6 +881,15 @@ module tb_pcrd_rate;
         g_mem[0].u_mem.add_write_error(pass_base, pass_base + 32'd2047);
         hull_lost[k] = 1;
         $display("tb_pcrd_rate: hull writes of block %0d fail", k);
+      end else if ($sscanf(line, "hdrwerr %d", header_write_lost) == 1) begin
+        pass_base = SLOT_BASE + (32'(index % SLOTS) << SLOT_LOG2) + HULL_OFF +
+            (32'(header_write_lost) << 11);
+        g_mem[0].u_mem.add_write_error(pass_base, pass_base + 32'd15);
+        hull_lost[header_write_lost] = 1;
+        fork
+          plant_header(header_write_lost);
+        join_none
+        $display("tb_pcrd_rate: hull header of block %0d cannot be written", header_write_lost);
       end else if ($sscanf(line, "hdrerr %d %d %d", k, res, orient) == 3) begin
         pass_base = SLOT_BASE + (32'(index % SLOTS) << SLOT_LOG2) + HULL_OFF + (32'(k) << 11);
         g_mem[0].u_mem.add_read_error(pass_base, pass_base + 32'd15);
@@ -940,6 +977,9 @@ module tb_pcrd_rate;
         if (index == 0) begin
           tile0_res[k] = res;
           tile0_orient[k] = orient;
+          tile0_npass[k] = npass;
+          tile0_len[k] = length;
+          tile0_crc[k] = crc;
         end
         begin
           automatic logic [IJ2_RET_W-1:0] item = tile_item;
@@ -995,6 +1035,19 @@ module tb_pcrd_rate;
 
     while (tiles_emitted < tiles_sent) @(posedge clk);
     repeat (200) @(posedge clk);
+
+    // the void record list as tier-2 last saw it
+    for (int entry = 0; entry < IJ2_VOID_N; entry++) begin
+      automatic logic [IJ2_VOID_ENTRY_W-1:0] word = pcrd_void_list[entry*IJ2_VOID_ENTRY_W+:
+          IJ2_VOID_ENTRY_W];
+      if (word[IJ2_VOID_VALID]) begin
+        $fwrite(alloc_fd, "void %0d %0d %0d %0d\n", word[IJ2_VOID_SLOT_LSB+:8],
+                word[IJ2_VOID_K_LSB+:11], word[IJ2_VOID_ALLOC], word[IJ2_VOID_ZBP_LSB+:5]);
+      end
+    end
+    for (int slot = 0; slot < IJ2_VOID_SLOTS; slot++) begin
+      if (pcrd_void_list[IJ2_VOID_TILE_LSB+slot]) $fwrite(alloc_fd, "voided %0d\n", slot);
+    end
     $fclose(alloc_fd);
     check(events == events_expected, $sformatf("%0d events, expected %0d", events, events_expected
           ));

@@ -23,7 +23,8 @@ LINT_FILELISTS += rtl/ij2_pcrd.f
 # rate allocation with tier-2 sizing on model-coded tiles, checked by the model's packet sizes
 RATE_BUILD := $(BUILD)/pcrd_rate
 RATE_CASES := three_layers tight_markers last_unlimited near_full one_level two_tiles_flat \
-	slow_growth starved events_held lost_passes lost_hull lost_header lost_record eight_layers realloc \
+	slow_growth starved events_held lost_passes lost_hull lost_header lost_record lost_header_write \
+	eight_layers realloc \
 	key_steps lost_beat lost_bin edge_2048x32 raised_target_overshoot stranded_room slow_growth_reach \
 	flat_one_run equal_keys_forced lost_beat_research lost_beat_rewrite refit_after_over \
 	fallback_after_over short_after_over lost_beat_persistent lost_queue hull_events_held \
