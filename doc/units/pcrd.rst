@@ -153,10 +153,13 @@ this unit nor ij2_t2 takes a length or pass count from it. Three failures list a
 
 The list has four entries and goes to ij2_t2 on ``pcrd_void_list``. The entry is made in the cycle
 of the failed response, so it is in place before the end-of-tile token of its tile can move on,
-before the allocator starts on the tile and before any tile message of the tile. It stays until
-``cs_free_valid`` names its slot. A block that is already listed takes no second entry, but a
-rewrite failure of a block listed for its layer records or hull header sets the entry's ``alloc``
-bit and zbp.
+before the allocator starts on the tile and before any tile message of the tile. The allocator
+sends a tile message only once its layer record writes are answered, so its own entries are in
+place before ij2_t2 reads the records. An entry stays until ``cs_free_valid`` names its slot. A
+block that is already listed takes no second entry, but a rewrite failure of a block listed for
+its layer records or hull header sets the entry's ``alloc`` bit and zbp. The three sources list
+a block on a write response, and the memory port answers one burst a cycle, so no two of them
+add in the same cycle. The unit checker asserts it.
 
 ============ ===========================================================================
 bits         contents of an entry
@@ -171,12 +174,14 @@ bits         contents of an entry
 When every entry is in use, the block is not listed. Its event has detail 11 in place of its own
 detail, and its slot is voided: bit ``s`` of the 256 slot flags that follow the four entries on
 ``pcrd_void_list`` (bits ``104 + s``) is set until ``cs_free_valid`` names slot ``s``. Every block
-of a voided slot counts as listed.
+of a voided slot counts as listed and takes no entry.
 
 The allocator takes a listed block as one without segments. The summary load does not use the
-hull header of a listed block and loads a zero summary, and every pass over the tile skips a block
-that is listed by the time the pass reaches it, so a block listed during an allocation is empty
-from the next pass on. ij2_t2 takes a listed block with zero passes (``doc/units/t2.rst``), and
+hull header of a listed block and loads a zero summary, ignoring a read error on it, and every
+pass over the tile takes a block that is listed by its lookup as one without segments, whose
+records are zero. The allocator compares the list with the tile's slot through a register, so an
+entry counts for lookups from the second cycle after it is made. A block listed during an
+allocation, after a failed layer record write, is therefore empty from the next pass on. ij2_t2 takes a listed block with zero passes (``doc/units/t2.rst``), and
 the sizing runs measure it so, so the emitted tile-part stays within the budgets that the sizing
 runs checked.
 
@@ -241,8 +246,8 @@ weight is normalized while the first stack word is read, so neither adds a cycle
 header, the hull is written at five cycles per segment, plus any wait on the write queue.
 
 A block with zero passes, or whose pass records could not be read, has a header with zero
-segments and zero totals. A block with a damaged beat in the hull write queue gets the same
-header, written again after its other bursts (see Errors).
+segments and zero totals. A block with a failed hull burst or a damaged beat in the hull write
+queue gets the same header, written again after its other bursts (see Errors).
 
 Allocation
 ----------
@@ -398,13 +403,21 @@ starved layer                     BUDGET_LOW once per tile, detail the highest l
                                   budget is below its empty tile-part
 ================================= ========================================================
 
-A hull beat reports its error after it has left the queue, so the beat is already on its way to
-memory, and the header written ahead of it can promise a damaged segment. The hull builder sets
-a flag for the block, waits until every burst of the block is answered, and writes the header
-again with zero segments and zero totals before it takes the next job. The allocator reads only
-the header of such a block, so the block is allocated as one without passes, as the reference
-model allocates a block listed in ``Config.zero_blocks``. Should that header write fail too, the
-block is listed as a void record, so the allocator never reads its header (Void records).
+A failed hull burst leaves undefined bytes in the header or in a segment that the header
+promises. A hull beat reports its error after it has left the queue, so the beat is already on
+its way to memory, and the header written ahead of it can promise a damaged segment. In both
+cases the hull builder writes the header again with zero segments and zero totals once every
+burst of the block is answered. The allocator reads only the header of such a block, so the
+block is allocated as one without passes, as the reference model allocates a block listed in
+``Config.zero_blocks``. Should that header write fail too, the block is listed as a void record
+with ``alloc`` clear, so the allocator never reads its header (Void records).
+
+The builder does not wait for the write responses of a block before it starts the next one. A
+failure that is answered after the block was left is noted with its block, and the header is
+written again before the next block is left, or before the tile goes to the allocator. A block
+is left only once every burst of the block before it is answered, so at most one such block is
+pending. A reallocation job starts only with every hull write answered, so the pending block
+always belongs to the slot of the last block set up.
 
 Events of details 4 and 7 name the block's resolution and subband. The allocator looks them up
 from the block number in a table of the first block of every subband, which it builds from the
@@ -441,9 +454,10 @@ void record list, 4 x 26 bits and 256  bitwise vote   none
 slot flags
 (ij2_pcrd_void)
 hull builder state, stack depth, read  bitwise vote   none
-error, beat loss and done flags, pass
-reads left and in flight, write burst
-control (ij2_pcrd_hull)
+error, beat loss, done and header
+rewrite flags, pass reads left and in
+flight, write burst control
+(ij2_pcrd_hull)
 allocator state, size mode, sizing     bitwise vote   none
 count, runs, final, fitting-run and
 refit flags, emptied layers
@@ -550,8 +564,10 @@ must stay as it was and the next tile must not count it) and a reset in the midd
 runs a second time from a random start state. After that reset the retirement ready must be low
 in the first cycle and high in the second. The layer records past ``LAYERS`` must read zero. In
 four tiles of different slots one block's write and rewrite both fail, and the block must be in
-the void record list with its slot and zbp when its tile message leaves. A fifth such block must
-log detail 11 and stay out of the full list, and freeing each slot must remove its entry. One
+the void record list with ``alloc`` set, its slot and zbp when its tile message leaves. A fifth
+such block must log detail 11, stay out of the full list and set the flag of its slot 24 alone.
+Freeing each of the four slots must remove its entry and leave the flag, and freeing slot 24
+must clear it. One
 copy of each record writer voter is flipped during a record write, and exactly two voter
 corrections and no memory correction must be counted. After a tile has left, a block of zbp 16
 to 30 and a larger Mb is rewritten on ``cs_zero``. Its allocation word must then hold the zbp of
@@ -562,7 +578,12 @@ A zero-pass request for the block of the first of these tiles must then be answe
 ``pcrd_zero_done`` within 5,000 cycles, with the block's record at zero passes, and every tile
 message must follow once the messages are taken again. The last case does the same with 24 lossy
 tiles of four zero-pass blocks, whose sizing messages are held, so the job queue fills with block
-jobs. These tiles log BUDGET_LOW and are never sized, so the case ends the run.
+jobs. The hull header of block 1 of the first of these tiles cannot be written, so two
+PCRD_MERR of detail 3 must be logged and the block must be the one entry of the list, with
+``alloc`` clear and zbp 0. After its zero-pass request, a second request for the block whose
+record write fails must log detail 1 and set ``alloc`` and the zbp of the descriptor in that
+entry, with no slot voided. These tiles log BUDGET_LOW and are never sized, so the case ends the
+run.
 
 ``dv/pcrd/tb_pcrd_rate.sv`` connects ij2_pcrd to ij2_t2. ``dv/pcrd/rate_case.py`` codes synthetic
 tiles with the reference model and the testbench retires their blocks, with the model's pass
@@ -577,17 +598,27 @@ final layer records. The script checks the following:
 * every block's cumulative passes equal the model's allocation under the same rules;
 * the distortion that the allocation leaves (the sum of the pass decrements, scaled by plane and
   subband weight, of the passes not sent) is within 0.2 dB of the model's allocation;
-* no tile takes more than three sizing runs.
+* no tile takes more than three sizing runs;
+* the void record list holds exactly the blocks whose hull header or layer records the case
+  leaves undefined, with ``alloc`` clear, and slot 0 is voided when there are more than four;
+* when a block is listed, the sizes of the last sizing run equal the model's tier-2 sizes of the
+  final records with every listed block empty, which shows that ij2_t2 took those blocks with
+  zero passes.
 
 A case listed in ``dv/pcrd/KNOWN_ISSUES`` for one of these checks is reported without failing the
 run. A rule review case is listed with the name of the one check it may fail, and every other
 check of it still fails the run. In ``lost_passes`` the pass records of two blocks cannot be read, and in ``lost_hull`` the
 hull writes of one block fail, so the testbench also checks that every failed hull burst logs
-PCRD_MERR detail 3 with that block. In ``lost_header`` the hull header of block 5 (resolution 2,
+PCRD_MERR detail 3 with that block. The header rewrite of that block fails too, so it is listed. In ``lost_header`` the hull header of block 5 (resolution 2,
 subband LH) cannot be read. Exactly one PCRD_MERR of detail 4 must be logged, naming that block
 with its resolution and subband, and the block must get zero passes. In ``lost_record`` the first
-write of block 5's layer 0 record during allocation fails once. Exactly one PCRD_MERR of detail 5
-must be logged, and the records and budgets are checked as usual. In ``lost_beat`` two bits of
+write of block 5's layer 0 record during allocation fails once, and the testbench leaves that
+beat claiming every pass of the block. Exactly one PCRD_MERR of detail 5 must be logged, and the
+block is taken with zero passes whatever its records hold. In ``lost_header_write`` the hull
+header of block 5 can never be written, so its rewrite as an empty hull fails too, and the
+testbench leaves the header claiming one segment with every pass. Two PCRD_MERR of detail 3 must
+be logged, and the records must equal the model's allocation with block 5 in
+``Config.zero_blocks``. In ``lost_beat`` two bits of
 the first segment beat of block 5 are flipped as the beat enters the hull write queue, after the
 header that promises it. Exactly one PCRD_MERR of detail 9 must be logged, naming that block
 with its tile, band, resolution and subband, and the records of the tile must equal the model's
@@ -665,11 +696,13 @@ two_tiles_flat          512 x 256, RPCL, EPH, 200/201  6298/6400, 6307/6432; 631
 slow_growth             256 x 256, SOP, EPH, 8/9/10/11 185/256, 239/288, 293/320, 347/352             2       24,458
 lost_passes             256 x 256, 4 levels, 200 then  6377/6400, all passes                          1       15,402
                         0
-lost_hull               256 x 256, 4 levels, 200 then  6335/6400, all passes                          1       15,744
+lost_hull               256 x 256, 4 levels, 200 then  6335/6400, all passes                          1       14,837
                         0
 lost_header             256 x 256, 4 levels, 200 then  6288/6400, all passes                          1       15,688
                         0
-lost_record             256 x 256, 4 levels, 200 then  6293/6400, all passes                          3       28,410
+lost_record             256 x 256, 4 levels, 200 then  6288/6400, all passes                          3       27,291
+                        0
+lost_header_write       256 x 256, 4 levels, 200 then  6399/6400, all passes                          1       14,817
                         0
 lost_beat               256 x 256, 4 levels, 200 then  6335/6400, all passes                          1       15,778
                         0
@@ -703,13 +736,13 @@ lost_beat_persistent    128 x 128, 3/18/33/46, biased  20/24, 143/144, 261/264, 
                         sizes
 lost_queue              256 x 256, 4 levels, 200 then  6308/6400, all passes                          1       16,170
                         0
-hull_events_held        256 x 256, 4 levels, 200 then  6398/6400, all passes                          1       15,725
+hull_events_held        256 x 256, 4 levels, 200 then  19/6400 (slot voided), all passes              1       12,181
                         0, events held
 zero_length_pass        256 x 256, 4 levels, 200 then  6395/6400, all passes                          1       16,219
                         0
 few_segments            256 x 256, 4 levels, DROP 7,   2028/2048, all passes                          1       8,894
                         64 then 0
-hull_events_collide     256 x 256, 4 levels, 200 then  6390/6400, all passes                          1       15,958
+hull_events_collide     256 x 256, 4 levels, 200 then  6390/6400, all passes                          1       14,695
                         0
 poisoned_start          96 x 64, 3 levels, 800,        2396/2400                                      1       9,470
                         poisoned RAMs
@@ -732,10 +765,12 @@ lost_queue          two bits of block 5's first pass record are flipped in the p
                     queue, so exactly one PCRD_MERR of detail 8 must name the block with its
                     tile, band, resolution and subband, and the records must equal the model's
                     allocation with block 5 in ``Config.zero_blocks``
-hull_events_held    the hull writes of blocks 3 to 7 fail (ten bursts by the model's hulls)
-                    while the unit's events are held until the tile is out. The two-entry
-                    queue and the builder's four-entry queue keep six detail 3 events, and the
-                    builder's ``ev_lost_q`` must count the other four
+hull_events_held    the hull writes of blocks 3 to 7 fail (ten bursts by the model's hulls,
+                    and five header rewrites) while the unit's events are held until the
+                    tile is out. The two-entry queue and the builder's four-entry queue keep
+                    six detail 3 events, and the builder's ``ev_lost_q`` must count the other
+                    nine. Blocks 3 to 6 fill the list and block 7 voids slot 0, so every
+                    block of the tile must be sent with zero passes
 zero_length_pass    the first pass of block 5 is reported with length 0 and CRC 0, so its hull
                     starts with a vertex of no length step. Every hull area of the tile
                     (header and segments) must equal the model's hull, and the records the
@@ -746,7 +781,8 @@ few_segments        the model codes the tile with ``CODING.DROP`` at 7, so five 
 hull_events_collide the write responses of block 4, whose hull writes fail, are held back
                     until the header of block 5, whose pass records cannot be read, enters the
                     write queue. The first failed response then arrives in that cycle, and
-                    one detail 2 and two detail 3 events must be logged
+                    one detail 2 and three detail 3 events (two bursts and the header
+                    rewrite) must be logged
 =================== =========================================================================
 
 Every case passes, and the model gives the same records block for block. In

@@ -176,12 +176,7 @@ on the release RTL was not measured again on them.
   is not built. Input-to-output paths of a unit are cut from hold, because the port clock is timed
   at the earliest tree arrival at their start and the latest at their end (`doc/flow.rst`).
 - Tile-part writes carry no bound of their own: every body piece is bounded by its block's
-  codeword area, but the writes are not checked against the end of the tile-part area. Blocks
-  whose hull or layer records failed to write (PCRD_MERR details 3 and 5) are not listed on chip,
-  so tier-2 reads their undefined records and only the body bound and the CRC check of the
-  codestream unit stand between them and the output, which no test exercises. Rate control lists
-  at most four blocks whose record write and rewrite both failed, and a fifth (PCRD_MERR detail 11)
-  relies on the same two checks.
+  codeword area, but the writes are not checked against the end of the tile-part area.
 - The whole block's synthesized netlist is not proved equal to its RTL: `make equiv` gave no
   answer within 1,800 s on an earlier netlist, was stopped after 794 s on a later one, and was not
   run on the current netlist. It stays outside CI with that result recorded as a failure
