@@ -264,6 +264,13 @@ On the current RTL, ``make synth-unit-pix`` gave 101,862 cells, 24,744 registers
 meets the clock with the least margin, on the configuration port into the write issue state
 (``cfg_glb`` to ``u_wr.u_issue``).
 
+Rate control keeps the layer rates of a tile's bank in flops when the allocator starts the tile,
+so ``cfg_frame`` no longer reaches the layer budgets and ``u_alloc.u_tile.below_empty``. With
+that change and the void list of three sources, ``make synth-unit-pcrd`` gave 295,417 cells,
+50,916 registers, 50,114 um2 and 8 ps, on the allocator's reach table into its sizing judgement
+(``u_alloc.u_tile.reach_tab_q`` to ``u_alloc.u_judge.less_q``). The unit was not laid out
+again.
+
 A later ``make synth`` of the whole block, after the port budgets moved to the virtual clock and
 the last RTL changes, gave 784,397 cells, 182,890 registers and 232,792 um2, and missed the clock
 by 142 ps, still on the dispatcher watchdog timers (``u_disp/u_slots.timer_q``).

@@ -49,6 +49,7 @@ module ij2_pcrd_alloc_tile (
   reg [IJ2_ADDR_W-1:0] rec_off_q;
   reg [3:0] packets_q;
   reg [3:0] marker_bytes_q;
+  reg [IJ2_MAX_LAYERS*IJ2_CFG_RATE_W-1:0] rates_q;
   reg [31:0] budget_q[0:IJ2_MAX_LAYERS-1];
   reg signed [ADJ_W-1:0] reach_tab_q[0:IJ2_MAX_LAYERS-1];
   reg [3:0] scan_q;
@@ -97,6 +98,10 @@ module ij2_pcrd_alloc_tile (
       marker_bytes_q <= 4'd1 + (cfg_tile[IJ2_CFG_SOP_LSB] ? 4'd6 : 4'd0) +
           (cfg_tile[IJ2_CFG_EPH_LSB] ? 4'd2 : 4'd0);
       all_layers <= rate_zero_prefix(cfg_tile[IJ2_CFG_RATE_LSB+:IJ2_MAX_LAYERS*IJ2_CFG_RATE_W]);
+
+      // Keep the layer rates of the tile's bank, so the budget products start from flops and
+      // not from the configuration port.
+      rates_q <= cfg_tile[IJ2_CFG_RATE_LSB+:IJ2_MAX_LAYERS*IJ2_CFG_RATE_W];
     end
 
     // clip the tile at the image edge
@@ -118,9 +123,9 @@ module ij2_pcrd_alloc_tile (
       if (budget_first) begin
         area_q <= tile_w * tile_h;
       end else if (!budget_done) begin
-        budget_q[init_layer] <= budget_of(area_q, rate_of(cfg_tile, init_layer));
-        unlimited[init_layer] <= (rate_of(cfg_tile, init_layer) == 16'd0);
-        below_empty[init_layer] <= (budget_of(area_q, rate_of(cfg_tile, init_layer)) <
+        budget_q[init_layer] <= budget_of(area_q, rate_of(rates_q, init_layer));
+        unlimited[init_layer] <= (rate_of(rates_q, init_layer) == 16'd0);
+        below_empty[init_layer] <= (budget_of(area_q, rate_of(rates_q, init_layer)) <
             empty_part(pk_bytes, init_layer));
       end
     end
@@ -180,10 +185,10 @@ module ij2_pcrd_alloc_tile (
   endfunction
 
   function [15:0] rate_of;
-    input [IJ2_CFG_W-1:0] settings;
+    input [IJ2_MAX_LAYERS*IJ2_CFG_RATE_W-1:0] rates;
     input [2:0] index;
     begin
-      rate_of = settings[IJ2_CFG_RATE_LSB+IJ2_CFG_RATE_W*index+:IJ2_CFG_RATE_W];
+      rate_of = rates[IJ2_CFG_RATE_W*index+:IJ2_CFG_RATE_W];
     end
   endfunction
 
