@@ -400,11 +400,10 @@ module tb_pcrd;
           "retirement did not stall behind the held tile messages (%0d cycles)", waited));
   endtask
 
-  // request a zero-pass rewrite, which must be answered with the tile messages still held
-  task automatic zero_rewrite(block_t zeroed);
+  // send a zero-pass request and wait up to 5,000 cycles for its answer
+  task automatic request_zero(block_t zeroed, output bit answered);
     logic [IJ2_RET_W-1:0] item = block_item(zeroed);
-    logic [127:0] word;
-    bit answered = 1'b0;
+    answered = 1'b0;
     cs_zero_data  <= item[IJ2_DESC_W-1:0];
     cs_zero_valid <= 1'b1;
     do @(posedge clk); while (!cs_zero_ready);
@@ -413,6 +412,14 @@ module tb_pcrd;
       @(posedge clk);
       answered = pcrd_zero_done;
     end
+  endtask
+
+  // request a zero-pass rewrite, which must be answered with the tile messages still held
+  task automatic zero_rewrite(block_t zeroed);
+    logic [IJ2_RET_W-1:0] item = block_item(zeroed);
+    logic [127:0] word;
+    bit answered;
+    request_zero(zeroed, answered);
     check(answered, $sformatf(
           "zero-pass rewrite of tile %0d block %0d not answered in 5000 cycles", zeroed.tile,
           zeroed.k));
@@ -747,7 +754,7 @@ module tb_pcrd;
     begin
       bit lossy_sent;
       block_t first;
-      logic [31:0] header = SLOT_BASE + (32'(LOSSY_SLOT) << SLOT_LOG2) + (32'd1 << 11);
+      automatic logic [31:0] header = SLOT_BASE + (32'(LOSSY_SLOT) << SLOT_LOG2) + (32'd1 << 11);
 
       // The hull header of block 1 of the first lossy tile cannot be written, so its rewrite as
       // an empty hull fails too and the block is listed with its allocation word kept.
@@ -799,16 +806,8 @@ module tb_pcrd;
                             32'd159);
       events_expected += 1;
       begin
-        logic [IJ2_RET_W-1:0] item = block_item(first);
-        bit answered = 1'b0;
-        cs_zero_data  <= item[IJ2_DESC_W-1:0];
-        cs_zero_valid <= 1'b1;
-        do @(posedge clk); while (!cs_zero_ready);
-        cs_zero_valid <= 1'b0;
-        for (int waited = 0; waited < 5000 && !answered; waited++) begin
-          @(posedge clk);
-          answered = pcrd_zero_done;
-        end
+        bit answered;
+        request_zero(first, answered);
         check(answered, "failed zero-pass rewrite not answered in 5000 cycles");
       end
       repeat (10) @(posedge clk);
