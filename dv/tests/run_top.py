@@ -15,6 +15,7 @@ from pathlib import Path
 
 import numpy as np
 
+import plans_codeword
 import plans_protect
 import plans_rate
 import plans_recovery
@@ -564,6 +565,7 @@ PLANS = [
 PLANS += plans_coding.plans(sys.modules[__name__])
 PLANS += plans_recovery.plans(sys.modules[__name__])
 PLANS += plans_protect.plans(sys.modules[__name__])
+PLANS += plans_codeword.plans(sys.modules[__name__])
 
 
 def build_plan(name, build):
