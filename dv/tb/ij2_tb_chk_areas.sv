@@ -58,6 +58,13 @@ module ij2_tb_chk_areas (
     return slot_start + area_end(offset, slot_size);
   endfunction
 
+  // A read from the start of a block's codeword area is that block's first piece. The codeword
+  // before it can end in the last beat of its own area, so the read may follow on from it.
+  function automatic bit codeword_start_read(bit write, longint low, longint area, longint offset,
+                                            longint slot_size);
+    return !write && low == area && offset >= map_cw_off && offset < area_end(map_cw_off, slot_size);
+  endfunction
+
   // Empty when the burst lies inside one permitted area, the reason otherwise
   function automatic string misplaced(int id, bit write, longint low, longint high, output longint area);
     longint stage_size;
@@ -92,7 +99,8 @@ module ij2_tb_chk_areas (
 
     // A burst that continues the last one of its ID must stay in that area or block area
     area = area_of(slot_start, offset, slot_size);
-    if (low == next_low[id][write] && area != last_area[id][write])
+    if (low == next_low[id][write] && area != last_area[id][write]
+        && !codeword_start_read(write, low, area, offset, slot_size))
       return "running on from the area of the burst before it into the next";
     return "";
   endfunction
