@@ -88,7 +88,10 @@ ij2_tb_chk_areas    Off until a plan turns it on. Every burst on the memory port
                     the next one in the slot starts. A burst that starts where the last burst of
                     its ID and direction ended must stay in that burst's area, and in the codeword
                     area in that block's own ``2^CW_LOG2`` bytes, so a copy that runs on past its
-                    area is caught even where no single burst leaves it
+                    area is caught even where no single burst leaves it. A read that starts at
+                    the first byte of a block's codeword area is taken as that block's first
+                    piece, because the codeword before it can end in the last beat of its own
+                    area
 reallocation probe  Bound to ``ij2_cs`` by its port names (``dv/tb/ij2_tb_probe_realloc.sv``). From the
                     first ``cs_realloc`` request of a tile to the replay that ends it, counts the emit
                     messages taken on ``pcrd_tile`` for other slots and prints them with the request
@@ -526,6 +529,40 @@ The specification names no event after a failed rewrite beyond PCRD_MERR of deta
 code in ``REWRITE_OTHER_CODES`` of ``plans_recovery.py``, and the plan then refuses every other
 code. The allocation words that ``reencode_fail_zbp`` expects come from the model's record of the
 block (``ij2model.dump.block_record``).
+
+The codeword area plans (``dv/tests/plans_codeword.py``) code one lossless frame of one band with
+one level, LRCP and one layer, with ``SLOT_CFG.CW_LOG2`` set below its reset value. The image of
+each plan is chosen so that a codeword ends in the last beat of its area, which must still be
+written whole with its record.
+
+=================== ===== ============================================================
+plan                set   content
+=================== ===== ============================================================
+cw_area_last_beat   quick 64 x 64 (four 32 x 32 blocks), ``CW_LOG2`` 10, the largest
+                          codeword 1,009 to 1,016 bytes and every other one shorter
+cw_area_full        quick as above with the largest codeword exactly 1,024 bytes
+cw_area_edge_blocks quick 141 x 44, ``CW_LOG2`` 8, noise from column 128 on, so that at
+                          least two of the 7-wide blocks have codewords of 241 to 256
+                          bytes and no codeword is longer than 256 bytes
+=================== ===== ============================================================
+
+The plans search their input when they are built. A 64 x 64 candidate is mid-scale with uniform
+noise of an even amplitude from 40 to 80 and a seed from 0 to 3, and a 141 x 44 candidate carries
+full-range noise in its right 13 columns with a seed from 0 to 15. The first candidate whose
+codeword lengths in the model meet the table is taken, and the plan prints those lengths. If no
+candidate meets them, the plan fails its ``input`` check, so a change of the model cannot leave
+it without such a codeword. With the current model the inputs are amplitude 50 and seed 0
+(largest codeword 1,013 bytes), amplitude 54 and seed 1 (1,024 bytes), and seed 0 (blocks 1 and
+5 at 243 and 253 bytes).
+
+Each plan turns on the area checker for slot 0 and requires the model's codestream, a lossless
+decode, no event, FRAME_DONE, a frame count of 1, and the model's pass count, length and CRC in
+the record header of every block. The codestream must be complete within 8 cycles per sample
+plus 20,000 of the frame being queued (52,768 cycles for 64 x 64 and 69,632 for 141 x 44). Both
+limits are far below the reset ``WDOG_BASE``, so a job that ends only through the engine
+watchdog fails the plan. A hung engine shows as ``0 of 1 codestreams`` and a descriptor that
+never retired. The three plans pass with seed 1 in the simulator, in 26,084, 26,276 and 28,132
+cycles.
 
 The protection plans (``dv/tests/plans_protect.py``) code one 64 x 40 texture frame of one band
 and flip one SECDED store or one voted FSM state while it runs. A ``protect_ram_<store>`` plan

@@ -20,6 +20,7 @@ SQUARE_SEEDS = range(4)
 EDGE_WIDTH, EDGE_HEIGHT = 141, 44
 EDGE_CW_LOG2 = 8
 EDGE_NOISE_COLUMN = 128
+EDGE_AMPLITUDE = 2047
 EDGE_SEEDS = range(16)
 EDGE_BLOCKS_WANTED = 2
 
@@ -84,8 +85,12 @@ def plans(top):
         plan = top.Plan(name, 'top', True)
         plan.add(f'seed {seed}')
         plan.add('sink 30')
+
+        # Shrink the codeword areas and check every burst against them
         program_areas(plan, cw_log2)
         plan.add('mem_bound 0 0')
+
+        # Queue the frame found in the model
         settings = top.Settings(width, height, levels=1)
         plan.program(settings)
         image = noise_image(width, height, 0, 0) if found is None else found[1]
@@ -96,6 +101,8 @@ def plans(top):
         plan.add(f'wait_streams 1 {limit}')
         plan.add('wait 2000')
         plan.max_cycles = 2 * limit
+
+        # Require a normal end with every record written
         plan.add('expect_no_events')
         plan.add(f'expect_irq {top.IRQ_FRAME_DONE} 1')
         plan.add(f'read {top.REG["FRAME_COUNT"]:03x} 00000001')
@@ -108,7 +115,8 @@ def plans(top):
     def square_candidates():
         for amplitude in SQUARE_AMPLITUDES:
             for seed in SQUARE_SEEDS:
-                yield f'amplitude {amplitude} seed {seed}', noise_image(SQUARE_WIDTH, SQUARE_HEIGHT, seed, amplitude)
+                image = noise_image(SQUARE_WIDTH, SQUARE_HEIGHT, seed, amplitude)
+                yield f'amplitude {amplitude} seed {seed}', image
 
     def square_plan(work, name, seed, low, high):
         """The largest block's codeword ends in the last beat of its 1 KB area, every other block's
@@ -131,11 +139,13 @@ def plans(top):
         def accept(lengths):
             ending = [length for length in lengths if cap - 15 <= length <= cap]
             return len(ending) >= EDGE_BLOCKS_WANTED and max(lengths) <= cap
-        candidates = ((f'seed {seed}', noise_image(EDGE_WIDTH, EDGE_HEIGHT, seed, 2047, EDGE_NOISE_COLUMN))
+        candidates = ((f'seed {seed}', noise_image(EDGE_WIDTH, EDGE_HEIGHT, seed, EDGE_AMPLITUDE,
+                                                              EDGE_NOISE_COLUMN))
                       for seed in EDGE_SEEDS)
         found = find_input(settings, candidates, accept)
         wanted = f'{EDGE_BLOCKS_WANTED} codewords of {cap - 15} to {cap} bytes and none longer'
-        return area_plan(work, 'cw_area_edge_blocks', 133, EDGE_WIDTH, EDGE_HEIGHT, EDGE_CW_LOG2, found, wanted)
+        return area_plan(work, 'cw_area_edge_blocks', 133, EDGE_WIDTH, EDGE_HEIGHT, EDGE_CW_LOG2, found,
+                         wanted)
 
     cap = 1 << SQUARE_CW_LOG2
     return [('cw_area_last_beat', 'top', True,
