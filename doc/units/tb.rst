@@ -561,8 +561,8 @@ the record header of every block. The codestream must be complete within 8 cycle
 plus 20,000 of the frame being queued (52,768 cycles for 64 x 64 and 69,632 for 141 x 44). Both
 limits are far below the reset ``WDOG_BASE``, so a job that ends only through the engine
 watchdog fails the plan. A hung engine shows as ``0 of 1 codestreams`` and a descriptor that
-never retired. The three plans pass with seed 1 in the simulator, in 26,084, 26,276 and 28,132
-cycles.
+never retired. The three plans pass with seed 1 in the simulator and in Verilator, in 26,084,
+26,276 and 28,132 cycles.
 
 The protection plans (``dv/tests/plans_protect.py``) code one 64 x 40 texture frame of one band
 and flip one SECDED store or one voted FSM state while it runs. A ``protect_ram_<store>`` plan
