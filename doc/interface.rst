@@ -184,7 +184,7 @@ offset    name           access  fields
 0x068     SLOT_BASE      RW      tile slot ring base, bits 3:0 read 0
 0x06C     SLOT_CFG       RW      [7:0] slot count (4 to 255, reset 4, at least 8 for four bands at
                                  the full input rate), [12:8] log2 of the slot size,
-                                 [20:16] log2 of the per-block codeword area (reset 14)
+                                 [20:16] log2 of the per-block codeword area (4 or more, reset 14)
 0x070     CW_OFF         RW      codeword area offset in a slot
 0x074     REC_OFF        RW      block record area offset in a slot
 0x078     HULL_OFF       RW      hull segment area offset in a slot
