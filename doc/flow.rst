@@ -268,8 +268,7 @@ Rate control keeps the layer rates of a tile's bank in flops when the allocator 
 so ``cfg_frame`` no longer reaches the layer budgets and ``u_alloc.u_tile.below_empty``. With
 that change and the void list of three sources, ``make synth-unit-pcrd`` gave 295,417 cells,
 50,916 registers, 50,114 um2 and 8 ps, on the allocator's reach table into its sizing judgement
-(``u_alloc.u_tile.reach_tab_q`` to ``u_alloc.u_judge.less_q``). The unit was not laid out
-again.
+(``u_alloc.u_tile.reach_tab_q`` to ``u_alloc.u_judge.less_q``). Its layout is in the table below.
 
 A later ``make synth`` of the whole block, after the port budgets moved to the virtual clock and
 the last RTL changes, gave 784,397 cells, 182,890 registers and 232,792 um2, and missed the clock
@@ -573,21 +572,26 @@ through one inverter (``disp_ret_data``, ``pcrd_tile_data``, ``cfg_frame``), and
 into each unit's ``rst_n`` pin. Behind that pin the reset reaches only asynchronous pins, whose
 recovery the layout times on the buffered tree, and the block figure does not count either kind.
 
-Every unit is laid out (``make pnr-unit-<unit>``) on the RTL of this release under the unit
-budgets of the current constraints, with the port clock following the tree. The pixel input, the
-dispatcher, the engine, the memory master and the register unit were laid out on commit
-``785a163``, whose RTL of these units is the release's. Every unit routes every net with no
-router DRC violation and has its synthesized and routed netlists proved equal to its RTL. Every
-unit but ``ij2_pcrd`` meets setup and hold at both corners.
+Every unit is laid out (``make pnr-unit-<unit>``) under the unit budgets of the current
+constraints, with the port clock following the tree. The engine, rate control, tier-2 and the
+codestream unit were laid out on the current RTL. The pixel input, the dispatcher, the memory
+master and the register unit were laid out on commit ``785a163``, and the DWT and the
+coefficient store on the release RTL, whose RTL of these units is the current one. Every unit
+routes every net with no router DRC violation and has its synthesized and routed netlists proved
+equal to its RTL. Every unit but ``ij2_pcrd`` meets setup and hold at both corners.
 
-``ij2_pcrd`` misses setup at the slow corner by 5.0 ps, from the configuration port
-``cfg_frame`` into the allocator's tile word (``u_alloc.u_tile.below_empty``), and hold at the
-fast corner by 50.7 ps, from the voted tile message flops straight to ``pcrd_tile_data``, which
-hold a majority gate and an inverter. At the fast corner the port clock keeps the latency of the
-slow corner's tree, which is later than the fast corner's own, so an output with almost no logic
-fails its hold check there, and the repair of the layout works at the slow corner only. An earlier
-layout of the same unit before the zero-pass fixes (commit ``785a163``) met setup by 31.2 ps and
-missed the same hold by 61.3 ps (``syn/KNOWN_ISSUES``).
+``ij2_pcrd`` meets setup at both corners but misses hold at the fast corner by 54.5 ps, from the
+tile message flops (``u_alloc.tile_q``) to ``pcrd_tile_data``, through two hold buffers, an
+inverter and the output buffer. At the fast corner the port clock keeps the latency of the slow
+corner's tree (359 ps against 198 ps at the flop in that report), so an output with almost no
+logic fails its hold check there, and the repair of the layout works at the slow corner only.
+Its earlier layouts missed the same hold by 50.7 ps and 61.3 ps (``syn/KNOWN_ISSUES``), and the
+layout before this one also missed setup by 5.0 ps on ``cfg_frame`` into the allocator's tile
+word, which the rates now kept in flops remove.
+
+Tier-2's layout is repaired toward 20 ps of setup slack (``SETUP_SLACK_MARGIN`` in
+``syn/config.mk``), because with the default aim of zero its tile message input into the closing
+record voter, behind that input's hold buffers, was left 0.7 ps short.
 
 A path from a unit input straight to a unit output is cut from hold checks (see Unit budgets),
 because the port clock is timed at the earliest tree arrival where such a path starts and at the
@@ -605,10 +609,10 @@ ij2_pix    155,963 45,303  83.5  26.7  450.4 17.9  157,820 0   proved      5
 ij2_dwt    135,977 94,713  44.9  26.4  425.9 13.2  139,889 0   proved      9
 ij2_cstore 157,698 47,561  55.7  26.0  414.0 19.9  159,942 0   proved      7
 ij2_disp   95,361  27,832  231.8 21.3  490.1 16.9  96,473  0   proved      2
-ij2_engine 93,949  46,705  46.4  33.6  426.6 14.1  96,773  0   proved      2
-ij2_pcrd   297,690 124,260 -5.0  29.7  306.0 -50.7 304,260 0   proved      3
-ij2_t2     96,904  89,310  22.0  27.0  181.7 17.2  98,640  0   proved      49
-ij2_cs     85,414  62,153  3.6   17.3  83.5  15.7  87,772  0   proved      1
+ij2_engine 93,622  46,801  60.5  37.0  407.1 15.3  96,481  0   proved      2
+ij2_pcrd   316,117 129,124 5.3   27.6  305.2 -54.5 322,782 0   proved      8
+ij2_t2     99,244  89,842  32.3  35.4  204.9 19.9  101,277 0   proved      33
+ij2_cs     90,402  63,100  9.5   19.6  90.4  16.9  92,971  0   proved      7
 ij2_mem    52,862  38,373  37.9  23.6  168.6 13.0  56,090  0   proved      5
 ij2_regs   103,052 24,858  11.0  34.7  194.9 6.5   104,337 0   proved      2
 ========== ======= ======= ===== ===== ===== ===== ======= === =========== =====
@@ -618,20 +622,20 @@ units, except the wire between the two pins, for which each such path keeps at l
 the whole-block synthesis estimate times that wire. The worst setup path of each layout at the
 slow corner is:
 
-========== ================================ ======================================= =====
-unit       from                             to                                      slack
-========== ================================ ======================================= =====
-ij2_pix    ``cfg_glb[1]``                   ``u_wr.u_issue.u_issue.copy_a_q[198]``  83.5
-ij2_dwt    ``ev_lock_q``                    ``ev_valid``                            44.9
-ij2_cstore ``cfg_glb[78]``                  ``u_tile.u_tile.copy_c_q[70]``          55.7
-ij2_disp   ``u_events.ev_valid_q``          ``ev_valid``                            231.8
-ij2_engine ``cfg_glb[120]``                 ``u_setup_vote.copy_a_q[107]``          46.4
-ij2_pcrd   ``cfg_frame[1253]``              ``u_alloc.u_tile.below_empty[6]``       -5.0
-ij2_t2     ``pcrd_tile_data[32]``           ``u_close.u_close_vote.copy_a_q[91]``   22.0
-ij2_cs     ``pcrd_tile_valid``              ``t2_tile_valid``                       3.6
-ij2_mem    ``u_wr.u_route.copy_c_q[3]``     ``cl_b_valid[2]``                       37.9
-ij2_regs   ``ev_valid[2]``                  ``ev_ready[9]``                         11.0
-========== ================================ ======================================= =====
+========== ===================================== ======================================== =====
+unit       from                                  to                                       slack
+========== ===================================== ======================================== =====
+ij2_pix    ``cfg_glb[1]``                        ``u_wr.u_issue.u_issue.copy_a_q[198]``   83.5
+ij2_dwt    ``ev_lock_q``                         ``ev_valid``                             44.9
+ij2_cstore ``cfg_glb[78]``                       ``u_tile.u_tile.copy_c_q[70]``           55.7
+ij2_disp   ``u_events.ev_valid_q``               ``ev_valid``                             231.8
+ij2_engine ``cfg_glb[120]``                      ``u_setup_vote.copy_c_q[107]``           60.5
+ij2_pcrd   ``u_void.u_list_vote.copy_a_q[230]``  ``pcrd_void_list[230]``                  5.3
+ij2_t2     ``pcrd_tile_data[16]``                ``u_close.u_close_vote.copy_a_q[76]``    32.3
+ij2_cs     ``t2_tk_data[98]``                    ``t2_tk_ready``                          9.5
+ij2_mem    ``u_wr.u_route.copy_c_q[3]``          ``cl_b_valid[2]``                        37.9
+ij2_regs   ``ev_valid[2]``                       ``ev_ready[9]``                          11.0
+========== ===================================== ======================================== =====
 
 The tables below come from earlier layouts, under a uniform 600 ps port budget and with the port
 clock left at 0 ps.

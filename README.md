@@ -76,8 +76,10 @@ timing estimate and the allocation time of tiles only 32 rows tall.
   entry, emitted from its first allocation with those blocks empty and REALLOC_SKIP logged), the
   spare-area rebuild of a tile-part after a second
   write, Psot or read-back failure with output resumed at the byte already reached, the closing
-  packet of a tier-2 fault recorded in the slot, zero passes from an on-chip list for a block
-  whose record write and rewrite both failed, no body read past a block's codeword area, and an
+  packet of a tier-2 fault recorded in the slot, zero passes from an on-chip list for every block
+  whose allocation record, layer records or hull header may hold undefined bytes after a failed
+  write (and for every block of its tile when the four-entry list is full), no body read past a
+  block's codeword area, no write or read past the end of the staging area in use, and an
   error on every memory client and channel tested at the top level. An uncorrectable queue word has an action in the engines, the DWT, the
   coefficient store, the pixel input's beat queues, rate control's pass-record and hull write data
   queues, tier-2's token (a damaged TILE_START is built again, and a damaged PKT_START, HDR or
@@ -118,8 +120,10 @@ with a `N passed, N failed` line.
 
 Figures measured on the current RTL, except where the row says otherwise. "The release RTL" is
 the RTL of release 1.0 (commit bc44d91). The current RTL adds to it the repairs of rate control's
-unwritten hull reads and zero-pass rewrites, the on-chip list of blocks whose record could not
-be written, the body bound of the codestream unit, the voted handshake flags of the port slices,
+unwritten hull reads and zero-pass rewrites, the on-chip list of blocks whose records or hull
+header could not be written with its voided slots, rate control's layer rates held in flops, the
+body bound and staging area end of the codestream unit, the engine's codeword writer that keeps
+the record of a codeword ending at its area end, the voted handshake flags of the port slices,
 the voted interrupt and end-of-codestream stages, the triplicated reset synchronizer, the DWT's
 registered output queue head and tier-2's two-cycle tile size sum, and a row that gives a figure
 on the release RTL was not measured again on them.
@@ -143,7 +147,7 @@ on the release RTL was not measured again on them.
 | synthesized netlist leaves reset from X with every control output known | pass | 65 passed, 0 failed on the netlist of commit 1b012da, not run on the later voters and fixes | `netlist-check` |
 | RTL from X, every correction flag known, queue flags included | pass | passes on commit 1b012da, and on the RTL with the voted port flags and the reset chains but before the void record list, the DWT's head register and tier-2's split sum; not run on the current RTL | `netlist-xstart` |
 | lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | both pass on the netlist of commit 1b012da: 2,031 bytes equal to the model; 2,859 bytes equal with 5 copy flips (MQ registers A and C, a dispatcher slot state word, tier-2's sequencer state, a configuration word) and COR_COUNT[5] = 5; not run since | `netlist-top` |
-| unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | every unit on the release RTL (pixel input, dispatcher, engine, memory master and register unit on commit 785a163, whose RTL of those units is the release's), under unit port budgets that add up to the period at all 212 borders between units (`make budgets`), so that the layouts together time every path between units but the wire between their pins: every unit routes every net with no DRC violation and has both netlists proved equal to its RTL, and nine of ten meet setup and hold at WC and BC (least WC setup 3.6 ps, `ij2_cs`; least hold 6.5 ps, `ij2_regs`). Rate control misses WC setup by 5.0 ps and BC hold by 50.7 ps (`syn/KNOWN_ISSUES`), missed | `pnr-unit-<unit>`, `budgets` |
+| unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | engine, rate control, tier-2 and codestream unit on the current RTL, the other six on earlier commits whose RTL of those units is the current one (`doc/flow.rst`), under unit port budgets that add up to the period at all 212 borders between units (`make budgets`), so that the layouts together time every path between units but the wire between their pins: every unit routes every net with no DRC violation and has both netlists proved equal to its RTL, and nine of ten meet setup and hold at WC and BC (least WC setup 5.3 ps, `ij2_pcrd`; least hold 6.5 ps, `ij2_regs`). Rate control misses BC hold by 54.5 ps at `pcrd_tile_data` (`syn/KNOWN_ISSUES`), missed | `pnr-unit-<unit>`, `budgets` |
 | whole-block netlist proved equal to its RTL | proved | not proved: no answer within 1,800 s (peak 10.0 GB) on an earlier netlist, stopped after 794 s on a later one, not run on the current netlist; recorded as a failure (known issue) | `equiv` |
 | line and branch coverage | 90 % in every unit | design 99.6 % of lines (7,329 of 7,359) and 98.5 % of branches (2,743 of 2,786), every cover point hit, in `.ci/run` on commit 2c46dc9 (earlier, every unit at 98.1 % of lines and 97.5 % of branches or more on commit 8f5b566); two files below the goal are listed (`ij2_dwt.v` 88.9 % of branches, `ij2_pcrd_hull_out.v` 87.5 % of branches) | `coverage` |
 | proofs | every property proved or bounded with its depth | 9 of 9 proof files pass, the port slice added; reorder buffer (with its key copy, now held as code words) by induction at 4 and 8 entries; dispatcher ownership and order bounded at 9 and 6 cycles; the memory master's W beat order with two data and two strobe bits free and three beats in flight | `formal` |
@@ -161,10 +165,11 @@ on the release RTL was not measured again on them.
   the clock in its own synthesis under the unit port budgets, by 1 to 53 ps, and the timing of the whole die adds 30 to 210 ps of wire to the closest of them
   (`doc/flow.rst`). The whole block was not laid out, because it is far past
   40,000 cells; each unit is laid out and proved alone.
-- Rate control's layout misses WC setup by 5.0 ps (`cfg_frame` into the allocator's tile word)
-  and BC hold by 50.7 ps (its tile message flops to `pcrd_tile_data`), after two layouts under the
-  unit budgets (the first, before the zero-pass fixes, met setup by 31.2 ps and missed the same hold
-  by 61.3 ps). Every other unit meets setup and hold at both corners (`syn/KNOWN_ISSUES`).
+- Rate control's layout on the current RTL misses BC hold by 54.5 ps, from its tile message flops
+  to `pcrd_tile_data`, and meets setup at both corners. Its two layouts before missed the same
+  hold by 61.3 ps and 50.7 ps, and the second also WC setup by 5.0 ps on `cfg_frame`, which the
+  layer rates now held in flops remove. Every other unit meets setup and hold at both corners
+  (`syn/KNOWN_ISSUES`).
 - The tile message runs from rate control through the codestream unit to tier-2 in one cycle,
   because the codestream unit passes its valid, ready and data through. The port budgets split
   that cycle three ways, and each of the three units meets its share by no more than a few tens
