@@ -630,6 +630,12 @@ task automatic execute(string line);
       if ((stored & mask) !== (data & mask))
         fail("mem", $sformatf("word %08x holds %08x, expected %08x under mask %08x", addr, stored, data, mask));
     end
+    "write_mem": begin
+      // write_mem ADDR DATA: store a little-endian word through the backdoor, as stale bytes that a
+      // failed write leaves in place
+      void'($sscanf(line, "%s %h %h", word, addr, data));
+      for (int index = 0; index < 4; index++) u_mem.backdoor_write_byte(addr + 32'(index), data[8*index+:8]);
+    end
     "flip_mem": begin
       // flip_mem ADDR BIT: change one bit of a stored byte, as an upset between write and read would
       logic [7:0] stored;

@@ -25,6 +25,7 @@ TB = ROOT / 'dv' / 'tb'
 sys.path.insert(0, str(ROOT / 'dv' / 'model'))
 
 import plans_coding  # noqa: E402
+import plans_void  # noqa: E402
 
 # Units the top level instantiates, and the shared testbench models it needs
 TOP_SOURCES = ['rtl/ij2_top.f', 'dv/common/ij2_axi_mem.sv', 'dv/common/ij2_axi_chk.sv']
@@ -564,6 +565,7 @@ PLANS = [
 PLANS += plans_coding.plans(sys.modules[__name__])
 PLANS += plans_recovery.plans(sys.modules[__name__])
 PLANS += plans_protect.plans(sys.modules[__name__])
+PLANS += plans_void.plans(sys.modules[__name__])
 
 
 def build_plan(name, build):
