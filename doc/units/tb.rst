@@ -227,6 +227,9 @@ command                                   action
 ``flip_mem A BIT``                        flip bit ``BIT`` of the stored byte at address ``A``
 ``mem_scribble SEED``                     let every write answered with an error leave random bytes,
                                           drawn from ``SEED``, in its strobed lanes
+``mem_stale LO HI W0 W1 W2 W3``            let a failed write of a beat in ``LO`` to ``HI`` leave the
+                                          words ``W0`` (lowest) to ``W3`` in its strobed lanes, ahead of
+                                          ``mem_scribble``
 ``mem_bound [FIRST LAST]``                turn on the area checker, with slots ``FIRST`` to ``LAST``
                                           (all by default)
 ``expect_mem A D [M]``                    require the little-endian word at address ``A`` to equal ``D``
@@ -526,6 +529,49 @@ The specification names no event after a failed rewrite beyond PCRD_MERR of deta
 code in ``REWRITE_OTHER_CODES`` of ``plans_recovery.py``, and the plan then refuses every other
 code. The allocation words that ``reencode_fail_zbp`` expects come from the model's record of the
 block (``ij2model.dump.block_record``).
+
+The void record plans are in ``dv/tests/plans_void.py``. Each runs with the area checker on for
+the slots its tiles take, and each fails where a unit takes a length or pass count from a location
+whose last write failed, or writes outside a staging area.
+
+================================ ===== ============================================================
+plan                             set   content
+================================ ===== ============================================================
+layer_record_fail                quick one 256 x 64 tile of 9/7, three levels, one layer at rate 256
+                                       (2,048 bytes), in eight slots of 512 KB that end in a 4 KB
+                                       tile-part area and a 4 KB spare area. Every write of rate
+                                       control to block 0's layer beats fails after the allocation
+                                       burst of the retirement and leaves 34 passes (the block's
+                                       own count) and 16,368 bytes: only PCRD_MERR detail 5 for
+                                       block 0, block 0 without passes in the received packet
+                                       headers, and the model's codestream for that allocation
+                                       within its budget
+hull_header_fail                 quick the 64 x 40 frame of reencode_budgeted, every hull write of
+                                       block 5 failing and leaving the block's own hull, header
+                                       rewrite included: PCRD_MERR detail 3 for block 5 only, at
+                                       least twice, and the model's output with block 5 in
+                                       ``Config.zero_blocks``
+void_slot_overflow               quick a lossless 300 x 40 frame, the record write and zero-pass
+                                       rewrite of blocks 0, 1, 4, 5 and 7 of tile 0 failing with
+                                       random bytes left: PCRD_MERR detail 0 for each of them with
+                                       the model's resolution and subband, then detail 1 for four
+                                       and detail 11 for the last, and the model's output with
+                                       every block of tile 0 at zero passes
+stage_area_end                   quick a lossless 64 x 40 frame whose spare area starts 304 bytes
+                                       into the last body piece (block 15): CW_RERR detail 4 twice
+                                       and REENCODE_FAIL for block 15, and the model's output with
+                                       block 15 at zero passes
+================================ ===== ============================================================
+
+The stale beats of ``layer_record_fail`` and ``hull_header_fail`` are chosen with ``mem_stale``,
+because random bytes would rarely promise a plausible pass count or hull. The first matching
+write of ``layer_record_fail`` is let through, because the retirement writes the allocation word
+in one burst with the layer beats, and its failure would list the block before the allocator
+runs. ``stage_area_end`` places the end of the tile-part area from the model's piece offsets, on
+a beat boundary halfway through the last piece and above the whole codestream without that
+block. ``layer_record_fail`` reads the allocation from the received packet headers
+(``t2.read_tile_allocation``), because a block listed during the allocation changes the
+allocation of the other blocks from the model's.
 
 The protection plans (``dv/tests/plans_protect.py``) code one 64 x 40 texture frame of one band
 and flip one SECDED store or one voted FSM state while it runs. A ``protect_ram_<store>`` plan

@@ -83,6 +83,12 @@ module ij2_axi_mem #(
     logic         last;
   } wbeat_t;
 
+  typedef struct {
+    logic [31:0]  lo;
+    logic [31:0]  hi;
+    logic [127:0] data;
+  } stale_t;
+
   logic [127:0] store[logic [27:0]];
 
   // run-time settings
@@ -97,6 +103,7 @@ module ij2_axi_mem #(
   range_t err_ranges[$];
   bit scribble = 1'b0;
   int unsigned scribble_state = 1;
+  stale_t stale_ranges[$];
 
   // statistics
   int ar_count = 0;
@@ -107,6 +114,7 @@ module ij2_axi_mem #(
   int b_err_count = 0;
   int reorders = 0;
   int scribbled_beats = 0;
+  int stale_beats = 0;
 
   longint cycle = 0;
   burst_t read_q[NID][$];
@@ -193,8 +201,22 @@ module ij2_axi_mem #(
     return scribble_state[7:0];
   endfunction
 
+  // A failed write leaves the given beat in a range instead, so a test can choose the undefined
+  // bytes that do the most harm
+  function automatic void add_stale(logic [31:0] lo, logic [31:0] hi, logic [127:0] data);
+    stale_ranges.push_back('{lo, hi, data});
+  endfunction
+
+  function automatic int stale_range(logic [31:0] addr);
+    foreach (stale_ranges[index]) begin
+      if (addr >= stale_ranges[index].lo && addr <= stale_ranges[index].hi) return index;
+    end
+    return -1;
+  endfunction
+
   function automatic void clear_errors();
     err_ranges.delete();
+    stale_ranges.delete();
     read_err_ppm = 0;
     write_err_ppm = 0;
   endfunction
@@ -265,6 +287,7 @@ module ij2_axi_mem #(
     logic [31:0] beat_addr;
     logic [127:0] word;
     int kind;
+    int stale;
     while (write_q.size() > 0 && wbeat_q.size() > 0) begin
       if (write_beat == 0) begin
         kind = range_error(write_q[0].addr, write_q[0].addr + 32'(16 * write_q[0].len + 15), 1'b1,
@@ -277,8 +300,16 @@ module ij2_axi_mem #(
       for (int lane = 0; lane < 16; lane++) begin
         if (wbeat_q[0].strb[lane]) word[8*lane+:8] = wbeat_q[0].data[8*lane+:8];
       end
+      stale = stale_range(beat_addr);
       if (write_resp == RESP_OKAY) begin
         store[beat_addr[31:4]] = word;
+      end else if (stale >= 0) begin
+        word = backdoor_read_word(beat_addr);
+        for (int lane = 0; lane < 16; lane++) begin
+          if (wbeat_q[0].strb[lane]) word[8*lane+:8] = stale_ranges[stale].data[8*lane+:8];
+        end
+        store[beat_addr[31:4]] = word;
+        stale_beats++;
       end else if (scribble) begin
         word = backdoor_read_word(beat_addr);
         for (int lane = 0; lane < 16; lane++) begin

@@ -211,6 +211,8 @@ task automatic finish_run();
 `ifndef IJ2_TB_NO_MEM
   u_chk_areas.report();
   if (u_mem.scribble) note("mem", $sformatf("%0d beats of failed writes scribbled", u_mem.scribbled_beats));
+  if (u_mem.stale_ranges.size() != 0)
+    note("mem", $sformatf("%0d beats of failed writes left stale", u_mem.stale_beats));
 `endif
   u_upset.report_landed();
   note("tb", $sformatf("upsets: %0d RAM, %0d voted word, %0d voted bit, %0d skipped",
@@ -630,11 +632,12 @@ task automatic execute(string line);
       if ((stored & mask) !== (data & mask))
         fail("mem", $sformatf("word %08x holds %08x, expected %08x under mask %08x", addr, stored, data, mask));
     end
-    "write_mem": begin
-      // write_mem ADDR DATA: store a little-endian word through the backdoor, as stale bytes that a
-      // failed write leaves in place
-      void'($sscanf(line, "%s %h %h", word, addr, data));
-      for (int index = 0; index < 4; index++) u_mem.backdoor_write_byte(addr + 32'(index), data[8*index+:8]);
+    "mem_stale": begin
+      // mem_stale LO HI W0 W1 W2 W3: a failed write of a beat in LO to HI leaves the words W0 (lowest)
+      // to W3 in its strobed lanes
+      logic [31:0] words[4];
+      void'($sscanf(line, "%s %h %h %h %h %h %h", word, addr, data, words[0], words[1], words[2], words[3]));
+      u_mem.add_stale(addr, data, {words[3], words[2], words[1], words[0]});
     end
     "flip_mem": begin
       // flip_mem ADDR BIT: change one bit of a stored byte, as an upset between write and read would

@@ -61,10 +61,11 @@ def finish(plan, streams, codes):
     plan.max_cycles = 2 * RUN_LIMIT
 
 
-def preset(plan, address, words):
-    """Leave words in memory where a failed write will not change them."""
-    for index, word in enumerate(words):
-        plan.add(f'write_mem {address + 4 * index:08x} {word:08x}')
+def stale(plan, address, words):
+    """Make every failed write leave these words from address on, four to a beat."""
+    for beat in range(0, len(words), 4):
+        low = address + 4 * beat
+        plan.add(f'mem_stale {low:08x} {low + 15:08x} ' + ' '.join(f'{word:08x}' for word in words[beat:beat + 4]))
 
 
 def events(text):
@@ -116,12 +117,11 @@ def plan_layer_records(top, work):
     _, image = top.case_image('texture', width, height, 1)
     block = plans_coding.model_result(image, settings).tiles[0].blocks[LAYER_BLOCK]
     passes = len(block.code.passes)
-    stale = (1 << CW_LOG2) - 16
+    piece = (1 << CW_LOG2) - 16
 
-    # Stale layer beats, kept by every failed write of rate control
+    # Leave the block's pass count and a long piece in every failed layer beat
     record = top.SLOT_BASE + LAYER_OFFSETS['REC_OFF'] + (LAYER_BLOCK << 11) + RECORD_LAYERS
-    for layer in range(LAYER_BEATS):
-        preset(plan, record + 16 * layer, (passes, stale, STALE_CRC, 0))
+    stale(plan, record, (passes, piece, STALE_CRC, 0) * LAYER_BEATS)
     plan.add('mem_bound 0 0')
 
     # Let the allocation burst of the retirement through, because it covers the layer beats too
@@ -133,9 +133,11 @@ def plan_layer_records(top, work):
     plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=ReceivedAllocation(lost))
     finish(plan, 1, (PCRD_MERR,))
     plan.add('expect_mem_errors 1')
+    plan.add(f'expect_mem {record:08x} {passes:08x}')
+    plan.add(f'expect_mem {record + 4:08x} {piece:08x}')
     plan.add('end')
-    top.log(f'  layer_record_fail: stale layer beats of block {LAYER_BLOCK} hold {passes} passes and '
-            f'{stale} bytes')
+    top.log(f'  layer_record_fail: failed layer beats of block {LAYER_BLOCK} left with {passes} passes and '
+            f'{piece} bytes')
 
     def only_detail_five(work, text):
         found = events(text)
@@ -188,10 +190,10 @@ def plan_hull_header(top, work):
     block = model.tiles[0].blocks[HULL_BLOCK]
     assert any(model.tiles[0].allocation[HULL_BLOCK]), 'the block must take passes in a clean run'
 
-    # Stale hull of the block, which no failed write changes
+    # Leave the block's own hull wherever a hull write fails
     low, high = Areas(top.SLOT_BASE, 0).hull(HULL_BLOCK)
     words = hull_words(block, settings.model_config())
-    preset(plan, low, words)
+    stale(plan, low, words)
     plan.add('mem_bound 0 0')
     plan.add(f'mem_error write {low:08x} {high:08x} slverr {ID_PCRD} 0 0')
     lost = plans_rate.rated_settings(width, height, zero_blocks=((0, HULL_BLOCK),), **HULL_OPTIONS)
