@@ -46,8 +46,8 @@ def start(top, name, seed, slot_log2=None, offsets=None):
     memory = dict(top.memory_map())
     if slot_log2 is not None:
         memory[top.REG['SLOT_CFG']] = 8 | slot_log2 << 8 | CW_LOG2 << 16
-    for name, offset in (offsets or {}).items():
-        memory[top.REG[name]] = offset
+    for register, offset in (offsets or {}).items():
+        memory[top.REG[register]] = offset
     for addr, value in memory.items():
         plan.add(f'write {addr:03x} {value:08x}')
     return plan
@@ -154,13 +154,13 @@ def plan_layer_records(top, work):
         seen = received(work)
         if seen is None:
             return ['no codestream received']
-        config = settings.model_config()
-        allocations = plans_coding.received_allocations(seen, plans_coding.model_result(image, settings), config)
+        model = plans_coding.model_result(image, settings)
+        allocations = plans_coding.received_allocations(seen, model, settings.model_config())
         if allocations is None:
             return ['the received packets do not parse']
         taken = allocations[0][LAYER_BLOCK]
-        top.log(f'  block {LAYER_BLOCK} sent with {taken} passes per layer, tile-part of '
-                f'{struct.unpack_from(">I", seen, len(plans_coding.model_result(image, settings).header) + 6)[0]} bytes')
+        psot = struct.unpack_from('>I', seen, len(model.header) + 6)[0]
+        top.log(f'  block {LAYER_BLOCK} sent with {taken} passes per layer, tile-part of {psot} bytes')
         return [] if not any(taken) else [f'block {LAYER_BLOCK} sent with {taken} passes per layer, expected none']
 
     plan.checks += [('layer_events', only_detail_five), ('block_empty', block_empty),
