@@ -227,7 +227,7 @@ command                                   action
 ``flip_mem A BIT``                        flip bit ``BIT`` of the stored byte at address ``A``
 ``mem_scribble SEED``                     let every write answered with an error leave random bytes,
                                           drawn from ``SEED``, in its strobed lanes
-``mem_stale LO HI W0 W1 W2 W3``            let a failed write of a beat in ``LO`` to ``HI`` leave the
+``mem_stale LO HI W0 W1 W2 W3``           let a failed write of a beat in ``LO`` to ``HI`` leave the
                                           words ``W0`` (lowest) to ``W3`` in its strobed lanes, ahead of
                                           ``mem_scribble``
 ``mem_bound [FIRST LAST]``                turn on the area checker, with slots ``FIRST`` to ``LAST``
