@@ -181,9 +181,10 @@ hull header of a listed block and loads a zero summary, ignoring a read error on
 pass over the tile takes a block that is listed by its lookup as one without segments, whose
 records are zero. The allocator compares the list with the tile's slot through a register, so an
 entry counts for lookups from the second cycle after it is made. A block listed during an
-allocation, after a failed layer record write, is therefore empty from the next pass on. ij2_t2 takes a listed block with zero passes (``doc/units/t2.rst``), and
-the sizing runs measure it so, so the emitted tile-part stays within the budgets that the sizing
-runs checked.
+allocation, after a failed layer record write, is therefore empty from the next pass on.
+
+ij2_t2 takes a listed block with zero passes (``doc/units/t2.rst``), and the sizing runs measure
+it that way, so the emitted tile-part stays within the budgets that they checked.
 
 Allocating a tile again
 -----------------------
