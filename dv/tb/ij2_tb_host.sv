@@ -198,6 +198,31 @@ module ij2_tb_host (
     fail("host", "commit request still pending");
   endtask
 
+  // Tell the codes that a job on a tier-1 engine raises, whose engine field names that engine
+  function automatic bit raised_on_engine(logic [5:0] code);
+    case (code)
+      IJ2_EVC_BLKMEM_UNC, IJ2_EVC_STATE_UNC, IJ2_EVC_WATCHDOG, IJ2_EVC_COEF_RERR, IJ2_EVC_CW_WERR,
+      IJ2_EVC_MQ_CTX, IJ2_EVC_RETRY_LIMIT, IJ2_EVC_FENCE, IJ2_EVC_REC_UNC, IJ2_EVC_QUEUE_UNC:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Check an entry's engine field, which is 0xF for a code that no engine raises
+  task automatic check_engine_field(input logic [63:0] entry);
+    logic [5:0] code;
+    logic [3:0] engine;
+    code   = entry[63:58];
+    engine = entry[27:24];
+    if (raised_on_engine(code)) begin
+      if (engine >= IJ2_NENG)
+        fail("host", $sformatf("event %02x carries engine %0d, an engine number expected", code, engine));
+    end else if (engine != 4'hF) begin
+      fail("host", $sformatf("event %02x carries engine %0d, 15 expected for an event from no engine", code,
+                             engine));
+    end
+  endtask
+
   // Read the event log until it is empty
   task automatic drain_log();
     logic [31:0] status;
@@ -213,6 +238,7 @@ module ij2_tb_host (
       read(IJ2_REG_LOG_DATA_HI, high);
       write(IJ2_REG_LOG_POP, 32'd1);
       log_entries.push_back({high, low});
+      check_engine_field({high, low});
       note("host", $sformatf(
            "event %02x band %0d tile %0d res %0d sb %0d block %0d engine %0d bank %0d detail %0d",
            high[31:26], high[25:24], high[23:12], high[11:9], high[8:7], {high[6:0], low[31:28]},
