@@ -245,6 +245,9 @@ bits    field  meaning
 22:0    detail event specific (line number, count, address bits)
 ======= ====== =============================================================================
 
+The engine field names the tier-1 engine of the job for codes 0x10 to 0x17, 0x19 and 0x31, and is
+0xF for every other code.
+
 ==== ================ ===================================================================
 code name             meaning
 ==== ================ ===================================================================

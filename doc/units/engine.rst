@@ -88,6 +88,8 @@ COEF_RERR   LOST          [22:16] events dropped before this one, [1:0] attempt
 BLKMEM_UNC  FAULT         as above
 STATE_UNC   FAULT         as above
 MQ_CTX      FAULT         as above
+REC_UNC     FAULT         as above
+QUEUE_UNC   FAULT         as above
 CW_WERR     CWERR         as above
 =========== ============= ==========================================================
 

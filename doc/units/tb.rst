@@ -34,7 +34,10 @@ ij2_tb_host         AXI4-Lite master with write, refused write (SLVERR expected)
                     requests a commit with ``CTRL.ENABLE`` and ``CTRL.COMMIT``, polls
                     ``STATUS[2]`` until a SOF has taken it, and on ``irq`` reads ``IRQ_STATUS``,
                     drains the event log through ``LOG_DATA_LO``, ``LOG_DATA_HI`` and ``LOG_POP``,
-                    and clears the bits it saw. Every log entry is kept and printed decoded.
+                    and clears the bits it saw. Every log entry is kept and printed decoded. An
+                    entry fails the run when its engine field is not an engine number below 8 for
+                    a code raised on an engine, or not 0xF for any other code (the rule under the
+                    event log's field table in ``doc/interface.rst``).
 ij2_axi_mem         The shared AXI4 memory: 120-cycle read latency, reordering across IDs, SLVERR,
                     DECERR and poisoned beats on request, by address range, optionally for one ID
                     only and for a given number of accesses after some have passed. A failed write
