@@ -584,14 +584,17 @@ PCRD_MERR of detail 3 must be logged and the block must be the one entry of the 
 ``alloc`` clear and zbp 0. After its zero-pass request, a second request for the block whose
 record write fails must log detail 1 and set ``alloc`` and the zbp of the descriptor in that
 entry, with no slot voided. These tiles log BUDGET_LOW and are never sized, so the case ends the
-run.
+run. Every event must carry engine 0xF. Each PCRD_MERR must name the bank, band and tile of the
+block whose write failed, and each BUDGET_LOW a lossy tile of bank 0 and band 0, in tile order.
 
 ``dv/pcrd/tb_pcrd_rate.sv`` connects ij2_pcrd to ij2_t2. ``dv/pcrd/rate_case.py`` codes synthetic
 tiles with the reference model and the testbench retires their blocks, with the model's pass
 records in memory. The testbench reports each tile's allocation cycles, from the end-of-tile
 token to the emitted tile message, and dumps every sizing run (measured size, key, target,
 estimate of the written records, room left and window bound of each budgeted layer) and the
-final layer records. The script checks the following:
+final layer records. Every event of the unit must carry engine 0xF, the code PCRD_MERR or
+BUDGET_LOW, bank 0 and band 0, as the testbench drives them, and every PCRD_MERR must name tile 0,
+where the cases plant their failures. The script checks the following:
 
 * every layer of nonzero rate fits its budget, measured with the model's tier-2;
 * records are nested, and each record's length and CRC match the block's passes;

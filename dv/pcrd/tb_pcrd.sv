@@ -110,6 +110,11 @@ module tb_pcrd;
   bit lossy_phase = 1'b0;
   int budget_low_seen = 0;
 
+  // bank, band and tile of each PCRD_MERR still to come, in order, and the lossy tiles
+  logic [14:0] merr_sources[$];
+  int lossy_first = 0;
+  int last_low_tile = -1;
+
   always #CLK_HALF clk = ~clk;
 
   ij2_pcrd dut (.*);
@@ -181,6 +186,12 @@ module tb_pcrd;
       failed++;
       $error("tb_pcrd: %s", what);
     end
+  endfunction
+
+  // expect events of one block, each naming the block's bank, band and tile
+  function automatic void expect_events(int count, bit bank, int band, int tile);
+    events_expected += count;
+    for (int i = 0; i < count; i++) merr_sources.push_back({bank, 2'(band), 12'(tile)});
   endfunction
 
   // settings of one bank
@@ -258,7 +269,7 @@ module tb_pcrd;
         u_mem.add_write_error(record_addr(slot, k), record_addr(slot, k) + 15);
         transient_error = 1'b1;
         failures_left = inject;
-        events_expected += inject;
+        expect_events(inject, bank, band, tile);
       end
       blocks.push_back(b);
       send_ret(block_item(b));
@@ -460,14 +471,39 @@ module tb_pcrd;
       end
       tiles_seen++;
     end
+
+    // Check the engine field of every event. Rate control is no tier-1 engine, so it is 0xF.
+    if (rst_n && ev_valid && ev_ready) begin
+      check(ev_data[27:24] == 4'hF, $sformatf("event %h carries engine %0d, expected 15", ev_data,
+                                              ev_data[27:24]));
+    end
+
+    // match BUDGET_LOW to the lossy tiles, each tile once and in order
     if (rst_n && ev_valid && ev_ready && lossy_phase &&
         ev_data[IJ2_EV_CODE_LSB+:6] == IJ2_EVC_BUDGET_LOW) begin
       budget_low_seen++;
+      check(ev_data[23] == 1'b0 && ev_data[57:56] == 2'd0 && int'(ev_data[55:44]) > last_low_tile &&
+            int'(ev_data[55:44]) >= lossy_first && int'(ev_data[55:44]) < lossy_first + LOSSY_TILES,
+            $sformatf("BUDGET_LOW event %h, expected bank 0, band 0 and a lossy tile after %0d",
+                      ev_data, last_low_tile));
+      last_low_tile = int'(ev_data[55:44]);
     end else if (rst_n && ev_valid && ev_ready) begin
       check(ev_data[IJ2_EV_CODE_LSB+:6] == IJ2_EVC_PCRD_MERR, $sformatf(
             "event code %h", ev_data[63:58]));
       merr_details.push_back(int'(ev_data[IJ2_EV_DETAIL_LSB+:IJ2_EV_DETAIL_W]));
       events_seen++;
+
+      // match PCRD_MERR to the block whose write failed
+      if (merr_sources.size() == 0) begin
+        check(1'b0, $sformatf("event %h with no failure planted", ev_data));
+      end else begin
+        logic [14:0] source;
+        source = merr_sources.pop_front();
+        check({ev_data[23], ev_data[57:56], ev_data[55:44]} == source, $sformatf(
+              "event %h names bank %0d band %0d tile %0d, expected bank %0d band %0d tile %0d",
+              ev_data, ev_data[23], ev_data[57:56], ev_data[55:44], source[14], source[13:12],
+              source[11:0]));
+      end
     end
   end
 
@@ -600,7 +636,7 @@ module tb_pcrd;
       u_mem.add_write_error(record_addr(24, 0), record_addr(24, 0) + 15);
       transient_error = 1'b1;
       failures_left = 2;
-      events_expected += 2;
+      expect_events(2, extra.bank, extra.band, extra.tile);
       send_ret(block_item(extra));
       while (transient_error) @(posedge clk);
       repeat (20) @(posedge clk);
@@ -748,6 +784,7 @@ module tb_pcrd;
     // budgeted layer starved, so BUDGET_LOW is logged for them.
     $display("tb_pcrd: zero-pass rewrite behind the jobs of lossy tiles");
     lossy_phase = 1'b1;
+    lossy_first = tile;
     rates = '{1024, 0, 0, 0, 0, 0, 0, 0};
     set_bank(0, 2, rates);
     hold_tiles = 1'b1;
@@ -760,7 +797,7 @@ module tb_pcrd;
       // an empty hull fails too and the block is listed with its allocation word kept.
       u_mem.add_write_error(header, header + 32'd15);
       merr_details.delete();
-      events_expected += 2;
+      expect_events(2, 1'b0, 0, tile);
       lossy_sent = 1'b0;
       fork
         begin
@@ -804,7 +841,7 @@ module tb_pcrd;
       $display("tb_pcrd: failed zero-pass rewrite of a block listed for its hull header");
       u_mem.add_write_error(record_addr(first.slot, first.k), record_addr(first.slot, first.k) +
                             32'd159);
-      events_expected += 1;
+      expect_events(1, first.bank, first.band, first.tile);
       begin
         bit answered;
         request_zero(first, answered);

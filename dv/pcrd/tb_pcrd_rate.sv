@@ -405,6 +405,20 @@ module tb_pcrd_rate;
       if (rst_n && ev_valid[unit] && ev_ready[unit]) begin
         events++;
         $display("tb_pcrd_rate: event %h from unit %0d", ev_data[unit], unit);
+
+        // Check every event of rate control against the event log table. It is no tier-1
+        // engine and logs PCRD_MERR and BUDGET_LOW only. The testbench drives bank 0 and band 0
+        // only, and every failure that a case plants is in tile 0.
+        if (unit == 0) begin
+          check(ev_data[unit][27:24] == 4'hF && ev_data[unit][63:58] inside {6'h1C, 6'h1D},
+                $sformatf("rate control event %h, engine %0d and code %h, expected 15 and 1c or 1d",
+                          ev_data[unit], ev_data[unit][27:24], ev_data[unit][63:58]));
+          check(ev_data[unit][23] == 1'b0 && ev_data[unit][57:56] == 2'd0 &&
+                (ev_data[unit][63:58] != 6'h1C || ev_data[unit][55:44] == 12'd0), $sformatf(
+                "rate control event %h names bank %0d band %0d tile %0d, expected bank 0 band 0%s",
+                ev_data[unit], ev_data[unit][23], ev_data[unit][57:56], ev_data[unit][55:44],
+                ev_data[unit][63:58] == 6'h1C ? " tile 0" : ""));
+        end
         if (ev_data[unit][IJ2_EV_CODE_LSB+:IJ2_EV_CODE_W] == IJ2_EVC_BUDGET_LOW) begin
           if (drop_held && low_events == 1) low_events++;
           check(int'(ev_data[unit][IJ2_EV_TILE_LSB+:12]) == low_events, $sformatf(
