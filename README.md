@@ -151,7 +151,7 @@ on the release RTL was not measured again on them.
 | whole-block netlist proved equal to its RTL | proved | not proved: no answer within 1,800 s (peak 10.0 GB) on an earlier netlist, stopped after 794 s on a later one, not run on the current netlist; recorded as a failure (known issue) | `equiv` |
 | line and branch coverage | 90 % in every unit | design 99.6 % of lines (7,505 of 7,537) and 98.5 % of branches (2,819 of 2,862), every cover point hit, in `.ci/run` on commit 5f0c066 (earlier, every unit at 98.1 % of lines and 97.5 % of branches or more on commit 8f5b566); two files below the goal are listed (`ij2_dwt.v` 88.9 % of branches, `ij2_pcrd_alloc_ev.v` 87.5 % of branches) | `coverage` |
 | proofs | every property proved or bounded with its depth | 9 of 9 proof files pass, the port slice added; reorder buffer (with its key copy, now held as code words) by induction at 4 and 8 entries; dispatcher ownership and order bounded at 9 and 6 cycles; the memory master's W beat order with two data and two strobe bits free and three beats in flight | `formal` |
-| mutants killed by their tests | all, at most two waived | of the 59 rows that still apply (68 drawn, nine whose lines are gone after RTL changes): 56 killed, M25 and M38 proved equivalent (78 s and 377 s), M08 waived. `make mutants` in `.ci/run` on commit 5f0c066: 56 killed (M40 among them), three survivors as listed, nine rows gone, 56 passed, 0 failed | `mutants`, `mutants-equiv` |
+| mutants killed by their tests | all, at most two waived | of the 60 rows that still apply (68 drawn and one written by hand, nine whose lines are gone after RTL changes): 57 killed, M25 and M38 proved equivalent (78 s and 377 s), M08 waived. `make mutants` in `.ci/run` on commit 5f0c066: 56 killed (M40 among them), three survivors as listed, nine rows gone, 56 passed, 0 failed. M69, written later for the engine field of rate control's events, killed by `test-pcrd` when run alone (27 s) | `mutants`, `mutants-equiv` |
 | `.ci/run` wall time on the 8-core development machine | 30 minutes | 2,252 s (37.5 minutes) on commit 5f0c066, every one of the 24 steps passed, 16,796 s of CPU in the steps, on a machine quiet apart from the run, missed; the longest steps were the acceptance quick set (2,110 s), the top-level quick set (2,080 s) and the top-level coverage build and runs (1,728 s). Each simulation of a plan uses more than one core and the steps run side by side, so plans wait on each other: `tiles_512` took 475 s in that run and 47 s alone, both on the current RTL and on commit 8ad7012, so the RTL changes did not slow the simulation. Earlier: 1,591 s on commit 2c46dc9 with three unit layouts beside it; 792 s on commit 8f5b566, the release RTL | `.ci/run` |
 
 ## Known issues
