@@ -864,8 +864,9 @@ axi_codeword_write          44,884  earlier RTL
 axi_codeword_write_third    44,663  earlier RTL three CW_WERR and one RETRY_LIMIT a frame
 axi_record_write            44,890  earlier RTL
 axi_record_read             95,035  earlier RTL
-axi_hull_write              76,515  pass        three PCRD_MERR (detail 3), each naming
-                                                block 5 (res 2, LH)
+axi_hull_write              69,449  pass        six PCRD_MERR (detail 3), two a frame for the
+                                                hull burst and the header's rewrite, each
+                                                naming block 5 (res 2, LH)
 axi_hull_read               76,311  pass        three PCRD_MERR (detail 4), each naming
                                                 block 5 (res 2, LH)
 axi_allocation_write        44,750  earlier RTL

@@ -226,8 +226,9 @@ def channels():
         Channel('record_read', 'read', ID_PCRD,
                 lambda areas, frame: areas.record(BLOCK, 16, RECORD_ALLOCATION - 1),
                 PCRD_MERR, zero_block=True, budget=True, quick=True),
+        # The hull burst fails, and so does the header's rewrite as an empty hull, each with detail 3
         Channel('hull_write', 'write', ID_PCRD, lambda areas, frame: areas.hull(BLOCK),
-                PCRD_MERR, zero_block=True, budget=True),
+                PCRD_MERR, zero_block=True, events=(2, 2), budget=True),
         Channel('hull_read', 'read', ID_PCRD, lambda areas, frame: areas.hull(BLOCK),
                 PCRD_MERR, zero_block=True, budget=True),
         Channel('allocation_write', 'write', ID_PCRD,
