@@ -472,7 +472,7 @@ module tb_pcrd;
       tiles_seen++;
     end
 
-    // Check the engine field of every event. Rate control is no tier-1 engine, so it is 0xF.
+    // Check the engine field, 0xF for every rate control event
     if (rst_n && ev_valid && ev_ready) begin
       check(ev_data[27:24] == 4'hF, $sformatf("event %h carries engine %0d, expected 15", ev_data,
                                               ev_data[27:24]));

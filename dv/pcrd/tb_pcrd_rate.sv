@@ -406,9 +406,7 @@ module tb_pcrd_rate;
         events++;
         $display("tb_pcrd_rate: event %h from unit %0d", ev_data[unit], unit);
 
-        // Check every event of rate control against the event log table. It is no tier-1
-        // engine and logs PCRD_MERR and BUDGET_LOW only. The testbench drives bank 0 and band 0
-        // only, and every failure that a case plants is in tile 0.
+        // Check rate control's events, whose failures are all planted in bank 0, band 0, tile 0
         if (unit == 0) begin
           check(ev_data[unit][27:24] == 4'hF && ev_data[unit][63:58] inside {6'h1C, 6'h1D},
                 $sformatf("rate control event %h, engine %0d and code %h, expected 15 and 1c or 1d",
