@@ -138,7 +138,7 @@ on the release RTL was not measured again on them.
 | allocation cycles per tile, eight budgeted layers, against the band-tile period | within the period | on the release RTL: 256 x 256: 33,777 to 37,949 of 147,456, met (two sizing runs each). 2,048 x 32 tiles: 83,194 to 155,570 of 147,456, two of four missed; 16,384 x 32 strip: 91,899 to 206,742, 30 of 32 tiles missed, because tier-2 holds each tile's first sizing message up to 83,791 cycles while it emits the tile before (on earlier RTL, without that wait at most 127,538). Unit testbench: eight_layers 37,192, edge_2048x32 73,978, a 2,048 x 2,048 tile 338,511 of 9,437,184 (earlier per-layer search: 102,431 and 1,076,371) | `test-accept-rate`, `test-pcrd`, `test-pcrd-rate-long` |
 | upsets leaving the output bit-identical | at least 99.5 % | long set on the release RTL: 2,000 of 2,000 in ten runs (100 %), no event, no hang, slowest tile 1.006 x, targets drawn again when they held nothing; 603 stores and voted registers hit, 25 event and staging queues held no word when drawn. Quick set in `.ci/run`: 50 of 50 | `test-accept-long`, `test-accept` |
 | flips in unprotected datapath register slices | reported | 400 flips on the release RTL over the registers that are neither voted nor coded, listed from the RTL by `dv/accept/dp_targets.py` (3,030 registers and stores): 394 unchanged, 6 silent (1.5 %: three 9/7 sample values of the DWT's vertical lifting, a segment beat of the coefficient store, a stage valid bit of an engine's MQ coder, tier-2's header stuffing count), none undecodable, none hung. On commit 04777bd, before the engine's and the DWT's control registers were voted, 397 unchanged and 3 silent; the flips fall on other registers in each list. Quick set: 24 flips | `test-accept-long` |
-| top-level plans equal to the model and decoded by ffmpeg | all | quick set: 52 plans in the simulator, all passed in `.ci/run` on commit 5f0c066, and the same plans in Verilator in the coverage step, among them the codeword area plans (`cw_area_last_beat`, `cw_area_full`, `cw_area_edge_blocks`) and the void record plans (`layer_record_fail`, `hull_header_fail`, `void_slot_overflow`, `stage_area_end`), each of which failed on the RTL before the repairs it tests; the long set's newer plans (the zero-pass and rewrite cases, the edge upsets, eight random starts of `budget_clean_corrections`) each passed alone in the simulator on the RTL before the void record repairs; the 144 plans of the long set, run whole in the simulator on the current RTL with the host's engine field check: 142 passed, and of the two that failed, `axi_hull_write` expected one PCRD_MERR a frame where the header's rewrite after the failed hull burst adds a second, as the rate control page gives it, and passes with that expectation, and `short_row_frames` is the known issue below; long set, run whole on commit 1b012da in both simulators: 171 of 175 passed in each. Of the four that failed, `four_bands_settings_long` and `short_row_frames_long` (strobes of the codestream unit's writer one beat early) and `realloc_deep_backlog` (a circular wait between rate control's record writer and the codestream unit) were fixed and pass when run alone on the fixed RTL; `short_row_frames` stays a known issue | `test-top`, `test-top-long` |
+| top-level plans equal to the model and decoded by ffmpeg | all | quick set: 52 plans in the simulator, all passed in `.ci/run` on commit fe85131, with the host's engine field check, and the same plans in Verilator in the coverage step, among them the codeword area plans (`cw_area_last_beat`, `cw_area_full`, `cw_area_edge_blocks`) and the void record plans (`layer_record_fail`, `hull_header_fail`, `void_slot_overflow`, `stage_area_end`), each of which failed on the RTL before the repairs it tests; the long set's newer plans (the zero-pass and rewrite cases, the edge upsets, eight random starts of `budget_clean_corrections`) each passed alone in the simulator on the RTL before the void record repairs; the 144 plans of the long set, run whole in the simulator on the current RTL with the host's engine field check: 142 passed, and of the two that failed, `axi_hull_write` expected one PCRD_MERR a frame where the header's rewrite after the failed hull burst adds a second, as the rate control page gives it, and passes with that expectation, and `short_row_frames` is the known issue below; long set, run whole on commit 1b012da in both simulators: 171 of 175 passed in each. Of the four that failed, `four_bands_settings_long` and `short_row_frames_long` (strobes of the codestream unit's writer one beat early) and `realloc_deep_backlog` (a circular wait between rate control's record writer and the codestream unit) were fixed and pass when run alone on the fixed RTL; `short_row_frames` stays a known issue | `test-top`, `test-top-long` |
 | directed upsets, one per SECDED store, queue and voted FSM state | output equal to the model, correction counted | every plan of `doc/units/tb.rst` passes, each run once in the simulator on the RTL of its last change, the newest being one copy of a port slice's ready or valid flag at the block's edge and one reset synchronizer flop in mid-frame, which failed on the RTL before those were triplicated | `test-top-long` |
 | tier-1 decisions per cycle, natural blocks | at least 0.8 | 0.896 | `test-engine` |
 | DWT samples per cycle, 256 x 256, five levels | 0.65 needed | 0.965 (5/3), 0.943 (9/7) | `test-dwt` |
@@ -149,10 +149,10 @@ on the release RTL was not measured again on them.
 | lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | both pass on the netlist of commit 1b012da: 2,031 bytes equal to the model; 2,859 bytes equal with 5 copy flips (MQ registers A and C, a dispatcher slot state word, tier-2's sequencer state, a configuration word) and COR_COUNT[5] = 5; not run since | `netlist-top` |
 | unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | engine, rate control, tier-2 and codestream unit on the current RTL, the other six on earlier commits whose RTL of those units is the current one (`doc/flow.rst`), under unit port budgets that add up to the period at all 212 borders between units (`make budgets`), so that the layouts together time every path between units but the wire between their pins: every unit routes every net with no DRC violation and has both netlists proved equal to its RTL, and nine of ten meet setup and hold at WC and BC (least WC setup 5.3 ps, `ij2_pcrd`; least hold 6.5 ps, `ij2_regs`). Rate control misses BC hold by 54.5 ps at `pcrd_tile_data` (`syn/KNOWN_ISSUES`), missed | `pnr-unit-<unit>`, `budgets` |
 | whole-block netlist proved equal to its RTL | proved | not proved: no answer within 1,800 s (peak 10.0 GB) on an earlier netlist, stopped after 794 s on a later one, not run on the current netlist; recorded as a failure (known issue) | `equiv` |
-| line and branch coverage | 90 % in every unit | design 99.6 % of lines (7,505 of 7,537) and 98.5 % of branches (2,819 of 2,862), every cover point hit, in `.ci/run` on commit 5f0c066 (earlier, every unit at 98.1 % of lines and 97.5 % of branches or more on commit 8f5b566); two files below the goal are listed (`ij2_dwt.v` 88.9 % of branches, `ij2_pcrd_alloc_ev.v` 87.5 % of branches) | `coverage` |
+| line and branch coverage | 90 % in every unit | design 99.6 % of lines (7,505 of 7,537) and 98.5 % of branches (2,819 of 2,862), every cover point hit, in `.ci/run` on commit fe85131 (earlier, every unit at 98.1 % of lines and 97.5 % of branches or more on commit 8f5b566); two files below the goal are listed (`ij2_dwt.v` 88.9 % of branches, `ij2_pcrd_alloc_ev.v` 87.5 % of branches) | `coverage` |
 | proofs | every property proved or bounded with its depth | 9 of 9 proof files pass, the port slice added; reorder buffer (with its key copy, now held as code words) by induction at 4 and 8 entries; dispatcher ownership and order bounded at 9 and 6 cycles; the memory master's W beat order with two data and two strobe bits free and three beats in flight | `formal` |
-| mutants killed by their tests | all, at most two waived | of the 60 rows that still apply (68 drawn and one written by hand, nine whose lines are gone after RTL changes): 57 killed, M25 and M38 proved equivalent (78 s and 377 s), M08 waived. `make mutants` in `.ci/run` on commit 5f0c066: 56 killed (M40 among them), three survivors as listed, nine rows gone, 56 passed, 0 failed. M69, written later for the engine field of rate control's events, killed by `test-pcrd` when run alone (27 s) | `mutants`, `mutants-equiv` |
-| `.ci/run` wall time on the 8-core development machine | 30 minutes | 2,252 s (37.5 minutes) on commit 5f0c066, every one of the 24 steps passed, 16,796 s of CPU in the steps, on a machine quiet apart from the run, missed; the longest steps were the acceptance quick set (2,110 s), the top-level quick set (2,080 s) and the top-level coverage build and runs (1,728 s). Each simulation of a plan uses more than one core and the steps run side by side, so plans wait on each other: `tiles_512` took 475 s in that run and 47 s alone, both on the current RTL and on commit 8ad7012, so the RTL changes did not slow the simulation. Earlier: 1,591 s on commit 2c46dc9 with three unit layouts beside it; 792 s on commit 8f5b566, the release RTL | `.ci/run` |
+| mutants killed by their tests | all, at most two waived | of the 60 rows that still apply (68 drawn, M69 written for the engine field of the allocator's events, nine rows whose lines are gone after RTL changes): 57 killed, M25 and M38 proved equivalent (78 s and 377 s), M08 waived. `make mutants` in `.ci/run` on commit fe85131: 57 killed (M69 by `test-pcrd` in 29 s), three survivors as listed, nine rows gone, 57 passed, 0 failed | `mutants`, `mutants-equiv` |
+| `.ci/run` wall time on the 8-core development machine | 30 minutes | 1,323 s (22 minutes) on commit fe85131, every one of the 24 steps passed, 9,273 s of CPU in the steps, on a machine quiet apart from the run, met; the longest steps were the top-level quick set (1,132 s), the acceptance quick set (1,124 s) and the top-level coverage build and runs (1,040 s). On commit 5f0c066, with the same RTL, it took 2,252 s and 16,796 s of CPU, missed, and the longest steps were the acceptance quick set (2,110 s), the top-level quick set (2,080 s) and the top-level coverage build and runs (1,728 s). Each simulation of a plan uses more than one core and the steps run side by side, so plans wait on each other: `tiles_512` took 475 s in that run and 47 s alone, both on the current RTL and on commit 8ad7012, so the RTL changes did not slow the simulation. Earlier: 1,591 s on commit 2c46dc9 with three unit layouts beside it; 792 s on commit 8f5b566, the release RTL | `.ci/run` |
 
 ## Known issues
 
@@ -191,7 +191,6 @@ on the release RTL was not measured again on them.
   as that block's own, because the codestream unit reads one block's codeword up to its area end
   and the next block's from its start. A read running past an area onto the next area's first
   byte is therefore caught only by the comparison with the model.
-- `.ci/run` took 2,252 s on the current RTL, over its 30-minute aim (see Measured results).
 - The whole block's synthesized netlist is not proved equal to its RTL: `make equiv` gave no
   answer within 1,800 s on an earlier netlist, was stopped after 794 s on a later one, and was not
   run on the current netlist. It stays outside CI with that result recorded as a failure
