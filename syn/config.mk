@@ -10,8 +10,11 @@ LAYOUT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 export SDC_FILE = $(LAYOUT_DIR)/ij2_top.sdc
 
 # Corners
+# Each corner is timed in a mode of its own, so that the port clock follows that corner's tree.
+# The layout's port clock hook builds the modes from IJ2_CORNERS. The flow's CORNERS is left
+# unset, because it would put both corners into one mode.
 export CORNER = WC
-export CORNERS = WC BC
+export IJ2_CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 

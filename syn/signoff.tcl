@@ -2,7 +2,21 @@
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
-set_propagated_clock [all_clocks]
+set corners $::env(IJ2_CORNERS)
+
+# Check that every corner is timed in a mode of its own, with its clocks propagated
+if {[llength [get_scenes]] != [llength $corners]} {
+  error "the design has the scenes {[lmap scene [get_scenes] {get_name $scene}]}, not {$corners}"
+}
+foreach corner $corners {
+  set scenes [lmap scene [get_scenes -modes $corner] {get_name $scene}]
+  if {$scenes ne [list $corner]} {
+    error "mode $corner holds the scenes {$scenes}, not $corner alone"
+  }
+  set_mode $corner
+  set_propagated_clock [all_clocks]
+}
+set_scene [lindex $corners 0]
 if {[file exists $::env(RESULTS_DIR)/6_final.spef]} {
   read_spef $::env(RESULTS_DIR)/6_final.spef
 } else {
@@ -74,7 +88,7 @@ puts "signoff: router DRC violations $violations"
 
 # Report setup and hold at each corner
 set passed [expr {$unrouted == 0 && $violations == 0}]
-foreach corner $::env(CORNERS) {
+foreach corner $corners {
   set setup [worst_slack -corner $corner -max]
   set hold [worst_slack -corner $corner -min]
   puts [format "signoff: corner %s setup slack %.1f ps, hold slack %.1f ps" $corner $setup $hold]
