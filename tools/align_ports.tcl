@@ -3,12 +3,13 @@
 # The flow's PNR_ALIGN_VIRTUAL_CLOCKS=1 left clk_io at 0 ps in every step (LPN-0034), so each step
 # aligns it here, after reading the constraints. Unaligned, every input path was padded with hold
 # buffers for the whole tree latency, and every output path lost that latency from its budget.
-# The flow sources this file in place of the platform's RC settings, so it reads those first.
+# The flow sources this file in place of the platform's RC settings, so it reads those too.
 
 # One mode holds one latency for clk_io, which then spanned the fast corner's soonest arrival and
 # a slow corner arrival (LPN-0102). Every corner of IJ2_CORNERS therefore gets a mode of its own,
 # read from the same constraints, and a scene that times that mode with the corner's libraries.
-# The flow's CORNERS stays unset, because its define_corners would put every scene in one mode.
+# The configuration leaves the flow's CORNERS unset, because its define_corners would put every
+# scene in one mode.
 set port_clock_corners $::env(IJ2_CORNERS)
 set port_clock_sdc [file join $::env(RESULTS_DIR) $sdc_file]
 
@@ -30,6 +31,11 @@ foreach corner $port_clock_corners {
   define_scene $corner -mode $corner -liberty $::env(${corner}_LIB_FILES)
 }
 set_scene [lindex $port_clock_corners 0]
+
+# Name the corners for the rest of the step
+# The flow's reports give report_power a corner only from CORNERS, and with two scenes it needs one
+# (STA-0103), so the variable is set here, after the libraries are read.
+set ::env(CORNERS) $port_clock_corners
 
 # Set wire values for every scene
 source $::env(PLATFORM_DIR)/setRC.tcl
