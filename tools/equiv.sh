@@ -50,8 +50,15 @@ lib_list=$(printf "'%s', " "$@")
 # Run in the real folder, since the checker refuses paths through links
 echo "equiv: $top, $(basename "$golden") against $netlist"
 cd "$(realpath "$work_dir")" || exit 5
+rm -f equiv_report.json
 eqcheck --config equiv_job.yaml > equiv.out 2>&1
 status=$?
+
+# Take a proof only when the report of this run says so too
+if [ $status -eq 0 ] && ! grep -q '"verdict":"EQUIVALENT"' equiv_report.json 2>/dev/null; then
+  echo "equiv: $top exit 0 without an EQUIVALENT verdict in equiv_report.json"
+  status=6
+fi
 grep -h 'Verdict' equiv.out | sed 's/.*Verdict: /equiv: verdict /' | cut -c1-160
 case $status in
   0) echo "equiv: $top EQUIVALENT" ;;

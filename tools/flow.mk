@@ -71,6 +71,7 @@ equiv-units:
 equiv: equiv-unit-top
 
 pnr-unit-%:
+	@[ -n "$(LAYPNR)" ] || { echo "pnr: ij2_$* FAILED, laypnr is not on the path"; exit 1; }
 	@$(call SYNTH_BLOCK,$*)
 	@rm -rf $(call PNR_DIR,$*) && mkdir -p $(call PNR_DIR,$*)
 	@echo "pnr: ij2_$*, log in $(BUILD)/pnr/ij2_$*.log"
@@ -90,28 +91,41 @@ mutant-verdicts-%:
 	@tools/mutant_equiv.sh --verdicts $(MUTANT_TREE) $*
 
 pnr-units:
+	@[ -n "$(FLOW_UNITS)" ] || { echo "pnr: FAILED, no unit file list in rtl/"; exit 1; }
 	@failed=""; for unit in $(FLOW_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-unit-$$unit || failed="$$failed $$unit"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "pnr: FAILED:$$failed"; exit 1; fi; echo "pnr: every unit routed, clean and timed"
 
 # Reset test of the synthesized top from an unknown state, with the kit's cell models untimed
+NETLIST_TOP = $(BUILD)/synth/ij2_top/ij2_top.v
 NETLIST_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-NETLIST_SIM = $(SIM) -nospecify --top tb_netlist_reset $(BUILD)/synth/ij2_top/ij2_top.v \
+NETLIST_SIM = $(SIM) -nospecify --top tb_netlist_reset $(NETLIST_TOP) \
   $(wildcard rtl/macros/*.v) $(NETLIST_CELL_MODELS) dv/netlist/tb_netlist_reset.sv
 
-netlist-check:
-	@[ -f $(BUILD)/synth/ij2_top/ij2_top.v ] || { $(call SYNTH_BLOCK,top); }
-	@echo "netlist-check: ij2_top netlist from $(BUILD)/synth/ij2_top"
-	@$(NETLIST_SIM) 2>&1 | tee $(BUILD)/synth/netlist_check.log; exit $${PIPESTATUS[0]}
+# The netlist tests take the netlist of make synth as it stands. They never build one, and they
+# refuse a netlist that is missing or older than any RTL file or the constraints.
+NETLIST_READY = if [ ! -f $(NETLIST_TOP) ]; then \
+    echo "$(1): FAILED, no netlist $(NETLIST_TOP), run make synth first"; exit 1; fi; \
+  newer=$$(find rtl syn/ij2_top.sdc -type f -newer $(NETLIST_TOP) | head -1); \
+  if [ -n "$$newer" ]; then \
+    echo "$(1): FAILED, $$newer is newer than $(NETLIST_TOP), run make synth again"; exit 1; fi
 
-# One top-level plan on the synthesized top, from an unknown state, with the kit's cell models untimed
+netlist-check:
+	@$(call NETLIST_READY,netlist-check)
+	@echo "netlist-check: ij2_top netlist from $(BUILD)/synth/ij2_top"
+	@$(NETLIST_SIM) 2>&1 | tee $(BUILD)/synth/netlist_check.log; status=$${PIPESTATUS[0]}; \
+	if [ $$status -ne 0 ] || ! grep -Eq '^[1-9][0-9]* passed, 0 failed$$' $(BUILD)/synth/netlist_check.log; then \
+	  echo "netlist-check: FAILED (exit $$status), log in $(BUILD)/synth/netlist_check.log"; exit 1; fi
+
+# The netlist plans of the top-level tests on the synthesized top, from an unknown state
 netlist-top:
-	@[ -f $(BUILD)/synth/ij2_top/ij2_top.v ] || { $(call SYNTH_BLOCK,top); }
+	@$(call NETLIST_READY,netlist-top)
 	@mkdir -p $(BUILD)/netlist
-	python3 dv/netlist/flip_targets.py $(BUILD)/synth/ij2_top/ij2_top.v $(BUILD)/netlist/netlist_flips.svh \
+	python3 dv/netlist/flip_targets.py $(NETLIST_TOP) $(BUILD)/netlist/netlist_flips.svh \
 	  $$(grep -v '^#' dv/netlist/flip_targets.txt)
 	python3 dv/tests/run_top.py --build $(BUILD)/netlist --set netlist --simulators sim --jobs 1 \
 	  --sim "$(SIM) -nospecify" --sim-seed '$(call SIM_SEED,{seed})' --sim-random '' \
-	  --netlist "+incdir+$(BUILD)/netlist $(BUILD)/synth/ij2_top/ij2_top.v $(NETLIST_CELL_MODELS)"
+	  --netlist "+incdir+$(BUILD)/netlist $(NETLIST_TOP) $(NETLIST_CELL_MODELS)" \
+	  || { echo "netlist-top: FAILED, logs in $(BUILD)/netlist"; exit 1; }

@@ -20,7 +20,11 @@ spare=$(sed -n 's/.*is met with \([0-9]*\) ps to spare.*/\1/p' <<<"$result")
 ideal=$(sed -n 's/^worst slack //p' "$out_dir/results.txt")
 path=$(grep -h '\[FLOW-046\]' "$log" | tail -1 | sed -n 's/.*latest path runs \(from .* to [^;]*\);.*/\1/p')
 
-# Every bit of a voted copy must keep a flop of its own
+# Every bit of a voted copy must keep a flop of its own, and every block holds voted copies
+if [ ! -s "$out_dir/registers.tsv" ]; then
+  echo "synth: $top FAILED, no register record $out_dir/registers.tsv"
+  exit 1
+fi
 copies=$(awk -F'\t' '$1 ~ /copy_[abc]_q/' "$out_dir/registers.tsv" | wc -l)
 copies_lost=$(awk -F'\t' '$1 ~ /copy_[abc]_q/ && $2 != "kept"' "$out_dir/registers.tsv" | wc -l)
 copy_cells=$(awk -F'\t' '$1 ~ /copy_[abc]_q/ && $2 == "kept" {print $3}' "$out_dir/registers.tsv" | sort -u | wc -l)
@@ -31,8 +35,8 @@ if [ -n "$spare" ]; then
   printf 'slack %5s ps (estimate)  %s ps (ideal clock, before repair)\n' "$spare" "$ideal"
   echo "synth: $top worst path $path"
   echo "synth: $top voted copy bits $copies, kept in $copy_cells flops, $copies_lost lost"
-  [ "$copies_lost" -eq 0 ] && [ "$copy_cells" -eq "$copies" ] && exit 0
-  echo "synth: $top FAILED, voted copies were merged or removed"
+  [ "$copies" -gt 0 ] && [ "$copies_lost" -eq 0 ] && [ "$copy_cells" -eq "$copies" ] && exit 0
+  echo "synth: $top FAILED, voted copies were merged or removed, or none was recorded"
   exit 1
 fi
 
