@@ -59,9 +59,15 @@ elab:
 synth:
 	@$(call SYNTH_BLOCK,top)
 
-# Lay out, time and check each unit from its synthesized netlist
+# Run the netlist tests on the netlist of make synth, then lay out, time and prove every unit.
+# Every part runs even when an earlier one failed, and the failures are listed at the end.
 pnr:
-	@$(MAKE) --no-print-directory pnr-units
+	@failed=""; \
+	$(MAKE) --no-print-directory netlist-check || failed="$$failed netlist-check"; \
+	$(MAKE) --no-print-directory netlist-top || failed="$$failed netlist-top"; \
+	$(MAKE) --no-print-directory pnr-units || failed="$$failed pnr-units"; \
+	if [ -n "$$failed" ]; then echo "pnr: FAILED:$$failed"; exit 1; fi; \
+	echo "pnr: both netlist tests passed, and every unit is routed, clean, timed and proved"
 
 # Check that the unit port budgets of the constraints add up at every border between units
 budgets:

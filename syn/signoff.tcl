@@ -3,10 +3,15 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
+set failures {}
+
+# Time with the extracted parasitics. Without them the figures come from the estimate, and the
+# block fails, because the estimate is no sign-off.
 if {[file exists $::env(RESULTS_DIR)/6_final.spef]} {
   read_spef $::env(RESULTS_DIR)/6_final.spef
 } else {
   estimate_parasitics -global_routing
+  lappend failures "no extracted parasitics (6_final.spef)"
 }
 set block [ord::get_db_block]
 
@@ -57,8 +62,14 @@ foreach net [$block getNets] {
 }
 puts "signoff: routed signal nets $routed"
 puts "signoff: unrouted signal nets $unrouted"
+if {$unrouted != 0} {
+  lappend failures "$unrouted signal nets unrouted"
+}
+if {$routed == 0} {
+  lappend failures "no routed signal net"
+}
 
-# Count the router's remaining violations
+# Count the violations of the router's final report
 set violations 0
 set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
 if {[file exists $drc_report]} {
@@ -69,37 +80,143 @@ if {[file exists $drc_report]} {
     }
   }
   close $handle
-}
-puts "signoff: router DRC violations $violations"
-
-# Report setup and hold at each corner
-set passed [expr {$unrouted == 0 && $violations == 0}]
-foreach corner $::env(CORNERS) {
-  set setup [worst_slack -corner $corner -max]
-  set hold [worst_slack -corner $corner -min]
-  puts [format "signoff: corner %s setup slack %.1f ps, hold slack %.1f ps" $corner $setup $hold]
-  if {$setup < 0 || $hold < 0} {
-    set passed 0
+  puts "signoff: router DRC violations $violations"
+  if {$violations != 0} {
+    lappend failures "$violations router DRC violations"
   }
+} else {
+  lappend failures "no router DRC report (5_route_drc.rpt)"
+}
+
+# Take the router's own count from the route step's metrics too, because the report holds a
+# sample of at most 20,000 violations and an empty report looks the same as a clean route.
+set route_metrics $::env(LOG_DIR)/5_2_route.json
+set route_count ""
+if {[file exists $route_metrics]} {
+  set handle [open $route_metrics r]
+  regexp {"detailedroute__route__drc_errors"\s*:\s*([0-9]+)} [read $handle] -> route_count
+  close $handle
+}
+if {$route_count eq ""} {
+  lappend failures "no final DRC count in $route_metrics"
+} else {
+  puts "signoff: router DRC violations in the route metrics $route_count"
+  if {$route_count != 0} {
+    lappend failures "$route_count router DRC violations in the route metrics"
+  }
+}
+
+# Check that every port has a delay and every endpoint is timed
+set constraint_report $::env(REPORTS_DIR)/signoff_constraints.rpt
+if {[check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints \
+      > $constraint_report]} {
+  puts "signoff: every port has a delay and every endpoint is constrained"
+} else {
+  lappend failures "ports without a delay or unconstrained endpoints, see $constraint_report"
+}
+
+# Find the ports that lack a minimum or a maximum delay in the constraints as loaded. The check
+# above passes a port with only one of the two, so the written constraints are read back.
+set written_sdc $::env(REPORTS_DIR)/signoff_constraints.sdc
+write_sdc $written_sdc
+set port_delays [dict create]
+set handle [open $written_sdc r]
+foreach line [split [read $handle] "\n"] {
+  if {![regexp {^set_(input|output)_delay\s} $line]
+      || ![regexp {\[get_ports \{([^\}]*)\}\]} $line -> names]} {
+    continue
+  }
+  set kinds {min max}
+  if {[regexp {\s-min(\s|$)} $line]} {
+    set kinds min
+  } elseif {[regexp {\s-max(\s|$)} $line]} {
+    set kinds max
+  }
+  foreach name $names {
+    foreach kind $kinds {
+      dict set port_delays $name $kind 1
+    }
+  }
+}
+close $handle
+set clock_ports {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_ports [get_full_name $source]
+  }
+}
+set missing_delays {}
+foreach port [concat [all_inputs] [all_outputs]] {
+  set name [get_full_name $port]
+  if {$name in $clock_ports} {
+    continue
+  }
+  foreach kind {min max} {
+    if {![dict exists $port_delays $name $kind]} {
+      lappend missing_delays "$name $kind"
+    }
+  }
+}
+puts "signoff: port delays missing [llength $missing_delays]"
+if {[llength $missing_delays] > 0} {
+  lappend failures "ports without a minimum or maximum delay: [lrange $missing_delays 0 9]"
+}
+
+# Require the slow and the fast corner
+set corners {}
+if {[info exists ::env(CORNERS)]} {
+  set corners $::env(CORNERS)
+}
+foreach corner {WC BC} {
+  if {$corner ni $corners} {
+    lappend failures "corner $corner is not in CORNERS ($corners)"
+  }
+}
+
+# Report setup and hold at each corner. A slack that is no finite number, as when the corner
+# times no path, fails the block.
+foreach corner $corners {
+  set setup ""
+  set hold ""
+  catch {set setup [worst_slack -corner $corner -max]}
+  catch {set hold [worst_slack -corner $corner -min]}
+  foreach {check slack} [list setup $setup hold $hold] {
+    if {![string is double -strict $slack] || abs($slack) >= 1e20} {
+      lappend failures "corner $corner $check slack is no finite number ($slack)"
+    } elseif {$slack < 0} {
+      lappend failures "corner $corner $check slack negative"
+    }
+  }
+  if {![string is double -strict $setup] || ![string is double -strict $hold]} {
+    puts "signoff: corner $corner setup slack $setup, hold slack $hold"
+    continue
+  }
+  puts [format "signoff: corner %s setup slack %.1f ps, hold slack %.1f ps" $corner $setup $hold]
   report_checks -corner $corner -path_delay max -group_path_count 5 -format full_clock_expanded \
     > $::env(REPORTS_DIR)/signoff_${corner}_setup.rpt
   report_checks -corner $corner -path_delay min -group_path_count 5 \
     > $::env(REPORTS_DIR)/signoff_${corner}_hold.rpt
 }
+
 # List the worst paths between flops of the block at the slow corner
-set internal_paths [find_timing_paths -from [all_registers] -to [all_registers] -path_delay max \
-  -corner WC -group_path_count 5 -endpoint_path_count 1 -sort_by_slack]
-foreach path_end $internal_paths {
-  puts [format "signoff: internal path slack %s ps from %s to %s" \
-    [sta::format_time [$path_end slack] 1] [get_full_name [$path_end startpoint]] \
-    [get_full_name [$path_end endpoint]]]
+if {"WC" in $corners} {
+  set internal_paths [find_timing_paths -from [all_registers] -to [all_registers] -path_delay max \
+    -corner WC -group_path_count 5 -endpoint_path_count 1 -sort_by_slack]
+  foreach path_end $internal_paths {
+    puts [format "signoff: internal path slack %s ps from %s to %s" \
+      [sta::format_time [$path_end slack] 1] [get_full_name [$path_end startpoint]] \
+      [get_full_name [$path_end endpoint]]]
+  }
+  report_checks -from [all_registers] -to [all_registers] -corner WC -path_delay max \
+    -group_path_count 5 > $::env(REPORTS_DIR)/signoff_WC_internal.rpt
 }
-report_checks -from [all_registers] -to [all_registers] -corner WC -path_delay max \
-  -group_path_count 5 > $::env(REPORTS_DIR)/signoff_WC_internal.rpt
 
 report_check_types -max_slew -max_capacitance -violators > $::env(REPORTS_DIR)/signoff_design_rules.rpt
 
-if {$passed} {
+foreach failure $failures {
+  puts "signoff: failed: $failure"
+}
+if {[llength $failures] == 0} {
   puts "signoff: $::env(DESIGN_NAME) PASS"
 } else {
   puts "signoff: $::env(DESIGN_NAME) FAIL"
