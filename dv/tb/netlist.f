@@ -12,3 +12,4 @@ dv/common/ij2_axi_mem.sv
 dv/common/ij2_axi_chk.sv
 dv/tb/ij2_tb_chk_areas.sv
 dv/tb/tb_top.sv
+dv/netlist/ij2_netlist_stop.sv
