@@ -41,12 +41,45 @@ high-fanout nets unbuffered, so it is usually worse and only ranks the paths.
 Running the layout
 ------------------
 
-``make pnr`` lays out every unit in turn. ``make pnr-unit-<unit>`` lays out one unit: it
-synthesizes the unit, runs the OpenROAD flow scripts from that netlist to a routed design,
-reports timing at both corners, and proves the routed netlist equal to the RTL. The target fails
-unless every net is routed, the router leaves no DRC violation, setup and hold slack are zero or
-more at both corners and the equivalence check passes. A unit takes from a few minutes to half an
-hour with three cores, depending on its size and the load of the machine.
+Run ``make synth`` first, and then ``make pnr``. ``make pnr`` runs three parts in turn:
+
+#. ``make netlist-check``, the reset test of the synthesized ``ij2_top`` (`Netlist reset test`_);
+#. ``make netlist-top``, the netlist plans on the same netlist (`Netlist tests`_);
+#. ``make pnr-units``, which lays out every unit that has a file list ``rtl/ij2_<unit>.f``.
+
+Every part runs even when one before it failed, and so does every unit. The target ends with
+``pnr: FAILED:`` and the names of the parts that failed, and ``pnr-units`` lists its failed units
+the same way. The two netlist tests use the netlist of ``make synth``
+(``build/synth/ij2_top/ij2_top.v``) as it stands. They never synthesize one, and they fail when it
+is missing or older than any file in ``rtl/`` or ``syn/ij2_top.sdc``.
+
+``make pnr-unit-<unit>`` lays out one unit: it synthesizes the unit, runs the OpenROAD flow
+scripts from that netlist to a routed design, signs it off at both corners, and proves the
+synthesized netlist equal to the RTL and the routed netlist equal to the synthesized one. The
+target fails unless synthesis meets the clock, the sign-off prints ``PASS`` and both proofs pass.
+A unit takes from a few minutes to half an hour with three cores, depending on its size and the
+load of the machine.
+
+The sign-off prints ``PASS`` only when every check below holds. A check that cannot run, because
+its file or figure is missing, fails the block.
+
+================================ ==================================================================
+check                            fails when
+================================ ==================================================================
+routing                          a signal net with two or more pins has no wire, or no routed net
+                                 is counted
+router DRC                       the router's report ``5_route_drc.rpt`` is missing or lists a
+                                 violation, or the route step's metrics (``5_2_route.json``) give
+                                 no final count or a count other than 0
+corners                          ``WC`` or ``BC`` is missing from ``CORNERS``
+setup and hold                   a worst slack at a corner is negative or no finite number (as when
+                                 the corner times no path)
+parasitics                       ``6_final.spef`` is missing (the estimate then gives the figures)
+port delays                      a port other than the clock lacks a minimum or a maximum delay in
+                                 the constraints as loaded
+constraints                      ``check_setup`` finds a port without a delay or an unconstrained
+                                 endpoint
+================================ ==================================================================
 
 =============================== ========================================================
 setting (``syn/config.mk``)     value
@@ -71,9 +104,12 @@ paths are padded only as much as paths between flops, and keep their setup time.
 
 The work folder of a unit is ``build/pnr/ij2_<unit>/``, with the flow's logs, reports and results.
 ``syn/signoff.tcl`` times the final design with the extracted parasitics and writes
-``signoff_<corner>_setup.rpt``, ``signoff_<corner>_hold.rpt`` and ``signoff_design_rules.rpt``
-to the reports folder. Its summary lines start with ``signoff:`` in
-``build/pnr/ij2_<unit>.signoff.log``.
+``signoff_<corner>_setup.rpt``, ``signoff_<corner>_hold.rpt``, ``signoff_design_rules.rpt``,
+``signoff_constraints.rpt`` (the findings of ``check_setup``) and ``signoff_constraints.sdc``
+(the constraints as loaded, from which the port delays are read) to the reports folder. Its
+summary lines start with ``signoff:`` in ``build/pnr/ij2_<unit>.signoff.log``, and each failed
+check has a line ``signoff: failed:`` there. Note that ``check_setup`` passes a port that has only
+one of its two delays, which is why the port delays are read back from the constraints.
 
 Constraints
 -----------
@@ -213,7 +249,8 @@ models and the project's macro models, without timing, from an unknown state. Th
 ``dv/netlist/tb_netlist_reset.sv`` holds reset for 16 cycles with idle inputs, then runs 64 idle
 cycles. It requires every valid, ready and interrupt output to be known in every cycle, low in
 reset, and every valid and ``irq`` low afterwards. It also counts the unknown payload bits, which
-are allowed while no valid is high. The run ends with ``N passed, N failed``.
+are allowed while no valid is high. The run ends with ``N passed, N failed``, one count for each
+checked cycle, and the target passes only on a zero exit status and a closing line with no failure.
 
 Voted registers
 ---------------
@@ -832,7 +869,9 @@ slot, the tier-2 sequencer state and a configuration word) is flipped for one cl
 its output to the inverse of its value from one falling clock edge to the next, so the voter sees
 one copy disagree at exactly one rising edge. The run fails when a copy has no flop of its own. The
 output must equal the model's, with no event and with at least as many corrections counted as
-there were flips.
+there were flips. ``dv/netlist/ij2_netlist_stop.sv`` ends either plan at the 100th protocol error
+of the memory port, because its checker reports an unknown handshake in every cycle and the run
+would otherwise go on to the one-hour wall-time limit.
 
 Note that the D input of a copy flop is no place for the flip. Synthesis may drive the D pins of
 all three copies from one net (the dispatcher slot control word is built so), and forcing the pin
@@ -853,7 +892,7 @@ from random two-state values, which hide them. Three rules keep them known:
 Before the first two changes the netlist gave the model's codestream, but ``COR_COUNT[3]``,
 ``COR_COUNT[5]`` and ``irq`` became unknown during the frame. The third rule is explained below.
 
-``make netlist-xstart`` checks these rules in RTL, in about two minutes. It runs
+``make netlist-xstart`` checks these rules in RTL, in about a minute. It runs
 ``one_band_single_tile`` from X with ``dv/netlist/ij2_xcheck.sv`` bound to every ``ij2_vote_bit``,
 ``ij2_vote_word``, ``ij2_ram_secded`` and ``ij2_fifo``, and fails when a correction flag is unknown
 after reset. It passes on the current RTL. It fails on a copy whose quantizer loads the queue's kind
@@ -883,20 +922,32 @@ inputs that turned unknown at the same time, steps back one clock edge at every 
 places where the unknown began, such as a flop that was already unknown when the dump started or a
 gate whose known input let an older unknown through. Both run in a few minutes on the whole block.
 
-Results of the netlist tests on the netlist of the final RTL (the second run of the third attempt):
+Results of the netlist tests on the netlist of ``make synth`` of commit ``39f3ce3``
+(1,791,498 cells), in the simulator. The times are wall times of the whole target, and the memory
+is the peak of the target.
 
-====================================== =========================================================
-target                                 result
-====================================== =========================================================
-``make netlist-check``                 65 passed, 0 failed
-``make netlist-top``, one band         passed: 2,031 bytes equal to the model's, 19,934 cycles,
-                                       744 s
-``make netlist-top``, voted copies     passed: 2,859 bytes equal to the model's, five flips and
-                                       ``COR_COUNT[5]`` = 5, no event, 25,626 cycles, 274 s
-====================================== =========================================================
+======================= ====================================================== ==== ======
+target                  result                                                 time memory
+======================= ====================================================== ==== ======
+``make netlist-check``  failed, 8 passed, 57 failed: ``m_axi_awvalid`` unknown 11 s 2.3 GB
+                        from cycle 24 to the end at cycle 80, every other
+                        control output known
+``make netlist-top``    failed, both plans: unknown handshake of the memory    58 s 2.6 GB
+                        port from 41,107 ps, no codestream
+``make netlist-xstart`` passed, 2,031 bytes equal to the model's               45 s 1.2 GB
+======================= ====================================================== ==== ======
 
-The RTL run from X with every queue flag checked passes on the same RTL, with 2,031 bytes equal to
-the model's.
+Both netlist failures have one cause in the codestream unit's writer
+(``u_cs.u_writer``). Its burst room ``wr_room_q`` is cleared in reset, but from the first edge
+after reset it loads, in every cycle, a value computed from the staging area end
+``u_cs.u_tile.area_end_q``, which has no reset and stays X until a tile-part base and area size are loaded. In RTL the
+condition of that ``if`` is X, which takes the ``else`` branch and loads a known page limit, so the
+RTL from X passes. In gates the room turns X at the first rising edge after the reset
+synchronizer releases, so ``wr_can_issue`` and then ``wr_aw_pending_q`` turn X two edges later,
+and ``m_axi_awvalid`` follows through the memory master and the port slice at the eighth rising
+edge after ``rst_n`` rises. The expected value is a known low ``m_axi_awvalid`` in every cycle
+after reset. A reset of ``area_end_q``, or a room that is loaded only once the area end is known,
+would remove the unknown.
 
 The earlier count of 4 corrections for 5 flips came from the flip, not from the dispatcher. In the
 netlist the three copies of the dispatcher slot control word share one D net
@@ -932,4 +983,6 @@ Not run
 -------
 
 The whole block's layout, which is far past 40,000 cells, and simulation of the routed netlists
-were not run.
+were not run. The logic of ``ij2_top`` outside the units (the port slices, the reset synchronizer
+and the stages ``u_pix_ev``, ``u_eoc`` and ``irq``) has no file list of its own, so ``make pnr``
+lays out none of it.

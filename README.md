@@ -112,8 +112,8 @@ with a `N passed, N failed` line.
 | `make formal`, `make formal-extra` | the proofs of `doc/formal.rst` and their simulation versions |
 | `make coverage` | line, branch and cover-point coverage (`doc/coverage.rst`) |
 | `make model` | the dispatcher protocol models, outside CI |
-| `make synth`, `make pnr` | synthesis and layout (`doc/flow.rst`), outside CI |
-| `make netlist-check`, `make netlist-top` | reset from X, and top-level plans, on the synthesized netlist |
+| `make synth`, `make pnr` | synthesis, then the netlist tests of the synthesized top and the layout, sign-off and proofs of every unit (`doc/flow.rst`), outside CI |
+| `make netlist-check`, `make netlist-top` | reset from X, and top-level plans, on the netlist of `make synth` |
 | `make netlist-xstart` | an RTL run from X that fails on any unknown correction flag |
 
 ## Measured results
@@ -144,9 +144,9 @@ on the release RTL was not measured again on them.
 | DWT samples per cycle, 256 x 256, five levels | 0.65 needed | 0.965 (5/3), 0.943 (9/7) | `test-dwt` |
 | dispatcher retirements per cycle | 1 | 200 in 199 cycles | `test-disp` |
 | whole-block synthesis slack estimate at 450 MHz | no negative slack | -80 ps on the release RTL (commit bc44d91) in one run (1,777,517 cells, 290,131 registers, 352,560 um2), missed, on the register unit's frame sequencer into its frame counter, whose RTL did not change; -32 ps at best, on commit 6cac4d9 after the coefficient store's writer and the codestream unit's beat counter were re-timed and before the engine's and the DWT's new voters; -132 ps before those changes. Not run on the current RTL. Every unit meets the clock in its own synthesis under the unit port budgets, by 1 to 53 ps (`doc/flow.rst`) | `synth`, `synth-unit-<unit>` |
-| synthesized netlist leaves reset from X with every control output known | pass | 65 passed, 0 failed on the netlist of commit 1b012da, not run on the later voters and fixes | `netlist-check` |
-| RTL from X, every correction flag known, queue flags included | pass | passes on commit 1b012da, and on the RTL with the voted port flags and the reset chains but before the void record list, the DWT's head register and tier-2's split sum; not run on the current RTL | `netlist-xstart` |
-| lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | both pass on the netlist of commit 1b012da: 2,031 bytes equal to the model; 2,859 bytes equal with 5 copy flips (MQ registers A and C, a dispatcher slot state word, tier-2's sequencer state, a configuration word) and COR_COUNT[5] = 5; not run since | `netlist-top` |
+| synthesized netlist leaves reset from X with every control output known | pass | failed on the netlist of commit 39f3ce3 (1,791,498 cells): 8 passed, 57 failed, `m_axi_awvalid` unknown from cycle 24 on, every other control output known; 11 s, 2.3 GB (known issue) | `netlist-check` |
+| RTL from X, every correction flag known, queue flags included | pass | passes on commit 39f3ce3, 2,031 bytes equal to the model; 45 s, 1.2 GB | `netlist-xstart` |
+| lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | both plans failed on the netlist of commit 39f3ce3: the memory port's handshake is unknown from 41,107 ps, no codestream; 58 s, 2.6 GB (known issue). On commit 1b012da both passed (2,031 bytes equal; 2,859 bytes with 5 copy flips and COR_COUNT[5] = 5) | `netlist-top` |
 | unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | engine, rate control, tier-2 and codestream unit on the current RTL, the other six on earlier commits whose RTL of those units is the current one (`doc/flow.rst`), under unit port budgets that add up to the period at all 212 borders between units (`make budgets`), so that the layouts together time every path between units but the wire between their pins: every unit routes every net with no DRC violation and has both netlists proved equal to its RTL, and nine of ten meet setup and hold at WC and BC (least WC setup 5.3 ps, `ij2_pcrd`; least hold 6.5 ps, `ij2_regs`). Rate control misses BC hold by 54.5 ps at `pcrd_tile_data` (`syn/KNOWN_ISSUES`), missed | `pnr-unit-<unit>`, `budgets` |
 | whole-block netlist proved equal to its RTL | proved | not proved: no answer within 1,800 s (peak 10.0 GB) on an earlier netlist, stopped after 794 s on a later one, not run on the current netlist; recorded as a failure (known issue) | `equiv` |
 | line and branch coverage | 90 % in every unit | design 99.6 % of lines (7,505 of 7,537) and 98.5 % of branches (2,819 of 2,862), every cover point hit, in `.ci/run` on commit fe85131 (earlier, every unit at 98.1 % of lines and 97.5 % of branches or more on commit 8f5b566); two files below the goal are listed (`ij2_dwt.v` 88.9 % of branches, `ij2_pcrd_alloc_ev.v` 87.5 % of branches) | `coverage` |
@@ -191,6 +191,12 @@ on the release RTL was not measured again on them.
   as that block's own, because the codestream unit reads one block's codeword up to its area end
   and the next block's from its start. A read running past an area onto the next area's first
   byte is therefore caught only by the comparison with the model.
+- The synthesized netlist of the current RTL fails both netlist tests, and so `make pnr` fails.
+  The codestream unit's writer loads its burst room from the staging area end in every cycle
+  after reset, and that end (`u_cs.u_tile.area_end_q`) has no reset, so in gates the room turns
+  unknown at the first edge after reset and `m_axi_awvalid` follows at cycle 24. The RTL from X
+  passes, because there the unknown condition takes the branch that loads a known limit
+  (`doc/flow.rst`).
 - The whole block's synthesized netlist is not proved equal to its RTL: `make equiv` gave no
   answer within 1,800 s on an earlier netlist, was stopped after 794 s on a later one, and was not
   run on the current netlist. It stays outside CI with that result recorded as a failure
