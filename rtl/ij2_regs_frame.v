@@ -238,14 +238,16 @@ module ij2_regs_frame (
   end
 
   // Frame 0 must land in bank 0, so the reset state has bank 1 as the
-  // newest bank, free.
+  // newest bank, free. The state is written every cycle, which rewrites an
+  // upset copy from the voted next state and keeps a wide compare off the
+  // copies' enable.
   ij2_vote_word #(
       .WIDTH(ST_W),
       .RESET_VALUE({{(ST_W - 2) {1'b0}}, 1'b1, 1'b0})
   ) u_state (
       .clk(clk),
       .rst_n(rst_n),
-      .we(state_d != state_q),
+      .we(1'b1),
       .d(state_d),
       .q(state_q),
       .err_cor(state_err_cor),
