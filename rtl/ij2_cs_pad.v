@@ -1,10 +1,10 @@
 // Tile size and fixed-rate padding
 
 module ij2_cs_pad #(
-    parameter DIM_W = 15,
+    parameter DIM_W  = 15,
     parameter TILE_W = 24,
     parameter RATE_W = 16,
-    parameter OFF_W = 32
+    parameter OFF_W  = 32
 ) (
     input wire clk,
 
@@ -48,6 +48,7 @@ module ij2_cs_pad #(
   reg [11:0] tiles_x_q;
   reg [11:0] tiles_y_q;
   reg [23:0] area_q;
+  reg [RATE_W-1:0] last_rate_q;
   reg [28:0] pad_budget_q;
   reg [OFF_W-1:0] com_left_q;
   reg [OFF_W-1:0] seg_left_q;
@@ -68,7 +69,7 @@ module ij2_cs_pad #(
 
   // Fixed-rate padding fills a sized tile-part up to the last layer's budget with COM segments of
   // at most 65,537 bytes. No segment is left shorter than its 6-byte header.
-  assign pad_product = {16'd0, area_q} * {24'd0, last_rate};
+  assign pad_product = {16'd0, area_q} * {24'd0, last_rate_q};
   assign seg_full = (com_left_q > COM_MAX) ? COM_MAX : com_left_q;
   assign seg_size = (com_left_q - seg_full != 0 && com_left_q - seg_full < 6) ?
       com_left_q - 6 : seg_full;
@@ -98,6 +99,9 @@ module ij2_cs_pad #(
     if (setup2) begin
       area_q <= tile_w_q * tile_h_q;
     end
+    // Register the rate every cycle, so that the product starts from flops and not from the
+    // voted tile message and the bank select behind it. The bank holds still during setup.
+    last_rate_q <= last_rate;
     if (setup3) begin
       pad_budget_q <= pad_product[39:11];
     end
@@ -108,17 +112,17 @@ module ij2_cs_pad #(
     // The flags tell whether the new count is above 0, at least 8 and at most 8. They are set
     // with the count from the old values, so that the zero-fill push needs no wide compare.
     if (com_push) begin
-      com_left_q <= com_left_q - seg_size;
-      seg_left_q <= seg_size - 6;
-      seg_some_q <= (seg_size != 6);
+      com_left_q  <= com_left_q - seg_size;
+      seg_left_q  <= seg_size - 6;
+      seg_some_q  <= (seg_size != 6);
       seg_eight_q <= (seg_size >= 14) || (seg_size < 6);
-      seg_last_q <= (seg_size >= 6) && (seg_size <= 14);
+      seg_last_q  <= (seg_size >= 6) && (seg_size <= 14);
     end
     if (zero_push) begin
-      seg_left_q <= (seg_left_q >= 8) ? seg_left_q - 8 : 0;
-      seg_some_q <= (seg_left_q > 8);
+      seg_left_q  <= (seg_left_q >= 8) ? seg_left_q - 8 : 0;
+      seg_some_q  <= (seg_left_q > 8);
       seg_eight_q <= (seg_left_q >= 16);
-      seg_last_q <= (seg_left_q <= 16);
+      seg_last_q  <= (seg_left_q <= 16);
     end
   end
 
