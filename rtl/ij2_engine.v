@@ -121,6 +121,10 @@ module ij2_engine #(
   wire    [ 3:0] cd_drop;
   wire    [ 4:0] cw_log2_q;
   reg     [ 4:0] cw_log2_d;
+  wire    [ 6:0] cd_width_q;
+  reg     [ 6:0] cd_width_d;
+  wire    [ 6:0] cd_height_q;
+  reg     [ 6:0] cd_height_d;
   wire           res_valid_q;
   reg            res_valid_d;
   reg     [68:0] res_data_q;
@@ -412,6 +416,8 @@ module ij2_engine #(
     low_plane_d = low_plane_q;
     roi_shift_d = roi_shift_q;
     cw_log2_d = cw_log2_q;
+    cd_width_d = cd_width_q;
+    cd_height_d = cd_height_q;
     if (cd_q == CD_PREP) begin
       cw_base_d = tile_base_q[cd_slot_q] + glb_cw_off +
           ({21'd0, cd_job[IJ2_DESC_BLK_LSB+:IJ2_DESC_BLK_W]} << glb_cw_log2);
@@ -421,6 +427,8 @@ module ij2_engine #(
       low_plane_d = cd_drop;
       roi_shift_d = cfg_frame[cd_job[IJ2_DESC_BANK_LSB]*IJ2_CFG_W+IJ2_CFG_ROISH_LSB+:5];
       cw_log2_d = glb_cw_log2;
+      cd_width_d = cd_job[IJ2_DESC_WIDTH_LSB+:IJ2_DESC_DIM_W];
+      cd_height_d = cd_job[IJ2_DESC_HEIGHT_LSB+:IJ2_DESC_DIM_W];
     end
   end
 
@@ -428,7 +436,7 @@ module ij2_engine #(
   // there codes or writes the wrong block without any other trace. The start id and the result
   // word are read only in the cycle after they are written, so they are left plain.
   localparam CTL_W = 21;
-  localparam SETUP_W = 4 * 32 + 2 * 32 + 5 + 6 + 4 + 5;
+  localparam SETUP_W = 4 * 32 + 2 * 32 + 5 + 6 + 4 + 5 + 2 * IJ2_DESC_DIM_W;
   localparam [CTL_W-1:0] CTL_RESET = {{(CTL_W - 2) {1'b0}}, IJ2_ST_DONE[1:0]};
 
   ij2_vote_bit #(
@@ -450,9 +458,9 @@ module ij2_engine #(
       .clk  (clk),
       .rst_n(rst_n),
       .d    ({ld_base_d, ld_roi_base_d, cw_base_d, rec_base_d, tile_base_d[1], tile_base_d[0],
-              roi_shift_d, style_d, low_plane_d, cw_log2_d}),
+              roi_shift_d, style_d, low_plane_d, cw_log2_d, cd_width_d, cd_height_d}),
       .q    ({ld_base_q, ld_roi_base_q, cw_base_q, rec_base_q, tile_base_q[1], tile_base_q[0],
-              roi_shift_q, style_q, low_plane_q, cw_log2_q}),
+              roi_shift_q, style_q, low_plane_q, cw_log2_q, cd_width_q, cd_height_q}),
       .err  (setup_vote_err)
   );
 
@@ -511,8 +519,8 @@ module ij2_engine #(
       .cm_start    (cd_start_q & ~cd_empty_q),
       .cm_abort    (cm_abort),
       .cm_bank     (cd_slot_q),
-      .cm_width    (cd_job[IJ2_DESC_WIDTH_LSB+:IJ2_DESC_DIM_W]),
-      .cm_height   (cd_job[IJ2_DESC_HEIGHT_LSB+:IJ2_DESC_DIM_W]),
+      .cm_width    (cd_width_q),
+      .cm_height   (cd_height_q),
       .cm_nplanes  (cd_planes),
       .cm_orient   (cd_job[IJ2_DESC_SB_LSB+:2]),
       .cm_style    (style_q),

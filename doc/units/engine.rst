@@ -264,8 +264,8 @@ states:
   in the loader and in the coder, the loader and coder start pulses, the empty-block flag, the
   status and event code of the coded job, the start and result pulses and the ready enable;
 * setup (``u_setup_vote``): the tile base of both slots, the coefficient and bitmap base of the
-  loader, the codeword and record bases, and the style, lowest plane, ROI shift and codeword area
-  size of the coded job.
+  loader, the codeword and record bases, and the style, lowest plane, ROI shift, codeword area
+  size, width and height of the coded job.
 
 The start id and the result word are left plain, because each is read only in the cycle after
 it is written.
