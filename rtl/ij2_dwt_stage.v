@@ -144,6 +144,7 @@ module ij2_dwt_stage (
   reg [4:0] bursts_d;
   wire [SEQ_W-1:0] issued_seq_q;
   reg [SEQ_W-1:0] issued_seq_d;
+  wire [3:0] row_index_q;
 
   // read the row settings
   wire head_bank = row_data[IJ2_ROWMSG_BANK_LSB];
@@ -252,7 +253,7 @@ module ij2_dwt_stage (
         r_width_d = head_width;
         r_ntx_d = head_tiles;
         r_stride_d = {head_words, 4'd0};
-        r_base_d = stage_base + ({28'd0, head_index} << stage_log2);
+        r_base_d = stage_base + ({28'd0, row_index_q} << stage_log2);
         r_tx_d = 6'd0;
         rd_state_d = RD_TILE;
       end
@@ -316,12 +317,16 @@ module ij2_dwt_stage (
     endcase
   end
 
-  localparam READER_W = IJ2_ADDR_W + IJ2_ADDR_W + IJ2_ADDR_W + IJ2_ADDR_W + SEQ_W + 169;
+  // The head's buffer index is registered every cycle. RD_ROW always follows a cycle with the same
+  // queue head, so it reads the registered index, and the staging base sum starts from flops and
+  // not from the queue's read and correction.
+  localparam READER_W = IJ2_ADDR_W + IJ2_ADDR_W + IJ2_ADDR_W + IJ2_ADDR_W + SEQ_W + 173;
   wire reader_err;
 
   ij2_vote_bit #(
       .WIDTH(READER_W),
       .RESET_VALUE({
+        4'd0,
         RD_IDLE,
         1'b0,
         2'd0,
@@ -352,6 +357,7 @@ module ij2_dwt_stage (
       .clk(clk),
       .rst_n(rst_n),
       .d({
+        head_index,
         rd_state_d,
         r_bank_d,
         r_band_d,
@@ -379,6 +385,7 @@ module ij2_dwt_stage (
         issued_seq_d
       }),
       .q({
+        row_index_q,
         rd_state_q,
         r_bank_q,
         r_band_q,
