@@ -50,6 +50,7 @@ module ij2_pcrd_alloc_tile (
   reg [3:0] packets_q;
   reg [3:0] marker_bytes_q;
   reg [IJ2_MAX_LAYERS*IJ2_CFG_RATE_W-1:0] rates_q;
+  reg [IJ2_CFG_RATE_W-1:0] rate_q;
   reg [31:0] budget_q[0:IJ2_MAX_LAYERS-1];
   reg signed [ADJ_W-1:0] reach_tab_q[0:IJ2_MAX_LAYERS-1];
   reg [3:0] scan_q;
@@ -115,18 +116,19 @@ module ij2_pcrd_alloc_tile (
       pk_bytes <= packets_q * marker_bytes_q;
     end
 
-    // the area, then one layer budget a cycle
+    // The area, then one layer budget a cycle. The next layer's rate is selected a step ahead, so
+    // that the budget product starts from a flop.
     if (budget_step) begin
       scan_q <= scan_q + 4'd1;
       reach_scan_q <= {1'b0, last_lossy} + 4'd1;
       reach_phase_q <= 1'b0;
+      rate_q <= rate_of(rates_q, scan_q[2:0]);
       if (budget_first) begin
         area_q <= tile_w * tile_h;
       end else if (!budget_done) begin
-        budget_q[init_layer] <= budget_of(area_q, rate_of(rates_q, init_layer));
-        unlimited[init_layer] <= (rate_of(rates_q, init_layer) == 16'd0);
-        below_empty[init_layer] <= (budget_of(area_q, rate_of(rates_q, init_layer)) <
-            empty_part(pk_bytes, init_layer));
+        budget_q[init_layer] <= budget_of(area_q, rate_q);
+        unlimited[init_layer] <= (rate_q == 16'd0);
+        below_empty[init_layer] <= (budget_of(area_q, rate_q) < empty_part(pk_bytes, init_layer));
       end
     end
 
