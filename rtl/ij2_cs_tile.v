@@ -227,6 +227,16 @@ module ij2_cs_tile (
     end
   end
 
+  // The tile-part base is cleared in reset, because the area end follows it from the first cycle
+  // and the writer's burst room follows the area end.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_base_q <= {IJ2_ADDR_W{1'b0}};
+    end else if (state_q == S_SETUP1) begin
+      tp_base_q <= tp_area;
+    end
+  end
+
   // end address of the area in use
   always @(posedge clk) begin
     area_end_q <= {1'b0, tp_base_q} + {1'b0, area_size_q};
@@ -319,7 +329,6 @@ module ij2_cs_tile (
         slot_addr_q <= slot_addr;
       end
       S_SETUP1: begin
-        tp_base_q <= tp_area;
         cw_base_q <= slot_addr_q + cfg_glb[IJ2_GLB_CW_OFF_LSB+:32];
         sot_off_q <= first_tile_q ? {25'd0, main_len} : 32'd0;
       end
