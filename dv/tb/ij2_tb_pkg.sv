@@ -105,6 +105,9 @@ package ij2_tb_pkg;
   // a second flipped bit in the same RAM word makes it uncorrectable
   int upset_flip_bits = 1;
 
+  // flip two copies of a voted word in neighbouring bits, so that no two copies agree
+  bit upset_two_copies = 0;
+
   // cycles a RAM target waits for a write before it flips any word holding a known value
   int upset_write_wait = 2000;
 

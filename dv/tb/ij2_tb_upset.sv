@@ -295,18 +295,28 @@ module ij2_tb_upset_vote_word #(
     index = upset_index_of(UPSET_VOTE_WORD, path);
   end
 
-  // flip one bit of one copy
+  // flip one bit of one copy, or neighbouring bits of copies B and C
   always @(negedge clk) begin
     if (upset_go && !upset_done && upset_target_kind == UPSET_VOTE_WORD && upset_target_index == index) begin
       int bit_index;
       bit_index = upset_bit_pick % WIDTH;
-      case (upset_copy_pick % 3)
-        0: ij2_vote_word.copy_a_q[bit_index] = ~ij2_vote_word.copy_a_q[bit_index];
-        1: ij2_vote_word.copy_b_q[bit_index] = ~ij2_vote_word.copy_b_q[bit_index];
-        default: ij2_vote_word.copy_c_q[bit_index] = ~ij2_vote_word.copy_c_q[bit_index];
-      endcase
-      upset_report = $sformatf("%s copy %0d bit %0d", path, upset_copy_pick % 3, bit_index);
-      upset_applied = 1;
+      if (upset_two_copies && WIDTH == 1) begin
+        upset_report = $sformatf("%s has one bit, so two flipped copies would agree", path);
+      end else if (upset_two_copies) begin
+        // Copy A keeps the value, because a word without a majority takes copy A
+        ij2_vote_word.copy_b_q[bit_index] = ~ij2_vote_word.copy_b_q[bit_index];
+        ij2_vote_word.copy_c_q[(bit_index+1)%WIDTH] = ~ij2_vote_word.copy_c_q[(bit_index+1)%WIDTH];
+        upset_report = $sformatf("%s copy 1 bit %0d and copy 2 bit %0d", path, bit_index, (bit_index + 1) % WIDTH);
+        upset_applied = 1;
+      end else begin
+        case (upset_copy_pick % 3)
+          0: ij2_vote_word.copy_a_q[bit_index] = ~ij2_vote_word.copy_a_q[bit_index];
+          1: ij2_vote_word.copy_b_q[bit_index] = ~ij2_vote_word.copy_b_q[bit_index];
+          default: ij2_vote_word.copy_c_q[bit_index] = ~ij2_vote_word.copy_c_q[bit_index];
+        endcase
+        upset_report = $sformatf("%s copy %0d bit %0d", path, upset_copy_pick % 3, bit_index);
+        upset_applied = 1;
+      end
       upset_done = 1;
     end
   end

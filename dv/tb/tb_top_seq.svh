@@ -268,6 +268,18 @@ task automatic execute(string line);
       count = $sscanf(line, "%s %h %h %h", word, addr, data, mask);
       u_host.expect_reg(addr[11:0], data, mask);
     end
+    "write_any": begin
+      // write_any A D: register write whose response is printed for the plan to judge
+      logic [1:0] resp;
+      void'($sscanf(line, "%s %h %h", word, addr, data));
+      u_host.write_strb(addr[11:0], data, 4'hF, resp);
+      note("host", $sformatf("write %03x = %08x answered %0d", addr[11:0], data, resp));
+    end
+    "show": begin
+      void'($sscanf(line, "%s %h", word, addr));
+      u_host.read(addr[11:0], data);
+      note("host", $sformatf("register %03x reads %08x", addr[11:0], data));
+    end
     "commit": u_host.commit();
     "wait_commit": begin
       int polls;
@@ -512,6 +524,17 @@ task automatic execute(string line);
       u_upset.inject_at(text, value, applied);
       upset_write_wait = 2000;
       if (!applied) fail("upset", {"no flip landed in ", text});
+    end
+    "upset_copies": begin
+      // upset_copies NAME: flip two copies of the first voted word whose path contains NAME, which
+      // leaves it without a majority, so VOTE_UNC is accepted from then on
+      bit applied;
+      void'($sscanf(line, "%s %s", word, text));
+      u_host.vote_unc_logged_ok = 1;
+      upset_two_copies = 1;
+      u_upset.inject_at(text, 1, applied);
+      upset_two_copies = 0;
+      if (!applied || upset_target_kind != UPSET_VOTE_WORD) fail("upset", {"no two copies flipped in ", text});
     end
     "upset_port": begin
       // upset_port NAME ready|valid [WAIT]: flip one copy of a port flag of the slice whose path
