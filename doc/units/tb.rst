@@ -140,7 +140,8 @@ write it takes a word that holds a known value, because a flip in a never-writte
 nothing. In a
 macro tiling the flip stays inside the wrapper's bits, because the unused bits of the last column
 are written as zero and never checked. After a RAM flip the bound module watches that word's port
-and records whether it is read back or overwritten first. A voted flip changes one copy only.
+and records whether it is read back or overwritten first. A voted flip changes one copy only,
+except that ``upset_copies`` flips neighbouring bits of copies B and C of a voted word.
 
 Every applied flip is printed with its kind (``ram``, ``vote_word``, ``vote_bit``) and its unit,
 the instance below ``ij2_top`` in the target's path (the eight engines count as ``g_eng``). The run
@@ -207,6 +208,8 @@ command                                   action
 ``write A D``, ``write_refused A D``      register write expecting OKAY, or SLVERR
 ``write_strb A D S``                      register write with byte strobes ``S``
 ``read A D [M]``                          read and compare under mask ``M``
+``show A``, ``write_any A D``             read a register and print its value, or write one and print
+                                          the response, for a check of the plan
 ``commit``, ``wait_commit [N]``           request a commit, wait until a SOF has taken it (``N`` polls
                                           of ``STATUS``, about 60 cycles each, 20,000 by default)
 ``frame B FILE W H [GAP]``                queue a frame on band ``B``
@@ -253,6 +256,9 @@ command                                   action
 ``upset_port NAME ready|valid [WAIT]``    flip one copy of ``in_ready`` or ``out_valid`` of the port
                                           slice whose path contains ``NAME``, in the state described
                                           above, waiting up to ``WAIT`` cycles for it
+``upset_copies NAME``                     flip neighbouring bits of copies B and C of the first voted
+                                          word whose path contains ``NAME``, which leaves it without a
+                                          majority, and accept VOTE_UNC from then on
 ``list_targets``                          print every target and the count of each kind per unit
 ``expect_cor N``                          require the COR_COUNT registers to add up to at least N
 ``expect_cor_at I N``                     require COR_COUNT[I] to hold at least N, and a flipped RAM word
@@ -363,7 +369,9 @@ settings_mixed                   long  the same with skews up to 5,200 cycles, s
                                        two frames ahead of band 3
 settings_mixed_long              long  the same on 300 x 260
 lagging_band                     quick two bands, band 1 starting 40,000 cycles late, so that band 0
-                                       waits for a bank while band 1 must still join frame 0
+                                       waits for a bank while band 1 must still join frame 0; each
+                                       of the three frames has its own settings, SOF_HELD must be
+                                       seen, FRAME_COUNT must read 3 and STATUS idle at the end
 ================================ ===== ============================================================
 
 The coding plans are in ``dv/tests/plans_coding.py``. Every image wider than one tile ends in a
@@ -386,6 +394,36 @@ far below that.
 The summary gives the cycles that each pixel input was held off between its first SOF and its
 last sample (``pixel band B held off N of M cycles``). The short-row plans require that share to
 stay under 1 % on every input.
+
+The frame plans are in ``dv/tests/plans_frames.py``. Each frame has its own settings, so a band
+that joins the wrong frame or a bank filled from the wrong source shows in the codestream.
+
+================================ ===== ============================================================
+plan                             set   content
+================================ ===== ============================================================
+abort_rejoin                     quick two bands over seven 64 x 40 frames. Band 0 is cut after 20
+                                       lines and aborted in frames 0 and 4. The first time it
+                                       returns while frame 2's bank is held and must join frame 2,
+                                       leaving the commit of frame 3 pending. The second time it
+                                       returns after frame 5 was released and must open frame 6,
+                                       which band 1 joins. Two BAND_ABORT events, no SOF_HELD,
+                                       FRAME_COUNT 7 and STATUS idle after frame 5 and at the end
+commit_meets_sof                 quick 37 frames of 32 x 16 on one band. In 18 trials a commit is
+                                       written at one of 18 successive cycles around the frame's
+                                       SOF, and in 18 more a shadow write is made at the same
+                                       cycles while a commit is pending
+================================ ===== ============================================================
+
+In ``commit_meets_sof`` the host reads STATUS after each frame. A frame of the first sweep must
+be coded with the committed settings when the commit is no longer pending, and with the previous
+frame's settings otherwise, and a pending commit is then withdrawn. Every frame of the second sweep
+must carry the settings committed before it, whatever the answer to the shadow write. In each
+sweep the outcome must change once, from taken or refused to not, and both sweeps must change at
+the same delay. Both writes take the same path into the registers, so the last commit taken and
+the last shadow write refused are the writes of the SOF's own cycle. The plan clears IRQ_ENABLE,
+because the host's interrupt service would shift the trials. Note that a design which both
+deferred a commit of the SOF's cycle to the next frame and accepted a shadow write of that cycle
+would still pass.
 
 The recovery plans are in ``dv/tests/plans_recovery.py``.
 
@@ -628,6 +666,10 @@ codestream equals. A ``protect_vote_<unit>`` plan flips one copy of the unit's F
 mid-frame and requires COR_COUNT[5] to be at least 1 and the output to equal the model's. The
 two word voters of ij2_regs are flipped between two frames, while the state holds still, because
 a change of state rewrites all three copies before the scrubber can count the flip.
+``protect_unc_regs_frame`` flips two copies of the frame state there (``upset_copies``). The word
+then has no majority and goes on from copy A, which holds the right state, so both frames must
+equal the model's, exactly one event must be logged, VOTE_UNC with the word number 128 in its
+detail, IRQ_STATUS.VOTE_UNC must be seen and FRAME_COUNT must read 2.
 
 A ``crc_mismatch_<k>`` plan changes one bit of a codeword byte of block ``k`` in memory once the
 codeword checker has seen every block of the 64 x 40 tile finish, which is after the engine
@@ -707,7 +749,8 @@ the reorder-buffer pointers, engine 0's job slot and record stage, the tier-2 se
 geometry sequencer, the event log's state, the memory master's AW and AR request slices, and the
 top's interrupt output (``protect_vote_top_irq``) and end-of-codestream stage
 (``protect_vote_top_eoc``).
-The quick set holds ``protect_ram_segment``, ``protect_unc_segment`` and ``protect_vote_cs``.
+The quick set holds ``protect_ram_segment``, ``protect_unc_segment``, ``protect_vote_cs`` and
+``protect_unc_regs_frame``.
 
 The head plans flip the coded head of a queue while it holds a word. ``protect_ram_<head>`` flips
 one bit and ``protect_unc_<head>`` two neighbouring bits, with the same checks as the store plans

@@ -9,6 +9,8 @@ import numpy as np
 from ij2model import compare as model_compare
 from ij2model import dwt, encoder, frame, quant, t1, t2
 
+import plans_frames
+
 # Register offsets and fields
 ROI_SHIFT = 0x10C
 ROI_RECT0 = 0x110
@@ -316,7 +318,7 @@ class Builder:
         self.plan.add(f'wait_commit {self.commit_polls}' if self.commit_polls else 'wait_commit')
         self.frames += 1
 
-    def finish(self, limit=40_000_000, events=True):
+    def finish(self, limit=40_000_000, events=True, closing=()):
         self.plan.add(f'wait_sensors {limit}')
         self.plan.add(f'wait_streams {len(self.plan.expected)} {limit}')
         starved = sum(budget_low_tiles(item.settings) for item in self.plan.expected if any(item.settings.rates))
@@ -324,6 +326,8 @@ class Builder:
             self.plan.add(f'expect_event 1d {starved}')
         elif events:
             self.plan.add('expect_no_events')
+        for line in closing:
+            self.plan.add(line)
         self.plan.add('end')
         self.plan.max_cycles = limit + 1_000_000
         if any(any(item.settings.rates) for item in self.plan.expected):
@@ -463,15 +467,20 @@ def plan_lagging_band(top, work):
     builder = Builder(top, work, 'lagging_band', True, 171)
     builder.memory(256, 64)
 
-    # Start band 1 once band 0 has sent two whole frames and asks for a third
-    settings = Coding(64, 40, bands=0x3)
-    builder.plan.program(settings)
-    for index in range(3):
+    # Start band 1 once band 0 has sent two whole frames and asks for a third, which waits for bank
+    # 0. Each frame has its own settings, so a band that joins the wrong frame shows in its output.
+    frames = [Coding(64, 40, bands=0x3), Coding(64, 40, bands=0x3, levels=3, progression='RPCL', sop=True),
+              Coding(64, 40, bands=0x3, levels=2, layers=3, eph=True)]
+    for index, settings in enumerate(frames):
+        builder.plan.program(settings)
         for band in range(2):
             _, image = top.case_image(SMOOTH[index], 64, 40, 31 + band)
             path = top.hex_file(work, image, f'b{band}f{index}')
             builder.plan.frame(band, image, path, gap=40000 if band and not index else 0, settings=settings)
-    plan = builder.finish(limit=200_000)
+        builder.plan.add('wait_commit')
+    closing = ['wait 2000', f'expect_irq {plans_frames.IRQ_SOF_HELD} 1',
+               f'read {top.REG["FRAME_COUNT"]:03x} {len(frames):08x}', plans_frames.IDLE_READ]
+    plan = builder.finish(limit=200_000, closing=closing)
     plan.max_cycles = 220_000
     return plan
 

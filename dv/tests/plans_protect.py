@@ -32,6 +32,8 @@ CS_VOTE_UNC = 0x2C
 REALLOC_SKIP = 0x2D
 CST_VOTE = 0x0E
 QUEUE_UNC = 0x31
+VOTE_UNC = 0x30
+IRQ_VOTE_UNC = 4
 
 ID_CS = 13
 TP_OFF = 0x10_0000
@@ -168,6 +170,10 @@ VOTERS = [
     Voter('top_irq', 'u_dut.u_irq', 9000),
     Voter('top_eoc', 'u_dut.u_eoc', 9000),
 ]
+
+# Word numbers of the register unit's voted control state, which VOTE_UNC names in its detail.
+# Two copies of the frame state are flipped, which leaves it without a majority.
+WORD_NUMBERS = {'regs_frame': 128}
 
 
 @dataclass
@@ -380,16 +386,18 @@ def plans(top):
         plan.add('end')
         return plan
 
-    def plan_vote(work, voter):
-        plan, settings = start(f'protect_vote_{voter.name}', voter.quick, 171 + VOTERS.index(voter),
-                               voter.frame)
+    def plan_vote(work, voter, copies=1):
+        double = copies == 2
+        name = f'protect_{"unc" if double else "vote"}_{voter.name}'
+        seed = (211 if double else 171) + VOTERS.index(voter)
+        plan, settings = start(name, voter.quick or double, seed, voter.frame)
         _, image = top.case_image('texture', WIDTH, HEIGHT, 7)
         plan.frame(0, image, top.hex_file(work, image, 'b0'), settings=settings)
         if voter.word:
             # A word voter is rewritten on every change of state, which can hide the flip from the
             # scrubber, so flip it between frames, while the state holds still
             run_out(plan)
-            plan.add(f'upset_at {voter.target}')
+            plan.add(f'{"upset_copies" if double else "upset_at"} {voter.target}')
             plan.add('wait 5000')
             plan.program(settings)
             _, second = top.case_image('scene', WIDTH, HEIGHT, 8)
@@ -399,10 +407,25 @@ def plans(top):
             plan.add(f'wait {voter.delay}')
             plan.add(f'upset_at {voter.target}')
             run_out(plan)
-        plan.add(f'expect_cor_at {COR_VOTE} 1')
-        plan.add('expect_no_events')
+        if double:
+            plan.add(f'expect_event {VOTE_UNC:02x} 1')
+            plan.add(f'expect_codes {VOTE_UNC:02x}')
+            plan.add(f'expect_irq {IRQ_VOTE_UNC} 1')
+            plan.add(f'read {top.REG["FRAME_COUNT"]:03x} 00000002')
+            plan.checks.append(('event_fields', word_number_check(WORD_NUMBERS[voter.name])))
+        else:
+            plan.add(f'expect_cor_at {COR_VOTE} 1')
+            plan.add('expect_no_events')
         plan.add('end')
         return plan
+
+    def word_number_check(number):
+        def check(work, text):
+            details = [event['detail'] for event in logged(text, VOTE_UNC)]
+            if details != [number]:
+                return [f'VOTE_UNC details {details}, one of {number} expected']
+            return []
+        return check
 
     def plan_voted_queue(work, queue):
         plan, settings = start(f'protect_queue_{queue.name}', False, 231 + VOTED_QUEUES.index(queue),
@@ -640,6 +663,9 @@ def plans(top):
     for voter in VOTERS:
         entries.append((f'protect_vote_{voter.name}', 'top', voter.quick,
                         lambda work, voter=voter: plan_vote(work, voter)))
+        if voter.name in WORD_NUMBERS:
+            entries.append((f'protect_unc_{voter.name}', 'top', True,
+                            lambda work, voter=voter: plan_vote(work, voter, 2)))
     for queue in VOTED_QUEUES:
         entries.append((f'protect_queue_{queue.name}', 'top', False,
                         lambda work, queue=queue: plan_voted_queue(work, queue)))

@@ -16,6 +16,7 @@ from pathlib import Path
 import numpy as np
 
 import plans_codeword
+import plans_frames
 import plans_protect
 import plans_rate
 import plans_recovery
@@ -568,6 +569,7 @@ PLANS += plans_recovery.plans(sys.modules[__name__])
 PLANS += plans_protect.plans(sys.modules[__name__])
 PLANS += plans_codeword.plans(sys.modules[__name__])
 PLANS += plans_void.plans(sys.modules[__name__])
+PLANS += plans_frames.plans(sys.modules[__name__])
 
 
 def build_plan(name, build):
