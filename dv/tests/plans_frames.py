@@ -3,14 +3,11 @@
 import re
 
 import plans_recovery
+from plans_recovery import CTRL_ENABLE, IRQ_SOF_HELD
 
-REG_CTRL = 0x008
 REG_STATUS = 0x00C
-REG_CODING = 0x108
-CTRL_ENABLE = 0x1
 CTRL_WITHDRAW = 0x4
 STATUS_PENDING = 0x4
-IRQ_SOF_HELD = 3
 SLVERR = 2
 
 # Bank busy, commit pending, idle and fenced engines
@@ -52,7 +49,7 @@ def plans(top):
         return [top.Settings(WIDTH, HEIGHT, bands=0x3, **shape) for shape in shapes]
 
     def abort(plan, band):
-        plan.add(f'write {REG_CTRL:03x} {CTRL_ENABLE | 1 << (4 + band):08x}')
+        plan.add(f'write {top.REG["CTRL"]:03x} {CTRL_ENABLE | 1 << (4 + band):08x}')
 
     def plan_abort_rejoin(work):
         """Band 0 is aborted twice in mid-frame. The first time it returns while the newest frame's
@@ -195,7 +192,7 @@ def plans(top):
             plan.add('commit')
             plan.add(f'wait_streams {len(frames) + 1} {SWEEP_LIMIT}')
             plan.add(f'show {REG_STATUS:03x}')
-            plan.add(f'write {REG_CTRL:03x} {CTRL_ENABLE | CTRL_WITHDRAW:08x}')
+            plan.add(f'write {top.REG["CTRL"]:03x} {CTRL_ENABLE | CTRL_WITHDRAW:08x}')
             frames.append(settings[1 + trial])
 
         # Shadow write sweep, which toggles SOP in CODING
@@ -204,8 +201,8 @@ def plans(top):
             plan.program(chosen)
             plan.frame(0, picture, path, gap=SWEEP_GAP, settings=chosen)
             plan.add(f'wait {delay}')
-            coding = dict(chosen.registers())[REG_CODING]
-            plan.add(f'write_any {REG_CODING:03x} {coding ^ 1 << 16:08x}')
+            coding = dict(chosen.registers())[top.REG['CODING']]
+            plan.add(f'write_any {top.REG["CODING"]:03x} {coding ^ 1 << 16:08x}')
             plan.add(f'wait_streams {len(frames) + 1} {SWEEP_LIMIT}')
             plan.add(f'show {REG_STATUS:03x}')
             frames.append(chosen)
