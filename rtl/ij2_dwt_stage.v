@@ -317,9 +317,10 @@ module ij2_dwt_stage (
     endcase
   end
 
-  // The head's buffer index is registered every cycle. RD_ROW always follows a cycle with the same
-  // queue head, so it reads the registered index, and the staging base sum starts from flops and
-  // not from the queue's read and correction.
+  // The head's buffer index is registered in every cycle that the queue holds a head. RD_ROW always
+  // follows a cycle with the same queue head, so it reads the registered index, and the staging
+  // base sum starts from flops and not from the queue's read and correction. An empty queue's
+  // head is not loaded, because an unknown word would leave the voter's flags unknown.
   localparam READER_W = IJ2_ADDR_W + IJ2_ADDR_W + IJ2_ADDR_W + IJ2_ADDR_W + SEQ_W + 173;
   wire reader_err;
 
@@ -357,7 +358,7 @@ module ij2_dwt_stage (
       .clk(clk),
       .rst_n(rst_n),
       .d({
-        head_index,
+        row_valid ? head_index : row_index_q,
         rd_state_d,
         r_bank_d,
         r_band_d,
