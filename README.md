@@ -143,11 +143,11 @@ on the release RTL was not measured again on them.
 | tier-1 decisions per cycle, natural blocks | at least 0.8 | 0.896 | `test-engine` |
 | DWT samples per cycle, 256 x 256, five levels | 0.65 needed | 0.965 (5/3), 0.943 (9/7) | `test-dwt` |
 | dispatcher retirements per cycle | 1 | 200 in 199 cycles | `test-disp` |
-| whole-block synthesis slack estimate at 450 MHz | no negative slack | -80 ps on the release RTL (commit bc44d91) in one run (1,777,517 cells, 290,131 registers, 352,560 um2), missed, on the register unit's frame sequencer into its frame counter, whose RTL did not change; -32 ps at best, on commit 6cac4d9 after the coefficient store's writer and the codestream unit's beat counter were re-timed and before the engine's and the DWT's new voters; -132 ps before those changes. Not run on the current RTL. Every unit meets the clock in its own synthesis under the unit port budgets, by 1 to 53 ps (`doc/flow.rst`) | `synth`, `synth-unit-<unit>` |
-| synthesized netlist leaves reset from X with every control output known | pass | failed on the netlist of commit 39f3ce3 (1,791,498 cells): 8 passed, 57 failed, `m_axi_awvalid` unknown from cycle 24 on, every other control output known; 11 s, 2.3 GB (known issue) | `netlist-check` |
-| RTL from X, every correction flag known, queue flags included | pass | passes on commit 39f3ce3, 2,031 bytes equal to the model; 45 s, 1.2 GB | `netlist-xstart` |
-| lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | both plans failed on the netlist of commit 39f3ce3: the memory port's handshake is unknown from 41,107 ps, no codestream; 58 s, 2.6 GB (known issue). On commit 1b012da both passed (2,031 bytes equal; 2,859 bytes with 5 copy flips and COR_COUNT[5] = 5) | `netlist-top` |
-| unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | engine, rate control, tier-2 and codestream unit on the current RTL, the other six on earlier commits whose RTL of those units is the current one (`doc/flow.rst`), under unit port budgets that add up to the period at all 212 borders between units (`make budgets`), so that the layouts together time every path between units but the wire between their pins: every unit routes every net with no DRC violation and has both netlists proved equal to its RTL, and nine of ten meet setup and hold at WC and BC (least WC setup 5.3 ps, `ij2_pcrd`; least hold 6.5 ps, `ij2_regs`). Rate control misses BC hold by 54.5 ps at `pcrd_tile_data` (`syn/KNOWN_ISSUES`), missed | `pnr-unit-<unit>`, `budgets` |
+| whole-block synthesis slack estimate at 450 MHz | no negative slack | -40 ps on commit 53d33b9 (1,766,636 cells, 293,090 registers, 352,116 um2), missed, from the register unit's frame state into its frame counter; -16 ps at best, on commit bb04f66; -222 ps on commit 39f3ce3 before five paths were re-timed (`doc/flow.rst`). Every unit meets the clock in its own synthesis under the unit port budgets, by 1 to 36 ps | `synth`, `synth-unit-<unit>` |
+| synthesized netlist leaves reset from X with every control output known | pass | 65 passed, 0 failed on the netlist of commit 53d33b9 | `netlist-check` |
+| RTL from X, every correction flag known, queue flags included | pass | passes on commit 53d33b9, 2,031 bytes equal to the model | `netlist-xstart` |
+| lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | not finished on the netlist of commit 53d33b9, so no result on the current RTL (known issue). On commit 1b012da both plans passed | `netlist-top` |
+| unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | every unit laid out under the port clock per corner and the unit port budgets that add up to the period at all 212 borders (`make budgets`), the register unit and the DWT on commit 53d33b9, the engine, rate control and codestream unit on bb04f66, the other five on 8a10f7e with the current sign-off run again, each on the current RTL of that unit (`doc/flow.rst`): every unit routes every net with no DRC violation and has both netlists proved, and nine of ten meet setup and hold at WC and BC (least WC setup 75.1 ps, `ij2_cs`; least hold 9.2 ps, `ij2_dwt` at BC). The DWT misses WC hold by 3.7 ps, missed | `pnr-unit-<unit>`, `budgets` |
 | whole-block netlist proved equal to its RTL | proved | not proved: no answer within 1,800 s (peak 10.0 GB) on an earlier netlist, stopped after 794 s on a later one, not run on the current netlist; recorded as a failure (known issue) | `equiv` |
 | line and branch coverage | 90 % in every unit | design 99.6 % of lines (7,505 of 7,537) and 98.5 % of branches (2,819 of 2,862), every cover point hit, in `.ci/run` on commit fe85131 (earlier, every unit at 98.1 % of lines and 97.5 % of branches or more on commit 8f5b566); two files below the goal are listed (`ij2_dwt.v` 88.9 % of branches, `ij2_pcrd_alloc_ev.v` 87.5 % of branches) | `coverage` |
 | proofs | every property proved or bounded with its depth | 9 of 9 proof files pass, the port slice added; reorder buffer (with its key copy, now held as code words) by induction at 4 and 8 entries; dispatcher ownership and order bounded at 9 and 6 cycles; the memory master's W beat order with two data and two strobe bits free and three beats in flight | `formal` |
@@ -156,30 +156,24 @@ on the release RTL was not measured again on them.
 
 ## Known issues
 
-- Whole-block synthesis misses 450 MHz in its estimate by 80 ps on the release RTL, on the
-  register unit's frame sequencer into its frame counter, whose RTL did not change. The worst path
-  moves with every change (hull builder, engine context modeller, MQ coder, DWT stage reader,
-  coefficient store writer and geometry, codestream beat counter, register unit), and paths whose
-  RTL did not change moved by 30 ps or more between runs of different trees. The best figure was -32 ps, before the engine's
-  and the DWT's new voters added 200,000 cells. It was not run on the current RTL. Every unit meets
-  the clock in its own synthesis under the unit port budgets, by 1 to 53 ps, and the timing of the whole die adds 30 to 210 ps of wire to the closest of them
-  (`doc/flow.rst`). The whole block was not laid out, because it is far past
-  40,000 cells; each unit is laid out and proved alone.
-- Rate control's layout on the current RTL misses BC hold by 54.5 ps, from its tile message flops
-  to `pcrd_tile_data`, and meets setup at both corners. Its two layouts before missed the same
-  hold by 61.3 ps and 50.7 ps, and the second also WC setup by 5.0 ps on `cfg_frame`, which the
-  layer rates now held in flops remove. Every other unit meets setup and hold at both corners
-  (`syn/KNOWN_ISSUES`).
+- Whole-block synthesis misses 450 MHz in its estimate by 16 ps on commit bb04f66, on the DWT's
+  horizontal 9/7 lifting product, whose RTL did not change. Five paths were re-timed in the RTL
+  (the register unit's frame state, the codestream unit's padding budget, the engine's block size,
+  the DWT's staging reader and rate control's layer rate), which took the miss from 222 ps to
+  36 ps. The worst path moves from unit to unit by a few tens of ps with any change elsewhere, so
+  `make synth` still fails. Every unit meets the clock in its own synthesis under the unit port
+  budgets, and the timing of the whole die adds the wire across it (`doc/flow.rst`). The whole
+  block was not laid out, because it is far past 40,000 cells; each unit is laid out and proved
+  alone.
 - The tile message runs from rate control through the codestream unit to tier-2 in one cycle,
   because the codestream unit passes its valid, ready and data through. The port budgets split
   that cycle three ways, and each of the three units meets its share by no more than a few tens
   of ps (`syn/ij2_top.sdc`). A stage in the codestream unit would give each border a cycle.
-- The unit layouts time the ports against a port clock that follows the slow corner's clock tree,
-  at both corners. At the fast corner the tree arrives about 170 ps earlier, so a fast-corner hold
-  check at an output is that much stricter than the border needs, and one at an input that much
-  looser (168 ps in rate control's layout). A port clock per corner would time both correctly and
-  is not built. Input-to-output paths of a unit are cut from hold, because the port clock is timed
-  at the earliest tree arrival at their start and the latest at their end (`doc/flow.rst`).
+- The logic of `ij2_top` outside the units (the port slices at the block's edge, the reset
+  synchronizer, and the `u_pix_ev`, `u_eoc` and `irq` stages) has no file list of its own, so no
+  unit layout covers it. It is timed only in the whole-block synthesis estimate.
+- Input-to-output paths of a unit are cut from hold in the unit layouts, because the port clock is
+  timed at the earliest tree arrival at their start and the latest at their end (`doc/flow.rst`).
 - A block listed during an allocation, after a failed layer record write, is empty from the next
   pass on, so the tile's allocation differs from the model's allocation with that block left out.
   `layer_record_fail` therefore checks the allocation that the packet headers carry (block 0
@@ -191,12 +185,11 @@ on the release RTL was not measured again on them.
   as that block's own, because the codestream unit reads one block's codeword up to its area end
   and the next block's from its start. A read running past an area onto the next area's first
   byte is therefore caught only by the comparison with the model.
-- The synthesized netlist of the current RTL fails both netlist tests, and so `make pnr` fails.
-  The codestream unit's writer loads its burst room from the staging area end in every cycle
-  after reset, and that end (`u_cs.u_tile.area_end_q`) has no reset, so in gates the room turns
-  unknown at the first edge after reset and `m_axi_awvalid` follows at cycle 24. The RTL from X
-  passes, because there the unknown condition takes the branch that loads a known limit
-  (`doc/flow.rst`).
+- The DWT's layout on the current RTL misses slow-corner hold by 3.7 ps, so `make pnr` fails. Its
+  layout before the last two DWT changes met it with 4.5 ps. Every other unit passes
+  (`syn/KNOWN_ISSUES`).
+- `make netlist-top` did not finish on the netlist of the current RTL, so it has no result there.
+  `make netlist-check` passes on that netlist.
 - The whole block's synthesized netlist is not proved equal to its RTL: `make equiv` gave no
   answer within 1,800 s on an earlier netlist, was stopped after 794 s on a later one, and was not
   run on the current netlist. It stays outside CI with that result recorded as a failure
