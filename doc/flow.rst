@@ -411,8 +411,8 @@ Results of the netlist tests on the netlist of ``make synth`` of commit ``53d33b
 target                  result
 ======================= ===========================================================
 ``make netlist-check``  passed, 65 passed, 0 failed
-``make netlist-top``    not finished: it was still running when these figures were
-                        taken, so it has no result on the current netlist
+``make netlist-top``    passed, both plans: 2,031 bytes equal to the model's, and
+                        2,859 bytes equal with five copy flips (7 minutes, 4.0 GB)
 ``make netlist-xstart`` passed on commit ``53d33b9``, 2,031 bytes equal to the model's
 ======================= ===========================================================
 

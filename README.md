@@ -146,7 +146,7 @@ on the release RTL was not measured again on them.
 | whole-block synthesis slack estimate at 450 MHz | no negative slack | -40 ps on commit 53d33b9 (1,766,636 cells, 293,090 registers, 352,116 um2), missed, from the register unit's frame state into its frame counter; -16 ps at best, on commit bb04f66; -222 ps on commit 39f3ce3 before five paths were re-timed (`doc/flow.rst`). Every unit meets the clock in its own synthesis under the unit port budgets, by 1 to 36 ps | `synth`, `synth-unit-<unit>` |
 | synthesized netlist leaves reset from X with every control output known | pass | 65 passed, 0 failed on the netlist of commit 53d33b9 | `netlist-check` |
 | RTL from X, every correction flag known, queue flags included | pass | passes on commit 53d33b9, 2,031 bytes equal to the model | `netlist-xstart` |
-| lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | not finished on the netlist of commit 53d33b9, so no result on the current RTL (known issue). On commit 1b012da both plans passed | `netlist-top` |
+| lossless band and single voted-copy flips on the synthesized netlist | output equal to the model, every flip counted | both plans pass on the netlist of commit 53d33b9: 2,031 bytes equal to the model; 2,859 bytes equal with 5 copy flips; 7 minutes, 4.0 GB | `netlist-top` |
 | unit layouts: routed, DRC, slack at WC and BC, equivalence | clean, no negative slack | every unit laid out under the port clock per corner and the unit port budgets that add up to the period at all 212 borders (`make budgets`), the register unit and the DWT on commit 53d33b9, the engine, rate control and codestream unit on bb04f66, the other five on 8a10f7e with the current sign-off run again, each on the current RTL of that unit (`doc/flow.rst`): every unit routes every net with no DRC violation and has both netlists proved, and nine of ten meet setup and hold at WC and BC (least WC setup 75.1 ps, `ij2_cs`; least hold 9.2 ps, `ij2_dwt` at BC). The DWT misses WC hold by 3.7 ps, missed | `pnr-unit-<unit>`, `budgets` |
 | whole-block netlist proved equal to its RTL | proved | not proved: no answer within 1,800 s (peak 10.0 GB) on an earlier netlist, stopped after 794 s on a later one, not run on the current netlist; recorded as a failure (known issue) | `equiv` |
 | line and branch coverage | 90 % in every unit | design 99.6 % of lines (7,505 of 7,537) and 98.5 % of branches (2,819 of 2,862), every cover point hit, in `.ci/run` on commit fe85131 (earlier, every unit at 98.1 % of lines and 97.5 % of branches or more on commit 8f5b566); two files below the goal are listed (`ij2_dwt.v` 88.9 % of branches, `ij2_pcrd_alloc_ev.v` 87.5 % of branches) | `coverage` |
@@ -188,8 +188,6 @@ on the release RTL was not measured again on them.
 - The DWT's layout on the current RTL misses slow-corner hold by 3.7 ps, so `make pnr` fails. Its
   layout before the last two DWT changes met it with 4.5 ps. Every other unit passes
   (`syn/KNOWN_ISSUES`).
-- `make netlist-top` did not finish on the netlist of the current RTL, so it has no result there.
-  `make netlist-check` passes on that netlist.
 - The whole block's synthesized netlist is not proved equal to its RTL: `make equiv` gave no
   answer within 1,800 s on an earlier netlist, was stopped after 794 s on a later one, and was not
   run on the current netlist. It stays outside CI with that result recorded as a failure
